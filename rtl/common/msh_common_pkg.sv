@@ -1,0 +1,20 @@
+// Latencies and limits of the shared RTL blocks
+
+package msh_common_pkg;
+
+  // Clocks from an accepted input to its result
+  localparam int RAM_SP_READ_LATENCY = 1;
+  localparam int CMUL_LATENCY = 3;
+  localparam int SINCOS_LATENCY = 5;
+  localparam int ROTATOR_PHASE_LATENCY = 1;
+  localparam int ROTATOR_LATENCY = ROTATOR_PHASE_LATENCY + SINCOS_LATENCY + CMUL_LATENCY;
+
+  // Pre-rotation, two iterations per stage, gain product, rounding
+  function automatic int cordic_vec_latency(input int iterations);
+    return 1 + (iterations + 1) / 2 + 2;
+  endfunction
+
+  // Arrays up to this size are built from flops
+  localparam int RAM_FLOP_MAX_BITS = 4096;
+
+endpackage
