@@ -1,0 +1,86 @@
+# Front-end unit tests (input conditioning and resampler), run with Verilator in $(BUILD)/frontend
+
+FRONTEND_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+FRONTEND_ROOT := $(abspath $(FRONTEND_DIR)/../../..)
+BUILD ?= $(FRONTEND_ROOT)/build
+FRONTEND_BUILD := $(abspath $(BUILD))/frontend
+FRONTEND_SEED ?= 1
+PYTHON ?= python3
+VERILATOR ?= verilator
+
+# Registers start from random values; testbench warnings do not stop the build, lint-frontend
+# holds the RTL to -Wall
+FRONTEND_VERILATOR := cd $(FRONTEND_ROOT) && $(VERILATOR) --binary --assert --timing -j 2 \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal
+FRONTEND_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(FRONTEND_SEED)
+FRONTEND_TESTS_PY := $(FRONTEND_DIR)/frontend_tests.py
+
+FRONTEND_COMMON := -f rtl/common/msh_common.f -f rtl/common/chk/msh_common_chk.f
+FRONTEND_COND_FILES := $(FRONTEND_COMMON) -f rtl/input_cond/msh_input_cond.f \
+  -f rtl/input_cond/chk/msh_input_cond_chk.f $(FRONTEND_DIR)/tb_msh_input_cond.sv
+FRONTEND_RSMP_FILES := $(FRONTEND_COMMON) -f rtl/resampler/msh_resampler.f \
+  -f rtl/resampler/chk/msh_resampler_chk.f $(FRONTEND_DIR)/tb_msh_resampler.sv
+
+FRONTEND_SOURCES := $(wildcard $(addprefix $(FRONTEND_ROOT)/,rtl/common/*.sv rtl/common/chk/*.sv \
+  rtl/input_cond/*.sv rtl/input_cond/chk/*.sv rtl/resampler/*.sv rtl/resampler/chk/*.sv) \
+  $(FRONTEND_DIR)/*.sv)
+FRONTEND_SCRIPTS := $(wildcard $(FRONTEND_DIR)/*.py)
+
+# Tests per build: ADC_W 12 runs every conditioning test, ADC_W 8 all but the imbalance one
+FRONTEND_COND12_TESTS := nco dc iq drop reset
+FRONTEND_COND8_TESTS := nco dc drop reset
+FRONTEND_RSMP_TESTS := bw8 bw7 bw6 bw5 ppm_up ppm_down ppm8 load reset
+
+FRONTEND_RESULTS := \
+  $(foreach t,$(FRONTEND_COND12_TESTS),$(FRONTEND_BUILD)/cond12_$(t)/result.txt) \
+  $(foreach t,$(FRONTEND_COND8_TESTS),$(FRONTEND_BUILD)/cond8_$(t)/result.txt) \
+  $(foreach t,$(FRONTEND_RSMP_TESTS),$(FRONTEND_BUILD)/rsmp_$(t)/result.txt)
+
+.PHONY: test-frontend lint-frontend
+
+test-frontend: $(FRONTEND_RESULTS)
+	@cat $(FRONTEND_RESULTS)
+
+lint-frontend:
+	cd $(FRONTEND_ROOT) && for top in msh_input_cond msh_resampler; do \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/msh_lint.vlt -f rtl/common/msh_common.f \
+	    -f rtl/input_cond/msh_input_cond.f -f rtl/resampler/msh_resampler.f \
+	    --top-module $$top || exit 1; \
+	done
+
+$(FRONTEND_BUILD)/cond12/Vtb: $(FRONTEND_SOURCES)
+	mkdir -p $(@D)
+	$(FRONTEND_VERILATOR) -DMSH_ADC_W=12 $(FRONTEND_COND_FILES) --top-module tb_msh_input_cond \
+	  --Mdir $(FRONTEND_BUILD)/cond12 -o Vtb
+
+$(FRONTEND_BUILD)/cond8/Vtb: $(FRONTEND_SOURCES)
+	mkdir -p $(@D)
+	$(FRONTEND_VERILATOR) -DMSH_ADC_W=8 $(FRONTEND_COND_FILES) --top-module tb_msh_input_cond \
+	  --Mdir $(FRONTEND_BUILD)/cond8 -o Vtb
+
+$(FRONTEND_BUILD)/rsmp/Vtb: $(FRONTEND_SOURCES)
+	mkdir -p $(@D)
+	$(FRONTEND_VERILATOR) $(FRONTEND_RSMP_FILES) --top-module tb_msh_resampler \
+	  --Mdir $(FRONTEND_BUILD)/rsmp -o Vtb
+
+# Generate, simulate, check; a failed check leaves no result file
+$(FRONTEND_BUILD)/cond12_%/result.txt: $(FRONTEND_BUILD)/cond12/Vtb $(FRONTEND_SCRIPTS)
+	@rm -f $@ $(@D)/out.txt
+	$(PYTHON) $(FRONTEND_TESTS_PY) gen cond_$* $(@D) --adc-w 12 --seed $(FRONTEND_SEED)
+	$< +stim=$(@D)/stim.txt +out=$(@D)/out.txt $(FRONTEND_RUN_FLAGS) \
+	  > $(@D)/sim.log 2>&1 || (tail -20 $(@D)/sim.log; false)
+	$(PYTHON) $(FRONTEND_TESTS_PY) check cond_$* $(@D)
+
+$(FRONTEND_BUILD)/cond8_%/result.txt: $(FRONTEND_BUILD)/cond8/Vtb $(FRONTEND_SCRIPTS)
+	@rm -f $@ $(@D)/out.txt
+	$(PYTHON) $(FRONTEND_TESTS_PY) gen cond_$* $(@D) --adc-w 8 --seed $(FRONTEND_SEED)
+	$< +stim=$(@D)/stim.txt +out=$(@D)/out.txt $(FRONTEND_RUN_FLAGS) \
+	  > $(@D)/sim.log 2>&1 || (tail -20 $(@D)/sim.log; false)
+	$(PYTHON) $(FRONTEND_TESTS_PY) check cond_$* $(@D)
+
+$(FRONTEND_BUILD)/rsmp_%/result.txt: $(FRONTEND_BUILD)/rsmp/Vtb $(FRONTEND_SCRIPTS)
+	@rm -f $@ $(@D)/out.txt
+	$(PYTHON) $(FRONTEND_TESTS_PY) gen rsmp_$* $(@D) --seed $(FRONTEND_SEED)
+	$< +stim=$(@D)/stim.txt +out=$(@D)/out.txt $(FRONTEND_RUN_FLAGS) \
+	  > $(@D)/sim.log 2>&1 || (tail -20 $(@D)/sim.log; false)
+	$(PYTHON) $(FRONTEND_TESTS_PY) check rsmp_$* $(@D)

@@ -1,0 +1,528 @@
+#!/usr/bin/env python3
+"""Stimulus and checks of the front-end unit tests.
+
+gen TEST DIR writes DIR/stim.txt for the testbench, check TEST DIR compares DIR/out.txt with the
+reference model and prints the measured figures. A missing or cut-off log fails.
+"""
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+import frontend_model as model
+import prefilter_design
+
+EVENT_KIND = {"adc": 0, "nco": 1, "reset": 2, "sample": 0, "rate": 1}
+
+# Limits, the unit specification's
+NCO_VALUE_TOLERANCE_LSB = 1.5
+NCO_PHASE_STEP_TOLERANCE_RAD = 2e-3
+NCO_FREQUENCY_TOLERANCE_HZ = 0.5
+DC_RESIDUAL_LIMIT_LSB = 1.0
+DC_MODEL_SNR_DB = 60.0
+IQ_IMAGE_REJECTION_DB = 40.0
+DROP_VALUE_TOLERANCE_LSB = 1.0
+RESET_VALUE_TOLERANCE_LSB = 1.5
+RSMP_SNR_DB = 60.0
+RSMP_MAX_ERROR_LSB = 3.0
+
+ADC_RATE_HZ = 16e6
+BANDWIDTH_RATE = {8: 7 << 28, 7: 2 << 30, 6: (7 << 30) // 3, 5: (14 << 30) // 5}
+
+
+class Failure(Exception):
+    pass
+
+
+def require(condition, message):
+    if not condition:
+        raise Failure(message)
+
+
+# Stimulus helpers
+
+
+def spacing_sequence(rng, count, choices, weights, start):
+    cycles = []
+    cycle = start
+    for _ in range(count):
+        cycles.append(cycle)
+        cycle += int(rng.choice(choices, p=weights))
+    return cycles
+
+
+def quantize(values, width):
+    full = (1 << (width - 1)) - 1
+    return np.clip(np.round(values), -full - 1, full).astype(int)
+
+
+def write_stimulus(path, header, events, extra_lines=()):
+    events = sorted(events, key=lambda event: (event[0], EVENT_KIND[event[1]]))
+    with open(path, "w") as handle:
+        handle.write(header + "\n")
+        for line in extra_lines:
+            handle.write(line + "\n")
+        for cycle, kind, a, b in events:
+            handle.write(f"{cycle} {EVENT_KIND[kind]} {a} {b}\n")
+
+
+def read_log(path):
+    require(os.path.exists(path), f"no simulation log {path}")
+    rows = []
+    ended = False
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "E":
+                ended = True
+                continue
+            require(fields[0] in ("O", "D", "G"), f"unparsed log line: {line.strip()}")
+            rows.append((fields[0], [int(value) for value in fields[1:]]))
+    require(ended, "simulation log is cut off (no end line)")
+    return rows
+
+
+def tone_sum(n, freqs, amps, phases):
+    signal = np.zeros(len(n), dtype=complex)
+    for freq, amp, phase in zip(freqs, amps, phases):
+        signal += amp * np.exp(2j * np.pi * freq * n + 1j * phase)
+    return signal
+
+
+# Input conditioning
+
+
+def cond_header(cfg, last_cycle):
+    return (f"cfg {cfg['dc_enable']} {cfg['iq_enable']} {cfg['nco_offset']} "
+            f"{cfg['manual_gain']} {last_cycle}")
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def gen_cond(test, directory, adc_w, seed):
+    rng = np.random.default_rng(seed)
+    full = 1 << (adc_w - 1)
+    cfg = {"dc_enable": 0, "iq_enable": 0, "nco_offset": 0, "manual_gain": 0x200}
+    events = []
+    reset_start = 6
+    for cycle in range(reset_start):
+        events.append((cycle, "reset", 0, 0))
+    start = reset_start + 3
+
+    if test == "nco":
+        cfg["nco_offset"] = to_signed(int(rng.integers(-(1 << 20), 1 << 20)), 24)
+        count = 12000
+        cycles = spacing_sequence(rng, count, [2, 3, 4, 5, 6], [0.1, 0.1, 0.6, 0.1, 0.1], start)
+        value_i = int(round(0.45 * full))
+        value_q = int(round(-0.2 * full))
+        for cycle in cycles:
+            events.append((cycle, "adc", value_i, value_q))
+        words = [int(rng.integers(-(1 << 21), 1 << 21)) for _ in range(5)] + [-(1 << 22) + 12345, 0]
+        load_cycles = sorted(int(value) for value in rng.choice(cycles[100:-100], size=len(words),
+                                                                replace=False))
+        # one load in the same clock as a sample and one in the clock after a sample
+        load_cycles[1] = cycles[3000]
+        load_cycles[2] = cycles[5000] + 1
+        for load_cycle, word in zip(sorted(set(load_cycles)), words):
+            events.append((load_cycle, "nco", word, 0))
+        last_cycle = cycles[-1] + 20
+    elif test == "dc":
+        cfg["dc_enable"] = 1
+        count = 100000
+        cycles = [start + 4 * index for index in range(count)]
+        n = np.arange(count)
+        signal = tone_sum(n, [608 / 16384, -1480 / 16384], [0.2 * full, 0.1 * full], [0.3, 1.9])
+        signal += 0.01 * full * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        signal += complex(0.12 * full, -0.08 * full)
+        for cycle, i_value, q_value in zip(cycles, quantize(signal.real, adc_w),
+                                           quantize(signal.imag, adc_w)):
+            events.append((cycle, "adc", int(i_value), int(q_value)))
+        last_cycle = cycles[-1] + 20
+    elif test == "iq":
+        cfg["dc_enable"] = 1
+        cfg["iq_enable"] = 1
+        count = 1 << 17
+        cycles = [start + 4 * index for index in range(count)]
+        n = np.arange(count)
+        freqs = [254 / 8192, 925 / 8192, 1679 / 8192, -573 / 8192]
+        signal = tone_sum(n, freqs, [0.12 * full, 0.1 * full, 0.08 * full, 0.09 * full],
+                          rng.uniform(0, 2 * np.pi, 4))
+        signal += 0.01 * full * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        gain = 10 ** (1.0 / 20.0)
+        phase = np.deg2rad(3.0)
+        received = signal.real + 1j * gain * (signal.imag * np.cos(phase) + signal.real * np.sin(phase))
+        for cycle, i_value, q_value in zip(cycles, quantize(received.real, adc_w),
+                                           quantize(received.imag, adc_w)):
+            events.append((cycle, "adc", int(i_value), int(q_value)))
+        last_cycle = cycles[-1] + 20
+    elif test == "drop":
+        count = 6000
+        cycles = spacing_sequence(rng, count, [1, 2, 3, 4, 5], [0.2, 0.2, 0.1, 0.4, 0.1], start)
+        for cycle in cycles:
+            events.append((cycle, "adc", int(rng.integers(-full, full)), int(rng.integers(-full, full))))
+        last_cycle = cycles[-1] + 20
+    elif test == "reset":
+        cfg["dc_enable"] = 1
+        cfg["nco_offset"] = 0x012345
+        count = 8000
+        cycles = spacing_sequence(rng, count, [1, 2, 4], [0.05, 0.15, 0.8], start)
+        n = np.arange(count)
+        signal = tone_sum(n, [0.0123], [0.4 * full], [0.0]) + complex(0.05 * full, 0.02 * full)
+        samples = list(zip(quantize(signal.real, adc_w), quantize(signal.imag, adc_w)))
+        resets = []
+        # resets of 1, 3 and 10 clocks, each released into a clock with a sample
+        for index, length in ((2000, 1), (4000, 3), (6000, 10)):
+            first_after = cycles[index]
+            resets.extend(range(first_after - length, first_after))
+        reset_set = set(resets)
+        sample_cycles = set(cycles)
+        for cycle, (i_value, q_value) in zip(cycles, samples):
+            events.append((cycle, "adc", int(i_value), int(q_value)))
+        # samples inside each reset are ignored
+        for cycle in resets:
+            events.append((cycle, "reset", 0, 0))
+            if cycle not in sample_cycles:
+                events.append((cycle, "adc", 100, -100))
+        for load_cycle, word in ((cycles[1500], 4321), (cycles[3990], -7777), (cycles[5000], 99)):
+            if load_cycle not in reset_set:
+                events.append((load_cycle, "nco", word, 0))
+        last_cycle = cycles[-1] + 20
+    else:
+        raise Failure(f"unknown input conditioning test {test}")
+
+    write_stimulus(os.path.join(directory, "stim.txt"), cond_header(cfg, last_cycle), events)
+    with open(os.path.join(directory, "meta.json"), "w") as handle:
+        json.dump({"unit": "cond", "test": test, "adc_w": adc_w, "cfg": cfg,
+                   "last_cycle": last_cycle}, handle)
+
+
+def read_stimulus_events(path, kinds):
+    names = {value: key for key, value in kinds.items()}
+    events = []
+    with open(path) as handle:
+        header = handle.readline().split()
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 4:
+                continue
+            cycle, kind, a, b = (int(value) for value in fields)
+            events.append((cycle, names[kind], a, b))
+    return header, events
+
+
+def image_rejection(values, freqs):
+    spectrum = np.fft.fft(values)
+    size = len(values)
+    worst = float("inf")
+    for freq in freqs:
+        tone_bin = int(round(freq * size)) % size
+        image_bin = (-tone_bin) % size
+        ratio = abs(spectrum[tone_bin]) ** 2 / max(abs(spectrum[image_bin]) ** 2, 1e-30)
+        worst = min(worst, 10 * math.log10(ratio))
+    return worst
+
+
+def check_cond(test, directory, meta):
+    _, events = read_stimulus_events(os.path.join(directory, "stim.txt"),
+                                     {"adc": 0, "nco": 1, "reset": 2})
+    rows = read_log(os.path.join(directory, "out.txt"))
+    cfg = meta["cfg"]
+    drops, expected = model.input_cond(events, cfg, meta["adc_w"], meta["last_cycle"])
+    got_outputs = [(values[0], complex(values[1], values[2])) for kind, values in rows if kind == "O"]
+    got_drops = [values[0] for kind, values in rows if kind == "D"]
+    gains = [values for kind, values in rows if kind == "G"]
+    figures = {}
+
+    require(got_drops == drops, f"drop pulses differ: {len(got_drops)} seen, {len(drops)} expected, "
+            f"first difference near {first_difference(got_drops, drops)}")
+    figures["drops"] = len(drops)
+    got_cycles = [cycle for cycle, _ in got_outputs]
+    want_cycles = [cycle for cycle, _, _ in expected]
+    require(got_cycles == want_cycles, f"output cycles differ: {len(got_cycles)} seen, "
+            f"{len(want_cycles)} expected, first difference near "
+            f"{first_difference(got_cycles, want_cycles)}")
+    figures["outputs"] = len(got_cycles)
+    require(len(gains) >= 1 and gains[-1][1] == cfg["manual_gain"], "tuner gain is not the manual gain")
+
+    got = np.array([value for _, value in got_outputs])
+    want = np.array([value for _, value, _ in expected])
+    error = np.abs(got - want)
+
+    if test == "nco":
+        figures["max_error_lsb"] = float(error.max())
+        require(error.max() <= NCO_VALUE_TOLERANCE_LSB,
+                f"NCO output error {error.max():.2f} LSB above {NCO_VALUE_TOLERANCE_LSB}")
+        # phase steps measured on the output against the words in force
+        phases = np.array([phase for _, _, phase in expected], dtype=float)
+        expected_step = np.diff(phases) / (1 << 24)
+        expected_step = (expected_step + 0.5) % 1.0 - 0.5
+        # derotation by e^{-j 2 pi phi}: the output turns backwards by each step
+        measured_step = -np.angle(got[1:] * np.conj(got[:-1])) / (2 * np.pi)
+        step_error = np.abs((measured_step - expected_step + 0.5) % 1.0 - 0.5) * 2 * np.pi
+        figures["max_phase_step_error_rad"] = float(step_error.max())
+        require(step_error.max() <= NCO_PHASE_STEP_TOLERANCE_RAD,
+                f"phase step error {step_error.max():.2e} rad, a jump")
+        # mean frequency over the whole run from the unwrapped output phase
+        measured_total = np.sum(measured_step)
+        expected_total = np.sum(expected_step)
+        frequency_error = abs(measured_total - expected_total) / len(expected_step) * ADC_RATE_HZ
+        figures["frequency_error_hz"] = float(frequency_error)
+        require(frequency_error <= NCO_FREQUENCY_TOLERANCE_HZ,
+                f"NCO frequency error {frequency_error:.3f} Hz")
+        loads = sum(1 for event in events if event[1] == "nco")
+        figures["loads"] = loads
+    elif test == "dc":
+        snr = snr_db(want, got)
+        figures["snr_vs_model_db"] = snr
+        require(snr >= DC_MODEL_SNR_DB, f"DC removal SNR against the model {snr:.1f} dB")
+        residual = abs(np.mean(got[-16384:]))
+        input_dc = abs(np.mean(want[:64]))
+        figures["residual_dc_lsb"] = float(residual)
+        figures["input_dc_lsb"] = float(input_dc)
+        require(residual < DC_RESIDUAL_LIMIT_LSB, f"residual DC {residual:.3f} LSB")
+    elif test == "iq":
+        freqs = [254 / 8192, 925 / 8192, 1679 / 8192, -573 / 8192]
+        window = 8192
+        rejections = [image_rejection(got[start:start + window], freqs)
+                      for start in range(0, len(got) - window + 1, window)]
+        model_rejections = [image_rejection(want[start:start + window], freqs)
+                            for start in range(0, len(want) - window + 1, window)]
+        figures["image_rejection_first_window_db"] = rejections[0]
+        figures["image_rejection_last_window_db"] = rejections[-1]
+        figures["model_image_rejection_last_window_db"] = model_rejections[-1]
+        settled = next((index for index, value in enumerate(rejections)
+                        if all(later >= IQ_IMAGE_REJECTION_DB for later in rejections[index:])), None)
+        figures["samples_to_target"] = None if settled is None else (settled + 1) * window
+        require(rejections[-1] >= IQ_IMAGE_REJECTION_DB,
+                f"image rejection {rejections[-1]:.1f} dB below {IQ_IMAGE_REJECTION_DB}")
+    elif test == "drop":
+        figures["max_error_lsb"] = float(error.max())
+        require(len(drops) > 100, "too few drops exercised")
+        require(error.max() <= DROP_VALUE_TOLERANCE_LSB, f"output error {error.max():.2f} LSB")
+    elif test == "reset":
+        figures["max_error_lsb"] = float(error.max())
+        require(error.max() <= RESET_VALUE_TOLERANCE_LSB, f"output error {error.max():.2f} LSB")
+        releases = [cycle + 1 for cycle, kind, _, _ in events
+                    if kind == "reset" and not any(e[0] == cycle + 1 and e[1] == "reset" for e in events)]
+        first_outputs = [cycle + model.COND_LATENCY for cycle in releases[1:]]
+        require(all(cycle in set(got_cycles) for cycle in first_outputs),
+                "a sample in the first clock after a reset was lost")
+        figures["resets"] = len(releases)
+    return figures
+
+
+# Resampler
+
+
+def rsmp_tones(rng, bandwidth, count):
+    elementary = prefilter_design.ELEMENTARY_MHZ[bandwidth] * 1e6
+    edge = prefilter_design.OCCUPIED_HALF * elementary / ADC_RATE_HZ
+    freqs = rng.uniform(-0.95 * edge, 0.95 * edge, 6)
+    freqs[0] = 0.95 * edge
+    freqs[1] = -0.93 * edge
+    amps = np.full(6, 0.07 * (1 << 13))
+    n = np.arange(count)
+    return tone_sum(n, freqs, amps, rng.uniform(0, 2 * np.pi, 6))
+
+
+def gen_rsmp(test, directory, seed):
+    rng = np.random.default_rng(seed)
+    events = []
+    reset_start = 6
+    for cycle in range(reset_start):
+        events.append((cycle, "reset", 0, 0))
+    start = reset_start + 5
+    bandwidth = 8
+    rate_corr = 0
+    loads = []
+    spacing = ([4], [1.0])
+    count = 16000
+    resets = []
+
+    if test.startswith("bw"):
+        bandwidth = int(test[2:])
+    elif test in ("ppm_up", "ppm_down"):
+        bandwidth = 7
+        sign = 1 if test == "ppm_up" else -1
+        rate_corr = sign * int(round(50e-6 * BANDWIDTH_RATE[bandwidth]))
+        count = 52000
+    elif test == "ppm8":
+        rate_corr = -int(round(50e-6 * BANDWIDTH_RATE[bandwidth]))
+        count = 30000
+    elif test == "load":
+        spacing = ([2, 3, 4, 5, 6], [0.3, 0.1, 0.4, 0.1, 0.1])
+        count = 20000
+    elif test == "reset":
+        bandwidth = 6
+        spacing = ([2, 4], [0.2, 0.8])
+        count = 12000
+    else:
+        raise Failure(f"unknown resampler test {test}")
+
+    rate_nominal = BANDWIDTH_RATE[bandwidth]
+    _, half = prefilter_design.design(bandwidth)
+    cycles = spacing_sequence(rng, count, spacing[0], spacing[1], start)
+    signal = rsmp_tones(rng, bandwidth, count)
+    samples = list(zip(quantize(signal.real, 14), quantize(signal.imag, 14)))
+    if rate_corr:
+        events.append((start - 3, "rate", rate_corr, 0))
+    if test == "load":
+        for index in sorted(rng.choice(np.arange(500, count - 500), size=12, replace=False)):
+            ppm = float(rng.uniform(-1000, 1000))
+            loads.append((cycles[index] + int(rng.integers(0, 3)), int(round(ppm * 1e-6 * rate_nominal))))
+        for cycle, value in loads:
+            events.append((cycle, "rate", value, 0))
+    if test == "reset":
+        for index, length in ((3000, 1), (6000, 4), (9000, 12)):
+            resets.extend(range(cycles[index] - length, cycles[index]))
+        for cycle in resets:
+            events.append((cycle, "reset", 0, 0))
+        events.append((cycles[2000], "rate", int(300e-6 * rate_nominal), 0))
+    reset_set = set(resets)
+    for cycle, (re, im) in zip(cycles, samples):
+        events.append((cycle, "sample", int(re), int(im)))
+    for cycle in resets:
+        if cycle not in set(cycles):
+            events.append((cycle, "sample", 1000, -1000))
+    last_cycle = cycles[-1] + 30
+    header = f"cfg {rate_nominal} {last_cycle}"
+    write_stimulus(os.path.join(directory, "stim.txt"), header, events,
+                   [" ".join(str(value) for value in half)])
+    with open(os.path.join(directory, "meta.json"), "w") as handle:
+        json.dump({"unit": "rsmp", "test": test, "bandwidth": bandwidth, "rate_nominal": rate_nominal,
+                   "half": half, "last_cycle": last_cycle, "rate_corr": rate_corr,
+                   "resets": sorted(reset_set)}, handle)
+
+
+def check_rsmp(test, directory, meta):
+    _, events = read_stimulus_events_rsmp(os.path.join(directory, "stim.txt"))
+    rows = read_log(os.path.join(directory, "out.txt"))
+    expected = model.resampler(events, meta["rate_nominal"], meta["half"], meta["last_cycle"])
+    got_rows = [values for kind, values in rows if kind == "O"]
+    figures = {}
+
+    got_cycles = [row[0] for row in got_rows]
+    want_cycles = [row[0] for row in expected]
+    require(got_cycles == want_cycles, f"output cycles differ: {len(got_cycles)} seen, "
+            f"{len(want_cycles)} expected, first difference near "
+            f"{first_difference(got_cycles, want_cycles)}")
+    got_counts = [row[1] for row in got_rows]
+    want_counts = [row[1] for row in expected]
+    require(got_counts == want_counts, "output counts differ")
+    figures["outputs"] = len(got_rows)
+
+    got = np.array([complex(row[2], row[3]) for row in got_rows])
+    want = np.array([row[2] for row in expected])
+    # settle past the prefilter's start-up from zeros
+    snr = snr_db(want, got)
+    error = np.abs(got - want)
+    figures["snr_vs_model_db"] = snr
+    figures["max_error_lsb"] = float(error.max())
+    require(snr >= RSMP_SNR_DB, f"SNR against the model {snr:.1f} dB below {RSMP_SNR_DB}")
+    require(error.max() <= RSMP_MAX_ERROR_LSB, f"largest error {error.max():.2f} LSB")
+
+    spacing = np.diff(got_cycles)
+    figures["mean_clocks_per_output"] = float(np.mean(spacing)) if len(spacing) else None
+
+    if not meta["resets"] and not any(kind == "rate" and cycle > 20 for cycle, kind, _, _ in events):
+        # the closed form k*step must give the same outputs as the recursion
+        samples = [complex(a, b) for _, kind, a, b in events if kind == "sample"]
+        closed = model.resampler_constant_rate(samples, meta["rate_nominal"] + meta["rate_corr"],
+                                               meta["half"])
+        shared = min(len(closed), len(want))
+        require(shared >= len(want) - 2 and np.allclose(closed[:shared], want[:shared]),
+                "the model's closed form and recursion disagree")
+
+    if test.startswith("ppm"):
+        step = meta["rate_nominal"] + meta["rate_corr"]
+        whole = [(k * step) >> model.RATE_FRAC_W for k in range(len(got))]
+        advances = np.diff(whole)
+        typical = int(np.median(advances))
+        wraps = [index + 1 for index, advance in enumerate(advances)
+                 if meta["bandwidth"] == 7 and advance != typical]
+        figures["whole_sample_crossings"] = len(wraps)
+        if meta["bandwidth"] == 7:
+            require(len(wraps) >= 2, "the run did not cross a whole sample twice")
+            near = [error[max(0, index - 20):index + 20].max() for index in wraps]
+            figures["max_error_near_crossings_lsb"] = float(max(near))
+    if test == "load":
+        figures["loads"] = sum(1 for event in events if event[1] == "rate")
+    if test == "reset":
+        figures["resets"] = 3
+    return figures
+
+
+def read_stimulus_events_rsmp(path):
+    names = {0: "sample", 1: "rate", 2: "reset"}
+    events = []
+    with open(path) as handle:
+        header = handle.readline().split()
+        handle.readline()
+        for line in handle:
+            fields = line.split()
+            require(len(fields) == 4, f"bad stimulus line {line.strip()}")
+            cycle, kind, a, b = (int(value) for value in fields)
+            events.append((cycle, names[kind], a, b))
+    return header, events
+
+
+def snr_db(reference, measured):
+    noise = np.sum(np.abs(measured - reference) ** 2)
+    power = np.sum(np.abs(reference) ** 2)
+    return float("inf") if noise == 0 else 10 * math.log10(power / noise)
+
+
+def first_difference(got, want):
+    for index, (a, b) in enumerate(zip(got, want)):
+        if a != b:
+            return f"index {index}: {a} against {b}"
+    return f"index {min(len(got), len(want))}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("action", choices=["gen", "check"])
+    parser.add_argument("test", help="cond_TEST or rsmp_TEST")
+    parser.add_argument("directory")
+    parser.add_argument("--adc-w", type=int, default=12)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    unit, _, test = args.test.partition("_")
+    os.makedirs(args.directory, exist_ok=True)
+    try:
+        if args.action == "gen":
+            if unit == "cond":
+                gen_cond(test, args.directory, args.adc_w, args.seed)
+            elif unit == "rsmp":
+                gen_rsmp(test, args.directory, args.seed)
+            else:
+                raise Failure(f"unknown unit {unit}")
+            return 0
+        meta_path = os.path.join(args.directory, "meta.json")
+        require(os.path.exists(meta_path), "no meta.json, run gen first")
+        with open(meta_path) as handle:
+            meta = json.load(handle)
+        figures = check_cond(test, args.directory, meta) if unit == "cond" else check_rsmp(
+            test, args.directory, meta)
+    except Failure as failure:
+        print(f"FAIL {args.test} ({args.directory}): {failure}")
+        return 1
+    text = ", ".join(f"{key} {value:.3g}" if isinstance(value, float) else f"{key} {value}"
+                     for key, value in figures.items())
+    print(f"PASS {args.test} ({args.directory}): {text}")
+    with open(os.path.join(args.directory, "result.txt"), "w") as handle:
+        handle.write(f"PASS {args.test}: {text}\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Lowpass prefilter coefficients of the resampler, one set per channel bandwidth."""
+
+import argparse
+
+import numpy as np
+from scipy import signal
+
+ADC_RATE_MHZ = 16.0
+TAPS = 31
+HALF = (TAPS + 1) // 2
+COEF_FRAC = 15
+
+# Elementary rate of each channel (64/7 MHz for 8 MHz, scaled with the bandwidth)
+ELEMENTARY_MHZ = {8: 64.0 / 7.0, 7: 8.0, 6: 48.0 / 7.0, 5: 40.0 / 7.0}
+
+# Occupied half-band as a fraction of the elementary rate (6,817 of 8,192 bins over two)
+OCCUPIED_HALF = 6817.0 / 8192.0 / 2.0
+
+
+
+def design(bandwidth_mhz):
+    """Return the float taps and the quantized half (tap 0 is the centre)."""
+    elementary = ELEMENTARY_MHZ[bandwidth_mhz]
+    cutoff = (elementary / 2.0) / (ADC_RATE_MHZ / 2.0)
+    # Kaiser window for the attenuation the transition band allows at this length
+    transition = (1.0 - 2.0 * OCCUPIED_HALF) * elementary / ADC_RATE_MHZ
+    attenuation = 7.95 + 14.36 * (TAPS - 1) * transition
+    beta = signal.kaiser_beta(attenuation)
+    taps = signal.firwin(TAPS, cutoff, window=("kaiser", beta))
+    quantized = np.round(taps * (1 << COEF_FRAC)).astype(int)
+    half = [int(quantized[HALF - 1 + k]) for k in range(HALF)]
+    return taps, half
+
+
+def full_taps(half):
+    """Symmetric float taps from a quantized half."""
+    centre = HALF - 1
+    taps = np.zeros(TAPS)
+    for k, value in enumerate(half):
+        taps[centre + k] = value / float(1 << COEF_FRAC)
+        taps[centre - k] = value / float(1 << COEF_FRAC)
+    return taps
+
+
+def figures(bandwidth_mhz, half):
+    """Passband ripple and stopband attenuation of the quantized taps, in dB."""
+    elementary = ELEMENTARY_MHZ[bandwidth_mhz]
+    passband = OCCUPIED_HALF * elementary
+    stopband = elementary - passband
+    freqs = np.linspace(0.0, ADC_RATE_MHZ / 2.0, 4097)
+    _, response = signal.freqz(full_taps(half), worN=freqs, fs=ADC_RATE_MHZ)
+    magnitude = 20.0 * np.log10(np.maximum(np.abs(response), 1e-12))
+    in_band = magnitude[freqs <= passband]
+    out_band = magnitude[freqs >= stopband]
+    return passband, stopband, in_band.max() - in_band.min(), -out_band.max()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", action="store_true", help="print an RST table of the design")
+    parser.add_argument("--bandwidth", type=int, choices=sorted(ELEMENTARY_MHZ))
+    args = parser.parse_args()
+    if args.bandwidth:
+        print(" ".join(str(value) for value in design(args.bandwidth)[1]))
+        return
+    rows = []
+    for bandwidth in (8, 7, 6, 5):
+        _, half = design(bandwidth)
+        passband, stopband, ripple, attenuation = figures(bandwidth, half)
+        rows.append((bandwidth, passband, stopband, ripple, attenuation, half))
+    if args.table:
+        print("bandwidth  pass edge  stop edge  ripple  rejection  coefficients 0 to 15")
+    for bandwidth, passband, stopband, ripple, attenuation, half in rows:
+        print(f"{bandwidth} MHz  {passband:.2f} MHz  {stopband:.2f} MHz  {ripple:.2f} dB  "
+              f"{attenuation:.1f} dB  {' '.join(str(value) for value in half)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+rtl/input_cond/chk/msh_input_cond_chk.sv

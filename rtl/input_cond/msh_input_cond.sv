@@ -1,0 +1,155 @@
+// Input conditioning at the ADC rate.
+// We accept an ADC sample only if the previous one was accepted at least two clocks earlier,
+// subtract a slow per-rail DC estimate, correct the I/Q gain and phase imbalance with a blind
+// adaptive 2x2 and derotate by the NCO phase to 14-bit samples. Every stage register loads only
+// when a sample passes, and the result leaves nine clocks after its adc_valid.
+
+module msh_input_cond
+  import msh_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic signed [     ADC_W-1:0] adc_i,
+    input  logic signed [     ADC_W-1:0] adc_q,
+    input  logic                         adc_valid,
+    // only the conditioning fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_cfg_t                     cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq,
+    input  logic                         track_cond_nco_load,
+    output msh_sample_t                  cond_rsmp_sample,
+    output logic                         cond_rsmp_valid,
+    output logic        [    GAIN_W-1:0] cond_tuner_gain,
+    output logic                         cond_reg_adc_drop
+);
+
+  localparam int DATA_W = 16;
+  // clocks from acceptance to the balanced sample
+  localparam int BALANCE_DELAY = 6;
+  localparam int DIFF_W = DATA_W + 2;
+  localparam int DC_SHIFT = 13;
+  localparam int DC_ACC_W = DATA_W + DC_SHIFT + 2;
+  localparam logic signed [DC_ACC_W-1:0] DC_ROUND = DC_ACC_W'(1) <<< (DC_SHIFT - 1);
+  localparam logic signed [DIFF_W-1:0] DATA_MAX = DIFF_W'((1 <<< (DATA_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] DATA_MIN = -DIFF_W'(1 <<< (DATA_W - 1));
+
+  logic                       accept;
+  logic                       accepted_last_q;
+  logic                       valid_s0_q;
+  logic                       valid_s1_q;
+  logic signed [  DATA_W-1:0] x_i_s0_q;
+  logic signed [  DATA_W-1:0] x_q_s0_q;
+  logic signed [DC_ACC_W-1:0] dc_i_acc_q;
+  logic signed [DC_ACC_W-1:0] dc_q_acc_q;
+  logic signed [  DIFF_W-1:0] dc_i_s0;
+  logic signed [  DIFF_W-1:0] dc_q_s0;
+  logic signed [  DIFF_W-1:0] diff_i_s0;
+  logic signed [  DIFF_W-1:0] diff_q_s0;
+  logic signed [  DATA_W-1:0] y_i_s1_q;
+  logic signed [  DATA_W-1:0] y_q_s1_q;
+  logic                       balanced_valid_s5;
+  logic signed [  DATA_W-1:0] balanced_i_s5;
+  logic signed [  DATA_W-1:0] balanced_q_s5;
+
+  // Drop rule
+  assign accept = adc_valid && !accepted_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_last_q   <= 1'b0;
+      cond_reg_adc_drop <= 1'b0;
+      valid_s0_q        <= 1'b0;
+      valid_s1_q        <= 1'b0;
+    end else begin
+      accepted_last_q   <= accept;
+      cond_reg_adc_drop <= adc_valid && accepted_last_q;
+      valid_s0_q        <= accept;
+      valid_s1_q        <= valid_s0_q;
+    end
+  end
+
+  // ADC samples as Q1.15
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      x_i_s0_q <= {adc_i, (DATA_W - ADC_W)'(0)};
+      x_q_s0_q <= {adc_q, (DATA_W - ADC_W)'(0)};
+    end
+  end
+
+  // DC removal, time constant 2^DC_SHIFT samples; disabled, the estimate is cleared by samples
+  assign dc_i_s0   = cfg.dc_enable ? DIFF_W'((dc_i_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
+  assign dc_q_s0   = cfg.dc_enable ? DIFF_W'((dc_q_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
+  assign diff_i_s0 = DIFF_W'(x_i_s0_q) - dc_i_s0;
+  assign diff_q_s0 = DIFF_W'(x_q_s0_q) - dc_q_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_i_acc_q <= '0;
+      dc_q_acc_q <= '0;
+    end else if (valid_s0_q) begin
+      if (cfg.dc_enable) begin
+        dc_i_acc_q <= dc_i_acc_q + DC_ACC_W'(diff_i_s0);
+        dc_q_acc_q <= dc_q_acc_q + DC_ACC_W'(diff_q_s0);
+      end else begin
+        dc_i_acc_q <= '0;
+        dc_q_acc_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0_q) begin
+      if (diff_i_s0 > DATA_MAX) y_i_s1_q <= DATA_MAX[DATA_W-1:0];
+      else if (diff_i_s0 < DATA_MIN) y_i_s1_q <= DATA_MIN[DATA_W-1:0];
+      else y_i_s1_q <= diff_i_s0[DATA_W-1:0];
+
+      if (diff_q_s0 > DATA_MAX) y_q_s1_q <= DATA_MAX[DATA_W-1:0];
+      else if (diff_q_s0 < DATA_MIN) y_q_s1_q <= DATA_MIN[DATA_W-1:0];
+      else y_q_s1_q <= diff_q_s0[DATA_W-1:0];
+    end
+  end
+
+  // Gain and phase imbalance
+  msh_iq_balance #(
+      .DATA_W(DATA_W)
+  ) u_iq_balance (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (cfg.iq_enable),
+      .in_valid (valid_s1_q),
+      .in_i     (y_i_s1_q),
+      .in_q     (y_q_s1_q),
+      .out_valid(balanced_valid_s5),
+      .out_i    (balanced_i_s5),
+      .out_q    (balanced_q_s5)
+  );
+
+  // NCO derotation; the phase of a sample is taken in s0
+  msh_nco_derotator #(
+      .DATA_W    (DATA_W),
+      .DATA_DELAY(BALANCE_DELAY)
+  ) u_nco_derotator (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase_advance(accept),
+      .offset       (cfg.nco_offset),
+      .track_freq   (track_cond_nco_freq),
+      .track_load   (track_cond_nco_load),
+      .in_valid     (balanced_valid_s5),
+      .in_i         (balanced_i_s5),
+      .in_q         (balanced_q_s5),
+      .out_valid    (cond_rsmp_valid),
+      .out_sample   (cond_rsmp_sample)
+  );
+
+  // Tuner gain, manual until the AGC loop is built
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_tuner_gain <= '0;
+    end else if (cond_tuner_gain != cfg.agc_manual_gain) begin
+      cond_tuner_gain <= cfg.agc_manual_gain;
+    end
+  end
+
+endmodule

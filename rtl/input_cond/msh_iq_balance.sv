@@ -1,0 +1,151 @@
+// Blind I/Q gain and phase imbalance correction.
+// We take I as the reference and correct Q in two steps, Q1 = Q - eps*I and Qout = g*Q1. Two loop
+// integrators drive E[I*Qout] and E[I^2 - Qout^2] to zero (a sign-free LMS step of 2^-STEP_SHIFT),
+// so eps and g converge to the tuner's phase and gain error. With enable low the multipliers take
+// eps = 0 and g = 1, so the path is transparent, and the integrators are cleared by the samples.
+
+module msh_iq_balance #(
+    parameter int DATA_W = 16
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     enable,
+    input  logic                     in_valid,
+    input  logic signed [DATA_W-1:0] in_i,
+    input  logic signed [DATA_W-1:0] in_q,
+    output logic                     out_valid,
+    output logic signed [DATA_W-1:0] out_i,
+    output logic signed [DATA_W-1:0] out_q
+);
+
+  // Loop integrators in Q.30, multiplier operands in Q.16
+  localparam int ACC_FRAC = 2 * (DATA_W - 1);
+  localparam int ACC_W = ACC_FRAC + 3;
+  localparam int COEF_FRAC = 16;
+  localparam int COEF_W = COEF_FRAC + 3;
+  localparam int STEP_SHIFT = 8;
+  localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(1) <<< ACC_FRAC;
+  localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(1) <<< COEF_FRAC;
+  localparam logic signed [ACC_W-1:0] EPS_MAX = ACC_ONE >>> 1;
+  localparam logic signed [ACC_W-1:0] EPS_MIN = -(ACC_ONE >>> 1);
+  localparam logic signed [ACC_W-1:0] GAIN_MAX = (ACC_ONE <<< 1) - ACC_W'(1);
+  localparam logic signed [ACC_W-1:0] GAIN_MIN = ACC_ONE >>> 1;
+
+  localparam int EPS_PRODUCT_W = COEF_W + DATA_W;
+  localparam int Q1_W = DATA_W + 2;
+  localparam int GAIN_PRODUCT_W = COEF_W + Q1_W;
+  localparam int Q2_W = GAIN_PRODUCT_W - COEF_FRAC;
+  localparam int ERROR_W = 2 * (DATA_W + 1);
+  localparam logic signed [EPS_PRODUCT_W-1:0] EPS_ROUND = EPS_PRODUCT_W'(1) <<< (COEF_FRAC - 1);
+  localparam logic signed [GAIN_PRODUCT_W-1:0] GAIN_ROUND = GAIN_PRODUCT_W'(1) <<< (COEF_FRAC - 1);
+  localparam logic signed [Q2_W-1:0] DATA_MAX = Q2_W'((1 <<< (DATA_W - 1)) - 1);
+  localparam logic signed [Q2_W-1:0] DATA_MIN = -Q2_W'(1 <<< (DATA_W - 1));
+
+  logic                             valid_a_q;
+  logic                             valid_b_q;
+  logic                             valid_c_q;
+  logic                             valid_e_q;
+  logic signed [         ACC_W-1:0] eps_acc_q;
+  logic signed [         ACC_W-1:0] gain_acc_q;
+  logic signed [        COEF_W-1:0] eps;
+  logic signed [        COEF_W-1:0] gain;
+  logic signed [ EPS_PRODUCT_W-1:0] eps_product_a_q;
+  logic signed [        DATA_W-1:0] i_a_q;
+  logic signed [        DATA_W-1:0] q_a_q;
+  logic signed [          Q1_W-1:0] q1_b_q;
+  logic signed [        DATA_W-1:0] i_b_q;
+  logic signed [GAIN_PRODUCT_W-1:0] gain_product_c_q;
+  logic signed [        DATA_W-1:0] i_c_q;
+  logic signed [          Q2_W-1:0] q2_c;
+  logic signed [       ERROR_W-1:0] phase_error_e_q;
+  logic signed [       ERROR_W-1:0] gain_error_e_q;
+  logic signed [         ACC_W-1:0] eps_next;
+  logic signed [         ACC_W-1:0] gain_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_a_q <= 1'b0;
+      valid_b_q <= 1'b0;
+      valid_c_q <= 1'b0;
+      out_valid <= 1'b0;
+      valid_e_q <= 1'b0;
+    end else begin
+      valid_a_q <= in_valid;
+      valid_b_q <= valid_a_q;
+      valid_c_q <= valid_b_q;
+      out_valid <= valid_c_q;
+      valid_e_q <= out_valid;
+    end
+  end
+
+  assign eps  = enable ? COEF_W'(eps_acc_q >>> (ACC_FRAC - COEF_FRAC)) : '0;
+  assign gain = enable ? COEF_W'(gain_acc_q >>> (ACC_FRAC - COEF_FRAC)) : COEF_ONE;
+
+  // Phase term
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      eps_product_a_q <= eps * in_i;
+      i_a_q           <= in_i;
+      q_a_q           <= in_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_a_q) begin
+      q1_b_q <= Q1_W'(q_a_q) - Q1_W'((eps_product_a_q + EPS_ROUND) >>> COEF_FRAC);
+      i_b_q  <= i_a_q;
+    end
+  end
+
+  // Gain on Q
+  always_ff @(posedge clk) begin
+    if (valid_b_q) begin
+      gain_product_c_q <= gain * q1_b_q;
+      i_c_q            <= i_b_q;
+    end
+  end
+
+  assign q2_c = Q2_W'((gain_product_c_q + GAIN_ROUND) >>> COEF_FRAC);
+
+  always_ff @(posedge clk) begin
+    if (valid_c_q) begin
+      out_i <= i_c_q;
+      if (q2_c > DATA_MAX) out_q <= DATA_MAX[DATA_W-1:0];
+      else if (q2_c < DATA_MIN) out_q <= DATA_MIN[DATA_W-1:0];
+      else out_q <= q2_c[DATA_W-1:0];
+    end
+  end
+
+  // Error terms, I^2 - Q^2 as (I + Q)(I - Q)
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      phase_error_e_q <= ERROR_W'(out_i) * ERROR_W'(out_q);
+      gain_error_e_q  <= (ERROR_W'(out_i) + ERROR_W'(out_q)) * (ERROR_W'(out_i) - ERROR_W'(out_q));
+    end
+  end
+
+  // Loop integrators, clamped to |eps| <= 1/2 and 1/2 <= g < 2
+  assign eps_next  = eps_acc_q + ACC_W'(phase_error_e_q >>> STEP_SHIFT);
+  assign gain_next = gain_acc_q + ACC_W'(gain_error_e_q >>> STEP_SHIFT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eps_acc_q  <= '0;
+      gain_acc_q <= ACC_ONE;
+    end else if (valid_e_q) begin
+      if (!enable) begin
+        eps_acc_q  <= '0;
+        gain_acc_q <= ACC_ONE;
+      end else begin
+        if (eps_next > EPS_MAX) eps_acc_q <= EPS_MAX;
+        else if (eps_next < EPS_MIN) eps_acc_q <= EPS_MIN;
+        else eps_acc_q <= eps_next;
+
+        if (gain_next > GAIN_MAX) gain_acc_q <= GAIN_MAX;
+        else if (gain_next < GAIN_MIN) gain_acc_q <= GAIN_MIN;
+        else gain_acc_q <= gain_next;
+      end
+    end
+  end
+
+endmodule

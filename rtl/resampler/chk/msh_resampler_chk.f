@@ -1,0 +1,1 @@
+rtl/resampler/chk/msh_resampler_chk.sv

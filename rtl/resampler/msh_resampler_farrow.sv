@@ -1,0 +1,241 @@
+// Cubic Lagrange interpolator in Farrow form with its rate accumulator.
+// The accumulator holds the distance from the centre sample x0 of the current four-sample window to
+// the next output time, in input samples. Each new window moves x0 on by one; when the distance is
+// below one we emit an output at mu = distance and add the step, so at most one output leaves per
+// input because the step is above one. The polynomial is evaluated by Horner's rule on the rail
+// stream, so three multipliers serve both rails.
+
+module msh_resampler_farrow
+  import msh_pkg::*;
+#(
+    parameter int IN_W = SAMPLE_W + 2
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_valid,
+    input  logic                           in_rail,
+    input  logic signed [        IN_W-1:0] in_value,
+    input  logic        [      RATE_W-1:0] step,
+    output logic                           out_valid,
+    output msh_sample_t                    out_sample,
+    output logic        [SAMPLE_CNT_W-1:0] out_count
+);
+
+  localparam int IN_FRAC = IN_W - SAMPLE_W;
+  localparam int GUARD = 3;
+  localparam int DIFF_W = IN_W + 5;
+  localparam int COEF_FULL_W = IN_W + GUARD + 6;
+  localparam int MU_W = 16;
+  localparam int SIXTH_FRAC = 17;
+  localparam int SIXTH_PRODUCT_W = DIFF_W + SIXTH_FRAC + 1;
+  localparam int HORNER_PRODUCT_W = COEF_FULL_W + MU_W + 1;
+  localparam int OUT_SHIFT = MU_W + IN_FRAC + GUARD;
+  localparam int OUT_FULL_W = HORNER_PRODUCT_W + 1;
+
+  // 1/6 rounded to Q.17
+  localparam logic signed [SIXTH_PRODUCT_W-1:0] SIXTH = SIXTH_PRODUCT_W'(21845);
+  localparam logic signed [SIXTH_PRODUCT_W-1:0] SIXTH_ROUND = SIXTH_PRODUCT_W'(1) <<<
+      (SIXTH_FRAC - GUARD - 1);
+  localparam logic signed [HORNER_PRODUCT_W-1:0] MU_ROUND = HORNER_PRODUCT_W'(1) <<< (MU_W - 1);
+  localparam logic signed [OUT_FULL_W-1:0] OUT_ROUND = OUT_FULL_W'(1) <<< (OUT_SHIFT - 1);
+  localparam logic signed [OUT_FULL_W-OUT_SHIFT-1:0] OUT_MAX = (OUT_FULL_W - OUT_SHIFT)'(
+      (1 <<< (SAMPLE_W - 1)) - 1);
+  localparam logic signed [OUT_FULL_W-OUT_SHIFT-1:0] OUT_MIN = -(OUT_FULL_W - OUT_SHIFT)'(
+      1 <<< (SAMPLE_W - 1));
+  localparam logic [RATE_W-1:0] ONE = RATE_W'(1) << RATE_FRAC_W;
+
+  typedef logic signed [COEF_FULL_W-1:0] coef_t;
+  typedef logic signed [HORNER_PRODUCT_W-1:0] product_t;
+
+  // Rate accumulator
+  logic        [              RATE_W-1:0] remain_q;
+  logic        [              RATE_W-1:0] remain_next;
+  logic                                   decide;
+  logic                                   emit_now;
+  logic                                   emit_q;
+  logic        [                MU_W-1:0] mu_now;
+  logic        [                MU_W-1:0] mu_hold_q;
+  logic                                   emit_rail;
+  logic        [                MU_W-1:0] mu_rail;
+
+  // Window history per rail, oldest first
+  logic signed [                IN_W-1:0] history_q       [  2] [3];
+  logic signed [                IN_W-1:0] x_m1;
+  logic signed [                IN_W-1:0] x_0;
+  logic signed [                IN_W-1:0] x_1;
+  logic signed [                IN_W-1:0] x_2;
+
+  // Pipeline
+  logic        [                     7:0] valid_q;
+  logic        [                     7:0] rail_q;
+  logic signed [              DIFF_W-1:0] c3_diff_f0_q;
+  logic signed [              DIFF_W-1:0] c1_diff_f0_q;
+  logic signed [              DIFF_W-1:0] c2_diff_f0_q;
+  logic signed [                IN_W-1:0] c0_f0_q;
+  logic        [                MU_W-1:0] mu_q            [  7];
+  logic signed [     SIXTH_PRODUCT_W-1:0] c3_product_f1_q;
+  logic signed [     SIXTH_PRODUCT_W-1:0] c1_product_f1_q;
+  logic signed [              DIFF_W-1:0] c2_diff_f1_q;
+  logic signed [                IN_W-1:0] c0_f1_q;
+  coef_t                                  c3_f2_q;
+  coef_t                                  c2_q            [2:3];
+  coef_t                                  c1_q            [2:5];
+  coef_t                                  c0_q            [2:7];
+  product_t                               m3_product_f3_q;
+  coef_t                                  a2_f4_q;
+  product_t                               m2_product_f5_q;
+  coef_t                                  a1_f6_q;
+  product_t                               m1_product_f7_q;
+  logic signed [          OUT_FULL_W-1:0] y_full_f8;
+  logic signed [OUT_FULL_W-OUT_SHIFT-1:0] y_f8;
+  logic signed [            SAMPLE_W-1:0] y_saturated_f8;
+  logic signed [            SAMPLE_W-1:0] re_hold_q;
+  logic        [        SAMPLE_CNT_W-1:0] count_q;
+
+  // Decision on the real rail of each window
+  assign decide = in_valid && !in_rail;
+  assign emit_now = remain_q[RATE_W-1:RATE_FRAC_W] == '0;
+  assign mu_now = remain_q[RATE_FRAC_W-1-:MU_W];
+  assign remain_next = emit_now ? remain_q + step - ONE : remain_q - ONE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remain_q <= '0;
+      emit_q   <= 1'b0;
+    end else if (decide) begin
+      remain_q <= remain_next;
+      emit_q   <= emit_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      mu_hold_q <= mu_now;
+    end
+  end
+
+  assign emit_rail = in_rail ? emit_q : emit_now;
+  assign mu_rail   = in_rail ? mu_hold_q : mu_now;
+
+  // Window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int rail = 0; rail < 2; rail++) begin
+        for (int age = 0; age < 3; age++) history_q[rail][age] <= '0;
+      end
+    end else if (in_valid) begin
+      history_q[in_rail][0] <= history_q[in_rail][1];
+      history_q[in_rail][1] <= history_q[in_rail][2];
+      history_q[in_rail][2] <= in_value;
+    end
+  end
+
+  assign x_m1 = history_q[in_rail][0];
+  assign x_0  = history_q[in_rail][1];
+  assign x_1  = history_q[in_rail][2];
+  assign x_2  = in_value;
+
+  // Valid and rail pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[6:0], in_valid && emit_rail};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && emit_rail) begin
+      rail_q[0] <= in_rail;
+      mu_q[0]   <= mu_rail;
+    end
+    for (int stage = 1; stage < 8; stage++) begin
+      if (valid_q[stage-1]) rail_q[stage] <= rail_q[stage-1];
+    end
+    for (int stage = 1; stage < 7; stage++) begin
+      if (valid_q[stage-1]) mu_q[stage] <= mu_q[stage-1];
+    end
+  end
+
+  // f0: differences scaled by 6 for c3 and c1, by 2 for c2
+  always_ff @(posedge clk) begin
+    if (in_valid && emit_rail) begin
+      c3_diff_f0_q <= -DIFF_W'(x_m1) + 3 * DIFF_W'(x_0) - 3 * DIFF_W'(x_1) + DIFF_W'(x_2);
+      c1_diff_f0_q <= -2 * DIFF_W'(x_m1) - 3 * DIFF_W'(x_0) + 6 * DIFF_W'(x_1) - DIFF_W'(x_2);
+      c2_diff_f0_q <= DIFF_W'(x_m1) - 2 * DIFF_W'(x_0) + DIFF_W'(x_1);
+      c0_f0_q      <= x_0;
+    end
+  end
+
+  // f1: divide by 6
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      c3_product_f1_q <= SIXTH_PRODUCT_W'(c3_diff_f0_q) * SIXTH;
+      c1_product_f1_q <= SIXTH_PRODUCT_W'(c1_diff_f0_q) * SIXTH;
+      c2_diff_f1_q    <= c2_diff_f0_q;
+      c0_f1_q         <= c0_f0_q;
+    end
+  end
+
+  // f2: coefficients with GUARD extra fraction bits, then delayed to their Horner step
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      c3_f2_q <= coef_t'((c3_product_f1_q + SIXTH_ROUND) >>> (SIXTH_FRAC - GUARD));
+      c1_q[2] <= coef_t'((c1_product_f1_q + SIXTH_ROUND) >>> (SIXTH_FRAC - GUARD));
+      c2_q[2] <= coef_t'(c2_diff_f1_q) <<< (GUARD - 1);
+      c0_q[2] <= coef_t'(c0_f1_q) <<< GUARD;
+    end
+    if (valid_q[2]) c2_q[3] <= c2_q[2];
+    for (int stage = 3; stage < 6; stage++) begin
+      if (valid_q[stage-1]) c1_q[stage] <= c1_q[stage-1];
+    end
+    for (int stage = 3; stage < 8; stage++) begin
+      if (valid_q[stage-1]) c0_q[stage] <= c0_q[stage-1];
+    end
+  end
+
+  // Horner steps, each a multiply stage and an add stage
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) m3_product_f3_q <= product_t'(c3_f2_q) * product_t'({1'b0, mu_q[2]});
+    if (valid_q[3]) a2_f4_q <= c2_q[3] + coef_t'((m3_product_f3_q + MU_ROUND) >>> MU_W);
+    if (valid_q[4]) m2_product_f5_q <= product_t'(a2_f4_q) * product_t'({1'b0, mu_q[4]});
+    if (valid_q[5]) a1_f6_q <= c1_q[5] + coef_t'((m2_product_f5_q + MU_ROUND) >>> MU_W);
+    if (valid_q[6]) m1_product_f7_q <= product_t'(a1_f6_q) * product_t'({1'b0, mu_q[6]});
+  end
+
+  // Last add, round to SAMPLE_W and saturate
+  assign y_full_f8 = (OUT_FULL_W'(c0_q[7]) <<< MU_W) + OUT_FULL_W'(m1_product_f7_q) + OUT_ROUND;
+  assign y_f8 = (OUT_FULL_W - OUT_SHIFT)'(y_full_f8 >>> OUT_SHIFT);
+
+  always_comb begin
+    if (y_f8 > OUT_MAX) y_saturated_f8 = OUT_MAX[SAMPLE_W-1:0];
+    else if (y_f8 < OUT_MIN) y_saturated_f8 = OUT_MIN[SAMPLE_W-1:0];
+    else y_saturated_f8 = y_f8[SAMPLE_W-1:0];
+  end
+
+  // Pair the rails into one sample
+  always_ff @(posedge clk) begin
+    if (valid_q[7] && !rail_q[7]) begin
+      re_hold_q <= y_saturated_f8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7] && rail_q[7]) begin
+      out_sample.re <= re_hold_q;
+      out_sample.im <= y_saturated_f8;
+      out_count     <= count_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      count_q   <= '0;
+    end else begin
+      out_valid <= valid_q[7] && rail_q[7];
+      if (valid_q[7] && rail_q[7]) count_q <= count_q + 1'b1;
+    end
+  end
+
+endmodule
