@@ -1,0 +1,553 @@
+Registers
+=========
+
+Software controls the receiver through an APB4 slave on the core clock. The slave holds every
+setting of the receiver, the map memories that firmware loads (continual-pilot list, TPS carrier
+list, prefilter coefficients and Wiener coefficients), a window on the receiver's status, one event
+counter per event and the interrupt status. The module is ``msh_regfile`` and the C view of this
+chapter is ``include/msh_regs.h``, whose names are the ones used below with an ``MSH_`` prefix.
+
+Every address is a byte address of a 32-bit word. The figures below are for the default build
+(maximum FFT size 8K, ADC width 12, channel-estimate width 12). Where a figure depends on the build
+it is given as a formula of the build parameters.
+
+APB transfers
+-------------
+
+A register access completes in its first access cycle, without wait states. A map-memory access
+has two wait states when the memory is free (``pready`` is high in the third access cycle). A
+transfer that is refused completes in its first access cycle with ``pslverr`` high, whatever its
+address. ``paddr[1:0]`` and ``pprot`` are ignored. Register writes honour ``pstrb``. A byte lane
+whose strobe is low keeps its old contents, and write-1 bits in such a lane have no effect.
+Map-memory writes and counter clears ignore ``pstrb``. Reserved bits read as 0 and ignore writes.
+
+While ``rst_n`` is low, and in the first clock after it rises, ``pready`` is low, so no transfer
+completes in reset. A transfer whose setup phase is in the first clock after reset completes without
+a wait state. One whose access phase falls in that clock gets one wait state.
+
+A refused transfer changes nothing and returns ``pslverr`` high in these cases:
+
+* an address that is not in the tables below, including a map address at or beyond the depth of its
+  map in this build
+* a write to a read-only register (ID, BUILD, the status block from 0x100 to 0x130, and the
+  active Wiener bank)
+* a write to the continual-pilot, TPS or prefilter map while ``CTRL.RUN`` is 1
+* a write to the inactive Wiener bank while a bank swap is pending
+* a setting beyond the build or a reserved code: ``MODE.MODE`` above the largest mode of the build
+  or 3, ``CARRIERS_*K`` above ``K_CAP``, a list whose base is not below its map depth or whose base
+  plus length exceeds the map depth, ``SEARCH.SPAN`` above 64, ``EQUALIZER.FREQ_INTERP`` of 3
+
+The checks are made on the register value after the byte strobes are merged. A write of a register
+that holds both writable and read-only bits is not refused, and its read-only bits are left alone.
+
+Shadowing
+---------
+
+Settings that affect the datapath are written to a staging copy, and reads return the staging copy.
+The staging copy is applied as a whole to the ``cfg`` output in the clock after a ``sym_boundary``
+pulse, so ``cfg`` changes on the clock edge that ends the pulse. The staging copy is also applied
+at the end of every clock in which ``CTRL.RUN`` is 0 or the ``rx_stopped`` input is high, so a write
+to a stopped receiver shows on ``cfg`` in the clock after it completes. A write that clears
+``CTRL.RUN`` stops the receiver from the next clock on. A write that completes in the same clock as a
+``sym_boundary`` pulse is part of that apply. Software that changes several staged registers
+together should write them within one symbol, or stop the receiver first, because a boundary
+between two writes applies them to different symbols.
+
+These registers act at once and have no staging copy: CTRL, SLEEP, WAKE_TIME, TUNER_LEAD,
+DRAIN_TIMEOUT and IRQ_ENABLE. The ``cfg`` fields ``run``, ``warm_start``, ``wake_time``,
+``tuner_lead`` and ``drain_timeout`` follow their register in the clock after the write.
+
+Register map
+------------
+
+Access codes are RW (read and write), RO (read only), W1P (write 1 gives a one-clock pulse, reads 0),
+W1S (write 1 sets, hardware clears), W1C (write 1 clears) and WC (any write clears). Fields of the
+settings registers are RW unless a code is given. The update column says whether a register is
+staged or acts at once.
+
+.. list-table:: Control and settings
+   :header-rows: 1
+   :widths: 8 16 8 12 56
+
+   * - offset
+     - name
+     - update
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D534801
+     - [31:0] block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - 0x1B000CCD
+     - [3:0] MAX_FFT_LOG2, [7:4] ADC_W, [11:8] CE_W, [31:16] K_CAP
+   * - 0x008
+     - CTRL
+     - at once
+     - 0x00000000
+     - [0] RUN (RW), [1] SOFT_RESET (RW), [8] WIENER_SWAP (W1S, reads 1 while the swap is
+       pending), [9] WIENER_BANK (RO, bank the channel estimator reads)
+   * - 0x00C
+     - MODE
+     - staged
+     - 0x00001010
+     - [1:0] BANDWIDTH (0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz), [4] MODE_AUTO, [9:8] MODE (0 2K,
+       1 4K, 2 8K), [12] GUARD_AUTO, [17:16] GUARD (0 1/32, 1 1/16, 2 1/8, 3 1/4)
+   * - 0x010
+     - CARRIERS_2K
+     - staged
+     - 1705
+     - [15:0] COUNT, active carriers K of the 2K mode
+   * - 0x014
+     - CARRIERS_4K
+     - staged
+     - 3409
+     - [15:0] COUNT, 4K mode
+   * - 0x018
+     - CARRIERS_8K
+     - staged
+     - 6817
+     - [15:0] COUNT, 8K mode
+   * - 0x020, 0x024, 0x028
+     - CP_LIST_2K, _4K, _8K
+     - staged
+     - 0x00000000
+     - [15:0] BASE, first entry in the continual-pilot map, [31:16] LENGTH, number of entries
+   * - 0x030, 0x034, 0x038
+     - TPS_LIST_2K, _4K, _8K
+     - staged
+     - 0x00000000
+     - [15:0] BASE, first entry in the TPS map, [31:16] LENGTH
+   * - 0x040
+     - PRBS
+     - staged
+     - 0x07FF00A0
+     - [15:0] POLY, [31:16] SEED
+   * - 0x044
+     - PILOT_BOOST
+     - staged
+     - 0x00005555
+     - [15:0] BOOST, pilot amplitude as u2.14 (4/3)
+   * - 0x050
+     - COND
+     - staged
+     - 0x02000087
+     - [0] DC_ENABLE, [1] IQ_ENABLE, [2] AGC_ENABLE, [7:4] AGC_SHIFT, [25:16] AGC_MANUAL_GAIN
+   * - 0x054
+     - AGC_TARGET
+     - staged
+     - 0x00000800
+     - [15:0] TARGET
+   * - 0x058
+     - NCO_OFFSET
+     - staged
+     - 0x00000000
+     - [23:0] OFFSET, signed, added to the NCO frequency word
+   * - 0x05C
+     - RATE_NOMINAL
+     - staged
+     - 0x70000000
+     - [31:0] RATE, ADC samples per elementary sample as u2.30 (1.75)
+   * - 0x060
+     - ACQ
+     - staged
+     - 0x40006000
+     - [15:0] MODE_THRESHOLD, [31:16] GUARD_THRESHOLD, both u0.16 of full correlation
+   * - 0x064
+     - ACQ_TIMEOUT
+     - staged
+     - 0x00000010
+     - [7:0] TIMEOUT, symbols
+   * - 0x068
+     - SEARCH
+     - staged
+     - 0x00033040
+     - [6:0] SPAN, carriers either side, [15:8] RATIO, best over runner-up as u4.4, [19:16] RETRIES
+   * - 0x06C
+     - LOOPS
+     - staged
+     - 0x0008C6A4
+     - [3:0] CARRIER_KP_SHIFT, [7:4] CARRIER_KI_SHIFT, [11:8] SAMPLING_KP_SHIFT,
+       [15:12] SAMPLING_KI_SHIFT, [23:16] LOCK_LOSS_COUNT
+   * - 0x070
+     - FINE_TIMING
+     - staged
+     - 0x04000010
+     - [6:0] MOVE_BOUND, samples, [31:16] THRESHOLD
+   * - 0x074
+     - FT_MARGIN
+     - staged
+     - 0x00000008
+     - [23:0] MARGIN, samples
+   * - 0x078
+     - EQUALIZER
+     - staged
+     - 0x01000000
+     - [1:0] FREQ_INTERP (0 linear, 1 Wiener, 2 hold), [31:16] CSI_SCALE
+   * - 0x07C
+     - TPS
+     - staged
+     - 0x00040377
+     - [13:0] PARITY_POLY, [23:16] LOSS_COUNT
+   * - 0x080
+     - WAKE_TIME
+     - at once
+     - 0x00000000
+     - [31:0] TIME
+   * - 0x084
+     - TUNER_LEAD
+     - at once
+     - 0x0000FA00
+     - [23:0] LEAD, clocks
+   * - 0x088
+     - DRAIN_TIMEOUT
+     - at once
+     - 0x00010000
+     - [23:0] TIMEOUT, clocks
+   * - 0x08C
+     - SLEEP
+     - at once
+     - 0x00000100
+     - [0] SLEEP_REQUEST (W1P), [1] WAKE_REQUEST (W1P), [8] WARM_START (RW)
+
+Notes on the settings:
+
+* ``CARRIERS_*K`` of a mode that is larger than the build reset to 0, since its DVB-T count would
+  exceed ``K_CAP``.
+* The pilot PRBS is a 16-bit Fibonacci LFSR. At carrier k = 0 the state is SEED. Each carrier takes
+  the bit w = state[0], then the state becomes {^(state & POLY), state[15:1]}. The reset values
+  0x00A0 and 0x07FF give the DVB-T sequence of x^11 + x^2 + 1 started from all ones, because the
+  state holds 16 successive bits of that sequence, which obey w(n+16) = w(n+7) xor w(n+5).
+* ``TPS.PARITY_POLY`` bit i is the coefficient of x^i of the BCH generator for i = 0 to 13, and the
+  x^14 term is implied. The reset value 0x0377 is x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 + x + 1.
+  The 15th bit of the ``tps_parity_poly`` field of ``cfg`` is driven 0.
+* Fields narrower in the build than in the register (carrier counts, list bases and lengths) keep
+  their full value, since every accepted value fits the build.
+
+.. list-table:: Status, read only
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - offset
+     - name
+     - fields
+   * - 0x100
+     - STATUS
+     - [3:0] RX_STATE, [4] ACQ_DONE, [5] SEARCH_DONE, [6] TRACK_LOCK, [7] TPS_LOCK, [8] ASLEEP,
+       [13:12] PILOT_PHASE
+   * - 0x104
+     - ACQ_RESULT
+     - [1:0] MODE, [5:4] GUARD, [31:16] QUALITY
+   * - 0x108
+     - ACQ_TIMING
+     - [23:0] SYMBOL_START
+   * - 0x10C
+     - ACQ_CFO
+     - [31:0] fractional carrier offset in carrier spacings scaled by 2^16, sign-extended from 16
+       bits
+   * - 0x110
+     - OFFSET
+     - [15:0] INT_OFFSET, sign-extended from 8 bits, [31:16] SEARCH_METRIC
+   * - 0x114
+     - NCO_FREQ
+     - [31:0] NCO frequency word, sign-extended from 24 bits
+   * - 0x118
+     - RATE_CORR
+     - [31:0] sampling-loop rate correction, signed
+   * - 0x11C
+     - GAIN
+     - [9:0] TUNER_GAIN
+   * - 0x120
+     - WINDOW
+     - [15:0] WIN_POS, [20:16] FFT_EXPONENT
+   * - 0x124
+     - TPS_WORD0
+     - [31:0] TPS word bits 31 to 0. Reading it copies bits 67 to 32 into a holding register.
+   * - 0x128
+     - TPS_WORD1
+     - [31:0] held TPS word bits 63 to 32
+   * - 0x12C
+     - TPS_WORD2
+     - [3:0] held TPS word bits 67 to 64
+   * - 0x130
+     - TPS_POSITION
+     - [6:0] SYM_IN_FRAME, [9:8] FRAME
+
+Status registers show the ``status`` input of the clock in which the read completes. The TPS word
+is read as WORD0, WORD1, WORD2 so that the three parts belong to one word, and the holding register
+resets to 0.
+
+Counters and interrupts
+-----------------------
+
+Each bit of the ``events`` input is a one-clock pulse. Event i (bit i of ``msh_event_t``) counts in
+a 16-bit counter at ``0x180 + 4·i``, bits [15:0], which stops at 0xFFFF and is cleared by any write
+to it. A write in the clock of an event leaves the counter at 1. The same pulse sets bit i of
+IRQ_STATUS.
+
+.. list-table:: Event bits
+   :header-rows: 1
+   :widths: 8 22 8 22 8 22
+
+   * - bit
+     - event
+     - bit
+     - event
+     - bit
+     - event
+   * - 0
+     - WAKE
+     - 6
+     - FIFO_TRUNCATE
+     - 12
+     - SEARCH_FAIL
+   * - 1
+     - DRAIN_TIMEOUT
+     - 7
+     - FFT_OVERRUN
+     - 13
+     - ACQ_FAIL
+   * - 2
+     - SLEEP_DISCARD
+     - 8
+     - WINDOW_MOVE
+     - 14
+     - ACQ_DONE
+   * - 3
+     - TPS_CHANGE
+     - 9
+     - MOVE_CLAMP
+     - 15
+     - ADC_DROP
+   * - 4
+     - TPS_SYNDROME
+     - 10
+     - WARM_FAIL
+     -
+     -
+   * - 5
+     - TPS_LOCK
+     - 11
+     - LOCK_LOSS
+     -
+     -
+
+.. list-table:: Interrupt registers
+   :header-rows: 1
+   :widths: 10 16 10 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x140
+     - IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - [15:0] sticky event bits
+   * - 0x144
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - [15:0] enable per event bit
+   * - 0x180 to 0x1BC
+     - COUNTER_0 to COUNTER_15
+     - WC
+     - 0x00000000
+     - [15:0] event count, saturating
+
+An event in the same clock as a W1C write of its bit leaves the bit set. The ``irq`` output is a
+register loaded with the OR of the bitwise AND of IRQ_STATUS and IRQ_ENABLE. It is high from the
+second clock after an enabled event pulse, and low from the second clock after the write that
+clears the last enabled bit or its enable.
+
+Map memories
+------------
+
+.. list-table:: Map memories
+   :header-rows: 1
+   :widths: 12 12 14 12 50
+
+   * - base
+     - map
+     - entries
+     - entry bits
+     - use
+   * - 0x1000
+     - CP
+     - 512
+     - 13
+     - continual-pilot carrier indices, ascending per list, read by the carrier sequencer and the
+       tracking search
+   * - 0x1800
+     - TPS
+     - 128
+     - 13
+     - TPS carrier indices, ascending per list, read by the carrier sequencer and the TPS decoder
+   * - 0x1C00
+     - PREFILTER
+     - 16
+     - 16
+     - resampler prefilter coefficients, signed, driven as one array on
+       ``map_rsmp_coef``
+   * - 0x2000
+     - WIENER
+     - 128
+     - 16
+     - inactive Wiener bank, read and write (set s, tap t at entry 8·s + t)
+   * - 0x2200
+     - WIENER_ACTIVE
+     - 128
+     - 16
+     - active Wiener bank, read only
+
+Entry i of a map is at base + 4·i and holds bits [entry bits - 1:0] of the word. The CP map has
+``CP_MAP_DEPTH`` entries (512 in 8K, 256 in 4K, 64 in 2K) of ``CAR_IDX_W`` bits, and the TPS map
+``TPS_MAP_DEPTH`` entries (128, 64, 32). Prefilter entry 0 is the centre tap of the symmetric
+filter. Map contents are not reset by either reset, so they read as unknown until loaded.
+
+Each consumer read port takes an address on every clock and gives the entry at that address one
+clock later (``MAP_READ_LATENCY``). The Wiener port reads the active bank, and a read in the clock in
+which the banks swap returns the old bank. A consumer read in the clock of an APB write to the same
+entry returns the old entry.
+
+The CP, TPS and prefilter maps are written only while ``CTRL.RUN`` is 0, and APB reads are allowed
+at any time. Every map but the CP map of the 8K build is held in flops. Their APB accesses are taken
+in the first access cycle, a write takes effect at the end of that cycle, and a read samples the
+entry in the second access cycle. A read of either Wiener window therefore returns the bank that has
+that role in the second access cycle.
+
+The CP map of the 8K build (6,656 bits) is held in two single-port SRAM copies, one per consumer port,
+and every APB write goes to both. A copy is busy in a clock in which its port's address differs from
+the address of the clock before, in the first clock after reset and in the clock after an APB write.
+In any other clock the port is served from a held copy of its last entry and the SRAM is free.
+Consumer reads have priority. An APB read is taken in the first clock, from the first access cycle
+on, in which at least one copy is free, and a write in the first clock in which both are free. The
+transfer completes two clocks after it is taken, so the wait grows by one clock for each clock the
+copies are busy. While both consumers change their address on every clock, an APB access to this
+map waits.
+
+Wiener double buffer
+--------------------
+
+Firmware writes a coefficient set into the inactive bank, then writes 1 to ``CTRL.WIENER_SWAP``.
+The swap waits for the next apply of the staging copy, when ``CTRL.WIENER_BANK`` toggles and the new
+bank becomes active together with the staged settings. While a swap is pending, writes to the
+inactive bank are refused, and writing 1 to WIENER_SWAP again changes nothing. A swap written in
+the clock of a boundary pulse, or while the receiver is stopped, takes effect at the end of that
+clock, so it is never seen pending. After a swap the inactive bank holds the previously active
+coefficients, and the channel estimator port reads the new bank from the next clock on.
+
+Sleep, wake and soft reset
+--------------------------
+
+A write of 1 to ``SLEEP.SLEEP_REQUEST`` or ``SLEEP.WAKE_REQUEST`` gives a one-clock pulse on
+``sleep_request`` or ``wake_request`` in the clock after the write completes. If both are written
+together, only ``wake_request`` pulses. The power controller takes ``cfg.wake_time`` with the sleep
+request, so WAKE_TIME is written first.
+
+``soft_reset`` follows ``CTRL.SOFT_RESET`` and stays high until software writes it to 0. The register
+file is not reset by it and keeps its settings, maps, counters and interrupt state. The hardware
+reset ``rst_n`` returns every register to its reset value, clears counters, interrupt state and the
+pending swap, selects Wiener bank 0, and leaves the map contents as they were.
+
+Ports
+-----
+
+.. list-table:: Ports of ``msh_regfile``
+   :header-rows: 1
+   :widths: 30 6 26 38
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - clk, rst_n
+     - in
+     - logic
+     - clock, hardware reset (asynchronous, active low)
+   * - psel, penable, pwrite, paddr, pwdata, pstrb, pprot
+     - in
+     - APB4, ``paddr`` of ``APB_ADDR_W`` bits
+     - APB4 request
+   * - pready, prdata, pslverr
+     - out
+     - APB4
+     - APB4 response
+   * - sym_boundary
+     - in
+     - pulse
+     - symbol boundary, applies the staging copy
+   * - rx_stopped
+     - in
+     - logic
+     - receiver stopped, staging applied on every clock
+   * - cfg
+     - out
+     - ``msh_cfg_t``
+     - applied settings
+   * - soft_reset
+     - out
+     - logic
+     - ``CTRL.SOFT_RESET``
+   * - sleep_request, wake_request
+     - out
+     - pulse
+     - from ``SLEEP``
+   * - irq
+     - out
+     - logic
+     - interrupt, registered
+   * - status
+     - in
+     - ``msh_status_t``
+     - receiver status
+   * - events
+     - in
+     - ``msh_event_t``
+     - event pulses
+   * - seq_map_cp_addr, map_seq_cp_data
+     - in, out
+     - [CP_MAP_ADDR_W-1:0], [CAR_IDX_W-1:0]
+     - CP map, carrier sequencer port
+   * - track_map_cp_addr, map_track_cp_data
+     - in, out
+     - [CP_MAP_ADDR_W-1:0], [CAR_IDX_W-1:0]
+     - CP map, tracking search port
+   * - seq_map_tps_addr, map_seq_tps_data
+     - in, out
+     - [TPS_MAP_ADDR_W-1:0], [CAR_IDX_W-1:0]
+     - TPS map, carrier sequencer port
+   * - tps_map_tps_addr, map_tps_tps_data
+     - in, out
+     - [TPS_MAP_ADDR_W-1:0], [CAR_IDX_W-1:0]
+     - TPS map, TPS decoder port
+   * - ce_map_wiener_addr, map_ce_wiener_data
+     - in, out
+     - [WIENER_ADDR_W-1:0], [COEF_W-1:0]
+     - active Wiener bank, channel estimator port
+   * - map_rsmp_coef
+     - out
+     - [PREFILTER_TAPS-1:0][COEF_W-1:0]
+     - prefilter coefficients, entry t at index t
+
+Verification
+------------
+
+``make test-regfile`` builds ``dv/unit/regfile/tb_msh_regfile.sv`` with Verilator for the default,
+4K and 2K builds and runs it from random initial register values with a fixed seed. The testbench
+holds its own register model, written from this chapter, and checks every clock: ``cfg``,
+``irq``, ``soft_reset``, the sleep and wake pulses, every consumer read port, the prefilter array,
+and ``pready``, ``pslverr`` and ``prdata`` of every transfer. Its tests cover the reset value of
+every register, all-ones, all-zeros and random writes with random strobes to every settings
+register, the apply at a boundary and not before, at once while stopped, and in the boundary
+clock, each refusal listed above, counter saturation and clearing, W1C status with the interrupt
+line, Wiener swaps while running, map reads from every port with APB reads and writes competing for
+the SRAM copies, 4,000 random transfers over the whole address space, and twelve hardware resets
+in the middle of traffic, each followed by an access in the first clock after reset. The bound
+checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as concurrent
+assertions in every run. The same testbench runs in the simulator as well.

@@ -1,0 +1,1 @@
+rtl/regfile/chk/msh_regfile_chk.sv

@@ -1,0 +1,6 @@
+rtl/regfile/msh_regfile_map.sv
+rtl/regfile/msh_regfile_cfg.sv
+rtl/regfile/msh_regfile_events.sv
+rtl/regfile/msh_regfile_status.sv
+rtl/regfile/msh_regfile_maps.sv
+rtl/regfile/msh_regfile.sv
