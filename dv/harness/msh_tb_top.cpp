@@ -1,0 +1,466 @@
+// Top-level harness of msh_ofdm_rx: tuner and ADC, APB set-up, AXI4-Stream sink and checks
+#include <verilated.h>
+
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vmsh_ofdm_rx.h"
+#include "msh_regs.h"
+#include "msh_tb_apb.h"
+#include "msh_tb_axis.h"
+#include "msh_tb_util.h"
+
+#ifndef MSH_ADC_W
+#define MSH_ADC_W 12
+#endif
+
+using msh_tb::ApbMaster;
+using msh_tb::ApbOp;
+using msh_tb::ApbPins;
+using msh_tb::AxisPins;
+using msh_tb::AxisSink;
+using msh_tb::Config;
+using msh_tb::Log;
+
+namespace {
+
+constexpr int kClocksPerSample = 4;
+constexpr int kResetClocks = 8;
+constexpr uint64_t kApbMaxWait = 64;
+
+// tuner_gain changes at most once per symbol; the shortest is 2K at GI 1/32 in an 8 MHz channel
+constexpr uint64_t kShortestSymbolClocks = 2112 * 7;
+
+
+// Tuner gain law of the model: 1/16 dB per step, 0 dB at 512
+double tuner_gain(int word) { return std::pow(10.0, (word - 512) / 320.0); }
+
+uint32_t field(int64_t value, uint32_t shift, uint32_t mask) {
+  return (static_cast<uint32_t>(value) << shift) & mask;
+}
+
+uint32_t list_value(size_t base, size_t length) {
+  return field(static_cast<int64_t>(base), MSH_LIST_BASE_SHIFT, MSH_LIST_BASE_MASK) |
+         field(static_cast<int64_t>(length), MSH_LIST_LENGTH_SHIFT, MSH_LIST_LENGTH_MASK);
+}
+
+int quantize(double value, int adc_w) {
+  const double full = std::ldexp(1.0, adc_w - 1) - 1.0;
+  double scaled = std::nearbyint(value * full);
+  if (scaled > full) scaled = full;
+  if (scaled < -full - 1.0) scaled = -full - 1.0;
+  return static_cast<int>(scaled);
+}
+
+struct Stimulus {
+  std::vector<float> iq;  // interleaved I/Q at the tuner input
+  size_t samples() const { return iq.size() / 2; }
+};
+
+bool load_stimulus(const std::string& path, Stimulus& out) {
+  FILE* file = std::fopen(path.c_str(), "rb");
+  if (!file) return false;
+  std::fseek(file, 0, SEEK_END);
+  long bytes = std::ftell(file);
+  std::fseek(file, 0, SEEK_SET);
+  out.iq.resize(bytes / sizeof(float));
+  size_t got = std::fread(out.iq.data(), sizeof(float), out.iq.size(), file);
+  std::fclose(file);
+  return got == out.iq.size();
+}
+
+struct ModeMaps {
+  std::vector<int64_t> cp, tps;
+};
+
+class Harness {
+ public:
+  Harness(const Config& cfg, VerilatedContext* context)
+      : cfg_(cfg),
+        context_(context),
+        top_(new Vmsh_ofdm_rx{context}),
+        apb_(log_, kApbMaxWait) {}
+
+  int run() {
+    if (!load_stimulus(cfg_.str("stimulus"), stimulus_)) {
+      log_.fail(0, "cannot read stimulus %s", cfg_.str("stimulus").c_str());
+      return 1;
+    }
+    const std::string modes[3] = {"2K", "4K", "8K"};
+    for (int m = 0; m < 3; ++m) {
+      maps_[m].cp = cfg_.list("cp_" + modes[m]);
+      maps_[m].tps = cfg_.list("tps_" + modes[m]);
+    }
+    mode_ = static_cast<int>(cfg_.integer("mode"));
+    beats_file_ = std::fopen(cfg_.str("beats").c_str(), "wb");
+    status_file_ = std::fopen(cfg_.str("status").c_str(), "w");
+    if (!beats_file_ || !status_file_) {
+      log_.fail(0, "cannot open output files");
+      return 1;
+    }
+    AxisSink::Pace pace =
+        cfg_.str("ready_pace") == "stall" ? AxisSink::Pace::kStall : AxisSink::Pace::kRandom;
+    sink_.reset(new AxisSink(log_, beats_file_, cfg_.integer("seed") * 7919 + 17,
+                             cfg_.real("ready_probability", 1.0), pace,
+                             static_cast<int>(cfg_.integer("stall_on", 0)),
+                             static_cast<int>(cfg_.integer("stall_off", 1))));
+    sink_->set_geometry(static_cast<int>(cfg_.integer("carriers")), maps_[mode_].cp,
+                        maps_[mode_].tps);
+
+    const uint64_t budget = cfg_.integer("cycle_budget");
+    const uint64_t want_symbols = cfg_.integer("want_symbols");
+    const uint64_t hw_reset_at = cfg_.integer("hw_reset_at", 0);
+    const uint64_t hw_reset_len = cfg_.integer("hw_reset_len", 16);
+    const uint64_t soft_reset_at = cfg_.integer("soft_reset_at", 0);
+    const uint64_t soft_reset_len = cfg_.integer("soft_reset_len", 2000);
+    const uint64_t poll_interval = cfg_.integer("poll_interval", 4096);
+
+    // initial reset with a real falling edge, then configuration from the first clock after it
+    top_->rst_n = 1;
+    top_->clk = 0;
+    top_->eval();
+    rst_n_ = 0;
+    for (int i = 0; i < kResetClocks; ++i) tick();
+    release_reset(true);
+
+    bool done = false;
+    while (!done) {
+      if (hw_reset_at && cycle_ == hw_reset_at) {
+        log_.note(cycle_, "hardware reset for %llu clocks, symbols so far %llu",
+                  static_cast<unsigned long long>(hw_reset_len),
+                  static_cast<unsigned long long>(sink_->symbols()));
+        rst_n_ = 0;
+        apb_.reset();
+        sink_->new_segment(cycle_, 1);
+        for (uint64_t i = 0; i < hw_reset_len; ++i) tick();
+        release_reset(false);
+      }
+      if (soft_reset_at && cycle_ == soft_reset_at) start_soft_reset(soft_reset_len);
+      if (soft_pending_release_ && cycle_ >= soft_release_at_ && apb_.idle()) end_soft_reset();
+      if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
+          !soft_active_)
+        poll();
+      tick();
+
+      if (cycle_ >= budget) {
+        log_.fail(cycle_, "watchdog: %llu of %llu symbols after %llu clocks",
+                  static_cast<unsigned long long>(sink_->segment_symbols()),
+                  static_cast<unsigned long long>(want_symbols),
+                  static_cast<unsigned long long>(cycle_));
+        done = true;
+      }
+      if (sample_index_ >= stimulus_.samples()) {
+        log_.fail(cycle_, "stimulus exhausted after %zu samples", stimulus_.samples());
+        done = true;
+      }
+      bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
+                         (!soft_reset_at || (cycle_ > soft_reset_at && !soft_active_));
+      if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) done = true;
+    }
+
+    std::fclose(beats_file_);
+    std::fclose(status_file_);
+    top_->final();
+    std::printf("harness: %llu clocks, %llu beats, %llu symbols, %llu truncated, %llu APB "
+                "transfers, %llu failures\n",
+                static_cast<unsigned long long>(cycle_),
+                static_cast<unsigned long long>(sink_->beats()),
+                static_cast<unsigned long long>(sink_->symbols()),
+                static_cast<unsigned long long>(sink_->truncated()),
+                static_cast<unsigned long long>(apb_.completed()),
+                static_cast<unsigned long long>(log_.failures()));
+    std::printf("harness: %s\n", log_.failures() ? "FAIL" : "PASS");
+    return log_.failures() ? 1 : 0;
+  }
+
+ private:
+  // One clock: drive inputs, settle, sample outputs before the edge, then the edge
+  void tick() {
+    ApbPins apb_pins{};
+    AxisPins axis_pins{};
+    if (rst_n_) apb_.drive(apb_pins);
+    sink_->drive(axis_pins);
+    drive_adc();
+
+    top_->rst_n = rst_n_;
+    top_->psel = apb_pins.psel;
+    top_->penable = apb_pins.penable;
+    top_->pwrite = apb_pins.pwrite;
+    top_->paddr = apb_pins.paddr;
+    top_->pwdata = apb_pins.pwdata;
+    top_->pstrb = apb_pins.pstrb;
+    top_->pprot = apb_pins.pprot;
+    top_->m_axis_tready = axis_pins.tready;
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+
+    apb_pins.pready = top_->pready;
+    apb_pins.pslverr = top_->pslverr;
+    apb_pins.prdata = top_->prdata;
+    axis_pins.tvalid = top_->m_axis_tvalid;
+    axis_pins.tdata = top_->m_axis_tdata;
+    axis_pins.tuser = top_->m_axis_tuser;
+    axis_pins.tlast = top_->m_axis_tlast;
+    // Before the first clock edge of the power-on reset, a flop behind a reset synchronizer whose
+    // random start value is already low has seen no reset edge in simulation, so outputs are
+    // checked from the first edge on.
+    bool quiet_apb = !rst_n_ || first_after_reset_;
+    if (quiet_apb && top_->pready && cycle_ > 0)
+      log_.fail(cycle_, "APB: pready high %s", rst_n_ ? "in the first clock after reset"
+                                                      : "during reset");
+    if (rst_n_) apb_.sample(apb_pins, cycle_);
+    if (cycle_ > 0) sink_->sample(axis_pins, cycle_, !rst_n_);
+    if (soft_active_ && soft_closed() && axis_pins.tvalid && !stalled_before_)
+      log_.fail(cycle_, "AXIS: tvalid raised during soft reset with no symbol to close");
+    stalled_before_ = axis_pins.tvalid && !axis_pins.tready;
+    if (rst_n_ && cycle_ > 0 && top_->tuner_gain != gain_word_) {
+      if (++gain_changes_ <= 8)
+        log_.note(cycle_, "tuner_gain %d -> %d", gain_word_, static_cast<int>(top_->tuner_gain));
+      if (configured_ && !soft_active_ && gain_changed_ &&
+          cycle_ - gain_change_cycle_ < kShortestSymbolClocks)
+        log_.fail(cycle_, "tuner_gain changed twice within %llu clocks",
+                  static_cast<unsigned long long>(cycle_ - gain_change_cycle_));
+      gain_changed_ = true;
+      gain_change_cycle_ = cycle_;
+    }
+    gain_word_ = top_->tuner_gain;
+    tuner_on_ = top_->tuner_enable;
+
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    first_after_reset_ = false;
+    ++cycle_;
+  }
+
+  bool soft_closed() const {
+    return cycle_ > soft_effective_ + 3 && !sink_->open_symbol();
+  }
+
+  void drive_adc() {
+    bool strobe = (cycle_ % kClocksPerSample) == 0;
+    top_->adc_valid = strobe;
+    if (!strobe) return;
+    if (sample_index_ >= stimulus_.samples()) {
+      top_->adc_i = 0;
+      top_->adc_q = 0;
+      return;
+    }
+    double gain = tuner_on_ ? tuner_gain(gain_word_) : 0.0;
+    const int adc_mask = (1 << MSH_ADC_W) - 1;
+    top_->adc_i = quantize(stimulus_.iq[2 * sample_index_] * gain, MSH_ADC_W) & adc_mask;
+    top_->adc_q = quantize(stimulus_.iq[2 * sample_index_ + 1] * gain, MSH_ADC_W) & adc_mask;
+    ++sample_index_;
+  }
+
+  void release_reset(bool first_time) {
+    rst_n_ = 1;
+    first_after_reset_ = true;
+    if (!first_time) sink_->new_segment(cycle_, 2);
+    // this read has its setup phase in the first clock after the release
+    apb_.expect(MSH_REG_ID, MSH_ID_VALUE);
+    configure(first_time);
+  }
+
+  // Register set-up of a run; maps are loaded only once since no reset clears them
+  void configure(bool load_maps) {
+    configured_ = false;
+    apb_.read(MSH_REG_BUILD, [this](uint32_t value, bool, uint64_t cycle) {
+      int adc_w = (value & MSH_BUILD_ADC_W_MASK) >> MSH_BUILD_ADC_W_SHIFT;
+      int max_fft_log2 = (value & MSH_BUILD_MAX_FFT_LOG2_MASK) >> MSH_BUILD_MAX_FFT_LOG2_SHIFT;
+      int modes = static_cast<int>(cfg_.integer("modes_in_build", 3));
+      if (max_fft_log2 != 10 + modes)
+        log_.fail(cycle, "BUILD: MAX_FFT_LOG2 %d, harness set up for %d modes", max_fft_log2,
+                  modes);
+      if (adc_w != MSH_ADC_W)
+        log_.fail(cycle, "BUILD: ADC_W %d, harness built for %d", adc_w, MSH_ADC_W);
+    });
+    const uint32_t cp_list[3] = {MSH_REG_CP_LIST_2K, MSH_REG_CP_LIST_4K, MSH_REG_CP_LIST_8K};
+    const uint32_t tps_list[3] = {MSH_REG_TPS_LIST_2K, MSH_REG_TPS_LIST_4K, MSH_REG_TPS_LIST_8K};
+    const int modes = static_cast<int>(cfg_.integer("modes_in_build", 3));
+    uint32_t cp_base = 0, tps_base = 0;
+    for (int m = 0; m < modes; ++m) {
+      const ModeMaps& maps = maps_[m];
+      if (load_maps) {
+        for (size_t i = 0; i < maps.cp.size(); ++i)
+          apb_.write(MSH_MAP_ENTRY(MSH_MAP_CP_BASE, cp_base + i),
+                     static_cast<uint32_t>(maps.cp[i]));
+        for (size_t i = 0; i < maps.tps.size(); ++i)
+          apb_.write(MSH_MAP_ENTRY(MSH_MAP_TPS_BASE, tps_base + i),
+                     static_cast<uint32_t>(maps.tps[i]));
+      }
+      // read back the first and last entry of each list
+      apb_.expect(MSH_MAP_ENTRY(MSH_MAP_CP_BASE, cp_base), static_cast<uint32_t>(maps.cp.front()),
+                  MSH_MAP_CP_ENTRY_MASK);
+      apb_.expect(MSH_MAP_ENTRY(MSH_MAP_TPS_BASE, tps_base + maps.tps.size() - 1),
+                  static_cast<uint32_t>(maps.tps.back()), MSH_MAP_TPS_ENTRY_MASK);
+      apb_.write(cp_list[m], list_value(cp_base, maps.cp.size()));
+      apb_.write(tps_list[m], list_value(tps_base, maps.tps.size()));
+      cp_base += maps.cp.size();
+      tps_base += maps.tps.size();
+    }
+    uint32_t mode_value = field(cfg_.integer("bandwidth_code"), MSH_MODE_BANDWIDTH_SHIFT,
+                                MSH_MODE_BANDWIDTH_MASK);
+    if (cfg_.integer("mode_auto", 1))
+      mode_value |= MSH_MODE_MODE_AUTO_MASK;
+    else
+      mode_value |= field(mode_, MSH_MODE_MODE_SHIFT, MSH_MODE_MODE_MASK);
+    if (cfg_.integer("guard_auto", 1))
+      mode_value |= MSH_MODE_GUARD_AUTO_MASK;
+    else
+      mode_value |= field(cfg_.integer("guard_code"), MSH_MODE_GUARD_SHIFT, MSH_MODE_GUARD_MASK);
+    apb_.write(MSH_REG_MODE, mode_value);
+    apb_.write(MSH_REG_RATE_NOMINAL, static_cast<uint32_t>(cfg_.integer("rate_nominal")));
+
+    // DC and I/Q correction on, AGC as the test asks, manual gain
+    uint32_t cond = MSH_COND_DC_ENABLE_MASK | MSH_COND_IQ_ENABLE_MASK |
+                    (MSH_COND_RESET & MSH_COND_AGC_SHIFT_MASK) |
+                    field(cfg_.integer("manual_gain"), MSH_COND_AGC_MANUAL_GAIN_SHIFT,
+                          MSH_COND_AGC_MANUAL_GAIN_MASK);
+    if (cfg_.integer("agc", 0)) cond |= MSH_COND_AGC_ENABLE_MASK;
+    apb_.write(MSH_REG_COND, cond);
+    apb_.write(MSH_REG_IRQ_ENABLE, (1u << MSH_COUNTERS) - 1);
+    // linear interpolation, and a CSI scale that keeps a unit channel near the middle of the field
+    apb_.write(MSH_REG_EQUALIZER,
+               field(MSH_FREQ_INTERP_LINEAR, MSH_EQUALIZER_FREQ_INTERP_SHIFT,
+                     MSH_EQUALIZER_FREQ_INTERP_MASK) |
+                   field(cfg_.integer("csi_scale", 64), MSH_EQUALIZER_CSI_SCALE_SHIFT,
+                         MSH_EQUALIZER_CSI_SCALE_MASK));
+    apb_.expect(MSH_REG_MODE, mode_value);
+    ApbOp run;
+    run.write = true;
+    run.addr = MSH_REG_CTRL;
+    run.data = MSH_CTRL_RUN_MASK;
+    run.done = [this](uint32_t, bool, uint64_t cycle) {
+      configured_ = true;
+      std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
+    };
+    apb_.push(run);
+  }
+
+  void start_soft_reset(uint64_t length) {
+    log_.note(cycle_, "soft reset for %llu clocks, symbols so far %llu",
+              static_cast<unsigned long long>(length),
+              static_cast<unsigned long long>(sink_->symbols()));
+    soft_active_ = true;
+    ApbOp set;
+    set.write = true;
+    set.addr = MSH_REG_CTRL;
+    set.data = MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK;
+    set.done = [this, length](uint32_t, bool, uint64_t cycle) {
+      soft_effective_ = cycle;
+      soft_release_at_ = cycle + length;
+      soft_pending_release_ = true;
+      sink_->soft_reset(true, cycle);
+    };
+    apb_.push(set);
+    apb_.expect(MSH_REG_CTRL, MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK,
+                MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK);
+  }
+
+  void end_soft_reset() {
+    soft_pending_release_ = false;
+    ApbOp clear;
+    clear.write = true;
+    clear.addr = MSH_REG_CTRL;
+    clear.data = MSH_CTRL_RUN_MASK;
+    clear.done = [this](uint32_t, bool, uint64_t cycle) {
+      soft_active_ = false;
+      sink_->soft_reset(false, cycle);
+      sink_->new_segment(cycle, 3);
+    };
+    apb_.push(clear);
+    // first access after the soft reset ends: queued now, its setup is in the next clock
+    apb_.expect(MSH_REG_ID, MSH_ID_VALUE);
+    apb_.expect(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK);
+  }
+
+  void poll() {
+    apb_.read(MSH_REG_STATUS, [this](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "status %llu %08x\n", static_cast<unsigned long long>(cycle),
+                   value);
+      bool tps_lock = value & MSH_STATUS_TPS_LOCK_MASK;
+      if (tps_lock && !tps_word_read_) {
+        tps_word_read_ = true;
+        read_tps_word();
+      }
+    });
+    apb_.read(MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE), [this](uint32_t value, bool,
+                                                                 uint64_t cycle) {
+      std::fprintf(status_file_, "truncate_count %llu %u\n",
+                   static_cast<unsigned long long>(cycle), value & MSH_COUNTER_COUNT_MASK);
+    });
+    apb_.read(MSH_REG_COUNTER(MSH_EVENT_WINDOW_MOVE), [this](uint32_t value, bool,
+                                                               uint64_t cycle) {
+      std::fprintf(status_file_, "window_move_count %llu %u\n",
+                   static_cast<unsigned long long>(cycle), value & MSH_COUNTER_COUNT_MASK);
+    });
+  }
+
+  void read_tps_word() {
+    auto record = [this](const char* name) {
+      return [this, name](uint32_t value, bool, uint64_t cycle) {
+        std::fprintf(status_file_, "%s %llu %08x\n", name, static_cast<unsigned long long>(cycle),
+                     value);
+      };
+    };
+    apb_.read(MSH_REG_TPS_WORD0, record("tps_word0"));
+    apb_.read(MSH_REG_TPS_WORD1, record("tps_word1"));
+    apb_.read(MSH_REG_TPS_WORD2, record("tps_word2"));
+    apb_.read(MSH_REG_TPS_POSITION, record("tps_position"));
+  }
+
+  const Config& cfg_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vmsh_ofdm_rx> top_;
+  Log log_;
+  ApbMaster apb_;
+  std::unique_ptr<AxisSink> sink_;
+  Stimulus stimulus_;
+  ModeMaps maps_[3];
+  int mode_ = 0;
+  FILE* beats_file_ = nullptr;
+  FILE* status_file_ = nullptr;
+
+  uint64_t cycle_ = 0;
+  size_t sample_index_ = 0;
+  uint8_t rst_n_ = 0;
+  bool first_after_reset_ = false;
+  bool configured_ = false;
+  int gain_word_ = 512;
+  bool gain_changed_ = false;
+  uint64_t gain_changes_ = 0;
+  uint64_t gain_change_cycle_ = 0;
+  bool tuner_on_ = true;
+  bool tps_word_read_ = false;
+  bool stalled_before_ = false;
+
+  bool soft_active_ = false, soft_pending_release_ = false;
+  uint64_t soft_effective_ = 0, soft_release_at_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->assertOn(true);
+  const char* config_arg = context->commandArgsPlusMatch("config=");
+  if (!config_arg || std::strlen(config_arg) <= std::strlen("+config=")) {
+    std::fprintf(stderr, "FAIL usage: %s +config=FILE\n", argv[0]);
+    return 2;
+  }
+  Config cfg;
+  std::string path(config_arg + std::strlen("+config="));
+  if (!cfg.load(path)) {
+    std::fprintf(stderr, "FAIL cannot read %s\n", path.c_str());
+    return 2;
+  }
+  Harness harness(cfg, context.get());
+  return harness.run();
+}

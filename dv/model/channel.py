@@ -1,0 +1,148 @@
+"""Channel and tuner: multipath, carrier and sampling offsets, AWGN, and the ADC at 16 MS/s."""
+
+from dataclasses import dataclass
+from functools import lru_cache
+
+import numpy as np
+
+from .params import ADC_RATE_HZ, Geometry
+
+# Power-delay profiles. Source: "Adaptive Baseband Processing Techniques for Cognitive Radio
+# Systems", section 2.4.1, table 2.1 (rural area) and table 2.2 (urban area), first tap setting.
+# Delays in microseconds, average powers in dB.
+PROFILES = {
+    "AWGN": ([0.0], [0.0]),
+    "RA": ([0.0, 0.1, 0.2, 0.3, 0.4, 0.5], [0.0, -4.0, -8.0, -12.0, -16.0, -20.0]),
+    "TU": ([0.0, 0.1, 0.3, 0.5, 0.8, 1.1, 1.3, 1.7, 2.3, 3.1, 3.2, 5.0],
+           [-4.0, -3.0, 0.0, -2.6, -3.0, -5.0, -7.0, -5.0, -6.5, -8.6, -11.0, -10.0]),
+}
+
+# Tuner gain law: the tuner multiplies by 10^((g - 512) / 320), 1/16 dB per step of the gain
+# word g and 0 dB at 512. The ADC maps +-1.0 to +-(2^(ADC_W-1) - 1), rounds and saturates. While
+# tuner_enable is low the tuner delivers zeros.
+GAIN_MID = 512
+GAIN_STEPS_PER_20DB = 320
+INTERP_HALF = 32
+INTERP_BETA = 8.6
+INTERP_PHASES = 8192
+
+
+def tuner_gain(gain_word: int) -> float:
+    return 10.0 ** ((gain_word - GAIN_MID) / GAIN_STEPS_PER_20DB)
+
+
+def adc_quantize(x: np.ndarray, gain_word: int, adc_w: int) -> np.ndarray:
+    """Complex analog samples to integer I/Q (two columns)."""
+    full = 2 ** (adc_w - 1) - 1
+    y = x * tuner_gain(gain_word) * full
+    out = np.stack([np.round(y.real), np.round(y.imag)], axis=-1)
+    return np.clip(out, -full - 1, full).astype(np.int32)
+
+
+@lru_cache(maxsize=8)
+def _kernel_table(cutoff: float):
+    """Kaiser-windowed sinc sampled at INTERP_PHASES fractional positions."""
+    half = int(np.ceil(INTERP_HALF / min(cutoff, 1.0)))
+    taps = np.arange(-half + 1, half + 1)
+    frac = np.arange(INTERP_PHASES + 1) / INTERP_PHASES
+    distance = frac[:, None] - taps[None, :]
+    ratio = np.clip(distance / half, -1.0, 1.0)
+    table = cutoff * np.sinc(cutoff * distance) * np.i0(
+        INTERP_BETA * np.sqrt(1.0 - ratio ** 2)) / np.i0(INTERP_BETA)
+    return half, taps, table
+
+
+def interpolate(x: np.ndarray, t: np.ndarray, cutoff: float = 1.0) -> np.ndarray:
+    """x evaluated at fractional sample times t, band-limited to cutoff times the Nyquist band.
+
+    Samples outside x are taken as zero. The fractional position is rounded to 1/INTERP_PHASES
+    of a sample, which keeps the error below -70 dB across the occupied band.
+    """
+    half, taps, table = _kernel_table(float(cutoff))
+    out = np.zeros(t.size, dtype=complex)
+    padded = np.concatenate([np.zeros(half, complex), x, np.zeros(half + 1, complex)])
+    chunk = 16384
+    for start in range(0, t.size, chunk):
+        tc = t[start:start + chunk]
+        base = np.floor(tc)
+        phase = np.rint((tc - base) * INTERP_PHASES).astype(np.int64)
+        index = base.astype(np.int64)[:, None] + taps[None, :] + half
+        gathered = padded[np.clip(index, 0, padded.size - 1)]
+        out[start:start + chunk] = np.einsum("ij,ij->i", gathered, table[phase])
+    return out
+
+
+@dataclass
+class ChannelConfig:
+    profile: str = "AWGN"
+    snr_db: float = 40.0  # carrier power to noise power in the occupied band
+    offset_carriers: float = 0.0  # whole plus fractional carrier spacings, positive is higher
+    sampling_ppm: float = 0.0  # positive: the ADC clock runs fast
+    doppler_hz: float = 0.0
+    level: float = 0.25  # RMS of the signal at the tuner input
+    start: float = 0.0  # TX time of the first ADC sample, in elementary samples
+    seed: int = 7
+    delay_step: float = 0.0  # every path later by this many elementary samples ...
+    delay_step_at: float = 0.0  # ... from this TX time (elementary samples) on
+
+
+def path_gains(config: ChannelConfig, times_s: np.ndarray):
+    """Delays in seconds and complex gains (paths, samples); total mean power 1."""
+    delays_us, powers_db = PROFILES[config.profile]
+    powers = 10.0 ** (np.array(powers_db) / 10.0)
+    powers /= powers.sum()
+    rng = np.random.default_rng(config.seed)
+    paths = len(delays_us)
+    if config.profile == "AWGN":
+        gains = np.ones((1, times_s.size), dtype=complex)
+    elif config.doppler_hz == 0.0:
+        static = (rng.normal(size=paths) + 1j * rng.normal(size=paths)) / np.sqrt(2.0)
+        gains = (np.sqrt(powers) * static)[:, None] * np.ones(times_s.size)[None, :]
+    else:
+        # sum of sinusoids per path, Jakes spectrum
+        rays = 16
+        angle = rng.uniform(0, 2 * np.pi, (paths, rays))
+        phase = rng.uniform(0, 2 * np.pi, (paths, rays))
+        gains = np.zeros((paths, times_s.size), dtype=complex)
+        for p in range(paths):
+            for r in range(rays):
+                gains[p] += np.exp(1j * (2 * np.pi * config.doppler_hz * np.cos(angle[p, r])
+                                         * times_s + phase[p, r]))
+            gains[p] *= np.sqrt(powers[p] / rays)
+    return np.array(delays_us) * 1e-6, gains
+
+
+def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_samples: int):
+    """Analog samples at the tuner input, one per ADC sample, and the ideal noiseless part.
+
+    Each path evaluates the transmitted signal at the ADC's sampling instants minus its delay by
+    band-limited interpolation, so fractional delays, the rate change and a clock offset are one
+    step."""
+    fs = geometry.elementary_rate
+    adc_rate = ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6)
+    n = np.arange(adc_samples)
+    t_tx = config.start / fs + n / adc_rate  # TX seconds of each ADC sample
+    delays, gains = path_gains(config, t_tx)
+    step = np.where(t_tx * fs >= config.delay_step_at, config.delay_step, 0.0) if \
+        config.delay_step else 0.0
+    received = np.zeros(adc_samples, dtype=complex)
+    for p, delay in enumerate(delays):
+        received += gains[p] * interpolate(tx_signal, (t_tx - delay) * fs - step)
+    received *= np.exp(2j * np.pi * config.offset_carriers * geometry.carrier_spacing * t_tx)
+    clean = received * config.level
+
+    # noise over the full ADC band, set so that the occupied band K/N * fs sees the given SNR
+    occupied = geometry.carriers * geometry.carrier_spacing
+    noise_power = config.level ** 2 * 10.0 ** (-config.snr_db / 10.0) * adc_rate / occupied
+    rng = np.random.default_rng(config.seed + 1000003)
+    noise = (rng.normal(size=adc_samples) + 1j * rng.normal(size=adc_samples)) * np.sqrt(
+        noise_power / 2.0)
+    return clean + noise, clean
+
+
+def frequency_response(geometry: Geometry, config: ChannelConfig, time_s: float = 0.0):
+    """True channel per active carrier (static channels), for checks."""
+    delays, gains = path_gains(config, np.array([time_s]))
+    k = np.arange(geometry.carriers) - geometry.centre
+    f = (k + config.offset_carriers) * geometry.carrier_spacing
+    return np.sum(gains[:, 0][:, None] * np.exp(-2j * np.pi * f[None, :] * delays[:, None]), axis=0)

@@ -1,0 +1,113 @@
+"""Self-checks of the model, run by the top-level runner before any design test."""
+
+import os
+import tempfile
+import time
+
+import numpy as np
+
+from . import channel, maps, rx, tps, tx
+from .params import ADC_RATE_HZ, MODES, Geometry
+
+
+def _link(mode, guard, profile, snr_db, offset, symbols, seed=3, first_symbol=5, adc_w=12):
+    g = Geometry(mode, guard)
+    sent = tx.transmit(tx.TxConfig(g, symbols=symbols, first_symbol=first_symbol, seed=seed))
+    start = 0.37 * g.symbol_length
+    count = int((sent.signal.size - start - g.symbol_length) * ADC_RATE_HZ / g.elementary_rate)
+    chan = channel.ChannelConfig(profile, snr_db=snr_db, offset_carriers=offset, start=start,
+                                 seed=seed + 5, level=0.1)
+    analog, _ = channel.apply(sent.signal, g, chan, count)
+    adc = channel.adc_quantize(analog, 512, adc_w)
+    got = rx.receive((adc[:, 0] + 1j * adc[:, 1]) / (2 ** (adc_w - 1) - 1), 8)
+    index = np.floor((start + got.window_times) / g.symbol_length).astype(int)
+    mers = [rx.mer_db(got.equalized[i], sent.carriers[index[i]], sent.data_mask[index[i]])
+            for i in np.flatnonzero(got.estimated)]
+    return g, sent, got, mers
+
+
+def run():
+    """Return a list of (name, passed, figure) tuples."""
+    results = []
+
+    def record(name, passed, figure):
+        results.append((name, bool(passed), figure))
+
+    # PRBS register rule against the x^11 + x^2 + 1 recurrence from eleven ones
+    bits = maps.prbs(2000)
+    expect = [1] * 11
+    while len(expect) < 2000:
+        expect.append(expect[-9] ^ expect[-11])
+    record("prbs matches w(n+11) = w(n+2) xor w(n)", np.array_equal(bits, expect), "2000 bits")
+
+    for mode in MODES:
+        cp, tps_list = maps.carrier_maps(mode)
+        k = MODES[mode][1]
+        ok = (list(cp) == sorted(set(cp)) and list(tps_list) == sorted(set(tps_list))
+              and cp[0] == 0 and cp[-1] == k - 1 and all(t % 3 for t in tps_list)
+              and not set(cp) & set(tps_list))
+        record(f"{mode} maps ascending, edges pilots, TPS off the grid", ok,
+               f"{len(cp)} CP, {len(tps_list)} TPS")
+
+    committed = os.path.join(os.path.dirname(__file__), "..", "tests", "cases",
+                             "msh_carrier_maps.txt")
+    with tempfile.TemporaryDirectory() as scratch:
+        fresh = os.path.join(scratch, "maps.txt")
+        maps.write_maps(fresh)
+        same = os.path.exists(committed) and open(committed).read() == open(fresh).read()
+    record("committed carrier maps equal the generator's", same, "dv/tests/cases")
+
+    word = tps.tps_word(1, tps.TpsInfo())
+    flipped = word.copy()
+    flipped[30] ^= 1
+    record("TPS parity: valid word has zero syndrome, one flip not",
+           tps.syndrome(word[1:]) == 0 and tps.syndrome(flipped[1:]) != 0, "BCH(67,53)")
+
+    for mode, guard in (("2K", "1/32"), ("8K", "1/4")):
+        symbols = 12
+        t0 = time.time()
+        g, _, got, mers = _link(mode, guard, "AWGN", 50.0, 0.0, symbols)
+        per_symbol = (time.time() - t0) / symbols
+        record(f"{mode} {guard} AWGN 50 dB: float MER above 35 dB", min(mers) > 35.0,
+               f"min {min(mers):.1f} dB over {len(mers)} symbols")
+        if mode == "8K":
+            record("8K symbol through TX, channel and RX in under 1 s", per_symbol < 1.0,
+                   f"{per_symbol:.2f} s per symbol")
+
+    for offset in (64.2, -63.8, 20.3):
+        _, _, got, mers = _link("2K", "1/4", "AWGN", 40.0, offset, 10)
+        whole = int(np.round(offset))
+        record(f"integer search finds {whole} for offset {offset}",
+               got.integer_offset == whole and abs(got.acquisition.frac_offset - (offset - whole))
+               < 0.02, f"m {got.integer_offset}, fraction {got.acquisition.frac_offset:.3f}")
+
+    g, _, got, mers = _link("2K", "1/8", "RA", 25.0, 3.3, 12)
+    record("2K RA 25 dB: float MER above 15 dB", np.mean(mers) > 15.0,
+           f"mean {np.mean(mers):.1f} dB")
+
+    # TPS: 210 symbols from frame position 30, every complete frame bit-exact with zero syndrome
+    g, sent, got, _ = _link("2K", "1/32", "AWGN", 20.0, -7.6, 210, first_symbol=30)
+    bits = rx.tps_bits(got)
+    found = tps.decode(bits)
+    first_tx = int(np.floor((0.37 * g.symbol_length + got.window_times[0]) / g.symbol_length))
+    good = len(found.words) >= 1
+    for n, word_bits in enumerate(found.words):
+        position = int(sent.positions[first_tx + found.frame_start + 68 * n])
+        frame = position // 68
+        sent_word = sent.tps_words[frame]
+        good &= position % 68 == 0 and np.array_equal(word_bits[1:], sent_word[1:])
+        good &= found.syndromes[n] == 0
+    record("TPS reference decode bit-exact on every complete frame", good,
+           f"{len(found.words)} frames")
+    return results
+
+
+def main():
+    results = run()
+    for name, passed, figure in results:
+        print(f"{'PASS' if passed else 'FAIL'} model: {name} ({figure})")
+    return all(r[1] for r in results)
+
+
+if __name__ == "__main__":
+    raise SystemExit(0 if main() else 1)

@@ -1,0 +1,144 @@
+"""Stimulus of one top-level test: tuner-input samples, harness settings and the reference."""
+
+import dataclasses
+import json
+import os
+
+import numpy as np
+
+from . import channel, maps, rx, tx
+from .params import (ADC_RATE_HZ, BANDWIDTH_CODE, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE, MODE_CODE,
+                     OUT_FRAC_BITS, Geometry)
+
+DEFAULTS = {
+    "mode": "2K", "guard": "1/4", "bandwidth": 8, "profile": "AWGN", "snr_db": 25.0,
+    "offset": 0.0, "ppm": 0.0, "doppler": 0.0, "constellation": "16QAM", "first_symbol": 0,
+    "symbols": 24, "want_symbols": 8, "seed": 1, "level": 0.1, "manual_gain": 512, "agc": 0,
+    "adc_w": 12, "ready_probability": 0.7, "ready_pace": "random", "stall_on": 0, "stall_off": 1,
+    "hw_reset_at": 0, "hw_reset_len": 16, "soft_reset_at": 0, "soft_reset_len": 2000,
+    "mode_auto": 1, "guard_auto": 1, "window_margin": 8, "settle_symbols": 4,
+    "min_compared": 3, "mer_margin_db": 0.5, "expect_truncation": 0, "budget_factor": 1.0,
+    "delay_step": 0, "delay_step_symbol": 0, "move_lag": 4,
+}
+
+
+def full_config(test: dict) -> dict:
+    config = dict(DEFAULTS)
+    config.update(test)
+    return config
+
+
+def generate(test: dict, outdir: str) -> dict:
+    """Write adc.f32, harness.cfg and reference.npz for one test; return the full config."""
+    c = full_config(test)
+    os.makedirs(outdir, exist_ok=True)
+    g = Geometry(c["mode"], c["guard"], c["bandwidth"])
+    tx_result = tx.transmit(tx.TxConfig(g, constellation=c["constellation"],
+                                        first_symbol=c["first_symbol"], symbols=c["symbols"],
+                                        seed=c["seed"]))
+    rng = np.random.default_rng(c["seed"] + 17)
+    start = float(rng.uniform(0.1, 0.9) * g.symbol_length)
+    adc_count = int((tx_result.signal.size - start - g.symbol_length) * ADC_RATE_HZ
+                    / g.elementary_rate)
+    chan = channel.ChannelConfig(profile=c["profile"], snr_db=c["snr_db"],
+                                 offset_carriers=c["offset"], sampling_ppm=c["ppm"],
+                                 doppler_hz=c["doppler"], level=c["level"], start=start,
+                                 seed=c["seed"] + 5, delay_step=c["delay_step"],
+                                 delay_step_at=c["delay_step_symbol"] * g.symbol_length)
+    analog, _ = channel.apply(tx_result.signal, g, chan, adc_count)
+    np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(
+        os.path.join(outdir, "adc.f32"))
+
+    # reference receiver on the same ADC words at the manual gain
+    adc = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
+    full = 2 ** (c["adc_w"] - 1) - 1
+    # The reference follows a timing step move_lag symbols later. From 4 symbols on, no estimate
+    # mixes pilots from before the step with pilots after the move, so outside the 7 symbols
+    # around the step a correct phase alignment leaves no trace in the MER.
+    step_time = (c["delay_step_symbol"] + c["move_lag"]) * g.symbol_length - start
+    moves = [(step_time, c["delay_step"])] if c["delay_step"] else []
+    ref = rx.receive((adc[:, 0] + 1j * adc[:, 1]) / full, c["bandwidth"],
+                     ppm_correction=c["ppm"], window_margin=c["window_margin"],
+                     window_moves=moves)
+    window_tx = start + (ref.window_times - ref.window_pos) * (1.0 + c["ppm"] * 1e-6)
+    if c["delay_step"]:
+        window_tx -= np.where(window_tx >= c["delay_step_symbol"] * g.symbol_length,
+                              c["delay_step"], 0)
+    tx_index = np.floor(window_tx / g.symbol_length).astype(int)
+    ref_mer = np.full(tx_result.carriers.shape[0], np.nan)
+    ref_eq = np.full(tx_result.carriers.shape, np.nan + 0j)
+    ref_csi = np.full(tx_result.carriers.shape, np.nan)
+    limit = (2 ** 15 - 1) / 2 ** OUT_FRAC_BITS
+    for i in np.flatnonzero(ref.estimated):
+        j = tx_index[i]
+        if 0 <= j < tx_result.carriers.shape[0]:
+            z = ref.equalized[i]
+            z = np.clip(z.real, -limit, limit) + 1j * np.clip(z.imag, -limit, limit)
+            ref_eq[j] = z
+            ref_csi[j] = ref.csi[i]
+            ref_mer[j] = rx.mer_db(z, tx_result.carriers[j], tx_result.data_mask[j])
+    np.savez_compressed(
+        os.path.join(outdir, "reference.npz"), carriers=tx_result.carriers,
+        data_mask=tx_result.data_mask, scattered=tx_result.scattered,
+        continual=tx_result.continual, tps_carrier=tx_result.tps_carrier,
+        positions=tx_result.positions, ref_eq=ref_eq, ref_csi=ref_csi, ref_mer=ref_mer,
+        tps_words=np.array([tx_result.tps_words[f] for f in range(4)]),
+        symbol_clocks=g.clocks_per_symbol, start=start)
+    summary = {
+        "acquisition": dataclasses.asdict(ref.acquisition), "integer_offset": ref.integer_offset,
+        "window_start": ref.window_start, "reference_mer_db": [
+            None if np.isnan(m) else round(float(m), 2) for m in ref_mer],
+    }
+    summary["acquisition"]["frac_offset"] = float(summary["acquisition"]["frac_offset"])
+    with open(os.path.join(outdir, "reference.json"), "w") as f:
+        json.dump(summary, f, indent=1)
+
+    clocks = adc_count * CLOCKS_PER_ADC_SAMPLE
+    budget = int(min(clocks - 64, c["budget_factor"] * clocks))
+    lines = {
+        "stimulus": os.path.join(outdir, "adc.f32"),
+        "beats": os.path.join(outdir, "beats.bin"),
+        "status": os.path.join(outdir, "status.txt"),
+        "mode": MODE_CODE[c["mode"]], "guard_code": GUARD_CODE[c["guard"]],
+        "mode_auto": c["mode_auto"], "guard_auto": c["guard_auto"],
+        "bandwidth_code": BANDWIDTH_CODE[c["bandwidth"]],
+        "rate_nominal": int(round(ADC_RATE_HZ / g.elementary_rate * 2 ** 30)),
+        "carriers": g.carriers, "manual_gain": c["manual_gain"], "agc": c["agc"],
+        "seed": c["seed"], "ready_probability": c["ready_probability"],
+        "ready_pace": c["ready_pace"], "stall_on": c["stall_on"], "stall_off": c["stall_off"],
+        "hw_reset_at": c["hw_reset_at"], "hw_reset_len": c["hw_reset_len"],
+        "soft_reset_at": c["soft_reset_at"], "soft_reset_len": c["soft_reset_len"],
+        "cycle_budget": budget, "want_symbols": c["want_symbols"],
+    }
+    for mode in ("2K", "4K", "8K"):
+        cp, tps_list = maps.carrier_maps(mode)
+        lines["cp_" + mode] = " ".join(str(k) for k in cp)
+        lines["tps_" + mode] = " ".join(str(k) for k in tps_list)
+    with open(os.path.join(outdir, "harness.cfg"), "w") as f:
+        for key, value in lines.items():
+            f.write(f"{key} {value}\n")
+    return c
+
+
+def expected_beats(outdir: str, mode: str, count: int = None):
+    """Beats an ideal design would send for the reference's symbols, as (tdata, tuser, tlast)."""
+    ref = dict(np.load(os.path.join(outdir, "reference.npz")))
+    cp, tps_list = maps.carrier_maps(mode)
+    words = []
+    csi_unit = 64.0 / np.nanmean(ref["ref_csi"])
+    for j in np.flatnonzero(~np.isnan(ref["ref_mer"]))[:count]:
+        z = ref["ref_eq"][j]
+        position = int(ref["positions"][j])
+        user = (position % 68) | ((position // 68) << 7) | ((position % 272) << 9)
+        for k in range(z.size):
+            re = int(np.clip(np.rint(z[k].real * 2 ** OUT_FRAC_BITS), -32768, 32767)) & 0xFFFF
+            im = int(np.clip(np.rint(z[k].imag * 2 ** OUT_FRAC_BITS), -32768, 32767)) & 0xFFFF
+            csi = min(255, int(ref["ref_csi"][j][k] * csi_unit))
+            data = re | (im << 16) | (csi << 32) | (k << 40)
+            data |= int(ref["scattered"][j][k]) << 53
+            data |= int(ref["continual"][k]) << 54
+            data |= int(ref["tps_carrier"][k]) << 55
+            data |= 1 << 57
+            last = int(k == z.size - 1)
+            words.append((data, user, last))
+    return words

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Top-level tests: model self-checks, one harness build, then stimulus, run and check per test."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+
+from model import check, selfcheck, stimulus  # noqa: E402
+
+HARNESS = ["msh_tb_top.cpp"]
+RUN_TIMEOUT_S = 3600
+
+
+def build(args):
+    """Verilate and compile the harness once; returns the executable path."""
+    obj = os.path.join(args.build_dir, "obj")
+    defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
+    cflags = (f"-O2 -std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
+              f"-I{args.include}")
+    command = shlex.split(args.verilate) + [
+        "--cc", "--exe", "--build", "-j", str(args.jobs), "--assert", "-O2",
+        "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+        "--top-module", "msh_ofdm_rx", "-Mdir", obj, "-CFLAGS", cflags,
+    ] + [item for f in args.filelist for item in ("-f", f)] + defines + [
+        os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
+    print("build:", " ".join(shlex.quote(c) for c in command), flush=True)
+    log = os.path.join(args.build_dir, "build.log")
+    with open(log, "w") as f:
+        result = subprocess.run(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        with open(log) as f:
+            tail = f.read()[-4000:]
+        print(tail)
+        print(f"FAIL build (exit {result.returncode}), log {log}")
+        return None
+    return os.path.join(obj, "Vmsh_ofdm_rx")
+
+
+def run_test(test, executable, args):
+    outdir = os.path.join(args.build_dir, test["name"])
+    t0 = time.time()
+    config = stimulus.generate(test, outdir)
+    with open(os.path.join(outdir, "harness.cfg"), "a") as f:
+        f.write(f"modes_in_build {args.max_fft_log2 - 10}\n")
+    generated = time.time() - t0
+    for stale in ("beats.bin", "status.txt"):
+        path = os.path.join(outdir, stale)
+        if os.path.exists(path):
+            os.remove(path)
+    command = [executable, f"+config={os.path.join(outdir, 'harness.cfg')}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{config['seed']}"]
+    t1 = time.time()
+    try:
+        with open(os.path.join(outdir, "harness.log"), "w") as f:
+            result = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT, cwd=outdir,
+                                    timeout=RUN_TIMEOUT_S)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    simulated = time.time() - t1
+    with open(os.path.join(outdir, "harness.log")) as f:
+        log = f.read()
+    outcome = check.check_run(outdir, config)
+    if code != 0:
+        failures = [line for line in log.splitlines() if "FAIL" in line or "Error" in line
+                    or "Assertion" in line]
+        outcome.failures.insert(0, f"harness exit {code}: " + "; ".join(failures[:6]))
+    outcome.figures["seconds"] = f"stimulus {generated:.1f}, simulation {simulated:.1f}"
+    return outcome
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="quick", help="quick, long or all")
+    parser.add_argument("--tests", nargs="*", help="run only these tests")
+    parser.add_argument("--build-dir", default=os.environ.get("TOP_BUILD", os.path.join(
+        ROOT, "build", "top")))
+    parser.add_argument("--filelist", action="append",
+                        help="file list of the design, repeatable (default: the default build)")
+    parser.add_argument("--include", default=os.path.join(ROOT, "include"))
+    parser.add_argument("--verilate", default=os.environ.get("VERILATE", "verilator"),
+                        help="Verilator command, or a front end that takes its options")
+    parser.add_argument("--adc-w", type=int, default=12)
+    parser.add_argument("--max-fft-log2", type=int, default=13)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--parallel", type=int, default=min(4, os.cpu_count() or 1),
+                        help="tests run at once")
+    parser.add_argument("--no-self-check", action="store_true")
+    args = parser.parse_args()
+    args.filelist = [os.path.abspath(f) for f in args.filelist or [
+        os.path.join(ROOT, "rtl", "msh_ofdm_rx.f"),
+        os.path.join(ROOT, "dv", "models", "msh_sram_models.f")]]
+    args.include = os.path.abspath(args.include)
+    args.build_dir = os.path.abspath(args.build_dir)
+    os.makedirs(args.build_dir, exist_ok=True)
+
+    with open(os.path.join(HERE, "top_tests.json")) as f:
+        lists = json.load(f)
+    tests = lists["quick"] + lists["long"] if args.list == "all" else lists[args.list]
+    if args.tests:
+        tests = [t for t in tests if t["name"] in args.tests]
+        if not tests:
+            print("FAIL no test matches", args.tests)
+            return 1
+
+    largest = {11: "2K", 12: "4K", 13: "8K"}[args.max_fft_log2]
+    order = ["2K", "4K", "8K"]
+    fitting = [t for t in tests if order.index(t["mode"]) <= order.index(largest)]
+    for test in tests:
+        if test not in fitting:
+            print(f"SKIP {test['name']}: {test['mode']} is above this build's {largest} maximum")
+    tests = fitting
+
+    passed, failed = 0, 0
+    if not args.no_self_check:
+        for name, ok, figure in selfcheck.run():
+            print(f"{'PASS' if ok else 'FAIL'} model: {name} ({figure})", flush=True)
+            passed, failed = passed + ok, failed + (not ok)
+
+    executable = build(args)
+    known = 0
+    if executable is None:
+        outcomes = []
+        for _ in tests:
+            outcome = check.Outcome()
+            outcome.fail("harness did not build")
+            outcomes.append(outcome)
+    else:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.parallel) as pool:
+            outcomes = list(pool.map(run_test, tests, [executable] * len(tests),
+                                     [args] * len(tests)))
+    for test, outcome in zip(tests, outcomes):
+        issue = test.get("known_issue")
+        figures = {k: v for k, v in outcome.figures.items() if k != "per_symbol"}
+        if outcome.passed:
+            verdict = "PASS"
+            passed += 1
+        elif issue:
+            verdict = "KNOWN FAIL"
+            known += 1
+        else:
+            verdict = "FAIL"
+            failed += 1
+        print(f"{verdict} {test['name']}: {figures}", flush=True)
+        if issue:
+            print(f"    listed known issue: {issue}")
+        for line in outcome.failures[:8]:
+            print("    " + line)
+    if known:
+        print(f"{known} tests failed as listed known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
