@@ -1,0 +1,178 @@
+Acquisition and symbol window
+=============================
+
+The acquisition unit (``msh_acquisition``) finds the mode, the guard interval, the symbol timing
+and the fractional carrier offset from the cyclic prefix of the elementary-rate stream. The symbol
+window (``msh_window``) then cuts that stream into FFT windows at the timing it is given and fills
+the FFT. Both take the resampler's samples with their sample count, and every position below is a
+value of that count. Ports are as listed in :doc:`units`; this page adds what they mean in detail.
+
+Acquisition
+-----------
+
+Every sample is rounded to 8 bits per rail (resampler value divided by 32, limited to plus or
+minus 127) and kept in a delay of MAX_FFT samples. For a lag N the receiver correlates
+``c(n) = sum r(m) r*(m-N)`` over a window ending at sample n, and keeps the energy
+``E(n) = sum |r(m)|^2 + |r(m-N)|^2`` over the same window. The normalized correlation is
+``rho = 2|c|/E``, which is 1 for a perfect copy and SNR/(SNR+1) on a noisy one. Thresholds and
+the quality figure are ``rho`` in units of 1/65536.
+
+A cold attempt (``track_acq_start``) goes through three steps.
+
+1. Mode. One correlator per mode of the build runs at lag N over N/32 samples (64, 128 and 256).
+   A mode is taken when its correlator crosses ``acq_mode_threshold`` upwards twice, and the two
+   crossings are one symbol of that mode apart (N + N/32 - N/64 to N + N/4 + N/64 samples). A
+   crossing closer than N/2 after the last accepted one is chatter on the same prefix and is
+   ignored. With ``mode_auto`` low the programmed mode is used and this step is skipped.
+2. Guard. The products at the chosen lag go into a ring of N/4 entries, and four moving sums of
+   N/32, N/16, N/8 and N/4 products are read from it. Once the ring is full, each sum's best
+   ``rho`` over a span of 5N/4 samples is found (by cross-multiplication, so nothing is divided per
+   sample), and the four peaks are then divided out one bit per clock. A sum no longer than the
+   guard reaches the full ``rho`` at its peak, and a sum twice the guard reaches about half of it,
+   so the guard is the longest sum whose peak is at least 11/16 of the best peak. The chosen peak
+   must also reach ``acq_guard_threshold``, or the span is discarded and the attempt starts again
+   from the mode step. With ``guard_auto`` low the programmed guard is used, and the threshold
+   still applies.
+3. Timing and offset. The matched sum peaks on the last sample of a symbol, and the angle of ``c``
+   there is 2 pi times the offset in carrier spacings (positive when the received signal is above
+   its nominal frequency). A gate of plus or minus N/64 samples around the same point one symbol
+   later finds a second peak, and the two positions and the two angles are averaged. The result's
+   ``symbol_start`` is the peak plus 1 plus Ng, moved on by whole symbols until it lies more than
+   four samples ahead of the newest sample, so it is the first FFT-window sample of a symbol that
+   has not started. ``frac_cfo`` is the angle in turns scaled by 2^16.
+
+A warm check (``track_acq_warm_start``) takes mode, guard and ``symbol_start`` from
+``track_acq_predicted``. The predicted symbol ends at ``symbol_start + N - 1``, and this point is
+moved on by whole symbols until it lies N + N/4 samples after the first sample of the check, so the
+delay and the ring hold valid data. One gate of plus or minus 8 samples then finds the peak. The
+check passes when the peak reaches ``acq_guard_threshold`` and lies within 2 samples of the
+prediction. The result's ``symbol_start`` is then the corrected start of the next symbol, and
+``frac_cfo`` the angle at the peak. Otherwise ``acq_track_fail`` pulses.
+
+``acq_timeout`` counts periods of 5N/4 samples, with N the largest mode of the build during the
+mode step and the chosen mode after it. When it reaches the programmed count without a result,
+``acq_track_fail`` pulses and the unit goes idle. A value of 0 never times out.
+``track_acq_abort`` returns the unit to idle at once. A start while busy begins a new attempt, and
+a start drops any sample that arrives in the same clock.
+
+Programmable values and fixed choices:
+
+========================= ============ =====================================================
+value                     used as      note
+========================= ============ =====================================================
+``acq_mode_threshold``    u0.16        0x8000 (0.5) is used in the tests
+``acq_guard_threshold``   u0.16        0x8000 (0.5) is used in the tests
+``acq_timeout``           periods      see above
+sample rounding           8 bits       resampler value / 32, limited to +-127
+crossing spacing          samples      N + N/32 - N/64 to N + N/4 + N/64
+guard choice              11/16        of the best of the four normalized peaks
+cold gate                 +-N/64       around the expected symbol end, one symbol later
+warm gate, tolerance      +-8, +-2     samples
+========================= ============ =====================================================
+
+The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
+2K correlator often enough to cost time (5.64 symbols in the one default-set case that uses them),
+and a floor of 0.25 is within reach of noise on the shortest sums. Both thresholds at 0x8000 are
+the recommended setting.
+
+Schedule and memories
+~~~~~~~~~~~~~~~~~~~~~
+
+The resampler can deliver two samples four clocks apart, so samples enter a four-entry queue and
+start through the schedule at most once every 6 clocks, which is faster than the fastest average
+rate (one per 7 clocks). Every RAM access of a sample falls in a fixed slot after its start
+(s0), and each RAM's slots span at most 6 clocks, so no RAM is accessed twice in a clock. The
+checker asserts the spacing, the slots and that the queue never overflows.
+
+======================== =============== ================== ================== =================
+RAM                      depth x width   8K build           accesses / sample  slots
+======================== =============== ================== ================== =================
+sample delay             MAX_FFT x 16    2 x (4096 x 16)    one read per mode, s1..s3 reads,
+                                                            one write          s4 write
+2K-lag product delay     64 x 48         flops              1 read, 1 write    s1, s6
+4K-lag product delay     128 x 48        256 x 48 macro     1 read, 1 write    s2, s7
+8K-lag product delay     256 x 48        256 x 48 macro     1 read, 1 write    s3, s8
+guard product ring       MAX_FFT/4 x 48  2048 x 64 macro    4 reads, 1 write   s3..s6, s8
+======================== =============== ================== ================== =================
+
+A product-delay word holds the product (16 + 16 bits) and the energy (16 bits). In the 2K build
+the sample delay is 2048 x 16 and the ring 512 x 48.
+
+Every RAM output goes straight into a register. The four sums leave as one lane entry per clock
+(s9 to s12), run through the vectoring CORDIC (10 clocks) and the registered multipliers of the
+threshold test and the peak comparison (2 clocks). The result pulses about 67 clocks after the
+sample at the end of the last gate arrives, most of it the 38-clock division of the quality figure.
+
+Symbol window
+-------------
+
+``track_win_load`` (while ``track_win_enable`` is high) arms the unit with ``track_win_start``
+and drops any window in progress. The window starts with the sample whose count equals the armed
+start. A start that has already passed is moved on by whole symbols. The N window samples are
+written to the fill port with addresses 0 to N-1, sign-extended to 16 bits, and one clock after the
+last write ``win_all_boundary`` pulses with the tag of that symbol. The next window starts
+Ng samples after the last sample of this one (N + Ng after its start). N and Ng come from
+``track_win_mode`` and ``track_win_guard`` when a window starts; a mode above the build is
+taken as the largest mode of the build.
+
+The tag's ``count`` starts at 0 after reset and advances by one, modulo 272, with every completed
+window. ``win_pos`` is the sum of all moves taken, modulo 2^16. The frame fields are zero.
+
+A move request is taken when the last sample of a window is processed while
+``ft_win_move_valid`` is high. ``win_ft_move_ack`` and ``win_reg_move`` pulse with the last fill
+write, and the next window starts at its nominal position plus the move. The move is limited to
+plus or minus ``move_bound``, and never earlier than Ng samples, which would place the next start
+before the next sample. A limited move pulses ``win_reg_clamp`` and is taken at the limit. The
+tag of the boundary that takes a move still carries the old ``win_pos``.
+
+``track_win_enable`` low stops the unit in that clock. A window in progress is dropped without a
+boundary, and a new load is needed. A pending request stays pending.
+
+======================== ===============================================================
+event                    clock, counted from the clock in which the sample is valid
+======================== ===============================================================
+fill write               +2
+move acknowledge, events +2, with the last fill write
+boundary and tag         +3 for the last sample of a window
+======================== ===============================================================
+
+Results
+-------
+
+``make test-acq`` runs the default set: the acquisition in the 8K build (every guard in 2K and
+4K, 8K at GI 1/32, overrides, warm pass and fail, timeout) and in the 2K build, and the window
+case in both builds. ``make test-acq-sweep`` runs every mode and guard with three channels each in
+the 8K build. The signal is random 16-QAM OFDM with a two-path channel (second path at 4 samples,
+amplitude 0.5), a three-path one or a single path, a carrier offset drawn from -0.45 to 0.45 carrier, and white
+noise at 15 dB SNR over the sampled band. The resampler timing is that of an 8 MHz channel at
+50 ppm or of a 5 MHz channel.
+
+============================================= ========================== =====================
+figure                                        limit in the tests         measured
+============================================= ========================== =====================
+symbols from the first sample to the result   10                         4.98 at most, 5.64
+                                                                         with the register
+                                                                         defaults
+coarse timing error                           3 + longest echo, samples  2 samples at most
+fractional offset error                       0.02 carrier               0.0072 at most
+warm check, prediction off by +1 and -2       pass, error within 1       0 samples
+warm check, prediction off by +5 and -4       fail                       fail
+timeout after 3 (8K build) or 4 (2K) periods  within one sample          exact
+============================================= ========================== =====================
+
+The figures are the worst of the summary lines of both targets (69 cold and override results).
+Four of the cases have one path only, and their mean timing error must stay within 0.5 samples and
+their mean offset error within 0.005 carrier, so that a constant offset of one sample cannot hide
+in the tolerance. The measured means are 0.00 samples and -0.0004 carrier. The window case plays 649,576
+samples with loads, late starts, moves of both signs at and beyond the bound, an enable drop, a
+reset with a sample and a load in the first clock after it, and a symbol-count wrap, and checks
+every fill write, boundary, tag and move against the model in ``dv/unit/acq/window_model.py``.
+
+Known limits
+~~~~~~~~~~~~
+
+``make test-acq-limits`` runs an echo as strong as the main path (amplitude 0.9) at half and at
+90% of the guard, in 2K at GI 1/32 and 1/8 and in 4K at GI 1/16. At 90% of the guard, 2K at
+GI 1/32 and 4K at GI 1/16 give no result before the end of the stream, because no sum reaches a
+clear peak. The other four cases pass, with timing errors of up to 7 samples. The target is not
+part of ``make test-acq``.

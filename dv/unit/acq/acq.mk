@@ -1,0 +1,97 @@
+# Acquisition and symbol window unit tests, run from the repository root
+#   make test-acq          default set: 8K and 2K builds of both units
+#   make test-acq-sweep    every mode and guard with three channels each, 8K build
+#   make test-acq-limits   strong echoes that acquisition is known to miss (not part of test-acq)
+
+ACQ_DIR := dv/unit/acq
+ACQ_BUILD ?= $(BUILD)/acq
+ACQ_SEED ?= 1
+ACQ_PYTHON ?= $(PYTHON)
+
+# Registers start from random values; testbench warnings do not stop the build, lint holds the
+# RTL to -Wall
+ACQ_VERILATOR := $(VERILATOR) --binary --assert --timing -j 2 --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+ACQ_RUN_FLAGS := +verilator+seed+$(ACQ_SEED) +verilator+rand+reset+2
+
+ACQ_COMMON := -f rtl/common/msh_common.f -f rtl/common/chk/msh_common_chk.f \
+  -f dv/models/msh_sram_models.f
+ACQ_FILES := $(ACQ_COMMON) -f rtl/acquisition/msh_acquisition.f \
+  -f rtl/acquisition/chk/msh_acquisition_chk.f $(ACQ_DIR)/tb_acq.sv
+ACQ_WINDOW_FILES := $(ACQ_COMMON) -f rtl/window/msh_window.f -f rtl/window/chk/msh_window_chk.f \
+  $(ACQ_DIR)/tb_window.sv
+ACQ_SOURCES := $(wildcard rtl/common/*.sv rtl/common/chk/*.sv rtl/acquisition/*.sv \
+  rtl/acquisition/chk/*.sv rtl/window/*.sv rtl/window/chk/*.sv $(ACQ_DIR)/*.sv)
+ACQ_SCRIPTS := $(wildcard $(ACQ_DIR)/*.py)
+
+# Runs every case of a list, prints the summary and fails at the end if any case or the summary
+# check failed
+#   $(1) simulator binary, $(2) case folder, $(3) log folder
+define acq_run_cases
+	@rm -rf $(3)
+	@mkdir -p $(3)
+	@failed=0; for name in $$(cat $(2)/cases.list); do \
+	  $(1) $$(cat $(2)/$$name.args) $(ACQ_RUN_FLAGS) > $(3)/$$name.log 2>&1; \
+	  if grep -q "^PASS $$name" $(3)/$$name.log; then grep "^RESULT" $(3)/$$name.log; \
+	  else echo "FAIL $$name"; tail -5 $(3)/$$name.log; failed=1; fi; \
+	done; $(ACQ_PYTHON) $(ACQ_DIR)/acq_summary.py $(3) && test $$failed = 0
+endef
+
+.PHONY: test-acq test-acq-sweep test-acq-limits test-acq-8k test-acq-2k test-window-8k \
+  test-window-2k
+
+test-acq: test-acq-8k test-acq-2k test-window-8k test-window-2k
+
+$(ACQ_BUILD)/acq8k/Vtb_acq: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) $(ACQ_FILES) --top-module tb_acq -Mdir $(@D) -o Vtb_acq \
+	  > $(ACQ_BUILD)/acq8k.build.log 2>&1 || (tail -20 $(ACQ_BUILD)/acq8k.build.log; false)
+
+$(ACQ_BUILD)/acq2k/Vtb_acq: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) -DMSH_MAX_FFT_LOG2=11 $(ACQ_FILES) --top-module tb_acq -Mdir $(@D) \
+	  -o Vtb_acq > $(ACQ_BUILD)/acq2k.build.log 2>&1 \
+	  || (tail -20 $(ACQ_BUILD)/acq2k.build.log; false)
+
+$(ACQ_BUILD)/window8k/Vtb_window: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) $(ACQ_WINDOW_FILES) --top-module tb_window -Mdir $(@D) -o Vtb_window \
+	  > $(ACQ_BUILD)/window8k.build.log 2>&1 || (tail -20 $(ACQ_BUILD)/window8k.build.log; false)
+
+$(ACQ_BUILD)/window2k/Vtb_window: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) -DMSH_MAX_FFT_LOG2=11 $(ACQ_WINDOW_FILES) --top-module tb_window -Mdir $(@D) \
+	  -o Vtb_window > $(ACQ_BUILD)/window2k.build.log 2>&1 \
+	  || (tail -20 $(ACQ_BUILD)/window2k.build.log; false)
+
+$(ACQ_BUILD)/cases_%/cases.list: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set $*
+
+$(ACQ_BUILD)/window_case_%/window.args: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_window_case.py --out $(@D) --max-log2 $*
+
+test-acq-8k: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_default/cases.list
+	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_default,$(ACQ_BUILD)/logs_8k)
+
+test-acq-2k: $(ACQ_BUILD)/acq2k/Vtb_acq $(ACQ_BUILD)/cases_max2k/cases.list
+	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_max2k,$(ACQ_BUILD)/logs_2k)
+
+test-acq-sweep: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_sweep/cases.list
+	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_sweep,$(ACQ_BUILD)/logs_sweep)
+
+test-acq-limits: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_limits/cases.list
+	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_limits,$(ACQ_BUILD)/logs_limits)
+
+# Runs the window case of one build: $(1) build name, $(2) MAX_FFT_LOG2
+define acq_window_rule
+test-window-$(1): $(ACQ_BUILD)/window$(1)/Vtb_window $(ACQ_BUILD)/window_case_$(2)/window.args
+	$(ACQ_BUILD)/window$(1)/Vtb_window $$$$(cat $(ACQ_BUILD)/window_case_$(2)/window.args) \
+	  $(ACQ_RUN_FLAGS) > $(ACQ_BUILD)/window$(1).log 2>&1 \
+	  || (tail -20 $(ACQ_BUILD)/window$(1).log; false)
+	@grep -E "^RESULT|^PASS" $(ACQ_BUILD)/window$(1).log
+endef
+
+$(eval $(call acq_window_rule,8k,13))
+$(eval $(call acq_window_rule,2k,11))

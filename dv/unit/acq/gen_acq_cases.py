@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Write the acquisition test cases: a sample file and a plusarg file per case."""
+
+import argparse
+import os
+
+import numpy as np
+
+import acq_model as model
+
+MODE_THRESHOLD = 32768
+GUARD_THRESHOLD = 32768
+SNR_DB = 15.0
+CFO_TOLERANCE = 0.02
+BUDGET_SYMBOLS = 10
+TIMING_TOLERANCE = 3
+TWO_PATH_DELAY = 4
+WARM_TOLERANCE = 2
+# resampler ratio in millionths: 8 MHz channel at -50 ppm (the fastest output) and 5 MHz nominal
+RATIO_8MHZ_FAST = 1749913
+RATIO_5MHZ = 2800000
+
+
+def write_case(directory, name, re, im, args):
+    path = os.path.join(directory, name)
+    np.savetxt(path + ".smp", np.column_stack([re, im]), fmt="%d")
+    args = dict(args, samples=path + ".smp", name=name, count=len(re))
+    with open(path + ".args", "w") as handle:
+        handle.write(" ".join(f"+{key}={value}" for key, value in args.items()) + "\n")
+
+
+def base_args(seed):
+    return {
+        "mode_auto": 1, "mode": 0, "guard_auto": 1, "guard": 0,
+        "thr_mode": MODE_THRESHOLD, "thr_guard": GUARD_THRESHOLD, "timeout": 0,
+        "action": 0, "start_at": 2, "predicted": 0, "expect": 0, "exp_mode": 0, "exp_guard": 0,
+        "true_start": 0, "symbol": 1, "tol_time": 0, "cfo": 0, "tol_cfo": 0, "budget": 0,
+        "fail_at": 0, "reset_at": -1, "abort_at": -1, "restart_at": -1, "ratio": RATIO_8MHZ_FAST,
+        "seed": seed, "count0": 0,
+    }
+
+
+def cold_case(directory, name, seed, mode, guard, paths, count0=None, extra=None, cfo=None):
+    rng = np.random.default_rng(seed + 1000)
+    if cfo is None:
+        cfo = float(rng.uniform(-0.45, 0.45))
+    size, guard_length, symbol = model.geometry(mode, guard)
+    symbols = BUDGET_SYMBOLS + 2 + (extra or {}).get("late_symbols", 0)
+    re, im, first = model.ofdm_stream(seed, mode, guard, symbols, cfo, SNR_DB, paths)
+    if count0 is None:
+        count0 = int(rng.integers(0, model.COUNT_MOD))
+    args = base_args(seed)
+    delay = max(delay for delay, _ in paths)
+    args.update(
+        count0=count0, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol,
+        tol_time=TIMING_TOLERANCE + delay, cfo=int(round(cfo * model.PHASE_SCALE)),
+        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol)
+    if extra:
+        args.update({key: value for key, value in extra.items() if key != "late_symbols"})
+    write_case(directory, name, re, im, args)
+
+
+def warm_case(directory, name, seed, mode, guard, error, expect):
+    rng = np.random.default_rng(seed + 2000)
+    cfo = float(rng.uniform(-0.45, 0.45))
+    size, guard_length, symbol = model.geometry(mode, guard)
+    re, im, first = model.ofdm_stream(seed, mode, guard, 5, cfo, SNR_DB, [(0, 1.0)])
+    count0 = int(rng.integers(0, model.COUNT_MOD))
+    args = base_args(seed)
+    # prediction for the window of the second whole symbol, off by the drift under test
+    predicted = (count0 + first + symbol + error) % model.COUNT_MOD
+    args.update(
+        action=1, count0=count0, predicted=predicted, mode=model.MODE_CODE[mode],
+        guard=model.GUARD_CODE[guard], expect=expect, exp_mode=model.MODE_CODE[mode],
+        exp_guard=model.GUARD_CODE[guard], true_start=(count0 + first) % model.COUNT_MOD,
+        symbol=symbol, tol_time=1, cfo=int(round(cfo * model.PHASE_SCALE)),
+        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=4 * symbol)
+    write_case(directory, name, re, im, args)
+
+
+def timeout_case(directory, name, seed, max_fft, timeout, extra=None):
+    tick = max_fft + max_fft // 4
+    re, im = model.noise_stream(seed, (timeout + 1) * tick + 100)
+    args = base_args(seed)
+    args.update(expect=1, timeout=timeout, fail_at=timeout * tick,
+                count0=int(np.random.default_rng(seed).integers(0, model.COUNT_MOD)))
+    if extra:
+        args.update(extra)
+    write_case(directory, name, re, im, args)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits"],
+                        default="default")
+    options = parser.parse_args()
+    os.makedirs(options.out, exist_ok=True)
+    guards = list(model.GUARDS)
+    two_path = [(0, 1.0), (TWO_PATH_DELAY, 0.5j)]
+    three_path = [(0, 1.0), (2, 0.4), (TWO_PATH_DELAY + 3, 0.3j)]
+    names = []
+
+    def add(name, function, *arguments, **keywords):
+        function(options.out, name, *arguments, **keywords)
+        names.append(name)
+
+    if options.set in ("default", "max2k"):
+        for index, guard in enumerate(guards):
+            count0 = model.COUNT_MOD - 9000 if index == 2 else None
+            extra = {"ratio": RATIO_5MHZ} if index == 1 else None
+            add(f"cold_2k_{guard.replace('/', '_')}", cold_case, 10 + index, "2K", guard,
+                two_path, count0=count0, extra=extra)
+        # one path only: the timing of these is checked for bias over the set
+        for index, guard in enumerate(guards):
+            add(f"awgn_2k_{guard.replace('/', '_')}", cold_case, 80 + index, "2K", guard,
+                [(0, 1.0)])
+        add("warm_pass_2k", warm_case, 40, "2K", "1/8", 1, 0)
+        add("warm_fail_2k", warm_case, 41, "2K", "1/8", 5, 1)
+        add("reset_2k", cold_case, 50, "2K", "1/16", two_path,
+            extra={"reset_at": 3000, "late_symbols": 2})
+        add("abort_2k", cold_case, 51, "2K", "1/4", two_path,
+            extra={"abort_at": 4000, "late_symbols": 3})
+        add("restart_2k", cold_case, 52, "2K", "1/8", two_path,
+            extra={"restart_at": 7000, "late_symbols": 4})
+        add("cfo_high_2k", cold_case, 53, "2K", "1/32", two_path, cfo=0.45)
+        add("cfo_low_2k", cold_case, 54, "2K", "1/16", two_path, cfo=-0.45)
+    if options.set == "default":
+        for index, guard in enumerate(guards):
+            extra = {"ratio": RATIO_5MHZ} if index == 2 else None
+            add(f"cold_4k_{guard.replace('/', '_')}", cold_case, 20 + index, "4K", guard,
+                three_path, extra=extra)
+        add("cold_8k_1_32", cold_case, 30, "8K", "1/32", two_path)
+        add("override_4k", cold_case, 60, "4K", "1/8", two_path,
+            extra={"mode_auto": 0, "mode": 1, "guard_auto": 0, "guard": 2})
+        add("warm_early_4k", warm_case, 42, "4K", "1/4", -2, 0)
+        add("warm_late_4k", warm_case, 43, "4K", "1/32", -4, 1)
+        add("timeout_8k", timeout_case, 70, 8192, 3)
+        register_defaults = {"thr_mode": 0x6000, "thr_guard": 0x4000}
+        add("regdefault_2k", cold_case, 55, "2K", "1/32", two_path, extra=register_defaults)
+        add("regdefault_noise_8k", timeout_case, 72, 8192, 3, extra=register_defaults)
+    if options.set == "max2k":
+        add("timeout_2k", timeout_case, 71, 2048, 4)
+    if options.set == "limits":
+        # an echo as strong as the main path, at half and at 90% of the guard
+        for mode, guard in (("2K", "1/32"), ("2K", "1/8"), ("4K", "1/16")):
+            guard_length = model.geometry(mode, guard)[1]
+            for share in (50, 90):
+                delay = guard_length * share // 100
+                add(f"echo_{mode}_{guard.replace('/', '_')}_{share}", cold_case, 700 + delay, mode,
+                    guard, [(0, 1.0), (delay, 0.9j)])
+    if options.set == "sweep":
+        for mode in model.MODES:
+            for index, guard in enumerate(guards):
+                for seed in range(3):
+                    add(f"sweep_{mode}_{guard.replace('/', '_')}_{seed}", cold_case,
+                        100 + 10 * seed + index + 40 * list(model.MODES).index(mode), mode, guard,
+                        three_path if seed == 2 else two_path)
+    with open(os.path.join(options.out, "cases.list"), "w") as handle:
+        handle.write("\n".join(names) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,259 @@
+// Testbench of msh_acquisition: streams a case's samples and checks the result against the case
+
+module tb_acq;
+  import msh_pkg::*;
+
+  localparam int CLOCK_HALF = 5;
+
+  logic                               clk;
+  logic                               rst_n;
+  msh_sample_t                        rsmp_out_sample;
+  logic                               rsmp_out_valid;
+  logic            [SAMPLE_CNT_W-1:0] rsmp_out_count;
+  msh_cfg_t                           cfg;
+  logic                               track_acq_start;
+  logic                               track_acq_warm_start;
+  msh_acq_result_t                    track_acq_predicted;
+  logic                               track_acq_abort;
+  logic                               acq_track_done;
+  logic                               acq_track_fail;
+  msh_acq_result_t                    acq_track_result;
+  logic                               acq_busy;
+
+  msh_acquisition u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rsmp_out_sample     (rsmp_out_sample),
+      .rsmp_out_valid      (rsmp_out_valid),
+      .rsmp_out_count      (rsmp_out_count),
+      .cfg                 (cfg),
+      .track_acq_start     (track_acq_start),
+      .track_acq_warm_start(track_acq_warm_start),
+      .track_acq_predicted (track_acq_predicted),
+      .track_acq_abort     (track_acq_abort),
+      .acq_track_done      (acq_track_done),
+      .acq_track_fail      (acq_track_fail),
+      .acq_track_result    (acq_track_result),
+      .acq_busy            (acq_busy)
+  );
+
+  initial clk = 1'b0;
+  always #(CLOCK_HALF) clk = ~clk;
+
+  // Case parameters
+  string samples_path;
+  string name;
+  int    count;
+  int    count0;
+  int mode_auto, mode, guard_auto, guard;
+  int thr_mode, thr_guard, timeout;
+  int action, start_at, predicted, expect_fail;
+  int exp_mode, exp_guard, true_start, symbol, tol_time, cfo, tol_cfo, budget;
+  int fail_at, reset_at, abort_at, restart_at, ratio, seed;
+
+  function automatic int arg(input string key);
+    int value;
+    if (!$value$plusargs({key, "=%d"}, value)) $fatal(1, "missing plusarg %s", key);
+    return value;
+  endfunction
+
+  // Sample timing of the resampler: one ADC sample every 4 clocks, and an output on the ADC sample
+  // where the distance to the next output time drops below one (ratio in millionths of a sample)
+  localparam int CLOCKS_PER_ADC = 4;
+  localparam int UNIT = 1000000;
+  int distance_q;
+  int phase_q;
+  function automatic int next_gap();
+    int gap;
+    gap = 0;
+    do begin
+      gap += CLOCKS_PER_ADC;
+      distance_q -= UNIT;
+    end while (distance_q >= UNIT);
+    distance_q += ratio;
+    return gap;
+  endfunction
+
+  int errors;
+  int results;
+  int sample_index;
+  int attempt_first;
+  logic [SAMPLE_CNT_W-1:0] latest_count;
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $error("%s: %s", name, what);
+    end
+  endtask
+
+  function automatic int wrap_error(input int position, input int reference, input int period);
+    int difference;
+    difference = (position - reference) & ((1 << SAMPLE_CNT_W) - 1);
+    difference = difference % period;
+    if (difference > period / 2) difference -= period;
+    return difference;
+  endfunction
+
+  // Result monitor
+  always @(posedge clk) begin
+    if (rst_n && acq_track_done) begin
+      int used;
+      int timing_error;
+      int cfo_error;
+      int lead;
+      results++;
+      used = sample_index - attempt_first;
+      timing_error = wrap_error(int'(acq_track_result.symbol_start), true_start, symbol);
+      cfo_error = int'(acq_track_result.frac_cfo) - cfo;
+      lead = int'($signed(acq_track_result.symbol_start - latest_count));
+      $write("RESULT %s done mode=%0d guard=%0d timing_error=%0d cfo_error=%0d/65536 ", name,
+             acq_track_result.mode, acq_track_result.guard, timing_error, cfo_error);
+      $display("quality=%0d samples=%0d symbols=%0.2f lead=%0d", acq_track_result.quality, used,
+               real'(used) / real'(symbol), lead);
+      check(!expect_fail, "done where a failure was expected");
+      check(int'(acq_track_result.mode) == exp_mode, "mode");
+      check(int'(acq_track_result.guard) == exp_guard, "guard");
+      check(timing_error >= -tol_time && timing_error <= tol_time, "coarse timing");
+      check(cfo_error >= -tol_cfo && cfo_error <= tol_cfo, "fractional offset");
+      check(used <= budget, "acquisition budget");
+      check(lead > 0, "window start not in the future");
+      check(int'(acq_track_result.quality) >= thr_guard, "quality below the guard threshold");
+    end
+    if (rst_n && acq_track_fail) begin
+      int used;
+      results++;
+      used = sample_index - attempt_first;
+      $display("RESULT %s fail samples=%0d", name, used);
+      check(expect_fail != 0, "failure where a result was expected");
+      if (fail_at > 0) check(used >= fail_at - 1 && used <= fail_at + 1, "timeout sample");
+    end
+    if (rst_n) check(!(acq_track_done && acq_track_fail), "done and fail together");
+  end
+
+  task automatic pulse_start();
+    if (action == 0) track_acq_start = 1'b1;
+    else track_acq_warm_start = 1'b1;
+    @(negedge clk);
+    track_acq_start = 1'b0;
+    track_acq_warm_start = 1'b0;
+  endtask
+
+  initial begin
+    int fd;
+    int re;
+    int im;
+    int gap;
+    samples_path = "";
+    name = "";
+    void'($value$plusargs("samples=%s", samples_path));
+    void'($value$plusargs("name=%s", name));
+    count = arg("count");
+    count0 = arg("count0");
+    mode_auto = arg("mode_auto");
+    mode = arg("mode");
+    guard_auto = arg("guard_auto");
+    guard = arg("guard");
+    thr_mode = arg("thr_mode");
+    thr_guard = arg("thr_guard");
+    timeout = arg("timeout");
+    action = arg("action");
+    start_at = arg("start_at");
+    predicted = arg("predicted");
+    expect_fail = arg("expect");
+    exp_mode = arg("exp_mode");
+    exp_guard = arg("exp_guard");
+    true_start = arg("true_start");
+    symbol = arg("symbol");
+    tol_time = arg("tol_time");
+    cfo = arg("cfo");
+    tol_cfo = arg("tol_cfo");
+    budget = arg("budget");
+    fail_at = arg("fail_at");
+    reset_at = arg("reset_at");
+    abort_at = arg("abort_at");
+    restart_at = arg("restart_at");
+    ratio = arg("ratio");
+    seed = arg("seed");
+    distance_q = UNIT + (seed * 7919) % ratio;
+
+    cfg = '0;
+    cfg.mode_auto = 1'(mode_auto);
+    cfg.mode = msh_mode_e'(mode);
+    cfg.guard_auto = 1'(guard_auto);
+    cfg.guard = msh_guard_e'(guard);
+    cfg.acq_mode_threshold = 16'(thr_mode);
+    cfg.acq_guard_threshold = 16'(thr_guard);
+    cfg.acq_timeout = 8'(timeout);
+    track_acq_predicted = '0;
+    track_acq_predicted.mode = msh_mode_e'(mode);
+    track_acq_predicted.guard = msh_guard_e'(guard);
+    track_acq_predicted.symbol_start = SAMPLE_CNT_W'(predicted);
+    track_acq_start = 1'b0;
+    track_acq_warm_start = 1'b0;
+    track_acq_abort = 1'b0;
+    rsmp_out_valid = 1'b0;
+    rsmp_out_sample = '0;
+    rsmp_out_count = '0;
+    errors = 0;
+    results = 0;
+    attempt_first = start_at;
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    fd = $fopen(samples_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", samples_path);
+    for (sample_index = 0; sample_index < count; sample_index++) begin
+      if ($fscanf(fd, "%d %d\n", re, im) != 2) $fatal(1, "%s: short sample file", name);
+      gap = next_gap();
+      if (sample_index == start_at) begin
+        pulse_start();
+        gap--;
+      end
+      if (sample_index == abort_at) begin
+        // abort, check the unit went idle, then start again a few samples later
+        track_acq_abort = 1'b1;
+        @(negedge clk);
+        track_acq_abort = 1'b0;
+        check(!acq_busy, "busy after abort");
+        restart_at = abort_at + 50;
+        gap--;
+      end
+      if (sample_index == restart_at) begin
+        // a new start, while busy or after an abort, counts the budget from here
+        attempt_first = sample_index;
+        pulse_start();
+        gap--;
+      end
+      if (sample_index == reset_at) begin
+        // reset in mid-stream, then a sample and a new start in the first clock after it
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        attempt_first = sample_index + 1;
+        if (action == 0) track_acq_start = 1'b1;
+        gap = 1;
+      end
+      repeat (gap - 1) @(negedge clk);
+      rsmp_out_valid = 1'b1;
+      rsmp_out_sample.re = SAMPLE_W'(re);
+      rsmp_out_sample.im = SAMPLE_W'(im);
+      rsmp_out_count = SAMPLE_CNT_W'(count0 + sample_index);
+      latest_count = rsmp_out_count;
+      @(negedge clk);
+      rsmp_out_valid  = 1'b0;
+      track_acq_start = 1'b0;
+      if (results != 0) break;
+    end
+    $fclose(fd);
+    repeat (200) @(negedge clk);
+    check(results == 1, $sformatf("expected one result, saw %0d", results));
+    if (errors != 0) $fatal(1, "%s: %0d errors", name, errors);
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule

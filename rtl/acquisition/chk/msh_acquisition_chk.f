@@ -1,0 +1,2 @@
+rtl/acquisition/chk/msh_acq_corr_chk.sv
+rtl/acquisition/chk/msh_acquisition_chk.sv

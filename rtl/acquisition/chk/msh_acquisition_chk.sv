@@ -1,0 +1,96 @@
+// Assertions of the acquisition unit, bound into msh_acquisition
+
+module msh_acquisition_chk
+  import msh_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               track_acq_start,
+    input logic                               track_acq_warm_start,
+    input logic                               track_acq_abort,
+    input logic                               acq_track_done,
+    input logic                               acq_track_fail,
+    input msh_acq_result_t                    acq_track_result,
+    input logic                               acq_busy,
+    input logic            [SAMPLE_CNT_W-1:0] corr_latest_count
+);
+
+  // Results are single pulses of a running attempt
+  property p_done_or_fail;
+    @(posedge clk) disable iff (!rst_n) !(acq_track_done && acq_track_fail);
+  endproperty
+  a_done_or_fail :
+  assert property (p_done_or_fail)
+  else $error("done and fail together");
+
+  property p_done_pulse;
+    @(posedge clk) disable iff (!rst_n) acq_track_done |=> !acq_track_done;
+  endproperty
+  a_done_pulse :
+  assert property (p_done_pulse)
+  else $error("done longer than one clock");
+
+  property p_fail_pulse;
+    @(posedge clk) disable iff (!rst_n) acq_track_fail |=> !acq_track_fail;
+  endproperty
+  a_fail_pulse :
+  assert property (p_fail_pulse)
+  else $error("fail longer than one clock");
+
+  property p_result_from_attempt;
+    @(posedge clk) disable iff (!rst_n) acq_track_done || acq_track_fail |-> $past(
+        acq_busy
+    );
+  endproperty
+  a_result_from_attempt :
+  assert property (p_result_from_attempt)
+  else $error("result without an attempt");
+
+  property p_idle_after_result;
+    @(posedge clk) disable iff (!rst_n) acq_track_done || acq_track_fail |-> !acq_busy;
+  endproperty
+  a_idle_after_result :
+  assert property (p_idle_after_result)
+  else $error("still busy after a result");
+
+  // The window start handed over lies ahead of the newest sample
+  property p_start_ahead;
+    @(posedge clk) disable iff (!rst_n) acq_track_done |-> $signed(
+        acq_track_result.symbol_start - corr_latest_count
+    ) > 0;
+  endproperty
+  a_start_ahead :
+  assert property (p_start_ahead)
+  else $error("window start not ahead of the stream");
+
+  property p_abort_idle;
+    @(posedge clk) disable iff (!rst_n)
+      track_acq_abort && !track_acq_start && !track_acq_warm_start |=> !acq_busy;
+  endproperty
+  a_abort_idle :
+  assert property (p_abort_idle)
+  else $error("busy after an abort");
+
+  property p_result_known;
+    @(posedge clk) disable iff (!rst_n) acq_track_done |-> !$isunknown(
+        acq_track_result
+    );
+  endproperty
+  a_result_known :
+  assert property (p_result_known)
+  else $error("unknown bits in the result");
+
+endmodule
+
+bind msh_acquisition msh_acquisition_chk u_msh_acquisition_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .track_acq_start     (track_acq_start),
+    .track_acq_warm_start(track_acq_warm_start),
+    .track_acq_abort     (track_acq_abort),
+    .acq_track_done      (acq_track_done),
+    .acq_track_fail      (acq_track_fail),
+    .acq_track_result    (acq_track_result),
+    .acq_busy            (acq_busy),
+    .corr_latest_count   (corr_latest_count)
+);

@@ -1,0 +1,184 @@
+// Magnitude, threshold test and peak tracking for the correlator lane.
+// Each lane entry goes through the CORDIC for its magnitude and angle. We then test the normalized
+// correlation 2|c|/E against the threshold, and compare it with the best entry so far of the same
+// correlator by cross-multiplication, so nothing is divided. Only entries inside the gate and of a
+// tracked correlator update the best values.
+
+module msh_acq_peak
+  import msh_pkg::*;
+#(
+    parameter int CORR_W = 20
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           lane_valid,
+    input  logic        [             1:0] lane_index,
+    input  logic                           lane_ready,
+    input  logic signed [      CORR_W-1:0] lane_re,
+    input  logic signed [      CORR_W-1:0] lane_im,
+    input  logic        [      CORR_W-1:0] lane_energy,
+    input  logic        [SAMPLE_CNT_W-1:0] lane_pos,
+    input  logic        [            15:0] ctrl_threshold,
+    input  logic                           ctrl_flush,
+    input  logic                           ctrl_clear,
+    input  logic        [             3:0] ctrl_track,
+    input  logic        [SAMPLE_CNT_W-1:0] ctrl_gate_first,
+    input  logic        [SAMPLE_CNT_W-1:0] ctrl_gate_last,
+    output logic                           entry_valid,
+    output logic        [             1:0] entry_index,
+    output logic                           entry_ready,
+    output logic                           entry_above,
+    output logic        [SAMPLE_CNT_W-1:0] entry_pos,
+    output logic        [             3:0] peak_pass,
+    output logic        [      CORR_W-1:0] peak_magnitude [4],
+    output logic        [      CORR_W-1:0] peak_energy    [4],
+    output logic        [SAMPLE_CNT_W-1:0] peak_pos       [4],
+    output logic signed [     PHASE_W-1:0] peak_angle     [4]
+);
+
+  localparam int ITERATIONS = 14;
+  localparam int LATENCY = msh_common_pkg::cordic_vec_latency(ITERATIONS);
+  localparam int THRESHOLD_W = 16;
+  localparam int SCALED_W = CORR_W + THRESHOLD_W + 1;
+  localparam int CROSS_W = 2 * CORR_W;
+
+  typedef struct packed {
+    logic [1:0]              index;
+    logic                    ready;
+    logic [CORR_W-1:0]       energy;
+    logic [SAMPLE_CNT_W-1:0] pos;
+  } side_t;
+
+  // CORDIC with the side data delayed alongside
+  logic                      cordic_valid;
+  logic        [ CORR_W-1:0] cordic_magnitude;
+  logic signed [PHASE_W-1:0] cordic_angle;
+  side_t                     side_q           [LATENCY];
+  logic        [LATENCY-1:0] side_valid_q;
+  side_t                     side_m0;
+
+  msh_cordic_vec #(
+      .IN_W      (CORR_W),
+      .PHASE_W   (PHASE_W),
+      .ITERATIONS(ITERATIONS)
+  ) u_cordic (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (lane_valid),
+      .in_re        (lane_re),
+      .in_im        (lane_im),
+      .out_valid    (cordic_valid),
+      .out_magnitude(cordic_magnitude),
+      .out_angle    (cordic_angle)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_q <= '0;
+    end else if (ctrl_flush) begin
+      side_valid_q <= '0;
+    end else begin
+      side_valid_q <= {side_valid_q[LATENCY-2:0], lane_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_valid) begin
+      side_q[0] <= '{index: lane_index, ready: lane_ready, energy: lane_energy, pos: lane_pos};
+    end
+  end
+
+  for (genvar step = 1; step < LATENCY; step++) begin : g_side
+    always_ff @(posedge clk) begin
+      if (side_valid_q[step-1]) begin
+        side_q[step] <= side_q[step-1];
+      end
+    end
+  end
+
+  assign side_m0 = side_q[LATENCY-1];
+
+  // Products: threshold times energy, and the two sides of the comparison with the best entry
+  logic                           valid_m1_q;
+  side_t                          side_m1_q;
+  logic        [      CORR_W-1:0] magnitude_m1_q;
+  logic signed [     PHASE_W-1:0] angle_m1_q;
+  logic        [    SCALED_W-1:0] threshold_m1_q;
+  logic        [     CROSS_W-1:0] candidate_m1_q;
+  logic        [     CROSS_W-1:0] incumbent_m1_q;
+  logic                           in_gate_m1_q;
+  logic        [             3:0] best_valid_q;
+  logic signed [SAMPLE_CNT_W-1:0] after_first_m0;
+  logic signed [SAMPLE_CNT_W-1:0] before_last_m0;
+
+  assign after_first_m0 = $signed(side_m0.pos - ctrl_gate_first);
+  assign before_last_m0 = $signed(ctrl_gate_last - side_m0.pos);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m1_q <= 1'b0;
+    end else begin
+      valid_m1_q <= cordic_valid && side_valid_q[LATENCY-1] && !ctrl_clear && !ctrl_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cordic_valid) begin
+      side_m1_q      <= side_m0;
+      magnitude_m1_q <= cordic_magnitude;
+      angle_m1_q     <= cordic_angle;
+      threshold_m1_q <= SCALED_W'(ctrl_threshold) * SCALED_W'(side_m0.energy);
+      candidate_m1_q <= CROSS_W'(cordic_magnitude) * CROSS_W'(peak_energy[side_m0.index]);
+      incumbent_m1_q <= CROSS_W'(peak_magnitude[side_m0.index]) * CROSS_W'(side_m0.energy);
+      in_gate_m1_q   <= (after_first_m0 >= 0) && (before_last_m0 >= 0);
+    end
+  end
+
+  // Threshold test and best-entry update
+  logic update_m1;
+  logic above_m1;
+
+  assign above_m1 = side_m1_q.ready && (side_m1_q.energy != '0)
+      && ({magnitude_m1_q, 17'b0} >= {{(CORR_W + 17 - SCALED_W) {1'b0}}, threshold_m1_q});
+  assign update_m1 = valid_m1_q && side_m1_q.ready && in_gate_m1_q
+      && ctrl_track[side_m1_q.index]
+      && (!best_valid_q[side_m1_q.index] || (candidate_m1_q > incumbent_m1_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_q <= '0;
+      peak_pass    <= '0;
+      for (int index = 0; index < 4; index++) begin
+        peak_magnitude[index] <= '0;
+        peak_energy[index]    <= '0;
+        peak_pos[index]       <= '0;
+        peak_angle[index]     <= '0;
+      end
+    end else if (ctrl_clear) begin
+      best_valid_q <= '0;
+      peak_pass    <= '0;
+      for (int index = 0; index < 4; index++) begin
+        peak_magnitude[index] <= '0;
+        peak_energy[index]    <= '0;
+      end
+    end else if (valid_m1_q) begin
+      if (update_m1) begin
+        best_valid_q[side_m1_q.index]   <= 1'b1;
+        peak_magnitude[side_m1_q.index] <= magnitude_m1_q;
+        peak_energy[side_m1_q.index]    <= side_m1_q.energy;
+        peak_pos[side_m1_q.index]       <= side_m1_q.pos;
+        peak_angle[side_m1_q.index]     <= angle_m1_q;
+      end
+      if (above_m1 && in_gate_m1_q && ctrl_track[side_m1_q.index]) begin
+        peak_pass[side_m1_q.index] <= 1'b1;
+      end
+    end
+  end
+
+  assign entry_valid = valid_m1_q;
+  assign entry_index = side_m1_q.index;
+  assign entry_ready = side_m1_q.ready;
+  assign entry_above = above_m1;
+  assign entry_pos   = side_m1_q.pos;
+
+endmodule

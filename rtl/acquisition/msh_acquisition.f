@@ -1,0 +1,4 @@
+rtl/acquisition/msh_acq_corr.sv
+rtl/acquisition/msh_acq_peak.sv
+rtl/acquisition/msh_acq_ratio.sv
+rtl/acquisition/msh_acquisition.sv

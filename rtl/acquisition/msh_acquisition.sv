@@ -1,0 +1,564 @@
+// Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
+// A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
+// symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
+// the longest one whose peak comes close to the best peak gives the guard, its peak the end of a
+// symbol and its angle the offset. A gate one symbol later refines both, and a warm check runs one
+// narrow gate around the predicted symbol end.
+
+module msh_acquisition
+  import msh_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  msh_sample_t                        rsmp_out_sample,
+    input  logic                               rsmp_out_valid,
+    input  logic            [SAMPLE_CNT_W-1:0] rsmp_out_count,
+    // Only the unit's own fields of the configuration and of the prediction are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_cfg_t                           cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               track_acq_start,
+    input  logic                               track_acq_warm_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_acq_result_t                    track_acq_predicted,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               track_acq_abort,
+    output logic                               acq_track_done,
+    output logic                               acq_track_fail,
+    output msh_acq_result_t                    acq_track_result,
+    output logic                               acq_busy
+);
+
+  localparam int CORR_W = 20;
+  localparam int LAGS = MAX_FFT_LOG2 - 10;
+  localparam int PEAKS_LOG2 = 1;
+  localparam int GATES = (1 << PEAKS_LOG2) - 1;
+  localparam int WARM_GATE = 8;
+  localparam int WARM_TOLERANCE = 2;
+  localparam int ALIGN_MARGIN = 2;
+  localparam int FUTURE_MARGIN = 4;
+  localparam int DELTA_W = 16;
+  localparam int TICK_W = MAX_FFT_LOG2 + 1;
+  localparam int RATIO_W = 17;
+  localparam int QUALITY_W = 16;
+  localparam int GUARD_SHARE = 11;
+  localparam int GUARD_SHARE_SHIFT = 4;
+  localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
+  localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
+  localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(WARM_TOLERANCE);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_MODE,
+    ST_FILL,
+    ST_SPAN,
+    ST_RATIO,
+    ST_DECIDE,
+    ST_ALIGN,
+    ST_GATE,
+    ST_MEASURE,
+    ST_FINISH,
+    ST_FUTURE,
+    ST_QUALITY
+  } state_e;
+
+  // Geometry
+  function automatic msh_mode_e build_mode(input msh_mode_e mode);
+    if (fft_log2(mode) > MAX_FFT_LOG2) return msh_mode_e'(LAGS - 1);
+    return mode;
+  endfunction
+
+  function automatic logic [SAMPLE_CNT_W-1:0] fft_size(input msh_mode_e mode);
+    return SAMPLE_CNT_W'(1) << fft_log2(build_mode(mode));
+  endfunction
+
+  function automatic logic [SAMPLE_CNT_W-1:0] guard_size(input msh_mode_e mode,
+                                                         input msh_guard_e guard);
+    return fft_size(mode) >> (5 - int'(guard));
+  endfunction
+
+  function automatic logic [SAMPLE_CNT_W-1:0] lag_size(input int lag);
+    return SAMPLE_CNT_W'(2048) << lag;
+  endfunction
+
+  state_e                         state_q;
+  logic                           warm_q;
+  msh_mode_e                      mode_q;
+  msh_guard_e                     guard_q;
+  logic                           guard_clear_q;
+  logic                           restart_q;
+  logic                           start;
+  logic                           flush;
+
+  logic                           corr_accept;
+  logic        [SAMPLE_CNT_W-1:0] corr_accept_count;
+  logic        [SAMPLE_CNT_W-1:0] corr_latest_count;
+  logic                           corr_guard_full;
+  logic                           lane_valid;
+  logic        [             1:0] lane_index;
+  logic                           lane_ready;
+  logic signed [      CORR_W-1:0] lane_re;
+  logic signed [      CORR_W-1:0] lane_im;
+  logic        [      CORR_W-1:0] lane_energy;
+  logic        [SAMPLE_CNT_W-1:0] lane_pos;
+
+  logic                           peak_clear_q;
+  logic        [             3:0] peak_track_q;
+  logic        [SAMPLE_CNT_W-1:0] gate_first_q;
+  logic        [SAMPLE_CNT_W-1:0] gate_last_q;
+  logic        [            15:0] threshold;
+  logic                           entry_valid;
+  logic        [             1:0] entry_index;
+  logic                           entry_ready;
+  logic                           entry_above;
+  logic        [SAMPLE_CNT_W-1:0] entry_pos;
+  logic        [             3:0] peak_pass;
+  logic        [      CORR_W-1:0] peak_magnitude    [4];
+  logic        [      CORR_W-1:0] peak_energy       [4];
+  logic        [SAMPLE_CNT_W-1:0] peak_pos          [4];
+  logic signed [     PHASE_W-1:0] peak_angle        [4];
+
+  assign start = track_acq_start || track_acq_warm_start;
+  assign flush = start || restart_q;
+  assign threshold = (state_q == ST_MODE) ? cfg.acq_mode_threshold : cfg.acq_guard_threshold;
+
+  msh_acq_corr #(
+      .CORR_W(CORR_W)
+  ) u_corr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rsmp_out_sample  (rsmp_out_sample),
+      .rsmp_out_valid   (rsmp_out_valid),
+      .rsmp_out_count   (rsmp_out_count),
+      .ctrl_start       (flush),
+      .ctrl_run         (state_q != ST_IDLE),
+      .ctrl_mode_stage  (state_q == ST_MODE),
+      .ctrl_guard_stage ((state_q != ST_IDLE) && (state_q != ST_MODE)),
+      .ctrl_guard_clear (guard_clear_q),
+      .ctrl_mode        (mode_q),
+      .corr_accept      (corr_accept),
+      .corr_accept_count(corr_accept_count),
+      .corr_latest_count(corr_latest_count),
+      .corr_guard_full  (corr_guard_full),
+      .lane_valid       (lane_valid),
+      .lane_index       (lane_index),
+      .lane_ready       (lane_ready),
+      .lane_re          (lane_re),
+      .lane_im          (lane_im),
+      .lane_energy      (lane_energy),
+      .lane_pos         (lane_pos)
+  );
+
+  msh_acq_peak #(
+      .CORR_W(CORR_W)
+  ) u_peak (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lane_valid     (lane_valid),
+      .lane_index     (lane_index),
+      .lane_ready     (lane_ready),
+      .lane_re        (lane_re),
+      .lane_im        (lane_im),
+      .lane_energy    (lane_energy),
+      .lane_pos       (lane_pos),
+      .ctrl_threshold (threshold),
+      .ctrl_flush     (flush),
+      .ctrl_clear     (peak_clear_q),
+      .ctrl_track     (peak_track_q),
+      .ctrl_gate_first(gate_first_q),
+      .ctrl_gate_last (gate_last_q),
+      .entry_valid    (entry_valid),
+      .entry_index    (entry_index),
+      .entry_ready    (entry_ready),
+      .entry_above    (entry_above),
+      .entry_pos      (entry_pos),
+      .peak_pass      (peak_pass),
+      .peak_magnitude (peak_magnitude),
+      .peak_energy    (peak_energy),
+      .peak_pos       (peak_pos),
+      .peak_angle     (peak_angle)
+  );
+
+  // Mode stage: threshold crossings one symbol apart
+  logic [        LAGS-1:0] above_previous_q;
+  logic [        LAGS-1:0] have_edge_q;
+  logic [SAMPLE_CNT_W-1:0] edge_pos_q       [LAGS];
+  logic [        LAGS-1:0] mode_hit;
+  logic [        LAGS-1:0] edge_take;
+
+  for (genvar lag = 0; lag < LAGS; lag++) begin : g_edge
+    localparam logic [SAMPLE_CNT_W-1:0] SIZE = lag_size(lag);
+    localparam logic [SAMPLE_CNT_W-1:0] SPACING_MIN = SIZE + (SIZE >> 5) - (SIZE >> 6);
+    localparam logic [SAMPLE_CNT_W-1:0] SPACING_MAX = SIZE + (SIZE >> 2) + (SIZE >> 6);
+
+    logic                    entry_here;
+    logic                    rising;
+    logic [SAMPLE_CNT_W-1:0] spacing;
+
+    assign entry_here = (state_q == ST_MODE) && entry_valid && entry_ready
+        && (entry_index == 2'(lag));
+    assign rising = entry_here && entry_above && !above_previous_q[lag];
+    assign spacing = entry_pos - edge_pos_q[lag];
+    assign mode_hit[lag] = rising && have_edge_q[lag] && (spacing >= SPACING_MIN)
+        && (spacing <= SPACING_MAX);
+    assign edge_take[lag] = rising && !mode_hit[lag]
+        && (!have_edge_q[lag] || (spacing > (SIZE >> 1)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        above_previous_q[lag] <= 1'b0;
+        have_edge_q[lag]      <= 1'b0;
+        edge_pos_q[lag]       <= '0;
+      end else if (flush) begin
+        above_previous_q[lag] <= 1'b0;
+        have_edge_q[lag]      <= 1'b0;
+      end else if (entry_here) begin
+        above_previous_q[lag] <= entry_above;
+        if (edge_take[lag]) begin
+          have_edge_q[lag] <= 1'b1;
+          edge_pos_q[lag]  <= entry_pos;
+        end
+      end
+    end
+  end
+
+  // Normalized peaks of the span, then of the final gate
+  logic [        1:0] ratio_index_q;
+  logic               ratio_start_q;
+  logic [ CORR_W-1:0] ratio_magnitude;
+  logic [ CORR_W-1:0] ratio_energy;
+  logic               ratio_done;
+  logic [RATIO_W-1:0] ratio;
+  logic [RATIO_W-1:0] peak_ratio_q        [4];
+  logic [ CORR_W-1:0] quality_magnitude_q;
+  logic [ CORR_W-1:0] quality_energy_q;
+
+  assign ratio_magnitude = (state_q == ST_QUALITY) ? quality_magnitude_q
+                                                   : peak_magnitude[ratio_index_q];
+  assign ratio_energy = (state_q == ST_QUALITY) ? quality_energy_q : peak_energy[ratio_index_q];
+
+  msh_acq_ratio #(
+      .CORR_W (CORR_W),
+      .RATIO_W(RATIO_W)
+  ) u_ratio (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (ratio_start_q),
+      .magnitude(ratio_magnitude),
+      .energy   (ratio_energy),
+      .done     (ratio_done),
+      .ratio    (ratio)
+  );
+
+  // Guard choice: the longest sum whose peak reaches 11/16 of the best one, or the programmed
+  // guard. A sum twice the guard reaches about half of the best peak, a shorter one all of it.
+  logic       [     RATIO_W-1:0] best_ratio;
+  logic       [     RATIO_W+3:0] best_ratio_scaled;
+  msh_guard_e                    decided_guard;
+  logic                          decided_pass;
+  logic       [SAMPLE_CNT_W-1:0] decided_symbol;
+
+  always_comb begin
+    best_ratio = peak_ratio_q[0];
+    for (int index = 1; index < 4; index++) begin
+      if (peak_ratio_q[index] > best_ratio) best_ratio = peak_ratio_q[index];
+    end
+    best_ratio_scaled = (RATIO_W + 4)'(best_ratio) * (RATIO_W + 4)'(GUARD_SHARE);
+    decided_guard = GUARD_1_32;
+    for (int index = 1; index < 4; index++) begin
+      if (((RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT) >= best_ratio_scaled) begin
+        decided_guard = msh_guard_e'(index);
+      end
+    end
+    if (!cfg.guard_auto) decided_guard = cfg.guard;
+    decided_pass = peak_ratio_q[decided_guard] >= RATIO_W'(cfg.acq_guard_threshold);
+  end
+
+  assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard);
+
+  // Current symbol geometry and gate half-width
+  logic [SAMPLE_CNT_W-1:0] symbol_length;
+  logic [SAMPLE_CNT_W-1:0] gate_half;
+  logic [SAMPLE_CNT_W-1:0] tick_length;
+
+  assign symbol_length = fft_size(mode_q) + guard_size(mode_q, guard_q);
+  assign gate_half = warm_q ? SAMPLE_CNT_W'(WARM_GATE) : (fft_size(mode_q) >> 6);
+  assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4) : fft_size(
+      mode_q
+  ) + (fft_size(
+      mode_q
+  ) >> 2);
+
+  // Attempt state
+  logic        [SAMPLE_CNT_W-1:0] predicted_q;
+  logic        [SAMPLE_CNT_W-1:0] valid_from_q;
+  logic                           have_first_q;
+  logic signed [     PHASE_W-1:0] angle_first_q;
+  logic signed [     DELTA_W-1:0] delta_sum_q;
+  logic signed [     PHASE_W-1:0] angle_sum_q;
+  logic        [  PEAKS_LOG2-1:0] gates_q;
+  logic        [SAMPLE_CNT_W-1:0] final_pos_q;
+  logic signed [     PHASE_W-1:0] final_angle_q;
+  logic        [SAMPLE_CNT_W-1:0] symbol_start_q;
+  logic        [      TICK_W-1:0] tick_q;
+  logic        [             7:0] symbols_q;
+  logic                           timeout;
+
+  logic signed [SAMPLE_CNT_W-1:0] align_lead;
+  logic signed [SAMPLE_CNT_W-1:0] align_fill;
+  logic                           align_step;
+  logic signed [SAMPLE_CNT_W-1:0] future_lead;
+  logic signed [     DELTA_W-1:0] delta;
+  logic signed [     DELTA_W-1:0] delta_total;
+  logic signed [     PHASE_W-1:0] angle_total;
+  logic                           gate_end;
+  logic                           warm_pass;
+
+  assign align_lead = $signed(predicted_q - gate_half - corr_latest_count);
+  assign align_fill = $signed(predicted_q - gate_half - valid_from_q);
+  assign align_step = (align_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
+  assign future_lead = $signed(symbol_start_q - corr_latest_count);
+  assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
+  assign delta_total = delta_sum_q + delta;
+  assign angle_total = angle_sum_q + (peak_angle[guard_q] - angle_first_q);
+  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : 2'(guard_q)))
+      && ($signed(
+      entry_pos - gate_last_q
+  ) >= 0);
+  assign warm_pass = peak_pass[guard_q] && (delta >= -DELTA_LIMIT) && (delta <= DELTA_LIMIT);
+  assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
+      && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
+
+  // Timeout in symbols of 5N/4 samples, counted over the whole attempt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_q    <= '0;
+      symbols_q <= '0;
+    end else if (start) begin
+      tick_q    <= '0;
+      symbols_q <= '0;
+    end else if (corr_accept) begin
+      if (tick_q >= TICK_W'(tick_length - 1'b1)) begin
+        tick_q <= '0;
+        if (symbols_q != '1) symbols_q <= symbols_q + 1'b1;
+      end else begin
+        tick_q <= tick_q + 1'b1;
+      end
+    end
+  end
+
+  // First sample of the attempt, for the warm check's fill limit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_first_q <= 1'b0;
+      valid_from_q <= '0;
+    end else if (start) begin
+      have_first_q <= 1'b0;
+    end else if (corr_accept && !have_first_q) begin
+      have_first_q <= 1'b1;
+      valid_from_q <= corr_accept_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+    end
+  end
+
+  // Sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q             <= ST_IDLE;
+      warm_q              <= 1'b0;
+      mode_q              <= MODE_2K;
+      guard_q             <= GUARD_1_32;
+      guard_clear_q       <= 1'b0;
+      restart_q           <= 1'b0;
+      peak_clear_q        <= 1'b0;
+      peak_track_q        <= '0;
+      gate_first_q        <= '0;
+      gate_last_q         <= '0;
+      ratio_index_q       <= '0;
+      ratio_start_q       <= 1'b0;
+      predicted_q         <= '0;
+      angle_first_q       <= '0;
+      delta_sum_q         <= '0;
+      angle_sum_q         <= '0;
+      gates_q             <= '0;
+      final_pos_q         <= '0;
+      final_angle_q       <= '0;
+      symbol_start_q      <= '0;
+      quality_magnitude_q <= '0;
+      quality_energy_q    <= '0;
+      acq_track_done      <= 1'b0;
+      acq_track_fail      <= 1'b0;
+      acq_track_result    <= '0;
+      for (int index = 0; index < 4; index++) begin
+        peak_ratio_q[index] <= '0;
+      end
+    end else begin
+      guard_clear_q  <= 1'b0;
+      restart_q      <= 1'b0;
+      peak_clear_q   <= 1'b0;
+      ratio_start_q  <= 1'b0;
+      acq_track_done <= 1'b0;
+      acq_track_fail <= 1'b0;
+
+      if (track_acq_abort) begin
+        state_q <= ST_IDLE;
+      end else if (track_acq_start) begin
+        warm_q       <= 1'b0;
+        peak_track_q <= '0;
+        if (cfg.mode_auto) begin
+          state_q <= ST_MODE;
+          mode_q  <= MODE_2K;
+        end else begin
+          state_q <= ST_FILL;
+          mode_q  <= build_mode(cfg.mode);
+        end
+      end else if (track_acq_warm_start) begin
+        state_q <= ST_ALIGN;
+        warm_q <= 1'b1;
+        mode_q <= build_mode(track_acq_predicted.mode);
+        guard_q <= track_acq_predicted.guard;
+        peak_track_q <= '0;
+        predicted_q <= track_acq_predicted.symbol_start + fft_size(track_acq_predicted.mode) - 1'b1;
+      end else if (timeout && (state_q != ST_IDLE)) begin
+        state_q        <= ST_IDLE;
+        acq_track_fail <= 1'b1;
+      end else begin
+        unique case (state_q)
+          ST_MODE: begin
+            for (int lag = 0; lag < LAGS; lag++) begin
+              if (mode_hit[lag]) begin
+                state_q       <= ST_FILL;
+                mode_q        <= msh_mode_e'(lag);
+                guard_clear_q <= 1'b1;
+              end
+            end
+          end
+
+          ST_FILL: begin
+            if (corr_guard_full) begin
+              state_q      <= ST_SPAN;
+              peak_clear_q <= 1'b1;
+              peak_track_q <= 4'b1111;
+              gate_first_q <= corr_latest_count + 1'b1;
+              gate_last_q  <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+            end
+          end
+
+          ST_SPAN: begin
+            if (gate_end) begin
+              state_q       <= ST_RATIO;
+              ratio_index_q <= '0;
+              ratio_start_q <= 1'b1;
+            end
+          end
+
+          ST_RATIO: begin
+            if (ratio_done) begin
+              peak_ratio_q[ratio_index_q] <= ratio;
+              if (ratio_index_q == 2'd3) begin
+                state_q <= ST_DECIDE;
+              end else begin
+                ratio_index_q <= ratio_index_q + 1'b1;
+                ratio_start_q <= 1'b1;
+              end
+            end
+          end
+
+          // A span without a clear guard means no symbol of this mode, so we start over
+          ST_DECIDE: begin
+            if (decided_pass) begin
+              state_q       <= ST_ALIGN;
+              guard_q       <= decided_guard;
+              predicted_q   <= peak_pos[decided_guard] + decided_symbol;
+              angle_first_q <= peak_angle[decided_guard];
+              delta_sum_q   <= '0;
+              angle_sum_q   <= '0;
+              gates_q       <= '0;
+            end else if (cfg.mode_auto) begin
+              state_q   <= ST_MODE;
+              restart_q <= 1'b1;
+            end else begin
+              state_q <= ST_FILL;
+            end
+          end
+
+          ST_ALIGN: begin
+            if (!have_first_q) begin
+              state_q <= ST_ALIGN;
+            end else if (align_step) begin
+              predicted_q <= predicted_q + symbol_length;
+            end else begin
+              state_q      <= ST_GATE;
+              peak_clear_q <= 1'b1;
+              peak_track_q <= 4'b0001 << guard_q;
+              gate_first_q <= predicted_q - gate_half;
+              gate_last_q  <= predicted_q + gate_half;
+            end
+          end
+
+          ST_GATE: begin
+            if (gate_end) state_q <= ST_MEASURE;
+          end
+
+          ST_MEASURE: begin
+            quality_magnitude_q <= peak_magnitude[guard_q];
+            quality_energy_q    <= peak_energy[guard_q];
+            if (warm_q) begin
+              if (warm_pass) begin
+                state_q       <= ST_FINISH;
+                final_pos_q   <= peak_pos[guard_q];
+                final_angle_q <= peak_angle[guard_q];
+              end else begin
+                state_q        <= ST_IDLE;
+                acq_track_fail <= 1'b1;
+              end
+            end else if (!peak_pass[guard_q]) begin
+              state_q <= ST_FILL;
+            end else if (gates_q == PEAKS_LOG2'(GATES - 1)) begin
+              state_q       <= ST_FINISH;
+              final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_total >>> PEAKS_LOG2);
+              final_angle_q <= angle_first_q + (angle_total >>> PEAKS_LOG2);
+            end else begin
+              state_q     <= ST_ALIGN;
+              delta_sum_q <= delta_total;
+              angle_sum_q <= angle_total;
+              gates_q     <= gates_q + 1'b1;
+              predicted_q <= predicted_q + symbol_length;
+            end
+          end
+
+          ST_FINISH: begin
+            state_q        <= ST_FUTURE;
+            symbol_start_q <= final_pos_q + 1'b1 + guard_size(mode_q, guard_q);
+          end
+
+          ST_FUTURE: begin
+            if (future_lead <= FUTURE_LEAD_MIN) begin
+              symbol_start_q <= symbol_start_q + symbol_length;
+            end else begin
+              state_q       <= ST_QUALITY;
+              ratio_start_q <= 1'b1;
+            end
+          end
+
+          ST_QUALITY: begin
+            if (ratio_done) begin
+              state_q <= ST_IDLE;
+              acq_track_done <= 1'b1;
+              acq_track_result.mode <= mode_q;
+              acq_track_result.guard <= guard_q;
+              acq_track_result.symbol_start <= symbol_start_q;
+              acq_track_result.frac_cfo <= final_angle_q;
+              acq_track_result.quality      <= (ratio > RATIO_W'({QUALITY_W{1'b1}}))
+                  ? {QUALITY_W{1'b1}} : ratio[QUALITY_W-1:0];
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign acq_busy = (state_q != ST_IDLE);
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/window/chk/msh_window_chk.sv

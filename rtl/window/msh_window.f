@@ -1,0 +1,1 @@
+rtl/window/msh_window.sv
