@@ -33,8 +33,10 @@ Carrier format
 
 Bin index
   ``bin`` of a carrier is its signed FFT bin, ``k - (K-1)/2 + m`` for active carrier ``k`` and
-  integer offset ``m``. Phase alignment rotates a value captured in symbol ``s`` and used with
-  symbol ``l`` by ``e^{-j 2 pi bin (w_l - w_s) / N}``, with ``w`` the tag's ``win_pos``.
+  integer offset ``m``. A window that starts ``D`` samples later multiplies bin ``k`` by
+  ``e^{+j 2 pi k D / N}``. Phase alignment therefore rotates a value captured in symbol ``s`` and
+  used with symbol ``l`` by ``e^{-j 2 pi bin (w_s - w_l) / N}``, with ``w`` the tag's ``win_pos``;
+  with ``msh_rotator`` the delta is ``w_s - w_l``.
 
 Frequency words
   The NCO word is in turns per ADC sample (16 MS/s) scaled by 2^NCO_FREQ_W, and the NCO derotates

@@ -75,6 +75,7 @@ package msh_pkg;
   localparam int AXIS_DATA_W = 64;
   localparam int AXIS_USER_W = 24;
   localparam int OUT_IQ_W = 16;
+  localparam int AXIS_INDEX_W = 13;
 
   // Transmission parameters
   typedef enum logic [1:0] {
@@ -181,13 +182,13 @@ package msh_pkg;
 
   // AXI4-Stream beat
   typedef struct packed {
-    logic [3:0]                  reserved;
+    logic [5:0]                  reserved;
     logic                        tag_valid;
     logic                        truncated;
     logic                        tps;
     logic                        continual;
     logic                        scattered;
-    logic [CAR_IDX_W-1:0]        index;
+    logic [AXIS_INDEX_W-1:0]     index;
     logic [CSI_W-1:0]            csi;
     logic signed [OUT_IQ_W-1:0]  im;
     logic signed [OUT_IQ_W-1:0]  re;
@@ -199,6 +200,30 @@ package msh_pkg;
     logic [FRAME_W-1:0]        frame;
     logic [SYM_IN_FRAME_W-1:0] sym_in_frame;
   } msh_axis_user_t;
+
+  // State kept by the power controller through sleep
+  typedef struct packed {
+    logic                            valid;
+    logic signed [NCO_FREQ_W-1:0]    nco_freq;
+    logic signed [NCO_FREQ_W-1:0]    carrier_integrator;
+    logic signed [RATE_W-1:0]        rate_corr;
+    logic signed [RATE_W-1:0]        sampling_integrator;
+    logic [GAIN_W-1:0]               tuner_gain;
+    msh_mode_e                       mode;
+    msh_guard_e                      guard;
+    logic signed [INT_OFFSET_W-1:0]  int_offset;
+    logic [1:0]                      pilot_phase;
+    logic [WIN_POS_W-1:0]            win_pos;
+    logic [TPS_BITS-1:0]             tps_word;
+    logic                            tps_lock;
+    logic [SYM_CNT_W-1:0]            frame_offset;
+  } msh_retain_t;
+
+  // Symbol timing kept through sleep, handed to the tracking unit at wake
+  typedef struct packed {
+    logic [SYM_CNT_W-1:0]            sym_count;
+    logic [SAMPLE_CNT_W-1:0]         samples_to_boundary;
+  } msh_keeper_t;
 
   // Configuration, as applied at a symbol boundary or at once while stopped
   typedef struct packed {

@@ -1,0 +1,242 @@
+"""Floating-point reference of the channel estimator, written from the carrier-side specification.
+
+It transmits carrier streams (scattered pilots with the PRBS and boost, continual and TPS flags),
+passes them through a multipath channel with window moves, quantizes them to the carrier format,
+and estimates the channel as the specification describes: pilots divided by +-boost, two stored
+pilots per grid position, every value rotated to the window of the symbol being drained, linear
+time interpolation to three symbols back, linear frequency interpolation.
+"""
+
+import os
+
+import numpy as np
+
+CE_W = int(os.environ.get("MSH_CE_W", "12"))
+FFT_W = 16
+SYM_MOD = 272
+BOOST = 4.0 / 3.0
+BOOST_REG = int(round(BOOST * (1 << 14)))
+CARRIER_SCALE = 2.0 ** (CE_W - 4)
+CE_MAX = (1 << (CE_W - 1)) - 1
+
+MODES = {"2k": (2048, 1705), "4k": (4096, 3409), "8k": (8192, 6817)}
+
+# Multipath profiles of our own: (delay in samples, power in dB, Doppler in cycles per symbol)
+PROFILES = {
+    "two_path": [(0.0, 0.0, 0.004), (7.0, -6.0, -0.006)],
+    "three_path": [(0.0, 0.0, 0.0), (3.0, -3.0, 0.01), (11.0, -9.0, -0.008)],
+    "static": [(0.0, 0.0, 0.0), (4.0, -3.0, 0.0), (13.0, -8.0, 0.0)],
+    "rural": [(0.0, 0.0, 0.002), (1.0, -4.0, 0.006), (2.5, -8.0, -0.005), (4.0, -12.0, 0.01)],
+    "urban": [(0.0, -3.0, 0.005), (2.0, 0.0, -0.007), (5.0, -2.0, 0.009), (15.0, -6.0, -0.004),
+              (21.0, -8.0, 0.006), (46.0, -10.0, -0.01)],
+}
+
+
+def window_phase_check():
+    """A window placed d samples later multiplies bin b by exp(+j 2 pi b d / N); here d < 0."""
+    rng = np.random.default_rng(1)
+    n, guard, shift = 64, 16, -3
+    spectrum = rng.standard_normal(n) + 1j * rng.standard_normal(n)
+    time = np.fft.ifft(spectrum)
+    symbol = np.concatenate([time[-guard:], time])
+    moved = np.fft.fft(symbol[guard + shift:guard + shift + n])
+    bins = np.fft.fftfreq(n, 1.0 / n)
+    expected = spectrum * np.exp(2j * np.pi * bins * shift / n)
+    assert np.allclose(moved, expected), "window phase convention"
+
+
+def prbs_bits(count):
+    """Pilot reference sequence: x^11 + x^2 + 1, all-ones start, one bit per active carrier."""
+    state = [1] * 11
+    bits = []
+    for _ in range(count):
+        out = state[10]
+        bits.append(out)
+        feedback = state[10] ^ state[8]
+        state = [feedback] + state[:10]
+    return np.array(bits, dtype=int)
+
+
+def pilot_class(count, pilot_phase):
+    return (count + pilot_phase) % 4
+
+
+def relative(source, target):
+    diff = (source - target) % SYM_MOD
+    return diff - SYM_MOD if diff >= SYM_MOD // 2 else diff
+
+
+class Stream:
+    """Transmitted and received symbols of one test."""
+
+    def __init__(self, mode, profile, windows, seed, offset=0, pilot_phase=1, snr_db=35.0,
+                 first_count=0, boost=BOOST, search_walks=0):
+        window_phase_check()
+        self.boost = boost
+        self.search_walks = search_walks
+        self.first_count = first_count
+        first_count = first_count + search_walks
+        self.n_fft, self.k = MODES[mode]
+        self.log2 = int(np.log2(self.n_fft))
+        self.offset = offset
+        self.pilot_phase = pilot_phase
+        rng = np.random.default_rng(seed)
+        k = np.arange(self.k)
+        self.bins = k - (self.k - 1) // 2 + offset
+        self.prbs = prbs_bits(self.k)
+        self.continual = (k % 45 == 0) | (k % 97 == 13)
+        self.tps = (k % 61 == 34) & (k % 3 != 0) & ~self.continual
+        paths = PROFILES[profile]
+        gains = np.array([10 ** (p[1] / 20.0) for p in paths])
+        gains = gains / np.sqrt(np.sum(gains ** 2))
+        phases = rng.uniform(0, 2 * np.pi, len(paths))
+        self.symbols = []
+        for index, window in enumerate(windows):
+            count = (first_count + index) % SYM_MOD
+            cls = pilot_class(count, pilot_phase)
+            scattered = (k % 12) == 3 * cls
+            data = (rng.choice([-1, 1], self.k) + 1j * rng.choice([-1, 1], self.k)) / np.sqrt(2)
+            tx = data.copy()
+            tx[scattered | self.continual] = boost * (1 - 2 * self.prbs[scattered | self.continual])
+            tx[self.tps] = rng.choice([-1, 1], int(np.sum(self.tps)))
+            channel = np.zeros(self.k, dtype=complex)
+            for path, (delay, _, doppler) in enumerate(paths):
+                channel += gains[path] * np.exp(1j * (phases[path] + 2 * np.pi * doppler * index)) \
+                    * np.exp(-2j * np.pi * self.bins * delay / self.n_fft)
+            noise = (rng.standard_normal(self.k) + 1j * rng.standard_normal(self.k)) \
+                * np.sqrt(10 ** (-snr_db / 10) / 2)
+            received = (channel * tx + noise) * np.exp(2j * np.pi * self.bins * window / self.n_fft)
+            scaled = received * CARRIER_SCALE
+            re = np.clip(np.round(scaled.real), -CE_MAX - 1, CE_MAX).astype(int)
+            im = np.clip(np.round(scaled.imag), -CE_MAX - 1, CE_MAX).astype(int)
+            self.symbols.append({
+                "count": count, "win": window % 65536, "window": window, "re": re, "im": im,
+                "scattered": scattered, "class": cls, "channel": channel,
+                "sym_in_frame": count % 68, "frame": (count // 68) % 4,
+                "frame_known": 1 if index >= 2 else 0,
+            })
+
+    def write(self, path, invalidate_before=(), cuts=None, gap=300):
+        """cuts: symbol index -> ("X", carriers) for an invalidate, ("R", carriers) for a reset."""
+        cuts = cuts or {}
+        rng = np.random.default_rng(99)
+        with open(path, "w") as out:
+            for walk in range(self.search_walks):
+                count = (self.first_count + walk) % SYM_MOD
+                out.write("S %d 0 %d %d 0 1 %d\n" % (count, count % 68, (count // 68) % 4, gap))
+                for index in range(self.k + 128):
+                    out.write("C %d 0 %d %d 0\n" % (index, rng.integers(-900, 900),
+                                                     rng.integers(-900, 900)))
+                out.write("E\n")
+            after_cut = False
+            for index, sym in enumerate(self.symbols):
+                if index in invalidate_before:
+                    out.write("I\n")
+                out.write("S %d %d %d %d %d 0 %d\n" % (
+                    sym["count"], sym["win"], sym["sym_in_frame"], sym["frame"],
+                    sym["frame_known"], 0 if after_cut else gap))
+                after_cut = False
+                for k in range(self.k):
+                    if index in cuts and k == cuts[index][1]:
+                        out.write("X\n" if cuts[index][0] == "X" else "R 4\n")
+                        after_cut = True
+                        break
+                    flags = (int(sym["scattered"][k]) << 5) | (int(self.continual[k]) << 4) \
+                        | (int(self.tps[k]) << 3) | (int(k == 0) << 2) \
+                        | (int(k == self.k - 1) << 1) | int(self.prbs[k])
+                    out.write("C %d %d %d %d %d\n" % (k, self.bins[k], sym["re"][k], sym["im"][k],
+                                                      flags))
+                if not after_cut:
+                    out.write("E\n")
+            out.write("Q\n")
+
+
+class Estimator:
+    """The channel estimator of the specification, in floating point."""
+
+    def __init__(self, stream):
+        self.s = stream
+        grid = (stream.k - 1) // 3 + 1
+        self.grid = grid
+        self.store = [[None] * grid for _ in range(2)]
+        self.ring = [None] * 3
+        self.pointer = 0
+        self.outputs = []
+        self.loads = []
+        self.phase_pairs = []
+
+    def invalidate(self):
+        self.store = [[None] * self.grid for _ in range(2)]
+        self.ring = [None] * 3
+
+    def rotate(self, value, k, w_from, w_to):
+        delta = ((w_to - w_from + 32768) % 65536) - 32768
+        return value * np.exp(2j * np.pi * self.s.bins[k] * delta / self.s.n_fft)
+
+    def weights(self, candidates, target):
+        """candidates: list of (source count, value); linear between two four apart, else hold."""
+        fresh = [(relative(src, target), v) for src, v in candidates if abs(relative(src, target)) <= 7]
+        for rel_a, va in fresh:
+            for rel_b, vb in fresh:
+                if rel_a - rel_b == 4 and rel_b <= 0 <= rel_a:
+                    return (-rel_b * va + rel_a * vb) / 4.0, True
+        if fresh:
+            fresh.sort(key=lambda item: abs(item[0]))
+            return fresh[0][1], True
+        return 0j, False
+
+    def drain(self, index, cut=None):
+        sym = self.s.symbols[index]
+        count, w_l = sym["count"], sym["win"]
+        y = (sym["re"] + 1j * sym["im"]).astype(complex)
+        delayed = self.ring[self.pointer]
+        target = delayed["count"] if delayed else (count - 3) % SYM_MOD
+        slot_now = (count >> 2) & 1
+        grid_values = np.zeros(self.grid, dtype=complex)
+        grid_valid = np.zeros(self.grid, dtype=bool)
+        for g in range(self.grid):
+            k = 3 * g
+            if sym["scattered"][k]:
+                pilot = y[k] / (self.s.boost * (1 - 2 * self.s.prbs[k]))
+                cands = [(count, pilot)]
+                other = self.store[1 - slot_now][g]
+                if other:
+                    rotated = self.rotate(other[1], k, other[2], w_l)
+                    cands.append((other[0], rotated))
+                    self.phase_pairs.append((count, g, g % 4, pilot, rotated))
+            else:
+                cands = []
+                for slot in range(2):
+                    entry = self.store[slot][g]
+                    if entry:
+                        cands.append((entry[0], self.rotate(entry[1], k, entry[2], w_l)))
+            grid_values[g], grid_valid[g] = self.weights(cands, target)
+        self.loads.append({"win": w_l, "values": grid_values, "valid": grid_valid})
+        if delayed:
+            rows = []
+            for k in range(self.s.k):
+                g0, r = divmod(k, 3)
+                left = grid_values[g0]
+                right = grid_values[g0 + 1] if g0 + 1 < self.grid else left
+                valid = grid_valid[g0] and (grid_valid[g0 + 1] if g0 + 1 < self.grid else True)
+                chan = left + (right - left) * r / 3.0
+                data = self.rotate(delayed["y"][k], k, delayed["win"], w_l)
+                true = delayed["channel"][k] * CARRIER_SCALE \
+                    * np.exp(2j * np.pi * self.s.bins[k] * sym["window"] / self.s.n_fft)
+                rows.append((k, data, chan, valid, bool(delayed["scattered"][k]), true))
+            self.outputs.append({"count": delayed["count"], "rows": rows, "tag": delayed,
+                                 "cut": cut})
+        if cut:
+            self.loads.pop()
+            self.invalidate()
+            return
+        for g in range(self.grid):
+            k = 3 * g
+            if sym["scattered"][k]:
+                pilot = y[k] / (self.s.boost * (1 - 2 * self.s.prbs[k]))
+                self.store[slot_now][g] = (count, pilot, w_l)
+        self.ring[self.pointer] = {"count": count, "win": w_l, "window": sym["window"], "y": y,
+                                   "scattered": sym["scattered"], "channel": sym["channel"],
+                                   "sym_in_frame": sym["sym_in_frame"], "frame": sym["frame"],
+                                   "frame_known": sym["frame_known"]}
+        self.pointer = (self.pointer + 1) % 3

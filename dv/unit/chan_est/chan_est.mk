@@ -1,0 +1,86 @@
+# Unit tests of the channel estimator and the equalizer; run from the repository root
+
+CHAN_EST_DIR ?= dv/unit/chan_est
+CHAN_EST_BUILD ?= $(or $(BUILD),build)/chan_est
+CHAN_EST_VERILATOR ?= $(or $(VERILATOR),verilator)
+CHAN_EST_PYTHON ?= $(or $(PYTHON),python3)
+CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	rtl/lint/msh_lint.vlt
+CHAN_EST_CASES := static_moves two_path three_path rural urban urban_8k
+CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset
+CHAN_EST_SOURCES := $(wildcard rtl/common/*.sv rtl/chan_est/*.sv rtl/chan_est/chk/*.sv \
+	rtl/equalizer/*.sv rtl/equalizer/chk/*.sv dv/models/*.sv) \
+	$(wildcard $(CHAN_EST_DIR)/*.sv $(CHAN_EST_DIR)/*.f)
+
+.PHONY: test-chan-est
+
+$(CHAN_EST_BUILD)/obj_ce/tb_chan_est: $(CHAN_EST_SOURCES)
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f $(CHAN_EST_DIR)/tb_chan_est.f \
+		--top-module tb_chan_est -Mdir $(CHAN_EST_BUILD)/obj_ce -o tb_chan_est
+
+$(CHAN_EST_BUILD)/obj_eq/tb_equalizer: $(CHAN_EST_SOURCES)
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f $(CHAN_EST_DIR)/tb_equalizer.f \
+		--top-module tb_equalizer -Mdir $(CHAN_EST_BUILD)/obj_eq -o tb_equalizer
+
+$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip: $(CHAN_EST_SOURCES)
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f dv/models/msh_sram_models.f \
+		-f $(CHAN_EST_DIR)/tb_eq_recip.f --top-module tb_eq_recip \
+		-Mdir $(CHAN_EST_BUILD)/obj_recip -o tb_eq_recip
+
+$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_SOURCES)
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f dv/models/msh_sram_models.f \
+		-f $(CHAN_EST_DIR)/tb_ce_boost_recip.f --top-module tb_ce_boost_recip \
+		-Mdir $(CHAN_EST_BUILD)/obj_boost -o tb_ce_boost_recip
+
+test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_equalizer \
+		$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip
+	$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
+	$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip
+	set -e; for name in $(CHAN_EST_CASES); do \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$name $(CHAN_EST_BUILD); \
+		$(CHAN_EST_BUILD)/obj_ce/tb_chan_est +stimulus=$(CHAN_EST_BUILD)/$$name.stim \
+			+log=$(CHAN_EST_BUILD)/$$name.log +spacing=3 +seed=7 \
+			$$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py args $$name $(CHAN_EST_BUILD)); \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD); \
+	done
+	set -e; for name in $(CHAN_EST_EQ_CASES); do \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $(CHAN_EST_BUILD); \
+		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer +stimulus=$(CHAN_EST_BUILD)/$$name.stim \
+			+log=$(CHAN_EST_BUILD)/$$name.log; \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py check $$name $(CHAN_EST_BUILD); \
+	done
+
+# Delay-ring property: k-induction and a bounded check of 24 clocks at the smallest build
+.PHONY: formal-chan-est
+
+formal-chan-est:
+	@mkdir -p $(CHAN_EST_BUILD)/formal
+	cd dv/formal/chan_est && sby -f -d $(abspath $(CHAN_EST_BUILD))/formal/prove \
+		msh_ce_data_delay.sby prove
+	cd dv/formal/chan_est && sby -f -d $(abspath $(CHAN_EST_BUILD))/formal/bmc \
+		msh_ce_data_delay.sby bmc
+
+# The same cases at the narrowest and widest channel-estimate widths of the build range
+.PHONY: test-chan-est-widths
+
+CHAN_EST_WIDTHS := 10 14
+
+test-chan-est-widths:
+	set -e; for width in $(CHAN_EST_WIDTHS); do \
+		out=$(CHAN_EST_BUILD)/width$$width; mkdir -p $$out; \
+		$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) +define+MSH_CE_W=$$width \
+			-f $(CHAN_EST_DIR)/tb_chan_est.f --top-module tb_chan_est -Mdir $$out/obj_ce -o tb; \
+		$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) +define+MSH_CE_W=$$width \
+			-f $(CHAN_EST_DIR)/tb_equalizer.f --top-module tb_equalizer -Mdir $$out/obj_eq -o tb; \
+		for name in static_moves urban; do \
+			MSH_CE_W=$$width $(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$name $$out; \
+			$$out/obj_ce/tb +stimulus=$$out/$$name.stim +log=$$out/$$name.log +spacing=3 \
+				$$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py args $$name $$out); \
+			MSH_CE_W=$$width $(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $$out; \
+		done; \
+		for name in $(CHAN_EST_EQ_CASES); do \
+			MSH_CE_W=$$width $(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $$out; \
+			$$out/obj_eq/tb +stimulus=$$out/$$name.stim +log=$$out/$$name.log; \
+			MSH_CE_W=$$width $(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py check $$name $$out; \
+		done; \
+	done

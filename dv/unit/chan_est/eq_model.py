@@ -1,0 +1,249 @@
+"""Equalizer reference and test-case generator, written from the equalizer specification.
+
+usage: eq_model.py gen CASE OUTDIR     writes OUTDIR/CASE.stim
+       eq_model.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
+"""
+
+import sys
+
+import os
+
+import numpy as np
+
+CE_W = int(os.environ.get("MSH_CE_W", "12"))
+OUT_IQ_W = 16
+CSI_W = 8
+CSI_SHIFT = 2 * CE_W
+OUT_FRAC = 11
+CSI_SCALE = 0x1400
+CE_MAX = (1 << (CE_W - 1)) - 1
+OUT_MAX = (1 << (OUT_IQ_W - 1)) - 1
+# Output error bound in LSBs: rounding plus the reciprocal's relative error of 2^-13
+RECIP_REL_BOUND = 2.0 ** -13
+
+
+def carriers(rng, count, pilot_every=12):
+    rows = []
+    for k in range(count):
+        kind = rng.integers(0, 10)
+        if kind == 0:
+            h = complex(rng.integers(-3, 4), rng.integers(-3, 4))
+        elif kind == 1:
+            h = complex(rng.integers(-CE_MAX, CE_MAX), rng.integers(-CE_MAX, CE_MAX))
+        else:
+            scale = 2.0 ** rng.uniform(2, 10)
+            h = complex(round(rng.standard_normal() * scale), round(rng.standard_normal() * scale))
+        h = complex(np.clip(h.real, -CE_MAX - 1, CE_MAX), np.clip(h.imag, -CE_MAX - 1, CE_MAX))
+        pilot = k % pilot_every == 0
+        x = (4.0 / 3.0) * rng.choice([-1, 1]) if pilot else \
+            complex(rng.choice([-1, 1]), rng.choice([-1, 1])) / np.sqrt(2)
+        y = h * x + complex(rng.standard_normal(), rng.standard_normal()) * 0.5
+        if kind == 2:
+            y = complex(rng.integers(-CE_MAX, CE_MAX), rng.integers(-CE_MAX, CE_MAX))
+        y = complex(int(np.clip(round(y.real), -CE_MAX - 1, CE_MAX)),
+                    int(np.clip(round(y.imag), -CE_MAX - 1, CE_MAX)))
+        flags = (int(pilot) << 5) | (int(k % 31 == 7) << 4) | (int(k % 47 == 5) << 3) \
+            | (int(k == 0) << 2) | (int(k == count - 1) << 1)
+        valid = 0 if rng.integers(0, 50) == 0 else 1
+        rows.append((k, int(y.real), int(y.imag), int(h.real), int(h.imag), flags, valid))
+    return rows
+
+
+def expected(row):
+    k, yre, yim, hre, him, flags, valid = row
+    power = hre * hre + him * him
+    if not valid or power == 0:
+        return 0.0, 0.0, 0, 0.0
+    z = complex(yre, yim) * complex(hre, -him) / power * 2 ** OUT_FRAC
+    csi = min((1 << CSI_W) - 1, (power * CSI_SCALE) >> CSI_SHIFT)
+    return z.real, z.imag, csi, abs(z)
+
+
+def saturate(value):
+    return max(-OUT_MAX - 1, min(OUT_MAX, int(np.floor(value + 0.5))))
+
+
+# Scenarios: (name, list of steps)
+def scenario(name):
+    rng = np.random.default_rng({"flow": 1, "backpressure": 2, "soft_reset": 3,
+                                 "hard_reset": 4}[name])
+    steps, symbols = [], {}
+    count = [0]
+
+    def symbol(length, gap=20, cut=None):
+        c = count[0]
+        count[0] += 1
+        rows = carriers(rng, length)
+        symbols[c] = rows
+        steps.append("S %d %d %d %d" % (c, c % 68, (c // 68) % 4, int(c % 3 != 0)))
+        for i, row in enumerate(rows):
+            if cut is not None and i == cut:
+                return
+            steps.append("C %d %d %d %d %d %d %d" % row)
+        steps.append("E")
+        steps.append("G %d" % gap)
+
+    if name == "flow":
+        steps.append("T 0")
+        for _ in range(6):
+            symbol(int(rng.integers(40, 300)))
+        steps.append("T 4")
+        for _ in range(6):
+            symbol(int(rng.integers(40, 300)))
+    elif name == "backpressure":
+        for mode in (2, 3, 1, 2):
+            steps.append("T %d" % mode)
+            for _ in range(4):
+                symbol(int(rng.integers(100, 400)), gap=int(rng.integers(1, 60)))
+    elif name == "soft_reset":
+        steps.append("T 3")
+        symbol(200, cut=40)
+        steps.append("K 40")
+        symbol(150)
+        steps.append("T 1")
+        symbol(120)
+        steps.append("T 3")
+        symbol(30)
+        steps.append("G 300")
+        steps.append("K 30")
+        steps.append("T 1")
+        symbol(100)
+    elif name == "hard_reset":
+        steps.append("T 1")
+        symbol(200, cut=120)
+        steps.append("H 7")
+        symbol(180)
+        steps.append("T 2")
+        symbol(150, cut=60)
+        steps.append("H 3")
+        symbol(90)
+        steps.append("T 0")
+        symbol(60)
+    steps.append("Q")
+    return steps, symbols
+
+
+def check(name, outdir, log_name):
+    _, symbols = scenario(name)
+    failures = []
+    received = []
+    current = None
+    truncates = 0
+    resets = 0
+    with open("%s/%s.log" % (outdir, log_name)) as log:
+        for line in log:
+            parts = line.split()
+            if parts[0] == "X":
+                truncates += 1
+                continue
+            if parts[0] in ("H",):
+                resets += 1
+                if current is not None:
+                    current["reset_cut"] = True
+                current = None
+                continue
+            if parts[0] == "K":
+                continue
+            values = [int(v) for v in parts[1:]]
+            re, im, csi, index, tps, cont, scat, trunc, tag_valid, cnt, frame, sif, last = values
+            if current is None:
+                current = {"count": cnt, "beats": []}
+                received.append(current)
+            if cnt != current["count"]:
+                failures.append("beat of symbol %d inside symbol %d" % (cnt, current["count"]))
+            current["beats"].append(values)
+            if last:
+                current["closed"] = True
+                current = None
+    truncated_symbols = 0
+    worst = 0.0
+    seen = set()
+    for sym in received:
+        c = sym["count"]
+        if c not in symbols:
+            failures.append("unknown symbol %d" % c)
+            continue
+        if c in seen:
+            failures.append("symbol %d sent twice" % c)
+        seen.add(c)
+        rows = symbols[c]
+        beats = sym["beats"]
+        closed = sym.get("closed", False)
+        cut = sym.get("reset_cut", False)
+        if not closed and not cut:
+            failures.append("symbol %d has no tlast" % c)
+        tail_truncated = beats and beats[-1][7] == 1
+        if tail_truncated:
+            truncated_symbols += 1
+            body = beats[:-1]
+            closing = beats[-1]
+            if closing[0] != 0 or closing[1] != 0 or closing[2] != 0:
+                failures.append("closing beat of %d carries data" % c)
+        else:
+            body = beats
+            if len(body) != len(rows) and not cut:
+                failures.append("symbol %d has %d of %d carriers" % (c, len(body), len(rows)))
+        for beat, row in zip(body, rows):
+            re, im, csi, index, tps, cont, scat, trunc, tag_valid, cnt, frame, sif, last = beat
+            k, _, _, _, _, flags, _ = row
+            if trunc:
+                failures.append("truncated flag inside symbol %d" % c)
+            if index != k:
+                failures.append("symbol %d index %d, expected %d" % (c, index, k))
+                break
+            if (scat, cont, tps) != ((flags >> 5) & 1, (flags >> 4) & 1, (flags >> 3) & 1):
+                failures.append("symbol %d carrier %d flags" % (c, k))
+            if last != ((flags >> 1) & 1):
+                failures.append("symbol %d carrier %d tlast" % (c, k))
+            if (frame, sif, tag_valid) != ((c // 68) % 4, c % 68, int(c % 3 != 0)):
+                failures.append("symbol %d tags" % c)
+            zr, zi, ecsi, mag = expected(row)
+            bound = 1.0 + (mag + 1) * RECIP_REL_BOUND
+            for got, exact in ((re, zr), (im, zi)):
+                if abs(exact) > OUT_MAX + 1:
+                    if got != saturate(exact):
+                        failures.append("symbol %d carrier %d saturation %d for %.1f" % (
+                            c, k, got, exact))
+                else:
+                    worst = max(worst, abs(got - exact) - 0.5)
+                    if abs(got - exact) > bound:
+                        failures.append("symbol %d carrier %d I/Q %d for %.2f" % (c, k, got, exact))
+            if csi != ecsi:
+                failures.append("symbol %d carrier %d CSI %d, expected %d" % (c, k, csi, ecsi))
+    if name in ("flow",):
+        if truncated_symbols or truncates:
+            failures.append("truncation without backpressure")
+        if len(received) != len(symbols):
+            failures.append("%d symbols of %d" % (len(received), len(symbols)))
+    if name == "backpressure" and truncated_symbols == 0:
+        failures.append("sustained backpressure never truncated")
+    if name == "hard_reset" and (resets != 2 or not received or received[-1].get("reset_cut")
+                                 or len(received[-1]["beats"]) != len(symbols[received[-1]["count"]])):
+        failures.append("stream did not resume whole after the hardware resets")
+    if name == "soft_reset" and truncated_symbols == 0:
+        failures.append("soft reset closed no symbol")
+    if name in ("flow", "backpressure") and truncates < truncated_symbols:
+        failures.append("truncate pulses %d for %d truncated symbols" % (truncates,
+                                                                         truncated_symbols))
+    print("%s: %d symbols received, %d truncated, %d truncate pulses, I/Q error beyond rounding "
+          "%.3f LSB" % (name, len(received), truncated_symbols, truncates, worst))
+    if failures:
+        for failure in failures[:20]:
+            print("FAIL:", failure)
+        sys.exit(1)
+    print("PASS", name)
+
+
+def main():
+    action, name, outdir = sys.argv[1:4]
+    log_name = sys.argv[4] if len(sys.argv) > 4 else name
+    if action == "gen":
+        steps, _ = scenario(name)
+        with open("%s/%s.stim" % (outdir, name), "w") as out:
+            out.write("\n".join(steps) + "\n")
+    else:
+        check(name, outdir, log_name)
+
+
+if __name__ == "__main__":
+    main()

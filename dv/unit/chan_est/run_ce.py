@@ -1,0 +1,240 @@
+"""Generates a channel-estimator test case from the model and checks the testbench log against it.
+
+usage: run_ce.py gen CASE OUTDIR           writes OUTDIR/CASE.stim
+       run_ce.py args CASE OUTDIR          prints the testbench plusargs of CASE
+       run_ce.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
+"""
+
+import sys
+
+import numpy as np
+
+import ce_model as m
+
+# Error bounds, in carrier LSBs, of the fixed-point unit against the floating-point model
+DATA_BOUND = 2.0
+CHAN_BOUND = 3.0
+LOAD_BOUND = 3.0 * 2 ** (m.FFT_W - m.CE_W - 1)
+# Stored pilot rotated to the current window against the current pilot, radians, where |H| is at
+# least half the nominal 2^(CE_W-4) (the probe sees pilots before the division by the boost)
+PHASE_BOUND = 0.05
+PHASE_MIN_MAGNITUDE = 2 ** (m.CE_W - 5)
+
+# Window positions: moves of several sizes and signs, three in a row so that the three buffered
+# symbols carry three different windows, and one while the ring is full
+MOVES_A = {10: 3, 14: -5, 15: 1, 16: -1, 21: 7, 26: -2}
+MOVES_B = {9: -4, 13: 2, 14: 6, 15: -3, 20: 1}
+
+
+def windows(count, moves, start=0):
+    result, window = [], start
+    for index in range(count):
+        window += moves.get(index, 0)
+        result.append(window)
+    return result
+
+
+CASES = {
+    "static_moves": dict(mode="2k", profile="static", windows=windows(30, MOVES_A), seed=10,
+                         offset=2, pilot_phase=1, first_count=3, invalidate=(), snr_db=50.0,
+                         phase_check=True),
+    "two_path": dict(mode="2k", profile="two_path", windows=windows(30, MOVES_A), seed=11,
+                     offset=0, pilot_phase=1, first_count=0, invalidate=()),
+    "three_path": dict(mode="2k", profile="three_path", windows=windows(28, MOVES_B, 40), seed=12,
+                       offset=3, pilot_phase=2, first_count=265, invalidate=()),
+    "rural": dict(mode="2k", profile="rural", windows=windows(22, MOVES_A, 65530), seed=13,
+                  offset=-2, pilot_phase=0, first_count=100, invalidate=(12,), search_walks=2),
+    "urban": dict(mode="2k", profile="urban", windows=windows(24, MOVES_B), seed=14, offset=1,
+                  pilot_phase=3, first_count=7, invalidate=(), boost=1.5,
+                  cuts={9: ("X", 700), 16: ("R", 1000)}),
+    "urban_8k": dict(mode="8k", profile="urban", windows=windows(16, {8: 5, 9: -3, 10: 2}),
+                     seed=15, offset=-5, pilot_phase=2, first_count=268, invalidate=()),
+}
+
+
+def build(name):
+    case = CASES[name]
+    stream = m.Stream(case["mode"], case["profile"], case["windows"], case["seed"],
+                      offset=case["offset"], pilot_phase=case["pilot_phase"],
+                      first_count=case["first_count"], snr_db=case.get("snr_db", 35.0),
+                      boost=case.get("boost", m.BOOST), search_walks=case.get("search_walks", 0))
+    return case, stream
+
+
+def model(case, stream):
+    est = m.Estimator(stream)
+    for index in range(len(stream.symbols)):
+        if index in case["invalidate"]:
+            est.invalidate()
+        cut = case.get("cuts", {}).get(index)
+        est.drain(index, cut[0] if cut else None)
+    return est
+
+
+def parse_log(path):
+    symbols, loads, probes = [], [], []
+    current = None
+    load = []
+    with open(path) as log:
+        for line in log:
+            parts = line.split()
+            kind, values = parts[0], [int(v) for v in parts[1:]]
+            if kind == "B":
+                current = {"tag": values, "rows": [], "ended": False, "cut": None}
+                symbols.append(current)
+            elif kind in ("X", "R"):
+                if current is not None and not current["ended"]:
+                    current["cut"] = kind
+                    current["ended"] = kind == "R"
+                load = []
+            elif kind == "O":
+                if current is None or current["ended"]:
+                    raise SystemExit("FAIL: carrier outside a framed symbol")
+                current["rows"].append(values)
+            elif kind == "E":
+                if current is None or current["ended"]:
+                    raise SystemExit("FAIL: symbol end without start")
+                current["ended"] = True
+            elif kind == "F":
+                load.append(values)
+            elif kind == "D":
+                loads.append((values[0], load))
+                load = []
+            elif kind == "P":
+                probes.append(values)
+    return symbols, loads, probes
+
+
+def check(name, outdir, log_name):
+    case, stream = build(name)
+    est = model(case, stream)
+    symbols, loads, probes = parse_log("%s/%s.log" % (outdir, log_name))
+    failures = []
+    skip_counts = set()
+    if len(symbols) != len(est.outputs):
+        failures.append("output symbols %d, model %d" % (len(symbols), len(est.outputs)))
+    data_err = chan_err = 0.0
+    true_err = []
+    signal = []
+    for got, exp in zip(symbols, est.outputs):
+        tag = exp["tag"]
+        if got["tag"] != [tag["count"], tag["sym_in_frame"], tag["frame"], tag["frame_known"]]:
+            failures.append("tag %s, model count %d" % (got["tag"], tag["count"]))
+        if not got["ended"]:
+            failures.append("symbol %d not ended" % tag["count"])
+        if got["cut"] != exp["cut"]:
+            failures.append("symbol %d cut %s, model %s" % (tag["count"], got["cut"], exp["cut"]))
+        if not exp["cut"] and len(got["rows"]) != len(exp["rows"]):
+            failures.append("symbol %d has %d carriers, model %d" % (
+                tag["count"], len(got["rows"]), len(exp["rows"])))
+            continue
+        for row, (k, data, chan, valid, scattered, true) in zip(got["rows"], exp["rows"]):
+            index, dre, dim, cre, cim, flags, valid_est = row
+            if index != k:
+                failures.append("index %d, model %d" % (index, k))
+                break
+            expected_flags = (int(scattered) << 5) | (int(stream.continual[k]) << 4) \
+                | (int(stream.tps[k]) << 3) | (int(k == 0) << 2) \
+                | (int(k == stream.k - 1) << 1) | int(stream.prbs[k])
+            if flags != expected_flags:
+                failures.append("symbol %d carrier %d flags %x, model %x" % (
+                    tag["count"], k, flags, expected_flags))
+            if valid_est != int(valid):
+                failures.append("symbol %d carrier %d valid_estimate" % (tag["count"], k))
+            data_err = max(data_err, abs(complex(dre, dim) - data))
+            if valid:
+                chan_err = max(chan_err, abs(complex(cre, cim) - chan))
+                true_err.append(abs(complex(cre, cim) - true) ** 2)
+                signal.append(abs(true) ** 2)
+    if data_err > DATA_BOUND:
+        failures.append("data error %.2f LSB over %.1f" % (data_err, DATA_BOUND))
+    if chan_err > CHAN_BOUND:
+        failures.append("estimate error %.2f LSB over %.1f" % (chan_err, CHAN_BOUND))
+
+    # IFFT-load port
+    load_err = 0.0
+    if len(loads) != len(est.loads):
+        failures.append("IFFT loads %d, model %d" % (len(loads), len(est.loads)))
+    scale = 2 ** (m.FFT_W - m.CE_W - 1)
+    for (win, rows), exp in zip(loads, est.loads):
+        if win != exp["win"]:
+            failures.append("load window %d, model %d" % (win, exp["win"]))
+        if [r[1] for r in rows] != list(range(len(exp["values"]))):
+            failures.append("load grid indices out of order")
+            continue
+        for r in rows:
+            if r[0] != exp["win"]:
+                failures.append("load word window %d, model %d" % (r[0], exp["win"]))
+                break
+            value = exp["values"][r[1]] * scale if exp["valid"][r[1]] else 0j
+            load_err = max(load_err, abs(complex(r[2], r[3]) - value))
+    if load_err > LOAD_BOUND:
+        failures.append("load error %.1f over %.1f" % (load_err, LOAD_BOUND))
+
+    # Stored against current pilot phase, every grid class, once both slots could be filled
+    first = stream.symbols[0]["count"]
+    for index in case.get("cuts", {}):
+        for later in range(index, index + 9):
+            skip_counts.add((first + later) % m.SYM_MOD)
+    phase_max = np.zeros(4)
+    phase_seen = np.zeros(4, dtype=int)
+    for index in case["invalidate"]:
+        for later in range(index, index + 8):
+            skip_counts.add((first + later) % m.SYM_MOD)
+    for count, grid, scattered, slot, pre, pim, r0re, r0im, r1re, r1im in probes:
+        age = (count - first) % m.SYM_MOD
+        if not scattered or age < 8 or count in skip_counts:
+            continue
+        other = complex(r1re, r1im) if slot == 0 else complex(r0re, r0im)
+        current = complex(pre, pim)
+        if abs(current) / stream.boost < PHASE_MIN_MAGNITUDE:
+            continue
+        error = abs(np.angle(other * np.conj(current)))
+        cls = grid % 4
+        phase_max[cls] = max(phase_max[cls], error)
+        phase_seen[cls] += 1
+    for cls in range(4):
+        if not case.get("phase_check"):
+            break
+        if phase_seen[cls] == 0:
+            failures.append("no phase probe for grid class %d" % cls)
+        elif phase_max[cls] > PHASE_BOUND:
+            failures.append("class %d stored-current phase %.3f rad over %.3f" % (
+                cls, phase_max[cls], PHASE_BOUND))
+
+    # Model's own pilot pairs, to show the bound holds for the specification too
+    model_phase = 0.0
+    for count, grid, cls, pilot, rotated in est.phase_pairs:
+        if abs(pilot) * 1 >= PHASE_MIN_MAGNITUDE and (count - first) % m.SYM_MOD >= 8 \
+                and count not in skip_counts:
+            model_phase = max(model_phase, abs(np.angle(rotated * np.conj(pilot))))
+
+    mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
+    print("%s: %d symbols, data err %.2f LSB, estimate err %.2f LSB, load err %.1f, "
+          "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB" % (
+              name, len(symbols), data_err, chan_err, load_err,
+              np.array2string(phase_max, precision=3), model_phase, mse))
+    if failures:
+        for failure in failures[:20]:
+            print("FAIL:", failure)
+        sys.exit(1)
+    print("PASS", name)
+
+
+def main():
+    action, name, outdir = sys.argv[1:4]
+    log_name = sys.argv[4] if len(sys.argv) > 4 else name
+    if action == "args":
+        case = CASES[name]
+        print("+mode=%d +boost=%d" % ({"2k": 0, "4k": 1, "8k": 2}[case["mode"]],
+                                       int(round(case.get("boost", m.BOOST) * (1 << 14)))))
+        return
+    if action == "gen":
+        case, stream = build(name)
+        stream.write("%s/%s.stim" % (outdir, name), set(case["invalidate"]), case.get("cuts"))
+    else:
+        check(name, outdir, log_name)
+
+
+if __name__ == "__main__":
+    main()

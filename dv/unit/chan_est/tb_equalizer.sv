@@ -1,0 +1,193 @@
+// Equalizer testbench: plays an equalizer stimulus file with tready patterns and resets, and logs
+// every handshaked beat
+
+module tb_equalizer;
+  import msh_pkg::*;
+
+  logic                             clk = 1'b0;
+  logic                             hard_rst_n = 1'b1;
+  logic                             soft_reset = 1'b0;
+  logic                             core_rst_n;
+  msh_cfg_t                         cfg;
+  msh_eq_in_t                       eq_data;
+  logic                             eq_valid = 1'b0;
+  msh_sym_tag_t                     eq_tag;
+  logic                             eq_sym_start = 1'b0;
+  logic                             eq_sym_end = 1'b0;
+  logic                             tvalid;
+  logic                             tready = 1'b0;
+  logic           [AXIS_DATA_W-1:0] tdata;
+  logic           [AXIS_USER_W-1:0] tuser;
+  logic                             tlast;
+  logic                             truncate;
+  logic                             busy;
+  int                               ready_mode = 0;
+  int                               log_file;
+  int                               stimulus;
+  longint                           cycle = 0;
+  msh_axis_data_t                   beat;
+  msh_axis_user_t                   user;
+
+  always #5 clk = ~clk;
+
+  // Latency of the first carrier into an empty FIFO with tready high
+  longint first_in_cycle = -1;
+  int     latency = -1;
+
+  always @(posedge clk) begin
+    if (hard_rst_n && eq_valid && first_in_cycle < 0) first_in_cycle = cycle;
+    if (hard_rst_n && tvalid && latency < 0 && first_in_cycle >= 0) begin
+      latency = int'(cycle - first_in_cycle);
+    end
+  end
+
+  // The core reset is asserted by the hardware reset and by the soft reset
+  assign core_rst_n = hard_rst_n && !soft_reset;
+
+  msh_equalizer u_dut (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .out_rst_n      (hard_rst_n),
+      .soft_reset     (soft_reset),
+      .cfg            (cfg),
+      .ce_eq_tag      (eq_tag),
+      .ce_eq_data     (eq_data),
+      .ce_eq_valid    (eq_valid),
+      .ce_eq_sym_start(eq_sym_start),
+      .ce_eq_sym_end  (eq_sym_end),
+      .m_axis_tvalid  (tvalid),
+      .m_axis_tready  (tready),
+      .m_axis_tdata   (tdata),
+      .m_axis_tuser   (tuser),
+      .m_axis_tlast   (tlast),
+      .eq_reg_truncate(truncate),
+      .eq_busy        (busy)
+  );
+
+  assign beat = tdata[$bits(msh_axis_data_t)-1:0];
+  assign user = tuser;
+
+  function automatic int wide(input logic signed [15:0] value);
+    return int'(value);
+  endfunction
+
+  // Downstream
+  always @(negedge clk) begin
+    case (ready_mode)
+      0: tready <= 1'b1;
+      1: tready <= ($urandom % 2) == 0;
+      2: tready <= ($urandom % 5) == 0;
+      4: tready <= ($urandom % 4) != 0;
+      default: tready <= 1'b0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > 64'd5000000) $fatal(1, "watchdog");
+    if (hard_rst_n && tvalid && tready) begin
+      $fdisplay(log_file, "A %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", wide(beat.re),
+                wide(beat.im), beat.csi, beat.index, beat.tps, beat.continual, beat.scattered,
+                beat.truncated, beat.tag_valid, user.count, user.frame, user.sym_in_frame, tlast);
+    end
+    if (truncate) $fdisplay(log_file, "X");
+    if (!hard_rst_n && tvalid) $error("tvalid during hardware reset");
+  end
+
+  initial begin
+    string path;
+    string kind;
+    int code;
+    int a, b, c, d, e, f, g;
+    if (!$value$plusargs("stimulus=%s", path)) $fatal(1, "no +stimulus");
+    stimulus = $fopen(path, "r");
+    if (!$value$plusargs("log=%s", path)) $fatal(1, "no +log");
+    log_file = $fopen(path, "w");
+    // A real edge, so that four-state simulators apply the asynchronous reset before any clock
+    #1 hard_rst_n = 1'b0;
+    cfg = '0;
+    cfg.csi_scale = 16'h1400;
+    eq_data = '0;
+    eq_tag = '0;
+    repeat (4) @(negedge clk);
+    hard_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    forever begin
+      code = $fscanf(stimulus, "%s", kind);
+      if (code != 1) $fatal(1, "stimulus ended without Q");
+      if (kind == "Q") break;
+      case (kind)
+        "T": begin
+          code = $fscanf(stimulus, "%d", a);
+          ready_mode = a;
+        end
+        "G": begin
+          code = $fscanf(stimulus, "%d", a);
+          repeat (a) @(negedge clk);
+        end
+        "S": begin
+          code = $fscanf(stimulus, "%d %d %d %d", a, b, c, d);
+          eq_tag = '0;
+          eq_tag.count = SYM_CNT_W'(a);
+          eq_tag.sym_in_frame = SYM_IN_FRAME_W'(b);
+          eq_tag.frame = FRAME_W'(c);
+          eq_tag.frame_known = d[0];
+          eq_sym_start = 1'b1;
+          @(negedge clk);
+          eq_sym_start = 1'b0;
+        end
+        "C": begin
+          code = $fscanf(stimulus, "%d %d %d %d %d %d %d", a, b, c, d, e, f, g);
+          eq_data.index = CAR_IDX_W'(a);
+          eq_data.iq.re = CE_W'(b);
+          eq_data.iq.im = CE_W'(c);
+          eq_data.chan.re = CE_W'(d);
+          eq_data.chan.im = CE_W'(e);
+          eq_data.flags = 6'(f);
+          eq_data.valid_estimate = g[0];
+          eq_valid = 1'b1;
+          @(negedge clk);
+          eq_valid = 1'b0;
+          @(negedge clk);
+        end
+        "E": begin
+          eq_sym_end = 1'b1;
+          @(negedge clk);
+          eq_sym_end = 1'b0;
+        end
+        "K": begin
+          // Soft reset while a beat is presented and tready is low
+          code = $fscanf(stimulus, "%d", a);
+          ready_mode = 3;
+          while (!tvalid) @(negedge clk);
+          @(negedge clk);
+          $fdisplay(log_file, "K");
+          soft_reset = 1'b1;
+          repeat (12) @(negedge clk);
+          if (!tvalid) $error("presented beat dropped by the soft reset");
+          ready_mode = 1;
+          repeat (a) @(negedge clk);
+          if (tvalid) $error("tvalid high after the soft reset closed the stream");
+          soft_reset = 1'b0;
+        end
+        "H": begin
+          code = $fscanf(stimulus, "%d", a);
+          hard_rst_n = 1'b0;
+          $fdisplay(log_file, "H");
+          repeat (a) @(negedge clk);
+          hard_rst_n = 1'b1;
+        end
+        default: $fatal(1, "bad stimulus line %s", kind);
+      endcase
+    end
+    ready_mode = 1;
+    repeat (50) @(negedge clk);
+    while (busy) @(negedge clk);
+    repeat (10) @(negedge clk);
+    $fclose(log_file);
+    $display("latency carrier in to tvalid %0d clocks", latency);
+    $display("TB DONE");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/chan_est/chk/msh_chan_est_chk.sv

@@ -1,0 +1,119 @@
+// Assertions of the channel estimator, bound into every instance
+
+module msh_chan_est_chk
+  import msh_pkg::*;
+  import msh_ce_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sym_start,
+    input logic                   search,
+    input logic                   idle,
+    input logic                   accept_carrier,
+    input logic                   carrier_first,
+    input logic [  CAR_IDX_W-1:0] carrier_index,
+    input logic                   carrier_scattered,
+    input logic [            1:0] carrier_class,
+    input logic                   class_valid,
+    input logic [            1:0] class_value,
+    input logic                   boost_ready,
+    input logic                   recip_use,
+    input logic                   strobe,
+    input logic                   ring_read,
+    input logic                   ring_write,
+    input logic                   ring_read_enable,
+    input logic [RING_ADDR_W-1:0] ring_addr,
+    input logic [RING_ADDR_W-1:0] ring_write_addr,
+    input logic                   store_read,
+    input logic                   store_write,
+    input logic                   grid_mismatch
+);
+
+  logic [  CAR_IDX_W-1:0] last_index_q;
+  logic                   previous_read_q;
+  logic [RING_ADDR_W-1:0] previous_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_index_q    <= '0;
+      previous_read_q <= 1'b0;
+      previous_addr_q <= '0;
+    end else begin
+      previous_read_q <= ring_read;
+      if (ring_read) begin
+        previous_addr_q <= ring_addr;
+      end
+      if (accept_carrier) begin
+        last_index_q <= carrier_index;
+      end
+    end
+  end
+
+  // Delay ring: no address is written before the symbol stored there has been read
+  a_ring_read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_write && ring_read_enable |-> $past(
+      ring_read
+  ) && $past(
+      ring_addr
+  ) == ring_write_addr);
+
+  // The same property as one expression, for the prover
+  a_ring_read_before_write_formal :
+  assert property (@(posedge clk) !rst_n || !(ring_write && ring_read_enable)
+      || (previous_read_q && previous_addr_q == ring_write_addr));
+
+  a_ring_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ring_read && ring_write));
+
+  a_strobe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) strobe |=> !strobe);
+
+  a_store_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store_read && store_write));
+
+  // Grid values arrive before the delayed carriers that use them
+  a_grid_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !grid_mismatch);
+
+  // A symbol may only start once the previous one has left the flush and the pipelines
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_start && !search |-> idle);
+
+  a_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_carrier && !carrier_first |-> carrier_index == last_index_q + 1'b1);
+
+  a_one_pilot_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_carrier && carrier_scattered && class_valid |-> carrier_class == class_value);
+
+  a_boost_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) recip_use |-> boost_ready);
+
+endmodule
+
+bind msh_chan_est msh_chan_est_chk u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sym_start        (seq_all_sym_start),
+    .search           (seq_all_search),
+    .idle             (state_q == CE_IDLE),
+    .accept_carrier   (accept_carrier),
+    .carrier_first    (seq_all_carrier.flags.first),
+    .carrier_index    (seq_all_carrier.index),
+    .carrier_scattered(seq_all_carrier.flags.scattered),
+    .carrier_class    (grid_count_q[1:0]),
+    .class_valid      (class_valid_q),
+    .class_value      (class_q),
+    .boost_ready      (boost_ready),
+    .recip_use        (u_pilot.valid_s13_q),
+    .strobe           (strobe),
+    .ring_read        (u_delay.ring_read),
+    .ring_write       (u_delay.ring_write_q),
+    .ring_read_enable (u_delay.read_enable),
+    .ring_addr        (u_delay.ring_addr),
+    .ring_write_addr  (u_delay.write_addr_q),
+    .store_read       (u_pilot.in_valid),
+    .store_write      (u_pilot.store_write),
+    .grid_mismatch    (interp_grid_mismatch && output_open_q)
+);

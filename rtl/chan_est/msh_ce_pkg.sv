@@ -1,0 +1,60 @@
+// Constants and records private to the channel estimator
+
+package msh_ce_pkg;
+
+  import msh_pkg::*;
+
+  // Carriers the incoming stream waits before it is written over the delayed symbol
+  localparam int LOOKAHEAD = 7;
+
+  localparam int GRID_CAP = (K_CAP - 1) / 3 + 1;
+  localparam int GRID_ADDR_W = $clog2(GRID_CAP);
+  localparam int RING_SLOTS = 3;
+  localparam int RING_DEPTH = RING_SLOTS * K_CAP;
+  localparam int RING_ADDR_W = $clog2(RING_DEPTH);
+  localparam int PILOT_SLOTS = 2;
+  localparam int GRID_CLASSES = 4;
+
+  // Reciprocal of the pilot boost, unsigned with 14 fraction bits
+  localparam int BOOST_FRAC_W = 14;
+  localparam int RECIP_W = 17;
+
+  localparam int RECIP_LATENCY = 6;
+
+  // Interpolation weights in quarters of a pilot period
+  localparam int WEIGHT_W = 3;
+
+  // Clocks from the last flush strobe until every pipeline has emptied
+  localparam int TAIL_CLOCKS = 24;
+
+  typedef struct packed {
+    msh_carrier_t          carrier;
+    logic [GRID_IDX_W-1:0] grid;
+    logic [1:0]            residue;
+  } ce_lookahead_t;
+
+  // What travels beside a delayed carrier through the data rotator
+  typedef struct packed {
+    logic [CAR_IDX_W-1:0]  index;
+    msh_carrier_flags_t    flags;
+    logic [GRID_IDX_W-1:0] grid;
+    logic [1:0]            residue;
+  } ce_delay_meta_t;
+
+  // One time-interpolated pilot-grid value
+  typedef struct packed {
+    logic [GRID_IDX_W-1:0] grid;
+    logic                  epoch;
+    logic                  estimate_valid;
+    msh_carrier_iq_t       iq;
+  } ce_grid_value_t;
+
+  // Weights of one grid class: stored slots 0 and 1 and the bypassed current pilot
+  typedef struct packed {
+    logic                valid;
+    logic [WEIGHT_W-1:0] slot0;
+    logic [WEIGHT_W-1:0] slot1;
+    logic [WEIGHT_W-1:0] current;
+  } ce_weights_t;
+
+endpackage

@@ -1,0 +1,1 @@
+rtl/equalizer/chk/msh_equalizer_chk.sv

@@ -1,0 +1,76 @@
+// Assertions of the equalizer, bound into every instance
+
+module msh_equalizer_chk
+  import msh_pkg::*;
+  import msh_eq_pkg::*;
+(
+    input logic                    clk,
+    input logic                    out_rst_n,
+    input logic                    tvalid,
+    input logic                    tready,
+    input logic [ AXIS_DATA_W-1:0] tdata,
+    input logic [ AXIS_USER_W-1:0] tuser,
+    input logic                    tlast,
+    input logic                    fifo_write,
+    input logic                    fifo_write_last,
+    input logic                    fifo_read,
+    input logic [FIFO_COUNT_W-1:0] fifo_count,
+    input logic [             1:0] queue_count,
+    input logic                    holding
+);
+
+  // AXI4-Stream master
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready |=> tvalid);
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready |=> $stable(
+      tdata
+  ) && $stable(
+      tuser
+  ) && $stable(
+      tlast
+  ));
+
+  a_no_tvalid_in_reset :
+  assert property (@(posedge clk) !out_rst_n |-> !tvalid);
+
+  a_no_tvalid_while_held :
+  assert property (@(posedge clk) disable iff (!out_rst_n) holding |-> !tvalid);
+
+  // FIFO
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!out_rst_n) fifo_count <= FIFO_COUNT_W'(FIFO_DEPTH));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      fifo_write |-> fifo_count < FIFO_COUNT_W'(FIFO_DEPTH));
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!out_rst_n) fifo_read |-> fifo_count != '0);
+
+  // Only a beat with tlast may take the reserved entry
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      fifo_write && !fifo_write_last |-> fifo_count < FIFO_COUNT_W'(FIFO_DEPTH - 1));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!out_rst_n) queue_count <= 2'd2);
+
+endmodule
+
+bind msh_equalizer msh_equalizer_chk u_chk (
+    .clk            (clk),
+    .out_rst_n      (out_rst_n),
+    .tvalid         (m_axis_tvalid),
+    .tready         (m_axis_tready),
+    .tdata          (m_axis_tdata),
+    .tuser          (m_axis_tuser),
+    .tlast          (m_axis_tlast),
+    .fifo_write     (u_output.write_accept),
+    .fifo_write_last(fifo_beat.last),
+    .fifo_read      (u_output.read_issue),
+    .fifo_count     (u_output.count_q),
+    .queue_count    (u_output.queue_count_q),
+    .holding        (u_output.state_q == u_output.OUT_HOLD)
+);

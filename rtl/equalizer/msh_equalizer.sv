@@ -1,0 +1,99 @@
+// Equalizer: the one-tap datapath and the write-side framer run on the core reset, and the output
+// FIFO with its AXI4-Stream master runs on the hardware reset alone, so a soft reset can close the
+// stream cleanly.
+
+module msh_equalizer
+  import msh_pkg::*;
+  import msh_eq_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           out_rst_n,
+    input  logic                           soft_reset,
+    // only csi_scale is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_cfg_t                       cfg,
+    input  msh_sym_tag_t                   ce_eq_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  msh_eq_in_t                     ce_eq_data,
+    input  logic                           ce_eq_valid,
+    input  logic                           ce_eq_sym_start,
+    input  logic                           ce_eq_sym_end,
+    output logic                           m_axis_tvalid,
+    input  logic                           m_axis_tready,
+    output logic         [AXIS_DATA_W-1:0] m_axis_tdata,
+    output logic         [AXIS_USER_W-1:0] m_axis_tuser,
+    output logic                           m_axis_tlast,
+    output logic                           eq_reg_truncate,
+    output logic                           eq_busy
+);
+
+  eq_tag_t                           in_tag;
+  logic                              beat_valid;
+  logic                              beat_start;
+  logic                              beat_end;
+  eq_tag_t                           beat_tag;
+  msh_axis_data_t                    beat_data;
+  logic                              beat_last;
+  logic           [FIFO_COUNT_W-1:0] fifo_count;
+  logic                              fifo_write;
+  eq_beat_t                          fifo_beat;
+  logic                              output_busy;
+  logic                              datapath_busy;
+
+  assign in_tag.frame_known  = ce_eq_tag.frame_known;
+  assign in_tag.count        = ce_eq_tag.count;
+  assign in_tag.frame        = ce_eq_tag.frame;
+  assign in_tag.sym_in_frame = ce_eq_tag.sym_in_frame;
+
+  msh_eq_datapath u_datapath (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .csi_scale(cfg.csi_scale),
+      .in_data  (ce_eq_data),
+      .in_valid (ce_eq_valid),
+      .in_tag   (in_tag),
+      .in_start (ce_eq_sym_start),
+      .in_end   (ce_eq_sym_end),
+      .out_valid(beat_valid),
+      .out_start(beat_start),
+      .out_end  (beat_end),
+      .out_tag  (beat_tag),
+      .out_data (beat_data),
+      .out_last (beat_last),
+      .busy     (datapath_busy)
+  );
+
+  msh_eq_framer u_framer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (beat_valid),
+      .in_start  (beat_start),
+      .in_end    (beat_end),
+      .in_tag    (beat_tag),
+      .in_data   (beat_data),
+      .in_last   (beat_last),
+      .fifo_count(fifo_count),
+      .fifo_write(fifo_write),
+      .fifo_beat (fifo_beat),
+      .truncate  (eq_reg_truncate)
+  );
+
+  msh_eq_output u_output (
+      .clk          (clk),
+      .out_rst_n    (out_rst_n),
+      .soft_reset   (soft_reset),
+      .write        (fifo_write),
+      .write_beat   (fifo_beat),
+      .count        (fifo_count),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .busy         (output_busy)
+  );
+
+  assign eq_busy = output_busy || fifo_write || datapath_busy;
+
+endmodule
