@@ -154,7 +154,7 @@ staged or acts at once.
    * - 0x060
      - ACQ
      - staged
-     - 0x40006000
+     - 0x80008000
      - [15:0] MODE_THRESHOLD, [31:16] GUARD_THRESHOLD, both u0.16 of full correlation
    * - 0x064
      - ACQ_TIMEOUT

@@ -116,7 +116,7 @@
 #define MSH_RATE_NOMINAL_RATE_MASK        0xFFFFFFFFu
 
 #define MSH_REG_ACQ                       0x060u
-#define MSH_ACQ_RESET                     0x40006000u
+#define MSH_ACQ_RESET                     0x80008000u
 #define MSH_ACQ_MODE_THRESHOLD_SHIFT      0u
 #define MSH_ACQ_MODE_THRESHOLD_MASK       0x0000FFFFu
 #define MSH_ACQ_GUARD_THRESHOLD_SHIFT     16u

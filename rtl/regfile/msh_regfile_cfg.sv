@@ -60,8 +60,8 @@ module msh_regfile_cfg
     value.agc_manual_gain = GAIN_W'(10'h200);
     value.agc_target = 16'h0800;
     value.rate_nominal = 32'h7000_0000;
-    value.acq_mode_threshold = 16'h6000;
-    value.acq_guard_threshold = 16'h4000;
+    value.acq_mode_threshold = 16'h8000;
+    value.acq_guard_threshold = 16'h8000;
     value.acq_timeout = 8'd16;
     value.search_span = 7'd64;
     value.search_ratio = 8'h30;

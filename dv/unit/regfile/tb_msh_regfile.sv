@@ -299,7 +299,7 @@ module tb_msh_regfile;
       A_COND: return 32'h0200_0087;
       A_AGC_TARGET: return 32'h0000_0800;
       A_RATE_NOMINAL: return 32'h7000_0000;
-      A_ACQ: return 32'h4000_6000;
+      A_ACQ: return 32'h8000_8000;
       A_ACQ_TIMEOUT: return 32'h0000_0010;
       A_SEARCH: return 32'h0003_3040;
       A_LOOPS: return 32'h0008_C6A4;
