@@ -1,0 +1,178 @@
+TPS decoder
+===========
+
+The TPS decoder (``msh_tps``) reads the TPS carriers of every tracked symbol from the carrier
+stream, turns them into one differential bit per symbol, finds the frame in those bits and reports
+the 68-bit TPS word with the frame position. It follows the fast decode of the reference thesis on
+carrier-offset synchronization for DVB-T/H (section 2.3.1, TPS Decode), which keeps the previous
+68 bits so that the word is known as soon as a sync word has been received. The decoder has two
+stages. ``msh_tps_diff`` demodulates and combines the carriers, and ``msh_tps_decode`` keeps the
+history, assembles and checks the word and tracks the frame. ``msh_tps_bch`` divides by the
+programmed generator, once for the parity and once for the syndrome.
+
+Ports
+-----
+
+=========================== ===== ====================== ============================================
+port                        dir   type                   meaning
+=========================== ===== ====================== ============================================
+clk, rst_n                  in    logic                  carrier-side clock, core reset
+cfg                         in    msh_cfg_t              ``tps_parity_poly``, ``tps_loss_count``
+track_all_mode              in    msh_mode_e             FFT size for the window-move rotation
+seq_all_carrier             in    msh_carrier_t          carrier (``flags.tps``, ``flags.prbs``, ``bin``)
+seq_all_valid               in    pulse                  at most one per two clocks
+seq_all_search              in    logic                  search walk, ignored
+seq_all_tag                 in    msh_sym_tag_t          ``count`` and ``win_pos`` of the symbol
+seq_all_sym_start, _sym_end in    pulse                  symbol framing
+tps_map_tps_addr            out   [TPS_MAP_ADDR_W-1:0]   TPS list read, unused and driven 0
+map_tps_tps_data            in    [CAR_IDX_W-1:0]        unused
+track_tps_start             in    pulse                  acquisition complete, the decoder restarts
+track_tps_seed_valid        in    pulse                  one TPS carrier of the last search symbol
+track_tps_seed_carrier      in    msh_carrier_t          its value, ``bin``, ``flags.prbs``,
+                                                         ``flags.last`` on the last one
+track_tps_seed_bit          in    logic                  differential bit of that symbol, with
+                                                         ``flags.last``
+tps_track_lock              out   logic                  word decoded and frame known
+tps_track_sync_loss         out   pulse                  sync lost for ``tps_loss_count`` frames
+tps_seq_frame_valid         out   logic                  equal to the lock
+tps_seq_frame_offset        out   [SYM_CNT_W-1:0]        superframe position = (count + offset) mod 272
+tps_reg_word                out   [TPS_BITS-1:0]         bit i is s_i, s0 reads 0
+tps_reg_sym_in_frame        out   [SYM_IN_FRAME_W-1:0]   position of the latest symbol in its frame
+tps_reg_frame               out   [FRAME_W-1:0]          frame of the latest symbol, 0 to 3
+tps_reg_lock                out   logic                  equal to ``tps_track_lock``
+tps_reg_lock_event          out   pulse                  lock gained
+tps_reg_syndrome            out   pulse                  a received codeword had a nonzero syndrome
+tps_reg_change              out   pulse                  an information field changed
+=========================== ===== ====================== ============================================
+
+Frames are numbered 0 to 3 here, as in the frame-number field s23 s24 (s23 is the high bit). The
+position outputs read 0 while the decoder is not locked.
+
+Differential bits
+-----------------
+
+Every TPS carrier of symbol l is first multiplied by 1 - 2w, with w its PRBS bit (``flags.prbs``),
+which is the absolute modulation the standard gives the carrier in the first symbol of a frame.
+The product with the same carrier of symbol l-1 is then independent of w, because both symbols
+carry the same factor. The previous value comes from a store of ``TPS_MAP_DEPTH`` entries (flops
+behind ``msh_ram_sp``), read when the carrier arrives and overwritten one clock later. Before the
+product it is rotated to the current window by e^{+j 2 pi bin (w_l - w_{l-1}) / N} (``msh_rotator``
+with the difference w_{l-1} - w_l), because a window placed d samples later multiplies bin b by
+e^{+j 2 pi b d / N}. The decoder rotates every carrier, also when the window did not move.
+
+The real parts of current times conjugate previous are summed over the symbol, and a negative sum
+gives the bit 1. The magnitude of the sum is the bit's reliability. The fast decode takes hard
+decisions, so it is not used further. A symbol gives a bit only when the symbol before it was
+tracked and its count is exactly one less. A dropped symbol therefore restarts the history.
+
+The architecture starts the decoder from the integer search store. After ``track_tps_start`` the
+tracking unit may send the TPS carriers of the last search symbol (A+1) in list order on the seed
+port, at most one per two clocks and before the first tracked symbol starts, with the bit of A+1
+against A on the last one. They fill the store, and the bit enters the history. The search runs
+with the window frozen, so the seed is taken to share the window of the first tracked symbol (A+2).
+Without a seed the first tracked symbol only fills the store, and lock comes two symbols later.
+
+Fast decode
+-----------
+
+The decoder keeps the last 68 differential bits. When the last 16 equal either sync word
+(0011010111101110 in frames 0 and 2, its inverse in frames 1 and 3), the newest bit is s16 of a frame
+F, and every stored bit has a known place: s_i of frame F-1 is 84 - i bits older than s16. The bit
+across a frame boundary (s0) carries nothing and is never used. The decoder then assembles the word
+of one frame G:
+
+* the frame is F-1 when all of s40 to s47 of F-1 are stored, otherwise F. The cell identifier byte
+  (s40 to s47) differs between odd and even frames, so it is taken whole from G and never mixed;
+* s1 to s16 is the sync word of G, and s23 s24 its frame number. The low bit follows from the
+  detected sync word. The high bit is s23 of F-1 if stored, otherwise s23 of F when it arrives;
+* s17 to s22, s25 to s39 and s48 to s53 are the same in every frame, so each is taken from F-1 if
+  stored, otherwise from F as it arrives;
+* s54 to s67 are recomputed from s1 to s53 with the programmed generator.
+
+The worst start is a first bit at s2 of a frame. The decoder then needs 83 bits, those of A+1 to
+A+83, and locks during the symbol period after A+83 drains.
+
+The generator is ``cfg.tps_parity_poly``: bit i is the coefficient of x^i for i = 0 to 13, the x^14
+term is implied and bit 14 is ignored. The DVB-T generator x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 +
+x + 1 of the BCH(67,53) code, shortened from BCH(127,113), is 0x0377. The codeword is s1 to s67,
+sync word included, as the standard defines it (53 information bits s1 to s53 and 14 parity bits).
+The syndrome is the remainder of s1 to s67 (s1 the highest power) divided by the generator, and the
+parity is the remainder of s1 to s53 followed by 14 zeros. Only s0 is left out.
+
+Tracking
+--------
+
+Once locked the decoder derives the position of each symbol from its count,
+(count + ``tps_seq_frame_offset``) mod 272, by compare and subtract. At s16 of every frame it
+compares the last 16 bits with the sync word the frame should carry. After ``tps_loss_count``
+consecutive misses (a count of 0 acts as 1) it pulses ``tps_track_sync_loss``, drops the lock and
+searches again with the bits it holds. At s67 of every frame whose 67 bits were all received it
+computes the syndrome. A nonzero syndrome pulses ``tps_reg_syndrome`` and the word is kept. A zero
+syndrome makes that codeword the new word.
+
+Each new word is compared with the previous one for the field-change event. Fields s17 to s22, s25
+to s39 and s48 to s53 are compared with the previous word, and s40 to s47 with the last word of the
+same frame parity. Frame number, sync word and parity are not compared. The first word after reset
+gives no event. A restart by ``track_tps_start`` keeps the word and the compared fields, so a field
+that changed during a reacquisition is still reported.
+
+Latency
+-------
+
+========================================================= ==============================
+path                                                      clocks
+========================================================= ==============================
+TPS carrier to its product in the sum                     12
+symbol end to its differential bit                        12
+symbol end to lock, syndrome or change event (test-tps)   at most 84
+symbol end to sync loss (test-tps)                        at most 15
+========================================================= ==============================
+
+The word is assembled and checked serially, one bit per clock, so two differential bits must be at
+least 70 clocks apart. Every mode gives thousands of clocks per symbol.
+
+Verification
+------------
+
+``make test-tps`` builds the testbench in Verilator with the bound checker (``msh_tps_chk``) and
+replays the cases written by ``dv/unit/tps/gen_tps_cases.py``. The generator builds the TPS words
+and their BCH parity, modulates the TPS carriers with DBPSK, and applies a random gain and phase per
+carrier, a random common phase of up to 0.5 rad per symbol, window moves of up to 3 samples, an
+integer offset and noise. Other carriers and search walks with TPS flags set are mixed in, and must
+be ignored. The reference decoder in ``dv/unit/tps/tps_model.py`` gives the events, word, frame
+offset and position expected after every symbol, and the generator checks that each word it expects
+is one that was sent. The testbench gives each symbol 400 clocks and times the lock from
+``track_tps_start``.
+
+=================== =======================================================================
+case                what it shows
+=================== =======================================================================
+sweep_00..67        every start position in the frame, 2K and 8K, seeded: word bit-exact,
+                    lock within 84 symbols
+after_sync_*        start one symbol after the sync word, seeded and unseeded
+worst_unseeded      first bit at s2 without a seed
+cell_id_frame2      cell identifier 0x12A5: frame 1 reports 0x12, frame 2 reports 0xA5,
+                    no change event
+cell_id_partial     half of the cell byte stored: the word is taken from the next frame
+syndrome            an information bit and a parity bit received wrong: two syndrome events,
+                    word kept
+field_change        constellation and high cell byte change, and a restart while locked
+sync_loss           four frames with a wrong sync word, loss count 3, then a new lock
+reset               reset inside a symbol with a carrier in the first clock after it, and a
+                    start in the first clock after a second reset
+dropped             a missing symbol count before and after the lock
+other_poly          another generator programmed and used by the transmitter
+=================== =======================================================================
+
+================================================================= ==========================
+result (``make test-tps``, seed 1)                                value
+================================================================= ==========================
+symbol checks, errors                                             12,728, 0
+latest seeded lock over 71 starts                                 81.98 symbol periods
+latest unseeded lock (worst_unseeded)                             83.37 symbol periods
+================================================================= ==========================
+
+The unseeded figure is for the testbench's timing, in which the first tracked symbol drains right
+after ``track_tps_start``. In the receiver's schedule an unseeded worst start locks about 84 symbol
+periods after acquisition complete, at the specification's limit, so the seed is needed to meet it
+with margin.

@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results of the TPS decoder testbench, one command per line.
+
+Each case streams DBPSK-modulated TPS words through a channel with a random gain and phase per
+carrier, a random common phase per symbol, window moves and noise, and the reference decoder in
+tps_model.py gives the events, word and frame position expected after every tracked symbol.
+"""
+
+import argparse
+
+import numpy as np
+
+import tps_model as tm
+
+CE_MAX = 2047
+MODES = {"2K": (0, 2048, 1705, 17), "8K": (2, 8192, 6817, 68)}
+AMPLITUDE = 420.0
+NOISE = 45.0
+OTHER_CARRIERS = 12
+
+
+def tps_list(mode):
+    _, _, carriers, count = MODES[mode]
+    rng = np.random.default_rng(68 + count)
+    edges = np.linspace(2, carriers - 3, count + 1)
+    picks = []
+    for s in range(count):
+        candidates = [k for k in range(int(edges[s]), int(edges[s + 1])) if k % 3]
+        picks.append(int(rng.choice(candidates)))
+    return picks
+
+
+class Case:
+    """One stream: symbol A (t = 0) and A+1 are search walks, A+2 is the first tracked symbol."""
+
+    def __init__(self, name, mode="2K", start=0, symbols=120, seed=1, info=None, seeded=True,
+                 poly=tm.DVBT_POLY, loss=4, bound=False, run_after_lock=None):
+        self.name = name
+        self.mode = mode
+        self.start = start
+        self.symbols = symbols
+        self.rng = np.random.default_rng(seed)
+        self.info = info or (lambda instance: {"cell_id": 0x3C5A})
+        self.seeded = seeded
+        self.poly = poly
+        self.loss = loss
+        self.bound = bound
+        self.run_after_lock = run_after_lock
+        self.flips = set()  # (frame instance, bit position)
+        self.bad_sync = set()  # frame instances sent with a wrong sync word
+        self.resets = {}  # tracked symbol t -> "mid" (inside the symbol) or "start"
+        self.restarts = set()  # t: start pulse and seed before symbol t
+        self.drops = set()  # tracked symbols the sequencer never sends (FFT overrun)
+        self.lines = []
+
+    def word(self, instance):
+        bits = tm.make_word(instance % 4, self.info(instance), self.poly)
+        if instance in self.bad_sync:
+            bits[1:17] = [0] * 16
+        for f, position in self.flips:
+            if f == instance:
+                bits[position] ^= 1
+        return bits
+
+    def build(self):
+        mode_code, n_fft, carriers, _ = MODES[self.mode]
+        tps = tps_list(self.mode)
+        w = tm.prbs_bits(carriers)
+        sign = np.array([1 - 2 * w[k] for k in tps], dtype=float)
+        centre = (carriers - 1) // 2
+        offset = int(self.rng.integers(-30, 31))
+        bins = np.array([k - centre + offset for k in tps])
+        gain = self.rng.uniform(0.6, 1.3, len(tps)) * np.exp(2j * np.pi * self.rng.random(len(tps)))
+        count0 = int(self.rng.integers(0, tm.SUPERFRAME))
+        total = self.symbols + 2
+        words = {}
+
+        # transmitted TPS values and window positions
+        window = np.zeros(total, dtype=int)
+        frozen = {0, 1, 2} | {t for r in self.restarts for t in (r - 2, r - 1, r)}
+        for t in range(1, total):
+            move = 0
+            if t not in frozen and self.rng.random() < 0.15:
+                move = int(self.rng.choice([-3, -2, -1, 1, 2, 3]))
+            window[t] = window[t - 1] + move
+        received = []
+        truth = []
+        for t in range(total):
+            absolute = self.start + t
+            instance, l = divmod(absolute, tm.FRAME_SYMBOLS)
+            if instance not in words:
+                words[instance] = self.word(instance)
+            bits = words[instance]
+            state = (-1) ** (sum(bits[1:l + 1]) % 2)
+            value = sign * state
+            phase = self.rng.uniform(-0.5, 0.5)
+            y = AMPLITUDE * gain * value * np.exp(1j * phase) \
+                * np.exp(2j * np.pi * bins * window[t] / n_fft)
+            count = len(tps)
+            y += NOISE * (self.rng.standard_normal(count) + 1j * self.rng.standard_normal(count))
+            q = np.clip(np.round(y.real), -CE_MAX, CE_MAX) + 1j * np.clip(np.round(y.imag), -CE_MAX,
+                                                                        CE_MAX)
+            received.append(q)
+            truth.append(bits[l] if l else None)
+
+        def decide(t):
+            current = sign * received[t]
+            previous = sign * received[t - 1] * np.exp(
+                2j * np.pi * bins * (window[t] - window[t - 1]) / n_fft)
+            metric = np.sum((current * np.conj(previous)).real)
+            bit = int(metric < 0)
+            if truth[t] is not None and bit != truth[t]:
+                raise RuntimeError(f"{self.name}: noise flipped the bit of symbol {t}")
+            return bit
+
+        # stimulus and expected results
+        out = self.lines
+        out.append(f"C {self.name}")
+        out.append(f"P {mode_code} {self.poly} {self.loss} 1")
+        out.append("R")
+        decoder = tm.Decoder(self.poly, self.loss)
+        counts = [(count0 + t) % tm.SUPERFRAME for t in range(total)]
+
+        def symbol(t, search, reset_mid=False):
+            out.append(f"Y {counts[t]} {window[t] % 65536} {int(search)}")
+            others = sorted(self.rng.choice(carriers, OTHER_CARRIERS, replace=False))
+            rows = [(k, True, i) for i, k in enumerate(tps)] + [(int(k), False, 0) for k in others
+                                                                  if k not in tps]
+            rows.sort()
+            for n, (k, is_tps, i) in enumerate(rows):
+                if reset_mid and n == len(rows) // 2:
+                    out.append("R")
+                if is_tps:
+                    re, im = received[t][i].real, received[t][i].imag
+                    flag = int(is_tps)
+                else:
+                    re, im = self.rng.integers(-900, 900, 2)
+                    # a search walk flags nothing, but TPS flags there must be ignored too
+                    flag = int(search and self.rng.random() < 0.3)
+                out.append(f"K {int(re)} {int(im)} {k - centre + offset} {flag} {w[k]}")
+            out.append("Z")
+
+        def expect(t, events):
+            lock = int(decoder.locked)
+            sym, frame = decoder.position() if lock else (0, 0)
+            word = tm.word_value(decoder.word)
+            offset_value = decoder.offset if lock else 0
+            # the first lock after a start is timed: 1 checks the limit, 2 reports an unseeded start
+            bound = 0
+            if events["lock"] == 1 and not self.locked_since_start:
+                self.locked_since_start = True
+                bound = (1 if self.bound else 0) if self.seeded else 2
+            out.append(f"X {t} {events['lock']} {events['syndrome']} {events['change']} "
+                       f"{events['loss']} {lock} {word:017x} {offset_value} {sym} {frame} {bound}")
+
+        def start(t):
+            out.append("S")
+            self.locked_since_start = False
+            if self.seeded:
+                for i in range(len(tps)):
+                    last = int(i == len(tps) - 1)
+                    bit = decide(t - 1) if last else 0
+                    v = received[t - 1][i]
+                    out.append(f"D {int(v.real)} {int(v.imag)} {bins[i]} 1 {w[tps[i]]} "
+                               f"{last} {bit}")
+                events = decoder.step(counts[t - 1], decide(t - 1))
+                assert not any(events.values())
+
+        symbol(0, True)
+        symbol(1, True)
+        decoder.restart()
+        start(2)
+        first = 2
+        self.lock_symbol = None
+        stop = total
+        for t in range(2, total):
+            if t >= stop:
+                break
+            if self.resets.get(t) == "mid":
+                decoder = tm.Decoder(self.poly, self.loss)
+                decoder.index = t - 1
+                symbol(t, False, reset_mid=True)
+                expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
+                first = None
+                continue
+            if t in self.restarts:
+                if self.resets.get(t) == "start":
+                    out.append("R")
+                    decoder = tm.Decoder(self.poly, self.loss)
+                    decoder.index = t - 2
+                decoder.index = max(decoder.index, t - 2)
+                decoder.restart()
+                start(t)
+                first = t
+            if t in self.drops:
+                # the count moves on, so the next symbol has no consecutive previous one
+                out.append("W")
+                events = decoder.step(counts[t], None)
+                assert not any(events.values()), f"{self.name}: event on a dropped symbol"
+                continue
+            symbol(t, False)
+            if first is None:
+                expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
+                continue
+            bit = decide(t) if ((t > first or self.seeded) and t - 1 not in self.drops) else None
+            events = decoder.step(counts[t], bit)
+            expect(t, events)
+            if events["lock"]:
+                if self.lock_symbol is None:
+                    self.lock_symbol = t
+                    self.check_word(decoder, words)
+                if self.run_after_lock is not None:
+                    stop = min(stop, t + self.run_after_lock)
+            elif events["change"] == 0 and decoder.word_valid and decoder.locked:
+                self.check_word(decoder, words)
+        if self.bound and self.lock_symbol is None:
+            raise RuntimeError(f"{self.name}: the model never locked")
+        out.append("E")
+        return out
+
+    def check_word(self, decoder, words):
+        """The model's word must be one of the transmitted words (a check of the model itself)."""
+        if decoder.word not in words.values():
+            raise RuntimeError(f"{self.name}: model word matches no transmitted word")
+
+
+
+def cases(seed):
+    rng = np.random.default_rng(seed)
+    result = []
+
+    # every start position in the frame, seeded as the architecture starts
+    for l in range(tm.FRAME_SYMBOLS):
+        frame = int(rng.integers(0, 4))
+        cell = int(rng.integers(0, 65536))
+        mode = "2K" if l % 2 == 0 else "8K"
+        c = Case(f"sweep_{l:02d}", mode, frame * 68 + l, symbols=175, seed=seed * 1000 + l,
+                 info=lambda i, cell=cell: {"cell_id": cell, "constellation": 2},
+                 bound=True, run_after_lock=72)
+        result.append(c)
+
+    # start one symbol after the sync word, seeded and from the first tracked symbol
+    result.append(Case("after_sync_seeded", "2K", 68 + 17, symbols=120, seed=seed + 11, bound=True,
+                       run_after_lock=72))
+    result.append(Case("after_sync_unseeded", "8K", 68 + 17, symbols=120, seed=seed + 12,
+                       seeded=False, run_after_lock=72))
+    result.append(Case("worst_unseeded", "2K", 67, symbols=160, seed=seed + 13, seeded=False,
+                       run_after_lock=72))
+
+    # cell identifier 0x12A5: word of frame 2 at lock, then frames 3, 4 and 1; no change events
+    cell = lambda i: {"cell_id": 0x12A5}
+    result.append(Case("cell_id_frame2", "2K", 68 + 2, symbols=5 * 68, seed=seed + 21, info=cell,
+                       bound=True))
+    # first bit at s44 of frame 1: its cell byte is half stored and must not be used
+    result.append(Case("cell_id_partial", "8K", 43, symbols=4 * 68, seed=seed + 22, info=cell,
+                       bound=True))
+
+    # syndrome: one information bit and one parity bit received wrong in two frames
+    c = Case("syndrome", "2K", 30, symbols=6 * 68, seed=seed + 31)
+    c.flips = {(2, 30), (4, 60)}
+    result.append(c)
+
+    # field change: constellation from frame instance 3, high cell byte from instance 5
+    def changing(i):
+        return {"cell_id": 0x4321 if i < 5 else 0x9921, "constellation": 1 if i < 3 else 2}
+    c = Case("field_change", "8K", 10, symbols=7 * 68, seed=seed + 41, info=changing)
+    c.restarts = {4 * 68 + 20}
+    result.append(c)
+
+    # sync loss after three missed sync words, then a new lock
+    c = Case("sync_loss", "2K", 50, symbols=9 * 68, seed=seed + 51, loss=3)
+    c.bad_sync = {3, 4, 5, 6}
+    result.append(c)
+
+    # reset inside a symbol, a carrier in the first clock after it, later a start right after reset
+    c = Case("reset", "2K", 5, symbols=5 * 68, seed=seed + 61)
+    c.resets = {100: "mid", 130: "start"}
+    c.restarts = {130}
+    result.append(c)
+
+    # dropped symbols, one before the lock and one after it
+    c = Case("dropped", "8K", 120, symbols=4 * 68, seed=seed + 81)
+    c.drops = {30, 140}
+    result.append(c)
+
+    # another generator polynomial, programmed and used by the transmitter
+    result.append(Case("other_poly", "2K", 200, symbols=3 * 68, seed=seed + 71, poly=0x2B1D))
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+    lines = []
+    for case in cases(args.seed):
+        if args.only and not case.name.startswith(args.only):
+            continue
+        lines += case.build()
+    lines.append("Q")
+    with open(args.out, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

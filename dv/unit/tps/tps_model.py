@@ -1,0 +1,213 @@
+"""Reference model of the TPS decoder unit test: TPS words, BCH parity and the fast decode.
+
+Written from the broadcast standard's TPS description (68-bit word, two sync words, BCH(67,53)
+shortened from BCH(127,113)) and from the decoder's specification in doc/tps.rst. Bit lists hold
+s0..s67 with s0 at index 0.
+"""
+
+SYNC_EVEN = [0, 0, 1, 1, 0, 1, 0, 1, 1, 1, 1, 0, 1, 1, 1, 0]  # frames 1 and 3 (numbers 0 and 2)
+SYNC_ODD = [1 - b for b in SYNC_EVEN]
+DVBT_POLY = 0x0377  # x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 + x + 1, x^14 implied
+PARITY_BITS = 14
+WORD_BITS = 68
+FRAME_SYMBOLS = 68
+SUPERFRAME = 272
+
+COMMON_POSITIONS = list(range(17, 23)) + list(range(25, 40)) + list(range(48, 54))
+CELL_POSITIONS = list(range(40, 48))
+
+
+def remainder(bits, poly=DVBT_POLY):
+    """Remainder of the polynomial with coefficients bits (first is the highest power)."""
+    generator = (1 << PARITY_BITS) | poly
+    value = 0
+    for b in bits:
+        value = (value << 1) | b
+        if value >> PARITY_BITS:
+            value ^= generator
+    return value
+
+
+def put(bits, first, width, value):
+    for i in range(width):
+        bits[first + i] = (value >> (width - 1 - i)) & 1
+
+
+def make_word(frame, info, poly=DVBT_POLY):
+    """Word of frame number 0..3 of the superframe; info holds the field values."""
+    bits = [0] * WORD_BITS
+    bits[1:17] = SYNC_ODD if frame % 2 else SYNC_EVEN
+    put(bits, 17, 6, info.get("length", 0b011111))
+    put(bits, 23, 2, frame)
+    put(bits, 25, 2, info.get("constellation", 1))
+    put(bits, 27, 3, info.get("hierarchy", 0))
+    put(bits, 30, 3, info.get("rate_hp", 1))
+    put(bits, 33, 3, info.get("rate_lp", 2))
+    put(bits, 36, 2, info.get("guard", 0))
+    put(bits, 38, 2, info.get("mode", 0))
+    cell = info.get("cell_id", 0)
+    put(bits, 40, 8, (cell >> 8) & 0xFF if frame % 2 == 0 else cell & 0xFF)
+    put(bits, 48, 2, info.get("dvbh", 0))
+    put(bits, 50, 4, info.get("reserved", 0))
+    parity = remainder(bits[1:54] + [0] * PARITY_BITS, poly)
+    put(bits, 54, PARITY_BITS, parity)
+    return bits
+
+
+def word_value(bits):
+    """Register view: bit i is s_i."""
+    return sum(b << i for i, b in enumerate(bits))
+
+
+def prbs_bits(count):
+    """Pilot reference w_k: x^11 + x^2 + 1 from all ones, one bit per carrier."""
+    state = [1] * 11
+    out = []
+    for _ in range(count):
+        out.append(state[10])
+        feedback = state[10] ^ state[8]
+        state = [feedback] + state[:10]
+    return out
+
+
+class Decoder:
+    """Fast decode on the stream of per-symbol differential bits.
+
+    step() takes one tracked symbol: its count and its bit, or None when the symbol gives no bit
+    (no consecutive previous symbol). It returns the events of that symbol.
+    """
+
+    def __init__(self, poly=DVBT_POLY, loss_count=4):
+        self.poly = poly
+        self.loss_limit = max(loss_count, 1)
+        self.index = -1
+        self.bits = {}
+        self.run_start = 0
+        self.state = "search"
+        self.word = [0] * WORD_BITS
+        self.word_valid = False
+        self.last_common = None
+        self.last_cell = {0: None, 1: None}
+        self.misses = 0
+        self.offset = 0
+        self.latest_count = 0
+
+    def restart(self):
+        self.bits = {}
+        self.run_start = self.index + 1
+        self.state = "search"
+        self.misses = 0
+
+    def received(self, index):
+        return index >= self.run_start and index <= self.index
+
+    def _publish(self, word, events):
+        common = [word[i] for i in COMMON_POSITIONS]
+        cell = [word[i] for i in CELL_POSITIONS]
+        parity = word[24]
+        change = (self.last_common is not None and common != self.last_common) or (
+            self.last_cell[parity] is not None and cell != self.last_cell[parity])
+        if change:
+            events["change"] = 1
+        self.last_common = common
+        self.last_cell[parity] = cell
+        self.word = list(word)
+        self.word_valid = True
+
+    def step(self, count, bit):
+        self.index += 1
+        j = self.index
+        self.latest_count = count
+        events = {"lock": 0, "syndrome": 0, "change": 0, "loss": 0}
+        if bit is None:
+            self.run_start = j + 1
+            if self.state == "assemble":
+                self.state = "search"
+        else:
+            self.bits[j] = bit
+
+        if self.state == "search" and bit is not None and j - self.run_start + 1 >= 16:
+            window = [self.bits[i] for i in range(j - 15, j + 1)]
+            if window in (SYNC_EVEN, SYNC_ODD):
+                self._detect(j, count, window == SYNC_ODD)
+        elif self.state == "assemble" and bit is not None:
+            position = j - self.frame_start
+            if 17 <= position <= 53 and position not in self.assembled:
+                if position not in CELL_POSITIONS or not self.cell_previous:
+                    self.assembled[position] = bit
+            if position == 23 and self.frame_high is None:
+                self.frame_high = bit
+        elif self.state == "locked":
+            position = (j - self.frame_start) % FRAME_SYMBOLS
+            frame = (self.frame_number + (j - self.frame_start) // FRAME_SYMBOLS) % 4
+            if position == 16:
+                expected = SYNC_ODD if frame % 2 else SYNC_EVEN
+                ok = all(self.received(i) for i in range(j - 15, j + 1)) and [
+                    self.bits[i] for i in range(j - 15, j + 1)] == expected
+                if ok:
+                    self.misses = 0
+                else:
+                    self.misses += 1
+                    if self.misses >= self.loss_limit:
+                        events["loss"] = 1
+                        self.state = "search"
+                        self.misses = 0
+            if position == 67 and self.state == "locked" and all(
+                    self.received(i) for i in range(j - 66, j + 1)):
+                codeword = [self.bits[i] for i in range(j - 66, j + 1)]
+                if remainder(codeword, self.poly):
+                    events["syndrome"] = 1
+                else:
+                    self._publish([0] + codeword, events)
+
+        if self.state == "assemble" and self._complete():
+            self._finish(events)
+        return events
+
+    def _detect(self, j, count, odd):
+        """s16 of frame F is at j; s_i of the frame before is at j - 84 + i."""
+        self.frame_start = j - 16
+        self.odd = odd
+        self.assembled = {}
+        self.cell_previous = all(self.received(j - 84 + i) for i in CELL_POSITIONS)
+        for i in range(17, 54):
+            if self.received(j - 84 + i) and (i not in CELL_POSITIONS or self.cell_previous):
+                self.assembled[i] = self.bits[j - 84 + i]
+        # frame number of F from s23 of the frame before, or later from F itself
+        self.frame_high = None
+        if self.received(j - 84 + 23):
+            before = (self.bits[j - 84 + 23] << 1) | (0 if odd else 1)
+            self.frame_high = ((before + 1) % 4) >> 1
+        self.detect_count = count
+        self.state = "assemble"
+
+    def _complete(self):
+        needed = [i for i in range(17, 54) if i not in (23, 24)]
+        return self.frame_high is not None and all(i in self.assembled for i in needed)
+
+    def _finish(self, events):
+        frame_f = (self.frame_high << 1) | int(self.odd)
+        frame_g = (frame_f - 1) % 4 if self.cell_previous else frame_f
+        word = [0] * WORD_BITS
+        word[1:17] = SYNC_ODD if frame_g % 2 else SYNC_EVEN
+        for i, b in self.assembled.items():
+            word[i] = b
+        put(word, 23, 2, frame_g)
+        put(word, 54, PARITY_BITS, remainder(word[1:54] + [0] * PARITY_BITS, self.poly))
+        # position of the detect symbol is 16 + 68 * frame_f
+        self.offset = (16 + FRAME_SYMBOLS * frame_f - self.detect_count) % SUPERFRAME
+        self.frame_number = frame_f
+        self.state = "locked"
+        self.misses = 0
+        events["lock"] = 1
+        self._publish(word, events)
+        self.frame_g = frame_g
+
+    @property
+    def locked(self):
+        return self.state == "locked"
+
+    def position(self):
+        """(symbol in frame, frame) of the latest symbol."""
+        p = (self.latest_count + self.offset) % SUPERFRAME
+        return p % FRAME_SYMBOLS, p // FRAME_SYMBOLS

@@ -1,0 +1,1 @@
+rtl/tps/chk/msh_tps_chk.sv

@@ -1,0 +1,196 @@
+// Assertions of the TPS decoder
+
+module msh_tps_chk
+  import msh_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      seq_all_valid,
+    input logic                      seq_all_sym_start,
+    input logic                      seq_all_sym_end,
+    input logic                      track_tps_start,
+    input logic                      track_tps_seed_valid,
+    input logic                      tps_track_lock,
+    input logic                      tps_track_sync_loss,
+    input logic                      tps_seq_frame_valid,
+    input logic [     SYM_CNT_W-1:0] tps_seq_frame_offset,
+    input logic [      TPS_BITS-1:0] tps_reg_word,
+    input logic [SYM_IN_FRAME_W-1:0] tps_reg_sym_in_frame,
+    input logic [       FRAME_W-1:0] tps_reg_frame,
+    input logic                      tps_reg_lock,
+    input logic                      tps_reg_lock_event,
+    input logic                      tps_reg_syndrome,
+    input logic                      tps_reg_change,
+    input logic                      diff_sym_open,
+    input logic                      diff_take,
+    input logic                      diff_stream_take,
+    input logic                      diff_seed_last,
+    input logic                      diff_write,
+    input logic                      diff_ordinal_overflow,
+    input logic                      diff_end,
+    input logic                      decode_bit,
+    input logic                      decode_parity_state,
+    input logic                      decode_locked_state,
+    input logic [               6:0] decode_fill,
+    input logic                      parity_start,
+    input logic                      parity_busy,
+    input logic                      syndrome_start,
+    input logic                      syndrome_busy
+);
+
+  // Carrier stream and seed, as the sequencer and the tracking unit promise them
+  a_stream_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_all_valid |=> !seq_all_valid)
+  else $error("two carriers in consecutive clocks");
+
+  a_framing_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(seq_all_valid && (seq_all_sym_start || seq_all_sym_end)))
+  else $error("carrier in the clock of a symbol start or end");
+
+  a_seed_before_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) track_tps_seed_valid |-> !diff_sym_open)
+  else $error("seed carrier inside a tracked symbol");
+
+  a_seed_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_tps_seed_valid |=> !track_tps_seed_valid)
+  else $error("two seed carriers in consecutive clocks");
+
+  // Previous-symbol store: one access per clock, no entry past its depth
+  a_store_port :
+  assert property (@(posedge clk) disable iff (!rst_n) diff_take |-> !diff_write)
+  else $error("store read and write in one clock");
+
+  a_store_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) diff_take |-> !diff_ordinal_overflow)
+  else $error("more TPS carriers in a symbol than the store holds");
+
+  a_end_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) diff_end |-> !diff_seed_last)
+  else $error("symbol result and seed bit in one clock");
+
+  a_end_after_carriers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_sym_end && diff_sym_open |-> !diff_stream_take)
+  else $error("symbol end with a carrier");
+
+  // Decoder: one bit per symbol, never while the parity is computed
+  a_no_bit_in_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_bit |-> !decode_parity_state)
+  else $error("differential bit while the parity is computed");
+
+  a_fill_range :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_fill <= 7'(TPS_BITS))
+  else $error("history fill out of range");
+
+  a_parity_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_start |-> !parity_busy)
+  else $error("parity restarted while busy");
+
+  a_syndrome_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) syndrome_start |-> !syndrome_busy)
+  else $error("syndrome restarted while busy");
+
+  // Outputs
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        tps_track_lock,
+        tps_track_sync_loss,
+        tps_seq_frame_valid,
+        tps_seq_frame_offset,
+        tps_reg_word,
+        tps_reg_sym_in_frame,
+        tps_reg_frame,
+        tps_reg_lock,
+        tps_reg_lock_event,
+        tps_reg_syndrome,
+        tps_reg_change
+      }
+  ))
+  else $error("unknown output");
+
+  a_lock_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tps_reg_lock == tps_track_lock && tps_seq_frame_valid == tps_track_lock
+      && tps_track_lock == decode_locked_state)
+  else $error("lock outputs disagree");
+
+  a_lock_event :
+  assert property (@(posedge clk) disable iff (!rst_n) tps_reg_lock_event |-> tps_reg_lock
+      && !$past(
+      tps_reg_lock
+  ))
+  else $error("lock event without a new lock");
+
+  a_loss_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tps_track_sync_loss |-> !tps_track_lock && $past(
+      tps_track_lock
+  ))
+  else $error("sync loss without losing the lock");
+
+  a_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tps_reg_lock_event || tps_reg_syndrome || tps_reg_change || tps_track_sync_loss)
+      |=> !(tps_reg_lock_event || tps_reg_syndrome || tps_reg_change || tps_track_sync_loss))
+  else $error("event wider than one clock");
+
+  a_position_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tps_reg_lock |-> tps_seq_frame_offset < SYM_CNT_W'(SYM_MOD)
+      && tps_reg_sym_in_frame < SYM_IN_FRAME_W'(SYMBOLS_PER_FRAME))
+  else $error("frame position out of range");
+
+  a_restart_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n) track_tps_start |=> !tps_reg_lock)
+  else $error("lock held over a restart");
+
+  // Cover points
+  c_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) tps_reg_lock_event);
+  c_syndrome :
+  cover property (@(posedge clk) disable iff (!rst_n) tps_reg_syndrome);
+  c_change :
+  cover property (@(posedge clk) disable iff (!rst_n) tps_reg_change);
+  c_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) tps_track_sync_loss);
+
+endmodule
+
+bind msh_tps msh_tps_chk u_msh_tps_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_all_valid        (seq_all_valid),
+    .seq_all_sym_start    (seq_all_sym_start),
+    .seq_all_sym_end      (seq_all_sym_end),
+    .track_tps_start      (track_tps_start),
+    .track_tps_seed_valid (track_tps_seed_valid),
+    .tps_track_lock       (tps_track_lock),
+    .tps_track_sync_loss  (tps_track_sync_loss),
+    .tps_seq_frame_valid  (tps_seq_frame_valid),
+    .tps_seq_frame_offset (tps_seq_frame_offset),
+    .tps_reg_word         (tps_reg_word),
+    .tps_reg_sym_in_frame (tps_reg_sym_in_frame),
+    .tps_reg_frame        (tps_reg_frame),
+    .tps_reg_lock         (tps_reg_lock),
+    .tps_reg_lock_event   (tps_reg_lock_event),
+    .tps_reg_syndrome     (tps_reg_syndrome),
+    .tps_reg_change       (tps_reg_change),
+    .diff_sym_open        (u_diff.sym_open_q),
+    .diff_take            (u_diff.take),
+    .diff_stream_take     (u_diff.stream_take),
+    .diff_seed_last       (u_diff.seed_last),
+    .diff_write           (u_diff.write_s1_q),
+    .diff_ordinal_overflow(u_diff.ordinal_q[TPS_MAP_ADDR_W]),
+    .diff_end             (u_diff.end_valid_q[msh_common_pkg::ROTATOR_LATENCY+1]),
+    .decode_bit           (u_decode.valid_s2_q),
+    .decode_parity_state  (u_decode.state_q == 2'd2),
+    .decode_locked_state  (u_decode.state_q == 2'd3),
+    .decode_fill          (u_decode.fill_q),
+    .parity_start         (u_decode.parity_start),
+    .parity_busy          (u_decode.u_parity.busy),
+    .syndrome_start       (u_decode.codeword_check),
+    .syndrome_busy        (u_decode.u_syndrome.busy)
+);

@@ -1,0 +1,112 @@
+// TPS decoder. The differential stage turns the TPS carriers of each tracked symbol into one bit,
+// and the decode stage finds the frame in those bits, assembles and checks the TPS word and keeps
+// the frame position. The decoder runs from the acquisition-complete pulse, optionally seeded with
+// the TPS carriers and the differential bit of the last search symbol.
+
+module msh_tps
+  import msh_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_cfg_t                          cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  msh_mode_e                         track_all_mode,
+    // carrier stream
+    input  msh_carrier_t                      seq_all_carrier,
+    input  logic                              seq_all_valid,
+    input  logic                              seq_all_search,
+    input  msh_sym_tag_t                      seq_all_tag,
+    input  logic                              seq_all_sym_start,
+    input  logic                              seq_all_sym_end,
+    // TPS list, not needed since the stream flags TPS carriers
+    output logic         [TPS_MAP_ADDR_W-1:0] tps_map_tps_addr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [     CAR_IDX_W-1:0] map_tps_tps_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // tracking
+    input  logic                              track_tps_start,
+    input  logic                              track_tps_seed_valid,
+    input  msh_carrier_t                      track_tps_seed_carrier,
+    input  logic                              track_tps_seed_bit,
+    output logic                              tps_track_lock,
+    output logic                              tps_track_sync_loss,
+    // carrier sequencer
+    output logic                              tps_seq_frame_valid,
+    output logic         [     SYM_CNT_W-1:0] tps_seq_frame_offset,
+    // register file
+    output logic         [      TPS_BITS-1:0] tps_reg_word,
+    output logic         [SYM_IN_FRAME_W-1:0] tps_reg_sym_in_frame,
+    output logic         [       FRAME_W-1:0] tps_reg_frame,
+    output logic                              tps_reg_lock,
+    output logic                              tps_reg_lock_event,
+    output logic                              tps_reg_syndrome,
+    output logic                              tps_reg_change
+);
+
+  localparam int PARITY_BITS = 14;
+
+  logic [          3:0] fft_log2_q;
+  logic                 bit_valid;
+  logic                 bit_ok;
+  logic                 bit_value;
+  logic [SYM_CNT_W-1:0] bit_count;
+  logic                 lock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_log2_q <= 4'(MAX_FFT_LOG2);
+    end else begin
+      fft_log2_q <= 4'(fft_log2(track_all_mode));
+    end
+  end
+
+  msh_tps_diff u_diff (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_restart       (track_tps_start),
+      .in_fft_log2      (fft_log2_q),
+      .seq_all_carrier  (seq_all_carrier),
+      .seq_all_valid    (seq_all_valid),
+      .seq_all_search   (seq_all_search),
+      .seq_all_tag      (seq_all_tag),
+      .seq_all_sym_start(seq_all_sym_start),
+      .seq_all_sym_end  (seq_all_sym_end),
+      .in_seed_valid    (track_tps_seed_valid),
+      .in_seed_carrier  (track_tps_seed_carrier),
+      .in_seed_bit      (track_tps_seed_bit),
+      .out_valid        (bit_valid),
+      .out_ok           (bit_ok),
+      .out_bit          (bit_value),
+      .out_count        (bit_count)
+  );
+
+  msh_tps_decode #(
+      .PARITY_BITS(PARITY_BITS)
+  ) u_decode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_restart      (track_tps_start),
+      .in_poly         (cfg.tps_parity_poly[PARITY_BITS-1:0]),
+      .in_loss_count   (cfg.tps_loss_count),
+      .in_valid        (bit_valid),
+      .in_ok           (bit_ok),
+      .in_bit          (bit_value),
+      .in_count        (bit_count),
+      .out_lock        (lock),
+      .out_sync_loss   (tps_track_sync_loss),
+      .out_frame_valid (tps_seq_frame_valid),
+      .out_frame_offset(tps_seq_frame_offset),
+      .out_word        (tps_reg_word),
+      .out_sym_in_frame(tps_reg_sym_in_frame),
+      .out_frame       (tps_reg_frame),
+      .out_lock_event  (tps_reg_lock_event),
+      .out_syndrome    (tps_reg_syndrome),
+      .out_change      (tps_reg_change)
+  );
+
+  assign tps_map_tps_addr = '0;
+  assign tps_track_lock   = lock;
+  assign tps_reg_lock     = lock;
+
+endmodule

@@ -1,0 +1,324 @@
+// Differential demodulation of the TPS carriers. Each TPS carrier of a tracked symbol is read
+// against the same carrier of the previous symbol, kept in a small store, and that previous value
+// is first rotated to the current window position. The real parts of the products are summed over
+// the symbol, and the sign of the sum is the differential bit, given out after the symbol ends.
+
+module msh_tps_diff
+  import msh_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_restart,
+    input  logic         [          3:0] in_fft_log2,
+    // carrier stream
+    input  msh_carrier_t                 seq_all_carrier,
+    input  logic                         seq_all_valid,
+    input  logic                         seq_all_search,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_sym_tag_t                 seq_all_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         seq_all_sym_start,
+    input  logic                         seq_all_sym_end,
+    // seed from the integer search store
+    input  logic                         in_seed_valid,
+    input  msh_carrier_t                 in_seed_carrier,
+    input  logic                         in_seed_bit,
+    // one result per tracked symbol
+    output logic                         out_valid,
+    output logic                         out_ok,
+    output logic                         out_bit,
+    output logic         [SYM_CNT_W-1:0] out_count
+);
+
+  import msh_common_pkg::ROTATOR_LATENCY;
+
+  localparam int ADDR_W = TPS_MAP_ADDR_W;
+  localparam int VALUE_W = 2 * CE_W;
+  localparam int PRODUCT_W = 2 * CE_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int ACC_W = SUM_W + ADDR_W + 1;
+  // Clocks from a carrier's arrival to its sum, when the end marker must follow it
+  localparam int END_DELAY = ROTATOR_LATENCY + 2;
+
+  typedef struct packed {
+    logic                 ok;
+    logic [SYM_CNT_W-1:0] count;
+  } end_meta_t;
+
+  logic                         running_q;
+  logic                         sym_open_q;
+  logic                         current_ok_q;
+  logic         [SYM_CNT_W-1:0] current_count_q;
+  logic         [WIN_POS_W-1:0] current_win_q;
+  logic signed  [WIN_POS_W-1:0] delta_q;
+  logic                         previous_valid_q;
+  logic                         previous_seed_q;
+  logic         [SYM_CNT_W-1:0] previous_count_q;
+  logic         [WIN_POS_W-1:0] previous_win_q;
+  logic         [     ADDR_W:0] previous_carriers_q;
+  logic         [     ADDR_W:0] ordinal_q;
+
+  logic                         stream_take;
+  logic                         seed_take;
+  logic                         take;
+  logic                         seed_last;
+  logic                         feed;
+  logic                         symbol_start;
+  logic                         symbol_end;
+  logic         [SYM_CNT_W-1:0] previous_count_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_carrier_t                 carrier;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed  [     CE_W-1:0] corrected_re;
+  logic signed  [     CE_W-1:0] corrected_im;
+
+  logic                         write_s1_q;
+  logic                         feed_s1_q;
+  logic         [  VALUE_W-1:0] value_s1_q;
+  logic signed  [      BIN_W:0] bin_s1_q;
+  logic         [   ADDR_W-1:0] address_s1_q;
+  logic                         ram_enable;
+  logic         [   ADDR_W-1:0] ram_address;
+  logic         [  VALUE_W-1:0] ram_rdata;
+
+  logic                         rotated_valid;
+  logic signed  [     CE_W-1:0] rotated_re;
+  logic signed  [     CE_W-1:0] rotated_im;
+  logic         [  VALUE_W-1:0] rotated_current;
+  logic signed  [     CE_W-1:0] current_re;
+  logic signed  [     CE_W-1:0] current_im;
+  logic                         product_valid_q;
+  logic signed  [PRODUCT_W-1:0] product_re_q;
+  logic signed  [PRODUCT_W-1:0] product_im_q;
+  logic                         sum_valid_q;
+  logic signed  [    SUM_W-1:0] sum_q;
+  logic signed  [    ACC_W-1:0] accumulator_q;
+  logic signed  [    ACC_W-1:0] metric;
+
+  logic                         end_valid_q         [END_DELAY];
+  end_meta_t                    end_meta_q          [END_DELAY];
+  logic                         out_valid_q;
+  logic                         out_ok_q;
+  logic                         out_bit_q;
+  logic         [SYM_CNT_W-1:0] out_count_q;
+
+  function automatic logic signed [CE_W-1:0] negate_saturated(input logic signed [CE_W-1:0] value);
+    if (value == {1'b1, {(CE_W - 1) {1'b0}}}) begin
+      return {1'b0, {(CE_W - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
+  // Symbol framing
+  assign symbol_start = running_q && seq_all_sym_start && !seq_all_search;
+  assign symbol_end = sym_open_q && seq_all_sym_end;
+  assign previous_count_next = (previous_count_q == SYM_CNT_W'(SYM_MOD - 1)) ? '0
+      : previous_count_q + SYM_CNT_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q           <= 1'b0;
+      sym_open_q          <= 1'b0;
+      current_ok_q        <= 1'b0;
+      current_count_q     <= '0;
+      current_win_q       <= '0;
+      delta_q             <= '0;
+      previous_valid_q    <= 1'b0;
+      previous_seed_q     <= 1'b0;
+      previous_count_q    <= '0;
+      previous_win_q      <= '0;
+      previous_carriers_q <= '0;
+    end else if (in_restart) begin
+      running_q        <= 1'b1;
+      sym_open_q       <= 1'b0;
+      previous_valid_q <= 1'b0;
+      previous_seed_q  <= 1'b0;
+    end else begin
+      if (symbol_start) begin
+        sym_open_q <= 1'b1;
+        current_count_q <= seq_all_tag.count;
+        current_win_q <= seq_all_tag.win_pos;
+        current_ok_q    <= previous_valid_q
+            && (previous_seed_q || seq_all_tag.count == previous_count_next);
+        // the search runs with the window frozen, so a seed shares the next symbol's window
+        delta_q <= previous_seed_q ? '0 : previous_win_q - seq_all_tag.win_pos;
+      end else if (symbol_end) begin
+        sym_open_q          <= 1'b0;
+        previous_valid_q    <= 1'b1;
+        previous_seed_q     <= 1'b0;
+        previous_count_q    <= current_count_q;
+        previous_win_q      <= current_win_q;
+        previous_carriers_q <= ordinal_q;
+      end else if (seed_last) begin
+        previous_valid_q    <= 1'b1;
+        previous_seed_q     <= 1'b1;
+        previous_carriers_q <= ordinal_q + (ADDR_W + 1)'(1);
+      end
+    end
+  end
+
+  // Carrier intake, PRBS sign removed
+  assign stream_take = sym_open_q && seq_all_valid && seq_all_carrier.flags.tps;
+  assign seed_take = running_q && in_seed_valid && !sym_open_q;
+  assign take = stream_take || seed_take;
+  assign seed_last = seed_take && in_seed_carrier.flags.last;
+  assign carrier = seed_take ? in_seed_carrier : seq_all_carrier;
+  assign feed = stream_take && current_ok_q && ordinal_q < previous_carriers_q;
+
+  always_comb begin
+    corrected_re = carrier.iq.re;
+    corrected_im = carrier.iq.im;
+    if (carrier.flags.prbs) begin
+      corrected_re = negate_saturated(carrier.iq.re);
+      corrected_im = negate_saturated(carrier.iq.im);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ordinal_q  <= '0;
+      write_s1_q <= 1'b0;
+      feed_s1_q  <= 1'b0;
+    end else begin
+      write_s1_q <= take && !in_restart;
+      feed_s1_q  <= feed && !in_restart;
+      if (in_restart || symbol_start || seed_last) begin
+        ordinal_q <= '0;
+      end else if (take && ordinal_q[ADDR_W] == 1'b0) begin
+        ordinal_q <= ordinal_q + (ADDR_W + 1)'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      value_s1_q   <= {corrected_re, corrected_im};
+      bin_s1_q     <= carrier.bin;
+      address_s1_q <= ordinal_q[ADDR_W-1:0];
+    end
+  end
+
+  // Previous-symbol store: read on arrival, write the new value one clock later
+  assign ram_enable  = take || write_s1_q;
+  assign ram_address = write_s1_q ? address_s1_q : ordinal_q[ADDR_W-1:0];
+
+  msh_ram_sp #(
+      .DEPTH(TPS_MAP_DEPTH),
+      .WIDTH(VALUE_W)
+  ) u_previous (
+      .clk  (clk),
+      .en   (ram_enable),
+      .we   (write_s1_q),
+      .addr (ram_address),
+      .wdata(value_s1_q),
+      .rdata(ram_rdata)
+  );
+
+  // Previous value to the current window; the current value rides along as the tag
+  msh_rotator #(
+      .DATA_W(CE_W),
+      .TAG_W (VALUE_W)
+  ) u_rotator (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (feed_s1_q),
+      .in_re      (ram_rdata[VALUE_W-1-:CE_W]),
+      .in_im      (ram_rdata[CE_W-1:0]),
+      .in_bin     (bin_s1_q),
+      .in_delta   (delta_q),
+      .in_fft_log2(in_fft_log2),
+      .in_tag     (value_s1_q),
+      .out_valid  (rotated_valid),
+      .out_re     (rotated_re),
+      .out_im     (rotated_im),
+      .out_tag    (rotated_current)
+  );
+
+  assign current_re = rotated_current[VALUE_W-1-:CE_W];
+  assign current_im = rotated_current[CE_W-1:0];
+
+  // Real part of current times conjugate previous
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid_q <= 1'b0;
+      sum_valid_q     <= 1'b0;
+    end else begin
+      product_valid_q <= rotated_valid;
+      sum_valid_q     <= product_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rotated_valid) begin
+      product_re_q <= current_re * rotated_re;
+      product_im_q <= current_im * rotated_im;
+    end
+    if (product_valid_q) begin
+      sum_q <= SUM_W'(product_re_q) + SUM_W'(product_im_q);
+    end
+  end
+
+  // Symbol end marker, delayed past the last carrier's sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < END_DELAY; stage++) begin
+        end_valid_q[stage] <= 1'b0;
+      end
+    end else begin
+      end_valid_q[0] <= symbol_end && !in_restart;
+      for (int stage = 1; stage < END_DELAY; stage++) begin
+        end_valid_q[stage] <= end_valid_q[stage-1] && !in_restart;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_end) begin
+      end_meta_q[0] <= '{ok: current_ok_q, count: current_count_q};
+    end
+    for (int stage = 1; stage < END_DELAY; stage++) begin
+      if (end_valid_q[stage-1]) begin
+        end_meta_q[stage] <= end_meta_q[stage-1];
+      end
+    end
+  end
+
+  // Sum over the symbol
+  assign metric = accumulator_q + (sum_valid_q ? ACC_W'(sum_q) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accumulator_q <= '0;
+    end else if (in_restart || end_valid_q[END_DELAY-1]) begin
+      accumulator_q <= '0;
+    end else if (sum_valid_q) begin
+      accumulator_q <= metric;
+    end
+  end
+
+  // Result per symbol, or the seed's bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_ok_q    <= 1'b0;
+      out_bit_q   <= 1'b0;
+      out_count_q <= '0;
+    end else begin
+      out_valid_q <= !in_restart && (end_valid_q[END_DELAY-1] || seed_last);
+      if (end_valid_q[END_DELAY-1]) begin
+        out_ok_q    <= end_meta_q[END_DELAY-1].ok;
+        out_bit_q   <= metric < 0;
+        out_count_q <= end_meta_q[END_DELAY-1].count;
+      end else if (seed_last) begin
+        out_ok_q  <= 1'b1;
+        out_bit_q <= in_seed_bit;
+      end
+    end
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_ok    = out_ok_q;
+  assign out_bit   = out_bit_q;
+  assign out_count = out_count_q;
+
+endmodule
