@@ -1,0 +1,220 @@
+Fine timing
+===========
+
+Fine timing (``msh_fine_timing``) keeps the FFT window in the ISI-free region of the channel. The
+channel estimator loads the time-interpolated pilot estimates into the FFT, which runs an N/2-point
+inverse transform, and this unit scans the resulting channel impulse response (CIR) for its first,
+strongest and last paths. From them it decides whether the window must move, and it hands the
+symbol window one bounded move at a time, taken at a symbol boundary. The method is the IFFT-based
+fine symbol synchronization of the reference thesis on carrier-offset synchronization for DVB-T/H
+(section 2.1.3, Effect of Carrier Phase Mismatch).
+
+CIR geometry
+------------
+
+The channel estimator writes the estimate of every third carrier, pilot-grid index
+``p = 0 .. (K-1)/3``, into the first addresses of an N/2-point inverse transform, and the rest of
+the input is zero. A path at delay ``d`` samples gives the grid estimate ``e^{-j 2 pi 3p d / N}``,
+so after the inverse transform it peaks at bin ``j = 3d / 2``. Bin ``j`` therefore stands for a
+delay of ``2j/3`` samples, and the N/2 bins span ``N/3`` samples (682.7 in 2K, 2,730.7 in 8K)
+before they alias.
+
+Delays are relative to the window the pilots were captured with, whose position comes with the CIR
+on ``fft_ft_win_pos``. A path that starts after the window start appears at a positive delay, and
+one that starts before it (a late window or a pre-echo) wraps to the top of the bins. The unit
+reads the top eighth of the bins as negative delays, so the signed bin ``b`` of address ``a`` is
+``a`` for ``a < 7N/16`` and ``a - N/2`` above. The covered delays run from ``-N/24`` to just under
+``7N/24`` samples (-85 to 597 in 2K), which holds the longest guard (N/4) with room on both sides.
+
+The scan
+--------
+
+Each CIR is read twice, in order of signed bin from ``-N/16`` upwards, one address per clock, so a
+scan takes N reads (8,192 in 8K). Every sample is turned into ``|re|^2 + |im|^2`` (32 bits) by two
+registered squarers and a registered adder.
+
+1. The first pass finds the peak (the earliest bin with the largest magnitude) and the total
+   energy.
+2. The threshold is ``floor(peak * THRESHOLD / 2^16)``, so ``cfg.ft_threshold`` is a fraction of
+   the peak power in units of 2^-16. The reset value 0x0400 is 1/64, or 18 dB below the peak. A
+   bin is significant when its magnitude is non-zero and at or above the threshold.
+3. The second pass gives the first and the last significant bin and the window energy, the sum over
+   the bins from the first path to ``3Ng/2`` bins (one guard length) after it, both ends included.
+4. A shift-and-subtract loop of 8 clocks gives the energy fraction
+   ``min(255, floor(256 * window / total))``, 255 for an empty CIR.
+
+``ft_fft_done`` pulses when the last sample of the second pass has arrived, and the banks are free
+from then on. An all-zero CIR has no significant bin, reports ``found = 0`` and never moves the
+window.
+
+Where the window goes
+---------------------
+
+Take the start of a symbol's useful part on the direct path as time 0, and paths at delays
+``t_1 <= ... <= t_n``. Path ``i`` carries the guard of this symbol on ``[t_i - Ng, t_i)`` and its
+useful part on ``[t_i, t_i + N)``, so a window of N samples starting at ``s`` sees only this
+symbol from every path exactly when ``t_n - Ng <= s <= t_1``. In the CIR of that window, path
+``i`` sits at ``t_i - s``, so the same condition reads: every significant path lies between 0 and
+``Ng`` samples. The window must start no later than the first path and no earlier than the last
+path less the guard.
+
+The rule works in thirds of a sample, where bin ``b`` lies at ``2b``, so every quantity is an
+integer. With ``F`` and ``L`` the first and last path, ``G = 3 Ng`` and the margin
+``M = 3 min(ft_margin, 4095)``:
+
+- ``room = G - (L - F)`` is the slack the spread leaves in the guard (negative when no window
+  position is free of ISI).
+- The target ``T`` for the first path in the new window is ``M``, or ``room`` when that is smaller,
+  and 0 when ``room`` is negative. The window then starts ``T/3`` samples before the first path,
+  with as much margin as the spread allows on the early side.
+- The band is ``[max(T - H, 0), min(T + H, room)]`` with ``H = floor(M/2) + 3``, that is half the
+  margin plus one sample either side of the target, clipped to the ISI-free range. With ``room``
+  negative it is ``[0, H]``.
+- With ``c`` the moves taken since the CIR's reference window (next section), the first path lies at
+  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band.
+- Otherwise the request is ``floor((F - T + 1) / 3) - c`` samples, which puts the first path within
+  one third of a sample of ``T``. It is clamped to ``[-min(Ng, move_bound), move_bound]``, the
+  bound the symbol window applies itself, and a request of 0 is not made.
+
+The band is the hysteresis. A window that was moved lands within one third of a sample of the
+target, so noise must shift the measured first path by about ``H/3`` samples (5 samples for the
+reset margin of 8) before the window moves again. For example, in 2K at GI 1/32 with the reset
+margin, a single path measured at bin 27 (18 samples) gives ``F = 54``, ``T = 24``, a band of
+``[9, 39]`` and a request of ``floor(31/3) = 10`` samples, which leaves the first path at bin 12
+(8 samples).
+
+The leakage of the zero-padded grid spreads every path over a few bins, so at the reset threshold
+the first path reads about two samples early and the last about two samples late. The rule is
+conservative for that reason. An echo at 60 of 64 samples (2K, GI 1/32) reads as a spread just over
+the guard, the first path is put at the window start, and the true paths then sit at 3 and 63
+samples (test ``echo2k``).
+
+Each error corrected once
+-------------------------
+
+A CIR describes a window that may already have moved. The unit keeps the window position in force
+for its next request. At every ``win_all_boundary`` it takes ``win_all_tag.win_pos`` plus the move
+acknowledged for that boundary, if any, because the tag of a boundary is the position of the window
+that just ended. Between boundaries an acknowledge adds its move at once. The request is then
+computed with ``c = position - fft_ft_win_pos`` (modulo 2^16), so a move already taken or pending
+since the CIR's window is never asked for again.
+
+Only one request is outstanding. It is held, unchanged, until ``win_ft_move_ack``. A decision that
+starts while a request is outstanding, or during which an acknowledge or a boundary arrives, makes
+no request, and the next CIR decides afresh. After a reset the position is unknown until the first
+boundary, and no request is made before it.
+
+The symbol window must acknowledge a move no later than the boundary pulse of the window at whose
+end it took it (the window of ``doc/units.rst`` acknowledges one clock before the pulse).
+
+Tracking enable
+---------------
+
+Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only while
+``ft_enable`` is high at the end of the decision. A request that is still pending at a
+``win_all_boundary`` with ``ft_enable`` low is withdrawn there. This is the one safe point: the
+window takes a move only at the end of a window and acknowledges it by the boundary pulse, so a
+request still pending at the pulse was not taken, and the next window end is at least N samples
+away. While the symbol window is stopped there is no boundary, and a pending request stays until it
+is taken or withdrawn.
+
+Reset
+-----
+
+The unit shares the core reset with the FFT. A reset in mid-scan drops the CIR on both sides and no
+``ft_fft_done`` is sent for it. A CIR offered in the first clock after the release is taken, and it
+is scanned and reported normally.
+
+Latency
+-------
+
+Measured by ``make test-fine-timing`` (``latency:`` lines of each test's ``sim.log``):
+
+======================================= =====================
+from ``fft_ft_ready``                   clocks
+======================================= =====================
+``ft_fft_done``                         N + 5 (8,197 in 8K)
+decision done, request valid            N + 25
+======================================= =====================
+
+Ports
+-----
+
+=========================== ===== ========================== =========================================
+port                        dir   type                       meaning
+=========================== ===== ========================== =========================================
+clk, rst_n                  in    logic                      clock, core reset
+cfg                         in    msh_cfg_t                  ``move_bound``, ``ft_threshold``, ``ft_margin``
+track_all_mode              in    msh_mode_e                 mode of the CIR
+track_all_guard             in    msh_guard_e                guard interval
+ft_enable                   in    logic                      tracking locked, requests allowed
+fft_ft_ready                in    pulse                      a CIR is ready, taken when not scanning
+fft_ft_win_pos              in    [WIN_POS_W-1:0]            its reference window position
+fft_ft_exponent             in    [BFP_EXP_W-1:0]            its block exponent (reported only)
+ft_fft_rd                   out   logic                      CIR read
+ft_fft_addr                 out   [FFT_ADDR_W-2:0]           address 0..N/2-1
+fft_ft_data                 in    msh_fft_word_t             ``FFT_CIR_LATENCY`` clocks after the read
+fft_ft_valid                in    logic                      marks ``fft_ft_data``
+ft_fft_done                 out   pulse                      scan finished, banks released
+win_all_boundary            in    pulse                      symbol boundary
+win_all_tag                 in    msh_sym_tag_t              ``win_pos`` of the window just ended
+ft_win_move                 out   msh_move_t                 move in samples, positive is later
+ft_win_move_valid           out   logic                      held until acknowledged or withdrawn
+win_ft_move_ack             in    pulse                      move taken by the window
+ft_reg_first_path           out   signed [WIN_POS_W-1:0]     first path, signed CIR bin (2/3 sample)
+ft_reg_status               out   msh_ft_status_t            see below
+ft_busy                     out   logic                      scan or decision in progress
+=========================== ===== ========================== =========================================
+
+``msh_ft_status_t`` (package ``msh_ft_pkg``) holds the result of the last scan and decision:
+
+======================= ========================================================================
+field                   meaning
+======================= ========================================================================
+valid                   a scan has finished since reset
+found                   the last CIR had a significant bin
+spread_over_guard       ``room`` was negative, no window position is free of ISI
+in_band                 the window was left alone
+request_pending         ``ft_win_move_valid``
+clamped                 the last request was clamped to the bound
+clamp_event             pulse when a clamped request is made
+withdraw_event          pulse when a request is withdrawn
+last_move               the last request
+energy_fraction         window energy over total energy, in 1/256
+peak_bin, last_bin      signed bins of the strongest and the last path
+exponent                block exponent of the last CIR
+======================= ========================================================================
+
+The symbol window never clamps a request from this unit, so its own clamp event stays low and
+``clamp_event`` stands for it.
+
+Tests
+-----
+
+The testbench plays the FFT's CIR port and the symbol window. A Python model written from this page
+generates the CIRs from channels (each pilot ``e^{-j 2 pi bin d / N}`` per path, noise on the
+pilots, quantized to 16 bits) and runs the closed loop, the window following the model's moves.
+The testbench replays the CIRs and logs every scan, status and move, and the check requires the
+log to equal the model's line for line, so the model's trajectory is the design's. It then checks
+the closed-loop properties on that trajectory against the true path delays. Registers start from
+random values. ``make test-fine-timing`` runs every test below.
+
+=============== ======================================================================================
+test            what it checks
+=============== ======================================================================================
+paths2k/4k/8k   single paths at integer and fractional delays, 2K GI 1/8, 4K GI 1/16, 8K GI 1/4
+step2k          step of +10 then -8 samples at GI 1/32: exactly one move of the step's size each, no
+                other move
+step2k_lag2     the same with the CIR two symbols late and some acknowledges in the boundary clock
+step8k          step of -10 samples in 8K, CIR two symbols late
+echo2k, echo8k  echo of 0.7 at 60 of 64 samples (2K) and 0.8 at 240 of 256 (8K), GI 1/32, noise: the
+                window never leaves the ISI-free region once in it
+preecho2k       pre-echo of 0.5 twelve samples early: the first path is the pre-echo
+noise2k         noisy pilots on a window in place: no move in 40 symbols
+clamp2k         steps of plus and minus 40 with a bound of 16: moves of 16, 16 and 6 or 8
+clampguard2k    step of -80 with a bound of 100 at GI 1/32: clamped to -64
+reset2k         reset in the first and in the second pass, a CIR in the first clock after the release
+enable2k        no request while disabled, a pending request withdrawn, a late request kept
+scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
+                threshold 0, random CIRs and thresholds
+=============== ======================================================================================

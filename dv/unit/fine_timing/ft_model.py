@@ -1,0 +1,132 @@
+"""Transaction-level model of the fine timing unit, written from doc/fine_timing.rst."""
+
+import numpy as np
+
+CARRIERS = {11: 1705, 12: 3409, 13: 6817}
+MARGIN_MAX = 4095
+FRACTION_MAX = 255
+
+
+def geometry(size_log2, guard):
+    """CIR bins, negative bins and guard length of a mode."""
+    bins = 1 << (size_log2 - 1)
+    return bins, bins // 8, (1 << size_log2) // 32 << guard
+
+
+def wrap16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def scan(cir, size_log2, guard, threshold):
+    """Scan a CIR given by address: strongest, first and last path and the energy fraction."""
+    bins, negative, guard_len = geometry(size_log2, guard)
+    order = [(i + bins - negative) % bins for i in range(bins)]
+    mags = [cir[a][0] ** 2 + cir[a][1] ** 2 for a in order]
+    peak = max(mags)
+    peak_index = mags.index(peak)
+    total = sum(mags)
+    level = (peak * threshold) >> 16
+    significant = [m >= level and m > 0 for m in mags]
+    found = any(significant)
+    first = significant.index(True) if found else 0
+    last = bins - 1 - significant[::-1].index(True) if found else 0
+    window_end = first + (3 * guard_len) // 2
+    window = sum(m for i, m in enumerate(mags) if found and first <= i <= window_end)
+    fraction = FRACTION_MAX if total == 0 else min(FRACTION_MAX, (window * 256) // total)
+    return {
+        "found": int(found),
+        "peak": peak_index - negative,
+        "first": first - negative if found else -negative,
+        "last": last - negative if found else -negative,
+        "fraction": fraction,
+    }
+
+
+def decide(result, reference, position, size_log2, guard, bound, margin):
+    """Move decision in thirds of a sample. Returns (in_band, over_guard, move, clamped)."""
+    _, _, guard_len = geometry(size_log2, guard)
+    first = 2 * result["first"]
+    last = 2 * result["last"]
+    guard3 = 3 * guard_len
+    margin3 = 3 * min(margin, MARGIN_MAX)
+    moved = wrap16(position - reference)
+    room = guard3 - (last - first)
+    band = (margin3 >> 1) + 3
+    target = 0 if room < 0 else min(room, margin3)
+    window_first = first - 3 * moved
+    low = max(target - band, 0)
+    high = band if room < 0 else min(target + band, room)
+    in_band = low <= window_first <= high
+    request = (first - target + 1) // 3 - moved
+    lower = -min(guard_len, bound)
+    move = min(max(request, lower), bound)
+    found = bool(result["found"])
+    return found and in_band, found and room < 0, move, move != request
+
+
+class FineTimingModel:
+    """Plays the stimulus commands and returns the expected log."""
+
+    def __init__(self):
+        self.size_log2, self.guard, self.bound, self.threshold, self.margin = 11, 0, 16, 1024, 8
+        self.enable = 0
+        self.window_pos = 0
+        self.reset_unit()
+
+    def reset_unit(self):
+        self.position = 0
+        self.known = False
+        self.request = None
+        self.clamped = 0
+
+    def boundary(self, log, take=True):
+        tag = self.window_pos
+        taken = 0
+        if self.request is not None and take:
+            taken = self.request
+            log.append(f"move {taken}")
+            self.window_pos = (self.window_pos + taken) & 0xFFFF
+            self.request = None
+        elif self.request is not None and not self.enable:
+            log.append("withdraw")
+            self.request = None
+        self.position = (tag + taken) & 0xFFFF
+        self.known = True
+
+    def cir(self, log, cir, reference):
+        result = scan(cir, self.size_log2, self.guard, self.threshold)
+        in_band, over, move, clamped = decide(result, reference, self.position, self.size_log2,
+                                              self.guard, self.bound, self.margin)
+        issue = (result["found"] and not in_band and move != 0 and self.enable and self.known
+                 and self.request is None)
+        if issue:
+            self.request = move
+        self.clamped = int(issue and clamped)
+        log.append("scan {found} {peak} {first} {last} {fraction}".format(**result) +
+                   f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}")
+        return issue
+
+
+def channel_cir(size_log2, paths, noise_rms=0.0, rng=None, scale=8192.0):
+    """Integer CIR, by address, of the time-interpolated pilots of a channel.
+
+    paths: (delay in samples relative to the reference window, complex amplitude). Pilot-grid
+    index p is carrier 3p, and the pilot estimate of a delay d is e^{-j 2 pi bin d / N}.
+    """
+    size = 1 << size_log2
+    carriers = CARRIERS[size_log2]
+    bins = size // 2
+    pilots = (carriers - 1) // 3 + 1
+    fft_bin = 3 * np.arange(pilots) - (carriers - 1) // 2
+    response = np.zeros(pilots, dtype=complex)
+    for delay, amplitude in paths:
+        response += amplitude * np.exp(-2j * np.pi * fft_bin * delay / size)
+    if noise_rms > 0.0:
+        response += noise_rms * (rng.standard_normal(pilots) + 1j * rng.standard_normal(pilots))
+    padded = np.zeros(bins, dtype=complex)
+    padded[:pilots] = response
+    impulse = np.fft.ifft(padded) * bins / pilots * scale
+    re = np.clip(np.round(impulse.real), -32768, 32767).astype(int)
+    im = np.clip(np.round(impulse.imag), -32768, 32767).astype(int)
+    return list(zip(re.tolist(), im.tolist()))

@@ -1,0 +1,290 @@
+"""Stimulus, expected log and closed-loop checks of the fine timing unit tests."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+import ft_model
+
+# Window positions and path delays are in samples; a path at delay A is seen in the CIR of a
+# window at position w at A - w.
+
+
+def steps(base, changes):
+    """Delay of the main path per symbol: base plus every change whose symbol has been reached."""
+    return lambda symbol: base + sum(d for at, d in changes if symbol >= at)
+
+
+def single(delay_of):
+    return lambda symbol: [(delay_of(symbol), 1.0)]
+
+
+def echo(delay_of, offset, amplitude):
+    return lambda symbol: [(delay_of(symbol), 1.0), (delay_of(symbol) + offset, amplitude)]
+
+
+TESTS = {
+    # Single paths at integer and fractional delays, 2K at GI 1/8 and 8K at GI 1/4
+    "paths2k": dict(size=11, guard=2, bound=64, symbols=26,
+                    paths=single(lambda s: [30, 12, -9, 45.5, 3, 20.25, 60][s // 4])),
+    "paths4k": dict(size=12, guard=1, bound=100, symbols=12, noise=0.05,
+                    paths=single(lambda s: [-40, 90.75, 5][s // 4])),
+    "paths8k": dict(size=13, guard=3, bound=127, symbols=14,
+                    paths=single(lambda s: [200, -100, 57.5, 400][s // 4])),
+    # A step in timing gives one move of the step's size (CIR one and two symbols late); some
+    # windows acknowledge in the clock of the boundary rather than one clock before it
+    "step2k": dict(size=11, guard=0, symbols=30, noise=0.02,
+                   paths=single(steps(10, [(10, 10), (20, -8)])), step=[(10, 10), (20, -8)]),
+    "step2k_lag2": dict(size=11, guard=0, symbols=30, lag=2, noise=0.02, same_clock=True,
+                        paths=single(steps(10, [(10, 10), (20, -8)])), step=[(10, 10), (20, -8)]),
+    "step8k": dict(size=13, guard=0, symbols=16, lag=2,
+                   paths=single(steps(10, [(6, -10)])), step=[(6, -10)]),
+    # Echo near the guard length at GI 1/32: the window stays ISI-free once it is
+    "echo2k": dict(size=11, guard=0, symbols=30, noise=0.06, isi=True,
+                   paths=echo(steps(20, []), 60, 0.7)),
+    "echo8k": dict(size=13, guard=0, symbols=16, noise=0.06, isi=True,
+                   paths=echo(steps(-6, []), 240, 0.8)),
+    "preecho2k": dict(size=11, guard=2, symbols=16, noise=0.03, isi=True,
+                      paths=lambda s: [(10, 1.0), (-2, 0.5)]),
+    # Noise on the pilots does not dither a window that is in place
+    "noise2k": dict(size=11, guard=1, symbols=40, noise=0.3, quiet=True,
+                    paths=single(steps(8, []))),
+    # Requests beyond the bound, and below minus the guard length
+    "clamp2k": dict(size=11, guard=0, bound=16, symbols=28, same_clock=True,
+                    paths=single(steps(8, [(4, 40), (14, -40)]))),
+    "clampguard2k": dict(size=11, guard=0, bound=100, symbols=12,
+                         paths=single(steps(8, [(4, -80)]))),
+    # Reset in mid-scan (both passes) and a CIR in the first clock after reset
+    "reset2k": dict(size=11, guard=2, symbols=14, bound=64, resets={4: 700, 9: 1500},
+                    paths=single(steps(8, [(3, 30), (8, -20)]))),
+    # Tracking not locked: no request; a pending request withdrawn at a boundary
+    "enable2k": dict(size=11, guard=1, symbols=24, disabled=range(0, 5), withdraw=[9], late=[15],
+                     paths=single(steps(30, [(9, 10), (15, 12)]))),
+    # Hand-made CIRs: threshold ties, empty and saturated CIRs, equal peaks, window edges
+    "scan": dict(raw=True),
+}
+
+
+def raw_cirs(rng):
+    """(size_log2, guard, threshold, CIR by address) for the scan test."""
+    cirs = []
+
+    def blank(size_log2):
+        return [(0, 0)] * (1 << (size_log2 - 1))
+
+    def put(cir, entries):
+        cir = list(cir)
+        for address, value in entries.items():
+            cir[address] = value
+        return cir
+
+    # Exactly at and just below the threshold: 2^24 * 1024 / 2^16 = 2^18 = 512^2
+    cirs.append((11, 0, 1024, put(blank(11), {10: (4096, 0), 5: (512, 0), 3: (511, 22),
+                                              30: (0, -512), 31: (-511, 0)})))
+    cirs.append((11, 0, 1024, blank(11)))
+    # Equal peaks, the earlier in delay order (a negative bin) wins
+    cirs.append((11, 1, 2048, put(blank(11), {1000: (3000, -4000), 20: (-4000, 3000)})))
+    # Saturated values in 2K and 8K
+    cirs.append((11, 3, 65535, [(-32768, -32768)] * 1024))
+    cirs.append((13, 0, 1, [(-32768, -32768)] * 4096))
+    # Energy window edge at 3 Ng / 2 = 96 bins after the first path (GI 1/32, 2K)
+    cirs.append((11, 0, 1024, put(blank(11), {900: (2000, 0), 996: (500, 0), 997: (500, 0),
+                                              50: (2000, 0)})))
+    # Threshold 0: every non-zero bin counts
+    cirs.append((11, 2, 0, put(blank(11), {200: (1, 0), 600: (0, -1), 700: (9000, 9000)})))
+    # Random CIRs and thresholds
+    for _ in range(6):
+        size_log2 = int(rng.choice([11, 12, 13]))
+        bins = 1 << (size_log2 - 1)
+        scale = int(rng.choice([4, 300, 32767]))
+        values = rng.integers(-scale, scale + 1, size=(bins, 2))
+        threshold = int(rng.choice([0, 1, 8192, 65535, int(rng.integers(0, 65536))]))
+        cirs.append((size_log2, int(rng.integers(0, 4)), threshold,
+                     [(int(re), int(im)) for re, im in values]))
+    return cirs
+
+
+def generate_raw(folder, seed):
+    rng = np.random.default_rng(seed)
+    model = ft_model.FineTimingModel()
+    model.enable = 1
+    stim = ["enable 1"]
+    log = []
+    for size_log2, guard, threshold, cir in raw_cirs(rng):
+        model.size_log2, model.guard, model.threshold = size_log2, guard, threshold
+        stim.append(f"cfg {size_log2 - 11} {guard} {model.bound} {threshold} {model.margin}")
+        stim.append(f"boundary {int(rng.integers(0, 40))} 0")
+        model.boundary(log)
+        reference = model.window_pos
+        stim.append(f"cir {reference} 0 -1")
+        stim += [f"{re} {im}" for re, im in cir]
+        model.cir(log, cir, reference)
+    stim.append("end")
+    folder = pathlib.Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "stim.txt").write_text("\n".join(stim) + "\n")
+    (folder / "expected.txt").write_text("\n".join(log) + "\n")
+    meta = dict(positions=[], paths=[], guard_len=0, step=[], isi=False, quiet=False)
+    (folder / "meta.json").write_text(json.dumps(meta))
+
+
+def isi_free(paths, position, guard_len):
+    delays = [d for d, _ in paths]
+    return min(delays) - position >= 0 and max(delays) - position <= guard_len
+
+
+def generate(name, folder, seed):
+    test = TESTS[name]
+    if test.get("raw"):
+        generate_raw(folder, seed)
+        return
+    size, guard = test["size"], test["guard"]
+    bound, threshold, margin = test.get("bound", 16), test.get("threshold", 1024), 8
+    lag = test.get("lag", 1)
+    rng = np.random.default_rng(seed)
+    model = ft_model.FineTimingModel()
+    model.size_log2, model.guard, model.bound = size, guard, bound
+    model.threshold, model.margin = threshold, margin
+    stim = [f"cfg {size - 11} {guard} {bound} {threshold} {margin}"]
+    log = []
+    positions = []
+    disabled = test.get("disabled", range(0))
+    resets = test.get("resets", {})
+    skip_boundary = False
+
+    def cir_lines(symbol, reference, reset_at=-1):
+        cir = ft_model.channel_cir(size, [(d - reference, a) for d, a in test["paths"](symbol)],
+                                   test.get("noise", 0.0), rng)
+        lines = [f"cir {reference} {symbol % 32} {reset_at}"]
+        lines += [f"{re} {im}" for re, im in cir]
+        return cir, lines
+
+    for symbol in range(test["symbols"]):
+        enable = 0 if symbol in disabled else 1
+        if enable != model.enable:
+            stim.append(f"enable {enable}")
+            model.enable = enable
+        positions.append(model.window_pos)
+        if skip_boundary:
+            skip_boundary = False
+        else:
+            same = int(rng.integers(0, 2)) if test.get("same_clock") else 0
+            stim.append(f"boundary {int(rng.integers(0, 40))} {same}")
+            model.boundary(log)
+        source = symbol - lag + 1
+        if source < 0:
+            continue
+        reference = positions[source]
+        if symbol in resets:
+            _, lines = cir_lines(source, reference, resets[symbol])
+            stim += lines
+            model.reset_unit()
+            log.append("ready_after_reset")
+        cir, lines = cir_lines(source, reference)
+        stim += lines
+        model.cir(log, cir, reference)
+        if symbol in test.get("withdraw", []) and model.request is not None:
+            stim.append("enable 0")
+            stim.append("notake")
+            model.enable = 0
+            model.boundary(log, take=False)
+            stim.append("enable 1")
+            model.enable = 1
+            skip_boundary = True
+        if symbol in test.get("late", []) and model.request is not None:
+            stim.append("notake")
+            model.boundary(log, take=False)
+            skip_boundary = True
+    stim.append("end")
+
+    folder = pathlib.Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "stim.txt").write_text("\n".join(stim) + "\n")
+    (folder / "expected.txt").write_text("\n".join(log) + "\n")
+    paths = [test["paths"](s) for s in range(len(positions))]
+    meta = dict(positions=positions, paths=paths, guard_len=(1 << size) // 32 << guard,
+                step=test.get("step", []), isi=test.get("isi", False), quiet=test.get("quiet", False))
+    (folder / "meta.json").write_text(json.dumps(meta, default=lambda c: [c.real, c.imag]))
+
+
+def check(name, folder):
+    folder = pathlib.Path(folder)
+    expected = (folder / "expected.txt").read_text().split("\n")
+    out_file = folder / "out.txt"
+    if not out_file.exists():
+        print(f"{name}: FAIL, no simulator output")
+        return False
+    got = out_file.read_text().split("\n")
+    failures = []
+    if got and got[-1].strip() == "":
+        got = got[:-1]
+    if expected and expected[-1].strip() == "":
+        expected = expected[:-1]
+    if not got or got[-1] != "end":
+        failures.append("simulation did not reach the end of the stimulus")
+    else:
+        got = got[:-1]
+    for index, (want, have) in enumerate(zip(expected, got)):
+        if want != have:
+            failures.append(f"line {index + 1}: expected '{want}', got '{have}'")
+            break
+    if len(expected) != len(got):
+        failures.append(f"{len(got)} log lines, expected {len(expected)}")
+
+    # Closed-loop properties of the model's trajectory, which is the design's when the logs agree
+    meta = json.loads((folder / "meta.json").read_text())
+    positions = [ft_model.wrap16(w) for w in meta["positions"]]
+    paths, guard_len = meta["paths"], meta["guard_len"]
+    moves = [int(line.split()[1]) for line in expected if line.startswith("move")]
+    move_symbols = [s for s in range(1, len(positions)) if positions[s] != positions[s - 1]]
+    figures = [f"{len(moves)} moves"]
+    for at, size in meta["step"]:
+        after = [positions[s] - positions[s - 1] for s in move_symbols if at < s <= at + 6]
+        if after != [size]:
+            failures.append(f"step of {size} at symbol {at}: moves {after}")
+    if meta["step"]:
+        settled = [s for s in move_symbols if all(not (at < s <= at + 6) for at, _ in meta["step"])
+                   and s > 6]
+        if settled:
+            failures.append(f"moves outside the step responses at symbols {settled}")
+    if meta["isi"]:
+        free = [isi_free(p, w, guard_len) for p, w in zip(paths, positions)]
+        if True not in free:
+            failures.append("window never reached the ISI-free region")
+        else:
+            locked = free.index(True)
+            left = [s for s in range(locked, len(free)) if not free[s]]
+            if left:
+                failures.append(f"window left the ISI-free region at symbols {left}")
+            figures.append(f"ISI-free from symbol {locked}")
+    if meta["quiet"] and moves:
+        failures.append(f"moves {moves} on a window in place")
+    if failures:
+        print(f"{name}: FAIL")
+        for failure in failures:
+            print(f"  {failure}")
+        return False
+    result = f"{name}: PASS, {len(expected)} log lines match, " + ", ".join(figures)
+    (folder / "result.txt").write_text(result + "\n")
+    print(result)
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["gen", "check"])
+    parser.add_argument("name", choices=sorted(TESTS))
+    parser.add_argument("folder")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    if args.action == "gen":
+        generate(args.name, args.folder, args.seed)
+        return 0
+    return 0 if check(args.name, args.folder) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,306 @@
+// Testbench of msh_fine_timing: plays the FFT's CIR port and the symbol window from a stimulus
+// file and logs every scan result and move for the model to compare
+
+module tb_fine_timing;
+  import msh_pkg::*;
+  import msh_ft_pkg::*;
+
+  localparam int CLOCK_HALF = 5;
+  localparam int MAX_BINS = MAX_FFT / 2;
+  localparam int WATCHDOG = 100000;
+  localparam int RESET_CLOCKS = 3;
+
+  logic                            clk;
+  logic                            rst_n;
+  msh_cfg_t                        cfg;
+  msh_mode_e                       track_all_mode;
+  msh_guard_e                      track_all_guard;
+  logic                            ft_enable;
+  logic                            fft_ft_ready;
+  logic           [ WIN_POS_W-1:0] fft_ft_win_pos;
+  logic           [ BFP_EXP_W-1:0] fft_ft_exponent;
+  logic                            ft_fft_rd;
+  logic           [FFT_ADDR_W-2:0] ft_fft_addr;
+  msh_fft_word_t                   fft_ft_data;
+  logic                            fft_ft_valid;
+  logic                            ft_fft_done;
+  logic                            win_all_boundary;
+  msh_sym_tag_t                    win_all_tag;
+  msh_move_t                       ft_win_move;
+  logic                            ft_win_move_valid;
+  logic                            win_ft_move_ack;
+  logic signed    [ WIN_POS_W-1:0] ft_reg_first_path;
+  msh_ft_status_t                  ft_reg_status;
+  logic                            ft_busy;
+
+  msh_fine_timing u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .track_all_mode   (track_all_mode),
+      .track_all_guard  (track_all_guard),
+      .ft_enable        (ft_enable),
+      .fft_ft_ready     (fft_ft_ready),
+      .fft_ft_win_pos   (fft_ft_win_pos),
+      .fft_ft_exponent  (fft_ft_exponent),
+      .ft_fft_rd        (ft_fft_rd),
+      .ft_fft_addr      (ft_fft_addr),
+      .fft_ft_data      (fft_ft_data),
+      .fft_ft_valid     (fft_ft_valid),
+      .ft_fft_done      (ft_fft_done),
+      .win_all_boundary (win_all_boundary),
+      .win_all_tag      (win_all_tag),
+      .ft_win_move      (ft_win_move),
+      .ft_win_move_valid(ft_win_move_valid),
+      .win_ft_move_ack  (win_ft_move_ack),
+      .ft_reg_first_path(ft_reg_first_path),
+      .ft_reg_status    (ft_reg_status),
+      .ft_busy          (ft_busy)
+  );
+
+  initial clk = 1'b0;
+  always #(CLOCK_HALF) clk = ~clk;
+
+  // CIR store and the read pipeline of FFT_CIR_LATENCY clocks
+  msh_fft_word_t                       cir_memory  [         MAX_BINS];
+  logic          [FFT_CIR_LATENCY-2:0] read_pipe;
+  msh_fft_word_t                       data_pipe   [FFT_CIR_LATENCY-1];
+  int                                  cir_bins;
+  int                                  reads;
+  int                                  dones;
+  int                                  errors;
+  int                                  out_file;
+  logic          [      WIN_POS_W-1:0] window_pos;
+  logic                                released_q;
+  int                                  since_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pipe    <= '0;
+      fft_ft_valid <= 1'b0;
+    end else begin
+      read_pipe    <= {read_pipe[FFT_CIR_LATENCY-3:0], ft_fft_rd};
+      fft_ft_valid <= read_pipe[FFT_CIR_LATENCY-2];
+    end
+  end
+
+  always @(posedge clk) begin
+    data_pipe[0] <= cir_memory[ft_fft_addr];
+    for (int stage = 1; stage < FFT_CIR_LATENCY - 1; stage++) begin
+      data_pipe[stage] <= data_pipe[stage-1];
+    end
+    fft_ft_data <= data_pipe[FFT_CIR_LATENCY-2];
+  end
+
+  // A CIR offered in the first clock after a reset is logged, so the test sees that it happened
+  always @(posedge clk) begin
+    released_q <= rst_n;
+    if (rst_n && !released_q && fft_ft_ready) $fdisplay(out_file, "ready_after_reset");
+  end
+
+  // Latency from the CIR ready to the done pulse and to the end of the decision, into the log
+  always @(posedge clk) begin
+    if (fft_ft_ready) begin
+      since_ready <= 1;
+    end else if (since_ready != 0) begin
+      since_ready <= since_ready + 1;
+      if (ft_fft_done) $display("latency: ready to done %0d clocks", since_ready);
+      if (!ft_busy) begin
+        $display("latency: ready to decision %0d clocks", since_ready);
+        since_ready <= 0;
+      end
+    end
+  end
+
+  // Port checks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ft_fft_rd) begin
+        reads <= reads + 1;
+        if (int'(ft_fft_addr) >= cir_bins) begin
+          $error("CIR read beyond N/2: %0d", ft_fft_addr);
+          errors <= errors + 1;
+        end
+      end
+      if (ft_fft_done) dones <= dones + 1;
+      if (ft_reg_status.withdraw_event) $fdisplay(out_file, "withdraw");
+    end
+  end
+
+  // One symbol boundary of the window: take a pending move, acknowledge it one clock before the
+  // boundary pulse or in the same clock
+  task automatic boundary(input int gap, input bit take_allowed, input bit same_clock);
+    bit        take;
+    msh_move_t taken;
+    repeat (gap) @(posedge clk);
+    take  = take_allowed && ft_win_move_valid;
+    taken = ft_win_move;
+    if (take) $fdisplay(out_file, "move %0d", taken);
+    if (!same_clock) begin
+      win_ft_move_ack <= take;
+      @(posedge clk);
+      win_ft_move_ack <= 1'b0;
+    end
+    win_ft_move_ack <= same_clock && take;
+    win_all_boundary <= 1'b1;
+    win_all_tag <= '{
+        count: '0,
+        win_pos: window_pos,
+        frame_known: 1'b0,
+        sym_in_frame: '0,
+        frame: '0
+    };
+    if (take) window_pos = window_pos + WIN_POS_W'(taken);
+    @(posedge clk);
+    win_ft_move_ack  <= 1'b0;
+    win_all_boundary <= 1'b0;
+  endtask
+
+  task automatic wait_clocks_until_idle();
+    int clocks = 0;
+    while (ft_busy) begin
+      @(posedge clk);
+      clocks++;
+      if (clocks > WATCHDOG) begin
+        $error("watchdog: fine timing stays busy");
+        $finish;
+      end
+    end
+  endtask
+
+  // Serve one CIR; with reset_at >= 0 the reset hits after that many reads
+  task automatic serve_cir(input int fd, input int reference, input int exponent,
+                           input int reset_at, input bit no_wait);
+    int re;
+    int im;
+    int clocks;
+    msh_ft_status_t status;
+    logic signed [CIR_BIN_W-1:0] peak_bin;
+    logic signed [CIR_BIN_W-1:0] last_bin;
+    for (int index = 0; index < cir_bins; index++) begin
+      if ($fscanf(fd, "%d %d", re, im) != 2) begin
+        $error("short CIR in the stimulus");
+        $finish;
+      end
+      cir_memory[index].re = FFT_W'(re);
+      cir_memory[index].im = FFT_W'(im);
+    end
+    if (!no_wait) @(posedge clk);
+    reads = 0;
+    dones = 0;
+    fft_ft_ready <= 1'b1;
+    fft_ft_win_pos <= WIN_POS_W'(reference);
+    fft_ft_exponent <= BFP_EXP_W'(exponent);
+    @(posedge clk);
+    fft_ft_ready <= 1'b0;
+    clocks = 0;
+    while (dones == 0) begin
+      @(posedge clk);
+      clocks++;
+      if (reset_at >= 0 && reads >= reset_at) begin
+        rst_n <= 1'b0;
+        repeat (RESET_CLOCKS) @(posedge clk);
+        rst_n <= 1'b1;
+        return;
+      end
+      if (clocks > WATCHDOG) begin
+        $error("watchdog: no scan done");
+        $finish;
+      end
+    end
+    wait_clocks_until_idle();
+    @(posedge clk);
+    if (reads != 2 * cir_bins || dones != 1) begin
+      $error("CIR took %0d reads and %0d done pulses, expected %0d and 1", reads, dones,
+             2 * cir_bins);
+      errors++;
+    end
+    status   = ft_reg_status;
+    peak_bin = status.peak_bin;
+    last_bin = status.last_bin;
+    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d", status.found, peak_bin,
+              ft_reg_first_path, last_bin, status.energy_fraction, status.in_band,
+              status.spread_over_guard, status.clamped, status.request_pending);
+  endtask
+
+  initial begin
+    string stim_name;
+    string out_name;
+    string command;
+    int    fd;
+    int    a;
+    int    b;
+    int    c;
+    int    d;
+    int    e;
+    bit    after_reset;
+
+    if (!$value$plusargs("stim=%s", stim_name)) stim_name = "stim.txt";
+    if (!$value$plusargs("out=%s", out_name)) out_name = "out.txt";
+    fd = $fopen(stim_name, "r");
+    out_file = $fopen(out_name, "w");
+    if (fd == 0 || out_file == 0) begin
+      $error("cannot open %s or %s", stim_name, out_name);
+      $finish;
+    end
+
+    errors = 0;
+    after_reset = 1'b0;
+    window_pos = '0;
+    cfg = '0;
+    track_all_mode = MODE_2K;
+    track_all_guard = GUARD_1_32;
+    ft_enable = 1'b0;
+    fft_ft_ready = 1'b0;
+    fft_ft_win_pos = '0;
+    fft_ft_exponent = '0;
+    win_all_boundary = 1'b0;
+    win_all_tag = '0;
+    win_ft_move_ack = 1'b0;
+    cir_bins = MAX_BINS;
+    since_ready = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
+      if (command == "cfg") begin
+        void'($fscanf(fd, "%d %d %d %d %d", a, b, c, d, e));
+        track_all_mode <= msh_mode_e'(a);
+        track_all_guard <= msh_guard_e'(b);
+        cfg.move_bound <= (MOVE_W - 1)'(c);
+        cfg.ft_threshold <= 16'(d);
+        cfg.ft_margin <= SAMPLE_CNT_W'(e);
+        cir_bins = 1 << (a + 10);
+      end else if (command == "enable") begin
+        void'($fscanf(fd, "%d", a));
+        ft_enable <= a[0];
+      end else if (command == "boundary") begin
+        void'($fscanf(fd, "%d %d", a, b));
+        boundary(a, 1'b1, b[0]);
+      end else if (command == "notake") begin
+        boundary(1, 1'b0, 1'b0);
+      end else if (command == "cir") begin
+        void'($fscanf(fd, "%d %d %d", a, b, c));
+        serve_cir(fd, a, b, c, after_reset);
+        after_reset = (c >= 0);
+      end else if (command == "end") begin
+        break;
+      end else begin
+        $error("unknown stimulus command %s", command);
+        errors++;
+        break;
+      end
+    end
+
+    repeat (10) @(posedge clk);
+    if (errors == 0) $fdisplay(out_file, "end");
+    $fclose(out_file);
+    if (errors != 0) $error("%0d testbench errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/fine_timing/chk/msh_fine_timing_chk.sv

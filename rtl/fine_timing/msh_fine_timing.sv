@@ -1,0 +1,124 @@
+// Fine timing: scans each channel impulse response from the FFT's inverse transform for the first,
+// strongest and last paths, and keeps the FFT window in the ISI-free region with bounded moves that
+// the symbol window takes at a symbol boundary. Every CIR is scanned, so the status follows the
+// channel, while requests are made only with ft_enable high.
+
+module msh_fine_timing
+  import msh_pkg::*;
+  import msh_ft_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // Only the fine timing fields of the shared configuration are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_cfg_t                        cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  msh_mode_e                       track_all_mode,
+    input  msh_guard_e                      track_all_guard,
+    input  logic                            ft_enable,
+    input  logic                            fft_ft_ready,
+    input  logic           [ WIN_POS_W-1:0] fft_ft_win_pos,
+    input  logic           [ BFP_EXP_W-1:0] fft_ft_exponent,
+    output logic                            ft_fft_rd,
+    output logic           [FFT_ADDR_W-2:0] ft_fft_addr,
+    input  msh_fft_word_t                   fft_ft_data,
+    input  logic                            fft_ft_valid,
+    output logic                            ft_fft_done,
+    input  logic                            win_all_boundary,
+    // Only the window position of the tag is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_sym_tag_t                    win_all_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output msh_move_t                       ft_win_move,
+    output logic                            ft_win_move_valid,
+    input  logic                            win_ft_move_ack,
+    output logic signed    [ WIN_POS_W-1:0] ft_reg_first_path,
+    output msh_ft_status_t                  ft_reg_status,
+    output logic                            ft_busy
+);
+
+  logic         scan_valid;
+  msh_ft_scan_t scan_result;
+  logic         scan_busy;
+  logic         decide_busy;
+  logic         scanned_q;
+  logic         in_band;
+  logic         spread_over_guard;
+  logic         clamped;
+  logic         clamp_event;
+  logic         withdraw_event;
+
+  msh_ft_scan u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mode           (track_all_mode),
+      .guard          (track_all_guard),
+      .threshold      (cfg.ft_threshold),
+      .fft_ft_ready   (fft_ft_ready),
+      .fft_ft_win_pos (fft_ft_win_pos),
+      .fft_ft_exponent(fft_ft_exponent),
+      .ft_fft_rd      (ft_fft_rd),
+      .ft_fft_addr    (ft_fft_addr),
+      .fft_ft_data    (fft_ft_data),
+      .fft_ft_valid   (fft_ft_valid),
+      .ft_fft_done    (ft_fft_done),
+      .scan_valid     (scan_valid),
+      .scan_result    (scan_result),
+      .scan_busy      (scan_busy)
+  );
+
+  msh_ft_decide u_decide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mode             (track_all_mode),
+      .guard            (track_all_guard),
+      .move_bound       (cfg.move_bound),
+      .margin           (cfg.ft_margin),
+      .ft_enable        (ft_enable),
+      .scan_valid       (scan_valid),
+      .scan_result      (scan_result),
+      .win_all_boundary (win_all_boundary),
+      .boundary_win_pos (win_all_tag.win_pos),
+      .ft_win_move      (ft_win_move),
+      .ft_win_move_valid(ft_win_move_valid),
+      .win_ft_move_ack  (win_ft_move_ack),
+      .decide_busy      (decide_busy),
+      .in_band          (in_band),
+      .spread_over_guard(spread_over_guard),
+      .clamped          (clamped),
+      .clamp_event      (clamp_event),
+      .withdraw_event   (withdraw_event)
+  );
+
+  // Register file view
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scanned_q <= 1'b0;
+    end else if (scan_valid) begin
+      scanned_q <= 1'b1;
+    end
+  end
+
+  assign ft_reg_first_path = WIN_POS_W'(scan_result.first_bin);
+
+  always_comb begin
+    ft_reg_status = '{
+        valid: scanned_q,
+        found: scan_result.found,
+        spread_over_guard: spread_over_guard,
+        in_band: in_band,
+        request_pending: ft_win_move_valid,
+        clamped: clamped,
+        clamp_event: clamp_event,
+        withdraw_event: withdraw_event,
+        last_move: ft_win_move,
+        energy_fraction: scan_result.energy_fraction,
+        peak_bin: scan_result.peak_bin,
+        last_bin: scan_result.last_bin,
+        exponent: scan_result.exponent
+    };
+  end
+
+  assign ft_busy = scan_busy || decide_busy;
+
+endmodule
