@@ -1,0 +1,165 @@
+Carrier sequencer and tracking
+==============================
+
+The carrier sequencer (``msh_carrier_seq``) turns each FFT result bank into the carrier stream, and
+the tracking unit (``msh_sync_track``) runs the receiver state machine, the integer offset search
+and the two loops. Both run on the carrier-side clock and carry the ports of ``doc/units.rst``.
+
+Carrier sequencer
+-----------------
+
+On ``fft_seq_ready`` the sequencer takes the mode, guard, search flag, offset ``m``, pilot phase,
+tag and block exponent for the whole drain. A ready that arrives while a drain is still closing is
+kept and started as soon as the sequencer is idle. A search walk covers ``K + 128`` bins starting
+at bin ``-(K-1)/2 - 64``. A tracked walk covers ``K`` carriers starting at bin ``-(K-1)/2 + m``. The
+bank address of a bin is the bin modulo ``N``, so the walk is one ascending address counter.
+
+Group reads run two groups ahead into two flop slots. The first two groups are read in the first
+two clocks of the drain, and every later group is read when the walk enters the group before it.
+Data returns ``FFT_RESULT_LATENCY`` clocks after the read, long before the walk needs it, so after
+its first carrier the stream never stalls and emits exactly one carrier every two clocks.
+``seq_fft_done`` pulses with the last carrier taken from the slots, once the last group needed has
+been read. No group outside the walk is read.
+
+Each carrier then goes through these steps.
+
+1. The block exponent ``e`` is removed: the value is ``D * 2^(e - s)`` with
+   ``s = floor(log2(N) / 2) + 2``. A right shift rounds half up (add half an LSB, shift
+   arithmetically), and the result saturates to ``CE_W`` bits.
+2. In a tracked walk the carrier is multiplied by ``e^{-j 2 pi p / 32}``, a coefficient in Q1.14
+   from a 32-entry table (1.0 is exact), with ``msh_cmul`` rounding half up and saturating to
+   ``CE_W``. A search walk passes the same multiplier with ``p = 0``.
+3. Flags are set in tracked walks only. ``scattered`` is ``k mod 12 == 3 ((count + pilot_phase)
+   mod 4)`` with ``k mod 12`` a wrapping counter. ``continual`` and ``tps`` compare ``k`` against
+   the head of a four-entry queue that prefetches the ascending map list from ``base`` for ``len``
+   entries. ``first`` and ``last`` mark the ends of the walk. ``prbs`` is ``state[0]`` of a 16-bit
+   Fibonacci register seeded with ``cfg.prbs_seed`` at every symbol and stepped once per carrier as
+   ``state = {^(state & cfg.prbs_poly), state[15:1]}``.
+
+The phase ``p`` is the per-symbol phase of the integer offset, ``m Ng / N`` turns per symbol, which
+is a whole number of 1/32 turns for every guard. It lives in a 5-bit register that is never derived
+from the count itself. At each tracked drain it steps by ``m * d * 32 Ng / N`` modulo 32, where
+``d`` is the count difference to the previous drain taken modulo 272 (1 normally, 2 after a
+dropped symbol). It restarts at 0 on the first tracked drain after a search walk, after a change of
+``m`` and after reset. The count wrap at 272 and any later relabelling therefore never move the
+phase. For example, with GI 1/32 and ``m = 21`` the phase steps by 21/32 turn from count 271 to
+count 0, exactly as between any other neighbours, where a phase computed as ``m * count / 32`` would
+jump by half a turn.
+
+The tag is the FFT tag with ``frame_known``, ``sym_in_frame`` and ``frame`` filled in from
+``tps_seq_frame_valid`` and the superframe position ``(count + tps_seq_frame_offset) mod 272``,
+reduced by compare and subtract.
+
+===================================== =============================================
+event                                 clocks after ``fft_seq_ready``
+===================================== =============================================
+first ``seq_fft_rd``                  3
+``seq_all_sym_start``                 3
+first carrier on ``seq_all_valid``    12
+``seq_fft_done``                      ``2 W + 5`` for a walk of ``W`` carriers
+``seq_all_sym_end``                   ``2 W + 12``
+===================================== =============================================
+
+Tracking
+--------
+
+The receiver state follows the cold path.
+
+========= ======================================================== ===========================
+state     what happens                                             leaves on
+========= ======================================================== ===========================
+IDLE      window stopped, search walks, loops at rest              ``cfg.run`` high
+ACQUIRE   ``track_acq_start`` pulse, NCO word 0                    acquisition done
+SET       window loaded at ``symbol_start``, NCO set from the      first ``win_all_boundary``
+          fractional offset, mode and guard out to every unit
+SEARCH    integer offset and pilot phase search on A and A+1       search success
+TRACK     tracked walks, carrier and sampling loops                loss of lock
+========= ======================================================== ===========================
+
+An acquisition failure (``acq_track_fail``) restarts acquisition at once. If acquisition answers
+neither done nor fail within ``2^WATCHDOG_LOG2`` clocks (parameter, default 22, about 71 symbols
+in 8K), the unit pulses ``track_acq_abort`` and starts again. The same watchdog returns SET to
+ACQUIRE when no boundary comes. Both count as ``acq_fail`` events. A failed search retries on the
+next pair of search walks. After ``cfg.search_retries`` retries the next failure restarts
+acquisition. A search that sees ``SEARCH_SYMBOL_LIMIT`` (8) boundaries without a result counts as a
+failure. Every failure is a ``search_fail`` event. In TRACK, ``cfg.lock_loss_count`` consecutive
+measured symbols with a low pilot correlation, or a ``tps_track_sync_loss`` pulse, give a
+``lock_loss`` event and a restart of acquisition. ``cfg.run`` low returns to IDLE from any state
+and aborts a running acquisition.
+
+Integer offset search
+~~~~~~~~~~~~~~~~~~~~~
+
+The search store keeps carriers as 8+8 bits, ``Y`` rounded half up after a right shift by
+``CE_W - 8`` and saturated. It has two arrays of four single-port banks, interleaved by walk index
+modulo 4. The first search walk A is written to the value array. During the next walk A+1 (count
+one higher, same ``win_pos``, otherwise it becomes the new A) each carrier reads ``Y(A)``, writes
+``Y(A+1)`` in the next clock and writes ``d = Y(A+1) Y*(A)``, rounded half up after a right shift
+by 5 and saturated to 8+8 bits, to the product array. The power ``|Y(A+1)|^2`` is summed into
+twelve accumulators by walk index modulo 12.
+
+After A+1 the scan reads one continual-pilot entry ``c`` per clock through ``track_map_cp_addr``
+and the four product words ``d(c + 64 + m)`` of four neighbouring candidates ``m`` from the four
+banks. Each group of four candidates takes ``max(len, 4)`` clocks, and the groups run from
+``-cfg.search_span`` upwards until ``+cfg.search_span`` is covered. The squared magnitude of each
+candidate sum is inserted, in ascending ``m``, into a best and a runner-up (a candidate replaces the
+best only when strictly larger). The search succeeds when ``best^2 * 256 > ratio^2 * runner^2``
+with ``ratio = cfg.search_ratio`` in Q4.4, that is when the best magnitude exceeds ``ratio`` times
+the runner-up.
+
+The pilot class of the found offset is ``r = (64 + m) mod 12``. Of the accumulators ``r``,
+``r + 3``, ``r + 6`` and ``r + 9`` (modulo 12) the largest, first one on a tie, gives ``q = l mod
+4`` of A+1, and ``track_seq_pilot_phase = (q - count(A+1)) mod 4``. On success the offset and
+pilot phase are output and ``track_seq_search`` falls, so the next drain (A+2 in a real schedule)
+is the first tracked walk.
+
+Carrier and sampling loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In TRACK the store reads and writes the continual pilots of every tracked walk at their carrier
+index, so each one gives ``Y(l) Y*(l-1)``. A symbol is measured when the previous drain was a
+tracked walk with the count one lower and the same ``win_pos``. The first tracked symbol and the
+symbol after a window move are skipped. The sums over all pilots, over pilots of positive bin and
+over pilots of negative bin go through ``msh_cordic_vec``.
+
+The angle of the whole sum is the frequency error ``e`` in turns per symbol. The loop keeps the
+frequency in carrier spacings with 24 fraction bits: ``I += e / 2^ki``,
+``f = f_acq + I + e / 2^ki + e / 2^kp`` (``cfg.carrier_kp_shift``, ``cfg.carrier_ki_shift``), where
+``f_acq`` is the fractional offset of acquisition. The NCO word is
+``round(f * round(2^24 BW / 14) / 2^(24 + log2 N))``, the carrier spacing over the 16 MS/s ADC
+rate, computed by shift and add. The word set in SET goes out at once, and each loop update waits
+for the next ``win_all_boundary``. A symbol is low when twice the CORDIC magnitude of the sum is
+below the sum of ``|Y(l)|^2`` over the pilots, that is a normalized correlation below one half.
+
+The sampling loop takes the phase slope ``s``, the angle of the positive half minus the angle of
+the negative half. With the pilots spread over the band the halves are about ``N/2`` bins apart,
+so the relative sampling offset is taken as ``z = -2 s / N`` and the factor ``1 + Ng/N`` is left to
+the loop gain. A PI loop on ``z`` with ``cfg.sampling_kp_shift`` and ``cfg.sampling_ki_shift``
+gives ``track_rsmp_rate_corr = round(z * (14 / BW) * 2^30)``, loaded at the next boundary. A
+positive correction lengthens the resampler step, which is right when the received symbols drift
+later in the window. The correction is kept through restarts and cleared when ``cfg.run`` falls.
+
+Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
+the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)
+and ``track_lock`` (TRACK and the last measured symbol not low). The other status fields and events
+are driven as zero by this unit. The warm path (warm check, offset verification with ``m - 1``,
+``m``, ``m + 1``) is not built, so ``track_acq_warm_start`` and ``track_acq_predicted`` stay at
+zero.
+
+Results
+-------
+
+Measured by ``make test-track`` (Verilator) against the model in ``dv/unit/track/track_model.py``.
+
+=============================================== ===============================================
+quantity                                        measured
+=============================================== ===============================================
+8K search, end of A+1 walk to result            5,873 clocks (177 pilots, span 64)
+8K search, A window start to result             A + 2.58 symbols at GI 1/32, adding two
+                                                symbols of 59,136 clocks, the forward transform
+                                                (14,336) and the A+1 walk (13,890) to the scan
+2K search, end of A+1 walk to result            about 1,515 clocks (45 pilots, span 64)
+carrier loop, 2K, 0.02 carrier start error      within 0.0005 carrier after 30 symbols
+sampling loop, 2K, 50 ppm                       0.2 ppm residual after 60 symbols
+8K tracked drain, ready to symbol end           13,647 clocks for 6,817 carriers
+=============================================== ===============================================

@@ -1,0 +1,219 @@
+"""Writes the tracking unit test script: commands, carrier streams and expected results."""
+
+import argparse
+import math
+
+import numpy as np
+
+import track_model as tm
+
+CP_MAP_DEPTH = 512
+STATE = {"idle": 0, "acquire": 1, "set": 2, "search": 3, "track": 4}
+
+
+class Script:
+    def __init__(self, rng, ce_w):
+        self.rng = rng
+        self.ce_w = ce_w
+        self.lines = []
+
+    def add(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+
+
+def make_cp_list(rng, k_active, count):
+    picks = rng.choice(np.arange(k_active), size=count, replace=False)
+    return sorted(int(p) for p in picks)
+
+
+class Case:
+    """One configuration: mode, layout, search and loop settings."""
+
+    def __init__(self, script, mode, k_active, cp_base, cp_list, span, ratio, retries,
+                 bandwidth=0, kp=2, ki=3, lock_loss=3, sampling_kp=2,
+                 sampling_ki=3):
+        self.s = script
+        self.mode = mode
+        self.k_active = k_active
+        self.cp_list = cp_list
+        self.span = span
+        self.ratio = ratio
+        self.bandwidth = bandwidth
+        self.tps_list = make_cp_list(script.rng, k_active, 17)
+        self.tx = tm.Transmitter(script.rng, k_active, cp_list, self.tps_list, 0x002D, 0xACE1)
+        script.add("cfg", mode, k_active, cp_base, len(cp_list), span, ratio, retries, kp, ki,
+                   lock_loss, bandwidth, sampling_kp, sampling_ki)
+        script.add("cpmap", cp_base, len(cp_list), *cp_list)
+
+    def acq_done(self, guard, start, cfo_carriers):
+        cfo_q16 = int(round(cfo_carriers * 65536))
+        word = tm.nco_word(cfo_q16 << 8, self.bandwidth, self.mode)
+        self.s.add("acq_done", self.mode, guard, start, cfo_q16 & 0xFFFF, word)
+
+    def search_walk(self, frame_symbol, offset, channel, corrupt=False):
+        x = self.tx.symbol(frame_symbol)
+        if corrupt:
+            x = x * np.exp(2j * math.pi * self.s.rng.uniform(size=len(x)))
+        phase = self.s.rng.uniform(0, 2 * math.pi)
+        return tm.receive_search_walk(self.s.rng, x, offset, phase, channel, 20.0, self.s.ce_w)
+
+    def symbol(self, count, win_pos, walk):
+        self.s.add("symbol", count, win_pos, 1, len(walk))
+        self.s.lines.extend(f"{re} {im} 0" for re, im in walk)
+
+    def pair(self, offset, frame_symbol_b, count_a, win_pos, expect_ok=True, corrupt=False,
+             boundary_first=True):
+        n = tm.fft_size(self.mode)
+        channel = tm.two_path_channel(self.s.rng, self.k_active + 2 * tm.SEARCH_SPAN, n)
+        walk_a = self.search_walk(frame_symbol_b - 1, offset, channel)
+        walk_b = self.search_walk(frame_symbol_b, offset, channel, corrupt)
+        count_b = (count_a + 1) % tm.SYM_MOD
+        ok, found, pilot, best, runner = tm.offset_search(
+            [w for w in walk_a], [w for w in walk_b], self.cp_list, self.span, self.ratio,
+            count_b, self.s.ce_w)
+        if expect_ok:
+            assert ok and found == offset, (ok, found, offset, best, runner)
+            assert pilot == (frame_symbol_b - count_b) % 4, (pilot, frame_symbol_b, count_b)
+        else:
+            assert not ok, (found, best, runner)
+        if boundary_first:
+            self.s.add("boundary")
+        self.symbol(count_a, win_pos, walk_a)
+        self.s.add("boundary")
+        self.symbol(count_b, win_pos, walk_b)
+        self.s.add("expect_search", int(ok), found, pilot)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=2)
+    parser.add_argument("--ce-w", type=int, default=12)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    s = Script(rng, args.ce_w)
+
+    cp_2k = make_cp_list(rng, 1705, 45)
+    cp_8k = make_cp_list(rng, 6817, 177)
+
+    # acquisition fail, timeout, done; offset +64 at pilot phase 1; carrier loop; loss by pilots
+    case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    s.add("acq_fail")
+    s.add("expect_acq_start")
+    s.add("acq_timeout")
+    s.add("expect_acq_start")
+    eps_true = 0.2173
+    case.acq_done(0, 123456, eps_true + 0.02)
+    case.pair(64, 9, 40, 17)
+    s.add("expect_state", STATE["track"])
+    n = tm.fft_size(0)
+    spacing_word = tm.nco_word_exact(1.0, 0, 0)
+    zeta_true = 50e-6
+    ratio_word = tm.rate_word_exact(1.0, 0)
+    s.add("loop", f"{eps_true:.6f}", f"{spacing_word:.6f}", 0, 60,
+          f"{tm.nco_word_exact(eps_true, 0, 0):.3f}", 3, 42, 17, 30, 5,
+          f"{zeta_true:.9f}", f"{ratio_word:.3f}", f"{tm.rate_word_exact(zeta_true, 0):.3f}",
+          f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
+    s.add("corr_loss", 6)
+    s.add("expect_events", 1, 2, 0, 1)
+
+    # offset -64 at pilot phase 2, across the count wrap; loss by TPS
+    s.add("expect_acq_start")
+    case.acq_done(0, 5000, -0.31)
+    case.pair(-64, 70, 271, 900)
+    s.add("expect_state", STATE["track"])
+    s.add("lock_loss_tps")
+    s.add("expect_events", 2, 2, 0, 2)
+
+    # offset 0 at pilot phase 3, then the run bit drops
+    s.add("expect_acq_start")
+    case.acq_done(0, 77, 0.1)
+    case.pair(0, 3, 99, 0)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+    s.add("run", 1)
+
+    # offset +20 at pilot phase 0
+    s.add("expect_acq_start")
+    case.acq_done(0, 99, 0.45)
+    case.pair(20, 4, 14, 5)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # ratio-test failure, retry on the next pair succeeds
+    case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 1, -0.05)
+    case.pair(-37, 21, 60, 3, expect_ok=False, corrupt=True)
+    s.add("expect_state", STATE["search"])
+    case.pair(-37, 23, 62, 3)
+    s.add("expect_state", STATE["track"])
+    s.add("expect_events", 1, 0, 1, 0)
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # repeated failure restarts acquisition
+    case = Case(s, 0, 1705, 7, cp_2k, 40, 0x28, 1)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 1, 0.0)
+    case.pair(11, 2, 30, 3, expect_ok=False, corrupt=True)
+    s.add("expect_state", STATE["search"])
+    case.pair(11, 4, 32, 3, expect_ok=False, corrupt=True)
+    s.add("expect_acq_start")
+    s.add("expect_state", STATE["acquire"])
+    s.add("expect_events", 1, 0, 2, 0)
+
+    # reset in mid-stream, stray input in the first cycle after reset, then a clean start
+    case.acq_done(0, 1, 0.0)
+    s.add("boundary")
+    n_walk = len(case.search_walk(0, 0, np.ones(1705 + 128)))
+    s.add("reset_in_symbol", 200, n_walk)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 1, 0.0)
+    case.pair(5, 6, 200, 3)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # window set without a boundary times out, a search without walks stalls and retries
+    cp_4k = make_cp_list(rng, 3409, 89)
+    case = Case(s, 1, 3409, 300, cp_4k, 64, 0x28, 3, bandwidth=2)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(3, 10, 0.33)
+    s.add("set_timeout")
+    s.add("expect_acq_start")
+    case.acq_done(3, 10, -0.12)
+    s.add("boundary")
+    s.add("boundaries", 8)
+    s.add("expect_events", 2, 1, 1, 0)
+    s.add("expect_state", STATE["search"])
+    case.pair(-20, 11, 70, 4, boundary_first=False)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # 8K, offset +20 at pilot phase 2, search duration measured
+    case = Case(s, 2, 6817, 100, cp_8k, 64, 0x28, 2, bandwidth=0)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 4242, 0.2)
+    case.pair(20, 6, 150, 8)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+    s.add("end")
+
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(s.lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

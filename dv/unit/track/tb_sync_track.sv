@@ -1,0 +1,646 @@
+// Tracking unit testbench: plays acquisition, window, sequencer stream and TPS from a script
+
+module tb_sync_track;
+  import msh_pkg::*;
+
+  localparam int WATCHDOG_LOG2 = 12;
+  localparam int MAX_CYCLES = 3_000_000;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  msh_cfg_t cfg;
+  logic acq_track_done;
+  logic acq_track_fail;
+  msh_acq_result_t acq_track_result;
+  logic track_acq_start;
+  logic track_acq_warm_start;
+  msh_acq_result_t track_acq_predicted;
+  logic track_acq_abort;
+  msh_carrier_t seq_all_carrier;
+  logic seq_all_valid;
+  logic seq_all_search;
+  msh_sym_tag_t seq_all_tag;
+  logic seq_all_sym_start;
+  logic seq_all_sym_end;
+  logic win_all_boundary;
+  msh_sym_tag_t win_all_tag;
+  logic track_win_enable;
+  logic track_win_load;
+  logic [SAMPLE_CNT_W-1:0] track_win_start;
+  msh_mode_e track_win_mode;
+  msh_guard_e track_win_guard;
+  logic tps_track_lock;
+  logic tps_track_sync_loss;
+  logic [CP_MAP_ADDR_W-1:0] track_map_cp_addr;
+  logic [CAR_IDX_W-1:0] map_track_cp_data;
+  msh_mode_e track_all_mode;
+  msh_guard_e track_all_guard;
+  msh_mode_e track_fft_mode;
+  msh_mode_e track_seq_mode;
+  msh_guard_e track_seq_guard;
+  logic track_seq_search;
+  logic signed [INT_OFFSET_W-1:0] track_seq_offset;
+  logic [1:0] track_seq_pilot_phase;
+  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq;
+  logic track_cond_nco_load;
+  logic signed [RATE_W-1:0] track_rsmp_rate_corr;
+  logic track_rsmp_rate_load;
+  msh_rx_state_e track_all_state;
+  msh_status_t track_reg_status;
+  msh_event_t track_reg_events;
+
+  always #5 clk = !clk;
+
+  msh_sync_track #(
+      .WATCHDOG_LOG2(WATCHDOG_LOG2)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .acq_track_done       (acq_track_done),
+      .acq_track_fail       (acq_track_fail),
+      .acq_track_result     (acq_track_result),
+      .track_acq_start      (track_acq_start),
+      .track_acq_warm_start (track_acq_warm_start),
+      .track_acq_predicted  (track_acq_predicted),
+      .track_acq_abort      (track_acq_abort),
+      .seq_all_carrier      (seq_all_carrier),
+      .seq_all_valid        (seq_all_valid),
+      .seq_all_search       (seq_all_search),
+      .seq_all_tag          (seq_all_tag),
+      .seq_all_sym_start    (seq_all_sym_start),
+      .seq_all_sym_end      (seq_all_sym_end),
+      .win_all_boundary     (win_all_boundary),
+      .win_all_tag          (win_all_tag),
+      .track_win_enable     (track_win_enable),
+      .track_win_load       (track_win_load),
+      .track_win_start      (track_win_start),
+      .track_win_mode       (track_win_mode),
+      .track_win_guard      (track_win_guard),
+      .tps_track_lock       (tps_track_lock),
+      .tps_track_sync_loss  (tps_track_sync_loss),
+      .track_map_cp_addr    (track_map_cp_addr),
+      .map_track_cp_data    (map_track_cp_data),
+      .track_all_mode       (track_all_mode),
+      .track_all_guard      (track_all_guard),
+      .track_fft_mode       (track_fft_mode),
+      .track_seq_mode       (track_seq_mode),
+      .track_seq_guard      (track_seq_guard),
+      .track_seq_search     (track_seq_search),
+      .track_seq_offset     (track_seq_offset),
+      .track_seq_pilot_phase(track_seq_pilot_phase),
+      .track_cond_nco_freq  (track_cond_nco_freq),
+      .track_cond_nco_load  (track_cond_nco_load),
+      .track_rsmp_rate_corr (track_rsmp_rate_corr),
+      .track_rsmp_rate_load (track_rsmp_rate_load),
+      .track_all_state      (track_all_state),
+      .track_reg_status     (track_reg_status),
+      .track_reg_events     (track_reg_events)
+  );
+
+  // Continual-pilot map, one clock read latency
+  logic [CAR_IDX_W-1:0] cp_map[CP_MAP_DEPTH];
+  logic cp_flag[SEARCH_BINS];
+
+  always_ff @(posedge clk) begin
+    map_track_cp_data <= cp_map[track_map_cp_addr];
+  end
+
+  // Counters of DUT pulses
+  int cycle = 0;
+  int acq_start_count = 0;
+  int acq_abort_count = 0;
+  int nco_load_count = 0;
+  int win_load_count = 0;
+  int event_acq_done = 0;
+  int event_acq_fail = 0;
+  int event_search_fail = 0;
+  int event_lock_loss = 0;
+  int measured_count = 0;
+  logic signed [NCO_FREQ_W-1:0] nco_word_now = '0;
+  logic signed [RATE_W-1:0] rate_corr_now = '0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+    if (rst_n) begin
+      if (track_acq_start) acq_start_count <= acq_start_count + 1;
+      if (track_acq_abort) acq_abort_count <= acq_abort_count + 1;
+      if (track_win_load) win_load_count <= win_load_count + 1;
+      if (track_cond_nco_load) begin
+        nco_load_count <= nco_load_count + 1;
+        nco_word_now   <= track_cond_nco_freq;
+      end
+      if (track_reg_events.acq_done) event_acq_done <= event_acq_done + 1;
+      if (track_reg_events.acq_fail) event_acq_fail <= event_acq_fail + 1;
+      if (track_reg_events.search_fail) event_search_fail <= event_search_fail + 1;
+      if (track_reg_events.lock_loss) event_lock_loss <= event_lock_loss + 1;
+      if (dut.loop_measured) measured_count <= measured_count + 1;
+      if (track_rsmp_rate_load) rate_corr_now <= track_rsmp_rate_corr;
+    end
+  end
+
+  task automatic clear_counters();
+    event_acq_done = 0;
+    event_acq_fail = 0;
+    event_search_fail = 0;
+    event_lock_loss = 0;
+  endtask
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  // Script access
+  int fd;
+
+  function automatic int read_int();
+    int v;
+    if ($fscanf(fd, "%d", v) != 1) $fatal(1, "script ended early");
+    return v;
+  endfunction
+
+  function automatic real read_real();
+    real v;
+    if ($fscanf(fd, "%f", v) != 1) $fatal(1, "script ended early");
+    return v;
+  endfunction
+
+  // Geometry of the running case
+  int k_active;
+  int mode_log2;
+  int found_offset;
+  int next_count;
+  int current_win_pos;
+
+  // One carrier stream symbol, one carrier per two clocks
+  int carrier_re[SEARCH_BINS];
+  int carrier_im[SEARCH_BINS];
+  int carrier_flags[SEARCH_BINS];
+  int last_end_cycle = 0;
+  int last_start_cycle = 0;
+
+  task automatic play_symbol(input int count, input int win_pos, input bit search, input int n,
+                             input int reset_after);
+    @(negedge clk);
+    seq_all_tag = '0;
+    seq_all_tag.count = SYM_CNT_W'(count);
+    seq_all_tag.win_pos = WIN_POS_W'(win_pos);
+    seq_all_search = search;
+    seq_all_sym_start = 1'b1;
+    last_start_cycle = cycle;
+    @(negedge clk);
+    seq_all_sym_start = 1'b0;
+    repeat (6) @(negedge clk);
+    for (int i = 0; i < n; i++) begin
+      if (i == reset_after) begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        if (track_all_state != RX_IDLE || track_win_enable || !track_seq_search) begin
+          fail("outputs not at rest after reset");
+        end
+        // stray framing and carrier in the first cycle after reset
+        seq_all_sym_start = 1'b1;
+        seq_all_valid = 1'b1;
+        @(negedge clk);
+        seq_all_sym_start = 1'b0;
+        seq_all_valid = 1'b0;
+        return;
+      end
+      seq_all_valid = 1'b1;
+      seq_all_carrier = '0;
+      seq_all_carrier.index = CAR_IDX_W'(i);
+      seq_all_carrier.bin = (BIN_W + 1)'(search ? i - (k_active - 1) / 2 - 64
+                                                 : i - (k_active - 1) / 2 + found_offset);
+      seq_all_carrier.iq.re = CE_W'(carrier_re[i]);
+      seq_all_carrier.iq.im = CE_W'(carrier_im[i]);
+      seq_all_carrier.flags = msh_carrier_flags_t'(carrier_flags[i]);
+      @(negedge clk);
+      seq_all_valid = 1'b0;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    seq_all_sym_end = 1'b1;
+    last_end_cycle  = cycle;
+    @(negedge clk);
+    seq_all_sym_end = 1'b0;
+  endtask
+
+  task automatic pulse_boundary();
+    @(negedge clk);
+    win_all_boundary = 1'b1;
+    @(negedge clk);
+    win_all_boundary = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic wait_state(input int state, input int limit);
+    int waited = 0;
+    while (int'(track_all_state) != state && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (int'(track_all_state) != state) begin
+      fail($sformatf("state %0d after %0d cycles, want %0d", track_all_state, limit, state));
+    end
+  endtask
+
+  // Tracked walk of the carrier loop plant
+  task automatic tracked_symbol(input real theta, input real slope, input int window_shift,
+                                input bit random_pilots);
+    int half;
+    half = (k_active - 1) / 2;
+    for (int k = 0; k < k_active; k++) begin
+      real angle;
+      real amplitude;
+      if (cp_flag[k]) begin
+        angle = theta + slope * real'(k - half + found_offset)
+            - 2.0 * PI * real'(k - half + found_offset) * real'(window_shift) / real'(1 << mode_log2);
+        if (random_pilots) angle = 2.0 * PI * real'($urandom_range(0, 999)) / 1000.0;
+        amplitude = 256.0 * 4.0 / 3.0;
+        carrier_flags[k] = 6'b010000;
+      end else begin
+        angle = 2.0 * PI * (real'($urandom_range(0, 3)) + 0.5) / 4.0;
+        amplitude = 256.0;
+        carrier_flags[k] = 0;
+      end
+      carrier_re[k] = int'($floor(amplitude * $cos(angle) + 0.5));
+      carrier_im[k] = int'($floor(amplitude * $sin(angle) + 0.5));
+    end
+    play_symbol(next_count, current_win_pos, 1'b0, k_active, -1);
+    next_count = (next_count + 1) % SYM_MOD;
+    repeat (80) @(negedge clk);
+  endtask
+
+  initial begin
+    string path;
+    string command;
+    int base;
+    int n;
+    int v;
+    int expected_ok;
+    int expected_offset;
+    int expected_phase;
+    int fail_before;
+    int waited;
+    int symbols;
+    // reset asserted by an edge so every flop sees it
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("cases=%s", path)) path = "track_cases.txt";
+    fd = $fopen(path, "r");
+    symbols = 0;
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    cfg = '0;
+    acq_track_done = 1'b0;
+    acq_track_fail = 1'b0;
+    acq_track_result = '0;
+    seq_all_carrier = '0;
+    seq_all_valid = 1'b0;
+    seq_all_search = 1'b1;
+    seq_all_tag = '0;
+    seq_all_sym_start = 1'b0;
+    seq_all_sym_end = 1'b0;
+    win_all_boundary = 1'b0;
+    win_all_tag = '0;
+    tps_track_lock = 1'b0;
+    tps_track_sync_loss = 1'b0;
+    for (int i = 0; i < SEARCH_BINS; i++) cp_flag[i] = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      if ($fscanf(fd, "%s", command) != 1) $fatal(1, "script ended without end");
+      if (command == "end") break;
+      case (command)
+        "cfg": begin
+          v = read_int();
+          acq_track_result.mode = msh_mode_e'(v);
+          mode_log2 = 11 + v;
+          k_active = read_int();
+          cfg.carriers_2k = CAR_IDX_W'(k_active);
+          cfg.carriers_4k = CAR_IDX_W'(k_active);
+          cfg.carriers_8k = CAR_IDX_W'(k_active);
+          base = read_int();
+          n = read_int();
+          cfg.cp_base_2k = CP_MAP_ADDR_W'(base);
+          cfg.cp_base_4k = CP_MAP_ADDR_W'(base);
+          cfg.cp_base_8k = CP_MAP_ADDR_W'(base);
+          cfg.cp_len_2k = (CP_MAP_ADDR_W + 1)'(n);
+          cfg.cp_len_4k = (CP_MAP_ADDR_W + 1)'(n);
+          cfg.cp_len_8k = (CP_MAP_ADDR_W + 1)'(n);
+          cfg.search_span = 7'(read_int());
+          cfg.search_ratio = 8'(read_int());
+          cfg.search_retries = 4'(read_int());
+          cfg.carrier_kp_shift = 4'(read_int());
+          cfg.carrier_ki_shift = 4'(read_int());
+          cfg.lock_loss_count = 8'(read_int());
+          cfg.bandwidth = msh_bandwidth_e'(read_int());
+          cfg.sampling_kp_shift = 4'(read_int());
+          cfg.sampling_ki_shift = 4'(read_int());
+          clear_counters();
+        end
+        "cpmap": begin
+          base = read_int();
+          n = read_int();
+          for (int i = 0; i < SEARCH_BINS; i++) cp_flag[i] = 1'b0;
+          for (int i = 0; i < n; i++) begin
+            v = read_int();
+            cp_map[(base+i)%CP_MAP_DEPTH] = CAR_IDX_W'(v);
+            cp_flag[v] = 1'b1;
+          end
+        end
+        "run": begin
+          @(negedge clk);
+          cfg.run = 1'(read_int());
+        end
+        "expect_acq_start": begin
+          waited = 0;
+          while (acq_start_count == 0 && waited < 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (acq_start_count == 0) fail("no acquisition start");
+          acq_start_count = 0;
+          wait_state(RX_ACQUIRE, 10);
+        end
+        "acq_fail": begin
+          repeat (20) @(negedge clk);
+          acq_track_fail = 1'b1;
+          @(negedge clk);
+          acq_track_fail = 1'b0;
+        end
+        "acq_timeout": begin
+          acq_abort_count = 0;
+          waited = 0;
+          while (acq_abort_count == 0 && waited < (1 << WATCHDOG_LOG2) + 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (acq_abort_count == 0) fail("no abort after the acquisition timeout");
+          else $display("acquisition abort after %0d cycles without an answer", waited);
+        end
+        "acq_done": begin
+          int expected_word;
+          int start;
+          repeat (30) @(negedge clk);
+          acq_track_result.mode = msh_mode_e'(read_int());
+          acq_track_result.guard = msh_guard_e'(read_int());
+          start = read_int();
+          acq_track_result.symbol_start = SAMPLE_CNT_W'(start);
+          acq_track_result.frac_cfo = PHASE_W'(read_int());
+          expected_word = read_int();
+          nco_load_count = 0;
+          win_load_count = 0;
+          acq_track_done = 1'b1;
+          @(negedge clk);
+          acq_track_done = 1'b0;
+          repeat (60) @(negedge clk);
+          if (win_load_count != 1 || int'(track_win_start) != start
+              || track_win_mode != acq_track_result.mode || !track_win_enable) begin
+            fail($sformatf(
+                 "window load %0d start %0d enable %b",
+                 win_load_count,
+                 track_win_start,
+                 track_win_enable
+                 ));
+          end
+          if (nco_load_count != 1 || int'(nco_word_now) != expected_word) begin
+            fail($sformatf(
+                 "NCO loads %0d word %0d, want one of %0d",
+                 nco_load_count,
+                 nco_word_now,
+                 expected_word
+                 ));
+          end
+          wait_state(RX_SET, 5);
+        end
+        "boundary": begin
+          pulse_boundary();
+        end
+        "boundaries": begin
+          n = read_int();
+          repeat (n) begin
+            pulse_boundary();
+            repeat (20) @(negedge clk);
+          end
+        end
+        "set_timeout": begin
+          v = event_acq_fail;
+          waited = 0;
+          while (event_acq_fail == v && waited < (1 << WATCHDOG_LOG2) + 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (event_acq_fail == v) fail("window set without a boundary did not time out");
+        end
+        "symbol": begin
+          int count;
+          int win_pos;
+          int search;
+          count = read_int();
+          win_pos = read_int();
+          search = read_int();
+          n = read_int();
+          for (int i = 0; i < n; i++) begin
+            carrier_re[i] = read_int();
+            carrier_im[i] = read_int();
+            carrier_flags[i] = read_int();
+          end
+          play_symbol(count, win_pos, 1'(search), n, -1);
+          symbols++;
+        end
+        "reset_in_symbol": begin
+          int reset_after;
+          reset_after = read_int();
+          n = read_int();
+          for (int i = 0; i < n; i++) begin
+            carrier_re[i] = $urandom_range(0, 400) - 200;
+            carrier_im[i] = $urandom_range(0, 400) - 200;
+            carrier_flags[i] = 0;
+          end
+          play_symbol(1, 0, 1'b1, n, reset_after);
+          clear_counters();
+          acq_start_count = 0;
+        end
+        "expect_search": begin
+          expected_ok = read_int();
+          expected_offset = read_int();
+          expected_phase = read_int();
+          fail_before = event_search_fail;
+          waited = 0;
+          while (track_all_state == RX_SEARCH && event_search_fail == fail_before
+                 && waited < 50000) begin
+            @(negedge clk);
+            waited++;
+          end
+          repeat (2) @(negedge clk);
+          if (expected_ok != 0) begin
+            if (track_all_state != RX_TRACK || int'(track_seq_offset) != expected_offset
+                || int'(track_seq_pilot_phase) != expected_phase || track_seq_search) begin
+              fail($sformatf(
+                   "search: state %0d offset %0d phase %0d, want track %0d %0d",
+                   track_all_state,
+                   track_seq_offset,
+                   track_seq_pilot_phase,
+                   expected_offset,
+                   expected_phase
+                   ));
+            end else begin
+              $display(
+                  "search found %0d, pilot phase %0d: %0d clocks after the second walk, %0d after its start (%0d carriers)",
+                  track_seq_offset, track_seq_pilot_phase, cycle - last_end_cycle,
+                  cycle - last_start_cycle, k_active + 128);
+            end
+            found_offset = expected_offset;
+          end else if (event_search_fail == fail_before) begin
+            fail("search did not fail");
+          end else begin
+            $display("search failed the ratio test as the model predicts");
+          end
+        end
+        "expect_state": begin
+          wait_state(read_int(), 100);
+        end
+        "expect_events": begin
+          int want[4];
+          for (int i = 0; i < 4; i++) want[i] = read_int();
+          repeat (5) @(negedge clk);
+          if (event_acq_done != want[0] || event_acq_fail != want[1]
+              || event_search_fail != want[2] || event_lock_loss != want[3]) begin
+            fail($sformatf(
+                 "events %0d %0d %0d %0d, want %0d %0d %0d %0d",
+                 event_acq_done,
+                 event_acq_fail,
+                 event_search_fail,
+                 event_lock_loss,
+                 want[0],
+                 want[1],
+                 want[2],
+                 want[3]
+                 ));
+          end
+        end
+        "lock_loss_tps": begin
+          @(negedge clk);
+          tps_track_sync_loss = 1'b1;
+          @(negedge clk);
+          tps_track_sync_loss = 1'b0;
+          wait_state(RX_ACQUIRE, 10);
+        end
+        "loop": begin
+          real eps;
+          real spacing_word;
+          real expected_word;
+          real zeta;
+          real ratio_word;
+          real expected_corr;
+          real corr_tolerance;
+          real theta;
+          real slope;
+          real residual;
+          real zeta_residual;
+          real guard_fraction;
+          int  guard_log2;
+          int  nsym;
+          int  tolerance;
+          int  move_at;
+          int  move_delta;
+          int  shift;
+          int  measured_before;
+          eps = read_real();
+          spacing_word = read_real();
+          guard_log2 = 5 - read_int();
+          nsym = read_int();
+          expected_word = read_real();
+          tolerance = read_int();
+          next_count = read_int();
+          current_win_pos = read_int();
+          move_at = read_int();
+          move_delta = read_int();
+          zeta = read_real();
+          ratio_word = read_real();
+          expected_corr = read_real();
+          corr_tolerance = read_real();
+          guard_fraction = 1.0 / real'(1 << guard_log2);
+          theta = 0.0;
+          slope = 0.0;
+          shift = 0;
+          measured_before = measured_count;
+          for (int l = 0; l < nsym; l++) begin
+            pulse_boundary();
+            // residual offsets under the NCO word and resampler correction in force
+            residual = eps - real'(nco_word_now) / spacing_word;
+            zeta_residual = zeta - real'(rate_corr_now) / ratio_word;
+            theta = theta + 2.0 * PI * residual * (1.0 + guard_fraction);
+            slope = slope - 2.0 * PI * zeta_residual * (1.0 + guard_fraction);
+            if (l == move_at) begin
+              shift = shift + move_delta;
+              current_win_pos = current_win_pos + move_delta;
+            end
+            tracked_symbol(theta, slope, shift, 1'b0);
+            if (l % 10 == 0 || l == nsym - 1) begin
+              $display(
+                  "loop symbol %0d: NCO word %0d, residual %f carrier spacings; rate correction %0d, residual %f ppm",
+                  l, nco_word_now, residual, rate_corr_now, zeta_residual * 1.0e6);
+            end
+          end
+          if (real'(nco_word_now) - expected_word > real'(tolerance)
+              || expected_word - real'(nco_word_now) > real'(tolerance)) begin
+            fail($sformatf(
+                 "carrier loop ends at %0d, want %f within %0d",
+                 nco_word_now,
+                 expected_word,
+                 tolerance
+                 ));
+          end
+          if (real'(rate_corr_now) - expected_corr > corr_tolerance
+              || expected_corr - real'(rate_corr_now) > corr_tolerance) begin
+            fail($sformatf(
+                 "sampling loop ends at %0d, want %f within %f",
+                 rate_corr_now,
+                 expected_corr,
+                 corr_tolerance
+                 ));
+          end
+          if (measured_count - measured_before != nsym - 2) begin
+            fail($sformatf(
+                 "%0d measured symbols, want %0d (first and after move skipped)",
+                 measured_count - measured_before,
+                 nsym - 2
+                 ));
+          end
+          if (!track_reg_status.track_lock || track_all_state != RX_TRACK
+              || track_reg_status.rate_corr != rate_corr_now) begin
+            fail("loops not locked or status not current");
+          end
+        end
+        "corr_loss": begin
+          n = read_int();
+          for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
+            pulse_boundary();
+            tracked_symbol(0.0, 0.0, 0, 1'b1);
+          end
+          wait_state(RX_ACQUIRE, 50);
+        end
+        default: $fatal(1, "unknown command %s", command);
+      endcase
+    end
+    $fclose(fd);
+    repeat (10) @(negedge clk);
+    if (errors != 0 || symbols == 0) begin
+      $error("tracking test FAILED: %0d errors", errors);
+    end else begin
+      $display("tracking test PASSED: %0d scripted symbols", symbols);
+    end
+    $finish;
+  end
+
+endmodule

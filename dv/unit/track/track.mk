@@ -1,0 +1,61 @@
+# Carrier sequencer and tracking unit tests, run from the repository root
+#   make test-track    sequencer drain and tracking cold path against the Python model, at the
+#                      default carrier width and at both ends of its range (CE_W 10 and 14)
+
+TRACK_DIR := dv/unit/track
+TRACK_BUILD ?= $(BUILD)/track
+TRACK_SEED ?= 1
+TRACK_PYTHON ?= $(PYTHON)
+TRACK_WIDTHS := 12 10 14
+
+# Registers start from random values; testbench warnings do not stop the build, lint holds the
+# RTL to -Wall
+TRACK_VERILATOR := $(VERILATOR) --binary --assert --timing -j 2 --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+TRACK_RUN_FLAGS := +verilator+seed+$(TRACK_SEED) +verilator+rand+reset+2
+
+TRACK_COMMON := -f rtl/common/msh_common.f -f rtl/common/chk/msh_common_chk.f \
+  -f dv/models/msh_sram_models.f
+TRACK_SEQ_FILES := $(TRACK_COMMON) -f rtl/carrier_seq/msh_carrier_seq.f \
+  -f rtl/carrier_seq/chk/msh_carrier_seq_chk.f $(TRACK_DIR)/tb_carrier_seq.sv
+TRACK_SYNC_FILES := $(TRACK_COMMON) -f rtl/sync_track/msh_sync_track.f \
+  -f rtl/sync_track/chk/msh_sync_track_chk.f $(TRACK_DIR)/tb_sync_track.sv
+TRACK_SEQ_SOURCES := $(wildcard rtl/common/*.sv rtl/common/chk/*.sv rtl/carrier_seq/*.sv \
+  rtl/carrier_seq/chk/*.sv $(TRACK_DIR)/tb_carrier_seq.sv)
+TRACK_SYNC_SOURCES := $(wildcard rtl/common/*.sv rtl/common/chk/*.sv rtl/sync_track/*.sv \
+  rtl/sync_track/chk/*.sv $(TRACK_DIR)/tb_sync_track.sv)
+TRACK_MODEL := $(TRACK_DIR)/track_model.py
+
+# Runs a testbench and passes only on its closing PASSED line
+#   $(1) binary, $(2) script, $(3) log
+define track_run
+	@$(1) +cases=$(2) $(TRACK_RUN_FLAGS) > $(3) 2>&1; status=$$?; \
+	grep -E "^(search|loop|acquisition|carrier sequencer|tracking|drain)" $(3); \
+	if [ $$status -eq 0 ] && grep -q "test PASSED" $(3); then true; \
+	else echo "FAIL: see $(3)"; tail -5 $(3); false; fi
+endef
+
+# Script, testbench build and run of one unit at one carrier width
+#   $(1) unit (seq or sync), $(2) width, $(3) generator, $(4) top, $(5) files, $(6) sources
+define track_unit
+$(TRACK_BUILD)/$(1)_cases_$(2).txt: $(TRACK_DIR)/$(3) $(TRACK_MODEL)
+	@mkdir -p $$(@D)
+	$(TRACK_PYTHON) $(TRACK_DIR)/$(3) --seed $(TRACK_SEED) --ce-w $(2) --out $$@
+
+$(TRACK_BUILD)/$(1)_$(2)/V$(4): $(6)
+	@mkdir -p $(TRACK_BUILD)
+	$(TRACK_VERILATOR) -DMSH_CE_W=$(2) $(5) --top-module $(4) -Mdir $$(@D) -o V$(4) \
+	  > $(TRACK_BUILD)/$(1)_$(2).build.log 2>&1 \
+	  || (tail -20 $(TRACK_BUILD)/$(1)_$(2).build.log; false)
+
+.PHONY: test-track-$(1)-$(2)
+test-track-$(1)-$(2): $(TRACK_BUILD)/$(1)_$(2)/V$(4) $(TRACK_BUILD)/$(1)_cases_$(2).txt
+	@echo "== $(4), CE_W $(2)"
+	$$(call track_run,$$<,$(TRACK_BUILD)/$(1)_cases_$(2).txt,$(TRACK_BUILD)/$(1)_$(2).log)
+endef
+
+$(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,seq,$(w),gen_seq_cases.py,tb_carrier_seq,$(TRACK_SEQ_FILES),$(TRACK_SEQ_SOURCES))))
+$(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,sync,$(w),gen_track_cases.py,tb_sync_track,$(TRACK_SYNC_FILES),$(TRACK_SYNC_SOURCES))))
+
+.PHONY: test-track
+test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w))

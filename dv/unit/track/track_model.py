@@ -1,0 +1,264 @@
+"""Reference model of the carrier sequencer and the tracking unit, written from doc/units.rst."""
+
+import math
+
+import numpy as np
+
+SEARCH_SPAN = 64
+SYM_MOD = 272
+SYMBOLS_PER_FRAME = 68
+MODE_LOG2 = {0: 11, 1: 12, 2: 13}
+GUARD_LOG2 = {0: 5, 1: 4, 2: 3, 3: 2}  # Ng/N = 2^-GUARD_LOG2
+
+
+def fft_size(mode):
+    return 1 << MODE_LOG2[mode]
+
+
+def carrier_shift(mode):
+    return MODE_LOG2[mode] // 2 + 2
+
+
+def round_half_up(x):
+    return math.floor(x + 0.5)
+
+
+def saturate(x, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, x))
+
+
+class Layout:
+    """Carrier counts, continual-pilot and TPS lists, PRBS settings."""
+
+    def __init__(self, carriers, cp_lists, tps_lists, cp_bases, tps_bases, poly, seed):
+        self.carriers = carriers
+        self.cp_lists = cp_lists
+        self.tps_lists = tps_lists
+        self.cp_bases = cp_bases
+        self.tps_bases = tps_bases
+        self.poly = poly
+        self.seed = seed
+
+    def cp_map(self, depth):
+        words = [0] * depth
+        for mode, lst in self.cp_lists.items():
+            for i, k in enumerate(lst):
+                words[(self.cp_bases[mode] + i) % depth] = k
+        return words
+
+    def tps_map(self, depth):
+        words = [0] * depth
+        for mode, lst in self.tps_lists.items():
+            for i, k in enumerate(lst):
+                words[(self.tps_bases[mode] + i) % depth] = k
+        return words
+
+
+def prbs_bits(poly, seed, count):
+    state = seed
+    bits = []
+    for _ in range(count):
+        bits.append(state & 1)
+        feedback = bin(state & poly).count("1") & 1
+        state = (feedback << 15) | (state >> 1)
+    return bits
+
+
+class OffsetPhase:
+    """Phase of the integer offset in exact turns, stepped by the count difference."""
+
+    def __init__(self):
+        self.valid = False
+        self.turns = 0.0
+        self.count = 0
+        self.offset = 0
+
+    def reset(self):
+        self.valid = False
+
+    def step(self, search, count, offset, guard):
+        if search or not self.valid or offset != self.offset:
+            self.turns = 0.0
+        else:
+            delta = (count - self.count) % SYM_MOD
+            self.turns = (self.turns + offset * delta / (1 << GUARD_LOG2[guard])) % 1.0
+        self.valid = not search
+        self.count = count
+        self.offset = offset
+        return self.turns
+
+
+def remove_exponent(value, exponent, mode, ce_w):
+    shift = exponent - carrier_shift(mode)
+    if shift >= 0:
+        scaled = value << shift
+    else:
+        scaled = round_half_up(value / (1 << -shift))
+    return saturate(scaled, ce_w)
+
+
+def walk(bank, exponent, mode, guard, search, offset, pilot_phase, count, layout, turns, ce_w):
+    """Carriers of one drain: (index, bin, re, im, flags) with flags packed as in the RTL."""
+    n = fft_size(mode)
+    k_active = layout.carriers[mode]
+    half = (k_active - 1) // 2
+    if search:
+        length = k_active + 2 * SEARCH_SPAN
+        start = -half - SEARCH_SPAN
+        offset = 0
+    else:
+        length = k_active
+        start = -half + offset
+    cps = set(layout.cp_lists[mode])
+    tps = set(layout.tps_lists[mode])
+    prbs = prbs_bits(layout.poly, layout.seed, length)
+    pilot_class = (count + pilot_phase) % 4
+    rotation = complex(math.cos(2 * math.pi * turns), -math.sin(2 * math.pi * turns))
+    out = []
+    for i in range(length):
+        b = start + i
+        d = bank[b % n]
+        re = remove_exponent(int(d.real), exponent, mode, ce_w)
+        im = remove_exponent(int(d.imag), exponent, mode, ce_w)
+        flags = 0
+        if not search:
+            z = complex(re, im) * rotation
+            re = saturate(round_half_up(z.real), ce_w)
+            im = saturate(round_half_up(z.imag), ce_w)
+            flags |= (i % 12 == 3 * pilot_class) << 5
+            flags |= (i in cps) << 4
+            flags |= (i in tps) << 3
+            flags |= (i == 0) << 2
+            flags |= (i == length - 1) << 1
+            flags |= prbs[i]
+        out.append((i, b, re, im, flags))
+    first_addr = start % n
+    groups = ((first_addr % 4) + length - 1) // 4 + 1
+    return out, groups
+
+
+def frame_position(count, frame_valid, frame_offset):
+    if not frame_valid:
+        return 0, 0, 0
+    position = (count + frame_offset) % SYM_MOD
+    return 1, position % SYMBOLS_PER_FRAME, position // SYMBOLS_PER_FRAME
+
+
+# Tracking unit: search store, offset scan, pilot phase and carrier loop
+
+STORE_VALUE_W = 8
+STORE_PRODUCT_SHIFT = 5
+
+
+def quantize(value, shift, width=STORE_VALUE_W):
+    return saturate(math.floor(value / (1 << shift) + 0.5), width)
+
+
+def store_value(re, im, ce_w):
+    return quantize(re, ce_w - STORE_VALUE_W), quantize(im, ce_w - STORE_VALUE_W)
+
+
+def offset_search(walk_a, walk_b, cp_list, span, ratio, count_b, ce_w):
+    """Offset, pilot phase and success of a search pair, each walk a list of (re, im)."""
+    ya = [store_value(re, im, ce_w) for re, im in walk_a]
+    yb = [store_value(re, im, ce_w) for re, im in walk_b]
+    products = []
+    power = [0] * 12
+    for i, ((ar, ai), (br, bi)) in enumerate(zip(ya, yb)):
+        products.append((quantize(br * ar + bi * ai, STORE_PRODUCT_SHIFT),
+                         quantize(bi * ar - br * ai, STORE_PRODUCT_SHIFT)))
+        power[i % 12] += br * br + bi * bi
+    best = runner = 0
+    best_offset = 0
+    for m in range(-span, span + 1):
+        sre = sum(products[c + SEARCH_SPAN + m][0] for c in cp_list)
+        sim = sum(products[c + SEARCH_SPAN + m][1] for c in cp_list)
+        magnitude = sre * sre + sim * sim
+        if magnitude > best:
+            runner, best, best_offset = best, magnitude, m
+        elif magnitude > runner:
+            runner = magnitude
+    success = best != 0 and best * 256 > ratio * ratio * runner
+    pilot_class = (SEARCH_SPAN + best_offset) % 12
+    best_q, best_power = 0, power[pilot_class]
+    for q in range(1, 4):
+        if power[(pilot_class + 3 * q) % 12] > best_power:
+            best_q, best_power = q, power[(pilot_class + 3 * q) % 12]
+    return success, best_offset, (best_q - count_b) % 4, best, runner
+
+
+BANDWIDTH_MHZ = {0: 8, 1: 7, 2: 6, 3: 5}
+
+
+def nco_scale(bandwidth):
+    """BW / 14 at 24 fraction bits, rounded."""
+    return ((BANDWIDTH_MHZ[bandwidth] << 25) + 14) // 28
+
+
+def nco_word(freq_q24, bandwidth, mode):
+    """NCO word of a frequency in carrier spacings at 24 fraction bits."""
+    product = freq_q24 * nco_scale(bandwidth)
+    shift = 24 + MODE_LOG2[mode]
+    return saturate((product + (1 << (shift - 1))) >> shift, 24)
+
+
+def nco_word_exact(carrier_spacings, bandwidth, mode):
+    """Ideal NCO word: turns per 16 MS/s sample times 2^24."""
+    return carrier_spacings * BANDWIDTH_MHZ[bandwidth] / (14 * fft_size(mode)) * (1 << 24)
+
+
+class Transmitter:
+    """Carriers of one symbol with the made-up maps: data, boosted pilots, TPS."""
+
+    def __init__(self, rng, k_active, cp_list, tps_list, poly, seed):
+        self.rng = rng
+        self.k_active = k_active
+        self.cp = set(cp_list)
+        self.tps = set(tps_list)
+        self.w = prbs_bits(poly, seed, k_active)
+
+    def symbol(self, frame_symbol):
+        k = np.arange(self.k_active)
+        x = (self.rng.choice([-1, 1], self.k_active) + 1j * self.rng.choice([-1, 1], self.k_active))
+        x = x / math.sqrt(2)
+        pilot = (4.0 / 3.0) * (1 - 2 * np.array(self.w, dtype=float))
+        scattered = (k % 12) == 3 * (frame_symbol % 4)
+        continual = np.array([i in self.cp for i in k])
+        tps = np.array([i in self.tps for i in k])
+        x[scattered | continual] = pilot[scattered | continual]
+        x[tps] = self.rng.choice([-1.0, 1.0], int(tps.sum()))
+        return x
+
+
+def receive_search_walk(rng, x, offset, phase, channel, snr_db, ce_w):
+    """Search walk the sequencer would emit for a symbol x received with an integer offset."""
+    k_active = len(x)
+    length = k_active + 2 * SEARCH_SPAN
+    rms = 1 << (ce_w - 4)
+    noise = 10 ** (-snr_db / 20) / math.sqrt(2)
+    out = []
+    for i in range(length):
+        k = i - SEARCH_SPAN - offset
+        value = 0j
+        if 0 <= k < k_active:
+            value = x[k] * channel[i] * complex(math.cos(phase), math.sin(phase))
+        value += noise * complex(rng.normal(), rng.normal())
+        value *= rms
+        out.append((saturate(round_half_up(value.real), ce_w),
+                    saturate(round_half_up(value.imag), ce_w)))
+    return out
+
+
+def two_path_channel(rng, length, n):
+    delay = int(rng.integers(1, 40))
+    gain = 0.4 * complex(rng.normal(), rng.normal()) / math.sqrt(2)
+    phase = rng.uniform(0, 2 * math.pi)
+    i = np.arange(length)
+    return np.exp(1j * phase) * (1 + gain * np.exp(-2j * math.pi * i * delay / n)) / math.sqrt(
+        1 + abs(gain) ** 2)
+
+
+def rate_word_exact(offset, bandwidth):
+    """Resampler correction for a relative sampling offset: nominal ratio 14 / BW at 30 bits."""
+    return offset * 14.0 / BANDWIDTH_MHZ[bandwidth] * (1 << 30)

@@ -1,0 +1,1 @@
+rtl/carrier_seq/chk/msh_carrier_seq_chk.sv

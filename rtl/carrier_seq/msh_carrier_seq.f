@@ -1,0 +1,2 @@
+rtl/carrier_seq/msh_carrier_seq_list.sv
+rtl/carrier_seq/msh_carrier_seq.sv

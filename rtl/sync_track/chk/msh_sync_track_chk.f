@@ -1,0 +1,1 @@
+rtl/sync_track/chk/msh_sync_track_chk.sv

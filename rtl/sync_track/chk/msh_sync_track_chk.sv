@@ -1,0 +1,114 @@
+// Assertions of the tracking unit
+
+module msh_sync_track_chk
+  import msh_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input msh_rx_state_e       state_q,
+    input logic                track_acq_start,
+    input logic                track_acq_abort,
+    input logic                track_win_enable,
+    input logic                track_win_load,
+    input logic                track_seq_search,
+    input logic                track_cond_nco_load,
+    input logic                track_rsmp_rate_load,
+    input logic                seq_all_valid,
+    input logic          [3:0] scan_store_rd,
+    input logic                product_write,
+    input logic                value_read,
+    input logic                value_write,
+    input logic          [1:0] value_read_bank,
+    input logic          [1:0] value_write_bank,
+    input logic                squares_valid,
+    input logic          [2:0] insert_left,
+    input logic                search_done,
+    input logic                search_busy,
+    input logic                event_lock_loss,
+    input logic                event_search_fail
+);
+
+  // Cold path states only in this build
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_IDLE || state_q == RX_ACQUIRE || state_q == RX_SET
+      || state_q == RX_SEARCH || state_q == RX_TRACK)
+  else $error("receiver state outside the cold path");
+
+  // Control pulses
+  assert property (@(posedge clk) disable iff (!rst_n) track_acq_start |=> !track_acq_start)
+  else $error("acquisition start longer than a pulse");
+
+  assert property (@(posedge clk) disable iff (!rst_n) track_acq_start |-> !track_acq_abort)
+  else $error("acquisition started and aborted together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) track_win_load |-> state_q == RX_SET)
+  else $error("window loaded outside the set state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) track_cond_nco_load |=> !track_cond_nco_load)
+  else $error("NCO load longer than a pulse");
+
+  assert property (@(posedge clk) disable iff (!rst_n) track_rsmp_rate_load |=> !track_rsmp_rate_load)
+  else $error("resampler load longer than a pulse");
+
+  // Tracked walks only while tracking, window off while acquiring
+  assert property (@(posedge clk) disable iff (!rst_n) !track_seq_search |-> state_q == RX_TRACK)
+  else $error("tracked walk requested outside tracking");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == RX_IDLE && $past(
+      state_q
+  ) == RX_IDLE |-> !track_win_enable)
+  else $error("window running while idle");
+
+  // Carrier stream at most one per two clocks
+  assert property (@(posedge clk) disable iff (!rst_n) seq_all_valid |=> !seq_all_valid)
+  else $error("carrier stream faster than one per two clocks");
+
+  // Search store ports: one access per bank and clock
+  assert property (@(posedge clk) disable iff (!rst_n) |scan_store_rd |-> !product_write)
+  else $error("scan read during a product write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      value_read && value_write |-> value_read_bank != value_write_bank)
+  else $error("value bank read and written in one clock");
+
+  // Scan insertion keeps up with the groups
+  assert property (@(posedge clk) disable iff (!rst_n) squares_valid |-> insert_left <= 3'd1)
+  else $error("candidate group arrived before the previous one was inserted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) search_done |-> !search_busy)
+  else $error("search done while still busy");
+
+  // Events are single pulses
+  assert property (@(posedge clk) disable iff (!rst_n) event_lock_loss |=> !event_lock_loss)
+  else $error("lock loss event longer than a pulse");
+
+  assert property (@(posedge clk) disable iff (!rst_n) event_search_fail |=> !event_search_fail)
+  else $error("search failure event longer than a pulse");
+
+endmodule
+
+bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .state_q             (state_q),
+    .track_acq_start     (track_acq_start),
+    .track_acq_abort     (track_acq_abort),
+    .track_win_enable    (track_win_enable),
+    .track_win_load      (track_win_load),
+    .track_seq_search    (track_seq_search),
+    .track_cond_nco_load (track_cond_nco_load),
+    .track_rsmp_rate_load(track_rsmp_rate_load),
+    .seq_all_valid       (seq_all_valid),
+    .scan_store_rd       (scan_store_rd),
+    .product_write       (u_store.c4_product_write),
+    .value_read          (u_store.in_read),
+    .value_write         (u_store.c1_write_q),
+    .value_read_bank     (seq_all_carrier.index[1:0]),
+    .value_write_bank    (u_store.c1_index_q[1:0]),
+    .squares_valid       (u_search.squares_valid_q),
+    .insert_left         (u_search.insert_left_q),
+    .search_done         (search_done),
+    .search_busy         (search_busy),
+    .event_lock_loss     (track_reg_events.lock_loss),
+    .event_search_fail   (track_reg_events.search_fail)
+);

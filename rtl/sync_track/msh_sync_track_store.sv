@@ -1,0 +1,277 @@
+// Search store. Carriers are kept at 8+8 bits in four banks interleaved by index modulo 4. The
+// first search symbol is written, the second reads its predecessor, writes itself and stores the
+// product d = Y(l) Y*(l-1) in a second array for the offset scan, while its power is summed by
+// index modulo 12. In tracking the same read-then-write serves the continual pilots of the loop.
+
+module msh_sync_track_store
+  import msh_pkg::*;
+#(
+    parameter int VALUE_W = 8,
+    parameter int PRODUCT_SHIFT = 5,
+    parameter int POWER_ACC_W = 28,
+    localparam int BANK_DEPTH = (SEARCH_BINS + 3) / 4,
+    localparam int BANK_ADDR_W = $clog2(BANK_DEPTH),
+    localparam int PRODUCT_W = 2 * VALUE_W + 1,
+    localparam int POWER_W = 2 * VALUE_W + 1
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic         [          1:0]                  store_mode,
+    // of the flags only the continual one matters here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_carrier_t                                  seq_all_carrier,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                          seq_all_valid,
+    input  logic                                          seq_all_sym_start,
+    // scan read port
+    input  logic         [          3:0]                  scan_store_rd,
+    input  logic         [          3:0][BANK_ADDR_W-1:0] scan_store_addr,
+    output logic         [          3:0][  2*VALUE_W-1:0] store_scan_data,
+    // carrier power by index modulo 12
+    output logic         [         11:0][POWER_ACC_W-1:0] store_scan_power,
+    // continual-pilot products for the carrier loop
+    output logic                                          store_loop_valid,
+    output logic signed  [PRODUCT_W-1:0]                  store_loop_product_re,
+    output logic signed  [PRODUCT_W-1:0]                  store_loop_product_im,
+    output logic         [  POWER_W-1:0]                  store_loop_power,
+    output logic         [          1:0]                  store_loop_side
+);
+
+  localparam int VALUE_SHIFT = CE_W - VALUE_W;
+  localparam logic [1:0] MODE_FIRST = 2'd1;
+  localparam logic [1:0] MODE_DIFF = 2'd2;
+  localparam logic [1:0] MODE_PILOTS = 2'd3;
+
+  typedef struct packed {
+    logic signed [VALUE_W-1:0] re;
+    logic signed [VALUE_W-1:0] im;
+  } value_t;
+
+  // Round and saturate to VALUE_W
+  function automatic logic signed [VALUE_W-1:0] quantize(input logic signed [PRODUCT_W+1:0] value,
+                                                         input int shift);
+    logic signed [PRODUCT_W+1:0] rounded;
+    rounded = (value + ((PRODUCT_W + 2)'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > (PRODUCT_W + 2)'((1 << (VALUE_W - 1)) - 1)) begin
+      return VALUE_W'((1 << (VALUE_W - 1)) - 1);
+    end else if (rounded < -(PRODUCT_W + 2)'(1 << (VALUE_W - 1))) begin
+      return VALUE_W'(-(1 << (VALUE_W - 1)));
+    end else begin
+      return rounded[VALUE_W-1:0];
+    end
+  endfunction
+
+  logic in_read;
+  logic in_write;
+  value_t in_value;
+  logic [3:0] mod12_q;
+  logic sym_start_q;
+
+  logic c1_write_q;
+  logic c1_use_q;
+  logic [CAR_IDX_W-1:0] c1_index_q;
+  logic [1:0] c1_side_q;
+  logic [1:0] c2_side_q;
+  logic [1:0] c3_side_q;
+  logic [1:0] c4_side_q;
+  logic [3:0] c1_mod12_q;
+  value_t c1_value_q;
+
+  logic c2_use_q;
+  logic [CAR_IDX_W-1:0] c2_index_q;
+  logic [3:0] c2_mod12_q;
+  value_t c2_value_q;
+  value_t c2_previous_q;
+
+  logic c3_use_q;
+  logic [CAR_IDX_W-1:0] c3_index_q;
+  logic [3:0] c3_mod12_q;
+  logic signed [2*VALUE_W-1:0] c3_rr_q;
+  logic signed [2*VALUE_W-1:0] c3_ii_q;
+  logic signed [2*VALUE_W-1:0] c3_ir_q;
+  logic signed [2*VALUE_W-1:0] c3_ri_q;
+
+  logic c4_use_q;
+  logic [CAR_IDX_W-1:0] c4_index_q;
+  logic [3:0] c4_mod12_q;
+  logic signed [PRODUCT_W-1:0] c4_re_q;
+  logic signed [PRODUCT_W-1:0] c4_im_q;
+  logic [POWER_W-1:0] c4_power_q;
+  logic [1:0] mode_c4_q;
+
+  logic [3:0] value_en;
+  logic [3:0] value_we;
+  logic [3:0][BANK_ADDR_W-1:0] value_addr;
+  logic [3:0][2*VALUE_W-1:0] value_rdata;
+  logic [3:0] product_en;
+  logic [3:0] product_we;
+  logic [3:0][BANK_ADDR_W-1:0] product_addr;
+  logic [2*VALUE_W-1:0] product_wdata;
+  logic c4_product_write;
+
+  // Carrier entry
+  assign in_read = seq_all_valid && (store_mode == MODE_DIFF
+      || (store_mode == MODE_PILOTS && seq_all_carrier.flags.continual));
+  assign in_write = seq_all_valid && (store_mode == MODE_FIRST || in_read);
+  assign in_value = '{
+          re: quantize((PRODUCT_W + 2)'(seq_all_carrier.iq.re), VALUE_SHIFT),
+          im: quantize((PRODUCT_W + 2)'(seq_all_carrier.iq.im), VALUE_SHIFT)
+      };
+
+  // The mode of a symbol is registered with its start, so clear one clock later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_start_q <= 1'b0;
+    end else begin
+      sym_start_q <= seq_all_sym_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mod12_q <= '0;
+    end else if (seq_all_sym_start) begin
+      mod12_q <= '0;
+    end else if (seq_all_valid) begin
+      mod12_q <= (mod12_q == 4'd11) ? 4'd0 : mod12_q + 1'b1;
+    end
+  end
+
+  // Stage pipeline control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_write_q <= 1'b0;
+      c1_use_q   <= 1'b0;
+      c2_use_q   <= 1'b0;
+      c3_use_q   <= 1'b0;
+      c4_use_q   <= 1'b0;
+      mode_c4_q  <= '0;
+    end else begin
+      c1_write_q <= in_write;
+      c1_use_q   <= in_read;
+      c2_use_q   <= c1_use_q;
+      c3_use_q   <= c2_use_q;
+      c4_use_q   <= c3_use_q;
+      mode_c4_q  <= store_mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_write) begin
+      c1_index_q <= seq_all_carrier.index;
+      c1_side_q  <= {seq_all_carrier.bin > 0, seq_all_carrier.bin < 0};
+      c1_mod12_q <= mod12_q;
+      c1_value_q <= in_value;
+    end
+    if (c1_use_q) begin
+      c2_index_q <= c1_index_q;
+      c2_side_q <= c1_side_q;
+      c2_mod12_q <= c1_mod12_q;
+      c2_value_q <= c1_value_q;
+      c2_previous_q <= value_t'(value_rdata[c1_index_q[1:0]]);
+    end
+    if (c2_use_q) begin
+      c3_index_q <= c2_index_q;
+      c3_side_q <= c2_side_q;
+      c3_mod12_q <= c2_mod12_q;
+      c3_rr_q <= c2_value_q.re * c2_previous_q.re;
+      c3_ii_q <= c2_value_q.im * c2_previous_q.im;
+      c3_ir_q <= c2_value_q.im * c2_previous_q.re;
+      c3_ri_q <= c2_value_q.re * c2_previous_q.im;
+    end
+    if (c3_use_q) begin
+      c4_index_q <= c3_index_q;
+      c4_side_q <= c3_side_q;
+      c4_mod12_q <= c3_mod12_q;
+      c4_re_q <= PRODUCT_W'(c3_rr_q) + PRODUCT_W'(c3_ii_q);
+      c4_im_q <= PRODUCT_W'(c3_ir_q) - PRODUCT_W'(c3_ri_q);
+    end
+  end
+
+  // Power of the current carrier, on the same stages
+  logic signed [2*VALUE_W-1:0] c3_power_re_q;
+  logic signed [2*VALUE_W-1:0] c3_power_im_q;
+
+  always_ff @(posedge clk) begin
+    if (c2_use_q) begin
+      c3_power_re_q <= c2_value_q.re * c2_value_q.re;
+      c3_power_im_q <= c2_value_q.im * c2_value_q.im;
+    end
+    if (c3_use_q) begin
+      c4_power_q <= POWER_W'(unsigned'(c3_power_re_q)) + POWER_W'(unsigned'(c3_power_im_q));
+    end
+  end
+
+  // Value array: read at entry, write back one clock later
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      value_en[b] = (in_read && seq_all_carrier.index[1:0] == 2'(b))
+          || (c1_write_q && c1_index_q[1:0] == 2'(b));
+      value_we[b] = c1_write_q && c1_index_q[1:0] == 2'(b);
+      value_addr[b] = value_we[b] ? BANK_ADDR_W'(c1_index_q >> 2)
+          : BANK_ADDR_W'(seq_all_carrier.index >> 2);
+    end
+  end
+
+  for (genvar b = 0; b < 4; b++) begin : g_value_bank
+    msh_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(2 * VALUE_W)
+    ) u_value (
+        .clk  (clk),
+        .en   (value_en[b]),
+        .we   (value_we[b]),
+        .addr (value_addr[b]),
+        .wdata(c1_value_q),
+        .rdata(value_rdata[b])
+    );
+  end
+
+  // Product array: written in the difference symbol, read by the scan
+  assign c4_product_write = c4_use_q && mode_c4_q == MODE_DIFF;
+  assign product_wdata = {
+    quantize((PRODUCT_W + 2)'(c4_re_q), PRODUCT_SHIFT),
+    quantize((PRODUCT_W + 2)'(c4_im_q), PRODUCT_SHIFT)
+  };
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      product_we[b]   = c4_product_write && c4_index_q[1:0] == 2'(b);
+      product_en[b]   = product_we[b] || scan_store_rd[b];
+      product_addr[b] = product_we[b] ? BANK_ADDR_W'(c4_index_q >> 2) : scan_store_addr[b];
+    end
+  end
+
+  for (genvar b = 0; b < 4; b++) begin : g_product_bank
+    msh_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(2 * VALUE_W)
+    ) u_product (
+        .clk  (clk),
+        .en   (product_en[b]),
+        .we   (product_we[b]),
+        .addr (product_addr[b]),
+        .wdata(product_wdata),
+        .rdata(store_scan_data[b])
+    );
+  end
+
+  // Pilot power by index modulo 12
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_scan_power <= '0;
+    end else if (sym_start_q && store_mode == MODE_DIFF) begin
+      store_scan_power <= '0;
+    end else if (c4_product_write) begin
+      store_scan_power[c4_mod12_q] <= store_scan_power[c4_mod12_q] + POWER_ACC_W'(c4_power_q);
+    end
+  end
+
+  // Loop output
+  assign store_loop_valid = c4_use_q && mode_c4_q == MODE_PILOTS;
+  assign store_loop_product_re = c4_re_q;
+  assign store_loop_product_im = c4_im_q;
+  assign store_loop_power = c4_power_q;
+  assign store_loop_side = c4_side_q;
+
+endmodule
