@@ -1,0 +1,256 @@
+FFT engine
+==========
+
+The FFT unit (``msh_fft``) transforms every symbol window with one memory-based engine. It owns
+three banks of ``MAX_FFT`` words of 2 x 16 bits, and the banks take turns as fill bank, transform
+source and scratch, result bank, IFFT-load bank and CIR bank. A symbol is written by the symbol
+window, transformed forward in place between its bank and a free one, drained by the carrier
+sequencer while the channel estimator writes the pilot grid into the other bank, and then
+transformed backwards into the channel impulse response (CIR) for fine timing. Its ports are those
+of ``doc/units.rst``.
+
+The engine does one radix-4 butterfly per clock. It reads four words from the source bank, runs
+them through an eight-clock pipeline and writes four words to the same addresses of the other
+bank. A pass covers N/4 butterflies and the banks swap roles between passes, so every single-port
+macro is either only read or only written during a pass.
+
+Banks and sub-banks
+-------------------
+
+Each bank consists of four sub-banks (``msh_ram_sp``, ``MAX_FFT/4`` words each). Address ``a`` is
+stored in sub-bank ``s(a)``, the sum of the base-4 digits of ``a`` modulo 4, at word ``a >> 2``.
+For example ``a = 0x1B6`` has the digits 1, 2, 3, 1, 2, so it sits in sub-bank 1 at word 109.
+
+The four points of a butterfly differ in one 2-bit field of the address and agree everywhere
+else. If the field is a base-4 digit, the digit sums of the four points differ by 0, 1, 2 and 3.
+If the field straddles two digits (odd sizes, where the passes start at the top bit), its low
+bit adds 2 and its high bit adds 1, so the sums differ by 0, 2, 1 and 3. Either way the four
+points sit in four different sub-banks. The radix-2 pass takes two butterflies at once, on
+addresses ``4b`` to ``4b+3``, which differ in the lowest digit. A result group (bins ``4g`` to
+``4g+3``) differs in the top 2-bit field after the bin reordering below, so it also spans four
+sub-banks. The fill and IFFT-load ports write one word per clock. ``make test-fft`` runs
+``fft_bank_check.py``, which checks every butterfly of every pass of 1K, 2K, 4K and 8K and every
+result group (28,672 groups, no conflict), and the testbench's bound checker checks the sub-banks
+of every butterfly that the engine issues and every result group that is read.
+
+Passes
+------
+
+The engine is a decimation-in-frequency transform. Pass ``p`` varies the 2-bit field at bit
+``L-2-2p`` of the ``L``-bit address. With ``j`` the address bits below that field and
+``q = 2^(L-2-2p)``, the butterfly outputs 1 to 3 are multiplied by ``e^{-j 2 pi m j / 4q}``. An odd
+``L`` ends with a radix-2 pass on bit 0, which needs no twiddle.
+
+======== ======== ================================ ============================
+size     L        passes                           engine clocks per job
+======== ======== ================================ ============================
+1K       10       5 radix-4                        1,331
+2K       11       5 radix-4, 1 radix-2             3,133
+4K       12       6 radix-4                        6,205
+8K       13       6 radix-4, 1 radix-2             14,407
+======== ======== ================================ ============================
+
+A pass takes N/4 + 10 clocks (N/4 butterflies, the eight-clock pipeline drain and two clocks to
+swap the banks), and a job one clock more. The inverse 1K transform (2K mode) has five radix-4
+passes, because 1K is a power of 4. The clock counts are the engine-enable runs measured by
+``make test-fft`` (logs ``rate8k`` and ``rate2k``).
+
+After the last pass bin ``k`` is at address ``A(k)``: the base-4 digits of ``k``, lowest first,
+fill the 2-bit fields from the top down, and for odd ``L`` the top bit of ``k`` goes to bit 0.
+The result and CIR ports apply ``A`` to the requested index, so both present natural order.
+
+The inverse transform of N/2 points uses the same passes with I and Q swapped as the first pass
+reads and as the last pass writes, which turns the forward sum into ``sum X[k] e^{+j 2 pi kn/M}``
+(no 1/M). In the first inverse pass every address above the highest pilot-grid index written since
+the drain began reads as zero, so the load bank is never cleared. The channel estimator is
+expected to write every grid index from 0 up to its last one.
+
+Datapath
+--------
+
+The table gives what is registered at the end of each clock after the butterfly is issued.
+
+===== ==========================================================================================
+clock registered
+===== ==========================================================================================
+0     four addresses, their sub-banks, each sub-bank's word address, the three twiddle angles
+1     sub-bank read (inside the macro)
+2     read data, straight from the bank select; twiddle table outputs after the octant fold
+3     lanes in butterfly order, with the zero mask and the I/Q swap; coarse-times-fine products
+4     radix-4 sums (or two radix-2 butterflies); twiddles, rounded and unfolded
+5     twiddle products
+6     rounding shift, saturation and output swap
+7     lanes back in sub-bank order; the sub-banks write at the end of clock 8
+===== ==========================================================================================
+
+Twiddles come from ``msh_fft_twiddle_rom.sv``, generated by ``msh_fft_twiddle_gen.py``. The angle
+is counted in 1/8,192 of a turn whatever the build. We fold it into the first octant, split the
+folded angle into a coarse part (33 entries, steps of 1/256 turn) and a fine part (32 entries),
+multiply the two rotations and unfold the product by the octant's swaps and signs. The tables hold
+18-bit values scaled by 2^17, and the twiddle is rounded to 18 bits scaled by 2^16.
+
+Block floating point
+--------------------
+
+Every word in a bank is a 16-bit pair. For each pass the engine knows ``b``, the number of bits of
+the largest one's complement magnitude of the pass's input components (for the first pass taken
+from the fill or IFFT-load writes, otherwise from the previous pass's outputs). The pass shifts its
+outputs right by ``s = max(0, b + G - 15)``, with a growth ``G`` of 3 bits for a radix-4 pass with
+twiddles (gain up to ``4 sqrt 2``), 2 for the radix-4 pass without twiddles and 1 for the radix-2
+pass, so no output can overflow. The shift is applied with the twiddle product's own rounding,
+rounded half to even, because half-up rounding biased the bins near DC by up to 15 LSB in a 2K
+test.
+
+The exponent ``E`` is the sum of the shifts and goes out with the result
+(``fft_seq_exponent``, ``fft_ft_exponent``). The transform is then
+
+``Y[k] = sum_n x[n] e^{-j 2 pi k n / N} = result[k] * 2^E``
+
+and the same with ``e^{+j ...}`` for the CIR, without a 1/N. ``E`` is at most 19 (8K).
+
+Error bound
+~~~~~~~~~~~
+
+Each component of a result is within ``2P`` LSB of ``2^E`` of the exact transform of its input,
+with ``P`` the number of passes (12 LSB for 2K and 4K, 14 for 8K, 10 for the 1K inverse). Each
+pass adds at most half an LSB of rounding and a quarter LSB of twiddle error at its own scale, and
+the later passes keep the RMS gain of that error near one, so the RMS error is about one LSB and
+the bound leaves a factor of two for the peak over all bins. The bound holds for an input whose
+largest component is at least 2^11. A smaller input keeps the exponent near 0, the first pass then
+rounds at the input's own LSB, and its rounding noise reaches the output with a standard deviation
+of ``sqrt(N)/6``. For such inputs the bound is ``2P + sqrt(N)`` LSB (six standard deviations).
+
+=========================== ======= ============== ===================
+transform                   passes  bound (LSB)    below 2^11 (LSB)
+=========================== ======= ============== ===================
+1K inverse                  5       10             42
+2K forward, 2K inverse      6       12             57
+4K forward, 4K inverse      6       12             76
+8K forward                  7       14             105
+=========================== ======= ============== ===================
+
+The testbench compares every bin and CIR sample with NumPy's ``fft`` and ``ifft`` of the same
+input and fails above the bound. ``make test-fft`` (seed 1) measured these worst errors, in LSB
+of ``2^E`` (a dash where the run has no such input):
+
+================================= ========= ========= ============ ============
+run                               forward   inverse   forward,     inverse,
+                                                      below 2^11   below 2^11
+================================= ========= ========= ============ ============
+accuracy, 2K build (2K, 1K)       3.3       4.6       4.5          8.6
+accuracy, 4K build (2K to 4K)     4.5       4.6       4.8          14.3
+accuracy, 8K build (2K to 8K)     6.0       5.4       6.6          14.3
+8K at GI 1/32, six symbols        3.8       \-        7.4          18.6
+2K at GI 1/32, eight symbols      \-        \-        5.5          22.2
+================================= ========= ========= ============ ============
+
+The RMS error of the accuracy runs is 0.7 to 0.8 LSB forward and 1.1 to 1.3 LSB inverse.
+``make test-fft-long`` (ten more seeds, 24 symbols at the 8K rate) measured at most 8.1 LSB
+forward and 6.0 LSB inverse, and 24.8 LSB for inputs below 2^11. The channel estimator's pilots
+(``CE_W`` bits) are such small inputs, so the CIR has the larger bound.
+
+Bank roles and jobs
+-------------------
+
+Every bank holds exactly one role. The role table (``msh_fft_ctrl``) moves the roles as follows:
+
+============ ====================================================================================
+role         meaning
+============ ====================================================================================
+free         unused
+fill         written by the fill port
+queued       a completed window waiting for a scratch bank
+engine read  source of the running pass
+engine write destination of the running pass
+result       read by the result port
+load         written by the IFFT-load port, later the inverse transform's first source
+held         result bank after the drain, kept while the load finishes
+CIR          read by the CIR port
+============ ====================================================================================
+
+1. A free bank becomes the fill bank whenever there is none.
+2. At ``win_all_boundary`` the fill bank becomes queued and a free bank the new fill bank. If no
+   bank is free, or a window is already queued, the symbol is dropped: the fill bank stays and
+   is overwritten by the next window, ``fft_reg_overrun`` pulses, and the bound checker's overrun
+   assertion fires.
+3. While no job runs, the queued bank and a free bank start the forward transform. The mode is the
+   ``track_fft_mode`` taken with the boundary.
+4. After the last pass the destination bank becomes the result bank and the other one the load
+   bank. ``fft_seq_ready`` pulses with the window's tag and the exponent.
+5. At ``seq_fft_done`` the inverse transform starts if ``ce_fft_done`` has come. If the load has
+   begun but is not done, the result bank is held until ``ce_fft_done``. If no load write came,
+   both banks are released, which is the case of a stopped fine timing.
+6. After the inverse, its destination becomes the CIR bank and the other bank is freed at once.
+   ``fft_ft_ready`` pulses with the load's ``ce_fft_win_pos`` and the exponent.
+7. At ``ft_fft_done`` the CIR bank is freed.
+
+A boundary while the result bank is held abandons the load and frees both banks. Events of one
+clock are applied in this order: engine, load, drain and scan ends, boundary, fill, start. A
+window that completes during the CIR scan of the one before waits queued, so one job can queue
+behind the scan. Ports that find no bank of their role do nothing, and the checker flags them:
+a result read outside the drain, a CIR read outside the scan, an IFFT-load write outside the
+drain, and ``seq_fft_done``, ``ft_fft_done`` or ``ce_fft_done`` out of turn.
+
+``fft_enable`` low frees every bank, drops every job and stops the engine in the next clock. The
+reset does the same. ``fft_busy`` is high while a window is being filled, a window is queued, a job
+holds banks or the engine runs.
+
+Schedule
+--------
+
+The engine runs on its own clock gate (``msh_clock_gate``), which is on from the start of a job to
+its last write and is reported by ``fft_engine_active``. The rate runs of ``make test-fft`` play
+the window at 7 clocks per sample with the guard gap, drain one group per 8 clocks over the active
+carriers, load one pilot per 6 clocks and scan the CIR at one sample per 2 clocks:
+
+============================ ================== =================
+measure                      8K, GI 1/32        2K, GI 1/32
+============================ ================== =================
+symbol period                59,136             14,784
+forward transform            14,407             3,133
+inverse transform            6,205              1,331
+boundary to end of CIR scan  42,464             9,948
+engine enabled               34.9%              30.2%
+============================ ================== =================
+
+The engine enable in 8K at GI 1/32 is 34.9% of the clocks, against the specification's limit of
+50%. The accuracy runs report higher figures because they start the next window as soon as the
+CIR is ready.
+
+Ports and timing
+----------------
+
+Every input is registered once before it reaches a bank or the role table. A fill or IFFT-load
+write is written into its bank at the end of the clock after the port, and a boundary is taken
+in that same clock, so a last fill write may come with the boundary. Result data (four bins, bin
+``4g`` in lane 0) and CIR data come ``FFT_RESULT_LATENCY`` and ``FFT_CIR_LATENCY`` (3) clocks
+after the read, from a register through the lane select, with ``fft_seq_valid`` and
+``fft_ft_valid``. A read while no bank holds the port's role returns nothing and no valid.
+``fft_seq_ready`` comes three clocks after the clock in which the engine's last write is made, and
+the engine's start pulse two clocks after a boundary that finds a scratch bank free.
+
+Verification
+------------
+
+``make test-fft`` builds the testbench ``dv/unit/fft/msh_fft_tb.sv`` with Verilator in the 2K, 4K
+and 8K maximum builds, with random initial register values, and runs:
+
+* the bank check script;
+* the accuracy run of every build: forward 2K, 4K and 8K (up to the build) and their N/2
+  inverses on random, impulse, tone, DC, full-scale and alternating inputs, loads of the full N/2
+  and of the pilot grid only, both orders of ``ce_fft_done`` and ``seq_fft_done``, and a CIR scan
+  slow enough that the next window waits queued;
+* back-to-back symbols at the 8K and 2K GI 1/32 rates, checking that every symbol finishes its CIR
+  scan inside its period and reporting the engine enable;
+* the overrun run, in a build that counts the overrun event instead of failing on it, which
+  expects exactly one dropped symbol and correct results before and after it;
+* the reset run: a reset in the middle of a transform with a fill write in the first clock after
+  it, and ``fft_enable`` low in the middle of a transform;
+* the jobs run: a symbol without any load (both banks released at the drain), a
+  ``ce_fft_done`` without load writes (the CIR must be exactly zero), and a load whose
+  ``ce_fft_done`` never comes (released by the next boundary), each followed by a normal symbol.
+
+``make test-fft-long`` repeats the accuracy runs with ten more seeds and runs 24 symbols at the 8K
+rate. ``make formal-fft`` proves with SymbiYosys, unbounded (PDR), that the 2K build's role table
+never gives one role to two banks and that the engine's two roles exist exactly while a transform
+job runs, with every input free.

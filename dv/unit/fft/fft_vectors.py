@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Test symbols for the FFT testbench with their NumPy transforms as expected values.
+
+Each case is a window of N samples for the forward transform and a pilot-grid load for the
+inverse N/2-point transform. Expected values are the unnormalized DFT sum x[n] e^{-j2pi kn/N}
+and the unnormalized inverse sum X[k] e^{+j2pi kn/M} over the loaded bins, zero beyond them.
+"""
+
+import argparse
+import sys
+
+import numpy as np
+
+FULL = 32767
+WINDOW_MAX = (1 << 13) - 1
+AGC_RMS = 724.0
+CE_RMS = 256.0
+CARRIERS_2K = 1705
+
+
+def complex_int(values, limit):
+    re = np.clip(np.round(values.real), -limit - 1, limit).astype(np.int64)
+    im = np.clip(np.round(values.imag), -limit - 1, limit).astype(np.int64)
+    return re + 1j * im
+
+
+def make_input(kind, size, rng, level, limit):
+    n = np.arange(size)
+    if kind == "random":
+        values = level * (rng.normal(size=size) + 1j * rng.normal(size=size)) / np.sqrt(2)
+        return complex_int(values, limit)
+    if kind == "impulse":
+        values = np.zeros(size, dtype=complex)
+        values[rng.integers(size)] = limit * (1 - 0.5j)
+        return complex_int(values, limit)
+    if kind == "tone":
+        frequency = rng.uniform(0, size)
+        values = 0.95 * limit * np.exp(2j * np.pi * frequency * n / size)
+        return complex_int(values, limit)
+    if kind == "dc":
+        return complex_int(np.full(size, limit * (1 - 1j)), limit)
+    if kind == "fullscale":
+        re = rng.choice([-FULL - 1, FULL], size=size)
+        im = rng.choice([-FULL - 1, FULL], size=size)
+        return re + 1j * im
+    if kind == "alternating":
+        values = limit * (0.9 + 0.7j) * (-1.0) ** n
+        return complex_int(values, limit)
+    raise ValueError(kind)
+
+
+def write_case(out, log2n, forward, load):
+    size = 1 << log2n
+    half = size // 2
+    spectrum = np.fft.fft(forward)
+    padded = np.zeros(half, dtype=complex)
+    padded[: len(load)] = load
+    cir = np.fft.ifft(padded) * half
+    out.write(f"{log2n} {len(load)}\n")
+    for value in forward:
+        out.write(f"{int(value.real)} {int(value.imag)}\n")
+    for value in spectrum:
+        out.write(f"{value.real:.4f} {value.imag:.4f}\n")
+    for value in load:
+        out.write(f"{int(value.real)} {int(value.imag)}\n")
+    for value in cir:
+        out.write(f"{value.real:.4f} {value.imag:.4f}\n")
+
+
+def grid_length(log2n):
+    carriers = (CARRIERS_2K - 1) * (1 << (log2n - 11)) + 1
+    return (carriers - 1) // 3 + 1
+
+
+KINDS = ("random", "impulse", "tone", "dc", "fullscale", "alternating")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--max-log2", type=int, required=True)
+    parser.add_argument("--set", choices=("accuracy", "rate8k", "rate2k", "basic"), required=True)
+    parser.add_argument("--symbols", type=int, default=4)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    cases = []
+    if args.set == "accuracy":
+        for log2n in range(11, args.max_log2 + 1):
+            half = 1 << (log2n - 1)
+            for index, kind in enumerate(KINDS):
+                forward_limit = FULL if kind in ("fullscale", "dc") else WINDOW_MAX
+                forward = make_input(kind, 1 << log2n, rng, AGC_RMS, forward_limit)
+                load_kind = KINDS[(index + 1) % len(KINDS)]
+                length = half if index % 2 else grid_length(log2n)
+                load = make_input(load_kind, length, rng, 8 * CE_RMS, FULL if
+                                  load_kind == "fullscale" else WINDOW_MAX)
+                cases.append((log2n, forward, load))
+            forward = make_input("random", 1 << log2n, rng, 4 * AGC_RMS, WINDOW_MAX)
+            load = make_input("random", grid_length(log2n), rng, CE_RMS, (1 << 11) - 1)
+            cases.append((log2n, forward, load))
+    else:
+        log2n = {"rate8k": 13, "rate2k": 11, "basic": args.max_log2}[args.set]
+        for _ in range(args.symbols):
+            forward = make_input("random", 1 << log2n, rng, AGC_RMS, WINDOW_MAX)
+            load = make_input("random", grid_length(log2n), rng, CE_RMS, (1 << 11) - 1)
+            cases.append((log2n, forward, load))
+
+    with open(args.out, "w", encoding="ascii") as out:
+        out.write(f"{len(cases)}\n")
+        for log2n, forward, load in cases:
+            write_case(out, log2n, forward, load)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
