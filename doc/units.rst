@@ -126,7 +126,8 @@ win_reg_move                out   pulse                  event: a move was taken
 win_reg_clamp               out   pulse                  event: a request was clamped to the bound
 =========================== ===== ====================== ============================================
 
-A move of ``d`` samples is taken at a boundary. The next window starts at its nominal position plus
+A request is held unchanged until it is acknowledged, and may be withdrawn only in the clock of a
+``win_all_boundary`` pulse. A move of ``d`` samples is taken at a boundary. The next window starts at its nominal position plus
 ``d`` and every later window follows. ``win_pos`` of every later tag includes ``d``.
 
 FFT (``msh_fft``)

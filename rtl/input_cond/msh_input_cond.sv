@@ -21,6 +21,7 @@ module msh_input_cond
     output msh_sample_t                  cond_rsmp_sample,
     output logic                         cond_rsmp_valid,
     output logic        [    GAIN_W-1:0] cond_tuner_gain,
+    output logic                         cond_tuner_gain_valid,
     output logic                         cond_reg_adc_drop
 );
 
@@ -149,6 +150,15 @@ module msh_input_cond
       cond_tuner_gain <= '0;
     end else if (cond_tuner_gain != cfg.agc_manual_gain) begin
       cond_tuner_gain <= cfg.agc_manual_gain;
+    end
+  end
+
+  // The top holds the word while we are in reset, so it only follows us once we have loaded one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_tuner_gain_valid <= 1'b0;
+    end else if (!cond_tuner_gain_valid) begin
+      cond_tuner_gain_valid <= 1'b1;
     end
   end
 

@@ -104,10 +104,11 @@ module msh_window_chk
   assert property (p_clamp_with_move)
   else $error("clamp event without a move");
 
-  // A request is held, unchanged, until it is acknowledged
+  // A request is held, unchanged, until it is acknowledged; the requester may withdraw it only
+  // in the clock of a boundary
   property p_request_held;
     @(posedge clk) disable iff (!rst_n)
-      ft_win_move_valid && !win_ft_move_ack |=> ft_win_move_valid && $stable(
+      ft_win_move_valid && !win_ft_move_ack && !win_all_boundary |=> ft_win_move_valid && $stable(
         ft_win_move
     );
   endproperty

@@ -1,0 +1,62 @@
+# Mahasimha-OFDM: lint, test, elaboration and synthesis of the receiver
+
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+BUILDS := msh_ofdm_rx msh_ofdm_rx_2k msh_ofdm_rx_4k msh_ofdm_rx_8k_wide
+TOP := msh_ofdm_rx
+SRAM_MODELS := dv/models/msh_sram_models.f
+LINT_WAIVERS := rtl/lint/msh_lint.vlt
+
+VERILATOR ?= verilator
+SLANG ?= slang
+
+.PHONY: all lint test elab synth formal mutants clean
+
+all: lint test elab
+
+include tools/flow.mk
+include dv/unit/common/common.mk
+include dv/unit/regfile/regfile.mk
+include dv/unit/fft/fft.mk
+include dv/unit/frontend/frontend.mk
+include dv/unit/acq/acq.mk
+include dv/unit/track/track.mk
+include dv/unit/chan_est/chan_est.mk
+include dv/unit/tps/tps.mk
+include dv/unit/fine_timing/fine_timing.mk
+include dv/top/top.mk
+
+# Lint every shipped build with both open front ends
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/$*.f -f $(SRAM_MODELS)
+	$(SLANG) --top $(TOP) --error-limit 20 -Werror -f rtl/$*.f -f $(SRAM_MODELS) -q
+
+# Synthesis reads every build and refuses latches, loops and undriven or multiply driven nets
+elab: $(addprefix elab-,$(BUILDS))
+
+TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-track test-chan-est \
+	test-tps test-fine-timing test-top
+
+# Every suite runs even when one fails; the closing line counts the suites
+test:
+	@pass=0; fail=0; \
+	for suite in $(TEST_TARGETS); do \
+	  if $(MAKE) --no-print-directory $$suite; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAILED: $$suite"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Proofs at small sizes
+formal: formal-fft formal-chan-est
+
+# Deliberate one-line faults, each applied to a copy of the project (outside CI)
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants
+
+clean:
+	rm -rf $(BUILD)

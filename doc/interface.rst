@@ -1,0 +1,180 @@
+Interface specification
+=======================
+
+This page is what the receiver shows at its ports, written so that the block can be verified from
+it. The register map has its own page (:doc:`registers`), and the ports between units are in
+:doc:`units`. Widths and offsets are named after their constants in ``rtl/common/msh_pkg.sv`` and
+the C header ``include/msh_regs.h``.
+
+The receiver runs in one clock domain at 64 MHz. The ADC side runs at 16 MS/s, one sample every
+four clocks, and the output side delivers equalized carriers on AXI4-Stream at up to one beat
+every two clocks.
+
+Ports
+-----
+
+===================== ===== ==================== ==========================================================
+port                  dir   width                description
+===================== ===== ==================== ==========================================================
+clk                   in    1                    64 MHz clock, rising edge
+rst_n                 in    1                    asynchronous reset, active low, released through a synchronizer
+adc_i                 in    ADC_W                ADC in-phase sample, two's complement
+adc_q                 in    ADC_W                ADC quadrature sample, two's complement
+adc_valid             in    1                    ``adc_i`` and ``adc_q`` hold a sample this clock
+tuner_gain            out   GAIN_W               gain word to the tuner, unsigned, larger is more gain
+tuner_enable          out   1                    tuner power enable, low while asleep
+m_axis_tvalid         out   1                    AXI4-Stream master
+m_axis_tready         in    1
+m_axis_tdata          out   64                   ``msh_axis_data_t``, see below
+m_axis_tuser          out   24                   ``msh_axis_user_t``, see below
+m_axis_tlast          out   1                    last beat of a symbol
+psel                  in    1                    APB4 slave
+penable               in    1
+pwrite                in    1
+paddr                 in    14                   byte address, bits 1:0 ignored
+pwdata                in    32
+pstrb                 in    4                    byte strobes; a register write with any strobe low writes only the strobed bytes
+pprot                 in    3                    ignored
+pready                out   1
+prdata                out   32
+pslverr               out   1
+irq                   out   1                    level interrupt, OR of enabled interrupt status bits
+===================== ===== ==================== ==========================================================
+
+Build options
+-------------
+
+============== ========= ======= =======================================================
+define         range     default effect
+============== ========= ======= =======================================================
+MSH_MAX_FFT_LOG2 11 to 13 13     largest transform (2K, 4K or 8K); modes above it are refused
+MSH_ADC_W      8 to 12   12      width of ``adc_i`` and ``adc_q``
+MSH_CE_W       10 to 14  12      width of carriers and channel estimates inside the carrier path
+============== ========= ======= =======================================================
+
+The file lists in ``rtl/`` name one build each (``msh_ofdm_rx.f`` is the default).
+
+ADC input
+---------
+
+A sample is taken on every clock where ``adc_valid`` is high. The tuner delivers one sample every
+four clocks, and the receiver needs at least two clocks between samples. A sample whose
+``adc_valid`` comes less than two clocks after the previous accepted one is dropped and counted
+(``ADC_DROP`` counter and interrupt). While ``rst_n`` is low or the soft reset is on, samples are
+ignored. The samples are complex baseband at 16 MS/s, with the channel centred at 0 Hz up to the
+residual tuner offset.
+
+``tuner_gain`` changes at most once per symbol. ``tuner_enable`` is high whenever the receiver is
+awake, drops when the block is asleep and rises a programmed lead time (``TUNER_LEAD``) before the
+wake time.
+
+Output stream
+-------------
+
+Every active carrier of every symbol that has passed the channel estimator is sent, pilots
+included, in ascending carrier order, as one beat. ``m_axis_tlast`` marks the last carrier of a
+symbol. The stream is valid from the first symbol equalized after acquisition completes.
+
+``m_axis_tdata`` (``msh_axis_data_t``):
+
+========= =========== =================================================================
+bits      field       meaning
+========= =========== =================================================================
+15:0      re          equalized in-phase value, ``round(Z * 2^11)`` saturated
+31:16     im          equalized quadrature value, same scale
+39:32     csi         channel-state information, ``min(255, |H|^2 * CSI_SCALE >> 16)``
+52:40     index       active carrier index k, 0 is the lowest active carrier
+53        scattered   carrier is a scattered pilot in this symbol
+54        continual   carrier is a continual pilot
+55        tps         carrier is a TPS carrier
+56        truncated   closing beat of a truncated symbol, every other field is zero
+57        tag_valid   the frame position in ``m_axis_tuser`` is known
+63:58     reserved    zero
+========= =========== =================================================================
+
+``Z`` is the received carrier divided by its channel estimate, so a pilot of boost ``b`` arrives at
+``±b * 2^11`` and a data carrier at its transmitted constellation point on the same scale. The
+carrier index needs 13 bits in every build; ``index`` is zero-extended where CAR_IDX_W is smaller.
+
+``m_axis_tuser`` (``msh_axis_user_t``):
+
+========= ============= ================================================================
+bits      field         meaning
+========= ============= ================================================================
+6:0       sym_in_frame  symbol index in the frame, 0 to 67, when ``tag_valid``
+8:7       frame         frame number in the superframe, 0 to 3, when ``tag_valid``
+17:9      count         symbol count modulo 272; continuous, never relabelled
+23:18     reserved      zero
+========= ============= ================================================================
+
+The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high, it and every other output stay
+unchanged until a clock with ``m_axis_tready`` high. A FIFO absorbs backpressure. When it is full,
+the rest of the current symbol is dropped, and one reserved entry carries a closing beat with
+``m_axis_tlast`` and ``truncated`` set, so every symbol the downstream sees is closed by ``tlast``.
+The truncation raises the ``FIFO_TRUNCATE`` counter, a sticky status bit and an interrupt. The
+next symbol starts complete if the FIFO has room by then.
+
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` is set together with its bit of ``IRQ_ENABLE``.
+Status bits are set by the events below, stay set until software writes one to them, and a set
+event in the same clock as the clearing write wins. The event list and counters are in
+:doc:`registers`.
+
+Resets
+------
+
+=========================== ======================================================================
+reset                       effect
+=========================== ======================================================================
+hardware, ``rst_n`` low     everything is reset. ``m_axis_tvalid`` is low, ADC samples are ignored,
+                            and the APB slave completes no transfer (``pready`` low). The release is
+                            synchronized, and an APB access in the first clock after the release
+                            completes normally.
+soft, ``CTRL.SOFT_RESET``   every unit but the register file and the output stage is reset while the
+                            bit is set. The output stage finishes the beat it is presenting, closes an
+                            open symbol with a truncated closing beat, and then holds ``m_axis_tvalid``
+                            low until the bit is cleared. Registers, counters and map memories keep
+                            their contents. After the bit is cleared the receiver starts again from
+                            acquisition if ``CTRL.RUN`` is set.
+=========================== ======================================================================
+
+No port accepts a transfer while the logic behind it is in reset.
+
+Errors
+------
+
+================================================ ======================================================
+error                                            outcome
+================================================ ======================================================
+ADC valid closer than 2 clocks apart             sample dropped, counter, interrupt
+acquisition timeout                              retry, status, counter, interrupt
+integer search failure                           retry on the next pair of symbols; repeated failure
+                                                 restarts acquisition, counter, interrupt
+loss of lock                                     back to acquisition, symbols in flight marked invalid,
+                                                 status, counter, interrupt
+move request beyond the bound                    clamped to the bound, counter
+FFT overrun (no free bank)                       symbol dropped, counter, interrupt
+output FIFO full                                 symbol truncated with a closing beat, counter, sticky
+                                                 status, interrupt
+unmapped address, write to a read-only register  PSLVERR, no change
+map write while its consumer runs                PSLVERR, no change
+configuration beyond the build                   PSLVERR, no change
+================================================ ======================================================
+
+Bounds for verification
+-----------------------
+
+====================================================== ===============================================
+quantity                                               bound
+====================================================== ===============================================
+equalized-carrier MER against the floating-point       within 0.5 dB, at 25 dB SNR, rural and urban
+model                                                  profiles, 2K and 8K, GI 1/4 and 1/32
+acquisition complete                                   within 10 symbols of the first sample
+TPS lock after acquisition complete                    at most 84 symbols
+stored against current pilot phase after a window move at most 0.01 rad, every grid class
+window position once locked                            never outside the ISI-free region
+====================================================== ===============================================
+
+The FFT engine's error bound is given with its design in :doc:`fft`.

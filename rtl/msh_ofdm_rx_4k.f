@@ -1,0 +1,5 @@
+// 4K maximum transform, 10-bit ADC, 14-bit channel estimates
++define+MSH_MAX_FFT_LOG2=12
++define+MSH_ADC_W=10
++define+MSH_CE_W=14
+-f rtl/msh_ofdm_rx.f

@@ -1,0 +1,656 @@
+// Mahasimha-OFDM inner receiver. The ADC stream is conditioned, resampled to the elementary rate,
+// framed into FFT windows and transformed; the carrier side then tracks, estimates the channel and
+// equalizes, and the result leaves on AXI4-Stream. We hold the core in reset while the receiver is
+// stopped or soft-reset, and clock each unit group only while it has work.
+
+module msh_ofdm_rx
+  import msh_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // ADC and tuner
+    input  logic signed [      ADC_W-1:0] adc_i,
+    input  logic signed [      ADC_W-1:0] adc_q,
+    input  logic                          adc_valid,
+    output logic        [     GAIN_W-1:0] tuner_gain,
+    output logic                          tuner_enable,
+    // AXI4-Stream master
+    output logic                          m_axis_tvalid,
+    input  logic                          m_axis_tready,
+    output logic        [AXIS_DATA_W-1:0] m_axis_tdata,
+    output logic        [AXIS_USER_W-1:0] m_axis_tuser,
+    output logic                          m_axis_tlast,
+    // APB4 slave
+    input  logic                          psel,
+    input  logic                          penable,
+    input  logic                          pwrite,
+    input  logic        [ APB_ADDR_W-1:0] paddr,
+    input  logic        [ APB_DATA_W-1:0] pwdata,
+    input  logic        [            3:0] pstrb,
+    input  logic        [            2:0] pprot,
+    output logic                          pready,
+    output logic        [ APB_DATA_W-1:0] prdata,
+    output logic                          pslverr,
+    output logic                          irq
+);
+
+  // Resets
+  logic sys_rst_n;
+  logic core_rst_n;
+  logic core_rst_n_raw;
+
+  // Register file
+  msh_cfg_t cfg;
+  msh_status_t reg_status;
+  msh_event_t reg_events;
+  logic reg_soft_reset;
+  // Sleep and wake go to the power controller, which is not in the design yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic reg_sleep_request;
+  logic reg_wake_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic core_stop_q;
+
+  // Group clocks
+  logic clk_front;
+  logic clk_acq;
+  logic clk_fft;
+  logic clk_carrier;
+  logic clk_ft;
+  logic front_enable;
+  logic acq_enable;
+  logic fft_group_enable;
+  logic carrier_enable;
+  logic ft_group_enable;
+
+  // Front end
+  msh_sample_t cond_rsmp_sample;
+  logic cond_rsmp_valid;
+  logic [GAIN_W-1:0] cond_tuner_gain;
+  logic cond_tuner_gain_valid;
+  logic [GAIN_W-1:0] tuner_gain_q;
+  logic cond_reg_adc_drop;
+  msh_sample_t rsmp_out_sample;
+  logic rsmp_out_valid;
+  logic [SAMPLE_CNT_W-1:0] rsmp_out_count;
+  logic [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
+
+  // Acquisition
+  logic acq_track_done;
+  logic acq_track_fail;
+  msh_acq_result_t acq_track_result;
+  logic acq_busy;
+
+  // Window
+  logic win_ft_move_ack;
+  logic win_fft_we;
+  logic [FFT_ADDR_W-1:0] win_fft_addr;
+  msh_fft_word_t win_fft_data;
+  logic win_all_boundary;
+  msh_sym_tag_t win_all_tag;
+  logic win_reg_move;
+  logic win_reg_clamp;
+
+  // FFT
+  logic fft_seq_ready;
+  msh_sym_tag_t fft_seq_tag;
+  logic [BFP_EXP_W-1:0] fft_seq_exponent;
+  logic seq_fft_rd;
+  logic [FFT_ADDR_W-3:0] seq_fft_group;
+  msh_fft_word_t [3:0] fft_seq_data;
+  logic fft_seq_valid;
+  logic seq_fft_done;
+  logic fft_ft_ready;
+  logic [WIN_POS_W-1:0] fft_ft_win_pos;
+  logic [BFP_EXP_W-1:0] fft_ft_exponent;
+  msh_fft_word_t fft_ft_data;
+  logic fft_ft_valid;
+  // The engine activity goes to the power controller
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fft_engine_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fft_busy;
+  logic fft_reg_overrun;
+
+  // Carrier sequencer
+  logic [CP_MAP_ADDR_W-1:0] seq_map_cp_addr;
+  logic [CAR_IDX_W-1:0] map_seq_cp_data;
+  logic [TPS_MAP_ADDR_W-1:0] seq_map_tps_addr;
+  logic [CAR_IDX_W-1:0] map_seq_tps_data;
+  msh_carrier_t seq_all_carrier;
+  logic seq_all_valid;
+  logic seq_all_search;
+  msh_sym_tag_t seq_all_tag;
+  logic seq_all_sym_start;
+  logic seq_all_sym_end;
+
+  // Tracking
+  logic track_acq_start;
+  logic track_acq_warm_start;
+  msh_acq_result_t track_acq_predicted;
+  logic track_acq_abort;
+  logic track_win_enable;
+  logic track_win_load;
+  logic [SAMPLE_CNT_W-1:0] track_win_start;
+  msh_mode_e track_win_mode;
+  msh_guard_e track_win_guard;
+  logic [CP_MAP_ADDR_W-1:0] track_map_cp_addr;
+  logic [CAR_IDX_W-1:0] map_track_cp_data;
+  msh_mode_e track_all_mode;
+  msh_guard_e track_all_guard;
+  msh_rx_state_e track_all_state;
+  msh_mode_e track_fft_mode;
+  msh_mode_e track_seq_mode;
+  msh_guard_e track_seq_guard;
+  logic track_seq_search;
+  logic signed [INT_OFFSET_W-1:0] track_seq_offset;
+  logic [1:0] track_seq_pilot_phase;
+  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq;
+  logic track_cond_nco_load;
+  logic signed [RATE_W-1:0] track_rsmp_rate_corr;
+  logic track_rsmp_rate_load;
+  msh_status_t track_reg_status;
+  msh_event_t track_reg_events;
+
+  // Channel estimator and equalizer
+  logic [WIENER_ADDR_W-1:0] ce_map_wiener_addr;
+  logic [COEF_W-1:0] map_ce_wiener_data;
+  logic ce_fft_we;
+  logic [FFT_ADDR_W-2:0] ce_fft_addr;
+  msh_fft_word_t ce_fft_data;
+  logic ce_fft_done;
+  logic [WIN_POS_W-1:0] ce_fft_win_pos;
+  msh_eq_in_t ce_eq_data;
+  logic ce_eq_valid;
+  msh_sym_tag_t ce_eq_tag;
+  logic ce_eq_sym_start;
+  logic ce_eq_sym_end;
+  logic ce_busy;
+  logic eq_reg_truncate;
+  logic eq_busy;
+
+  // TPS decoder
+  logic [TPS_MAP_ADDR_W-1:0] tps_map_tps_addr;
+  logic [CAR_IDX_W-1:0] map_tps_tps_data;
+  logic tps_track_lock;
+  logic tps_track_sync_loss;
+  logic tps_seq_frame_valid;
+  logic [SYM_CNT_W-1:0] tps_seq_frame_offset;
+  logic [TPS_BITS-1:0] tps_reg_word;
+  logic [SYM_IN_FRAME_W-1:0] tps_reg_sym_in_frame;
+  logic [FRAME_W-1:0] tps_reg_frame;
+  logic tps_reg_lock;
+  logic tps_reg_lock_event;
+  logic tps_reg_syndrome;
+  logic tps_reg_change;
+  logic track_tps_start;
+  logic track_locked_q;
+
+  // Fine timing
+  msh_move_t ft_win_move;
+  logic ft_win_move_valid;
+  logic ft_fft_rd;
+  logic [FFT_ADDR_W-2:0] ft_fft_addr;
+  logic ft_fft_done;
+  logic ft_enable;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ft_busy;
+  logic signed [WIN_POS_W-1:0] ft_reg_first_path;
+  msh_ft_pkg::msh_ft_status_t ft_reg_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Power controller not yet in the design
+  logic ce_invalidate;
+
+  assign tuner_enable = 1'b1;
+
+  // Reset tree
+  msh_reset_sync u_sys_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(sys_rst_n)
+  );
+
+  // A stopped or soft-reset receiver holds its core in reset
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      core_stop_q <= 1'b1;
+    end else begin
+      core_stop_q <= reg_soft_reset | ~cfg.run;
+    end
+  end
+
+  assign core_rst_n_raw = sys_rst_n & ~core_stop_q;
+
+  msh_reset_sync u_core_reset_sync (
+      .clk      (clk),
+      .rst_n_in (core_rst_n_raw),
+      .rst_n_out(core_rst_n)
+  );
+
+  // Clock gate groups
+  assign front_enable = ~core_stop_q;
+  assign acq_enable = ~core_stop_q & (acq_busy | track_acq_start | track_acq_warm_start);
+  assign fft_group_enable = ~core_stop_q | fft_busy;
+  assign carrier_enable = ~core_stop_q | eq_busy | ce_busy;
+  assign ft_group_enable = ~core_stop_q;
+
+  msh_clock_gate u_front_clock_gate (
+      .clk        (clk),
+      .enable     (front_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_front)
+  );
+
+  msh_clock_gate u_acq_clock_gate (
+      .clk        (clk),
+      .enable     (acq_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_acq)
+  );
+
+  msh_clock_gate u_fft_clock_gate (
+      .clk        (clk),
+      .enable     (fft_group_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_fft)
+  );
+
+  msh_clock_gate u_ft_clock_gate (
+      .clk        (clk),
+      .enable     (ft_group_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_ft)
+  );
+
+  msh_clock_gate u_carrier_clock_gate (
+      .clk        (clk),
+      .enable     (carrier_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_carrier)
+  );
+
+  // Register file
+  msh_regfile u_regfile (
+      .clk               (clk),
+      .rst_n             (sys_rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (pready),
+      .prdata            (prdata),
+      .pslverr           (pslverr),
+      .sym_boundary      (win_all_boundary),
+      .rx_stopped        (core_stop_q),
+      .cfg               (cfg),
+      .soft_reset        (reg_soft_reset),
+      .sleep_request     (reg_sleep_request),
+      .wake_request      (reg_wake_request),
+      .irq               (irq),
+      .status            (reg_status),
+      .events            (reg_events),
+      .seq_map_cp_addr   (seq_map_cp_addr),
+      .map_seq_cp_data   (map_seq_cp_data),
+      .track_map_cp_addr (track_map_cp_addr),
+      .map_track_cp_data (map_track_cp_data),
+      .seq_map_tps_addr  (seq_map_tps_addr),
+      .map_seq_tps_data  (map_seq_tps_data),
+      .tps_map_tps_addr  (tps_map_tps_addr),
+      .map_tps_tps_data  (map_tps_tps_data),
+      .ce_map_wiener_addr(ce_map_wiener_addr),
+      .map_ce_wiener_data(map_ce_wiener_data),
+      .map_rsmp_coef     (map_rsmp_coef)
+  );
+
+  // Status and events
+  always_comb begin
+    reg_status = track_reg_status;
+    reg_status.tuner_gain = tuner_gain_q;
+    reg_status.win_pos = win_all_tag.win_pos;
+    reg_status.fft_exponent = fft_seq_exponent;
+    reg_status.tps_lock = tps_reg_lock;
+    reg_status.tps_word = tps_reg_word;
+    reg_status.sym_in_frame = tps_reg_sym_in_frame;
+    reg_status.frame = tps_reg_frame;
+    reg_status.asleep = 1'b0;
+  end
+
+  always_comb begin
+    reg_events = track_reg_events;
+    reg_events.adc_drop = cond_reg_adc_drop;
+    reg_events.window_move = win_reg_move;
+    reg_events.move_clamp = win_reg_clamp | ft_reg_status.clamp_event;
+    reg_events.fft_overrun = fft_reg_overrun;
+    reg_events.fifo_truncate = eq_reg_truncate;
+    reg_events.tps_lock = tps_reg_lock_event;
+    reg_events.tps_syndrome = tps_reg_syndrome;
+    reg_events.tps_change = tps_reg_change;
+    reg_events.sleep_discard = 1'b0;
+    reg_events.drain_timeout = 1'b0;
+    reg_events.wake = 1'b0;
+  end
+
+  // Front end
+  msh_input_cond u_input_cond (
+      .clk                  (clk_front),
+      .rst_n                (core_rst_n),
+      .adc_i                (adc_i),
+      .adc_q                (adc_q),
+      .adc_valid            (adc_valid),
+      .cfg                  (cfg),
+      .track_cond_nco_freq  (track_cond_nco_freq),
+      .track_cond_nco_load  (track_cond_nco_load),
+      .cond_rsmp_sample     (cond_rsmp_sample),
+      .cond_rsmp_valid      (cond_rsmp_valid),
+      .cond_tuner_gain      (cond_tuner_gain),
+      .cond_tuner_gain_valid(cond_tuner_gain_valid),
+      .cond_reg_adc_drop    (cond_reg_adc_drop)
+  );
+
+  // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
+  // the front end's word once it runs
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      tuner_gain_q <= '0;
+    end else if (core_stop_q) begin
+      tuner_gain_q <= cfg.agc_manual_gain;
+    end else if (cond_tuner_gain_valid) begin
+      tuner_gain_q <= cond_tuner_gain;
+    end
+  end
+
+  assign tuner_gain = tuner_gain_q;
+
+  msh_resampler u_resampler (
+      .clk                 (clk_front),
+      .rst_n               (core_rst_n),
+      .cond_rsmp_sample    (cond_rsmp_sample),
+      .cond_rsmp_valid     (cond_rsmp_valid),
+      .cfg                 (cfg),
+      .map_rsmp_coef       (map_rsmp_coef),
+      .track_rsmp_rate_corr(track_rsmp_rate_corr),
+      .track_rsmp_rate_load(track_rsmp_rate_load),
+      .rsmp_out_sample     (rsmp_out_sample),
+      .rsmp_out_valid      (rsmp_out_valid),
+      .rsmp_out_count      (rsmp_out_count)
+  );
+
+  // Acquisition
+  msh_acquisition u_acquisition (
+      .clk                 (clk_acq),
+      .rst_n               (core_rst_n),
+      .rsmp_out_sample     (rsmp_out_sample),
+      .rsmp_out_valid      (rsmp_out_valid),
+      .rsmp_out_count      (rsmp_out_count),
+      .cfg                 (cfg),
+      .track_acq_start     (track_acq_start),
+      .track_acq_warm_start(track_acq_warm_start),
+      .track_acq_predicted (track_acq_predicted),
+      .track_acq_abort     (track_acq_abort),
+      .acq_track_done      (acq_track_done),
+      .acq_track_fail      (acq_track_fail),
+      .acq_track_result    (acq_track_result),
+      .acq_busy            (acq_busy)
+  );
+
+  // Symbol window and FFT
+  msh_window u_window (
+      .clk              (clk_fft),
+      .rst_n            (core_rst_n),
+      .rsmp_out_sample  (rsmp_out_sample),
+      .rsmp_out_valid   (rsmp_out_valid),
+      .rsmp_out_count   (rsmp_out_count),
+      .track_win_enable (track_win_enable),
+      .track_win_load   (track_win_load),
+      .track_win_start  (track_win_start),
+      .track_win_mode   (track_win_mode),
+      .track_win_guard  (track_win_guard),
+      .cfg              (cfg),
+      .ft_win_move      (ft_win_move),
+      .ft_win_move_valid(ft_win_move_valid),
+      .win_ft_move_ack  (win_ft_move_ack),
+      .win_fft_we       (win_fft_we),
+      .win_fft_addr     (win_fft_addr),
+      .win_fft_data     (win_fft_data),
+      .win_all_boundary (win_all_boundary),
+      .win_all_tag      (win_all_tag),
+      .win_reg_move     (win_reg_move),
+      .win_reg_clamp    (win_reg_clamp)
+  );
+
+  msh_fft u_fft (
+      .clk              (clk_fft),
+      .rst_n            (core_rst_n),
+      .track_fft_mode   (track_fft_mode),
+      .fft_enable       (track_win_enable),
+      .win_fft_we       (win_fft_we),
+      .win_fft_addr     (win_fft_addr),
+      .win_fft_data     (win_fft_data),
+      .win_all_boundary (win_all_boundary),
+      .win_all_tag      (win_all_tag),
+      .fft_seq_ready    (fft_seq_ready),
+      .fft_seq_tag      (fft_seq_tag),
+      .fft_seq_exponent (fft_seq_exponent),
+      .seq_fft_rd       (seq_fft_rd),
+      .seq_fft_group    (seq_fft_group),
+      .fft_seq_data     (fft_seq_data),
+      .fft_seq_valid    (fft_seq_valid),
+      .seq_fft_done     (seq_fft_done),
+      .ce_fft_we        (ce_fft_we),
+      .ce_fft_addr      (ce_fft_addr),
+      .ce_fft_data      (ce_fft_data),
+      .ce_fft_done      (ce_fft_done),
+      .ce_fft_win_pos   (ce_fft_win_pos),
+      .fft_ft_ready     (fft_ft_ready),
+      .fft_ft_win_pos   (fft_ft_win_pos),
+      .fft_ft_exponent  (fft_ft_exponent),
+      .ft_fft_rd        (ft_fft_rd),
+      .ft_fft_addr      (ft_fft_addr),
+      .fft_ft_data      (fft_ft_data),
+      .fft_ft_valid     (fft_ft_valid),
+      .ft_fft_done      (ft_fft_done),
+      .fft_busy         (fft_busy),
+      .fft_engine_active(fft_engine_active),
+      .fft_reg_overrun  (fft_reg_overrun)
+  );
+
+  // Carrier side
+  msh_carrier_seq u_carrier_seq (
+      .clk                  (clk_carrier),
+      .rst_n                (core_rst_n),
+      .cfg                  (cfg),
+      .track_seq_mode       (track_seq_mode),
+      .track_seq_guard      (track_seq_guard),
+      .track_seq_search     (track_seq_search),
+      .track_seq_offset     (track_seq_offset),
+      .track_seq_pilot_phase(track_seq_pilot_phase),
+      .tps_seq_frame_valid  (tps_seq_frame_valid),
+      .tps_seq_frame_offset (tps_seq_frame_offset),
+      .fft_seq_ready        (fft_seq_ready),
+      .fft_seq_tag          (fft_seq_tag),
+      .fft_seq_exponent     (fft_seq_exponent),
+      .seq_fft_rd           (seq_fft_rd),
+      .seq_fft_group        (seq_fft_group),
+      .fft_seq_data         (fft_seq_data),
+      .fft_seq_valid        (fft_seq_valid),
+      .seq_fft_done         (seq_fft_done),
+      .seq_map_cp_addr      (seq_map_cp_addr),
+      .map_seq_cp_data      (map_seq_cp_data),
+      .seq_map_tps_addr     (seq_map_tps_addr),
+      .map_seq_tps_data     (map_seq_tps_data),
+      .seq_all_carrier      (seq_all_carrier),
+      .seq_all_valid        (seq_all_valid),
+      .seq_all_search       (seq_all_search),
+      .seq_all_tag          (seq_all_tag),
+      .seq_all_sym_start    (seq_all_sym_start),
+      .seq_all_sym_end      (seq_all_sym_end)
+  );
+
+  msh_sync_track u_sync_track (
+      .clk                  (clk_carrier),
+      .rst_n                (core_rst_n),
+      .cfg                  (cfg),
+      .acq_track_done       (acq_track_done),
+      .acq_track_fail       (acq_track_fail),
+      .acq_track_result     (acq_track_result),
+      .track_acq_start      (track_acq_start),
+      .track_acq_warm_start (track_acq_warm_start),
+      .track_acq_predicted  (track_acq_predicted),
+      .track_acq_abort      (track_acq_abort),
+      .seq_all_carrier      (seq_all_carrier),
+      .seq_all_valid        (seq_all_valid),
+      .seq_all_search       (seq_all_search),
+      .seq_all_tag          (seq_all_tag),
+      .seq_all_sym_start    (seq_all_sym_start),
+      .seq_all_sym_end      (seq_all_sym_end),
+      .win_all_boundary     (win_all_boundary),
+      .win_all_tag          (win_all_tag),
+      .track_win_enable     (track_win_enable),
+      .track_win_load       (track_win_load),
+      .track_win_start      (track_win_start),
+      .track_win_mode       (track_win_mode),
+      .track_win_guard      (track_win_guard),
+      .tps_track_lock       (tps_track_lock),
+      .tps_track_sync_loss  (tps_track_sync_loss),
+      .track_map_cp_addr    (track_map_cp_addr),
+      .map_track_cp_data    (map_track_cp_data),
+      .track_all_mode       (track_all_mode),
+      .track_all_guard      (track_all_guard),
+      .track_fft_mode       (track_fft_mode),
+      .track_seq_mode       (track_seq_mode),
+      .track_seq_guard      (track_seq_guard),
+      .track_seq_search     (track_seq_search),
+      .track_seq_offset     (track_seq_offset),
+      .track_seq_pilot_phase(track_seq_pilot_phase),
+      .track_cond_nco_freq  (track_cond_nco_freq),
+      .track_cond_nco_load  (track_cond_nco_load),
+      .track_rsmp_rate_corr (track_rsmp_rate_corr),
+      .track_rsmp_rate_load (track_rsmp_rate_load),
+      .track_all_state      (track_all_state),
+      .track_reg_status     (track_reg_status),
+      .track_reg_events     (track_reg_events)
+  );
+
+  assign ce_invalidate = track_reg_events.lock_loss;
+
+  msh_chan_est u_chan_est (
+      .clk               (clk_carrier),
+      .rst_n             (core_rst_n),
+      .cfg               (cfg),
+      .track_all_mode    (track_all_mode),
+      .seq_all_carrier   (seq_all_carrier),
+      .seq_all_valid     (seq_all_valid),
+      .seq_all_search    (seq_all_search),
+      .seq_all_tag       (seq_all_tag),
+      .seq_all_sym_start (seq_all_sym_start),
+      .seq_all_sym_end   (seq_all_sym_end),
+      .ce_map_wiener_addr(ce_map_wiener_addr),
+      .map_ce_wiener_data(map_ce_wiener_data),
+      .ce_fft_we         (ce_fft_we),
+      .ce_fft_addr       (ce_fft_addr),
+      .ce_fft_data       (ce_fft_data),
+      .ce_fft_done       (ce_fft_done),
+      .ce_fft_win_pos    (ce_fft_win_pos),
+      .ce_eq_data        (ce_eq_data),
+      .ce_eq_valid       (ce_eq_valid),
+      .ce_eq_tag         (ce_eq_tag),
+      .ce_eq_sym_start   (ce_eq_sym_start),
+      .ce_eq_sym_end     (ce_eq_sym_end),
+      .ce_busy           (ce_busy),
+      .ce_invalidate     (ce_invalidate)
+  );
+
+  msh_equalizer u_equalizer (
+      .clk            (clk_carrier),
+      .rst_n          (core_rst_n),
+      .out_rst_n      (sys_rst_n),
+      .soft_reset     (core_stop_q),
+      .cfg            (cfg),
+      .ce_eq_tag      (ce_eq_tag),
+      .ce_eq_data     (ce_eq_data),
+      .ce_eq_valid    (ce_eq_valid),
+      .ce_eq_sym_start(ce_eq_sym_start),
+      .ce_eq_sym_end  (ce_eq_sym_end),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tlast   (m_axis_tlast),
+      .eq_reg_truncate(eq_reg_truncate),
+      .eq_busy        (eq_busy)
+  );
+
+  // TPS starts when the receiver enters tracking, which is acquisition complete
+  always_ff @(posedge clk_carrier or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      track_locked_q <= 1'b0;
+    end else if (track_locked_q != (track_all_state == RX_TRACK)) begin
+      track_locked_q <= (track_all_state == RX_TRACK);
+    end
+  end
+
+  assign track_tps_start = (track_all_state == RX_TRACK) & ~track_locked_q;
+
+  msh_tps u_tps (
+      .clk                   (clk_carrier),
+      .rst_n                 (core_rst_n),
+      .cfg                   (cfg),
+      .track_all_mode        (track_all_mode),
+      .seq_all_carrier       (seq_all_carrier),
+      .seq_all_valid         (seq_all_valid),
+      .seq_all_search        (seq_all_search),
+      .seq_all_tag           (seq_all_tag),
+      .seq_all_sym_start     (seq_all_sym_start),
+      .seq_all_sym_end       (seq_all_sym_end),
+      .tps_map_tps_addr      (tps_map_tps_addr),
+      .map_tps_tps_data      (map_tps_tps_data),
+      .track_tps_start       (track_tps_start),
+      .track_tps_seed_valid  (1'b0),
+      .track_tps_seed_carrier('0),
+      .track_tps_seed_bit    (1'b0),
+      .tps_track_lock        (tps_track_lock),
+      .tps_track_sync_loss   (tps_track_sync_loss),
+      .tps_seq_frame_valid   (tps_seq_frame_valid),
+      .tps_seq_frame_offset  (tps_seq_frame_offset),
+      .tps_reg_word          (tps_reg_word),
+      .tps_reg_sym_in_frame  (tps_reg_sym_in_frame),
+      .tps_reg_frame         (tps_reg_frame),
+      .tps_reg_lock          (tps_reg_lock),
+      .tps_reg_lock_event    (tps_reg_lock_event),
+      .tps_reg_syndrome      (tps_reg_syndrome),
+      .tps_reg_change        (tps_reg_change)
+  );
+
+  // Fine timing moves the window only while the receiver tracks
+  assign ft_enable = track_locked_q;
+
+  msh_fine_timing u_fine_timing (
+      .clk              (clk_ft),
+      .rst_n            (core_rst_n),
+      .cfg              (cfg),
+      .track_all_mode   (track_all_mode),
+      .track_all_guard  (track_all_guard),
+      .ft_enable        (ft_enable),
+      .fft_ft_ready     (fft_ft_ready),
+      .fft_ft_win_pos   (fft_ft_win_pos),
+      .fft_ft_exponent  (fft_ft_exponent),
+      .ft_fft_rd        (ft_fft_rd),
+      .ft_fft_addr      (ft_fft_addr),
+      .fft_ft_data      (fft_ft_data),
+      .fft_ft_valid     (fft_ft_valid),
+      .ft_fft_done      (ft_fft_done),
+      .win_all_boundary (win_all_boundary),
+      .win_all_tag      (win_all_tag),
+      .ft_win_move      (ft_win_move),
+      .ft_win_move_valid(ft_win_move_valid),
+      .win_ft_move_ack  (win_ft_move_ack),
+      .ft_reg_first_path(ft_reg_first_path),
+      .ft_reg_status    (ft_reg_status),
+      .ft_busy          (ft_busy)
+  );
+
+endmodule
