@@ -1,0 +1,153 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
+the plan and who worked concrete cases through it by hand. A second review later added four
+cases. Each finding below changed the plan, and the last column names the test or run that covers
+it now. Where that test is at the top level and the chain does not yet run there, the entry says
+so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Scattered pilots sit at k = 3(l mod 4) + 12p, but nothing tied the symbol count to the
+       transmitted frame, so a cold start could flag data carriers as pilots. After sleep the
+       phase was lost again.
+     - serious
+     - Twelve accumulators of carrier power by bin modulo 12 give l mod 4 once the integer
+       offset is known. The symbol count runs modulo 272 and is never relabelled, so it survives
+       sleep in the wake timer.
+     - ``test-track``: pilot phase found for all four phases. The warm-wake part needs the power
+       controller, which is not in the top yet.
+   * - R2
+     - One pilot-store slot holds pilots of four different symbols. Rotating a whole slot by one
+       window difference after a move rotates half of them wrongly, by up to 2.6 rad in 8K.
+     - serious
+     - Each stored value is rotated by its own source symbol's window difference, from the
+       window positions of the last eight symbols.
+     - ``test-chan-est``: moves of both signs, three in a row with the ring full; stored against
+       current pilot phase within 0.013 rad for every grid class. A per-slot rotation planted in
+       a copy failed by up to 3.14 rad.
+   * - R3
+     - Fine timing acted twice on every error, because the CIR of the next symbol still saw the
+       old window. The window cycled and left a 16-sample ISI-free region with an echo at 240 of
+       256 samples.
+     - serious
+     - The CIR carries its reference window position, and a request subtracts every move taken
+       or pending since then.
+     - ``test-fine-timing``: a timing step gives exactly one move of its size; an echo at 60 of
+       64 (2K) and 240 of 256 (8K) samples at GI 1/32 stays ISI-free.
+   * - R4
+     - At sleep entry the delay ring held three symbols whose interpolation needed pilots that
+       would never come, so the carrier group either never went idle or was gated with data in
+       it. A stalled downstream also hung the entry.
+     - serious
+     - Reception goes on three symbols after the request, then the ring and pilot store are
+       invalidated and counted, the output drains with a time limit, and a wake before the end
+       of entry cancels it.
+     - Power controller unit test and proof (unit not yet in the top).
+   * - R5
+     - The warm check measures the fractional offset only within half a carrier, so a tuner
+       drift of 0.8 carrier reads as -0.2 and the warm path runs one bin off.
+     - serious
+     - The search datapath verifies the retained offset with candidates m-1, m and m+1 on two
+       symbols, and anything but m falls back to a cold start.
+     - Not built yet: the tracking unit has no warm verification states.
+   * - R6
+     - A full output FIFO dropped the beat with tlast, so two symbols ran together downstream. A
+       soft reset dropped tvalid while tready was low.
+     - serious
+     - One FIFO entry is reserved for a closing beat with tlast and the truncated flag. The
+       output stage finishes its beat and closes the symbol before holding tvalid low.
+     - ``test-chan-est``: backpressure with truncation and framing checks, and a soft reset
+       with tvalid high and tready low. ``t2k_backpressure`` and ``t2k_soft_reset`` at the top
+       level do not pass yet.
+   * - R7
+     - The fast TPS decode mixed bits of two frames for starts at s23 to s67, and the worst start
+       needed 84 symbols of data, so lock fell at 84.4 to 84.5 symbols.
+     - serious
+     - One-frame assembly with the parity recomputed, the boundary bit discarded, and the decode
+       starting from the search store at A+1.
+     - ``test-tps``: all 68 start positions bit-exact, latest lock 81.98 symbols with the seed
+       (83.37 without it); start one symbol after the sync word. The seed is not wired in the
+       top yet.
+   * - R8
+     - Guard detection from peak spacing misread GI 1/4 in 8K in a quarter of cases, because the
+       flat top of a short-window correlator is 1,793 positions wide.
+     - serious
+     - Four moving sums matched to N/32, N/16, N/8 and N/4 from one product delay; the best
+       normalized peak decides.
+     - ``test-acq`` and ``test-acq-sweep``: every mode and guard detected, acquisition within
+       4.98 symbols.
+   * - R9
+     - The equalizer tagged each symbol with the tags of the symbol three later.
+     - minor
+     - Each delay-ring slot keeps its symbol's tags.
+     - ``test-chan-est`` checks the tags of every output symbol; the top-level scoreboard does
+       too once the chain runs.
+   * - R10
+     - A decimate-by-2 prefilter left the cubic interpolator almost no oversampling in 5 to 7
+       MHz channels.
+     - serious
+     - The prefilter runs at the ADC rate without decimation.
+     - ``test-frontend``: all four bandwidths within 70 dB of the float model. MER at the top
+       level is not measured yet.
+   * - R11
+     - The integer search skipped symbol A and finished 3.6 symbols after it.
+     - minor
+     - The search uses A and A+1.
+     - ``test-track``: the 8K search ends at A + 2.58 symbols (computed from the measured scan).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Copying s40 to s47 from the previous frame reports the wrong cell_id byte in every frame,
+       and the recomputed parity hides it. The field-change event then fires every frame.
+     - serious
+     - s40 to s47 are taken whole from one frame, and the word gets that frame's number and sync
+       word. Field changes in these bits are compared only with the last frame of the same
+       parity.
+     - ``test-tps``: cell_id 0x12A5 gives 0x12 in frame 1 and 0xA5 in frame 2, with no change
+       events.
+   * - S2
+     - A phase correction 2 pi m Ng l / N taken from the symbol count jumps by half a turn when
+       the count wraps at 272 (GI 1/32, m = 21).
+     - serious
+     - The correction is accumulated modulo one turn at every symbol in its own register, and
+       the pilot class comes from the count, which is continuous modulo 8.
+     - ``test-track``: m = 21 at GI 1/32 across the wrap, including a dropped count.
+   * - S3
+     - On a sleep drain timeout, dropping the FIFO withdrew a waiting beat or left its symbol
+       open.
+     - serious
+     - On timeout the presented beat is kept, the entries behind it are dropped, and a truncated
+       closing beat is added if the symbol is open; the group is gated only after both are
+       accepted.
+     - Power controller unit test. The equalizer's flush port is not built yet.
+   * - S4
+     - A wake that cancels sleep entry after the window has stopped leaves the window counter
+       behind while status shows lock.
+     - serious
+     - Cancellation is allowed only until the window stops; after that the entry finishes and
+       the warm path starts at once, with symbol phase and count kept running.
+     - Power controller unit test (unit not yet in the top).
