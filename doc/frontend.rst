@@ -34,8 +34,7 @@ steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid`
    multiply (``msh_cmul``) rounds and saturates to 14 bits.
 
 A reset clears the phase, the frequency word, both estimates and the pipeline, so the first sample
-after the release is accepted and starts from phase 0. ``cond_tuner_gain`` follows
-``cfg.agc_manual_gain`` one clock later. The AGC loop and its power measurement are not built yet.
+after the release is accepted and starts from phase 0.
 
 ====================== ============================ ==========================================
 point                  format                       note
@@ -45,6 +44,76 @@ internal samples       signed 16 bits, Q1.15        saturated after DC removal a
 sine, cosine           signed 16 bits, 32,767 = 1   from the top 16 bits of the phase word
 output                 signed 14 bits               rounded half up, saturated
 ====================== ============================ ==========================================
+
+AGC loop
+--------
+
+The loop sets the tuner gain word so that the mean power of the ADC samples meets
+``cfg.agc_target``. It measures the accepted samples as they arrive, before DC removal, so a DC
+offset counts as power and clipping is seen on the raw codes. It is designed for this tuner law,
+where the analog signal is multiplied by ``10^((g - 512) / 320)`` for word ``g`` (1/16 dB a word,
+0 dB at 512) and the ADC maps plus and minus 1.0 to plus and minus ``2^(ADC_W-1) - 1``, rounding
+and clipping. Any monotonic law converges. Its slope scales the loop gain, and the tests also run
+laws 0.7 and 1.6 times as steep.
+
+After every change of the word the loop lets 32 accepted samples pass for the tuner to settle (the
+holdoff), then sums ``I^2 + Q^2`` over the next 256 accepted samples (the block) with two registered
+multipliers, and counts the clipped samples, those with ``|I|`` or ``|Q|`` at least
+``2^(ADC_W-1) - 1``. The block gives one step, computed without a divider in the log domain:
+
+1. ``L(v) = 256 e + f + floor(11 f (256 - f) / 2^13)`` for ``v`` greater than zero, where ``e`` is
+   the position of the leading one and ``f`` the eight bits below it (zeros where there are none).
+   This is ``256 log2(v)`` within 4.3 (0.05 dB). ``L(0)`` is 0.
+2. The error is ``D = L(agc_target) - L(sum) + 256 (2 ADC_W - 10)``, in 1/256 of an octave of
+   power. Positive means the signal is too weak.
+3. The full step is ``s = floor(|D| 12,330 / 2^16)`` words (16 words per dB), and the word moves by
+   ``floor(s / 2^agc_shift)`` in the direction of ``D``.
+4. When 4 or more samples of the block clipped, the word instead goes down by ``s`` or by 96 words
+   (6 dB), whichever is larger, and ``agc_shift`` is not applied. Clipping lowers the measured
+   power, so this step never overshoots for the design law.
+5. The word is clamped to 0 to 1,023.
+
+``cfg.agc_target`` is the target of ``E[I^2 + Q^2] / FS^2`` in units of 2^-16, with
+``FS = 2^(ADC_W-1)``, so it means the same level for every ``ADC_W``. A target of ``T`` dBFS is
+``round(65,536 * 10^(T/10))``. The default build wants about -20 dBFS, which is 655 (0x028F) and
+leaves 23 dB between the RMS of each rail and full scale. ``agc_shift`` 1 halves each error and
+settles a 30 dB step within a 2K symbol. A larger shift is slower and quieter. Shift 0 takes the
+whole error at once and leaves no margin for a law steeper than the design law.
+
+If the last sample of a block is accepted in clock ``t``, the new word shows on
+``cond_tuner_gain`` in clock ``t + 9``, samples accepted in clocks ``t + 1`` to ``t + 8`` are not
+used, and the holdoff counts the samples accepted from clock ``t + 9`` on. ``agc_target`` is read
+in clock ``t + 3`` and ``agc_shift`` in clock ``t + 8``. The word therefore changes at most once
+per 288 accepted samples (72 us at 16 MS/s). Because the step is truncated towards zero, a steady
+signal stops the word once the error is below ``2^agc_shift`` words. With ``agc_shift`` 1 or more
+and a law at most twice as steep as the design law, a step takes at most the whole error, so a
+steady signal settles without a limit cycle. On a noise-like signal the power of a 256-sample
+block varies by about 0.27 dB (one standard deviation), so the word wanders by a few words around
+the target.
+
+With ``cfg.agc_enable`` low the word follows ``cfg.agc_manual_gain`` one clock later and the loop
+counts nothing. In the first clock with ``agc_enable`` high the holdoff starts, and the loop steps
+from the word it finds, so a switch from manual to automatic starts from the manual word.
+
+``cond_gain_restore`` in clock ``r`` loads ``cond_gain_restore_value`` into the word, which shows
+in clock ``r + 1``. It drops a step still in the pipeline and starts a holdoff with the samples
+accepted after ``r``. In manual mode a restore is ignored. The power controller uses it to reload
+the retained word after a wake.
+
+A reset drives the word to 0 and ``cond_tuner_gain_valid`` low, and the top does not follow the
+word meanwhile. In the first clock after the release the word is loaded, with
+``cond_gain_restore_value`` if ``cond_gain_restore`` is high in that clock and ``agc_enable`` is
+set, otherwise with ``agc_manual_gain``. The word and ``cond_tuner_gain_valid`` show in the
+second clock, and a sample accepted in the first clock already counts towards the holdoff.
+
+======================= ===== ============ =================================================
+port                    dir   type         meaning
+======================= ===== ============ =================================================
+cond_tuner_gain         out   [GAIN_W-1:0] gain word, unsigned, larger is more gain
+cond_tuner_gain_valid   out   logic        the word is loaded, low from reset to its second clock
+cond_gain_restore       in    pulse        load the restore value (retention)
+cond_gain_restore_value in    [GAIN_W-1:0] word to load
+======================= ===== ============ =================================================
 
 Resampler
 ---------
@@ -127,4 +196,44 @@ mid-stream resets                   60 dB        70.3 dB    rsmp_reset
 The limits are the unit specification's. The input is a six-tone signal across the occupied band at
 a peak near -7 dBFS for the resampler, and a constant, tones with noise, or random samples for the
 input conditioning. The reset tests release every reset into a clock with a sample, which is
-accepted. Not tested yet: saturation at full scale and the clamps of the I/Q loop.
+accepted. Not tested yet: the clamps of the I/Q loop.
+
+The AGC tests (``cond12_agc_*``, and ``rise``, ``fall``, ``manual`` and ``reset`` also as
+``cond8_agc_*``) close the loop in the testbench. The stimulus holds analog samples and the tuner
+table, and the testbench turns each sample into ADC codes with the word the top held 4 clocks
+earlier, by the law above in integer arithmetic. ``frontend_model.agc_loop`` runs the same tuner
+and the loop as this section describes it, clock by clock, and every logged change of
+``cond_tuner_gain`` must equal the model's in clock and value. Its ADC codes then feed the
+conditioning model, which saturates as the table of formats says, and the outputs are compared as
+in the other tests. The signal is complex white Gaussian noise, or a tone for ``agc_steady``, at
+the levels given below against full scale at word 512. The ideal word is where the law meets the
+target of -20 dBFS (655), and the settling time runs from a level step until the word stays within
+1 dB of it. The steady-state figures are taken over the last 4,000 samples of each level, with
+``agc_shift`` 1 unless noted.
+
+================================== ================= ============== ================================
+bound                              limit             measured       test (``make test-frontend``)
+================================== ================= ============== ================================
+gain word changes against model    exact             exact          every conditioning test
+settling, 30 dB step, design law   3,696 samples     1,630 samples  agc_fall (-20 dB after +10 dB)
+settling, the other 30 dB steps    3,696 samples     1,449, 1,339   agc_rise, agc_fall, also cond8
+settling, laws 0.7 and 1.6 times   3,696 samples     1,919, 869     agc_shallow, agc_steep
+steady-state word against ideal    8 words (0.5 dB)  2.5 words      agc_rise, _fall, _steep, _shallow
+word movement on a settled tone    1 word            0 words        agc_steady (-26 dB)
+word spread on noise, peak to peak not specified     5 to 9 words   same tests (standard dev. 2.3)
+first step of a clipped block      96 words          352 words      agc_clip (+10 dB, shift 4)
+clipped samples after that step    4                 0              agc_clip
+4 clipped samples, 3 clipped       -96, above -96    -96, 0 words   agc_clip (pulses in a block)
+4 clipped samples at word 95       word 0            0              agc_clip (the sum is -1)
+word at the ends of its range      0 and 1,023       held           agc_limits (+20 dB, -70 dB)
+first step after manual to auto    288 samples       290 samples    agc_manual (two switches)
+word after a restore               value, next clock 7 restores     agc_restore
+word after a reset                 manual, 2nd clock 3 resets       agc_reset (one in a block's wait)
+================================== ================= ============== ================================
+
+The settling limit is one 2K symbol at 8 MHz and guard 1/32 in ADC samples, the shortest symbol in
+which the loop must settle. The restore test covers the first clock after reset, a block in
+progress, the clock of an update, a clock between a block's end and its update, and two restores
+in manual mode, one of them in the first clock after a reset. The reset test releases every reset
+into a clock with a sample. The clamp of the word is tested with steps far past either end and
+with a sum of exactly -1.

@@ -2,7 +2,8 @@
 // We accept an ADC sample only if the previous one was accepted at least two clocks earlier,
 // subtract a slow per-rail DC estimate, correct the I/Q gain and phase imbalance with a blind
 // adaptive 2x2 and derotate by the NCO phase to 14-bit samples. Every stage register loads only
-// when a sample passes, and the result leaves nine clocks after its adc_valid.
+// when a sample passes, and the result leaves nine clocks after its adc_valid. The AGC loop
+// measures the same accepted samples before DC removal and drives the tuner gain word.
 
 module msh_input_cond
   import msh_pkg::*;
@@ -18,6 +19,8 @@ module msh_input_cond
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq,
     input  logic                         track_cond_nco_load,
+    input  logic                         cond_gain_restore,
+    input  logic        [    GAIN_W-1:0] cond_gain_restore_value,
     output msh_sample_t                  cond_rsmp_sample,
     output logic                         cond_rsmp_valid,
     output logic        [    GAIN_W-1:0] cond_tuner_gain,
@@ -144,22 +147,21 @@ module msh_input_cond
       .out_sample   (cond_rsmp_sample)
   );
 
-  // Tuner gain, manual until the AGC loop is built
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_tuner_gain <= '0;
-    end else if (cond_tuner_gain != cfg.agc_manual_gain) begin
-      cond_tuner_gain <= cfg.agc_manual_gain;
-    end
-  end
-
-  // The top holds the word while we are in reset, so it only follows us once we have loaded one
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_tuner_gain_valid <= 1'b0;
-    end else if (!cond_tuner_gain_valid) begin
-      cond_tuner_gain_valid <= 1'b1;
-    end
-  end
+  // Tuner gain loop on the raw ADC samples
+  msh_agc u_agc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sample_valid (accept),
+      .sample_i     (adc_i),
+      .sample_q     (adc_q),
+      .loop_enable  (cfg.agc_enable),
+      .manual_gain  (cfg.agc_manual_gain),
+      .target       (cfg.agc_target),
+      .shift        (cfg.agc_shift),
+      .restore      (cond_gain_restore),
+      .restore_value(cond_gain_restore_value),
+      .gain         (cond_tuner_gain),
+      .gain_valid   (cond_tuner_gain_valid)
+  );
 
 endmodule

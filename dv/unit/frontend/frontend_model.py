@@ -1,4 +1,4 @@
-"""Reference models of the input conditioning and the resampler, written from the unit contracts.
+"""Reference models of the input conditioning with its AGC loop and tuner, and of the resampler.
 
 Both models run on the stimulus the testbenches get (events per clock) and give the outputs the
 contracts call for, in floating point, with the fixed latencies of the contracts.
@@ -16,9 +16,16 @@ COEF_FRAC = 15
 COND_LATENCY = 9
 DC_SHIFT = 13
 IQ_STEP = 2.0 ** -8
+# Q1.15 range in 14-bit output units
+INTERNAL_MIN = -8192.0
+INTERNAL_MAX = 8191.75
 
 RSMP_DECISION_LATENCY = 6
 RSMP_OUTPUT_LATENCY = 16
+
+
+def _saturate(value, low, high):
+    return max(low, min(high, value))
 
 
 def _reset_cycles(events):
@@ -79,12 +86,17 @@ def input_cond(events, cfg, adc_w, last_cycle):
                 y_q -= state.dc[1]
                 state.dc[0] += y_i / (1 << DC_SHIFT)
                 state.dc[1] += y_q / (1 << DC_SHIFT)
+            y_i = _saturate(y_i, INTERNAL_MIN, INTERNAL_MAX)
+            y_q = _saturate(y_q, INTERNAL_MIN, INTERNAL_MAX)
             if cfg["iq_enable"]:
-                y_q = state.gain * (y_q - state.eps * y_i)
+                y_q = _saturate(state.gain * (y_q - state.eps * y_i), INTERNAL_MIN,
+                                INTERNAL_MAX)
                 state.eps += IQ_STEP * (y_i / full) * (y_q / full)
                 state.gain += IQ_STEP * ((y_i / full) ** 2 - (y_q / full) ** 2)
             angle = -2.0 * math.pi * state.phase / modulus
             value = complex(y_i, y_q) * complex(math.cos(angle), math.sin(angle))
+            value = complex(_saturate(value.real, -full, full - 1),
+                            _saturate(value.imag, -full, full - 1))
             out_cycle = cycle + COND_LATENCY
             lost = any(cycle < reset <= out_cycle for reset in resets)
             if out_cycle <= last_cycle and not lost:
@@ -196,3 +208,149 @@ def resampler_constant_rate(samples, rate, half):
         values.append(lagrange_cubic(padded[whole : whole + 4], (time & (one - 1)) / one))
         k += 1
     return values
+
+
+# AGC loop and tuner
+
+GAIN_W = 10
+AGC_HOLDOFF = 32
+AGC_BLOCK_LOG2 = 8
+AGC_CLIP_LIMIT = 4
+AGC_CLIP_STEP = 96
+AGC_UPDATE_LATENCY = 9
+TUNER_FRACTION_W = 16
+TUNER_SHIFT = 36
+ANALOG_FRACTION_W = 20
+
+
+def tuner_table(slope=1.0):
+    """Tuner law in Q.16 per gain word: 10^(slope (g - 512) / 320), slope / 16 dB a word."""
+    return [int(round(10.0 ** (slope * (word - 512) / 320.0) * (1 << TUNER_FRACTION_W)))
+            for word in range(1 << GAIN_W)]
+
+
+def tuner_adc(level, gain, adc_w, table):
+    """ADC code of an analog level (Q.20 of full scale) through the tuner at a gain word."""
+    full = (1 << (adc_w - 1)) - 1
+    scaled = (level * table[gain] * full + (1 << (TUNER_SHIFT - 1))) >> TUNER_SHIFT
+    return max(-full, min(full, scaled))
+
+
+def agc_log2(value):
+    """log2 with 8 fraction bits: leading one, the 8 bits below it, plus 11/32 f(1-f)."""
+    if value <= 0:
+        return 0
+    exponent = value.bit_length() - 1
+    fraction = ((value << 8) >> exponent) & 0xFF
+    return (exponent << 8) + fraction + ((fraction * (256 - fraction) * 11) >> 13)
+
+
+def agc_step(gain, power_sum, clipped, target, shift, adc_w):
+    """New word from one block: sum of I^2 + Q^2, the count of clipped samples and the settings."""
+    offset = (AGC_BLOCK_LOG2 + 2 * adc_w - 2 - 16) << 8
+    error = agc_log2(target) + offset - agc_log2(power_sum)
+    full_step = (abs(error) * 12330) >> 16
+    if clipped >= AGC_CLIP_LIMIT:
+        new = gain - max(AGC_CLIP_STEP, full_step if error < 0 else 0)
+    elif error < 0:
+        new = gain - (full_step >> shift)
+    else:
+        new = gain + (full_step >> shift)
+    return max(0, min((1 << GAIN_W) - 1, new))
+
+
+def agc_loop(events, cfg, adc_w, last_cycle, tuner_delay, tuner_start, slope=1.0):
+    """Closed loop of the AGC and the tuner, clock by clock.
+
+    events: (cycle, kind, a, b) with kind "analog" (a, b = I, Q in Q.20 of full scale), "adc",
+    "agc" (a = enable | shift << 1, b = manual gain), "restore" (a = word), "reset" or "nco".
+    The tuner applies, in clock c, the word the top held in clock c - tuner_delay, with the law of
+    tuner_table(slope). Returns the
+    ADC samples as "adc" events and the gain changes as (cycle, word) as the testbench logs them.
+    """
+    table = tuner_table(slope)
+    by_cycle = {}
+    for event in events:
+        by_cycle.setdefault(event[0], []).append(event)
+    full = (1 << (adc_w - 1)) - 1
+    enable = cfg["agc_enable"]
+    shift = cfg["agc_shift"]
+    manual = cfg["manual_gain"]
+    target = cfg["agc_target"]
+    held = [0] * (last_cycle + 1)
+    held_word = tuner_start
+    word = 0
+    valid = False
+    phase = "holdoff"
+    count = 0
+    accepted_last = False
+    block_power = 0
+    block_clipped = 0
+    pending = None
+    shown = 0
+    changes = []
+    adc_events = []
+    for cycle in range(last_cycle + 1):
+        todays = by_cycle.get(cycle, [])
+        sample = None
+        restore = None
+        in_reset = any(kind == "reset" for _, kind, _, _ in todays)
+        for _, kind, a, b in todays:
+            if kind == "agc":
+                enable = a & 1
+                shift = (a >> 1) & 0xF
+                manual = b
+            elif kind == "restore":
+                restore = a
+            elif kind == "adc":
+                sample = (a, b)
+            elif kind == "analog":
+                gain = held[cycle - tuner_delay] if cycle >= tuner_delay else tuner_start
+                sample = (tuner_adc(a, gain, adc_w, table), tuner_adc(b, gain, adc_w, table))
+        if sample is not None:
+            adc_events.append((cycle, "adc", sample[0], sample[1]))
+        if in_reset:
+            word, valid, phase, count = 0, False, "holdoff", 0
+            accepted_last = False
+            pending = None
+        if word != shown:
+            changes.append((cycle, word))
+            shown = word
+        if valid:
+            held_word = word
+        held[cycle] = held_word
+        if in_reset:
+            continue
+
+        accept = sample is not None and not accepted_last
+        accepted_last = accept
+        restart = restore is not None or not enable
+        update = (pending is not None and pending[0] == cycle and not restart
+                  and phase == "wait")
+
+        if not valid:
+            word = restore if restore is not None and enable else manual
+            valid = True
+        elif not enable:
+            word = manual
+        elif restore is not None:
+            word = restore
+        elif update:
+            word = agc_step(word, pending[1], pending[2], target, shift, adc_w)
+
+        if restart or update:
+            phase, count, pending = "holdoff", 0, None
+        elif accept and phase == "holdoff":
+            count += 1
+            if count == AGC_HOLDOFF:
+                phase, count = "measure", 0
+        elif accept and phase == "measure":
+            if count == 0:
+                block_power, block_clipped = 0, 0
+            block_power += sample[0] ** 2 + sample[1] ** 2
+            block_clipped += int(max(abs(sample[0]), abs(sample[1])) >= full)
+            count += 1
+            if count == 1 << AGC_BLOCK_LOG2:
+                phase, count = "wait", 0
+                pending = (cycle + AGC_UPDATE_LATENCY - 1, block_power, block_clipped)
+    return adc_events, changes

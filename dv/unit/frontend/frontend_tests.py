@@ -16,7 +16,9 @@ import numpy as np
 import frontend_model as model
 import prefilter_design
 
-EVENT_KIND = {"adc": 0, "nco": 1, "reset": 2, "sample": 0, "rate": 1}
+EVENT_KIND = {"adc": 0, "nco": 1, "reset": 2, "analog": 3, "agc": 4, "restore": 5, "sample": 0,
+              "rate": 1}
+COND_KINDS = {"adc": 0, "nco": 1, "reset": 2, "analog": 3, "agc": 4, "restore": 5}
 
 # Limits, the unit specification's
 NCO_VALUE_TOLERANCE_LSB = 1.5
@@ -29,6 +31,13 @@ DROP_VALUE_TOLERANCE_LSB = 1.0
 RESET_VALUE_TOLERANCE_LSB = 1.5
 RSMP_SNR_DB = 60.0
 RSMP_MAX_ERROR_LSB = 3.0
+# one 2K symbol at 8 MHz and guard 1/32, in ADC samples
+AGC_SETTLE_LIMIT_SAMPLES = 3696
+AGC_SETTLE_BAND_WORDS = 16
+AGC_STEADY_ERROR_WORDS = 8
+AGC_LIMIT_CYCLE_WORDS = 1
+# -20 dBFS: mean I^2 + Q^2 of 1/100 of full scale squared, in units of 2^-16
+AGC_TARGET = 655
 
 ADC_RATE_HZ = 16e6
 BANDWIDTH_RATE = {8: 7 << 28, 7: 2 << 30, 6: (7 << 30) // 3, 5: (14 << 30) // 5}
@@ -100,7 +109,15 @@ def tone_sum(n, freqs, amps, phases):
 
 def cond_header(cfg, last_cycle):
     return (f"cfg {cfg['dc_enable']} {cfg['iq_enable']} {cfg['nco_offset']} "
-            f"{cfg['manual_gain']} {last_cycle}")
+            f"{cfg['manual_gain']} {last_cycle} {cfg['agc_enable']} {cfg['agc_target']} "
+            f"{cfg['agc_shift']} {cfg['tuner_delay']} {cfg['tuner_start']}")
+
+
+def cond_config():
+    """Settings every conditioning test starts from: AGC off, target -20 dBFS, shift 1."""
+    return {"dc_enable": 0, "iq_enable": 0, "nco_offset": 0, "manual_gain": 0x200,
+            "agc_enable": 0, "agc_target": AGC_TARGET, "agc_shift": 1, "tuner_delay": 4,
+            "tuner_start": 0x200}
 
 
 def to_signed(value, width):
@@ -111,7 +128,7 @@ def to_signed(value, width):
 def gen_cond(test, directory, adc_w, seed):
     rng = np.random.default_rng(seed)
     full = 1 << (adc_w - 1)
-    cfg = {"dc_enable": 0, "iq_enable": 0, "nco_offset": 0, "manual_gain": 0x200}
+    cfg = cond_config()
     events = []
     reset_start = 6
     for cycle in range(reset_start):
@@ -196,13 +213,297 @@ def gen_cond(test, directory, adc_w, seed):
             if load_cycle not in reset_set:
                 events.append((load_cycle, "nco", word, 0))
         last_cycle = cycles[-1] + 20
+    elif test.startswith("agc_"):
+        rng = np.random.default_rng([seed, sum(test.encode())])
+        gen_agc(test, directory, adc_w, rng, cfg, events, start)
+        return
     else:
         raise Failure(f"unknown input conditioning test {test}")
 
-    write_stimulus(os.path.join(directory, "stim.txt"), cond_header(cfg, last_cycle), events)
+    write_cond(directory, test, adc_w, cfg, events, last_cycle, {})
+
+
+def write_cond(directory, test, adc_w, cfg, events, last_cycle, extra):
+    table = " ".join(str(value) for value in model.tuner_table(extra.get("slope", 1.0)))
+    write_stimulus(os.path.join(directory, "stim.txt"), cond_header(cfg, last_cycle), events,
+                   [table])
+    meta = {"unit": "cond", "test": test, "adc_w": adc_w, "cfg": cfg, "last_cycle": last_cycle}
+    meta.update(extra)
     with open(os.path.join(directory, "meta.json"), "w") as handle:
-        json.dump({"unit": "cond", "test": test, "adc_w": adc_w, "cfg": cfg,
-                   "last_cycle": last_cycle}, handle)
+        json.dump(meta, handle)
+
+
+def analog_levels(rng, segments, kind):
+    """Analog samples in Q.20 of full scale: (count, power in dB) segments of noise or a tone."""
+    values = []
+    phase = 0.0
+    for count, power_db in segments:
+        power = 10.0 ** (power_db / 10.0)
+        if kind == "noise":
+            part = math.sqrt(power / 2) * (rng.standard_normal(count) +
+                                           1j * rng.standard_normal(count))
+        else:
+            n = np.arange(count)
+            part = math.sqrt(power) * np.exp(1j * (phase + 2 * np.pi * 0.0123457 * n))
+            phase += 2 * np.pi * 0.0123457 * count
+        values.extend(part)
+    scale = float(1 << model.ANALOG_FRACTION_W)
+    return [(int(round(value.real * scale)), int(round(value.imag * scale))) for value in values]
+
+
+def ideal_gain(power_db, target, adc_w, slope):
+    """Word at which the ADC power meets the target, from the tuner law, in words."""
+    full = (1 << (adc_w - 1)) - 1
+    adc_power = 10.0 ** (power_db / 10.0) * (full / float(1 << (adc_w - 1))) ** 2
+    return 512 + 160.0 / slope * math.log10((target / 65536.0) / adc_power)
+
+
+def agc_event(enable, shift, manual):
+    return enable | (shift << 1), manual
+
+
+def gen_agc(test, directory, adc_w, rng, cfg, events, start):
+    cfg["agc_enable"] = 1
+    cfg["dc_enable"] = 1
+    kind = "noise"
+    phases = []
+    slope = 1.0
+    if test == "agc_rise":
+        segments = [(12000, -50.0), (12000, -20.0)]
+    elif test == "agc_fall":
+        segments = [(12000, 10.0), (12000, -20.0)]
+    elif test == "agc_steady":
+        segments = [(16000, -26.0)]
+        kind = "tone"
+    elif test == "agc_clip":
+        cfg["agc_shift"] = 4
+        segments = [(12000, 10.0), (12000, -20.0)]
+    elif test == "agc_limits":
+        segments = [(8000, 20.0), (8000, -70.0)]
+    elif test == "agc_steep":
+        slope = 1.6
+        segments = [(12000, -40.0), (12000, -10.0)]
+    elif test == "agc_shallow":
+        slope = 0.7
+        segments = [(12000, -30.0), (12000, 0.0)]
+    elif test in ("agc_manual", "agc_restore", "agc_reset"):
+        segments = [(20000, -35.0)]
+    else:
+        raise Failure(f"unknown AGC test {test}")
+    levels = analog_levels(rng, segments, kind)
+    cycles = [start + 4 * index for index in range(len(levels))]
+    boundaries = []
+    first = 0
+    for count, power_db in segments:
+        boundaries.append({"cycle": cycles[first], "end": cycles[first + count - 1],
+                           "ideal": ideal_gain(power_db, cfg["agc_target"], adc_w, slope),
+                           "power_db": power_db})
+        first += count
+
+    extra_samples = []
+    if test == "agc_clip":
+        # full-scale pulses in two later blocks: one at the clipping limit, one just below
+        probe_events = events + [(c, "analog", a, b) for c, (a, b) in zip(cycles, levels)]
+        updates = model_update_cycles(probe_events, cfg, adc_w, cycles[-1] + 20)
+        late = [cycle for cycle in updates if cycle > cycles[20000]]
+        pulse = 100 << model.ANALOG_FRACTION_W
+        for update, count in ((late[0], model.AGC_CLIP_LIMIT), (late[2], model.AGC_CLIP_LIMIT - 1)):
+            last_sample = update - (model.AGC_UPDATE_LATENCY - 1)
+            # each pulse on another rail and sign, so every comparison counts once
+            signs = ((pulse, 0), (0, -pulse), (-pulse, 0), (0, pulse))
+            for index in range(count):
+                position = cycles.index(last_sample - 4 * (20 + 50 * index))
+                levels[position] = signs[index]
+            phases.append((update, count))
+        # a restore to 95 words, so that the next clipped block's 96-word step lands exactly at -1
+        restore_cycle = late[3] + 40
+        events.append((restore_cycle, "restore", model.AGC_CLIP_STEP - 1, 0))
+        probe_events = events + [(c, "analog", a, b) for c, (a, b) in zip(cycles, levels)]
+        updates = model_update_cycles(probe_events, cfg, adc_w, cycles[-1] + 20)
+        update = next(cycle for cycle in updates if cycle > restore_cycle)
+        last_sample = update - (model.AGC_UPDATE_LATENCY - 1)
+        for index in range(model.AGC_CLIP_LIMIT):
+            levels[cycles.index(last_sample - 4 * (20 + 50 * index))] = signs[index]
+        phases.append((update, model.AGC_CLIP_LIMIT))
+    elif test == "agc_manual":
+        cfg["agc_enable"] = 0
+        cfg["manual_gain"] = 300
+        events.append((cycles[3000] + 1, "agc", *agc_event(0, 1, 700)))
+        events.append((cycles[6000] + 2, "agc", *agc_event(1, 1, 700)))
+        events.append((cycles[14000], "agc", *agc_event(0, 1, 100)))
+        events.append((cycles[17000] + 3, "agc", *agc_event(1, 2, 100)))
+        phases = [("manual", cycles[0], 300), ("manual", cycles[3000] + 2, 700),
+                  ("auto", cycles[6000] + 2, 700), ("manual", cycles[14000] + 1, 100),
+                  ("auto", cycles[17000] + 3, 100)]
+    elif test == "agc_restore":
+        # retained word in the first clock after reset, then mid-block, at an update and in
+        # manual mode
+        restores = [(start - 3, 800), (cycles[5000] + 1, 300)]
+        probe_events = events + [(c, "analog", a, b) for c, (a, b) in zip(cycles, levels)]
+        probe_events += [(c, "restore", value, 0) for c, value in restores]
+        updates = model_update_cycles(probe_events, cfg, adc_w, cycles[-1] + 20)
+        at_update = next(cycle for cycle in updates if cycle > cycles[9000])
+        restores.append((at_update, 650))
+        # between a block's last sample and its update, which is then dropped
+        probe_events.append((at_update, "restore", 650, 0))
+        updates = model_update_cycles(probe_events, cfg, adc_w, cycles[-1] + 20)
+        in_wait = next(cycle for cycle in updates if cycle > cycles[12000]) - 3
+        restores.append((in_wait, 620))
+        events.append((cycles[15000], "agc", *agc_event(0, 1, cfg["manual_gain"])))
+        restores.append((cycles[15500] + 1, 100))
+        for cycle in range(cycles[15200] - 2, cycles[15200]):
+            events.append((cycle, "reset", 0, 0))
+            if cycle not in set(cycles):
+                extra_samples.append(cycle)
+        restores.append((cycles[15200], 900))
+        events.append((cycles[16000], "agc", *agc_event(1, 1, cfg["manual_gain"])))
+        for cycle in range(cycles[18000] - 3, cycles[18000]):
+            events.append((cycle, "reset", 0, 0))
+            if cycle not in set(cycles):
+                extra_samples.append(cycle)
+        restores.append((cycles[18000], 760))
+        for cycle, value in restores:
+            events.append((cycle, "restore", value, 0))
+        # restores 4 and 5 fall in manual mode
+        phases = [(cycle, value, cfg["manual_gain"] if index in (4, 5) else value)
+                  for index, (cycle, value) in enumerate(restores)]
+    elif test == "agc_reset":
+        analog = [(c, "analog", a, b) for c, (a, b) in zip(cycles, levels)]
+        # one reset mid-block, one in the clocks between a block's end and its update, aimed with
+        # the model after the resets before it
+        for target, length in ((cycles[4000] + 600, 1), (None, 3), (cycles[15000] + 200, 10)):
+            if target is None:
+                updates = model_update_cycles(events + analog, cfg, adc_w, cycles[-1] + 20)
+                target = next(cycle for cycle in updates if cycle > cycles[9000]) - 3
+            # released into a clock with a sample
+            release = min(c for c in cycles if c >= target)
+            for cycle in range(release - length, release):
+                events.append((cycle, "reset", 0, 0))
+                if cycle not in set(cycles):
+                    extra_samples.append(cycle)
+            phases.append(("reset", release, length))
+
+    for cycle, (a, b) in zip(cycles, levels):
+        events.append((cycle, "analog", a, b))
+    for cycle in extra_samples:
+        events.append((cycle, "analog", 1000, -1000))
+    last_cycle = cycles[-1] + 20
+    write_cond(directory, test, adc_w, cfg, events, last_cycle,
+               {"segments": boundaries, "phases": phases, "kind": kind, "slope": slope})
+
+
+def model_update_cycles(events, cfg, adc_w, last_cycle):
+    """Clocks in which the model's loop changes the word, used to aim events at an update."""
+    _, changes = model.agc_loop(sorted(events, key=lambda event: event[0]), cfg, adc_w,
+                                last_cycle, cfg["tuner_delay"], cfg["tuner_start"])
+    return [cycle - 1 for cycle, _ in changes]
+
+
+def word_series(changes, last_cycle):
+    """Word shown in each clock, from the logged changes (0 before the first)."""
+    series = np.zeros(last_cycle + 1, dtype=int)
+    for index, (cycle, word) in enumerate(changes):
+        end = changes[index + 1][0] if index + 1 < len(changes) else last_cycle + 1
+        series[cycle:end] = word
+    return series
+
+
+def settle_samples(series, begin, end, ideal, band=AGC_SETTLE_BAND_WORDS):
+    """ADC samples (4 clocks each) from begin until the word stays within the band of ideal."""
+    outside = np.nonzero(np.abs(series[begin:end + 1] - ideal) > band)[0]
+    if len(outside) == 0:
+        return 0
+    if outside[-1] >= end - begin:
+        return None
+    return (int(outside[-1]) + 1) / 4.0
+
+
+def check_agc(test, meta, got_gains, series, figures, adc_events, got_cycles):
+    segments = meta["segments"]
+    if test in ("agc_rise", "agc_fall", "agc_steady", "agc_steep", "agc_shallow"):
+        # bands of 1 dB and 0.5 dB in words of the test's law
+        slope = meta["slope"]
+        for index, segment in enumerate(segments):
+            begin, end, ideal = segment["cycle"], segment["end"], segment["ideal"]
+            settle = settle_samples(series, begin, end, ideal, AGC_SETTLE_BAND_WORDS / slope)
+            require(settle is not None, f"segment {index}: the word never settles near "
+                    f"{ideal:.1f}")
+            figures[f"settle{index}_samples"] = settle
+            require(settle <= AGC_SETTLE_LIMIT_SAMPLES,
+                    f"segment {index}: settled after {settle:.0f} samples, above "
+                    f"{AGC_SETTLE_LIMIT_SAMPLES}")
+            tail = series[end - 4 * 4000:end + 1]
+            error = float(np.mean(tail)) - ideal
+            figures[f"steady{index}_error_words"] = error
+            figures[f"steady{index}_peak_to_peak"] = int(tail.max() - tail.min())
+            require(abs(error) <= AGC_STEADY_ERROR_WORDS / slope,
+                    f"segment {index}: steady-state error {error:.1f} words")
+        if test == "agc_steady":
+            require(figures["steady0_peak_to_peak"] <= AGC_LIMIT_CYCLE_WORDS,
+                    f"limit cycle of {figures['steady0_peak_to_peak']} words")
+    elif test == "agc_clip":
+        # at shift 4 the loop alone would take 1/16 of the error a block
+        begin = segments[0]["cycle"]
+        first_cycle, first_word = next((cycle, word) for cycle, word in got_gains if cycle > begin)
+        first_drop = meta["cfg"]["manual_gain"] - first_word
+        figures["first_step_down_words"] = first_drop
+        require(first_drop >= model.AGC_CLIP_STEP, f"first step down only {first_drop} words")
+        full = (1 << (meta["adc_w"] - 1)) - 1
+        clipped = [cycle for cycle, _, a, b in adc_events if max(abs(a), abs(b)) >= full]
+        late = [cycle for cycle in clipped if cycle >= first_cycle + meta["cfg"]["tuner_delay"]]
+        figures["clipped_samples_first_block"] = len(clipped) - len(late)
+        figures["clipped_samples_after_first_update"] = len(late)
+        late = [cycle for cycle in late if cycle < segments[1]["cycle"]]
+        figures["clipped_samples_after_first_update"] = len(late)
+        require(len(late) <= model.AGC_CLIP_LIMIT, f"{len(late)} samples still clip after the "
+                "first update")
+        # the block with pulses at the limit steps down fast, the one below it does not
+        for update, count in meta["phases"]:
+            step = int(series[update + 1]) - int(series[update])
+            figures[f"step_from_{series[update]}_with_{count}_clipped"] = step
+            if count >= model.AGC_CLIP_LIMIT:
+                require(series[update + 1] <= max(0, series[update] - model.AGC_CLIP_STEP),
+                        f"{count} clipped samples gave a step of {step}")
+            else:
+                require(step > -model.AGC_CLIP_STEP,
+                        f"{count} clipped samples gave a step of {step}")
+    elif test == "agc_limits":
+        # the word rests on each end of its range
+        for segment, word in zip(segments, (0, (1 << model.GAIN_W) - 1)):
+            tail = series[segment["end"] - 4 * 4000:segment["end"] + 1]
+            require(set(tail.tolist()) == {word}, f"the word does not rest at {word}")
+        figures["lowest_word"] = int(series[segments[0]["cycle"]:].min())
+        figures["highest_word"] = int(series[segments[0]["cycle"]:].max())
+    elif test == "agc_manual":
+        phases = meta["phases"]
+        for index, (mode, cycle, word) in enumerate(phases):
+            end = phases[index + 1][1] if index + 1 < len(phases) else meta["last_cycle"] + 1
+            if mode == "manual":
+                # the word follows the manual gain one clock after the setting
+                values = set(series[cycle + 1:end].tolist())
+                require(values == {word}, f"manual phase {index}: words {sorted(values)[:5]}")
+            else:
+                require(series[cycle] == word, f"auto phase {index} does not start from {word}")
+                moves = np.nonzero(series[cycle:end] != word)[0]
+                require(len(moves) > 0, f"auto phase {index}: the loop never moved")
+                first_move = int(moves[0]) / 4.0
+                figures[f"auto{index}_first_update_samples"] = first_move
+                block = model.AGC_HOLDOFF + (1 << model.AGC_BLOCK_LOG2)
+                require(first_move >= block, f"auto phase {index} moved after {first_move} "
+                        "samples, before a full block")
+    elif test == "agc_restore":
+        # the restore in manual mode leaves the manual word
+        for cycle, value, expected in meta["phases"]:
+            require(series[cycle + 1] == expected, f"restore of {value} at {cycle}: word "
+                    f"{series[cycle + 1]}, {expected} expected")
+        figures["restores"] = len(meta["phases"])
+    elif test == "agc_reset":
+        for _, release, _ in meta["phases"]:
+            require(series[release] == 0 and series[release + 1] == meta["cfg"]["manual_gain"],
+                    f"after the reset released at {release} the word is not the manual gain")
+            require(release + model.COND_LATENCY in set(got_cycles),
+                    f"the sample in the first clock after the reset at {release} was lost")
+        figures["resets"] = len(meta["phases"])
 
 
 def read_stimulus_events(path, kinds):
@@ -232,11 +533,15 @@ def image_rejection(values, freqs):
 
 
 def check_cond(test, directory, meta):
-    _, events = read_stimulus_events(os.path.join(directory, "stim.txt"),
-                                     {"adc": 0, "nco": 1, "reset": 2})
+    _, events = read_stimulus_events(os.path.join(directory, "stim.txt"), COND_KINDS)
     rows = read_log(os.path.join(directory, "out.txt"))
     cfg = meta["cfg"]
-    drops, expected = model.input_cond(events, cfg, meta["adc_w"], meta["last_cycle"])
+    adc_events, want_gains = model.agc_loop(events, cfg, meta["adc_w"], meta["last_cycle"],
+                                            cfg["tuner_delay"], cfg["tuner_start"],
+                                            meta.get("slope", 1.0))
+    path_events = [event for event in events if event[1] in ("nco", "reset")] + adc_events
+    path_events.sort(key=lambda event: event[0])
+    drops, expected = model.input_cond(path_events, cfg, meta["adc_w"], meta["last_cycle"])
     got_outputs = [(values[0], complex(values[1], values[2])) for kind, values in rows if kind == "O"]
     got_drops = [values[0] for kind, values in rows if kind == "D"]
     gains = [values for kind, values in rows if kind == "G"]
@@ -251,7 +556,14 @@ def check_cond(test, directory, meta):
             f"{len(want_cycles)} expected, first difference near "
             f"{first_difference(got_cycles, want_cycles)}")
     figures["outputs"] = len(got_cycles)
-    require(len(gains) >= 1 and gains[-1][1] == cfg["manual_gain"], "tuner gain is not the manual gain")
+    got_gains = [(values[0], values[1]) for values in gains]
+    require(got_gains == want_gains, f"gain words differ: {len(got_gains)} changes seen, "
+            f"{len(want_gains)} expected, first difference near "
+            f"{first_difference(got_gains, want_gains)}")
+    figures["gain_changes"] = len(got_gains)
+    if not test.startswith("agc_"):
+        require(len(gains) >= 1 and gains[-1][1] == cfg["manual_gain"],
+                "tuner gain is not the manual gain")
 
     got = np.array([value for _, value in got_outputs])
     want = np.array([value for _, value, _ in expected])
@@ -308,6 +620,11 @@ def check_cond(test, directory, meta):
         figures["max_error_lsb"] = float(error.max())
         require(len(drops) > 100, "too few drops exercised")
         require(error.max() <= DROP_VALUE_TOLERANCE_LSB, f"output error {error.max():.2f} LSB")
+    elif test.startswith("agc_"):
+        figures["max_error_lsb"] = float(error.max())
+        require(error.max() <= RESET_VALUE_TOLERANCE_LSB, f"output error {error.max():.2f} LSB")
+        check_agc(test, meta, got_gains, word_series(got_gains, meta["last_cycle"]), figures,
+                  adc_events, got_cycles)
     elif test == "reset":
         figures["max_error_lsb"] = float(error.max())
         require(error.max() <= RESET_VALUE_TOLERANCE_LSB, f"output error {error.max():.2f} LSB")

@@ -1,4 +1,5 @@
-// Input conditioning testbench: plays a stimulus file and logs every output, drop and gain change
+// Input conditioning testbench: plays a stimulus file through a tuner model and logs every output,
+// drop and gain change
 
 module tb_msh_input_cond;
   import msh_pkg::*;
@@ -6,6 +7,13 @@ module tb_msh_input_cond;
   localparam int EVENT_ADC = 0;
   localparam int EVENT_NCO = 1;
   localparam int EVENT_RESET = 2;
+  localparam int EVENT_ANALOG = 3;
+  localparam int EVENT_AGC = 4;
+  localparam int EVENT_RESTORE = 5;
+  localparam int TUNER_WORDS = 1 << GAIN_W;
+  localparam int TUNER_SHIFT = 36;
+  localparam int MAX_CYCLES = 1 << 20;
+  localparam longint ADC_MAX = (longint'(1) <<< (ADC_W - 1)) - 1;
 
   logic                         clk;
   logic                         rst_n;
@@ -15,28 +23,48 @@ module tb_msh_input_cond;
   msh_cfg_t                     cfg;
   logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq;
   logic                         track_cond_nco_load;
+  logic                         cond_gain_restore;
+  logic        [    GAIN_W-1:0] cond_gain_restore_value;
   msh_sample_t                  cond_rsmp_sample;
   logic                         cond_rsmp_valid;
   logic        [    GAIN_W-1:0] cond_tuner_gain;
+  logic                         cond_tuner_gain_valid;
   logic                         cond_reg_adc_drop;
+
+  // tuner: gain table in Q.16 and the word it holds in each clock
+  longint                       tuner_table             [TUNER_WORDS];
+  logic        [    GAIN_W-1:0] tuner_word              [ MAX_CYCLES];
 
   int                           cycle;
   int                           last_cycle;
 
   msh_input_cond dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .adc_i              (adc_i),
-      .adc_q              (adc_q),
-      .adc_valid          (adc_valid),
-      .cfg                (cfg),
-      .track_cond_nco_freq(track_cond_nco_freq),
-      .track_cond_nco_load(track_cond_nco_load),
-      .cond_rsmp_sample   (cond_rsmp_sample),
-      .cond_rsmp_valid    (cond_rsmp_valid),
-      .cond_tuner_gain    (cond_tuner_gain),
-      .cond_reg_adc_drop  (cond_reg_adc_drop)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .adc_i                  (adc_i),
+      .adc_q                  (adc_q),
+      .adc_valid              (adc_valid),
+      .cfg                    (cfg),
+      .track_cond_nco_freq    (track_cond_nco_freq),
+      .track_cond_nco_load    (track_cond_nco_load),
+      .cond_gain_restore      (cond_gain_restore),
+      .cond_gain_restore_value(cond_gain_restore_value),
+      .cond_rsmp_sample       (cond_rsmp_sample),
+      .cond_rsmp_valid        (cond_rsmp_valid),
+      .cond_tuner_gain        (cond_tuner_gain),
+      .cond_tuner_gain_valid  (cond_tuner_gain_valid),
+      .cond_reg_adc_drop      (cond_reg_adc_drop)
   );
+
+  // Tuner law from the table, then the ADC's rounding and clipping
+  function automatic logic signed [ADC_W-1:0] tuner_adc(int level, logic [GAIN_W-1:0] word);
+    longint scaled;
+    scaled = longint'(level) * tuner_table[word] * ADC_MAX;
+    scaled = (scaled + (longint'(1) <<< (TUNER_SHIFT - 1))) >>> TUNER_SHIFT;
+    if (scaled > ADC_MAX) scaled = ADC_MAX;
+    if (scaled < -ADC_MAX) scaled = -ADC_MAX;
+    return ADC_W'(scaled);
+  endfunction
 
   initial begin
     clk = 1'b0;
@@ -64,6 +92,12 @@ module tb_msh_input_cond;
     int iq_enable;
     int nco_offset;
     int manual_gain;
+    int agc_enable;
+    int agc_target;
+    int agc_shift;
+    int tuner_delay;
+    int tuner_start;
+    logic [GAIN_W-1:0] held_word;
     int event_cycle;
     int event_kind;
     int event_a;
@@ -81,14 +115,33 @@ module tb_msh_input_cond;
     out = $fopen(out_path, "w");
     if (out == 0) $fatal(1, "cannot open %s", out_path);
 
-    code = $fscanf(stim, "cfg %d %d %d %d %d\n", dc_enable, iq_enable, nco_offset, manual_gain,
-                   last_cycle);
-    if (code != 5) $fatal(1, "bad stimulus header");
+    code = $fscanf(
+        stim,
+        "cfg %d %d %d %d %d %d %d %d %d %d\n",
+        dc_enable,
+        iq_enable,
+        nco_offset,
+        manual_gain,
+        last_cycle,
+        agc_enable,
+        agc_target,
+        agc_shift,
+        tuner_delay,
+        tuner_start
+    );
+    if (code != 10) $fatal(1, "bad stimulus header");
+    if (last_cycle >= MAX_CYCLES || tuner_delay < 1) $fatal(1, "bad run length or tuner delay");
+    for (int word = 0; word < TUNER_WORDS; word++) begin
+      if ($fscanf(stim, "%d", tuner_table[word]) != 1) $fatal(1, "bad tuner table");
+    end
     cfg = '0;
     cfg.dc_enable = dc_enable[0];
     cfg.iq_enable = iq_enable[0];
     cfg.nco_offset = nco_offset[NCO_FREQ_W-1:0];
     cfg.agc_manual_gain = manual_gain[GAIN_W-1:0];
+    cfg.agc_enable = agc_enable[0];
+    cfg.agc_target = agc_target[15:0];
+    cfg.agc_shift = agc_shift[3:0];
     cfg.rate_nominal = 32'h7000_0000;
 
     // a defined falling edge, whatever the start state
@@ -100,6 +153,9 @@ module tb_msh_input_cond;
     track_cond_nco_load = 1'b0;
     track_cond_nco_freq = '0;
     last_gain = '0;
+    cond_gain_restore = 1'b0;
+    cond_gain_restore_value = '0;
+    held_word = GAIN_W'(tuner_start);
 
     have_event = $fscanf(stim, "%d %d %d %d\n", event_cycle, event_kind, event_a, event_b) == 4;
     for (cycle = 0; cycle <= last_cycle; cycle++) begin
@@ -110,6 +166,8 @@ module tb_msh_input_cond;
       adc_q = ADC_W'($urandom);
       track_cond_nco_load = 1'b0;
       track_cond_nco_freq = NCO_FREQ_W'($urandom);
+      cond_gain_restore = 1'b0;
+      cond_gain_restore_value = GAIN_W'($urandom);
       while (have_event && event_cycle == cycle) begin
         case (event_kind)
           EVENT_ADC: begin
@@ -122,6 +180,22 @@ module tb_msh_input_cond;
             track_cond_nco_freq = event_a[NCO_FREQ_W-1:0];
           end
           EVENT_RESET: rst_n = 1'b0;
+          EVENT_ANALOG: begin
+            adc_valid = 1'b1;
+            adc_i = tuner_adc(event_a, cycle >= tuner_delay ? tuner_word[cycle-tuner_delay] :
+                              GAIN_W'(tuner_start));
+            adc_q = tuner_adc(event_b, cycle >= tuner_delay ? tuner_word[cycle-tuner_delay] :
+                              GAIN_W'(tuner_start));
+          end
+          EVENT_AGC: begin
+            cfg.agc_enable = event_a[0];
+            cfg.agc_shift = event_a[4:1];
+            cfg.agc_manual_gain = event_b[GAIN_W-1:0];
+          end
+          EVENT_RESTORE: begin
+            cond_gain_restore = 1'b1;
+            cond_gain_restore_value = event_a[GAIN_W-1:0];
+          end
           default: $fatal(1, "unknown event kind %0d", event_kind);
         endcase
         have_event = $fscanf(stim, "%d %d %d %d\n", event_cycle, event_kind, event_a, event_b) == 4;
@@ -140,6 +214,10 @@ module tb_msh_input_cond;
         $fwrite(out, "G %0d %0d\n", cycle, cond_tuner_gain);
         last_gain = cond_tuner_gain;
       end
+
+      // the word register of the top, which keeps its word while the gain is not valid
+      if (cond_tuner_gain_valid) held_word = cond_tuner_gain;
+      tuner_word[cycle] = held_word;
     end
     if (have_event) $fatal(1, "events left after the last cycle");
     $fwrite(out, "E %0d\n", last_cycle);

@@ -6,7 +6,14 @@ module msh_input_cond_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     adc_valid,
+    input logic                     cfg_agc_enable,
     input logic        [GAIN_W-1:0] cfg_agc_manual_gain,
+    input logic                     cond_gain_restore,
+    input logic        [GAIN_W-1:0] cond_gain_restore_value,
+    input logic                     cond_tuner_gain_valid,
+    input logic                     u_agc_update,
+    input logic                     u_agc_power_log_valid,
+    input logic                     u_agc_target_log_valid,
     input logic                     accept,
     input logic                     accepted_last_q,
     input logic                     cond_rsmp_valid,
@@ -18,6 +25,21 @@ module msh_input_cond_chk
 );
 
   localparam int COND_LATENCY = 9;
+  // holdoff and block of the AGC, in accepted samples
+  localparam int AGC_SAMPLES_PER_UPDATE = 32 + 256;
+
+  logic [9:0] samples_since_change_q;
+
+  // Accepted samples since the last update, restore or manual clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      samples_since_change_q <= '0;
+    end else if (u_agc_update || cond_gain_restore || !cfg_agc_enable) begin
+      samples_since_change_q <= '0;
+    end else if (accept && samples_since_change_q != '1) begin
+      samples_since_change_q <= samples_since_change_q + 1'b1;
+    end
+  end
 
   // Drop rule
   a_drop_only_on_valid :
@@ -52,9 +74,43 @@ module msh_input_cond_chk
 
   // Manual gain
   a_gain_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 cond_tuner_gain == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cond_tuner_gain_valid
+  ) && !$past(
+      cfg_agc_enable
+  ) |-> cond_tuner_gain == $past(
       cfg_agc_manual_gain
   ));
+
+  // Gain word valid from the second clock after reset, and kept
+  a_gain_valid_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) !cond_tuner_gain_valid |=> cond_tuner_gain_valid);
+  a_gain_valid_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_tuner_gain_valid |=> cond_tuner_gain_valid);
+
+  // Loop updates: a restore loads its word, and the word moves only by an update or a restore
+  a_restore_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cond_tuner_gain_valid && cfg_agc_enable && cond_gain_restore |=>
+      cond_tuner_gain == $past(
+      cond_gain_restore_value
+  ));
+  a_auto_word_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cond_tuner_gain_valid && cfg_agc_enable && !u_agc_update && !cond_gain_restore |=>
+      $stable(
+      cond_tuner_gain
+  ));
+
+  // At most one update per holdoff and block
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_agc_update |-> samples_since_change_q >= 10'(AGC_SAMPLES_PER_UPDATE));
+
+  // Both logarithms meet
+  a_log_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_agc_power_log_valid == u_agc_target_log_valid);
 
   // Reset holds the outputs low
   a_reset_quiet :
@@ -66,7 +122,14 @@ bind msh_input_cond msh_input_cond_chk u_msh_input_cond_chk (
     .clk                           (clk),
     .rst_n                         (rst_n),
     .adc_valid                     (adc_valid),
+    .cfg_agc_enable                (cfg.agc_enable),
     .cfg_agc_manual_gain           (cfg.agc_manual_gain),
+    .cond_gain_restore             (cond_gain_restore),
+    .cond_gain_restore_value       (cond_gain_restore_value),
+    .cond_tuner_gain_valid         (cond_tuner_gain_valid),
+    .u_agc_update                  (u_agc.update),
+    .u_agc_power_log_valid         (u_agc.power_log_valid),
+    .u_agc_target_log_valid        (u_agc.target_log_valid),
     .accept                        (accept),
     .accepted_last_q               (accepted_last_q),
     .cond_rsmp_valid               (cond_rsmp_valid),
