@@ -134,13 +134,14 @@ staged or acts at once.
    * - 0x050
      - COND
      - staged
-     - 0x02000087
+     - 0x02000017
      - [0] DC_ENABLE, [1] IQ_ENABLE, [2] AGC_ENABLE, [7:4] AGC_SHIFT, [25:16] AGC_MANUAL_GAIN
    * - 0x054
      - AGC_TARGET
      - staged
-     - 0x00000800
-     - [15:0] TARGET
+     - 0x0000028F
+     - [15:0] TARGET, mean ADC power E[I^2+Q^2] relative to full scale squared, in units of
+       2^-16 (0x028F is -20 dBFS)
    * - 0x058
      - NCO_OFFSET
      - staged

@@ -88,7 +88,7 @@
 #define MSH_PILOT_BOOST_BOOST_MASK        0x0000FFFFu
 
 #define MSH_REG_COND                      0x050u
-#define MSH_COND_RESET                    0x02000087u
+#define MSH_COND_RESET                    0x02000017u
 #define MSH_COND_DC_ENABLE_SHIFT          0u
 #define MSH_COND_DC_ENABLE_MASK           0x00000001u
 #define MSH_COND_IQ_ENABLE_SHIFT          1u
@@ -101,7 +101,7 @@
 #define MSH_COND_AGC_MANUAL_GAIN_MASK     0x03FF0000u
 
 #define MSH_REG_AGC_TARGET                0x054u
-#define MSH_AGC_TARGET_RESET              0x00000800u
+#define MSH_AGC_TARGET_RESET              0x0000028Fu
 #define MSH_AGC_TARGET_TARGET_SHIFT       0u
 #define MSH_AGC_TARGET_TARGET_MASK        0x0000FFFFu
 

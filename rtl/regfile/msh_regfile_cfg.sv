@@ -56,9 +56,9 @@ module msh_regfile_cfg
     value.dc_enable = 1'b1;
     value.iq_enable = 1'b1;
     value.agc_enable = 1'b1;
-    value.agc_shift = 4'd8;
+    value.agc_shift = 4'd1;
     value.agc_manual_gain = GAIN_W'(10'h200);
-    value.agc_target = 16'h0800;
+    value.agc_target = 16'h028F;
     value.rate_nominal = 32'h7000_0000;
     value.acq_mode_threshold = 16'h8000;
     value.acq_guard_threshold = 16'h8000;

@@ -33,6 +33,27 @@ module msh_regfile_maps
 );
 
   localparam int PREFILTER_ADDR_W = $clog2(PREFILTER_TAPS);
+
+  // The prefilter resets to the 8 MHz set, which matches the reset bandwidth and nominal rate, so a
+  // receiver set up for an 8 MHz channel runs without loading it. Tap 0 (the centre) is last.
+  localparam logic [PREFILTER_TAPS-1:0][COEF_W-1:0] PREFILTER_RESET = {
+    COEF_W'(40),
+    COEF_W'(0),
+    COEF_W'(-124),
+    COEF_W'(84),
+    COEF_W'(220),
+    COEF_W'(-308),
+    COEF_W'(-233),
+    COEF_W'(701),
+    COEF_W'(0),
+    COEF_W'(-1224),
+    COEF_W'(724),
+    COEF_W'(1769),
+    COEF_W'(-2510),
+    COEF_W'(-2184),
+    COEF_W'(10074),
+    COEF_W'(18711)
+  };
   localparam logic [APB_ADDR_W-1:0] WIENER_ACTIVE_OFFSET = 14'h0200;
 
   typedef enum logic [1:0] {
@@ -139,8 +160,12 @@ module msh_regfile_maps
   );
 
   // prefilter coefficients
-  always_ff @(posedge clk) begin
-    if (start && prefilter_hit && apb_write) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < PREFILTER_TAPS; t++) begin
+        prefilter_q[t] <= PREFILTER_RESET[t];
+      end
+    end else if (start && prefilter_hit && apb_write) begin
       prefilter_q[prefilter_index] <= apb_wdata[COEF_W-1:0];
     end
   end

@@ -221,6 +221,10 @@ module tb_msh_regfile;
   bit [CAR_IDX_W-1:0] m_tps[TPS_MAP_DEPTH];
   bit m_tps_known[TPS_MAP_DEPTH];
   bit [COEF_W-1:0] m_prefilter[PREFILTER_TAPS];
+  // 8 MHz set of doc/frontend.rst, the reset value of the prefilter map (doc/registers.rst)
+  localparam int PREFILTER_RESET_SET[PREFILTER_TAPS] = '{
+      18711, 10074, -2184, -2510, 1769, 724, -1224, 0, 701, -233, -308, 220, 84, -124, 0, 40
+  };
   bit m_prefilter_known[PREFILTER_TAPS];
   bit [COEF_W-1:0] m_wiener[2][WIENER_DEPTH];
   bit m_wiener_known[2][WIENER_DEPTH];
@@ -296,8 +300,8 @@ module tb_msh_regfile;
       A_CARRIERS_8K: return 32'(carriers_reset(6817));
       A_PRBS: return 32'h07FF_00A0;
       A_PILOT_BOOST: return 32'h0000_5555;
-      A_COND: return 32'h0200_0087;
-      A_AGC_TARGET: return 32'h0000_0800;
+      A_COND: return 32'h0200_0017;
+      A_AGC_TARGET: return 32'h0000_028F;
       A_RATE_NOMINAL: return 32'h7000_0000;
       A_ACQ: return 32'h8000_8000;
       A_ACQ_TIMEOUT: return 32'h0000_0010;
@@ -480,6 +484,10 @@ module tb_msh_regfile;
     m_cp_first = 1'b1;
     m_cp_after_write = 1'b0;
     foreach (m_port_expect_valid[p]) m_port_expect_valid[p] = 1'b0;
+    foreach (m_prefilter[t]) begin
+      m_prefilter[t] = PREFILTER_RESET_SET[t];
+      m_prefilter_known[t] = 1'b1;
+    end
   endtask
 
   // outcome of a write in its first access cycle
