@@ -64,9 +64,12 @@ four clocks, and the receiver needs at least two clocks between samples. A sampl
 ignored. The samples are complex baseband at 16 MS/s, with the channel centred at 0 Hz up to the
 residual tuner offset.
 
-``tuner_gain`` changes at most once per symbol. ``tuner_enable`` is high whenever the receiver is
-awake, drops when the block is asleep and rises a programmed lead time (``TUNER_LEAD``) before the
-wake time.
+``tuner_gain`` is zero during the hardware reset and holds ``AGC_MANUAL_GAIN`` while the receiver
+is stopped. While it runs with ``AGC_ENABLE`` set, the AGC loop changes the word at most once per
+288 accepted ADC samples (a measurement block of 256 samples after 32 settling samples), so that a
+30 dB step settles within the first 2K symbol. The loop assumes a tuner whose gain rises by about
+1/16 dB per step. ``tuner_enable`` is high whenever the receiver is awake, drops when the block is
+asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time.
 
 Output stream
 -------------

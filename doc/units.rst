@@ -47,55 +47,56 @@ Frequency words
 Input conditioning (``msh_input_cond``)
 ---------------------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-adc_i, adc_q                in    signed [ADC_W-1:0]     ADC sample
-adc_valid                   in    logic                  one per 4 clocks; closer than 2 clocks is dropped
-cfg                         in    msh_cfg_t              applied configuration
-track_cond_nco_freq         in    signed [NCO_FREQ_W-1]  NCO frequency word (fractional CFO and loop)
-track_cond_nco_load         in    pulse                  take the word; the phase stays continuous
-cond_rsmp_sample            out   msh_sample_t           conditioned, derotated sample
-cond_rsmp_valid             out   pulse                  one per accepted ADC sample
-cond_tuner_gain             out   [GAIN_W-1:0]           tuner gain word (manual until the AGC lands)
-cond_reg_adc_drop           out   pulse                  event: ADC sample dropped
-=========================== ===== ====================== ============================================
+=======================  ===  =====================  ==========================================================
+port                     dir  type                   meaning
+=======================  ===  =====================  ==========================================================
+adc_i, adc_q             in   signed [ADC_W-1:0]     ADC sample
+adc_valid                in   logic                  one per 4 clocks; closer than 2 clocks is dropped
+cfg                      in   msh_cfg_t              applied configuration
+track_cond_nco_freq      in   signed [NCO_FREQ_W-1]  NCO frequency word (fractional CFO and loop)
+track_cond_nco_load      in   pulse                  take the word; the phase stays continuous
+cond_rsmp_sample         out  msh_sample_t           conditioned, derotated sample
+cond_rsmp_valid          out  pulse                  one per accepted ADC sample
+cond_tuner_gain          out  [GAIN_W-1:0]           tuner gain word, from the AGC or the manual gain
+cond_tuner_gain_valid    out  logic                  the word is loaded; high from the second clock after reset
+cond_gain_restore        in   pulse                  load the retained word (ignored in manual mode)
+cond_gain_restore_value  in   [GAIN_W-1:0]           retained word
+cond_reg_adc_drop        out  pulse                  event: ADC sample dropped
+=======================  ===  =====================  ==========================================================
 
 Resampler (``msh_resampler``)
 -----------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-cond_rsmp_sample, _valid    in                           from input conditioning
-cfg                         in    msh_cfg_t              ``rate_nominal``, ``bandwidth``
-map_rsmp_coef               in    [PREFILTER_TAPS][COEF_W] symmetric prefilter half, tap 0 is the centre
-track_rsmp_rate_corr        in    signed [RATE_W-1:0]    correction added to ``rate_nominal``
-track_rsmp_rate_load        in    pulse                  take the correction
-rsmp_out_sample             out   msh_sample_t           sample at the elementary rate
-rsmp_out_valid              out   pulse                  one per 7 to 11.2 clocks
-rsmp_out_count              out   [SAMPLE_CNT_W-1:0]     count of this sample
-=========================== ===== ====================== ============================================
+========================  ===  ========================  =============================================
+port                      dir  type                      meaning
+========================  ===  ========================  =============================================
+cond_rsmp_sample, _valid  in                             from input conditioning
+cfg                       in   msh_cfg_t                 ``rate_nominal``, ``bandwidth``
+map_rsmp_coef             in   [PREFILTER_TAPS][COEF_W]  symmetric prefilter half, tap 0 is the centre
+track_rsmp_rate_corr      in   signed [RATE_W-1:0]       correction added to ``rate_nominal``
+track_rsmp_rate_load      in   pulse                     take the correction
+rsmp_out_sample           out  msh_sample_t              sample at the elementary rate
+rsmp_out_valid            out  pulse                     one per 7 to 11.2 clocks
+rsmp_out_count            out  [SAMPLE_CNT_W-1:0]        count of this sample
+========================  ===  ========================  =============================================
 
 Acquisition (``msh_acquisition``)
 ---------------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-rsmp_out_sample, _valid,    in                           elementary-rate samples
-_count
-cfg                         in    msh_cfg_t              thresholds, timeout, mode and guard overrides
-track_acq_start             in    pulse                  start a cold attempt
-track_acq_warm_start        in    pulse                  start a warm check
-track_acq_predicted         in    msh_acq_result_t       known mode, guard, predicted window start
-track_acq_abort             in    pulse                  stop and return to idle
-acq_track_done              out   pulse                  result valid
-acq_track_fail              out   pulse                  timeout or warm check failure
-acq_track_result            out   msh_acq_result_t       mode, guard, window start of a later symbol,
-                                                         fractional CFO, quality
-acq_busy                    out   logic                  attempt in progress (idle flag for power)
-=========================== ===== ====================== ============================================
+===============================  ===  ================  ====================================================================
+port                             dir  type              meaning
+===============================  ===  ================  ====================================================================
+rsmp_out_sample, _valid, _count  in                     elementary-rate samples
+cfg                              in   msh_cfg_t         thresholds, timeout, mode and guard overrides
+track_acq_start                  in   pulse             start a cold attempt
+track_acq_warm_start             in   pulse             start a warm check
+track_acq_predicted              in   msh_acq_result_t  known mode, guard, predicted window start
+track_acq_abort                  in   pulse             stop and return to idle
+acq_track_done                   out  pulse             result valid
+acq_track_fail                   out  pulse             timeout or warm check failure
+acq_track_result                 out  msh_acq_result_t  mode, guard, window start of a later symbol, fractional CFO, quality
+acq_busy                         out  logic             attempt in progress (idle flag for power)
+===============================  ===  ================  ====================================================================
 
 ``symbol_start`` in the result is the sample count of the first sample of the FFT window (the first
 sample after the guard interval) of a symbol that has not yet started, so the window unit can take
@@ -104,65 +105,65 @@ it directly.
 Symbol window (``msh_window``)
 ------------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-rsmp_out_sample, _valid,    in                           elementary-rate samples
-_count
-track_win_enable            in    logic                  run; low stops at once and drops the symbol
-track_win_load              in    pulse                  place the next window
-track_win_start             in    [SAMPLE_CNT_W-1:0]     first sample of that window
-track_win_mode, _guard      in    msh_mode_e, guard      symbol geometry
-cfg                         in    msh_cfg_t              ``move_bound``
-ft_win_move                 in    msh_move_t             requested move, samples, positive is later
-ft_win_move_valid           in    logic                  request held until acknowledged
-win_ft_move_ack             out   pulse                  request taken at a symbol boundary
-win_fft_we                  out   pulse                  fill write
-win_fft_addr                out   [FFT_ADDR_W-1:0]       sample index 0..N-1 in the window
-win_fft_data                out   msh_fft_word_t         sample, sign-extended to FFT_W
-win_all_boundary            out   pulse                  window complete (last fill write done)
-win_all_tag                 out   msh_sym_tag_t          tag of the completed symbol
-win_reg_move                out   pulse                  event: a move was taken
-win_reg_clamp               out   pulse                  event: a request was clamped to the bound
-=========================== ===== ====================== ============================================
+===============================  ===  ==================  ===========================================
+port                             dir  type                meaning
+===============================  ===  ==================  ===========================================
+rsmp_out_sample, _valid, _count  in                       elementary-rate samples
+track_win_enable                 in   logic               run; low stops at once and drops the symbol
+track_win_load                   in   pulse               place the next window
+track_win_start                  in   [SAMPLE_CNT_W-1:0]  first sample of that window
+track_win_mode, _guard           in   msh_mode_e, guard   symbol geometry
+cfg                              in   msh_cfg_t           ``move_bound``
+ft_win_move                      in   msh_move_t          requested move, samples, positive is later
+ft_win_move_valid                in   logic               request held until acknowledged
+win_ft_move_ack                  out  pulse               request taken at a symbol boundary
+win_fft_we                       out  pulse               fill write
+win_fft_addr                     out  [FFT_ADDR_W-1:0]    sample index 0..N-1 in the window
+win_fft_data                     out  msh_fft_word_t      sample, sign-extended to FFT_W
+win_all_boundary                 out  pulse               window complete (last fill write done)
+win_all_tag                      out  msh_sym_tag_t       tag of the completed symbol
+win_reg_move                     out  pulse               event: a move was taken
+win_reg_clamp                    out  pulse               event: a request was clamped to the bound
+===============================  ===  ==================  ===========================================
 
 A request is held unchanged until it is acknowledged, and may be withdrawn only in the clock of a
-``win_all_boundary`` pulse. A move of ``d`` samples is taken at a boundary. The next window starts at its nominal position plus
-``d`` and every later window follows. ``win_pos`` of every later tag includes ``d``.
+``win_all_boundary`` pulse. A move of ``d`` samples is taken at a boundary. The next window starts
+at its nominal position plus ``d`` and every later window follows. ``win_pos`` of every later tag
+includes ``d``.
 
 FFT (``msh_fft``)
 -----------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-track_fft_mode              in    msh_mode_e             transform size of the next symbol
-fft_enable                  in    logic                  low drops all jobs and frees every bank
-win_fft_we, _addr, _data    in                           fill port
-win_all_boundary, win_all_tag in                         symbol complete with its tag
-fft_seq_ready               out   pulse                  a result bank is ready to drain
-fft_seq_tag                 out   msh_sym_tag_t          its tag, held until the next ready
-fft_seq_exponent            out   [BFP_EXP_W-1:0]        total block exponent, held likewise
-seq_fft_rd                  in    logic                  read a four-bin group
-seq_fft_group               in    [FFT_ADDR_W-3:0]       bins 4g to 4g+3, natural order, 0 is DC
-fft_seq_data                out   msh_fft_word_t [4]     FFT_RESULT_LATENCY clocks after seq_fft_rd
-fft_seq_valid               out   logic                  marks fft_seq_data
-seq_fft_done                in    pulse                  drain finished, bank released
-ce_fft_we                   in    pulse                  IFFT-load write
-ce_fft_addr                 in    [FFT_ADDR_W-2:0]       pilot-grid index
-ce_fft_data                 in    msh_fft_word_t         time-interpolated pilot estimate
-ce_fft_done                 in    pulse                  load complete, inverse may run
-ce_fft_win_pos              in    [WIN_POS_W-1:0]        window position the load refers to
-fft_ft_ready                out   pulse                  a CIR is ready
-fft_ft_win_pos              out   [WIN_POS_W-1:0]        its reference window position
-fft_ft_exponent             out   [BFP_EXP_W-1:0]        its block exponent
-ft_fft_rd, ft_fft_addr      in                           CIR read, address 0..N/2-1
-fft_ft_data, fft_ft_valid   out                          FFT_CIR_LATENCY clocks after the read
-ft_fft_done                 in    pulse                  scan finished, banks released
-fft_busy                    out   logic                  any job or bank in use (idle flag)
-fft_engine_active           out   logic                  engine clock enabled this cycle
-fft_reg_overrun             out   pulse                  event: symbol dropped, no free bank
-=========================== ===== ====================== ============================================
+=============================  ===  ==================  ==========================================
+port                           dir  type                meaning
+=============================  ===  ==================  ==========================================
+track_fft_mode                 in   msh_mode_e          transform size of the next symbol
+fft_enable                     in   logic               low drops all jobs and frees every bank
+win_fft_we, _addr, _data       in                       fill port
+win_all_boundary, win_all_tag  in                       symbol complete with its tag
+fft_seq_ready                  out  pulse               a result bank is ready to drain
+fft_seq_tag                    out  msh_sym_tag_t       its tag, held until the next ready
+fft_seq_exponent               out  [BFP_EXP_W-1:0]     total block exponent, held likewise
+seq_fft_rd                     in   logic               read a four-bin group
+seq_fft_group                  in   [FFT_ADDR_W-3:0]    bins 4g to 4g+3, natural order, 0 is DC
+fft_seq_data                   out  msh_fft_word_t [4]  FFT_RESULT_LATENCY clocks after seq_fft_rd
+fft_seq_valid                  out  logic               marks fft_seq_data
+seq_fft_done                   in   pulse               drain finished, bank released
+ce_fft_we                      in   pulse               IFFT-load write
+ce_fft_addr                    in   [FFT_ADDR_W-2:0]    pilot-grid index
+ce_fft_data                    in   msh_fft_word_t      time-interpolated pilot estimate
+ce_fft_done                    in   pulse               load complete, inverse may run
+ce_fft_win_pos                 in   [WIN_POS_W-1:0]     window position the load refers to
+fft_ft_ready                   out  pulse               a CIR is ready
+fft_ft_win_pos                 out  [WIN_POS_W-1:0]     its reference window position
+fft_ft_exponent                out  [BFP_EXP_W-1:0]     its block exponent
+ft_fft_rd, ft_fft_addr         in                       CIR read, address 0..N/2-1
+fft_ft_data, fft_ft_valid      out                      FFT_CIR_LATENCY clocks after the read
+ft_fft_done                    in   pulse               scan finished, banks released
+fft_busy                       out  logic               any job or bank in use (idle flag)
+fft_engine_active              out  logic               engine clock enabled this cycle
+fft_reg_overrun                out  pulse               event: symbol dropped, no free bank
+=============================  ===  ==================  ==========================================
 
 When no inverse transform is wanted (fine timing stopped), the channel estimator never pulses
 ``ce_fft_done`` for that symbol, and the load bank is released with the drain.
@@ -170,29 +171,29 @@ When no inverse transform is wanted (fine timing stopped), the channel estimator
 Carrier sequencer (``msh_carrier_seq``)
 ---------------------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-fft result port             in/out                       as above
-cfg                         in    msh_cfg_t              carriers, lists, PRBS, boost
-track_seq_mode              in    msh_mode_e             mode of the stream
-track_seq_guard             in    msh_guard_e            guard (for the offset phase step)
-track_seq_search            in    logic                  walk K + 128 bins centred on the band
-track_seq_offset            in    signed [INT_OFFSET_W]  integer offset m
-track_seq_pilot_phase       in    [1:0]                  l mod 4 = (count + pilot_phase) mod 4
-tps_seq_frame_valid         in    logic                  frame position known
-tps_seq_frame_offset        in    [SYM_CNT_W-1:0]        superframe position = (count + offset) mod 272
-seq_map_cp_addr             out   [CP_MAP_ADDR_W-1:0]    continual-pilot list read
-map_seq_cp_data             in    [CAR_IDX_W-1:0]        MAP_READ_LATENCY later
-seq_map_tps_addr            out   [TPS_MAP_ADDR_W-1:0]   TPS list read
-map_seq_tps_data            in    [CAR_IDX_W-1:0]        MAP_READ_LATENCY later
-seq_all_carrier             out   msh_carrier_t          carrier
-seq_all_valid               out   pulse                  at most one per two clocks
-seq_all_search              out   logic                  this symbol is a search walk
-seq_all_tag                 out   msh_sym_tag_t          tag, valid from sym_start to sym_end
-seq_all_sym_start           out   pulse                  before the first carrier
-seq_all_sym_end             out   pulse                  after the last carrier
-=========================== ===== ====================== ============================================
+=====================  ======  =====================  ==============================================
+port                   dir     type                   meaning
+=====================  ======  =====================  ==============================================
+fft result port        in/out                         as above
+cfg                    in      msh_cfg_t              carriers, lists, PRBS, boost
+track_seq_mode         in      msh_mode_e             mode of the stream
+track_seq_guard        in      msh_guard_e            guard (for the offset phase step)
+track_seq_search       in      logic                  walk K + 128 bins centred on the band
+track_seq_offset       in      signed [INT_OFFSET_W]  integer offset m
+track_seq_pilot_phase  in      [1:0]                  l mod 4 = (count + pilot_phase) mod 4
+tps_seq_frame_valid    in      logic                  frame position known
+tps_seq_frame_offset   in      [SYM_CNT_W-1:0]        superframe position = (count + offset) mod 272
+seq_map_cp_addr        out     [CP_MAP_ADDR_W-1:0]    continual-pilot list read
+map_seq_cp_data        in      [CAR_IDX_W-1:0]        MAP_READ_LATENCY later
+seq_map_tps_addr       out     [TPS_MAP_ADDR_W-1:0]   TPS list read
+map_seq_tps_data       in      [CAR_IDX_W-1:0]        MAP_READ_LATENCY later
+seq_all_carrier        out     msh_carrier_t          carrier
+seq_all_valid          out     pulse                  at most one per two clocks
+seq_all_search         out     logic                  this symbol is a search walk
+seq_all_tag            out     msh_sym_tag_t          tag, valid from sym_start to sym_end
+seq_all_sym_start      out     pulse                  before the first carrier
+seq_all_sym_end        out     pulse                  after the last carrier
+=====================  ======  =====================  ==============================================
 
 In a search walk ``index`` runs 0 to K+127 and stands for active carrier ``index - 64``, and no
 flag is set. Otherwise ``index`` is the active carrier k, and every carrier of symbol ``l`` is
@@ -202,60 +203,66 @@ symbol in a register that never follows the wrap of the symbol count.
 Tracking (``msh_sync_track``)
 -----------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-cfg                         in    msh_cfg_t              run, loops, search settings
-acq_track_*                 in                           acquisition result
-seq_all_*                   in                           carrier stream
-win_all_boundary, _tag      in                           symbol boundary
-tps_track_lock              in    logic                  TPS decoder locked
-tps_track_sync_loss         in    pulse                  TPS sync lost for the programmed count
-map_track_cp_data           in    [CAR_IDX_W-1:0]        continual-pilot list, second read port
-track_map_cp_addr           out   [CP_MAP_ADDR_W-1:0]
-track_acq_*                 out                          acquisition control
-track_win_*                 out                          window control
-track_all_mode, _guard      out                          current mode and guard
-track_fft_mode              out   msh_mode_e
-track_seq_*                 out                          sequencer control
-track_cond_nco_freq, _load  out                          NCO
-track_rsmp_rate_corr, _load out                          resampler
-track_all_state             out   msh_rx_state_e         receiver state
-track_reg_status            out   (fields of msh_status_t) acquisition, offset, lock, loop values
-track_reg_events            out   (fields of msh_event_t)  acq_done, acq_fail, search_fail, lock_loss
-=========================== ===== ====================== ============================================
+===========================  ===  ===================  ==========================================
+port                         dir  type                 meaning
+===========================  ===  ===================  ==========================================
+cfg                          in   msh_cfg_t            run, loops, search settings
+acq_track_*                  in                        acquisition result
+seq_all_*                    in                        carrier stream
+win_all_boundary, _tag       in                        symbol boundary
+tps_track_lock               in   logic                TPS decoder locked
+tps_track_sync_loss          in   pulse                TPS sync lost for the programmed count
+map_track_cp_data            in   [CAR_IDX_W-1:0]      continual-pilot list, second read port
+track_map_cp_addr            out  [CP_MAP_ADDR_W-1:0]  its address
+track_acq_*                  out                       acquisition control
+track_win_*                  out                       window control
+track_all_mode, _guard       out                       current mode and guard
+track_fft_mode               out  msh_mode_e           transform size
+track_seq_*                  out                       sequencer control
+track_cond_nco_freq, _load   out                       NCO
+track_rsmp_rate_corr, _load  out                       resampler
+track_all_state              out  msh_rx_state_e       receiver state
+track_reg_status             out  msh_status_t         acquisition, offset, lock and loop fields
+track_reg_events             out  msh_event_t          acq_done, acq_fail, search_fail, lock_loss
+===========================  ===  ===================  ==========================================
 
 Channel estimator (``msh_chan_est``)
 ------------------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-cfg                         in    msh_cfg_t              interpolation, boost
-seq_all_*                   in                           carrier stream (search walks ignored)
-ce_map_wiener_addr          out   [WIENER_ADDR_W-1:0]    Wiener coefficient read
-map_ce_wiener_data          in    [COEF_W-1:0]           MAP_READ_LATENCY later
-ce_fft_*                    out                          IFFT-load port
-ce_eq_data                  out   msh_eq_in_t            delayed carrier and its estimate
-ce_eq_valid                 out   pulse                  at most one per two clocks
-ce_eq_tag                   out   msh_sym_tag_t          tag of the delayed symbol
-ce_eq_sym_start, _sym_end   out   pulse                  framing of the delayed symbol
-ce_busy                     out   logic                  data in the delay ring (idle flag)
-ce_invalidate               in    pulse                  drop the ring and pilot store
-=========================== ===== ====================== ============================================
+=========================  ===  ===================  =====================================
+port                       dir  type                 meaning
+=========================  ===  ===================  =====================================
+cfg                        in   msh_cfg_t            interpolation, boost
+seq_all_*                  in                        carrier stream (search walks ignored)
+ce_map_wiener_addr         out  [WIENER_ADDR_W-1:0]  Wiener coefficient read
+map_ce_wiener_data         in   [COEF_W-1:0]         MAP_READ_LATENCY later
+ce_fft_*                   out                       IFFT-load port
+ce_eq_data                 out  msh_eq_in_t          delayed carrier and its estimate
+ce_eq_valid                out  pulse                at most one per two clocks
+ce_eq_tag                  out  msh_sym_tag_t        tag of the delayed symbol
+ce_eq_sym_start, _sym_end  out  pulse                framing of the delayed symbol
+ce_busy                    out  logic                data in the delay ring (idle flag)
+ce_invalidate              in   pulse                drop the ring and pilot store
+=========================  ===  ===================  =====================================
 
 Equalizer (``msh_equalizer``)
 -----------------------------
 
-=========================== ===== ====================== ============================================
-port                        dir   type                   meaning
-=========================== ===== ====================== ============================================
-out_rst_n                   in    logic                  hardware reset of the output stage
-soft_reset                  in    logic                  soft reset request, level
-cfg                         in    msh_cfg_t              ``csi_scale``
-ce_eq_*                     in                           from the channel estimator
-m_axis_tvalid, _tready,     out/in                       AXI4-Stream master
-_tdata, _tuser, _tlast
-eq_reg_truncate             out   pulse                  event: symbol truncated
-eq_busy                     out   logic                  FIFO not empty (idle flag)
-=========================== ===== ====================== ============================================
+==============================================  ======  =========  ==================================
+port                                            dir     type       meaning
+==============================================  ======  =========  ==================================
+out_rst_n                                       in      logic      hardware reset of the output stage
+soft_reset                                      in      logic      soft reset request, level
+cfg                                             in      msh_cfg_t  ``csi_scale``
+ce_eq_*                                         in                 from the channel estimator
+m_axis_tvalid, _tready, _tdata, _tuser, _tlast  out/in             AXI4-Stream master
+eq_reg_truncate                                 out     pulse      event: symbol truncated
+eq_busy                                         out     logic      FIFO not empty (idle flag)
+==============================================  ======  =========  ==================================
+
+TPS decoder and fine timing
+---------------------------
+
+The ports of ``msh_tps`` and ``msh_fine_timing`` are listed with their designs, in the TPS decoder
+and fine timing pages. Both take the carrier stream or the CIR port above and follow the same
+conventions.

@@ -230,7 +230,10 @@ module msh_ofdm_rx
 
   // Clock gate groups
   assign front_enable = ~core_stop_q;
-  assign acq_enable = ~core_stop_q & (acq_busy | track_acq_start | track_acq_warm_start);
+  // The acquisition unit drops acq_busy in the clock of its done or fail pulse, so the gate stays
+  // on for that clock to end the pulse
+  assign acq_enable = ~core_stop_q & (acq_busy | acq_track_done | acq_track_fail | track_acq_start
+      | track_acq_warm_start);
   assign fft_group_enable = ~core_stop_q | fft_busy;
   assign carrier_enable = ~core_stop_q | eq_busy | ce_busy;
   assign ft_group_enable = ~core_stop_q;
@@ -336,19 +339,21 @@ module msh_ofdm_rx
 
   // Front end
   msh_input_cond u_input_cond (
-      .clk                  (clk_front),
-      .rst_n                (core_rst_n),
-      .adc_i                (adc_i),
-      .adc_q                (adc_q),
-      .adc_valid            (adc_valid),
-      .cfg                  (cfg),
-      .track_cond_nco_freq  (track_cond_nco_freq),
-      .track_cond_nco_load  (track_cond_nco_load),
-      .cond_rsmp_sample     (cond_rsmp_sample),
-      .cond_rsmp_valid      (cond_rsmp_valid),
-      .cond_tuner_gain      (cond_tuner_gain),
-      .cond_tuner_gain_valid(cond_tuner_gain_valid),
-      .cond_reg_adc_drop    (cond_reg_adc_drop)
+      .clk                    (clk_front),
+      .rst_n                  (core_rst_n),
+      .adc_i                  (adc_i),
+      .adc_q                  (adc_q),
+      .adc_valid              (adc_valid),
+      .cfg                    (cfg),
+      .track_cond_nco_freq    (track_cond_nco_freq),
+      .track_cond_nco_load    (track_cond_nco_load),
+      .cond_rsmp_sample       (cond_rsmp_sample),
+      .cond_rsmp_valid        (cond_rsmp_valid),
+      .cond_tuner_gain        (cond_tuner_gain),
+      .cond_tuner_gain_valid  (cond_tuner_gain_valid),
+      .cond_gain_restore      (1'b0),
+      .cond_gain_restore_value('0),
+      .cond_reg_adc_drop      (cond_reg_adc_drop)
   );
 
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
