@@ -39,20 +39,95 @@ Time interpolation
   reset, long before the first grid value needs it.
 
 Data delay
-  Each carrier waits ``LOOKAHEAD`` = 7 strobes in a flop FIFO, and is then written to the ring
+  Each carrier waits ``LOOKAHEAD`` = 14 strobes in a flop FIFO, and is then written to the ring
   address that was read one clock before for the delayed symbol. The ring is one ``msh_ram_sp`` of
   ``3 K_CAP`` words of ``2 CE_W`` bits, and every carrier slot costs exactly one read and one write.
-  Each ring slot keeps its symbol's tag and pilot class. After the last carrier seven flush strobes,
-  two clocks apart, empty the FIFO, and 24 more clocks let the pipelines drain before the slot and
-  the pilot table take the new symbol and ``ce_fft_done`` pulses. The next ``seq_all_sym_start``
-  must come after that, 39 clocks or more after ``seq_all_sym_end``.
+  Each ring slot keeps its symbol's tag and pilot class. After the last carrier 14 flush strobes,
+  three clocks apart, empty the FIFO, and 29 more clocks let the pipelines drain before the slot
+  and the pilot table take the new symbol and ``ce_fft_done`` pulses. The next
+  ``seq_all_sym_start`` must come 74 clocks or more after ``seq_all_sym_end``.
+
+  The look-ahead is set by the frequency interpolation. The Wiener window of carrier ``3g + r``
+  reaches grid position ``g + 4``, which is carrier ``3g + 12``, so at most 11 carriers above the
+  carrier being read out. A grid value is written 17 clocks after its carrier came in, and the
+  delayed carrier reaches the interpolator 12 clocks after the carrier ``LOOKAHEAD`` places behind
+  it. With carriers two clocks apart this needs ``LOOKAHEAD`` of 14, which leaves one clock to
+  spare. The assertion ``a_grid_in_time`` checks every tap that is used.
 
 Frequency interpolation
-  The last four grid values are kept by grid index modulo 4. Carrier ``3g + r`` gets
-  ``T[g] + (T[g+1] - T[g]) r / 3``, and above the last grid position of the symbol ``T[g]`` is held.
-  ``INTERP_HOLD`` uses ``T[g]`` alone. The Wiener FIR is not built, and ``INTERP_WIENER`` runs the
-  linear interpolator; ``ce_map_wiener_addr`` stays at zero. ``valid_estimate`` is low where a grid
-  value used had no pilot at all.
+  The last 16 grid values are kept in flops by grid index modulo 16. The estimate of carrier
+  ``3g + r`` is a weighted sum of up to eight of them, ``H = sum c[t] T[g - 3 + t]`` over taps ``t``
+  from 0 to 7, with real coefficients. A carrier on the grid (``r = 0``) uses taps 0 to 6, so its
+  window is symmetric, and a carrier between grid positions uses all eight. Taps that fall outside
+  the band (below grid position 0 or above the top grid position of the symbol) are left out.
+  Every mode runs through the same datapath, and only the coefficients differ:
+
+  * ``INTERP_LINEAR`` uses ``T[g]`` with weight ``(3 - r) / 3`` and ``T[g+1]`` with weight
+    ``r / 3``, so it gives ``T[g] + (T[g+1] - T[g]) r / 3``. Above the top grid position
+    ``T[g]`` is held.
+  * ``INTERP_HOLD`` uses ``T[g]`` alone.
+  * ``INTERP_WIENER`` takes its coefficients from the Wiener map as described below. A carrier
+    above the top grid position (only possible when ``K - 1`` is not a multiple of 3, never in
+    DVB-T) holds ``T[g]``.
+
+  ``valid_estimate`` is low where a grid value used had no pilot at all. For the linear and hold
+  modes this means ``T[g]`` and, below the top grid position, ``T[g+1]``.
+
+  The eight multipliers take the I parts of the window in one clock and the Q parts in the next.
+  Products are registered, summed in pairs, summed in one register with a rounding constant, and
+  shifted right by 14 with saturation to ``CE_W`` bits, so the estimate is
+  ``floor(sum c[t] T[x] + 1/2)`` in carrier units. The built-in weights are 16384 (one), 10923 and
+  5461 (two thirds and one third).
+
+Wiener coefficient sets
+  A map word is a signed Q2.14 coefficient (range -2 to just under 2, 1.0 is 16384), and tap
+  ``t`` of set ``s`` is entry ``8 s + t``. Carriers more than eight carriers from either band edge
+  are interior and use set ``r = k mod 3``. Carriers ``k = 0`` to 8 at the lower edge use set
+  ``3 + k``, with the same tap numbering, so taps below grid position 0 are absent. The upper edge
+  uses the lower-edge sets mirrored. A carrier ``d = 3 G_top - k`` carriers below the top grid
+  position ``G_top`` (``d`` from 0 to 8) uses set ``3 + d`` read backwards, so tap ``t`` takes
+  coefficient ``6 - t`` of the set when ``r = 0`` and ``7 - t`` otherwise. Sets 12 to 15 are not
+  used.
+
+  ====== ============================ =================================================
+  set    carriers                     taps used
+  ====== ============================ =================================================
+  0      interior, ``k mod 3 = 0``    0 to 6 (grid ``g-3`` to ``g+3``)
+  1      interior, ``k mod 3 = 1``    0 to 7 (grid ``g-3`` to ``g+4``)
+  2      interior, ``k mod 3 = 2``    0 to 7
+  3 + e  ``k = e``, ``e`` = 0 to 8    those at grid position 0 or above
+  3 + d  ``k = 3 G_top - d``          the same set, mirrored about the carrier
+  12-15  spare                        none
+  ====== ============================ =================================================
+
+  The mirror is exact for real coefficients. The best real filter for a delay profile is the
+  Wiener filter of that profile mirrored about zero delay, whose correlation is symmetric, so the
+  best upper-edge filter at distance ``d`` is the best lower-edge filter at ``k = d`` reversed. Nine
+  cases on each side and three phases would need 21 sets, and the map has 16.
+
+  Firmware computes each set as ``w = Re(R_pp)^-1 Re(r_hp)`` over the set's own taps, the Wiener
+  solution of "Adaptive Baseband Processing Techniques for Cognitive Radio Systems" (section 4.2)
+  restricted to real coefficients. ``R_pp`` is the frequency correlation between the grid
+  positions used plus the noise variance of a grid value on its diagonal, and ``r_hp`` the
+  correlation between the carrier and those positions. The noise variance of a grid value is the
+  carrier noise divided by the squared boost, times the noise gain of the time interpolation
+  (between 0.5 and 1). The test model's designs are given below.
+
+Wiener map cache and settings
+  The map has one read port with one clock of latency, and a carrier needs eight coefficients in
+  two clocks, so the active bank is copied into 128 flops of 16 bits (``msh_ce_wiener_cache``).
+  While the estimator is idle between symbols and ``cfg.freq_interp`` selects the Wiener map, it
+  sweeps ``ce_map_wiener_addr`` over the 128 entries, one per clock, over and over. It stops
+  sweeping from ``seq_all_sym_start`` to the end of the tail, and in the linear and hold modes,
+  so those modes leave the copy and the map port still. A symbol therefore uses the bank that was active during the last 129 idle clocks
+  before its start. The register file swaps banks only at a symbol boundary, and the forward
+  transform (at least 3,072 clocks in 2K) separates that boundary from the drain that should use
+  the new bank, so the whole drain sees the new bank and no drain mixes two. A change of
+  ``cfg.freq_interp`` to the Wiener map takes effect at a boundary too, and the sweep starts
+  there. ``cfg.freq_interp``
+  is sampled at the accepted ``seq_all_sym_start`` for the same reason. Wiener coefficients are
+  never used before one full sweep has completed after reset, which the bound checker asserts.
+  The ring is empty after reset, and the first output comes three drains later.
 
 Output
   ``ce_eq_data`` carries the delayed carrier rotated to the current window, its estimate, its index
@@ -75,17 +150,21 @@ one and refines it with ``r1 = r0 (2 - m r0)``. The output is
 
 * ``re, im = round(Z * 2^11)`` saturated to 16 bits, with ``Z = Y H* / |H|^2``, so a pilot of boost
   ``b`` gives ``+-b * 2^11``;
-* ``csi = min(255, (|H|^2 * cfg.csi_scale) >> (2 CE_W))``, so with ``cfg.csi_scale`` read as u8.8
-  the CSI is the scale times ``|H|^2`` relative to a channel of magnitude ``2^(CE_W-4)``.
+* ``csi = min(255, (|H|^2 * cfg.csi_scale) >> (2 CE_W - 8))``, so the CSI is ``cfg.csi_scale``
+  times ``|H|^2`` relative to a channel of the carrier format's unit magnitude ``2^(CE_W-4)``
+  (the shift is 16 in the default build, as in :doc:`interface`).
 
 A carrier whose estimate is not valid, or whose ``|H|^2`` is zero, is sent with zero I/Q and CSI.
 Symbol start and end markers travel in the same pipeline as the carriers.
 
 The output FIFO is an ``msh_ram_sp`` of 64 beats (``msh_axis_data_t``, ``msh_axis_user_t`` and
-``tlast``), followed by a two-beat flop queue whose head is the presented beat, so ``tdata`` only
-changes after a handshake. Writes take the RAM port first. While a symbol is open one FIFO entry is
-kept free. A carrier that would take it is replaced by a closing beat with zero data, ``truncated``
-and ``tlast``, the rest of the symbol is dropped and ``eq_reg_truncate`` pulses. A symbol that finds
+``tlast``), followed by a four-beat flop queue whose head is the presented beat, so ``tdata`` only
+changes after a handshake. Writes take the RAM port first, so during a drain reads have only every
+other clock. The queue is deep enough that a sink with random stalls at 70% ready (the top-level
+tests' pace) seldom costs one of those read slots, while a two-beat queue fills the FIFO within one
+2K symbol. While a symbol is open one FIFO entry is kept free. A carrier that would take it is
+replaced by a closing beat whose ``tdata`` holds only ``truncated`` (index and ``tag_valid`` are
+zero too), with ``tlast`` and the symbol's tags in ``tuser``, the rest of the symbol is dropped and ``eq_reg_truncate`` pulses. A symbol that finds
 the FIFO full at its first carrier is dropped whole and also pulses ``eq_reg_truncate``. A symbol
 that ends without a last carrier is closed the same way. ``tuser`` carries the symbol index in
 frame, the frame and the count of the delayed symbol, and ``tag_valid`` its ``frame_known``.
@@ -101,7 +180,7 @@ Latencies
 ================================================= ========= =======================================
 path                                              clocks    measured by
 ================================================= ========= =======================================
-input carrier ``j+7`` to output carrier ``j``     14        ``make test-chan-est`` (tb_chan_est)
+input carrier ``j+14`` to output carrier ``j``    19        ``make test-chan-est`` (tb_chan_est)
 grid carrier in to its ``ce_fft_we``              17        ``make test-chan-est`` (tb_chan_est)
 ``ce_eq_valid`` to ``m_axis_tvalid``, FIFO empty  13        ``make test-chan-est`` (tb_equalizer)
 ================================================= ========= =======================================
@@ -119,6 +198,11 @@ quantity                                     bound           measured   case
 ============================================ =============== ========== ===========================
 delayed carrier against the model            2 LSB           0.72 LSB   all six estimator cases
 estimate against the model                   3 LSB           1.74 LSB   ``three_path``
+Wiener estimate against the model            3 LSB           1.63 LSB   ``wiener_urban``
+Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener_urban``
+edges (9 carriers each side)
+Wiener estimate MSE against the true         model + 0.1 dB  +0.02 dB   ``wiener_rural``
+channel
 IFFT-load word against the model, FFT LSB    3 * 2^(15-CE_W) 13.6       ``two_path``
 stored against current pilot phase, every    0.05 rad        0.013 rad  ``static_moves`` (static
 class, after moves, ``|H|`` at least half                               channel, 50 dB SNR)
@@ -132,6 +216,32 @@ equalized I/Q against ``Y H* / |H|^2``       1 + ``|Z|``/4   1.33 LSB   ``flow``
 CSI                                          exact           exact      all equalizer cases
 ============================================ =============== ========== ===========================
 
+The Wiener cases run the same model with the frequency interpolation of this page in floating
+point, from the same quantized map words as the design. Their maps are designed by the model as
+real Wiener filters (``Re(R_pp)^-1 Re(r_hp)``) for an exponential delay profile with the given
+RMS spread, or a uniform profile over the given span, and the given SNR.
+
+=================== ============ ======= ============================== ======== ======== =========
+case                channel      SNR     map in force                   design   model    model
+                                                                        MSE      MSE      linear
+=================== ============ ======= ============================== ======== ======== =========
+``wiener_rural``    rural, 2K    20 dB   exponential, 8 samples, 20 dB  -30.64   -30.66   -26.03
+``wiener_urban``    urban, 2K    15 dB   uniform, 64 samples, 15 dB     -24.54   -24.55   -21.15
+``wiener_urban_8k`` urban, 8K    25 dB   uniform, 64 samples, 25 dB     -29.51   -29.50   -26.41
+=================== ============ ======= ============================== ======== ======== =========
+
+MSE is the estimate error power against the true channel relative to the channel power, in dB,
+over every valid estimate of the symbols drained with the matched map (from the mode change at
+symbol 8 in ``wiener_rural`` and from the bank swap at symbol 10 in ``wiener_urban``). The Wiener
+map gains 4.6, 3.4 and 3.1 dB over linear interpolation in these cases. ``wiener_rural`` runs
+linear for eight symbols and then changes ``cfg.freq_interp`` between symbols. ``wiener_urban``
+starts with a mismatched map (exponential, 1 sample, 30 dB) and swaps banks between two symbols.
+``wiener_sets`` fills all 16 sets, spares included, with random coefficients from -0.25 to 0.25,
+swaps to another random bank, then changes to linear and to hold, so any set, tap or mirror
+mistake shows as a large error. ``wiener_long`` uses 1,707 carriers, which puts two carriers above
+the top grid position. The new settings are written while the previous symbol is still in its
+flush and tail, which checks that a drain never sees them.
+
 The equalizer cases are ``flow`` (no truncation allowed), ``backpressure`` (sustained and random
 ``tready``, 11 symbols truncated and 3 dropped whole, every one framed), ``soft_reset`` (soft reset
 with ``tvalid`` high and ``tready`` low, then a new symbol in the first clock after it) and
@@ -140,11 +250,16 @@ with ``tvalid`` high and ``tready`` low, then a new symbol in the first clock af
 clock after the reset, and ``rural`` starts with two search walks and invalidates between symbols.
 The AXI4-Stream, FIFO and estimator assertions of the bound checkers run in every case.
 ``make formal-chan-est`` proves the ring property by k-induction (depth 8) and checks it to 24
-clocks at the smallest build. ``make test-chan-est-widths`` runs ``static_moves``, ``urban`` and the
-four equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold (phase 0.031 rad at
-10 bits, 0.012 rad at 14). Both units were synthesized alone at the slow corner and meet 64 MHz
-by the synthesis estimate (0.22 ns to spare for the estimator, 0 for the equalizer, which trades
-spare time for area).
+clocks at the smallest build. With 14 carriers of look-ahead the first ring write comes 29 clocks
+after reset, so the 24-clock check no longer reaches a ring write and the induction proof is what
+covers the ring. The testbench's shadow of every ring access runs in every simulation case.
+
+``make test-chan-est-widths`` runs ``static_moves``, ``urban``, ``wiener_urban``, ``wiener_sets``
+and the four equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold (phase
+0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and equal
+at 14). Both units were synthesized alone at the slow corner and meet 64 MHz by the synthesis
+estimate (1.24 ns to spare for the estimator with the Wiener datapath, 73,638 cells of which 8,395
+are registers in the default build, and 0 for the equalizer, which trades spare time for area).
 
 Port additions
 --------------

@@ -1,139 +1,299 @@
-// Frequency interpolation between pilot-grid values. We keep the last four time-interpolated grid
-// values by grid index modulo 4 and interpolate linearly across each group of three carriers with
-// weights 0, 1/3 and 2/3; above the last grid value of the symbol the last one is held.
+// Frequency interpolation between pilot-grid values. Carrier 3g+r is a weighted sum of the grid
+// values g-3 to g+4 (g-3 to g+3 on the grid itself), with weights from a Wiener set or from the
+// built-in linear and hold sets. The eight real multipliers take the I parts of a carrier in one
+// clock and its Q parts in the next, which fits the two clocks per carrier of the stream.
 
 module msh_ce_freq_interp
   import msh_pkg::*;
   import msh_ce_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  msh_freq_interp_e       mode,
-    input  logic                   epoch,
-    input  logic             [1:0] delayed_class,
-    input  logic                   delayed_class_valid,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // per symbol
+    input  msh_freq_interp_e                   mode,
+    input  logic                               epoch,
+    input  logic             [            1:0] delayed_class,
+    input  logic                               delayed_class_valid,
+    input  logic                               last_seen,
+    input  logic             [ GRID_IDX_W-1:0] last_grid,
     // time-interpolated grid values
-    input  logic                   grid_valid,
-    input  ce_grid_value_t         grid_value,
+    input  logic                               grid_valid,
+    input  ce_grid_value_t                     grid_value,
     // delayed carriers
-    input  logic                   data_valid,
-    input  msh_carrier_iq_t        data_iq,
-    input  ce_delay_meta_t         data_meta,
+    input  logic                               data_valid,
+    input  msh_carrier_iq_t                    data_iq,
+    input  ce_delay_meta_t                     data_meta,
+    // Wiener cache
+    output logic             [      SET_W-1:0] set_index,
+    input  ce_coef_t         [WIENER_TAPS-1:0] set_coefs,
     // to the equalizer
-    output logic                   out_valid,
-    output msh_eq_in_t             out_data,
-    output logic                   out_grid_mismatch
+    output logic                               out_valid,
+    output msh_eq_in_t                         out_data,
+    output logic                               out_grid_mismatch,
+    output logic                               out_wiener_use
 );
 
-  localparam int INTERP_COEF_W = 17;
-  localparam int DIFF_W = CE_W + 1;
-  localparam int PRODUCT_W = DIFF_W + INTERP_COEF_W + 1;
-  localparam int SUM_W = CE_W + 2;
-  localparam logic [INTERP_COEF_W-1:0] THIRD = INTERP_COEF_W'(21845);
-  localparam logic [INTERP_COEF_W-1:0] TWO_THIRDS = INTERP_COEF_W'(43691);
+  localparam int TAPS = WIENER_TAPS;
+  localparam int PAIRS = TAPS / 2;
+  localparam int PRODUCT_W = CE_W + COEF_W;
+  localparam int PAIR_W = PRODUCT_W + 1;
+  localparam int TOTAL_W = PRODUCT_W + 3;
+  localparam int SCALED_W = TOTAL_W - COEF_FRAC_W;
+  localparam int DISTANCE_W = GRID_IDX_W + 2;
+  localparam ce_coef_t COEF_ONE = ce_coef_t'(1 << COEF_FRAC_W);
+  localparam ce_coef_t COEF_THIRD = ce_coef_t'(5461);
+  localparam ce_coef_t COEF_TWO_THIRDS = ce_coef_t'(10923);
+  localparam logic signed [TOTAL_W-1:0] ROUND = TOTAL_W'(1 << (COEF_FRAC_W - 1));
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
 
-  ce_grid_value_t                      grid_q              [4];
-  ce_grid_value_t                      left;
-  ce_grid_value_t                      right;
-  logic                                use_right;
-  logic            [   GRID_IDX_W-1:0] next_grid;
-  logic            [INTERP_COEF_W-1:0] coefficient;
-  logic                                valid_s1_q;
-  msh_carrier_iq_t                     data_s1_q;
-  ce_delay_meta_t                      meta_s1_q;
-  msh_carrier_iq_t                     left_s1_q;
-  logic                                estimate_valid_s1_q;
-  logic signed     [    PRODUCT_W-1:0] product_re_s1_q;
-  logic signed     [    PRODUCT_W-1:0] product_im_s1_q;
-  logic signed     [       DIFF_W-1:0] diff_re;
-  logic signed     [       DIFF_W-1:0] diff_im;
-  logic                                scattered;
+  // What travels beside a carrier while its estimate is formed
+  typedef struct packed {
+    msh_carrier_iq_t data;
+    ce_delay_meta_t  meta;
+    logic            estimate_valid;
+  } carrier_side_t;
 
-  function automatic logic signed [CE_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value > SUM_W'(CE_MAX)) return CE_MAX;
-    if (value < SUM_W'(CE_MIN)) return CE_MIN;
-    return value[CE_W-1:0];
-  endfunction
+  ce_grid_value_t                   buffer_q        [GRID_BUFFER];
+  ce_grid_value_t                   window          [       TAPS];
+  logic            [      TAPS-1:0] active;
+  logic            [      TAPS-1:0] present;
+  logic            [      TAPS-1:0] below_top;
+  logic            [      TAPS-1:0] above_bottom;
+  logic signed     [DISTANCE_W-1:0] to_top;
+  logic                             lower_edge;
+  logic                             upper_edge;
+  logic                             above_top;
+  logic                             use_wiener;
+  logic            [           3:0] edge_distance;
+  logic            [      TAPS-1:0] estimate_ok;
 
-  // The high bits of the shifted step only repeat its sign
+  // F1: window, set choice
+  logic                             valid_f1_q;
+  msh_carrier_iq_t [      TAPS-1:0] taps_f1_q;
+  logic                             wiener_f1_q;
+  logic                             mirror_f1_q;
+  logic            [           1:0] phase_f1_q;
+  logic                             right_f1_q;
+  logic                             hold_f1_q;
+  logic            [     SET_W-1:0] set_f1_q;
+  ce_coef_t        [      TAPS-1:0] coefs;
+  carrier_side_t                    side_a_q;
+
+  // F2 onwards: multiply I then Q, add pairs, add all, round
+  logic                             valid_f2_q;
+  logic                             valid_f3_q;
+  msh_carrier_iq_t [      TAPS-1:0] taps_f2_q;
+  ce_coef_t        [      TAPS-1:0] coefs_f2_q;
+  logic                             product_valid_q;
+  logic                             product_imag_q;
+  logic signed     [      CE_W-1:0] multiplicand    [       TAPS];
+  logic signed     [ PRODUCT_W-1:0] product_q       [       TAPS];
+  logic                             pair_valid_q;
+  logic                             pair_imag_q;
+  logic signed     [    PAIR_W-1:0] pair_q          [      PAIRS];
+  logic                             total_valid_q;
+  logic                             total_imag_q;
+  logic signed     [   TOTAL_W-1:0] total_q;
+  logic signed     [      CE_W-1:0] chan_re_q;
+  carrier_side_t                    side_b_q;
+  carrier_side_t                    side_c_q;
+  logic                             scattered;
+
+  // The fraction bits drop out once the rounding constant is in
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [SUM_W-1:0] add_scaled(input logic signed [CE_W-1:0] base,
-                                                         input logic signed [PRODUCT_W-1:0] step);
-    logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (step + PRODUCT_W'(1 << (INTERP_COEF_W - 2))) >>> (INTERP_COEF_W - 1);
-    return SUM_W'(base) + SUM_W'(rounded);
+  function automatic logic signed [CE_W-1:0] round_saturate(input logic signed [TOTAL_W-1:0] value);
+    logic signed [SCALED_W-1:0] scaled;
+    scaled = SCALED_W'(value >>> COEF_FRAC_W);
+    if (scaled > SCALED_W'(CE_MAX)) return CE_MAX;
+    if (scaled < SCALED_W'(CE_MIN)) return CE_MIN;
+    return scaled[CE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Grid values by index modulo 4
+  // Grid values by index modulo 16
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < 4; entry++) begin
-        grid_q[entry] <= '0;
+      for (int entry = 0; entry < GRID_BUFFER; entry++) begin
+        buffer_q[entry] <= '0;
       end
     end else if (grid_valid) begin
-      grid_q[grid_value.grid[1:0]] <= grid_value;
+      buffer_q[grid_value.grid[GRID_BUFFER_W-1:0]] <= grid_value;
     end
   end
 
-  assign next_grid = data_meta.grid + 1'b1;
-  assign left      = grid_q[data_meta.grid[1:0]];
-  assign right     = grid_q[next_grid[1:0]];
-  assign use_right = (right.grid == next_grid) && (right.epoch == epoch);
-  assign diff_re   = DIFF_W'(right.iq.re) - DIFF_W'(left.iq.re);
-  assign diff_im   = DIFF_W'(right.iq.im) - DIFF_W'(left.iq.im);
+  // F0: window of the delayed carrier and its place in the band
+  assign to_top = DISTANCE_W'(last_grid) - DISTANCE_W'(data_meta.grid);
+  assign lower_edge = data_meta.grid < GRID_IDX_W'(WINDOW_LEFT);
+  assign above_top = last_seen && (to_top == '0) && (data_meta.residue != 2'd0);
+  assign upper_edge = last_seen && !lower_edge && !above_top
+      && ((to_top <= DISTANCE_W'(2)) || (to_top == DISTANCE_W'(3) && data_meta.residue != 2'd0));
+  assign use_wiener = (mode == INTERP_WIENER) && !above_top;
 
-  // Wiener coefficients are not built, so that setting falls back to linear
   always_comb begin
-    coefficient = '0;
-    if (mode != INTERP_HOLD && use_right) begin
-      case (data_meta.residue)
-        2'd1: coefficient = THIRD;
-        2'd2: coefficient = TWO_THIRDS;
-        default: coefficient = '0;
-      endcase
+    if (lower_edge) begin
+      edge_distance = 4'(data_meta.grid[1:0]) * 4'd3 + 4'(data_meta.residue);
+    end else begin
+      edge_distance = 4'(to_top[1:0]) * 4'd3 - 4'(data_meta.residue);
     end
   end
 
-  assign out_grid_mismatch = data_valid && ((left.grid != data_meta.grid) || (left.epoch != epoch));
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      logic [GRID_IDX_W-1:0] position;
+      position = data_meta.grid + GRID_IDX_W'(tap) - GRID_IDX_W'(WINDOW_LEFT);
+      window[tap] = buffer_q[GRID_BUFFER_W'(position)];
+      present[tap] = (window[tap].grid == position) && (window[tap].epoch == epoch);
+      above_bottom[tap] = (DISTANCE_W'(data_meta.grid) + DISTANCE_W'(tap))
+          >= DISTANCE_W'(WINDOW_LEFT);
+      below_top[tap] = !last_seen || (to_top + DISTANCE_W'(WINDOW_LEFT) >= DISTANCE_W'(tap));
+      if (use_wiener) begin
+        active[tap] = above_bottom[tap] && below_top[tap]
+            && !(tap == TAPS - 1 && data_meta.residue == 2'd0);
+      end else begin
+        active[tap] = (tap == WINDOW_LEFT) || (tap == WINDOW_LEFT + 1 && below_top[tap]);
+      end
+      estimate_ok[tap] = !active[tap] || window[tap].estimate_valid;
+    end
+  end
+
+  assign out_grid_mismatch = data_valid && ((active & ~present) != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1_q <= 1'b0;
-      out_valid  <= 1'b0;
+      valid_f1_q <= 1'b0;
+      valid_f2_q <= 1'b0;
+      valid_f3_q <= 1'b0;
     end else begin
-      valid_s1_q <= data_valid;
-      out_valid  <= valid_s1_q;
+      valid_f1_q <= data_valid;
+      valid_f2_q <= valid_f1_q;
+      valid_f3_q <= valid_f2_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (data_valid) begin
-      data_s1_q           <= data_iq;
-      meta_s1_q           <= data_meta;
-      left_s1_q           <= left.iq;
-      estimate_valid_s1_q <= left.estimate_valid && (!use_right || right.estimate_valid);
-      product_re_s1_q     <= diff_re * $signed({1'b0, coefficient});
-      product_im_s1_q     <= diff_im * $signed({1'b0, coefficient});
+      for (int tap = 0; tap < TAPS; tap++) begin
+        taps_f1_q[tap] <= active[tap] ? window[tap].iq : '0;
+      end
+      wiener_f1_q <= use_wiener;
+      mirror_f1_q <= upper_edge;
+      phase_f1_q <= data_meta.residue;
+      right_f1_q <= below_top[WINDOW_LEFT+1];
+      hold_f1_q <= mode == INTERP_HOLD;
+      set_f1_q                <= (lower_edge || upper_edge)
+          ? SET_W'(EDGE_SET_BASE) + SET_W'(edge_distance) : SET_W'(data_meta.residue);
+      side_a_q.data <= data_iq;
+      side_a_q.meta <= data_meta;
+      side_a_q.estimate_valid <= estimate_ok == '1;
+    end
+  end
+
+  // F1: coefficients, an upper-edge set read backwards
+  assign set_index = set_f1_q;
+
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      coefs[tap] = '0;
+      if (wiener_f1_q) begin
+        if (!mirror_f1_q) begin
+          coefs[tap] = set_coefs[tap];
+        end else if (phase_f1_q != 2'd0) begin
+          coefs[tap] = set_coefs[TAPS-1-tap];
+        end else if (tap < TAPS - 1) begin
+          coefs[tap] = set_coefs[TAPS-2-tap];
+        end
+      end else if (tap == WINDOW_LEFT) begin
+        if (hold_f1_q || !right_f1_q || phase_f1_q == 2'd0) coefs[tap] = COEF_ONE;
+        else if (phase_f1_q == 2'd1) coefs[tap] = COEF_TWO_THIRDS;
+        else coefs[tap] = COEF_THIRD;
+      end else if (tap == WINDOW_LEFT + 1 && !hold_f1_q && right_f1_q) begin
+        if (phase_f1_q == 2'd1) coefs[tap] = COEF_THIRD;
+        else if (phase_f1_q == 2'd2) coefs[tap] = COEF_TWO_THIRDS;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_f1_q) begin
+      taps_f2_q  <= taps_f1_q;
+      coefs_f2_q <= coefs;
+    end
+  end
+
+  // F2 and F3: I products, then Q products
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      multiplicand[tap] = valid_f3_q ? taps_f2_q[tap].im : taps_f2_q[tap].re;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid_q <= 1'b0;
+      product_imag_q  <= 1'b0;
+      pair_valid_q    <= 1'b0;
+      pair_imag_q     <= 1'b0;
+      total_valid_q   <= 1'b0;
+      total_imag_q    <= 1'b0;
+      out_valid       <= 1'b0;
+    end else begin
+      product_valid_q <= valid_f2_q || valid_f3_q;
+      product_imag_q  <= valid_f3_q;
+      pair_valid_q    <= product_valid_q;
+      pair_imag_q     <= product_imag_q;
+      total_valid_q   <= pair_valid_q;
+      total_imag_q    <= pair_imag_q;
+      out_valid       <= total_valid_q && total_imag_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_f2_q || valid_f3_q) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        product_q[tap] <= multiplicand[tap] * coefs_f2_q[tap];
+      end
+    end
+    if (product_valid_q) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        pair_q[pair] <= PAIR_W'(product_q[2*pair]) + PAIR_W'(product_q[2*pair+1]);
+      end
+    end
+    if (pair_valid_q) begin
+      total_q <= TOTAL_W'(pair_q[0]) + TOTAL_W'(pair_q[1]) + TOTAL_W'(pair_q[2])
+          + TOTAL_W'(pair_q[3]) + ROUND;
+    end
+    if (total_valid_q && !total_imag_q) begin
+      chan_re_q <= round_saturate(total_q);
+    end
+  end
+
+  // Side data, held two clocks per stage since carriers come two clocks apart at least
+  always_ff @(posedge clk) begin
+    if (valid_f2_q) begin
+      side_b_q <= side_a_q;
+    end
+    if (pair_valid_q && !pair_imag_q) begin
+      side_c_q <= side_b_q;
     end
   end
 
   // The delayed symbol's scattered pilots follow from its own grid class
-  assign scattered = delayed_class_valid && (meta_s1_q.residue == 2'd0)
-      && (meta_s1_q.grid[1:0] == delayed_class);
+  assign scattered = delayed_class_valid && (side_c_q.meta.residue == 2'd0)
+      && (side_c_q.meta.grid[1:0] == delayed_class);
 
   always_ff @(posedge clk) begin
-    if (valid_s1_q) begin
-      out_data.index           <= meta_s1_q.index;
-      out_data.iq              <= data_s1_q;
-      out_data.chan.re         <= saturate(add_scaled(left_s1_q.re, product_re_s1_q));
-      out_data.chan.im         <= saturate(add_scaled(left_s1_q.im, product_im_s1_q));
-      out_data.flags           <= meta_s1_q.flags;
+    if (total_valid_q && total_imag_q) begin
+      out_data.index           <= side_c_q.meta.index;
+      out_data.iq              <= side_c_q.data;
+      out_data.chan.re         <= chan_re_q;
+      out_data.chan.im         <= round_saturate(total_q);
+      out_data.flags           <= side_c_q.meta.flags;
       out_data.flags.scattered <= scattered;
-      out_data.valid_estimate  <= estimate_valid_s1_q;
+      out_data.valid_estimate  <= side_c_q.estimate_valid;
     end
   end
+
+  assign out_wiener_use = valid_f1_q && wiener_f1_q;
 
 endmodule

@@ -4,8 +4,10 @@ package msh_ce_pkg;
 
   import msh_pkg::*;
 
-  // Carriers the incoming stream waits before it is written over the delayed symbol
-  localparam int LOOKAHEAD = 7;
+  // Carriers the incoming stream waits before it is written over the delayed symbol. The Wiener
+  // window reaches four grid positions (11 carriers) above the carrier, and a grid value is ready
+  // 17 clocks after its carrier came in, so 14 is the least look-ahead that keeps it in time.
+  localparam int LOOKAHEAD = 14;
 
   localparam int GRID_CAP = (K_CAP - 1) / 3 + 1;
   localparam int GRID_ADDR_W = $clog2(GRID_CAP);
@@ -25,7 +27,19 @@ package msh_ce_pkg;
   localparam int WEIGHT_W = 3;
 
   // Clocks from the last flush strobe until every pipeline has emptied
-  localparam int TAIL_CLOCKS = 24;
+  localparam int TAIL_CLOCKS = 29;
+
+  // Frequency interpolation window: grid positions g-3 to g+4 around carrier 3g+r, coefficients
+  // signed Q2.14, and a grid buffer of 16 values by grid index
+  localparam int WINDOW_LEFT = 3;
+  localparam int COEF_FRAC_W = 14;
+  localparam int GRID_BUFFER = 16;
+  localparam int GRID_BUFFER_W = $clog2(GRID_BUFFER);
+
+  // Wiener map layout: sets 0 to 2 by phase, then nine edge cases (3 to 11) by distance from the
+  // edge
+  localparam int EDGE_SET_BASE = 3;
+  localparam int SET_W = $clog2(WIENER_SETS);
 
   typedef struct packed {
     msh_carrier_t          carrier;
@@ -56,5 +70,7 @@ package msh_ce_pkg;
     logic [WEIGHT_W-1:0] slot1;
     logic [WEIGHT_W-1:0] current;
   } ce_weights_t;
+
+  typedef logic signed [COEF_W-1:0] ce_coef_t;
 
 endpackage

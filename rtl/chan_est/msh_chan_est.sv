@@ -2,7 +2,9 @@
 // pilot-grid position to symbol l-3 and send that grid to the FFT's IFFT-load port, and we read
 // symbol l-3 out of the three-symbol ring, frequency-interpolate its estimate and pass both to the
 // equalizer. Everything is referred to the window of symbol l, and at the end of the symbol a short
-// flush empties the look-ahead FIFO before the ring slot and pilot table take the new symbol.
+// flush empties the look-ahead FIFO before the ring slot and pilot table take the new symbol. The
+// interpolation setting is taken at the start of each symbol and the Wiener bank is copied into
+// flops while we are idle, so one symbol never mixes two settings.
 
 module msh_chan_est
   import msh_pkg::*;
@@ -24,9 +26,7 @@ module msh_chan_est
     input  logic                              seq_all_sym_end,
     // Wiener coefficients
     output logic          [WIENER_ADDR_W-1:0] ce_map_wiener_addr,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [       COEF_W-1:0] map_ce_wiener_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     // IFFT-load port
     output logic                              ce_fft_we,
     output logic          [   FFT_ADDR_W-2:0] ce_fft_addr,
@@ -56,58 +56,68 @@ module msh_chan_est
     CE_TAIL
   } ce_state_e;
 
-  ce_state_e                        state_q;
-  msh_sym_tag_t                     current_tag_q;
-  logic            [           1:0] ring_slot_q;
-  logic            [RING_SLOTS-1:0] ring_valid_q;
-  msh_sym_tag_t                     ring_tag_q           [RING_SLOTS];
-  logic            [           1:0] ring_class_q         [RING_SLOTS];
-  logic            [RING_SLOTS-1:0] ring_class_valid_q;
-  logic                             delayed_valid_q;
-  logic                             slot_valid;
-  msh_sym_tag_t                     slot_tag;
-  logic            [           1:0] slot_class;
-  logic                             slot_class_valid;
-  logic            [ SYM_CNT_W-1:0] target_count_q;
-  logic                             load_q;
-  logic            [           3:0] fft_log2_q;
-  logic                             epoch_q;
-  logic            [GRID_IDX_W-1:0] grid_count_q;
-  logic            [           1:0] residue_q;
-  logic            [           1:0] class_q;
-  logic                             class_valid_q;
-  logic            [   FLUSH_W-1:0] flush_left_q;
-  logic            [    TAIL_W-1:0] tail_left_q;
-  logic                             flush_strobe_q;
-  logic                             strobe_last_q;
-  logic                             output_open_q;
-  logic                             valid_s0_q;
-  ce_lookahead_t                    entry_s0_q;
-  logic signed     [ WIN_POS_W-1:0] data_delta_q;
-  logic                             accept_start;
-  logic                             accept_carrier;
-  logic                             finalize;
-  logic                             strobe;
-  logic                             flush_issue;
-  logic            [           3:0] mode_log2;
-  logic            [   RECIP_W-1:0] boost_recip;
+  ce_state_e                          state_q;
+  msh_sym_tag_t                       current_tag_q;
+  logic             [            1:0] ring_slot_q;
+  logic             [ RING_SLOTS-1:0] ring_valid_q;
+  msh_sym_tag_t                       ring_tag_q           [RING_SLOTS];
+  logic             [            1:0] ring_class_q         [RING_SLOTS];
+  logic             [ RING_SLOTS-1:0] ring_class_valid_q;
+  logic                               delayed_valid_q;
+  logic                               slot_valid;
+  msh_sym_tag_t                       slot_tag;
+  logic             [            1:0] slot_class;
+  logic                               slot_class_valid;
+  logic             [  SYM_CNT_W-1:0] target_count_q;
+  logic                               load_q;
+  logic             [            3:0] fft_log2_q;
+  logic                               epoch_q;
+  logic             [ GRID_IDX_W-1:0] grid_count_q;
+  logic             [            1:0] residue_q;
+  logic             [            1:0] class_q;
+  logic                               class_valid_q;
+  logic             [    FLUSH_W-1:0] flush_left_q;
+  logic             [     TAIL_W-1:0] tail_left_q;
+  logic                               flush_strobe_q;
+  logic                               strobe_last_q;
+  logic                               output_open_q;
+  logic                               valid_s0_q;
+  ce_lookahead_t                      entry_s0_q;
+  logic signed      [  WIN_POS_W-1:0] data_delta_q;
+  logic                               accept_start;
+  logic                               accept_carrier;
+  logic                               finalize;
+  logic                               strobe;
+  logic                               flush_issue;
+  logic             [            3:0] mode_log2;
+  logic             [    RECIP_W-1:0] boost_recip;
   // boost_ready and interp_grid_mismatch are checked in the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             boost_ready;
-  logic                             interp_grid_mismatch;
+  logic                               boost_ready;
+  logic                               interp_grid_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             grid_valid;
-  ce_grid_value_t                   grid_value;
-  logic            [GRID_IDX_W-1:0] grid_index;
-  logic                             grid_epoch;
-  logic                             grid_estimate_valid;
-  msh_carrier_iq_t                  grid_iq;
-  logic                             delay_valid;
-  msh_carrier_iq_t                  delay_iq;
-  ce_delay_meta_t                   delay_meta;
-  logic                             interp_valid;
-  msh_eq_in_t                       interp_data;
-  logic            [ SYM_CNT_W-1:0] count_minus3;
+  logic                               grid_valid;
+  ce_grid_value_t                     grid_value;
+  logic             [ GRID_IDX_W-1:0] grid_index;
+  logic                               grid_epoch;
+  logic                               grid_estimate_valid;
+  msh_carrier_iq_t                    grid_iq;
+  logic                               delay_valid;
+  msh_carrier_iq_t                    delay_iq;
+  ce_delay_meta_t                     delay_meta;
+  logic                               interp_valid;
+  msh_eq_in_t                         interp_data;
+  logic             [  SYM_CNT_W-1:0] count_minus3;
+  msh_freq_interp_e                   interp_mode_q;
+  logic                               last_seen_q;
+  logic             [ GRID_IDX_W-1:0] last_grid_q;
+  logic             [      SET_W-1:0] wiener_set;
+  ce_coef_t         [WIENER_TAPS-1:0] wiener_coefs;
+  // checked in the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               wiener_filled;
+  logic                               wiener_use;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign mode_log2 = 4'(fft_log2(track_all_mode));
   assign accept_start   = seq_all_sym_start && !seq_all_search && (state_q == CE_IDLE)
@@ -202,12 +212,27 @@ module msh_chan_est
       target_count_q  <= '0;
       fft_log2_q      <= 4'd13;
       epoch_q         <= 1'b0;
+      interp_mode_q   <= INTERP_LINEAR;
     end else if (accept_start) begin
       current_tag_q   <= seq_all_tag;
       delayed_valid_q <= slot_valid;
       target_count_q  <= slot_valid ? slot_tag.count : count_minus3;
       fft_log2_q      <= mode_log2;
       epoch_q         <= ~epoch_q;
+      interp_mode_q   <= cfg.freq_interp;
+    end
+  end
+
+  // Top grid position of the symbol, known once its last carrier has come in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seen_q <= 1'b0;
+      last_grid_q <= '0;
+    end else if (accept_start) begin
+      last_seen_q <= 1'b0;
+    end else if (accept_carrier && seq_all_carrier.flags.last) begin
+      last_seen_q <= 1'b1;
+      last_grid_q <= grid_count_q;
     end
   end
 
@@ -338,21 +363,37 @@ module msh_chan_est
   assign grid_value.estimate_valid = grid_estimate_valid;
   assign grid_value.iq             = grid_iq;
 
+  msh_ce_wiener_cache u_wiener (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sweep    (state_q == CE_IDLE && cfg.freq_interp == INTERP_WIENER),
+      .map_addr (ce_map_wiener_addr),
+      .map_data (map_ce_wiener_data),
+      .set_index(wiener_set),
+      .set_coefs(wiener_coefs),
+      .filled   (wiener_filled)
+  );
+
   msh_ce_freq_interp u_freq (
       .clk                (clk),
       .rst_n              (rst_n),
-      .mode               (cfg.freq_interp),
+      .mode               (interp_mode_q),
       .epoch              (epoch_q),
       .delayed_class      (slot_class),
       .delayed_class_valid(slot_class_valid),
+      .last_seen          (last_seen_q),
+      .last_grid          (last_grid_q),
       .grid_valid         (grid_valid),
       .grid_value         (grid_value),
       .data_valid         (delay_valid),
       .data_iq            (delay_iq),
       .data_meta          (delay_meta),
+      .set_index          (wiener_set),
+      .set_coefs          (wiener_coefs),
       .out_valid          (interp_valid),
       .out_data           (interp_data),
-      .out_grid_mismatch  (interp_grid_mismatch)
+      .out_grid_mismatch  (interp_grid_mismatch),
+      .out_wiener_use     (wiener_use)
   );
 
   // Equalizer side framing
@@ -400,8 +441,7 @@ module msh_chan_est
     end
   end
 
-  assign ce_fft_win_pos     = current_tag_q.win_pos;
-  assign ce_map_wiener_addr = '0;
-  assign ce_busy            = (|ring_valid_q) || (state_q != CE_IDLE);
+  assign ce_fft_win_pos = current_tag_q.win_pos;
+  assign ce_busy        = (|ring_valid_q) || (state_q != CE_IDLE);
 
 endmodule

@@ -6,11 +6,11 @@ bmc
 prove: mode prove
 prove: depth 8
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 36
 
 [engines]
 prove: smtbmc yices
-bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 read_slang -D MSH_MAX_FFT_LOG2=5 msh_pkg.sv msh_common_pkg.sv msh_trig_table_pkg.sv msh_ram_sp.sv msh_cmul.sv msh_sincos.sv msh_rotator.sv msh_ce_pkg.sv msh_ce_data_delay.sv msh_ce_data_delay_formal.sv --top msh_ce_data_delay_formal

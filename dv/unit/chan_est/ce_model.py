@@ -4,7 +4,9 @@ It transmits carrier streams (scattered pilots with the PRBS and boost, continua
 passes them through a multipath channel with window moves, quantizes them to the carrier format,
 and estimates the channel as the specification describes: pilots divided by +-boost, two stored
 pilots per grid position, every value rotated to the window of the symbol being drained, linear
-time interpolation to three symbols back, linear frequency interpolation.
+time interpolation to three symbols back, and linear or Wiener frequency interpolation. The
+Wiener sets are designed here as well (real minimum-MSE filters R_hp R_pp^-1 for a delay profile
+and a noise level) and applied in floating point from the same quantized coefficients.
 """
 
 import os
@@ -19,7 +21,15 @@ BOOST_REG = int(round(BOOST * (1 << 14)))
 CARRIER_SCALE = 2.0 ** (CE_W - 4)
 CE_MAX = (1 << (CE_W - 1)) - 1
 
-MODES = {"2k": (2048, 1705), "4k": (4096, 3409), "8k": (8192, 6817)}
+# Wiener coefficient map: 16 sets of 8 taps, signed Q2.14
+WIENER_SETS = 16
+WIENER_TAPS = 8
+WIENER_FRAC = 14
+EDGE_BASE = 3
+EDGE_CASES = 9
+
+# "2k_long" puts two carriers above the top grid position, which DVB-T never does
+MODES = {"2k": (2048, 1705), "4k": (4096, 3409), "8k": (8192, 6817), "2k_long": (2048, 1707)}
 
 # Multipath profiles of our own: (delay in samples, power in dB, Doppler in cycles per symbol)
 PROFILES = {
@@ -64,6 +74,85 @@ def pilot_class(count, pilot_phase):
 def relative(source, target):
     diff = (source - target) % SYM_MOD
     return diff - SYM_MOD if diff >= SYM_MOD // 2 else diff
+
+
+def wiener_taps(k, last):
+    """Set, tap grid positions and coefficient index of carrier k; last is the top grid position.
+
+    Returns (set, [(tap grid position, coefficient index)]) or None where the last grid value is
+    held (a carrier above the top grid position).
+    """
+    g, r = divmod(k, 3)
+    if g == last and r != 0:
+        return None
+    width = 7 if r == 0 else 8
+    positions = [g - 3 + t for t in range(width)]
+    d = 3 * last - k
+    if g <= 2:
+        return EDGE_BASE + k, [(x, t) for t, x in enumerate(positions) if x >= 0]
+    if d <= EDGE_CASES - 1:
+        # Mirror of the lower-edge case d: tap t takes the coefficient of tap width-1-t
+        return EDGE_BASE + d, [(x, width - 1 - t) for t, x in enumerate(positions) if x <= last]
+    return r, list(zip(positions, range(width)))
+
+
+def frequency_correlation(kind, spread, delta, n_fft):
+    """E{H[k] H*[k - delta]} of a unit-power delay profile, spread in samples."""
+    x = np.asarray(delta, dtype=float) / n_fft
+    if kind == "uniform":
+        # uniform over [0, spread]
+        return np.exp(-1j * np.pi * x * spread) * np.sinc(x * spread)
+    # exponential with rms delay spread
+    return 1.0 / (1.0 + 2j * np.pi * x * spread)
+
+
+def wiener_design(kind, spread, snr_db, n_fft, boost=BOOST, interp_gain=0.75):
+    """Real Wiener sets w = Re(R_pp)^-1 Re(r_hp) over each set's own taps, as floats (16 x 8).
+
+    The pilot-grid noise is the carrier noise divided by the boost squared, times the average
+    noise gain of the linear time interpolation. Taking real parts gives the best real filter,
+    which is the Wiener filter of the delay profile mirrored about zero delay.
+    """
+    noise = 10 ** (-snr_db / 10.0) / boost ** 2 * interp_gain
+    sets = np.zeros((WIENER_SETS, WIENER_TAPS))
+    for number in range(EDGE_BASE + EDGE_CASES):
+        # an interior carrier of phase r is 9 + r, a lower-edge case e is carrier e
+        k = 9 + number if number < EDGE_BASE else number - EDGE_BASE
+        chosen, taps = wiener_taps(k, 10 ** 6)
+        assert chosen == number
+        carriers = np.array([3 * x for x, _ in taps])
+        r_pp = frequency_correlation(kind, spread, carriers[:, None] - carriers[None, :], n_fft)
+        r_pp = r_pp.real + noise * np.eye(len(carriers))
+        r_hp = frequency_correlation(kind, spread, k - carriers, n_fft).real
+        weights = np.linalg.solve(r_pp, r_hp)
+        for (_, index), weight in zip(taps, weights):
+            sets[number, index] = weight
+    return sets
+
+
+def quantize_sets(sets):
+    """Signed Q2.14 map words, saturated to 16 bits."""
+    return np.clip(np.round(np.asarray(sets) * (1 << WIENER_FRAC)), -32768, 32767).astype(int)
+
+
+def wiener_interp(values, valid, k_total, words):
+    """Frequency interpolation by the Wiener map (integer words) in floating point."""
+    last = (k_total - 1) // 3
+    coefs = np.asarray(words, dtype=float) / (1 << WIENER_FRAC)
+    chan = np.zeros(k_total, dtype=complex)
+    ok = np.zeros(k_total, dtype=bool)
+    limit = float(CE_MAX)
+    for k in range(k_total):
+        found = wiener_taps(k, last)
+        if found is None:
+            chan[k], ok[k] = values[k // 3], valid[k // 3]
+            continue
+        number, taps = found
+        total = sum(coefs[number, index] * values[x] for x, index in taps)
+        chan[k] = complex(np.clip(total.real, -limit - 1, limit), np.clip(total.imag, -limit - 1,
+                                                                           limit))
+        ok[k] = all(valid[x] for x, _ in taps)
+    return chan, ok
 
 
 class Stream:
@@ -116,9 +205,14 @@ class Stream:
                 "frame_known": 1 if index >= 2 else 0,
             })
 
-    def write(self, path, invalidate_before=(), cuts=None, gap=300):
-        """cuts: symbol index -> ("X", carriers) for an invalidate, ("R", carriers) for a reset."""
+    def write(self, path, invalidate_before=(), cuts=None, gap=300, before=None):
+        """cuts: symbol index -> ("X", carriers) for an invalidate, ("R", carriers) for a reset.
+
+        before: symbol index -> stimulus lines (map loads, bank swaps, interpolation settings)
+        played after the previous symbol's end, at least gap clocks ahead of the symbol start.
+        """
         cuts = cuts or {}
+        before = before or {}
         rng = np.random.default_rng(99)
         with open(path, "w") as out:
             for walk in range(self.search_walks):
@@ -132,6 +226,8 @@ class Stream:
             for index, sym in enumerate(self.symbols):
                 if index in invalidate_before:
                     out.write("I\n")
+                for line in before.get(index, ()):
+                    out.write(line + "\n")
                 out.write("S %d %d %d %d %d 0 %d\n" % (
                     sym["count"], sym["win"], sym["sym_in_frame"], sym["frame"],
                     sym["frame_known"], 0 if after_cut else gap))
@@ -185,7 +281,8 @@ class Estimator:
             return fresh[0][1], True
         return 0j, False
 
-    def drain(self, index, cut=None):
+    def drain(self, index, cut=None, interp="linear", words=None):
+        """interp and words (the Wiener map in force) are those of this symbol's drain."""
         sym = self.s.symbols[index]
         count, w_l = sym["count"], sym["win"]
         y = (sym["re"] + 1j * sym["im"]).astype(complex)
@@ -214,18 +311,26 @@ class Estimator:
         self.loads.append({"win": w_l, "values": grid_values, "valid": grid_valid})
         if delayed:
             rows = []
+            linear = []
+            if interp == "wiener":
+                wiener, wiener_ok = wiener_interp(grid_values, grid_valid, self.s.k, words)
             for k in range(self.s.k):
                 g0, r = divmod(k, 3)
                 left = grid_values[g0]
                 right = grid_values[g0 + 1] if g0 + 1 < self.grid else left
                 valid = grid_valid[g0] and (grid_valid[g0 + 1] if g0 + 1 < self.grid else True)
                 chan = left + (right - left) * r / 3.0
+                linear.append(chan)
+                if interp == "hold":
+                    chan = left
+                if interp == "wiener":
+                    chan, valid = wiener[k], wiener_ok[k]
                 data = self.rotate(delayed["y"][k], k, delayed["win"], w_l)
                 true = delayed["channel"][k] * CARRIER_SCALE \
                     * np.exp(2j * np.pi * self.s.bins[k] * sym["window"] / self.s.n_fft)
                 rows.append((k, data, chan, valid, bool(delayed["scattered"][k]), true))
             self.outputs.append({"count": delayed["count"], "rows": rows, "tag": delayed,
-                                 "cut": cut})
+                                 "cut": cut, "interp": interp, "linear": linear})
         if cut:
             self.loads.pop()
             self.invalidate()

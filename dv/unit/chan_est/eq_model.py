@@ -13,9 +13,9 @@ import numpy as np
 CE_W = int(os.environ.get("MSH_CE_W", "12"))
 OUT_IQ_W = 16
 CSI_W = 8
-CSI_SHIFT = 2 * CE_W
+CSI_SHIFT = 2 * CE_W - 8
 OUT_FRAC = 11
-CSI_SCALE = 0x1400
+CSI_SCALE = 0x0014
 CE_MAX = (1 << (CE_W - 1)) - 1
 OUT_MAX = (1 << (OUT_IQ_W - 1)) - 1
 # Output error bound in LSBs: rounding plus the reciprocal's relative error of 2^-13

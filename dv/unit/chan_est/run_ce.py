@@ -19,6 +19,8 @@ LOAD_BOUND = 3.0 * 2 ** (m.FFT_W - m.CE_W - 1)
 # least half the nominal 2^(CE_W-4) (the probe sees pilots before the division by the boost)
 PHASE_BOUND = 0.05
 PHASE_MIN_MAGNITUDE = 2 ** (m.CE_W - 5)
+# Estimate MSE against the true channel, design over model, in dB, where the Wiener map is in force
+MSE_BOUND_DB = 0.1
 
 # Window positions: moves of several sizes and signs, three in a row so that the three buffered
 # symbols carry three different windows, and one while the ring is full
@@ -52,6 +54,63 @@ CASES = {
 }
 
 
+# Wiener maps and interpolation settings, applied before the symbol of the given index: a bank is
+# ("design", profile kind, spread in samples, SNR in dB) or ("random", seed)
+INTERP_CODES = {"linear": 0, "wiener": 1, "hold": 2}
+SCHEDULES = {
+    "wiener_rural": {0: [("bank", ("design", "exponential", 8.0, 20.0))],
+                     8: [("mode", "wiener")]},
+    "wiener_urban": {0: [("bank", ("design", "exponential", 1.0, 30.0)), ("mode", "wiener")],
+                     10: [("bank", ("design", "uniform", 64.0, 15.0))]},
+    "wiener_sets": {0: [("bank", ("random", 31)), ("mode", "wiener")],
+                    11: [("bank", ("random", 32))],
+                    17: [("mode", "linear")],
+                    20: [("mode", "hold")]},
+    "wiener_urban_8k": {0: [("bank", ("design", "uniform", 64.0, 25.0)), ("mode", "wiener")]},
+    "wiener_long": {0: [("bank", ("random", 33)), ("mode", "wiener")]},
+}
+
+CASES.update({
+    "wiener_rural": dict(mode="2k", profile="rural", windows=windows(22, MOVES_A, 65530), seed=21,
+                         offset=-2, pilot_phase=0, first_count=100, invalidate=(), snr_db=20.0,
+                         mse_from=8),
+    "wiener_urban": dict(mode="2k", profile="urban", windows=windows(24, MOVES_B), seed=22,
+                         offset=1, pilot_phase=3, first_count=7, invalidate=(), snr_db=15.0,
+                         mse_from=10),
+    "wiener_sets": dict(mode="2k", profile="three_path", windows=windows(22, MOVES_B, 40),
+                        seed=23, offset=3, pilot_phase=2, first_count=265, invalidate=(),
+                        snr_db=30.0),
+    "wiener_urban_8k": dict(mode="8k", profile="urban", windows=windows(10, {6: 4, 7: -2}),
+                            seed=24, offset=-5, pilot_phase=1, first_count=30, invalidate=(),
+                            snr_db=25.0, mse_from=3),
+    "wiener_long": dict(mode="2k_long", profile="two_path", windows=windows(12, {7: 2}),
+                        seed=25, offset=0, pilot_phase=0, first_count=50, invalidate=(),
+                        snr_db=30.0),
+})
+
+
+def bank_words(bank, n_fft):
+    if bank[0] == "random":
+        rng = np.random.default_rng(bank[1])
+        return m.quantize_sets(rng.uniform(-0.25, 0.25, (m.WIENER_SETS, m.WIENER_TAPS)))
+    _, kind, spread, snr_db = bank
+    return m.quantize_sets(m.wiener_design(kind, spread, snr_db, n_fft))
+
+
+def stimulus_lines(name, n_fft):
+    """Testbench lines of the schedule: L loads the inactive bank, W swaps, M sets the mode."""
+    lines = {}
+    for index, actions in SCHEDULES.get(name, {}).items():
+        for action, value in actions:
+            if action == "bank":
+                words = bank_words(value, n_fft)
+                lines.setdefault(index, []).append("L " + " ".join(str(w) for w in words.ravel()))
+                lines[index].append("W")
+            else:
+                lines.setdefault(index, []).append("M %d" % INTERP_CODES[value])
+    return lines
+
+
 def build(name):
     case = CASES[name]
     stream = m.Stream(case["mode"], case["profile"], case["windows"], case["seed"],
@@ -61,13 +120,22 @@ def build(name):
     return case, stream
 
 
-def model(case, stream):
+def model(name, case, stream):
     est = m.Estimator(stream)
+    interp, words = "linear", None
     for index in range(len(stream.symbols)):
         if index in case["invalidate"]:
             est.invalidate()
+        for action, value in SCHEDULES.get(name, {}).get(index, ()):
+            if action == "bank":
+                words = bank_words(value, stream.n_fft)
+            else:
+                interp = value
         cut = case.get("cuts", {}).get(index)
-        est.drain(index, cut[0] if cut else None)
+        before = len(est.outputs)
+        est.drain(index, cut[0] if cut else None, interp, words)
+        if len(est.outputs) > before:
+            est.outputs[-1]["drain"] = index
     return est
 
 
@@ -107,15 +175,19 @@ def parse_log(path):
 
 def check(name, outdir, log_name):
     case, stream = build(name)
-    est = model(case, stream)
+    est = model(name, case, stream)
     symbols, loads, probes = parse_log("%s/%s.log" % (outdir, log_name))
     failures = []
     skip_counts = set()
     if len(symbols) != len(est.outputs):
         failures.append("output symbols %d, model %d" % (len(symbols), len(est.outputs)))
-    data_err = chan_err = 0.0
+    data_err = chan_err = edge_err = 0.0
+    edge_rows = 0
     true_err = []
     signal = []
+    # Wiener symbols from mse_from on: design, model and the model's linear interpolation
+    wiener_err = {"design": 0.0, "model": 0.0, "linear": 0.0}
+    wiener_signal = 0.0
     for got, exp in zip(symbols, est.outputs):
         tag = exp["tag"]
         if got["tag"] != [tag["count"], tag["sym_in_frame"], tag["frame"], tag["frame_known"]]:
@@ -128,7 +200,9 @@ def check(name, outdir, log_name):
             failures.append("symbol %d has %d carriers, model %d" % (
                 tag["count"], len(got["rows"]), len(exp["rows"])))
             continue
-        for row, (k, data, chan, valid, scattered, true) in zip(got["rows"], exp["rows"]):
+        measured = exp["interp"] == "wiener" and exp["drain"] >= case.get("mse_from", 1 << 20)
+        for row, (k, data, chan, valid, scattered, true), linear in zip(got["rows"], exp["rows"],
+                                                                        exp["linear"]):
             index, dre, dim, cre, cim, flags, valid_est = row
             if index != k:
                 failures.append("index %d, model %d" % (index, k))
@@ -146,10 +220,36 @@ def check(name, outdir, log_name):
                 chan_err = max(chan_err, abs(complex(cre, cim) - chan))
                 true_err.append(abs(complex(cre, cim) - true) ** 2)
                 signal.append(abs(true) ** 2)
+                if exp["interp"] == "wiener" and (k <= 8 or k >= stream.k - 9):
+                    edge_err = max(edge_err, abs(complex(cre, cim) - chan))
+                    edge_rows += 1
+                if measured:
+                    wiener_err["design"] += abs(complex(cre, cim) - true) ** 2
+                    wiener_err["model"] += abs(chan - true) ** 2
+                    wiener_err["linear"] += abs(linear - true) ** 2
+                    wiener_signal += abs(true) ** 2
     if data_err > DATA_BOUND:
         failures.append("data error %.2f LSB over %.1f" % (data_err, DATA_BOUND))
     if chan_err > CHAN_BOUND:
         failures.append("estimate error %.2f LSB over %.1f" % (chan_err, CHAN_BOUND))
+    wiener_symbols = sum(1 for exp in est.outputs if exp["interp"] == "wiener")
+    if name in SCHEDULES and wiener_symbols and edge_rows == 0:
+        failures.append("no band-edge carrier checked under the Wiener map")
+    wiener_text = ""
+    if wiener_signal > 0:
+        mse = {key: 10 * np.log10(value / wiener_signal) for key, value in wiener_err.items()}
+        wiener_text = (", Wiener MSE design %.2f dB, model %.2f dB, model linear %.2f dB, "
+                       "improvement %.2f dB" % (mse["design"], mse["model"], mse["linear"],
+                                                mse["linear"] - mse["design"]))
+        if mse["design"] > mse["model"] + MSE_BOUND_DB:
+            failures.append("Wiener MSE %.2f dB, model %.2f dB, over the %.1f dB bound" % (
+                mse["design"], mse["model"], MSE_BOUND_DB))
+        if mse["design"] >= mse["linear"]:
+            failures.append("Wiener MSE %.2f dB not below linear %.2f dB" % (mse["design"],
+                                                                            mse["linear"]))
+    if wiener_symbols:
+        wiener_text += ", %d Wiener symbols, edge carriers %d, edge err %.2f LSB" % (
+            wiener_symbols, edge_rows, edge_err)
 
     # IFFT-load port
     load_err = 0.0
@@ -211,9 +311,9 @@ def check(name, outdir, log_name):
 
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
     print("%s: %d symbols, data err %.2f LSB, estimate err %.2f LSB, load err %.1f, "
-          "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB" % (
+          "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s" % (
               name, len(symbols), data_err, chan_err, load_err,
-              np.array2string(phase_max, precision=3), model_phase, mse))
+              np.array2string(phase_max, precision=3), model_phase, mse, wiener_text))
     if failures:
         for failure in failures[:20]:
             print("FAIL:", failure)
@@ -226,12 +326,13 @@ def main():
     log_name = sys.argv[4] if len(sys.argv) > 4 else name
     if action == "args":
         case = CASES[name]
-        print("+mode=%d +boost=%d" % ({"2k": 0, "4k": 1, "8k": 2}[case["mode"]],
+        print("+mode=%d +boost=%d" % ({"2k": 0, "4k": 1, "8k": 2, "2k_long": 0}[case["mode"]],
                                        int(round(case.get("boost", m.BOOST) * (1 << 14)))))
         return
     if action == "gen":
         case, stream = build(name)
-        stream.write("%s/%s.stim" % (outdir, name), set(case["invalidate"]), case.get("cuts"))
+        stream.write("%s/%s.stim" % (outdir, name), set(case["invalidate"]), case.get("cuts"),
+                     before=stimulus_lines(name, stream.n_fft))
     else:
         check(name, outdir, log_name)
 

@@ -15,6 +15,9 @@ module tb_chan_est;
   msh_mode_e                         track_mode;
   logic                              search_walk;
   logic          [WIENER_ADDR_W-1:0] wiener_addr;
+  logic          [       COEF_W-1:0] wiener_data;
+  logic          [       COEF_W-1:0] wiener_bank       [2][WIENER_DEPTH];
+  int                                wiener_active = 0;
   logic                              fft_we;
   logic          [   FFT_ADDR_W-2:0] fft_addr;
   msh_fft_word_t                     fft_data;
@@ -56,7 +59,7 @@ module tb_chan_est;
       .seq_all_sym_start (sym_start),
       .seq_all_sym_end   (sym_end),
       .ce_map_wiener_addr(wiener_addr),
-      .map_ce_wiener_data('0),
+      .map_ce_wiener_data(wiener_data),
       .ce_fft_we         (fft_we),
       .ce_fft_addr       (fft_addr),
       .ce_fft_data       (fft_data),
@@ -71,6 +74,11 @@ module tb_chan_est;
       .ce_invalidate     (invalidate)
   );
 
+  // Double-buffered Wiener map, read with one clock of latency from the active bank
+  always @(posedge clk) begin
+    wiener_data <= wiener_bank[wiener_active][wiener_addr];
+  end
+
   // Delay-ring shadow: every address written must have had its stored symbol read first
   localparam int RING_DEPTH = msh_ce_pkg::RING_DEPTH;
   typedef enum logic [1:0] {
@@ -84,6 +92,10 @@ module tb_chan_est;
 
   initial begin
     for (int a = 0; a < RING_DEPTH; a++) shadow[a] = SHADOW_EMPTY;
+    for (int entry = 0; entry < WIENER_DEPTH; entry++) begin
+      wiener_bank[0][entry] = '0;
+      wiener_bank[1][entry] = '0;
+    end
   end
 
   always @(posedge clk) begin
@@ -172,6 +184,7 @@ module tb_chan_est;
     int count, win, sym_in_frame, frame, frame_known, gap, search;
     int index, bin, re, im, flags, boost, mode;
     int code;
+    int coefficient;
     if (!$value$plusargs("stimulus=%s", stimulus_path)) $fatal(1, "no +stimulus");
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "no +log");
     void'($value$plusargs("spacing=%d", spacing_max));
@@ -264,6 +277,19 @@ module tb_chan_est;
           idle(1);
           carrier_valid = 1'b0;
           idle(1 + ((spacing_max > 2) ? ($urandom % 2) : 0));
+        end
+        "L": begin
+          for (int entry = 0; entry < WIENER_DEPTH; entry++) begin
+            code = $fscanf(stimulus, "%d", coefficient);
+            wiener_bank[1-wiener_active][entry] = COEF_W'(coefficient);
+          end
+        end
+        "W": begin
+          wiener_active = 1 - wiener_active;
+        end
+        "M": begin
+          code = $fscanf(stimulus, "%d", coefficient);
+          cfg.freq_interp = msh_freq_interp_e'(coefficient);
         end
         "E": begin
           sym_end = 1'b1;

@@ -106,7 +106,7 @@ module tb_equalizer;
     // A real edge, so that four-state simulators apply the asynchronous reset before any clock
     #1 hard_rst_n = 1'b0;
     cfg = '0;
-    cfg.csi_scale = 16'h1400;
+    cfg.csi_scale = 16'h0014;
     eq_data = '0;
     eq_tag = '0;
     repeat (4) @(negedge clk);

@@ -26,7 +26,9 @@ module msh_chan_est_chk
     input logic [RING_ADDR_W-1:0] ring_write_addr,
     input logic                   store_read,
     input logic                   store_write,
-    input logic                   grid_mismatch
+    input logic                   grid_mismatch,
+    input logic                   wiener_use,
+    input logic                   wiener_filled
 );
 
   logic [  CAR_IDX_W-1:0] last_index_q;
@@ -71,9 +73,13 @@ module msh_chan_est_chk
   a_store_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_read && store_write));
 
-  // Grid values arrive before the delayed carriers that use them
+  // Every grid value a delayed carrier uses has arrived and is of the current symbol
   a_grid_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !grid_mismatch);
+
+  // Wiener sets are only read once a whole bank has been copied since reset
+  a_wiener_cache_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) wiener_use |-> wiener_filled);
 
   // A symbol may only start once the previous one has left the flush and the pipelines
   a_start_when_idle :
@@ -115,5 +121,7 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .ring_write_addr  (u_delay.write_addr_q),
     .store_read       (u_pilot.in_valid),
     .store_write      (u_pilot.store_write),
-    .grid_mismatch    (interp_grid_mismatch && output_open_q)
+    .grid_mismatch    (interp_grid_mismatch && output_open_q),
+    .wiener_use       (wiener_use && output_open_q),
+    .wiener_filled    (wiener_filled)
 );
