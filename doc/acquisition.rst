@@ -5,7 +5,7 @@ The acquisition unit (``msh_acquisition``) finds the mode, the guard interval, t
 and the fractional carrier offset from the cyclic prefix of the elementary-rate stream. The symbol
 window (``msh_window``) then cuts that stream into FFT windows at the timing it is given and fills
 the FFT. Both take the resampler's samples with their sample count, and every position below is a
-value of that count. Ports are as listed in :doc:`units`; this page adds what they mean in detail.
+value of that count. Ports are as listed in ``units.rst``; this page adds what they mean in detail.
 
 Acquisition
 -----------

@@ -40,26 +40,28 @@ GI 1/32 a symbol lasts 59,136 clocks, of which the FFT window takes 57,344.
 Units
 -----
 
-================= =================== =====================================================================
-unit              top module          what it does
-================= =================== =====================================================================
-input conditioning msh_input_cond     DC removal, blind I/Q gain and phase correction, NCO derotator, tuner gain word
-resampler         msh_resampler       31-tap symmetric prefilter, cubic Farrow interpolator, rate accumulator
-acquisition       msh_acquisition     cyclic-prefix correlators for mode, guard, coarse timing and fractional offset
-symbol window     msh_window          window placement, symbol count and tags, bounded moves, FFT fill writes
-FFT               msh_fft             radix-4/radix-2 engine with block floating point over three SRAM banks
-carrier sequencer msh_carrier_seq     result drain, exponent removal, integer offset as index shift, flags, PRBS
-tracking          msh_sync_track      receiver state machine, integer offset search, pilot phase, carrier loop
-channel estimator msh_chan_est        pilot store, three-symbol data delay, phase alignment, time and frequency interpolation
-equalizer         msh_equalizer       reciprocal of the channel power, one-tap equalization, CSI, output FIFO and AXI4-Stream
-register file     msh_regfile         APB4 slave, staged settings, map memories, status, counters, interrupts
-================= =================== =====================================================================
+==================  ===============  ===================================================================================================================
+unit                top module       what it does
+==================  ===============  ===================================================================================================================
+input conditioning  msh_input_cond   DC removal, blind I/Q gain and phase correction, AGC loop and tuner gain word, NCO derotator
+resampler           msh_resampler    31-tap symmetric prefilter, cubic Farrow interpolator, rate accumulator
+acquisition         msh_acquisition  cyclic-prefix correlators for mode, guard, coarse timing and fractional offset
+symbol window       msh_window       window placement, symbol count and tags, bounded moves, FFT fill writes
+FFT                 msh_fft          radix-4/radix-2 engine with block floating point over three SRAM banks
+carrier sequencer   msh_carrier_seq  result drain, exponent removal, integer offset as index shift, flags, PRBS
+tracking            msh_sync_track   receiver state machine, integer offset search, pilot phase, carrier and sampling loops
+fine timing         msh_fine_timing  CIR scan for first path and energy window, bounded window moves
+channel estimator   msh_chan_est     pilot store, three-symbol data delay, phase alignment, time interpolation, linear or Wiener frequency interpolation
+equalizer           msh_equalizer    reciprocal of the channel power, one-tap equalization, CSI, output FIFO and AXI4-Stream
+TPS decoder         msh_tps          DBPSK and combining, fast one-frame decode, parity, frame tracking, field-change events
+register file       msh_regfile      APB4 slave, staged settings, map memories, status, counters, interrupts
+==================  ===============  ===================================================================================================================
 
 Shared blocks are in ``rtl/common``: the package, the single-port RAM wrapper (arrays over 4,096
 bits become IHP SG13G2 SRAM macros, smaller ones flops), the clock gate and reset synchronizer
 wrappers, and arithmetic used by several units (complex multiplier, sine and cosine, CORDIC
 vectoring, and the rotator that applies ``e^{-j2 pi k delta/N}``). The ports between units are in
-:doc:`units`.
+``units.rst``.
 
 FFT banks
 ---------
@@ -71,7 +73,7 @@ different macros of the other bank. Passes alternate between a source and a dest
 which keeps each single-port macro either read or written during a pass. The bank roles rotate
 through fill, transform, result (drained by the carrier sequencer), IFFT load (written by the
 channel estimator during the drain) and the inverse transform whose CIR feeds fine timing. The
-details and the schedule are in :doc:`fft`.
+details and the schedule are in ``fft.rst``.
 
 Carrier side
 ------------

@@ -2,8 +2,8 @@ Interface specification
 =======================
 
 This page is what the receiver shows at its ports, written so that the block can be verified from
-it. The register map has its own page (:doc:`registers`), and the ports between units are in
-:doc:`units`. Widths and offsets are named after their constants in ``rtl/common/msh_pkg.sv`` and
+it. The register map has its own page (``registers.rst``), and the ports between units are in
+``units.rst``. Widths and offsets are named after their constants in ``rtl/common/msh_pkg.sv`` and
 the C header ``include/msh_regs.h``.
 
 The receiver runs in one clock domain at 64 MHz. The ADC side runs at 16 MS/s, one sample every
@@ -44,13 +44,13 @@ irq                   out   1                    level interrupt, OR of enabled 
 Build options
 -------------
 
-============== ========= ======= =======================================================
-define         range     default effect
-============== ========= ======= =======================================================
-MSH_MAX_FFT_LOG2 11 to 13 13     largest transform (2K, 4K or 8K); modes above it are refused
-MSH_ADC_W      8 to 12   12      width of ``adc_i`` and ``adc_q``
-MSH_CE_W       10 to 14  12      width of carriers and channel estimates inside the carrier path
-============== ========= ======= =======================================================
+================  ========  =======  ===============================================================
+define            range     default  effect
+================  ========  =======  ===============================================================
+MSH_MAX_FFT_LOG2  11 to 13  13       largest transform (2K, 4K or 8K); modes above it are refused
+MSH_ADC_W         8 to 12   12       width of ``adc_i`` and ``adc_q``
+MSH_CE_W          10 to 14  12       width of carriers and channel estimates inside the carrier path
+================  ========  =======  ===============================================================
 
 The file lists in ``rtl/`` name one build each (``msh_ofdm_rx.f`` is the default).
 
@@ -123,7 +123,7 @@ Interrupts
 ``irq`` is high while any bit of ``IRQ_STATUS`` is set together with its bit of ``IRQ_ENABLE``.
 Status bits are set by the events below, stay set until software writes one to them, and a set
 event in the same clock as the clearing write wins. The event list and counters are in
-:doc:`registers`.
+``registers.rst``.
 
 Resets
 ------
@@ -180,4 +180,4 @@ stored against current pilot phase after a window move at most 0.01 rad, every g
 window position once locked                            never outside the ISI-free region
 ====================================================== ===============================================
 
-The FFT engine's error bound is given with its design in :doc:`fft`.
+The FFT engine's error bound is given with its design in ``fft.rst``.

@@ -37,10 +37,6 @@ warm path                         The tracking unit has no warm check or offset 
 TPS start from the search store   The tracking unit has no seed outputs, so the TPS decoder
                                   starts from the first tracked symbol. Its unseeded worst case
                                   is at the 84-symbol limit in the unit test's timing.
-AGC loop                          The tuner gain word follows the manual gain register.
-Wiener frequency interpolation    ``INTERP_WIENER`` falls back to linear interpolation.
-fine timing status registers      First path, energy fraction and last move are not mapped
-                                  to registers.
 coverage and mutant runs in CI    ``make coverage`` does not exist yet, and ``make mutants``
                                   has not been run on the table.
 layout                            ``make pnr`` is not in this release.
@@ -55,7 +51,7 @@ Weaknesses
 * The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
-  ``2P + sqrt(N)`` LSB given in :doc:`fft`.
+  ``2P + sqrt(N)`` LSB given in ``fft.rst``.
 * The fine timing scan takes N + 5 clocks, against the schedule's 8,192 in 8K.
 * At the fine timing's default -18 dB threshold, leakage from the zero-padded pilot grid widens
   each path by about 2 samples, so an echo within about 4 samples of the guard reads as beyond it.

@@ -276,6 +276,11 @@ Notes on the settings:
    * - 0x130
      - TPS_POSITION
      - [6:0] SYM_IN_FRAME, [9:8] FRAME
+   * - 0x134
+     - FINE_TIMING_STATUS
+     - [15:0] FIRST_PATH, signed CIR bin of the first path (one bin is 2/3 sample), [23:16]
+       LAST_MOVE, signed samples, [31:24] ENERGY, share of CIR energy within one guard of the
+       first path in 1/256
 
 Status registers show the ``status`` input of the clock in which the read completes. The TPS word
 is read as WORD0, WORD1, WORD2 so that the three parts belong to one word, and the holding register
@@ -442,6 +447,16 @@ inactive bank are refused, and writing 1 to WIENER_SWAP again changes nothing. A
 the clock of a boundary pulse, or while the receiver is stopped, takes effect at the end of that
 clock, so it is never seen pending. After a swap the inactive bank holds the previously active
 coefficients, and the channel estimator port reads the new bank from the next clock on.
+
+Each entry is a signed Q2.14 coefficient (16384 is 1.0), and set ``s``, tap ``t`` is entry
+``8s + t``. Tap ``t`` of a set weights pilot-grid position ``g - 3 + t`` for carrier
+``k = 3g + r``. Sets 0 to 2 are the interior sets for ``r`` = 0, 1 and 2, and set 0 uses taps 0
+to 6 only. Sets 3 to 11 serve carriers ``k`` = 0 to 8 at the lower band edge (set ``3 + k``), and
+taps below grid position 0 are ignored. A carrier ``d`` = 0 to 8 carriers below the top grid
+position uses set ``3 + d`` read backwards: tap ``t`` takes coefficient ``6 - t`` of the set when
+``r = 0``, and ``7 - t`` otherwise. Sets 12 to 15 are spare and never read. The channel estimator
+copies the active bank into flops while it is idle between symbols with the Wiener map selected,
+so a swap applies from the first symbol drained after it.
 
 Sleep, wake and soft reset
 --------------------------

@@ -245,6 +245,9 @@ ce_busy                    out  logic                data in the delay ring (idl
 ce_invalidate              in   pulse                drop the ring and pilot store
 =========================  ===  ===================  =====================================
 
+The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next
+``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
+
 Equalizer (``msh_equalizer``)
 -----------------------------
 

@@ -314,6 +314,9 @@ package msh_pkg;
     logic [FRAME_W-1:0]              frame;
     logic [BFP_EXP_W-1:0]            fft_exponent;
     logic [15:0]                     search_metric;
+    logic signed [15:0]              ft_first_path;
+    msh_move_t                       ft_last_move;
+    logic [7:0]                      ft_energy;
   } msh_status_t;
 
   // Event pulses, each one clock wide; they feed counters and interrupt status
@@ -383,6 +386,7 @@ package msh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD1     = 14'h0128;
   localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD2     = 14'h012C;
   localparam logic [APB_ADDR_W-1:0] REG_TPS_POSITION  = 14'h0130;
+  localparam logic [APB_ADDR_W-1:0] REG_FINE_TIMING_STATUS = 14'h0134;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS    = 14'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE    = 14'h0144;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE  = 14'h0180;

@@ -64,6 +64,11 @@ module msh_regfile_status
         read_data[SYM_IN_FRAME_W-1:0] = status.sym_in_frame;
         read_data[8+:FRAME_W] = status.frame;
       end
+      REG_FINE_TIMING_STATUS: begin
+        read_data[15:0]  = status.ft_first_path;
+        read_data[23:16] = status.ft_last_move;
+        read_data[31:24] = status.ft_energy;
+      end
       default: decode_hit = 1'b0;
     endcase
   end

@@ -61,6 +61,7 @@ module tb_msh_regfile;
   localparam int A_TPS_WORD1 = 'h128;
   localparam int A_TPS_WORD2 = 'h12C;
   localparam int A_TPS_POSITION = 'h130;
+  localparam int A_FINE_TIMING_STATUS = 'h134;
   localparam int A_IRQ_STATUS = 'h140;
   localparam int A_IRQ_ENABLE = 'h144;
   localparam int A_COUNTER = 'h180;
@@ -257,7 +258,8 @@ module tb_msh_regfile;
     if (word >= A_COUNTER && word < A_COUNTER + 4 * 16) return R_COUNTER;
     case (word)
       A_ID, A_BUILD, A_STATUS, A_ACQ_RESULT, A_ACQ_TIMING, A_ACQ_CFO, A_OFFSET, A_NCO_FREQ,
-      A_RATE_CORR, A_GAIN, A_WINDOW, A_TPS_WORD0, A_TPS_WORD1, A_TPS_WORD2, A_TPS_POSITION:
+      A_RATE_CORR, A_GAIN, A_WINDOW, A_TPS_WORD0, A_TPS_WORD1, A_TPS_WORD2, A_TPS_POSITION,
+      A_FINE_TIMING_STATUS:
       return R_READ_ONLY;
       A_CTRL: return R_CTRL;
       A_SLEEP: return R_SLEEP;
@@ -381,6 +383,9 @@ module tb_msh_regfile;
       A_TPS_WORD1: value = m_tps_hold[31:0];
       A_TPS_WORD2: value = 32'(m_tps_hold[35:32]);
       A_TPS_POSITION: value = 32'(status.sym_in_frame) | (32'(status.frame) << 8);
+      A_FINE_TIMING_STATUS:
+      value = {status.ft_energy, 8'(unsigned'(status.ft_last_move)),
+               16'(unsigned'(status.ft_first_path))};
       default: value = '0;
     endcase
     return value;
@@ -962,6 +967,7 @@ module tb_msh_regfile;
       A_TPS_WORD1,
       A_TPS_WORD2,
       A_TPS_POSITION,
+      A_FINE_TIMING_STATUS,
       A_IRQ_STATUS
     };
     for (int i = 0; i < 16; i++) all_registers.push_back(A_COUNTER + 4 * i);
@@ -1308,6 +1314,7 @@ module tb_msh_regfile;
       read_register(A_TPS_WORD1);
       read_register(A_TPS_WORD2);
       read_register(A_TPS_POSITION);
+      read_register(A_FINE_TIMING_STATUS);
     end
     status_percent = 0;
   endtask
