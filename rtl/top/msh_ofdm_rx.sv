@@ -320,6 +320,9 @@ module msh_ofdm_rx
     reg_status.sym_in_frame = tps_reg_sym_in_frame;
     reg_status.frame = tps_reg_frame;
     reg_status.asleep = 1'b0;
+    reg_status.ft_first_path = ft_reg_first_path;
+    reg_status.ft_last_move = ft_reg_status.last_move;
+    reg_status.ft_energy = ft_reg_status.energy_fraction;
   end
 
   always_comb begin
