@@ -17,16 +17,12 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 
 
 def make_copy(destination):
+    """A fresh copy of the committed project."""
     if destination.exists():
         shutil.rmtree(destination)
-    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
-                           cwd=ROOT, text=True, capture_output=True, check=True).stdout.split()
-    for name in files:
-        source = ROOT / name
-        if source.is_file():
-            target = destination / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(source, target)
+    destination.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(destination)], input=archive.stdout, check=True)
 
 
 def apply(copy, row):
