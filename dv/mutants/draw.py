@@ -50,11 +50,18 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|localparam|pa
                   r"logic\s|end\b|begin\b|else\b|default|assert|assign\s+\w+\s*=\s*'0;)")
 
 
+def committed_text(path):
+    """The committed version of a file: mutants are drawn on and applied to what is committed."""
+    relative = str(path.relative_to(ROOT))
+    return subprocess.run(["git", "show", f"HEAD:{relative}"], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+
+
 def candidate_lines(files):
     """Every line that has an operator from one of the lists, with its class."""
     rows = []
     for path in files:
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        for number, text in enumerate(committed_text(path).splitlines(), start=1):
             if SKIP.match(text) or not text.strip():
                 continue
             is_control = bool(CONTROL_HINTS.search(text))
@@ -94,7 +101,10 @@ def main():
     args = parser.parse_args()
 
     unit_dir = ROOT / "rtl" / args.unit
-    files = sorted(p for p in unit_dir.glob("*.sv") if not p.name.endswith("_pkg.sv"))
+    tracked = subprocess.run(["git", "ls-files", f"rtl/{args.unit}"], cwd=ROOT, text=True,
+                             capture_output=True, check=True).stdout.split()
+    files = sorted(ROOT / name for name in tracked
+                   if name.endswith(".sv") and "/chk/" not in name and not name.endswith("_pkg.sv"))
     rows = []
     if TABLE.exists():
         with TABLE.open() as handle:
