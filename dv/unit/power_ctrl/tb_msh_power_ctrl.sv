@@ -1,0 +1,994 @@
+// Unit testbench of the power controller. A behavioural model of the receiver around it (window,
+// FFT, delay ring, output FIFO with AXI4-Stream handshake, acquisition) freezes whatever group is
+// gated, and every expected time and value is computed here from the documented contract.
+
+module tb_msh_power_ctrl;
+  import msh_pkg::*;
+
+  localparam int SETTLE_CLOCKS = 64;
+  localparam int BEATS_PER_SYMBOL = 8;
+  localparam int RING_SYMBOLS = 3;
+  localparam int ONE_Q30 = 1 << RATE_FRAC_W;
+
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  msh_cfg_t                   cfg;
+  logic                       reg_pwr_sleep = 1'b0;
+  logic                       reg_pwr_wake = 1'b0;
+  logic                       win_all_boundary;
+  msh_sym_tag_t               win_all_tag;
+  msh_rx_state_e              track_all_state;
+  logic                       track_pwr_locked;
+  logic          [RATE_W-1:0] track_pwr_rate;
+  logic                       acq_busy;
+  logic                       fft_busy;
+  logic                       ce_busy;
+  logic                       eq_busy;
+  logic                       ft_busy;
+  msh_retain_t                retain_in;
+  logic                       pwr_win_stop;
+  logic                       pwr_ce_invalidate;
+  logic                       pwr_eq_flush;
+  msh_retain_t                retain_out;
+  logic                       pwr_restore;
+  msh_keeper_t                pwr_keeper;
+  logic                       pwr_track_warm_start;
+  logic                       pwr_track_cold_start;
+  logic                       pwr_front_enable;
+  logic                       pwr_acq_enable_allow;
+  logic                       pwr_fft_enable;
+  logic                       pwr_carrier_enable;
+  logic                       pwr_ft_enable;
+  logic                       tuner_enable;
+  logic                       pwr_reg_asleep;
+  logic                       pwr_reg_sleep_discard;
+  logic                       pwr_reg_drain_timeout;
+  logic                       pwr_reg_wake;
+
+  always #5 clk = ~clk;
+
+  msh_power_ctrl #(
+      .SETTLE_CLOCKS(SETTLE_CLOCKS)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .reg_pwr_sleep        (reg_pwr_sleep),
+      .reg_pwr_wake         (reg_pwr_wake),
+      .win_all_boundary     (win_all_boundary),
+      .win_all_tag          (win_all_tag),
+      .track_all_state      (track_all_state),
+      .track_pwr_locked     (track_pwr_locked),
+      .track_pwr_rate       (track_pwr_rate),
+      .acq_busy             (acq_busy),
+      .fft_busy             (fft_busy),
+      .ce_busy              (ce_busy),
+      .eq_busy              (eq_busy),
+      .ft_busy              (ft_busy),
+      .retain_in            (retain_in),
+      .pwr_win_stop         (pwr_win_stop),
+      .pwr_ce_invalidate    (pwr_ce_invalidate),
+      .pwr_eq_flush         (pwr_eq_flush),
+      .retain_out           (retain_out),
+      .pwr_restore          (pwr_restore),
+      .pwr_keeper           (pwr_keeper),
+      .pwr_track_warm_start (pwr_track_warm_start),
+      .pwr_track_cold_start (pwr_track_cold_start),
+      .pwr_front_enable     (pwr_front_enable),
+      .pwr_acq_enable_allow (pwr_acq_enable_allow),
+      .pwr_fft_enable       (pwr_fft_enable),
+      .pwr_carrier_enable   (pwr_carrier_enable),
+      .pwr_ft_enable        (pwr_ft_enable),
+      .tuner_enable         (tuner_enable),
+      .pwr_reg_asleep       (pwr_reg_asleep),
+      .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
+      .pwr_reg_drain_timeout(pwr_reg_drain_timeout),
+      .pwr_reg_wake         (pwr_reg_wake)
+  );
+
+  // Checks
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  // Cycle count as seen at the sampling edge
+  longint cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Receiver model settings
+  int                     sym_clocks = 400;
+  int                     fft_clocks = 250;
+  int                     ce_lag = 20;
+  int                     ft_clocks = 60;
+  int                     acq_clocks = 30;
+  bit                     env_locked = 1'b1;
+  bit                     env_window = 1'b1;
+  bit                     env_acquire = 1'b0;
+  bit                     tready_low = 1'b0;
+  int                     ready_period = 1;
+
+  // Window: a boundary every sym_clocks; it ends at the first boundary seen with the stop high
+  int                     win_phase = 0;
+  int                     sym_id = 0;
+  logic   [SYM_CNT_W-1:0] sym_count = '0;
+  bit                     win_stopped = 1'b0;
+  longint                 stop_cycle = -1;
+  longint                 request_cycle = -1;
+  int                     boundaries_after_request = 0;
+  logic   [SYM_CNT_W-1:0] stop_count;
+  int                     stop_id = -1;
+
+  // FFT job, then the carrier path, then fine timing
+  int                     fft_left = 0;
+  int                     fft_id = 0;
+  int                     lag_left = 0;
+  int                     lag_id = 0;
+  int                     ft_left = 0;
+
+  // Delay ring of symbol ids, and the output FIFO of beats
+  typedef struct {
+    int id;
+    int index;
+    bit last;
+    bit truncated;
+  } beat_t;
+
+  int    ring                    [$];
+  beat_t fifo                    [$];
+  beat_t sink                    [$];
+  int    ring_at_invalidate = -1;
+
+  // Acquisition attempts
+  int    acq_left = 0;
+  int    acq_gap = 0;
+
+  bit    ready_now;
+
+  assign track_all_state = env_locked ? RX_TRACK : (env_window ? RX_SEARCH : RX_ACQUIRE);
+  assign track_pwr_locked = env_locked;
+  assign fft_busy = (fft_left != 0);
+  assign ce_busy = (ring.size() != 0) || (lag_left != 0);
+  assign eq_busy = (fifo.size() != 0);
+  assign ft_busy = (ft_left != 0);
+  assign acq_busy = (acq_left != 0);
+  assign ready_now = !tready_low && ((cyc % longint'(ready_period)) == 0);
+
+  task automatic env_clear();
+    win_phase = 0;
+    win_stopped = 1'b0;
+    stop_cycle = -1;
+    stop_id = -1;
+    fft_left = 0;
+    lag_left = 0;
+    ft_left = 0;
+    ring.delete();
+    fifo.delete();
+    acq_left = 0;
+    acq_gap = 0;
+    ring_at_invalidate = -1;
+  endtask
+
+  // The model reacts between clock edges, so it never races the controller's flops
+  always @(negedge clk) begin
+    win_all_boundary <= 1'b0;
+    if (!rst_n) begin
+      env_clear();
+    end else begin
+      // Window, frozen with the FFT group
+      if (pwr_fft_enable && env_window && !win_stopped) begin
+        if (win_phase == sym_clocks - 1) begin
+          win_phase = 0;
+          win_all_boundary <= 1'b1;
+          win_all_tag.count <= sym_count;
+          win_all_tag.win_pos <= '0;
+          win_all_tag.frame_known <= 1'b0;
+          win_all_tag.sym_in_frame <= '0;
+          win_all_tag.frame <= '0;
+          if (fft_left != 0) begin
+            $display("ERROR %0t: model FFT overrun", $time);
+            errors++;
+          end
+          fft_left = fft_clocks;
+          fft_id   = sym_id;
+          if (request_cycle >= 0 && cyc > request_cycle) boundaries_after_request++;
+
+          // Stop contract: the boundary seen with the stop high is the last
+          if (pwr_win_stop) begin
+            win_stopped = 1'b1;
+            stop_cycle = cyc;
+            stop_count = sym_count;
+            stop_id = sym_id;
+          end
+          sym_id++;
+          sym_count = (sym_count == SYM_CNT_W'(SYM_MOD - 1)) ? '0 : sym_count + 1'b1;
+        end else begin
+          win_phase++;
+        end
+      end
+
+      // Stop contract, seen on the boundary the controller samples
+      if (pwr_fft_enable && fft_left != 0) begin
+        fft_left--;
+        if (fft_left == 0) begin
+          lag_left = ce_lag;
+          lag_id   = fft_id;
+        end
+      end
+      if (pwr_ft_enable && pwr_fft_enable && lag_left == ce_lag && ft_left == 0) begin
+        ft_left = ft_clocks;
+      end else if (pwr_ft_enable && ft_left != 0) begin
+        ft_left--;
+      end
+
+      // Carrier path: the drained symbol enters the ring and the oldest leaves for the FIFO
+      if (pwr_carrier_enable && lag_left != 0) begin
+        lag_left--;
+        if (lag_left == 0 && env_locked) begin
+          ring.push_back(lag_id);
+          if (ring.size() > RING_SYMBOLS) begin
+            int out_id;
+            out_id = ring.pop_front();
+            for (int k = 0; k < BEATS_PER_SYMBOL; k++) begin
+              fifo.push_back('{id: out_id, index: k, last: (k == BEATS_PER_SYMBOL - 1),
+                             truncated: 1'b0});
+            end
+          end
+        end
+      end
+      if (pwr_carrier_enable && pwr_ce_invalidate) begin
+        ring_at_invalidate = ring.size();
+        ring.delete();
+      end
+
+      // Output stage: the presented beat stays until taken
+      if (pwr_carrier_enable && fifo.size() != 0 && ready_now) begin
+        sink.push_back(fifo.pop_front());
+      end
+      if (pwr_carrier_enable && pwr_eq_flush && fifo.size() != 0) begin
+        beat_t head;
+        head = fifo[0];
+        fifo.delete();
+        fifo.push_back(head);
+        if (!head.last) begin
+          fifo.push_back('{id: head.id, index: -1, last: 1'b1, truncated: 1'b1});
+        end
+      end
+
+      // Acquisition attempts while allowed
+      if (env_acquire && pwr_acq_enable_allow) begin
+        if (acq_left != 0) begin
+          acq_left--;
+        end else if (acq_gap != 0) begin
+          acq_gap--;
+        end else begin
+          acq_left = acq_clocks;
+          acq_gap  = 3;
+        end
+      end
+    end
+  end
+
+  // Event log
+  int          discard_count = 0;
+  int          drain_events = 0;
+  int          wake_events = 0;
+  int          invalidate_count = 0;
+  int          flush_count = 0;
+  longint      invalidate_cycle = -1;
+  longint      flush_cycle = -1;
+  longint      restore_cycle = -1;
+  longint      warm_cycle = -1;
+  longint      cold_cycle = -1;
+  longint      asleep_cycle = -1;
+  longint      tuner_rise_cycle = -1;
+  longint      tuner_fall_cycle = -1;
+  longint      gate_cycle = -1;
+  int          sink_at_gate = -1;
+  msh_retain_t retain_at_gate;
+  msh_keeper_t keeper_at_restore;
+  logic        tuner_prev = 1'b1;
+  logic        carrier_prev = 1'b1;
+
+  task automatic log_clear();
+    discard_count = 0;
+    drain_events = 0;
+    wake_events = 0;
+    invalidate_count = 0;
+    flush_count = 0;
+    invalidate_cycle = -1;
+    flush_cycle = -1;
+    restore_cycle = -1;
+    warm_cycle = -1;
+    cold_cycle = -1;
+    asleep_cycle = -1;
+    tuner_rise_cycle = -1;
+    tuner_fall_cycle = -1;
+    gate_cycle = -1;
+    boundaries_after_request = 0;
+    sink_at_gate = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pwr_reg_sleep_discard) discard_count++;
+      if (pwr_reg_drain_timeout) drain_events++;
+      if (pwr_reg_wake) wake_events++;
+      if (pwr_ce_invalidate) begin
+        invalidate_count++;
+        invalidate_cycle = cyc;
+      end
+      if (pwr_eq_flush) begin
+        flush_count++;
+        flush_cycle = cyc;
+      end
+      if (pwr_restore) begin
+        restore_cycle = cyc;
+        keeper_at_restore = pwr_keeper;
+      end
+      if (pwr_track_warm_start) warm_cycle = cyc;
+      if (pwr_track_cold_start) cold_cycle = cyc;
+      if (pwr_reg_asleep && asleep_cycle < 0) asleep_cycle = cyc;
+      if (tuner_enable && !tuner_prev) tuner_rise_cycle = cyc;
+      if (!tuner_enable && tuner_prev) tuner_fall_cycle = cyc;
+      if (!pwr_carrier_enable && carrier_prev) begin
+        gate_cycle   = cyc;
+        sink_at_gate = sink.size();
+        if (eq_busy || ce_busy) begin
+          $display("ERROR %0t: carrier group gated with data in flight", $time);
+          errors++;
+        end
+      end
+      if (u_dut.retain_capture) retain_at_gate = retain_in;
+      tuner_prev   = tuner_enable;
+      carrier_prev = pwr_carrier_enable;
+    end else begin
+      tuner_prev   = 1'b1;
+      carrier_prev = 1'b1;
+    end
+  end
+
+  // Stimulus helpers
+  // Stimulus changes 1 ns after the edge
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic pulse_sleep();
+    reg_pwr_sleep = 1'b1;
+    step();
+    request_cycle = cyc - 1;
+    reg_pwr_sleep = 1'b0;
+  endtask
+
+  task automatic pulse_wake();
+    reg_pwr_wake = 1'b1;
+    step();
+    reg_pwr_wake = 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) step();
+  endtask
+
+  // Waits without waking every clock, so long sleeps simulate fast
+  task automatic wait_until_awake(input int limit);
+    bit awake;
+    awake = 1'b0;
+    fork
+      begin
+        wait (pwr_fft_enable && !pwr_reg_asleep && u_dut.state_q == 0);
+        awake = 1'b1;
+      end
+      /* verilator lint_off ZERODLY */
+      #(longint'(limit) * 10);
+      /* verilator lint_on ZERODLY */
+    join_any
+    disable fork;
+    @(negedge clk);
+    step();
+    check(awake, "controller did not return awake within the cycle limit");
+    // Let the log see the wake pulses
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_asleep(input int limit);
+    int n;
+    n = 0;
+    while (!pwr_reg_asleep && n < limit) begin
+      step();
+      n++;
+    end
+    check(n < limit, "controller did not reach sleep within the cycle limit");
+    wait_cycles(2);
+  endtask
+
+  function automatic msh_retain_t random_retain(input msh_mode_e mode, input msh_guard_e guard);
+    msh_retain_t value;
+    value = '0;
+    value.valid = 1'b1;
+    value.nco_freq = NCO_FREQ_W'($urandom);
+    value.carrier_integrator = NCO_FREQ_W'($urandom);
+    value.rate_corr = RATE_W'($urandom);
+    value.sampling_integrator = RATE_W'($urandom);
+    value.tuner_gain = GAIN_W'($urandom);
+    value.mode = mode;
+    value.guard = guard;
+    value.int_offset = INT_OFFSET_W'($urandom);
+    value.pilot_phase = 2'($urandom);
+    value.win_pos = WIN_POS_W'($urandom);
+    value.tps_word = {4'($urandom), $urandom, $urandom};
+    value.tps_lock = 1'b1;
+    value.frame_offset = SYM_CNT_W'($urandom_range(0, SYM_MOD - 1));
+    return value;
+  endfunction
+
+  // Reference keeper from the stated arithmetic: E clocks after the last boundary are
+  // floor(E / (4 rate)) elementary samples, rate exact in its fixed-point value
+  function automatic int unsigned symbol_samples(input msh_mode_e mode, input msh_guard_e guard);
+    int unsigned size;
+    size = 2048 << int'(mode);
+    return size + (size >> (5 - int'(guard)));
+  endfunction
+
+  task automatic check_keeper(input longint elapsed, input logic [RATE_W-1:0] rate,
+                              input msh_mode_e mode, input msh_guard_e guard,
+                              input logic [SYM_CNT_W-1:0] last_count, input real ideal_rate);
+    longint unsigned samples;
+    longint unsigned symbols;
+    int unsigned length;
+    int unsigned expected_count;
+    int unsigned expected_to_boundary;
+    real ideal_samples;
+    real phase_error;
+    length = symbol_samples(mode, guard);
+    samples = (longint'(elapsed) << RATE_FRAC_W) / (longint'(rate) * 4);
+    symbols = samples / longint'(length);
+    expected_count = (int'(last_count) + 1 + int'(symbols % longint'(SYM_MOD))) % SYM_MOD;
+    expected_to_boundary = length - int'(samples % longint'(length));
+    check(keeper_at_restore.sym_count == SYM_CNT_W'(expected_count), $sformatf(
+          "keeper count %0d, model %0d", keeper_at_restore.sym_count, expected_count));
+    check(keeper_at_restore.samples_to_boundary == SAMPLE_CNT_W'(expected_to_boundary), $sformatf(
+          "keeper samples to boundary %0d, model %0d",
+          keeper_at_restore.samples_to_boundary,
+          expected_to_boundary
+          ));
+    ideal_samples = real'(elapsed) / (4.0 * ideal_rate);
+    phase_error   = real'(samples) - ideal_samples;
+    check(phase_error > -1.0 && phase_error <= 0.001, $sformatf(
+          "keeper phase error %f samples against the ideal rate", phase_error));
+    $display("keeper: %0d clocks, %0d samples, %0d symbols, count %0d, to boundary %0d, error %f",
+             elapsed, samples, symbols, keeper_at_restore.sym_count,
+             keeper_at_restore.samples_to_boundary, phase_error);
+  endtask
+
+  // Fresh start of the controller and the model
+  task automatic start_run(input bit locked);
+    rst_n = 1'b0;
+    reg_pwr_sleep = 1'b0;
+    reg_pwr_wake = 1'b0;
+    env_locked = locked;
+    env_window = locked;
+    env_acquire = !locked;
+    tready_low = 1'b0;
+    ready_period = 1;
+    request_cycle = -1;
+    sink.delete();
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    log_clear();
+  endtask
+
+  // Every symbol completed before the request left the output whole, in order
+  task automatic check_symbols_out(input int last_before);
+    int expected[$];
+    int beats[int];
+    foreach (sink[i]) begin
+      if (!beats.exists(sink[i].id)) beats[sink[i].id] = 0;
+      beats[sink[i].id]++;
+      check(!sink[i].truncated, $sformatf("symbol %0d truncated", sink[i].id));
+      if (i > 0) begin
+        check(
+            sink[i].id > sink[i-1].id ||
+              (sink[i].id == sink[i-1].id && sink[i].index == sink[i-1].index + 1),
+            "output order");
+      end
+    end
+    for (int id = 0; id <= last_before; id++) begin
+      check(beats.exists(id) && beats[id] == BEATS_PER_SYMBOL, $sformatf(
+            "symbol %0d before the request not fully output", id));
+    end
+    check(!beats.exists(last_before + 1), "symbol after the request was output");
+  endtask
+
+  // Tests
+
+  // Sleep request in the middle of a symbol while locked, wake at the wake time
+  task automatic test_burst();
+    int last_before;
+    longint wake_time;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_8K, GUARD_1_32);
+    track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
+    wake_time = 20000;
+    cfg.wake_time = 32'(wake_time);
+    cfg.tuner_lead = 24'd3000;
+    cfg.drain_timeout = 24'd5000;
+    wait_cycles(sym_clocks * 6 + 137);
+    pulse_sleep();
+    last_before = sym_id - 1;
+    wait_asleep(20 * sym_clocks);
+    check(boundaries_after_request == 3, $sformatf(
+          "%0d boundaries between request and stop, want 3", boundaries_after_request));
+    check(stop_id == last_before + 3, "window did not stop on the third symbol");
+    check(ring_at_invalidate == 3, $sformatf(
+          "ring held %0d symbols at invalidate, want 3", ring_at_invalidate));
+    check(invalidate_count == 1, "one invalidate per entry");
+    check(flush_count == 0 && drain_events == 0, "no flush without a timeout");
+    check_symbols_out(last_before);
+    retain_in = random_retain(MODE_2K, GUARD_1_4);
+    wait_until_awake(int'(wake_time) + 100);
+    check(discard_count == 3, $sformatf("%0d discard events, want 3", discard_count));
+    check(restore_cycle == request_cycle + wake_time, $sformatf(
+          "restore at %0d clocks after the request, want %0d",
+          restore_cycle - request_cycle,
+          wake_time
+          ));
+    check(warm_cycle == restore_cycle && cold_cycle < 0, "warm start with the restore");
+    check(retain_out == {1'b1, retain_at_gate[$bits(msh_retain_t)-2:0]},
+          "retained state differs from the state captured at the gate");
+    check(wake_events == 1, "one wake event");
+    check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_8K, GUARD_1_32, stop_count, 1.75);
+    // Reception resumes
+    env_clear();
+    wait_cycles(sym_clocks * 2);
+    check(
+        pwr_front_enable && pwr_fft_enable && pwr_carrier_enable && pwr_ft_enable &&
+          pwr_acq_enable_allow && tuner_enable && !pwr_win_stop,
+        "enables back after the wake");
+  endtask
+
+  // Output held off by tready low: drains late but within the timeout
+  task automatic test_drain_slow();
+    int last_before;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd40000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'd3000;
+    ready_period = 3;
+    wait_cycles(sym_clocks * 5 + 11);
+    tready_low = 1'b1;
+    pulse_sleep();
+    last_before = sym_id - 1;
+    while (!pwr_ce_invalidate) step();
+    wait_cycles(1000);
+    check(eq_busy && !pwr_reg_asleep, "entry waits for the FIFO");
+    tready_low = 1'b0;
+    wait_asleep(4000);
+    check(flush_count == 0 && drain_events == 0, "no flush when drained within the timeout");
+    check_symbols_out(last_before);
+    wait_until_awake(50000);
+  endtask
+
+  // Drain timeout with tready low: the presented beat stays, the rest goes, the symbol closes
+  task automatic test_drain_timeout();
+    beat_t head;
+    int sink_before;
+    longint timeout;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    timeout = 700;
+    cfg.wake_time = 32'd60000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'(timeout);
+    wait_cycles(sym_clocks * 5 + 203);
+    // Stop the output mid-symbol before the request
+    while (!(fifo.size() > 3 && fifo[0].index == 2)) step();
+    tready_low = 1'b1;
+    pulse_sleep();
+    while (!pwr_eq_flush) begin
+      step();
+      check(pwr_carrier_enable, "carrier group gated before the flush");
+    end
+    head = fifo[0];
+    sink_before = sink.size();
+    step();
+    check(flush_cycle == invalidate_cycle + timeout + 1, $sformatf(
+          "flush %0d clocks after invalidate, want %0d", flush_cycle - invalidate_cycle, timeout + 1
+          ));
+    check(fifo.size() == 2, $sformatf("FIFO holds %0d beats after the flush, want 2", fifo.size()));
+    check(fifo[0].id == head.id && fifo[0].index == head.index, "presented beat withdrawn");
+    check(fifo[1].last && fifo[1].truncated && fifo[1].id == head.id, "no truncated closing beat");
+    wait_cycles(200);
+    check(!pwr_reg_asleep && pwr_carrier_enable, "gated before the two beats were taken");
+    tready_low = 1'b0;
+    wait_asleep(1000);
+    check(sink.size() == sink_before + 2, "two beats after the flush");
+    check(sink[sink_before].id == head.id && sink[sink_before].index == head.index,
+          "kept beat accepted");
+    check(sink[sink_before+1].last && sink[sink_before+1].truncated, "closing beat accepted last");
+    check(sink_at_gate == sink.size(), "carrier group gated before both beats were accepted");
+    check(drain_events == 1 && flush_count == 1, "one drain timeout event and one flush");
+    wait_until_awake(70000);
+    check(warm_cycle >= 0, "warm start after a drain timeout");
+  endtask
+
+  // Wake request while the three symbols are still coming in: the entry is cancelled
+  task automatic test_cancel_before_stop();
+    int ids_before;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_8K, GUARD_1_4);
+    track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd100000;
+    cfg.tuner_lead = 24'd10;
+    cfg.drain_timeout = 24'd5000;
+    wait_cycles(sym_clocks * 5 + 50);
+    pulse_sleep();
+    while (boundaries_after_request < 2) step();
+    wait_cycles(10);
+    check(pwr_win_stop, "stop raised after the second boundary");
+    pulse_wake();
+    wait_cycles(3);
+    check(!pwr_win_stop, "stop dropped on cancel");
+    check(wake_events == 1, "cancel gives a wake event");
+    ids_before = sym_id;
+    wait_cycles(sym_clocks * 6);
+    check(!win_stopped && sym_id == ids_before + 6, "window kept running after the cancel");
+    check(invalidate_count == 0 && discard_count == 0 && gate_cycle < 0 && restore_cycle < 0,
+          "cancelled entry left no trace");
+    check(tuner_fall_cycle < 0, "tuner stayed on");
+    // The same by the wake time
+    cfg.wake_time = 32'(sym_clocks + 40);
+    log_clear();
+    pulse_sleep();
+    wait_cycles(sym_clocks + 60);
+    check(wake_events == 1 && !pwr_win_stop && !win_stopped && invalidate_count == 0,
+          "wake time before the window stopped cancels");
+    wait_cycles(sym_clocks * 4);
+    check(!win_stopped, "window still running");
+  endtask
+
+  // Wake request after the window stopped: the entry finishes and the warm path starts at once
+  task automatic test_wake_after_stop();
+    longint wake_cycle;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_4K, GUARD_1_16);
+    track_pwr_rate = RATE_W'(longint'(1.75 * (1.0 + 31e-6) * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd900000;
+    cfg.tuner_lead = 24'd1000;
+    cfg.drain_timeout = 24'd5000;
+    wait_cycles(sym_clocks * 5 + 77);
+    pulse_sleep();
+    while (!win_stopped) step();
+    wait_cycles(30);
+    check(u_dut.state_q != 0, "entry in progress");
+    pulse_wake();
+    wake_cycle = cyc;
+    wait_until_awake(5000);
+    check(invalidate_count == 1 && discard_count == 3, "entry finished after a late wake");
+    check(asleep_cycle >= 0 && restore_cycle == asleep_cycle + 1,
+          "warm path did not start in the clock after the entry finished");
+    check(warm_cycle == restore_cycle, "warm start with the restore");
+    check(tuner_fall_cycle < 0, "tuner stayed on through a pending wake");
+    check(wake_events == 1, "one wake event");
+    check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_4K, GUARD_1_16, stop_count,
+                 1.75 * (1.0 + 31e-6));
+  endtask
+
+  // Wake at the programmed time with the tuner lead
+  task automatic test_wake_time();
+    longint wake_time;
+    longint lead;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_32);
+    track_pwr_rate = RATE_W'(longint'(2.8 * (2.0 ** RATE_FRAC_W)));
+    wake_time = 31234;
+    lead = 4321;
+    cfg.wake_time = 32'(wake_time);
+    cfg.tuner_lead = 24'(lead);
+    cfg.drain_timeout = 24'd5000;
+    wait_cycles(sym_clocks * 4 + 5);
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    check(tuner_fall_cycle == asleep_cycle, "tuner drops with the sleep");
+    wait_until_awake(int'(wake_time) + 10);
+    check(tuner_rise_cycle == request_cycle + wake_time - lead, $sformatf(
+          "tuner rose %0d clocks before the wake, want %0d",
+          request_cycle + wake_time - tuner_rise_cycle,
+          lead
+          ));
+    check(restore_cycle == request_cycle + wake_time, "restore at the wake time");
+    check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_2K, GUARD_1_32, stop_count, 2.8);
+  endtask
+
+  // Keeper over a long sleep at plus and minus 50 ppm
+  task automatic keeper_case(input msh_mode_e mode, input msh_guard_e guard, input real ppm,
+                             input real symbols_off);
+    real rate;
+    longint wake_time;
+    longint clocks_per_symbol;
+    start_run(1'b1);
+    rate = 1.75 * (1.0 + ppm * 1e-6);
+    retain_in = random_retain(mode, guard);
+    track_pwr_rate = RATE_W'(longint'(rate * (2.0 ** RATE_FRAC_W) + 0.5));
+    clocks_per_symbol = longint'(real'(symbol_samples(mode, guard)) * 4.0 * rate);
+    wake_time = longint'(symbols_off * real'(clocks_per_symbol));
+    cfg.wake_time = 32'(wake_time);
+    cfg.tuner_lead = 24'd64000;
+    cfg.drain_timeout = 24'd5000;
+    sym_count = SYM_CNT_W'($urandom_range(0, SYM_MOD - 1));
+    wait_cycles(sym_clocks * 4 + 99);
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    wait_until_awake(int'(wake_time) + 10);
+    check(restore_cycle == request_cycle + wake_time, "restore at the wake time");
+    check_keeper(restore_cycle - stop_cycle, track_pwr_rate, mode, guard, stop_count,
+                 real'(track_pwr_rate) / (2.0 ** RATE_FRAC_W));
+    $display(
+        "keeper against the unquantized rate: %f samples",
+        real'((longint'(restore_cycle - stop_cycle) << RATE_FRAC_W) / (longint'(track_pwr_rate) * 4)) - real'(restore_cycle - stop_cycle) / (4.0 * rate));
+  endtask
+
+  task automatic test_keeper();
+    keeper_case(MODE_8K, GUARD_1_32, 50.0, 21.37);
+    keeper_case(MODE_8K, GUARD_1_4, -50.0, 13.61);
+    keeper_case(MODE_2K, GUARD_1_32, -50.0, 290.5);
+    keeper_case(MODE_2K, GUARD_1_8, 50.0, 97.83);
+    // Consecutive wake clocks catch any off-by-one in the elapsed count
+    for (int k = 0; k < 16; k++) begin
+      keeper_case(MODE_2K, GUARD_1_32, 50.0, 2.0 + real'(k) / 14784.0);
+    end
+  endtask
+
+  // Sleep before lock: acquisition is let finish its attempt, nothing valid is kept
+  task automatic test_cold();
+    start_run(1'b0);
+    retain_in = random_retain(MODE_8K, GUARD_1_32);
+    track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd5000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'd1000;
+    wait_cycles(45);
+    check(acq_busy, "acquisition attempt in progress");
+    pulse_sleep();
+    wait_asleep(2000);
+    check(!acq_busy, "acquisition gated while busy");
+    wait_until_awake(6000);
+    check(cold_cycle == request_cycle + 5000 && restore_cycle < 0 && warm_cycle < 0,
+          "cold start at the wake time without a restore");
+    check(!retain_out.valid, "retained state marked valid before lock");
+    check(discard_count == 0, "no discard before lock");
+    check(pwr_keeper == '0, "keeper given without a lock");
+  endtask
+
+  // Reset in the middle of an entry, then a request in the first clock after reset
+  task automatic test_reset();
+    start_run(1'b1);
+    retain_in = random_retain(MODE_8K, GUARD_1_32);
+    track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd30000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'd2000;
+    wait_cycles(sym_clocks * 5 + 33);
+    pulse_sleep();
+    while (!win_stopped) step();
+    wait_cycles(5);
+    // Whole receiver reset: the model comes back unlocked and acquiring
+    rst_n = 1'b0;
+    env_locked = 1'b0;
+    env_window = 1'b0;
+    env_acquire = 1'b1;
+    step();
+    step();
+    check(
+        pwr_front_enable && pwr_fft_enable && pwr_carrier_enable && pwr_ft_enable &&
+          pwr_acq_enable_allow && tuner_enable && !pwr_win_stop && !pwr_reg_asleep &&
+          !pwr_ce_invalidate && !pwr_eq_flush && !pwr_restore && !pwr_reg_wake,
+        "outputs at their reset values during reset");
+    wait_cycles(3);
+    rst_n = 1'b1;
+    log_clear();
+    pulse_sleep();
+    step();
+    check(pwr_win_stop, "request in the first clock after reset not taken");
+    wait_asleep(4000);
+    wait_until_awake(31000);
+    check(cold_cycle == request_cycle + 30000, "cold start at the wake time after the reset");
+  endtask
+
+  // Framing of everything output: a symbol starts at carrier 0, runs in order and ends with
+  // tlast, either on its last carrier or on a truncated closing beat (the stream is still running,
+  // so the last symbol may be open)
+  task automatic check_framing();
+    bit open;
+    int open_id;
+    int next_index;
+    open = 1'b0;
+    foreach (sink[i]) begin
+      if (!open) begin
+        check(sink[i].index == 0 && !sink[i].truncated, $sformatf(
+              "symbol %0d does not start at its first carrier", sink[i].id));
+        open_id = sink[i].id;
+        next_index = 0;
+        open = 1'b1;
+      end
+      if (sink[i].truncated) begin
+        check(sink[i].id == open_id && sink[i].last, "closing beat outside its symbol");
+      end else begin
+        check(sink[i].id == open_id && sink[i].index == next_index, $sformatf(
+              "beat %0d of symbol %0d out of order", sink[i].index, sink[i].id));
+        next_index++;
+      end
+      if (sink[i].last) open = 1'b0;
+    end
+  endtask
+
+  // Symbols first_id to last_id left whole
+  task automatic check_range_out(input int first_id, input int last_id);
+    int beats[int];
+    foreach (sink[i]) begin
+      if (!beats.exists(sink[i].id)) beats[sink[i].id] = 0;
+      if (!sink[i].truncated) beats[sink[i].id]++;
+    end
+    for (int id = first_id; id <= last_id; id++) begin
+      check(beats.exists(id) && beats[id] == BEATS_PER_SYMBOL, $sformatf(
+            "symbol %0d before the request not fully output", id));
+    end
+  endtask
+
+  // Random sleep cycles: request phase, wake by time or request (before or after the stop),
+  // backpressure and drain timeouts, with the outcome predicted from the rules
+  task automatic test_random();
+    int         first_id;
+    int         last_before;
+    int         stall_clocks;
+    bit         by_request;
+    longint     wake_time;
+    longint     wake_delay;
+    longint     wake_clock;
+    longint     expected_restore;
+    bit         cancelled;
+    int         warm_wakes;
+    int         cancels;
+    int         timeouts;
+    int         late_wakes;
+    msh_mode_e  mode;
+    msh_guard_e guard;
+    real        rate;
+    start_run(1'b1);
+    first_id = 0;
+    warm_wakes = 0;
+    cancels = 0;
+    timeouts = 0;
+    late_wakes = 0;
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      mode = msh_mode_e'($urandom_range(0, 2));
+      guard = msh_guard_e'($urandom_range(0, 3));
+      rate = (1.75 + 0.35 * real'($urandom_range(0, 3))) *
+          (1.0 + real'($urandom_range(0, 100)) * 1e-6 - 50e-6);
+      retain_in = random_retain(mode, guard);
+      track_pwr_rate = RATE_W'(longint'(rate * (2.0 ** RATE_FRAC_W)));
+      cfg.drain_timeout = 24'($urandom_range(40, 1500));
+      cfg.tuner_lead = 24'($urandom_range(0, 3000));
+      ready_period = $urandom_range(1, 4);
+      stall_clocks = ($urandom_range(0, 2) == 0) ? $urandom_range(1200, 5000) : 0;
+      by_request = $urandom_range(0, 1);
+      wake_time = by_request ? 64'd4000000 : longint'($urandom_range(300, 30000));
+      wake_delay = longint'($urandom_range(10, 3000));
+
+      // Let the ring fill, then request at a random phase
+      wait_cycles(sym_clocks * 4 + $urandom_range(0, sym_clocks - 1));
+      cfg.wake_time = 32'(wake_time);
+      log_clear();
+      tready_low = (stall_clocks != 0);
+      pulse_sleep();
+      last_before = sym_id - 1;
+      wake_clock  = request_cycle + wake_time - 1;
+      fork
+        begin
+          if (stall_clocks != 0) begin
+            wait_cycles(stall_clocks);
+            tready_low = 1'b0;
+          end
+        end
+        begin
+          if (by_request) begin
+            wait_cycles(int'(wake_delay) - 1);
+            wake_clock = cyc;
+            pulse_wake();
+          end
+        end
+      join
+      wait_until_awake(int'(wake_time) + 20000);
+      tready_low = 1'b0;
+
+      cancelled  = !win_stopped || stop_cycle < request_cycle || wake_clock < stop_cycle;
+      if (cancelled) begin
+        cancels++;
+        check(!win_stopped && invalidate_count == 0 && gate_cycle < 0 && restore_cycle < 0,
+              $sformatf("cycle %0d: cancel expected", cycle));
+        check(wake_events == 1, "cancel gives one wake event");
+      end else begin
+        warm_wakes++;
+        if (wake_clock < asleep_cycle) late_wakes++;
+        expected_restore = ((wake_clock > asleep_cycle) ? wake_clock : asleep_cycle) + 1;
+        check(restore_cycle == expected_restore, $sformatf(
+              "cycle %0d: restore at %0d, want %0d", cycle, restore_cycle, expected_restore));
+        check(warm_cycle == restore_cycle && cold_cycle < 0 && wake_events == 1,
+              "warm start with the restore");
+        check(discard_count == 3 && invalidate_count == 1, "three symbols discarded");
+        check(stop_id == last_before + 3, "window stopped on the third symbol");
+        check_keeper(restore_cycle - stop_cycle, track_pwr_rate, mode, guard, stop_count,
+                     real'(track_pwr_rate) / (2.0 ** RATE_FRAC_W));
+        if (drain_events == 0) begin
+          check(flush_count == 0, "flush without a timeout event");
+          check_range_out(first_id, last_before);
+        end else begin
+          timeouts++;
+          check(flush_count == 1 && drain_events == 1, "one flush per timeout");
+        end
+        // Reception restarts with an empty ring
+        first_id = sym_id;
+        win_stopped = 1'b0;
+        win_phase = 0;
+      end
+    end
+    check_framing();
+    $display("random: %0d warm wakes (%0d late), %0d cancels, %0d drain timeouts", warm_wakes,
+             late_wakes, cancels, timeouts);
+    check(warm_wakes > 5 && late_wakes > 0 && cancels > 2 && timeouts > 2,
+          "random cycles covered every outcome");
+  endtask
+
+  string test_name;
+
+  initial begin
+    cfg = '0;
+    retain_in = '0;
+    track_pwr_rate = '0;
+    win_all_tag = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "burst";
+    case (test_name)
+      "burst": test_burst();
+      "drain_slow": test_drain_slow();
+      "drain_timeout": test_drain_timeout();
+      "cancel": test_cancel_before_stop();
+      "wake_after_stop": test_wake_after_stop();
+      "wake_time": test_wake_time();
+      "keeper": test_keeper();
+      "cold": test_cold();
+      "reset": test_reset();
+      "random": test_random();
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+    wait_cycles(10);
+    $display("checks %0d errors %0d", checks, errors);
+    if (errors == 0 && checks > 0) $display("PASS tb_msh_power_ctrl %s", test_name);
+    else $display("FAIL tb_msh_power_ctrl %s", test_name);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    longint limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 200_000_000;
+    wait (cyc > limit);
+    $display("FAIL tb_msh_power_ctrl watchdog after %0d cycles", limit);
+    $finish;
+  end
+
+endmodule

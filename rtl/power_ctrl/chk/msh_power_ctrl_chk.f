@@ -1,0 +1,1 @@
+rtl/power_ctrl/chk/msh_power_ctrl_chk.sv

@@ -1,0 +1,203 @@
+// Assertions of the power controller, bound into msh_power_ctrl
+
+module msh_power_ctrl_chk
+  import msh_pkg::*;
+  import msh_power_pkg::*;
+#(
+    parameter int SETTLE_CLOCKS = 64
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input msh_power_state_e state_q,
+    input logic             sequencer_enable,
+    input logic             retain_capture,
+    input logic             wake_now,
+    input logic             acq_busy,
+    input logic             fft_busy,
+    input logic             ce_busy,
+    input logic             eq_busy,
+    input logic             ft_busy,
+    input logic             pwr_front_enable,
+    input logic             pwr_acq_enable_allow,
+    input logic             pwr_fft_enable,
+    input logic             pwr_carrier_enable,
+    input logic             pwr_ft_enable,
+    input logic             pwr_win_stop,
+    input logic             pwr_ce_invalidate,
+    input logic             pwr_eq_flush,
+    input logic             pwr_restore,
+    input logic             pwr_track_warm_start,
+    input logic             pwr_track_cold_start,
+    input logic             pwr_reg_wake,
+    input logic             pwr_reg_asleep,
+    input msh_retain_t      retain_out,
+    input msh_keeper_t      pwr_keeper,
+    input logic             drain_zero,
+    input logic             tuner_enable
+);
+
+  logic window_done;
+
+  assign window_done = (state_q == PWR_EMPTY) || (state_q == PWR_SETTLE) ||
+      (state_q == PWR_DRAIN) || (state_q == PWR_FLUSH) || (state_q == PWR_IDLE_WAIT);
+
+  // No unit is gated with data in flight
+  property p_gate_idle(enable, busy);
+    @(posedge clk) disable iff (!rst_n) $fell(
+        enable
+    ) |-> $past(
+        !busy
+    );
+  endproperty
+
+  a_gate_idle_acq :
+  assert property (p_gate_idle(pwr_acq_enable_allow, acq_busy))
+  else $error("acquisition gated while busy");
+
+  a_gate_idle_fft :
+  assert property (p_gate_idle(pwr_fft_enable, fft_busy))
+  else $error("FFT gated while busy");
+
+  a_gate_idle_carrier :
+  assert property (p_gate_idle(pwr_carrier_enable, ce_busy || eq_busy))
+  else $error("carrier side gated while busy");
+
+  a_gate_idle_ft :
+  assert property (p_gate_idle(pwr_ft_enable, ft_busy))
+  else $error("fine timing gated while busy");
+
+  a_gate_front_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pwr_front_enable
+  ) |-> $past(
+      state_q == PWR_IDLE_WAIT && pwr_win_stop
+  ))
+  else $error("front end gated before the window stopped");
+
+  // Asleep: every group off, and only the wake timer, keeper and retention may have an enable
+  a_asleep_groups_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_reg_asleep |-> !pwr_front_enable && !pwr_acq_enable_allow && !pwr_fft_enable &&
+      !pwr_carrier_enable && !pwr_ft_enable)
+  else $error("group enabled while asleep");
+
+  a_asleep_enables_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_reg_asleep && !wake_now |-> !sequencer_enable && !retain_capture)
+  else $error("sequencer or retention enabled while asleep");
+
+  a_asleep_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_reg_asleep && !wake_now |=> $stable(
+      state_q
+  ) && $stable(
+      retain_out
+  ) && $stable(
+      pwr_keeper
+  ) && $stable(
+      pwr_win_stop
+  ))
+  else $error("sequencer flop changed while asleep");
+
+  // Pulses
+  a_invalidate_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_ce_invalidate |=> !pwr_ce_invalidate)
+  else $error("invalidate longer than a pulse");
+
+  a_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_eq_flush |=> !pwr_eq_flush)
+  else $error("flush longer than a pulse");
+
+  a_restore_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_restore |=> !pwr_restore)
+  else $error("restore longer than a pulse");
+
+  a_wake_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_reg_wake |=> !pwr_reg_wake)
+  else $error("wake event longer than a pulse");
+
+  // Warm start only with valid retained state, cold start otherwise
+  a_warm_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_track_warm_start |-> pwr_restore && retain_out.valid && !pwr_track_cold_start)
+  else $error("warm start without valid retained state");
+
+  a_cold_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_track_cold_start |-> !pwr_restore && !retain_out.valid)
+  else $error("cold start with valid retained state");
+
+  // Order of the entry steps
+  a_invalidate_after_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_ce_invalidate |-> pwr_win_stop && $past(
+      state_q == PWR_SETTLE
+  ))
+  else $error("invalidate before the FFT emptied");
+
+  a_flush_after_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_eq_flush |-> state_q == PWR_FLUSH && $past(
+      state_q == PWR_DRAIN && eq_busy && drain_zero
+  ))
+  else $error("flush without a drain timeout");
+
+  // Cancellation only until the window stops
+  a_no_cancel_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) window_done |=> state_q != PWR_AWAKE)
+  else $error("entry cancelled after the window stopped");
+
+  a_stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_done || pwr_reg_asleep |-> pwr_win_stop)
+  else $error("window stop dropped during the entry");
+
+  // Bounded steps
+  a_settle_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      state_q == PWR_SETTLE
+  ) |-> ##[1:SETTLE_CLOCKS+1] state_q == PWR_DRAIN)
+  else $error("settle step overran");
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_DRAIN && drain_zero |=> state_q != PWR_DRAIN)
+  else $error("drain outlived its timeout");
+
+  // Tuner on whenever awake
+  a_tuner_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == PWR_AWAKE |-> tuner_enable)
+  else $error("tuner off while awake");
+
+endmodule
+
+bind msh_power_ctrl msh_power_ctrl_chk #(
+    .SETTLE_CLOCKS(SETTLE_CLOCKS)
+) u_msh_power_ctrl_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .state_q             (state_q),
+    .sequencer_enable    (sequencer_enable),
+    .retain_capture      (retain_capture),
+    .wake_now            (wake_now),
+    .acq_busy            (acq_busy),
+    .fft_busy            (fft_busy),
+    .ce_busy             (ce_busy),
+    .eq_busy             (eq_busy),
+    .ft_busy             (ft_busy),
+    .pwr_front_enable    (pwr_front_enable),
+    .pwr_acq_enable_allow(pwr_acq_enable_allow),
+    .pwr_fft_enable      (pwr_fft_enable),
+    .pwr_carrier_enable  (pwr_carrier_enable),
+    .pwr_ft_enable       (pwr_ft_enable),
+    .pwr_win_stop        (pwr_win_stop),
+    .pwr_ce_invalidate   (pwr_ce_invalidate),
+    .pwr_eq_flush        (pwr_eq_flush),
+    .pwr_restore         (pwr_restore),
+    .pwr_track_warm_start(pwr_track_warm_start),
+    .pwr_track_cold_start(pwr_track_cold_start),
+    .pwr_reg_wake        (pwr_reg_wake),
+    .pwr_reg_asleep      (pwr_reg_asleep),
+    .retain_out          (retain_out),
+    .pwr_keeper          (pwr_keeper),
+    .drain_zero          (drain_left_q == '0),
+    .tuner_enable        (tuner_enable)
+);

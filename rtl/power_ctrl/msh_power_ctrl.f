@@ -1,0 +1,3 @@
+rtl/power_ctrl/msh_power_pkg.sv
+rtl/power_ctrl/msh_power_keeper.sv
+rtl/power_ctrl/msh_power_ctrl.sv
