@@ -80,9 +80,14 @@ class AxisSink {
     soft_beats_ = 0;
   }
 
+  // Hold tready low regardless of the pace, for a reset under backpressure
+  void force_stall(bool on) { forced_stall_ = on; }
+
   void drive(AxisPins& pins) {
     bool ready;
-    if (pace_ == Pace::kStall) {
+    if (forced_stall_) {
+      ready = false;
+    } else if (pace_ == Pace::kStall) {
       ready = (stall_phase_ % (stall_on_ + stall_off_)) >= static_cast<uint64_t>(stall_on_);
       ++stall_phase_;
     } else {
@@ -231,6 +236,7 @@ class AxisSink {
   Pace pace_;
   int stall_on_, stall_off_;
   uint64_t stall_phase_ = 0;
+  bool forced_stall_ = false;
 
   int carriers_ = 0;
   std::set<int64_t> cp_, tps_;

@@ -31,6 +31,11 @@ namespace {
 constexpr int kClocksPerSample = 4;
 constexpr int kResetClocks = 8;
 constexpr uint64_t kApbMaxWait = 64;
+constexpr uint32_t kIrqEnable = (1u << MSH_COUNTERS) - 1;
+
+// soft reset under backpressure: how long to look for a held beat, and how long to hold it
+constexpr uint64_t kStallSearchClocks = 400000;
+constexpr uint64_t kStallHoldClocks = 64;
 
 // tuner_gain changes at most once per symbol; the shortest is 2K at GI 1/32 in an 8 MHz channel
 constexpr uint64_t kShortestSymbolClocks = 2112 * 7;
@@ -118,6 +123,8 @@ class Harness {
     const uint64_t soft_reset_at = cfg_.integer("soft_reset_at", 0);
     const uint64_t soft_reset_len = cfg_.integer("soft_reset_len", 2000);
     const uint64_t poll_interval = cfg_.integer("poll_interval", 4096);
+    adc_early_at_ = cfg_.integer("adc_early_at", 0);
+    soft_reset_stall_ = cfg_.integer("soft_reset_stall", 0) != 0;
 
     // initial reset with a real falling edge, then configuration from the first clock after it
     top_->rst_n = 1;
@@ -135,11 +142,18 @@ class Harness {
                   static_cast<unsigned long long>(sink_->symbols()));
         rst_n_ = 0;
         apb_.reset();
+        irq_read_valid_ = false;
         sink_->new_segment(cycle_, 1);
         for (uint64_t i = 0; i < hw_reset_len; ++i) tick();
         release_reset(false);
       }
-      if (soft_reset_at && cycle_ == soft_reset_at) start_soft_reset(soft_reset_len);
+      if (soft_reset_at && cycle_ >= soft_reset_at && !soft_started_)
+        begin_soft_reset(soft_reset_at, soft_reset_len);
+      if (stall_release_pending_ && soft_pending_release_ &&
+          cycle_ >= soft_effective_ + kStallHoldClocks) {
+        stall_release_pending_ = false;
+        sink_->force_stall(false);
+      }
       if (soft_pending_release_ && cycle_ >= soft_release_at_ && apb_.idle()) end_soft_reset();
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
           !soft_active_)
@@ -158,9 +172,20 @@ class Harness {
         done = true;
       }
       bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
-                         (!soft_reset_at || (cycle_ > soft_reset_at && !soft_active_));
-      if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) done = true;
+                         (!soft_reset_at || (soft_started_ && !soft_active_));
+      if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) {
+        if (epilogue_started_) {
+          done = true;
+        } else {
+          epilogue_started_ = true;
+          epilogue();
+        }
+      }
     }
+    if (!irq_checks_)
+      log_.fail(cycle_, "irq: no two equal IRQ_STATUS reads, the line was never checked");
+    std::fprintf(status_file_, "irq_checks %llu %llu\n", static_cast<unsigned long long>(cycle_),
+                 static_cast<unsigned long long>(irq_checks_));
 
     std::fclose(beats_file_);
     std::fclose(status_file_);
@@ -209,13 +234,18 @@ class Harness {
     // Before the first clock edge of the power-on reset, a flop behind a reset synchronizer whose
     // random start value is already low has seen no reset edge in simulation, so outputs are
     // checked from the first edge on.
+    irq_pin_ = top_->irq;
+    last_valid_ = top_->m_axis_tvalid;
+    last_tlast_ = top_->m_axis_tlast;
     bool quiet_apb = !rst_n_ || first_after_reset_;
     if (quiet_apb && top_->pready && cycle_ > 0)
       log_.fail(cycle_, "APB: pready high %s", rst_n_ ? "in the first clock after reset"
                                                       : "during reset");
     if (rst_n_) apb_.sample(apb_pins, cycle_);
+    // judged before this clock's beat is taken, which may be the closing beat itself
+    bool closed_before = soft_closed();
     if (cycle_ > 0) sink_->sample(axis_pins, cycle_, !rst_n_);
-    if (soft_active_ && soft_closed() && axis_pins.tvalid && !stalled_before_)
+    if (soft_active_ && closed_before && axis_pins.tvalid && !stalled_before_)
       log_.fail(cycle_, "AXIS: tvalid raised during soft reset with no symbol to close");
     stalled_before_ = axis_pins.tvalid && !axis_pins.tready;
     if (rst_n_ && cycle_ > 0 && top_->tuner_gain != gain_word_) {
@@ -245,6 +275,17 @@ class Harness {
   void drive_adc() {
     bool strobe = (cycle_ % kClocksPerSample) == 0;
     top_->adc_valid = strobe;
+    // one valid a single clock after an accepted sample, which the receiver must drop
+    if (!strobe && adc_early_at_ && !adc_early_done_ && configured_ && cycle_ >= adc_early_at_ &&
+        (cycle_ % kClocksPerSample) == 1) {
+      const int adc_mask = (1 << MSH_ADC_W) - 1;
+      top_->adc_valid = 1;
+      top_->adc_i = (1 << (MSH_ADC_W - 2)) & adc_mask;
+      top_->adc_q = -(1 << (MSH_ADC_W - 2)) & adc_mask;
+      adc_early_done_ = true;
+      std::fprintf(status_file_, "adc_early %llu\n", static_cast<unsigned long long>(cycle_));
+      return;
+    }
     if (!strobe) return;
     if (sample_index_ >= stimulus_.samples()) {
       top_->adc_i = 0;
@@ -324,7 +365,7 @@ class Harness {
                           MSH_COND_AGC_MANUAL_GAIN_MASK);
     if (cfg_.integer("agc", 0)) cond |= MSH_COND_AGC_ENABLE_MASK;
     apb_.write(MSH_REG_COND, cond);
-    apb_.write(MSH_REG_IRQ_ENABLE, (1u << MSH_COUNTERS) - 1);
+    apb_.write(MSH_REG_IRQ_ENABLE, kIrqEnable);
     // linear interpolation, and a CSI scale that keeps a unit channel near the middle of the field
     apb_.write(MSH_REG_EQUALIZER,
                field(MSH_FREQ_INTERP_LINEAR, MSH_EQUALIZER_FREQ_INTERP_SHIFT,
@@ -341,6 +382,26 @@ class Harness {
       std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
     };
     apb_.push(run);
+  }
+
+  // With soft_reset_stall the reset waits for a beat inside a symbol held by tready low, and
+  // tready stays low until the bit has been set for kStallHoldClocks
+  void begin_soft_reset(uint64_t at, uint64_t length) {
+    if (soft_reset_stall_) {
+      bool held = last_valid_ && stalled_before_ && !last_tlast_;
+      if (!held && cycle_ < at + kStallSearchClocks) return;
+      if (!held)
+        log_.fail(cycle_, "soft reset: no beat held inside a symbol within %llu clocks",
+                  static_cast<unsigned long long>(kStallSearchClocks));
+      else
+        log_.note(cycle_, "soft reset under backpressure, a beat held inside a symbol");
+      std::fprintf(status_file_, "soft_stall %llu %d\n", static_cast<unsigned long long>(cycle_),
+                   held ? 1 : 0);
+      sink_->force_stall(true);
+      stall_release_pending_ = true;
+    }
+    soft_started_ = true;
+    start_soft_reset(length);
   }
 
   void start_soft_reset(uint64_t length) {
@@ -365,6 +426,9 @@ class Harness {
 
   void end_soft_reset() {
     soft_pending_release_ = false;
+    if (sink_->open_symbol())
+      log_.fail(cycle_, "soft reset: open symbol not closed by a truncated beat before the bit "
+                        "cleared");
     ApbOp clear;
     clear.write = true;
     clear.addr = MSH_REG_CTRL;
@@ -384,11 +448,7 @@ class Harness {
     apb_.read(MSH_REG_STATUS, [this](uint32_t value, bool, uint64_t cycle) {
       std::fprintf(status_file_, "status %llu %08x\n", static_cast<unsigned long long>(cycle),
                    value);
-      bool tps_lock = value & MSH_STATUS_TPS_LOCK_MASK;
-      if (tps_lock && !tps_word_read_) {
-        tps_word_read_ = true;
-        read_tps_word();
-      }
+      if (value & MSH_STATUS_TPS_LOCK_MASK) read_tps_word();
     });
     apb_.read(MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE), [this](uint32_t value, bool,
                                                                  uint64_t cycle) {
@@ -400,6 +460,64 @@ class Harness {
       std::fprintf(status_file_, "window_move_count %llu %u\n",
                    static_cast<unsigned long long>(cycle), value & MSH_COUNTER_COUNT_MASK);
     });
+    apb_.read(MSH_REG_COUNTER(MSH_EVENT_ADC_DROP), [this](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "adc_drop_count %llu %u\n", static_cast<unsigned long long>(cycle),
+                   value & MSH_COUNTER_COUNT_MASK);
+    });
+    apb_.read(MSH_REG_COUNTER(MSH_EVENT_MOVE_CLAMP), [this](uint32_t value, bool,
+                                                              uint64_t cycle) {
+      std::fprintf(status_file_, "move_clamp_count %llu %u\n",
+                   static_cast<unsigned long long>(cycle), value & MSH_COUNTER_COUNT_MASK);
+    });
+    auto record = [this](const char* name) {
+      return [this, name](uint32_t value, bool, uint64_t cycle) {
+        std::fprintf(status_file_, "%s %llu %08x\n", name, static_cast<unsigned long long>(cycle),
+                     value);
+      };
+    };
+    apb_.read(MSH_REG_WINDOW, record("window"));
+    apb_.read(MSH_REG_FINE_TIMING_STATUS, record("fine_timing_status"));
+    apb_.read(MSH_REG_RATE_CORR, record("rate_corr"));
+    apb_.read(MSH_REG_OFFSET, record("offset"));
+    read_irq_status();
+  }
+
+  // IRQ_STATUS bits only set between clearing writes, so two equal reads mean it held that value
+  // in between, and irq (registered, two clocks behind an event) must then follow it
+  void read_irq_status() {
+    apb_.read(MSH_REG_IRQ_STATUS, [this](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "irq_status %llu %08x %d\n",
+                   static_cast<unsigned long long>(cycle), value, irq_pin_ ? 1 : 0);
+      if (irq_read_valid_ && value == irq_read_value_ && cycle >= irq_read_cycle_ + 2) {
+        bool expect = (value & kIrqEnable) != 0;
+        ++irq_checks_;
+        if (irq_pin_ != expect)
+          log_.fail(cycle, "irq %d with IRQ_STATUS 0x%08x held since clock %llu and IRQ_ENABLE "
+                           "0x%08x", irq_pin_ ? 1 : 0, value,
+                    static_cast<unsigned long long>(irq_read_cycle_), kIrqEnable);
+      }
+      irq_read_valid_ = true;
+      irq_read_value_ = value;
+      irq_read_cycle_ = cycle;
+    });
+  }
+
+  // After the last symbol: the enable reads back, the line follows the status before and after
+  // every status bit is cleared, and the counters are read once more
+  void epilogue() {
+    if (!soft_active_) poll();
+    apb_.expect(MSH_REG_IRQ_ENABLE, kIrqEnable);
+    read_irq_status();
+    read_irq_status();
+    ApbOp clear;
+    clear.write = true;
+    clear.addr = MSH_REG_IRQ_STATUS;
+    clear.data = kIrqEnable;
+    clear.done = [this](uint32_t, bool, uint64_t) { irq_read_valid_ = false; };
+    apb_.push(clear);
+    read_irq_status();
+    read_irq_status();
+    read_irq_status();
   }
 
   void read_tps_word() {
@@ -437,8 +555,16 @@ class Harness {
   uint64_t gain_changes_ = 0;
   uint64_t gain_change_cycle_ = 0;
   bool tuner_on_ = true;
-  bool tps_word_read_ = false;
   bool stalled_before_ = false;
+  bool last_valid_ = false, last_tlast_ = false;
+  bool irq_pin_ = false;
+  bool irq_read_valid_ = false;
+  uint32_t irq_read_value_ = 0;
+  uint64_t irq_read_cycle_ = 0, irq_checks_ = 0;
+  bool epilogue_started_ = false;
+  uint64_t adc_early_at_ = 0;
+  bool adc_early_done_ = false;
+  bool soft_reset_stall_ = false, soft_started_ = false, stall_release_pending_ = false;
 
   bool soft_active_ = false, soft_pending_release_ = false;
   uint64_t soft_effective_ = 0, soft_release_at_ = 0;

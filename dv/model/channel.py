@@ -84,14 +84,22 @@ class ChannelConfig:
     seed: int = 7
     delay_step: float = 0.0  # every path later by this many elementary samples ...
     delay_step_at: float = 0.0  # ... from this TX time (elementary samples) on
+    echo_delay: float = 0.0  # ECHO profile: second path, elementary samples after the first
+    echo_gain: float = 0.7  # ECHO profile: its amplitude against the first path
 
 
-def path_gains(config: ChannelConfig, times_s: np.ndarray):
+def path_gains(config: ChannelConfig, times_s: np.ndarray, elementary_rate: float = 64e6 / 7):
     """Delays in seconds and complex gains (paths, samples); total mean power 1."""
+    rng = np.random.default_rng(config.seed)
+    if config.profile == "ECHO":
+        # two fixed paths, the echo at a random phase, total power 1
+        delay_s = config.echo_delay / elementary_rate
+        echo = config.echo_gain * np.exp(2j * np.pi * rng.uniform())
+        gains = np.array([1.0, echo]) / np.sqrt(1.0 + config.echo_gain ** 2)
+        return np.array([0.0, delay_s]), gains[:, None] * np.ones(times_s.size)[None, :]
     delays_us, powers_db = PROFILES[config.profile]
     powers = 10.0 ** (np.array(powers_db) / 10.0)
     powers /= powers.sum()
-    rng = np.random.default_rng(config.seed)
     paths = len(delays_us)
     if config.profile == "AWGN":
         gains = np.ones((1, times_s.size), dtype=complex)
@@ -122,7 +130,7 @@ def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_
     adc_rate = ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6)
     n = np.arange(adc_samples)
     t_tx = config.start / fs + n / adc_rate  # TX seconds of each ADC sample
-    delays, gains = path_gains(config, t_tx)
+    delays, gains = path_gains(config, t_tx, fs)
     step = np.where(t_tx * fs >= config.delay_step_at, config.delay_step, 0.0) if \
         config.delay_step else 0.0
     received = np.zeros(adc_samples, dtype=complex)
@@ -142,7 +150,7 @@ def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_
 
 def frequency_response(geometry: Geometry, config: ChannelConfig, time_s: float = 0.0):
     """True channel per active carrier (static channels), for checks."""
-    delays, gains = path_gains(config, np.array([time_s]))
+    delays, gains = path_gains(config, np.array([time_s]), geometry.elementary_rate)
     k = np.arange(geometry.carriers) - geometry.centre
     f = (k + config.offset_carriers) * geometry.carrier_spacing
     return np.sum(gains[:, 0][:, None] * np.exp(-2j * np.pi * f[None, :] * delays[:, None]), axis=0)

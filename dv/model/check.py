@@ -5,13 +5,15 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import tps
-from .params import OUT_FRAC_BITS, SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME
+from . import channel
+from .params import (ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS, SYMBOL_COUNT_MODULO,
+                     SYMBOLS_PER_FRAME, Geometry)
 
 # The harness checks every beat for protocol, order, framing and map flags. Here each received
 # symbol is matched to the transmitted symbol it carries by correlation over its data carriers.
 MATCH_MIN = 0.5  # normalized correlation needed to name the transmitted symbol
 MATCH_GAP = 0.2  # and its lead over the runner-up
+FT_MARGIN_RESET = 8  # FT_MARGIN after reset, samples; the harness keeps it
 
 
 @dataclass
@@ -234,7 +236,8 @@ def check_run(outdir: str, config: dict) -> Outcome:
         reference = 10 * np.log10(ref_pow / max(ref_err, 1e-30))
         out.figures["mer_db"] = round(float(design), 2)
         out.figures["reference_mer_db"] = round(float(reference), 2)
-        if design < reference - config["mer_margin_db"]:
+        # the 0.5 dB target is set at 25 dB SNR, so runs at other SNR only report the figure
+        if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
             out.fail(f"MER {design:.2f} dB against reference {reference:.2f} dB over "
                      f"{len(used)} symbols, more than {config['mer_margin_db']} dB below")
     usable = out.figures.pop("csi_usable", [])
@@ -253,21 +256,226 @@ def check_run(outdir: str, config: dict) -> Outcome:
     moves = [int(e[2]) for e in status if e[0] == "window_move_count"]
     if moves:
         out.figures["window_moves"] = max(moves)
-    if config["delay_step"] and not (moves and max(moves) > 0):
-        out.fail("timing step of the channel gave no window move")
-    words = {e[0]: int(e[2], 16) for e in status if e[0].startswith("tps_word")}
-    if len(words) == 3:
-        value = words["tps_word0"] | (words["tps_word1"] << 32) | ((words["tps_word2"] & 0xF) << 64)
-        # s0 carries nothing, so it is left out; the register text does not fix the bit order,
-        # so s67 in bit 0 and s0 in bit 0 are both accepted and the one seen is reported
-        sent = [w.copy() for w in ref["tps_words"]]
-        msb_first = [tps.word_value(w) & ((1 << 67) - 1) for w in sent]
-        lsb_first = [tps.word_value(w[::-1]) >> 1 for w in sent]
-        if value & ((1 << 67) - 1) in msb_first:
-            out.figures["tps_word_order"] = "s0 in bit 67"
-        elif value >> 1 in lsb_first:
-            out.figures["tps_word_order"] = "s0 in bit 0"
-        else:
-            out.fail(f"TPS word {value:017x} is none of the transmitted words")
-        out.figures["tps_word"] = f"{value:017x}"
+    if config["delay_step"]:
+        check_step_followed(status, ref, config, out)
+    check_tps_words(status, ref, config, out)
+    check_adc_drop(status, config, out)
+    early = [int(e[1]) for e in status if e[0] == "adc_early"]
+    if config.get("adc_early_at") and early:
+        after = sum(1 for s in complete if s.cycle > early[0])
+        out.figures["symbols_after_early_valid"] = after
+        if after < 3:
+            out.fail(f"only {after} complete symbols after the early ADC valid, 3 needed")
+    check_rate(status, config, out)
+    check_acquisition_position(status, ref, config, out)
+    if config["profile"] == "ECHO" and config.get("isi_check"):
+        check_isi_free(status, config, out)
+    irq = [int(e[2]) for e in status if e[0] == "irq_checks"]
+    out.figures["irq_checks"] = irq[-1] if irq else 0
     return out
+
+
+def tps_word_reads(status):
+    """TPS_WORD0..2 triples as (cycle, 68-bit value), in read order."""
+    reads, parts = [], {}
+    for e in status:
+        if e[0] in ("tps_word0", "tps_word1", "tps_word2"):
+            parts[e[0]] = int(e[2], 16)
+            if e[0] == "tps_word0":
+                parts = {"tps_word0": int(e[2], 16), "cycle": int(e[1])}
+            elif e[0] == "tps_word2" and len(parts) == 4:
+                value = (parts["tps_word0"] | (parts["tps_word1"] << 32)
+                         | ((parts["tps_word2"] & 0xF) << 64))
+                reads.append((parts["cycle"], value))
+                parts = {}
+    return reads
+
+
+def check_tps_words(status, ref, config, out):
+    """Every word read is bit-exact: bit i of the 68-bit word is s_i (doc/tps.rst), s0 reads 0.
+
+    The word read must be the transmitted word of the frame its own frame number names, so the
+    cell identifier byte is the high byte in frames 0 and 2 and the low byte in frames 1 and 3."""
+    reads = tps_word_reads(status)
+    locked = any(e[0] == "status" and (int(e[2], 16) >> 7) & 1 for e in status)
+    if locked and not reads:
+        out.fail("TPS locked but no TPS word was read")
+    if not reads:
+        return
+    sent = {f: sum(int(b) << i for i, b in enumerate(ref["tps_words"][f])) for f in range(4)}
+    frames, cell_bytes, bad = [], {}, 0
+    for cycle, value in reads:
+        bits = [(value >> i) & 1 for i in range(68)]
+        frame = (bits[23] << 1) | bits[24]
+        cell = sum(bits[40 + i] << (7 - i) for i in range(8))
+        cell_bytes.setdefault(frame, cell)
+        if value != sent[frame]:
+            bad += 1
+            if bad <= 3:
+                differ = [i for i in range(68) if ((value ^ sent[frame]) >> i) & 1]
+                out.fail(f"TPS word {value:017x} at clock {cycle} differs from the transmitted "
+                         f"word of frame {frame} ({sent[frame]:017x}) in s{differ[:8]}")
+        elif not frames or frames[-1] != frame:
+            frames.append(frame)
+    out.figures["tps_words_read"] = len(reads)
+    out.figures["tps_frames_seen"] = frames
+    out.figures["tps_cell_bytes"] = {f: f"{c:02x}" for f, c in sorted(cell_bytes.items())}
+    need = config.get("tps_frames_min", 0)
+    if len(set(frames)) < need:
+        out.fail(f"TPS words of {len(set(frames))} frames read, {need} needed")
+
+
+def check_adc_drop(status, config, out):
+    """One early ADC valid: ADC_DROP reads 0 before it and exactly 1 after it."""
+    counts = [(int(e[1]), int(e[2])) for e in status if e[0] == "adc_drop_count"]
+    early = [int(e[1]) for e in status if e[0] == "adc_early"]
+    if not config.get("adc_early_at"):
+        if counts and max(c for _, c in counts):
+            out.fail(f"ADC_DROP counted {max(c for _, c in counts)} with no early ADC valid")
+        return
+    if not early:
+        out.fail("the early ADC valid was never injected")
+        return
+    before = [c for t, c in counts if t < early[0]]
+    after = [c for t, c in counts if t > early[0] + 16]
+    out.figures["adc_drop_count"] = after[-1] if after else None
+    if not before or not after:
+        out.fail("ADC_DROP not read both before and after the early valid")
+    elif max(before) != 0 or min(after) != 1 or max(after) != 1:
+        out.fail(f"ADC_DROP read {sorted(set(before))} before and {sorted(set(after))} after "
+                 "one early ADC valid, expected 0 and 1")
+
+
+def check_rate(status, config, out):
+    """The sampling loop's RATE_CORR settles at the channel's clock offset."""
+    if not config.get("rate_check"):
+        return
+    reads = [int(e[2], 16) for e in status if e[0] == "rate_corr"]
+    reads = [r - (1 << 32) if r >> 31 else r for r in reads]
+    tail = reads[-config.get("rate_tail", 8):]
+    if not tail:
+        out.fail("RATE_CORR never read")
+        return
+    per_ppm = 1e-6 * (14.0 / config["bandwidth"]) * 2 ** 30
+    measured = [r / per_ppm for r in tail]
+    out.figures["rate_corr_ppm"] = [round(min(measured), 1), round(max(measured), 1)]
+    tolerance = config.get("rate_tolerance_ppm", 5.0)
+    if max(abs(m - config["ppm"]) for m in measured) > tolerance:
+        out.fail(f"RATE_CORR reads {out.figures['rate_corr_ppm']} ppm at the end, channel "
+                 f"{config['ppm']} ppm, tolerance {tolerance}")
+
+
+def tx_position_at(cycle, ref, config):
+    """Frame position l of the transmitted symbol at the tuner input at a clock."""
+    g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+    adc = cycle / CLOCKS_PER_ADC_SAMPLE
+    t = float(ref["start"]) + adc / (1.0 + config["ppm"] * 1e-6) * g.elementary_rate / ADC_RATE_HZ
+    index = int(t // g.symbol_length)
+    positions = ref["positions"]
+    return int(positions[min(index, positions.size - 1)]) % SYMBOLS_PER_FRAME
+
+
+def check_acquisition_position(status, ref, config, out):
+    """The corner the stimulus aims at: acquisition completes in the symbol carrying s_l."""
+    want = config.get("acq_at_symbol")
+    if want is None:
+        return
+    run = [int(e[1]) for e in status if e[0] == "run"]
+    polls = [(int(e[1]), int(e[2], 16)) for e in status if e[0] == "status"]
+    acquired = [c for c, v in polls if run and c > run[-1] and (v >> 4) & 1]
+    if not acquired:
+        out.fail("acquisition never completed, the TPS start corner was not reached")
+        return
+    l = tx_position_at(acquired[0], ref, config)
+    out.figures["acquired_in_symbol"] = l
+    if l not in want:
+        out.fail(f"acquisition completed in transmitted symbol s{l}, the test needs {want}")
+
+
+def expected_first_path(config, position):
+    """FIRST_PATH the CIR rule of doc/fine_timing.rst gives for the test's channel with the
+    first path position samples after the window start (no noise)."""
+    g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+    chan = channel.ChannelConfig(profile="ECHO", echo_delay=config["echo_delay"],
+                                 echo_gain=config["echo_gain"], seed=config["seed"] + 5)
+    delays, gains = channel.path_gains(chan, np.array([0.0]), g.elementary_rate)
+    grid = np.arange(0, g.carriers, 3)
+    estimate = np.zeros(grid.size, complex)
+    for delay, gain in zip(delays * g.elementary_rate, gains[:, 0]):
+        estimate += gain * np.exp(-2j * np.pi * grid * (delay + position) / g.fft_size)
+    half = g.fft_size // 2
+    spectrum = np.zeros(half, complex)
+    spectrum[:grid.size] = estimate
+    power = np.abs(np.fft.ifft(spectrum)) ** 2
+    threshold = power.max() / 64.0
+    signed = np.where(np.arange(half) < 7 * g.fft_size // 16, np.arange(half),
+                      np.arange(half) - half)
+    significant = (power >= threshold) & (signed >= -g.fft_size // 16)
+    return int(signed[significant].min())
+
+
+def check_isi_free(status, config, out):
+    """Echo near the guard: every FIRST_PATH read maps, through the model's CIR for this channel,
+    to the window position it implies. Once a read puts both paths in [0, Ng] of the window, no
+    later read may put them outside, and that must happen within isi_settle_symbols of the run."""
+    g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+    reads = [(int(e[1]), int(e[2], 16)) for e in status if e[0] == "fine_timing_status"]
+    run = [int(e[1]) for e in status if e[0] == "run"]
+    start = run[-1] if run else 0
+    reads = [(c, v) for c, v in reads if c > start]
+    # the register reads 0 until the first scan
+    scanned = next((n for n, (_, v) in enumerate(reads) if v), len(reads))
+    first = [(c, (v & 0xFFFF) - (1 << 16) if v & 0x8000 else v & 0xFFFF)
+             for c, v in reads[scanned:]]
+    if not first:
+        out.fail("no FINE_TIMING_STATUS read with a scan result")
+        return
+    positions = np.arange(-24.0, g.guard_length + 8.0, 0.125)
+    table = np.array([expected_first_path(config, p) for p in positions])
+    free_high = g.guard_length - config["echo_delay"]
+    spans, inside_since, leaves = {}, None, []
+    for cycle, f in first:
+        if f not in spans:
+            match = positions[np.abs(table - f) <= 1]
+            spans[f] = (float(match.min()), float(match.max())) if match.size else None
+        span = spans[f]
+        inside = span is not None and 0 <= 0.5 * (span[0] + span[1]) <= free_high
+        if inside and inside_since is None:
+            inside_since = cycle
+        elif not inside and inside_since is not None:
+            leaves.append((cycle, f, span))
+    out.figures["first_path_samples"] = spans
+    limit = start + config.get("isi_settle_symbols", 14) * g.clocks_per_symbol
+    if inside_since is None or inside_since > limit:
+        out.fail(f"the window was not in the ISI-free region within "
+                 f"{config.get('isi_settle_symbols', 14)} symbols of the run")
+    else:
+        out.figures["isi_free_from_symbol"] = round((inside_since - start) / g.clocks_per_symbol, 1)
+    for cycle, f, span in leaves[:3]:
+        out.fail(f"at clock {cycle} FIRST_PATH {f} puts the first path at {span} samples into the "
+                 f"window, outside the ISI-free 0 to {free_high}")
+
+
+def check_step_followed(status, ref, config, out):
+    """A timing step of the channel: WIN_POS ends within two samples of its value before the step
+    plus the step, so the window followed it by moves taken after it."""
+    g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+    tx_time = config["delay_step_symbol"] * g.symbol_length - float(ref["start"])
+    step_clock = (tx_time * (1.0 + config["ppm"] * 1e-6) * ADC_RATE_HZ / g.elementary_rate
+                  * CLOCKS_PER_ADC_SAMPLE)
+    run = [int(e[1]) for e in status if e[0] == "run"]
+    positions = [(int(e[1]), int(e[2], 16) & 0xFFFF) for e in status if e[0] == "window"
+                 and (not run or int(e[1]) > run[-1])]
+    before = [p for c, p in positions if c < step_clock]
+    after = [p for c, p in positions if c > step_clock]
+    if not before or not after:
+        out.fail("WINDOW not read both before and after the timing step")
+        return
+    followed = ((after[-1] - before[-1] + 0x8000) & 0xFFFF) - 0x8000
+    out.figures["win_pos_change_after_step"] = followed
+    # fine timing leaves the first path anywhere in its band, H thirds of a sample either side of
+    # the target, so the window may end up to 2H/3 samples off the step
+    band = 2 * (3 * FT_MARGIN_RESET // 2 + 3) / 3.0
+    if abs(followed - config["delay_step"]) > band:
+        out.fail(f"WIN_POS moved {followed} samples after a timing step of "
+                 f"{config['delay_step']}, more than {band:.0f} off")

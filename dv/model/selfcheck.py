@@ -6,7 +6,7 @@ import time
 
 import numpy as np
 
-from . import channel, maps, rx, tps, tx
+from . import channel, check, maps, rx, tps, tx
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -99,15 +99,58 @@ def run():
         good &= found.syndromes[n] == 0
     record("TPS reference decode bit-exact on every complete frame", good,
            f"{len(found.words)} frames")
+
+    _check_checks(record)
     return results
 
 
-def main():
-    results = run()
-    for name, passed, figure in results:
-        print(f"{'PASS' if passed else 'FAIL'} model: {name} ({figure})")
-    return all(r[1] for r in results)
+def _verdicts(function, *args):
+    out = check.Outcome()
+    function(*args, out)
+    return out.passed
 
 
-if __name__ == "__main__":
-    raise SystemExit(0 if main() else 1)
+def _check_checks(record):
+    """The register checks of the top-level tests pass a right reading and fail wrong ones."""
+    words = np.array([tps.tps_word(f, tps.TpsInfo()) for f in range(4)])
+    ref = {"tps_words": words}
+
+    def status(value):
+        return [["status", "100", "00000080"], ["tps_word0", "200", f"{value & 0xFFFFFFFF:08x}"],
+                ["tps_word1", "202", f"{(value >> 32) & 0xFFFFFFFF:08x}"],
+                ["tps_word2", "204", f"{value >> 64:08x}"]]
+
+    exact = sum(int(b) << i for i, b in enumerate(words[2]))
+    reversed_order = tps.word_value(words[2])
+    one_bit = exact ^ (1 << 45)
+    config = {"tps_frames_min": 1}
+    record("TPS word check takes s_i in bit i and refuses the other order and a flipped bit",
+           _verdicts(check.check_tps_words, status(exact), ref, config)
+           and not _verdicts(check.check_tps_words, status(reversed_order), ref, config)
+           and not _verdicts(check.check_tps_words, status(one_bit), ref, config),
+           "frame 2 word")
+
+    drop = {"adc_early_at": 1000}
+
+    def drops(after):
+        return [["adc_drop_count", "900", "0"], ["adc_early", "1001"],
+                ["adc_drop_count", "2000", str(after)]]
+    record("ADC_DROP check needs exactly one count after one early valid",
+           _verdicts(check.check_adc_drop, drops(1), drop)
+           and not _verdicts(check.check_adc_drop, drops(2), drop)
+           and not _verdicts(check.check_adc_drop, drops(0), drop)
+           and not _verdicts(check.check_adc_drop, drops(1), {}), "0, 1, 2 counts")
+
+    echo = {"mode": "2K", "guard": "1/32", "bandwidth": 8, "echo_delay": 60, "echo_gain": 0.7,
+            "seed": 52, "isi_settle_symbols": 1}
+
+    def isi(*window_positions):
+        status = [["run", "0"]]
+        for n, position in enumerate(window_positions):
+            # an energy share in the top byte, as any scan gives
+            first = (check.expected_first_path(echo, position) & 0xFFFF) | 0xF0000000
+            status.append(["fine_timing_status", str(10 + 1000 * n), f"{first:08x}"])
+        return _verdicts(check.check_isi_free, status, echo)
+    record("ISI check passes a window 2 samples before the first path, fails -3, 9 and 2 then 9",
+           isi(2.0) and isi(2.0, 2.0) and not isi(-3.0) and not isi(9.0) and not isi(2.0, 9.0),
+           "echo at 60 of 64, 2K")

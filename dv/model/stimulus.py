@@ -18,7 +18,8 @@ DEFAULTS = {
     "hw_reset_at": 0, "hw_reset_len": 16, "soft_reset_at": 0, "soft_reset_len": 2000,
     "mode_auto": 1, "guard_auto": 1, "window_margin": 8, "settle_symbols": 4,
     "min_compared": 3, "mer_margin_db": 0.5, "expect_truncation": 0, "budget_factor": 1.0,
-    "delay_step": 0, "delay_step_symbol": 0, "move_lag": 4,
+    "delay_step": 0, "delay_step_symbol": 0, "move_lag": 4, "echo_delay": 0.0, "echo_gain": 0.7,
+    "adc_early_at": 0, "soft_reset_stall": 0, "csi_scale": 64,
 }
 
 
@@ -44,7 +45,8 @@ def generate(test: dict, outdir: str) -> dict:
                                  offset_carriers=c["offset"], sampling_ppm=c["ppm"],
                                  doppler_hz=c["doppler"], level=c["level"], start=start,
                                  seed=c["seed"] + 5, delay_step=c["delay_step"],
-                                 delay_step_at=c["delay_step_symbol"] * g.symbol_length)
+                                 delay_step_at=c["delay_step_symbol"] * g.symbol_length,
+                                 echo_delay=c["echo_delay"], echo_gain=c["echo_gain"])
     analog, _ = channel.apply(tx_result.signal, g, chan, adc_count)
     np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(
         os.path.join(outdir, "adc.f32"))
@@ -108,6 +110,8 @@ def generate(test: dict, outdir: str) -> dict:
         "ready_pace": c["ready_pace"], "stall_on": c["stall_on"], "stall_off": c["stall_off"],
         "hw_reset_at": c["hw_reset_at"], "hw_reset_len": c["hw_reset_len"],
         "soft_reset_at": c["soft_reset_at"], "soft_reset_len": c["soft_reset_len"],
+        "soft_reset_stall": c["soft_reset_stall"], "adc_early_at": c["adc_early_at"],
+        "csi_scale": c["csi_scale"],
         "cycle_budget": budget, "want_symbols": c["want_symbols"],
     }
     for mode in ("2K", "4K", "8K"):

@@ -47,6 +47,8 @@ def build(args):
 
 def run_test(test, executable, args):
     outdir = os.path.join(args.build_dir, test["name"])
+    # the reference quantizes like the build's ADC
+    test = dict(test, adc_w=args.adc_w)
     t0 = time.time()
     config = stimulus.generate(test, outdir)
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:
@@ -80,7 +82,7 @@ def run_test(test, executable, args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default="quick", help="quick, long or all")
+    parser.add_argument("--list", default="quick", help="quick, long, builds or all")
     parser.add_argument("--tests", nargs="*", help="run only these tests")
     parser.add_argument("--build-dir", default=os.environ.get("TOP_BUILD", os.path.join(
         ROOT, "build", "top")))
@@ -106,6 +108,7 @@ def main():
     with open(os.path.join(HERE, "top_tests.json")) as f:
         lists = json.load(f)
     tests = lists["quick"] + lists["long"] if args.list == "all" else lists[args.list]
+
     if args.tests:
         tests = [t for t in tests if t["name"] in args.tests]
         if not tests:

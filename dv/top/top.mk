@@ -4,12 +4,27 @@ TOP_BUILD ?= $(BUILD)/top
 TOP_RUN = $(PYTHON) dv/top/run_top.py --build-dir $(TOP_BUILD) --verilate "$(VERILATOR)" \
 	--filelist rtl/msh_ofdm_rx.f --filelist $(SRAM_MODELS) --jobs $(JOBS)
 
-.PHONY: test-top test-top-long
+TOP_PARALLEL ?= $(JOBS)
+
+.PHONY: test-top test-top-long test-top-builds
 
 # Short runs: 2K, and 8K at a few symbols
 test-top:
-	$(TOP_RUN) --list quick
+	$(TOP_RUN) --list quick --parallel $(TOP_PARALLEL)
 
 # Long runs: 8K on both profiles and guards, TPS lock
 test-top-long:
-	$(TOP_RUN) --list long
+	$(TOP_RUN) --list long --parallel $(TOP_PARALLEL)
+
+# A few runs in the smallest build (2K, ADC 8, CE 10) and the 4K build (ADC 10, CE 14)
+TOP_BUILDS_RUN = $(PYTHON) dv/top/run_top.py --verilate "$(VERILATOR)" --jobs $(JOBS) \
+	--parallel $(TOP_PARALLEL) --list builds --no-self-check --filelist $(SRAM_MODELS)
+
+# both builds run even when the first has failures
+test-top-builds:
+	status=0; \
+	$(TOP_BUILDS_RUN) --build-dir $(TOP_BUILD)_2k --filelist rtl/msh_ofdm_rx_2k.f \
+		--adc-w 8 --max-fft-log2 11 || status=1; \
+	$(TOP_BUILDS_RUN) --build-dir $(TOP_BUILD)_4k --filelist rtl/msh_ofdm_rx_4k.f \
+		--adc-w 10 --max-fft-log2 12 || status=1; \
+	exit $$status
