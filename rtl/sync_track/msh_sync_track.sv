@@ -120,6 +120,7 @@ module msh_sync_track
   logic [CP_MAP_ADDR_W-1:0] cp_base;
   logic [CP_MAP_ADDR_W:0] cp_len;
 
+  logic [SAMPLE_CNT_W-1:0] win_backoff;
   logic run;
   logic acquire_done;
   logic acquire_fail;
@@ -248,13 +249,18 @@ module msh_sync_track
       track_win_enable <= 1'b0;
       track_win_load   <= 1'b0;
     end else begin
-      track_win_enable <= run && (state_q == RX_SET || state_q == RX_SEARCH
+      // The enable rises with the load, which the window ignores while disabled
+      track_win_enable <= run && (acquire_done || state_q == RX_SET || state_q == RX_SEARCH
           || state_q == RX_TRACK) && !restart_q;
       track_win_load <= acquire_done;
     end
   end
 
-  assign track_win_start = result_q.symbol_start;
+  // The cyclic-prefix peak sits later than the first path when echoes trail it, so A and A+1 of
+  // the search would take intersymbol interference from the next symbol. We start the first
+  // window Ng/8 early, and fine timing places it once tracking runs.
+  assign win_backoff = SAMPLE_CNT_W'(1) << (fft_log2(result_q.mode) - 8 + int'(result_q.guard));
+  assign track_win_start = result_q.symbol_start - win_backoff;
   assign track_win_mode = result_q.mode;
   assign track_win_guard = result_q.guard;
   assign track_all_mode = result_q.mode;

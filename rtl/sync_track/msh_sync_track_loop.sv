@@ -108,6 +108,7 @@ module msh_sync_track_loop
   logic filter_step_q;
   logic [7:0] low_count_q;
   logic low;
+  logic common_low_q;
 
   // NCO word
   word_state_e word_state_q;
@@ -219,7 +220,7 @@ module msh_sync_track_loop
           high_angle_q <= cordic_angle;
         end
         if (result_step_q == 2'd2) begin
-          loop_slope_valid <= loop_enable;
+          loop_slope_valid <= loop_enable && !common_low_q;
           loop_slope <= high_angle_q - cordic_angle;
         end
       end
@@ -266,6 +267,14 @@ module msh_sync_track_loop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      common_low_q <= 1'b0;
+    end else if (common_valid) begin
+      common_low_q <= low;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cfo_q <= '0;
       integrator_q <= '0;
       frequency_q <= '0;
@@ -284,10 +293,14 @@ module msh_sync_track_loop
         frequency_q <= FREQ_W'(loop_init_cfo) <<< FREQ_FRAC_EXTRA;
         low_count_q <= '0;
       end else if (common_valid && loop_enable) begin
-        integrator_q <= integrator_q + (error_wide >>> cfg_ki_shift);
-        frequency_q <= cfo_q + integrator_q + (error_wide >>> cfg_ki_shift)
-            + (error_wide >>> cfg_kp_shift);
-        filter_step_q <= 1'b1;
+        // A low symbol (a fade, a timing step of the channel) gives a meaningless angle, so it
+        // counts towards loss of lock but steers neither loop
+        if (!low) begin
+          integrator_q <= integrator_q + (error_wide >>> cfg_ki_shift);
+          frequency_q <= cfo_q + integrator_q + (error_wide >>> cfg_ki_shift)
+              + (error_wide >>> cfg_kp_shift);
+          filter_step_q <= 1'b1;
+        end
         loop_phase_error <= cordic_angle;
         loop_measured <= 1'b1;
         if (low) begin

@@ -29,6 +29,9 @@ module msh_sync_track_rate
   localparam int PRODUCT_W = OFFSET_W + RATIO_W;
   localparam int STEP_W = 5;
   localparam int CORR_SHIFT = OFFSET_FRAC_W + RATIO_FRAC_W - RATE_FRAC_W;
+  localparam int ERROR_LIMIT_LOG2 = 14;
+  localparam logic signed [OFFSET_W-1:0] ERROR_LIMIT = OFFSET_W'(1) <<< (OFFSET_FRAC_W
+      - ERROR_LIMIT_LOG2);
 
   localparam logic signed [PRODUCT_W-1:0] CORR_MAX = {
     {(PRODUCT_W - RATE_W + 1) {1'b0}}, {(RATE_W - 1) {1'b1}}
@@ -53,9 +56,11 @@ module msh_sync_track_rate
   } rate_state_e;
 
   logic signed [OFFSET_W-1:0] error_offset;
+  logic signed [OFFSET_W-1:0] error_limited;
   logic signed [OFFSET_W-1:0] integrator_q;
   logic signed [OFFSET_W-1:0] offset_q;
   logic filter_step_q;
+  logic seeded_q;
   rate_state_e state_q;
   logic [STEP_W-1:0] step_q;
   logic [RATIO_W-1:0] ratio_q;
@@ -70,23 +75,42 @@ module msh_sync_track_rate
       rate_mode
   ));
 
-  // PI loop
+  // A timing step of the channel (a delay change, an echo appearing) shows as one large slope,
+  // wrapped to anything up to half a turn, so we limit each measurement to 2^-14 (61 ppm). That
+  // is above the 50 ppm the loop must pull in, and such a symbol only nudges the loop.
+  always_comb begin
+    if (error_offset > ERROR_LIMIT) error_limited = ERROR_LIMIT;
+    else if (error_offset < -ERROR_LIMIT) error_limited = -ERROR_LIMIT;
+    else error_limited = error_offset;
+  end
+
+  // PI loop. The first measurement after a clear is taken whole into the integrator, because an
+  // 8K symbol drifts by half a sample at 50 ppm and the channel estimate cannot follow a drift
+  // while the PI loop pulls in.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integrator_q <= '0;
       offset_q <= '0;
       filter_step_q <= 1'b0;
+      seeded_q <= 1'b0;
     end else if (rate_clear) begin
       integrator_q <= '0;
       offset_q <= '0;
       filter_step_q <= 1'b0;
+      seeded_q <= 1'b0;
     end else begin
       filter_step_q <= 1'b0;
       if (loop_slope_valid && rate_enable) begin
-        integrator_q <= integrator_q + (error_offset >>> cfg_ki_shift);
-        offset_q <= integrator_q + (error_offset >>> cfg_ki_shift)
-            + (error_offset >>> cfg_kp_shift);
         filter_step_q <= 1'b1;
+        seeded_q <= 1'b1;
+        if (!seeded_q) begin
+          integrator_q <= error_limited;
+          offset_q <= error_limited;
+        end else begin
+          integrator_q <= integrator_q + (error_limited >>> cfg_ki_shift);
+          offset_q <= integrator_q + (error_limited >>> cfg_ki_shift)
+              + (error_limited >>> cfg_kp_shift);
+        end
       end
     end
   end

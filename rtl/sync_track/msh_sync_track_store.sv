@@ -97,6 +97,9 @@ module msh_sync_track_store
   logic signed [PRODUCT_W-1:0] c4_re_q;
   logic signed [PRODUCT_W-1:0] c4_im_q;
   logic [POWER_W-1:0] c4_power_q;
+  logic [1:0] mode_c1_q;
+  logic [1:0] mode_c2_q;
+  logic [1:0] mode_c3_q;
   logic [1:0] mode_c4_q;
 
   logic [3:0] value_en;
@@ -145,6 +148,9 @@ module msh_sync_track_store
       c2_use_q   <= 1'b0;
       c3_use_q   <= 1'b0;
       c4_use_q   <= 1'b0;
+      mode_c1_q  <= '0;
+      mode_c2_q  <= '0;
+      mode_c3_q  <= '0;
       mode_c4_q  <= '0;
     end else begin
       c1_write_q <= in_write;
@@ -152,7 +158,12 @@ module msh_sync_track_store
       c2_use_q   <= c1_use_q;
       c3_use_q   <= c2_use_q;
       c4_use_q   <= c3_use_q;
-      mode_c4_q  <= store_mode;
+      // The mode travels with its carrier, because the search ends a walk's mode right after the
+      // walk's last carrier, while that carrier is still in the pipeline
+      mode_c1_q  <= store_mode;
+      mode_c2_q  <= mode_c1_q;
+      mode_c3_q  <= mode_c2_q;
+      mode_c4_q  <= mode_c3_q;
     end
   end
 
