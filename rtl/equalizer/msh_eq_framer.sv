@@ -1,6 +1,7 @@
 // Output framing on the write side of the FIFO. One FIFO entry is always kept free while a symbol
 // is open, so a symbol that meets a full FIFO is closed there with a truncated tlast beat and the
-// rest of it is dropped; a symbol that finds no room at all is dropped whole.
+// rest of it is dropped; a symbol that finds no room at all is dropped whole. A closing beat
+// carries only the truncated flag in tdata and the symbol's tags in tuser.
 
 module msh_eq_framer
   import msh_pkg::*;
@@ -26,7 +27,10 @@ module msh_eq_framer
   logic    open_q;
   logic    dropping_q;
   logic    written_q;
+  // a closing beat carries no tag_valid, so frame_known of the open symbol is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   eq_tag_t tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic    has_room;
   logic    has_reserve;
   logic    close_open;
@@ -57,7 +61,6 @@ module msh_eq_framer
         fifo_beat                   <= '0;
         fifo_beat.last              <= 1'b1;
         fifo_beat.data.truncated    <= 1'b1;
-        fifo_beat.data.tag_valid    <= tag_q.frame_known;
         fifo_beat.user.count        <= tag_q.count;
         fifo_beat.user.frame        <= tag_q.frame;
         fifo_beat.user.sym_in_frame <= tag_q.sym_in_frame;
@@ -87,8 +90,6 @@ module msh_eq_framer
         end else if (has_reserve) begin
           fifo_write               <= 1'b1;
           fifo_beat.data           <= '0;
-          fifo_beat.data.index     <= in_data.index;
-          fifo_beat.data.tag_valid <= in_data.tag_valid;
           fifo_beat.data.truncated <= 1'b1;
           fifo_beat.last           <= 1'b1;
           dropping_q               <= 1'b1;

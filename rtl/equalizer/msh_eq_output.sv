@@ -1,6 +1,8 @@
 // Output FIFO and AXI4-Stream master, reset by the hardware reset only. Beats wait in a single-port
-// RAM; writes take the port first and reads fill a two-entry flop queue whose head is the presented
-// beat, so tdata never changes without a handshake. A soft reset empties the RAM, lets the
+// RAM; writes take the port first and reads fill a four-entry flop queue whose head is the presented
+// beat, so tdata never changes without a handshake. Writes come every other clock during a drain,
+// which leaves reads only the other clocks, so the queue must be deep enough that a stall of the
+// sink rarely costs a read slot. A soft reset empties the RAM, lets the
 // presented beat finish, closes an open symbol with a truncated tlast beat and then holds tvalid
 // low until the soft reset ends.
 
@@ -29,37 +31,37 @@ module msh_eq_output
     OUT_HOLD
   } out_state_e;
 
-  out_state_e                    state_q;
-  logic       [ FIFO_ADDR_W-1:0] write_ptr_q;
-  logic       [ FIFO_ADDR_W-1:0] read_ptr_q;
-  logic       [FIFO_COUNT_W-1:0] count_q;
-  logic                          read_pending_q;
-  eq_beat_t                      queue_q         [2];
-  logic       [             1:0] queue_count_q;
-  logic                          open_q;
+  out_state_e                     state_q;
+  logic       [  FIFO_ADDR_W-1:0] write_ptr_q;
+  logic       [  FIFO_ADDR_W-1:0] read_ptr_q;
+  logic       [ FIFO_COUNT_W-1:0] count_q;
+  logic                           read_pending_q;
+  eq_beat_t                       queue_q         [QUEUE_DEPTH];
+  logic       [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic                           open_q;
   // only the tags of the last beat sent are reused, for a closing beat
   /* verilator lint_off UNUSEDSIGNAL */
-  eq_beat_t                      last_sent_q;
+  eq_beat_t                       last_sent_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          write_accept;
-  logic                          read_issue;
-  logic                          pop;
-  logic                          push;
-  logic       [      BEAT_W-1:0] ram_rdata;
-  eq_beat_t                      read_beat;
-  eq_beat_t                      closing_beat;
-  logic                          soft_entry;
-  logic                          open_next;
-  logic       [             1:0] queue_after_pop;
+  logic                           write_accept;
+  logic                           read_issue;
+  logic                           pop;
+  logic                           push;
+  logic       [       BEAT_W-1:0] ram_rdata;
+  eq_beat_t                       read_beat;
+  eq_beat_t                       closing_beat;
+  logic                           soft_entry;
+  logic                           open_next;
+  logic       [QUEUE_COUNT_W-1:0] queue_after_pop;
 
   assign write_accept = write && !soft_reset;
   assign read_issue = (state_q == OUT_RUN) && !soft_reset && !write_accept && (count_q != '0)
-      && (2'(queue_count_q) + 2'(read_pending_q) < 2'd2);
+      && (queue_count_q + QUEUE_COUNT_W'(read_pending_q) < QUEUE_COUNT_W'(QUEUE_DEPTH));
   assign pop = m_axis_tvalid && m_axis_tready;
   assign push = read_pending_q && (state_q == OUT_RUN) && !soft_reset;
   assign soft_entry = (state_q == OUT_RUN) && soft_reset;
   assign open_next = pop ? !queue_q[0].last : open_q;
-  assign queue_after_pop = queue_count_q - 2'(pop);
+  assign queue_after_pop = queue_count_q - QUEUE_COUNT_W'(pop);
   assign read_beat = ram_rdata;
 
   always_comb begin
@@ -67,12 +69,8 @@ module msh_eq_output
     closing_beat.last           = 1'b1;
     closing_beat.user           = last_sent_q.user;
     closing_beat.data.truncated = 1'b1;
-    closing_beat.data.tag_valid = last_sent_q.data.tag_valid;
-    closing_beat.data.index     = last_sent_q.data.index;
     if (pop) begin
-      closing_beat.user           = queue_q[0].user;
-      closing_beat.data.tag_valid = queue_q[0].data.tag_valid;
-      closing_beat.data.index     = queue_q[0].data.index;
+      closing_beat.user = queue_q[0].user;
     end
   end
 
@@ -116,11 +114,12 @@ module msh_eq_output
   always_ff @(posedge clk or negedge out_rst_n) begin
     if (!out_rst_n) begin
       queue_count_q <= '0;
-      queue_q[0]    <= '0;
-      queue_q[1]    <= '0;
-      state_q       <= OUT_RUN;
-      open_q        <= 1'b0;
-      last_sent_q   <= '0;
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        queue_q[entry] <= '0;
+      end
+      state_q     <= OUT_RUN;
+      open_q      <= 1'b0;
+      last_sent_q <= '0;
     end else begin
       if (pop) begin
         open_q      <= !queue_q[0].last;
@@ -130,26 +129,28 @@ module msh_eq_output
       case (state_q)
         OUT_RUN: begin
           if (soft_entry) begin
-            queue_count_q <= (queue_count_q != '0 && !pop) ? 2'd1 : 2'd0;
+            queue_count_q <= (queue_count_q != '0 && !pop) ? QUEUE_COUNT_W'(1) : '0;
             if (pop) begin
               queue_q[0] <= queue_q[1];
             end
             state_q <= OUT_FINISH;
           end else begin
             if (pop) begin
-              queue_q[0] <= queue_q[1];
+              for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++) begin
+                queue_q[entry] <= queue_q[entry+1];
+              end
             end
             if (push) begin
-              queue_q[queue_after_pop[0]] <= read_beat;
+              queue_q[queue_after_pop[QUEUE_COUNT_W-2:0]] <= read_beat;
             end
-            queue_count_q <= queue_after_pop + 2'(push);
+            queue_count_q <= queue_after_pop + QUEUE_COUNT_W'(push);
           end
         end
         OUT_FINISH: begin
           if (queue_after_pop == '0) begin
             if (open_next) begin
               queue_q[0]    <= closing_beat;
-              queue_count_q <= 2'd1;
+              queue_count_q <= QUEUE_COUNT_W'(1);
               state_q       <= OUT_CLOSE;
             end else begin
               queue_count_q <= '0;

@@ -13,13 +13,18 @@ package msh_eq_pkg;
   localparam int SEED_BITS = 6;
   localparam int RECIP_LATENCY = 5;
 
-  // Output I/Q carry 11 fraction bits, and CSI is (|H|^2 * csi_scale) >> CSI_SHIFT
+  // Output I/Q carry 11 fraction bits, and CSI is (|H|^2 * csi_scale) >> CSI_SHIFT, so a channel of
+  // the carrier format's unit magnitude 2^(CE_W-4) gives a CSI of csi_scale in every build
   localparam int OUT_FRAC_W = 11;
-  localparam int CSI_SHIFT = 2 * CE_W;
+  localparam int CSI_SHIFT = 2 * CE_W - 8;
 
   localparam int FIFO_DEPTH = 64;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_COUNT_W = FIFO_ADDR_W + 1;
+
+  // Flop queue between the FIFO RAM and the AXI4-Stream port
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // Tag fields that travel with each beat
   typedef struct packed {

@@ -16,19 +16,23 @@ CHAN_EST_SOURCES := $(wildcard rtl/common/*.sv rtl/chan_est/*.sv rtl/chan_est/ch
 .PHONY: test-chan-est
 
 $(CHAN_EST_BUILD)/obj_ce/tb_chan_est: $(CHAN_EST_SOURCES)
+	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f $(CHAN_EST_DIR)/tb_chan_est.f \
 		--top-module tb_chan_est -Mdir $(CHAN_EST_BUILD)/obj_ce -o tb_chan_est
 
 $(CHAN_EST_BUILD)/obj_eq/tb_equalizer: $(CHAN_EST_SOURCES)
+	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f $(CHAN_EST_DIR)/tb_equalizer.f \
 		--top-module tb_equalizer -Mdir $(CHAN_EST_BUILD)/obj_eq -o tb_equalizer
 
 $(CHAN_EST_BUILD)/obj_recip/tb_eq_recip: $(CHAN_EST_SOURCES)
+	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f dv/models/msh_sram_models.f \
 		-f $(CHAN_EST_DIR)/tb_eq_recip.f --top-module tb_eq_recip \
 		-Mdir $(CHAN_EST_BUILD)/obj_recip -o tb_eq_recip
 
 $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_SOURCES)
+	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f dv/models/msh_sram_models.f \
 		-f $(CHAN_EST_DIR)/tb_ce_boost_recip.f --top-module tb_ce_boost_recip \
 		-Mdir $(CHAN_EST_BUILD)/obj_boost -o tb_ce_boost_recip

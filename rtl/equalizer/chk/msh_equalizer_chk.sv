@@ -4,19 +4,19 @@ module msh_equalizer_chk
   import msh_pkg::*;
   import msh_eq_pkg::*;
 (
-    input logic                    clk,
-    input logic                    out_rst_n,
-    input logic                    tvalid,
-    input logic                    tready,
-    input logic [ AXIS_DATA_W-1:0] tdata,
-    input logic [ AXIS_USER_W-1:0] tuser,
-    input logic                    tlast,
-    input logic                    fifo_write,
-    input logic                    fifo_write_last,
-    input logic                    fifo_read,
-    input logic [FIFO_COUNT_W-1:0] fifo_count,
-    input logic [             1:0] queue_count,
-    input logic                    holding
+    input logic                     clk,
+    input logic                     out_rst_n,
+    input logic                     tvalid,
+    input logic                     tready,
+    input logic [  AXIS_DATA_W-1:0] tdata,
+    input logic [  AXIS_USER_W-1:0] tuser,
+    input logic                     tlast,
+    input logic                     fifo_write,
+    input logic                     fifo_write_last,
+    input logic                     fifo_read,
+    input logic [ FIFO_COUNT_W-1:0] fifo_count,
+    input logic [QUEUE_COUNT_W-1:0] queue_count,
+    input logic                     holding
 );
 
   // AXI4-Stream master
@@ -55,7 +55,22 @@ module msh_equalizer_chk
       fifo_write && !fifo_write_last |-> fifo_count < FIFO_COUNT_W'(FIFO_DEPTH - 1));
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!out_rst_n) queue_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+
+  // A closing beat carries nothing in tdata but its flag
+  msh_axis_data_t beat;
+  msh_axis_data_t beat_flag_only;
+
+  always_comb begin
+    beat = tdata;
+    beat_flag_only = '0;
+    beat_flag_only.truncated = 1'b1;
+  end
+
+  a_closing_beat_empty :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      tvalid && beat.truncated |-> tlast && (beat == beat_flag_only));
 
 endmodule
 
