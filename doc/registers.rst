@@ -170,7 +170,7 @@ staged or acts at once.
    * - 0x06C
      - LOOPS
      - staged
-     - 0x0008C6A4
+     - 0x000823A4
      - [3:0] CARRIER_KP_SHIFT, [7:4] CARRIER_KI_SHIFT, [11:8] SAMPLING_KP_SHIFT,
        [15:12] SAMPLING_KI_SHIFT, [23:16] LOCK_LOSS_COUNT
    * - 0x070
@@ -414,7 +414,9 @@ Map memories
 Entry i of a map is at base + 4·i and holds bits [entry bits - 1:0] of the word. The CP map has
 ``CP_MAP_DEPTH`` entries (512 in 8K, 256 in 4K, 64 in 2K) of ``CAR_IDX_W`` bits, and the TPS map
 ``TPS_MAP_DEPTH`` entries (128, 64, 32). Prefilter entry 0 is the centre tap of the symmetric
-filter. Map contents are not reset by either reset, so they read as unknown until loaded.
+filter. The prefilter map resets to the 8 MHz set of ``frontend.rst``, which matches the reset
+bandwidth and nominal rate. The other maps are not reset by either reset, so they read as unknown
+until loaded.
 
 Each consumer read port takes an address on every clock and gives the entry at that address one
 clock later (``MAP_READ_LATENCY``). The Wiener port reads the active bank, and a read in the clock in

@@ -68,8 +68,8 @@ module msh_regfile_cfg
     value.search_retries = 4'd3;
     value.carrier_kp_shift = 4'd4;
     value.carrier_ki_shift = 4'd10;
-    value.sampling_kp_shift = 4'd6;
-    value.sampling_ki_shift = 4'd12;
+    value.sampling_kp_shift = 4'd3;
+    value.sampling_ki_shift = 4'd2;
     value.lock_loss_count = 8'd8;
     value.move_bound = (MOVE_W - 1)'(16);
     value.ft_threshold = 16'h0400;
