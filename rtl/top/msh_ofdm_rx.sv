@@ -338,6 +338,8 @@ module msh_ofdm_rx
     reg_events.sleep_discard = 1'b0;
     reg_events.drain_timeout = 1'b0;
     reg_events.wake = 1'b0;
+    // Units in reset raise no event, whatever their gated flops hold before the first clock
+    if (!core_rst_n) reg_events = '0;
   end
 
   // Front end
@@ -360,13 +362,14 @@ module msh_ofdm_rx
   );
 
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
-  // the front end's word once it runs
+  // the front end's word once it runs. The front end's clock is gated while stopped, so its
+  // outputs mean nothing until its reset has been released.
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       tuner_gain_q <= '0;
     end else if (core_stop_q) begin
       tuner_gain_q <= cfg.agc_manual_gain;
-    end else if (cond_tuner_gain_valid) begin
+    end else if (core_rst_n && cond_tuner_gain_valid) begin
       tuner_gain_q <= cond_tuner_gain;
     end
   end
