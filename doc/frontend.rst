@@ -125,9 +125,28 @@ clocks as two rails, real then imaginary. Each rail's 15 symmetric pairs are pre
 extra fraction bits (16 bits). With samples at least four clocks apart, eight multipliers would do,
 but the two-clock input rule would then need a FIFO that can overflow.
 
-The Farrow interpolator keeps the last four filtered samples per rail and evaluates the cubic
-Lagrange polynomial through them by Horner's rule, ``((c3 mu + c2) mu + c1) mu + x0``, with the
-divisions by 6 done as a multiplication by 21,845 / 2^17. The rails share three Horner multipliers.
+The Farrow interpolator keeps the last four filtered samples ``x[-1]`` to ``x[2]`` per rail and
+evaluates ``((c3 mu + c2) mu + c1) mu + x[0]`` by Horner's rule, where each ``c_p`` is a fixed
+weighted sum of the four samples (12 constant products, registered). The rails share three Horner
+multipliers. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
+rate) a cubic Lagrange interpolator loses up to 0.9 dB depending on ``mu``, and the pattern of
+``mu`` spreads that error onto other carriers. Behind a channel that slopes by 15 dB across the
+band this cost 0.9 to 1.6 dB of equalized MER in the top-level tests. The weights below are the
+least-squares fit to an ideal delay over the 8 MHz occupied band and every ``mu``, exact at
+``mu = 0``, made by ``dv/unit/frontend/farrow_design.py``. Their largest error in that band is
+-29.7 dB and their RMS error -42.5 dB, against -20.3 and -32.3 dB for Lagrange, and narrower
+channels see less.
+
+========== ================ ================ ================
+sample     weight in c1     weight in c2     weight in c3
+========== ================ ================ ================
+``x[-1]``  -7592            11083            -3475
+``x[0]``   -5736            -20953           10294
+``x[1]``   16655            10194            -10482
+``x[2]``   -4003            310              3711
+========== ================ ================ ================
+
+The weights are in Q2.14.
 The rate accumulator holds, in input samples with 30 fraction bits, how far the next output lies
 after the centre sample of the newest window. Each new window moves the centre on by one sample.
 When the distance is below one, the output is taken at ``mu`` equal to the distance (its top 16

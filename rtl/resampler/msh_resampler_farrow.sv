@@ -1,9 +1,12 @@
-// Cubic Lagrange interpolator in Farrow form with its rate accumulator.
+// Cubic interpolator in Farrow form with its rate accumulator.
 // The accumulator holds the distance from the centre sample x0 of the current four-sample window to
 // the next output time, in input samples. Each new window moves x0 on by one; when the distance is
 // below one we emit an output at mu = distance and add the step, so at most one output leaves per
 // input because the step is above one. The polynomial is evaluated by Horner's rule on the rail
-// stream, so three multipliers serve both rails.
+// stream, so three multipliers serve both rails. The coefficients are not Lagrange's, because a
+// cubic Lagrange interpolator loses up to 0.9 dB at the edge of an 8 MHz channel depending on mu, and
+// the mu pattern spreads that error onto other carriers. The table is a least-squares fit to an
+// ideal delay over the 8 MHz occupied band, exact at mu = 0, and serves every narrower channel.
 
 module msh_resampler_farrow
   import msh_pkg::*;
@@ -23,19 +26,26 @@ module msh_resampler_farrow
 
   localparam int IN_FRAC = IN_W - SAMPLE_W;
   localparam int GUARD = 3;
-  localparam int DIFF_W = IN_W + 5;
   localparam int COEF_FULL_W = IN_W + GUARD + 6;
   localparam int MU_W = 16;
-  localparam int SIXTH_FRAC = 17;
-  localparam int SIXTH_PRODUCT_W = DIFF_W + SIXTH_FRAC + 1;
+  localparam int FARROW_COEF_W = 17;
+  localparam int FARROW_COEF_FRAC = 14;
+  localparam int TAP_PRODUCT_W = IN_W + FARROW_COEF_W;
+  localparam int TAP_SUM_W = TAP_PRODUCT_W + 2;
   localparam int HORNER_PRODUCT_W = COEF_FULL_W + MU_W + 1;
   localparam int OUT_SHIFT = MU_W + IN_FRAC + GUARD;
   localparam int OUT_FULL_W = HORNER_PRODUCT_W + 1;
 
-  // 1/6 rounded to Q.17
-  localparam logic signed [SIXTH_PRODUCT_W-1:0] SIXTH = SIXTH_PRODUCT_W'(21845);
-  localparam logic signed [SIXTH_PRODUCT_W-1:0] SIXTH_ROUND = SIXTH_PRODUCT_W'(1) <<<
-      (SIXTH_FRAC - GUARD - 1);
+  // Weight of window sample x[i-1] in the coefficient of mu^(p+1), Q2.14, from
+  // dv/unit/frontend/farrow_design.py
+  localparam logic signed [FARROW_COEF_W-1:0] FARROW_COEF[4][3] = '{
+      '{-17'sd7592, 17'sd11083, -17'sd3475},
+      '{-17'sd5736, -17'sd20953, 17'sd10294},
+      '{17'sd16655, 17'sd10194, -17'sd10482},
+      '{-17'sd4003, 17'sd310, 17'sd3711}
+  };
+  localparam logic signed [TAP_SUM_W-1:0] TAP_ROUND = TAP_SUM_W'(1) <<<
+      (FARROW_COEF_FRAC - GUARD - 1);
   localparam logic signed [HORNER_PRODUCT_W-1:0] MU_ROUND = HORNER_PRODUCT_W'(1) <<< (MU_W - 1);
   localparam logic signed [OUT_FULL_W-1:0] OUT_ROUND = OUT_FULL_W'(1) <<< (OUT_SHIFT - 1);
   localparam logic signed [OUT_FULL_W-OUT_SHIFT-1:0] OUT_MAX = (OUT_FULL_W - OUT_SHIFT)'(
@@ -68,14 +78,10 @@ module msh_resampler_farrow
   // Pipeline
   logic        [                     7:0] valid_q;
   logic        [                     7:0] rail_q;
-  logic signed [              DIFF_W-1:0] c3_diff_f0_q;
-  logic signed [              DIFF_W-1:0] c1_diff_f0_q;
-  logic signed [              DIFF_W-1:0] c2_diff_f0_q;
-  logic signed [                IN_W-1:0] c0_f0_q;
+  logic signed [                IN_W-1:0] window_f0_q     [  4];
   logic        [                MU_W-1:0] mu_q            [  7];
-  logic signed [     SIXTH_PRODUCT_W-1:0] c3_product_f1_q;
-  logic signed [     SIXTH_PRODUCT_W-1:0] c1_product_f1_q;
-  logic signed [              DIFF_W-1:0] c2_diff_f1_q;
+  logic signed [       TAP_PRODUCT_W-1:0] tap_product_f1_q[  4] [3];
+  logic signed [           TAP_SUM_W-1:0] tap_sum_f1      [  3];
   logic signed [                IN_W-1:0] c0_f1_q;
   coef_t                                  c3_f2_q;
   coef_t                                  c2_q            [2:3];
@@ -157,32 +163,44 @@ module msh_resampler_farrow
     end
   end
 
-  // f0: differences scaled by 6 for c3 and c1, by 2 for c2
+  // f0: window
   always_ff @(posedge clk) begin
     if (in_valid && emit_rail) begin
-      c3_diff_f0_q <= -DIFF_W'(x_m1) + 3 * DIFF_W'(x_0) - 3 * DIFF_W'(x_1) + DIFF_W'(x_2);
-      c1_diff_f0_q <= -2 * DIFF_W'(x_m1) - 3 * DIFF_W'(x_0) + 6 * DIFF_W'(x_1) - DIFF_W'(x_2);
-      c2_diff_f0_q <= DIFF_W'(x_m1) - 2 * DIFF_W'(x_0) + DIFF_W'(x_1);
-      c0_f0_q      <= x_0;
+      window_f0_q[0] <= x_m1;
+      window_f0_q[1] <= x_0;
+      window_f0_q[2] <= x_1;
+      window_f0_q[3] <= x_2;
     end
   end
 
-  // f1: divide by 6
+  // f1: weighted taps
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      c3_product_f1_q <= SIXTH_PRODUCT_W'(c3_diff_f0_q) * SIXTH;
-      c1_product_f1_q <= SIXTH_PRODUCT_W'(c1_diff_f0_q) * SIXTH;
-      c2_diff_f1_q    <= c2_diff_f0_q;
-      c0_f1_q         <= c0_f0_q;
+      for (int tap = 0; tap < 4; tap++) begin
+        for (int power = 0; power < 3; power++) begin
+          tap_product_f1_q[tap][power] <= TAP_PRODUCT_W'(window_f0_q[tap])
+              * TAP_PRODUCT_W'(FARROW_COEF[tap][power]);
+        end
+      end
+      c0_f1_q <= window_f0_q[1];
+    end
+  end
+
+  always_comb begin
+    for (int power = 0; power < 3; power++) begin
+      tap_sum_f1[power] = TAP_ROUND;
+      for (int tap = 0; tap < 4; tap++) begin
+        tap_sum_f1[power] += TAP_SUM_W'(tap_product_f1_q[tap][power]);
+      end
     end
   end
 
   // f2: coefficients with GUARD extra fraction bits, then delayed to their Horner step
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      c3_f2_q <= coef_t'((c3_product_f1_q + SIXTH_ROUND) >>> (SIXTH_FRAC - GUARD));
-      c1_q[2] <= coef_t'((c1_product_f1_q + SIXTH_ROUND) >>> (SIXTH_FRAC - GUARD));
-      c2_q[2] <= coef_t'(c2_diff_f1_q) <<< (GUARD - 1);
+      c3_f2_q <= coef_t'(tap_sum_f1[2] >>> (FARROW_COEF_FRAC - GUARD));
+      c2_q[2] <= coef_t'(tap_sum_f1[1] >>> (FARROW_COEF_FRAC - GUARD));
+      c1_q[2] <= coef_t'(tap_sum_f1[0] >>> (FARROW_COEF_FRAC - GUARD));
       c0_q[2] <= coef_t'(c0_f1_q) <<< GUARD;
     end
     if (valid_q[2]) c2_q[3] <= c2_q[2];

@@ -108,15 +108,23 @@ def input_cond(events, cfg, adc_w, last_cycle):
     return drops, outputs
 
 
-def lagrange_cubic(window, mu):
-    """Cubic Lagrange interpolation at x0 + mu through x[-1], x[0], x[1], x[2]."""
-    weights = (
-        -mu * (mu - 1.0) * (mu - 2.0) / 6.0,
-        (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0,
-        -(mu + 1.0) * mu * (mu - 2.0) / 2.0,
-        (mu + 1.0) * mu * (mu - 1.0) / 6.0,
-    )
-    return sum(weight * value for weight, value in zip(weights, window))
+# Weight of x[i-1] in the coefficients of mu, mu^2 and mu^3, Q2.14 (doc/frontend.rst)
+FARROW_TABLE = (
+    (-7592, 11083, -3475),
+    (-5736, -20953, 10294),
+    (16655, 10194, -10482),
+    (-4003, 310, 3711),
+)
+FARROW_FRAC = 14
+
+
+def farrow_cubic(window, mu):
+    """Cubic Farrow interpolation at x0 + mu through x[-1], x[0], x[1], x[2]."""
+    value = window[1]
+    for power in range(3):
+        coefficient = sum(FARROW_TABLE[tap][power] * window[tap] for tap in range(4))
+        value += coefficient / float(1 << FARROW_FRAC) * mu ** (power + 1)
+    return value
 
 
 def prefilter_taps(half):
@@ -181,7 +189,7 @@ def resampler(events, rate_nominal, half, last_cycle):
             if remain < one:
                 out_cycle = in_cycle + RSMP_OUTPUT_LATENCY
                 window = padded[j : j + 4]
-                value = lagrange_cubic(window, remain / one)
+                value = farrow_cubic(window, remain / one)
                 lost = any(in_cycle < reset <= out_cycle for reset in resets)
                 if out_cycle <= last_cycle and not lost:
                     outputs.append((out_cycle, count % (1 << 24), value))
@@ -205,7 +213,7 @@ def resampler_constant_rate(samples, rate, half):
         whole = time >> RATE_FRAC_W
         if whole + 3 >= len(padded):
             break
-        values.append(lagrange_cubic(padded[whole : whole + 4], (time & (one - 1)) / one))
+        values.append(farrow_cubic(padded[whole : whole + 4], (time & (one - 1)) / one))
         k += 1
     return values
 
