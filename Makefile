@@ -26,6 +26,7 @@ include dv/unit/track/track.mk
 include dv/unit/chan_est/chan_est.mk
 include dv/unit/tps/tps.mk
 include dv/unit/fine_timing/fine_timing.mk
+include dv/unit/power_ctrl/power_ctrl.mk
 include dv/top/top.mk
 
 # Lint every shipped build with both open front ends
@@ -39,7 +40,7 @@ lint-%:
 elab: $(addprefix elab-,$(BUILDS))
 
 TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-track test-chan-est \
-	test-tps test-fine-timing test-top
+	test-tps test-fine-timing test-power-ctrl test-top
 
 # Every suite runs even when one fails; the closing line counts the suites
 test:
@@ -52,7 +53,7 @@ test:
 	[ $$fail -eq 0 ]
 
 # Proofs at small sizes
-formal: formal-fft formal-chan-est
+formal: formal-fft formal-chan-est formal-power-ctrl
 
 # Deliberate one-line faults, each applied to a copy of the project (outside CI)
 mutants:
