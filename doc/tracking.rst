@@ -70,11 +70,17 @@ state     what happens                                             leaves on
 ========= ======================================================== ===========================
 IDLE      window stopped, search walks, loops at rest              ``cfg.run`` high
 ACQUIRE   ``track_acq_start`` pulse, NCO word 0                    acquisition done
-SET       window loaded at ``symbol_start``, NCO set from the      first ``win_all_boundary``
-          fractional offset, mode and guard out to every unit
+SET       window loaded Ng/8 before ``symbol_start``, NCO          first ``win_all_boundary``
+          set from the fractional offset, mode and guard out to
+          every unit
 SEARCH    integer offset and pilot phase search on A and A+1       search success
 TRACK     tracked walks, carrier and sampling loops                loss of lock
 ========= ======================================================== ===========================
+
+The first window starts Ng/8 samples before the acquisition's ``symbol_start``. The cyclic-prefix
+peak marks the energy centre of the guard, which is later than the first path when echoes trail it,
+and a window placed there takes intersymbol interference from the next symbol into the search pair
+and the first equalized symbols. Fine timing then places the window from the CIR.
 
 An acquisition failure (``acq_track_fail``) restarts acquisition at once. If acquisition answers
 neither done nor fail within ``2^WATCHDOG_LOG2`` clocks (parameter, default 22, about 71 symbols
@@ -130,14 +136,22 @@ frequency in carrier spacings with 24 fraction bits: ``I += e / 2^ki``,
 rate, computed by shift and add. The word set in SET goes out at once, and each loop update waits
 for the next ``win_all_boundary``. A symbol is low when twice the CORDIC magnitude of the sum is
 below the sum of ``|Y(l)|^2`` over the pilots, that is a normalized correlation below one half.
+A low symbol counts towards loss of lock but steers neither loop, because its angles mean nothing
+(a deep fade, or a timing step of the channel, which turns distant pilots by many turns).
 
 The sampling loop takes the phase slope ``s``, the angle of the positive half minus the angle of
 the negative half. With the pilots spread over the band the halves are about ``N/2`` bins apart,
 so the relative sampling offset is taken as ``z = -2 s / N`` and the factor ``1 + Ng/N`` is left to
 the loop gain. A PI loop on ``z`` with ``cfg.sampling_kp_shift`` and ``cfg.sampling_ki_shift``
-gives ``track_rsmp_rate_corr = round(z * (14 / BW) * 2^30)``, loaded at the next boundary. A
-positive correction lengthens the resampler step, which is right when the received symbols drift
-later in the window. The correction is kept through restarts and cleared when ``cfg.run`` falls.
+gives ``track_rsmp_rate_corr = round(z * (14 / BW) * 2^30)``, loaded at the next boundary. Each
+``z`` is first limited to plus or minus 2^-14 (61 ppm), above the 50 ppm the loop must pull in, so
+a symbol whose slope is wrapped by a timing step only nudges the loop. The first measurement after
+the correction was cleared goes whole into the integrator, because an 8K symbol drifts by half a
+sample at 50 ppm and the channel estimate cannot follow a drift while the PI loop pulls in. With
+the reset shifts (3 and 2) a 50 ppm offset is within 5 ppm at the end of the top-level tests
+``t2k_ppm_plus50`` and ``t2k_ppm_minus50``. A positive correction lengthens the resampler step,
+which is right when the received symbols drift later in the window. The correction is kept through
+restarts and cleared when ``cfg.run`` falls.
 
 Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
 the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)

@@ -403,7 +403,9 @@ module tb_sync_track;
           @(negedge clk);
           acq_track_done = 1'b0;
           repeat (60) @(negedge clk);
-          if (win_load_count != 1 || int'(track_win_start) != start
+          // the first window starts Ng/8 before the acquisition's symbol start
+          start -= 1 << (fft_log2(acq_track_result.mode) - 8 + int'(acq_track_result.guard));
+          if (win_load_count != 1 || track_win_start != SAMPLE_CNT_W'(start)
               || track_win_mode != acq_track_result.mode || !track_win_enable) begin
             fail($sformatf(
                  "window load %0d start %0d enable %b",
