@@ -9,9 +9,9 @@ package msh_common_pkg;
   localparam int ROTATOR_PHASE_LATENCY = 1;
   localparam int ROTATOR_LATENCY = ROTATOR_PHASE_LATENCY + SINCOS_LATENCY + CMUL_LATENCY;
 
-  // Pre-rotation, two iterations per stage, gain product, rounding
+  // Pre-rotation, one iteration per stage, three gain product stages, saturation
   function automatic int cordic_vec_latency(input int iterations);
-    return 1 + (iterations + 1) / 2 + 2;
+    return 1 + iterations + 4;
   endfunction
 
   // Arrays up to this size are built from flops
