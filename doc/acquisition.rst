@@ -99,8 +99,8 @@ A product-delay word holds the product (16 + 16 bits) and the energy (16 bits). 
 the sample delay is 2048 x 16 and the ring 512 x 48.
 
 Every RAM output goes straight into a register. The four sums leave as one lane entry per clock
-(s9 to s12), run through the vectoring CORDIC (10 clocks) and the registered multipliers of the
-threshold test and the peak comparison (2 clocks). The result pulses about 67 clocks after the
+(s9 to s12), run through the vectoring CORDIC (19 clocks) and the registered multipliers of the
+threshold test and the peak comparison (4 clocks). The result pulses about 78 clocks after the
 sample at the end of the last gate arrives, most of it the 38-clock division of the quality figure.
 
 Symbol window

@@ -41,6 +41,10 @@ module msh_acq_peak
   localparam int THRESHOLD_W = 16;
   localparam int SCALED_W = CORR_W + THRESHOLD_W + 1;
   localparam int CROSS_W = 2 * CORR_W;
+  localparam int CORR_LOW_W = CORR_W / 2;
+  localparam int THRESHOLD_LOW_W = THRESHOLD_W / 2;
+  localparam int CORR_HIGH_W = CORR_W - CORR_LOW_W;
+  localparam int THRESHOLD_HIGH_W = THRESHOLD_W - THRESHOLD_LOW_W;
 
   typedef struct packed {
     logic [1:0]              index;
@@ -98,16 +102,18 @@ module msh_acq_peak
 
   assign side_m0 = side_q[LATENCY-1];
 
-  // Products: threshold times energy, and the two sides of the comparison with the best entry
+  // Operands: the best entry of the same correlator, picked one clock ahead of the products. An
+  // entry reads the best values three clocks before it may update them, which is safe because the
+  // correlator issues its samples at least six clocks apart, so the four lane entries of one
+  // correlator never meet in these stages.
   logic                           valid_m1_q;
   side_t                          side_m1_q;
   logic        [      CORR_W-1:0] magnitude_m1_q;
   logic signed [     PHASE_W-1:0] angle_m1_q;
-  logic        [    SCALED_W-1:0] threshold_m1_q;
-  logic        [     CROSS_W-1:0] candidate_m1_q;
-  logic        [     CROSS_W-1:0] incumbent_m1_q;
+  logic        [ THRESHOLD_W-1:0] threshold_m1_q;
+  logic        [      CORR_W-1:0] best_magnitude_m1_q;
+  logic        [      CORR_W-1:0] best_energy_m1_q;
   logic                           in_gate_m1_q;
-  logic        [             3:0] best_valid_q;
   logic signed [SAMPLE_CNT_W-1:0] after_first_m0;
   logic signed [SAMPLE_CNT_W-1:0] before_last_m0;
 
@@ -124,25 +130,95 @@ module msh_acq_peak
 
   always_ff @(posedge clk) begin
     if (cordic_valid) begin
-      side_m1_q      <= side_m0;
-      magnitude_m1_q <= cordic_magnitude;
-      angle_m1_q     <= cordic_angle;
-      threshold_m1_q <= SCALED_W'(ctrl_threshold) * SCALED_W'(side_m0.energy);
-      candidate_m1_q <= CROSS_W'(cordic_magnitude) * CROSS_W'(peak_energy[side_m0.index]);
-      incumbent_m1_q <= CROSS_W'(peak_magnitude[side_m0.index]) * CROSS_W'(side_m0.energy);
-      in_gate_m1_q   <= (after_first_m0 >= 0) && (before_last_m0 >= 0);
+      side_m1_q           <= side_m0;
+      magnitude_m1_q      <= cordic_magnitude;
+      angle_m1_q          <= cordic_angle;
+      threshold_m1_q      <= ctrl_threshold;
+      best_magnitude_m1_q <= peak_magnitude[side_m0.index];
+      best_energy_m1_q    <= peak_energy[side_m0.index];
+      in_gate_m1_q        <= (after_first_m0 >= 0) && (before_last_m0 >= 0);
+    end
+  end
+
+  // Partial products of the low and high operand halves
+  logic                                      valid_m2_q;
+  side_t                                     side_m2_q;
+  logic        [                 CORR_W-1:0] magnitude_m2_q;
+  logic signed [                PHASE_W-1:0] angle_m2_q;
+  logic        [ CORR_W+THRESHOLD_LOW_W-1:0] threshold_low_m2_q;
+  logic        [CORR_W+THRESHOLD_HIGH_W-1:0] threshold_high_m2_q;
+  logic        [      CORR_W+CORR_LOW_W-1:0] candidate_low_m2_q;
+  logic        [     CORR_W+CORR_HIGH_W-1:0] candidate_high_m2_q;
+  logic        [      CORR_W+CORR_LOW_W-1:0] incumbent_low_m2_q;
+  logic        [     CORR_W+CORR_HIGH_W-1:0] incumbent_high_m2_q;
+  logic                                      in_gate_m2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m2_q <= 1'b0;
+    end else begin
+      valid_m2_q <= valid_m1_q && !ctrl_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m1_q) begin
+      side_m2_q <= side_m1_q;
+      magnitude_m2_q <= magnitude_m1_q;
+      angle_m2_q <= angle_m1_q;
+      threshold_low_m2_q <= side_m1_q.energy * threshold_m1_q[THRESHOLD_LOW_W-1:0];
+      threshold_high_m2_q <= side_m1_q.energy * threshold_m1_q[THRESHOLD_W-1:THRESHOLD_LOW_W];
+      candidate_low_m2_q <= magnitude_m1_q * best_energy_m1_q[CORR_LOW_W-1:0];
+      candidate_high_m2_q <= magnitude_m1_q * best_energy_m1_q[CORR_W-1:CORR_LOW_W];
+      incumbent_low_m2_q <= side_m1_q.energy * best_magnitude_m1_q[CORR_LOW_W-1:0];
+      incumbent_high_m2_q <= side_m1_q.energy * best_magnitude_m1_q[CORR_W-1:CORR_LOW_W];
+      in_gate_m2_q <= in_gate_m1_q;
+    end
+  end
+
+  // Products: threshold times energy, and the two sides of the comparison with the best entry
+  logic                       valid_m3_q;
+  side_t                      side_m3_q;
+  logic        [  CORR_W-1:0] magnitude_m3_q;
+  logic signed [ PHASE_W-1:0] angle_m3_q;
+  logic        [SCALED_W-1:0] threshold_m3_q;
+  logic        [ CROSS_W-1:0] candidate_m3_q;
+  logic        [ CROSS_W-1:0] incumbent_m3_q;
+  logic                       in_gate_m3_q;
+  logic        [         3:0] best_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m3_q <= 1'b0;
+    end else begin
+      valid_m3_q <= valid_m2_q && !ctrl_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m2_q) begin
+      side_m3_q <= side_m2_q;
+      magnitude_m3_q <= magnitude_m2_q;
+      angle_m3_q <= angle_m2_q;
+      threshold_m3_q <= (SCALED_W'(threshold_high_m2_q) << THRESHOLD_LOW_W)
+          + SCALED_W'(threshold_low_m2_q);
+      candidate_m3_q <= (CROSS_W'(candidate_high_m2_q) << CORR_LOW_W)
+          + CROSS_W'(candidate_low_m2_q);
+      incumbent_m3_q <= (CROSS_W'(incumbent_high_m2_q) << CORR_LOW_W)
+          + CROSS_W'(incumbent_low_m2_q);
+      in_gate_m3_q <= in_gate_m2_q;
     end
   end
 
   // Threshold test and best-entry update
-  logic update_m1;
-  logic above_m1;
+  logic update_m3;
+  logic above_m3;
 
-  assign above_m1 = side_m1_q.ready && (side_m1_q.energy != '0)
-      && ({magnitude_m1_q, 17'b0} >= {{(CORR_W + 17 - SCALED_W) {1'b0}}, threshold_m1_q});
-  assign update_m1 = valid_m1_q && side_m1_q.ready && in_gate_m1_q
-      && ctrl_track[side_m1_q.index]
-      && (!best_valid_q[side_m1_q.index] || (candidate_m1_q > incumbent_m1_q));
+  assign above_m3 = side_m3_q.ready && (side_m3_q.energy != '0)
+      && ({magnitude_m3_q, 17'b0} >= {{(CORR_W + 17 - SCALED_W) {1'b0}}, threshold_m3_q});
+  assign update_m3 = valid_m3_q && side_m3_q.ready && in_gate_m3_q
+      && ctrl_track[side_m3_q.index]
+      && (!best_valid_q[side_m3_q.index] || (candidate_m3_q > incumbent_m3_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,24 +237,24 @@ module msh_acq_peak
         peak_magnitude[index] <= '0;
         peak_energy[index]    <= '0;
       end
-    end else if (valid_m1_q) begin
-      if (update_m1) begin
-        best_valid_q[side_m1_q.index]   <= 1'b1;
-        peak_magnitude[side_m1_q.index] <= magnitude_m1_q;
-        peak_energy[side_m1_q.index]    <= side_m1_q.energy;
-        peak_pos[side_m1_q.index]       <= side_m1_q.pos;
-        peak_angle[side_m1_q.index]     <= angle_m1_q;
+    end else if (valid_m3_q) begin
+      if (update_m3) begin
+        best_valid_q[side_m3_q.index]   <= 1'b1;
+        peak_magnitude[side_m3_q.index] <= magnitude_m3_q;
+        peak_energy[side_m3_q.index]    <= side_m3_q.energy;
+        peak_pos[side_m3_q.index]       <= side_m3_q.pos;
+        peak_angle[side_m3_q.index]     <= angle_m3_q;
       end
-      if (above_m1 && in_gate_m1_q && ctrl_track[side_m1_q.index]) begin
-        peak_pass[side_m1_q.index] <= 1'b1;
+      if (above_m3 && in_gate_m3_q && ctrl_track[side_m3_q.index]) begin
+        peak_pass[side_m3_q.index] <= 1'b1;
       end
     end
   end
 
-  assign entry_valid = valid_m1_q;
-  assign entry_index = side_m1_q.index;
-  assign entry_ready = side_m1_q.ready;
-  assign entry_above = above_m1;
-  assign entry_pos   = side_m1_q.pos;
+  assign entry_valid = valid_m3_q;
+  assign entry_index = side_m3_q.index;
+  assign entry_ready = side_m3_q.ready;
+  assign entry_above = above_m3;
+  assign entry_pos   = side_m3_q.pos;
 
 endmodule

@@ -252,18 +252,26 @@ module msh_acquisition
 
   // Guard choice: the longest sum whose peak reaches 11/16 of the best one, or the programmed
   // guard. A sum twice the guard reaches about half of the best peak, a shorter one all of it.
+  // The best peak and then the choice are registered, so the decision waits two clocks.
+  localparam int DECIDE_WAIT = 2;
+
+  logic       [     RATIO_W-1:0] best_low;
+  logic       [     RATIO_W-1:0] best_high;
   logic       [     RATIO_W-1:0] best_ratio;
+  logic       [     RATIO_W-1:0] best_ratio_q;
   logic       [     RATIO_W+3:0] best_ratio_scaled;
   msh_guard_e                    decided_guard;
   logic                          decided_pass;
+  msh_guard_e                    decided_guard_q;
+  logic                          decided_pass_q;
   logic       [SAMPLE_CNT_W-1:0] decided_symbol;
+  logic       [             1:0] decide_wait_q;
 
   always_comb begin
-    best_ratio = peak_ratio_q[0];
-    for (int index = 1; index < 4; index++) begin
-      if (peak_ratio_q[index] > best_ratio) best_ratio = peak_ratio_q[index];
-    end
-    best_ratio_scaled = (RATIO_W + 4)'(best_ratio) * (RATIO_W + 4)'(GUARD_SHARE);
+    best_low = (peak_ratio_q[1] > peak_ratio_q[0]) ? peak_ratio_q[1] : peak_ratio_q[0];
+    best_high = (peak_ratio_q[3] > peak_ratio_q[2]) ? peak_ratio_q[3] : peak_ratio_q[2];
+    best_ratio = (best_high > best_low) ? best_high : best_low;
+    best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
     decided_guard = GUARD_1_32;
     for (int index = 1; index < 4; index++) begin
       if (((RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT) >= best_ratio_scaled) begin
@@ -274,7 +282,19 @@ module msh_acquisition
     decided_pass = peak_ratio_q[decided_guard] >= RATIO_W'(cfg.acq_guard_threshold);
   end
 
-  assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_ratio_q    <= '0;
+      decided_guard_q <= GUARD_1_32;
+      decided_pass_q  <= 1'b0;
+    end else if (state_q == ST_DECIDE) begin
+      best_ratio_q    <= best_ratio;
+      decided_guard_q <= decided_guard;
+      decided_pass_q  <= decided_pass;
+    end
+  end
+
+  assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard_q);
 
   // Current symbol geometry and gate half-width
   logic [SAMPLE_CNT_W-1:0] symbol_length;
@@ -375,6 +395,7 @@ module msh_acquisition
       gate_last_q         <= '0;
       ratio_index_q       <= '0;
       ratio_start_q       <= 1'b0;
+      decide_wait_q       <= '0;
       predicted_q         <= '0;
       angle_first_q       <= '0;
       delta_sum_q         <= '0;
@@ -455,7 +476,8 @@ module msh_acquisition
             if (ratio_done) begin
               peak_ratio_q[ratio_index_q] <= ratio;
               if (ratio_index_q == 2'd3) begin
-                state_q <= ST_DECIDE;
+                state_q       <= ST_DECIDE;
+                decide_wait_q <= '0;
               end else begin
                 ratio_index_q <= ratio_index_q + 1'b1;
                 ratio_start_q <= 1'b1;
@@ -465,11 +487,13 @@ module msh_acquisition
 
           // A span without a clear guard means no symbol of this mode, so we start over
           ST_DECIDE: begin
-            if (decided_pass) begin
+            if (decide_wait_q != 2'(DECIDE_WAIT)) begin
+              decide_wait_q <= decide_wait_q + 1'b1;
+            end else if (decided_pass_q) begin
               state_q       <= ST_ALIGN;
-              guard_q       <= decided_guard;
-              predicted_q   <= peak_pos[decided_guard] + decided_symbol;
-              angle_first_q <= peak_angle[decided_guard];
+              guard_q       <= decided_guard_q;
+              predicted_q   <= peak_pos[decided_guard_q] + decided_symbol;
+              angle_first_q <= peak_angle[decided_guard_q];
               delta_sum_q   <= '0;
               angle_sum_q   <= '0;
               gates_q       <= '0;
