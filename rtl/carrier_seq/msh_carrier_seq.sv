@@ -54,7 +54,13 @@ module msh_carrier_seq
   localparam int ROTATION_FRAC_W = 14;
   localparam int PHASE_STEPS_W = 5;
   localparam int SHIFT_W = 6;
-  localparam int WIDE_W = FFT_W + 32;
+  localparam int LEFT_MAX = CE_W;
+  localparam int RIGHT_MAX = FFT_W + 1;
+  localparam int AMOUNT_W = $clog2(RIGHT_MAX + 1);
+  localparam int ROUNDED_W = FFT_W + 2;
+  localparam int WIDE_W = FFT_W + LEFT_MAX;
+  localparam logic signed [SHIFT_W-1:0] LEFT_LIMIT = SHIFT_W'(LEFT_MAX);
+  localparam logic signed [SHIFT_W-1:0] RIGHT_LIMIT = -SHIFT_W'(RIGHT_MAX);
   localparam int GROUP_W = FFT_ADDR_W - 2;
   localparam int SLOTS = 2;
   localparam logic [SYM_CNT_W-1:0] SYM_MOD_VALUE = SYM_CNT_W'(SYM_MOD);
@@ -139,7 +145,10 @@ module msh_carrier_seq
   logic [CP_MAP_ADDR_W:0] cp_len;
   logic [TPS_MAP_ADDR_W-1:0] tps_base;
   logic [TPS_MAP_ADDR_W:0] tps_len;
-  logic signed [SHIFT_W-1:0] exponent_shift_q;
+  logic signed [SHIFT_W-1:0] exponent_shift;
+  logic shift_left_q;
+  logic [AMOUNT_W-1:0] shift_amount_q;
+  logic signed [ROUNDED_W-1:0] shift_round_q;
   logic [3:0] scattered_start_q;
 
   // offset phase
@@ -204,6 +213,8 @@ module msh_carrier_seq
   carrier_meta_t s2_meta_q;
   logic signed [WIDE_W-1:0] s1_wide_re;
   logic signed [WIDE_W-1:0] s1_wide_im;
+  logic signed [ROUNDED_W-1:0] s1_rounded_re;
+  logic signed [ROUNDED_W-1:0] s1_rounded_im;
   logic [CMUL_LATENCY-1:0] meta_valid_q;
   carrier_meta_t meta_pipe_q[CMUL_LATENCY];
   logic signed [CE_W-1:0] rotated_re;
@@ -352,14 +363,32 @@ module msh_carrier_seq
     end
   end
 
-  // Exponent shift and first scattered pilot, 3 ((count + pilot_phase) mod 4)
+  // Exponent shift and first scattered pilot, 3 ((count + pilot_phase) mod 4). The shift is
+  // clamped where the result no longer changes (a left shift past CE_W saturates every nonzero
+  // value, a right shift past FFT_W + 1 rounds every value to zero), and the rounding constant is
+  // kept per symbol, so the carrier path only sees narrow operands.
+  assign exponent_shift = SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + 2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exponent_shift_q  <= '0;
+      shift_left_q      <= 1'b1;
+      shift_amount_q    <= '0;
+      shift_round_q     <= '0;
       scattered_start_q <= '0;
     end else if (state_q == SEQ_SETUP) begin
-      exponent_shift_q  <= SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + 2);
+      shift_left_q      <= (exponent_shift >= 0);
       scattered_start_q <= 4'(3 * (2'(tag_q.count[1:0] + pilot_phase_q)));
+      if (exponent_shift >= 0) begin
+        shift_amount_q <= (exponent_shift > LEFT_LIMIT) ? AMOUNT_W'(LEFT_MAX)
+            : AMOUNT_W'(exponent_shift);
+        shift_round_q <= '0;
+      end else if (exponent_shift < RIGHT_LIMIT) begin
+        shift_amount_q <= AMOUNT_W'(RIGHT_MAX);
+        shift_round_q  <= ROUNDED_W'(1) <<< (RIGHT_MAX - 1);
+      end else begin
+        shift_amount_q <= AMOUNT_W'(-exponent_shift);
+        shift_round_q  <= ROUNDED_W'(1) <<< (AMOUNT_W'(-exponent_shift) - 1'b1);
+      end
     end
   end
 
@@ -552,15 +581,16 @@ module msh_carrier_seq
   end
 
   // Stage 2: block exponent out, rounded and saturated
+  assign s1_rounded_re = ROUNDED_W'(s1_data_q.re) + shift_round_q;
+  assign s1_rounded_im = ROUNDED_W'(s1_data_q.im) + shift_round_q;
+
   always_comb begin
-    logic [SHIFT_W-1:0] right;
-    right = SHIFT_W'(-exponent_shift_q);
-    if (exponent_shift_q >= 0) begin
-      s1_wide_re = WIDE_W'(s1_data_q.re) <<< exponent_shift_q;
-      s1_wide_im = WIDE_W'(s1_data_q.im) <<< exponent_shift_q;
+    if (shift_left_q) begin
+      s1_wide_re = WIDE_W'(s1_data_q.re) <<< shift_amount_q;
+      s1_wide_im = WIDE_W'(s1_data_q.im) <<< shift_amount_q;
     end else begin
-      s1_wide_re = (WIDE_W'(s1_data_q.re) + (WIDE_W'(1) <<< (right - 1'b1))) >>> right;
-      s1_wide_im = (WIDE_W'(s1_data_q.im) + (WIDE_W'(1) <<< (right - 1'b1))) >>> right;
+      s1_wide_re = WIDE_W'(s1_rounded_re >>> shift_amount_q);
+      s1_wide_im = WIDE_W'(s1_rounded_im >>> shift_amount_q);
     end
   end
 
