@@ -31,6 +31,17 @@ module msh_ft_scan
   localparam int SQUARE_W = 2 * FFT_W - 1;
   localparam int DIVIDE_STEPS = FRACTION_W;
   localparam int STEP_W = $clog2(DIVIDE_STEPS + 1);
+  localparam int LOW_W = ENERGY_W / 2;
+  localparam int HIGH_W = ENERGY_W - LOW_W;
+  localparam int THRESHOLD_W = 16;
+  localparam int THRESHOLD_HALF_W = THRESHOLD_W / 2;
+  localparam int PEAK_HALF_W = MAG_W / 2;
+  localparam int PARTIAL_W = PEAK_HALF_W + THRESHOLD_HALF_W;
+  localparam int PRODUCT_HIGH_W = MAG_W + THRESHOLD_W - PARTIAL_W;
+  localparam int SETTLE = 2;
+  localparam int DIFFERENCE_W = ENERGY_W + 2;
+  localparam int DIFFERENCE_LOW_W = DIFFERENCE_W / 2;
+  localparam int DIFFERENCE_HIGH_W = DIFFERENCE_W - DIFFERENCE_LOW_W;
 
   typedef enum logic [1:0] {
     SCAN_IDLE,
@@ -38,6 +49,13 @@ module msh_ft_scan
     SCAN_PATH,
     SCAN_DIVIDE
   } scan_state_e;
+
+  typedef struct packed {
+    logic               pass;
+    logic               last;
+    logic [INDEX_W-1:0] index;
+    logic [MAG_W-1:0]   mag;
+  } sample_t;
 
   // Mode geometry
   logic [CIR_ADDR_W-1:0] last_index;
@@ -54,66 +72,95 @@ module msh_ft_scan
   end
 
   // Read side
-  scan_state_e                    state_q;
-  logic                           reading_q;
-  logic                           read_pass_q;
-  logic          [   INDEX_W-1:0] read_index_q;
-  logic          [CIR_ADDR_W-1:0] read_address;
+  scan_state_e                           state_q;
+  logic                                  reading_q;
+  logic                                  read_pass_q;
+  logic          [          INDEX_W-1:0] read_index_q;
+  logic          [       CIR_ADDR_W-1:0] read_address;
 
   // Receive side, one stage per register
-  logic                           receive_pass_q;
-  logic          [   INDEX_W-1:0] receive_index_q;
-  logic                           valid_s1_q;
-  logic                           pass_s1_q;
-  logic                           last_s1_q;
-  logic          [   INDEX_W-1:0] index_s1_q;
-  msh_fft_word_t                  data_s1_q;
-  logic signed   [     MAG_W-1:0] wide_re_s1;
-  logic signed   [     MAG_W-1:0] wide_im_s1;
-  logic                           valid_s2_q;
-  logic                           pass_s2_q;
-  logic                           last_s2_q;
-  logic          [   INDEX_W-1:0] index_s2_q;
-  logic          [  SQUARE_W-1:0] square_re_s2_q;
-  logic          [  SQUARE_W-1:0] square_im_s2_q;
-  logic                           valid_s3_q;
-  logic                           pass_s3_q;
-  logic                           last_s3_q;
-  logic          [   INDEX_W-1:0] index_s3_q;
-  logic          [     MAG_W-1:0] mag_s3_q;
-  logic                           valid_s4_q;
-  logic                           pass_s4_q;
-  logic                           last_s4_q;
-  logic          [   INDEX_W-1:0] index_s4_q;
-  logic          [     MAG_W-1:0] mag_s4_q;
+  logic                                  receive_pass_q;
+  logic          [          INDEX_W-1:0] receive_index_q;
+  logic                                  valid_s1_q;
+  logic                                  pass_s1_q;
+  logic                                  last_s1_q;
+  logic          [          INDEX_W-1:0] index_s1_q;
+  msh_fft_word_t                         data_s1_q;
+  logic signed   [            MAG_W-1:0] wide_re_s1;
+  logic signed   [            MAG_W-1:0] wide_im_s1;
+  logic                                  valid_s2_q;
+  logic                                  pass_s2_q;
+  logic                                  last_s2_q;
+  logic          [          INDEX_W-1:0] index_s2_q;
+  logic          [         SQUARE_W-1:0] square_re_s2_q;
+  logic          [         SQUARE_W-1:0] square_im_s2_q;
+  logic                                  valid_s3_q;
+  logic                                  pass_s3_q;
+  logic                                  last_s3_q;
+  logic          [          INDEX_W-1:0] index_s3_q;
+  logic          [            MAG_W-1:0] mag_s3_q;
+  logic                                  valid_s4_q;
+  logic                                  valid_s5_q;
+  logic                                  valid_s6_q;
+  logic                                  valid_s7_q;
+  sample_t                               sample_s4_q;
+  sample_t                               sample_s5_q;
+  sample_t                               sample_s6_q;
+  sample_t                               sample_s7_q;
+  logic                                  significant_s7_q;
 
   // Peak pass
-  logic          [     MAG_W-1:0] peak_q;
-  logic          [   INDEX_W-1:0] peak_index_q;
-  logic          [  ENERGY_W-1:0] energy_total_q;
-  // The product's low 16 bits are the fraction dropped by the threshold scaling
+  logic          [            MAG_W-1:0] peak_q;
+  logic          [          INDEX_W-1:0] peak_index_q;
+  logic          [            LOW_W-1:0] total_low_q;
+  logic          [           HIGH_W-1:0] total_high_q;
+  logic                                  total_carry_q;
+  logic          [              LOW_W:0] total_low_sum;
+  logic          [         ENERGY_W-1:0] energy_total;
+
+  // Threshold
+  logic          [      THRESHOLD_W-1:0] threshold_q;
+  logic          [        PARTIAL_W-1:0] partial_ll_q;
+  logic          [        PARTIAL_W-1:0] partial_lh_q;
+  logic          [        PARTIAL_W-1:0] partial_hl_q;
+  logic          [        PARTIAL_W-1:0] partial_hh_q;
+  logic          [        PARTIAL_W+1:0] product_low_sum;
+  // The low 16 bits of the product are the fraction dropped by the threshold scaling
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [    MAG_W+15:0] threshold_product;
+  logic          [        PARTIAL_W+1:0] product_low_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     MAG_W-1:0] threshold_mag_q;
+  logic          [ THRESHOLD_HALF_W-1:0] partial_lh_top_q;
+  logic          [      PEAK_HALF_W-1:0] partial_hl_top_q;
+  logic          [        PARTIAL_W-1:0] partial_hh_s2_q;
+  logic          [   PRODUCT_HIGH_W-1:0] product_high_q;
+  logic          [            MAG_W-1:0] threshold_mag;
 
   // Path pass
-  logic                           significant_s4;
-  logic                           in_window_s4;
-  logic                           found_q;
-  logic          [   INDEX_W-1:0] first_path_index_q;
-  logic          [   INDEX_W-1:0] last_path_index_q;
-  logic          [  WINDOW_W-1:0] window_end_q;
-  logic          [  ENERGY_W-1:0] energy_window_q;
+  logic                                  in_window_s7;
+  logic                                  found_q;
+  logic          [          INDEX_W-1:0] first_path_index_q;
+  logic          [          INDEX_W-1:0] last_path_index_q;
+  logic          [         WINDOW_W-1:0] window_end_q;
+  logic          [            LOW_W-1:0] window_low_q;
+  logic          [           HIGH_W-1:0] window_high_q;
+  logic                                  window_carry_q;
+  logic          [              LOW_W:0] window_low_sum;
+  logic          [           SETTLE-1:0] window_settle_q;
 
   // Fraction
-  logic          [  ENERGY_W-1:0] remainder_q;
-  logic          [    ENERGY_W:0] remainder_shifted;
-  logic          [FRACTION_W-1:0] fraction_q;
-  logic          [    STEP_W-1:0] step_q;
+  logic          [         ENERGY_W-1:0] remainder_q;
+  logic          [           ENERGY_W:0] remainder_shifted;
+  logic          [         ENERGY_W+1:0] remainder_difference;
+  logic          [     DIFFERENCE_W-1:0] divide_minuend;
+  logic          [     DIFFERENCE_W-1:0] divide_subtrahend;
+  logic          [   DIFFERENCE_LOW_W:0] difference_low;
+  logic          [DIFFERENCE_HIGH_W-1:0] difference_high_no_borrow;
+  logic          [DIFFERENCE_HIGH_W-1:0] difference_high_borrow;
+  logic          [       FRACTION_W-1:0] fraction_q;
+  logic          [           STEP_W-1:0] step_q;
 
-  logic          [ WIN_POS_W-1:0] win_pos_q;
-  logic          [ BFP_EXP_W-1:0] exponent_q;
+  logic          [        WIN_POS_W-1:0] win_pos_q;
+  logic          [        BFP_EXP_W-1:0] exponent_q;
 
   // Address generator: step i of a pass reads address (i + N/2 - N/16) mod N/2
   assign read_address = (read_index_q + last_index - negative_bins + 1'b1) & last_index;
@@ -144,8 +191,10 @@ module msh_ft_scan
           reading_q    <= !read_pass_q;
         end
       end
-      if (valid_s4_q && last_s4_q) begin
-        state_q <= pass_s4_q ? SCAN_DIVIDE : SCAN_PATH;
+      if (valid_s7_q && sample_s7_q.last && !sample_s7_q.pass) begin
+        state_q <= SCAN_PATH;
+      end else if (window_settle_q[SETTLE-1]) begin
+        state_q <= SCAN_DIVIDE;
       end else if ((state_q == SCAN_DIVIDE) && (step_q == STEP_W'(DIVIDE_STEPS))) begin
         state_q <= SCAN_IDLE;
       end
@@ -154,8 +203,9 @@ module msh_ft_scan
 
   always_ff @(posedge clk) begin
     if (fft_ft_ready && (state_q == SCAN_IDLE)) begin
-      win_pos_q  <= fft_ft_win_pos;
-      exponent_q <= fft_ft_exponent;
+      win_pos_q   <= fft_ft_win_pos;
+      exponent_q  <= fft_ft_exponent;
+      threshold_q <= threshold;
     end
   end
 
@@ -168,6 +218,9 @@ module msh_ft_scan
       valid_s2_q      <= 1'b0;
       valid_s3_q      <= 1'b0;
       valid_s4_q      <= 1'b0;
+      valid_s5_q      <= 1'b0;
+      valid_s6_q      <= 1'b0;
+      valid_s7_q      <= 1'b0;
       ft_fft_done     <= 1'b0;
     end else begin
       if (fft_ft_ready && (state_q == SCAN_IDLE)) begin
@@ -184,6 +237,9 @@ module msh_ft_scan
       valid_s2_q  <= valid_s1_q;
       valid_s3_q  <= valid_s2_q;
       valid_s4_q  <= valid_s3_q;
+      valid_s5_q  <= valid_s4_q;
+      valid_s6_q  <= valid_s5_q;
+      valid_s7_q  <= valid_s6_q;
       ft_fft_done <= fft_ft_valid && receive_pass_q && (receive_index_q == last_index);
     end
   end
@@ -212,44 +268,82 @@ module msh_ft_scan
       index_s3_q <= index_s2_q;
       last_s3_q  <= last_s2_q;
     end
+  end
+
+  // The path pass waits here for the threshold product
+  always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      mag_s4_q   <= mag_s3_q;
-      pass_s4_q  <= pass_s3_q;
-      index_s4_q <= index_s3_q;
-      last_s4_q  <= last_s3_q;
+      sample_s4_q <= '{pass: pass_s3_q, last: last_s3_q, index: index_s3_q, mag: mag_s3_q};
+    end
+    if (valid_s4_q) begin
+      sample_s5_q <= sample_s4_q;
+    end
+    if (valid_s5_q) begin
+      sample_s6_q <= sample_s5_q;
+    end
+    if (valid_s6_q) begin
+      sample_s7_q      <= sample_s6_q;
+      significant_s7_q <= (sample_s6_q.mag >= threshold_mag) && (sample_s6_q.mag != '0);
     end
   end
 
-  // Peak pass, and the threshold one clock after its last sample
-  assign threshold_product = peak_q * threshold;
+  // Peak pass, total energy in two halves with the carry one clock behind
+  assign total_low_sum = {1'b0, total_low_q} + (LOW_W + 1)'(mag_s3_q[LOW_W-1:0]);
+  assign energy_total  = {total_high_q, total_low_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peak_q          <= '0;
-      peak_index_q    <= '0;
-      energy_total_q  <= '0;
-      threshold_mag_q <= '0;
+      peak_q        <= '0;
+      peak_index_q  <= '0;
+      total_low_q   <= '0;
+      total_high_q  <= '0;
+      total_carry_q <= 1'b0;
     end else if (fft_ft_ready && (state_q == SCAN_IDLE)) begin
-      peak_q         <= '0;
-      peak_index_q   <= '0;
-      energy_total_q <= '0;
-    end else begin
-      if (valid_s3_q && !pass_s3_q) begin
-        energy_total_q <= energy_total_q + ENERGY_W'(mag_s3_q);
-        if (mag_s3_q > peak_q) begin
-          peak_q       <= mag_s3_q;
-          peak_index_q <= index_s3_q;
-        end
+      peak_q        <= '0;
+      peak_index_q  <= '0;
+      total_low_q   <= '0;
+      total_high_q  <= '0;
+      total_carry_q <= 1'b0;
+    end else if (valid_s3_q && !pass_s3_q) begin
+      total_low_q   <= total_low_sum[LOW_W-1:0];
+      total_carry_q <= total_low_sum[LOW_W];
+      total_high_q  <= total_high_q + HIGH_W'(mag_s3_q[MAG_W-1:LOW_W]) + HIGH_W'(total_carry_q);
+      if (mag_s3_q > peak_q) begin
+        peak_q       <= mag_s3_q;
+        peak_index_q <= index_s3_q;
       end
-      if (state_q != SCAN_IDLE) begin
-        threshold_mag_q <= threshold_product[MAG_W+15:16];
-      end
+    end else if (total_carry_q) begin
+      total_carry_q <= 1'b0;
+      total_high_q  <= total_high_q + 1'b1;
     end
   end
 
-  // Path pass
-  assign significant_s4 = (mag_s4_q >= threshold_mag_q) && (mag_s4_q != '0);
-  assign in_window_s4   = found_q ? (WINDOW_W'(index_s4_q) <= window_end_q) : significant_s4;
+  // Threshold relative to the peak: four partial products of the peak and threshold halves, then
+  // the low product bits with their carries, then the high bits
+  assign product_low_sum = (PARTIAL_W + 2)'(partial_ll_q)
+      + (PARTIAL_W + 2)'({partial_lh_q[PARTIAL_W-THRESHOLD_HALF_W-1:0], THRESHOLD_HALF_W'(0)})
+      + (PARTIAL_W + 2)'({partial_hl_q[PARTIAL_W-PEAK_HALF_W-1:0], PEAK_HALF_W'(0)});
+  assign threshold_mag = {product_high_q, product_low_q[PARTIAL_W-1:THRESHOLD_W]};
+
+  always_ff @(posedge clk) begin
+    if (state_q != SCAN_IDLE) begin
+      partial_ll_q <= peak_q[PEAK_HALF_W-1:0] * threshold_q[THRESHOLD_HALF_W-1:0];
+      partial_lh_q <= peak_q[PEAK_HALF_W-1:0] * threshold_q[THRESHOLD_W-1:THRESHOLD_HALF_W];
+      partial_hl_q <= peak_q[MAG_W-1:PEAK_HALF_W] * threshold_q[THRESHOLD_HALF_W-1:0];
+      partial_hh_q <= peak_q[MAG_W-1:PEAK_HALF_W] * threshold_q[THRESHOLD_W-1:THRESHOLD_HALF_W];
+      product_low_q <= product_low_sum;
+      partial_lh_top_q <= partial_lh_q[PARTIAL_W-1:PARTIAL_W-THRESHOLD_HALF_W];
+      partial_hl_top_q <= partial_hl_q[PARTIAL_W-1:PARTIAL_W-PEAK_HALF_W];
+      partial_hh_s2_q <= partial_hh_q;
+      product_high_q   <= PRODUCT_HIGH_W'(partial_hh_s2_q) + PRODUCT_HIGH_W'(partial_hl_top_q)
+          + PRODUCT_HIGH_W'(partial_lh_top_q)
+          + PRODUCT_HIGH_W'(product_low_q[PARTIAL_W+1:PARTIAL_W]);
+    end
+  end
+
+  // Path pass, window energy in two halves like the total
+  assign in_window_s7 = found_q ? (WINDOW_W'(sample_s7_q.index) <= window_end_q) : significant_s7_q;
+  assign window_low_sum = {1'b0, window_low_q} + (LOW_W + 1)'(sample_s7_q.mag[LOW_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,44 +351,82 @@ module msh_ft_scan
       first_path_index_q <= '0;
       last_path_index_q  <= '0;
       window_end_q       <= '0;
-      energy_window_q    <= '0;
+      window_low_q       <= '0;
+      window_high_q      <= '0;
+      window_carry_q     <= 1'b0;
     end else if (fft_ft_ready && (state_q == SCAN_IDLE)) begin
       found_q            <= 1'b0;
       first_path_index_q <= '0;
       last_path_index_q  <= '0;
       window_end_q       <= '0;
-      energy_window_q    <= '0;
-    end else if (valid_s4_q && pass_s4_q) begin
-      if (significant_s4 && !found_q) begin
+      window_low_q       <= '0;
+      window_high_q      <= '0;
+      window_carry_q     <= 1'b0;
+    end else if (valid_s7_q && sample_s7_q.pass) begin
+      if (significant_s7_q && !found_q) begin
         found_q            <= 1'b1;
-        first_path_index_q <= index_s4_q;
-        window_end_q       <= WINDOW_W'(index_s4_q) + guard_bins;
+        first_path_index_q <= sample_s7_q.index;
+        window_end_q       <= WINDOW_W'(sample_s7_q.index) + guard_bins;
       end
-      if (significant_s4) begin
-        last_path_index_q <= index_s4_q;
+      if (significant_s7_q) begin
+        last_path_index_q <= sample_s7_q.index;
       end
-      if (in_window_s4) begin
-        energy_window_q <= energy_window_q + ENERGY_W'(mag_s4_q);
+      if (in_window_s7) begin
+        window_low_q <= window_low_sum[LOW_W-1:0];
+        window_carry_q <= window_low_sum[LOW_W];
+        window_high_q  <= window_high_q + HIGH_W'(sample_s7_q.mag[MAG_W-1:LOW_W])
+            + HIGH_W'(window_carry_q);
+      end else if (window_carry_q) begin
+        window_carry_q <= 1'b0;
+        window_high_q  <= window_high_q + 1'b1;
       end
+    end else if (window_carry_q) begin
+      window_carry_q <= 1'b0;
+      window_high_q  <= window_high_q + 1'b1;
+    end
+  end
+
+  // The last carry lands one clock after the last sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_settle_q <= '0;
+    end else begin
+      window_settle_q <= {
+        window_settle_q[SETTLE-2:0], valid_s7_q && sample_s7_q.pass && sample_s7_q.last
+      };
     end
   end
 
   // Energy fraction, floor(256 * window / total), all ones for an empty CIR
   assign remainder_shifted = {remainder_q, 1'b0};
 
+  // Carry-select subtraction, both upper halves computed beside the lower one
+  assign divide_minuend = {1'b0, remainder_shifted};
+  assign divide_subtrahend = {2'b0, energy_total};
+  assign difference_low = {1'b0, divide_minuend[DIFFERENCE_LOW_W-1:0]}
+      - {1'b0, divide_subtrahend[DIFFERENCE_LOW_W-1:0]};
+  assign difference_high_no_borrow = divide_minuend[DIFFERENCE_W-1:DIFFERENCE_LOW_W]
+      - divide_subtrahend[DIFFERENCE_W-1:DIFFERENCE_LOW_W];
+  assign difference_high_borrow = divide_minuend[DIFFERENCE_W-1:DIFFERENCE_LOW_W]
+      + ~divide_subtrahend[DIFFERENCE_W-1:DIFFERENCE_LOW_W];
+  assign remainder_difference = {
+    difference_low[DIFFERENCE_LOW_W] ? difference_high_borrow : difference_high_no_borrow,
+    difference_low[DIFFERENCE_LOW_W-1:0]
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remainder_q <= '0;
       fraction_q  <= '0;
       step_q      <= '0;
-    end else if (valid_s4_q && pass_s4_q && last_s4_q) begin
-      remainder_q <= energy_window_q + (in_window_s4 ? ENERGY_W'(mag_s4_q) : '0);
+    end else if (window_settle_q[SETTLE-1]) begin
+      remainder_q <= {window_high_q, window_low_q};
       fraction_q  <= '0;
       step_q      <= '0;
     end else if ((state_q == SCAN_DIVIDE) && (step_q != STEP_W'(DIVIDE_STEPS))) begin
       step_q <= step_q + 1'b1;
-      if (remainder_shifted >= {1'b0, energy_total_q}) begin
-        remainder_q <= ENERGY_W'(remainder_shifted - {1'b0, energy_total_q});
+      if (!remainder_difference[ENERGY_W+1]) begin
+        remainder_q <= ENERGY_W'(remainder_difference);
         fraction_q  <= {fraction_q[FRACTION_W-2:0], 1'b1};
       end else begin
         remainder_q <= ENERGY_W'(remainder_shifted);
