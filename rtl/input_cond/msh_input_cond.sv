@@ -44,6 +44,7 @@ module msh_input_cond
   logic                       valid_s1_q;
   logic signed [  DATA_W-1:0] x_i_s0_q;
   logic signed [  DATA_W-1:0] x_q_s0_q;
+  logic                       dc_enable_s0_q;
   logic signed [DC_ACC_W-1:0] dc_i_acc_q;
   logic signed [DC_ACC_W-1:0] dc_q_acc_q;
   logic signed [  DIFF_W-1:0] dc_i_s0;
@@ -73,17 +74,18 @@ module msh_input_cond
     end
   end
 
-  // ADC samples as Q1.15
+  // ADC samples as Q1.15, with the DC enable of their clock
   always_ff @(posedge clk) begin
     if (accept) begin
-      x_i_s0_q <= {adc_i, (DATA_W - ADC_W)'(0)};
-      x_q_s0_q <= {adc_q, (DATA_W - ADC_W)'(0)};
+      x_i_s0_q       <= {adc_i, (DATA_W - ADC_W)'(0)};
+      x_q_s0_q       <= {adc_q, (DATA_W - ADC_W)'(0)};
+      dc_enable_s0_q <= cfg.dc_enable;
     end
   end
 
   // DC removal, time constant 2^DC_SHIFT samples; disabled, the estimate is cleared by samples
-  assign dc_i_s0   = cfg.dc_enable ? DIFF_W'((dc_i_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
-  assign dc_q_s0   = cfg.dc_enable ? DIFF_W'((dc_q_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
+  assign dc_i_s0   = dc_enable_s0_q ? DIFF_W'((dc_i_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
+  assign dc_q_s0   = dc_enable_s0_q ? DIFF_W'((dc_q_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
   assign diff_i_s0 = DIFF_W'(x_i_s0_q) - dc_i_s0;
   assign diff_q_s0 = DIFF_W'(x_q_s0_q) - dc_q_s0;
 
@@ -92,7 +94,7 @@ module msh_input_cond
       dc_i_acc_q <= '0;
       dc_q_acc_q <= '0;
     end else if (valid_s0_q) begin
-      if (cfg.dc_enable) begin
+      if (dc_enable_s0_q) begin
         dc_i_acc_q <= dc_i_acc_q + DC_ACC_W'(diff_i_s0);
         dc_q_acc_q <= dc_q_acc_q + DC_ACC_W'(diff_q_s0);
       end else begin

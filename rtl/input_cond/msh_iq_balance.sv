@@ -25,17 +25,23 @@ module msh_iq_balance #(
   localparam int COEF_W = COEF_FRAC + 3;
   localparam int STEP_SHIFT = 8;
   localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(1) <<< ACC_FRAC;
-  localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(1) <<< COEF_FRAC;
+  localparam logic [COEF_FRAC:0] GAIN_ONE = (COEF_FRAC + 1)'(1) << COEF_FRAC;
   localparam logic signed [ACC_W-1:0] EPS_MAX = ACC_ONE >>> 1;
   localparam logic signed [ACC_W-1:0] EPS_MIN = -(ACC_ONE >>> 1);
   localparam logic signed [ACC_W-1:0] GAIN_MAX = (ACC_ONE <<< 1) - ACC_W'(1);
   localparam logic signed [ACC_W-1:0] GAIN_MIN = ACC_ONE >>> 1;
 
   localparam int EPS_PRODUCT_W = COEF_W + DATA_W;
-  localparam int Q1_W = DATA_W + 2;
+  // |Q1| <= 3/2 full scale, because |eps| <= 1/2
+  localparam int Q1_W = DATA_W + 1;
   localparam int GAIN_PRODUCT_W = COEF_W + Q1_W;
   localparam int Q2_W = GAIN_PRODUCT_W - COEF_FRAC;
   localparam int ERROR_W = 2 * (DATA_W + 1);
+  localparam int TERM_W = DATA_W + 1;
+  localparam int SPLIT = TERM_W / 2;
+  localparam int PARTIAL_W = 2 * TERM_W - SPLIT + 1;
+  localparam int ACC_LOW_W = ACC_W / 2;
+  localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam logic signed [EPS_PRODUCT_W-1:0] EPS_ROUND = EPS_PRODUCT_W'(1) <<< (COEF_FRAC - 1);
   localparam logic signed [GAIN_PRODUCT_W-1:0] GAIN_ROUND = GAIN_PRODUCT_W'(1) <<< (COEF_FRAC - 1);
   localparam logic signed [Q2_W-1:0] DATA_MAX = Q2_W'((1 <<< (DATA_W - 1)) - 1);
@@ -44,11 +50,13 @@ module msh_iq_balance #(
   logic                             valid_a_q;
   logic                             valid_b_q;
   logic                             valid_c_q;
+  logic                             valid_d_q;
   logic                             valid_e_q;
+  logic                             valid_f_q;
   logic signed [         ACC_W-1:0] eps_acc_q;
   logic signed [         ACC_W-1:0] gain_acc_q;
-  logic signed [        COEF_W-1:0] eps;
-  logic signed [        COEF_W-1:0] gain;
+  logic signed [        COEF_W-1:0] eps_q;
+  logic        [       COEF_FRAC:0] gain_q;
   logic signed [ EPS_PRODUCT_W-1:0] eps_product_a_q;
   logic signed [        DATA_W-1:0] i_a_q;
   logic signed [        DATA_W-1:0] q_a_q;
@@ -57,8 +65,16 @@ module msh_iq_balance #(
   logic signed [GAIN_PRODUCT_W-1:0] gain_product_c_q;
   logic signed [        DATA_W-1:0] i_c_q;
   logic signed [          Q2_W-1:0] q2_c;
-  logic signed [       ERROR_W-1:0] phase_error_e_q;
-  logic signed [       ERROR_W-1:0] gain_error_e_q;
+  logic signed [        TERM_W-1:0] i_d_q;
+  logic signed [        TERM_W-1:0] q_d_q;
+  logic signed [        TERM_W-1:0] sum_d_q;
+  logic signed [        TERM_W-1:0] difference_d_q;
+  logic signed [     PARTIAL_W-1:0] phase_low_e_q;
+  logic signed [     PARTIAL_W-1:0] phase_high_e_q;
+  logic signed [     PARTIAL_W-1:0] gain_low_e_q;
+  logic signed [     PARTIAL_W-1:0] gain_high_e_q;
+  logic signed [       ERROR_W-1:0] phase_error_f_q;
+  logic signed [       ERROR_W-1:0] gain_error_f_q;
   logic signed [         ACC_W-1:0] eps_next;
   logic signed [         ACC_W-1:0] gain_next;
 
@@ -68,23 +84,38 @@ module msh_iq_balance #(
       valid_b_q <= 1'b0;
       valid_c_q <= 1'b0;
       out_valid <= 1'b0;
+      valid_d_q <= 1'b0;
       valid_e_q <= 1'b0;
+      valid_f_q <= 1'b0;
     end else begin
       valid_a_q <= in_valid;
       valid_b_q <= valid_a_q;
       valid_c_q <= valid_b_q;
       out_valid <= valid_c_q;
-      valid_e_q <= out_valid;
+      valid_d_q <= out_valid;
+      valid_e_q <= valid_d_q;
+      valid_f_q <= valid_e_q;
     end
   end
 
-  assign eps  = enable ? COEF_W'(eps_acc_q >>> (ACC_FRAC - COEF_FRAC)) : '0;
-  assign gain = enable ? COEF_W'(gain_acc_q >>> (ACC_FRAC - COEF_FRAC)) : COEF_ONE;
+  // Coefficients one clock behind the integrators
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eps_q  <= '0;
+      gain_q <= GAIN_ONE;
+    end else if (enable) begin
+      eps_q  <= COEF_W'(eps_acc_q >>> (ACC_FRAC - COEF_FRAC));
+      gain_q <= (COEF_FRAC + 1)'(gain_acc_q >>> (ACC_FRAC - COEF_FRAC));
+    end else begin
+      eps_q  <= '0;
+      gain_q <= GAIN_ONE;
+    end
+  end
 
   // Phase term
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      eps_product_a_q <= eps * in_i;
+      eps_product_a_q <= eps_q * in_i;
       i_a_q           <= in_i;
       q_a_q           <= in_q;
     end
@@ -97,10 +128,10 @@ module msh_iq_balance #(
     end
   end
 
-  // Gain on Q
+  // Gain on Q; the gain lies in [1/2, 2), so its sign and top bits are zero
   always_ff @(posedge clk) begin
     if (valid_b_q) begin
-      gain_product_c_q <= gain * q1_b_q;
+      gain_product_c_q <= $signed({1'b0, gain_q}) * q1_b_q;
       i_c_q            <= i_b_q;
     end
   end
@@ -116,23 +147,47 @@ module msh_iq_balance #(
     end
   end
 
-  // Error terms, I^2 - Q^2 as (I + Q)(I - Q)
+  // Error terms, I^2 - Q^2 as (I + Q)(I - Q), each product from two partial products
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      phase_error_e_q <= ERROR_W'(out_i) * ERROR_W'(out_q);
-      gain_error_e_q  <= (ERROR_W'(out_i) + ERROR_W'(out_q)) * (ERROR_W'(out_i) - ERROR_W'(out_q));
+      i_d_q          <= TERM_W'(out_i);
+      q_d_q          <= TERM_W'(out_q);
+      sum_d_q        <= TERM_W'(out_i) + TERM_W'(out_q);
+      difference_d_q <= TERM_W'(out_i) - TERM_W'(out_q);
+    end
+    if (valid_d_q) begin
+      phase_low_e_q <= PARTIAL_W'(i_d_q) * PARTIAL_W'($signed({1'b0, q_d_q[SPLIT-1:0]}));
+      phase_high_e_q <= PARTIAL_W'(i_d_q) * PARTIAL_W'(q_d_q >>> SPLIT);
+      gain_low_e_q <= PARTIAL_W'(sum_d_q) * PARTIAL_W'($signed({1'b0, difference_d_q[SPLIT-1:0]}));
+      gain_high_e_q <= PARTIAL_W'(sum_d_q) * PARTIAL_W'(difference_d_q >>> SPLIT);
+    end
+    if (valid_e_q) begin
+      phase_error_f_q <= (ERROR_W'(phase_high_e_q) <<< SPLIT) + ERROR_W'(phase_low_e_q);
+      gain_error_f_q  <= (ERROR_W'(gain_high_e_q) <<< SPLIT) + ERROR_W'(gain_low_e_q);
     end
   end
 
+  // Carry-select add; the two upper sums use different forms so they stay apart
+  function automatic logic [ACC_W-1:0] add_select(input logic [ACC_W-1:0] augend,
+                                                  input logic [ACC_W-1:0] addend);
+    logic [ACC_LOW_W:0] low;
+    logic [ACC_HIGH_W-1:0] high_plain;
+    logic [ACC_HIGH_W-1:0] high_carry;
+    low = {1'b0, augend[ACC_LOW_W-1:0]} + {1'b0, addend[ACC_LOW_W-1:0]};
+    high_plain = augend[ACC_W-1:ACC_LOW_W] + addend[ACC_W-1:ACC_LOW_W];
+    high_carry = augend[ACC_W-1:ACC_LOW_W] - ~addend[ACC_W-1:ACC_LOW_W];
+    return {low[ACC_LOW_W] ? high_carry : high_plain, low[ACC_LOW_W-1:0]};
+  endfunction
+
   // Loop integrators, clamped to |eps| <= 1/2 and 1/2 <= g < 2
-  assign eps_next  = eps_acc_q + ACC_W'(phase_error_e_q >>> STEP_SHIFT);
-  assign gain_next = gain_acc_q + ACC_W'(gain_error_e_q >>> STEP_SHIFT);
+  assign eps_next  = add_select(eps_acc_q, ACC_W'(phase_error_f_q >>> STEP_SHIFT));
+  assign gain_next = add_select(gain_acc_q, ACC_W'(gain_error_f_q >>> STEP_SHIFT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eps_acc_q  <= '0;
       gain_acc_q <= ACC_ONE;
-    end else if (valid_e_q) begin
+    end else if (valid_f_q) begin
       if (!enable) begin
         eps_acc_q  <= '0;
         gain_acc_q <= ACC_ONE;
