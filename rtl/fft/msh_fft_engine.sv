@@ -29,7 +29,7 @@ module msh_fft_engine
     output logic           [ BFP_EXP_W-1:0] exponent
 );
 
-  localparam int DELAY = 7;
+  localparam int DELAY = 8;
   localparam int PASS_W = 3;
   localparam int POSITION_W = 4;
 
@@ -267,8 +267,8 @@ module msh_fft_engine
       msh_fft_twiddle u_twiddle (
           .clk     (clk),
           .rst_n   (rst_n),
-          .in_valid(valid_q[2]),
-          .in_angle(stage_q[2].angle[lane]),
+          .in_valid(valid_q[1]),
+          .in_angle(stage_q[1].angle[lane]),
           .out_re  (twiddle_re[lane]),
           .out_im  (twiddle_im[lane])
       );

@@ -1,6 +1,7 @@
-// Twiddle factor W = e^{-j 2 pi angle / 2^ANGLE_W}, three clocks after the angle.
+// Twiddle factor W = e^{-j 2 pi angle / 2^ANGLE_W}, four clocks after the angle.
 // We fold the angle into the first octant, look up a coarse and a fine rotation in the
-// generated tables, multiply them, and unfold the product by the octant's swaps and signs.
+// generated tables, multiply them (fine halves first, then their sum), and unfold the product by
+// the octant's swaps and signs.
 
 module msh_fft_twiddle
   import msh_fft_pkg::*;
@@ -18,6 +19,8 @@ module msh_fft_twiddle
   localparam int FINE_BITS = 5;
   localparam int OCTANT_BITS = ANGLE_W - 3;
   localparam int PRODUCT_W = 2 * TABLE_W;
+  localparam int FINE_LOW_W = TABLE_W / 2;
+  localparam int PARTIAL_W = TABLE_W + TABLE_W - FINE_LOW_W;
   localparam int ROUND_SHIFT = 2 * TABLE_FRAC - TWIDDLE_FRAC;
   localparam int UNIT_W = TWIDDLE_FRAC + 1;
 
@@ -32,14 +35,24 @@ module msh_fft_twiddle
   logic                        valid_s2_q;
   logic        [          2:0] octant_s1_q;
   logic        [          2:0] octant_s2_q;
+  logic                        valid_s3_q;
+  logic        [          2:0] octant_s3_q;
+  logic        [PARTIAL_W-1:0] cos_cos_low_s2_q;
+  logic        [PARTIAL_W-1:0] cos_cos_high_s2_q;
+  logic        [PARTIAL_W-1:0] sin_sin_low_s2_q;
+  logic        [PARTIAL_W-1:0] sin_sin_high_s2_q;
+  logic        [PARTIAL_W-1:0] sin_cos_low_s2_q;
+  logic        [PARTIAL_W-1:0] sin_cos_high_s2_q;
+  logic        [PARTIAL_W-1:0] cos_sin_low_s2_q;
+  logic        [PARTIAL_W-1:0] cos_sin_high_s2_q;
   logic        [  TABLE_W-1:0] coarse_cos_s1_q;
   logic        [  TABLE_W-1:0] coarse_sin_s1_q;
   logic        [  TABLE_W-1:0] fine_cos_s1_q;
   logic        [  TABLE_W-1:0] fine_sin_s1_q;
-  logic        [PRODUCT_W-1:0] cos_cos_s2_q;
-  logic        [PRODUCT_W-1:0] sin_sin_s2_q;
-  logic        [PRODUCT_W-1:0] sin_cos_s2_q;
-  logic        [PRODUCT_W-1:0] cos_sin_s2_q;
+  logic        [PRODUCT_W-1:0] cos_cos_s3_q;
+  logic        [PRODUCT_W-1:0] sin_sin_s3_q;
+  logic        [PRODUCT_W-1:0] sin_cos_s3_q;
+  logic        [PRODUCT_W-1:0] cos_sin_s3_q;
   // Bits below the twiddle LSB are rounded off, and the sums never reach the top bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  PRODUCT_W:0] cosine_sum;
@@ -83,36 +96,49 @@ module msh_fft_twiddle
     end
   end
 
-  // Coarse times fine
+  // Coarse times the two halves of fine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
     end else begin
       valid_s2_q <= valid_s1_q;
+      valid_s3_q <= valid_s2_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      octant_s2_q  <= octant_s1_q;
-      cos_cos_s2_q <= coarse_cos_s1_q * fine_cos_s1_q;
-      sin_sin_s2_q <= coarse_sin_s1_q * fine_sin_s1_q;
-      sin_cos_s2_q <= coarse_sin_s1_q * fine_cos_s1_q;
-      cos_sin_s2_q <= coarse_cos_s1_q * fine_sin_s1_q;
+      octant_s2_q       <= octant_s1_q;
+      cos_cos_low_s2_q  <= coarse_cos_s1_q * fine_cos_s1_q[FINE_LOW_W-1:0];
+      cos_cos_high_s2_q <= coarse_cos_s1_q * fine_cos_s1_q[TABLE_W-1:FINE_LOW_W];
+      sin_sin_low_s2_q  <= coarse_sin_s1_q * fine_sin_s1_q[FINE_LOW_W-1:0];
+      sin_sin_high_s2_q <= coarse_sin_s1_q * fine_sin_s1_q[TABLE_W-1:FINE_LOW_W];
+      sin_cos_low_s2_q  <= coarse_sin_s1_q * fine_cos_s1_q[FINE_LOW_W-1:0];
+      sin_cos_high_s2_q <= coarse_sin_s1_q * fine_cos_s1_q[TABLE_W-1:FINE_LOW_W];
+      cos_sin_low_s2_q  <= coarse_cos_s1_q * fine_sin_s1_q[FINE_LOW_W-1:0];
+      cos_sin_high_s2_q <= coarse_cos_s1_q * fine_sin_s1_q[TABLE_W-1:FINE_LOW_W];
+    end
+    if (valid_s2_q) begin
+      octant_s3_q  <= octant_s2_q;
+      cos_cos_s3_q <= (PRODUCT_W'(cos_cos_high_s2_q) << FINE_LOW_W) + PRODUCT_W'(cos_cos_low_s2_q);
+      sin_sin_s3_q <= (PRODUCT_W'(sin_sin_high_s2_q) << FINE_LOW_W) + PRODUCT_W'(sin_sin_low_s2_q);
+      sin_cos_s3_q <= (PRODUCT_W'(sin_cos_high_s2_q) << FINE_LOW_W) + PRODUCT_W'(sin_cos_low_s2_q);
+      cos_sin_s3_q <= (PRODUCT_W'(cos_sin_high_s2_q) << FINE_LOW_W) + PRODUCT_W'(cos_sin_low_s2_q);
     end
   end
 
   // Angle sum, rounded to the twiddle scale
-  assign cosine_sum = {1'b0, cos_cos_s2_q} - {1'b0, sin_sin_s2_q}
+  assign cosine_sum = {1'b0, cos_cos_s3_q} - {1'b0, sin_sin_s3_q}
       + ((PRODUCT_W + 1)'(1) << (ROUND_SHIFT - 1));
-  assign sine_sum = {1'b0, sin_cos_s2_q} + {1'b0, cos_sin_s2_q}
+  assign sine_sum = {1'b0, sin_cos_s3_q} + {1'b0, cos_sin_s3_q}
       + ((PRODUCT_W + 1)'(1) << (ROUND_SHIFT - 1));
   assign cosine = cosine_sum[ROUND_SHIFT+:UNIT_W];
   assign sine = sine_sum[ROUND_SHIFT+:UNIT_W];
 
   // Octant unfold
   always_comb begin
-    unique case (octant_s2_q)
+    unique case (octant_s3_q)
       3'd0: begin
         cos_theta = TWIDDLE_W'(cosine);
         sin_theta = TWIDDLE_W'(sine);
@@ -149,7 +175,7 @@ module msh_fft_twiddle
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2_q) begin
+    if (valid_s3_q) begin
       out_re <= cos_theta;
       out_im <= -sin_theta;
     end
