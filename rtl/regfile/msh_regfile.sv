@@ -1,7 +1,10 @@
 // APB4 register file of the receiver.
 // We decode each transfer into the settings, events, status and map blocks. Registers complete in
 // the first access cycle and maps after a short fixed wait, and a refused transfer completes at
-// once with PSLVERR and changes nothing. PREADY stays low until the clock after reset ends.
+// once with PSLVERR and changes nothing. PREADY stays low until the clock after reset ends. The
+// address, direction, data and strobes are registered in the setup cycle, so the access cycle
+// decodes from flops. An access phase that had no setup cycle out of reset is registered in its
+// first clock and completes one clock later.
 module msh_regfile
   import msh_pkg::*;
 (
@@ -54,7 +57,11 @@ module msh_regfile
 );
 
   logic                  out_of_reset_q;
-  logic [APB_ADDR_W-1:0] word_addr;
+  logic [APB_ADDR_W-1:0] word_addr_q;
+  logic                  write_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [           3:0] strb_q;
+  logic                  decoded_q;
   logic                  apb_access;
   logic                  cfg_hit;
   logic                  cfg_refused;
@@ -85,16 +92,34 @@ module msh_regfile
     end
   end
 
-  assign apb_access = psel && penable && out_of_reset_q;
-  assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+  // Setup-cycle address, direction and data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_q   <= 1'b0;
+      word_addr_q <= '0;
+      write_q     <= 1'b0;
+      wdata_q     <= '0;
+      strb_q      <= '0;
+    end else if (psel && !decoded_q) begin
+      decoded_q   <= 1'b1;
+      word_addr_q <= {paddr[APB_ADDR_W-1:2], 2'b00};
+      write_q     <= pwrite;
+      wdata_q     <= pwdata;
+      strb_q      <= pstrb;
+    end else if (!psel || pready) begin
+      decoded_q <= 1'b0;
+    end
+  end
+
+  assign apb_access = psel && penable && out_of_reset_q && decoded_q;
 
   // transfer outcome
   assign decode_hit = cfg_hit | events_hit | status_hit | maps_hit;
   assign write_refused = (cfg_hit & cfg_refused) | status_hit | (maps_hit & maps_refused);
-  assign access_error = !decode_hit || (pwrite && write_refused);
+  assign access_error = !decode_hit || (write_q && write_refused);
   assign register_done = apb_access && !maps_hit && !access_error;
-  assign register_write = register_done && pwrite;
-  assign register_read = register_done && !pwrite;
+  assign register_write = register_done && write_q;
+  assign register_read = register_done && !write_q;
 
   assign pready = (apb_access && (access_error || !maps_hit)) || maps_ready;
   assign pslverr = apb_access && access_error;
@@ -103,9 +128,9 @@ module msh_regfile
   msh_regfile_cfg u_cfg (
       .clk                (clk),
       .rst_n              (rst_n),
-      .apb_addr           (word_addr),
-      .apb_wdata          (pwdata),
-      .apb_strb           (pstrb),
+      .apb_addr           (word_addr_q),
+      .apb_wdata          (wdata_q),
+      .apb_strb           (strb_q),
       .apb_write_commit   (register_write),
       .decode_hit         (cfg_hit),
       .write_refused      (cfg_refused),
@@ -123,9 +148,9 @@ module msh_regfile
   msh_regfile_events u_events (
       .clk             (clk),
       .rst_n           (rst_n),
-      .apb_addr        (word_addr),
-      .apb_wdata       (pwdata[EVENT_COUNT-1:0]),
-      .apb_strb        (pstrb[EVENT_COUNT/8-1:0]),
+      .apb_addr        (word_addr_q),
+      .apb_wdata       (wdata_q[EVENT_COUNT-1:0]),
+      .apb_strb        (strb_q[EVENT_COUNT/8-1:0]),
       .apb_write_commit(register_write),
       .decode_hit      (events_hit),
       .read_data       (events_rdata),
@@ -136,7 +161,7 @@ module msh_regfile
   msh_regfile_status u_status (
       .clk            (clk),
       .rst_n          (rst_n),
-      .apb_addr       (word_addr),
+      .apb_addr       (word_addr_q),
       .apb_read_commit(register_read),
       .decode_hit     (status_hit),
       .read_data      (status_rdata),
@@ -147,9 +172,9 @@ module msh_regfile
       .clk                (clk),
       .rst_n              (rst_n),
       .apb_access         (apb_access),
-      .apb_write          (pwrite),
-      .apb_addr           (word_addr),
-      .apb_wdata          (pwdata[COEF_W-1:0]),
+      .apb_write          (write_q),
+      .apb_addr           (word_addr_q),
+      .apb_wdata          (wdata_q[COEF_W-1:0]),
       .decode_hit         (maps_hit),
       .write_refused      (maps_refused),
       .map_ready          (maps_ready),
