@@ -152,7 +152,7 @@ one and refines it with ``r1 = r0 (2 - m r0)``. The output is
   ``b`` gives ``+-b * 2^11``;
 * ``csi = min(255, (|H|^2 * cfg.csi_scale) >> (2 CE_W - 8))``, so the CSI is ``cfg.csi_scale``
   times ``|H|^2`` relative to a channel of the carrier format's unit magnitude ``2^(CE_W-4)``
-  (the shift is 16 in the default build, as in :doc:`interface`).
+  (the shift is 16 in the default build, as in ``interface.rst``).
 
 A carrier whose estimate is not valid, or whose ``|H|^2`` is zero, is sent with zero I/Q and CSI.
 Symbol start and end markers travel in the same pipeline as the carriers.

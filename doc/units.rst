@@ -28,8 +28,12 @@ Symbol tag
 Carrier format
   A carrier on the stream is ``Y[k] * 2^-s`` rounded and saturated to ``CE_W`` bits, where
   ``Y[k] = sum x[n] e^{-j 2 pi k n / N}`` over the window samples ``x`` in resampler units, and the
-  shift ``s`` is ``(log2 N) / 2 + 2`` rounded down for the mode (the block exponent is folded into
-  it by the sequencer). At the AGC target a data carrier then has an RMS of about 2^(CE_W-4).
+  shift ``s`` is ``floor(log2 N / 2) + 14 - CE_W`` for the mode (the block exponent is folded into
+  it by the sequencer), so the carrier keeps the same headroom in every build. At the AGC target
+  a data carrier then has an RMS of about 2^(CE_W-4).
+  The equalizer's CSI takes ``|H|^2`` of the estimate in this format relative to 2^(2 CE_W - 8), so
+  a channel of magnitude 2^(CE_W-4) reads ``CSI_SCALE`` in every build, and the shift of
+  ``interface.rst`` (16) is that of the default CE_W of 12.
 
 Bin index
   ``bin`` of a carrier is its signed FFT bin, ``k - (K-1)/2 + m`` for active carrier ``k`` and
@@ -102,6 +106,10 @@ acq_busy                         out  logic             attempt in progress (idl
 sample after the guard interval) of a symbol that has not yet started, so the window unit can take
 it directly.
 
+``acq_busy`` falls in the clock of ``acq_track_done`` or ``acq_track_fail``, whose registers still
+need one clock edge to end the pulse. A clock gate in front of the unit must therefore stay on while
+``acq_busy``, ``acq_track_done``, ``acq_track_fail`` or a start is high.
+
 Symbol window (``msh_window``)
 ------------------------------
 
@@ -125,6 +133,9 @@ win_all_tag                      out  msh_sym_tag_t       tag of the completed s
 win_reg_move                     out  pulse               event: a move was taken
 win_reg_clamp                    out  pulse               event: a request was clamped to the bound
 ===============================  ===  ==================  ===========================================
+
+The window takes ``track_win_load`` only while ``track_win_enable`` is high, so the tracking unit
+raises the enable no later than the clock of the load.
 
 A request is held unchanged until it is acknowledged, and may be withdrawn only in the clock of a
 ``win_all_boundary`` pulse. A move of ``d`` samples is taken at a boundary. The next window starts

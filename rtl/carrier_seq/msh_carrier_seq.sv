@@ -367,7 +367,7 @@ module msh_carrier_seq
   // clamped where the result no longer changes (a left shift past CE_W saturates every nonzero
   // value, a right shift past FFT_W + 1 rounds every value to zero), and the rounding constant is
   // kept per symbol, so the carrier path only sees narrow operands.
-  assign exponent_shift = SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + 2);
+  assign exponent_shift = SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + 14 - CE_W);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -15,8 +15,8 @@ def fft_size(mode):
     return 1 << MODE_LOG2[mode]
 
 
-def carrier_shift(mode):
-    return MODE_LOG2[mode] // 2 + 2
+def carrier_shift(mode, ce_w):
+    return MODE_LOG2[mode] // 2 + 14 - ce_w
 
 
 def round_half_up(x):
@@ -90,7 +90,7 @@ class OffsetPhase:
 
 
 def remove_exponent(value, exponent, mode, ce_w):
-    shift = exponent - carrier_shift(mode)
+    shift = exponent - carrier_shift(mode, ce_w)
     if shift >= 0:
         scaled = value << shift
     else:
