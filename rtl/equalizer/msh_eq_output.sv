@@ -4,7 +4,8 @@
 // which leaves reads only the other clocks, so the queue must be deep enough that a stall of the
 // sink rarely costs a read slot. A soft reset empties the RAM, lets the
 // presented beat finish, closes an open symbol with a truncated tlast beat and then holds tvalid
-// low until the soft reset ends.
+// low until the soft reset ends. A flush pulse does the same without the soft reset, so the
+// stream runs again once the closing beat has gone.
 
 module msh_eq_output
   import msh_pkg::*;
@@ -13,6 +14,7 @@ module msh_eq_output
     input  logic                        clk,
     input  logic                        out_rst_n,
     input  logic                        soft_reset,
+    input  logic                        flush,
     input  logic                        write,
     input  eq_beat_t                    write_beat,
     output logic     [FIFO_COUNT_W-1:0] count,
@@ -51,15 +53,18 @@ module msh_eq_output
   eq_beat_t                       read_beat;
   eq_beat_t                       closing_beat;
   logic                           soft_entry;
+  logic                           stop;
   logic                           open_next;
   logic       [QUEUE_COUNT_W-1:0] queue_after_pop;
 
-  assign write_accept = write && !soft_reset;
-  assign read_issue = (state_q == OUT_RUN) && !soft_reset && !write_accept && (count_q != '0)
+  // Writes that meet a flush or its closing steps are dropped with the FIFO
+  assign stop = soft_reset || flush;
+  assign write_accept = write && !stop && (state_q == OUT_RUN);
+  assign read_issue = (state_q == OUT_RUN) && !stop && !write_accept && (count_q != '0)
       && (queue_count_q + QUEUE_COUNT_W'(read_pending_q) < QUEUE_COUNT_W'(QUEUE_DEPTH));
   assign pop = m_axis_tvalid && m_axis_tready;
-  assign push = read_pending_q && (state_q == OUT_RUN) && !soft_reset;
-  assign soft_entry = (state_q == OUT_RUN) && soft_reset;
+  assign push = read_pending_q && (state_q == OUT_RUN) && !stop;
+  assign soft_entry = (state_q == OUT_RUN) && stop;
   assign open_next = pop ? !queue_q[0].last : open_q;
   assign queue_after_pop = queue_count_q - QUEUE_COUNT_W'(pop);
   assign read_beat = ram_rdata;

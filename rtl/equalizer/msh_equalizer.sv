@@ -1,6 +1,7 @@
 // Equalizer: the one-tap datapath and the write-side framer run on the core reset, and the output
 // FIFO with its AXI4-Stream master runs on the hardware reset alone, so a soft reset can close the
-// stream cleanly.
+// stream cleanly. The power controller's flush keeps the presented beat, drops the FIFO behind it
+// and closes an open symbol the same way.
 
 module msh_equalizer
   import msh_pkg::*;
@@ -10,6 +11,7 @@ module msh_equalizer
     input  logic                           rst_n,
     input  logic                           out_rst_n,
     input  logic                           soft_reset,
+    input  logic                           pwr_eq_flush,
     // only csi_scale is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                       cfg,
@@ -83,6 +85,7 @@ module msh_equalizer
       .clk          (clk),
       .out_rst_n    (out_rst_n),
       .soft_reset   (soft_reset),
+      .flush        (pwr_eq_flush),
       .write        (fifo_write),
       .write_beat   (fifo_beat),
       .count        (fifo_count),

@@ -580,6 +580,7 @@ module msh_ofdm_rx
       .rst_n          (core_rst_n),
       .out_rst_n      (sys_rst_n),
       .soft_reset     (core_stop_q),
+      .pwr_eq_flush   (1'b0),
       .cfg            (cfg),
       .ce_eq_tag      (ce_eq_tag),
       .ce_eq_data     (ce_eq_data),

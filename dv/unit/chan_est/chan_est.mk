@@ -8,7 +8,7 @@ CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-sty
 	rtl/lint/msh_lint.vlt
 CHAN_EST_CASES := static_moves two_path three_path rural urban urban_8k wiener_rural wiener_urban \
 	wiener_sets wiener_long wiener_urban_8k
-CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset
+CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush
 CHAN_EST_SOURCES := $(wildcard rtl/common/*.sv rtl/chan_est/*.sv rtl/chan_est/chk/*.sv \
 	rtl/equalizer/*.sv rtl/equalizer/chk/*.sv dv/models/*.sv) \
 	$(wildcard $(CHAN_EST_DIR)/*.sv $(CHAN_EST_DIR)/*.f)

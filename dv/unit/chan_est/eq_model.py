@@ -66,7 +66,7 @@ def saturate(value):
 # Scenarios: (name, list of steps)
 def scenario(name):
     rng = np.random.default_rng({"flow": 1, "backpressure": 2, "soft_reset": 3,
-                                 "hard_reset": 4}[name])
+                                 "hard_reset": 4, "flush": 5}[name])
     steps, symbols = [], {}
     count = [0]
 
@@ -108,6 +108,23 @@ def scenario(name):
         steps.append("K 30")
         steps.append("T 1")
         symbol(100)
+    elif name == "flush":
+        # Flush with the first beat of an open symbol presented: that beat and a closing beat
+        # leave, the symbol behind is dropped, the stream resumes
+        steps.append("T 3")
+        symbol(30)
+        symbol(25)
+        steps.append("F 40")
+        steps.append("T 1")
+        symbol(60)
+        steps.append("G 400")
+        # Flush with a one-carrier symbol presented, which carries tlast: no closing beat
+        steps.append("T 3")
+        symbol(1)
+        symbol(20)
+        steps.append("F 40")
+        steps.append("T 4")
+        symbol(50)
     elif name == "hard_reset":
         steps.append("T 1")
         symbol(200, cut=120)
@@ -130,6 +147,7 @@ def check(name, outdir, log_name):
     current = None
     truncates = 0
     resets = 0
+    flushes = []
     with open("%s/%s.log" % (outdir, log_name)) as log:
         for line in log:
             parts = line.split()
@@ -143,6 +161,13 @@ def check(name, outdir, log_name):
                 current = None
                 continue
             if parts[0] == "K":
+                continue
+            if parts[0] == "F":
+                flushes.append({"before": len(received), "open": current is not None})
+                continue
+            if parts[0] == "D":
+                flushes[-1]["beats"] = int(parts[1])
+                flushes[-1]["after"] = len(received)
                 continue
             values = [int(v) for v in parts[1:]]
             re, im, csi, index, tps, cont, scat, trunc, tag_valid, cnt, frame, sif, last = values
@@ -225,6 +250,20 @@ def check(name, outdir, log_name):
     if name in ("flow", "backpressure") and truncates < truncated_symbols:
         failures.append("truncate pulses %d for %d truncated symbols" % (truncates,
                                                                          truncated_symbols))
+    if name == "flush":
+        # Symbols 0 and 3 are cut to their presented beat, 1 and 4 dropped, 2 and 5 whole
+        counts = [sym["count"] for sym in received]
+        if counts != [0, 2, 3, 5]:
+            failures.append("symbols received %s, expected [0, 2, 3, 5]" % counts)
+        else:
+            lengths = [len(sym["beats"]) for sym in received]
+            if lengths != [2, 60, 1, 50]:
+                failures.append("beats per symbol %s, expected [2, 60, 1, 50]" % lengths)
+            if received[0]["beats"][-1][7] != 1 or received[2]["beats"][-1][7] != 0:
+                failures.append("closing beat after the flush wrong")
+        if [f.get("beats") for f in flushes] != [2, 1]:
+            failures.append("beats accepted before busy fell %s, expected [2, 1]"
+                            % [f.get("beats") for f in flushes])
     print("%s: %d symbols received, %d truncated, %d truncate pulses, I/Q error beyond rounding "
           "%.3f LSB" % (name, len(received), truncated_symbols, truncates, worst))
     if failures:

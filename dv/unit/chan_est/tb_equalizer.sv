@@ -7,6 +7,7 @@ module tb_equalizer;
   logic                             clk = 1'b0;
   logic                             hard_rst_n = 1'b1;
   logic                             soft_reset = 1'b0;
+  logic                             flush = 1'b0;
   logic                             core_rst_n;
   msh_cfg_t                         cfg;
   msh_eq_in_t                       eq_data;
@@ -27,6 +28,8 @@ module tb_equalizer;
   longint                           cycle = 0;
   msh_axis_data_t                   beat;
   msh_axis_user_t                   user;
+  logic                             flush_watch = 1'b0;
+  int                               flush_beats = 0;
 
   always #5 clk = ~clk;
 
@@ -49,6 +52,7 @@ module tb_equalizer;
       .rst_n          (core_rst_n),
       .out_rst_n      (hard_rst_n),
       .soft_reset     (soft_reset),
+      .pwr_eq_flush   (flush),
       .cfg            (cfg),
       .ce_eq_tag      (eq_tag),
       .ce_eq_data     (eq_data),
@@ -91,6 +95,7 @@ module tb_equalizer;
                 beat.truncated, beat.tag_valid, user.count, user.frame, user.sym_in_frame, tlast);
     end
     if (truncate) $fdisplay(log_file, "X");
+    if (flush_watch && tvalid && tready) flush_beats++;
     if (!hard_rst_n && tvalid) $error("tvalid during hardware reset");
   end
 
@@ -169,6 +174,30 @@ module tb_equalizer;
           repeat (a) @(negedge clk);
           if (tvalid) $error("tvalid high after the soft reset closed the stream");
           soft_reset = 1'b0;
+        end
+        "F": begin
+          // Flush while a beat is presented and tready is low
+          code = $fscanf(stimulus, "%d", a);
+          ready_mode = 3;
+          while (!tvalid) @(negedge clk);
+          @(negedge clk);
+          $fdisplay(log_file, "F");
+          flush = 1'b1;
+          flush_watch = 1'b1;
+          flush_beats = 0;
+          @(negedge clk);
+          flush = 1'b0;
+          repeat (a) begin
+            if (!tvalid) $error("presented beat dropped by the flush");
+            if (!busy) $error("busy low with beats left after the flush");
+            @(negedge clk);
+          end
+          ready_mode = 1;
+          while (busy) @(negedge clk);
+          flush_watch = 1'b0;
+          $fdisplay(log_file, "D %0d", flush_beats);
+          repeat (20) @(negedge clk);
+          if (tvalid) $error("beat from behind the flush presented");
         end
         "H": begin
           code = $fscanf(stimulus, "%d", a);
