@@ -12,4 +12,5 @@
 -f rtl/equalizer/msh_equalizer.f
 -f rtl/tps/msh_tps.f
 -f rtl/fine_timing/msh_fine_timing.f
+-f rtl/power_ctrl/msh_power_ctrl.f
 rtl/top/msh_ofdm_rx.sv

@@ -1,7 +1,9 @@
 // Mahasimha-OFDM inner receiver. The ADC stream is conditioned, resampled to the elementary rate,
 // framed into FFT windows and transformed; the carrier side then tracks, estimates the channel and
 // equalizes, and the result leaves on AXI4-Stream. We hold the core in reset while the receiver is
-// stopped or soft-reset, and clock each unit group only while it has work.
+// stopped, soft-reset or asleep, and clock each unit group only while it has work and the power
+// controller allows it. Every wake is a cold start: the core leaves reset and acquires again, with
+// only the tuner gain restored.
 
 module msh_ofdm_rx
   import msh_pkg::*;
@@ -44,12 +46,10 @@ module msh_ofdm_rx
   msh_status_t reg_status;
   msh_event_t reg_events;
   logic reg_soft_reset;
-  // Sleep and wake go to the power controller, which is not in the design yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic reg_sleep_request;
   logic reg_wake_request;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic core_stop_q;
+  logic core_sleep_q;
 
   // Group clocks
   logic clk_front;
@@ -193,16 +193,43 @@ module msh_ofdm_rx
   logic [FFT_ADDR_W-2:0] ft_fft_addr;
   logic ft_fft_done;
   logic ft_enable;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic ft_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WIN_POS_W-1:0] ft_reg_first_path;
   msh_ft_pkg::msh_ft_status_t ft_reg_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Power controller not yet in the design
   logic ce_invalidate;
 
-  assign tuner_enable = 1'b1;
+  // Power controller
+  logic track_pwr_locked;
+  logic [RATE_W-1:0] track_pwr_rate;
+  msh_retain_t retain_in;
+  logic pwr_win_stop;
+  logic pwr_ce_invalidate;
+  logic pwr_eq_flush;
+  logic pwr_restore;
+  logic pwr_front_enable;
+  logic pwr_acq_enable_allow;
+  logic pwr_fft_enable;
+  logic pwr_carrier_enable;
+  logic pwr_ft_enable;
+  logic pwr_reg_asleep;
+  logic pwr_reg_sleep_discard;
+  logic pwr_reg_drain_timeout;
+  logic pwr_reg_wake;
+  // The warm path is not built: the core is held in reset through sleep, so every wake starts
+  // from acquisition and of the retained state only the gain is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_retain_t retain_out;
+  msh_keeper_t pwr_keeper;
+  logic pwr_track_warm_start;
+  logic pwr_track_cold_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic win_stopped_q;
+  logic win_halt;
+  logic win_enable;
+  logic gain_restore_q;
 
   // Reset tree
   msh_reset_sync u_sys_reset_sync (
@@ -220,7 +247,16 @@ module msh_ofdm_rx
     end
   end
 
-  assign core_rst_n_raw = sys_rst_n & ~core_stop_q;
+  // An asleep receiver holds its core in reset too, so the wake is a cold start
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      core_sleep_q <= 1'b0;
+    end else if (core_sleep_q != pwr_reg_asleep) begin
+      core_sleep_q <= pwr_reg_asleep;
+    end
+  end
+
+  assign core_rst_n_raw = sys_rst_n & ~core_stop_q & ~core_sleep_q;
 
   msh_reset_sync u_core_reset_sync (
       .clk      (clk),
@@ -228,15 +264,15 @@ module msh_ofdm_rx
       .rst_n_out(core_rst_n)
   );
 
-  // Clock gate groups
-  assign front_enable = ~core_stop_q;
+  // Clock gate groups; a busy flag keeps its group on, whatever the power controller says
+  assign front_enable = ~core_stop_q & pwr_front_enable;
   // The acquisition unit drops acq_busy in the clock of its done or fail pulse, so the gate stays
   // on for that clock to end the pulse
-  assign acq_enable = ~core_stop_q & (acq_busy | acq_track_done | acq_track_fail | track_acq_start
-      | track_acq_warm_start);
-  assign fft_group_enable = ~core_stop_q | fft_busy;
-  assign carrier_enable = ~core_stop_q | eq_busy | ce_busy;
-  assign ft_group_enable = ~core_stop_q;
+  assign acq_enable = ~core_stop_q & ((pwr_acq_enable_allow & (track_acq_start
+      | track_acq_warm_start)) | acq_busy | acq_track_done | acq_track_fail);
+  assign fft_group_enable = (~core_stop_q & pwr_fft_enable) | fft_busy;
+  assign carrier_enable = (~core_stop_q & pwr_carrier_enable) | eq_busy | ce_busy;
+  assign ft_group_enable = (~core_stop_q & pwr_ft_enable) | ft_busy;
 
   msh_clock_gate u_front_clock_gate (
       .clk        (clk),
@@ -309,9 +345,91 @@ module msh_ofdm_rx
       .map_rsmp_coef     (map_rsmp_coef)
   );
 
+  // Power controller
+  assign track_pwr_locked = (track_all_state == RX_TRACK);
+  assign track_pwr_rate   = cfg.rate_nominal + RATE_W'(track_reg_status.rate_corr);
+
+  always_comb begin
+    retain_in              = '0;
+    retain_in.valid        = track_pwr_locked;
+    retain_in.nco_freq     = track_reg_status.nco_freq;
+    retain_in.rate_corr    = track_reg_status.rate_corr;
+    retain_in.tuner_gain   = tuner_gain_q;
+    retain_in.mode         = track_all_mode;
+    retain_in.guard        = track_all_guard;
+    retain_in.int_offset   = track_reg_status.int_offset;
+    retain_in.pilot_phase  = track_reg_status.pilot_phase;
+    retain_in.win_pos      = win_all_tag.win_pos;
+    retain_in.tps_word     = tps_reg_word;
+    retain_in.tps_lock     = tps_reg_lock;
+    retain_in.frame_offset = tps_seq_frame_offset;
+  end
+
+  msh_power_ctrl u_power_ctrl (
+      .clk                  (clk),
+      .rst_n                (sys_rst_n),
+      .cfg                  (cfg),
+      .reg_pwr_sleep        (reg_sleep_request),
+      .reg_pwr_wake         (reg_wake_request),
+      .win_all_boundary     (win_all_boundary),
+      .win_all_tag          (win_all_tag),
+      .track_all_state      (track_all_state),
+      .track_pwr_locked     (track_pwr_locked),
+      .track_pwr_rate       (track_pwr_rate),
+      .acq_busy             (acq_busy),
+      .fft_busy             (fft_busy),
+      .ce_busy              (ce_busy),
+      .eq_busy              (eq_busy),
+      .ft_busy              (ft_busy),
+      .retain_in            (retain_in),
+      .pwr_win_stop         (pwr_win_stop),
+      .pwr_ce_invalidate    (pwr_ce_invalidate),
+      .pwr_eq_flush         (pwr_eq_flush),
+      .retain_out           (retain_out),
+      .pwr_restore          (pwr_restore),
+      .pwr_keeper           (pwr_keeper),
+      .pwr_track_warm_start (pwr_track_warm_start),
+      .pwr_track_cold_start (pwr_track_cold_start),
+      .pwr_front_enable     (pwr_front_enable),
+      .pwr_acq_enable_allow (pwr_acq_enable_allow),
+      .pwr_fft_enable       (pwr_fft_enable),
+      .pwr_carrier_enable   (pwr_carrier_enable),
+      .pwr_ft_enable        (pwr_ft_enable),
+      .tuner_enable         (tuner_enable),
+      .pwr_reg_asleep       (pwr_reg_asleep),
+      .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
+      .pwr_reg_drain_timeout(pwr_reg_drain_timeout),
+      .pwr_reg_wake         (pwr_reg_wake)
+  );
+
+  // The window ends on the first boundary it gives while the stop is high; the next window's
+  // start is a guard interval away, so dropping its enable with that boundary loses nothing
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      win_stopped_q <= 1'b0;
+    end else if (win_stopped_q != (win_halt & pwr_win_stop)) begin
+      win_stopped_q <= win_halt & pwr_win_stop;
+    end
+  end
+
+  assign win_halt   = win_stopped_q | (pwr_win_stop & win_all_boundary);
+  assign win_enable = track_win_enable & ~win_halt;
+
+  // The retained gain waits for the front end's first clock out of reset
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      gain_restore_q <= 1'b0;
+    end else if (pwr_restore) begin
+      gain_restore_q <= 1'b1;
+    end else if (core_rst_n && gain_restore_q) begin
+      gain_restore_q <= 1'b0;
+    end
+  end
+
   // Status and events
   always_comb begin
     reg_status = track_reg_status;
+    if (pwr_reg_asleep) reg_status.rx_state = RX_SLEEP;
     reg_status.tuner_gain = tuner_gain_q;
     reg_status.win_pos = win_all_tag.win_pos;
     reg_status.fft_exponent = fft_seq_exponent;
@@ -319,7 +437,7 @@ module msh_ofdm_rx
     reg_status.tps_word = tps_reg_word;
     reg_status.sym_in_frame = tps_reg_sym_in_frame;
     reg_status.frame = tps_reg_frame;
-    reg_status.asleep = 1'b0;
+    reg_status.asleep = pwr_reg_asleep;
     reg_status.ft_first_path = ft_reg_first_path;
     reg_status.ft_last_move = ft_reg_status.last_move;
     reg_status.ft_energy = ft_reg_status.energy_fraction;
@@ -335,11 +453,11 @@ module msh_ofdm_rx
     reg_events.tps_lock = tps_reg_lock_event;
     reg_events.tps_syndrome = tps_reg_syndrome;
     reg_events.tps_change = tps_reg_change;
-    reg_events.sleep_discard = 1'b0;
-    reg_events.drain_timeout = 1'b0;
-    reg_events.wake = 1'b0;
     // Units in reset raise no event, whatever their gated flops hold before the first clock
     if (!core_rst_n) reg_events = '0;
+    reg_events.sleep_discard = pwr_reg_sleep_discard;
+    reg_events.drain_timeout = pwr_reg_drain_timeout;
+    reg_events.wake = pwr_reg_wake;
   end
 
   // Front end
@@ -356,8 +474,8 @@ module msh_ofdm_rx
       .cond_rsmp_valid        (cond_rsmp_valid),
       .cond_tuner_gain        (cond_tuner_gain),
       .cond_tuner_gain_valid  (cond_tuner_gain_valid),
-      .cond_gain_restore      (1'b0),
-      .cond_gain_restore_value('0),
+      .cond_gain_restore      (gain_restore_q),
+      .cond_gain_restore_value(retain_out.tuner_gain),
       .cond_reg_adc_drop      (cond_reg_adc_drop)
   );
 
@@ -415,7 +533,7 @@ module msh_ofdm_rx
       .rsmp_out_sample  (rsmp_out_sample),
       .rsmp_out_valid   (rsmp_out_valid),
       .rsmp_out_count   (rsmp_out_count),
-      .track_win_enable (track_win_enable),
+      .track_win_enable (win_enable),
       .track_win_load   (track_win_load),
       .track_win_start  (track_win_start),
       .track_win_mode   (track_win_mode),
@@ -546,7 +664,7 @@ module msh_ofdm_rx
       .track_reg_events     (track_reg_events)
   );
 
-  assign ce_invalidate = track_reg_events.lock_loss;
+  assign ce_invalidate = track_reg_events.lock_loss | pwr_ce_invalidate;
 
   msh_chan_est u_chan_est (
       .clk               (clk_carrier),
@@ -580,7 +698,7 @@ module msh_ofdm_rx
       .rst_n          (core_rst_n),
       .out_rst_n      (sys_rst_n),
       .soft_reset     (core_stop_q),
-      .pwr_eq_flush   (1'b0),
+      .pwr_eq_flush   (pwr_eq_flush),
       .cfg            (cfg),
       .ce_eq_tag      (ce_eq_tag),
       .ce_eq_data     (ce_eq_data),
