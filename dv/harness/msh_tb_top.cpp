@@ -37,6 +37,14 @@ constexpr uint32_t kIrqEnable = (1u << MSH_COUNTERS) - 1;
 constexpr uint64_t kStallSearchClocks = 400000;
 constexpr uint64_t kStallHoldClocks = 64;
 
+// sleep: how often the status is read while a sleep runs, and how long after the wake time the
+// receiver may still be found entering sleep before the test gives up on it
+constexpr uint64_t kSleepReadClocks = 64;
+// near the wake time the status is read back to back; a read takes a few clocks
+constexpr uint64_t kSleepNearClocks = 256;
+constexpr uint64_t kApbReadClocks = 8;
+constexpr uint64_t kSleepLateClocks = 400000;
+
 // tuner_gain changes at most once per symbol; the shortest is 2K at GI 1/32 in an 8 MHz channel
 constexpr uint64_t kShortestSymbolClocks = 2112 * 7;
 
@@ -125,6 +133,11 @@ class Harness {
     const uint64_t poll_interval = cfg_.integer("poll_interval", 4096);
     adc_early_at_ = cfg_.integer("adc_early_at", 0);
     soft_reset_stall_ = cfg_.integer("soft_reset_stall", 0) != 0;
+    sleep_after_ = cfg_.integer("sleep_after_symbols", 0);
+    sleep_wake_time_ = cfg_.integer("sleep_wake_time", 0);
+    sleep_tuner_lead_ = cfg_.integer("sleep_tuner_lead", 0);
+    sleep_drain_timeout_ = cfg_.integer("sleep_drain_timeout", 0);
+    sleep_stall_ = cfg_.integer("sleep_stall", 0) != 0;
 
     // initial reset with a real falling edge, then configuration from the first clock after it
     top_->rst_n = 1;
@@ -155,8 +168,12 @@ class Harness {
         sink_->force_stall(false);
       }
       if (soft_pending_release_ && cycle_ >= soft_release_at_ && apb_.idle()) end_soft_reset();
+      if (sleep_after_ && !sleep_started_ && configured_ && apb_.idle() &&
+          sink_->segment_symbols() >= sleep_after_ && sink_->open_symbol())
+        request_sleep();
+      if (sleep_active_ && sleep_q_ && apb_.idle() && cycle_ >= sleep_next_read_) sleep_read();
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
-          !soft_active_)
+          !soft_active_ && !sleep_active_)
         poll();
       tick();
 
@@ -172,7 +189,8 @@ class Harness {
         done = true;
       }
       bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
-                         (!soft_reset_at || (soft_started_ && !soft_active_));
+                         (!soft_reset_at || (soft_started_ && !soft_active_)) &&
+                         (!sleep_after_ || sleep_done_);
       if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) {
         if (epilogue_started_) {
           done = true;
@@ -259,7 +277,18 @@ class Harness {
       gain_change_cycle_ = cycle_;
     }
     gain_word_ = top_->tuner_gain;
-    tuner_on_ = top_->tuner_enable;
+    bool tuner = top_->tuner_enable != 0;
+    if (sleep_active_ && tuner != tuner_on_) {
+      if (tuner)
+        tuner_rise_ = cycle_;
+      else
+        tuner_fall_ = cycle_;
+      std::fprintf(status_file_, "tuner %llu %d\n", static_cast<unsigned long long>(cycle_),
+                   tuner ? 1 : 0);
+    }
+    if (rst_n_ && cycle_ > 0 && !sleep_active_ && !tuner)
+      log_.fail(cycle_, "tuner_enable low while no sleep runs");
+    tuner_on_ = tuner;
 
     top_->clk = 1;
     top_->eval();
@@ -520,6 +549,121 @@ class Harness {
     read_irq_status();
   }
 
+  // Sleep request mid-burst: WAKE_TIME first, since the controller takes it with the request
+  void request_sleep() {
+    sleep_started_ = true;
+    sleep_active_ = true;
+    log_.note(cycle_, "sleep request, wake time %llu, tuner lead %llu, drain timeout %llu",
+              static_cast<unsigned long long>(sleep_wake_time_),
+              static_cast<unsigned long long>(sleep_tuner_lead_),
+              static_cast<unsigned long long>(sleep_drain_timeout_));
+    apb_.write(MSH_REG_WAKE_TIME, static_cast<uint32_t>(sleep_wake_time_));
+    apb_.write(MSH_REG_TUNER_LEAD, static_cast<uint32_t>(sleep_tuner_lead_));
+    apb_.write(MSH_REG_DRAIN_TIMEOUT, static_cast<uint32_t>(sleep_drain_timeout_));
+    ApbOp request;
+    request.write = true;
+    request.addr = MSH_REG_SLEEP;
+    request.data = MSH_SLEEP_SLEEP_REQUEST_MASK;
+    request.done = [this](uint32_t, bool, uint64_t cycle) {
+      // the pulse comes in the clock after the write completes
+      sleep_q_ = cycle + 1;
+      sleep_next_read_ = cycle + kSleepReadClocks;
+      std::fprintf(status_file_, "sleep_request %llu\n", static_cast<unsigned long long>(sleep_q_));
+      if (sleep_stall_) sink_->force_stall(true);
+    };
+    apb_.push(request);
+  }
+
+  // While a sleep runs: the status every kSleepReadClocks, and with a stalled sink the drain
+  // timeout counter, whose first count releases the stall
+  void sleep_read() {
+    const uint64_t wake_at = sleep_q_ + sleep_wake_time_;
+    const uint64_t tuner_at = wake_at - sleep_tuner_lead_;
+    const bool near = cycle_ + kSleepNearClocks >= wake_at;
+    sleep_next_read_ = cycle_ + (near ? 0 : kSleepReadClocks);
+    if (sleep_stall_ && !stall_released_) {
+      apb_.read(MSH_REG_COUNTER(MSH_EVENT_DRAIN_TIMEOUT), [this](uint32_t value, bool,
+                                                                   uint64_t cycle) {
+        if ((value & MSH_COUNTER_COUNT_MASK) == 0 || stall_released_) return;
+        log_.note(cycle, "drain timeout counted, sink stall released");
+        std::fprintf(status_file_, "stall_release %llu\n", static_cast<unsigned long long>(cycle));
+        stall_released_ = true;
+        sink_->force_stall(false);
+      });
+    }
+    apb_.read(MSH_REG_STATUS, [this, wake_at, tuner_at](uint32_t value, bool, uint64_t cycle) {
+      if (!sleep_active_) return;
+      const bool asleep = (value & MSH_STATUS_ASLEEP_MASK) != 0;
+      const uint32_t state = (value & MSH_STATUS_RX_STATE_MASK) >> MSH_STATUS_RX_STATE_SHIFT;
+      std::fprintf(status_file_, "sleep_status %llu %08x %d\n",
+                   static_cast<unsigned long long>(cycle), value, tuner_on_ ? 1 : 0);
+      if (asleep) {
+        ++asleep_reads_;
+        last_asleep_read_ = cycle;
+        if (state != MSH_RX_STATE_SLEEP)
+          log_.fail(cycle, "SLEEP: STATUS.RX_STATE %u while asleep", state);
+        if (tuner_on_ && cycle < tuner_at)
+          log_.fail(cycle, "SLEEP: tuner_enable high while asleep, %llu clocks before its lead",
+                    static_cast<unsigned long long>(tuner_at - cycle));
+        if (sink_->open_symbol()) log_.fail(cycle, "SLEEP: asleep with a symbol left open");
+        if (last_valid_) log_.fail(cycle, "SLEEP: tvalid high while asleep");
+        return;
+      }
+      if (asleep_reads_ == 0) {
+        if (cycle > wake_at + kSleepLateClocks) {
+          log_.fail(cycle, "SLEEP: STATUS.ASLEEP never set");
+          finish_sleep(cycle);
+        }
+        return;
+      }
+      // the first read after the wake
+      if (cycle < wake_at) log_.fail(cycle, "SLEEP: awake %llu clocks before the wake time",
+                                     static_cast<unsigned long long>(wake_at - cycle));
+      if (last_asleep_read_ + kApbReadClocks < wake_at)
+        log_.fail(cycle, "SLEEP: last asleep read at %llu, %llu clocks before the wake time",
+                  static_cast<unsigned long long>(last_asleep_read_),
+                  static_cast<unsigned long long>(wake_at - last_asleep_read_));
+      if (!tuner_fall_ || tuner_fall_ <= sleep_q_ || tuner_fall_ > last_asleep_read_)
+        log_.fail(cycle, "SLEEP: tuner_enable fell at %llu, request at %llu",
+                  static_cast<unsigned long long>(tuner_fall_),
+                  static_cast<unsigned long long>(sleep_q_));
+      if (tuner_rise_ != tuner_at)
+        log_.fail(cycle, "SLEEP: tuner_enable rose at %llu, expected %llu (wake time %llu less "
+                  "lead %llu)", static_cast<unsigned long long>(tuner_rise_),
+                  static_cast<unsigned long long>(tuner_at),
+                  static_cast<unsigned long long>(wake_at),
+                  static_cast<unsigned long long>(sleep_tuner_lead_));
+      if (sleep_stall_ && !stall_released_) log_.fail(cycle, "SLEEP: no drain timeout counted");
+      finish_sleep(cycle);
+    });
+  }
+
+  // After the wake: a new stream segment, lock times measured from here, and the counters
+  void finish_sleep(uint64_t cycle) {
+    sleep_active_ = false;
+    sink_->new_segment(cycle, 4);
+    std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
+    auto expect_count = [this](uint32_t event, const char* name, uint32_t expected) {
+      apb_.read(MSH_REG_COUNTER(event), [this, name, expected](uint32_t value, bool,
+                                                                 uint64_t at) {
+        uint32_t count = value & MSH_COUNTER_COUNT_MASK;
+        std::fprintf(status_file_, "%s_count %llu %u\n", name,
+                     static_cast<unsigned long long>(at), count);
+        if (count != expected)
+          log_.fail(at, "SLEEP: %s counter %u, expected %u", name, count, expected);
+      });
+    };
+    // a locked entry discards the three symbols after the request
+    expect_count(MSH_EVENT_SLEEP_DISCARD, "sleep_discard", 3);
+    expect_count(MSH_EVENT_DRAIN_TIMEOUT, "drain_timeout", sleep_stall_ ? 1 : 0);
+    expect_count(MSH_EVENT_WAKE, "wake", 1);
+    ApbOp last;
+    last.write = false;
+    last.addr = MSH_REG_ID;
+    last.done = [this](uint32_t, bool, uint64_t) { sleep_done_ = true; };
+    apb_.push(last);
+  }
+
   void read_tps_word() {
     auto record = [this](const char* name) {
       return [this, name](uint32_t value, bool, uint64_t cycle) {
@@ -565,6 +709,12 @@ class Harness {
   uint64_t adc_early_at_ = 0;
   bool adc_early_done_ = false;
   bool soft_reset_stall_ = false, soft_started_ = false, stall_release_pending_ = false;
+
+  uint64_t sleep_after_ = 0, sleep_wake_time_ = 0, sleep_tuner_lead_ = 0;
+  uint64_t sleep_drain_timeout_ = 0, sleep_q_ = 0, sleep_next_read_ = 0;
+  uint64_t tuner_fall_ = 0, tuner_rise_ = 0, asleep_reads_ = 0, last_asleep_read_ = 0;
+  bool sleep_stall_ = false, sleep_started_ = false, sleep_active_ = false, sleep_done_ = false;
+  bool stall_released_ = false;
 
   bool soft_active_ = false, soft_pending_release_ = false;
   uint64_t soft_effective_ = 0, soft_release_at_ = 0;

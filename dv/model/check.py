@@ -138,6 +138,36 @@ def measure_lock(status, ref, config, out):
         out.fail(f"TPS not locked within {limit} symbols of acquisition complete")
 
 
+def check_after_wake(symbols, used, ref, config, out):
+    """A sleep run: equalized symbols after the wake, with their own MER against the reference."""
+    last = max((s.segment for s in symbols), default=0)
+    if last == 0:
+        out.fail("no stream segment after the wake")
+        return
+    after = [c for c in used if c[4] == last]
+    out.figures["compared_after_wake"] = len(after)
+    if len(after) < config["min_compared_after_wake"]:
+        out.fail(f"only {len(after)} symbols compared after the wake, "
+                 f"{config['min_compared_after_wake']} needed")
+        return
+    # each symbol's error power follows from its MER and its transmitted power
+    design_err, ref_err, power = 0.0, 0.0, 0.0
+    for j, mer, _, _, _ in after:
+        mask = ref["data_mask"][j]
+        a = ref["carriers"][j][mask]
+        symbol_power = np.sum(np.abs(a) ** 2)
+        power += symbol_power
+        design_err += symbol_power * 10 ** (-mer / 10)
+        ref_err += np.sum(np.abs(ref["ref_eq"][j][mask] - a) ** 2)
+    design = 10 * np.log10(power / max(design_err, 1e-30))
+    reference = 10 * np.log10(power / max(ref_err, 1e-30))
+    out.figures["mer_after_wake_db"] = round(float(design), 2)
+    out.figures["reference_mer_after_wake_db"] = round(float(reference), 2)
+    if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
+        out.fail(f"MER after the wake {design:.2f} dB against reference {reference:.2f} dB, more "
+                 f"than {config['mer_margin_db']} dB below")
+
+
 def check_run(outdir: str, config: dict) -> Outcome:
     out = Outcome()
     ref = dict(np.load(os.path.join(outdir, "reference.npz")))
@@ -201,7 +231,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
         seen_in_segment[s.segment] = index + 1
         mer = mer_db(z, ref["carriers"][j], ref["data_mask"][j])
         ref_mer = float(ref["ref_mer"][j])
-        compared.append((j, mer, ref_mer, index))
+        compared.append((j, mer, ref_mer, index, s.segment))
         if index < config["settle_symbols"] or np.isnan(ref_mer):
             continue
         if config["delay_step"] and step_region(position, config):
@@ -240,6 +270,8 @@ def check_run(outdir: str, config: dict) -> Outcome:
         if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
             out.fail(f"MER {design:.2f} dB against reference {reference:.2f} dB over "
                      f"{len(used)} symbols, more than {config['mer_margin_db']} dB below")
+    if config.get("sleep_after_symbols"):
+        check_after_wake(symbols, used, ref, config, out)
     usable = out.figures.pop("csi_usable", [])
     if usable:
         out.figures["csi_in_range"] = round(float(np.mean(usable)), 2)

@@ -20,6 +20,8 @@ DEFAULTS = {
     "min_compared": 3, "mer_margin_db": 0.5, "expect_truncation": 0, "budget_factor": 1.0,
     "delay_step": 0, "delay_step_symbol": 0, "move_lag": 4, "echo_delay": 0.0, "echo_gain": 0.7,
     "adc_early_at": 0, "soft_reset_stall": 0, "csi_scale": 64,
+    "sleep_after_symbols": 0, "sleep_wake_symbols": 0, "sleep_tuner_lead": 0,
+    "sleep_drain_timeout": 65536, "sleep_stall": 0, "min_compared_after_wake": 3,
 }
 
 
@@ -112,6 +114,10 @@ def generate(test: dict, outdir: str) -> dict:
         "soft_reset_at": c["soft_reset_at"], "soft_reset_len": c["soft_reset_len"],
         "soft_reset_stall": c["soft_reset_stall"], "adc_early_at": c["adc_early_at"],
         "csi_scale": c["csi_scale"],
+        "sleep_after_symbols": c["sleep_after_symbols"],
+        "sleep_wake_time": int(round(c["sleep_wake_symbols"] * g.clocks_per_symbol)),
+        "sleep_tuner_lead": c["sleep_tuner_lead"], "sleep_drain_timeout": c["sleep_drain_timeout"],
+        "sleep_stall": c["sleep_stall"],
         "cycle_budget": budget, "want_symbols": c["want_symbols"],
     }
     for mode in ("2K", "4K", "8K"):
