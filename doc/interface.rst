@@ -71,6 +71,12 @@ is stopped. While it runs with ``AGC_ENABLE`` set, the AGC loop changes the word
 1/16 dB per step. ``tuner_enable`` is high whenever the receiver is awake, drops when the block is
 asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time.
 
+While asleep (``STATUS.ASLEEP``, ``RX_STATE`` SLEEP) the receiver's core is held in reset with its
+clocks gated, ``m_axis_tvalid`` is low and every symbol that had begun on the stream before the
+sleep has been completed or closed with a truncated beat. Each wake is a cold start: the receiver
+acquires again from the first samples after the wake, with only the tuner gain restored, and the
+stream resumes with a symbol count that starts again, as after a soft reset.
+
 Output stream
 -------------
 

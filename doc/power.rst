@@ -9,7 +9,8 @@ idle. Through sleep only the wake timer, the symbol keeper and the retention reg
 enable. At the wake time, or on a wake request, it raises the group enables, hands the retained
 state and the symbol position to the units and starts the warm path.
 
-The controller is built from ``msh_power_ctrl.sv`` (sequencer, wake timer, tuner enable,
+In this receiver the warm path is not built: each wake is a cold start, with only the gain
+restored (see In the receiver below). The controller is built from ``msh_power_ctrl.sv`` (sequencer, wake timer, tuner enable,
 retention), ``msh_power_keeper.sv`` (symbol keeper) and ``msh_power_pkg.sv`` (states). The
 checker ``chk/msh_power_ctrl_chk.sv`` is bound into it.
 
@@ -256,5 +257,91 @@ Commands, from the repository root::
     cd dv/formal/power_ctrl && sby -f msh_power_ctrl.sby
 
 The same testbench also runs in the simulator (every test passed with seed 1, and random with
-seed 3), and the checker's assertions fire there as in Verilator. The unit is not yet
-instantiated in the top, so no top-level test covers it. Coverage was not measured.
+seed 3), and the checker's assertions fire there as in Verilator. Coverage was not measured.
+
+In the receiver
+---------------
+
+``msh_ofdm_rx`` runs the controller on the always-on clock with the hardware reset
+(``sys_rst_n``). Its inputs are wired as follows.
+
+* ``reg_pwr_sleep`` and ``reg_pwr_wake`` are the register file's ``sleep_request`` and
+  ``wake_request``, and ``cfg`` is the applied configuration.
+* ``track_pwr_locked`` is high while the receiver state is RX_TRACK, and ``track_pwr_rate`` is
+  ``cfg.rate_nominal`` plus the tracking unit's ``rate_corr``.
+* ``retain_in`` takes the NCO word, rate correction, integer offset and pilot phase from the
+  tracking status, the tuner gain word, the mode and guard, the window position, the TPS word,
+  lock and frame offset. Its ``valid`` is ``track_pwr_locked``. The loop integrators are not
+  retained (zero).
+
+Its outputs drive the receiver:
+
+* Each clock gate enable is the group's run condition ANDed with the group enable, ORed with the
+  group's busy flag (FFT and window: ``fft_busy``, carrier side: ``ce_busy`` and ``eq_busy``, fine
+  timing: ``ft_busy``, acquisition: ``acq_busy`` and its done and fail pulses). The front end has
+  no flag. ``pwr_acq_enable_allow`` gates only the acquisition's start pulses.
+* ``pwr_win_stop`` is glue in the top: the window's enable drops in the clock of the first
+  boundary it gives while the stop is high, and stays low until the stop falls. The next window
+  begins a guard interval after that boundary, so nothing of the last symbol is lost, and the
+  FFT keeps its own enable. ``msh_window`` is unchanged.
+* ``pwr_ce_invalidate`` is ORed into the channel estimator's ``ce_invalidate`` with the lock loss
+  event, and ``pwr_eq_flush`` goes to the equalizer's flush input.
+* ``tuner_enable`` is the receiver's output of that name. ``pwr_reg_asleep`` is ``STATUS.ASLEEP``,
+  and while it is high ``STATUS.RX_STATE`` reads SLEEP. The three events feed the ``SLEEP_DISCARD``,
+  ``DRAIN_TIMEOUT`` and ``WAKE`` counters.
+
+Cold restart
+  The warm path of the tracking unit is not built, so every wake is a cold start. The top holds
+  the core reset while ``pwr_reg_asleep`` is high (registered once, then through the core reset
+  synchronizer, as for a stop), which clears every core unit; at the wake the reset is released
+  two to three clocks after the groups are enabled and the receiver acquires as after a start.
+  This needs no new port on the tracking unit and covers the warm and cold start pulses alike, so
+  ``pwr_track_warm_start``, ``pwr_track_cold_start`` and ``pwr_keeper`` are not used. The output
+  stage of the equalizer is on the hardware reset and is empty by then. A late wake still passes
+  through one asleep clock and so restarts the same way.
+
+Gain restore
+  ``retain_out`` still captures at the gate, but only its tuner gain is used. On ``pwr_restore``
+  (a valid retained state) the top raises ``cond_gain_restore`` with ``retain_out.tuner_gain`` and
+  holds it until the core reset has been released, so the AGC loads the retained word in its first
+  clock; with the AGC off the manual gain is used as always.
+
+Through sleep the front end, acquisition, FFT, carrier side and fine timing clocks are gated and
+their units are in reset. The register file, the power controller, the core reset synchronizers
+and the top's few always-on flops (stop and sleep, window stop, gain restore, tuner gain word) run
+on the always-on clock, each with its enable.
+
+``make test-top`` runs two sleep cases in 2K (``dv/top/top_tests.json``):
+
+================ ==============================================================================
+test             what is checked
+================ ==============================================================================
+t2k_sleep        sleep requested through ``SLEEP`` while a symbol is on the stream, wake time 7
+                 symbols, ``TUNER_LEAD`` 4,321: no symbol left open and ``tvalid`` low while
+                 asleep, ``STATUS.ASLEEP`` and RX_STATE SLEEP read during sleep, ``tuner_enable``
+                 falls after the request and rises exactly ``q + WAKE_TIME - TUNER_LEAD``, the
+                 wake comes at ``q + WAKE_TIME`` (between the last asleep and first awake read,
+                 read back to back), counters ``SLEEP_DISCARD`` 3, ``DRAIN_TIMEOUT`` 0, ``WAKE``
+                 1, acquisition within 10 symbols of the wake, and at least 3 equalized symbols
+                 after the wake with MER within 0.5 dB of the reference model
+t2k_sleep_stall  the same with ``tready`` held low from the request until the ``DRAIN_TIMEOUT``
+                 counter reads 1 (``DRAIN_TIMEOUT`` 3,000 clocks): after the release only the
+                 presented beat and, inside a symbol, its closing beat leave (the FIFO behind
+                 was dropped), ``DRAIN_TIMEOUT`` counter 1
+t2k_sleep_agc    the same as t2k_sleep with the AGC on: the gain word 64 clocks after the wake
+                 equals the word when the tuner went off (the AGC took the retained word).
+                 Listed as a known failure: the harness allows one gain change per 2K symbol,
+                 while the AGC changes it every 288 samples, so each update fails that check
+================ ==============================================================================
+
+With the AGC off (the first two cases) the gain check only shows that the manual word is kept.
+In t2k_sleep_agc the word was 697 before sleep and after the wake, and every other check of the
+run passed.
+
+The AXI4-Stream checks of the harness (handshake, framing, count continuity) run throughout.
+Both pass (``python3 dv/top/run_top.py --list quick --tests t2k_sleep t2k_sleep_stall``): acquisition
+4.9 and 5.0 symbols after the wake, MER after the wake 17.34 dB against a reference of 17.47 dB,
+and 8.64 dB against 9.01 dB in the stalled run (its channel, RA at seed 91, is a hard one).
+With the flush input of the equalizer tied low in a copy of the design, t2k_sleep_stall fails
+(68 beats left after the release). A wake request, a cancelled entry, a sleep before lock and the 4K and 8K modes are not run at the
+top; the unit test covers them.

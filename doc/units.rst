@@ -267,12 +267,26 @@ port                                            dir     type       meaning
 ==============================================  ======  =========  ==================================
 out_rst_n                                       in      logic      hardware reset of the output stage
 soft_reset                                      in      logic      soft reset request, level
+pwr_eq_flush                                    in      pulse      drop the FIFO behind the presented beat
 cfg                                             in      msh_cfg_t  ``csi_scale``
 ce_eq_*                                         in                 from the channel estimator
 m_axis_tvalid, _tready, _tdata, _tuser, _tlast  out/in             AXI4-Stream master
 eq_reg_truncate                                 out     pulse      event: symbol truncated
 eq_busy                                         out     logic      FIFO not empty (idle flag)
 ==============================================  ======  =========  ==================================
+
+On ``pwr_eq_flush`` the output stage does what it does on a soft reset, but for one pulse: it keeps
+the beat it presents, empties the FIFO and the queue behind it, drops writes until it is done, and
+adds a truncated closing beat if the presented beat does not end its symbol. ``eq_busy`` stays high
+until both beats are accepted. The write side is not told, so the core is reset before the next
+symbol (the top holds it in reset through sleep).
+
+Power controller (``msh_power_ctrl``)
+-------------------------------------
+
+The ports and the sleep sequence are in the power controller page. In the top it runs on the
+always-on clock with the hardware reset; its inputs and outputs are wired as described there under
+the top.
 
 TPS decoder and fine timing
 ---------------------------

@@ -43,6 +43,8 @@ constexpr uint64_t kSleepReadClocks = 64;
 // near the wake time the status is read back to back; a read takes a few clocks
 constexpr uint64_t kSleepNearClocks = 256;
 constexpr uint64_t kApbReadClocks = 8;
+// after the wake: the core reset releases within a few clocks, an AGC update needs 288 samples
+constexpr uint64_t kGainCheckClocks = 64;
 constexpr uint64_t kSleepLateClocks = 400000;
 
 // tuner_gain changes at most once per symbol; the shortest is 2K at GI 1/32 in an 8 MHz channel
@@ -279,12 +281,23 @@ class Harness {
     gain_word_ = top_->tuner_gain;
     bool tuner = top_->tuner_enable != 0;
     if (sleep_active_ && tuner != tuner_on_) {
-      if (tuner)
+      if (tuner) {
         tuner_rise_ = cycle_;
-      else
+      } else {
         tuner_fall_ = cycle_;
+        gain_at_sleep_ = gain_word_;
+      }
       std::fprintf(status_file_, "tuner %llu %d\n", static_cast<unsigned long long>(cycle_),
                    tuner ? 1 : 0);
+    }
+    // the AGC takes the retained word in its first clock out of reset and changes it at the
+    // earliest one measurement block later
+    if (sleep_q_ && cycle_ == sleep_q_ + sleep_wake_time_ + kGainCheckClocks) {
+      std::fprintf(status_file_, "gain_after_wake %llu %d %d\n",
+                   static_cast<unsigned long long>(cycle_), gain_word_, gain_at_sleep_);
+      if (gain_word_ != gain_at_sleep_)
+        log_.fail(cycle_, "SLEEP: tuner_gain %d after the wake, %d when the tuner went off",
+                  gain_word_, gain_at_sleep_);
     }
     if (rst_n_ && cycle_ > 0 && !sleep_active_ && !tuner)
       log_.fail(cycle_, "tuner_enable low while no sleep runs");
@@ -588,6 +601,8 @@ class Harness {
         log_.note(cycle, "drain timeout counted, sink stall released");
         std::fprintf(status_file_, "stall_release %llu\n", static_cast<unsigned long long>(cycle));
         stall_released_ = true;
+        beats_at_release_ = sink_->beats();
+        truncated_at_release_ = sink_->truncated();
         sink_->force_stall(false);
       });
     }
@@ -607,6 +622,20 @@ class Harness {
                     static_cast<unsigned long long>(tuner_at - cycle));
         if (sink_->open_symbol()) log_.fail(cycle, "SLEEP: asleep with a symbol left open");
         if (last_valid_) log_.fail(cycle, "SLEEP: tvalid high while asleep");
+        // after a flush only the presented beat and, inside a symbol, its closing beat leave
+        if (sleep_stall_ && asleep_reads_ == 1) {
+          uint64_t beats = sink_->beats() - beats_at_release_;
+          uint64_t closing = sink_->truncated() - truncated_at_release_;
+          std::fprintf(status_file_, "after_flush %llu %llu %llu\n",
+                       static_cast<unsigned long long>(cycle),
+                       static_cast<unsigned long long>(beats),
+                       static_cast<unsigned long long>(closing));
+          if (!stall_released_ || beats < 1 || beats > 2 || closing != beats - 1)
+            log_.fail(cycle, "SLEEP: %llu beats (%llu closing) left after the flush, expected "
+                      "the presented beat and at most one closing beat",
+                      static_cast<unsigned long long>(beats),
+                      static_cast<unsigned long long>(closing));
+        }
         return;
       }
       if (asleep_reads_ == 0) {
@@ -715,6 +744,8 @@ class Harness {
   uint64_t tuner_fall_ = 0, tuner_rise_ = 0, asleep_reads_ = 0, last_asleep_read_ = 0;
   bool sleep_stall_ = false, sleep_started_ = false, sleep_active_ = false, sleep_done_ = false;
   bool stall_released_ = false;
+  int gain_at_sleep_ = 0;
+  uint64_t beats_at_release_ = 0, truncated_at_release_ = 0;
 
   bool soft_active_ = false, soft_pending_release_ = false;
   uint64_t soft_effective_ = 0, soft_release_at_ = 0;
