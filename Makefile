@@ -12,7 +12,7 @@ LINT_WAIVERS := rtl/lint/msh_lint.vlt
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab synth formal mutants clean
+.PHONY: all lint test elab synth formal mutants coverage clean
 
 all: lint test elab
 
@@ -28,6 +28,7 @@ include dv/unit/tps/tps.mk
 include dv/unit/fine_timing/fine_timing.mk
 include dv/unit/power_ctrl/power_ctrl.mk
 include dv/top/top.mk
+include dv/coverage/coverage.mk
 
 # Lint every shipped build with both open front ends
 lint: $(addprefix lint-,$(BUILDS))
