@@ -47,8 +47,8 @@ constexpr uint64_t kApbReadClocks = 8;
 constexpr uint64_t kGainCheckClocks = 64;
 constexpr uint64_t kSleepLateClocks = 400000;
 
-// tuner_gain changes at most once per symbol; the shortest is 2K at GI 1/32 in an 8 MHz channel
-constexpr uint64_t kShortestSymbolClocks = 2112 * 7;
+// tuner_gain changes at most once per AGC block of 288 accepted ADC samples, four clocks each
+constexpr uint64_t kGainBlockClocks = 288 * 4;
 
 
 // Tuner gain law of the model: 1/16 dB per step, 0 dB at 512
@@ -272,7 +272,7 @@ class Harness {
       if (++gain_changes_ <= 8)
         log_.note(cycle_, "tuner_gain %d -> %d", gain_word_, static_cast<int>(top_->tuner_gain));
       if (configured_ && !soft_active_ && gain_changed_ &&
-          cycle_ - gain_change_cycle_ < kShortestSymbolClocks)
+          cycle_ - gain_change_cycle_ < kGainBlockClocks)
         log_.fail(cycle_, "tuner_gain changed twice within %llu clocks",
                   static_cast<unsigned long long>(cycle_ - gain_change_cycle_));
       gain_changed_ = true;
