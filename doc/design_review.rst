@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan and who worked concrete cases through it by hand. A second review later added four
 cases. Each finding below changed the plan, and the last column names the test or run that covers
-it now. Where that test is at the top level and the chain does not yet run there, the entry says
-so.
+it now.
 
 First review
 ------------
@@ -27,8 +26,9 @@ First review
      - Twelve accumulators of carrier power by bin modulo 12 give l mod 4 once the integer
        offset is known. The symbol count runs modulo 272 and is never relabelled, so it survives
        sleep in the wake timer.
-     - ``test-track``: pilot phase found for all four phases. The warm-wake part needs the power
-       controller, which is not in the top yet.
+     - ``test-track``: pilot phase found for all four phases; ``test-top``: cold starts at each of
+       the four phases with pilot flags checked beat by beat. The warm-wake part is not covered,
+       because every wake is a cold start (the warm path is not built).
    * - R2
      - One pilot-store slot holds pilots of four different symbols. Rotating a whole slot by one
        window difference after a move rotates half of them wrongly, by up to 2.6 rad in 8K.
@@ -46,7 +46,9 @@ First review
      - The CIR carries its reference window position, and a request subtracts every move taken
        or pending since then.
      - ``test-fine-timing``: a timing step gives exactly one move of its size; an echo at 60 of
-       64 (2K) and 240 of 256 (8K) samples at GI 1/32 stays ISI-free.
+       64 (2K) and 240 of 256 (8K) samples at GI 1/32 stays ISI-free. ``test-top``:
+       ``t2k_move_in_flight`` and ``t2k_echo60_g32`` (the window never leaves the ISI-free
+       region once inside it).
    * - R4
      - At sleep entry the delay ring held three symbols whose interpolation needed pilots that
        would never come, so the carrier group either never went idle or was gated with data in
@@ -55,7 +57,9 @@ First review
      - Reception goes on three symbols after the request, then the ring and pilot store are
        invalidated and counted, the output drains with a time limit, and a wake before the end
        of entry cancels it.
-     - Power controller unit test and proof (unit not yet in the top).
+     - ``test-power-ctrl`` and ``formal-power-ctrl`` (no group gated while its idle flag is low);
+       ``test-top``: ``t2k_sleep`` (every symbol before the request delivered or closed) and
+       ``t2k_sleep_stall`` (drain time limit with tready low).
    * - R5
      - The warm check measures the fractional offset only within half a carrier, so a tuner
        drift of 0.8 carrier reads as -0.2 and the warm path runs one bin off.
@@ -70,8 +74,8 @@ First review
      - One FIFO entry is reserved for a closing beat with tlast and the truncated flag. The
        output stage finishes its beat and closes the symbol before holding tvalid low.
      - ``test-chan-est``: backpressure with truncation and framing checks, and a soft reset
-       with tvalid high and tready low. ``t2k_backpressure`` and ``t2k_soft_reset`` at the top
-       level do not pass yet.
+       with tvalid high and tready low. ``test-top``: ``t2k_backpressure``,
+       ``t2k_soft_reset`` and ``t2k_soft_reset_stalled``, with AXI4-Stream checks on every beat.
    * - R7
      - The fast TPS decode mixed bits of two frames for starts at s23 to s67, and the worst start
        needed 84 symbols of data, so lock fell at 84.4 to 84.5 symbols.
@@ -79,8 +83,9 @@ First review
      - One-frame assembly with the parity recomputed, the boundary bit discarded, and the decode
        starting from the search store at A+1.
      - ``test-tps``: all 68 start positions bit-exact, latest lock 81.98 symbols with the seed
-       (83.37 without it); start one symbol after the sync word. The seed is not wired in the
-       top yet.
+       (83.37 without it); start one symbol after the sync word. ``test-top``:
+       ``t2k_tps_after_sync`` (lock 71.5 symbols after acquisition). The seed from the search
+       store is not wired in the top yet.
    * - R8
      - Guard detection from peak spacing misread GI 1/4 in 8K in a quarter of cases, because the
        flat top of a short-window correlator is 1,793 positions wide.
@@ -88,20 +93,21 @@ First review
      - Four moving sums matched to N/32, N/16, N/8 and N/4 from one product delay; the best
        normalized peak decides.
      - ``test-acq`` and ``test-acq-sweep``: every mode and guard detected, acquisition within
-       4.98 symbols.
+       4.98 symbols. ``test-top`` and ``test-top-long``: cold starts at every mode and guard,
+       acquisition in 4.1 to 4.9 symbols.
    * - R9
      - The equalizer tagged each symbol with the tags of the symbol three later.
      - minor
      - Each delay-ring slot keeps its symbol's tags.
-     - ``test-chan-est`` checks the tags of every output symbol; the top-level scoreboard does
-       too once the chain runs.
+     - ``test-chan-est`` checks the tags of every output symbol, and the top-level harness checks
+       the tags of every beat in every ``test-top`` run.
    * - R10
      - A decimate-by-2 prefilter left the cubic interpolator almost no oversampling in 5 to 7
        MHz channels.
      - serious
      - The prefilter runs at the ADC rate without decimation.
      - ``test-frontend``: all four bandwidths within 70 dB of the float model. MER at the top
-       level is not measured yet.
+       level is measured in the 8 MHz channel only; 5 to 7 MHz are not run there yet.
    * - R11
      - The integer search skipped symbol A and finished 3.6 symbols after it.
      - minor
@@ -143,11 +149,13 @@ Second review
      - On timeout the presented beat is kept, the entries behind it are dropped, and a truncated
        closing beat is added if the symbol is open; the group is gated only after both are
        accepted.
-     - Power controller unit test. The equalizer's flush port is not built yet.
+     - ``test-power-ctrl``, the equalizer's ``flush`` case in ``test-chan-est``, and
+       ``t2k_sleep_stall`` in ``test-top``.
    * - S4
      - A wake that cancels sleep entry after the window has stopped leaves the window counter
        behind while status shows lock.
      - serious
      - Cancellation is allowed only until the window stops; after that the entry finishes and
        the warm path starts at once, with symbol phase and count kept running.
-     - Power controller unit test (unit not yet in the top).
+     - ``test-power-ctrl`` (wake after the window stops). At the top level every wake is a cold
+       start, so the window counter is not carried over.

@@ -2,57 +2,89 @@ Known issues
 ============
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
-design. Each line gives its reason. A release has none of the first three kinds.
+design, each with its reason. A release has none of the first three kinds.
 
 Failing tests and missed targets
 --------------------------------
 
-================================= ==============================================================
-item                              reason
-================================= ==============================================================
-top-level tests (``test-top``)    The chain does not yet run end to end at the top level: in
-                                  the quick tests acquisition never completes, so no equalized
-                                  carrier leaves and every test ends in the cycle watchdog. The
-                                  MER, acquisition-time and TPS-lock targets are therefore not
-                                  measured at the top level.
-``test-acq-limits``               With an echo as strong as the main path delayed by 90% of the
-                                  guard, 2K at GI 1/32 and 4K at GI 1/16 give no acquisition
-                                  result (2 of 6 cases fail). At half the guard the timing error
-                                  reaches 7 samples.
-``make elab``                     The elaboration check does not yet read the kit's clock gate
-                                  cell model, so it stops before judging the design.
-================================= ==============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - reason
+   * - ``t8k_cold_target`` (``test-top-long``)
+     - The requirement's cold-start case in 8K (rural, 15 dB, 20.3 carriers, 50 ppm) meets its
+       acquisition and TPS-lock targets (4.7 and 79.4 symbols), but the first equalized symbols
+       are invalid while the sampling loop settles: its first correction takes effect from
+       symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
+       after each move.
+   * - smaller builds (``test-top-builds``)
+     - In the 2K build (ADC 8, CE_W 10) and the 4K build (ADC 10, CE_W 14) the tests were
+       listed for CSI out of range and low MER. The carrier format was since made relative to
+       CE_W; the tests stay listed until they have passed again.
+   * - ``test-acq-limits``
+     - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
+       4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
+       error reaches 7 samples.
+   * - 64 MHz in synthesis (``make synth``)
+     - The default build misses the clock before layout repair by 4.38 ns at the slow corner
+       (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
+       -4.64 ns. The remaining paths are the NCO's sine/cosine into its multiplier, the tracking
+       unit's loop, rate and search multipliers, the equalizer's output shift and reciprocal,
+       and the Farrow interpolator. The synthesis tool's layout estimate is +0.47 ns, and the 2K
+       build met the clock after layout (+0.90 ns), but these paths are still to be pipelined.
+   * - warm wake within 8 symbols
+     - Not met: every wake is a cold start, because the warm path is not built (below). The
+       2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
+   * - power during off-time
+     - Not measured at the top level. While asleep the core is held in reset with its clock
+       groups off, and the power controller's checker asserts that only its wake timer, keeper
+       and tuner-enable flops have their enables asserted; the top's always-on tuner-gain and
+       stop flops are not yet checked.
+   * - mutant 2
+     - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
+       which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
+       test can tell them apart; it is waived on that reason.
+   * - mutant 12
+     - The mutant of the zero-boost flag's pipeline stage in ``msh_ce_boost_recip`` survives
+       ``test-chan-est``; no test yet covers the flag's timing.
 
 Features not yet built
 ----------------------
 
-================================= ==============================================================
-feature                           state
-================================= ==============================================================
-power controller                  Not in the top. Sleep and wake requests are accepted by the
-                                  register file and go nowhere, ``tuner_enable`` is held high,
-                                  and no retention or wake timer runs.
-warm path                         The tracking unit has no warm check or offset verification
-                                  states, so the warm-wake target is not met.
-TPS start from the search store   The tracking unit has no seed outputs, so the TPS decoder
-                                  starts from the first tracked symbol. Its unseeded worst case
-                                  is at the 84-symbol limit in the unit test's timing.
-coverage and mutant runs in CI    ``make coverage`` does not exist yet, and ``make mutants``
-                                  has not been run on the table.
-layout                            ``make pnr`` is not in this release.
-================================= ==============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - feature
+     - state
+   * - warm path
+     - The tracking unit has no warm check, offset verification or restore of retained state,
+       so the power controller's retention, warm-start pulse and symbol keeper are unused and a
+       retained offset is never checked against m-1, m and m+1. Only the AGC gain is restored at
+       wake.
+   * - TPS start from the search store
+     - The tracking unit has no seed outputs, so the TPS decoder starts from the first tracked
+       symbol. The measured lock is 79.5 symbols after acquisition in 2K (``test-top-long``).
+   * - coverage, formal and mutants in CI
+     - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
+       the unit suites only, because the top-level harness does not write coverage counts.
+   * - bound checkers in the top-level tests
+     - The units' checkers run in their own testbenches but are not compiled into the top-level
+       tests yet. A trial showed a reset-at-time-zero artefact of the harness and a CORDIC
+       latency check across sleep firing.
+   * - equivalence and gate-level simulation
+     - No routed netlist has been proven equal to its RTL, and no netlist has been simulated.
 
 Weaknesses
 ----------
 
-* The cubic Farrow interpolator at 16 MS/s leaves a mu-dependent error of about -38 dB on
-  average and -29 dB at the band edge in an 8 MHz channel (-55 and -45 dB at 5 MHz), found by
-  calculation. It may cost MER on the edge carriers against an ideal resampler.
-* The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
-* The fine timing scan takes N + 5 clocks, against the schedule's 8,192 in 8K.
+* The fine timing scan takes N + 5 clocks and decides at N + 30, against the schedule's 8,192 in
+  8K.
 * At the fine timing's default -18 dB threshold, leakage from the zero-padded pilot grid widens
   each path by about 2 samples, so an echo within about 4 samples of the guard reads as beyond it.
   Fine timing was tested down to about 7 dB per pilot; lower SNR may cause false early moves.
@@ -60,9 +92,17 @@ Weaknesses
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
   its gain.
+* The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
 * With both consumers changing address every clock, an APB access to the 8K continual-pilot map
   waits until one of them holds its address.
-* The 8K continual-pilot map's APB read data passes two multiplexers before its register, one
-  more than the house rule's single bank select.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
+* The tracking unit reads its 12-entry pilot-power array with an index that can reach 15, where
+  simulation and the netlist differ (synthesis warning SV-276); the index is not yet guarded.
+* On some rural seeds the reference MER swings by several dB from symbol to symbol because one or
+  two deeply faded carriers dominate, so the MER comparison there rests on few carriers.
+* The power controller's drain waits without limit for a downstream that never accepts the kept
+  beat and its closing beat, because a presented beat cannot be withdrawn.
+* Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
+  so 33 branch points in saturating functions read as missed although they run.
+* The test plan defines no cover points beyond the six in the register-file and TPS checkers.
