@@ -9,6 +9,9 @@ CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-sty
 CHAN_EST_CASES := static_moves two_path three_path rural urban urban_8k wiener_rural wiener_urban \
 	wiener_sets wiener_long wiener_urban_8k
 CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush
+CHAN_EST_SEED ?= 7
+# Power-up states of unreset flops: zeros, ones, random
+CHAN_EST_POWER_UP := 0 1 2
 CHAN_EST_SOURCES := $(wildcard rtl/common/*.sv rtl/chan_est/*.sv rtl/chan_est/chk/*.sv \
 	rtl/equalizer/*.sv rtl/equalizer/chk/*.sv dv/models/*.sv) \
 	$(wildcard $(CHAN_EST_DIR)/*.sv $(CHAN_EST_DIR)/*.f)
@@ -33,14 +36,18 @@ $(CHAN_EST_BUILD)/obj_recip/tb_eq_recip: $(CHAN_EST_SOURCES)
 
 $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_SOURCES)
 	@mkdir -p $(@D)
-	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f dv/models/msh_sram_models.f \
-		-f $(CHAN_EST_DIR)/tb_ce_boost_recip.f --top-module tb_ce_boost_recip \
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) --x-assign unique --x-initial unique \
+		-f dv/models/msh_sram_models.f -f $(CHAN_EST_DIR)/tb_ce_boost_recip.f \
+		--top-module tb_ce_boost_recip \
 		-Mdir $(CHAN_EST_BUILD)/obj_boost -o tb_ce_boost_recip
 
 test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_equalizer \
 		$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip
 	$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
-	$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip
+	set -e; for state in $(CHAN_EST_POWER_UP); do \
+		$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip +verilator+rand+reset+$$state \
+			+verilator+seed+$(CHAN_EST_SEED); \
+	done
 	set -e; for name in $(CHAN_EST_CASES); do \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$name $(CHAN_EST_BUILD); \
 		$(CHAN_EST_BUILD)/obj_ce/tb_chan_est +stimulus=$(CHAN_EST_BUILD)/$$name.stim \

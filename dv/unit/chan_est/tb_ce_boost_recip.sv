@@ -1,4 +1,6 @@
-// Check of the estimator's boost reciprocal over every boost from 1/8 up, and saturation below
+// Check of the estimator's boost reciprocal over every boost from 1/8 up, and saturation below,
+// zero included. The suite runs it from zero, all-ones and random power-up states of the
+// unreset pipeline flops, which the flush after reset must clear.
 
 module tb_ce_boost_recip;
   import msh_ce_pkg::*;
@@ -26,7 +28,7 @@ module tb_ce_boost_recip;
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    for (int value = 1; value < 65536; value++) begin
+    for (int value = 0; value < 65536; value++) begin
       boost = 16'(value);
       @(negedge clk);
       if (ready) begin
@@ -34,7 +36,6 @@ module tb_ce_boost_recip;
         errors++;
       end
       while (!ready) @(negedge clk);
-      exact = real'(longint'(1) << 28) / real'(value);
       if (value < 2048) begin
         if (recip != '1) begin
           $error("boost %0d: %0d, expected saturation", value, recip);
@@ -42,6 +43,7 @@ module tb_ce_boost_recip;
         end
       end else begin
         // Half an LSB of rounding beside the Newton step's 2^-13
+        exact = real'(longint'(1) << 28) / real'(value);
         error = (real'(recip) - exact) / exact;
         if (error < 0) error = -error;
         if (error > worst) worst = error;
