@@ -35,7 +35,7 @@ Time interpolation
   in quarters. Otherwise the nearest candidate no more than 7 symbols from the target is held, and
   with none the grid value is marked invalid. The weighted sum is multiplied by the reciprocal of
   ``cfg.pilot_boost``, so the grid value is ``H = Y / p`` in carrier units. The reciprocal comes
-  from a seed table and one Newton step (relative error below 2^-13) and is valid 6 clocks after
+  from a seed table and one Newton step (relative error below 2^-13 plus half an output LSB) and is valid 6 clocks after
   reset, long before the first grid value needs it.
 
 Data delay

@@ -46,9 +46,6 @@ Failing tests and missed targets
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
        test can tell them apart; it is waived on that reason.
-   * - mutant 12
-     - The mutant of the zero-boost flag's pipeline stage in ``msh_ce_boost_recip`` survives
-       ``test-chan-est``; no test yet covers the flag's timing.
 
 Features not yet built
 ----------------------

@@ -1,7 +1,8 @@
 // Reciprocal of the pilot boost. We normalize the u2.14 boost to a mantissa in [1, 2), take a seed
 // from a 64-entry table and refine it with one Newton step, then shift the result to 2^14 / boost
-// in u3.14 (saturated for boosts below 1/8). The relative error is below 2^-13. The pipeline runs
-// for RECIP_LATENCY clocks after reset and after every change of the boost, and then holds.
+// in u3.14 (saturated for boosts below 1/8). The relative error is below 2^-13 plus half an
+// output LSB. The pipeline runs for RECIP_LATENCY clocks after reset and after every change of
+// the boost, and then holds.
 
 module msh_ce_boost_recip
   import msh_ce_pkg::*;
