@@ -105,7 +105,7 @@ module msh_ofdm_rx
   logic [BFP_EXP_W-1:0] fft_ft_exponent;
   msh_fft_word_t fft_ft_data;
   logic fft_ft_valid;
-  // The engine activity goes to the power controller
+  // Engine activity is only observed by the FFT testbench for its duty figure
   /* verilator lint_off UNUSEDSIGNAL */
   logic fft_engine_active;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -194,6 +194,7 @@ module msh_ofdm_rx
   logic ft_fft_done;
   logic ft_enable;
   logic ft_busy;
+  // Only some fine timing status fields are mapped to registers
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WIN_POS_W-1:0] ft_reg_first_path;
   msh_ft_pkg::msh_ft_status_t ft_reg_status;
