@@ -19,6 +19,18 @@ module msh_cmul_chk #(
 
   localparam int LATENCY = msh_common_pkg::CMUL_LATENCY;
 
+  // Entries in flight, one bit a clock. The clock may be gated while rst_n is low, so the
+  // disable of a pending attempt is never sampled; the asynchronous reset clears this instead.
+  logic [LATENCY-1:0] expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= (expect_q << 1) | LATENCY'(in_valid);
+    end
+  end
+
   // Valid pipeline
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid));
@@ -27,9 +39,9 @@ module msh_cmul_chk #(
       {in_a_re, in_a_im, in_b_re, in_b_im}
   ));
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) expect_q[LATENCY-1] |-> out_valid);
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> expect_q[LATENCY-1]);
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown({out_re, out_im}));
 

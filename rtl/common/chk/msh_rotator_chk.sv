@@ -21,6 +21,18 @@ module msh_rotator_chk #(
 
   localparam int LATENCY = msh_common_pkg::ROTATOR_LATENCY;
 
+  // Entries in flight, one bit a clock. The clock may be gated while rst_n is low, so the
+  // disable of a pending attempt is never sampled; the asynchronous reset clears this instead.
+  logic [LATENCY-1:0] expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= (expect_q << 1) | LATENCY'(in_valid);
+    end
+  end
+
   // Valid pipeline and tag
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid));
@@ -32,9 +44,9 @@ module msh_rotator_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid |-> in_fft_log2 >= 4'd11 && in_fft_log2 <= 4'(msh_pkg::MAX_FFT_LOG2));
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) expect_q[LATENCY-1] |-> out_valid);
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> expect_q[LATENCY-1]);
   a_tag_through :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_tag == $past(
       in_tag, LATENCY

@@ -14,6 +14,18 @@ module msh_sincos_chk #(
 );
 
   localparam int LATENCY = msh_common_pkg::SINCOS_LATENCY;
+
+  // Entries in flight, one bit a clock. The clock may be gated while rst_n is low, so the
+  // disable of a pending attempt is never sampled; the asynchronous reset clears this instead.
+  logic [LATENCY-1:0] expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= (expect_q << 1) | LATENCY'(in_valid);
+    end
+  end
   localparam longint AMPLITUDE = (64'sd1 <<< (OUT_W - 1)) - 1;
 
   // The squared magnitude stays within 2*A+2 of A^2, about 1.4 LSB of total error
@@ -29,9 +41,9 @@ module msh_sincos_chk #(
   a_phase_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(in_phase));
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) expect_q[LATENCY-1] |-> out_valid);
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> expect_q[LATENCY-1]);
   a_reset_clears :
   assert property (@(posedge clk) !rst_n |-> !out_valid);
 
