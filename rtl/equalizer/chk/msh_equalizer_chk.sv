@@ -19,12 +19,24 @@ module msh_equalizer_chk
     input logic                     holding
 );
 
+  // Beat left waiting at the last clock. The clock may be gated while out_rst_n is low, so the
+  // disable of a pending attempt is never sampled; the asynchronous reset clears this instead.
+  logic waiting_q;
+
+  always_ff @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= tvalid && !tready;
+    end
+  end
+
   // AXI4-Stream master
   a_tvalid_held :
-  assert property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready |=> tvalid);
+  assert property (@(posedge clk) disable iff (!out_rst_n) waiting_q |-> tvalid);
 
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!out_rst_n) waiting_q |-> $stable(
       tdata
   ) && $stable(
       tuser
