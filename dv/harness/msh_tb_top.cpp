@@ -141,12 +141,18 @@ class Harness {
     sleep_drain_timeout_ = cfg_.integer("sleep_drain_timeout", 0);
     sleep_stall_ = cfg_.integer("sleep_stall", 0) != 0;
 
-    // initial reset with a real falling edge, then configuration from the first clock after it
+    // Initial reset with a real falling edge, then configuration from the first clock after it.
+    // The build counts start values as edges, so a flop behind a reset net that starts low is
+    // reset at time 0, but clocks and gated clocks also tick once on random start values; the
+    // checkers start after the first clock edge, once every flop has been reset.
+    context_->assertOn(false);
     top_->rst_n = 1;
     top_->clk = 0;
     top_->eval();
     rst_n_ = 0;
-    for (int i = 0; i < kResetClocks; ++i) tick();
+    tick();
+    context_->assertOn(true);
+    for (int i = 1; i < kResetClocks; ++i) tick();
     release_reset(true);
 
     bool done = false;

@@ -26,9 +26,11 @@ def build(args):
     defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
     cflags = (f"-O2 -std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
               f"-I{args.include}")
+    # start values count as edges, as in an event simulator: a reset net that starts low resets
+    # its flops before the first clock
     command = shlex.split(args.verilate) + [
         "--cc", "--exe", "--build", "-j", str(args.jobs), "--assert", "-O2",
-        "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+        "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge", "-Wno-fatal",
         "--top-module", "msh_ofdm_rx", "-Mdir", obj, "-CFLAGS", cflags,
     ] + [item for f in args.filelist for item in ("-f", f)] + defines + [
         os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
