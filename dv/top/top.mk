@@ -1,8 +1,10 @@
 # Top-level tests: model self-checks, one harness build of the default design, then every test
 
 TOP_BUILD ?= $(BUILD)/top
+TOP_CHECKERS = dv/top/msh_ofdm_rx_chk.f
 TOP_RUN = $(PYTHON) dv/top/run_top.py --build-dir $(TOP_BUILD) --verilate "$(VERILATOR)" \
-	--filelist rtl/msh_ofdm_rx.f --filelist $(SRAM_MODELS) --jobs $(JOBS)
+	--filelist rtl/msh_ofdm_rx.f --filelist $(SRAM_MODELS) --filelist $(TOP_CHECKERS) \
+	--jobs $(JOBS)
 
 TOP_PARALLEL ?= $(JOBS)
 
@@ -18,7 +20,8 @@ test-top-long:
 
 # A few runs in the smallest build (2K, ADC 8, CE 10) and the 4K build (ADC 10, CE 14)
 TOP_BUILDS_RUN = $(PYTHON) dv/top/run_top.py --verilate "$(VERILATOR)" --jobs $(JOBS) \
-	--parallel $(TOP_PARALLEL) --list builds --no-self-check --filelist $(SRAM_MODELS)
+	--parallel $(TOP_PARALLEL) --list builds --no-self-check --filelist $(SRAM_MODELS) \
+	--filelist $(TOP_CHECKERS)
 
 # both builds run even when the first has failures
 test-top-builds:
