@@ -20,14 +20,13 @@ test-top-long:
 
 # A few runs in the smallest build (2K, ADC 8, CE 10) and the 4K build (ADC 10, CE 14)
 TOP_BUILDS_RUN = $(PYTHON) dv/top/run_top.py --verilate "$(VERILATOR)" --jobs $(JOBS) \
-	--parallel $(TOP_PARALLEL) --list builds --no-self-check --filelist $(SRAM_MODELS) \
-	--filelist $(TOP_CHECKERS)
+	--parallel $(TOP_PARALLEL) --list builds --no-self-check --filelist $(SRAM_MODELS)
 
 # both builds run even when the first has failures
 test-top-builds:
 	status=0; \
 	$(TOP_BUILDS_RUN) --build-dir $(TOP_BUILD)_2k --filelist rtl/msh_ofdm_rx_2k.f \
-		--adc-w 8 --max-fft-log2 11 || status=1; \
+		--filelist $(TOP_CHECKERS) --adc-w 8 --max-fft-log2 11 || status=1; \
 	$(TOP_BUILDS_RUN) --build-dir $(TOP_BUILD)_4k --filelist rtl/msh_ofdm_rx_4k.f \
-		--adc-w 10 --max-fft-log2 12 || status=1; \
+		--filelist $(TOP_CHECKERS) --adc-w 10 --max-fft-log2 12 || status=1; \
 	exit $$status
