@@ -134,6 +134,8 @@ def main():
     executable = build(args)
     known = 0
     if executable is None:
+        # a failed build fails the run, whatever the tests' known issues
+        failed += 1
         outcomes = []
         for _ in tests:
             outcome = check.Outcome()
