@@ -42,6 +42,10 @@ Failing tests and missed targets
        groups off, and the power controller's checker asserts that only its wake timer, keeper
        and tuner-enable flops have their enables asserted; the top's always-on tuner-gain and
        stop flops are not yet checked.
+   * - mutant 32
+     - The mutant that turns the rounding constant of the I rail's DC estimate from a half to
+       minus a half survives ``test-frontend``: the DC test compares against the model by SNR
+       and residual mean with margins wider than the one-LSB bias it adds. No test yet.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
@@ -67,10 +71,6 @@ Features not yet built
    * - coverage, formal and mutants in CI
      - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
        the unit suites only, because the top-level harness does not write coverage counts.
-   * - bound checkers in the top-level tests
-     - The units' checkers run in their own testbenches but are not compiled into the top-level
-       tests yet. A trial showed a reset-at-time-zero artefact of the harness and a CORDIC
-       latency check across sleep firing.
    * - equivalence and gate-level simulation
      - No routed netlist has been proven equal to its RTL, and no netlist has been simulated.
 
