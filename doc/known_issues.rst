@@ -19,10 +19,6 @@ Failing tests and missed targets
        are invalid while the sampling loop settles: its first correction takes effect from
        symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
        after each move.
-   * - smaller builds (``test-top-builds``)
-     - In the 2K build (ADC 8, CE_W 10) and the 4K build (ADC 10, CE_W 14) the tests were
-       listed for CSI out of range and low MER. The carrier format was since made relative to
-       CE_W; the tests stay listed until they have passed again.
    * - ``test-acq-limits``
      - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
