@@ -68,3 +68,8 @@ ifeq ($(PNR_TARGET),finish)
 else
 	@echo "pnr: the flow stopped at $(PNR_TARGET), so no summary is written"
 endif
+
+# The team's tools that CI needs on the machine
+.PHONY: check-tools
+check-tools:
+	@command -v $(GATESYN) >/dev/null || { echo "missing tool: $(GATESYN)"; exit 1; }
