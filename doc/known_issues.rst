@@ -91,7 +91,7 @@ Weaknesses
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
 * The tracking unit reads its 12-entry pilot-power array with an index that can reach 15, where
-  simulation and the netlist differ (synthesis warning SV-276); the index is not yet guarded.
+  simulation and the netlist differ, as synthesis warns; the index is not yet guarded.
 * On some rural seeds the reference MER swings by several dB from symbol to symbol because one or
   two deeply faded carriers dominate, so the MER comparison there rests on few carriers.
 * The power controller's drain waits without limit for a downstream that never accepts the kept
