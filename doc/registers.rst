@@ -266,7 +266,8 @@ Notes on the settings:
      - [15:0] WIN_POS, [20:16] FFT_EXPONENT
    * - 0x124
      - TPS_WORD0
-     - [31:0] TPS word bits 31 to 0. Reading it copies bits 67 to 32 into a holding register.
+     - [31:0] TPS word bits 31 to 0, where bit i holds s_i (bit 0 is s0, the frame-boundary
+       bit, read as 0). Reading it copies bits 67 to 32 into a holding register.
    * - 0x128
      - TPS_WORD1
      - [31:0] held TPS word bits 63 to 32
