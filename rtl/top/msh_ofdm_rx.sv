@@ -243,7 +243,7 @@ module msh_ofdm_rx
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       core_stop_q <= 1'b1;
-    end else begin
+    end else if (core_stop_q != (reg_soft_reset | ~cfg.run)) begin
       core_stop_q <= reg_soft_reset | ~cfg.run;
     end
   end
@@ -719,12 +719,12 @@ module msh_ofdm_rx
   always_ff @(posedge clk_carrier or negedge core_rst_n) begin
     if (!core_rst_n) begin
       track_locked_q <= 1'b0;
-    end else if (track_locked_q != (track_all_state == RX_TRACK)) begin
-      track_locked_q <= (track_all_state == RX_TRACK);
+    end else if (track_locked_q != track_pwr_locked) begin
+      track_locked_q <= track_pwr_locked;
     end
   end
 
-  assign track_tps_start = (track_all_state == RX_TRACK) & ~track_locked_q;
+  assign track_tps_start = track_pwr_locked & ~track_locked_q;
 
   msh_tps u_tps (
       .clk                   (clk_carrier),
