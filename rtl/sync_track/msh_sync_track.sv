@@ -12,6 +12,12 @@ module msh_sync_track
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
+    // warm start: retained state and the keeper's next boundary
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                pwr_track_warm_start,
+    input  msh_retain_t                         pwr_track_retain,
+    input  msh_keeper_t                         pwr_track_keeper,
+    /* verilator lint_on UNUSEDSIGNAL */
     // tracking reads the run, search, loop and layout fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                            cfg,
@@ -40,11 +46,18 @@ module msh_sync_track
     output logic                                track_win_enable,
     output logic                                track_win_load,
     output logic            [ SAMPLE_CNT_W-1:0] track_win_start,
+    output logic                                track_win_count_load,
+    output logic            [    SYM_CNT_W-1:0] track_win_count,
+    output logic            [    WIN_POS_W-1:0] track_win_pos,
     output msh_mode_e                           track_win_mode,
     output msh_guard_e                          track_win_guard,
     // TPS decoder
     input  logic                                tps_track_lock,
     input  logic                                tps_track_sync_loss,
+    output logic                                track_tps_start,
+    output logic                                track_tps_seed_valid,
+    output msh_carrier_t                        track_tps_seed_carrier,
+    output logic                                track_tps_seed_bit,
     // continual-pilot list
     output logic            [CP_MAP_ADDR_W-1:0] track_map_cp_addr,
     input  logic            [    CAR_IDX_W-1:0] map_track_cp_data,
@@ -77,6 +90,7 @@ module msh_sync_track
   msh_rx_state_e state_q;
   logic [WATCHDOG_LOG2:0] watchdog_q;
   logic watchdog_expired;
+  logic tracking_q;
   logic restart_q;
   logic [3:0] search_failures_q;
   logic [3:0] search_symbols_q;
@@ -229,6 +243,25 @@ module msh_sync_track
 
   assign track_acq_warm_start = 1'b0;
   assign track_acq_predicted  = '0;
+
+  // TPS start on entering tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+    end else if (tracking_q != (state_q == RX_TRACK)) begin
+      tracking_q <= (state_q == RX_TRACK);
+    end
+  end
+
+  assign track_tps_start        = (state_q == RX_TRACK) && !tracking_q;
+  assign track_tps_seed_valid   = 1'b0;
+  assign track_tps_seed_carrier = '0;
+  assign track_tps_seed_bit     = 1'b0;
+
+  // Window count and position are carried only by the warm path
+  assign track_win_count_load   = 1'b0;
+  assign track_win_count        = '0;
+  assign track_win_pos          = '0;
 
   // Acquisition result
   always_ff @(posedge clk or negedge rst_n) begin

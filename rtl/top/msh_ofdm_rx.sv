@@ -132,6 +132,13 @@ module msh_ofdm_rx
   logic track_win_enable;
   logic track_win_load;
   logic [SAMPLE_CNT_W-1:0] track_win_start;
+  logic track_win_count_load;
+  logic [SYM_CNT_W-1:0] track_win_count;
+  logic [WIN_POS_W-1:0] track_win_pos;
+  logic track_tps_seed_valid;
+  msh_carrier_t track_tps_seed_carrier;
+  logic track_tps_seed_bit;
+  logic core_warm_start;
   msh_mode_e track_win_mode;
   msh_guard_e track_win_guard;
   logic [CP_MAP_ADDR_W-1:0] track_map_cp_addr;
@@ -427,6 +434,9 @@ module msh_ofdm_rx
     end
   end
 
+  // The warm start reaches the core in its first clock out of reset
+  assign core_warm_start = gain_restore_q & core_rst_n;
+
   // Status and events
   always_comb begin
     reg_status = track_reg_status;
@@ -529,27 +539,30 @@ module msh_ofdm_rx
 
   // Symbol window and FFT
   msh_window u_window (
-      .clk              (clk_fft),
-      .rst_n            (core_rst_n),
-      .rsmp_out_sample  (rsmp_out_sample),
-      .rsmp_out_valid   (rsmp_out_valid),
-      .rsmp_out_count   (rsmp_out_count),
-      .track_win_enable (win_enable),
-      .track_win_load   (track_win_load),
-      .track_win_start  (track_win_start),
-      .track_win_mode   (track_win_mode),
-      .track_win_guard  (track_win_guard),
-      .cfg              (cfg),
-      .ft_win_move      (ft_win_move),
-      .ft_win_move_valid(ft_win_move_valid),
-      .win_ft_move_ack  (win_ft_move_ack),
-      .win_fft_we       (win_fft_we),
-      .win_fft_addr     (win_fft_addr),
-      .win_fft_data     (win_fft_data),
-      .win_all_boundary (win_all_boundary),
-      .win_all_tag      (win_all_tag),
-      .win_reg_move     (win_reg_move),
-      .win_reg_clamp    (win_reg_clamp)
+      .clk                 (clk_fft),
+      .rst_n               (core_rst_n),
+      .rsmp_out_sample     (rsmp_out_sample),
+      .rsmp_out_valid      (rsmp_out_valid),
+      .rsmp_out_count      (rsmp_out_count),
+      .track_win_enable    (win_enable),
+      .track_win_load      (track_win_load),
+      .track_win_start     (track_win_start),
+      .track_win_count_load(track_win_count_load),
+      .track_win_count     (track_win_count),
+      .track_win_pos       (track_win_pos),
+      .track_win_mode      (track_win_mode),
+      .track_win_guard     (track_win_guard),
+      .cfg                 (cfg),
+      .ft_win_move         (ft_win_move),
+      .ft_win_move_valid   (ft_win_move_valid),
+      .win_ft_move_ack     (win_ft_move_ack),
+      .win_fft_we          (win_fft_we),
+      .win_fft_addr        (win_fft_addr),
+      .win_fft_data        (win_fft_data),
+      .win_all_boundary    (win_all_boundary),
+      .win_all_tag         (win_all_tag),
+      .win_reg_move        (win_reg_move),
+      .win_reg_clamp       (win_reg_clamp)
   );
 
   msh_fft u_fft (
@@ -621,48 +634,58 @@ module msh_ofdm_rx
   );
 
   msh_sync_track u_sync_track (
-      .clk                  (clk_carrier),
-      .rst_n                (core_rst_n),
-      .cfg                  (cfg),
-      .acq_track_done       (acq_track_done),
-      .acq_track_fail       (acq_track_fail),
-      .acq_track_result     (acq_track_result),
-      .track_acq_start      (track_acq_start),
-      .track_acq_warm_start (track_acq_warm_start),
-      .track_acq_predicted  (track_acq_predicted),
-      .track_acq_abort      (track_acq_abort),
-      .seq_all_carrier      (seq_all_carrier),
-      .seq_all_valid        (seq_all_valid),
-      .seq_all_search       (seq_all_search),
-      .seq_all_tag          (seq_all_tag),
-      .seq_all_sym_start    (seq_all_sym_start),
-      .seq_all_sym_end      (seq_all_sym_end),
-      .win_all_boundary     (win_all_boundary),
-      .win_all_tag          (win_all_tag),
-      .track_win_enable     (track_win_enable),
-      .track_win_load       (track_win_load),
-      .track_win_start      (track_win_start),
-      .track_win_mode       (track_win_mode),
-      .track_win_guard      (track_win_guard),
-      .tps_track_lock       (tps_track_lock),
-      .tps_track_sync_loss  (tps_track_sync_loss),
-      .track_map_cp_addr    (track_map_cp_addr),
-      .map_track_cp_data    (map_track_cp_data),
-      .track_all_mode       (track_all_mode),
-      .track_all_guard      (track_all_guard),
-      .track_fft_mode       (track_fft_mode),
-      .track_seq_mode       (track_seq_mode),
-      .track_seq_guard      (track_seq_guard),
-      .track_seq_search     (track_seq_search),
-      .track_seq_offset     (track_seq_offset),
-      .track_seq_pilot_phase(track_seq_pilot_phase),
-      .track_cond_nco_freq  (track_cond_nco_freq),
-      .track_cond_nco_load  (track_cond_nco_load),
-      .track_rsmp_rate_corr (track_rsmp_rate_corr),
-      .track_rsmp_rate_load (track_rsmp_rate_load),
-      .track_all_state      (track_all_state),
-      .track_reg_status     (track_reg_status),
-      .track_reg_events     (track_reg_events)
+      .clk                   (clk_carrier),
+      .rst_n                 (core_rst_n),
+      .pwr_track_warm_start  (core_warm_start),
+      .pwr_track_retain      (retain_out),
+      .pwr_track_keeper      (pwr_keeper),
+      .cfg                   (cfg),
+      .acq_track_done        (acq_track_done),
+      .acq_track_fail        (acq_track_fail),
+      .acq_track_result      (acq_track_result),
+      .track_acq_start       (track_acq_start),
+      .track_acq_warm_start  (track_acq_warm_start),
+      .track_acq_predicted   (track_acq_predicted),
+      .track_acq_abort       (track_acq_abort),
+      .seq_all_carrier       (seq_all_carrier),
+      .seq_all_valid         (seq_all_valid),
+      .seq_all_search        (seq_all_search),
+      .seq_all_tag           (seq_all_tag),
+      .seq_all_sym_start     (seq_all_sym_start),
+      .seq_all_sym_end       (seq_all_sym_end),
+      .win_all_boundary      (win_all_boundary),
+      .win_all_tag           (win_all_tag),
+      .track_win_enable      (track_win_enable),
+      .track_win_load        (track_win_load),
+      .track_win_start       (track_win_start),
+      .track_win_count_load  (track_win_count_load),
+      .track_win_count       (track_win_count),
+      .track_win_pos         (track_win_pos),
+      .track_win_mode        (track_win_mode),
+      .track_win_guard       (track_win_guard),
+      .tps_track_lock        (tps_track_lock),
+      .tps_track_sync_loss   (tps_track_sync_loss),
+      .track_tps_start       (track_tps_start),
+      .track_tps_seed_valid  (track_tps_seed_valid),
+      .track_tps_seed_carrier(track_tps_seed_carrier),
+      .track_tps_seed_bit    (track_tps_seed_bit),
+      .track_map_cp_addr     (track_map_cp_addr),
+      .map_track_cp_data     (map_track_cp_data),
+      .track_all_mode        (track_all_mode),
+      .track_all_guard       (track_all_guard),
+      .track_fft_mode        (track_fft_mode),
+      .track_seq_mode        (track_seq_mode),
+      .track_seq_guard       (track_seq_guard),
+      .track_seq_search      (track_seq_search),
+      .track_seq_offset      (track_seq_offset),
+      .track_seq_pilot_phase (track_seq_pilot_phase),
+      .track_cond_nco_freq   (track_cond_nco_freq),
+      .track_cond_nco_load   (track_cond_nco_load),
+      .track_rsmp_rate_corr  (track_rsmp_rate_corr),
+      .track_rsmp_rate_load  (track_rsmp_rate_load),
+      .track_all_state       (track_all_state),
+      .track_reg_status      (track_reg_status),
+      .track_reg_events      (track_reg_events)
   );
 
   assign ce_invalidate = track_reg_events.lock_loss | pwr_ce_invalidate;
@@ -724,8 +747,6 @@ module msh_ofdm_rx
     end
   end
 
-  assign track_tps_start = track_pwr_locked & ~track_locked_q;
-
   msh_tps u_tps (
       .clk                   (clk_carrier),
       .rst_n                 (core_rst_n),
@@ -740,9 +761,13 @@ module msh_ofdm_rx
       .tps_map_tps_addr      (tps_map_tps_addr),
       .map_tps_tps_data      (map_tps_tps_data),
       .track_tps_start       (track_tps_start),
-      .track_tps_seed_valid  (1'b0),
-      .track_tps_seed_carrier('0),
-      .track_tps_seed_bit    (1'b0),
+      .track_tps_seed_valid  (track_tps_seed_valid),
+      .track_tps_seed_carrier(track_tps_seed_carrier),
+      .track_tps_seed_bit    (track_tps_seed_bit),
+      .pwr_tps_resume        (core_warm_start),
+      .pwr_tps_word          (retain_out.tps_word),
+      .pwr_tps_lock          (retain_out.tps_lock),
+      .pwr_tps_frame_offset  (retain_out.frame_offset),
       .tps_track_lock        (tps_track_lock),
       .tps_track_sync_loss   (tps_track_sync_loss),
       .tps_seq_frame_valid   (tps_seq_frame_valid),

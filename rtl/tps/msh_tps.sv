@@ -29,6 +29,12 @@ module msh_tps
     input  logic                              track_tps_seed_valid,
     input  msh_carrier_t                      track_tps_seed_carrier,
     input  logic                              track_tps_seed_bit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                              pwr_tps_resume,
+    input  logic         [      TPS_BITS-1:0] pwr_tps_word,
+    input  logic                              pwr_tps_lock,
+    input  logic         [     SYM_CNT_W-1:0] pwr_tps_frame_offset,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              tps_track_lock,
     output logic                              tps_track_sync_loss,
     // carrier sequencer

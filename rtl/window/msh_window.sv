@@ -14,6 +14,9 @@ module msh_window
     input  logic                             track_win_enable,
     input  logic                             track_win_load,
     input  logic          [SAMPLE_CNT_W-1:0] track_win_start,
+    input  logic                             track_win_count_load,
+    input  logic          [   SYM_CNT_W-1:0] track_win_count,
+    input  logic          [   WIN_POS_W-1:0] track_win_pos,
     input  msh_mode_e                        track_win_mode,
     input  msh_guard_e                       track_win_guard,
     // Only move_bound of the shared configuration is read
@@ -175,6 +178,9 @@ module msh_window
     if (!rst_n) begin
       symbol_count_q <= '0;
       win_pos_q      <= '0;
+    end else if (track_win_count_load) begin
+      symbol_count_q <= track_win_count;
+      win_pos_q      <= track_win_pos;
     end else if (process_s1 && last_s1) begin
       if (symbol_count_q == SYM_CNT_W'(SYM_MOD - 1)) begin
         symbol_count_q <= '0;

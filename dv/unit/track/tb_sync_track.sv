@@ -28,6 +28,15 @@ module tb_sync_track;
   logic track_win_enable;
   logic track_win_load;
   logic [SAMPLE_CNT_W-1:0] track_win_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic track_win_count_load;
+  logic [SYM_CNT_W-1:0] track_win_count;
+  logic [WIN_POS_W-1:0] track_win_pos;
+  logic track_tps_start;
+  logic track_tps_seed_valid;
+  msh_carrier_t track_tps_seed_carrier;
+  logic track_tps_seed_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
   msh_mode_e track_win_mode;
   msh_guard_e track_win_guard;
   logic tps_track_lock;
@@ -57,6 +66,9 @@ module tb_sync_track;
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .pwr_track_warm_start (1'b0),
+      .pwr_track_retain     ('0),
+      .pwr_track_keeper     ('0),
       .cfg                  (cfg),
       .acq_track_done       (acq_track_done),
       .acq_track_fail       (acq_track_fail),
@@ -76,10 +88,17 @@ module tb_sync_track;
       .track_win_enable     (track_win_enable),
       .track_win_load       (track_win_load),
       .track_win_start      (track_win_start),
+      .track_win_count_load (track_win_count_load),
+      .track_win_count      (track_win_count),
+      .track_win_pos        (track_win_pos),
       .track_win_mode       (track_win_mode),
       .track_win_guard      (track_win_guard),
       .tps_track_lock       (tps_track_lock),
       .tps_track_sync_loss  (tps_track_sync_loss),
+      .track_tps_start      (track_tps_start),
+      .track_tps_seed_valid (track_tps_seed_valid),
+      .track_tps_seed_carrier(track_tps_seed_carrier),
+      .track_tps_seed_bit   (track_tps_seed_bit),
       .track_map_cp_addr    (track_map_cp_addr),
       .map_track_cp_data    (map_track_cp_data),
       .track_all_mode       (track_all_mode),
