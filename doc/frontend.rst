@@ -17,7 +17,8 @@ steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid`
 1. The sample is left-aligned to Q1.15, whatever ``ADC_W`` is, so ADC full scale is 14-bit full
    scale at the output.
 2. DC removal (``cfg.dc_enable``) subtracts a leaky-integrator estimate per rail,
-   ``dc += (x - dc) / 2^13``. The time constant is 8,192 samples (512 us), a highpass corner of
+   ``dc += (x - dc) / 2^13``, held as an integrator of the output whose value over 2^13, rounded
+   half up to the internal LSB, is the estimate subtracted. The time constant is 8,192 samples (512 us), a highpass corner of
    about 310 Hz. Disabled, nothing is subtracted and the estimate is cleared by the samples.
 3. Blind I/Q correction (``cfg.iq_enable``) keeps I and corrects Q as
    ``Qout = g * (Q - eps * I)``. Two loop integrators with a step of 2^-8 take ``I * Qout`` into
@@ -200,6 +201,7 @@ NCO phase step error, loads incl.   2e-3 rad     3.5e-4 rad cond12_nco, cond8_nc
 NCO mean frequency error            0.5 Hz       0.02 Hz    cond12_nco, cond8_nco
 DC removal against the model        60 dB        72.4 dB    cond12_dc, cond8_dc
 residual DC after 12 time constants 1 LSB        0.13 LSB   cond12_dc (input offset 1,140 LSB)
+DC step, against the integer rules  exact        exact      cond12_dc_step, cond8_dc_step
 image rejection, 1 dB and 3 degrees 40 dB        54.3 dB    cond12_iq (28.2 dB in the first window)
 samples until image rejection holds              24,576     cond12_iq (8,192-sample windows)
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
@@ -211,6 +213,11 @@ error within 20 outputs of a wrap   3 LSB        0.76 LSB   rsmp_ppm_up (2 wraps
 rate loads, input two clocks apart  60 dB        70.3 dB    rsmp_load (12 loads up to 1,000 ppm)
 mid-stream resets                   60 dB        70.3 dB    rsmp_reset
 =================================== ============ ========== =====================================
+
+The DC step tests apply a constant from reset, with no noise, for twelve time constants, and
+compare every output with an integer form of the rules above: the estimate is the integrator over
+2^13 rounded half up, and at phase 0 the multiply by 32,767 rounds half up to 14 bits. A bias of a
+single LSB in the estimate's rounding shifts the decay and shows in the first samples.
 
 The limits are the unit specification's. The input is a six-tone signal across the occupied band at
 a peak near -7 dBFS for the resampler, and a constant, tones with noise, or random samples for the

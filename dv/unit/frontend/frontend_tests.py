@@ -26,6 +26,11 @@ NCO_PHASE_STEP_TOLERANCE_RAD = 2e-3
 NCO_FREQUENCY_TOLERANCE_HZ = 0.5
 DC_RESIDUAL_LIMIT_LSB = 1.0
 DC_MODEL_SNR_DB = 60.0
+# cosine at phase 0, and the shift from the Q1.15 product to the 14-bit output
+COSINE_ZERO = 32767
+OUTPUT_SHIFT = 17
+DC_SHIFT_SAMPLES_LOG2 = 13
+SAMPLE_W_BITS = 16
 IQ_IMAGE_REJECTION_DB = 40.0
 DROP_VALUE_TOLERANCE_LSB = 1.0
 RESET_VALUE_TOLERANCE_LSB = 1.5
@@ -163,6 +168,16 @@ def gen_cond(test, directory, adc_w, seed):
         for cycle, i_value, q_value in zip(cycles, quantize(signal.real, adc_w),
                                            quantize(signal.imag, adc_w)):
             events.append((cycle, "adc", int(i_value), int(q_value)))
+        last_cycle = cycles[-1] + 20
+    elif test == "dc_step":
+        # a constant from an empty estimate, no noise, twelve time constants
+        cfg["dc_enable"] = 1
+        count = 12 << DC_SHIFT_SAMPLES_LOG2
+        cycles = [start + 4 * index for index in range(count)]
+        level_i = int(round(0.12 * full))
+        level_q = -int(round(0.08 * full))
+        for cycle in cycles:
+            events.append((cycle, "adc", level_i, level_q))
         last_cycle = cycles[-1] + 20
     elif test == "iq":
         cfg["dc_enable"] = 1
@@ -601,6 +616,19 @@ def check_cond(test, directory, meta):
         figures["residual_dc_lsb"] = float(residual)
         figures["input_dc_lsb"] = float(input_dc)
         require(residual < DC_RESIDUAL_LIMIT_LSB, f"residual DC {residual:.3f} LSB")
+    elif test == "dc_step":
+        # Sample-exact against the document's integer rules: a biased rounding of the estimate
+        # shifts the decay by one estimate step and shows within its first samples
+        scale = 1 << (SAMPLE_W_BITS - meta["adc_w"])
+        adc_samples = [event for event in events if event[1] == "adc"]
+        levels = (adc_samples[0][2] * scale, adc_samples[0][3] * scale)
+        for rail, got_rail, level in (("i", got.real, levels[0]), ("q", got.imag, levels[1])):
+            want_rail = dc_step_outputs(level, len(got_rail))
+            mismatches = int(np.count_nonzero(np.asarray(got_rail, dtype=np.int64) != want_rail))
+            figures[f"mismatches_{rail}"] = mismatches
+            require(mismatches == 0, f"{rail} rail differs from the integer rules in {mismatches} "
+                    f"of {len(want_rail)} outputs, first near "
+                    f"{first_difference(list(got_rail), list(want_rail))}")
     elif test == "iq":
         freqs = [254 / 8192, 925 / 8192, 1679 / 8192, -573 / 8192]
         window = 8192
@@ -790,6 +818,24 @@ def read_stimulus_events_rsmp(path):
             cycle, kind, a, b = (int(value) for value in fields)
             events.append((cycle, names[kind], a, b))
     return header, events
+
+
+def dc_step_outputs(level, count):
+    """One rail's outputs for a constant input from an empty estimate, at NCO phase 0.
+
+    Independent integer form of the frontend document: the estimate is the integrator over 2^13
+    rounded half up, the integrator takes the difference, and the complex multiply by the cosine
+    32,767 rounds half up to 14 bits.
+    """
+    shift = DC_SHIFT_SAMPLES_LOG2
+    integrator = 0
+    outputs = np.empty(count, dtype=np.int64)
+    for index in range(count):
+        estimate = (integrator + (1 << (shift - 1))) >> shift
+        difference = level - estimate
+        integrator += difference
+        outputs[index] = (difference * COSINE_ZERO + (1 << (OUTPUT_SHIFT - 1))) >> OUTPUT_SHIFT
+    return outputs
 
 
 def snr_db(reference, measured):
