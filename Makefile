@@ -43,22 +43,40 @@ elab: $(addprefix elab-,$(BUILDS))
 TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-track test-chan-est \
 	test-tps test-fine-timing test-power-ctrl test-top
 
-# Every suite runs even when one fails; the closing line counts the suites
+# The suites run side by side, each into its own log; every suite runs even when one fails, and the
+# closing line counts them
+TEST_JOBS ?= 4
+SUITES_DIR = $(abspath $(BUILD))/suites
+
 test:
+	@mkdir -p $(SUITES_DIR) && rm -f $(SUITES_DIR)/*.rc
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) \
+	  $(addprefix $(SUITES_DIR)/,$(addsuffix .rc,$(TEST_TARGETS))) || true
 	@pass=0; fail=0; \
 	for suite in $(TEST_TARGETS); do \
-	  if $(MAKE) --no-print-directory $$suite; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); echo "FAILED: $$suite"; fi; \
+	  log=$(SUITES_DIR)/$$suite.log; rc=$$(cat $(SUITES_DIR)/$$suite.rc 2>/dev/null || echo missing); \
+	  if [ "$$rc" = 0 ]; then pass=$$((pass + 1)); echo "== $$suite passed"; tail -n 3 $$log; \
+	  else fail=$$((fail + 1)); echo "== FAILED: $$suite (exit $$rc)"; tail -n 60 $$log; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+$(SUITES_DIR)/%.rc: FORCE
+	@echo "start $* $$(date +%T)"
+	@$(MAKE) --no-print-directory $* > $(SUITES_DIR)/$*.log 2>&1; echo $$? > $@
+	@echo "end $* $$(date +%T) exit $$(cat $@)"
+
+.PHONY: FORCE
+FORCE:
+
 # Proofs at small sizes
 formal: formal-fft formal-chan-est formal-power-ctrl
 
-# Deliberate one-line faults, each applied to a copy of the project (outside CI)
+# Deliberate one-line faults, each applied to a copy of the project and run against its own test
+MUTANT_JOBS ?= 4
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -17,7 +17,7 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 
 # Fixed operator list, tried in order; the first that matches the line is applied once
 CONTROL_OPERATORS = [
@@ -123,7 +123,8 @@ def main():
         if new is None:
             continue
         rows.append({"id": next_id, "unit": args.unit, "file": relative, "line": number,
-                     "class": kind, "old": text.strip(), "new": new.strip(), "test": args.test})
+                     "class": kind, "old": text.strip(), "new": new.strip(), "test": args.test,
+                     "waiver": ""})
         next_id += 1
         wanted[kind] -= 1
 
