@@ -57,12 +57,28 @@ def committed_text(path):
                           capture_output=True, check=True).stdout
 
 
-def candidate_lines(files):
-    """Every line that has an operator from one of the lists, with its class."""
+def added_lines(path, since):
+    """Numbers of the lines of a file's committed version that are new since a revision."""
+    relative = str(path.relative_to(ROOT))
+    diff = subprocess.run(["git", "diff", "-U0", since, "HEAD", "--", relative], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidate_lines(files, since=None):
+    """Every line that has an operator from one of the lists, with its class; with a revision,
+    only the lines added since it."""
     rows = []
     for path in files:
+        new_lines = added_lines(path, since) if since else None
         for number, text in enumerate(committed_text(path).splitlines(), start=1):
             if SKIP.match(text) or not text.strip():
+                continue
+            if new_lines is not None and number not in new_lines:
                 continue
             is_control = bool(CONTROL_HINTS.search(text))
             operators = CONTROL_OPERATORS if is_control else DATAPATH_OPERATORS
@@ -98,6 +114,7 @@ def main():
     parser.add_argument("datapath", type=int, help="rows to add from the datapath")
     parser.add_argument("test", help="make target that must catch these mutants")
     parser.add_argument("--seed", default="msh", help="seed of the draw")
+    parser.add_argument("--since", help="draw only from lines added since this revision")
     args = parser.parse_args()
 
     unit_dir = ROOT / "rtl" / args.unit
@@ -111,7 +128,7 @@ def main():
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in rows}
 
-    candidates = shuffled(candidate_lines(files), f"{args.seed}:{args.unit}")
+    candidates = shuffled(candidate_lines(files, args.since), f"{args.seed}:{args.unit}")
     wanted = {"control": args.control, "datapath": args.datapath}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for path, number, kind, text in candidates:
