@@ -32,8 +32,10 @@ Time interpolation
   The target is the count of the delayed symbol (``l-3`` in steady state). At each grid position the
   candidates are both stored slots, or, where the current carrier is a scattered pilot, that pilot
   and the other slot. Two candidates four symbols apart around the target are interpolated linearly
-  in quarters. Otherwise the nearest candidate no more than 7 symbols from the target is held, and
-  with none the grid value is marked invalid. The weighted sum is multiplied by the reciprocal of
+  in quarters. Otherwise the nearest candidate no more than three symbols from the target is held,
+  and with none the grid value is marked invalid. Holding only happens while the slots fill after
+  a reset or ``ce_invalidate`` and around a missing symbol, and is described under "Start and warm
+  wake" below. The weighted sum is multiplied by the reciprocal of
   ``cfg.pilot_boost``, so the grid value is ``H = Y / p`` in carrier units. The reciprocal comes
   from a seed table and one Newton step (relative error below 2^-13 plus half an output LSB) and is valid 6 clocks after
   reset, long before the first grid value needs it.
@@ -127,7 +129,6 @@ Wiener map cache and settings
   there. ``cfg.freq_interp``
   is sampled at the accepted ``seq_all_sym_start`` for the same reason. Wiener coefficients are
   never used before one full sweep has completed after reset, which the bound checker asserts.
-  The ring is empty after reset, and the first output comes three drains later.
 
 Output
   ``ce_eq_data`` carries the delayed carrier rotated to the current window, its estimate, its index
@@ -135,6 +136,44 @@ Output
   current symbol's carrier of the same index. ``ce_eq_sym_start`` and ``ce_eq_tag`` (the ring slot's
   tag) come one clock after the accepted ``seq_all_sym_start`` when the ring slot holds a symbol, and
   ``ce_eq_sym_end`` at the end of the tail.
+
+Start and warm wake
+  After a reset or ``ce_invalidate`` the ring and the source table are empty. The first symbol
+  that comes in goes into the ring and leaves during the drain of the fourth, three drains later,
+  like every other symbol. By then the store holds the pilots of the first three symbols and the
+  fourth symbol's pilots are bypassed, so every grid class has one pilot no more than three
+  symbols from the target and the whole first symbol leaves with a valid estimate. It cannot be
+  earlier. During the third drain one class has no pilot at all, and its positions would have to
+  be invalid. In a warm wake the first transformed symbol is W+2 (W+1 is the acquisition unit's
+  warm check), so W+2 leaves during the drain of W+5. With the schedule of ``architecture.rst``
+  that drain starts about 0.24 symbol after the W+6 boundary and ends about 0.47 symbol after it in
+  8K at GI 1/32 (0.17 and 0.36 in 2K at GI 1/4), and the equalizer adds 13 clocks. The first
+  equalized carriers therefore leave by about W+6.5, inside the specification's 8 symbols.
+
+  While the slots fill, a grid position whose class has a single pilot holds it:
+
+  ============= =========================================== ========================
+  output        classes held, by distance from the target   classes interpolated
+  ============= =========================================== ========================
+  first         +1, +2, +3 (the fourth class is at 0)       none
+  second        +1, +2                                      the class at -1
+  third         +1                                          those at -1 and -2
+  fourth on     none                                        all
+  ============= =========================================== ========================
+
+  A held value has the noise of one pilot, where the interpolation averages two with a noise gain
+  of 0.5 to 0.63, and it misses whatever the channel did over the distance. On a static channel
+  the first output's estimate is therefore about 1.7 dB noisier than the interpolated one, and the
+  difference is gone by the fourth output. On a moving channel the held pilot three symbols away
+  dominates, as the results below show for Doppler of up to 0.01 cycles per symbol per path.
+
+  Three symbols is exactly what the start needs, and a steady stream never holds at all because
+  the two slots always give a pair around the target. A missing symbol (an FFT overrun) leaves its
+  class with its nearest pilots four symbols on either side, and the outputs around it hold a pilot
+  at most three symbols away too. A pilot further away is not trusted, so after a gap of four
+  symbols or more some grid positions have no estimate, and the equalizer sends their carriers with
+  zero I/Q and CSI. Note that a pilot that takes its slot evicts the one there, so after a gap the
+  evicted pilot may be nearer the target than the one kept (case ``gaps`` below).
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
 and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_busy`` is high
@@ -189,14 +228,26 @@ Bounds and results
 ------------------
 
 Every figure below was measured by ``make test-chan-est``. The estimator cases are 2K streams
-(one 8K) through multipath channels of our own with slow Doppler, window moves of +3, -5, +1, -1,
+(two 8K) through multipath channels of our own with slow Doppler, window moves of +3, -5, +1, -1,
 +7, -2 samples (three moves in successive symbols, so the ring holds three windows) and of -4, +2,
 +6, -3, +1, against a floating-point model of this page's rules fed the same quantized carriers.
+The valid flag of every carrier in the linear and hold modes is also checked against the hold rule
+computed on its own from the symbols the testbench saw the estimator accept.
 
 ============================================ =============== ========== ===========================
 quantity                                     bound           measured   case
 ============================================ =============== ========== ===========================
-delayed carrier against the model            2 LSB           0.72 LSB   all six estimator cases
+first valid output after a reset or an       first symbol    as bound   ``wake_static``,
+invalidate                                   in, 3 drains               ``wake_rural``,
+                                             later                      ``wake_urban_8k``
+MER of the first 8 outputs after an          0.5 dB below    0.09 dB    ``wake_static``
+invalidate, held estimates included,         the reference   below      (static, 25 dB)
+against the reference receiver's two-sided
+time interpolation (``dv/model``)
+valid flag of every carrier against the      exact           exact      every linear-mode symbol;
+hold rule                                                               ``gaps`` has 4,261 carriers
+                                                                        without an estimate
+delayed carrier against the model            2 LSB           0.72 LSB   all estimator cases
 estimate against the model                   3 LSB           1.74 LSB   ``three_path``
 Wiener estimate against the model            3 LSB           1.63 LSB   ``wiener_urban``
 Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener_urban``
@@ -241,6 +292,25 @@ swaps to another random bank, then changes to linear and to hold, so any set, ta
 mistake shows as a large error. ``wiener_long`` uses 1,707 carriers, which puts two carriers above
 the top grid position. The new settings are written while the previous symbol is still in its
 flush and tail, which checks that a drain never sees them.
+
+The wake cases stream 22 symbols (20 in 8K) at 25 dB from reset and invalidate the estimator
+between the eighth and the ninth, with a window move among the first outputs. The table gives the
+estimate error against the true channel, relative to the channel power, of the first four outputs
+after the invalidate, against the reference receiver's two-sided interpolation of the same
+carriers, and the MER of the first eight outputs. Zero-forcing MER is set by the deepest fades, so
+it is well below the SNR and varies from symbol to symbol. In ``wake_urban_8k`` the reference is
+the worse one because one of its estimates is near zero. Only ``wake_static`` is held to the bound.
+
+================= ============== ======= ======= ======= ======= ========= =====================
+case              channel        first   second  third   fourth  reference MER design/reference
+================= ============== ======= ======= ======= ======= ========= =====================
+``wake_static``   static, 2K     -28.8   -29.3   -29.9   -30.4   -30.5     14.46 / 14.55 dB
+``wake_rural``    rural, 2K      -24.5   -27.2   -29.5   -30.4   -30.8     16.30 / 16.68 dB
+``wake_urban_8k`` urban, 8K      -21.1   -24.7   -28.5   -30.4   -30.5     11.99 / 11.16 dB
+================= ============== ======= ======= ======= ======= ========= =====================
+
+``gaps`` leaves out four symbols twice in a row, so that one symbol has no neighbour within three
+symbols on either side and three of its classes have no pilot.
 
 The equalizer cases are ``flow`` (no truncation allowed), ``backpressure`` (sustained and random
 ``tready``, 11 symbols truncated and 3 dropped whole, every one framed), ``soft_reset`` (soft reset

@@ -42,7 +42,7 @@ module msh_ce_pilot_path
   localparam int PRODUCT_W = CE_W + RECIP_W + 1;
   localparam int REL_W = SYM_CNT_W + 1;
   localparam int SUM_W = CE_W + 4;
-  localparam int HOLD_LIMIT = 7;
+  localparam int HOLD_LIMIT = 3;
   localparam int ROT_TAG_W = GRID_IDX_W + 2 + 2 * CE_W;
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
@@ -166,7 +166,7 @@ module msh_ce_pilot_path
   endfunction
 
   // Linear interpolation between two pilots four symbols apart around the target, else the
-  // nearest fresh one held; weights come back as {valid, weight of a, weight of b}
+  // nearest pilot within three symbols held; weights come back as {valid, weight a, weight b}
   function automatic logic [2*WEIGHT_W:0] pair_weights(
       input logic valid_a, input logic signed [REL_W-1:0] rel_a, input logic valid_b,
       input logic signed [REL_W-1:0] rel_b);

@@ -20,6 +20,8 @@ BOOST = 4.0 / 3.0
 BOOST_REG = int(round(BOOST * (1 << 14)))
 CARRIER_SCALE = 2.0 ** (CE_W - 4)
 CE_MAX = (1 << (CE_W - 1)) - 1
+# A pilot further than this many symbols from the target is never used
+HOLD_LIMIT = 3
 
 # Wiener coefficient map: 16 sets of 8 taps, signed Q2.14
 WIENER_SETS = 16
@@ -159,7 +161,9 @@ class Stream:
     """Transmitted and received symbols of one test."""
 
     def __init__(self, mode, profile, windows, seed, offset=0, pilot_phase=1, snr_db=35.0,
-                 first_count=0, boost=BOOST, search_walks=0):
+                 first_count=0, boost=BOOST, search_walks=0, skips=None):
+        """skips: symbol index -> symbols never sent before it (the count and the channel move
+        on by that many)."""
         window_phase_check()
         self.boost = boost
         self.search_walks = search_walks
@@ -180,8 +184,11 @@ class Stream:
         gains = gains / np.sqrt(np.sum(gains ** 2))
         phases = rng.uniform(0, 2 * np.pi, len(paths))
         self.symbols = []
+        skipped = 0
         for index, window in enumerate(windows):
-            count = (first_count + index) % SYM_MOD
+            skipped += (skips or {}).get(index, 0)
+            time = index + skipped
+            count = (first_count + time) % SYM_MOD
             cls = pilot_class(count, pilot_phase)
             scattered = (k % 12) == 3 * cls
             data = (rng.choice([-1, 1], self.k) + 1j * rng.choice([-1, 1], self.k)) / np.sqrt(2)
@@ -190,7 +197,7 @@ class Stream:
             tx[self.tps] = rng.choice([-1, 1], int(np.sum(self.tps)))
             channel = np.zeros(self.k, dtype=complex)
             for path, (delay, _, doppler) in enumerate(paths):
-                channel += gains[path] * np.exp(1j * (phases[path] + 2 * np.pi * doppler * index)) \
+                channel += gains[path] * np.exp(1j * (phases[path] + 2 * np.pi * doppler * time)) \
                     * np.exp(-2j * np.pi * self.bins * delay / self.n_fft)
             noise = (rng.standard_normal(self.k) + 1j * rng.standard_normal(self.k)) \
                 * np.sqrt(10 ** (-snr_db / 10) / 2)
@@ -202,7 +209,7 @@ class Stream:
                 "count": count, "win": window % 65536, "window": window, "re": re, "im": im,
                 "scattered": scattered, "class": cls, "channel": channel,
                 "sym_in_frame": count % 68, "frame": (count // 68) % 4,
-                "frame_known": 1 if index >= 2 else 0,
+                "frame_known": 1 if index >= 2 else 0, "tx": tx,
             })
 
     def write(self, path, invalidate_before=(), cuts=None, gap=300, before=None):
@@ -270,8 +277,10 @@ class Estimator:
         return value * np.exp(2j * np.pi * self.s.bins[k] * delta / self.s.n_fft)
 
     def weights(self, candidates, target):
-        """candidates: list of (source count, value); linear between two four apart, else hold."""
-        fresh = [(relative(src, target), v) for src, v in candidates if abs(relative(src, target)) <= 7]
+        """candidates: list of (source count, value); linear between two four apart, else the
+        nearest within HOLD_LIMIT symbols held, else no estimate."""
+        fresh = [(relative(src, target), v) for src, v in candidates
+                 if abs(relative(src, target)) <= HOLD_LIMIT]
         for rel_a, va in fresh:
             for rel_b, vb in fresh:
                 if rel_a - rel_b == 4 and rel_b <= 0 <= rel_a:

@@ -5,11 +5,16 @@ usage: run_ce.py gen CASE OUTDIR           writes OUTDIR/CASE.stim
        run_ce.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
 """
 
+import os
 import sys
 
 import numpy as np
 
 import ce_model as m
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+from dv.model import rx  # noqa: E402
+from dv.model.params import Geometry  # noqa: E402
 
 # Error bounds, in carrier LSBs, of the fixed-point unit against the floating-point model
 DATA_BOUND = 2.0
@@ -21,6 +26,13 @@ PHASE_BOUND = 0.05
 PHASE_MIN_MAGNITUDE = 2 ** (m.CE_W - 5)
 # Estimate MSE against the true channel, design over model, in dB, where the Wiener map is in force
 MSE_BOUND_DB = 0.1
+# After a start from reset or an invalidate: the first symbol in must leave, valid, in the drain
+# three symbols later (the ring's delay), and the MER of the first outputs, held estimates
+# included, must be within the specification's 0.5 dB of the reference receiver's two-sided
+# interpolation where a case asks for it
+WAKE_DRAINS = 3
+WAKE_SYMBOLS = 8
+WAKE_MER_BOUND_DB = 0.5
 
 # Window positions: moves of several sizes and signs, three in a row so that the three buffered
 # symbols carry three different windows, and one while the ring is full
@@ -51,6 +63,21 @@ CASES = {
                   cuts={9: ("X", 700), 16: ("R", 1000)}),
     "urban_8k": dict(mode="8k", profile="urban", windows=windows(16, {8: 5, 9: -3, 10: 2}),
                      seed=15, offset=-5, pilot_phase=2, first_count=268, invalidate=()),
+    # Warm starts: from reset and after an invalidate, at the accuracy target's 25 dB, with a
+    # window move among the first outputs
+    "wake_static": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
+                        seed=16, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
+                        snr_db=25.0, wake=True, wake_mer_check=True),
+    "wake_rural": dict(mode="2k", profile="rural", windows=windows(22, {10: 2, 13: -1}),
+                       seed=17, offset=0, pilot_phase=1, first_count=269, invalidate=(8,),
+                       snr_db=25.0, wake=True),
+    "wake_urban_8k": dict(mode="8k", profile="urban", windows=windows(20, {9: -2}), seed=18,
+                          offset=0, pilot_phase=3, first_count=41, invalidate=(8,), snr_db=25.0,
+                          wake=True),
+    # Symbols never sent: the one after the first gap has no pilot of three classes within three
+    # symbols and must leave without a valid estimate there
+    "gaps": dict(mode="2k", profile="two_path", windows=windows(18, {12: 1}), seed=19, offset=-1,
+                 pilot_phase=0, first_count=200, invalidate=(), skips={10: 4, 11: 4}),
 }
 
 
@@ -116,7 +143,8 @@ def build(name):
     stream = m.Stream(case["mode"], case["profile"], case["windows"], case["seed"],
                       offset=case["offset"], pilot_phase=case["pilot_phase"],
                       first_count=case["first_count"], snr_db=case.get("snr_db", 35.0),
-                      boost=case.get("boost", m.BOOST), search_walks=case.get("search_walks", 0))
+                      boost=case.get("boost", m.BOOST), search_walks=case.get("search_walks", 0),
+                      skips=case.get("skips"))
     return case, stream
 
 
@@ -140,20 +168,31 @@ def model(name, case, stream):
 
 
 def parse_log(path):
+    """Output symbols, IFFT loads, pilot probes and the accepted starts.
+
+    Every output symbol also gets its segment (the log is cut into segments at each invalidate
+    and reset) and the index of the drain it left in among that segment's accepted starts.
+    """
     symbols, loads, probes = [], [], []
+    segments = [[]]
     current = None
     load = []
     with open(path) as log:
         for line in log:
             parts = line.split()
             kind, values = parts[0], [int(v) for v in parts[1:]]
-            if kind == "B":
-                current = {"tag": values, "rows": [], "ended": False, "cut": None}
+            if kind == "A":
+                segments[-1].append(values[0])
+            elif kind == "B":
+                current = {"tag": values, "rows": [], "ended": False, "cut": None,
+                           "segment": len(segments) - 1, "drain": len(segments[-1]) - 1}
                 symbols.append(current)
             elif kind in ("X", "R"):
                 if current is not None and not current["ended"]:
                     current["cut"] = kind
                     current["ended"] = kind == "R"
+                if segments[-1]:
+                    segments.append([])
                 load = []
             elif kind == "O":
                 if current is None or current["ended"]:
@@ -170,19 +209,121 @@ def parse_log(path):
                 load = []
             elif kind == "P":
                 probes.append(values)
-    return symbols, loads, probes
+    return symbols, loads, probes, segments
+
+
+def expected_valid(stream, accepted, count):
+    """Valid estimate per carrier of the output symbol of this count, in the linear and hold
+    modes, computed from the starts accepted so far in its segment, the current one last.
+
+    A grid position needs a pilot of its class no more than HOLD_LIMIT symbols from the symbol's
+    own count, among those the two-slot store still holds: the latest of each class and slot
+    (count div 4) mod 2, where the current symbol's pilot has taken its slot.
+    """
+    store = {}
+    for c in accepted:
+        store[(m.pilot_class(c, stream.pilot_phase), (c >> 2) & 1)] = c
+    classes = {cls for (cls, _), c in store.items() if abs(m.relative(c, count)) <= m.HOLD_LIMIT}
+    grid = (stream.k - 1) // 3 + 1
+    grid_valid = [g % 4 in classes for g in range(grid)]
+    return [grid_valid[k // 3] and (grid_valid[k // 3 + 1] if k // 3 + 1 < grid else True)
+            for k in range(stream.k)]
+
+
+def wake_report(case, stream, est, symbols, segments, failures):
+    """First valid output after every start, and the MER of the first outputs after each
+    invalidate against the reference receiver's two-sided time interpolation (dv/model)."""
+    lines = []
+    for number, accepted in enumerate(segments):
+        if not accepted:
+            continue
+        outputs = [s for s in symbols if s["segment"] == number and s["rows"]]
+        valid = [s for s in outputs if all(row[6] for row in s["rows"])]
+        if not valid:
+            failures.append("segment %d: no valid output symbol" % number)
+            continue
+        first = valid[0]
+        entered = accepted.index(first["tag"][0])
+        drains = first["drain"] - entered
+        lines.append("start %d: first valid output is input symbol %d, after %d drains" % (
+            number, entered + 1, drains))
+        if first["tag"][0] != accepted[0] or drains != WAKE_DRAINS:
+            failures.append("segment %d: first valid output is input %d after %d drains, "
+                            "expected input 1 after %d" % (number, entered + 1, drains,
+                                                           WAKE_DRAINS))
+
+    g = Geometry(case["mode"].upper(), "1/4")
+    carriers = np.array([s["re"] + 1j * s["im"] for s in stream.symbols], dtype=complex)
+    phases = np.array([s["class"] for s in stream.symbols])
+    reference = (1 - 2 * stream.prbs).astype(float)
+    window_pos = np.array([s["window"] for s in stream.symbols], dtype=float)
+    h_ref, full, _ = rx.channel_estimate(carriers, phases, g, reference, window_pos)
+    index_of = {s["count"]: i for i, s in enumerate(stream.symbols)}
+    true_of = {exp["count"]: np.array([row[5] for row in exp["rows"]]) for exp in est.outputs}
+    for start in case["invalidate"]:
+        design_err = ref_err = power = 0.0
+        per_symbol = []
+        estimate_error = []
+        for got in symbols:
+            i = index_of.get(got["tag"][0], -1)
+            if not start <= i < start + WAKE_SYMBOLS:
+                continue
+            if not full[i]:
+                failures.append("symbol %d has no reference estimate" % i)
+                continue
+            sym = stream.symbols[i]
+            data = ~(sym["scattered"] | stream.continual | stream.tps)
+            rows = np.array(got["rows"])
+            # the equalizer sends a carrier whose estimate is zero as zero
+            chan = rows[:, 3] + 1j * rows[:, 4]
+            z = np.zeros(len(rows), dtype=complex)
+            usable = chan != 0
+            z[usable] = (rows[usable, 1] + 1j * rows[usable, 2]) / chan[usable]
+            z_ref = carriers[i] / h_ref[i]
+            tx = sym["tx"]
+            e_design = np.sum(np.abs(z[data] - tx[data]) ** 2)
+            e_ref = np.sum(np.abs(z_ref[data] - tx[data]) ** 2)
+            p = np.sum(np.abs(tx[data]) ** 2)
+            per_symbol.append("%.2f/%.2f" % (10 * np.log10(p / e_design),
+                                             10 * np.log10(p / e_ref)))
+            design_err, ref_err, power = design_err + e_design, ref_err + e_ref, power + p
+            # estimate error against the true channel, each in its own window reference
+            true_design = true_of[got["tag"][0]]
+            true_ref = sym["channel"] * m.CARRIER_SCALE * np.exp(
+                2j * np.pi * stream.bins * sym["window"] / stream.n_fft)
+            scale = np.sum(np.abs(true_ref) ** 2)
+            estimate_error.append("%.1f/%.1f" % (
+                10 * np.log10(np.sum(np.abs(chan - true_design) ** 2) / scale),
+                10 * np.log10(np.sum(np.abs(h_ref[i] - true_ref) ** 2) / scale)))
+        if len(per_symbol) != WAKE_SYMBOLS:
+            failures.append("%d outputs compared after the invalidate, %d needed" % (
+                len(per_symbol), WAKE_SYMBOLS))
+            continue
+        design = 10 * np.log10(power / design_err)
+        reference_mer = 10 * np.log10(power / ref_err)
+        lines.append("MER of the first %d outputs after the invalidate %.2f dB, reference %.2f "
+                     "dB, loss %.2f dB (per symbol, design/reference: %s)" % (
+                         WAKE_SYMBOLS, design, reference_mer, reference_mer - design,
+                         " ".join(per_symbol)))
+        lines.append("estimate error against the true channel, dB, design/reference: %s" % (
+            " ".join(estimate_error)))
+        if case.get("wake_mer_check") and design < reference_mer - WAKE_MER_BOUND_DB:
+            failures.append("MER after the invalidate %.2f dB, reference %.2f dB, more than "
+                            "%.1f dB below" % (design, reference_mer, WAKE_MER_BOUND_DB))
+    return lines
 
 
 def check(name, outdir, log_name):
     case, stream = build(name)
     est = model(name, case, stream)
-    symbols, loads, probes = parse_log("%s/%s.log" % (outdir, log_name))
+    symbols, loads, probes, segments = parse_log("%s/%s.log" % (outdir, log_name))
     failures = []
     skip_counts = set()
     if len(symbols) != len(est.outputs):
         failures.append("output symbols %d, model %d" % (len(symbols), len(est.outputs)))
     data_err = chan_err = edge_err = 0.0
     edge_rows = 0
+    invalid_rows = 0
     true_err = []
     signal = []
     # Wiener symbols from mse_from on: design, model and the model's linear interpolation
@@ -201,6 +342,14 @@ def check(name, outdir, log_name):
                 tag["count"], len(got["rows"]), len(exp["rows"])))
             continue
         measured = exp["interp"] == "wiener" and exp["drain"] >= case.get("mse_from", 1 << 20)
+        if exp["interp"] != "wiener" and got["rows"]:
+            accepted = segments[got["segment"]][:got["drain"] + 1]
+            rule = expected_valid(stream, accepted, got["tag"][0])
+            wrong = sum(1 for row in got["rows"] if row[6] != int(rule[row[0]]))
+            invalid_rows += sum(1 for row in got["rows"] if not row[6])
+            if wrong:
+                failures.append("symbol %d: %d carriers break the hold rule's valid flag" % (
+                    tag["count"], wrong))
         for row, (k, data, chan, valid, scattered, true), linear in zip(got["rows"], exp["rows"],
                                                                         exp["linear"]):
             index, dre, dim, cre, cim, flags, valid_est = row
@@ -309,11 +458,20 @@ def check(name, outdir, log_name):
                 and count not in skip_counts:
             model_phase = max(model_phase, abs(np.angle(rotated * np.conj(pilot))))
 
+    wake_lines = wake_report(case, stream, est, symbols, segments, failures) if case.get("wake") \
+        else []
+    if case.get("skips") and invalid_rows == 0:
+        failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
     print("%s: %d symbols, data err %.2f LSB, estimate err %.2f LSB, load err %.1f, "
           "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s" % (
               name, len(symbols), data_err, chan_err, load_err,
               np.array2string(phase_max, precision=3), model_phase, mse, wiener_text))
+    if invalid_rows:
+        print("%s: %d carriers without a valid estimate, as the hold rule gives" % (
+            name, invalid_rows))
+    for line in wake_lines:
+        print("%s: %s" % (name, line))
     if failures:
         for failure in failures[:20]:
             print("FAIL:", failure)

@@ -140,6 +140,10 @@ module tb_chan_est;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
+      // Each accepted symbol start opens a drain
+      if (u_dut.accept_start) begin
+        $fdisplay(log_file, "A %0d", tag.count);
+      end
       if (eq_sym_start) begin
         $fdisplay(log_file, "B %0d %0d %0d %0d", eq_tag.count, eq_tag.sym_in_frame, eq_tag.frame,
                   eq_tag.frame_known);
