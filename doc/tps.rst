@@ -32,6 +32,10 @@ track_tps_seed_carrier      in    msh_carrier_t          its value, ``bin``, ``f
                                                          ``flags.last`` on the last one
 track_tps_seed_bit          in    logic                  differential bit of that symbol, with
                                                          ``flags.last``
+pwr_tps_resume              in    pulse                  warm wake, first clock after reset
+pwr_tps_word                in    [TPS_BITS-1:0]         retained word (``tps_reg_word`` at sleep)
+pwr_tps_lock                in    logic                  retained lock
+pwr_tps_frame_offset        in    [SYM_CNT_W-1:0]        retained ``tps_seq_frame_offset``
 tps_track_lock              out   logic                  word decoded and frame known
 tps_track_sync_loss         out   pulse                  sync lost for ``tps_loss_count`` frames
 tps_seq_frame_valid         out   logic                  equal to the lock
@@ -46,7 +50,8 @@ tps_reg_change              out   pulse                  an information field ch
 =========================== ===== ====================== ============================================
 
 Frames are numbered 0 to 3 here, as in the frame-number field s23 s24 (s23 is the high bit). The
-position outputs read 0 while the decoder is not locked.
+position outputs read 0 while the decoder is not locked, and after a warm wake until the first
+symbol has ended.
 
 Differential bits
 -----------------
@@ -68,9 +73,29 @@ tracked and its count is exactly one less. A dropped symbol therefore restarts t
 The architecture starts the decoder from the integer search store. After ``track_tps_start`` the
 tracking unit may send the TPS carriers of the last search symbol (A+1) in list order on the seed
 port, at most one per two clocks and before the first tracked symbol starts, with the bit of A+1
-against A on the last one. They fill the store, and the bit enters the history. The search runs
-with the window frozen, so the seed is taken to share the window of the first tracked symbol (A+2).
-Without a seed the first tracked symbol only fills the store, and lock comes two symbols later.
+against A on the last one. They fill the store, and the bit enters the history. Without a seed the
+first tracked symbol only fills the store, and its bit and that of A+1 are missing, so the word is
+complete up to two symbols later.
+
+The decoder uses the seed as the previous symbol of A+2 as it stands, so the tracking unit must
+hand over exactly what the sequencer would have sent for A+1 in a tracked walk:
+
+* ``iq`` of each TPS carrier from the search store, at bin ``k - (K-1)/2 + m`` (the ``bin`` field),
+  rotated by the sequencer's per-symbol phase step of the integer offset for A+1, so that it
+  differs from A+2's value by one step like any two tracked symbols. Without that rotation a
+  large offset flips the product (a step of 2 pi m Ng / N is 0.66 turn for m = 21 at GI 1/32);
+* ``flags.prbs`` of the carrier, as the decoder removes the PRBS sign itself, and
+  ``flags.last`` on the last carrier of the list;
+* on the last carrier, the bit of A+1 against A from the products d(k) at the TPS positions, with
+  the phase step removed and the PRBS sign, which cancels in the product, left alone.
+
+The search runs with the window frozen and fine timing has no pilot grid before A+2 drains, so no
+move can fall between A+1 and A+2 and the seed is taken to share A+2's window (no rotation for a
+window difference). A seed carrier that arrives while a symbol is open is dropped, and the bound
+checker asserts that none does. The seed's bit carries no count. That does not matter because the
+decoder is searching when it arrives and only counts after a lock. The seed path was checked
+against these rules and against the architecture's start from the search store, and the sweep
+below measures what it gains.
 
 Fast decode
 -----------
@@ -116,6 +141,33 @@ same frame parity. Frame number, sync word and parity are not compared. The firs
 gives no event. A restart by ``track_tps_start`` keeps the word and the compared fields, so a field
 that changed during a reacquisition is still reported.
 
+Warm wake
+---------
+
+The core is held in reset through sleep, so the decoder keeps nothing itself. In the first clock
+after the reset the power controller pulses ``pwr_tps_resume`` with the word, the lock and the frame
+offset that the decoder showed at sleep entry, and the decoder takes them back at once:
+``tps_reg_word``, the lock outputs and ``tps_seq_frame_offset`` are as they were, with no lock event.
+The window gives the symbols after the wake the count the keeper carried through sleep (modulo
+272), so ``(count + offset) mod 272`` is still the superframe position and the sequencer tags the
+first symbol after the wake. The history is empty and the first symbol after the wake has no
+previous one, so bits start with the second.
+
+While locked the decoder keeps checking the sync word at s16 of every frame. A sync word that is
+only partly received after the wake decides nothing, and the first whole one keeps the lock if it
+agrees and counts a miss if not, after which the usual rule of ``tps_loss_count`` consecutive
+misses applies. A wrong keeper count therefore costs ``tps_loss_count`` frames before the sync loss,
+and the search then finds the frame again in the bits it holds. The first codeword whose 67 bits
+were all received after the wake is checked and published as usual.
+
+The retained word also restores the field-change comparison: its common fields and its cell byte,
+for its own frame parity, are compared with the next words, so a field that changed during sleep
+gives an event. The cell byte of the other parity is not retained and gives no event the first
+time. A word whose sync bits are zero was never decoded and restores no comparison. Without the
+retained lock the decoder wakes searching, with the word kept for the registers. A
+``track_tps_start`` after the wake (a failed warm check or verification) restarts it cold as
+before, and the bound checker asserts that it never comes in the same clock as the wake.
+
 Latency
 -------
 
@@ -154,6 +206,7 @@ worst_unseeded      first bit at s2 without a seed
 cell_id_frame2      cell identifier 0x12A5: frame 1 reports 0x12, frame 2 reports 0xA5,
                     no change event
 cell_id_partial     half of the cell byte stored: the word is taken from the next frame
+sweep_unseeded_*    the sweep's streams without the seed, for the seed's gain
 syndrome            an information bit and a parity bit received wrong: two syndrome events,
                     word kept
 field_change        constellation and high cell byte change, and a restart while locked
@@ -162,17 +215,33 @@ reset               reset inside a symbol with a carrier in the first clock afte
                     start in the first clock after a second reset
 dropped             a missing symbol count before and after the lock
 other_poly          another generator programmed and used by the transmitter
+wake_locked         warm wake at s8 after 37 symbols asleep, loss count 1: the incomplete
+                    first sync word decides nothing, the next keeps the lock, and a
+                    constellation changed during sleep gives a change event
+wake_slip           keeper count one symbol off: syndrome event, sync loss after two
+                    misses, new lock
+wake_unlocked       restart, sleep before the new lock: the wake keeps the word, searches
+                    and locks without a change event
+wake_cold           warm wake while locked, then a cold start three symbols later
 =================== =======================================================================
 
 ================================================================= ==========================
 result (``make test-tps``, seed 1)                                value
 ================================================================= ==========================
-symbol checks, errors                                             12,728, 0
-latest seeded lock over 71 starts                                 81.98 symbol periods
-latest unseeded lock (worst_unseeded)                             83.37 symbol periods
+symbol checks, warm wakes, errors                                 23,453, 4, 0
+latest lock over the 68 start positions, with the seed            81.98 symbol periods
+latest lock over the 68 start positions, without the seed         83.64 symbol periods
+latest seeded lock over all 71 seeded starts                      81.98 symbol periods
 ================================================================= ==========================
 
-The unseeded figure is for the testbench's timing, in which the first tracked symbol drains right
-after ``track_tps_start``. In the receiver's schedule an unseeded worst start locks about 84 symbol
-periods after acquisition complete, at the specification's limit, so the seed is needed to meet it
-with margin.
+Lock is timed from ``track_tps_start``, which stands for acquisition complete, and the testbench
+drains the first tracked symbol right after it, so a symbol period here is the receiver's. The
+seed brings the latest lock 1.66 symbol periods earlier and leaves 2 symbols of margin to the
+specification's 84. Its gain depends on where A falls in the frame. With A at s67 or s0 its two bits
+complete the first sync word, and lock comes a whole frame (31 symbols) earlier. Where they
+complete information bits of the first frame (A at s15 to s39, for example) it gains up to two
+symbols. Where the first sync word is incomplete either way and every bit the word needs arrives
+later (A at s1 to s14, for example), it gains nothing, and the testbench's short symbols show the
+seed's own transfer time of 34 clocks in 2K and 136 in 8K instead. The latest lock thus moves from
+A at s67 without the seed to A at s1 with it. The testbench fails if the seed brings the latest
+lock less than one symbol earlier.

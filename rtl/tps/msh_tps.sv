@@ -1,7 +1,8 @@
 // TPS decoder. The differential stage turns the TPS carriers of each tracked symbol into one bit,
 // and the decode stage finds the frame in those bits, assembles and checks the TPS word and keeps
 // the frame position. The decoder runs from the acquisition-complete pulse, optionally seeded with
-// the TPS carriers and the differential bit of the last search symbol.
+// the TPS carriers and the differential bit of the last search symbol, or from a warm wake, where
+// it takes back the word, lock and frame offset it had before sleep.
 
 module msh_tps
   import msh_pkg::*;
@@ -29,12 +30,11 @@ module msh_tps
     input  logic                              track_tps_seed_valid,
     input  msh_carrier_t                      track_tps_seed_carrier,
     input  logic                              track_tps_seed_bit,
-    /* verilator lint_off UNUSEDSIGNAL */
+    // warm wake
     input  logic                              pwr_tps_resume,
     input  logic         [      TPS_BITS-1:0] pwr_tps_word,
     input  logic                              pwr_tps_lock,
     input  logic         [     SYM_CNT_W-1:0] pwr_tps_frame_offset,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              tps_track_lock,
     output logic                              tps_track_sync_loss,
     // carrier sequencer
@@ -58,6 +58,7 @@ module msh_tps
   logic                 bit_value;
   logic [SYM_CNT_W-1:0] bit_count;
   logic                 lock;
+  logic                 diff_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,10 +68,13 @@ module msh_tps
     end
   end
 
+  // Neither start nor wake has a previous symbol
+  assign diff_restart = track_tps_start || pwr_tps_resume;
+
   msh_tps_diff u_diff (
       .clk              (clk),
       .rst_n            (rst_n),
-      .in_restart       (track_tps_start),
+      .in_restart       (diff_restart),
       .in_fft_log2      (fft_log2_q),
       .seq_all_carrier  (seq_all_carrier),
       .seq_all_valid    (seq_all_valid),
@@ -93,6 +97,10 @@ module msh_tps
       .clk             (clk),
       .rst_n           (rst_n),
       .in_restart      (track_tps_start),
+      .in_resume       (pwr_tps_resume),
+      .in_resume_word  (pwr_tps_word),
+      .in_resume_lock  (pwr_tps_lock),
+      .in_resume_offset(pwr_tps_frame_offset),
       .in_poly         (cfg.tps_parity_poly[PARITY_BITS-1:0]),
       .in_loss_count   (cfg.tps_loss_count),
       .in_valid        (bit_valid),

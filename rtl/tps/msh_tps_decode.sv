@@ -3,7 +3,9 @@
 // (its own sync word, frame number and cell identifier byte, the information bits that do not
 // change between frames from wherever they were received) and recompute its parity. Once locked
 // we check the sync word of every frame, the syndrome of every received codeword, and publish
-// each codeword with a zero syndrome as the new word.
+// each codeword with a zero syndrome as the new word. A warm wake gives back the word, lock and
+// frame offset of before sleep with an empty history, and the lock then stands or falls by the
+// sync words that follow.
 
 module msh_tps_decode
   import msh_pkg::*;
@@ -13,6 +15,10 @@ module msh_tps_decode
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      in_restart,
+    input  logic                      in_resume,
+    input  logic [      TPS_BITS-1:0] in_resume_word,
+    input  logic                      in_resume_lock,
+    input  logic [     SYM_CNT_W-1:0] in_resume_offset,
     input  logic [   PARITY_BITS-1:0] in_poly,
     input  logic [               7:0] in_loss_count,
     // differential bits
@@ -59,6 +65,10 @@ module msh_tps_decode
   } state_e;
 
   state_e                        state_q;
+  logic                          flush;
+  logic                          resume;
+  logic                          resume_known;
+  logic                          resume_odd;
   logic   [        TPS_BITS-2:0] history_q;
   logic   [          FILL_W-1:0] fill_q;
   logic   [        TPS_BITS-1:0] history_next;
@@ -100,6 +110,9 @@ module msh_tps_decode
   logic   [                 7:0] miss_next;
   logic   [                 7:0] loss_limit;
   logic                          sync_check;
+  logic                          sync_full;
+  logic                          sync_decide;
+  logic                          resumed_q;
   logic                          sync_hit;
   logic                          codeword_check;
   logic   [        TPS_BITS-1:0] received;
@@ -130,6 +143,7 @@ module msh_tps_decode
   logic                          sync_loss_q;
   logic                          syndrome_q;
   logic                          change_q;
+  logic                          latest_known_q;
   logic   [       SYM_CNT_W-1:0] latest_count_q;
   logic   [       SYM_CNT_W-1:0] latest_position_q;
   logic   [  SYM_IN_FRAME_W-1:0] sym_in_frame_q;
@@ -162,6 +176,15 @@ module msh_tps_decode
     end
     return {frame, symbol[SYM_IN_FRAME_W-1:0]};
   endfunction
+
+  // A start wins over a wake in the same clock; both empty the history. The wake comes in the
+  // first clock after reset, so no bit is in flight then.
+  assign flush = in_restart || in_resume;
+  assign resume = in_resume && !in_restart;
+
+  // A decoded word always holds a sync word, so a zero one means nothing was retained
+  assign resume_known = |in_resume_word[SYNC_LAST:1];
+  assign resume_odd = in_resume_word[FRAME_LSB];
 
   // Bit position in the superframe, from the count and the frame offset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -199,7 +222,7 @@ module msh_tps_decode
     if (!rst_n) begin
       history_q <= '0;
       fill_q    <= '0;
-    end else if (in_restart) begin
+    end else if (flush) begin
       fill_q <= '0;
     end else if (valid_s2_q) begin
       history_q <= history_next[TPS_BITS-2:0];
@@ -269,6 +292,8 @@ module msh_tps_decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
+    end else if (resume) begin
+      offset_q <= in_resume_offset;
     end else if (detect) begin
       offset_q <= position_add(
           count_negated_s2_q,
@@ -282,8 +307,24 @@ module msh_tps_decode
   // Checks once locked
   assign sync_check = valid_s2_q && state_q == STATE_LOCKED
       && sym_s2_q == SYM_IN_FRAME_W'(SYNC_LAST);
-  assign sync_hit = fill_next >= FILL_W'(SYNC_LAST)
-      && history_next[SYNC_LAST-1:0] == (odd_s2_q ? SYNC_ODD : SYNC_EVEN);
+  assign sync_full = fill_next >= FILL_W'(SYNC_LAST);
+  assign sync_hit = sync_full && history_next[SYNC_LAST-1:0] == (odd_s2_q ? SYNC_ODD : SYNC_EVEN);
+
+  // After a wake the first sync words may be only partly received, and they decide nothing
+  assign sync_decide = sync_check && (sync_full || !resumed_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resumed_q <= 1'b0;
+    end else if (in_restart) begin
+      resumed_q <= 1'b0;
+    end else if (resume) begin
+      resumed_q <= in_resume_lock;
+    end else if (sync_decide) begin
+      resumed_q <= 1'b0;
+    end
+  end
+
   assign loss_limit = (in_loss_count == '0) ? 8'd1 : in_loss_count;
   assign miss_next = miss_q + 8'd1;
   assign codeword_check = valid_s2_q && state_q == STATE_LOCKED
@@ -345,6 +386,13 @@ module msh_tps_decode
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
+    end else if (resume) begin
+      state_q            <= in_resume_lock ? STATE_LOCKED : STATE_SEARCH;
+      miss_q             <= '0;
+      lock_q             <= in_resume_lock;
+      lock_event_q       <= 1'b0;
+      sync_loss_q        <= 1'b0;
+      syndrome_pending_q <= 1'b0;
     end else begin
       lock_event_q <= 1'b0;
       sync_loss_q  <= 1'b0;
@@ -375,7 +423,7 @@ module msh_tps_decode
           end
         end
         default: begin
-          if (sync_check) begin
+          if (sync_decide) begin
             if (sync_hit) begin
               miss_q <= '0;
             end else if (miss_next >= loss_limit) begin
@@ -430,9 +478,20 @@ module msh_tps_decode
       change_q        <= 1'b0;
       syndrome_q      <= 1'b0;
     end else begin
-      change_q   <= publish && change;
-      syndrome_q <= syndrome_pending_q && syndrome_done && syndrome_remainder != '0 && !in_restart;
-      if (publish && !in_restart) begin
+      change_q   <= publish && change && !flush;
+      syndrome_q <= syndrome_pending_q && syndrome_done && syndrome_remainder != '0 && !flush;
+      if (in_resume) begin
+        word_q <= in_resume_word;
+        common_q <= {
+          in_resume_word[FRAME_MSB-1:INFO_FIRST],
+          in_resume_word[CELL_FIRST-1:FRAME_LSB+1],
+          in_resume_word[INFO_LAST:CELL_LAST+1]
+        };
+        common_valid_q <= resume_known;
+        cell_q[resume_odd] <= in_resume_word[CELL_LAST:CELL_FIRST];
+        cell_valid_q[resume_odd] <= resume_known;
+        cell_valid_q[!resume_odd] <= 1'b0;
+      end else if (publish && !in_restart) begin
         word_q                    <= publish_word;
         common_q                  <= publish_common;
         common_valid_q            <= 1'b1;
@@ -445,16 +504,20 @@ module msh_tps_decode
   // Position of the latest symbol for the registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      latest_known_q    <= 1'b0;
       latest_count_q    <= '0;
       latest_position_q <= '0;
       sym_in_frame_q    <= '0;
       frame_q           <= '0;
     end else begin
-      if (valid_s2_q) begin
+      if (in_resume) begin
+        latest_known_q <= 1'b0;
+      end else if (valid_s2_q) begin
+        latest_known_q <= 1'b1;
         latest_count_q <= count_s2_q;
       end
       latest_position_q <= position_add(latest_count_q, offset_q);
-      if (lock_q) begin
+      if (lock_q && latest_known_q) begin
         {frame_q, sym_in_frame_q} <= position_split(latest_position_q);
       end else begin
         {frame_q, sym_in_frame_q} <= '0;

@@ -51,6 +51,10 @@ class Case:
         self.resets = {}  # tracked symbol t -> "mid" (inside the symbol) or "start"
         self.restarts = set()  # t: start pulse and seed before symbol t
         self.drops = set()  # tracked symbols the sequencer never sends (FFT overrun)
+        # warm wakes: tracked symbol t -> symbols asleep before it. The core is reset through
+        # sleep and t starts with the retained word, lock and frame offset
+        self.sleeps = {}
+        self.slips = {}  # t -> symbols the keeper's count is off from t on
         self.lines = []
 
     def word(self, instance):
@@ -74,6 +78,7 @@ class Case:
         count0 = int(self.rng.integers(0, tm.SUPERFRAME))
         total = self.symbols + 2
         words = {}
+        asleep = {t - n for t, length in self.sleeps.items() for n in range(1, length + 1)}
 
         # transmitted TPS values and window positions
         window = np.zeros(total, dtype=int)
@@ -119,7 +124,8 @@ class Case:
         out.append(f"P {mode_code} {self.poly} {self.loss} 1")
         out.append("R")
         decoder = tm.Decoder(self.poly, self.loss)
-        counts = [(count0 + t) % tm.SUPERFRAME for t in range(total)]
+        slip = [sum(v for u, v in self.slips.items() if u <= t) for t in range(total)]
+        counts = [(count0 + t + slip[t]) % tm.SUPERFRAME for t in range(total)]
 
         def symbol(t, search, reset_mid=False):
             out.append(f"Y {counts[t]} {window[t] % 65536} {int(search)}")
@@ -176,6 +182,18 @@ class Case:
         for t in range(2, total):
             if t >= stop:
                 break
+            if t in asleep:
+                continue
+            if t in self.sleeps:
+                # the power controller hands back what the decoder showed at sleep entry
+                lock = int(decoder.locked)
+                out.append("R")
+                out.append(f"U {tm.word_value(decoder.word):017x} {lock} "
+                           f"{decoder.offset if lock else 0}")
+                decoder.resume(decoder.word, decoder.locked, decoder.offset if lock else 0,
+                               counts[t])
+                self.locked_since_start = True
+                first = t
             if self.resets.get(t) == "mid":
                 decoder = tm.Decoder(self.poly, self.loss)
                 decoder.index = t - 1
@@ -202,7 +220,8 @@ class Case:
             if first is None:
                 expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
                 continue
-            bit = decide(t) if ((t > first or self.seeded) and t - 1 not in self.drops) else None
+            fresh = t in self.sleeps or (t == first and not self.seeded)
+            bit = decide(t) if (not fresh and t - 1 not in self.drops) else None
             events = decoder.step(counts[t], bit)
             expect(t, events)
             if events["lock"]:
@@ -229,15 +248,18 @@ def cases(seed):
     rng = np.random.default_rng(seed)
     result = []
 
-    # every start position in the frame, seeded as the architecture starts
+    # every start position in the frame, seeded as the architecture starts, and the same streams
+    # again without the seed to show what it gains
     for l in range(tm.FRAME_SYMBOLS):
         frame = int(rng.integers(0, 4))
         cell = int(rng.integers(0, 65536))
         mode = "2K" if l % 2 == 0 else "8K"
-        c = Case(f"sweep_{l:02d}", mode, frame * 68 + l, symbols=175, seed=seed * 1000 + l,
-                 info=lambda i, cell=cell: {"cell_id": cell, "constellation": 2},
-                 bound=True, run_after_lock=72)
-        result.append(c)
+        for seeded in (True, False):
+            name = f"sweep_{l:02d}" if seeded else f"sweep_unseeded_{l:02d}"
+            c = Case(name, mode, frame * 68 + l, symbols=175, seed=seed * 1000 + l,
+                     info=lambda i, cell=cell: {"cell_id": cell, "constellation": 2},
+                     bound=seeded, seeded=seeded, run_after_lock=72)
+            result.append(c)
 
     # start one symbol after the sync word, seeded and from the first tracked symbol
     result.append(Case("after_sync_seeded", "2K", 68 + 17, symbols=120, seed=seed + 11, bound=True,
@@ -281,6 +303,33 @@ def cases(seed):
     # dropped symbols, one before the lock and one after it
     c = Case("dropped", "8K", 120, symbols=4 * 68, seed=seed + 81)
     c.drops = {30, 140}
+    result.append(c)
+
+    # warm wake while locked after 37 symbols asleep, at s8, so that the first sync word after
+    # the wake is incomplete and must decide nothing (a loss count of 1 would drop the lock on a
+    # miss); the constellation changes during sleep
+    def sleepy(i):
+        return {"cell_id": 0x5A3C, "constellation": 1 if i < 3 else 2}
+    c = Case("wake_locked", "2K", 25, symbols=340, seed=seed + 91, info=sleepy, loss=1)
+    c.sleeps = {187: 37}
+    result.append(c)
+
+    # the keeper's count one symbol off after the wake: misses, sync loss after two, new lock
+    c = Case("wake_slip", "8K", 64, symbols=400, seed=seed + 92, loss=2)
+    c.sleeps = {170: 50}
+    c.slips = {170: 1}
+    result.append(c)
+
+    # a restart, then sleep before the new lock: the wake keeps the word unlocked and searches
+    c = Case("wake_unlocked", "2K", 10, symbols=300, seed=seed + 93)
+    c.restarts = {150}
+    c.sleeps = {190: 30}
+    result.append(c)
+
+    # wake while locked, then a cold start three symbols later (a failed warm check)
+    c = Case("wake_cold", "8K", 60, symbols=300, seed=seed + 94)
+    c.sleeps = {175: 45}
+    c.restarts = {178}
     result.append(c)
 
     # another generator polynomial, programmed and used by the transmitter

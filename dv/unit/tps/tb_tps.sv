@@ -7,6 +7,8 @@ module tb_tps;
 
   localparam int PERIOD = 400;
   localparam real LOCK_LIMIT = 84.0;
+  // The seed adds the bits of A+1 and A+2, so the latest lock must come at least a symbol earlier
+  localparam real SEED_GAIN = 1.0;
 
   logic                              clk;
   logic                              rst_n;
@@ -24,6 +26,10 @@ module tb_tps;
   logic                              track_tps_seed_valid;
   msh_carrier_t                      track_tps_seed_carrier;
   logic                              track_tps_seed_bit;
+  logic                              pwr_tps_resume;
+  logic         [      TPS_BITS-1:0] pwr_tps_word;
+  logic                              pwr_tps_lock;
+  logic         [     SYM_CNT_W-1:0] pwr_tps_frame_offset;
   logic                              tps_track_lock;
   logic                              tps_track_sync_loss;
   logic                              tps_seq_frame_valid;
@@ -53,10 +59,10 @@ module tb_tps;
       .track_tps_seed_valid  (track_tps_seed_valid),
       .track_tps_seed_carrier(track_tps_seed_carrier),
       .track_tps_seed_bit    (track_tps_seed_bit),
-      .pwr_tps_resume        (1'b0),
-      .pwr_tps_word          ('0),
-      .pwr_tps_lock          (1'b0),
-      .pwr_tps_frame_offset  ('0),
+      .pwr_tps_resume        (pwr_tps_resume),
+      .pwr_tps_word          (pwr_tps_word),
+      .pwr_tps_lock          (pwr_tps_lock),
+      .pwr_tps_frame_offset  (pwr_tps_frame_offset),
       .tps_track_lock        (tps_track_lock),
       .tps_track_sync_loss   (tps_track_sync_loss),
       .tps_seq_frame_valid   (tps_seq_frame_valid),
@@ -134,6 +140,11 @@ module tb_tps;
   real    worst_bounded;
   real    worst_unbounded;
   int     bounded_locks;
+  // Lock of each start position of the sweep, with and without the seed
+  real    sweep_lock      [2] [SYMBOLS_PER_FRAME];
+  bit     sweep_seen      [2] [SYMBOLS_PER_FRAME];
+  real    sweep_worst     [2];
+  int     wakes = 0;
 
   // Differential bits, printed with +trace
   bit     trace;
@@ -175,6 +186,7 @@ module tb_tps;
     seq_all_sym_end      = 1'b0;
     track_tps_start      = 1'b0;
     track_tps_seed_valid = 1'b0;
+    pwr_tps_resume       = 1'b0;
   endtask
 
   task automatic step();
@@ -252,6 +264,14 @@ module tb_tps;
       lock_periods = real'(lock_cycle - start_cycle) / real'(PERIOD);
       $display("%s: lock %0.2f symbol periods after start, word %017h", case_name, lock_periods,
                tps_reg_word);
+      if (case_name.substr(0, 5) == "sweep_") begin
+        int unseeded;
+        int position;
+        unseeded = int'(case_name.substr(0, 14) == "sweep_unseeded_");
+        position = case_name.substr(case_name.len() - 2, case_name.len() - 1).atoi();
+        sweep_lock[unseeded][position] = lock_periods;
+        sweep_seen[unseeded][position] = 1'b1;
+      end
       if (bound == 1) begin
         bounded_locks++;
         if (lock_periods > worst_bounded) worst_bounded = lock_periods;
@@ -266,7 +286,7 @@ module tb_tps;
     string path;
     string command;
     msh_carrier_t carrier;
-    int count, win, search, mode, poly, loss, last, bit_value, dummy;
+    int count, win, search, mode, poly, loss, last, bit_value, dummy, lock_value, offset_value;
 
     // falling edge at once, so the asynchronous reset acts before the first clock
     rst_n = 1'b1;
@@ -288,6 +308,9 @@ module tb_tps;
     seq_all_tag = '0;
     track_tps_seed_carrier = '0;
     track_tps_seed_bit = 1'b0;
+    pwr_tps_word = '0;
+    pwr_tps_lock = 1'b0;
+    pwr_tps_frame_offset = '0;
     map_tps_tps_data = '0;
     idle_inputs();
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases file");
@@ -320,6 +343,19 @@ module tb_tps;
           if (tps_reg_lock !== 1'b0 || tps_reg_word !== '0 || tps_seq_frame_valid !== 1'b0)
             fail("outputs not cleared in reset");
           rst_n = 1'b1;
+        end
+        "U": begin
+          // warm wake: retained word, lock and frame offset, one clock
+          void'($fscanf(fd, "%h %d %d", pwr_tps_word, lock_value, offset_value));
+          pwr_tps_lock = lock_value[0];
+          pwr_tps_frame_offset = SYM_CNT_W'(offset_value);
+          pwr_tps_resume = 1'b1;
+          step();
+          if (tps_reg_lock !== lock_value[0] || tps_reg_word !== pwr_tps_word)
+            fail("retained lock or word not taken back at the wake");
+          if (lock_value != 0 && tps_seq_frame_offset !== SYM_CNT_W'(offset_value))
+            fail("retained frame offset not taken back at the wake");
+          wakes++;
         end
         "S": begin
           track_tps_start = 1'b1;
@@ -372,7 +408,24 @@ module tb_tps;
       endcase
     end
 
-    $display("TPS decoder: %0d cases, %0d symbol checks, %0d errors", cases, checks, errors);
+    // Latest lock of the sweep, with and without the seed
+    sweep_worst[0] = 0.0;
+    sweep_worst[1] = 0.0;
+    for (int position = 0; position < SYMBOLS_PER_FRAME; position++) begin
+      if (!sweep_seen[0][position] || !sweep_seen[1][position])
+        fail($sformatf("sweep start %0d did not lock with and without the seed", position));
+      for (int unseeded = 0; unseeded < 2; unseeded++)
+      if (sweep_lock[unseeded][position] > sweep_worst[unseeded])
+        sweep_worst[unseeded] = sweep_lock[unseeded][position];
+    end
+    $display("sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
+             SYMBOLS_PER_FRAME, sweep_worst[0], "with the seed");
+    $display("sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
+             SYMBOLS_PER_FRAME, sweep_worst[1], "without the seed");
+    if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
+      fail($sformatf("the seed brings the latest lock less than %0.1f symbol earlier", SEED_GAIN));
+    $display("TPS decoder: %0d cases, %0d symbol checks, %0d warm wakes, %0d errors", cases,
+             checks, wakes, errors);
     $display("lock: worst %0.2f symbol periods after start over %0d seeded starts (limit %0.0f)",
              worst_bounded, bounded_locks, LOCK_LIMIT);
     $display("lock: worst %0.2f symbol periods after start without the seed", worst_unbounded);

@@ -22,7 +22,7 @@ test-tps: $(TPS_BUILD)/obj/tb_tps $(TPS_BUILD)/cases.txt
 	cd $(TPS_BUILD) && ./obj/tb_tps +cases=$(TPS_BUILD)/cases.txt $(TPS_RUN_FLAGS) \
 		> tb_tps.log 2>&1 || (tail -40 tb_tps.log; exit 1)
 	grep -q "^PASS tb_tps" $(TPS_BUILD)/tb_tps.log || (tail -40 $(TPS_BUILD)/tb_tps.log; exit 1)
-	grep -E "^(TPS decoder|lock:|latency:|cell_id|PASS)" $(TPS_BUILD)/tb_tps.log
+	grep -E "^(TPS decoder|sweep:|lock:|latency:|cell_id|wake|PASS)" $(TPS_BUILD)/tb_tps.log
 
 $(TPS_BUILD)/cases.txt: $(TPS_DIR)/gen_tps_cases.py $(TPS_DIR)/tps_model.py
 	mkdir -p $(@D)

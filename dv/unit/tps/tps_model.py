@@ -74,7 +74,8 @@ class Decoder:
     """Fast decode on the stream of per-symbol differential bits.
 
     step() takes one tracked symbol: its count and its bit, or None when the symbol gives no bit
-    (no consecutive previous symbol). It returns the events of that symbol.
+    (no consecutive previous symbol). It returns the events of that symbol. resume() is a warm
+    wake: the word, lock and frame offset of before sleep come back and the history is empty.
     """
 
     def __init__(self, poly=DVBT_POLY, loss_count=4):
@@ -91,12 +92,35 @@ class Decoder:
         self.misses = 0
         self.offset = 0
         self.latest_count = 0
+        self.resumed = False
 
     def restart(self):
         self.bits = {}
         self.run_start = self.index + 1
         self.state = "search"
         self.misses = 0
+        self.resumed = False
+
+    def resume(self, word, locked, offset, count):
+        """count: the count of the first symbol after the wake, which continues the keeper's."""
+        self.bits = {}
+        self.run_start = self.index + 1
+        self.misses = 0
+        self.offset = offset
+        self.word = list(word)
+        # a word that holds no sync word was never decoded
+        known = any(word[1:17])
+        self.word_valid = known
+        self.last_common = [word[i] for i in COMMON_POSITIONS] if known else None
+        self.last_cell = {0: None, 1: None}
+        if known:
+            self.last_cell[word[24]] = [word[i] for i in CELL_POSITIONS]
+        self.state = "locked" if locked else "search"
+        # until a whole sync word has been received after the wake, a sync check decides nothing
+        self.resumed = locked
+        position = (count + offset) % SUPERFRAME
+        self.frame_start = self.index + 1 - position % FRAME_SYMBOLS
+        self.frame_number = position // FRAME_SYMBOLS
 
     def received(self, index):
         return index >= self.run_start and index <= self.index
@@ -140,10 +164,11 @@ class Decoder:
         elif self.state == "locked":
             position = (j - self.frame_start) % FRAME_SYMBOLS
             frame = (self.frame_number + (j - self.frame_start) // FRAME_SYMBOLS) % 4
-            if position == 16:
+            complete = all(self.received(i) for i in range(j - 15, j + 1))
+            if position == 16 and (complete or not self.resumed):
+                self.resumed = False
                 expected = SYNC_ODD if frame % 2 else SYNC_EVEN
-                ok = all(self.received(i) for i in range(j - 15, j + 1)) and [
-                    self.bits[i] for i in range(j - 15, j + 1)] == expected
+                ok = complete and [self.bits[i] for i in range(j - 15, j + 1)] == expected
                 if ok:
                     self.misses = 0
                 else:

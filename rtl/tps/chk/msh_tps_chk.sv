@@ -10,6 +10,9 @@ module msh_tps_chk
     input logic                      seq_all_sym_end,
     input logic                      track_tps_start,
     input logic                      track_tps_seed_valid,
+    input logic                      pwr_tps_resume,
+    input logic                      pwr_tps_lock,
+    input logic [     SYM_CNT_W-1:0] pwr_tps_frame_offset,
     input logic                      tps_track_lock,
     input logic                      tps_track_sync_loss,
     input logic                      tps_seq_frame_valid,
@@ -147,6 +150,24 @@ module msh_tps_chk
   assert property (@(posedge clk) disable iff (!rst_n) track_tps_start |=> !tps_reg_lock)
   else $error("lock held over a restart");
 
+  // Warm wake: the retained lock and frame offset are back in the next clock, without an event
+  a_wake_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pwr_tps_resume && track_tps_start))
+  else $error("wake and cold start in one clock");
+
+  a_wake_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_tps_resume |=> tps_reg_lock == $past(
+      pwr_tps_lock
+  ) && !tps_reg_lock_event)
+  else $error("retained lock not taken back");
+
+  a_wake_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_tps_resume && pwr_tps_lock |=> tps_seq_frame_offset == $past(
+      pwr_tps_frame_offset
+  ))
+  else $error("retained frame offset not taken back");
+
   // Cover points
   c_lock :
   cover property (@(posedge clk) disable iff (!rst_n) tps_reg_lock_event);
@@ -156,6 +177,8 @@ module msh_tps_chk
   cover property (@(posedge clk) disable iff (!rst_n) tps_reg_change);
   c_loss :
   cover property (@(posedge clk) disable iff (!rst_n) tps_track_sync_loss);
+  c_wake_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) pwr_tps_resume && pwr_tps_lock);
 
 endmodule
 
@@ -167,6 +190,9 @@ bind msh_tps msh_tps_chk u_msh_tps_chk (
     .seq_all_sym_end      (seq_all_sym_end),
     .track_tps_start      (track_tps_start),
     .track_tps_seed_valid (track_tps_seed_valid),
+    .pwr_tps_resume       (pwr_tps_resume),
+    .pwr_tps_lock         (pwr_tps_lock),
+    .pwr_tps_frame_offset (pwr_tps_frame_offset),
     .tps_track_lock       (tps_track_lock),
     .tps_track_sync_loss  (tps_track_sync_loss),
     .tps_seq_frame_valid  (tps_seq_frame_valid),
