@@ -258,6 +258,9 @@ ce_invalidate              in   pulse                drop the ring and pilot sto
 
 The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next
 ``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
+After a reset or ``ce_invalidate`` the first symbol in leaves with a valid estimate in the drain of
+the fourth, three drains later, because time interpolation holds a pilot up to three symbols from
+its target while the store fills. A grid position with no pilot that near has no valid estimate.
 
 Equalizer (``msh_equalizer``)
 -----------------------------
@@ -293,4 +296,6 @@ TPS decoder and fine timing
 
 The ports of ``msh_tps`` and ``msh_fine_timing`` are listed with their designs, in the TPS decoder
 and fine timing pages. Both take the carrier stream or the CIR port above and follow the same
-conventions.
+conventions. On ``pwr_tps_resume`` the TPS decoder takes back the retained word, lock and frame
+offset, and since the symbol counts continue the keeper's count through sleep, the frame position
+is known from the first symbol after a warm wake.
