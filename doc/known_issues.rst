@@ -59,8 +59,10 @@ Features not yet built
    * - warm path
      - The tracking unit has no warm check, offset verification or restore of retained state,
        so the power controller's retention, warm-start pulse and symbol keeper are unused and a
-       retained offset is never checked against m-1, m and m+1. Only the AGC gain is restored at
-       wake.
+       retained offset is never checked against m-1, m and m+1. Only the AGC gain and the TPS
+       decoder's word, lock and frame offset are restored at wake. Until the tracking unit
+       restores the window's symbol count, a restored TPS lock reads in the status while the
+       receiver reacquires, until the tracking unit's TPS start restarts the decoder.
    * - TPS start from the search store
      - The tracking unit has no seed outputs, so the TPS decoder starts from the first tracked
        symbol. The measured lock is 79.5 symbols after acquisition in 2K (``test-top-long``).
@@ -98,4 +100,9 @@ Weaknesses
   beat and its closing beat, because a presented beat cannot be withdrawn.
 * Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
   so 33 branch points in saturating functions read as missed although they run.
-* The test plan defines no cover points beyond the six in the register-file and TPS checkers.
+* The test plan defines no cover points beyond the seven in the register-file and TPS checkers.
+* After a start from reset or ``ce_invalidate`` the channel estimator holds pilots up to three
+  symbols away for the first three outputs. On a moving channel these estimates are poorer than
+  the reference receiver's two-sided interpolation: in ``make test-chan-est`` with Doppler of up
+  to 0.01 cycles per symbol per path the first output's estimate error is 6 dB (rural, 2K) and
+  9 dB (urban, 8K) above the reference's, and the MER bound is only checked on a static channel.
