@@ -194,19 +194,22 @@ integer offset and noise. Other carriers and search walks with TPS flags set are
 be ignored. The reference decoder in ``dv/unit/tps/tps_model.py`` gives the events, word, frame
 offset and position expected after every symbol, and the generator checks that each word it expects
 is one that was sent. The testbench gives each symbol 400 clocks and times the lock from
-``track_tps_start``.
+``track_tps_start``. A warm wake is played as a reset with the retained values in the first clock
+after it, as the power controller gives them, and the symbols asleep are left out while the count
+runs on. The retained values are the model's word, lock and frame offset at sleep entry, which the
+design's outputs were checked against.
 
 =================== =======================================================================
 case                what it shows
 =================== =======================================================================
 sweep_00..67        every start position in the frame, 2K and 8K, seeded: word bit-exact,
                     lock within 84 symbols
+sweep_unseeded_*    the sweep's streams without the seed, for the seed's gain
 after_sync_*        start one symbol after the sync word, seeded and unseeded
 worst_unseeded      first bit at s2 without a seed
 cell_id_frame2      cell identifier 0x12A5: frame 1 reports 0x12, frame 2 reports 0xA5,
                     no change event
 cell_id_partial     half of the cell byte stored: the word is taken from the next frame
-sweep_unseeded_*    the sweep's streams without the seed, for the seed's gain
 syndrome            an information bit and a parity bit received wrong: two syndrome events,
                     word kept
 field_change        constellation and high cell byte change, and a restart while locked
@@ -235,9 +238,10 @@ latest seeded lock over all 71 seeded starts                      81.98 symbol p
 ================================================================= ==========================
 
 Lock is timed from ``track_tps_start``, which stands for acquisition complete, and the testbench
-drains the first tracked symbol right after it, so a symbol period here is the receiver's. The
-seed brings the latest lock 1.66 symbol periods earlier and leaves 2 symbols of margin to the
-specification's 84. Its gain depends on where A falls in the frame. With A at s67 or s0 its two bits
+drains the first tracked symbol right after it. The seed brings the latest lock 1.66 symbol
+periods earlier, to 2 symbols inside the specification's 84. In the receiver's schedule each drain
+falls later in its symbol period, and an unseeded worst start locks about 84 symbol periods after
+acquisition complete, at the limit, so the seed is needed to meet it with margin. Its gain depends on where A falls in the frame. With A at s67 or s0 its two bits
 complete the first sync word, and lock comes a whole frame (31 symbols) earlier. Where they
 complete information bits of the first frame (A at s15 to s39, for example) it gains up to two
 symbols. Where the first sync word is incomplete either way and every bit the word needs arrives
