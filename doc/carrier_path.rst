@@ -155,7 +155,10 @@ one and refines it with ``r1 = r0 (2 - m r0)``. The output is
   (the shift is 16 in the default build, as in ``interface.rst``).
 
 A carrier whose estimate is not valid, or whose ``|H|^2`` is zero, is sent with zero I/Q and CSI.
-Symbol start and end markers travel in the same pipeline as the carriers.
+Symbol start and end markers travel in the same pipeline as the carriers. Every product wider than
+about 28 bits is taken as partial products and summed a clock later, and the rounding shift is
+done in two clocks (the shift with the saturation test, then the half-up add), so the datapath is
+14 clocks long, 7 of them in the reciprocal.
 
 The output FIFO is an ``msh_ram_sp`` of 64 beats (``msh_axis_data_t``, ``msh_axis_user_t`` and
 ``tlast``), followed by a four-beat flop queue whose head is the presented beat, so ``tdata`` only
@@ -182,7 +185,7 @@ path                                              clocks    measured by
 ================================================= ========= =======================================
 input carrier ``j+14`` to output carrier ``j``    19        ``make test-chan-est`` (tb_chan_est)
 grid carrier in to its ``ce_fft_we``              17        ``make test-chan-est`` (tb_chan_est)
-``ce_eq_valid`` to ``m_axis_tvalid``, FIFO empty  13        ``make test-chan-est`` (tb_equalizer)
+``ce_eq_valid`` to ``m_axis_tvalid``, FIFO empty  18        ``make test-chan-est`` (tb_equalizer)
 ================================================= ========= =======================================
 
 Bounds and results

@@ -1,6 +1,8 @@
 // One-tap equalizer datapath. We form Y H* and |H|^2, take the reciprocal of |H|^2, and scale
 // Z = Y H* / |H|^2 to 11 fraction bits with rounding and saturation, next to the CSI. Symbol
 // start and end markers and the tag ride in the same pipeline, so beats and markers leave in order.
+// The wide products are built from four partial products over three stages, and the rounding
+// shift is split into the shift with its saturation test and the final half-up add.
 
 module msh_eq_datapath
   import msh_pkg::*;
@@ -23,14 +25,45 @@ module msh_eq_datapath
     output logic                  busy
 );
 
-  localparam int STAGES = 9;
+  // Stage of each step, counted as the meta_q index that holds its result
+  localparam int RECIP_STAGE = 2 + RECIP_LATENCY;
+  localparam int PART_STAGE = RECIP_STAGE + 1;
+  localparam int HALF_STAGE = RECIP_STAGE + 2;
+  localparam int SCALED_STAGE = RECIP_STAGE + 3;
+  localparam int SHIFTED_STAGE = RECIP_STAGE + 4;
+  localparam int STAGES = RECIP_STAGE + 5;
+  localparam int CSI_STAGE = 5;
+
   localparam int Z_W = 2 * CE_W + 1;
   localparam int ZR_W = Z_W + RECIP_W + 1;
-  localparam int CSI_PRODUCT_W = POWER_W + 16;
   localparam int SHIFT_BASE = RECIP_FRAC_W - OUT_FRAC_W;
   localparam int SHIFT_W = $clog2(ZR_W);
-  localparam logic signed [ZR_W-1:0] OUT_MAX = ZR_W'((1 << (OUT_IQ_W - 1)) - 1);
-  localparam logic signed [ZR_W-1:0] OUT_MIN = -ZR_W'(1 << (OUT_IQ_W - 1));
+
+  // Z * recip from z = z_high 2^Z_LOW_W + z_low and recip = r_high 2^R_LOW_W + r_low
+  localparam int Z_LOW_W = 12;
+  localparam int Z_HIGH_W = Z_W - Z_LOW_W;
+  localparam int R_LOW_W = 9;
+  localparam int R_HIGH_W = RECIP_W - R_LOW_W;
+  localparam int LOW_LOW_W = Z_LOW_W + R_LOW_W;
+  localparam int LOW_HIGH_W = Z_LOW_W + R_HIGH_W;
+  localparam int HIGH_LOW_W = Z_HIGH_W + R_LOW_W + 1;
+  localparam int HIGH_HIGH_W = Z_HIGH_W + R_HIGH_W + 1;
+  localparam int LOW_W = Z_LOW_W + RECIP_W;
+  localparam int HIGH_W = Z_HIGH_W + RECIP_W + 1;
+
+  // Before the half-up add the value is shifted by one less; beyond these bounds it saturates
+  localparam int PRE_W = OUT_IQ_W + 2;
+  localparam logic signed [ZR_W-1:0] PRE_MAX = ZR_W'((1 << OUT_IQ_W) - 2);
+  localparam logic signed [ZR_W-1:0] PRE_MIN = -ZR_W'((1 << OUT_IQ_W) + 1);
+  localparam logic signed [OUT_IQ_W-1:0] OUT_MAX = OUT_IQ_W'((1 << (OUT_IQ_W - 1)) - 1);
+  localparam logic signed [OUT_IQ_W-1:0] OUT_MIN = -OUT_IQ_W'(1 << (OUT_IQ_W - 1));
+
+  // CSI product from power = p_high 2^P_LOW_W + p_low
+  localparam int P_LOW_W = POWER_W / 2;
+  localparam int P_HIGH_W = POWER_W - P_LOW_W;
+  localparam int CSI_PART_LOW_W = P_LOW_W + 16;
+  localparam int CSI_PART_HIGH_W = P_HIGH_W + 16;
+  localparam int CSI_PRODUCT_W = POWER_W + 16;
   localparam logic [CSI_PRODUCT_W-1:0] CSI_MAX = CSI_PRODUCT_W'((1 << CSI_W) - 1);
 
   typedef struct packed {
@@ -42,37 +75,109 @@ module msh_eq_datapath
     eq_tag_t              tag;
   } meta_t;
 
-  meta_t                           meta_q           [1:STAGES];
-  logic signed [       2*CE_W-1:0] h_rr_s1_q;
-  logic signed [       2*CE_W-1:0] h_ii_s1_q;
-  logic signed [       2*CE_W-1:0] yh_rr_s1_q;
-  logic signed [       2*CE_W-1:0] yh_ii_s1_q;
-  logic signed [       2*CE_W-1:0] yh_ir_s1_q;
-  logic signed [       2*CE_W-1:0] yh_ri_s1_q;
-  logic                            estimate_s1_q;
-  logic        [      POWER_W-1:0] power_s2_q;
-  logic signed [          Z_W-1:0] z_re_q           [     2:7];
-  logic signed [          Z_W-1:0] z_im_q           [     2:7];
-  logic        [CSI_PRODUCT_W-1:0] csi_product_s3_q;
-  logic        [        CSI_W-1:0] csi_q            [     4:8];
-  logic                            recip_valid;
-  logic                            recip_zero;
-  logic        [        EXP_W-1:0] recip_exponent;
-  logic        [      RECIP_W-1:0] recip_value;
-  logic                            zero_s8_q;
-  logic        [        EXP_W-1:0] exponent_s8_q;
-  logic signed [         ZR_W-1:0] scaled_re_s8_q;
-  logic signed [         ZR_W-1:0] scaled_im_s8_q;
-  logic        [      SHIFT_W-1:0] shift_s8;
-  meta_t                           meta_in;
+  typedef struct packed {
+    logic [LOW_LOW_W-1:0]          low_low;
+    logic [LOW_HIGH_W-1:0]         low_high;
+    logic signed [HIGH_LOW_W-1:0]  high_low;
+    logic signed [HIGH_HIGH_W-1:0] high_high;
+  } partial_t;
 
-  function automatic logic signed [OUT_IQ_W-1:0] round_shift(input logic signed [ZR_W-1:0] value,
-                                                             input logic [SHIFT_W-1:0] shift);
-    logic signed [ZR_W-1:0] rounded;
-    rounded = (value + (ZR_W'(1) <<< (shift - 1'b1))) >>> shift;
-    if (rounded > OUT_MAX) return OUT_MAX[OUT_IQ_W-1:0];
-    if (rounded < OUT_MIN) return OUT_MIN[OUT_IQ_W-1:0];
-    return rounded[OUT_IQ_W-1:0];
+  typedef struct packed {
+    logic [LOW_W-1:0]         low;
+    logic signed [HIGH_W-1:0] high;
+  } half_t;
+
+  typedef struct packed {
+    logic                    over;
+    logic                    under;
+    logic signed [PRE_W-1:0] value;
+  } shifted_t;
+
+  meta_t                             meta_q           [                1:STAGES];
+  meta_t                             meta_in;
+  logic signed [         2*CE_W-1:0] h_rr_s1_q;
+  logic signed [         2*CE_W-1:0] h_ii_s1_q;
+  logic signed [         2*CE_W-1:0] yh_rr_s1_q;
+  logic signed [         2*CE_W-1:0] yh_ii_s1_q;
+  logic signed [         2*CE_W-1:0] yh_ir_s1_q;
+  logic signed [         2*CE_W-1:0] yh_ri_s1_q;
+  logic                              estimate_s1_q;
+  logic        [        POWER_W-1:0] power_s2_q;
+  logic signed [            Z_W-1:0] z_re_q           [           2:RECIP_STAGE];
+  logic signed [            Z_W-1:0] z_im_q           [           2:RECIP_STAGE];
+  logic        [               15:0] csi_scale_q;
+  logic        [ CSI_PART_LOW_W-1:0] csi_low_s3_q;
+  logic        [CSI_PART_HIGH_W-1:0] csi_high_s3_q;
+  logic        [  CSI_PRODUCT_W-1:0] csi_product_s4_q;
+  logic        [          CSI_W-1:0] csi_q            [ CSI_STAGE:SHIFTED_STAGE];
+  logic                              recip_valid;
+  logic                              recip_zero;
+  logic        [          EXP_W-1:0] recip_exponent;
+  logic        [        RECIP_W-1:0] recip_value;
+  logic                              zero_q           [PART_STAGE:SHIFTED_STAGE];
+  logic        [          EXP_W-1:0] exponent_q       [ PART_STAGE:SCALED_STAGE];
+  partial_t                          part_re_q;
+  partial_t                          part_im_q;
+  half_t                             half_re_q;
+  half_t                             half_im_q;
+  logic signed [           ZR_W-1:0] scaled_re_q;
+  logic signed [           ZR_W-1:0] scaled_im_q;
+  logic        [        SHIFT_W-1:0] pre_shift;
+  shifted_t                          shifted_re_q;
+  shifted_t                          shifted_im_q;
+
+  function automatic partial_t partial_products(input logic signed [Z_W-1:0] z,
+                                                input logic [RECIP_W-1:0] recip);
+    logic        [ Z_LOW_W-1:0] z_low;
+    logic signed [Z_HIGH_W-1:0] z_high;
+    logic        [ R_LOW_W-1:0] r_low;
+    logic        [R_HIGH_W-1:0] r_high;
+    partial_t                   part;
+    z_low          = z[Z_LOW_W-1:0];
+    z_high         = z[Z_W-1:Z_LOW_W];
+    r_low          = recip[R_LOW_W-1:0];
+    r_high         = recip[RECIP_W-1:R_LOW_W];
+    part.low_low   = z_low * r_low;
+    part.low_high  = z_low * r_high;
+    part.high_low  = HIGH_LOW_W'(z_high) * $signed({1'b0, r_low});
+    part.high_high = HIGH_HIGH_W'(z_high) * $signed({1'b0, r_high});
+    return part;
+  endfunction
+
+  // z_low * recip and z_high * recip; the low R_LOW_W bits pass without an add
+  function automatic half_t half_sums(input partial_t part);
+    half_t half;
+    half.low = {
+      LOW_HIGH_W'(part.low_high + LOW_HIGH_W'(part.low_low >> R_LOW_W)), part.low_low[R_LOW_W-1:0]
+    };
+    half.high = {
+      (HIGH_W - R_LOW_W)'(part.high_high + (HIGH_HIGH_W)'(part.high_low >>> R_LOW_W)),
+      part.high_low[R_LOW_W-1:0]
+    };
+    return half;
+  endfunction
+
+  function automatic logic signed [ZR_W-1:0] whole_product(input half_t half);
+    return {(ZR_W - Z_LOW_W)'(half.high + (HIGH_W)'(half.low >> Z_LOW_W)), half.low[Z_LOW_W-1:0]};
+  endfunction
+
+  // value >>> (shift - 1), cut to PRE_W bits with flags for the two saturation sides
+  function automatic shifted_t shift_and_test(input logic signed [ZR_W-1:0] value,
+                                              input logic [SHIFT_W-1:0] shift);
+    logic signed [ZR_W-1:0] pre;
+    shifted_t               result;
+    pre          = value >>> shift;
+    result.over  = pre > PRE_MAX;
+    result.under = pre < PRE_MIN;
+    result.value = pre[PRE_W-1:0];
+    return result;
+  endfunction
+
+  // (pre + 1) >>> 1 is the half-up rounding of value >>> shift
+  function automatic logic signed [OUT_IQ_W-1:0] round_saturate(input shifted_t shifted);
+    if (shifted.over) return OUT_MAX;
+    if (shifted.under) return OUT_MIN;
+    return OUT_IQ_W'((shifted.value + $signed(PRE_W'(1))) >>> 1);
   endfunction
 
   assign meta_in.valid  = in_valid;
@@ -116,7 +221,7 @@ module msh_eq_datapath
       z_re_q[2]  <= Z_W'(yh_rr_s1_q) + Z_W'(yh_ii_s1_q);
       z_im_q[2]  <= Z_W'(yh_ir_s1_q) - Z_W'(yh_ri_s1_q);
     end
-    for (int stage = 3; stage <= 7; stage++) begin
+    for (int stage = 3; stage <= RECIP_STAGE; stage++) begin
       if (meta_q[stage-1].valid) begin
         z_re_q[stage] <= z_re_q[stage-1];
         z_im_q[stage] <= z_im_q[stage-1];
@@ -135,16 +240,31 @@ module msh_eq_datapath
       .out_recip   (recip_value)
   );
 
-  // CSI
+  // CSI; the scale is a static setting, so a local copy costs nothing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csi_scale_q <= '0;
+    end else begin
+      csi_scale_q <= csi_scale;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (meta_q[2].valid) begin
-      csi_product_s3_q <= power_s2_q * csi_scale;
+      csi_low_s3_q  <= power_s2_q[P_LOW_W-1:0] * csi_scale_q;
+      csi_high_s3_q <= power_s2_q[POWER_W-1:P_LOW_W] * csi_scale_q;
     end
     if (meta_q[3].valid) begin
-      csi_q[4] <= ((csi_product_s3_q >> CSI_SHIFT) > CSI_MAX) ? CSI_MAX[CSI_W-1:0]
-                                                              : CSI_W'(csi_product_s3_q >> CSI_SHIFT);
+      csi_product_s4_q <= {
+        (CSI_PRODUCT_W - P_LOW_W)'(csi_high_s3_q + CSI_PART_HIGH_W'(csi_low_s3_q >> P_LOW_W)),
+        csi_low_s3_q[P_LOW_W-1:0]
+      };
     end
-    for (int stage = 5; stage <= 8; stage++) begin
+    if (meta_q[4].valid) begin
+      csi_q[CSI_STAGE] <= ((csi_product_s4_q >> CSI_SHIFT) > CSI_MAX) ? CSI_MAX[CSI_W-1:0]
+          : CSI_W'(csi_product_s4_q >> CSI_SHIFT);
+    end
+    for (int stage = CSI_STAGE + 1; stage <= SHIFTED_STAGE; stage++) begin
       if (meta_q[stage-1].valid) begin
         csi_q[stage] <= csi_q[stage-1];
       end
@@ -154,28 +274,45 @@ module msh_eq_datapath
   // Z * 2^11 = Y H* recip 2^-(16 + p - 11)
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      scaled_re_s8_q <= z_re_q[7] * $signed({1'b0, recip_value});
-      scaled_im_s8_q <= z_im_q[7] * $signed({1'b0, recip_value});
-      zero_s8_q      <= recip_zero;
-      exponent_s8_q  <= recip_exponent;
+      part_re_q              <= partial_products(z_re_q[RECIP_STAGE], recip_value);
+      part_im_q              <= partial_products(z_im_q[RECIP_STAGE], recip_value);
+      zero_q[PART_STAGE]     <= recip_zero;
+      exponent_q[PART_STAGE] <= recip_exponent;
+    end
+    if (meta_q[PART_STAGE].valid) begin
+      half_re_q              <= half_sums(part_re_q);
+      half_im_q              <= half_sums(part_im_q);
+      zero_q[HALF_STAGE]     <= zero_q[PART_STAGE];
+      exponent_q[HALF_STAGE] <= exponent_q[PART_STAGE];
+    end
+    if (meta_q[HALF_STAGE].valid) begin
+      scaled_re_q              <= whole_product(half_re_q);
+      scaled_im_q              <= whole_product(half_im_q);
+      zero_q[SCALED_STAGE]     <= zero_q[HALF_STAGE];
+      exponent_q[SCALED_STAGE] <= exponent_q[HALF_STAGE];
+    end
+    if (meta_q[SCALED_STAGE].valid) begin
+      shifted_re_q <= shift_and_test(scaled_re_q, pre_shift);
+      shifted_im_q <= shift_and_test(scaled_im_q, pre_shift);
+      zero_q[SHIFTED_STAGE] <= zero_q[SCALED_STAGE];
     end
   end
 
-  assign shift_s8 = SHIFT_W'(SHIFT_BASE) + SHIFT_W'(exponent_s8_q);
+  assign pre_shift = SHIFT_W'(SHIFT_BASE - 1) + SHIFT_W'(exponent_q[SCALED_STAGE]);
 
   always_ff @(posedge clk) begin
-    if (meta_q[8].valid) begin
+    if (meta_q[SHIFTED_STAGE].valid) begin
       out_data.reserved  <= '0;
-      out_data.tag_valid <= meta_q[8].tag.frame_known;
+      out_data.tag_valid <= meta_q[SHIFTED_STAGE].tag.frame_known;
       out_data.truncated <= 1'b0;
-      out_data.tps       <= meta_q[8].flags.tps;
-      out_data.continual <= meta_q[8].flags.continual;
-      out_data.scattered <= meta_q[8].flags.scattered;
-      out_data.index     <= AXIS_INDEX_W'(meta_q[8].index);
-      out_data.csi       <= csi_q[8];
-      out_data.re        <= zero_s8_q ? '0 : round_shift(scaled_re_s8_q, shift_s8);
-      out_data.im        <= zero_s8_q ? '0 : round_shift(scaled_im_s8_q, shift_s8);
-      out_last           <= meta_q[8].flags.last;
+      out_data.tps       <= meta_q[SHIFTED_STAGE].flags.tps;
+      out_data.continual <= meta_q[SHIFTED_STAGE].flags.continual;
+      out_data.scattered <= meta_q[SHIFTED_STAGE].flags.scattered;
+      out_data.index     <= AXIS_INDEX_W'(meta_q[SHIFTED_STAGE].index);
+      out_data.csi       <= csi_q[SHIFTED_STAGE];
+      out_data.re        <= zero_q[SHIFTED_STAGE] ? '0 : round_saturate(shifted_re_q);
+      out_data.im        <= zero_q[SHIFTED_STAGE] ? '0 : round_saturate(shifted_im_q);
+      out_last           <= meta_q[SHIFTED_STAGE].flags.last;
     end
   end
 

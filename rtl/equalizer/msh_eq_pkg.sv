@@ -11,7 +11,7 @@ package msh_eq_pkg;
   localparam int RECIP_FRAC_W = 16;
   localparam int RECIP_W = RECIP_FRAC_W + 1;
   localparam int SEED_BITS = 6;
-  localparam int RECIP_LATENCY = 5;
+  localparam int RECIP_LATENCY = 7;
 
   // Output I/Q carry 11 fraction bits, and CSI is (|H|^2 * csi_scale) >> CSI_SHIFT, so a channel of
   // the carrier format's unit magnitude 2^(CE_W-4) gives a CSI of csi_scale in every build

@@ -1,7 +1,8 @@
 // Reciprocal of the channel power. We normalize the power to a mantissa m in [1, 2) with its
 // leading-one position p, take a seed for 1/m from a 64-entry table on the six bits after the
 // leading one, and refine it by one Newton step r1 = r0 (2 - m r0). The result is 1/power =
-// recip * 2^-(RECIP_FRAC_W + p) within a relative error of 2^-13.
+// recip * 2^-(RECIP_FRAC_W + p) within a relative error of 2^-13. Each product is taken as two
+// partial products and summed in the next clock.
 
 module msh_eq_recip
   import msh_eq_pkg::*;
@@ -20,7 +21,13 @@ module msh_eq_recip
   localparam int SEED_W = RECIP_FRAC_W;
   localparam int PRODUCT_W = MANT_W + SEED_W;
   localparam int ERROR_W = RECIP_FRAC_W + 2;
-  localparam int REFINED_W = SEED_W + ERROR_W;
+
+  // Both products are split into two partial products, summed a clock later
+  localparam int SEED_LOW_W = SEED_W / 2;
+  localparam int SEED_PART_W = MANT_W + SEED_W - SEED_LOW_W;
+  localparam int ERROR_LOW_W = ERROR_W / 2;
+  localparam int ERROR_PART_W = SEED_W + ERROR_W - ERROR_LOW_W;
+  localparam int ROUND_SHIFT = RECIP_FRAC_W - ERROR_LOW_W;
 
   // Seed at the middle of each mantissa interval: 2^16 / (1 + (index + 1/2) / 64)
   function automatic logic [SEED_W-1:0] seed_value(input int index);
@@ -34,19 +41,21 @@ module msh_eq_recip
     assign seed_table[index] = seed_value(index);
   end
 
-  logic [    EXP_W-1:0] leading;
-  logic [   MANT_W-1:0] mantissa;
-  logic                 valid_q       [RECIP_LATENCY];
-  logic                 zero_q        [RECIP_LATENCY];
-  logic [    EXP_W-1:0] exponent_q    [RECIP_LATENCY];
-  logic [   MANT_W-1:0] mantissa_s1_q;
-  logic [   MANT_W-1:0] mantissa_s2_q;
-  logic [   SEED_W-1:0] seed_s2_q;
-  logic [   SEED_W-1:0] seed_s3_q;
-  logic [PRODUCT_W-1:0] product_s3_q;
-  logic [   SEED_W-1:0] seed_s4_q;
-  logic [  ERROR_W-1:0] error_s4_q;
-  logic [REFINED_W-1:0] refined;
+  logic [       EXP_W-1:0] leading;
+  logic [      MANT_W-1:0] mantissa;
+  logic                    valid_q           [RECIP_LATENCY];
+  logic                    zero_q            [RECIP_LATENCY];
+  logic [       EXP_W-1:0] exponent_q        [RECIP_LATENCY];
+  logic [      MANT_W-1:0] mantissa_s1_q;
+  logic [      MANT_W-1:0] mantissa_s2_q;
+  logic [      SEED_W-1:0] seed_q            [          2:5];
+  logic [ SEED_PART_W-1:0] product_low_s3_q;
+  logic [ SEED_PART_W-1:0] product_high_s3_q;
+  logic [   PRODUCT_W-1:0] product_s4_q;
+  logic [     ERROR_W-1:0] error_s5_q;
+  logic [ERROR_PART_W-1:0] refined_low_s6_q;
+  logic [ERROR_PART_W-1:0] refined_high_s6_q;
+  logic [ERROR_PART_W-1:0] refined_sum;
 
   // Leading one and normalization
   always_comb begin
@@ -90,28 +99,44 @@ module msh_eq_recip
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       mantissa_s2_q <= mantissa_s1_q;
-      seed_s2_q     <= seed_table[mantissa_s1_q[MANT_W-2-:SEED_BITS]];
+      seed_q[2]     <= seed_table[mantissa_s1_q[MANT_W-2-:SEED_BITS]];
+    end
+    for (int stage = 3; stage <= 5; stage++) begin
+      if (valid_q[stage-2]) begin
+        seed_q[stage] <= seed_q[stage-1];
+      end
     end
   end
 
-  // m * r0, then 2 - m * r0, then r0 (2 - m * r0)
+  // m * r0, then 2 - m * r0, then r0 (2 - m * r0) rounded
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      product_s3_q <= mantissa_s2_q * seed_s2_q;
-      seed_s3_q    <= seed_s2_q;
+      product_low_s3_q  <= mantissa_s2_q * seed_q[2][SEED_LOW_W-1:0];
+      product_high_s3_q <= mantissa_s2_q * seed_q[2][SEED_W-1:SEED_LOW_W];
     end
     if (valid_q[2]) begin
-      error_s4_q <= ERROR_W'(2 << RECIP_FRAC_W) - ERROR_W'(product_s3_q >> (MANT_W - 1));
-      seed_s4_q  <= seed_s3_q;
+      product_s4_q <= {
+        SEED_PART_W'(product_high_s3_q + SEED_PART_W'(product_low_s3_q >> SEED_LOW_W)),
+        product_low_s3_q[SEED_LOW_W-1:0]
+      };
+    end
+    if (valid_q[3]) begin
+      error_s5_q <= ERROR_W'(2 << RECIP_FRAC_W) - ERROR_W'(product_s4_q >> (MANT_W - 1));
+    end
+    if (valid_q[4]) begin
+      refined_low_s6_q  <= ERROR_PART_W'(seed_q[5] * error_s5_q[ERROR_LOW_W-1:0]);
+      refined_high_s6_q <= seed_q[5] * error_s5_q[ERROR_W-1:ERROR_LOW_W];
     end
   end
 
-  assign refined = seed_s4_q * error_s4_q + REFINED_W'(1 << (RECIP_FRAC_W - 1));
+  // (r0 e + 2^(RECIP_FRAC_W-1)) >> RECIP_FRAC_W, with e split at ERROR_LOW_W
+  assign refined_sum = refined_high_s6_q + (refined_low_s6_q >> ERROR_LOW_W)
+      + ERROR_PART_W'(1 << (ROUND_SHIFT - 1));
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      out_recip <= RECIP_W'(refined >> RECIP_FRAC_W);
+    if (valid_q[5]) begin
+      out_recip <= RECIP_W'(refined_sum >> ROUND_SHIFT);
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
