@@ -1,9 +1,10 @@
 // Assertions of the complex multiplier
 
 module msh_cmul_chk #(
-    parameter int A_W   = 16,
-    parameter int B_W   = 16,
-    parameter int OUT_W = 16
+    parameter int A_W = 16,
+    parameter int B_W = 16,
+    parameter int OUT_W = 16,
+    parameter int B_LOW_W = 0
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -17,7 +18,7 @@ module msh_cmul_chk #(
     input logic signed [OUT_W-1:0] out_im
 );
 
-  localparam int LATENCY = msh_common_pkg::CMUL_LATENCY;
+  localparam int LATENCY = msh_common_pkg::cmul_latency(B_LOW_W);
 
   // Entries in flight, one bit a clock. The clock may be gated while rst_n is low, so the
   // disable of a pending attempt is never sampled; the asynchronous reset clears this instead.
@@ -52,7 +53,8 @@ module msh_cmul_chk #(
 endmodule
 
 bind msh_cmul msh_cmul_chk #(
-    .A_W  (A_W),
-    .B_W  (B_W),
-    .OUT_W(OUT_W)
+    .A_W(A_W),
+    .B_W(B_W),
+    .OUT_W(OUT_W),
+    .B_LOW_W(B_LOW_W)
 ) u_msh_cmul_chk (.*);
