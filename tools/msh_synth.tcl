@@ -51,6 +51,11 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc_file
 
+# gatesyn spends every slack of its layout estimate on area, and its own report of the netlist
+# before repair (report_checks, fan-out wires) runs about 30% longer on arithmetic paths than that
+# estimate. A derate of the estimate alone keeps that room; the reports are timed unchanged.
+set_layout_estimate -figures {derate 0.3}
+
 synthesize
 write_netlist $out_dir/$top.v
 
