@@ -12,7 +12,7 @@ Input conditioning
 A sample is accepted when ``adc_valid`` is high and no sample was accepted in the clock before, so
 samples two clocks apart are both taken. A sample that follows an accepted one in the next clock is
 dropped and ``cond_reg_adc_drop`` pulses in the clock after it. Every accepted sample passes these
-steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid``.
+steps and leaves on ``cond_rsmp_sample`` exactly 10 clocks after its ``adc_valid``.
 
 1. The sample is left-aligned to Q1.15, whatever ``ADC_W`` is, so ADC full scale is 14-bit full
    scale at the output.
@@ -31,7 +31,9 @@ steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid`
    last ``track_cond_nco_freq`` taken by ``track_cond_nco_load``. A load in clock ``t`` is used from
    the first sample accepted after ``t``, and it changes only the step, so the phase never jumps.
    Sine and cosine (``msh_sincos``, top 16 phase bits) run alongside steps 2 and 3, and the complex
-   multiply (``msh_cmul``) rounds and saturates to 14 bits.
+   multiply (``msh_cmul``) rounds and saturates to 14 bits. The multiply splits the rotation at
+   bit 8 into two partial products and sums the upper half in a clock of its own, which is one of
+   the 10 clocks.
 
 A reset clears the phase, the frequency word, both estimates and the pipeline, so the first sample
 after the release is accepted and starts from phase 0.

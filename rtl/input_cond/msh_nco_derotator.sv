@@ -2,7 +2,8 @@
 // The phase accumulator steps by offset + track_freq on every accepted sample, so a new word
 // changes only the slope and the phase stays continuous. The phase of a sample is taken when it is
 // accepted, and sine and cosine run alongside the imbalance correction, which the sample leaves
-// DATA_DELAY clocks later, exactly when they are ready.
+// DATA_DELAY clocks later, exactly when they are ready. The multiplier splits the rotation into two
+// partial products, so it takes one clock more than the shared default.
 
 module msh_nco_derotator
   import msh_pkg::*;
@@ -26,6 +27,7 @@ module msh_nco_derotator
   localparam int TRIG_W = 16;
   localparam int ROTATION_W = TRIG_W + 1;
   localparam int OUT_SHIFT = (DATA_W - 1) + (TRIG_W - 1) - (SAMPLE_W - 1);
+  localparam int ROTATION_LOW_W = 8;
 
   if (DATA_DELAY != msh_common_pkg::SINCOS_LATENCY + 1) begin : g_bad_delay
     $error("msh_nco_derotator: sine and cosine must meet the sample");
@@ -90,10 +92,11 @@ module msh_nco_derotator
 
   // Complex multiply by cos - j sin, scaled to SAMPLE_W
   msh_cmul #(
-      .A_W  (DATA_W),
-      .B_W  (ROTATION_W),
+      .A_W(DATA_W),
+      .B_W(ROTATION_W),
       .OUT_W(SAMPLE_W),
-      .SHIFT(OUT_SHIFT)
+      .SHIFT(OUT_SHIFT),
+      .B_LOW_W(ROTATION_LOW_W)
   ) u_cmul (
       .clk      (clk),
       .rst_n    (rst_n),

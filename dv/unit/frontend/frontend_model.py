@@ -13,7 +13,7 @@ NCO_FREQ_W = 24
 RATE_FRAC_W = 30
 COEF_FRAC = 15
 
-COND_LATENCY = 9
+COND_LATENCY = 10
 DC_SHIFT = 13
 IQ_STEP = 2.0 ** -8
 # Q1.15 range in 14-bit output units

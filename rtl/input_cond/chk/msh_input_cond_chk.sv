@@ -24,7 +24,7 @@ module msh_input_cond_chk
     input logic                     u_nco_derotator_rotation_valid
 );
 
-  localparam int COND_LATENCY = 9;
+  localparam int COND_LATENCY = 10;
   // holdoff and block of the AGC, in accepted samples
   localparam int AGC_SAMPLES_PER_UPDATE = 32 + 256;
 
