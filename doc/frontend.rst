@@ -130,7 +130,9 @@ but the two-clock input rule would then need a FIFO that can overflow.
 The Farrow interpolator keeps the last four filtered samples ``x[-1]`` to ``x[2]`` per rail and
 evaluates ``((c3 mu + c2) mu + c1) mu + x[0]`` by Horner's rule, where each ``c_p`` is a fixed
 weighted sum of the four samples (12 constant products, registered). The rails share three Horner
-multipliers. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
+multipliers. Each Horner step takes three clocks: the coefficient is split at bit 12 into two
+partial products with ``mu``, these are summed with the rounding, and the sum is added to the next
+coefficient. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
 rate) a cubic Lagrange interpolator loses up to 0.9 dB depending on ``mu``, and the pattern of
 ``mu`` spreads that error onto other carriers. Behind a channel that slopes by 15 dB across the
 band this cost 0.9 to 1.6 dB of equalized MER in the top-level tests. The weights below are the
@@ -159,7 +161,7 @@ therefore sits at prefilter time ``k * step - 2``, the prefilter having started 
 
 The decision for an input sample is made 6 clocks after its ``cond_rsmp_valid``. A rate
 correction taken by ``track_rsmp_rate_load`` in clock ``t`` is added at every decision after
-``t``. An output leaves 16 clocks after the ``cond_rsmp_valid`` of the sample that completes its
+``t``. An output leaves 19 clocks after the ``cond_rsmp_valid`` of the sample that completes its
 window, and ``rsmp_out_count`` numbers the outputs from 0 after a reset, wrapping at 2^24.
 
 Prefilter coefficients

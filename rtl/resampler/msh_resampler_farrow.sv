@@ -7,6 +7,8 @@
 // cubic Lagrange interpolator loses up to 0.9 dB at the edge of an 8 MHz channel depending on mu, and
 // the mu pattern spreads that error onto other carriers. The table is a least-squares fit to an
 // ideal delay over the 8 MHz occupied band, exact at mu = 0, and serves every narrower channel.
+// Each Horner product is taken as two partial products on the coefficient split at COEF_LOW_W,
+// then summed with its rounding, then added to the next coefficient, one clock each.
 
 module msh_resampler_farrow
   import msh_pkg::*;
@@ -36,6 +38,20 @@ module msh_resampler_farrow
   localparam int OUT_SHIFT = MU_W + IN_FRAC + GUARD;
   localparam int OUT_FULL_W = HORNER_PRODUCT_W + 1;
 
+  // c * mu = high 2^COEF_LOW_W + low, with the low part of c unsigned
+  localparam int COEF_LOW_W = 12;
+  localparam int PART_LOW_W = COEF_LOW_W + MU_W;
+  localparam int PART_HIGH_W = COEF_FULL_W - COEF_LOW_W + MU_W + 1;
+  localparam int PART_SUM_W = PART_HIGH_W + 1;
+  localparam int FINAL_W = OUT_FULL_W - COEF_LOW_W;
+
+  // Stage of each result, counted as the valid_q index that marks it
+  localparam int STEP3_STAGE = 3;
+  localparam int STEP2_STAGE = STEP3_STAGE + 3;
+  localparam int STEP1_STAGE = STEP2_STAGE + 3;
+  localparam int FINAL_STAGE = STEP1_STAGE + 1;
+  localparam int STAGES = FINAL_STAGE + 1;
+
   // Weight of window sample x[i-1] in the coefficient of mu^(p+1), Q2.14, from
   // dv/unit/frontend/farrow_design.py
   localparam logic signed [FARROW_COEF_W-1:0] FARROW_COEF[4][3] = '{
@@ -46,8 +62,8 @@ module msh_resampler_farrow
   };
   localparam logic signed [TAP_SUM_W-1:0] TAP_ROUND = TAP_SUM_W'(1) <<<
       (FARROW_COEF_FRAC - GUARD - 1);
-  localparam logic signed [HORNER_PRODUCT_W-1:0] MU_ROUND = HORNER_PRODUCT_W'(1) <<< (MU_W - 1);
-  localparam logic signed [OUT_FULL_W-1:0] OUT_ROUND = OUT_FULL_W'(1) <<< (OUT_SHIFT - 1);
+  localparam logic signed [PART_SUM_W-1:0] MU_ROUND = PART_SUM_W'(1) <<< (MU_W - COEF_LOW_W - 1);
+  localparam logic signed [FINAL_W-1:0] OUT_ROUND = FINAL_W'(1) <<< (OUT_SHIFT - COEF_LOW_W - 1);
   localparam logic signed [OUT_FULL_W-OUT_SHIFT-1:0] OUT_MAX = (OUT_FULL_W - OUT_SHIFT)'(
       (1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [OUT_FULL_W-OUT_SHIFT-1:0] OUT_MIN = -(OUT_FULL_W - OUT_SHIFT)'(
@@ -55,7 +71,26 @@ module msh_resampler_farrow
   localparam logic [RATE_W-1:0] ONE = RATE_W'(1) << RATE_FRAC_W;
 
   typedef logic signed [COEF_FULL_W-1:0] coef_t;
-  typedef logic signed [HORNER_PRODUCT_W-1:0] product_t;
+
+  typedef struct packed {
+    logic [PART_LOW_W-1:0]         low;
+    logic signed [PART_HIGH_W-1:0] high;
+  } partial_t;
+
+  function automatic partial_t partial_products(input coef_t coef, input logic [MU_W-1:0] mu);
+    partial_t part;
+    part.low  = coef[COEF_LOW_W-1:0] * mu;
+    part.high = PART_HIGH_W'($signed(coef[COEF_FULL_W-1:COEF_LOW_W])) * $signed({1'b0, mu});
+    return part;
+  endfunction
+
+  // (c * mu + 2^(MU_W-1)) >>> MU_W
+  function automatic coef_t rounded_product(input partial_t part);
+    logic signed [PART_SUM_W-1:0] sum;
+    sum = PART_SUM_W'(part.high) + PART_SUM_W'($signed({1'b0, part.low[PART_LOW_W-1:COEF_LOW_W]})) +
+        MU_ROUND;
+    return coef_t'(sum >>> (MU_W - COEF_LOW_W));
+  endfunction
 
   // Rate accumulator
   logic        [              RATE_W-1:0] remain_q;
@@ -69,32 +104,34 @@ module msh_resampler_farrow
   logic        [                MU_W-1:0] mu_rail;
 
   // Window history per rail, oldest first
-  logic signed [                IN_W-1:0] history_q       [  2] [3];
+  logic signed [                IN_W-1:0] history_q       [              2] [3];
   logic signed [                IN_W-1:0] x_m1;
   logic signed [                IN_W-1:0] x_0;
   logic signed [                IN_W-1:0] x_1;
   logic signed [                IN_W-1:0] x_2;
 
   // Pipeline
-  logic        [                     7:0] valid_q;
-  logic        [                     7:0] rail_q;
-  logic signed [                IN_W-1:0] window_f0_q     [  4];
-  logic        [                MU_W-1:0] mu_q            [  7];
-  logic signed [       TAP_PRODUCT_W-1:0] tap_product_f1_q[  4] [3];
-  logic signed [           TAP_SUM_W-1:0] tap_sum_f1      [  3];
+  logic        [              STAGES-1:0] valid_q;
+  logic        [              STAGES-1:0] rail_q;
+  logic signed [                IN_W-1:0] window_f0_q     [              4];
+  logic        [                MU_W-1:0] mu_q            [    STEP1_STAGE];
+  logic signed [       TAP_PRODUCT_W-1:0] tap_product_f1_q[              4] [3];
+  logic signed [           TAP_SUM_W-1:0] tap_sum_f1      [              3];
   logic signed [                IN_W-1:0] c0_f1_q;
   coef_t                                  c3_f2_q;
-  coef_t                                  c2_q            [2:3];
-  coef_t                                  c1_q            [2:5];
-  coef_t                                  c0_q            [2:7];
-  product_t                               m3_product_f3_q;
-  coef_t                                  a2_f4_q;
-  product_t                               m2_product_f5_q;
-  coef_t                                  a1_f6_q;
-  product_t                               m1_product_f7_q;
-  logic signed [          OUT_FULL_W-1:0] y_full_f8;
-  logic signed [OUT_FULL_W-OUT_SHIFT-1:0] y_f8;
-  logic signed [            SAMPLE_W-1:0] y_saturated_f8;
+  coef_t                                  c2_q            [2:STEP3_STAGE+1];
+  coef_t                                  c1_q            [2:STEP2_STAGE+1];
+  coef_t                                  c0_q            [  2:STEP1_STAGE];
+  partial_t                               m3_part_q;
+  coef_t                                  m3_rounded_q;
+  coef_t                                  a2_q;
+  partial_t                               m2_part_q;
+  coef_t                                  m2_rounded_q;
+  coef_t                                  a1_q;
+  partial_t                               m1_part_q;
+  logic signed [             FINAL_W-1:0] y_sum_q;
+  logic signed [OUT_FULL_W-OUT_SHIFT-1:0] y_final;
+  logic signed [            SAMPLE_W-1:0] y_saturated;
   logic signed [            SAMPLE_W-1:0] re_hold_q;
   logic        [        SAMPLE_CNT_W-1:0] count_q;
 
@@ -146,7 +183,7 @@ module msh_resampler_farrow
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[6:0], in_valid && emit_rail};
+      valid_q <= {valid_q[STAGES-2:0], in_valid && emit_rail};
     end
   end
 
@@ -155,10 +192,10 @@ module msh_resampler_farrow
       rail_q[0] <= in_rail;
       mu_q[0]   <= mu_rail;
     end
-    for (int stage = 1; stage < 8; stage++) begin
+    for (int stage = 1; stage < STAGES; stage++) begin
       if (valid_q[stage-1]) rail_q[stage] <= rail_q[stage-1];
     end
-    for (int stage = 1; stage < 7; stage++) begin
+    for (int stage = 1; stage < STEP1_STAGE; stage++) begin
       if (valid_q[stage-1]) mu_q[stage] <= mu_q[stage-1];
     end
   end
@@ -203,45 +240,56 @@ module msh_resampler_farrow
       c1_q[2] <= coef_t'(tap_sum_f1[0] >>> (FARROW_COEF_FRAC - GUARD));
       c0_q[2] <= coef_t'(c0_f1_q) <<< GUARD;
     end
-    if (valid_q[2]) c2_q[3] <= c2_q[2];
-    for (int stage = 3; stage < 6; stage++) begin
+    for (int stage = 3; stage <= STEP3_STAGE + 1; stage++) begin
+      if (valid_q[stage-1]) c2_q[stage] <= c2_q[stage-1];
+    end
+    for (int stage = 3; stage <= STEP2_STAGE + 1; stage++) begin
       if (valid_q[stage-1]) c1_q[stage] <= c1_q[stage-1];
     end
-    for (int stage = 3; stage < 8; stage++) begin
+    for (int stage = 3; stage <= STEP1_STAGE; stage++) begin
       if (valid_q[stage-1]) c0_q[stage] <= c0_q[stage-1];
     end
   end
 
-  // Horner steps, each a multiply stage and an add stage
+  // Horner steps: partial products, rounded product, add
   always_ff @(posedge clk) begin
-    if (valid_q[2]) m3_product_f3_q <= product_t'(c3_f2_q) * product_t'({1'b0, mu_q[2]});
-    if (valid_q[3]) a2_f4_q <= c2_q[3] + coef_t'((m3_product_f3_q + MU_ROUND) >>> MU_W);
-    if (valid_q[4]) m2_product_f5_q <= product_t'(a2_f4_q) * product_t'({1'b0, mu_q[4]});
-    if (valid_q[5]) a1_f6_q <= c1_q[5] + coef_t'((m2_product_f5_q + MU_ROUND) >>> MU_W);
-    if (valid_q[6]) m1_product_f7_q <= product_t'(a1_f6_q) * product_t'({1'b0, mu_q[6]});
+    if (valid_q[STEP3_STAGE-1]) m3_part_q <= partial_products(c3_f2_q, mu_q[STEP3_STAGE-1]);
+    if (valid_q[STEP3_STAGE]) m3_rounded_q <= rounded_product(m3_part_q);
+    if (valid_q[STEP3_STAGE+1]) a2_q <= c2_q[STEP3_STAGE+1] + m3_rounded_q;
+    if (valid_q[STEP2_STAGE-1]) m2_part_q <= partial_products(a2_q, mu_q[STEP2_STAGE-1]);
+    if (valid_q[STEP2_STAGE]) m2_rounded_q <= rounded_product(m2_part_q);
+    if (valid_q[STEP2_STAGE+1]) a1_q <= c1_q[STEP2_STAGE+1] + m2_rounded_q;
+    if (valid_q[STEP1_STAGE-1]) m1_part_q <= partial_products(a1_q, mu_q[STEP1_STAGE-1]);
   end
 
-  // Last add, round to SAMPLE_W and saturate
-  assign y_full_f8 = (OUT_FULL_W'(c0_q[7]) <<< MU_W) + OUT_FULL_W'(m1_product_f7_q) + OUT_ROUND;
-  assign y_f8 = (OUT_FULL_W - OUT_SHIFT)'(y_full_f8 >>> OUT_SHIFT);
+  // Last add with the rounding constant, at 2^-COEF_LOW_W of the full scale
+  always_ff @(posedge clk) begin
+    if (valid_q[STEP1_STAGE]) begin
+      y_sum_q <= (FINAL_W'(c0_q[STEP1_STAGE]) <<< (MU_W - COEF_LOW_W)) + FINAL_W'(m1_part_q.high)
+          + FINAL_W'($signed({1'b0, m1_part_q.low[PART_LOW_W-1:COEF_LOW_W]})) + OUT_ROUND;
+    end
+  end
+
+  // Round to SAMPLE_W and saturate
+  assign y_final = (OUT_FULL_W - OUT_SHIFT)'(y_sum_q >>> (OUT_SHIFT - COEF_LOW_W));
 
   always_comb begin
-    if (y_f8 > OUT_MAX) y_saturated_f8 = OUT_MAX[SAMPLE_W-1:0];
-    else if (y_f8 < OUT_MIN) y_saturated_f8 = OUT_MIN[SAMPLE_W-1:0];
-    else y_saturated_f8 = y_f8[SAMPLE_W-1:0];
+    if (y_final > OUT_MAX) y_saturated = OUT_MAX[SAMPLE_W-1:0];
+    else if (y_final < OUT_MIN) y_saturated = OUT_MIN[SAMPLE_W-1:0];
+    else y_saturated = y_final[SAMPLE_W-1:0];
   end
 
   // Pair the rails into one sample
   always_ff @(posedge clk) begin
-    if (valid_q[7] && !rail_q[7]) begin
-      re_hold_q <= y_saturated_f8;
+    if (valid_q[FINAL_STAGE] && !rail_q[FINAL_STAGE]) begin
+      re_hold_q <= y_saturated;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[7] && rail_q[7]) begin
+    if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) begin
       out_sample.re <= re_hold_q;
-      out_sample.im <= y_saturated_f8;
+      out_sample.im <= y_saturated;
       out_count     <= count_q;
     end
   end
@@ -251,8 +299,8 @@ module msh_resampler_farrow
       out_valid <= 1'b0;
       count_q   <= '0;
     end else begin
-      out_valid <= valid_q[7] && rail_q[7];
-      if (valid_q[7] && rail_q[7]) count_q <= count_q + 1'b1;
+      out_valid <= valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE];
+      if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) count_q <= count_q + 1'b1;
     end
   end
 

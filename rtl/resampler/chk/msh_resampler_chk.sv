@@ -16,7 +16,7 @@ module msh_resampler_chk
     input logic        [SAMPLE_CNT_W-1:0] rsmp_out_count
 );
 
-  localparam int DECISION_TO_OUTPUT = 10;
+  localparam int DECISION_TO_OUTPUT = 13;
   localparam logic [RATE_W-1:0] STEP_MIN = RATE_W'(3) << (RATE_FRAC_W - 1);
   localparam logic [RATE_W-1:0] STEP_MAX = RATE_W'(3) << RATE_FRAC_W;
 
