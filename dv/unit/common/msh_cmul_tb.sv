@@ -1,8 +1,9 @@
-// Complex multiplier testbench: three widths and shifts, bit-exact against NumPy vectors
+// Complex multiplier testbench: three widths and shifts, two of them also with b split, bit-exact
+// against NumPy vectors
 
 module msh_cmul_tb;
 
-  localparam int UNITS = 3;
+  localparam int UNITS = 5;
   localparam int WATCHDOG_CYCLES = 40000;
 
   logic clk = 1'b0;
@@ -51,19 +52,49 @@ module msh_cmul_tb;
       .checked(checked[2])
   );
 
+  msh_cmul_tb_unit #(
+      .A_W    (16),
+      .B_W    (17),
+      .OUT_W  (14),
+      .SHIFT  (17),
+      .B_LOW_W(8),
+      .NAME   ("cmul_16x17_s17_split8")
+  ) u_16x17_split (
+      .clk    (clk),
+      .done   (done[3]),
+      .errors (errors[3]),
+      .checked(checked[3])
+  );
+
+  msh_cmul_tb_unit #(
+      .A_W    (14),
+      .B_W    (10),
+      .OUT_W  (20),
+      .SHIFT  (4),
+      .B_LOW_W(4),
+      .NAME   ("cmul_14x10_s4_split4")
+  ) u_14x10_split (
+      .clk    (clk),
+      .done   (done[4]),
+      .errors (errors[4]),
+      .checked(checked[4])
+  );
+
   initial begin
     int total_errors;
     int cycles;
     // The units clear their done flags at time zero
     @(posedge clk);
     cycles = 0;
-    while (!(done[0] === 1'b1 && done[1] === 1'b1 && done[2] === 1'b1)) begin
+    while (!(done[0] === 1'b1 && done[1] === 1'b1 && done[2] === 1'b1 && done[3] === 1'b1
+        && done[4] === 1'b1)) begin
       @(posedge clk);
       cycles++;
       if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycles);
     end
-    total_errors = errors[0] + errors[1] + errors[2];
-    if (total_errors != 0 || checked[0] == 0 || checked[1] == 0 || checked[2] == 0) begin
+    total_errors = errors[0] + errors[1] + errors[2] + errors[3] + errors[4];
+    if (total_errors != 0 || checked[0] == 0 || checked[1] == 0 || checked[2] == 0
+        || checked[3] == 0 || checked[4] == 0) begin
       $fatal(1, "FAIL msh_cmul_tb: %0d errors", total_errors);
     end
     $display("PASS msh_cmul_tb");

@@ -5,6 +5,7 @@ module msh_cmul_tb_unit #(
     parameter int B_W = 16,
     parameter int OUT_W = 16,
     parameter int SHIFT = 15,
+    parameter int B_LOW_W = 0,
     parameter string NAME = "cmul_16x16_s15"
 ) (
     input  logic clk,
@@ -37,10 +38,11 @@ module msh_cmul_tb_unit #(
   vector_t                 expected  [$];
 
   msh_cmul #(
-      .A_W  (A_W),
-      .B_W  (B_W),
+      .A_W(A_W),
+      .B_W(B_W),
       .OUT_W(OUT_W),
-      .SHIFT(SHIFT)
+      .SHIFT(SHIFT),
+      .B_LOW_W(B_LOW_W)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -101,8 +103,8 @@ module msh_cmul_tb_unit #(
     int reset_at;
     bit reset_done;
     // Power-on reset: a falling edge, so the asynchronous reset acts before the first clock
-    done     = 1'b0;
-    rst_n    = 1'b1;
+    done  = 1'b0;
+    rst_n = 1'b1;
     #1 rst_n = 1'b0;
     in_valid = 1'b0;
     drive_random_inputs();

@@ -116,6 +116,9 @@ def main():
     cordic_vectors(out_dir, rng, "cordic_12", 12, 20000)
     rotator_vectors(out_dir, rng, "rotator_12", 12, 15, 16, 20000)
     rotator_vectors(out_dir, rng, "rotator_16", 16, 15, 16, 20000)
+    # drawn last, so the vectors above stay as they were
+    cmul_vectors(out_dir, rng, "cmul_16x17_s17_split8", 16, 17, 14, 17, 4000)
+    cmul_vectors(out_dir, rng, "cmul_14x10_s4_split4", 14, 10, 20, 4, 4000)
 
 
 if __name__ == "__main__":
