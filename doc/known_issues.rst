@@ -24,12 +24,13 @@ Failing tests and missed targets
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
        error reaches 7 samples.
    * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 4.38 ns at the slow corner
-       (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
-       -4.64 ns. The remaining paths are the NCO's sine/cosine into its multiplier, the tracking
-       unit's loop, rate and search multipliers, the equalizer's output shift and reciprocal,
-       and the Farrow interpolator. The synthesis tool's layout estimate is +0.47 ns, and the 2K
-       build met the clock after layout (+0.90 ns), but these paths are still to be pipelined.
+     - The default build misses the clock before layout repair by 0.41 ns at the slow corner
+       (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
+       tracking unit's rate product into its correction register (-0.41 ns), still to be
+       pipelined, and two run from the register file's applied settings into the window unit's
+       next start register (-0.25 ns), whose logic sits in the window unit. The NCO, equalizer
+       and Farrow paths now meet the clock. The 2K build meets it after layout (``make pnr``,
+       +2.55 ns at the slow corner, no hold violation).
    * - warm wake within 8 symbols
      - Not met: every wake is a cold start, because the warm path is not built (below). The
        2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
