@@ -12,7 +12,7 @@ Input conditioning
 A sample is accepted when ``adc_valid`` is high and no sample was accepted in the clock before, so
 samples two clocks apart are both taken. A sample that follows an accepted one in the next clock is
 dropped and ``cond_reg_adc_drop`` pulses in the clock after it. Every accepted sample passes these
-steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid``.
+steps and leaves on ``cond_rsmp_sample`` exactly 10 clocks after its ``adc_valid``.
 
 1. The sample is left-aligned to Q1.15, whatever ``ADC_W`` is, so ADC full scale is 14-bit full
    scale at the output.
@@ -32,7 +32,9 @@ steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid`
    last ``track_cond_nco_freq`` taken by ``track_cond_nco_load``. A load in clock ``t`` is used from
    the first sample accepted after ``t``, and it changes only the step, so the phase never jumps.
    Sine and cosine (``msh_sincos``, top 16 phase bits) run alongside steps 2 and 3, and the complex
-   multiply (``msh_cmul``) rounds and saturates to 14 bits.
+   multiply (``msh_cmul``) rounds and saturates to 14 bits. The multiply splits the rotation at
+   bit 8 into two partial products and sums the upper half in a clock of its own, which is one of
+   the 10 clocks.
 
 A reset clears the phase, the frequency word, both estimates and the pipeline, so the first sample
 after the release is accepted and starts from phase 0.
@@ -129,7 +131,9 @@ but the two-clock input rule would then need a FIFO that can overflow.
 The Farrow interpolator keeps the last four filtered samples ``x[-1]`` to ``x[2]`` per rail and
 evaluates ``((c3 mu + c2) mu + c1) mu + x[0]`` by Horner's rule, where each ``c_p`` is a fixed
 weighted sum of the four samples (12 constant products, registered). The rails share three Horner
-multipliers. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
+multipliers. Each Horner step takes three clocks: the coefficient is split at bit 12 into two
+partial products with ``mu``, these are summed with the rounding, and the sum is added to the next
+coefficient. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
 rate) a cubic Lagrange interpolator loses up to 0.9 dB depending on ``mu``, and the pattern of
 ``mu`` spreads that error onto other carriers. Behind a channel that slopes by 15 dB across the
 band this cost 0.9 to 1.6 dB of equalized MER in the top-level tests. The weights below are the
@@ -158,7 +162,7 @@ therefore sits at prefilter time ``k * step - 2``, the prefilter having started 
 
 The decision for an input sample is made 6 clocks after its ``cond_rsmp_valid``. A rate
 correction taken by ``track_rsmp_rate_load`` in clock ``t`` is added at every decision after
-``t``. An output leaves 16 clocks after the ``cond_rsmp_valid`` of the sample that completes its
+``t``. An output leaves 19 clocks after the ``cond_rsmp_valid`` of the sample that completes its
 window, and ``rsmp_out_count`` numbers the outputs from 0 after a reset, wrapping at 2^24.
 
 Prefilter coefficients
