@@ -41,13 +41,7 @@ A cold attempt (``track_acq_start``) goes through three steps.
    four samples ahead of the newest sample, so it is the first FFT-window sample of a symbol that
    has not started. ``frac_cfo`` is the angle in turns scaled by 2^16.
 
-A warm check (``track_acq_warm_start``) takes mode, guard and ``symbol_start`` from
-``track_acq_predicted``. The predicted symbol ends at ``symbol_start + N - 1``, and this point is
-moved on by whole symbols until it lies N + N/4 samples after the first sample of the check, so the
-delay and the ring hold valid data. One gate of plus or minus 8 samples then finds the peak. The
-check passes when the peak reaches ``acq_guard_threshold`` and lies within 2 samples of the
-prediction. The result's ``symbol_start`` is then the corrected start of the next symbol, and
-``frac_cfo`` the angle at the peak. Otherwise ``acq_track_fail`` pulses.
+A warm check (``track_acq_warm_start``) is described in its own section below.
 
 ``acq_timeout`` counts periods of 5N/4 samples, with N the largest mode of the build during the
 mode step and the chosen mode after it. When it reaches the programmed count without a result,
@@ -67,13 +61,68 @@ sample rounding           8 bits       resampler value / 32, limited to +-127
 crossing spacing          samples      N + N/32 - N/64 to N + N/4 + N/64
 guard choice              11/16        of the best of the four normalized peaks
 cold gate                 +-N/64       around the expected symbol end, one symbol later
-warm gate, tolerance      +-8, +-2     samples
+warm gate, tolerance      +-8, +-4     samples
 ========================= ============ =====================================================
 
 The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
 2K correlator often enough to cost time (5.64 symbols in the one default-set case that uses them),
 and a floor of 0.25 is within reach of noise on the shortest sums. Both thresholds at 0x8000 are
 the recommended setting.
+
+Warm check
+~~~~~~~~~~
+
+After a warm wake the tracking unit knows the mode, the guard and, from the symbol keeper, where
+the next symbol should be. The warm check confirms that with one correlation over that symbol
+(W+1) and corrects the timing and the fractional offset before the window of W+2 starts. We run
+only the sum matched to the known guard and look for its peak in a gate around the predicted end
+of W+1. Let ``S`` be ``track_acq_predicted.symbol_start``, ``N`` the FFT size and ``Ng`` the guard
+length of the predicted mode and guard.
+
+``S`` names the same sample as the ``symbol_start`` of a cold result: the first sample of the FFT
+window of W+1 (the first sample after its guard) on the first path, as acquisition would measure
+it. The guard of W+1 is then ``S - Ng`` to ``S - 1`` and the symbol ends at ``S + N - 1``, where
+the matched sum peaks.
+
+1. The gate covers ``S + N - 1 - 8`` to ``S + N - 1 + 8``. The sum at a position needs every
+   sample back to ``Ng + N - 1`` samples before it, so the check runs on W+1 only when the first
+   sample the unit takes after the start is no later than ``S - Ng - 8``. The tracking unit must
+   therefore pulse ``track_acq_warm_start`` before that sample arrives. When the start comes later,
+   or ``S`` has already passed, the gate moves on by whole symbols (``N + Ng``) to the first symbol
+   that can be checked, and the result names the symbol after that one.
+2. The check passes when the largest normalized correlation in the gate reaches
+   ``acq_guard_threshold`` and lies within 4 samples of ``S + N - 1``. The 4 samples are the
+   2 samples of drift the specification allows plus room for the peak's own noise at 15 dB. A
+   peak below the threshold (no signal, or a wrong mode or guard) or further than 4 samples away
+   (the boundary has drifted outside the range) fails the check.
+3. On a pass ``acq_track_done`` pulses with the mode and guard of the prediction,
+   ``symbol_start = p + 1 + Ng`` for the peak ``p`` (the corrected window start of W+2, that is
+   ``S + N + Ng`` plus the measured drift), ``frac_cfo`` and ``quality`` as in a cold result.
+   On a failure ``acq_track_fail`` pulses instead. Either pulse comes no more than 96 clocks
+   after the sample ``S + N + 7`` (the end of the gate) arrives, that is within 14 samples at the
+   fastest sample rate (one per 7 clocks). The window of W+2 starts at ``S + N + Ng``, at least
+   64 samples after the end of W+1, so the result arrives at least 40 samples before it in every
+   mode and guard, and the tracking unit can load the corrected start into the symbol window in
+   time.
+
+``frac_cfo`` is the fractional carrier offset of the stream that enters the unit, in carrier
+spacings scaled by 2^16 (plus or minus one half), measured from the angle of the matched sum at
+the peak. Because the NCO runs with its retained word, this is the residual drift, which the
+tracking unit adds to the NCO word exactly as it does with a cold result. The check does not limit
+it; an offset that has drifted by more than half a carrier aliases, and the integer verification
+on W+2 and W+3 catches it.
+
+=============================== ========================================================
+warm check contract             value
+=============================== ========================================================
+``track_acq_predicted``         mode, guard, ``symbol_start`` of W+1 (cold meaning)
+start no later than             before sample ``S - Ng - 8`` arrives
+search range                    ``S + N - 1`` plus or minus 8 samples
+pass                            peak at least ``acq_guard_threshold``, within 4 samples
+done or fail                    at most 96 clocks after sample ``S + N + 7``
+result ``symbol_start``         ``S + N + Ng`` plus the measured drift (window of W+2)
+result ``frac_cfo``             residual fractional offset, carrier spacings x 2^16
+=============================== ========================================================
 
 Schedule and memories
 ~~~~~~~~~~~~~~~~~~~~~
