@@ -27,19 +27,46 @@ A cold attempt (``track_acq_start``) goes through three steps.
 2. Guard. The products at the chosen lag go into a ring of N/4 entries, and four moving sums of
    N/32, N/16, N/8 and N/4 products are read from it. Once the ring is full, each sum's best
    ``rho`` over a span of 5N/4 samples is found (by cross-multiplication, so nothing is divided per
-   sample), and the four peaks are then divided out one bit per clock. A sum no longer than the
-   guard reaches the full ``rho`` at its peak, and a sum twice the guard reaches about half of it,
-   so the guard is the longest sum whose peak is at least 11/16 of the best peak. The chosen peak
-   must also reach ``acq_guard_threshold``, or the span is discarded and the attempt starts again
-   from the mode step. With ``guard_auto`` low the programmed guard is used, and the threshold
-   still applies.
+   sample), and the four peaks are then divided out one bit per clock. A second span follows at
+   once, and each sum's two peaks are averaged. A sum no longer than the guard reaches the full
+   ``rho`` at its peak. A sum at least twice the guard holds all the correlated energy of a
+   symbol, whatever the echoes, so its peak is Ng/L of the full one (0.5 for 2Ng, 0.25 for 4Ng).
+   Guard j (sum j matched to it) is taken when sum j reaches 11/16 of the best peak and sum j+1
+   still reaches 3/8, and GI 1/4 when GI 1/8 was taken and the N/4 sum reaches 9/16 on its own and
+   9/16 of the best peak. The second test is what copes with echoes. An echo of nearly the main
+   path's power at 90% of the guard pulls the matched sum down to about 0.6 and leaves the sum
+   twice as long at 0.5, which the share test alone reads as the next guard up, but the sum four
+   times as long stays at 0.25. The chosen peak must also reach ``acq_guard_threshold``, or the
+   spans are discarded and the attempt starts again from the mode step. With ``guard_auto`` low
+   the programmed guard is used, and the threshold still applies.
 3. Timing and offset. The matched sum peaks on the last sample of a symbol, and the angle of ``c``
    there is 2 pi times the offset in carrier spacings (positive when the received signal is above
-   its nominal frequency). A gate of plus or minus N/64 samples around the same point one symbol
-   later finds a second peak, and the two positions and the two angles are averaged. The result's
-   ``symbol_start`` is the peak plus 1 plus Ng, moved on by whole symbols until it lies more than
-   four samples ahead of the newest sample, so it is the first FFT-window sample of a symbol that
-   has not started. ``frac_cfo`` is the angle in turns scaled by 2^16.
+   its nominal frequency). An echo spreads that peak into a top as wide as the echo delay, from
+   the end of the first path's symbol to the end of the last one's, so the second span's peak can
+   lie anywhere on it. One symbol later a gate from ``Ng + N/64`` samples before the second span's
+   peak to ``N/64`` after it looks at the sharpened sum ``c_G(n) - c_G(n - Ng) / 2``, the matched
+   sum less half the one before it. After the first path ends, the subtracted half starts to
+   collect the first path's prefix, so the sharpened sum falls at least twice as fast as the
+   matched one, and its peak stays at the end of the first path while that path is the stronger
+   one. The gate's peak is averaged with the span's when the two agree within Ng/16 samples, and
+   taken alone otherwise. ``frac_cfo`` weighs the angles of the second span, the first span and
+   the gate 2:1:1. The result's ``symbol_start`` is the peak plus 1 plus Ng, moved on by whole
+   symbols until it lies more than four samples ahead of the newest sample, so it is the first
+   FFT-window sample of a symbol that has not started. ``frac_cfo`` is the angle in turns scaled
+   by 2^16. At GI 1/4 there is no longer sum, and the gate uses the matched sum.
+
+The coarse timing error ``e`` is ``symbol_start`` less the first path's window start (the first
+sample after the guard on the first path), and ``d`` is the delay of the last path that carries
+a share of the power comparable with the first. Acquisition places ``e`` within
+``-3 <= e <= d + 3`` samples. With a single dominant path that is within 3 samples of the first
+path, and with a strong echo the sharpened gate keeps ``e`` well short of ``d`` (table below). A
+later path that is stronger than the first one pulls ``e`` towards it, up to ``d``. The tracking
+unit loads the window Ng/8 samples before ``symbol_start``, so the first path appears at
+``Ng/8 - e`` in the fine timing's impulse response, which reads delays from ``-N/24`` samples.
+Every channel with ``d <= N/24 + Ng/8 - 6`` therefore leaves fine timing able to see the first
+path and move the window into the ISI-free region (``d - Ng <= start - first path <= 0``). That
+covers every echo at GI 1/32 and echoes up to 95, 111 and 143 samples in 2K at GI 1/16, 1/8 and
+1/4 (twice and four times that in 4K and 8K).
 
 A warm check (``track_acq_warm_start``) is described in its own section below.
 
@@ -60,8 +87,11 @@ value                     used as      note
 sample rounding           8 bits       resampler value / 32, limited to +-127
 crossing spacing          samples      N + N/32 - N/64 to N + N/4 + N/64
 guard choice              11/16        of the best of the four normalized peaks
-cold gate                 +-N/64       around the expected symbol end, one symbol later
-warm gate, tolerance      +-8, +-4     samples
+cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
+guard tests               11/16, 3/8   share of the best peak, level of the next sum
+GI 1/4 test               9/16, 9/16   level, share of the best peak
+agreement                 Ng/16        gate and span peaks averaged within it
+warm gate, tolerance      +-8, +-3     samples
 ========================= ============ =====================================================
 
 The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
@@ -84,17 +114,20 @@ window of W+1 (the first sample after its guard) on the first path, as acquisiti
 it. The guard of W+1 is then ``S - Ng`` to ``S - 1`` and the symbol ends at ``S + N - 1``, where
 the matched sum peaks.
 
-1. The gate covers ``S + N - 1 - 8`` to ``S + N - 1 + 8``. The sum at a position needs every
-   sample back to ``Ng + N - 1`` samples before it, so the check runs on W+1 only when the first
-   sample the unit takes after the start is no later than ``S - Ng - 8``. The tracking unit must
-   therefore pulse ``track_acq_warm_start`` before that sample arrives. When the start comes later,
-   or ``S`` has already passed, the gate moves on by whole symbols (``N + Ng``) to the first symbol
-   that can be checked, and the result names the symbol after that one.
+1. The gate covers ``S + N - 1 - 8`` to ``S + N - 1 + 8`` and uses the sharpened sum of the cold
+   gate, so a check and a cold result agree on a channel with echoes. The sharpened sum at a
+   position needs every sample back to ``2 Ng + N - 1`` samples before it, so the check runs on
+   W+1 only when the first sample the unit takes after the start is no later than
+   ``S - 2 Ng - 8``. The tracking unit must therefore pulse ``track_acq_warm_start`` before that
+   sample arrives. When the start comes later, or ``S`` has already passed, the gate moves on by
+   whole symbols (``N + Ng``) to the first symbol that can be checked, and the result names the
+   symbol after that one.
 2. The check passes when the largest normalized correlation in the gate reaches
-   ``acq_guard_threshold`` and lies within 4 samples of ``S + N - 1``. The 4 samples are the
-   2 samples of drift the specification allows plus room for the peak's own noise at 15 dB. A
-   peak below the threshold (no signal, or a wrong mode or guard) or further than 4 samples away
-   (the boundary has drifted outside the range) fails the check.
+   ``acq_guard_threshold`` and lies within 3 samples of ``S + N - 1``. The 3 samples are the
+   2 samples of drift the specification allows plus one for the peak's own noise at 15 dB. A
+   peak below the threshold (no signal, or a wrong mode or guard) or further than 3 samples away
+   (the boundary has drifted outside the range) fails the check. A boundary more than 8 samples
+   away is outside the gate, whose largest value then lies at its edge, and fails as well.
 3. On a pass ``acq_track_done`` pulses with the mode and guard of the prediction,
    ``symbol_start = p + 1 + Ng`` for the peak ``p`` (the corrected window start of W+2, that is
    ``S + N + Ng`` plus the measured drift), ``frac_cfo`` and ``quality`` as in a cold result.
@@ -106,19 +139,19 @@ the matched sum peaks.
    time.
 
 ``frac_cfo`` is the fractional carrier offset of the stream that enters the unit, in carrier
-spacings scaled by 2^16 (plus or minus one half), measured from the angle of the matched sum at
+spacings scaled by 2^16 (plus or minus one half), measured from the angle of the sharpened sum at
 the peak. Because the NCO runs with its retained word, this is the residual drift, which the
 tracking unit adds to the NCO word exactly as it does with a cold result. The check does not limit
-it; an offset that has drifted by more than half a carrier aliases, and the integer verification
+it. An offset that has drifted by more than half a carrier aliases, and the integer verification
 on W+2 and W+3 catches it.
 
 =============================== ========================================================
 warm check contract             value
 =============================== ========================================================
 ``track_acq_predicted``         mode, guard, ``symbol_start`` of W+1 (cold meaning)
-start no later than             before sample ``S - Ng - 8`` arrives
+start no later than             before sample ``S - 2 Ng - 8`` arrives
 search range                    ``S + N - 1`` plus or minus 8 samples
-pass                            peak at least ``acq_guard_threshold``, within 4 samples
+pass                            peak at least ``acq_guard_threshold``, within 3 samples
 done or fail                    at most 96 clocks after sample ``S + N + 7``
 result ``symbol_start``         ``S + N + Ng`` plus the measured drift (window of W+2)
 result ``frac_cfo``             residual fractional offset, carrier spacings x 2^16

@@ -1,9 +1,9 @@
 // Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
 // A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
-// symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
-// the longest one whose peak comes close to the best peak gives the guard, its peak the end of a
-// symbol and its angle the offset. A gate one symbol later refines both, and a warm check runs one
-// narrow gate around the predicted symbol end.
+// symbol of its mode apart. The four guard-matched sums then run over two spans of 5N/4 samples,
+// and their averaged peaks give the guard. A gate one symbol later, on the sharpened sum that marks
+// the end of the first path, refines the timing and the offset. A warm check runs one narrow gate
+// around the predicted symbol end.
 
 module msh_acquisition
   import msh_pkg::*;
@@ -31,10 +31,8 @@ module msh_acquisition
 
   localparam int CORR_W = 20;
   localparam int LAGS = MAX_FFT_LOG2 - 10;
-  localparam int PEAKS_LOG2 = 1;
-  localparam int GATES = (1 << PEAKS_LOG2) - 1;
   localparam int WARM_GATE = 8;
-  localparam int WARM_TOLERANCE = 2;
+  localparam int WARM_TOLERANCE = 3;
   localparam int ALIGN_MARGIN = 2;
   localparam int FUTURE_MARGIN = 4;
   localparam int DELTA_W = 16;
@@ -42,7 +40,11 @@ module msh_acquisition
   localparam int RATIO_W = 17;
   localparam int QUALITY_W = 16;
   localparam int GUARD_SHARE = 11;
+  localparam int TOP_GUARD_SHARE = 9;
   localparam int GUARD_SHARE_SHIFT = 4;
+  localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
+  localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
+  localparam int AGREE_SHIFT = 4;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
   localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(WARM_TOLERANCE);
@@ -85,6 +87,7 @@ module msh_acquisition
   logic                           warm_q;
   msh_mode_e                      mode_q;
   msh_guard_e                     guard_q;
+  logic                           second_span_q;
   logic                           guard_clear_q;
   logic                           restart_q;
   logic                           start;
@@ -135,6 +138,8 @@ module msh_acquisition
       .ctrl_mode_stage  (state_q == ST_MODE),
       .ctrl_guard_stage ((state_q != ST_IDLE) && (state_q != ST_MODE)),
       .ctrl_guard_clear (guard_clear_q),
+      .ctrl_sharpen     ((state_q == ST_ALIGN) || (state_q == ST_GATE)),
+      .ctrl_guard       (guard_q),
       .ctrl_mode        (mode_q),
       .corr_accept      (corr_accept),
       .corr_accept_count(corr_accept_count),
@@ -250,9 +255,13 @@ module msh_acquisition
       .ratio    (ratio)
   );
 
-  // Guard choice: the longest sum whose peak reaches 11/16 of the best one, or the programmed
-  // guard. A sum twice the guard reaches about half of the best peak, a shorter one all of it.
-  // The best peak and then the choice are registered, so the decision waits two clocks.
+  // Guard choice from the peaks averaged over both spans. A sum no longer than the guard reaches the
+  // full normalized peak, and every sum at least twice the guard holds all the correlated energy of a
+  // symbol, so its peak is Ng/L of the full one. We take guard j when sum j reaches 11/16 of the best
+  // peak and sum j+1 still reaches 3/8. The second test keeps a strong echo near the guard length
+  // from reading as the next guard up: the echo pulls the matched sum down to about 0.6 and leaves
+  // the sum twice as long at 0.5, but the sum four times as long stays at 0.25. GI 1/4 has no
+  // longer sum, so it needs 9/16 on its own sum and 9/16 of the best peak.
   localparam int DECIDE_WAIT = 2;
 
   logic       [     RATIO_W-1:0] best_low;
@@ -260,6 +269,7 @@ module msh_acquisition
   logic       [     RATIO_W-1:0] best_ratio;
   logic       [     RATIO_W-1:0] best_ratio_q;
   logic       [     RATIO_W+3:0] best_ratio_scaled;
+  logic       [     RATIO_W+3:0] best_ratio_top;
   msh_guard_e                    decided_guard;
   logic                          decided_pass;
   msh_guard_e                    decided_guard_q;
@@ -272,11 +282,17 @@ module msh_acquisition
     best_high = (peak_ratio_q[3] > peak_ratio_q[2]) ? peak_ratio_q[3] : peak_ratio_q[2];
     best_ratio = (best_high > best_low) ? best_high : best_low;
     best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
+    best_ratio_top = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(TOP_GUARD_SHARE);
     decided_guard = GUARD_1_32;
-    for (int index = 1; index < 4; index++) begin
-      if (((RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT) >= best_ratio_scaled) begin
+    for (int index = 1; index < 3; index++) begin
+      if ((((RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT) >= best_ratio_scaled)
+          && (peak_ratio_q[index+1] >= SATURATED_LEVEL)) begin
         decided_guard = msh_guard_e'(index);
       end
+    end
+    if ((decided_guard == GUARD_1_8) && (peak_ratio_q[3] >= TOP_GUARD_LEVEL)
+        && (((RATIO_W + 4)'(peak_ratio_q[3]) << GUARD_SHARE_SHIFT) >= best_ratio_top)) begin
+      decided_guard = GUARD_1_4;
     end
     if (!cfg.guard_auto) decided_guard = cfg.guard;
     decided_pass = peak_ratio_q[decided_guard] >= RATIO_W'(cfg.acq_guard_threshold);
@@ -296,13 +312,16 @@ module msh_acquisition
 
   assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard_q);
 
-  // Current symbol geometry and gate half-width
+  // Current symbol geometry and gate extent. The cold gate reaches one guard further back, where a
+  // peak spread by echoes begins.
   logic [SAMPLE_CNT_W-1:0] symbol_length;
   logic [SAMPLE_CNT_W-1:0] gate_half;
+  logic [SAMPLE_CNT_W-1:0] gate_early;
   logic [SAMPLE_CNT_W-1:0] tick_length;
 
   assign symbol_length = fft_size(mode_q) + guard_size(mode_q, guard_q);
   assign gate_half = warm_q ? SAMPLE_CNT_W'(WARM_GATE) : (fft_size(mode_q) >> 6);
+  assign gate_early = warm_q ? gate_half : gate_half + guard_size(mode_q, guard_q);
   assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4) : fft_size(
       mode_q
   ) + (fft_size(
@@ -314,9 +333,8 @@ module msh_acquisition
   logic        [SAMPLE_CNT_W-1:0] valid_from_q;
   logic                           have_first_q;
   logic signed [     PHASE_W-1:0] angle_first_q;
-  logic signed [     DELTA_W-1:0] delta_sum_q;
-  logic signed [     PHASE_W-1:0] angle_sum_q;
-  logic        [  PEAKS_LOG2-1:0] gates_q;
+  logic signed [     PHASE_W-1:0] angle_early_q;
+  logic signed [     PHASE_W-1:0] span_angle_q      [4];
   logic        [SAMPLE_CNT_W-1:0] final_pos_q;
   logic signed [     PHASE_W-1:0] final_angle_q;
   logic        [SAMPLE_CNT_W-1:0] symbol_start_q;
@@ -329,18 +347,29 @@ module msh_acquisition
   logic                           align_step;
   logic signed [SAMPLE_CNT_W-1:0] future_lead;
   logic signed [     DELTA_W-1:0] delta;
-  logic signed [     DELTA_W-1:0] delta_total;
-  logic signed [     PHASE_W-1:0] angle_total;
+  logic        [     DELTA_W-1:0] delta_magnitude;
+  logic                           delta_agrees;
+  logic signed [     DELTA_W-1:0] delta_taken;
+  logic signed [     PHASE_W:0]   angle_delta;
   logic                           gate_end;
   logic                           warm_pass;
 
-  assign align_lead = $signed(predicted_q - gate_half - corr_latest_count);
-  assign align_fill = $signed(predicted_q - gate_half - valid_from_q);
+  assign align_lead = $signed(predicted_q - gate_early - corr_latest_count);
+  assign align_fill = $signed(predicted_q - gate_early - valid_from_q);
   assign align_step = (align_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
+  // The gate peak and the span peak one symbol earlier are averaged when they agree within Ng/16.
+  // Otherwise the span peak wandered along the top that an echo spreads, and the gate peak alone
+  // is taken.
   assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
-  assign delta_total = delta_sum_q + delta;
-  assign angle_total = angle_sum_q + (peak_angle[guard_q] - angle_first_q);
+  assign delta_magnitude = delta[DELTA_W-1] ? DELTA_W'(-delta) : DELTA_W'(delta);
+  assign delta_agrees = SAMPLE_CNT_W'(delta_magnitude)
+      <= (guard_size(mode_q, guard_q) >> AGREE_SHIFT);
+  assign delta_taken = delta_agrees ? (delta >>> 1) : delta;
+  // Offset: the second span's angle, moved by a quarter of the first span's and of the gate's
+  // differences from it, so the three are weighted 2:1:1 without wrapping
+  assign angle_delta = (PHASE_W + 1)'(angle_early_q - angle_first_q)
+      + (PHASE_W + 1)'(peak_angle[guard_q] - angle_first_q);
   assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : 2'(guard_q)))
       && ($signed(
       entry_pos - gate_last_q
@@ -367,7 +396,7 @@ module msh_acquisition
     end
   end
 
-  // First sample of the attempt, for the warm check's fill limit
+  // First position whose sharpened sum holds only samples of this attempt, for the warm gate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have_first_q <= 1'b0;
@@ -376,7 +405,7 @@ module msh_acquisition
       have_first_q <= 1'b0;
     end else if (corr_accept && !have_first_q) begin
       have_first_q <= 1'b1;
-      valid_from_q <= corr_accept_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+      valid_from_q <= corr_accept_count + symbol_length + guard_size(mode_q, guard_q) - 1'b1;
     end
   end
 
@@ -387,6 +416,7 @@ module msh_acquisition
       warm_q              <= 1'b0;
       mode_q              <= MODE_2K;
       guard_q             <= GUARD_1_32;
+      second_span_q       <= 1'b0;
       guard_clear_q       <= 1'b0;
       restart_q           <= 1'b0;
       peak_clear_q        <= 1'b0;
@@ -398,9 +428,7 @@ module msh_acquisition
       decide_wait_q       <= '0;
       predicted_q         <= '0;
       angle_first_q       <= '0;
-      delta_sum_q         <= '0;
-      angle_sum_q         <= '0;
-      gates_q             <= '0;
+      angle_early_q       <= '0;
       final_pos_q         <= '0;
       final_angle_q       <= '0;
       symbol_start_q      <= '0;
@@ -411,6 +439,7 @@ module msh_acquisition
       acq_track_result    <= '0;
       for (int index = 0; index < 4; index++) begin
         peak_ratio_q[index] <= '0;
+        span_angle_q[index] <= '0;
       end
     end else begin
       guard_clear_q  <= 1'b0;
@@ -456,11 +485,12 @@ module msh_acquisition
 
           ST_FILL: begin
             if (corr_guard_full) begin
-              state_q      <= ST_SPAN;
+              state_q       <= ST_SPAN;
+              second_span_q <= 1'b0;
               peak_clear_q <= 1'b1;
-              peak_track_q <= 4'b1111;
-              gate_first_q <= corr_latest_count + 1'b1;
-              gate_last_q  <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+              peak_track_q  <= 4'b1111;
+              gate_first_q  <= corr_latest_count + 1'b1;
+              gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
             end
           end
 
@@ -472,12 +502,25 @@ module msh_acquisition
             end
           end
 
+          // The first span's ratios are kept, the second span's are averaged into them
           ST_RATIO: begin
             if (ratio_done) begin
-              peak_ratio_q[ratio_index_q] <= ratio;
-              if (ratio_index_q == 2'd3) begin
+              if (second_span_q) begin
+                peak_ratio_q[ratio_index_q] <= RATIO_W'(((RATIO_W + 1)'(peak_ratio_q[ratio_index_q])
+                    + (RATIO_W + 1)'(ratio)) >> 1);
+              end else begin
+                peak_ratio_q[ratio_index_q] <= ratio;
+              end
+              if ((ratio_index_q == 2'd3) && second_span_q) begin
                 state_q       <= ST_DECIDE;
                 decide_wait_q <= '0;
+              end else if (ratio_index_q == 2'd3) begin
+                state_q       <= ST_SPAN;
+                second_span_q <= 1'b1;
+                span_angle_q  <= peak_angle;
+                peak_clear_q  <= 1'b1;
+                gate_first_q  <= corr_latest_count + 1'b1;
+                gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
               end else begin
                 ratio_index_q <= ratio_index_q + 1'b1;
                 ratio_start_q <= 1'b1;
@@ -494,9 +537,7 @@ module msh_acquisition
               guard_q       <= decided_guard_q;
               predicted_q   <= peak_pos[decided_guard_q] + decided_symbol;
               angle_first_q <= peak_angle[decided_guard_q];
-              delta_sum_q   <= '0;
-              angle_sum_q   <= '0;
-              gates_q       <= '0;
+              angle_early_q <= span_angle_q[decided_guard_q];
             end else if (cfg.mode_auto) begin
               state_q   <= ST_MODE;
               restart_q <= 1'b1;
@@ -514,7 +555,7 @@ module msh_acquisition
               state_q      <= ST_GATE;
               peak_clear_q <= 1'b1;
               peak_track_q <= 4'b0001 << guard_q;
-              gate_first_q <= predicted_q - gate_half;
+              gate_first_q <= predicted_q - gate_early;
               gate_last_q  <= predicted_q + gate_half;
             end
           end
@@ -537,16 +578,10 @@ module msh_acquisition
               end
             end else if (!peak_pass[guard_q]) begin
               state_q <= ST_FILL;
-            end else if (gates_q == PEAKS_LOG2'(GATES - 1)) begin
-              state_q       <= ST_FINISH;
-              final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_total >>> PEAKS_LOG2);
-              final_angle_q <= angle_first_q + (angle_total >>> PEAKS_LOG2);
             end else begin
-              state_q     <= ST_ALIGN;
-              delta_sum_q <= delta_total;
-              angle_sum_q <= angle_total;
-              gates_q     <= gates_q + 1'b1;
-              predicted_q <= predicted_q + symbol_length;
+              state_q       <= ST_FINISH;
+              final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
+              final_angle_q <= angle_first_q + PHASE_W'(angle_delta >>> 2);
             end
           end
 
