@@ -43,17 +43,20 @@ A cold attempt (``track_acq_start``) goes through three steps.
    there is 2 pi times the offset in carrier spacings (positive when the received signal is above
    its nominal frequency). An echo spreads that peak into a top as wide as the echo delay, from
    the end of the first path's symbol to the end of the last one's, so the second span's peak can
-   lie anywhere on it. One symbol later a gate from ``Ng + N/64`` samples before the second span's
-   peak to ``N/64`` after it looks at the sharpened sum ``c_G(n) - c_G(n - Ng) / 2``, the matched
-   sum less half the one before it. After the first path ends, the subtracted half starts to
-   collect the first path's prefix, so the sharpened sum falls at least twice as fast as the
-   matched one, and its peak stays at the end of the first path while that path is the stronger
-   one. The gate's peak is averaged with the span's when the two agree within Ng/16 samples, and
-   taken alone otherwise. ``frac_cfo`` weighs the angles of the second span, the first span and
-   the gate 2:1:1. The result's ``symbol_start`` is the peak plus 1 plus Ng, moved on by whole
-   symbols until it lies more than four samples ahead of the newest sample, so it is the first
-   FFT-window sample of a symbol that has not started. ``frac_cfo`` is the angle in turns scaled
-   by 2^16. At GI 1/4 there is no longer sum, and the gate uses the matched sum.
+   lie anywhere on it. One symbol later a gate from ``Ng + N/64`` samples before the expected
+   peak to ``N/64`` after it follows both the matched sum and the sharpened sum
+   ``c_G(n) - c_G(n - Ng) / 2``, the matched sum less half the one before it. After the first path
+   ends, the subtracted half starts to collect the first path's prefix, so the sharpened sum falls
+   at least twice as fast as the matched one, and its peak stays at the end of the first path
+   while that path is the stronger one. The matched estimate is the mean of the gate's and the
+   second span's matched peaks. When the sharpened peak lies within Ng/16 samples of it, the
+   channel has no spread worth the name and the matched estimate is kept, because it is the less
+   noisy of the two. Otherwise the sharpened peak is taken. ``frac_cfo`` weighs the matched sum's
+   angles at the second span, the first span and the gate 2:1:1. The result's ``symbol_start`` is
+   the peak plus 1 plus Ng, moved on by whole symbols until it lies more than four samples ahead
+   of the newest sample, so it is the first FFT-window sample of a symbol that has not started.
+   ``frac_cfo`` is the angle in turns scaled by 2^16. At GI 1/4 there is no longer sum, and the
+   gate follows the matched sum alone.
 
 The coarse timing error ``e`` is ``symbol_start`` less the first path's window start (the first
 sample after the guard on the first path), and ``d`` is the delay of the last path that carries
@@ -114,20 +117,22 @@ window of W+1 (the first sample after its guard) on the first path, as acquisiti
 it. The guard of W+1 is then ``S - Ng`` to ``S - 1`` and the symbol ends at ``S + N - 1``, where
 the matched sum peaks.
 
-1. The gate covers ``S + N - 1 - 8`` to ``S + N - 1 + 8`` and uses the sharpened sum of the cold
-   gate, so a check and a cold result agree on a channel with echoes. The sharpened sum at a
+1. The gate covers ``S + N - 1 - 8`` to ``S + N - 1 + 8`` and follows the matched and the
+   sharpened sums as the cold gate does (with the matched gate peak alone as the matched
+   estimate), so a check and a cold result agree on a channel with echoes. The sharpened sum at a
    position needs every sample back to ``2 Ng + N - 1`` samples before it, so the check runs on
    W+1 only when the first sample the unit takes after the start is no later than
    ``S - 2 Ng - 8``. The tracking unit must therefore pulse ``track_acq_warm_start`` before that
    sample arrives. When the start comes later, or ``S`` has already passed, the gate moves on by
    whole symbols (``N + Ng``) to the first symbol that can be checked, and the result names the
    symbol after that one.
-2. The check passes when the largest normalized correlation in the gate reaches
-   ``acq_guard_threshold`` and lies within 3 samples of ``S + N - 1``. The 3 samples are the
-   2 samples of drift the specification allows plus one for the peak's own noise at 15 dB. A
-   peak below the threshold (no signal, or a wrong mode or guard) or further than 3 samples away
-   (the boundary has drifted outside the range) fails the check. A boundary more than 8 samples
-   away is outside the gate, whose largest value then lies at its edge, and fails as well.
+2. The check passes when the matched sum's largest normalized correlation in the gate reaches
+   ``acq_guard_threshold`` and the estimated peak lies within 3 samples of ``S + N - 1``. The
+   3 samples are the 2 samples of drift the specification allows plus one for the peak's own
+   noise at 15 dB. A peak below the threshold (no signal, or a wrong mode or guard) or further
+   than 3 samples away (the boundary has drifted outside the range) fails the check. A boundary
+   more than 8 samples away is outside the gate, whose largest value then lies at its edge, and
+   fails as well.
 3. On a pass ``acq_track_done`` pulses with the mode and guard of the prediction,
    ``symbol_start = p + 1 + Ng`` for the peak ``p`` (the corrected window start of W+2, that is
    ``S + N + Ng`` plus the measured drift), ``frac_cfo`` and ``quality`` as in a cold result.
@@ -139,8 +144,8 @@ the matched sum peaks.
    time.
 
 ``frac_cfo`` is the fractional carrier offset of the stream that enters the unit, in carrier
-spacings scaled by 2^16 (plus or minus one half), measured from the angle of the sharpened sum at
-the peak. Because the NCO runs with its retained word, this is the residual drift, which the
+spacings scaled by 2^16 (plus or minus one half), measured from the angle of the matched sum at
+its gate peak. Because the NCO runs with its retained word, this is the residual drift, which the
 tracking unit adds to the NCO word exactly as it does with a cold result. The check does not limit
 it. An offset that has drifted by more than half a carrier aliases, and the integer verification
 on W+2 and W+3 catches it.

@@ -19,10 +19,6 @@ Failing tests and missed targets
        are invalid while the sampling loop settles: its first correction takes effect from
        symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
        after each move.
-   * - ``test-acq-limits``
-     - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
-       4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
-       error reaches 7 samples.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 4.38 ns at the slow corner
        (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
@@ -90,6 +86,21 @@ Weaknesses
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
+* Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8.
+  For the correct guard that sum peaks at half of SNR/(SNR+1), so below about 5 dB SNR the guard
+  can be read one step short. Only 15 dB has been tested.
+* At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
+  near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
+  read as GI 1/8, and the attempt then retries until its timeout. No test covers it.
+* With an echo as strong as the main path in 2K at GI 1/32, acquisition's fractional offset
+  scatters by about 0.01 carrier (one standard deviation of the three-symbol estimate), so it can
+  exceed the 0.02 carrier of the other channels. The echo cases of ``test-acq`` allow three
+  standard deviations, measured on their own streams (0.026 and 0.037 carrier).
+* A path later than the first and stronger than it pulls acquisition's timing towards itself, up
+  to its delay. Fine timing then sees the first path as a pre-echo, which it reads down to
+  ``-N/24`` samples.
+* A warm check whose predicted guard is shorter than the true one finds a flat correlation rather
+  than a missing one, and can pass. A longer predicted guard fails, as tested.
 * The tracking unit reads its 12-entry pilot-power array with an index that can reach 15, where
   simulation and the netlist differ, as synthesis warns; the index is not yet guarded.
 * On some rural seeds the reference MER swings by several dB from symbol to symbol because one or

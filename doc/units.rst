@@ -109,8 +109,9 @@ it directly.
 For a warm check ``track_acq_predicted.symbol_start`` (``S``) names the same sample for the symbol
 to be checked (W+1): the first sample of its FFT window on the first path. The start pulse must
 come before sample ``S - 2 Ng - 8`` arrives, or the check moves on by whole symbols. The check
-searches the sharpened matched sum for its peak within plus or minus 8 samples of ``S + N - 1`` and
-passes when the peak reaches ``acq_guard_threshold`` within 3 samples of it. ``acq_track_done`` or
+searches for the symbol end within plus or minus 8 samples of ``S + N - 1``, with the same
+estimator as a cold attempt, and passes when the matched sum reaches ``acq_guard_threshold`` and
+the end lies within 3 samples of ``S + N - 1``. ``acq_track_done`` or
 ``acq_track_fail`` pulses at most 96 clocks after sample ``S + N + 7`` arrives, at least 40 samples
 before the window of W+2 starts. On a pass ``symbol_start`` is the corrected window start of W+2
 (``S + N + Ng`` plus the measured drift) and ``frac_cfo`` the residual fractional offset of the

@@ -3,9 +3,9 @@
 // correlate it with the sample N earlier for every mode of the build, over N/32 samples. In the
 // guard stage the products at the chosen lag go into a ring of N/4 entries, from which four moving
 // sums of N/32 to N/4 products are kept, and each sample sends up to four sums down the lane.
-// During a gate the entry of the guard's sum can be sharpened: we send the sum over the last Ng
-// products less half the sum over the Ng before them, which falls steeply after the first path
-// ends, so a strong echo no longer spreads the peak over the delay between the paths.
+// During a gate the entry after the guard's sum can carry a sharpened sum instead: the sum over
+// the last Ng products less half the sum over the Ng before them. It falls steeply after the first
+// path ends, so a strong echo no longer spreads its peak over the delay between the paths.
 
 module msh_acq_corr
   import msh_pkg::*;
@@ -516,20 +516,20 @@ module msh_acq_corr
 
   assign corr_guard_full = guard_products_q > (RING_ADDR_W + 1)'(ring_mask_q);
 
-  // Sharpened guard sum (3 c_G - c_2G) / 4 with half the energy, so the normalized value is that
-  // of c_G - c_early / 2 and the lane keeps one bit of headroom. GI 1/4 has no longer sum.
+  // Sharpened guard sum (3 c_G - c_2G) / 2 with the energy of c_G, sent in the slot of c_2G and
+  // scaled by its shift, so the normalized value is that of c_G - c_early / 2. GI 1/4 has no
+  // longer sum.
   function automatic logic signed [ACC_W-1:0] sharpened(input logic signed [ACC_W-1:0] short_sum,
                                                         input logic signed [ACC_W-1:0] long_sum);
     logic signed [ACC_W+1:0] wide;
     wide = ((ACC_W + 2)'(short_sum) <<< 1) + (ACC_W + 2)'(short_sum) - (ACC_W + 2)'(long_sum);
-    return ACC_W'(wide >>> 2);
+    return ACC_W'(wide >>> 1);
   endfunction
 
   logic                    sharpen;
   logic signed [ACC_W-1:0] sharp_re;
   logic signed [ACC_W-1:0] sharp_im;
   logic        [ACC_W-1:0] sharp_energy;
-  logic                    sharp_ready;
   int unsigned             guard_index;
 
   assign guard_index = int'(ctrl_guard);
@@ -539,13 +539,11 @@ module msh_acq_corr
     sharp_re     = '0;
     sharp_im     = '0;
     sharp_energy = '0;
-    sharp_ready  = 1'b0;
     for (int sum = 0; sum < 3; sum++) begin
       if (guard_index == sum) begin
         sharp_re     = sharpened(guard_sum_re_q[sum], guard_sum_re_q[sum+1]);
         sharp_im     = sharpened(guard_sum_im_q[sum], guard_sum_im_q[sum+1]);
-        sharp_energy = guard_energy_q[sum] >> 1;
-        sharp_ready  = guard_products_q >= (RING_ADDR_W + 1)'(1 << (guard_log2 + sum + 1));
+        sharp_energy = guard_energy_q[sum];
       end
     end
   end
@@ -577,8 +575,7 @@ module msh_acq_corr
           lane_pick_im     = guard_sum_im_q[sum];
           lane_pick_energy = guard_energy_q[sum];
           lane_pick_shift  = guard_log2 + sum - SCALE_BASE;
-          if (sharpen && (guard_index == sum)) begin
-            lane_pick_ready  = sharp_ready;
+          if (sharpen && (guard_index + 1 == sum)) begin
             lane_pick_re     = sharp_re;
             lane_pick_im     = sharp_im;
             lane_pick_energy = sharp_energy;

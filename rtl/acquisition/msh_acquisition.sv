@@ -1,9 +1,10 @@
 // Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
 // A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
 // symbol of its mode apart. The four guard-matched sums then run over two spans of 5N/4 samples,
-// and their averaged peaks give the guard. A gate one symbol later, on the sharpened sum that marks
-// the end of the first path, refines the timing and the offset. A warm check runs one narrow gate
-// around the predicted symbol end.
+// and their averaged peaks give the guard. A gate one symbol later refines the timing and the
+// offset, and there a sharpened sum that marks the end of the first path overrules the matched sum
+// when an echo has spread its peak. A warm check runs one narrow gate around the predicted symbol
+// end.
 
 module msh_acquisition
   import msh_pkg::*;
@@ -347,34 +348,53 @@ module msh_acquisition
   logic                           align_step;
   logic signed [SAMPLE_CNT_W-1:0] future_lead;
   logic signed [     DELTA_W-1:0] delta;
-  logic        [     DELTA_W-1:0] delta_magnitude;
-  logic                           delta_agrees;
   logic signed [     DELTA_W-1:0] delta_taken;
-  logic signed [     PHASE_W:0]   angle_delta;
+  logic signed [     PHASE_W-1:0] angle_early_delta;
+  logic signed [     PHASE_W-1:0] angle_gate_delta;
+  logic signed [       PHASE_W:0] angle_delta;
   logic                           gate_end;
+  logic        [             1:0] gate_index;
+  logic                           sharpened;
+  logic        [SAMPLE_CNT_W-1:0] sharp_pos;
+  logic signed [     DELTA_W-1:0] matched_delta;
+  logic signed [     DELTA_W-1:0] sharp_delta;
+  logic        [     DELTA_W-1:0] spread;
+  logic        [SAMPLE_CNT_W-1:0] agree_limit;
   logic                           warm_pass;
 
   assign align_lead = $signed(predicted_q - gate_early - corr_latest_count);
   assign align_fill = $signed(predicted_q - gate_early - valid_from_q);
   assign align_step = (align_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
-  // The gate peak and the span peak one symbol earlier are averaged when they agree within Ng/16.
-  // Otherwise the span peak wandered along the top that an echo spreads, and the gate peak alone
-  // is taken.
+
+  // Timing. The matched sum's estimate is its gate peak, averaged for a cold attempt with the second
+  // span's peak one symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an
+  // echo has spread the matched peak, and the sharpened peak is taken instead. A sharpened sum that
+  // never became ready in the gate leaves its magnitude cleared and is ignored.
+  assign sharpened = guard_q != GUARD_1_4;
+  assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
+  assign sharp_pos = peak_pos[gate_index];
   assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
-  assign delta_magnitude = delta[DELTA_W-1] ? DELTA_W'(-delta) : DELTA_W'(delta);
-  assign delta_agrees = SAMPLE_CNT_W'(delta_magnitude)
-      <= (guard_size(mode_q, guard_q) >> AGREE_SHIFT);
-  assign delta_taken = delta_agrees ? (delta >>> 1) : delta;
+  assign matched_delta = warm_q ? delta : (delta >>> 1);
+  assign sharp_delta = DELTA_W'($signed(sharp_pos - predicted_q));
+  assign spread = (sharp_delta >= matched_delta) ? DELTA_W'(sharp_delta - matched_delta)
+                                                 : DELTA_W'(matched_delta - sharp_delta);
+  assign agree_limit = guard_size(mode_q, guard_q) >> AGREE_SHIFT;
+  assign delta_taken = (!sharpened || (peak_magnitude[gate_index] == '0)
+      || (SAMPLE_CNT_W'(spread) <= agree_limit)) ? matched_delta : sharp_delta;
+
   // Offset: the second span's angle, moved by a quarter of the first span's and of the gate's
   // differences from it, so the three are weighted 2:1:1 without wrapping
-  assign angle_delta = (PHASE_W + 1)'(angle_early_q - angle_first_q)
-      + (PHASE_W + 1)'(peak_angle[guard_q] - angle_first_q);
-  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : 2'(guard_q)))
+  assign angle_early_delta = angle_early_q - angle_first_q;
+  assign angle_gate_delta = peak_angle[guard_q] - angle_first_q;
+  assign angle_delta = (PHASE_W + 1)'(angle_early_delta) + (PHASE_W + 1)'(angle_gate_delta);
+
+  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : gate_index))
       && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
-  assign warm_pass = peak_pass[guard_q] && (delta >= -DELTA_LIMIT) && (delta <= DELTA_LIMIT);
+  assign warm_pass = peak_pass[guard_q] && (delta_taken >= -DELTA_LIMIT)
+      && (delta_taken <= DELTA_LIMIT);
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -487,7 +507,7 @@ module msh_acquisition
             if (corr_guard_full) begin
               state_q       <= ST_SPAN;
               second_span_q <= 1'b0;
-              peak_clear_q <= 1'b1;
+              peak_clear_q  <= 1'b1;
               peak_track_q  <= 4'b1111;
               gate_first_q  <= corr_latest_count + 1'b1;
               gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
@@ -554,7 +574,7 @@ module msh_acquisition
             end else begin
               state_q      <= ST_GATE;
               peak_clear_q <= 1'b1;
-              peak_track_q <= 4'b0001 << guard_q;
+              peak_track_q <= (sharpened ? 4'b0011 : 4'b0001) << guard_q;
               gate_first_q <= predicted_q - gate_early;
               gate_last_q  <= predicted_q + gate_half;
             end
@@ -570,7 +590,7 @@ module msh_acquisition
             if (warm_q) begin
               if (warm_pass) begin
                 state_q       <= ST_FINISH;
-                final_pos_q   <= peak_pos[guard_q];
+                final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
                 final_angle_q <= peak_angle[guard_q];
               end else begin
                 state_q        <= ST_IDLE;

@@ -1,7 +1,7 @@
 # Acquisition and symbol window unit tests, run from the repository root
 #   make test-acq          default set: 8K and 2K builds of both units
 #   make test-acq-sweep    every mode and guard with three channels each, 8K build
-#   make test-acq-limits   strong echoes that acquisition is known to miss (not part of test-acq)
+#   make test-acq-limits   echoes as strong as the main path at half and 90% of the guard
 
 ACQ_DIR := dv/unit/acq
 ACQ_BUILD ?= $(BUILD)/acq

@@ -15,7 +15,11 @@ CFO_TOLERANCE = 0.02
 BUDGET_SYMBOLS = 10
 TIMING_TOLERANCE = 3
 TWO_PATH_DELAY = 4
-WARM_TOLERANCE = 2
+WARM_TIMING_TOLERANCE = 1
+WARM_DRIFT_CFO = 0.1
+# fine timing reads delays from -N/24 and the tracking unit loads the window Ng/8 early, so a
+# coarse start later than the first path by more than N/24 + Ng/8 - FINE_MARGIN hides that path
+FINE_MARGIN = 3
 # resampler ratio in millionths: 8 MHz channel at -50 ppm (the fastest output) and 5 MHz nominal
 RATIO_8MHZ_FAST = 1749913
 RATIO_5MHZ = 2800000
@@ -34,7 +38,8 @@ def base_args(seed):
         "mode_auto": 1, "mode": 0, "guard_auto": 1, "guard": 0,
         "thr_mode": MODE_THRESHOLD, "thr_guard": GUARD_THRESHOLD, "timeout": 0,
         "action": 0, "start_at": 2, "predicted": 0, "expect": 0, "exp_mode": 0, "exp_guard": 0,
-        "true_start": 0, "symbol": 1, "tol_time": 0, "cfo": 0, "tol_cfo": 0, "budget": 0,
+        "true_start": 0, "symbol": 1, "tol_time": 0, "tol_early": 0, "cfo": 0, "tol_cfo": 0,
+        "budget": 0,
         "fail_at": 0, "reset_at": -1, "abort_at": -1, "restart_at": -1, "ratio": RATIO_8MHZ_FAST,
         "seed": seed, "count0": 0,
     }
@@ -54,27 +59,70 @@ def cold_case(directory, name, seed, mode, guard, paths, count0=None, extra=None
     args.update(
         count0=count0, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
         true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol,
-        tol_time=TIMING_TOLERANCE + delay, cfo=int(round(cfo * model.PHASE_SCALE)),
+        tol_time=TIMING_TOLERANCE + delay, tol_early=TIMING_TOLERANCE + delay,
+        cfo=int(round(cfo * model.PHASE_SCALE)),
         tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol)
     if extra:
         args.update({key: value for key, value in extra.items() if key != "late_symbols"})
     write_case(directory, name, re, im, args)
 
 
-def warm_case(directory, name, seed, mode, guard, error, expect):
-    rng = np.random.default_rng(seed + 2000)
+def echo_offset_tolerance(seed, mode, guard, paths):
+    """Offset bound for a strong echo. The echo leaves less of the prefix correlated, so the offset
+    from three symbols scatters more than the fixed tolerance allows for. We measure the scatter of
+    the matched correlation's angle at every symbol end of the case's own stream and allow three
+    standard deviations of a three-symbol mean, and never less than the fixed tolerance."""
+    rng = np.random.default_rng(seed + 1000)
     cfo = float(rng.uniform(-0.45, 0.45))
     size, guard_length, symbol = model.geometry(mode, guard)
+    re, im, first = model.ofdm_stream(seed, mode, guard, BUDGET_SYMBOLS + 2, cfo, SNR_DB, paths)
+    stream = re + 1j * im
+    errors = []
+    for end in range(first + size - 1, len(stream), symbol):
+        if end - guard_length + 1 - size < 0:
+            continue
+        window = np.arange(end - guard_length + 1, end + 1)
+        angle = np.angle(np.sum(stream[window] * np.conj(stream[window - size]))) / (2 * np.pi)
+        errors.append((angle - cfo + 0.5) % 1.0 - 0.5)
+    spread = float(np.sqrt(np.mean(np.square(errors))))
+    return max(CFO_TOLERANCE, 3 * spread / np.sqrt(3))
+
+
+def echo_case(directory, name, seed, mode, guard, share):
+    """An echo of 0.9 times the main path at share percent of the guard. The start may be at most
+    3 samples early and must stay late by no more than the echo delay plus 3 and no more than the
+    fine timing's pre-echo reach allows."""
+    size, guard_length, _ = model.geometry(mode, guard)
+    delay = guard_length * share // 100
+    paths = [(0, 1.0), (delay, 0.9j)]
+    late = min(TIMING_TOLERANCE + delay, size // 24 + guard_length // 8 - FINE_MARGIN)
+    tol_cfo = echo_offset_tolerance(seed, mode, guard, paths)
+    cold_case(directory, name, seed, mode, guard, paths,
+              extra={"tol_time": late, "tol_early": TIMING_TOLERANCE,
+                     "tol_cfo": int(round(tol_cfo * model.PHASE_SCALE))})
+
+
+def warm_case(directory, name, seed, mode, guard, error, expect, cfo=None, predicted_guard=None,
+              noise=False):
+    """A warm check of the second whole symbol, with the prediction off by error samples and the
+    stream at cfo carrier spacings (the residual drift after the retained NCO word)."""
+    rng = np.random.default_rng(seed + 2000)
+    if cfo is None:
+        cfo = float(rng.uniform(-0.45, 0.45))
+    size, guard_length, symbol = model.geometry(mode, guard)
     re, im, first = model.ofdm_stream(seed, mode, guard, 5, cfo, SNR_DB, [(0, 1.0)])
+    if noise:
+        re, im = model.noise_stream(seed, len(re))
     count0 = int(rng.integers(0, model.COUNT_MOD))
+    predicted_guard = predicted_guard or guard
     args = base_args(seed)
-    # prediction for the window of the second whole symbol, off by the drift under test
     predicted = (count0 + first + symbol + error) % model.COUNT_MOD
     args.update(
         action=1, count0=count0, predicted=predicted, mode=model.MODE_CODE[mode],
-        guard=model.GUARD_CODE[guard], expect=expect, exp_mode=model.MODE_CODE[mode],
+        guard=model.GUARD_CODE[predicted_guard], expect=expect, exp_mode=model.MODE_CODE[mode],
         exp_guard=model.GUARD_CODE[guard], true_start=(count0 + first) % model.COUNT_MOD,
-        symbol=symbol, tol_time=1, cfo=int(round(cfo * model.PHASE_SCALE)),
+        symbol=symbol, tol_time=WARM_TIMING_TOLERANCE, tol_early=WARM_TIMING_TOLERANCE,
+        cfo=int(round(cfo * model.PHASE_SCALE)),
         tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=4 * symbol)
     write_case(directory, name, re, im, args)
 
@@ -136,12 +184,34 @@ def main():
             extra={"mode_auto": 0, "mode": 1, "guard_auto": 0, "guard": 2})
         add("warm_early_4k", warm_case, 42, "4K", "1/4", -2, 0)
         add("warm_late_4k", warm_case, 43, "4K", "1/32", -4, 1)
+        # drift of the specification's size in both modes and both directions, then checks that
+        # must fail: no signal, a guard longer than the true one and boundaries out of range
+        for mode, guard, seed in (("2K", "1/32", 44), ("8K", "1/8", 45)):
+            tag = mode.lower()
+            for index, (error, cfo) in enumerate(((2, WARM_DRIFT_CFO), (-2, -WARM_DRIFT_CFO),
+                                                  (2, -WARM_DRIFT_CFO), (-2, WARM_DRIFT_CFO))):
+                sign = ("p" if error > 0 else "m") + ("p" if cfo > 0 else "m")
+                add(f"warm_drift_{tag}_{sign}", warm_case, seed + 10 * index, mode, guard, error, 0,
+                    cfo=cfo)
+            add(f"warm_noise_{tag}", warm_case, seed + 50, mode, guard, 0, 1, noise=True)
+            add(f"warm_guard_{tag}", warm_case, seed + 60, mode, "1/32", 0, 1,
+                predicted_guard="1/4")
+            add(f"warm_out_late_{tag}", warm_case, seed + 70, mode, guard, 5, 1)
+            add(f"warm_out_early_{tag}", warm_case, seed + 80, mode, guard, -12, 1)
+        # echoes as strong as the main path near the guard length
+        for mode, guard, share, seed in (("2K", "1/32", 50, 90), ("2K", "1/32", 90, 91),
+                                         ("2K", "1/8", 90, 92), ("4K", "1/16", 90, 93),
+                                         ("8K", "1/32", 90, 94)):
+            add(f"echo_{mode.lower()}_{guard.replace('/', '_')}_{share}", echo_case, seed, mode,
+                guard, share)
         add("timeout_8k", timeout_case, 70, 8192, 3)
         register_defaults = {"thr_mode": 0x6000, "thr_guard": 0x4000}
         add("regdefault_2k", cold_case, 55, "2K", "1/32", two_path, extra=register_defaults)
         add("regdefault_noise_8k", timeout_case, 72, 8192, 3, extra=register_defaults)
     if options.set == "max2k":
         add("timeout_2k", timeout_case, 71, 2048, 4)
+        for guard, share, seed in (("1/32", 90, 95), ("1/8", 50, 96)):
+            add(f"echo_2k_{guard.replace('/', '_')}_{share}", echo_case, seed, "2K", guard, share)
     if options.set == "limits":
         # an echo as strong as the main path, at half and at 90% of the guard
         for mode, guard in (("2K", "1/32"), ("2K", "1/8"), ("4K", "1/16")):

@@ -48,7 +48,7 @@ module tb_acq;
   int mode_auto, mode, guard_auto, guard;
   int thr_mode, thr_guard, timeout;
   int action, start_at, predicted, expect_fail;
-  int exp_mode, exp_guard, true_start, symbol, tol_time, cfo, tol_cfo, budget;
+  int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
   int fail_at, reset_at, abort_at, restart_at, ratio, seed;
 
   function automatic int arg(input string key);
@@ -79,6 +79,25 @@ module tb_acq;
   int sample_index;
   int attempt_first;
   logic [SAMPLE_CNT_W-1:0] latest_count;
+
+  // Warm check contract: the result comes within WARM_RESULT_CLOCKS of the sample that ends the
+  // gate (predicted window start + N + 7) and names the window of the next symbol
+  localparam int WARM_RESULT_CLOCKS = 96;
+  localparam int WARM_GATE_END = 7;
+  localparam int WARM_TOLERANCE = 3;
+  longint clock_count;
+  longint gate_end_clock;
+  int     gate_end_count;
+
+  initial clock_count = 0;
+  always @(posedge clk) clock_count++;
+
+  task automatic check_warm_timing();
+    if (action != 1) return;
+    check(gate_end_clock >= 0, "warm result before the end of its gate");
+    check(clock_count - gate_end_clock <= WARM_RESULT_CLOCKS, $sformatf(
+          "warm result %0d clocks after the end of its gate", clock_count - gate_end_clock));
+  endtask
 
   task automatic check(input bit condition, input string what);
     if (!condition) begin
@@ -114,7 +133,14 @@ module tb_acq;
       check(!expect_fail, "done where a failure was expected");
       check(int'(acq_track_result.mode) == exp_mode, "mode");
       check(int'(acq_track_result.guard) == exp_guard, "guard");
-      check(timing_error >= -tol_time && timing_error <= tol_time, "coarse timing");
+      check(timing_error >= -tol_early && timing_error <= tol_time, "coarse timing");
+      if (action == 1) begin
+        int next_start;
+        next_start = int'($signed(acq_track_result.symbol_start - SAMPLE_CNT_W'(predicted)));
+        check(next_start >= symbol - WARM_TOLERANCE && next_start <= symbol + WARM_TOLERANCE,
+              $sformatf("warm result names a start %0d samples after the prediction", next_start));
+        check_warm_timing();
+      end
       check(cfo_error >= -tol_cfo && cfo_error <= tol_cfo, "fractional offset");
       check(used <= budget, "acquisition budget");
       check(lead > 0, "window start not in the future");
@@ -127,6 +153,7 @@ module tb_acq;
       $display("RESULT %s fail samples=%0d", name, used);
       check(expect_fail != 0, "failure where a result was expected");
       if (fail_at > 0) check(used >= fail_at - 1 && used <= fail_at + 1, "timeout sample");
+      check_warm_timing();
     end
     if (rst_n) check(!(acq_track_done && acq_track_fail), "done and fail together");
   end
@@ -166,6 +193,7 @@ module tb_acq;
     true_start = arg("true_start");
     symbol = arg("symbol");
     tol_time = arg("tol_time");
+    tol_early = arg("tol_early");
     cfo = arg("cfo");
     tol_cfo = arg("tol_cfo");
     budget = arg("budget");
@@ -176,6 +204,8 @@ module tb_acq;
     ratio = arg("ratio");
     seed = arg("seed");
     distance_q = UNIT + (seed * 7919) % ratio;
+    gate_end_clock = -1;
+    gate_end_count = predicted + (2048 << exp_mode) - 1 + WARM_GATE_END;
 
     cfg = '0;
     cfg.mode_auto = 1'(mode_auto);
@@ -243,6 +273,9 @@ module tb_acq;
       rsmp_out_sample.im = SAMPLE_W'(im);
       rsmp_out_count = SAMPLE_CNT_W'(count0 + sample_index);
       latest_count = rsmp_out_count;
+      if (int'(rsmp_out_count) == (gate_end_count & ((1 << SAMPLE_CNT_W) - 1))) begin
+        gate_end_clock = clock_count;
+      end
       @(negedge clk);
       rsmp_out_valid  = 1'b0;
       track_acq_start = 1'b0;
