@@ -27,34 +27,38 @@ A cold attempt (``track_acq_start``) goes through three steps.
 2. Guard. The products at the chosen lag go into a ring of N/4 entries, and four moving sums of
    N/32, N/16, N/8 and N/4 products are read from it. Once the ring is full, each sum's best
    ``rho`` over a span of 5N/4 samples is found (by cross-multiplication, so nothing is divided per
-   sample), and the four peaks are then divided out one bit per clock. A second span follows at
-   once, and each sum's two peaks are averaged. A sum no longer than the guard reaches the full
-   ``rho`` at its peak. A sum at least twice the guard holds all the correlated energy of a
-   symbol, whatever the echoes, so its peak is Ng/L of the full one (0.5 for 2Ng, 0.25 for 4Ng).
-   Guard j (sum j matched to it) is taken when sum j reaches 11/16 of the best peak and sum j+1
-   still reaches 3/8, and GI 1/4 when GI 1/8 was taken and the N/4 sum reaches 9/16 on its own and
-   9/16 of the best peak. The second test is what copes with echoes. An echo of nearly the main
-   path's power at 90% of the guard pulls the matched sum down to about 0.6 and leaves the sum
-   twice as long at 0.5, which the share test alone reads as the next guard up, but the sum four
-   times as long stays at 0.25. The chosen peak must also reach ``acq_guard_threshold``, or the
-   spans are discarded and the attempt starts again from the mode step. With ``guard_auto`` low
-   the programmed guard is used, and the threshold still applies.
+   sample), and the four peaks are then divided out one bit per clock. A sum no longer than the
+   guard reaches the full ``rho`` at its peak. A sum at least twice the guard holds all the
+   correlated energy of a symbol, whatever the echoes, so its peak is Ng/L of the full one (0.5
+   for 2Ng, 0.25 for 4Ng). Guard j (sum j matched to it) is taken when sum j reaches 11/16 of the
+   best peak and sum j+1 still reaches 3/8, and GI 1/4 when GI 1/8 was taken and the N/4 sum
+   reaches 9/16 on its own and 9/16 of the best peak. The second test is what copes with echoes.
+   An echo of nearly the main path's power at 90% of the guard pulls the matched sum down to about
+   0.6 and leaves the sum twice as long at 0.5, which the share test alone reads as the next guard
+   up, but the sum four times as long stays at 0.25. When any of these tests lands within 1/16 of
+   its limit (in level, or in share of the best peak), a second span follows and each sum's two
+   peaks are averaged before the guard is chosen again. Most clean channels need one span only.
+   The chosen peak must also reach ``acq_guard_threshold``, or the spans are discarded and the
+   attempt starts again from the mode step. With ``guard_auto`` low the programmed guard is used,
+   one span is enough, and the threshold still applies.
 3. Timing and offset. The matched sum peaks on the last sample of a symbol, and the angle of ``c``
    there is 2 pi times the offset in carrier spacings (positive when the received signal is above
    its nominal frequency). An echo spreads that peak into a top as wide as the echo delay, from
-   the end of the first path's symbol to the end of the last one's, so the second span's peak can
-   lie anywhere on it. One symbol later a gate from ``Ng + N/64`` samples before the expected
-   peak to ``N/64`` after it follows both the matched sum and the sharpened sum
-   ``c_G(n) - c_G(n - Ng) / 2``, the matched sum less half the one before it. After the first path
-   ends, the subtracted half starts to collect the first path's prefix, so the sharpened sum falls
-   at least twice as fast as the matched one, and its peak stays at the end of the first path
-   while that path is the stronger one. The matched estimate is the mean of the gate's and the
-   second span's matched peaks. When the sharpened peak lies within Ng/16 samples of it, the
-   channel has no spread worth the name and the matched estimate is kept, because it is the less
-   noisy of the two. Otherwise the sharpened peak is taken. ``frac_cfo`` weighs the matched sum's
-   angles at the second span, the first span and the gate 2:1:1. The result's ``symbol_start`` is
-   the peak plus 1 plus Ng, moved on by whole symbols until it lies more than four samples ahead
-   of the newest sample, so it is the first FFT-window sample of a symbol that has not started.
+   the end of the first path's symbol to the end of the last one's, so the span's peak can lie
+   anywhere on it. One symbol later a gate from ``Ng + N/64`` samples before the expected peak to
+   ``N/64`` after it follows both the matched sum and the sharpened sum
+   ``c_G(n) - c_G(n - Ng) / 2``, the matched sum less half the one before it. When only the early
+   reach of the gate has already passed, the gate starts at the next sample rather than a symbol
+   later. After the first path ends, the subtracted half starts to collect the first path's
+   prefix, so the sharpened sum falls at least twice as fast as the matched one, and its peak
+   stays at the end of the first path while that path is the stronger one. The matched estimate
+   is the mean of the gate's and the last span's matched peaks. When the sharpened peak lies within
+   Ng/16 samples of it, the channel has no spread worth the name and the matched estimate is kept,
+   because it is the less noisy of the two. Otherwise the sharpened peak is taken. ``frac_cfo``
+   weighs the matched sum's angles at the second span, the first span and the gate 2:1:1, or the
+   span and the gate equally when there was one span. The result's ``symbol_start`` is the peak
+   plus 1 plus Ng, moved on by whole symbols until it lies more than four samples ahead of the
+   newest sample, so it is the first FFT-window sample of a symbol that has not started.
    ``frac_cfo`` is the angle in turns scaled by 2^16. At GI 1/4 there is no longer sum, and the
    gate follows the matched sum alone.
 
@@ -92,13 +96,14 @@ crossing spacing          samples      N + N/32 - N/64 to N + N/4 + N/64
 guard choice              11/16        of the best of the four normalized peaks
 cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
 guard tests               11/16, 3/8   share of the best peak, level of the next sum
+close test                1/16         margin that calls for a second span
 GI 1/4 test               9/16, 9/16   level, share of the best peak
 agreement                 Ng/16        gate and span peaks averaged within it
 warm gate, tolerance      +-8, +-3     samples
 ========================= ============ =====================================================
 
 The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
-2K correlator often enough to cost time (5.64 symbols in the one default-set case that uses them),
+2K correlator often enough to cost time (5.65 symbols in the one default-set case that uses them),
 and a floor of 0.25 is within reach of noise on the shortest sums. Both thresholds at 0x8000 are
 the recommended setting.
 
@@ -227,39 +232,78 @@ Results
 -------
 
 ``make test-acq`` runs the default set: the acquisition in the 8K build (every guard in 2K and
-4K, 8K at GI 1/32, overrides, warm pass and fail, timeout) and in the 2K build, and the window
-case in both builds. ``make test-acq-sweep`` runs every mode and guard with three channels each in
-the 8K build. The signal is random 16-QAM OFDM with a two-path channel (second path at 4 samples,
-amplitude 0.5), a three-path one or a single path, a carrier offset drawn from -0.45 to 0.45 carrier, and white
-noise at 15 dB SNR over the sampled band. The resampler timing is that of an 8 MHz channel at
-50 ppm or of a 5 MHz channel.
+4K, 8K at GI 1/32, overrides, echoes near the guard length, warm checks, timeout) and in the 2K
+build, and the window case in both builds. ``make test-acq-sweep`` runs every mode and guard with
+three channels each in the 8K build, and ``make test-acq-limits`` runs an echo of 0.9 times the
+main path at half and at 90% of the guard in 2K at GI 1/32 and 1/8 and in 4K at GI 1/16. The
+signal is random 16-QAM OFDM with a two-path channel (second path at 4 samples, amplitude 0.5), a
+three-path one, a single path or a strong echo, a carrier offset drawn from -0.45 to 0.45 carrier
+(plus or minus 0.1 for the warm drift cases), and white noise at 15 dB SNR over the sampled band.
+The resampler timing is that of an 8 MHz channel at 50 ppm or of a 5 MHz channel. Expected values
+come from the stream model in ``dv/unit/acq/acq_model.py``.
 
-============================================= ========================== =====================
-figure                                        limit in the tests         measured
-============================================= ========================== =====================
-symbols from the first sample to the result   10                         4.98 at most, 5.64
-                                                                         with the register
-                                                                         defaults
-coarse timing error                           3 + longest echo, samples  2 samples at most
-fractional offset error                       0.02 carrier               0.0072 at most
-warm check, prediction off by +1 and -2       pass, error within 1       0 samples
-warm check, prediction off by +5 and -4       fail                       fail
-timeout after 3 (8K build) or 4 (2K) periods  within one sample          exact
-============================================= ========================== =====================
+==================================================== ============================== ==============
+figure                                               limit in the tests             measured
+==================================================== ============================== ==============
+symbols from the first sample to the result          10                             5.81 at most
+coarse timing error, channels without a strong echo  3 + longest echo, samples      2 at most
+fractional offset error, same channels               0.02 carrier                   0.0072 at most
+coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +        0 to 19
+                                                     Ng/8 - 3) samples
+fractional offset error, strong echo                 0.02 carrier, or 3 sigma of    0.0186 at most
+                                                     the case (0.026 to 0.038)
+warm check, prediction off by +-2, offset +-0.1      pass, start within 1 sample,   0 samples,
+(2K GI 1/32 and 8K GI 1/8, 8 cases)                  offset within 0.02 carrier     0.0054 carrier
+warm check, off by +1 (2K) and -2 (4K)               pass, start within 1 sample    0 samples
+warm check, off by +5 and -4 (2K and 4K), +5 and     fail                           fail
+-12 (2K and 8K), noise only, guard 1/4 predicted
+for 1/32
+warm result after the sample that ends the gate      96 clocks                      88 (pass), 47
+                                                                                    (fail)
+timeout after 3 (8K build) or 4 (2K) periods         within one sample              exact
+==================================================== ============================== ==============
 
-The figures are the worst of the summary lines of both targets (69 cold and override results).
-Four of the cases have one path only, and their mean timing error must stay within 0.5 samples and
-their mean offset error within 0.005 carrier, so that a constant offset of one sample cannot hide
-in the tolerance. The measured means are 0.00 samples and -0.0004 carrier. The window case plays 649,576
-samples with loads, late starts, moves of both signs at and beyond the bound, an enable drop, a
-reset with a sample and a load in the first clock after it, and a symbol-count wrap, and checks
-every fill write, boundary, tag and move against the model in ``dv/unit/acq/window_model.py``.
+The figures are the worst of the summary lines of ``test-acq``, ``test-acq-sweep`` and
+``test-acq-limits`` (69 results without a strong echo, 13 with one). Four of the cases have one
+path only, and their mean timing error must stay within 0.5 samples and their mean offset error
+within 0.005 carrier, so that a constant offset of one sample cannot hide in the tolerance. The
+measured means are 0.00 samples and -0.0004 carrier.
+
+The strong-echo cases, with the timing error ``e`` and the delay ``d`` of the echo:
+
+============================ ===== ======== ========================================
+case                         d     ``e``    target
+============================ ===== ======== ========================================
+2K GI 1/32, 50% (limits)     32    0        ``test-acq-limits``
+2K GI 1/32, 90% (limits)     57    0        ``test-acq-limits``
+2K GI 1/8, 50% (limits)      128   16       ``test-acq-limits``
+2K GI 1/8, 90% (limits)      230   13       ``test-acq-limits``
+4K GI 1/16, 50% (limits)     128   4        ``test-acq-limits``
+4K GI 1/16, 90% (limits)     230   15       ``test-acq-limits``
+2K GI 1/32, 50%              32    1        ``test-acq`` (8K build)
+2K GI 1/32, 90%              57    2, 1     ``test-acq`` (8K and 2K builds)
+2K GI 1/8, 90%               230   15       ``test-acq`` (8K build)
+2K GI 1/8, 50%               128   0        ``test-acq`` (2K build)
+4K GI 1/16, 90%              230   1        ``test-acq`` (8K build)
+8K GI 1/32, 90%              230   19       ``test-acq`` (8K build)
+============================ ===== ======== ========================================
+
+Every strong-echo case gives the right mode and guard within 5.36 symbols. The offset of such a
+channel scatters more, because less of the prefix is correlated, so each echo case allows three
+standard deviations of a three-symbol mean, measured by the generator on the case's own stream,
+and never less than 0.02 carrier. That came to 0.026 carrier for 2K GI 1/32 at half the guard and
+0.037 and 0.038 at 90% (two streams). Every case measured within 0.02 carrier.
+
+The window case plays 649,576 samples with loads, late starts, moves of both signs at and beyond
+the bound, an enable drop, a reset with a sample and a load in the first clock after it, and a
+symbol-count wrap, and checks every fill write, boundary, tag and move against the model in
+``dv/unit/acq/window_model.py``.
 
 Known limits
 ~~~~~~~~~~~~
 
-``make test-acq-limits`` runs an echo as strong as the main path (amplitude 0.9) at half and at
-90% of the guard, in 2K at GI 1/32 and 1/8 and in 4K at GI 1/16. At 90% of the guard, 2K at
-GI 1/32 and 4K at GI 1/16 give no result before the end of the stream, because no sum reaches a
-clear peak. The other four cases pass, with timing errors of up to 7 samples. The target is not
-part of ``make test-acq``.
+The guard test assumes an SNR well above 5 dB, because the sum twice as long as the guard must
+reach 3/8. At GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the
+guard length can read as GI 1/8. A path later than the first and stronger than it pulls the timing
+towards itself. A warm check whose predicted guard is shorter than the true one can pass.
+``known_issues.rst`` lists these.

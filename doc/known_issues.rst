@@ -95,7 +95,7 @@ Weaknesses
 * With an echo as strong as the main path in 2K at GI 1/32, acquisition's fractional offset
   scatters by about 0.01 carrier (one standard deviation of the three-symbol estimate), so it can
   exceed the 0.02 carrier of the other channels. The echo cases of ``test-acq`` allow three
-  standard deviations, measured on their own streams (0.026 and 0.037 carrier).
+  standard deviations, measured on their own streams (0.026 to 0.038 carrier).
 * A path later than the first and stronger than it pulls acquisition's timing towards itself, up
   to its delay. Fine timing then sees the first path as a pre-echo, which it reads down to
   ``-N/24`` samples.

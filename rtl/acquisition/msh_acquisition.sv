@@ -1,7 +1,7 @@
 // Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
 // A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
-// symbol of its mode apart. The four guard-matched sums then run over two spans of 5N/4 samples,
-// and their averaged peaks give the guard. A gate one symbol later refines the timing and the
+// symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
+// their peaks give the guard, or a second span is averaged in when a test came out close. A gate one symbol later refines the timing and the
 // offset, and there a sharpened sum that marks the end of the first path overrules the matched sum
 // when an echo has spread its peak. A warm check runs one narrow gate around the predicted symbol
 // end.
@@ -45,6 +45,7 @@ module msh_acquisition
   localparam int GUARD_SHARE_SHIFT = 4;
   localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
   localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
+  localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
   localparam int AGREE_SHIFT = 4;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
@@ -89,6 +90,7 @@ module msh_acquisition
   msh_mode_e                      mode_q;
   msh_guard_e                     guard_q;
   logic                           second_span_q;
+  logic                           single_span_q;
   logic                           guard_clear_q;
   logic                           restart_q;
   logic                           start;
@@ -256,13 +258,16 @@ module msh_acquisition
       .ratio    (ratio)
   );
 
-  // Guard choice from the peaks averaged over both spans. A sum no longer than the guard reaches the
+  // Guard choice from the peaks of one span, or averaged over two. A sum no longer than the guard reaches the
   // full normalized peak, and every sum at least twice the guard holds all the correlated energy of a
   // symbol, so its peak is Ng/L of the full one. We take guard j when sum j reaches 11/16 of the best
   // peak and sum j+1 still reaches 3/8. The second test keeps a strong echo near the guard length
   // from reading as the next guard up: the echo pulls the matched sum down to about 0.6 and leaves
   // the sum twice as long at 0.5, but the sum four times as long stays at 0.25. GI 1/4 has no
-  // longer sum, so it needs 9/16 on its own sum and 9/16 of the best peak.
+  // longer sum, so it needs 9/16 on its own sum and 9/16 of the best peak. A test that lands within
+  // 1/16 of its limit (in level, or in share of the best peak), while its partner test passes or is
+  // close too, could flip the decision. Such a close decision after the first span waits for a
+  // second span.
   localparam int DECIDE_WAIT = 2;
 
   logic       [     RATIO_W-1:0] best_low;
@@ -271,10 +276,18 @@ module msh_acquisition
   logic       [     RATIO_W-1:0] best_ratio_q;
   logic       [     RATIO_W+3:0] best_ratio_scaled;
   logic       [     RATIO_W+3:0] best_ratio_top;
+  logic       [     RATIO_W+3:0] best_ratio_near;
+  logic       [     RATIO_W+3:0] share_scaled      [4];
   msh_guard_e                    decided_guard;
   logic                          decided_pass;
+  logic                          decided_close;
+  logic                          share_pass;
+  logic                          share_close;
+  logic                          level_pass;
+  logic                          level_close;
   msh_guard_e                    decided_guard_q;
   logic                          decided_pass_q;
+  logic                          decided_close_q;
   logic       [SAMPLE_CNT_W-1:0] decided_symbol;
   logic       [             1:0] decide_wait_q;
 
@@ -284,16 +297,37 @@ module msh_acquisition
     best_ratio = (best_high > best_low) ? best_high : best_low;
     best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
     best_ratio_top = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(TOP_GUARD_SHARE);
+    best_ratio_near = (RATIO_W + 4)'(best_ratio_q);
+    for (int index = 0; index < 4; index++) begin
+      share_scaled[index] = (RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT;
+    end
     decided_guard = GUARD_1_32;
+    decided_close = 1'b0;
     for (int index = 1; index < 3; index++) begin
-      if ((((RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT) >= best_ratio_scaled)
-          && (peak_ratio_q[index+1] >= SATURATED_LEVEL)) begin
-        decided_guard = msh_guard_e'(index);
+      share_pass = share_scaled[index] >= best_ratio_scaled;
+      share_close = (share_scaled[index] + best_ratio_near > best_ratio_scaled)
+          && (share_scaled[index] < best_ratio_scaled + best_ratio_near);
+      level_pass = peak_ratio_q[index+1] >= SATURATED_LEVEL;
+      level_close = (peak_ratio_q[index+1] + CLOSE_MARGIN > SATURATED_LEVEL)
+          && (peak_ratio_q[index+1] < SATURATED_LEVEL + CLOSE_MARGIN);
+      if (share_pass && level_pass) decided_guard = msh_guard_e'(index);
+      if ((share_close && (level_pass || level_close))
+          || (level_close && (share_pass || share_close))) begin
+        decided_close = 1'b1;
       end
     end
-    if ((decided_guard == GUARD_1_8) && (peak_ratio_q[3] >= TOP_GUARD_LEVEL)
-        && (((RATIO_W + 4)'(peak_ratio_q[3]) << GUARD_SHARE_SHIFT) >= best_ratio_top)) begin
-      decided_guard = GUARD_1_4;
+    if (decided_guard == GUARD_1_8) begin
+      share_pass = share_scaled[3] >= best_ratio_top;
+      share_close = (share_scaled[3] + best_ratio_near > best_ratio_top)
+          && (share_scaled[3] < best_ratio_top + best_ratio_near);
+      level_pass = peak_ratio_q[3] >= TOP_GUARD_LEVEL;
+      level_close = (peak_ratio_q[3] + CLOSE_MARGIN > TOP_GUARD_LEVEL)
+          && (peak_ratio_q[3] < TOP_GUARD_LEVEL + CLOSE_MARGIN);
+      if (share_pass && level_pass) decided_guard = GUARD_1_4;
+      if ((share_close && (level_pass || level_close))
+          || (level_close && (share_pass || share_close))) begin
+        decided_close = 1'b1;
+      end
     end
     if (!cfg.guard_auto) decided_guard = cfg.guard;
     decided_pass = peak_ratio_q[decided_guard] >= RATIO_W'(cfg.acq_guard_threshold);
@@ -304,10 +338,12 @@ module msh_acquisition
       best_ratio_q    <= '0;
       decided_guard_q <= GUARD_1_32;
       decided_pass_q  <= 1'b0;
+      decided_close_q <= 1'b0;
     end else if (state_q == ST_DECIDE) begin
       best_ratio_q    <= best_ratio;
       decided_guard_q <= decided_guard;
       decided_pass_q  <= decided_pass;
+      decided_close_q <= decided_close && cfg.guard_auto;
     end
   end
 
@@ -344,13 +380,16 @@ module msh_acquisition
   logic                           timeout;
 
   logic signed [SAMPLE_CNT_W-1:0] align_lead;
+  logic signed [SAMPLE_CNT_W-1:0] align_late_lead;
   logic signed [SAMPLE_CNT_W-1:0] align_fill;
+  logic        [SAMPLE_CNT_W-1:0] align_first;
   logic                           align_step;
   logic signed [SAMPLE_CNT_W-1:0] future_lead;
   logic signed [     DELTA_W-1:0] delta;
   logic signed [     DELTA_W-1:0] delta_taken;
   logic signed [     PHASE_W-1:0] angle_early_delta;
   logic signed [     PHASE_W-1:0] angle_gate_delta;
+  logic signed [     PHASE_W-1:0] angle_other_delta;
   logic signed [       PHASE_W:0] angle_delta;
   logic                           gate_end;
   logic        [             1:0] gate_index;
@@ -362,9 +401,14 @@ module msh_acquisition
   logic        [SAMPLE_CNT_W-1:0] agree_limit;
   logic                           warm_pass;
 
+  // The gate moves on by a symbol when its matched part has begun. When only the early reach of a
+  // cold gate has passed, the gate starts at the next sample instead, which saves a symbol.
   assign align_lead = $signed(predicted_q - gate_early - corr_latest_count);
+  assign align_late_lead = $signed(predicted_q - gate_half - corr_latest_count);
   assign align_fill = $signed(predicted_q - gate_early - valid_from_q);
-  assign align_step = (align_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
+  assign align_step = (align_late_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
+  assign align_first = (align_lead <= ALIGN_LEAD_MIN)
+      ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
   // Timing. The matched sum's estimate is its gate peak, averaged for a cold attempt with the second
@@ -384,10 +428,12 @@ module msh_acquisition
       || (SAMPLE_CNT_W'(spread) <= agree_limit)) ? matched_delta : sharp_delta;
 
   // Offset: the second span's angle, moved by a quarter of the first span's and of the gate's
-  // differences from it, so the three are weighted 2:1:1 without wrapping
+  // differences from it, so the three are weighted 2:1:1 without wrapping. After one span the span
+  // and the gate weigh the same.
   assign angle_early_delta = angle_early_q - angle_first_q;
   assign angle_gate_delta = peak_angle[guard_q] - angle_first_q;
-  assign angle_delta = (PHASE_W + 1)'(angle_early_delta) + (PHASE_W + 1)'(angle_gate_delta);
+  assign angle_other_delta = single_span_q ? angle_gate_delta : angle_early_delta;
+  assign angle_delta = (PHASE_W + 1)'(angle_other_delta) + (PHASE_W + 1)'(angle_gate_delta);
 
   assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : gate_index))
       && ($signed(
@@ -437,6 +483,7 @@ module msh_acquisition
       mode_q              <= MODE_2K;
       guard_q             <= GUARD_1_32;
       second_span_q       <= 1'b0;
+      single_span_q       <= 1'b0;
       guard_clear_q       <= 1'b0;
       restart_q           <= 1'b0;
       peak_clear_q        <= 1'b0;
@@ -531,16 +578,9 @@ module msh_acquisition
               end else begin
                 peak_ratio_q[ratio_index_q] <= ratio;
               end
-              if ((ratio_index_q == 2'd3) && second_span_q) begin
+              if (ratio_index_q == 2'd3) begin
                 state_q       <= ST_DECIDE;
                 decide_wait_q <= '0;
-              end else if (ratio_index_q == 2'd3) begin
-                state_q       <= ST_SPAN;
-                second_span_q <= 1'b1;
-                span_angle_q  <= peak_angle;
-                peak_clear_q  <= 1'b1;
-                gate_first_q  <= corr_latest_count + 1'b1;
-                gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
               end else begin
                 ratio_index_q <= ratio_index_q + 1'b1;
                 ratio_start_q <= 1'b1;
@@ -552,12 +592,21 @@ module msh_acquisition
           ST_DECIDE: begin
             if (decide_wait_q != 2'(DECIDE_WAIT)) begin
               decide_wait_q <= decide_wait_q + 1'b1;
+            end else if (decided_close_q && !second_span_q) begin
+              state_q       <= ST_SPAN;
+              second_span_q <= 1'b1;
+              span_angle_q  <= peak_angle;
+              peak_clear_q  <= 1'b1;
+              gate_first_q  <= corr_latest_count + 1'b1;
+              gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
             end else if (decided_pass_q) begin
-              state_q       <= ST_ALIGN;
-              guard_q       <= decided_guard_q;
-              predicted_q   <= peak_pos[decided_guard_q] + decided_symbol;
+              state_q <= ST_ALIGN;
+              guard_q <= decided_guard_q;
+              predicted_q <= peak_pos[decided_guard_q] + decided_symbol;
               angle_first_q <= peak_angle[decided_guard_q];
-              angle_early_q <= span_angle_q[decided_guard_q];
+              angle_early_q <= second_span_q ? span_angle_q[decided_guard_q]
+                                             : peak_angle[decided_guard_q];
+              single_span_q <= !second_span_q;
             end else if (cfg.mode_auto) begin
               state_q   <= ST_MODE;
               restart_q <= 1'b1;
@@ -575,7 +624,7 @@ module msh_acquisition
               state_q      <= ST_GATE;
               peak_clear_q <= 1'b1;
               peak_track_q <= (sharpened ? 4'b0011 : 4'b0001) << guard_q;
-              gate_first_q <= predicted_q - gate_early;
+              gate_first_q <= align_first;
               gate_last_q  <= predicted_q + gate_half;
             end
           end

@@ -94,6 +94,7 @@ module tb_acq;
 
   task automatic check_warm_timing();
     if (action != 1) return;
+    $display("WARM %s clocks_after_gate=%0d", name, clock_count - gate_end_clock);
     check(gate_end_clock >= 0, "warm result before the end of its gate");
     check(clock_count - gate_end_clock <= WARM_RESULT_CLOCKS, $sformatf(
           "warm result %0d clocks after the end of its gate", clock_count - gate_end_clock));
