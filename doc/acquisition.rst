@@ -64,16 +64,18 @@ A cold attempt (``track_acq_start``) goes through three steps.
 
 The coarse timing error ``e`` is ``symbol_start`` less the first path's window start (the first
 sample after the guard on the first path), and ``d`` is the delay of the last path that carries
-a share of the power comparable with the first. Acquisition places ``e`` within
-``-3 <= e <= d + 3`` samples. With a single dominant path that is within 3 samples of the first
-path, and with a strong echo the sharpened gate keeps ``e`` well short of ``d`` (table below). A
-later path that is stronger than the first one pulls ``e`` towards it, up to ``d``. The tracking
-unit loads the window Ng/8 samples before ``symbol_start``, so the first path appears at
-``Ng/8 - e`` in the fine timing's impulse response, which reads delays from ``-N/24`` samples.
-Every channel with ``d <= N/24 + Ng/8 - 6`` therefore leaves fine timing able to see the first
-path and move the window into the ISI-free region (``d - Ng <= start - first path <= 0``). That
-covers every echo at GI 1/32 and echoes up to 95, 111 and 143 samples in 2K at GI 1/16, 1/8 and
-1/4 (twice and four times that in 4K and 8K).
+a share of the power comparable with the first. The bound the window side can rely on is
+``-3 <= e <= d + 3`` samples, which every test checks, so a single dominant path gives ``e``
+within 3 samples. With a strong echo the sharpened gate keeps ``e`` well short of
+``d`` (table below), but a later path that is stronger than the first one pulls ``e`` towards
+itself, up to ``d``. The tracking unit loads the window Ng/8 samples before ``symbol_start``, so
+the first path appears at ``Ng/8 - e`` in the fine timing's impulse response, which reads delays
+from ``-N/24`` samples. Every channel with ``d <= N/24 + Ng/8 - 6`` therefore leaves fine timing
+able to see the first path and move the window into the ISI-free region
+(``d - Ng <= start - first path <= 0``). That covers every echo at GI 1/32 and echoes up to 95,
+111 and 143 samples in 2K at GI 1/16, 1/8 and 1/4 (about twice and four times that in 4K and 8K).
+For longer echoes the echo cases check ``e <= N/24 + Ng/8 - 3`` as well, and meet it with spreads
+of up to 230 samples.
 
 A warm check (``track_acq_warm_start``) is described in its own section below.
 

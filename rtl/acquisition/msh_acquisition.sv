@@ -1,10 +1,10 @@
 // Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
 // A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
 // symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
-// their peaks give the guard, or a second span is averaged in when a test came out close. A gate one symbol later refines the timing and the
-// offset, and there a sharpened sum that marks the end of the first path overrules the matched sum
-// when an echo has spread its peak. A warm check runs one narrow gate around the predicted symbol
-// end.
+// their peaks give the guard, with a second span averaged in when a test came out close. A gate one
+// symbol later refines the timing and the offset, and there a sharpened sum that marks the end of
+// the first path overrules the matched sum when an echo has spread its peak. A warm check runs one
+// narrow gate around the predicted symbol end.
 
 module msh_acquisition
   import msh_pkg::*;
@@ -258,16 +258,14 @@ module msh_acquisition
       .ratio    (ratio)
   );
 
-  // Guard choice from the peaks of one span, or averaged over two. A sum no longer than the guard reaches the
-  // full normalized peak, and every sum at least twice the guard holds all the correlated energy of a
-  // symbol, so its peak is Ng/L of the full one. We take guard j when sum j reaches 11/16 of the best
-  // peak and sum j+1 still reaches 3/8. The second test keeps a strong echo near the guard length
-  // from reading as the next guard up: the echo pulls the matched sum down to about 0.6 and leaves
-  // the sum twice as long at 0.5, but the sum four times as long stays at 0.25. GI 1/4 has no
-  // longer sum, so it needs 9/16 on its own sum and 9/16 of the best peak. A test that lands within
-  // 1/16 of its limit (in level, or in share of the best peak), while its partner test passes or is
-  // close too, could flip the decision. Such a close decision after the first span waits for a
-  // second span.
+  // Guard choice. A sum no longer than the guard reaches the full normalized peak, and a longer one
+  // holds all the correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when
+  // sum j reaches 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a
+  // strong echo near the guard length from reading as the next guard up: it pulls the matched sum
+  // down to about 0.6 and the sum twice as long to 0.5, but leaves the sum four times as long at
+  // 0.25. GI 1/4 has no longer sum and needs 9/16, absolute and of the best peak. A test within
+  // 1/16 of its limit, with its partner passing or close too, could flip the decision, so the
+  // first span then waits for a second one to average in.
   localparam int DECIDE_WAIT = 2;
 
   logic       [     RATIO_W-1:0] best_low;
@@ -411,7 +409,7 @@ module msh_acquisition
       ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
-  // Timing. The matched sum's estimate is its gate peak, averaged for a cold attempt with the second
+  // Timing. The matched sum's estimate is its gate peak, averaged for a cold attempt with the last
   // span's peak one symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an
   // echo has spread the matched peak, and the sharpened peak is taken instead. A sharpened sum that
   // never became ready in the gate leaves its magnitude cleared and is ignored.
@@ -427,7 +425,7 @@ module msh_acquisition
   assign delta_taken = (!sharpened || (peak_magnitude[gate_index] == '0)
       || (SAMPLE_CNT_W'(spread) <= agree_limit)) ? matched_delta : sharp_delta;
 
-  // Offset: the second span's angle, moved by a quarter of the first span's and of the gate's
+  // Offset: the last span's angle, moved by a quarter of the first span's and of the gate's
   // differences from it, so the three are weighted 2:1:1 without wrapping. After one span the span
   // and the gate weigh the same.
   assign angle_early_delta = angle_early_q - angle_first_q;
