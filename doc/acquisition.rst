@@ -260,6 +260,8 @@ warm check, off by +1 (2K) and -2 (4K)               pass, start within 1 sample
 warm check, off by +5 and -4 (2K and 4K), +5 and     fail                           fail
 -12 (2K and 8K), noise only, guard 1/4 predicted
 for 1/32
+warm start on the last sample that allows W+1, and   check of W+1, and of W+2,      both as
+one sample later (2K GI 1/16)                        start within 1 sample          expected
 warm result after the sample that ends the gate      96 clocks                      88 (pass), 47
                                                                                     (fail)
 timeout after 3 (8K build) or 4 (2K) periods         within one sample              exact

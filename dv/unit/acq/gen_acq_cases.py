@@ -20,6 +20,7 @@ WARM_DRIFT_CFO = 0.1
 # fine timing reads delays from -N/24 and the tracking unit loads the window Ng/8 early, so a
 # coarse start later than the first path by more than N/24 + Ng/8 - FINE_MARGIN hides that path
 FINE_MARGIN = 3
+WARM_GATE = 8
 # resampler ratio in millionths: 8 MHz channel at -50 ppm (the fastest output) and 5 MHz nominal
 RATIO_8MHZ_FAST = 1749913
 RATIO_5MHZ = 2800000
@@ -41,6 +42,7 @@ def base_args(seed):
         "true_start": 0, "symbol": 1, "tol_time": 0, "tol_early": 0, "cfo": 0, "tol_cfo": 0,
         "budget": 0,
         "fail_at": 0, "reset_at": -1, "abort_at": -1, "restart_at": -1, "ratio": RATIO_8MHZ_FAST,
+        "warm_shift": 0,
         "seed": seed, "count0": 0,
     }
 
@@ -103,9 +105,12 @@ def echo_case(directory, name, seed, mode, guard, share):
 
 
 def warm_case(directory, name, seed, mode, guard, error, expect, cfo=None, predicted_guard=None,
-              noise=False):
+              noise=False, start_margin=None):
     """A warm check of the second whole symbol, with the prediction off by error samples and the
-    stream at cfo carrier spacings (the residual drift after the retained NCO word)."""
+    stream at cfo carrier spacings (the residual drift after the retained NCO word). With
+    start_margin the start comes that many samples before the last sample that still lets the
+    check run on the predicted symbol (2 Ng + 8 before its window), and a negative margin moves
+    the check on by one symbol."""
     rng = np.random.default_rng(seed + 2000)
     if cfo is None:
         cfo = float(rng.uniform(-0.45, 0.45))
@@ -117,6 +122,9 @@ def warm_case(directory, name, seed, mode, guard, error, expect, cfo=None, predi
     predicted_guard = predicted_guard or guard
     args = base_args(seed)
     predicted = (count0 + first + symbol + error) % model.COUNT_MOD
+    if start_margin is not None:
+        args.update(start_at=first + symbol + error - 2 * guard_length - WARM_GATE - start_margin,
+                    warm_shift=0 if start_margin >= 0 else 1)
     args.update(
         action=1, count0=count0, predicted=predicted, mode=model.MODE_CODE[mode],
         guard=model.GUARD_CODE[predicted_guard], expect=expect, exp_mode=model.MODE_CODE[mode],
@@ -198,6 +206,9 @@ def main():
                 predicted_guard="1/4")
             add(f"warm_out_late_{tag}", warm_case, seed + 70, mode, guard, 5, 1)
             add(f"warm_out_early_{tag}", warm_case, seed + 80, mode, guard, -12, 1)
+        # a start on the last sample that still checks the predicted symbol, and one sample later
+        add("warm_start_last_2k", warm_case, 140, "2K", "1/16", 1, 0, start_margin=0)
+        add("warm_start_late_2k", warm_case, 141, "2K", "1/16", 1, 0, start_margin=-1)
         # echoes as strong as the main path near the guard length
         for mode, guard, share, seed in (("2K", "1/32", 50, 90), ("2K", "1/32", 90, 91),
                                          ("2K", "1/8", 90, 92), ("4K", "1/16", 90, 93),

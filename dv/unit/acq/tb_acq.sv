@@ -49,7 +49,7 @@ module tb_acq;
   int thr_mode, thr_guard, timeout;
   int action, start_at, predicted, expect_fail;
   int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
-  int fail_at, reset_at, abort_at, restart_at, ratio, seed;
+  int fail_at, reset_at, abort_at, restart_at, ratio, seed, warm_shift;
 
   function automatic int arg(input string key);
     int value;
@@ -138,7 +138,8 @@ module tb_acq;
       if (action == 1) begin
         int next_start;
         next_start = int'($signed(acq_track_result.symbol_start - SAMPLE_CNT_W'(predicted)));
-        check(next_start >= symbol - WARM_TOLERANCE && next_start <= symbol + WARM_TOLERANCE,
+        check(next_start >= (1 + warm_shift) * symbol - WARM_TOLERANCE
+              && next_start <= (1 + warm_shift) * symbol + WARM_TOLERANCE,
               $sformatf("warm result names a start %0d samples after the prediction", next_start));
         check_warm_timing();
       end
@@ -206,7 +207,8 @@ module tb_acq;
     seed = arg("seed");
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
-    gate_end_count = predicted + (2048 << exp_mode) - 1 + WARM_GATE_END;
+    warm_shift = arg("warm_shift");
+    gate_end_count = predicted + warm_shift * symbol + (2048 << exp_mode) - 1 + WARM_GATE_END;
 
     cfg = '0;
     cfg.mode_auto = 1'(mode_auto);
