@@ -138,9 +138,10 @@ module tb_acq;
       if (action == 1) begin
         int next_start;
         next_start = int'($signed(acq_track_result.symbol_start - SAMPLE_CNT_W'(predicted)));
-        check(next_start >= (1 + warm_shift) * symbol - WARM_TOLERANCE
+        check(
+            next_start >= (1 + warm_shift) * symbol - WARM_TOLERANCE
               && next_start <= (1 + warm_shift) * symbol + WARM_TOLERANCE,
-              $sformatf("warm result names a start %0d samples after the prediction", next_start));
+            $sformatf("warm result names a start %0d samples after the prediction", next_start));
         check_warm_timing();
       end
       check(cfo_error >= -tol_cfo && cfo_error <= tol_cfo, "fractional offset");
