@@ -114,9 +114,9 @@ Warm check
 
 After a warm wake the tracking unit knows the mode, the guard and, from the symbol keeper, where
 the next symbol should be. The warm check confirms that with one correlation over that symbol
-(W+1) and corrects the timing and the fractional offset before the window of W+2 starts. We run
-only the sum matched to the known guard and look for its peak in a gate around the predicted end
-of W+1. Let ``S`` be ``track_acq_predicted.symbol_start``, ``N`` the FFT size and ``Ng`` the guard
+(W+1) and corrects the timing and the fractional offset before the window of W+2 starts. We
+follow only the sums of the known guard and look for their peaks in a gate around the predicted
+end of W+1. Let ``S`` be ``track_acq_predicted.symbol_start``, ``N`` the FFT size and ``Ng`` the guard
 length of the predicted mode and guard.
 
 ``S`` names the same sample as the ``symbol_start`` of a cold result: the first sample of the FFT
