@@ -1,8 +1,9 @@
 // Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
 // A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
 // symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
-// the longest one whose peak comes close to the best peak gives the guard, its peak the end of a
-// symbol and its angle the offset. A gate one symbol later refines both, and a warm check runs one
+// their peaks give the guard, with a second span averaged in when a test came out close. A gate one
+// symbol later refines the timing and the offset, and there a sharpened sum that marks the end of
+// the first path overrules the matched sum when an echo has spread its peak. A warm check runs one
 // narrow gate around the predicted symbol end.
 
 module msh_acquisition
@@ -31,10 +32,8 @@ module msh_acquisition
 
   localparam int CORR_W = 20;
   localparam int LAGS = MAX_FFT_LOG2 - 10;
-  localparam int PEAKS_LOG2 = 1;
-  localparam int GATES = (1 << PEAKS_LOG2) - 1;
   localparam int WARM_GATE = 8;
-  localparam int WARM_TOLERANCE = 2;
+  localparam int WARM_TOLERANCE = 3;
   localparam int ALIGN_MARGIN = 2;
   localparam int FUTURE_MARGIN = 4;
   localparam int DELTA_W = 16;
@@ -42,7 +41,12 @@ module msh_acquisition
   localparam int RATIO_W = 17;
   localparam int QUALITY_W = 16;
   localparam int GUARD_SHARE = 11;
+  localparam int TOP_GUARD_SHARE = 9;
   localparam int GUARD_SHARE_SHIFT = 4;
+  localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
+  localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
+  localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
+  localparam int AGREE_SHIFT = 4;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
   localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(WARM_TOLERANCE);
@@ -85,6 +89,8 @@ module msh_acquisition
   logic                           warm_q;
   msh_mode_e                      mode_q;
   msh_guard_e                     guard_q;
+  logic                           second_span_q;
+  logic                           single_span_q;
   logic                           guard_clear_q;
   logic                           restart_q;
   logic                           start;
@@ -135,6 +141,8 @@ module msh_acquisition
       .ctrl_mode_stage  (state_q == ST_MODE),
       .ctrl_guard_stage ((state_q != ST_IDLE) && (state_q != ST_MODE)),
       .ctrl_guard_clear (guard_clear_q),
+      .ctrl_sharpen     ((state_q == ST_ALIGN) || (state_q == ST_GATE)),
+      .ctrl_guard       (guard_q),
       .ctrl_mode        (mode_q),
       .corr_accept      (corr_accept),
       .corr_accept_count(corr_accept_count),
@@ -250,9 +258,14 @@ module msh_acquisition
       .ratio    (ratio)
   );
 
-  // Guard choice: the longest sum whose peak reaches 11/16 of the best one, or the programmed
-  // guard. A sum twice the guard reaches about half of the best peak, a shorter one all of it.
-  // The best peak and then the choice are registered, so the decision waits two clocks.
+  // Guard choice. A sum no longer than the guard reaches the full normalized peak, and a longer one
+  // holds all the correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when
+  // sum j reaches 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a
+  // strong echo near the guard length from reading as the next guard up: it pulls the matched sum
+  // down to about 0.6 and the sum twice as long to 0.5, but leaves the sum four times as long at
+  // 0.25. GI 1/4 has no longer sum and needs 9/16, absolute and of the best peak. A test within
+  // 1/16 of its limit, with its partner passing or close too, could flip the decision, so the
+  // first span then waits for a second one to average in.
   localparam int DECIDE_WAIT = 2;
 
   logic       [     RATIO_W-1:0] best_low;
@@ -260,10 +273,19 @@ module msh_acquisition
   logic       [     RATIO_W-1:0] best_ratio;
   logic       [     RATIO_W-1:0] best_ratio_q;
   logic       [     RATIO_W+3:0] best_ratio_scaled;
+  logic       [     RATIO_W+3:0] best_ratio_top;
+  logic       [     RATIO_W+3:0] best_ratio_near;
+  logic       [     RATIO_W+3:0] share_scaled      [4];
   msh_guard_e                    decided_guard;
   logic                          decided_pass;
+  logic                          decided_close;
+  logic                          share_pass;
+  logic                          share_close;
+  logic                          level_pass;
+  logic                          level_close;
   msh_guard_e                    decided_guard_q;
   logic                          decided_pass_q;
+  logic                          decided_close_q;
   logic       [SAMPLE_CNT_W-1:0] decided_symbol;
   logic       [             1:0] decide_wait_q;
 
@@ -272,10 +294,37 @@ module msh_acquisition
     best_high = (peak_ratio_q[3] > peak_ratio_q[2]) ? peak_ratio_q[3] : peak_ratio_q[2];
     best_ratio = (best_high > best_low) ? best_high : best_low;
     best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
+    best_ratio_top = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(TOP_GUARD_SHARE);
+    best_ratio_near = (RATIO_W + 4)'(best_ratio_q);
+    for (int index = 0; index < 4; index++) begin
+      share_scaled[index] = (RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT;
+    end
     decided_guard = GUARD_1_32;
-    for (int index = 1; index < 4; index++) begin
-      if (((RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT) >= best_ratio_scaled) begin
-        decided_guard = msh_guard_e'(index);
+    decided_close = 1'b0;
+    for (int index = 1; index < 3; index++) begin
+      share_pass = share_scaled[index] >= best_ratio_scaled;
+      share_close = (share_scaled[index] + best_ratio_near > best_ratio_scaled)
+          && (share_scaled[index] < best_ratio_scaled + best_ratio_near);
+      level_pass = peak_ratio_q[index+1] >= SATURATED_LEVEL;
+      level_close = (peak_ratio_q[index+1] + CLOSE_MARGIN > SATURATED_LEVEL)
+          && (peak_ratio_q[index+1] < SATURATED_LEVEL + CLOSE_MARGIN);
+      if (share_pass && level_pass) decided_guard = msh_guard_e'(index);
+      if ((share_close && (level_pass || level_close))
+          || (level_close && (share_pass || share_close))) begin
+        decided_close = 1'b1;
+      end
+    end
+    if (decided_guard == GUARD_1_8) begin
+      share_pass = share_scaled[3] >= best_ratio_top;
+      share_close = (share_scaled[3] + best_ratio_near > best_ratio_top)
+          && (share_scaled[3] < best_ratio_top + best_ratio_near);
+      level_pass = peak_ratio_q[3] >= TOP_GUARD_LEVEL;
+      level_close = (peak_ratio_q[3] + CLOSE_MARGIN > TOP_GUARD_LEVEL)
+          && (peak_ratio_q[3] < TOP_GUARD_LEVEL + CLOSE_MARGIN);
+      if (share_pass && level_pass) decided_guard = GUARD_1_4;
+      if ((share_close && (level_pass || level_close))
+          || (level_close && (share_pass || share_close))) begin
+        decided_close = 1'b1;
       end
     end
     if (!cfg.guard_auto) decided_guard = cfg.guard;
@@ -287,22 +336,27 @@ module msh_acquisition
       best_ratio_q    <= '0;
       decided_guard_q <= GUARD_1_32;
       decided_pass_q  <= 1'b0;
+      decided_close_q <= 1'b0;
     end else if (state_q == ST_DECIDE) begin
       best_ratio_q    <= best_ratio;
       decided_guard_q <= decided_guard;
       decided_pass_q  <= decided_pass;
+      decided_close_q <= decided_close && cfg.guard_auto;
     end
   end
 
   assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard_q);
 
-  // Current symbol geometry and gate half-width
+  // Current symbol geometry and gate extent. The cold gate reaches one guard further back, where a
+  // peak spread by echoes begins.
   logic [SAMPLE_CNT_W-1:0] symbol_length;
   logic [SAMPLE_CNT_W-1:0] gate_half;
+  logic [SAMPLE_CNT_W-1:0] gate_early;
   logic [SAMPLE_CNT_W-1:0] tick_length;
 
   assign symbol_length = fft_size(mode_q) + guard_size(mode_q, guard_q);
   assign gate_half = warm_q ? SAMPLE_CNT_W'(WARM_GATE) : (fft_size(mode_q) >> 6);
+  assign gate_early = warm_q ? gate_half : gate_half + guard_size(mode_q, guard_q);
   assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4) : fft_size(
       mode_q
   ) + (fft_size(
@@ -314,9 +368,8 @@ module msh_acquisition
   logic        [SAMPLE_CNT_W-1:0] valid_from_q;
   logic                           have_first_q;
   logic signed [     PHASE_W-1:0] angle_first_q;
-  logic signed [     DELTA_W-1:0] delta_sum_q;
-  logic signed [     PHASE_W-1:0] angle_sum_q;
-  logic        [  PEAKS_LOG2-1:0] gates_q;
+  logic signed [     PHASE_W-1:0] angle_early_q;
+  logic signed [     PHASE_W-1:0] span_angle_q      [4];
   logic        [SAMPLE_CNT_W-1:0] final_pos_q;
   logic signed [     PHASE_W-1:0] final_angle_q;
   logic        [SAMPLE_CNT_W-1:0] symbol_start_q;
@@ -325,27 +378,67 @@ module msh_acquisition
   logic                           timeout;
 
   logic signed [SAMPLE_CNT_W-1:0] align_lead;
+  logic signed [SAMPLE_CNT_W-1:0] align_late_lead;
   logic signed [SAMPLE_CNT_W-1:0] align_fill;
+  logic        [SAMPLE_CNT_W-1:0] align_first;
   logic                           align_step;
   logic signed [SAMPLE_CNT_W-1:0] future_lead;
   logic signed [     DELTA_W-1:0] delta;
-  logic signed [     DELTA_W-1:0] delta_total;
-  logic signed [     PHASE_W-1:0] angle_total;
+  logic signed [     DELTA_W-1:0] delta_taken;
+  logic signed [     PHASE_W-1:0] angle_early_delta;
+  logic signed [     PHASE_W-1:0] angle_gate_delta;
+  logic signed [     PHASE_W-1:0] angle_other_delta;
+  logic signed [       PHASE_W:0] angle_delta;
   logic                           gate_end;
+  logic        [             1:0] gate_index;
+  logic                           sharpened;
+  logic        [SAMPLE_CNT_W-1:0] sharp_pos;
+  logic signed [     DELTA_W-1:0] matched_delta;
+  logic signed [     DELTA_W-1:0] sharp_delta;
+  logic        [     DELTA_W-1:0] spread;
+  logic        [SAMPLE_CNT_W-1:0] agree_limit;
   logic                           warm_pass;
 
-  assign align_lead = $signed(predicted_q - gate_half - corr_latest_count);
-  assign align_fill = $signed(predicted_q - gate_half - valid_from_q);
-  assign align_step = (align_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
+  // The gate moves on by a symbol when its matched part has begun. When only the early reach of a
+  // cold gate has passed, the gate starts at the next sample instead, which saves a symbol.
+  assign align_lead = $signed(predicted_q - gate_early - corr_latest_count);
+  assign align_late_lead = $signed(predicted_q - gate_half - corr_latest_count);
+  assign align_fill = $signed(predicted_q - gate_early - valid_from_q);
+  assign align_step = (align_late_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
+  assign align_first = (align_lead <= ALIGN_LEAD_MIN)
+      ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
+
+  // Timing. The matched sum's estimate is its gate peak, averaged for a cold attempt with the last
+  // span's peak one symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an
+  // echo has spread the matched peak, and the sharpened peak is taken instead. A sharpened sum that
+  // never became ready in the gate leaves its magnitude cleared and is ignored.
+  assign sharpened = guard_q != GUARD_1_4;
+  assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
+  assign sharp_pos = peak_pos[gate_index];
   assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
-  assign delta_total = delta_sum_q + delta;
-  assign angle_total = angle_sum_q + (peak_angle[guard_q] - angle_first_q);
-  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : 2'(guard_q)))
+  assign matched_delta = warm_q ? delta : (delta >>> 1);
+  assign sharp_delta = DELTA_W'($signed(sharp_pos - predicted_q));
+  assign spread = (sharp_delta >= matched_delta) ? DELTA_W'(sharp_delta - matched_delta)
+                                                 : DELTA_W'(matched_delta - sharp_delta);
+  assign agree_limit = guard_size(mode_q, guard_q) >> AGREE_SHIFT;
+  assign delta_taken = (!sharpened || (peak_magnitude[gate_index] == '0)
+      || (SAMPLE_CNT_W'(spread) <= agree_limit)) ? matched_delta : sharp_delta;
+
+  // Offset: the last span's angle, moved by a quarter of the first span's and of the gate's
+  // differences from it, so the three are weighted 2:1:1 without wrapping. After one span the span
+  // and the gate weigh the same.
+  assign angle_early_delta = angle_early_q - angle_first_q;
+  assign angle_gate_delta = peak_angle[guard_q] - angle_first_q;
+  assign angle_other_delta = single_span_q ? angle_gate_delta : angle_early_delta;
+  assign angle_delta = (PHASE_W + 1)'(angle_other_delta) + (PHASE_W + 1)'(angle_gate_delta);
+
+  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : gate_index))
       && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
-  assign warm_pass = peak_pass[guard_q] && (delta >= -DELTA_LIMIT) && (delta <= DELTA_LIMIT);
+  assign warm_pass = peak_pass[guard_q] && (delta_taken >= -DELTA_LIMIT)
+      && (delta_taken <= DELTA_LIMIT);
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -367,7 +460,7 @@ module msh_acquisition
     end
   end
 
-  // First sample of the attempt, for the warm check's fill limit
+  // First position whose sharpened sum holds only samples of this attempt, for the warm gate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have_first_q <= 1'b0;
@@ -376,7 +469,7 @@ module msh_acquisition
       have_first_q <= 1'b0;
     end else if (corr_accept && !have_first_q) begin
       have_first_q <= 1'b1;
-      valid_from_q <= corr_accept_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+      valid_from_q <= corr_accept_count + symbol_length + guard_size(mode_q, guard_q) - 1'b1;
     end
   end
 
@@ -387,6 +480,8 @@ module msh_acquisition
       warm_q              <= 1'b0;
       mode_q              <= MODE_2K;
       guard_q             <= GUARD_1_32;
+      second_span_q       <= 1'b0;
+      single_span_q       <= 1'b0;
       guard_clear_q       <= 1'b0;
       restart_q           <= 1'b0;
       peak_clear_q        <= 1'b0;
@@ -398,9 +493,7 @@ module msh_acquisition
       decide_wait_q       <= '0;
       predicted_q         <= '0;
       angle_first_q       <= '0;
-      delta_sum_q         <= '0;
-      angle_sum_q         <= '0;
-      gates_q             <= '0;
+      angle_early_q       <= '0;
       final_pos_q         <= '0;
       final_angle_q       <= '0;
       symbol_start_q      <= '0;
@@ -411,6 +504,7 @@ module msh_acquisition
       acq_track_result    <= '0;
       for (int index = 0; index < 4; index++) begin
         peak_ratio_q[index] <= '0;
+        span_angle_q[index] <= '0;
       end
     end else begin
       guard_clear_q  <= 1'b0;
@@ -456,11 +550,12 @@ module msh_acquisition
 
           ST_FILL: begin
             if (corr_guard_full) begin
-              state_q      <= ST_SPAN;
-              peak_clear_q <= 1'b1;
-              peak_track_q <= 4'b1111;
-              gate_first_q <= corr_latest_count + 1'b1;
-              gate_last_q  <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+              state_q       <= ST_SPAN;
+              second_span_q <= 1'b0;
+              peak_clear_q  <= 1'b1;
+              peak_track_q  <= 4'b1111;
+              gate_first_q  <= corr_latest_count + 1'b1;
+              gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
             end
           end
 
@@ -472,9 +567,15 @@ module msh_acquisition
             end
           end
 
+          // The first span's ratios are kept, the second span's are averaged into them
           ST_RATIO: begin
             if (ratio_done) begin
-              peak_ratio_q[ratio_index_q] <= ratio;
+              if (second_span_q) begin
+                peak_ratio_q[ratio_index_q] <= RATIO_W'(((RATIO_W + 1)'(peak_ratio_q[ratio_index_q])
+                    + (RATIO_W + 1)'(ratio)) >> 1);
+              end else begin
+                peak_ratio_q[ratio_index_q] <= ratio;
+              end
               if (ratio_index_q == 2'd3) begin
                 state_q       <= ST_DECIDE;
                 decide_wait_q <= '0;
@@ -489,14 +590,21 @@ module msh_acquisition
           ST_DECIDE: begin
             if (decide_wait_q != 2'(DECIDE_WAIT)) begin
               decide_wait_q <= decide_wait_q + 1'b1;
+            end else if (decided_close_q && !second_span_q) begin
+              state_q       <= ST_SPAN;
+              second_span_q <= 1'b1;
+              span_angle_q  <= peak_angle;
+              peak_clear_q  <= 1'b1;
+              gate_first_q  <= corr_latest_count + 1'b1;
+              gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
             end else if (decided_pass_q) begin
-              state_q       <= ST_ALIGN;
-              guard_q       <= decided_guard_q;
-              predicted_q   <= peak_pos[decided_guard_q] + decided_symbol;
+              state_q <= ST_ALIGN;
+              guard_q <= decided_guard_q;
+              predicted_q <= peak_pos[decided_guard_q] + decided_symbol;
               angle_first_q <= peak_angle[decided_guard_q];
-              delta_sum_q   <= '0;
-              angle_sum_q   <= '0;
-              gates_q       <= '0;
+              angle_early_q <= second_span_q ? span_angle_q[decided_guard_q]
+                                             : peak_angle[decided_guard_q];
+              single_span_q <= !second_span_q;
             end else if (cfg.mode_auto) begin
               state_q   <= ST_MODE;
               restart_q <= 1'b1;
@@ -513,8 +621,8 @@ module msh_acquisition
             end else begin
               state_q      <= ST_GATE;
               peak_clear_q <= 1'b1;
-              peak_track_q <= 4'b0001 << guard_q;
-              gate_first_q <= predicted_q - gate_half;
+              peak_track_q <= (sharpened ? 4'b0011 : 4'b0001) << guard_q;
+              gate_first_q <= align_first;
               gate_last_q  <= predicted_q + gate_half;
             end
           end
@@ -529,7 +637,7 @@ module msh_acquisition
             if (warm_q) begin
               if (warm_pass) begin
                 state_q       <= ST_FINISH;
-                final_pos_q   <= peak_pos[guard_q];
+                final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
                 final_angle_q <= peak_angle[guard_q];
               end else begin
                 state_q        <= ST_IDLE;
@@ -537,16 +645,10 @@ module msh_acquisition
               end
             end else if (!peak_pass[guard_q]) begin
               state_q <= ST_FILL;
-            end else if (gates_q == PEAKS_LOG2'(GATES - 1)) begin
-              state_q       <= ST_FINISH;
-              final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_total >>> PEAKS_LOG2);
-              final_angle_q <= angle_first_q + (angle_total >>> PEAKS_LOG2);
             end else begin
-              state_q     <= ST_ALIGN;
-              delta_sum_q <= delta_total;
-              angle_sum_q <= angle_total;
-              gates_q     <= gates_q + 1'b1;
-              predicted_q <= predicted_q + symbol_length;
+              state_q       <= ST_FINISH;
+              final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
+              final_angle_q <= angle_first_q + PHASE_W'(angle_delta >>> 2);
             end
           end
 
