@@ -19,12 +19,6 @@ Failing tests and missed targets
        are invalid while the sampling loop settles: its first correction takes effect from
        symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
        after each move.
-   * - ``t2k_tps_after_sync`` (``test-top``)
-     - The test places acquisition in transmitted symbol 17, one after the TPS sync word. With the
-       guard tests and gate that cope with strong echoes, acquisition on this stream takes 6.0
-       symbols instead of 4.9 and completes in symbol 18. Starting the stream at symbol 11
-       instead of 12 restores the case (run by hand, passing), but the test list is not changed
-       yet.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.41 ns at the slow corner
        (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
