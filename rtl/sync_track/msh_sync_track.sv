@@ -1,23 +1,25 @@
-// Tracking unit. The receiver state machine runs the cold start: acquisition, window and NCO set
-// from its result, integer offset and pilot phase search on the first two clean symbols, then
-// tracking with the carrier loop until the lock is lost or the run bit drops. The search store,
-// the offset scan and the carrier loop are submodules. The warm path and the sampling loop are
-// not part of this build, so their outputs stay at rest.
+// Tracking unit. The receiver state machine runs the cold start (acquisition, window and NCO set
+// from its result, integer offset and pilot phase search on the first two clean symbols) or, after
+// a warm wake, restores the retained state, checks the timing with the acquisition unit and
+// verifies the retained integer offset. It then tracks with the carrier and sampling loops until
+// the lock is lost or the run bit drops. A failed warm path falls back to a cold start.
 
 module msh_sync_track
   import msh_pkg::*;
 #(
     parameter int WATCHDOG_LOG2 = 22,
-    parameter int SEARCH_SYMBOL_LIMIT = 8
+    parameter int SEARCH_SYMBOL_LIMIT = 8,
+    parameter int WAKE_LAG_HALF_CLOCKS = 61
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
     // warm start: retained state and the keeper's next boundary
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                pwr_track_warm_start,
+    // the gain, TPS fields and loop integrators are restored elsewhere or not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  msh_retain_t                         pwr_track_retain,
-    input  msh_keeper_t                         pwr_track_keeper,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  msh_keeper_t                         pwr_track_keeper,
     // tracking reads the run, search, loop and layout fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                            cfg,
@@ -90,7 +92,7 @@ module msh_sync_track
   msh_rx_state_e state_q;
   logic [WATCHDOG_LOG2:0] watchdog_q;
   logic watchdog_expired;
-  logic tracking_q;
+  logic tps_start_q;
   logic restart_q;
   logic [3:0] search_failures_q;
   logic [3:0] search_symbols_q;
@@ -98,6 +100,25 @@ module msh_sync_track
   logic result_valid_q;
   logic search_done_q;
   logic pilots_q;
+  logic warm_q;
+  logic warm_begin;
+  logic warm_accept;
+  logic warm_fail;
+  logic warm_fail_q;
+  logic warm_restore_q;
+  logic verify_pass;
+  logic search_state;
+  logic [CAR_IDX_W-1:0] mode_carriers;
+  logic [SAMPLE_CNT_W-1:0] warm_lead;
+  logic warm_result_valid;
+  logic warm_result_ok;
+  logic [SYM_CNT_W-1:0] warm_count;
+  logic signed [NCO_FREQ_W-1:0] nco_base_q;
+  logic signed [RATE_W-1:0] rate_base_q;
+  logic signed [NCO_FREQ_W-1:0] loop_nco_word;
+  logic loop_nco_load;
+  logic signed [RATE_W-1:0] rate_corr;
+  logic rate_load;
 
   // submodule wiring
   logic search_start;
@@ -135,6 +156,7 @@ module msh_sync_track
   logic [CP_MAP_ADDR_W:0] cp_len;
 
   logic [SAMPLE_CNT_W-1:0] win_backoff;
+  logic [SAMPLE_CNT_W-1:0] win_lead;
   logic run;
   logic acquire_done;
   logic acquire_fail;
@@ -148,11 +170,20 @@ module msh_sync_track
   assign acquire_done = (state_q == RX_ACQUIRE) && !restart_q && acq_track_done;
   assign acquire_fail = (state_q == RX_ACQUIRE) && !restart_q && !acq_track_done
       && (acq_track_fail || watchdog_expired);
-  assign search_stalled = (state_q == RX_SEARCH) && win_all_boundary
+  assign search_state = (state_q == RX_SEARCH) || (state_q == RX_VERIFY);
+  assign search_stalled = search_state && win_all_boundary
       && (search_symbols_q == 4'(SEARCH_SYMBOL_LIMIT - 1));
   assign search_exhausted = (search_failures_q >= cfg.search_retries);
   assign set_timeout = (state_q == RX_SET) && !win_all_boundary && watchdog_expired;
   assign lock_lost = (state_q == RX_TRACK) && (loop_lock_loss || tps_track_sync_loss);
+
+  // Warm path decisions: the check answered in time and near the prediction, and the search
+  // datapath found the retained offset again
+  assign warm_accept = (state_q == RX_WARM_CHECK) && warm_result_valid && warm_result_ok;
+  assign verify_pass = search_success && (search_offset == track_seq_offset);
+  assign warm_fail = run && (((state_q == RX_WARM_CHECK) && ((warm_result_valid && !warm_result_ok)
+      || (!warm_result_valid && (acq_track_fail || watchdog_expired))))
+      || ((state_q == RX_VERIFY) && ((search_done_q && !verify_pass) || search_stalled)));
 
   // Receiver state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,8 +199,32 @@ module msh_sync_track
       restart_q <= 1'b0;
       case (state_q)
         RX_IDLE: begin
-          state_q   <= RX_ACQUIRE;
-          restart_q <= 1'b1;
+          if (pwr_track_warm_start) begin
+            state_q <= RX_WARM_CHECK;
+          end else begin
+            state_q   <= RX_ACQUIRE;
+            restart_q <= 1'b1;
+          end
+        end
+        RX_WARM_CHECK: begin
+          if (warm_accept) begin
+            state_q <= RX_VERIFY;
+            search_symbols_q <= '0;
+          end else if (warm_fail) begin
+            state_q   <= RX_ACQUIRE;
+            restart_q <= 1'b1;
+          end
+        end
+        RX_VERIFY: begin
+          if (win_all_boundary) begin
+            search_symbols_q <= search_symbols_q + 1'b1;
+          end
+          if (search_done_q && verify_pass) begin
+            state_q <= RX_TRACK;
+          end else if (warm_fail) begin
+            state_q   <= RX_ACQUIRE;
+            restart_q <= 1'b1;
+          end
         end
         RX_ACQUIRE: begin
           if (acquire_done) begin
@@ -217,12 +272,13 @@ module msh_sync_track
     end
   end
 
-  // Watchdog of acquisition and window set, restarted on every state change
+  // Watchdog of acquisition, warm check and window set, restarted on every state change
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_q <= '0;
-    end else if (restart_q || !(state_q == RX_ACQUIRE || state_q == RX_SET)
-        || (state_q == RX_ACQUIRE && acq_track_done)) begin
+    end else if (restart_q
+        || !(state_q == RX_ACQUIRE || state_q == RX_SET || state_q == RX_WARM_CHECK)
+        || ((state_q == RX_ACQUIRE || state_q == RX_WARM_CHECK) && acq_track_done)) begin
       watchdog_q <= '0;
     end else if (!watchdog_expired) begin
       watchdog_q <= watchdog_q + 1'b1;
@@ -236,40 +292,98 @@ module msh_sync_track
       track_acq_abort <= 1'b0;
     end else begin
       track_acq_start <= run && restart_q;
-      track_acq_abort <= (state_q == RX_ACQUIRE) && !restart_q
+      track_acq_abort <= (((state_q == RX_ACQUIRE) && !restart_q) || state_q == RX_WARM_CHECK)
           && ((!run) || (watchdog_expired && !acq_track_fail && !acq_track_done));
     end
   end
 
-  assign track_acq_warm_start = 1'b0;
-  assign track_acq_predicted  = '0;
+  // Warm start: prediction of W+1 for the acquisition's warm check
+  assign warm_begin = pwr_track_warm_start && run && (state_q == RX_IDLE);
 
-  // TPS start on entering tracking
+  msh_sync_track_warm #(
+      .LAG_HALF_CLOCKS(WAKE_LAG_HALF_CLOCKS)
+  ) u_warm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .warm_start       (warm_begin),
+      .warm_mode        (pwr_track_retain.mode),
+      .warm_guard       (pwr_track_retain.guard),
+      .warm_keeper      (pwr_track_keeper),
+      .cfg_bandwidth    (cfg.bandwidth),
+      .cfg_ft_margin    (cfg.ft_margin),
+      .warm_check_start (track_acq_warm_start),
+      .warm_predicted   (track_acq_predicted),
+      .warm_result_take ((state_q == RX_WARM_CHECK) && acq_track_done),
+      .warm_result_start(acq_track_result.symbol_start),
+      .warm_result_valid(warm_result_valid),
+      .warm_result_ok   (warm_result_ok),
+      .warm_count       (warm_count),
+      .warm_lead        (warm_lead)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracking_q <= 1'b0;
-    end else if (tracking_q != (state_q == RX_TRACK)) begin
-      tracking_q <= (state_q == RX_TRACK);
+      warm_q <= 1'b0;
+      warm_restore_q <= 1'b0;
+      warm_fail_q <= 1'b0;
+    end else begin
+      warm_restore_q <= warm_begin;
+      warm_fail_q <= warm_fail;
+      if (warm_restore_q) begin
+        warm_q <= 1'b1;
+      end else if (restart_q || !run) begin
+        warm_q <= 1'b0;
+      end
     end
   end
 
-  assign track_tps_start        = (state_q == RX_TRACK) && !tracking_q;
+  // TPS start: a cold decode begins with the search result, and a failed warm path drops the
+  // resumed word at once. A verified warm path keeps the decoder running.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tps_start_q <= 1'b0;
+    end else begin
+      tps_start_q <= (state_q == RX_SEARCH) && search_done_q && search_success;
+    end
+  end
+
+  assign track_tps_start        = tps_start_q || warm_fail_q;
   assign track_tps_seed_valid   = 1'b0;
   assign track_tps_seed_carrier = '0;
   assign track_tps_seed_bit     = 1'b0;
 
-  // Window count and position are carried only by the warm path
-  assign track_win_count_load   = 1'b0;
-  assign track_win_count        = '0;
-  assign track_win_pos          = '0;
+  // Window count and position from the keeper, loaded with the warm window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_win_count_load <= 1'b0;
+    end else begin
+      track_win_count_load <= warm_accept;
+    end
+  end
 
-  // Acquisition result
+  always_ff @(posedge clk) begin
+    if (warm_accept) begin
+      track_win_count <= warm_count;
+      track_win_pos   <= pwr_track_retain.win_pos;
+    end
+  end
+
+  // Acquisition result, or the retained mode and guard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_q <= '0;
-      result_valid_q <= 1'b0;
-    end else if (acquire_done) begin
+    end else if (acquire_done || ((state_q == RX_WARM_CHECK) && acq_track_done)) begin
       result_q <= acq_track_result;
+    end else if (warm_restore_q) begin
+      result_q.mode  <= pwr_track_retain.mode;
+      result_q.guard <= pwr_track_retain.guard;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else if (acquire_done || warm_accept) begin
       result_valid_q <= 1'b1;
     end else if (restart_q) begin
       result_valid_q <= 1'b0;
@@ -283,17 +397,19 @@ module msh_sync_track
       track_win_load   <= 1'b0;
     end else begin
       // The enable rises with the load, which the window ignores while disabled
-      track_win_enable <= run && (acquire_done || state_q == RX_SET || state_q == RX_SEARCH
-          || state_q == RX_TRACK) && !restart_q;
-      track_win_load <= acquire_done;
+      track_win_enable <= run && (acquire_done || warm_accept || state_q == RX_SET
+          || search_state || state_q == RX_TRACK) && !restart_q && !warm_fail;
+      track_win_load <= acquire_done || warm_accept;
     end
   end
 
   // The cyclic-prefix peak sits later than the first path when echoes trail it, so A and A+1 of
   // the search would take intersymbol interference from the next symbol. We start the first
-  // window Ng/8 early, and fine timing places it once tracking runs.
+  // window Ng/8 early, and fine timing places it once tracking runs. A warm window keeps the lead
+  // fine timing gave it before sleep, up to that much.
   assign win_backoff = SAMPLE_CNT_W'(1) << (fft_log2(result_q.mode) - 8 + int'(result_q.guard));
-  assign track_win_start = result_q.symbol_start - win_backoff;
+  assign win_lead = warm_q ? warm_lead : win_backoff;
+  assign track_win_start = result_q.symbol_start - win_lead;
   assign track_win_mode = result_q.mode;
   assign track_win_guard = result_q.guard;
   assign track_all_mode = result_q.mode;
@@ -303,30 +419,35 @@ module msh_sync_track
   assign track_seq_guard = result_q.guard;
   assign track_all_state = state_q;
 
-  // Search
-  assign search_start = run && ((state_q == RX_SET && win_all_boundary)
+  // Search, or verification of the retained offset on tracked walks
+  assign search_start = run && ((state_q == RX_SET && win_all_boundary) || warm_accept
       || (state_q == RX_SEARCH && ((search_done_q && !search_success) || search_stalled)
       && !search_exhausted));
-  assign search_clear = !run || restart_q || search_stalled;
+  assign search_clear = !run || restart_q || search_stalled || warm_fail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_done_q <= 1'b0;
     end else begin
-      search_done_q <= search_done && state_q == RX_SEARCH;
+      search_done_q <= search_done && search_state;
     end
   end
 
+  // Walks are tracked from the verification on, so W+2 and W+3 are equalized
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_seq_search <= 1'b1;
       track_seq_offset <= '0;
       track_seq_pilot_phase <= '0;
     end else begin
-      track_seq_search <= !(state_q == RX_TRACK && run && !lock_lost);
+      track_seq_search <= !(run && ((state_q == RX_TRACK && !lock_lost)
+          || (state_q == RX_VERIFY && !warm_fail)));
       if (state_q == RX_SEARCH && search_done_q && search_success) begin
         track_seq_offset <= search_offset;
         track_seq_pilot_phase <= search_pilot_phase;
+      end else if (warm_restore_q) begin
+        track_seq_offset <= pwr_track_retain.int_offset;
+        track_seq_pilot_phase <= pwr_track_retain.pilot_phase;
       end
     end
   end
@@ -336,14 +457,17 @@ module msh_sync_track
       MODE_2K: begin
         cp_base = cfg.cp_base_2k;
         cp_len  = cfg.cp_len_2k;
+        mode_carriers = cfg.carriers_2k;
       end
       MODE_4K: begin
         cp_base = cfg.cp_base_4k;
         cp_len  = cfg.cp_len_4k;
+        mode_carriers = cfg.carriers_4k;
       end
       default: begin
         cp_base = cfg.cp_base_8k;
         cp_len  = cfg.cp_len_8k;
+        mode_carriers = cfg.carriers_8k;
       end
     endcase
   end
@@ -355,7 +479,10 @@ module msh_sync_track
       .clk               (clk),
       .rst_n             (rst_n),
       .search_start      (search_start),
-      .search_clear      (search_clear),
+ .search_clear      (search_clear),
+      .search_verify     (state_q == RX_VERIFY),
+      .verify_offset     (track_seq_offset),
+      .verify_carriers   (mode_carriers),
       .cfg_span          (cfg.search_span),
       .cfg_ratio         (cfg.search_ratio),
       .cp_base           (cp_base),
@@ -411,9 +538,12 @@ module msh_sync_track
       .store_loop_side      (store_loop_side)
   );
 
-  // Carrier loop: NCO to zero for acquisition, to the fractional offset at set
-  assign loop_init = acquire_done || (restart_q && run);
-  assign loop_init_cfo = acquire_done ? acq_track_result.frac_cfo : '0;
+  // Carrier loop: NCO to zero for acquisition, to the fractional offset at set. After a warm wake
+  // the loop runs on top of the retained NCO word, from zero at the restore and from the warm
+  // check's residual offset once it answers.
+  assign loop_init = acquire_done || warm_accept || warm_restore_q || (restart_q && run);
+  assign loop_init_cfo = acquire_done ? acq_track_result.frac_cfo
+      : (warm_accept ? result_q.frac_cfo : '0);
 
   msh_sync_track_loop #(
       .PRODUCT_W(PRODUCT_W),
@@ -439,8 +569,8 @@ module msh_sync_track
       .store_loop_power     (store_loop_power),
       .store_loop_side      (store_loop_side),
       .win_all_boundary     (win_all_boundary),
-      .track_cond_nco_freq  (track_cond_nco_freq),
-      .track_cond_nco_load  (track_cond_nco_load),
+      .track_cond_nco_freq  (loop_nco_word),
+      .track_cond_nco_load  (loop_nco_load),
       .loop_phase_error     (loop_phase_error),
       .loop_measured        (loop_measured),
       .loop_locked          (loop_locked),
@@ -464,9 +594,50 @@ module msh_sync_track
       .loop_slope_valid    (loop_slope_valid),
       .loop_slope          (loop_slope),
       .win_all_boundary    (win_all_boundary),
-      .track_rsmp_rate_corr(track_rsmp_rate_corr),
-      .track_rsmp_rate_load(track_rsmp_rate_load)
+      .track_rsmp_rate_corr(rate_corr),
+      .track_rsmp_rate_load(rate_load)
   );
+
+  // Retained loop state: the NCO word and the rate correction at sleep are bases under the loops'
+  // own outputs. A PI loop restarted on its last output as a base behaves as the restored loop,
+  // so the retained integrators need no port of their own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_base_q <= '0;
+    end else if (warm_begin) begin
+      nco_base_q <= pwr_track_retain.nco_freq;
+    end else if (restart_q) begin
+      nco_base_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_base_q <= '0;
+    end else if (warm_begin) begin
+      rate_base_q <= pwr_track_retain.rate_corr;
+    end else if (rate_clear) begin
+      rate_base_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_cond_nco_freq  <= '0;
+      track_cond_nco_load  <= 1'b0;
+      track_rsmp_rate_corr <= '0;
+      track_rsmp_rate_load <= 1'b0;
+    end else begin
+      track_cond_nco_load  <= loop_nco_load;
+      track_rsmp_rate_load <= rate_load || warm_restore_q;
+      if (loop_nco_load) begin
+        track_cond_nco_freq <= nco_base_q + loop_nco_word;
+      end
+      if (rate_load || warm_restore_q) begin
+        track_rsmp_rate_corr <= rate_base_q + rate_corr;
+      end
+    end
+  end
 
   // Status
   always_comb begin
@@ -495,6 +666,7 @@ module msh_sync_track
       track_reg_events.search_fail <= (state_q == RX_SEARCH)
           && ((search_done_q && !search_success) || search_stalled);
       track_reg_events.lock_loss <= lock_lost;
+      track_reg_events.warm_fail <= warm_fail;
     end
   end
 

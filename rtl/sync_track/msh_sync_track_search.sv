@@ -2,7 +2,8 @@
 // and let the store keep A and the products d = Y(A+1) Y*(A). The scan then sums d over the
 // continual-pilot list for four candidate offsets per clock, keeps the best and the runner-up
 // magnitude, applies the ratio test and resolves the scattered-pilot phase from the carrier power
-// of A+1 by index modulo 12.
+// of A+1 by index modulo 12. To verify a retained offset m after a warm wake we run the same scan
+// on two tracked walks with the three candidates m-1, m and m+1 only, and skip the pilot phase.
 
 module msh_sync_track_search
   import msh_pkg::*;
@@ -15,6 +16,9 @@ module msh_sync_track_search
     input  logic                                              rst_n,
     input  logic                                              search_start,
     input  logic                                              search_clear,
+    input  logic                                              search_verify,
+    input  logic signed  [ INT_OFFSET_W-1:0]                  verify_offset,
+    input  logic         [    CAR_IDX_W-1:0]                  verify_carriers,
     input  logic         [              6:0]                  cfg_span,
     input  logic         [              7:0]                  cfg_ratio,
     input  logic         [CP_MAP_ADDR_W-1:0]                  cp_base,
@@ -49,6 +53,9 @@ module msh_sync_track_search
   localparam int SQUARE_W = 2 * SUM_W;
   localparam int MAGNITUDE_W = SQUARE_W + 1;
   localparam int RATIO_PRODUCT_W = MAGNITUDE_W + 16;
+  localparam int RUNNER_LOW_W = MAGNITUDE_W / 2;
+  localparam int RUNNER_HIGH_W = MAGNITUDE_W - RUNNER_LOW_W;
+  localparam int INDEX_W = CAR_IDX_W + 2;
   localparam int ENTRY_W = CP_MAP_ADDR_W + 1;
   localparam int OFFSET_W = INT_OFFSET_W + 1;
   localparam int PIPE = 5;
@@ -88,6 +95,7 @@ module msh_sync_track_search
   logic [WIN_POS_W-1:0] first_win_pos_q;
   logic [SYM_CNT_W-1:0] next_count;
   logic pair_follows;
+  logic walk_start;
 
   // scan issue
   logic [ENTRY_W-1:0] entry_q;
@@ -99,8 +107,11 @@ module msh_sync_track_search
   scan_tag_t issue_tag;
   scan_tag_t tag_q[PIPE];
   logic [CAR_IDX_W-1:0] cp_q;
-  logic [CAR_IDX_W:0] scan_base;
+  logic signed [INDEX_W-1:0] scan_origin;
+  logic signed [INDEX_W-1:0] scan_limit;
+  logic signed [INDEX_W-1:0] scan_base;
   logic [1:0] base_low_q[2];
+  logic [3:0] read_mask_q[2];
 
   // candidate sums
   logic [3:0][2*VALUE_W-1:0] read_q;
@@ -111,7 +122,8 @@ module msh_sync_track_search
   logic [SQUARE_W-1:0] square_re_q[4];
   logic [SQUARE_W-1:0] square_im_q[4];
   logic [2:0] insert_left_q;
-  logic signed [OFFSET_W-1:0] span_limit;
+  logic signed [OFFSET_W-1:0] first_candidate;
+  logic signed [OFFSET_W-1:0] last_candidate;
   logic [MAGNITUDE_W-1:0] insert_magnitude_q[4];
   logic signed [OFFSET_W-1:0] insert_offset_q[4];
 
@@ -120,6 +132,8 @@ module msh_sync_track_search
   logic [MAGNITUDE_W-1:0] runner_q;
   logic signed [OFFSET_W-1:0] best_offset_q;
   logic [15:0] ratio_square_q;
+  logic [RUNNER_HIGH_W+15:0] ratio_high_q;
+  logic [RUNNER_LOW_W+15:0] ratio_low_q;
   logic [RATIO_PRODUCT_W-1:0] ratio_product_q;
   logic [1:0] ratio_step_q;
 
@@ -131,6 +145,7 @@ module msh_sync_track_search
   logic scan_pending;
   logic [1:0] best_phase_q;
   logic [POWER_ACC_W-1:0] best_power_q;
+  logic [POWER_ACC_W-1:0] class_power;
 
   // Pair selection
   always_comb begin
@@ -141,6 +156,9 @@ module msh_sync_track_search
     end
     pair_follows = (seq_all_tag.count == next_count) && (seq_all_tag.win_pos == first_win_pos_q);
   end
+
+  // A search takes search walks, a verification tracked walks
+  assign walk_start = seq_all_sym_start && (seq_all_search != search_verify);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +177,7 @@ module msh_sync_track_search
           end
         end
         PAIR_WAIT_FIRST, PAIR_WAIT_SECOND: begin
-          if (seq_all_sym_start && seq_all_search) begin
+          if (walk_start) begin
             first_count_q   <= seq_all_tag.count;
             first_win_pos_q <= seq_all_tag.win_pos;
             if (state_q == PAIR_WAIT_SECOND && pair_follows) begin
@@ -194,8 +212,8 @@ module msh_sync_track_search
           end
         end
         PAIR_RATIO: begin
-          if (ratio_step_q == 2'd2) begin
-            state_q <= PAIR_MODULO;
+          if (ratio_step_q == 2'd3) begin
+            state_q <= search_verify ? PAIR_DONE : PAIR_MODULO;
           end
         end
         PAIR_MODULO: begin
@@ -217,9 +235,25 @@ module msh_sync_track_search
 
   assign search_busy = (state_q != PAIR_IDLE);
 
+  // Candidates and where candidate 0 of a list entry sits in the walk
+  always_comb begin
+    if (search_verify) begin
+      first_candidate = -OFFSET_W'(1);
+      last_candidate = OFFSET_W'(1);
+      group_count = 7'd1;
+      scan_origin = '0;
+      scan_limit = INDEX_W'(verify_carriers);
+    end else begin
+      first_candidate = -OFFSET_W'(cfg_span);
+      last_candidate = OFFSET_W'(cfg_span);
+      group_count = 7'((({1'b0, cfg_span} << 1) + 8'd4) >> 2);
+      scan_origin = INDEX_W'(SEARCH_SPAN);
+      scan_limit = INDEX_W'(SEARCH_BINS);
+    end
+  end
+
   // Scan issue: one list entry per clock, four candidates each
   assign entries_per_group = (cp_len > ENTRY_W'(4)) ? cp_len : ENTRY_W'(4);
-  assign group_count = 7'((({1'b0, cfg_span} << 1) + 8'd4) >> 2);
   assign issue_last = (entry_q == entries_per_group - 1'b1);
   assign track_map_cp_addr = cp_base + CP_MAP_ADDR_W'(entry_q);
   assign issue_tag = '{
@@ -238,7 +272,7 @@ module msh_sync_track_search
     end else if (state_q != PAIR_SCAN) begin
       entry_q <= '0;
       group_q <= '0;
-      group_offset_q <= -OFFSET_W'(cfg_span);
+      group_offset_q <= first_candidate;
     end else if (issue_last) begin
       entry_q <= '0;
       group_q <= group_q + 1'b1;
@@ -275,25 +309,29 @@ module msh_sync_track_search
     end
     if (tag_q[1].valid) begin
       base_low_q[0] <= scan_base[1:0];
+      read_mask_q[0] <= scan_store_rd;
     end
     if (tag_q[2].valid) begin
       base_low_q[1] <= base_low_q[0];
+      read_mask_q[1] <= read_mask_q[0];
       read_q <= store_scan_data;
     end
   end
 
   // Store addresses for the four candidates
-  assign scan_base = (CAR_IDX_W + 1)'(cp_q) + (CAR_IDX_W + 1)'(SEARCH_SPAN)
-      + (CAR_IDX_W + 1)'(tag_q[1].offset);
+  assign scan_base = signed'(INDEX_W'(cp_q)) + scan_origin + INDEX_W'(tag_q[1].offset);
 
-  // A candidate past the span is not read, so no address leaves the store
+  // A candidate past the last one or outside the walk is not read, and adds zero
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       logic [1:0] lane;
+      logic signed [INDEX_W-1:0] index;
       lane = 2'(b) - scan_base[1:0];
-      scan_store_addr[b] = BANK_ADDR_W'((scan_base + (CAR_IDX_W + 1)'(lane)) >> 2);
+      index = scan_base + INDEX_W'(lane);
+      scan_store_addr[b] = BANK_ADDR_W'(index >>> 2);
       scan_store_rd[b] = tag_q[1].valid && tag_q[1].entry
-          && (tag_q[1].offset + signed'(OFFSET_W'(lane)) <= span_limit);
+          && (tag_q[1].offset + signed'(OFFSET_W'(lane)) <= last_candidate)
+          && (index >= 0) && (index < scan_limit);
     end
   end
 
@@ -303,7 +341,7 @@ module msh_sync_track_search
       for (int t = 0; t < 4; t++) begin
         value_t term;
         term = value_t'(read_q[2'(t)+base_low_q[1]]);
-        if (!tag_q[3].entry) begin
+        if (!tag_q[3].entry || !read_mask_q[1][2'(t)+base_low_q[1]]) begin
           term = '0;
         end
         if (tag_q[3].first) begin
@@ -337,7 +375,6 @@ module msh_sync_track_search
   end
 
   // Serial insertion into best and runner-up, four clocks per group
-  assign span_limit = signed'(OFFSET_W'(cfg_span));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,7 +393,7 @@ module msh_sync_track_search
       end else if (insert_left_q != '0) begin
         insert_left_q <= insert_left_q - 1'b1;
       end
-      if (insert_left_q != '0 && insert_offset_q[0] <= span_limit) begin
+      if (insert_left_q != '0 && insert_offset_q[0] <= last_candidate) begin
         if (insert_magnitude_q[0] > best_q) begin
           runner_q <= best_q;
           best_q <= insert_magnitude_q[0];
@@ -382,22 +419,32 @@ module msh_sync_track_search
     end
   end
 
-  // Ratio test: best > (ratio / 16) x runner-up on magnitudes, compared squared
+  // Ratio test: best > (ratio / 16) x runner-up on magnitudes, compared squared. The product
+  // with the runner-up is split in two halves so each multiplier fits one clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ratio_step_q <= '0;
       ratio_square_q <= '0;
+      ratio_high_q <= '0;
+      ratio_low_q <= '0;
       ratio_product_q <= '0;
     end else if (state_q != PAIR_RATIO) begin
       ratio_step_q <= '0;
     end else begin
       ratio_step_q <= ratio_step_q + 1'b1;
-      if (ratio_step_q == 2'd0) begin
-        ratio_square_q <= cfg_ratio * cfg_ratio;
-      end
-      if (ratio_step_q == 2'd1) begin
-        ratio_product_q <= RATIO_PRODUCT_W'(ratio_square_q) * RATIO_PRODUCT_W'(runner_q);
-      end
+      case (ratio_step_q)
+        2'd0: begin
+          ratio_square_q <= cfg_ratio * cfg_ratio;
+        end
+        2'd1: begin
+          ratio_high_q <= ratio_square_q * runner_q[MAGNITUDE_W-1:RUNNER_LOW_W];
+          ratio_low_q  <= ratio_square_q * runner_q[RUNNER_LOW_W-1:0];
+        end
+        default: begin
+          ratio_product_q <= (RATIO_PRODUCT_W'(ratio_high_q) << RUNNER_LOW_W)
+              + RATIO_PRODUCT_W'(ratio_low_q);
+        end
+      endcase
     end
   end
 
@@ -405,6 +452,16 @@ module msh_sync_track_search
   assign phase_class_sum = 5'(class_q[3:0]) + 5'(3 * phase_step_q[1:0]);
   assign phase_class = (phase_class_sum >= 5'd12) ? 4'(phase_class_sum - 5'd12)
       : phase_class_sum[3:0];
+
+  // The index never passes 11 here, but its type reaches 15, so the read is decoded
+  always_comb begin
+    class_power = '0;
+    for (int i = 0; i < 12; i++) begin
+      if (phase_class == 4'(i)) begin
+        class_power = store_scan_power[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,8 +480,8 @@ module msh_sync_track_search
       end
     end else if (state_q == PAIR_PHASE) begin
       phase_step_q <= phase_step_q + 1'b1;
-      if (phase_step_q == 3'd0 || store_scan_power[phase_class] > best_power_q) begin
-        best_power_q <= store_scan_power[phase_class];
+      if (phase_step_q == 3'd0 || class_power > best_power_q) begin
+        best_power_q <= class_power;
         best_phase_q <= phase_step_q[1:0];
       end
     end
@@ -442,7 +499,8 @@ module msh_sync_track_search
       search_done <= (state_q == PAIR_DONE) && !search_clear;
       if (state_q == PAIR_DONE) begin
         search_success <= (best_q != '0) && (RATIO_PRODUCT_W'(best_q) << 8) > ratio_product_q;
-        search_offset <= INT_OFFSET_W'(best_offset_q);
+        search_offset <= search_verify ? verify_offset + INT_OFFSET_W'(best_offset_q)
+            : INT_OFFSET_W'(best_offset_q);
         search_pilot_phase <= best_phase_q - first_count_q[1:0];
         search_metric <= (best_q[MAGNITUDE_W-1:16] > (MAGNITUDE_W - 16)'(16'hFFFF))
             ? 16'hFFFF : best_q[31:16];

@@ -274,7 +274,11 @@ module msh_sync_track_store
     end else if (sym_start_q && store_mode == MODE_DIFF) begin
       store_scan_power <= '0;
     end else if (c4_product_write) begin
-      store_scan_power[c4_mod12_q] <= store_scan_power[c4_mod12_q] + POWER_ACC_W'(c4_power_q);
+      for (int i = 0; i < 12; i++) begin
+        if (c4_mod12_q == 4'(i)) begin
+          store_scan_power[i] <= store_scan_power[i] + POWER_ACC_W'(c4_power_q);
+        end
+      end
     end
   end
 

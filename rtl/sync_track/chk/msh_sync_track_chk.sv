@@ -8,6 +8,10 @@ module msh_sync_track_chk
     input msh_rx_state_e       state_q,
     input logic                track_acq_start,
     input logic                track_acq_abort,
+    input logic                track_acq_warm_start,
+    input logic                track_win_count_load,
+    input logic                track_tps_start,
+    input logic                warm_q,
     input logic                track_win_enable,
     input logic                track_win_load,
     input logic                track_seq_search,
@@ -25,14 +29,16 @@ module msh_sync_track_chk
     input logic                search_done,
     input logic                search_busy,
     input logic                event_lock_loss,
-    input logic                event_search_fail
+    input logic                event_search_fail,
+    input logic                event_warm_fail
 );
 
-  // Cold path states only in this build
+  // Sleep is the power controller's state, never the tracking unit's
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == RX_IDLE || state_q == RX_ACQUIRE || state_q == RX_SET
-      || state_q == RX_SEARCH || state_q == RX_TRACK)
-  else $error("receiver state outside the cold path");
+      || state_q == RX_SEARCH || state_q == RX_TRACK || state_q == RX_WARM_CHECK
+      || state_q == RX_VERIFY)
+  else $error("receiver state outside the cold and warm paths");
 
   // Control pulses
   assert property (@(posedge clk) disable iff (!rst_n) track_acq_start |=> !track_acq_start)
@@ -41,8 +47,26 @@ module msh_sync_track_chk
   assert property (@(posedge clk) disable iff (!rst_n) track_acq_start |-> !track_acq_abort)
   else $error("acquisition started and aborted together");
 
-  assert property (@(posedge clk) disable iff (!rst_n) track_win_load |-> state_q == RX_SET)
-  else $error("window loaded outside the set state");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_win_load |-> state_q == RX_SET || state_q == RX_VERIFY)
+  else $error("window loaded outside the set and verify states");
+
+  // Warm path handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_warm_start |-> state_q == RX_WARM_CHECK && !track_acq_start)
+  else $error("warm check requested outside the warm check state");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_warm_start |=> !track_acq_warm_start)
+  else $error("warm check start longer than a pulse");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_win_count_load |-> track_win_load && state_q == RX_VERIFY)
+  else $error("window count loaded without the warm window");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_TRACK && warm_q |-> !track_tps_start)
+  else $error("TPS restarted after a verified warm path");
 
   assert property (@(posedge clk) disable iff (!rst_n) track_cond_nco_load |=> !track_cond_nco_load)
   else $error("NCO load longer than a pulse");
@@ -51,8 +75,9 @@ module msh_sync_track_chk
   else $error("resampler load longer than a pulse");
 
   // Tracked walks only while tracking, window off while acquiring
-  assert property (@(posedge clk) disable iff (!rst_n) !track_seq_search |-> state_q == RX_TRACK)
-  else $error("tracked walk requested outside tracking");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !track_seq_search |-> state_q == RX_TRACK || state_q == RX_VERIFY)
+  else $error("tracked walk requested outside tracking and verification");
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == RX_IDLE && $past(
       state_q
@@ -85,6 +110,9 @@ module msh_sync_track_chk
   assert property (@(posedge clk) disable iff (!rst_n) event_search_fail |=> !event_search_fail)
   else $error("search failure event longer than a pulse");
 
+  assert property (@(posedge clk) disable iff (!rst_n) event_warm_fail |=> !event_warm_fail)
+  else $error("warm failure event longer than a pulse");
+
 endmodule
 
 bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
@@ -93,6 +121,10 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .state_q             (state_q),
     .track_acq_start     (track_acq_start),
     .track_acq_abort     (track_acq_abort),
+    .track_acq_warm_start(track_acq_warm_start),
+    .track_win_count_load(track_win_count_load),
+    .track_tps_start     (track_tps_start),
+    .warm_q              (warm_q),
     .track_win_enable    (track_win_enable),
     .track_win_load      (track_win_load),
     .track_seq_search    (track_seq_search),
@@ -110,5 +142,6 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .search_done         (search_done),
     .search_busy         (search_busy),
     .event_lock_loss     (track_reg_events.lock_loss),
-    .event_search_fail   (track_reg_events.search_fail)
+    .event_search_fail   (track_reg_events.search_fail),
+    .event_warm_fail     (track_reg_events.warm_fail)
 );
