@@ -1,6 +1,7 @@
 # Carrier sequencer and tracking unit tests, run from the repository root
-#   make test-track    sequencer drain and tracking cold path against the Python model, at the
-#                      default carrier width and at both ends of its range (CE_W 10 and 14)
+#   make test-track    sequencer drain and tracking cold path against the Python model, and the
+#                      tracking warm path, at the default carrier width and at both ends of its
+#                      range (CE_W 10 and 14)
 
 TRACK_DIR := dv/unit/track
 TRACK_BUILD ?= $(BUILD)/track
@@ -57,5 +58,29 @@ endef
 $(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,seq,$(w),gen_seq_cases.py,tb_carrier_seq,$(TRACK_SEQ_FILES),$(TRACK_SEQ_SOURCES))))
 $(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,sync,$(w),gen_track_cases.py,tb_sync_track,$(TRACK_SYNC_FILES),$(TRACK_SYNC_SOURCES))))
 
+# Warm path: expected values computed in the testbench
+TRACK_WARM_FILES := $(TRACK_COMMON) -f rtl/sync_track/msh_sync_track.f \
+  -f rtl/sync_track/chk/msh_sync_track_chk.f $(TRACK_DIR)/tb_sync_track_warm.sv
+TRACK_WARM_SOURCES := $(wildcard rtl/common/*.sv rtl/common/chk/*.sv rtl/sync_track/*.sv \
+  rtl/sync_track/chk/*.sv $(TRACK_DIR)/tb_sync_track_warm.sv)
+
+define track_warm
+$(TRACK_BUILD)/warm_$(1)/Vtb_sync_track_warm: $(TRACK_WARM_SOURCES)
+	@mkdir -p $(TRACK_BUILD)
+	$(TRACK_VERILATOR) -DMSH_CE_W=$(1) $(TRACK_WARM_FILES) --top-module tb_sync_track_warm \
+	  -Mdir $$(@D) -o Vtb_sync_track_warm > $(TRACK_BUILD)/warm_$(1).build.log 2>&1 \
+	  || (tail -20 $(TRACK_BUILD)/warm_$(1).build.log; false)
+
+.PHONY: test-track-warm-$(1)
+test-track-warm-$(1): $(TRACK_BUILD)/warm_$(1)/Vtb_sync_track_warm
+	@echo "== tb_sync_track_warm, CE_W $(1)"
+	@$$< $(TRACK_RUN_FLAGS) > $(TRACK_BUILD)/warm_$(1).log 2>&1; status=$$$$?; \
+	grep -E "^(convert|check|warm|stale|ambiguous)" $(TRACK_BUILD)/warm_$(1).log; \
+	if [ $$$$status -eq 0 ] && grep -q "test PASSED" $(TRACK_BUILD)/warm_$(1).log; then true; \
+	else echo "FAIL: see $(TRACK_BUILD)/warm_$(1).log"; tail -5 $(TRACK_BUILD)/warm_$(1).log; false; fi
+endef
+
+$(foreach w,$(TRACK_WIDTHS),$(eval $(call track_warm,$(w))))
+
 .PHONY: test-track
-test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w))
+test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w) test-track-warm-$(w))

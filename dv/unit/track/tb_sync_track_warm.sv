@@ -1,0 +1,616 @@
+// Tracking unit warm-path testbench: restore, keeper conversion, warm check, offset verification
+
+module tb_sync_track_warm;
+  import msh_pkg::*;
+
+  localparam int WATCHDOG_LOG2 = 12;
+  localparam int MAX_CYCLES = 2_000_000;
+  localparam real PI = 3.14159265358979;
+  localparam int K_2K = 1705;
+  localparam int CP_COUNT = 45;
+  localparam int CP_BASE = 3;
+  localparam int RATIO = 8'h30;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  msh_cfg_t cfg;
+  logic pwr_track_warm_start;
+  msh_retain_t pwr_track_retain;
+  msh_keeper_t pwr_track_keeper;
+  logic acq_track_done;
+  logic acq_track_fail;
+  msh_acq_result_t acq_track_result;
+  logic track_acq_start;
+  logic track_acq_warm_start;
+  msh_acq_result_t track_acq_predicted;
+  logic track_acq_abort;
+  msh_carrier_t seq_all_carrier;
+  logic seq_all_valid;
+  logic seq_all_search;
+  msh_sym_tag_t seq_all_tag;
+  logic seq_all_sym_start;
+  logic seq_all_sym_end;
+  logic win_all_boundary;
+  logic track_win_enable;
+  logic track_win_load;
+  logic [SAMPLE_CNT_W-1:0] track_win_start;
+  logic track_win_count_load;
+  logic [SYM_CNT_W-1:0] track_win_count;
+  logic [WIN_POS_W-1:0] track_win_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_mode_e track_win_mode;
+  msh_guard_e track_win_guard;
+  msh_mode_e track_all_mode;
+  msh_guard_e track_all_guard;
+  msh_mode_e track_fft_mode;
+  msh_mode_e track_seq_mode;
+  msh_guard_e track_seq_guard;
+  msh_status_t track_reg_status;
+  logic track_tps_seed_valid;
+  msh_carrier_t track_tps_seed_carrier;
+  logic track_tps_seed_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic track_tps_start;
+  logic [CP_MAP_ADDR_W-1:0] track_map_cp_addr;
+  logic [CAR_IDX_W-1:0] map_track_cp_data;
+  logic track_seq_search;
+  logic signed [INT_OFFSET_W-1:0] track_seq_offset;
+  logic [1:0] track_seq_pilot_phase;
+  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq;
+  logic track_cond_nco_load;
+  logic signed [RATE_W-1:0] track_rsmp_rate_corr;
+  logic track_rsmp_rate_load;
+  msh_rx_state_e track_all_state;
+  msh_event_t track_reg_events;
+
+  always #5 clk = !clk;
+
+  msh_sync_track #(
+      .WATCHDOG_LOG2(WATCHDOG_LOG2)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pwr_track_warm_start  (pwr_track_warm_start),
+      .pwr_track_retain      (pwr_track_retain),
+      .pwr_track_keeper      (pwr_track_keeper),
+      .cfg                   (cfg),
+      .acq_track_done        (acq_track_done),
+      .acq_track_fail        (acq_track_fail),
+      .acq_track_result      (acq_track_result),
+      .track_acq_start       (track_acq_start),
+      .track_acq_warm_start  (track_acq_warm_start),
+      .track_acq_predicted   (track_acq_predicted),
+      .track_acq_abort       (track_acq_abort),
+      .seq_all_carrier       (seq_all_carrier),
+      .seq_all_valid         (seq_all_valid),
+      .seq_all_search        (seq_all_search),
+      .seq_all_tag           (seq_all_tag),
+      .seq_all_sym_start     (seq_all_sym_start),
+      .seq_all_sym_end       (seq_all_sym_end),
+      .win_all_boundary      (win_all_boundary),
+      .win_all_tag           ('0),
+      .track_win_enable      (track_win_enable),
+      .track_win_load        (track_win_load),
+      .track_win_start       (track_win_start),
+      .track_win_count_load  (track_win_count_load),
+      .track_win_count       (track_win_count),
+      .track_win_pos         (track_win_pos),
+      .track_win_mode        (track_win_mode),
+      .track_win_guard       (track_win_guard),
+      .tps_track_lock        (1'b0),
+      .tps_track_sync_loss   (1'b0),
+      .track_tps_start       (track_tps_start),
+      .track_tps_seed_valid  (track_tps_seed_valid),
+      .track_tps_seed_carrier(track_tps_seed_carrier),
+      .track_tps_seed_bit    (track_tps_seed_bit),
+      .track_map_cp_addr     (track_map_cp_addr),
+      .map_track_cp_data     (map_track_cp_data),
+      .track_all_mode        (track_all_mode),
+      .track_all_guard       (track_all_guard),
+      .track_fft_mode        (track_fft_mode),
+      .track_seq_mode        (track_seq_mode),
+      .track_seq_guard       (track_seq_guard),
+      .track_seq_search      (track_seq_search),
+      .track_seq_offset      (track_seq_offset),
+      .track_seq_pilot_phase (track_seq_pilot_phase),
+      .track_cond_nco_freq   (track_cond_nco_freq),
+      .track_cond_nco_load   (track_cond_nco_load),
+      .track_rsmp_rate_corr  (track_rsmp_rate_corr),
+      .track_rsmp_rate_load  (track_rsmp_rate_load),
+      .track_all_state       (track_all_state),
+      .track_reg_status      (track_reg_status),
+      .track_reg_events      (track_reg_events)
+  );
+
+  // Continual-pilot map, one clock read latency
+  logic [CAR_IDX_W-1:0] cp_map[CP_MAP_DEPTH];
+  bit cp_flag[K_2K];
+
+  always_ff @(posedge clk) begin
+    map_track_cp_data <= cp_map[track_map_cp_addr];
+  end
+
+  // Pulse log, in clocks from the warm start
+  int cycle = 0;
+  int t0 = 0;
+  int errors = 0;
+  int checks = 0;
+  int warm_check_count = 0;
+  int warm_check_cycle = -1;
+  int acq_start_count = 0;
+  int acq_abort_count = 0;
+  int tps_start_count = 0;
+  int tps_start_cycle = -1;
+  int warm_fail_count = 0;
+  int win_load_count = 0;
+  int win_load_cycle = -1;
+  int count_load_count = 0;
+  int count_load_cycle = -1;
+  int nco_load_count = 0;
+  int nco_load_cycle = -1;
+  int rate_load_count = 0;
+  int rate_load_cycle = -1;
+  int track_cycle = -1;
+  int done_cycle = -1;
+  logic signed [NCO_FREQ_W-1:0] nco_word_now;
+  logic signed [RATE_W-1:0] rate_corr_now;
+  logic [SAMPLE_CNT_W-1:0] win_start_seen;
+  logic [SYM_CNT_W-1:0] win_count_seen;
+  logic [WIN_POS_W-1:0] win_pos_seen;
+  msh_acq_result_t predicted_seen;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+    if (rst_n) begin
+      if (track_acq_warm_start) begin
+        warm_check_count <= warm_check_count + 1;
+        warm_check_cycle <= cycle - t0;
+        predicted_seen   <= track_acq_predicted;
+      end
+      if (track_acq_start) acq_start_count <= acq_start_count + 1;
+      if (track_acq_abort) acq_abort_count <= acq_abort_count + 1;
+      if (track_tps_start) begin
+        tps_start_count <= tps_start_count + 1;
+        tps_start_cycle <= cycle - t0;
+      end
+      if (track_reg_events.warm_fail) warm_fail_count <= warm_fail_count + 1;
+      if (track_win_load) begin
+        win_load_count <= win_load_count + 1;
+        win_load_cycle <= cycle - t0;
+        win_start_seen <= track_win_start;
+      end
+      if (track_win_count_load) begin
+        count_load_count <= count_load_count + 1;
+        count_load_cycle <= cycle - t0;
+        win_count_seen   <= track_win_count;
+        win_pos_seen     <= track_win_pos;
+      end
+      if (track_cond_nco_load) begin
+        nco_load_count <= nco_load_count + 1;
+        nco_load_cycle <= cycle - t0;
+        nco_word_now   <= track_cond_nco_freq;
+      end
+      if (track_rsmp_rate_load) begin
+        rate_load_count <= rate_load_count + 1;
+        rate_load_cycle <= cycle - t0;
+        rate_corr_now   <= track_rsmp_rate_corr;
+      end
+      if (track_all_state == RX_TRACK && track_cycle < 0) track_cycle <= cycle - t0;
+    end
+  end
+
+  task automatic clear_log();
+    warm_check_count = 0;
+    warm_check_cycle = -1;
+    acq_start_count = 0;
+    acq_abort_count = 0;
+    tps_start_count = 0;
+    tps_start_cycle = -1;
+    warm_fail_count = 0;
+    win_load_count = 0;
+    win_load_cycle = -1;
+    count_load_count = 0;
+    count_load_cycle = -1;
+    nco_load_count = 0;
+    nco_load_cycle = -1;
+    rate_load_count = 0;
+    rate_load_cycle = -1;
+    track_cycle = -1;
+  endtask
+
+  task automatic check(input bit ok, input string message);
+    checks++;
+    if (!ok) begin
+      $display("ERROR at %0t: %s", $time, message);
+      errors++;
+    end
+  endtask
+
+  // Expected values, from the rules of doc/tracking.rst
+  function automatic int bandwidth_mhz(input msh_bandwidth_e bandwidth);
+    return 8 - int'(bandwidth);
+  endfunction
+
+  function automatic int lag_samples(input msh_bandwidth_e bandwidth);
+    return 1 + (61 * bandwidth_mhz(bandwidth)) / 112;
+  endfunction
+
+  function automatic int guard_length(input msh_mode_e mode, input msh_guard_e guard);
+    return (1 << fft_log2(mode)) >> (5 - int'(guard));
+  endfunction
+
+  function automatic int lead(input msh_mode_e mode, input msh_guard_e guard, input int margin);
+    int backoff;
+    backoff = guard_length(mode, guard) / 8;
+    return (margin < backoff) ? margin : backoff;
+  endfunction
+
+  typedef struct {
+    int start;
+    int check_count;
+  } prediction_t;
+
+  function automatic prediction_t predict(input msh_mode_e mode, input msh_guard_e guard,
+                                          input msh_bandwidth_e bandwidth, input int margin,
+                                          input int sym_count, input int samples_to_boundary);
+    prediction_t p;
+    int guard_start;
+    int n;
+    int ng;
+    n = 1 << fft_log2(mode);
+    ng = guard_length(mode, guard);
+    // first sample after the keeper's boundary, moved on by the window's lead
+    guard_start = samples_to_boundary - lag_samples(bandwidth) + 1 + lead(mode, guard, margin);
+    if (guard_start < 12) begin
+      p.start = guard_start + ng + n + ng;
+      p.check_count = (sym_count + 2) % SYM_MOD;
+    end else begin
+      p.start = guard_start + ng;
+      p.check_count = (sym_count + 1) % SYM_MOD;
+    end
+    return p;
+  endfunction
+
+  // NCO word of a fractional offset in carrier spacings, 2^24 turns per ADC sample
+  function automatic real nco_word_of(input real carriers, input msh_bandwidth_e bandwidth,
+                                      input msh_mode_e mode);
+    return carriers * real'(bandwidth_mhz(bandwidth)) * 16777216.0 / 14.0
+        / real'(1 << fft_log2(mode));
+  endfunction
+
+  // Tracked walk of the carrier stream: the retained offset m and the true one differ by delta,
+  // so transmitted carrier k sits at walk index k + delta
+  int pilot_phase_deg[K_2K];
+
+  task automatic play_walk(input int count, input int win_pos, input int delta,
+                           input real common, input bit scrambled);
+    @(negedge clk);
+    seq_all_tag = '0;
+    seq_all_tag.count = SYM_CNT_W'(count);
+    seq_all_tag.win_pos = WIN_POS_W'(win_pos);
+    seq_all_search = track_seq_search;
+    seq_all_sym_start = 1'b1;
+    @(negedge clk);
+    seq_all_sym_start = 1'b0;
+    repeat (6) @(negedge clk);
+    for (int j = 0; j < K_2K; j++) begin
+      int k;
+      real angle;
+      real amplitude;
+      k = j - delta;
+      if (k >= 0 && k < K_2K && cp_flag[k]) begin
+        angle = 2.0 * PI * real'(pilot_phase_deg[k]) / 360.0 + common;
+        if (scrambled) angle = 2.0 * PI * real'($urandom_range(0, 359)) / 360.0;
+        amplitude = 256.0 * 4.0 / 3.0;
+      end else begin
+        angle = 2.0 * PI * (real'($urandom_range(0, 3)) + 0.5) / 4.0;
+        amplitude = 256.0;
+      end
+      seq_all_valid = 1'b1;
+      seq_all_carrier = '0;
+      seq_all_carrier.index = CAR_IDX_W'(j);
+      seq_all_carrier.bin = (BIN_W + 1)'(j - (K_2K - 1) / 2 + int'(track_seq_offset));
+      seq_all_carrier.iq.re = CE_W'(int'($floor(amplitude * $cos(angle) + 0.5)));
+      seq_all_carrier.iq.im = CE_W'(int'($floor(amplitude * $sin(angle) + 0.5)));
+      seq_all_carrier.flags.continual = k >= 0 && k < K_2K && cp_flag[k];
+      @(negedge clk);
+      seq_all_valid = 1'b0;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    seq_all_sym_end = 1'b1;
+    @(negedge clk);
+    seq_all_sym_end = 1'b0;
+  endtask
+
+  task automatic pulse_boundary();
+    @(negedge clk);
+    win_all_boundary = 1'b1;
+    @(negedge clk);
+    win_all_boundary = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Reset, then the warm start in the first clock out of reset, as the top gives it
+  task automatic warm_wake(input msh_retain_t retain, input msh_keeper_t keeper);
+    @(negedge clk);
+    rst_n = 1'b0;
+    pwr_track_retain = retain;
+    pwr_track_keeper = keeper;
+    repeat (3) @(negedge clk);
+    clear_log();
+    rst_n = 1'b1;
+    pwr_track_warm_start = 1'b1;
+    t0 = cycle;
+    @(negedge clk);
+    pwr_track_warm_start = 1'b0;
+  endtask
+
+  task automatic wait_warm_check();
+    int waited = 0;
+    while (warm_check_count == 0 && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic answer_done(input msh_acq_result_t result);
+    repeat (200) @(negedge clk);
+    acq_track_result = result;
+    acq_track_done = 1'b1;
+    done_cycle = cycle - t0;
+    @(negedge clk);
+    acq_track_done = 1'b0;
+    acq_track_result = '0;
+    repeat (40) @(negedge clk);
+  endtask
+
+  task automatic answer_fail();
+    repeat (200) @(negedge clk);
+    acq_track_fail = 1'b1;
+    @(negedge clk);
+    acq_track_fail = 1'b0;
+    repeat (10) @(negedge clk);
+  endtask
+
+  task automatic expect_cold_fallback(input string name);
+    repeat (10) @(negedge clk);
+    check(warm_fail_count == 1, $sformatf("%s: %0d warm_fail events, want 1", name,
+                                          warm_fail_count));
+    check(acq_start_count == 1 && track_all_state == RX_ACQUIRE, $sformatf(
+          "%s: %0d cold starts, state %0d, want one start in ACQUIRE", name, acq_start_count,
+          track_all_state));
+    check(tps_start_count == 1, $sformatf("%s: %0d TPS starts, want 1", name, tps_start_count));
+    check(!track_win_enable && track_seq_search, $sformatf(
+          "%s: window enable %b, search walks %b after the fallback", name, track_win_enable,
+          track_seq_search));
+  endtask
+
+  // One warm wake: restore, prediction and the check's answer
+  task automatic warm_case(input string name, input msh_mode_e mode, input msh_guard_e guard,
+                           input msh_bandwidth_e bandwidth, input int margin, input int sym_count,
+                           input int samples_to_boundary, input int offset, input int win_pos,
+                           input int answer, input int drift, input real residual,
+                           output prediction_t p);
+    msh_retain_t retain;
+    msh_keeper_t keeper;
+    msh_acq_result_t result;
+    int n;
+    int ng;
+    int expected_start;
+    real expected_word;
+    n = 1 << fft_log2(mode);
+    ng = guard_length(mode, guard);
+    cfg.bandwidth = bandwidth;
+    cfg.ft_margin = SAMPLE_CNT_W'(margin);
+    retain = '0;
+    retain.valid = 1'b1;
+    retain.nco_freq = NCO_FREQ_W'(-3217);
+    retain.rate_corr = RATE_W'(93_501);
+    retain.mode = mode;
+    retain.guard = guard;
+    retain.int_offset = INT_OFFSET_W'(offset);
+    retain.pilot_phase = 2'd2;
+    retain.win_pos = WIN_POS_W'(win_pos);
+    keeper.sym_count = SYM_CNT_W'(sym_count);
+    keeper.samples_to_boundary = SAMPLE_CNT_W'(samples_to_boundary);
+    p = predict(mode, guard, bandwidth, margin, sym_count, samples_to_boundary);
+    warm_wake(retain, keeper);
+    wait_warm_check();
+    repeat (60) @(negedge clk);
+
+    // restore
+    check(track_all_state == RX_WARM_CHECK, $sformatf("%s: state %0d after the warm start",
+                                                      name, track_all_state));
+    check(warm_check_count == 1 && predicted_seen.mode == mode && predicted_seen.guard == guard
+          && int'(predicted_seen.symbol_start) == p.start, $sformatf(
+          "%s: %0d warm checks, predicted start %0d, want %0d", name, warm_check_count,
+          predicted_seen.symbol_start, p.start));
+    check(nco_load_count == 1 && nco_word_now == retain.nco_freq, $sformatf(
+          "%s: %0d NCO loads, word %0d, want the retained %0d", name, nco_load_count,
+          nco_word_now, retain.nco_freq));
+    check(rate_load_count == 1 && rate_corr_now == retain.rate_corr, $sformatf(
+          "%s: %0d rate loads, correction %0d, want the retained %0d", name, rate_load_count,
+          rate_corr_now, retain.rate_corr));
+    check(track_seq_offset == retain.int_offset && track_seq_pilot_phase == retain.pilot_phase
+          && track_all_mode == mode && track_all_guard == guard, $sformatf(
+          "%s: offset %0d phase %0d mode %0d guard %0d not restored", name, track_seq_offset,
+          track_seq_pilot_phase, track_all_mode, track_all_guard));
+    check(!track_win_enable && acq_start_count == 0 && tps_start_count == 0, $sformatf(
+          "%s: window enable %b, %0d cold starts, %0d TPS starts during the check", name,
+          track_win_enable, acq_start_count, tps_start_count));
+    $display("%s: restore NCO at +%0d, rate at +%0d, warm check at +%0d clocks, predicted %0d",
+             name, nco_load_cycle, rate_load_cycle, warm_check_cycle, p.start);
+
+    // answer per the acquisition's contract
+    case (answer)
+      0: begin
+        result = '0;
+        result.mode = mode;
+        result.guard = guard;
+        result.symbol_start = SAMPLE_CNT_W'(p.start + n + ng + drift);
+        result.frac_cfo = PHASE_W'(int'($floor(residual * 65536.0 + 0.5)));
+        result.quality = 16'h4000;
+        nco_load_count = 0;
+        answer_done(result);
+        if (drift > 8 || drift < -8) begin
+          expect_cold_fallback(name);
+        end else begin
+          expected_start = p.start + n + ng + drift - lead(mode, guard, margin);
+          expected_word = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
+          check(win_load_count == 1 && count_load_count == 1 && win_load_cycle == count_load_cycle,
+                $sformatf("%s: %0d window loads, %0d count loads, not in one clock", name,
+                          win_load_count, count_load_count));
+          check(int'(win_start_seen) == expected_start && int'(win_count_seen)
+                == (p.check_count + 1) % SYM_MOD && int'(win_pos_seen) == win_pos, $sformatf(
+                "%s: window start %0d count %0d pos %0d, want %0d %0d %0d", name,
+                win_start_seen, win_count_seen, win_pos_seen, expected_start,
+                (p.check_count + 1) % SYM_MOD, win_pos));
+          check(track_win_enable && track_all_state == RX_VERIFY && !track_seq_search, $sformatf(
+                "%s: enable %b state %0d search walks %b after the check", name,
+                track_win_enable, track_all_state, track_seq_search));
+          check(nco_load_count == 1 && real'(nco_word_now) - expected_word <= 1.0
+                && expected_word - real'(nco_word_now) <= 1.0, $sformatf(
+                "%s: %0d NCO loads, word %0d, want %f within 1", name, nco_load_count,
+                nco_word_now, expected_word));
+          $display("%s: window load %0d clocks after done, NCO %0d clocks after done", name,
+                   win_load_cycle - done_cycle, nco_load_cycle - done_cycle);
+        end
+      end
+      1: begin
+        answer_fail();
+        expect_cold_fallback(name);
+      end
+      default: begin
+        // no answer: the watchdog aborts the check
+        repeat ((1 << WATCHDOG_LOG2) + 50) @(negedge clk);
+        check(acq_abort_count == 1, $sformatf("%s: %0d aborts, want 1", name, acq_abort_count));
+        expect_cold_fallback(name);
+      end
+    endcase
+  endtask
+
+  // Verification on W+2 and W+3 of a case that passed its check
+  task automatic verify_walks(input string name, input prediction_t p, input int win_pos,
+                              input int delta, input bit scrambled, input bit expect_pass);
+    int count;
+    int walk_end;
+    count = (p.check_count + 1) % SYM_MOD;
+    tps_start_count = 0;
+    pulse_boundary();
+    play_walk(count, win_pos, delta, 0.3, scrambled);
+    pulse_boundary();
+    play_walk((count + 1) % SYM_MOD, win_pos, delta, 0.3 + 2.0 * PI * 0.17, scrambled);
+    walk_end = cycle - t0;
+    repeat (600) @(negedge clk);
+    if (expect_pass) begin
+      check(track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
+            && acq_start_count == 0 && !track_seq_search, $sformatf(
+            "%s: state %0d, %0d warm_fail, %0d TPS starts, %0d cold starts after W+3", name,
+            track_all_state, warm_fail_count, tps_start_count, acq_start_count));
+      $display("%s: verified, tracking %0d clocks after the W+3 walk", name, track_cycle
+               - walk_end);
+    end else begin
+      expect_cold_fallback(name);
+    end
+  endtask
+
+  initial begin
+    prediction_t p;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cfg = '0;
+    cfg.run = 1'b1;
+    cfg.carriers_2k = CAR_IDX_W'(K_2K);
+    cfg.cp_base_2k = CP_MAP_ADDR_W'(CP_BASE);
+    cfg.cp_len_2k = (CP_MAP_ADDR_W + 1)'(CP_COUNT);
+    cfg.search_span = 7'd64;
+    cfg.search_ratio = 8'(RATIO);
+    cfg.search_retries = 4'd2;
+    cfg.carrier_kp_shift = 4'd2;
+    cfg.carrier_ki_shift = 4'd3;
+    cfg.sampling_kp_shift = 4'd2;
+    cfg.sampling_ki_shift = 4'd3;
+    cfg.lock_loss_count = 8'd3;
+    pwr_track_warm_start = 1'b0;
+    pwr_track_retain = '0;
+    pwr_track_keeper = '0;
+    acq_track_done = 1'b0;
+    acq_track_fail = 1'b0;
+    acq_track_result = '0;
+    seq_all_carrier = '0;
+    seq_all_valid = 1'b0;
+    seq_all_search = 1'b1;
+    seq_all_tag = '0;
+    seq_all_sym_start = 1'b0;
+    seq_all_sym_end = 1'b0;
+    win_all_boundary = 1'b0;
+
+    // continual pilots: both band edges and random positions between them
+    for (int k = 0; k < K_2K; k++) begin
+      cp_flag[k] = 1'b0;
+      pilot_phase_deg[k] = $urandom_range(0, 359);
+    end
+    cp_flag[0] = 1'b1;
+    cp_flag[K_2K-1] = 1'b1;
+    for (int i = 2; i < CP_COUNT; i++) begin
+      int k;
+      do k = $urandom_range(1, K_2K - 2); while (cp_flag[k]);
+      cp_flag[k] = 1'b1;
+    end
+    begin
+      int i = 0;
+      for (int k = 0; k < K_2K; k++) begin
+        if (cp_flag[k]) begin
+          cp_map[CP_BASE+i] = CAR_IDX_W'(k);
+          i++;
+        end
+      end
+    end
+    repeat (3) @(negedge clk);
+
+    // keeper conversion over bandwidths, modes, guards, margins and the late case
+    warm_case("convert_8mhz", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 100, 1200, 5, 17, 1, 0, 0.0, p);
+    warm_case("convert_7mhz", MODE_2K, GUARD_1_4, BW_7MHZ, 8, 271, 2000, -3, 0, 1, 0, 0.0, p);
+    warm_case("convert_6mhz", MODE_8K, GUARD_1_8, BW_6MHZ, 40, 3, 9000, 0, 9, 1, 0, 0.0, p);
+    warm_case("convert_5mhz", MODE_4K, GUARD_1_16, BW_5MHZ, 0, 40, 4000, 1, 3, 1, 0, 0.0, p);
+    warm_case("convert_late", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 270, 7, 2, 5, 1, 0, 0.0, p);
+    warm_case("convert_edge", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 271, 8, 2, 5, 1, 0, 0.0, p);
+    warm_case("convert_first", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 5, 1, 2, 5, 1, 0, 0.0, p);
+
+    // the check's answer out of its gate, and no answer at all
+    warm_case("check_far", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 11, 1500, 4, 0, 0, 2112, 0.0, p);
+    warm_case("check_timeout", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 11, 1500, 4, 0, 2, 0, 0.0, p);
+
+    // warm wake across the 272 wrap, drift of 2 samples and 0.08 carrier, offset verified
+    warm_case("warm_pass", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 270, 1500, 5, 17, 0, 2, 0.08, p);
+    verify_walks("warm_pass", p, 17, 0, 1'b0, 1'b1);
+
+    // the same with the drift the other way and a negative offset
+    warm_case("warm_pass_neg", MODE_2K, GUARD_1_8, BW_7MHZ, 8, 93, 800, -20, 4, 0, -2, -0.1, p);
+    verify_walks("warm_pass_neg", p, 4, 0, 1'b0, 1'b1);
+
+    // stale offsets: the carrier drifted by a whole spacing either way during sleep
+    warm_case("stale_plus", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 60, 1500, 7, 2, 0, 1, -0.2, p);
+    verify_walks("stale_plus", p, 2, 1, 1'b0, 1'b0);
+    warm_case("stale_minus", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 61, 1500, -64, 2, 0, 0, 0.2, p);
+    verify_walks("stale_minus", p, 2, -1, 1'b0, 1'b0);
+
+    // no pilot correlation at all: an ambiguous verification
+    warm_case("ambiguous", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 62, 1500, 0, 2, 0, 0, 0.0, p);
+    verify_walks("ambiguous", p, 2, 0, 1'b1, 1'b0);
+
+    repeat (10) @(negedge clk);
+    if (errors != 0) begin
+      $error("warm path test FAILED: %0d of %0d checks", errors, checks);
+    end else begin
+      $display("warm path test PASSED: %0d checks", checks);
+    end
+    $finish;
+  end
+
+endmodule
