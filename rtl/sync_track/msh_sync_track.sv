@@ -60,9 +60,11 @@ module msh_sync_track
     output logic                                track_tps_seed_valid,
     output msh_carrier_t                        track_tps_seed_carrier,
     output logic                                track_tps_seed_bit,
-    // continual-pilot list
+    // continual-pilot and TPS lists
     output logic            [CP_MAP_ADDR_W-1:0] track_map_cp_addr,
     input  logic            [    CAR_IDX_W-1:0] map_track_cp_data,
+    output logic           [TPS_MAP_ADDR_W-1:0] track_map_tps_addr,
+    input  logic            [    CAR_IDX_W-1:0] map_track_tps_data,
     // mode, FFT and sequencer
     output msh_mode_e                           track_all_mode,
     output msh_guard_e                          track_all_guard,
@@ -109,6 +111,17 @@ module msh_sync_track
   logic verify_pass;
   logic search_state;
   logic [CAR_IDX_W-1:0] mode_carriers;
+  logic [TPS_MAP_ADDR_W-1:0] tps_base;
+  logic [TPS_MAP_ADDR_W:0] tps_len;
+  logic seed_abort;
+  logic seed_store_rd;
+  logic [BANK_ADDR_W-1:0] seed_store_addr;
+  logic [1:0] seed_store_bank;
+  logic [3:0][2*VALUE_W-1:0] store_seed_value;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seed_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SAMPLE_CNT_W-1:0] warm_lead;
   logic warm_result_valid;
   logic warm_result_ok;
@@ -347,10 +360,37 @@ module msh_sync_track
     end
   end
 
-  assign track_tps_start        = tps_start_q || warm_fail_q;
-  assign track_tps_seed_valid   = 1'b0;
-  assign track_tps_seed_carrier = '0;
-  assign track_tps_seed_bit     = 1'b0;
+  assign track_tps_start = tps_start_q || warm_fail_q;
+
+  // TPS seed of a cold decode, from A+1 in the search store, before the first tracked walk
+  assign seed_abort = !run || restart_q || (seq_all_sym_start && !seq_all_search);
+
+  msh_sync_track_seed #(
+      .VALUE_W(VALUE_W)
+  ) u_seed (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seed_start            (tps_start_q),
+      .seed_abort            (seed_abort),
+      .seed_offset           (track_seq_offset),
+      .seed_guard            (result_q.guard),
+      .seed_carriers         (mode_carriers),
+      .tps_base              (tps_base),
+      .tps_len               (tps_len),
+      .cfg_prbs_seed         (cfg.prbs_seed),
+      .cfg_prbs_poly         (cfg.prbs_poly),
+      .track_map_tps_addr    (track_map_tps_addr),
+      .map_track_tps_data    (map_track_tps_data),
+      .seed_store_rd         (seed_store_rd),
+      .seed_store_addr       (seed_store_addr),
+      .seed_store_bank       (seed_store_bank),
+      .store_seed_value      (store_seed_value),
+      .store_seed_product    (store_scan_data),
+      .seed_busy             (seed_busy),
+      .track_tps_seed_valid  (track_tps_seed_valid),
+      .track_tps_seed_carrier(track_tps_seed_carrier),
+      .track_tps_seed_bit    (track_tps_seed_bit)
+  );
 
   // Window count and position from the keeper, loaded with the warm window
   always_ff @(posedge clk or negedge rst_n) begin
@@ -457,16 +497,22 @@ module msh_sync_track
       MODE_2K: begin
         cp_base = cfg.cp_base_2k;
         cp_len  = cfg.cp_len_2k;
+        tps_base = cfg.tps_base_2k;
+        tps_len = cfg.tps_len_2k;
         mode_carriers = cfg.carriers_2k;
       end
       MODE_4K: begin
         cp_base = cfg.cp_base_4k;
         cp_len  = cfg.cp_len_4k;
+        tps_base = cfg.tps_base_4k;
+        tps_len = cfg.tps_len_4k;
         mode_carriers = cfg.carriers_4k;
       end
       default: begin
         cp_base = cfg.cp_base_8k;
         cp_len  = cfg.cp_len_8k;
+        tps_base = cfg.tps_base_8k;
+        tps_len = cfg.tps_len_8k;
         mode_carriers = cfg.carriers_8k;
       end
     endcase
@@ -531,6 +577,10 @@ module msh_sync_track
       .scan_store_addr      (scan_store_addr),
       .store_scan_data      (store_scan_data),
       .store_scan_power     (store_scan_power),
+      .seed_store_rd        (seed_store_rd),
+      .seed_store_addr      (seed_store_addr),
+      .seed_store_bank      (seed_store_bank),
+      .store_seed_value     (store_seed_value),
       .store_loop_valid     (store_loop_valid),
       .store_loop_product_re(store_loop_product_re),
       .store_loop_product_im(store_loop_product_im),

@@ -2,6 +2,7 @@
 // first search symbol is written, the second reads its predecessor, writes itself and stores the
 // product d = Y(l) Y*(l-1) in a second array for the offset scan, while its power is summed by
 // index modulo 12. In tracking the same read-then-write serves the continual pilots of the loop.
+// Between the search and the first tracked walk the TPS seed reads both arrays.
 
 module msh_sync_track_store
   import msh_pkg::*;
@@ -29,6 +30,11 @@ module msh_sync_track_store
     output logic         [          3:0][  2*VALUE_W-1:0] store_scan_data,
     // carrier power by index modulo 12
     output logic         [         11:0][POWER_ACC_W-1:0] store_scan_power,
+    // TPS seed read port, while no walk runs
+    input  logic                                          seed_store_rd,
+    input  logic         [BANK_ADDR_W-1:0]                seed_store_addr,
+    input  logic         [          1:0]                  seed_store_bank,
+    output logic         [          3:0][  2*VALUE_W-1:0] store_seed_value,
     // continual-pilot products for the carrier loop
     output logic                                          store_loop_valid,
     output logic signed  [PRODUCT_W-1:0]                  store_loop_product_re,
@@ -217,12 +223,20 @@ module msh_sync_track_store
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       value_en[b] = (in_read && seq_all_carrier.index[1:0] == 2'(b))
-          || (c1_write_q && c1_index_q[1:0] == 2'(b));
+          || (c1_write_q && c1_index_q[1:0] == 2'(b))
+          || (seed_store_rd && seed_store_bank == 2'(b));
       value_we[b] = c1_write_q && c1_index_q[1:0] == 2'(b);
-      value_addr[b] = value_we[b] ? BANK_ADDR_W'(c1_index_q >> 2)
-          : BANK_ADDR_W'(seq_all_carrier.index >> 2);
+      if (value_we[b]) begin
+        value_addr[b] = BANK_ADDR_W'(c1_index_q >> 2);
+      end else if (in_read) begin
+        value_addr[b] = BANK_ADDR_W'(seq_all_carrier.index >> 2);
+      end else begin
+        value_addr[b] = seed_store_addr;
+      end
     end
   end
+
+  assign store_seed_value = value_rdata;
 
   for (genvar b = 0; b < 4; b++) begin : g_value_bank
     msh_ram_sp #(
@@ -247,9 +261,16 @@ module msh_sync_track_store
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      product_we[b]   = c4_product_write && c4_index_q[1:0] == 2'(b);
-      product_en[b]   = product_we[b] || scan_store_rd[b];
-      product_addr[b] = product_we[b] ? BANK_ADDR_W'(c4_index_q >> 2) : scan_store_addr[b];
+      product_we[b] = c4_product_write && c4_index_q[1:0] == 2'(b);
+      product_en[b] = product_we[b] || scan_store_rd[b]
+          || (seed_store_rd && seed_store_bank == 2'(b));
+      if (product_we[b]) begin
+        product_addr[b] = BANK_ADDR_W'(c4_index_q >> 2);
+      end else if (scan_store_rd[b]) begin
+        product_addr[b] = scan_store_addr[b];
+      end else begin
+        product_addr[b] = seed_store_addr;
+      end
     end
   end
 

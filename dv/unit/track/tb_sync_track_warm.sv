@@ -1,4 +1,5 @@
-// Tracking unit warm-path testbench: restore, keeper conversion, warm check, offset verification
+// Tracking unit warm-path testbench: restore, keeper conversion, warm check, offset verification,
+// and the TPS seed of a cold decode
 
 module tb_sync_track_warm;
   import msh_pkg::*;
@@ -10,6 +11,10 @@ module tb_sync_track_warm;
   localparam int CP_COUNT = 45;
   localparam int CP_BASE = 3;
   localparam int RATIO = 8'h30;
+  localparam int TPS_COUNT = 17;
+  localparam int TPS_BASE = 5;
+  localparam int PRBS_POLY = 16'h002D;
+  localparam int PRBS_SEED = 16'hACE1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -37,6 +42,8 @@ module tb_sync_track_warm;
   logic track_win_count_load;
   logic [SYM_CNT_W-1:0] track_win_count;
   logic [WIN_POS_W-1:0] track_win_pos;
+  logic [TPS_MAP_ADDR_W-1:0] track_map_tps_addr;
+  logic [CAR_IDX_W-1:0] map_track_tps_data;
   /* verilator lint_off UNUSEDSIGNAL */
   msh_mode_e track_win_mode;
   msh_guard_e track_win_guard;
@@ -46,10 +53,10 @@ module tb_sync_track_warm;
   msh_mode_e track_seq_mode;
   msh_guard_e track_seq_guard;
   msh_status_t track_reg_status;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic track_tps_seed_valid;
   msh_carrier_t track_tps_seed_carrier;
   logic track_tps_seed_bit;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic track_tps_start;
   logic [CP_MAP_ADDR_W-1:0] track_map_cp_addr;
   logic [CAR_IDX_W-1:0] map_track_cp_data;
@@ -105,6 +112,8 @@ module tb_sync_track_warm;
       .track_tps_seed_bit    (track_tps_seed_bit),
       .track_map_cp_addr     (track_map_cp_addr),
       .map_track_cp_data     (map_track_cp_data),
+      .track_map_tps_addr    (track_map_tps_addr),
+      .map_track_tps_data    (map_track_tps_data),
       .track_all_mode        (track_all_mode),
       .track_all_guard       (track_all_guard),
       .track_fft_mode        (track_fft_mode),
@@ -128,6 +137,46 @@ module tb_sync_track_warm;
 
   always_ff @(posedge clk) begin
     map_track_cp_data <= cp_map[track_map_cp_addr];
+  end
+
+  // TPS list, one clock read latency
+  logic [CAR_IDX_W-1:0] tps_map[TPS_MAP_DEPTH];
+  int tps_list[TPS_COUNT];
+
+  always_ff @(posedge clk) begin
+    map_track_tps_data <= tps_map[track_map_tps_addr];
+  end
+
+  // Seed log
+  int seed_count = 0;
+  int seed_first_cycle = -1;
+  int seed_last_cycle = -1;
+  int seed_min_gap = 1000;
+  int seed_re[TPS_COUNT];
+  int seed_im[TPS_COUNT];
+  int seed_bin[TPS_COUNT];
+  int seed_index[TPS_COUNT];
+  bit seed_prbs[TPS_COUNT];
+  bit seed_last[TPS_COUNT];
+  bit seed_bit_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && track_tps_seed_valid) begin
+      if (seed_count < TPS_COUNT) begin
+        seed_re[seed_count] <= int'(track_tps_seed_carrier.iq.re);
+        seed_im[seed_count] <= int'(track_tps_seed_carrier.iq.im);
+        seed_bin[seed_count] <= int'(track_tps_seed_carrier.bin);
+        seed_index[seed_count] <= int'(track_tps_seed_carrier.index);
+        seed_prbs[seed_count] <= track_tps_seed_carrier.flags.prbs;
+        seed_last[seed_count] <= track_tps_seed_carrier.flags.last;
+      end
+      if (seed_count == 0) seed_first_cycle <= cycle - t0;
+      else if (cycle - t0 - seed_last_cycle < seed_min_gap)
+        seed_min_gap <= cycle - t0 - seed_last_cycle;
+      seed_last_cycle <= cycle - t0;
+      seed_count <= seed_count + 1;
+      if (track_tps_seed_carrier.flags.last) seed_bit_seen <= track_tps_seed_bit;
+    end
   end
 
   // Pulse log, in clocks from the warm start
@@ -285,6 +334,9 @@ module tb_sync_track_warm;
   // Tracked walk of the carrier stream: the retained offset m and the true one differ by delta,
   // so transmitted carrier k sits at walk index k + delta
   int pilot_phase_deg[K_2K];
+  bit tps_flag[K_2K];
+  int walk_re[K_2K];
+  int walk_im[K_2K];
 
   task automatic play_walk(input int count, input int win_pos, input int delta,
                            input real common, input bit scrambled);
@@ -317,6 +369,54 @@ module tb_sync_track_warm;
       seq_all_carrier.iq.re = CE_W'(int'($floor(amplitude * $cos(angle) + 0.5)));
       seq_all_carrier.iq.im = CE_W'(int'($floor(amplitude * $sin(angle) + 0.5)));
       seq_all_carrier.flags.continual = k >= 0 && k < K_2K && cp_flag[k];
+      @(negedge clk);
+      seq_all_valid = 1'b0;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    seq_all_sym_end = 1'b1;
+    @(negedge clk);
+    seq_all_sym_end = 1'b0;
+  endtask
+
+  // Search walk of K + 128 bins at true offset m: raw symbols grow by the offset's phase step
+  // 2 pi m Ng / N per symbol, TPS carriers flip with their differential bit
+  task automatic play_search_walk(input int count, input int offset, input int symbol,
+                                  input real step, input bit tps_bit);
+    @(negedge clk);
+    seq_all_tag = '0;
+    seq_all_tag.count = SYM_CNT_W'(count);
+    seq_all_search = 1'b1;
+    seq_all_sym_start = 1'b1;
+    @(negedge clk);
+    seq_all_sym_start = 1'b0;
+    repeat (6) @(negedge clk);
+    for (int j = 0; j < K_2K + 128; j++) begin
+      int k;
+      real angle;
+      real amplitude;
+      k = j - 64 - offset;
+      amplitude = 256.0;
+      angle = 2.0 * PI * (real'($urandom_range(0, 3)) + 0.5) / 4.0;
+      if (k >= 0 && k < K_2K && cp_flag[k]) begin
+        amplitude = 256.0 * 4.0 / 3.0;
+        angle = 2.0 * PI * real'(pilot_phase_deg[k]) / 360.0 + step * real'(symbol);
+      end else if (k >= 0 && k < K_2K && tps_flag[k]) begin
+        angle = 2.0 * PI * real'(pilot_phase_deg[k]) / 360.0 + step * real'(symbol)
+            + ((symbol == 1 && tps_bit) ? PI : 0.0);
+      end else if (k < 0 || k >= K_2K) begin
+        amplitude = 0.0;
+      end
+      seq_all_valid = 1'b1;
+      seq_all_carrier = '0;
+      seq_all_carrier.index = CAR_IDX_W'(j);
+      seq_all_carrier.bin = (BIN_W + 1)'(j - (K_2K - 1) / 2 - 64);
+      seq_all_carrier.iq.re = CE_W'(int'($floor(amplitude * $cos(angle) + 0.5)));
+      seq_all_carrier.iq.im = CE_W'(int'($floor(amplitude * $sin(angle) + 0.5)));
+      if (symbol == 1 && k >= 0 && k < K_2K) begin
+        walk_re[k] = int'(seq_all_carrier.iq.re);
+        walk_im[k] = int'(seq_all_carrier.iq.im);
+      end
       @(negedge clk);
       seq_all_valid = 1'b0;
       @(negedge clk);
@@ -519,6 +619,96 @@ module tb_sync_track_warm;
     end
   endtask
 
+  // Store value: rounded half up after the right shift to 8 bits, saturated
+  function automatic int store_value(input int value);
+    int rounded;
+    rounded = (value + (1 << (CE_W - 9))) >>> (CE_W - 8);
+    if (rounded > 127) rounded = 127;
+    if (rounded < -128) rounded = -128;
+    return rounded;
+  endfunction
+
+  // Cold start with a TPS seed: the decode starts at A+1 from the search store
+  task automatic seed_case(input string name, input msh_guard_e guard, input int offset,
+                           input bit tps_bit);
+    msh_acq_result_t result;
+    int ng_turns;
+    int phase32;
+    real step;
+    int prbs;
+    int position;
+    int search_end;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    clear_log();
+    seed_count = 0;
+    seed_min_gap = 1000;
+    rst_n = 1'b1;
+    t0 = cycle;
+    repeat (20) @(negedge clk);
+    check(acq_start_count == 1 && track_all_state == RX_ACQUIRE, $sformatf(
+          "%s: no cold start", name));
+    result = '0;
+    result.mode = MODE_2K;
+    result.guard = guard;
+    result.symbol_start = SAMPLE_CNT_W'(5000);
+    answer_done(result);
+    pulse_boundary();
+    // one offset step per symbol, m Ng / N turns
+    ng_turns = 1 << int'(guard);
+    phase32 = (offset * ng_turns) % 32;
+    if (phase32 < 0) phase32 += 32;
+    step = 2.0 * PI * real'(phase32) / 32.0;
+    play_search_walk(40, offset, 0, step, tps_bit);
+    pulse_boundary();
+    play_search_walk(41, offset, 1, step, tps_bit);
+    search_end = cycle - t0;
+    repeat (6000) @(negedge clk);
+    check(track_all_state == RX_TRACK && int'(track_seq_offset) == offset, $sformatf(
+          "%s: state %0d offset %0d after the search, want tracking at %0d", name,
+          track_all_state, track_seq_offset, offset));
+    check(tps_start_count == 1 && seed_first_cycle > tps_start_cycle, $sformatf(
+          "%s: %0d TPS starts at %0d, first seed at %0d", name, tps_start_count,
+          tps_start_cycle, seed_first_cycle));
+    check(seed_count == TPS_COUNT && seed_min_gap >= 2, $sformatf(
+          "%s: %0d seed carriers, closest %0d clocks apart, want %0d at least 2 apart", name,
+          seed_count, seed_min_gap, TPS_COUNT));
+    // expected values: list order, PRBS bit, value of A+1 turned on by one offset step
+    prbs = PRBS_SEED;
+    position = 0;
+    for (int i = 0; i < TPS_COUNT && i < seed_count; i++) begin
+      real want_re;
+      real want_im;
+      int value_re;
+      int value_im;
+      int scale;
+      while (position < tps_list[i]) begin
+        prbs = {^(prbs[15:0] & PRBS_POLY), prbs[15:1]};
+        position++;
+      end
+      value_re = store_value(walk_re[tps_list[i]]);
+      value_im = store_value(walk_im[tps_list[i]]);
+      scale = 1 << (CE_W - 8);
+      want_re = real'(scale) * (real'(value_re) * $cos(step) - real'(value_im) * $sin(step));
+      want_im = real'(scale) * (real'(value_re) * $sin(step) + real'(value_im) * $cos(step));
+      check(seed_index[i] == tps_list[i] && seed_bin[i] == tps_list[i] - (K_2K - 1) / 2 + offset
+            && seed_prbs[i] == prbs[0] && seed_last[i] == (i == TPS_COUNT - 1)
+            && real'(seed_re[i]) - want_re <= 1.5 && want_re - real'(seed_re[i]) <= 1.5
+            && real'(seed_im[i]) - want_im <= 1.5 && want_im - real'(seed_im[i]) <= 1.5,
+            $sformatf(
+            "%s: seed %0d carrier %0d bin %0d prbs %b last %b value %0d %0d, want %0d %0d %b %b %f %f",
+            name, i, seed_index[i], seed_bin[i], seed_prbs[i], seed_last[i], seed_re[i],
+            seed_im[i], tps_list[i], tps_list[i] - (K_2K - 1) / 2 + offset, prbs[0],
+            i == TPS_COUNT - 1, want_re, want_im));
+    end
+    check(seed_bit_seen == tps_bit, $sformatf("%s: seed bit %b, want %b", name, seed_bit_seen,
+                                              tps_bit));
+    $display("%s: TPS start %0d clocks after the A+1 walk, seed from +%0d to +%0d clocks", name,
+             tps_start_cycle - search_end, seed_first_cycle - tps_start_cycle,
+             seed_last_cycle - tps_start_cycle);
+  endtask
+
   initial begin
     prediction_t p;
     rst_n = 1'b1;
@@ -571,6 +761,28 @@ module tb_sync_track_warm;
         end
       end
     end
+    // TPS carriers apart from the continual pilots, the last one near the top edge
+    for (int k = 0; k < K_2K; k++) tps_flag[k] = 1'b0;
+    tps_flag[K_2K-3] = 1'b1;
+    for (int i = 1; i < TPS_COUNT; i++) begin
+      int k;
+      do k = $urandom_range(1, K_2K - 4); while (cp_flag[k] || tps_flag[k]);
+      tps_flag[k] = 1'b1;
+    end
+    begin
+      int i = 0;
+      for (int k = 0; k < K_2K; k++) begin
+        if (tps_flag[k]) begin
+          tps_list[i] = k;
+          tps_map[TPS_BASE+i] = CAR_IDX_W'(k);
+          i++;
+        end
+      end
+    end
+    cfg.tps_base_2k = TPS_MAP_ADDR_W'(TPS_BASE);
+    cfg.tps_len_2k = (TPS_MAP_ADDR_W + 1)'(TPS_COUNT);
+    cfg.prbs_poly = 16'(PRBS_POLY);
+    cfg.prbs_seed = 16'(PRBS_SEED);
     repeat (3) @(negedge clk);
 
     // keeper conversion over bandwidths, modes, guards, margins and the late case
@@ -603,6 +815,10 @@ module tb_sync_track_warm;
     // no pilot correlation at all: an ambiguous verification
     warm_case("ambiguous", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 62, 1500, 0, 2, 0, 0, 0.0, p);
     verify_walks("ambiguous", p, 2, 0, 1'b1, 1'b0);
+
+    // TPS seed of cold decodes, with the offset's phase step at 21/32 and 1/4 turn
+    seed_case("seed_m21", GUARD_1_32, 21, 1'b1);
+    seed_case("seed_m-9", GUARD_1_8, -9, 1'b0);
 
     repeat (10) @(negedge clk);
     if (errors != 0) begin
