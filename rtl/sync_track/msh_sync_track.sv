@@ -589,9 +589,8 @@ module msh_sync_track
   );
 
   // Carrier loop: NCO to zero for acquisition, to the fractional offset at set. After a warm wake
-  // the loop runs on top of the retained NCO word, from zero at the restore and from the warm
-  // check's residual offset once it answers.
-  assign loop_init = acquire_done || warm_accept || warm_restore_q || (restart_q && run);
+  // the loop runs on top of the retained NCO word from the warm check's residual offset on.
+  assign loop_init = acquire_done || warm_accept || (restart_q && run);
   assign loop_init_cfo = acquire_done ? acq_track_result.frac_cfo
       : (warm_accept ? result_q.frac_cfo : '0);
 
@@ -678,10 +677,10 @@ module msh_sync_track
       track_rsmp_rate_corr <= '0;
       track_rsmp_rate_load <= 1'b0;
     end else begin
-      track_cond_nco_load  <= loop_nco_load;
+      track_cond_nco_load  <= loop_nco_load || warm_restore_q;
       track_rsmp_rate_load <= rate_load || warm_restore_q;
-      if (loop_nco_load) begin
-        track_cond_nco_freq <= nco_base_q + loop_nco_word;
+      if (loop_nco_load || warm_restore_q) begin
+        track_cond_nco_freq <= nco_base_q + (loop_nco_load ? loop_nco_word : '0);
       end
       if (rate_load || warm_restore_q) begin
         track_rsmp_rate_corr <= rate_base_q + rate_corr;

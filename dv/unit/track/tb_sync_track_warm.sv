@@ -704,9 +704,10 @@ module tb_sync_track_warm;
     end
     check(seed_bit_seen == tps_bit, $sformatf("%s: seed bit %b, want %b", name, seed_bit_seen,
                                               tps_bit));
-    $display("%s: TPS start %0d clocks after the A+1 walk, seed from +%0d to +%0d clocks", name,
-             tps_start_cycle - search_end, seed_first_cycle - tps_start_cycle,
-             seed_last_cycle - tps_start_cycle);
+    $display(
+        "%s: TPS start %0d clocks after the A+1 walk, seed from +%0d to +%0d clocks, %0d apart at least",
+        name, tps_start_cycle - search_end, seed_first_cycle - tps_start_cycle,
+        seed_last_cycle - tps_start_cycle, seed_min_gap);
   endtask
 
   initial begin
