@@ -63,19 +63,24 @@ first carrier on ``seq_all_valid``    12
 Tracking
 --------
 
-The receiver state follows the cold path.
+The receiver state follows the cold path after a reset or a start, and the warm path when
+``pwr_track_warm_start`` comes in the first clock out of reset (see Warm path below).
 
-========= ======================================================== ===========================
-state     what happens                                             leaves on
-========= ======================================================== ===========================
-IDLE      window stopped, search walks, loops at rest              ``cfg.run`` high
-ACQUIRE   ``track_acq_start`` pulse, NCO word 0                    acquisition done
-SET       window loaded Ng/8 before ``symbol_start``, NCO          first ``win_all_boundary``
-          set from the fractional offset, mode and guard out to
-          every unit
-SEARCH    integer offset and pilot phase search on A and A+1       search success
-TRACK     tracked walks, carrier and sampling loops                loss of lock
-========= ======================================================== ===========================
+========== ======================================================= ===========================
+state      what happens                                            leaves on
+========== ======================================================= ===========================
+IDLE       window stopped, search walks, loops at rest             ``cfg.run`` high, or the
+                                                                   warm start
+ACQUIRE    ``track_acq_start`` pulse, NCO word 0                   acquisition done
+SET        window loaded Ng/8 before ``symbol_start``, NCO         first ``win_all_boundary``
+           set from the fractional offset, mode and guard out to
+           every unit
+SEARCH     integer offset and pilot phase search on A and A+1      search success
+WARM_CHECK retained state restored, warm check of W+1 requested    check passed, or fallback
+VERIFY     window loaded for W+2, retained offset verified on      ``m`` found, or fallback
+           the tracked walks W+2 and W+3
+TRACK      tracked walks, carrier and sampling loops               loss of lock
+========== ======================================================= ===========================
 
 The first window starts Ng/8 samples before the acquisition's ``symbol_start``. The cyclic-prefix
 peak marks the energy centre of the guard, which is later than the first path when echoes trail it,
@@ -111,13 +116,138 @@ banks. Each group of four candidates takes ``max(len, 4)`` clocks, and the group
 candidate sum is inserted, in ascending ``m``, into a best and a runner-up (a candidate replaces the
 best only when strictly larger). The search succeeds when ``best^2 * 256 > ratio^2 * runner^2``
 with ``ratio = cfg.search_ratio`` in Q4.4, that is when the best magnitude exceeds ``ratio`` times
-the runner-up.
+the runner-up. The product ``ratio^2 * runner^2`` is formed from the two halves of ``runner^2`` in
+two registered multipliers and a registered sum, so the test takes four clocks.
 
 The pilot class of the found offset is ``r = (64 + m) mod 12``. Of the accumulators ``r``,
 ``r + 3``, ``r + 6`` and ``r + 9`` (modulo 12) the largest, first one on a tie, gives ``q = l mod
 4`` of A+1, and ``track_seq_pilot_phase = (q - count(A+1)) mod 4``. On success the offset and
 pilot phase are output and ``track_seq_search`` falls, so the next drain (A+2 in a real schedule)
 is the first tracked walk.
+
+The accumulators hold 12 entries and are written and read through a decode of their 4-bit index, so
+an index of 12 to 15 (which the counters never reach) reads zero and writes nothing in the netlist
+as in simulation.
+
+TPS start and seed
+~~~~~~~~~~~~~~~~~~
+
+``track_tps_start`` pulses in the clock after a successful search, together with the new offset and
+pilot phase, and the decoder restarts. Its seed follows from the search store, so that the decode
+begins with the differential bit of A+1 and the first tracked symbol A+2 already has a previous
+symbol. The seed walks the TPS list (``track_map_tps_addr``, the list's second read port) from
+``tps_base`` for ``tps_len`` entries. For each carrier ``k`` it steps the pilot PRBS from
+``cfg.prbs_seed`` up to ``k`` (one step per clock, as the sequencer does per carrier), reads
+``Y(A+1)`` and ``d`` at walk index ``k + 64 + m`` and sends the carrier on the seed port with
+``index = k``, ``bin = k - (K-1)/2 + m``, ``flags.tps``, ``flags.prbs`` and ``flags.last`` on the
+last entry. Its value is ``Y(A+1) e^{+j 2 pi q / 32}`` scaled back to ``CE_W``, with
+``q = (m << guard) mod 32`` the offset's phase step of one symbol, because the sequencer restarts
+that phase at 0 on A+2. The sums of ``d`` over the list, turned by ``e^{-j 2 pi q / 32}``, give the
+bit: 1 when the real part is negative. It goes out with the last carrier.
+
+The seed sends at most one carrier every 7 clocks and stops without a last carrier when a tracked
+walk starts, a restart comes or the list is not ascending within the band, so the decoder then
+starts unseeded. In 2K it runs from 274 to 1,824 clocks after ``track_tps_start`` for 17 TPS
+carriers up to carrier 1,702 (``make test-track``), far inside the time before A+2 drains.
+
+Warm path
+~~~~~~~~~
+
+At a warm wake the core leaves reset with the retained state on ``pwr_track_retain`` and the
+symbol keeper's position on ``pwr_track_keeper``, and ``pwr_track_warm_start`` pulses in its first
+clock (clock ``t0``, three clocks after the power controller's wake clock ``w`` in the receiver).
+We restore the state, predict where the next whole symbol W+1 lies in the resampler's new sample
+count, let the acquisition check that symbol, load the window for W+2 and verify the integer offset
+on W+2 and W+3. W+2 and W+3 are tracked walks, so they are equalized like any later symbol.
+
+Restore
+  Mode, guard, integer offset ``m`` and pilot phase are taken from the retained state and go out to
+  the window, FFT and sequencer from ``t0 + 2``. The retained NCO word and rate correction become
+  bases added to the carrier and sampling loops' outputs, and both are loaded at once
+  (``track_cond_nco_load`` and ``track_rsmp_rate_load`` in ``t0 + 2``). The loops restart from zero
+  on top of their bases, so they continue from the retained frequency and rate. This is the PI state
+  that was retained, with the integrator folded into the base, so the retained integrator fields are
+  not used. A cold restart clears the NCO base (acquisition runs with the NCO at 0). The rate base
+  is kept, like the sampling loop's own correction, until ``cfg.run`` falls.
+
+Keeper to sample count
+  The keeper's boundary lies ``samples_to_boundary`` (``B``) elementary samples after ``w``, less
+  the part of a sample its floor dropped (half a sample on average). After the reset the
+  resampler's output ``k`` is taken ``k * step - 2`` input samples after the first ADC sample the
+  core accepts and leaves about 31 clocks after that point. Before sleep the boundary pulse came
+  3 clocks after the window's last sample. With the first ADC sample taken 1.5 clocks after the
+  reset release on average, the last window sample of the keeper's symbol is resampler sample
+  ``b = B - lag``, where ``lag`` is 0.5 plus 30.5 clocks in samples, rounded:
+
+  ========== ======= ======
+  bandwidth  clocks  lag
+             per
+             sample
+  ========== ======= ======
+  8 MHz      7       5
+  7 MHz      8       4
+  6 MHz      9.33    4
+  5 MHz      11.2    3
+  ========== ======= ======
+
+  The 30.5 clocks are the parameter ``WAKE_LAG_HALF_CLOCKS`` (61), and
+  ``lag = 1 + floor(61 * BW / 112)`` with ``BW`` in MHz. The warm check measures what is left.
+
+Prediction
+  The window keeps the lead ``T = min(cfg.ft_margin, Ng/8)`` over the acquisition's symbol start,
+  the margin fine timing gave it before sleep, never more than the cold path's back-off. The guard
+  of the next symbol starts at ``b + 1``, so we predict ``S = b + 1 + T + Ng`` for W+1 (count
+  ``sym_count + 1``). The acquisition needs the start pulse before sample ``S - Ng - 8``, so when
+  ``b + 1 + T`` is below 12 (8 samples and a margin of 4) W+1 is the symbol after it:
+  ``S`` grows by ``N + Ng`` and the count by one. ``track_acq_warm_start`` pulses in ``t0 + 4`` with
+  ``track_acq_predicted`` (retained mode and guard, ``symbol_start = S``), which stays valid.
+
+Check answer
+  ``acq_track_done`` gives the corrected window start of W+2, ``S + N + Ng`` plus the drift. When it
+  lies within 8 samples of that (the acquisition passes only within 4, so anything further is an
+  answer for a later symbol), we load the window two clocks after ``acq_track_done``:
+  ``track_win_load`` with ``track_win_start = symbol_start - T``, and in the same clock
+  ``track_win_count_load`` with ``track_win_count = sym_count + 2`` (or ``+ 3`` in the late case)
+  modulo 272 and ``track_win_pos`` the retained window position. The carrier loop restarts from the
+  check's ``frac_cfo`` on top of the NCO base, and the new word is loaded 29 clocks after
+  ``acq_track_done``. The acquisition answers at least 40 samples before the window of W+2 starts,
+  so both are in force for W+2. The count continues the keeper's, so the scattered-pilot phase, the
+  TPS frame position and the output tags go on without a relabel.
+
+Verification
+  The search datapath then takes the tracked walks W+2 and W+3 (count one apart, same
+  ``win_pos``) as its pair and scans the three candidates ``m - 1``, ``m`` and ``m + 1`` only. A
+  tracked walk holds carrier ``k`` at walk index ``k`` when ``m`` is right, so candidate
+  ``m + d`` reads the products at ``c + d`` for each continual pilot ``c``. Reads outside the walk
+  (``c + d`` below 0 or at ``K`` and above) add nothing. The ratio test is the cold one, and the
+  pilot phase is not searched. ``m`` winning the test gives TRACK with no TPS restart, 63 clocks
+  after the W+3 walk ends in 2K with 45 pilots (``make test-track``). The loops start measuring with
+  W+4.
+
+Fallback
+  A failed or timed-out check (``acq_track_fail``, no answer within the watchdog, which then aborts
+  the check), an answer outside the 8 samples, a verification won by ``m - 1`` or ``m + 1``, a
+  failed ratio test, or ``SEARCH_SYMBOL_LIMIT`` boundaries without a result end the warm path: a
+  ``warm_fail`` event (counter and interrupt), the window and tracked walks stop, acquisition starts
+  from scratch (``track_acq_start`` two clocks later) and ``track_tps_start`` pulses once so the
+  decoder drops the resumed word. The cold path then runs as after a start, with its own TPS start
+  and seed after the search.
+
+The clocks of a warm wake, from the unit testbench (``make test-track``) and, for ``t0``, the top's
+reset synchronizer:
+
+============================================== ==========================================
+step                                           clock
+============================================== ==========================================
+power controller wake, keeper frozen           ``w``
+``pwr_track_warm_start``, state WARM_CHECK     ``t0 = w + 3``, WARM_CHECK from ``t0 + 1``
+NCO word and rate correction restored          ``t0 + 2``
+``track_acq_warm_start``                       ``t0 + 4``
+window and count load for W+2                  ``acq_track_done + 2``, state VERIFY
+NCO word with the check's offset               ``acq_track_done + 29``
+verification result, TRACK                     W+3 walk end + 63 (2K, 45 pilots)
+fallback: ``warm_fail`` and ``track_tps_start``  failing clock + 1, ``track_acq_start`` + 2
+============================================== ==========================================
 
 Carrier and sampling loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,10 +285,9 @@ restarts and cleared when ``cfg.run`` falls.
 
 Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
 the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)
-and ``track_lock`` (TRACK and the last measured symbol not low). The other status fields and events
-are driven as zero by this unit. The warm path (warm check, offset verification with ``m - 1``,
-``m``, ``m + 1``) is not built, so ``track_acq_warm_start`` and ``track_acq_predicted`` stay at
-zero.
+and ``track_lock`` (TRACK and the last measured symbol not low). ``acq_done`` is also set by a
+passed warm check. The events are ``acq_done``, ``acq_fail``, ``search_fail``, ``lock_loss`` and
+``warm_fail``, and the other status fields and events are driven as zero by this unit.
 
 Results
 -------
@@ -168,7 +297,7 @@ Measured by ``make test-track`` (Verilator) against the model in ``dv/unit/track
 =============================================== ===============================================
 quantity                                        measured
 =============================================== ===============================================
-8K search, end of A+1 walk to result            5,873 clocks (177 pilots, span 64)
+8K search, end of A+1 walk to result            5,874 clocks (177 pilots, span 64)
 8K search, A window start to result             A + 2.58 symbols at GI 1/32, adding two
                                                 symbols of 59,136 clocks, the forward transform
                                                 (14,336) and the A+1 walk (13,890) to the scan
@@ -177,3 +306,33 @@ carrier loop, 2K, 0.02 carrier start error      within 0.0005 carrier after 30 s
 sampling loop, 2K, 50 ppm                       0.2 ppm residual after 60 symbols
 8K tracked drain, ready to symbol end           13,647 clocks for 6,817 carriers
 =============================================== ===============================================
+
+The warm path and the seed are checked by ``dv/unit/track/tb_sync_track_warm.sv`` in the same
+target, with every expected value computed in the testbench from the rules above and the
+acquisition's answer modelled from its warm-check contract. Its cases pass at the three carrier
+widths.
+
+=================== ==========================================================================
+case                what is checked
+=================== ==========================================================================
+convert_*           prediction and count over the four bandwidths, the three modes, all guards,
+                    margins below and above Ng/8, a wake just before the boundary (late case),
+                    the edge of the late case and the 272 wrap; restore loads and their values
+check_far           an answer one symbol beyond the prediction: fallback
+check_timeout       no answer: abort, fallback
+warm_pass, _neg     drift of +2 and -2 samples, residual of +0.08 and -0.1 carrier: window start,
+                    count and position loaded in one clock, NCO word within one LSB of the
+                    retained word plus the residual, tracked walks, TRACK after W+3, no TPS
+                    start and no ``warm_fail``
+stale_plus, _minus  retained offset one carrier off either way: ``warm_fail``, cold start, one
+                    TPS start, window and tracked walks stopped
+ambiguous           no pilot correlation on W+2 and W+3: the ratio test fails, fallback
+seed_m21, seed_m-9  cold decode at offsets 21 (GI 1/32, step 21/32 turn) and -9 (GI 1/8): the
+                    TPS start before the first seed carrier, 17 carriers in list order at least
+                    two clocks apart, index, bin, PRBS bit, last flag, value within 1.5 LSB, and
+                    the differential bit of A+1
+=================== ==========================================================================
+
+Each case resets the unit and gives the warm start in the first clock out of reset, as the top
+does. A reset during the verification and the seed's abort by an early tracked walk are not
+run.

@@ -214,28 +214,45 @@ symbol in a register that never follows the wrap of the symbol count.
 Tracking (``msh_sync_track``)
 -----------------------------
 
-===========================  ===  ===================  ==========================================
-port                         dir  type                 meaning
-===========================  ===  ===================  ==========================================
-cfg                          in   msh_cfg_t            run, loops, search settings
-acq_track_*                  in                        acquisition result
-seq_all_*                    in                        carrier stream
-win_all_boundary, _tag       in                        symbol boundary
-tps_track_lock               in   logic                TPS decoder locked
-tps_track_sync_loss          in   pulse                TPS sync lost for the programmed count
-map_track_cp_data            in   [CAR_IDX_W-1:0]      continual-pilot list, second read port
-track_map_cp_addr            out  [CP_MAP_ADDR_W-1:0]  its address
-track_acq_*                  out                       acquisition control
-track_win_*                  out                       window control
-track_all_mode, _guard       out                       current mode and guard
-track_fft_mode               out  msh_mode_e           transform size
-track_seq_*                  out                       sequencer control
-track_cond_nco_freq, _load   out                       NCO
-track_rsmp_rate_corr, _load  out                       resampler
-track_all_state              out  msh_rx_state_e       receiver state
-track_reg_status             out  msh_status_t         acquisition, offset, lock and loop fields
-track_reg_events             out  msh_event_t          acq_done, acq_fail, search_fail, lock_loss
-===========================  ===  ===================  ==========================================
+===========================  ===  ====================  ==========================================
+port                         dir  type                  meaning
+===========================  ===  ====================  ==========================================
+cfg                          in   msh_cfg_t             run, loops, search, layout, PRBS, margin
+pwr_track_warm_start         in   pulse                 warm wake, first clock out of reset
+pwr_track_retain             in   msh_retain_t          retained state, held
+pwr_track_keeper             in   msh_keeper_t          next symbol count and samples to it
+acq_track_*                  in                         acquisition result
+seq_all_*                    in                         carrier stream
+win_all_boundary, _tag       in                         symbol boundary
+tps_track_lock               in   logic                 TPS decoder locked
+tps_track_sync_loss          in   pulse                 TPS sync lost for the programmed count
+map_track_cp_data            in   [CAR_IDX_W-1:0]       continual-pilot list, second read port
+track_map_cp_addr            out  [CP_MAP_ADDR_W-1:0]   its address
+map_track_tps_data           in   [CAR_IDX_W-1:0]       TPS list, second read port
+track_map_tps_addr           out  [TPS_MAP_ADDR_W-1:0]  its address
+track_acq_*                  out                        acquisition control, warm check request
+track_win_*                  out                        window control, warm count and position
+track_tps_start              out  pulse                 TPS decoder restart
+track_tps_seed_*             out                        TPS seed from the search store
+track_all_mode, _guard       out                        current mode and guard
+track_fft_mode               out  msh_mode_e            transform size
+track_seq_*                  out                        sequencer control
+track_cond_nco_freq, _load   out                        NCO
+track_rsmp_rate_corr, _load  out                        resampler
+track_all_state              out  msh_rx_state_e        receiver state
+track_reg_status             out  msh_status_t          acquisition, offset, lock and loop fields
+track_reg_events             out  msh_event_t           acq_done, acq_fail, search_fail,
+                                                        lock_loss, warm_fail
+===========================  ===  ====================  ==========================================
+
+``pwr_track_warm_start`` is taken only in the first clock out of reset (state IDLE with
+``cfg.run`` high). The unit then loads the retained NCO word and rate correction two clocks later,
+pulses ``track_acq_warm_start`` four clocks later with ``track_acq_predicted`` held valid until the
+next request, and, two clocks after a passing ``acq_track_done``, gives ``track_win_load`` and
+``track_win_count_load`` in the same clock. ``track_tps_start`` pulses in the clock after a
+successful cold search and in the clock after a failed warm path, never after a verified one. The
+seed port then carries the TPS carriers of A+1 in list order, at most one per 7 clocks, the last
+with ``flags.last`` and the differential bit. ``doc/tracking.rst`` gives the rules and timing.
 
 Channel estimator (``msh_chan_est``)
 ------------------------------------
