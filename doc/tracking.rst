@@ -155,7 +155,7 @@ Warm path
 
 At a warm wake the core leaves reset with the retained state on ``pwr_track_retain`` and the
 symbol keeper's position on ``pwr_track_keeper``, and ``pwr_track_warm_start`` pulses in its first
-clock (clock ``t0``, three clocks after the power controller's wake clock ``w`` in the receiver).
+clock (clock ``t0``, two clocks after the power controller's wake clock ``w`` in the receiver).
 We restore the state, predict where the next whole symbol W+1 lies in the resampler's new sample
 count, let the acquisition check that symbol, load the window for W+2 and verify the integer offset
 on W+2 and W+3. W+2 and W+3 are tracked walks, so they are equalized like any later symbol.
@@ -171,13 +171,15 @@ Restore
   is kept, like the sampling loop's own correction, until ``cfg.run`` falls.
 
 Keeper to sample count
-  The keeper's boundary lies ``samples_to_boundary`` (``B``) elementary samples after ``w``, less
-  the part of a sample its floor dropped (half a sample on average). After the reset the
-  resampler's output ``k`` is taken ``k * step - 2`` input samples after the first ADC sample the
-  core accepts and leaves about 31 clocks after that point. Before sleep the boundary pulse came
-  3 clocks after the window's last sample. With the first ADC sample taken 1.5 clocks after the
-  reset release on average, the last window sample of the keeper's symbol is resampler sample
-  ``b = B - lag``, where ``lag`` is 0.5 plus 30.5 clocks in samples, rounded:
+  The keeper's boundary lies ``samples_to_boundary`` (``B``) elementary samples of ``4r`` clocks
+  after ``w``, less the part of a sample its floor dropped (half a sample on average), and before
+  sleep that boundary pulse came 3 clocks after the resampler presented the window's last sample.
+  The resampler restarts with the core. It takes output ``k`` at ``k * step - 2`` input samples
+  after the first ADC sample the core accepts (``a``) and presents it about 31 clocks after that
+  point, so output ``k`` comes at about ``a + 23 + 4rk``. The core leaves reset in ``t0 = w + 2``
+  and accepts its first ADC sample 1.5 clocks later on average, so the last window sample of the
+  keeper's symbol is resampler sample ``b = B - lag``, with ``lag`` the rounded value of 0.5 plus
+  29.5 clocks (2 + 1.5 + 26) in samples:
 
   ========== ======= ======
   bandwidth  clocks  lag
@@ -190,8 +192,9 @@ Keeper to sample count
   5 MHz      11.2    3
   ========== ======= ======
 
-  The 30.5 clocks are the parameter ``WAKE_LAG_HALF_CLOCKS`` (61), and
-  ``lag = 1 + floor(61 * BW / 112)`` with ``BW`` in MHz. The warm check measures what is left.
+  The 29.5 clocks are the parameter ``WAKE_LAG_HALF_CLOCKS`` (59), and
+  ``lag = 1 + floor(59 * BW / 112)`` with ``BW`` in MHz. The ADC phase adds up to a quarter of a
+  sample either way, and the warm check measures what is left.
 
 Prediction
   The window keeps the lead ``T = min(cfg.ft_margin, Ng/8)`` over the acquisition's symbol start,
@@ -233,14 +236,14 @@ Fallback
   decoder drops the resumed word. The cold path then runs as after a start, with its own TPS start
   and seed after the search.
 
-The clocks of a warm wake, from the unit testbench (``make test-track``) and, for ``t0``, the top's
-reset synchronizer:
+The clocks of a warm wake, from the unit testbench (``make test-track``) and, for ``t0``, the power
+controller's warm start timing (``doc/power.rst``):
 
 ============================================== ==========================================
 step                                           clock
 ============================================== ==========================================
 power controller wake, keeper frozen           ``w``
-``pwr_track_warm_start``, state WARM_CHECK     ``t0 = w + 3``, WARM_CHECK from ``t0 + 1``
+``pwr_track_warm_start``, state WARM_CHECK     ``t0 = w + 2``, WARM_CHECK from ``t0 + 1``
 NCO word and rate correction restored          ``t0 + 2``
 ``track_acq_warm_start``                       ``t0 + 4``
 window and count load for W+2                  ``acq_track_done + 2``, state VERIFY

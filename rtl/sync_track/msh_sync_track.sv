@@ -9,80 +9,80 @@ module msh_sync_track
 #(
     parameter int WATCHDOG_LOG2 = 22,
     parameter int SEARCH_SYMBOL_LIMIT = 8,
-    parameter int WAKE_LAG_HALF_CLOCKS = 61
+    parameter int WAKE_LAG_HALF_CLOCKS = 59
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // warm start: retained state and the keeper's next boundary
-    input  logic                                pwr_track_warm_start,
+    input  logic                                 pwr_track_warm_start,
     // the gain, TPS fields and loop integrators are restored elsewhere or not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_retain_t                         pwr_track_retain,
+    input  msh_retain_t                          pwr_track_retain,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  msh_keeper_t                         pwr_track_keeper,
+    input  msh_keeper_t                          pwr_track_keeper,
     // tracking reads the run, search, loop and layout fields only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                            cfg,
+    input  msh_cfg_t                             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // acquisition
-    input  logic                                acq_track_done,
-    input  logic                                acq_track_fail,
-    input  msh_acq_result_t                     acq_track_result,
-    output logic                                track_acq_start,
-    output logic                                track_acq_warm_start,
-    output msh_acq_result_t                     track_acq_predicted,
-    output logic                                track_acq_abort,
+    input  logic                                 acq_track_done,
+    input  logic                                 acq_track_fail,
+    input  msh_acq_result_t                      acq_track_result,
+    output logic                                 track_acq_start,
+    output logic                                 track_acq_warm_start,
+    output msh_acq_result_t                      track_acq_predicted,
+    output logic                                 track_acq_abort,
     // carrier stream
-    input  msh_carrier_t                        seq_all_carrier,
-    input  logic                                seq_all_valid,
-    input  logic                                seq_all_search,
-    input  msh_sym_tag_t                        seq_all_tag,
-    input  logic                                seq_all_sym_start,
-    input  logic                                seq_all_sym_end,
+    input  msh_carrier_t                         seq_all_carrier,
+    input  logic                                 seq_all_valid,
+    input  logic                                 seq_all_search,
+    input  msh_sym_tag_t                         seq_all_tag,
+    input  logic                                 seq_all_sym_start,
+    input  logic                                 seq_all_sym_end,
     // symbol window
-    input  logic                                win_all_boundary,
+    input  logic                                 win_all_boundary,
     // the boundary alone marks symbol time here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t                        win_all_tag,
+    input  msh_sym_tag_t                         win_all_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                track_win_enable,
-    output logic                                track_win_load,
-    output logic            [ SAMPLE_CNT_W-1:0] track_win_start,
-    output logic                                track_win_count_load,
-    output logic            [    SYM_CNT_W-1:0] track_win_count,
-    output logic            [    WIN_POS_W-1:0] track_win_pos,
-    output msh_mode_e                           track_win_mode,
-    output msh_guard_e                          track_win_guard,
+    output logic                                 track_win_enable,
+    output logic                                 track_win_load,
+    output logic            [  SAMPLE_CNT_W-1:0] track_win_start,
+    output logic                                 track_win_count_load,
+    output logic            [     SYM_CNT_W-1:0] track_win_count,
+    output logic            [     WIN_POS_W-1:0] track_win_pos,
+    output msh_mode_e                            track_win_mode,
+    output msh_guard_e                           track_win_guard,
     // TPS decoder
-    input  logic                                tps_track_lock,
-    input  logic                                tps_track_sync_loss,
-    output logic                                track_tps_start,
-    output logic                                track_tps_seed_valid,
-    output msh_carrier_t                        track_tps_seed_carrier,
-    output logic                                track_tps_seed_bit,
+    input  logic                                 tps_track_lock,
+    input  logic                                 tps_track_sync_loss,
+    output logic                                 track_tps_start,
+    output logic                                 track_tps_seed_valid,
+    output msh_carrier_t                         track_tps_seed_carrier,
+    output logic                                 track_tps_seed_bit,
     // continual-pilot and TPS lists
-    output logic            [CP_MAP_ADDR_W-1:0] track_map_cp_addr,
-    input  logic            [    CAR_IDX_W-1:0] map_track_cp_data,
-    output logic           [TPS_MAP_ADDR_W-1:0] track_map_tps_addr,
-    input  logic            [    CAR_IDX_W-1:0] map_track_tps_data,
+    output logic            [ CP_MAP_ADDR_W-1:0] track_map_cp_addr,
+    input  logic            [     CAR_IDX_W-1:0] map_track_cp_data,
+    output logic            [TPS_MAP_ADDR_W-1:0] track_map_tps_addr,
+    input  logic            [     CAR_IDX_W-1:0] map_track_tps_data,
     // mode, FFT and sequencer
-    output msh_mode_e                           track_all_mode,
-    output msh_guard_e                          track_all_guard,
-    output msh_mode_e                           track_fft_mode,
-    output msh_mode_e                           track_seq_mode,
-    output msh_guard_e                          track_seq_guard,
-    output logic                                track_seq_search,
-    output logic signed     [ INT_OFFSET_W-1:0] track_seq_offset,
-    output logic            [              1:0] track_seq_pilot_phase,
+    output msh_mode_e                            track_all_mode,
+    output msh_guard_e                           track_all_guard,
+    output msh_mode_e                            track_fft_mode,
+    output msh_mode_e                            track_seq_mode,
+    output msh_guard_e                           track_seq_guard,
+    output logic                                 track_seq_search,
+    output logic signed     [  INT_OFFSET_W-1:0] track_seq_offset,
+    output logic            [               1:0] track_seq_pilot_phase,
     // loops
-    output logic signed     [   NCO_FREQ_W-1:0] track_cond_nco_freq,
-    output logic                                track_cond_nco_load,
-    output logic signed     [       RATE_W-1:0] track_rsmp_rate_corr,
-    output logic                                track_rsmp_rate_load,
+    output logic signed     [    NCO_FREQ_W-1:0] track_cond_nco_freq,
+    output logic                                 track_cond_nco_load,
+    output logic signed     [        RATE_W-1:0] track_rsmp_rate_corr,
+    output logic                                 track_rsmp_rate_load,
     // state, status and events
-    output msh_rx_state_e                       track_all_state,
-    output msh_status_t                         track_reg_status,
-    output msh_event_t                          track_reg_events
+    output msh_rx_state_e                        track_all_state,
+    output msh_status_t                          track_reg_status,
+    output msh_event_t                           track_reg_events
 );
 
   localparam int VALUE_W = 8;
@@ -496,21 +496,21 @@ module msh_sync_track
     case (result_q.mode)
       MODE_2K: begin
         cp_base = cfg.cp_base_2k;
-        cp_len  = cfg.cp_len_2k;
+        cp_len = cfg.cp_len_2k;
         tps_base = cfg.tps_base_2k;
         tps_len = cfg.tps_len_2k;
         mode_carriers = cfg.carriers_2k;
       end
       MODE_4K: begin
         cp_base = cfg.cp_base_4k;
-        cp_len  = cfg.cp_len_4k;
+        cp_len = cfg.cp_len_4k;
         tps_base = cfg.tps_base_4k;
         tps_len = cfg.tps_len_4k;
         mode_carriers = cfg.carriers_4k;
       end
       default: begin
         cp_base = cfg.cp_base_8k;
-        cp_len  = cfg.cp_len_8k;
+        cp_len = cfg.cp_len_8k;
         tps_base = cfg.tps_base_8k;
         tps_len = cfg.tps_len_8k;
         mode_carriers = cfg.carriers_8k;
@@ -525,7 +525,7 @@ module msh_sync_track
       .clk               (clk),
       .rst_n             (rst_n),
       .search_start      (search_start),
- .search_clear      (search_clear),
+      .search_clear      (search_clear),
       .search_verify     (state_q == RX_VERIFY),
       .verify_offset     (track_seq_offset),
       .verify_carriers   (mode_carriers),

@@ -308,7 +308,7 @@ module msh_sync_track_search
       cp_q <= map_track_cp_data;
     end
     if (tag_q[1].valid) begin
-      base_low_q[0] <= scan_base[1:0];
+      base_low_q[0]  <= scan_base[1:0];
       read_mask_q[0] <= scan_store_rd;
     end
     if (tag_q[2].valid) begin

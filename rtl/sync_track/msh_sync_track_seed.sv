@@ -10,31 +10,31 @@ module msh_sync_track_seed
     parameter int VALUE_W = 8,
     localparam int BANK_ADDR_W = $clog2((SEARCH_BINS + 3) / 4)
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  seed_start,
-    input  logic                                                  seed_abort,
-    input  logic signed  [  INT_OFFSET_W-1:0]                     seed_offset,
-    input  msh_guard_e                                            seed_guard,
-    input  logic         [     CAR_IDX_W-1:0]                     seed_carriers,
-    input  logic         [TPS_MAP_ADDR_W-1:0]                     tps_base,
-    input  logic         [  TPS_MAP_ADDR_W:0]                     tps_len,
-    input  logic         [              15:0]                     cfg_prbs_seed,
-    input  logic         [              15:0]                     cfg_prbs_poly,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             seed_start,
+    input  logic                                             seed_abort,
+    input  logic signed  [  INT_OFFSET_W-1:0]                seed_offset,
+    input  msh_guard_e                                       seed_guard,
+    input  logic         [     CAR_IDX_W-1:0]                seed_carriers,
+    input  logic         [TPS_MAP_ADDR_W-1:0]                tps_base,
+    input  logic         [  TPS_MAP_ADDR_W:0]                tps_len,
+    input  logic         [              15:0]                cfg_prbs_seed,
+    input  logic         [              15:0]                cfg_prbs_poly,
     // TPS list
-    output logic         [TPS_MAP_ADDR_W-1:0]                     track_map_tps_addr,
-    input  logic         [     CAR_IDX_W-1:0]                     map_track_tps_data,
+    output logic         [TPS_MAP_ADDR_W-1:0]                track_map_tps_addr,
+    input  logic         [     CAR_IDX_W-1:0]                map_track_tps_data,
     // search store
-    output logic                                                  seed_store_rd,
-    output logic         [   BANK_ADDR_W-1:0]                     seed_store_addr,
-    output logic         [               1:0]                     seed_store_bank,
-    input  logic         [               3:0][    2*VALUE_W-1:0] store_seed_value,
-    input  logic         [               3:0][    2*VALUE_W-1:0] store_seed_product,
+    output logic                                             seed_store_rd,
+    output logic         [   BANK_ADDR_W-1:0]                seed_store_addr,
+    output logic         [               1:0]                seed_store_bank,
+    input  logic         [               3:0][2*VALUE_W-1:0] store_seed_value,
+    input  logic         [               3:0][2*VALUE_W-1:0] store_seed_product,
     // TPS decoder
-    output logic                                                  seed_busy,
-    output logic                                                  track_tps_seed_valid,
-    output msh_carrier_t                                          track_tps_seed_carrier,
-    output logic                                                  track_tps_seed_bit
+    output logic                                             seed_busy,
+    output logic                                             track_tps_seed_valid,
+    output msh_carrier_t                                     track_tps_seed_carrier,
+    output logic                                             track_tps_seed_bit
 );
 
   localparam int ROTATION_W = 16;
@@ -204,7 +204,7 @@ module msh_sync_track_seed
       step_q <= 5'(seed_offset) << seed_guard;
     end
     if (state_q == SEED_LIST) begin
-      forward_q <= rotation_lookup(-step_q);
+      forward_q  <= rotation_lookup(-step_q);
       backward_q <= rotation_lookup(step_q);
     end
   end
@@ -234,7 +234,7 @@ module msh_sync_track_seed
   // Store data straight into registers
   always_ff @(posedge clk) begin
     if (state_q == SEED_DATA) begin
-      value_q <= value_t'(store_seed_value[bank_q]);
+      value_q   <= value_t'(store_seed_value[bank_q]);
       product_q <= value_t'(store_seed_product[bank_q]);
     end
   end
@@ -274,7 +274,7 @@ module msh_sync_track_seed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_tps_seed_valid <= 1'b0;
-      track_tps_seed_bit <= 1'b0;
+      track_tps_seed_bit   <= 1'b0;
     end else begin
       track_tps_seed_valid <= !seed_abort && ((state_q == SEED_EMIT && !last_entry)
           || state_q == SEED_LAST);

@@ -15,32 +15,32 @@ module msh_sync_track_store
     localparam int PRODUCT_W = 2 * VALUE_W + 1,
     localparam int POWER_W = 2 * VALUE_W + 1
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic         [          1:0]                  store_mode,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic         [            1:0]                  store_mode,
     // of the flags only the continual one matters here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_carrier_t                                  seq_all_carrier,
+    input  msh_carrier_t                                    seq_all_carrier,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          seq_all_valid,
-    input  logic                                          seq_all_sym_start,
+    input  logic                                            seq_all_valid,
+    input  logic                                            seq_all_sym_start,
     // scan read port
-    input  logic         [          3:0]                  scan_store_rd,
-    input  logic         [          3:0][BANK_ADDR_W-1:0] scan_store_addr,
-    output logic         [          3:0][  2*VALUE_W-1:0] store_scan_data,
+    input  logic         [            3:0]                  scan_store_rd,
+    input  logic         [            3:0][BANK_ADDR_W-1:0] scan_store_addr,
+    output logic         [            3:0][  2*VALUE_W-1:0] store_scan_data,
     // carrier power by index modulo 12
-    output logic         [         11:0][POWER_ACC_W-1:0] store_scan_power,
+    output logic         [           11:0][POWER_ACC_W-1:0] store_scan_power,
     // TPS seed read port, while no walk runs
-    input  logic                                          seed_store_rd,
-    input  logic         [BANK_ADDR_W-1:0]                seed_store_addr,
-    input  logic         [          1:0]                  seed_store_bank,
-    output logic         [          3:0][  2*VALUE_W-1:0] store_seed_value,
+    input  logic                                            seed_store_rd,
+    input  logic         [BANK_ADDR_W-1:0]                  seed_store_addr,
+    input  logic         [            1:0]                  seed_store_bank,
+    output logic         [            3:0][  2*VALUE_W-1:0] store_seed_value,
     // continual-pilot products for the carrier loop
-    output logic                                          store_loop_valid,
-    output logic signed  [PRODUCT_W-1:0]                  store_loop_product_re,
-    output logic signed  [PRODUCT_W-1:0]                  store_loop_product_im,
-    output logic         [  POWER_W-1:0]                  store_loop_power,
-    output logic         [          1:0]                  store_loop_side
+    output logic                                            store_loop_valid,
+    output logic signed  [  PRODUCT_W-1:0]                  store_loop_product_re,
+    output logic signed  [  PRODUCT_W-1:0]                  store_loop_product_im,
+    output logic         [    POWER_W-1:0]                  store_loop_power,
+    output logic         [            1:0]                  store_loop_side
 );
 
   localparam int VALUE_SHIFT = CE_W - VALUE_W;

@@ -8,28 +8,28 @@ module msh_sync_track_warm
 #(
     // Half clocks from the keeper's wake clock to the post-wake resampler clock that lines up with
     // sample 0, with the keeper's half-sample floor folded in
-    parameter int LAG_HALF_CLOCKS = 61,
+    parameter int LAG_HALF_CLOCKS = 59,
     // Samples of slack kept before the check's latest start
     parameter int CHECK_MARGIN = 4
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     warm_start,
-    input  msh_mode_e                                warm_mode,
-    input  msh_guard_e                               warm_guard,
-    input  msh_keeper_t                              warm_keeper,
-    input  msh_bandwidth_e                           cfg_bandwidth,
-    input  logic                  [SAMPLE_CNT_W-1:0] cfg_ft_margin,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               warm_start,
+    input  msh_mode_e                          warm_mode,
+    input  msh_guard_e                         warm_guard,
+    input  msh_keeper_t                        warm_keeper,
+    input  msh_bandwidth_e                     cfg_bandwidth,
+    input  logic            [SAMPLE_CNT_W-1:0] cfg_ft_margin,
     // warm check request
-    output logic                                     warm_check_start,
-    output msh_acq_result_t                          warm_predicted,
+    output logic                               warm_check_start,
+    output msh_acq_result_t                    warm_predicted,
     // warm check answer
-    input  logic                                     warm_result_take,
-    input  logic                  [SAMPLE_CNT_W-1:0] warm_result_start,
-    output logic                                     warm_result_valid,
-    output logic                                     warm_result_ok,
-    output logic                  [   SYM_CNT_W-1:0] warm_count,
-    output logic                  [SAMPLE_CNT_W-1:0] warm_lead
+    input  logic                               warm_result_take,
+    input  logic            [SAMPLE_CNT_W-1:0] warm_result_start,
+    output logic                               warm_result_valid,
+    output logic                               warm_result_ok,
+    output logic            [   SYM_CNT_W-1:0] warm_count,
+    output logic            [SAMPLE_CNT_W-1:0] warm_lead
 );
 
   localparam int GATE = 8;
@@ -56,19 +56,19 @@ module msh_sync_track_warm
     return sum[SYM_CNT_W-1:0];
   endfunction
 
-  logic                     s1_q;
-  logic                     s2_q;
-  logic                     s3_q;
-  logic [ SAMPLE_CNT_W-1:0] boundary_q;
-  logic [ SAMPLE_CNT_W-1:0] guard_q;
-  logic [ SAMPLE_CNT_W-1:0] length_q;
-  logic [ SAMPLE_CNT_W-1:0] backoff;
-  logic [    SYM_CNT_W-1:0] keeper_count_q;
-  logic [ SAMPLE_CNT_W-1:0] guard_start_q;
-  logic                     late;
-  logic [ SAMPLE_CNT_W-1:0] predicted_start_q;
-  logic [    SYM_CNT_W-1:0] check_count_q;
-  logic [ SAMPLE_CNT_W-1:0] expected_q;
+  logic                           s1_q;
+  logic                           s2_q;
+  logic                           s3_q;
+  logic        [SAMPLE_CNT_W-1:0] boundary_q;
+  logic        [SAMPLE_CNT_W-1:0] guard_q;
+  logic        [SAMPLE_CNT_W-1:0] length_q;
+  logic        [SAMPLE_CNT_W-1:0] backoff;
+  logic        [   SYM_CNT_W-1:0] keeper_count_q;
+  logic        [SAMPLE_CNT_W-1:0] guard_start_q;
+  logic                           late;
+  logic        [SAMPLE_CNT_W-1:0] predicted_start_q;
+  logic        [   SYM_CNT_W-1:0] check_count_q;
+  logic        [SAMPLE_CNT_W-1:0] expected_q;
   logic signed [SAMPLE_CNT_W-1:0] drift;
 
   // The cold path places its first window Ng/8 before the cyclic-prefix peak, and fine timing then
@@ -95,8 +95,11 @@ module msh_sync_track_warm
     if (warm_start) begin
       boundary_q <= warm_keeper.samples_to_boundary - lag_samples(cfg_bandwidth);
       guard_q <= SAMPLE_CNT_W'(1) << (fft_log2(warm_mode) - 5 + int'(warm_guard));
-      length_q <= (SAMPLE_CNT_W'(1) << fft_log2(warm_mode))
-          + (SAMPLE_CNT_W'(1) << (fft_log2(warm_mode) - 5 + int'(warm_guard)));
+      length_q <= (SAMPLE_CNT_W'(1) << fft_log2(
+          warm_mode
+      )) + (SAMPLE_CNT_W'(1) << (fft_log2(
+          warm_mode
+      ) - 5 + int'(warm_guard)));
       warm_lead <= (cfg_ft_margin < backoff) ? cfg_ft_margin : backoff;
       keeper_count_q <= warm_keeper.sym_count;
     end
@@ -144,8 +147,8 @@ module msh_sync_track_warm
     end else begin
       warm_result_valid <= warm_result_take;
       if (warm_result_take) begin
-        warm_result_ok <= (drift <= $signed(SAMPLE_CNT_W'(DRIFT_LIMIT)))
-            && (drift >= -$signed(SAMPLE_CNT_W'(DRIFT_LIMIT)));
+        warm_result_ok <= (drift <= $signed(SAMPLE_CNT_W'(DRIFT_LIMIT))) &&
+            (drift >= -$signed(SAMPLE_CNT_W'(DRIFT_LIMIT)));
       end
     end
   end

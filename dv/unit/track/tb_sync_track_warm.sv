@@ -285,7 +285,7 @@ module tb_sync_track_warm;
   endfunction
 
   function automatic int lag_samples(input msh_bandwidth_e bandwidth);
-    return 1 + (61 * bandwidth_mhz(bandwidth)) / 112;
+    return 1 + (59 * bandwidth_mhz(bandwidth)) / 112;
   endfunction
 
   function automatic int guard_length(input msh_mode_e mode, input msh_guard_e guard);
@@ -327,8 +327,8 @@ module tb_sync_track_warm;
   // NCO word of a fractional offset in carrier spacings, 2^24 turns per ADC sample
   function automatic real nco_word_of(input real carriers, input msh_bandwidth_e bandwidth,
                                       input msh_mode_e mode);
-    return carriers * real'(bandwidth_mhz(bandwidth)) * 16777216.0 / 14.0
-        / real'(1 << fft_log2(mode));
+    return carriers * real'(bandwidth_mhz(bandwidth)) * 16777216.0 / 14.0 /
+        real'(1 << fft_log2(mode));
   endfunction
 
   // Tracked walk of the carrier stream: the retained offset m and the true one differ by delta,
@@ -338,8 +338,8 @@ module tb_sync_track_warm;
   int walk_re[K_2K];
   int walk_im[K_2K];
 
-  task automatic play_walk(input int count, input int win_pos, input int delta,
-                           input real common, input bit scrambled);
+  task automatic play_walk(input int count, input int win_pos, input int delta, input real common,
+                           input bit scrambled);
     @(negedge clk);
     seq_all_tag = '0;
     seq_all_tag.count = SYM_CNT_W'(count);
@@ -350,7 +350,7 @@ module tb_sync_track_warm;
     seq_all_sym_start = 1'b0;
     repeat (6) @(negedge clk);
     for (int j = 0; j < K_2K; j++) begin
-      int k;
+      int  k;
       real angle;
       real amplitude;
       k = j - delta;
@@ -392,7 +392,7 @@ module tb_sync_track_warm;
     seq_all_sym_start = 1'b0;
     repeat (6) @(negedge clk);
     for (int j = 0; j < K_2K + 128; j++) begin
-      int k;
+      int  k;
       real angle;
       real amplitude;
       k = j - 64 - offset;
@@ -464,7 +464,7 @@ module tb_sync_track_warm;
     acq_track_done = 1'b1;
     done_cycle = cycle - t0;
     @(negedge clk);
-    acq_track_done = 1'b0;
+    acq_track_done   = 1'b0;
     acq_track_result = '0;
     repeat (40) @(negedge clk);
   endtask
@@ -479,15 +479,21 @@ module tb_sync_track_warm;
 
   task automatic expect_cold_fallback(input string name);
     repeat (10) @(negedge clk);
-    check(warm_fail_count == 1, $sformatf("%s: %0d warm_fail events, want 1", name,
-                                          warm_fail_count));
+    check(warm_fail_count == 1, $sformatf("%s: %0d warm_fail events, want 1", name, warm_fail_count
+          ));
     check(acq_start_count == 1 && track_all_state == RX_ACQUIRE, $sformatf(
-          "%s: %0d cold starts, state %0d, want one start in ACQUIRE", name, acq_start_count,
-          track_all_state));
+          "%s: %0d cold starts, state %0d, want one start in ACQUIRE",
+          name,
+          acq_start_count,
+          track_all_state
+          ));
     check(tps_start_count == 1, $sformatf("%s: %0d TPS starts, want 1", name, tps_start_count));
     check(!track_win_enable && track_seq_search, $sformatf(
-          "%s: window enable %b, search walks %b after the fallback", name, track_win_enable,
-          track_seq_search));
+          "%s: window enable %b, search walks %b after the fallback",
+          name,
+          track_win_enable,
+          track_seq_search
+          ));
   endtask
 
   // One warm wake: restore, prediction and the check's answer
@@ -524,25 +530,50 @@ module tb_sync_track_warm;
     repeat (60) @(negedge clk);
 
     // restore
-    check(track_all_state == RX_WARM_CHECK, $sformatf("%s: state %0d after the warm start",
-                                                      name, track_all_state));
-    check(warm_check_count == 1 && predicted_seen.mode == mode && predicted_seen.guard == guard
-          && int'(predicted_seen.symbol_start) == p.start, $sformatf(
-          "%s: %0d warm checks, predicted start %0d, want %0d", name, warm_check_count,
-          predicted_seen.symbol_start, p.start));
+    check(track_all_state == RX_WARM_CHECK, $sformatf(
+          "%s: state %0d after the warm start", name, track_all_state));
+    check(
+        warm_check_count == 1 && predicted_seen.mode == mode && predicted_seen.guard == guard
+          && int'(predicted_seen.symbol_start) == p.start,
+        $sformatf(
+        "%s: %0d warm checks, predicted start %0d, want %0d",
+        name,
+        warm_check_count,
+        predicted_seen.symbol_start,
+        p.start
+        ));
     check(nco_load_count == 1 && nco_word_now == retain.nco_freq, $sformatf(
-          "%s: %0d NCO loads, word %0d, want the retained %0d", name, nco_load_count,
-          nco_word_now, retain.nco_freq));
+          "%s: %0d NCO loads, word %0d, want the retained %0d",
+          name,
+          nco_load_count,
+          nco_word_now,
+          retain.nco_freq
+          ));
     check(rate_load_count == 1 && rate_corr_now == retain.rate_corr, $sformatf(
-          "%s: %0d rate loads, correction %0d, want the retained %0d", name, rate_load_count,
-          rate_corr_now, retain.rate_corr));
-    check(track_seq_offset == retain.int_offset && track_seq_pilot_phase == retain.pilot_phase
-          && track_all_mode == mode && track_all_guard == guard, $sformatf(
-          "%s: offset %0d phase %0d mode %0d guard %0d not restored", name, track_seq_offset,
-          track_seq_pilot_phase, track_all_mode, track_all_guard));
+          "%s: %0d rate loads, correction %0d, want the retained %0d",
+          name,
+          rate_load_count,
+          rate_corr_now,
+          retain.rate_corr
+          ));
+    check(
+        track_seq_offset == retain.int_offset && track_seq_pilot_phase == retain.pilot_phase
+          && track_all_mode == mode && track_all_guard == guard,
+        $sformatf(
+        "%s: offset %0d phase %0d mode %0d guard %0d not restored",
+        name,
+        track_seq_offset,
+        track_seq_pilot_phase,
+        track_all_mode,
+        track_all_guard
+        ));
     check(!track_win_enable && acq_start_count == 0 && tps_start_count == 0, $sformatf(
-          "%s: window enable %b, %0d cold starts, %0d TPS starts during the check", name,
-          track_win_enable, acq_start_count, tps_start_count));
+          "%s: window enable %b, %0d cold starts, %0d TPS starts during the check",
+          name,
+          track_win_enable,
+          acq_start_count,
+          tps_start_count
+          ));
     $display("%s: restore NCO at +%0d, rate at +%0d, warm check at +%0d clocks, predicted %0d",
              name, nco_load_cycle, rate_load_cycle, warm_check_cycle, p.start);
 
@@ -561,22 +592,44 @@ module tb_sync_track_warm;
           expect_cold_fallback(name);
         end else begin
           expected_start = p.start + n + ng + drift - lead(mode, guard, margin);
-          expected_word = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
+          expected_word  = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
           check(win_load_count == 1 && count_load_count == 1 && win_load_cycle == count_load_cycle,
-                $sformatf("%s: %0d window loads, %0d count loads, not in one clock", name,
-                          win_load_count, count_load_count));
-          check(int'(win_start_seen) == expected_start && int'(win_count_seen)
-                == (p.check_count + 1) % SYM_MOD && int'(win_pos_seen) == win_pos, $sformatf(
-                "%s: window start %0d count %0d pos %0d, want %0d %0d %0d", name,
-                win_start_seen, win_count_seen, win_pos_seen, expected_start,
-                (p.check_count + 1) % SYM_MOD, win_pos));
+                $sformatf(
+                "%s: %0d window loads, %0d count loads, not in one clock",
+                name,
+                win_load_count,
+                count_load_count
+                ));
+          check(
+              int'(win_start_seen) == expected_start && int'(win_count_seen)
+                == (p.check_count + 1) % SYM_MOD && int'(win_pos_seen) == win_pos,
+              $sformatf(
+              "%s: window start %0d count %0d pos %0d, want %0d %0d %0d",
+              name,
+              win_start_seen,
+              win_count_seen,
+              win_pos_seen,
+              expected_start,
+              (p.check_count + 1) % SYM_MOD,
+              win_pos
+              ));
           check(track_win_enable && track_all_state == RX_VERIFY && !track_seq_search, $sformatf(
-                "%s: enable %b state %0d search walks %b after the check", name,
-                track_win_enable, track_all_state, track_seq_search));
-          check(nco_load_count == 1 && real'(nco_word_now) - expected_word <= 1.0
-                && expected_word - real'(nco_word_now) <= 1.0, $sformatf(
-                "%s: %0d NCO loads, word %0d, want %f within 1", name, nco_load_count,
-                nco_word_now, expected_word));
+                "%s: enable %b state %0d search walks %b after the check",
+                name,
+                track_win_enable,
+                track_all_state,
+                track_seq_search
+                ));
+          check(
+              nco_load_count == 1 && real'(nco_word_now) - expected_word <= 1.0
+                && expected_word - real'(nco_word_now) <= 1.0,
+              $sformatf(
+              "%s: %0d NCO loads, word %0d, want %f within 1",
+              name,
+              nco_load_count,
+              nco_word_now,
+              expected_word
+              ));
           $display("%s: window load %0d clocks after done, NCO %0d clocks after done", name,
                    win_load_cycle - done_cycle, nco_load_cycle - done_cycle);
         end
@@ -608,12 +661,19 @@ module tb_sync_track_warm;
     walk_end = cycle - t0;
     repeat (600) @(negedge clk);
     if (expect_pass) begin
-      check(track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
-            && acq_start_count == 0 && !track_seq_search, $sformatf(
-            "%s: state %0d, %0d warm_fail, %0d TPS starts, %0d cold starts after W+3", name,
-            track_all_state, warm_fail_count, tps_start_count, acq_start_count));
-      $display("%s: verified, tracking %0d clocks after the W+3 walk", name, track_cycle
-               - walk_end);
+      check(
+          track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
+            && acq_start_count == 0 && !track_seq_search,
+          $sformatf(
+          "%s: state %0d, %0d warm_fail, %0d TPS starts, %0d cold starts after W+3",
+          name,
+          track_all_state,
+          warm_fail_count,
+          tps_start_count,
+          acq_start_count
+          ));
+      $display("%s: verified, tracking %0d clocks after the W+3 walk", name,
+               track_cycle - walk_end);
     end else begin
       expect_cold_fallback(name);
     end
@@ -647,8 +707,8 @@ module tb_sync_track_warm;
     rst_n = 1'b1;
     t0 = cycle;
     repeat (20) @(negedge clk);
-    check(acq_start_count == 1 && track_all_state == RX_ACQUIRE, $sformatf(
-          "%s: no cold start", name));
+    check(acq_start_count == 1 && track_all_state == RX_ACQUIRE, $sformatf("%s: no cold start", name
+          ));
     result = '0;
     result.mode = MODE_2K;
     result.guard = guard;
@@ -657,7 +717,7 @@ module tb_sync_track_warm;
     pulse_boundary();
     // one offset step per symbol, m Ng / N turns
     ng_turns = 1 << int'(guard);
-    phase32 = (offset * ng_turns) % 32;
+    phase32  = (offset * ng_turns) % 32;
     if (phase32 < 0) phase32 += 32;
     step = 2.0 * PI * real'(phase32) / 32.0;
     play_search_walk(40, offset, 0, step, tps_bit);
@@ -666,23 +726,35 @@ module tb_sync_track_warm;
     search_end = cycle - t0;
     repeat (6000) @(negedge clk);
     check(track_all_state == RX_TRACK && int'(track_seq_offset) == offset, $sformatf(
-          "%s: state %0d offset %0d after the search, want tracking at %0d", name,
-          track_all_state, track_seq_offset, offset));
+          "%s: state %0d offset %0d after the search, want tracking at %0d",
+          name,
+          track_all_state,
+          track_seq_offset,
+          offset
+          ));
     check(tps_start_count == 1 && seed_first_cycle > tps_start_cycle, $sformatf(
-          "%s: %0d TPS starts at %0d, first seed at %0d", name, tps_start_count,
-          tps_start_cycle, seed_first_cycle));
+          "%s: %0d TPS starts at %0d, first seed at %0d",
+          name,
+          tps_start_count,
+          tps_start_cycle,
+          seed_first_cycle
+          ));
     check(seed_count == TPS_COUNT && seed_min_gap >= 2, $sformatf(
-          "%s: %0d seed carriers, closest %0d clocks apart, want %0d at least 2 apart", name,
-          seed_count, seed_min_gap, TPS_COUNT));
+          "%s: %0d seed carriers, closest %0d clocks apart, want %0d at least 2 apart",
+          name,
+          seed_count,
+          seed_min_gap,
+          TPS_COUNT
+          ));
     // expected values: list order, PRBS bit, value of A+1 turned on by one offset step
     prbs = PRBS_SEED;
     position = 0;
     for (int i = 0; i < TPS_COUNT && i < seed_count; i++) begin
       real want_re;
       real want_im;
-      int value_re;
-      int value_im;
-      int scale;
+      int  value_re;
+      int  value_im;
+      int  scale;
       while (position < tps_list[i]) begin
         prbs = {^(prbs[15:0] & PRBS_POLY), prbs[15:1]};
         position++;
@@ -692,18 +764,31 @@ module tb_sync_track_warm;
       scale = 1 << (CE_W - 8);
       want_re = real'(scale) * (real'(value_re) * $cos(step) - real'(value_im) * $sin(step));
       want_im = real'(scale) * (real'(value_re) * $sin(step) + real'(value_im) * $cos(step));
-      check(seed_index[i] == tps_list[i] && seed_bin[i] == tps_list[i] - (K_2K - 1) / 2 + offset
+      check(
+          seed_index[i] == tps_list[i] && seed_bin[i] == tps_list[i] - (K_2K - 1) / 2 + offset
             && seed_prbs[i] == prbs[0] && seed_last[i] == (i == TPS_COUNT - 1)
             && real'(seed_re[i]) - want_re <= 1.5 && want_re - real'(seed_re[i]) <= 1.5
             && real'(seed_im[i]) - want_im <= 1.5 && want_im - real'(seed_im[i]) <= 1.5,
-            $sformatf(
-            "%s: seed %0d carrier %0d bin %0d prbs %b last %b value %0d %0d, want %0d %0d %b %b %f %f",
-            name, i, seed_index[i], seed_bin[i], seed_prbs[i], seed_last[i], seed_re[i],
-            seed_im[i], tps_list[i], tps_list[i] - (K_2K - 1) / 2 + offset, prbs[0],
-            i == TPS_COUNT - 1, want_re, want_im));
+          $sformatf(
+          "%s: seed %0d carrier %0d bin %0d prbs %b last %b value %0d %0d, want %0d %0d %b %b %f %f",
+          name,
+          i,
+          seed_index[i],
+          seed_bin[i],
+          seed_prbs[i],
+          seed_last[i],
+          seed_re[i],
+          seed_im[i],
+          tps_list[i],
+          tps_list[i] - (K_2K - 1) / 2 + offset,
+          prbs[0],
+          i == TPS_COUNT - 1,
+          want_re,
+          want_im
+          ));
     end
-    check(seed_bit_seen == tps_bit, $sformatf("%s: seed bit %b, want %b", name, seed_bit_seen,
-                                              tps_bit));
+    check(seed_bit_seen == tps_bit, $sformatf(
+          "%s: seed bit %b, want %b", name, seed_bit_seen, tps_bit));
     $display(
         "%s: TPS start %0d clocks after the A+1 walk, seed from +%0d to +%0d clocks, %0d apart at least",
         name, tps_start_cycle - search_end, seed_first_cycle - tps_start_cycle,
@@ -781,9 +866,9 @@ module tb_sync_track_warm;
       end
     end
     cfg.tps_base_2k = TPS_MAP_ADDR_W'(TPS_BASE);
-    cfg.tps_len_2k = (TPS_MAP_ADDR_W + 1)'(TPS_COUNT);
-    cfg.prbs_poly = 16'(PRBS_POLY);
-    cfg.prbs_seed = 16'(PRBS_SEED);
+    cfg.tps_len_2k  = (TPS_MAP_ADDR_W + 1)'(TPS_COUNT);
+    cfg.prbs_poly   = 16'(PRBS_POLY);
+    cfg.prbs_seed   = 16'(PRBS_SEED);
     repeat (3) @(negedge clk);
 
     // keeper conversion over bandwidths, modes, guards, margins and the late case
