@@ -205,6 +205,13 @@ Prediction
   ``S`` grows by ``N + Ng`` and the count by one. ``track_acq_warm_start`` pulses in ``t0 + 4`` with
   ``track_acq_predicted`` (retained mode and guard, ``symbol_start = S``), which stays valid.
 
+  The prediction is only as good as the lead ``T``. Fine timing leaves the first path anywhere in
+  its band around the margin (``margin/2 + 1`` samples either way) and moves the window only when
+  the path leaves it, and the acquisition's symbol start lies later than the first path when
+  echoes trail it. Neither offset survives sleep, because nothing retained records it, so the
+  check can see the peak several samples away from ``S`` before any drift. A wake whose peak falls
+  outside the acquisition's tolerance falls back to a cold start (see ``doc/known_issues.rst``).
+
 Check answer
   ``acq_track_done`` gives the corrected window start of W+2, ``S + N + Ng`` plus the drift. When it
   lies within 8 samples of that (the acquisition passes only within 4, so anything further is an
@@ -330,6 +337,9 @@ warm_pass, _neg     drift of +2 and -2 samples, residual of +0.08 and -0.1 carri
 stale_plus, _minus  retained offset one carrier off either way: ``warm_fail``, cold start, one
                     TPS start, window and tracked walks stopped
 ambiguous           no pilot correlation on W+2 and W+3: the ratio test fails, fallback
+reset_verify        reset in the middle of the W+2 walk: outputs at rest in reset, a stray
+                    carrier in the first clock after it, a cold start without ``warm_fail``;
+                    the next warm wake (after_reset) passes
 seed_m21, seed_m-9  cold decode at offsets 21 (GI 1/32, step 21/32 turn) and -9 (GI 1/8): the
                     TPS start before the first seed carrier, 17 carriers in list order at least
                     two clocks apart, index, bin, PRBS bit, last flag, value within 1.5 LSB, and
@@ -337,5 +347,4 @@ seed_m21, seed_m-9  cold decode at offsets 21 (GI 1/32, step 21/32 turn) and -9 
 =================== ==========================================================================
 
 Each case resets the unit and gives the warm start in the first clock out of reset, as the top
-does. A reset during the verification and the seed's abort by an early tracked walk are not
-run.
+does. The seed's abort by an early tracked walk is not run.

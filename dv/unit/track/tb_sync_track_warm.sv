@@ -339,7 +339,7 @@ module tb_sync_track_warm;
   int walk_im[K_2K];
 
   task automatic play_walk(input int count, input int win_pos, input int delta, input real common,
-                           input bit scrambled);
+                           input bit scrambled, input int reset_after = -1);
     @(negedge clk);
     seq_all_tag = '0;
     seq_all_tag.count = SYM_CNT_W'(count);
@@ -354,6 +354,24 @@ module tb_sync_track_warm;
       real angle;
       real amplitude;
       k = j - delta;
+      if (j == reset_after) begin
+        // reset in mid-walk, then a stray carrier and framing in the first clock after it
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        check(
+            track_all_state == RX_IDLE && !track_win_enable && track_seq_search
+              && !track_acq_warm_start && !track_win_load && !track_tps_seed_valid,
+            "outputs not at rest in reset");
+        clear_log();
+        rst_n = 1'b1;
+        t0 = cycle;
+        seq_all_sym_start = 1'b1;
+        seq_all_valid = 1'b1;
+        @(negedge clk);
+        seq_all_sym_start = 1'b0;
+        seq_all_valid = 1'b0;
+        return;
+      end
       if (k >= 0 && k < K_2K && cp_flag[k]) begin
         angle = 2.0 * PI * real'(pilot_phase_deg[k]) / 360.0 + common;
         if (scrambled) angle = 2.0 * PI * real'($urandom_range(0, 359)) / 360.0;
@@ -795,6 +813,25 @@ module tb_sync_track_warm;
         seed_last_cycle - tps_start_cycle, seed_min_gap);
   endtask
 
+  // Reset in the middle of W+2: the unit restarts cold, and the next warm wake passes
+  task automatic reset_in_verify(input string name, input prediction_t p, input int win_pos);
+    pulse_boundary();
+    play_walk((p.check_count + 1) % SYM_MOD, win_pos, 0, 0.3, 1'b0, 700);
+    repeat (20) @(negedge clk);
+    check(
+        acq_start_count == 1 && track_all_state == RX_ACQUIRE && warm_fail_count == 0
+          && tps_start_count == 0,
+        $sformatf(
+        "%s: %0d cold starts, state %0d, %0d warm_fail, %0d TPS starts after the reset",
+        name,
+        acq_start_count,
+        track_all_state,
+        warm_fail_count,
+        tps_start_count
+        ));
+    $display("%s: reset in the W+2 walk, cold start after it", name);
+  endtask
+
   initial begin
     prediction_t p;
     rst_n = 1'b1;
@@ -901,6 +938,12 @@ module tb_sync_track_warm;
     // no pilot correlation at all: an ambiguous verification
     warm_case("ambiguous", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 62, 1500, 0, 2, 0, 0, 0.0, p);
     verify_walks("ambiguous", p, 2, 0, 1'b1, 1'b0);
+
+    // reset during the verification, then a warm wake that passes
+    warm_case("reset_verify", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 200, 900, 3, 6, 0, 1, 0.0, p);
+    reset_in_verify("reset_verify", p, 6);
+    warm_case("after_reset", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 201, 900, 3, 6, 0, -1, 0.0, p);
+    verify_walks("after_reset", p, 6, 0, 1'b0, 1'b1);
 
     // TPS seed of cold decodes, with the offset's phase step at 21/32 and 1/4 turn
     seed_case("seed_m21", GUARD_1_32, 21, 1'b1);
