@@ -56,14 +56,11 @@ Features not yet built
 
    * - feature
      - state
-   * - warm path
-     - The tracking unit has no warm check, offset verification or restore of retained state,
-       so the power controller's retention, warm-start pulse and symbol keeper are unused and a
-       retained offset is never checked against m-1, m and m+1. Only the AGC gain is restored at
-       wake.
-   * - TPS start from the search store
-     - The tracking unit has no seed outputs, so the TPS decoder starts from the first tracked
-       symbol. The measured lock is 79.5 symbols after acquisition in 2K (``test-top-long``).
+   * - warm path at the top level
+     - The tracking unit's warm path (restore, keeper conversion, warm check, verification with
+       m-1, m and m+1, fallback) and its TPS seed are built and pass ``test-track``, but the
+       receiver's warm wake also needs the TPS decoder's resume and the top's warm wiring, and no
+       top-level warm wake has been run on this design yet.
    * - coverage, formal and mutants in CI
      - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
        the unit suites only, because the top-level harness does not write coverage counts.
@@ -72,6 +69,13 @@ Features not yet built
 
 Weaknesses
 ----------
+
+* The warm check's prediction assumes the window's lead over the acquisition's symbol start is
+  ``min(ft_margin, Ng/8)``. Fine timing leaves the first path anywhere in its band, and the
+  cyclic-prefix peak lies later than the first path when echoes trail it, so on a channel with a
+  long spread the check can see its peak more samples away than the acquisition's tolerance and
+  the wake falls back to a cold start. Retaining the lead the tracking unit last measured would
+  remove this.
 
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
