@@ -23,6 +23,12 @@ Failing tests and missed targets
      - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
        error reaches 7 samples.
+   * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
+     - The wake now takes the warm path. The acquisition unit in this design passes its warm
+       check only within 2 samples of the prediction, so the check fails, and on the cold
+       restart that follows its correlator checker fires (``a_issue_spacing``, samples issued
+       closer than six clocks), which stops the run. A start right after a failed attempt is
+       legal, so the fault is the acquisition unit's.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 4.38 ns at the slow corner
        (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
@@ -58,9 +64,8 @@ Features not yet built
      - state
    * - warm path at the top level
      - The tracking unit's warm path (restore, keeper conversion, warm check, verification with
-       m-1, m and m+1, fallback) and its TPS seed are built and pass ``test-track``, but the
-       receiver's warm wake also needs the TPS decoder's resume and the top's warm wiring, and no
-       top-level warm wake has been run on this design yet.
+       m-1, m and m+1, fallback) and its TPS seed are built and pass ``test-track``. The TPS
+       decoder's resume is still a stub, and no top-level test checks a warm wake yet.
    * - coverage, formal and mutants in CI
      - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
        the unit suites only, because the top-level harness does not write coverage counts.
