@@ -116,8 +116,9 @@ banks. Each group of four candidates takes ``max(len, 4)`` clocks, and the group
 candidate sum is inserted, in ascending ``m``, into a best and a runner-up (a candidate replaces the
 best only when strictly larger). The search succeeds when ``best^2 * 256 > ratio^2 * runner^2``
 with ``ratio = cfg.search_ratio`` in Q4.4, that is when the best magnitude exceeds ``ratio`` times
-the runner-up. The product ``ratio^2 * runner^2`` is formed from the two halves of ``runner^2`` in
-two registered multipliers and a registered sum, so the test takes four clocks.
+the runner-up. The product ``ratio^2 * runner^2`` is formed from four registered products of a
+byte of ``ratio^2`` and a half of ``runner^2``, and two registered sums, so the test takes five
+clocks.
 
 The pilot class of the found offset is ``r = (64 + m) mod 12``. Of the accumulators ``r``,
 ``r + 3``, ``r + 6`` and ``r + 9`` (modulo 12) the largest, first one on a tie, gives ``q = l mod
@@ -147,7 +148,7 @@ bit: 1 when the real part is negative. It goes out with the last carrier.
 
 The seed sends at most one carrier every 7 clocks and stops without a last carrier when a tracked
 walk starts, a restart comes or the list is not ascending within the band, so the decoder then
-starts unseeded. In 2K it runs from 274 to 1,824 clocks after ``track_tps_start`` for 17 TPS
+starts unseeded. In 2K it runs from 274 to 1,825 clocks after ``track_tps_start`` for 17 TPS
 carriers up to carrier 1,702 (``make test-track``), far inside the time before A+2 drains.
 
 Warm path
@@ -230,7 +231,7 @@ Verification
   tracked walk holds carrier ``k`` at walk index ``k`` when ``m`` is right, so candidate
   ``m + d`` reads the products at ``c + d`` for each continual pilot ``c``. Reads outside the walk
   (``c + d`` below 0 or at ``K`` and above) add nothing. The ratio test is the cold one, and the
-  pilot phase is not searched. ``m`` winning the test gives TRACK with no TPS restart, 63 clocks
+  pilot phase is not searched. ``m`` winning the test gives TRACK with no TPS restart, 64 clocks
   after the W+3 walk ends in 2K with 45 pilots (``make test-track``). The loops start measuring with
   W+4.
 
@@ -255,7 +256,7 @@ NCO word and rate correction restored          ``t0 + 2``
 ``track_acq_warm_start``                       ``t0 + 4``
 window and count load for W+2                  ``acq_track_done + 2``, state VERIFY
 NCO word with the check's offset               ``acq_track_done + 29``
-verification result, TRACK                     W+3 walk end + 63 (2K, 45 pilots)
+verification result, TRACK                     W+3 walk end + 64 (2K, 45 pilots)
 fallback: ``warm_fail`` and ``track_tps_start``  failing clock + 1, ``track_acq_start`` + 2
 ============================================== ==========================================
 
@@ -307,7 +308,7 @@ Measured by ``make test-track`` (Verilator) against the model in ``dv/unit/track
 =============================================== ===============================================
 quantity                                        measured
 =============================================== ===============================================
-8K search, end of A+1 walk to result            5,874 clocks (177 pilots, span 64)
+8K search, end of A+1 walk to result            5,875 clocks (177 pilots, span 64)
 8K search, A window start to result             A + 2.58 symbols at GI 1/32, adding two
                                                 symbols of 59,136 clocks, the forward transform
                                                 (14,336) and the A+1 walk (13,890) to the scan

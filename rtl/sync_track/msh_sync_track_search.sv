@@ -132,10 +132,11 @@ module msh_sync_track_search
   logic [MAGNITUDE_W-1:0] runner_q;
   logic signed [OFFSET_W-1:0] best_offset_q;
   logic [15:0] ratio_square_q;
+  logic [1:0][1:0][RUNNER_HIGH_W+7:0] ratio_part_q;
   logic [RUNNER_HIGH_W+15:0] ratio_high_q;
-  logic [RUNNER_LOW_W+15:0] ratio_low_q;
+  logic [RUNNER_HIGH_W+15:0] ratio_low_q;
   logic [RATIO_PRODUCT_W-1:0] ratio_product_q;
-  logic [1:0] ratio_step_q;
+  logic [2:0] ratio_step_q;
 
   // pilot phase
   logic [7:0] class_q;
@@ -212,7 +213,7 @@ module msh_sync_track_search
           end
         end
         PAIR_RATIO: begin
-          if (ratio_step_q == 2'd3) begin
+          if (ratio_step_q == 3'd4) begin
             state_q <= search_verify ? PAIR_DONE : PAIR_MODULO;
           end
         end
@@ -420,11 +421,13 @@ module msh_sync_track_search
   end
 
   // Ratio test: best > (ratio / 16) x runner-up on magnitudes, compared squared. The product
-  // with the runner-up is split in two halves so each multiplier fits one clock.
+  // with the runner-up is built from four byte-by-half products, each registered, and two
+  // registered sums, so every multiplier fits one clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ratio_step_q <= '0;
       ratio_square_q <= '0;
+      ratio_part_q <= '0;
       ratio_high_q <= '0;
       ratio_low_q <= '0;
       ratio_product_q <= '0;
@@ -433,12 +436,22 @@ module msh_sync_track_search
     end else begin
       ratio_step_q <= ratio_step_q + 1'b1;
       case (ratio_step_q)
-        2'd0: begin
+        3'd0: begin
           ratio_square_q <= cfg_ratio * cfg_ratio;
         end
-        2'd1: begin
-          ratio_high_q <= ratio_square_q * runner_q[MAGNITUDE_W-1:RUNNER_LOW_W];
-          ratio_low_q  <= ratio_square_q * runner_q[RUNNER_LOW_W-1:0];
+        3'd1: begin
+          for (int byte_index = 0; byte_index < 2; byte_index++) begin
+            ratio_part_q[byte_index][1] <= ratio_square_q[8*byte_index+:8]
+                * runner_q[MAGNITUDE_W-1:RUNNER_LOW_W];
+            ratio_part_q[byte_index][0] <= ratio_square_q[8*byte_index+:8]
+                * runner_q[RUNNER_LOW_W-1:0];
+          end
+        end
+        3'd2: begin
+          ratio_high_q <= ((RUNNER_HIGH_W + 16)'(ratio_part_q[1][1]) << 8)
+              + (RUNNER_HIGH_W + 16)'(ratio_part_q[0][1]);
+          ratio_low_q <= ((RUNNER_HIGH_W + 16)'(ratio_part_q[1][0]) << 8)
+              + (RUNNER_HIGH_W + 16)'(ratio_part_q[0][0]);
         end
         default: begin
           ratio_product_q <= (RATIO_PRODUCT_W'(ratio_high_q) << RUNNER_LOW_W)

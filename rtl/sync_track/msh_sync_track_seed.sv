@@ -43,6 +43,8 @@ module msh_sync_track_seed
   localparam int ROTATED_SHIFT = ROTATION_FRAC - (CE_W - VALUE_W);
   localparam int SUM_W = 2 * VALUE_W + TPS_MAP_ADDR_W;
   localparam int BIT_PRODUCT_W = SUM_W + ROTATION_W;
+  localparam int SUM_LOW_W = SUM_W / 2;
+  localparam int PART_W = SUM_W - SUM_LOW_W + ROTATION_W;
   localparam int INDEX_W = CAR_IDX_W + 2;
   localparam logic signed [PRODUCT_W:0] CE_MAX = (PRODUCT_W + 1)'((1 << (CE_W - 1)) - 1);
   localparam logic signed [PRODUCT_W:0] CE_MIN = -(PRODUCT_W + 1)'(1 << (CE_W - 1));
@@ -57,6 +59,7 @@ module msh_sync_track_seed
     SEED_ROTATE,
     SEED_EMIT,
     SEED_BIT,
+    SEED_BIT_SUM,
     SEED_LAST
   } seed_state_e;
 
@@ -123,6 +126,10 @@ module msh_sync_track_seed
   logic signed [PRODUCT_W-1:0] ir_q;
   logic signed [SUM_W-1:0] sum_re_q;
   logic signed [SUM_W-1:0] sum_im_q;
+  logic signed [PART_W-1:0] bit_re_high_q;
+  logic signed [PART_W-1:0] bit_re_low_q;
+  logic signed [PART_W-1:0] bit_im_high_q;
+  logic signed [PART_W-1:0] bit_im_low_q;
   logic signed [BIT_PRODUCT_W-1:0] bit_re_q;
   logic signed [BIT_PRODUCT_W-1:0] bit_im_q;
   logic [CAR_IDX_W-1:0] half_band;
@@ -189,6 +196,9 @@ module msh_sync_track_seed
           end
         end
         SEED_BIT: begin
+          state_q <= SEED_BIT_SUM;
+        end
+        SEED_BIT_SUM: begin
           state_q <= SEED_LAST;
         end
         default: begin
@@ -262,11 +272,17 @@ module msh_sync_track_seed
     end
   end
 
-  // Bit: real part of the sum turned back by one step
+  // Bit: real part of the sum turned back by one step, each product in two halves of the sum
   always_ff @(posedge clk) begin
     if (state_q == SEED_BIT) begin
-      bit_re_q <= sum_re_q * backward_q.re;
-      bit_im_q <= sum_im_q * backward_q.im;
+      bit_re_high_q <= signed'(sum_re_q[SUM_W-1:SUM_LOW_W]) * backward_q.re;
+      bit_re_low_q  <= signed'({1'b0, sum_re_q[SUM_LOW_W-1:0]}) * backward_q.re;
+      bit_im_high_q <= signed'(sum_im_q[SUM_W-1:SUM_LOW_W]) * backward_q.im;
+      bit_im_low_q  <= signed'({1'b0, sum_im_q[SUM_LOW_W-1:0]}) * backward_q.im;
+    end
+    if (state_q == SEED_BIT_SUM) begin
+      bit_re_q <= (BIT_PRODUCT_W'(bit_re_high_q) <<< SUM_LOW_W) + BIT_PRODUCT_W'(bit_re_low_q);
+      bit_im_q <= (BIT_PRODUCT_W'(bit_im_high_q) <<< SUM_LOW_W) + BIT_PRODUCT_W'(bit_im_low_q);
     end
   end
 
