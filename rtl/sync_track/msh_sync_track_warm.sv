@@ -6,8 +6,8 @@
 module msh_sync_track_warm
   import msh_pkg::*;
 #(
-    // Half clocks from the keeper's wake clock to the post-wake resampler clock that lines up with
-    // sample 0, with the keeper's half-sample floor folded in
+    // Half clocks by which the resampler's new sample grid trails the keeper's: reset release,
+    // first ADC sample and resampler latency, less the window's boundary delay
     parameter int LAG_HALF_CLOCKS = 59,
     // Samples of slack kept before the check's latest start
     parameter int CHECK_MARGIN = 4
