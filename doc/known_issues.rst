@@ -19,6 +19,11 @@ Failing tests and missed targets
        are invalid while the sampling loop settles: its first correction takes effect from
        symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
        after each move.
+   * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
+     - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
+       peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window
+       over that peak is not retained, see the weaknesses), so the check fails and the receiver
+       falls back to a cold start.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.41 ns at the slow corner
        (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
@@ -35,10 +40,6 @@ Failing tests and missed targets
        groups off, and the power controller's checker asserts that only its wake timer, keeper
        and tuner-enable flops have their enables asserted; the top's always-on tuner-gain and
        stop flops are not yet checked.
-   * - mutant 32
-     - The mutant that turns the rounding constant of the I rail's DC estimate from a half to
-       minus a half survives ``test-frontend``: the DC test compares against the model by SNR
-       and residual mean with margins wider than the one-LSB bias it adds. No test yet.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
@@ -53,16 +54,11 @@ Features not yet built
 
    * - feature
      - state
-   * - warm path
-     - The tracking unit has no warm check, offset verification or restore of retained state,
-       so the power controller's retention, warm-start pulse and symbol keeper are unused and a
-       retained offset is never checked against m-1, m and m+1. Only the AGC gain and the TPS
-       decoder's word, lock and frame offset are restored at wake. Until the tracking unit
-       restores the window's symbol count, a restored TPS lock reads in the status while the
-       receiver reacquires, until the tracking unit's TPS start restarts the decoder.
-   * - TPS start from the search store
-     - The tracking unit has no seed outputs, so the TPS decoder starts from the first tracked
-       symbol. The measured lock is 79.5 symbols after acquisition in 2K (``test-top-long``).
+   * - warm path at the top level
+     - The tracking unit's warm path (restore, keeper conversion, warm check, verification with
+       m-1, m and m+1, fallback), the acquisition's warm check, the TPS decoder's resume and the
+       channel estimator's hold are built and pass their unit suites; at the top level a warm
+       wake does not pass yet (above).
    * - coverage, formal and mutants in CI
      - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
        the unit suites only, because the top-level harness does not write coverage counts.
@@ -71,6 +67,13 @@ Features not yet built
 
 Weaknesses
 ----------
+
+* The warm check's prediction assumes the window's lead over the acquisition's symbol start is
+  ``min(ft_margin, Ng/8)``. Fine timing leaves the first path anywhere in its band, and the
+  cyclic-prefix peak lies later than the first path when echoes trail it, so on a channel with a
+  long spread the check can see its peak more samples away than the acquisition's tolerance and
+  the wake falls back to a cold start. Retaining the lead the tracking unit last measured would
+  remove this.
 
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
