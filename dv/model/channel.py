@@ -86,6 +86,8 @@ class ChannelConfig:
     delay_step_at: float = 0.0  # ... from this TX time (elementary samples) on
     echo_delay: float = 0.0  # ECHO profile: second path, elementary samples after the first
     echo_gain: float = 0.7  # ECHO profile: its amplitude against the first path
+    offset_ramp: float = 0.0  # carrier offset change over the run, carrier spacings
+    ppm_ramp: float = 0.0  # sampling offset change over the run, ppm
 
 
 def path_gains(config: ChannelConfig, times_s: np.ndarray, elementary_rate: float = 64e6 / 7):
@@ -120,6 +122,27 @@ def path_gains(config: ChannelConfig, times_s: np.ndarray, elementary_rate: floa
     return np.array(delays_us) * 1e-6, gains
 
 
+def sample_times(config: ChannelConfig, fs: float, adc_samples: int) -> np.ndarray:
+    """TX seconds of each ADC sample. With a ppm ramp the ADC period follows the offset of its
+    own sample, so the clock offset changes linearly over the run."""
+    n = np.arange(adc_samples)
+    if not config.ppm_ramp:
+        return config.start / fs + n / (ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6))
+    ppm = config.sampling_ppm + config.ppm_ramp * n / max(adc_samples - 1, 1)
+    periods = 1.0 / (ADC_RATE_HZ * (1.0 + ppm * 1e-6))
+    return config.start / fs + np.concatenate([[0.0], np.cumsum(periods[:-1])])
+
+
+def ramp_phase(config: ChannelConfig, geometry: Geometry, t: np.ndarray, t_run: np.ndarray):
+    """Phase in turns that the carrier-offset ramp adds at TX times t; the offset rises linearly
+    from the first to the last time of t_run."""
+    if not config.offset_ramp:
+        return np.zeros(t.size)
+    span = t_run[-1] - t_run[0]
+    rate = config.offset_ramp * geometry.carrier_spacing / span  # Hz per second
+    return 0.5 * rate * (t - t_run[0]) ** 2
+
+
 def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_samples: int):
     """Analog samples at the tuner input, one per ADC sample, and the ideal noiseless part.
 
@@ -128,8 +151,7 @@ def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_
     step."""
     fs = geometry.elementary_rate
     adc_rate = ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6)
-    n = np.arange(adc_samples)
-    t_tx = config.start / fs + n / adc_rate  # TX seconds of each ADC sample
+    t_tx = sample_times(config, fs, adc_samples)  # TX seconds of each ADC sample
     delays, gains = path_gains(config, t_tx, fs)
     step = np.where(t_tx * fs >= config.delay_step_at, config.delay_step, 0.0) if \
         config.delay_step else 0.0
@@ -137,6 +159,7 @@ def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_
     for p, delay in enumerate(delays):
         received += gains[p] * interpolate(tx_signal, (t_tx - delay) * fs - step)
     received *= np.exp(2j * np.pi * config.offset_carriers * geometry.carrier_spacing * t_tx)
+    received *= np.exp(2j * np.pi * ramp_phase(config, geometry, t_tx, t_tx))
     clean = received * config.level
 
     # noise over the full ADC band, set so that the occupied band K/N * fs sees the given SNR

@@ -156,14 +156,15 @@ def first_path(h_grid_row: np.ndarray, g: Geometry) -> float:
 def receive(adc: np.ndarray, bandwidth_mhz: int = 8, mode: str = None, guard: str = None,
             ppm_correction: float = 0.0, prbs_poly: int = maps.PRBS_POLY,
             prbs_seed: int = maps.PRBS_SEED, window_margin: int = WINDOW_MARGIN,
-            window_moves=()) -> RxResult:
+            window_moves=(), elementary: np.ndarray = None) -> RxResult:
     """CP-correlation acquisition, FFT, integer search on continual pilots, pilot phase, time and
     linear frequency interpolation, one-tap equalization. The window is placed once from the CIR
     of the first estimates, window_margin samples before the first path.
 
     window_moves: (time, samples) pairs in elementary samples of the resampled stream; every
-    window that starts at or after the time is moved by the samples (a known timing step)."""
-    r = to_elementary(adc, bandwidth_mhz, ppm_correction)
+    window that starts at or after the time is moved by the samples (a known timing step).
+    elementary: samples already at the elementary rate, which replace the resampled ADC samples."""
+    r = to_elementary(adc, bandwidth_mhz, ppm_correction) if elementary is None else elementary
     acq = acquire(r, mode, guard)
     g = Geometry(acq.mode, acq.guard, bandwidth_mhz)
     n_fft, n_guard, period = g.fft_size, g.guard_length, g.symbol_length

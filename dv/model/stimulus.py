@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import channel, maps, rx, tx
+from . import channel, drift, maps, rx, tx
 from .params import (ADC_RATE_HZ, BANDWIDTH_CODE, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE, MODE_CODE,
                      OUT_FRAC_BITS, Geometry)
 
@@ -22,6 +22,7 @@ DEFAULTS = {
     "adc_early_at": 0, "soft_reset_stall": 0, "csi_scale": 64,
     "sleep_after_symbols": 0, "sleep_wake_symbols": 0, "sleep_tuner_lead": 0,
     "sleep_drain_timeout": 65536, "sleep_stall": 0, "min_compared_after_wake": 3,
+    "offset_ramp": 0.0, "ppm_ramp": 0.0,
 }
 
 
@@ -48,7 +49,8 @@ def generate(test: dict, outdir: str) -> dict:
                                  doppler_hz=c["doppler"], level=c["level"], start=start,
                                  seed=c["seed"] + 5, delay_step=c["delay_step"],
                                  delay_step_at=c["delay_step_symbol"] * g.symbol_length,
-                                 echo_delay=c["echo_delay"], echo_gain=c["echo_gain"])
+                                 echo_delay=c["echo_delay"], echo_gain=c["echo_gain"],
+                                 offset_ramp=c["offset_ramp"], ppm_ramp=c["ppm_ramp"])
     analog, _ = channel.apply(tx_result.signal, g, chan, adc_count)
     np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(
         os.path.join(outdir, "adc.f32"))
@@ -61,10 +63,15 @@ def generate(test: dict, outdir: str) -> dict:
     # around the step a correct phase alignment leaves no trace in the MER.
     step_time = (c["delay_step_symbol"] + c["move_lag"]) * g.symbol_length - start
     moves = [(step_time, c["delay_step"])] if c["delay_step"] else []
-    ref = rx.receive((adc[:, 0] + 1j * adc[:, 1]) / full, c["bandwidth"],
-                     ppm_correction=c["ppm"], window_margin=c["window_margin"],
-                     window_moves=moves)
+    # with ramps the reference is given the ideal clock and carrier correction
+    ramped = c["offset_ramp"] or c["ppm_ramp"]
+    samples = (adc[:, 0] + 1j * adc[:, 1]) / full
+    ref = rx.receive(samples, c["bandwidth"], ppm_correction=c["ppm"],
+                     window_margin=c["window_margin"], window_moves=moves,
+                     elementary=drift.elementary(samples, g, chan) if ramped else None)
     window_tx = start + (ref.window_times - ref.window_pos) * (1.0 + c["ppm"] * 1e-6)
+    if ramped:
+        window_tx = start + ref.window_times - ref.window_pos
     if c["delay_step"]:
         window_tx -= np.where(window_tx >= c["delay_step_symbol"] * g.symbol_length,
                               c["delay_step"], 0)
