@@ -527,7 +527,21 @@ class Harness {
     apb_.read(MSH_REG_FINE_TIMING_STATUS, record("fine_timing_status"));
     apb_.read(MSH_REG_RATE_CORR, record("rate_corr"));
     apb_.read(MSH_REG_OFFSET, record("offset"));
+    poll_tracking();
     read_irq_status();
+  }
+
+  // carrier loop and lock losses, for the tracking checks
+  void poll_tracking() {
+    apb_.read(MSH_REG_NCO_FREQ, [this](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "nco_freq %llu %08x\n", static_cast<unsigned long long>(cycle),
+                   value);
+    });
+    apb_.read(MSH_REG_COUNTER(MSH_EVENT_LOCK_LOSS), [this](uint32_t value, bool,
+                                                             uint64_t cycle) {
+      std::fprintf(status_file_, "lock_loss_count %llu %u\n",
+                   static_cast<unsigned long long>(cycle), value & MSH_COUNTER_COUNT_MASK);
+    });
   }
 
   // IRQ_STATUS bits only set between clearing writes, so two equal reads mean it held that value
