@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel
+from . import channel, check_tracking
 from .params import (ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS, SYMBOL_COUNT_MODULO,
                      SYMBOLS_PER_FRAME, Geometry)
 
@@ -304,6 +304,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
         check_isi_free(status, config, out)
     irq = [int(e[2]) for e in status if e[0] == "irq_checks"]
     out.figures["irq_checks"] = irq[-1] if irq else 0
+    check_tracking.check_tracking(status, ref, config, compared, out)
     return out
 
 

@@ -6,7 +6,7 @@ import time
 
 import numpy as np
 
-from . import channel, check, maps, rx, tps, tx
+from . import channel, check, check_tracking, maps, rx, tps, tx
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -101,6 +101,7 @@ def run():
            f"{len(found.words)} frames")
 
     _check_checks(record)
+    check_tracking.self_checks(record)
     return results
 
 
