@@ -82,6 +82,20 @@ def run_test(test, executable, args):
     return outcome
 
 
+def report_groups(tests, outcomes):
+    """Worst acquisition and TPS lock per mode over each group of runs."""
+    groups = {}
+    for test, outcome in zip(tests, outcomes):
+        if "group" in test:
+            groups.setdefault((test["group"], test["mode"]), []).append(outcome.figures)
+    for (group, mode), figures in sorted(groups.items()):
+        acquisition = [f.get("acquisition_symbols") for f in figures]
+        lock = [f.get("tps_lock_after_acquisition") for f in figures]
+        worst = [max(v) if None not in v else "missing" for v in (acquisition, lock)]
+        print(f"{group} {mode}: {len(figures)} runs, worst acquisition {worst[0]} symbols, worst "
+              f"TPS lock {worst[1]} symbols after acquisition")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="quick", help="quick, long, builds or all")
@@ -162,6 +176,7 @@ def main():
             print(f"    listed known issue: {issue}")
         for line in outcome.failures[:8]:
             print("    " + line)
+    report_groups(tests, outcomes)
     if known:
         print(f"{known} tests failed as listed known issues")
     print(f"{passed} passed, {failed} failed")
