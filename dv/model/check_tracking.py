@@ -7,6 +7,7 @@ from . import channel
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, Geometry
 
 REVERSAL_SYMBOLS = 8  # no move back within this many symbols of a move the other way
+STABILITY = "window stability"  # name of that check, which begins its failure lines
 SYMBOL_MER_MARGIN_DB = 3.0  # a valid symbol keeps at most twice the reference's error power
 CARRIER_SETTLED = 0.01  # NCO within this many carrier spacings of the channel's fraction
 RATE_SETTLED_PPM = 5.0  # RATE_CORR within this of the channel's clock offset
@@ -30,6 +31,14 @@ def _reads(status, name, start):
 
 def _polls(status, start):
     return [(c, v) for c, v in _reads(status, "status", start)]
+
+
+def _last_acquisition(status):
+    """Clock of the last STATUS read before the final acquisition of the run, so a soft reset or
+    a restart starts the window history again."""
+    start = _run_start(status)
+    idle = [c for c, v in _polls(status, start) if not (v >> 4) & 1]
+    return idle[-1] if idle else start
 
 
 def _acquired_at(status, start):
@@ -64,7 +73,7 @@ def tx_index_at(cycle, ref, config):
 def report_tracking(status, ref, config, out):
     """Window moves and loop settling, in symbols after acquisition complete."""
     g = Geometry(config["mode"], config["guard"], config["bandwidth"])
-    start = _run_start(status)
+    start = _last_acquisition(status)
     acquired = _acquired_at(status, start)
     if acquired is None:
         return
@@ -106,7 +115,7 @@ def check_window_stability(status, ref, config, out):
     if not static:
         return
     g = Geometry(config["mode"], config["guard"], config["bandwidth"])
-    start = _run_start(status)
+    start = _last_acquisition(status)
     moves = window_moves(status, start)
     windows = _reads(status, "window", start)
     if not moves or not windows:
@@ -128,8 +137,8 @@ def check_window_stability(status, ref, config, out):
                 reversals.append((cycle, delta, other, gap))
                 break
     for cycle, delta, other, gap in reversals[:3]:
-        out.fail(f"window moved {delta:+d} at clock {cycle}, {gap} symbols after a move of "
-                 f"{other:+d}")
+        out.fail(f"{STABILITY}: window moved {delta:+d} at clock {cycle}, {gap} symbols after a "
+                 f"move of {other:+d}")
 
 
 def expected_first_path(config, position):
