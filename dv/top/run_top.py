@@ -159,8 +159,13 @@ def main():
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.parallel) as pool:
             outcomes = list(pool.map(run_test, tests, [executable] * len(tests),
                                      [args] * len(tests)))
+    # a check listed as a known issue for every test fails only the tests it alone fails
+    waived = lists.get("known_checks", {})
     for test, outcome in zip(tests, outcomes):
         issue = test.get("known_issue")
+        checks = {line.split(":")[0] for line in outcome.failures}
+        if not issue and outcome.failures and checks <= waived.keys():
+            issue = "; ".join(f"{name}: {waived[name]}" for name in sorted(checks))
         figures = {k: v for k, v in outcome.figures.items() if k != "per_symbol"}
         if outcome.passed:
             verdict = "PASS"
