@@ -188,7 +188,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
     count_offset = {}
     seen_in_segment = {}
     design_err, design_pow, ref_err, ref_pow = 0.0, 0.0, 0.0, 0.0
-    compared = []
+    compared, decisions = [], {}
     # name each symbol by its data; the count then names symbols whose data is too poor, which
     # is expected only where the channel's timing step spoils the estimates
     decoded = [decode(s.data) for s in complete]
@@ -205,7 +205,10 @@ def check_run(outdir: str, config: dict) -> Outcome:
                 matches = np.flatnonzero(positions == position)
                 if matches.size:
                     j = int(matches[0])
-            if j < 0 or not (config["delay_step"] and step_region(int(positions[j]), config)):
+            # with symbol_check the symbol its count names is judged by its hard decisions
+            tolerated = j >= 0 and (config.get("symbol_check") or (
+                config["delay_step"] and step_region(int(positions[j]), config)))
+            if not tolerated:
                 out.fail(f"symbol at clock {s.cycle} matches no transmitted symbol "
                          f"(best {score:.2f})")
                 continue
@@ -232,6 +235,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
         mer = mer_db(z, ref["carriers"][j], ref["data_mask"][j])
         ref_mer = float(ref["ref_mer"][j])
         compared.append((j, mer, ref_mer, index, s.segment))
+        decisions[j] = check_tracking.symbol_errors(z, ref, j, config)
         if index < config["settle_symbols"] or np.isnan(ref_mer):
             continue
         if config["delay_step"] and step_region(position, config):
@@ -304,7 +308,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
         check_isi_free(status, config, out)
     irq = [int(e[2]) for e in status if e[0] == "irq_checks"]
     out.figures["irq_checks"] = irq[-1] if irq else 0
-    check_tracking.check_tracking(status, ref, config, compared, out)
+    check_tracking.check_tracking(status, ref, config, compared, decisions, out)
     return out
 
 

@@ -97,6 +97,13 @@ def report_tracking(status, ref, config, out):
     rate = _reads(status, "rate_corr", start)
     out.figures["rate_settled_symbol"] = settled(
         rate, lambda v: _signed(v, 32) / per_ppm - config["ppm"], RATE_SETTLED_PPM)
+    inside = [c for c, v in rate if c > acquired
+              and abs(_signed(v, 32) / per_ppm - config["ppm"]) <= RATE_SETTLED_PPM]
+    out.figures["rate_pull_in_symbol"] = (round((inside[0] - acquired) / per_symbol, 1)
+                                          if inside else "never")
+    tail = [_signed(v, 32) / per_ppm for c, v in rate[-8:]]
+    if tail:
+        out.figures["rate_end_ppm"] = (round(min(tail), 1), round(max(tail), 1))
     offsets = _reads(status, "offset", start)
     if offsets:
         whole = _signed(offsets[-1][1], 8)
@@ -234,24 +241,49 @@ def check_lock_held(status, config, out):
         out.fail(f"STATUS {value:08x} at clock {cycle}: out of TRACK or TPS lock after lock")
 
 
-def check_symbols(compared, config, out):
-    """Every output symbol is its transmitted symbol: MER within SYMBOL_MER_MARGIN_DB of the
-    reference's for the same symbol, settling symbols included."""
+def symbol_errors(z, ref, j, config):
+    """Hard-decision symbol error rates over the data carriers of transmitted symbol j: of the
+    output z, and of the reference's equalized carriers (NaN without a reference)."""
+    from .tx import qam_points
+    points = qam_points(config.get("constellation", "16QAM"))
+    mask = ref["data_mask"][j]
+    sent = ref["carriers"][j][mask]
+
+    def rate(values):
+        decided = points[np.argmin(np.abs(values[:, None] - points[None, :]), axis=1)]
+        return float(np.mean(np.abs(decided - sent) > 1e-6))
+    reference = ref["ref_eq"][j][mask]
+    return rate(z[mask]), (np.nan if np.isnan(reference).any() else rate(reference))
+
+
+def check_symbols(compared, decisions, config, out):
+    """Every output symbol is the transmitted symbol its count names, settling symbols included:
+    its hard-decision error rate is nearer the reference's for that symbol than the 1 - 1/M of an
+    unrelated symbol, and its MER is within SYMBOL_MER_MARGIN_DB of the reference's."""
     if not config.get("symbol_check"):
         return
-    checked, worst = 0, None
+    from .tx import QAM_LEVELS
+    unrelated = 1.0 - 1.0 / QAM_LEVELS[config.get("constellation", "16QAM")] ** 2
+    checked, worst, worst_errors = 0, None, None
     for j, mer, ref_mer, index, _ in compared:
-        if np.isnan(ref_mer):
+        errors, ref_errors = decisions[j]
+        if np.isnan(ref_mer) or np.isnan(ref_errors):
             continue
         checked += 1
         shortfall = ref_mer - mer
         worst = shortfall if worst is None else max(worst, shortfall)
+        excess = errors - ref_errors
+        worst_errors = excess if worst_errors is None else max(worst_errors, excess)
+        if errors > 0.5 * (ref_errors + unrelated):
+            out.fail(f"symbol {j} (output {index}): {100 * errors:.0f}% symbol errors against "
+                     f"{100 * ref_errors:.0f}% for the reference, nearer an unrelated symbol")
         if shortfall > SYMBOL_MER_MARGIN_DB:
             out.fail(f"symbol {j} (output {index}): MER {mer:.2f} dB against the reference "
                      f"{ref_mer:.2f} dB, more than {SYMBOL_MER_MARGIN_DB} dB below")
     out.figures["symbols_checked"] = f"{checked} of {len(compared)}"
     if worst is not None:
         out.figures["worst_symbol_shortfall_db"] = round(float(worst), 2)
+        out.figures["worst_symbol_error_excess"] = round(float(worst_errors), 3)
     if checked < len(compared):
         out.notes.append(f"{len(compared) - checked} symbols have no reference and were not "
                          "checked one by one")
@@ -315,12 +347,12 @@ def check_move_pool(compared, status, ref, config, out):
                  f"{len(pool)} symbols, more than {config['mer_margin_db']} dB below")
 
 
-def check_tracking(status, ref, config, compared, out):
+def check_tracking(status, ref, config, compared, decisions, out):
     report_tracking(status, ref, config, out)
     check_window_stability(status, ref, config, out)
     check_isi_from_lock(status, ref, config, out)
     check_lock_held(status, config, out)
-    check_symbols(compared, config, out)
+    check_symbols(compared, decisions, config, out)
     check_move_pool(compared, status, ref, config, out)
 
 
@@ -373,11 +405,21 @@ def self_checks(record):
            and not verdict(check_lock_held, locked + [["lock_loss_count", "31", "1"]], config),
            "STATUS and LOCK_LOSS")
 
-    def symbols(shortfall):
+    def symbols(shortfall, errors=0.1):
         return verdict(check_symbols, [(5, 14.0, 14.2, 0, 0), (6, 14.0 - shortfall, 14.0, 1, 0)],
-                       config)
-    record("symbol check passes a symbol 2.9 dB below its reference, fails 3.1 dB",
-           symbols(2.9) and not symbols(3.1), "per-symbol MER")
+                       {5: (0.1, 0.1), 6: (errors, 0.1)}, config)
+    from .tx import qam_points
+    rng = np.random.default_rng(5)
+    points = qam_points("16QAM")
+    sent = points[rng.integers(0, 16, (1, 600))]
+    table = {"carriers": sent, "data_mask": np.ones(sent.shape, bool), "ref_eq": sent + 0.05}
+    right = symbol_errors(sent[0] + 0.1 * rng.normal(size=600), table, 0, {})
+    wrong = symbol_errors(points[rng.integers(0, 16, 600)], table, 0, {})
+    record("symbol check passes 2.9 dB below the reference and 45% errors against 10%, fails "
+           "3.1 dB and 60%; hard decisions give 0 for the right symbol, 15/16 for another",
+           symbols(2.9) and symbols(0.0, 0.45) and not symbols(3.1) and not symbols(0.0, 0.6)
+           and right == (0.0, 0.0) and abs(wrong[0] - 15 / 16) < 0.05,
+           f"{100 * wrong[0]:.0f}% for another symbol")
 
     ref = {"carriers": np.ones((40, 8), complex), "data_mask": np.ones((40, 8), bool),
            "start": 0.0}
