@@ -13,12 +13,45 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - ``t8k_cold_target`` (``test-top-long``)
-     - The requirement's cold-start case in 8K (rural, 15 dB, 20.3 carriers, 50 ppm) meets its
-       acquisition and TPS-lock targets (4.7 and 79.4 symbols), but the first equalized symbols
-       are invalid while the sampling loop settles: its first correction takes effect from
-       symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
-       after each move.
+   * - cold-start target, first symbols (``test-top-long``, ``t2k_cold_m20_m50_s3`` in
+       ``test-top``)
+     - The cold-start sweep runs rural 15 dB at plus and minus 20.3 carriers and plus and minus
+       50 ppm on six or seven seeds per mode. Acquisition meets its target in every run (worst
+       4.5, 4.9 and 4.9 symbols in 2K, 4K and 8K). The first equalized symbol after acquisition
+       is often not the transmitted symbol: in 3 of 7 2K runs, 6 of 6 4K runs and 7 of 7 8K runs
+       an early symbol falls more than 3 dB below the model's MER for that symbol or has
+       hard-decision errors nearer an unrelated symbol's than the model's. In 8K the first four
+       to six symbols are lost while fine timing places the window in 16-sample moves.
+   * - cold-start target, TPS lock (``t2k_cold_m20_m50_s5``, ``t4k_cold_m20_m50_s5``,
+       ``t8k_cold_m20_m50_s5``)
+     - TPS lock comes 86.3, 86.5 and 86.4 symbols after acquisition in 2K, 4K and 8K, above the
+       target's 84, when acquisition completes about two symbols before a frame start (first
+       transmitted symbol at frame 1, position 62). The other seeds lock within 57.4 to 79.5
+       symbols.
+   * - carrier loop (``t2k_drift_ramp`` in ``test-top-long``, ``t2k_drift_ramp_short`` in
+       ``test-top``, 8K cold-start runs)
+     - At the reset loop shifts the carrier loop barely moves after acquisition. A drift of 0.3
+       carrier over 620 symbols moves ``NCO_FREQ`` by 0.06 carrier, so the equalized symbols
+       become unusable (pooled MER -2.1 dB against the model's 20.2 dB) while ``STATUS`` keeps
+       TRACK and TPS lock and no lock loss is counted. In the 8K cold start the acquisition's
+       fraction is 0.039 carrier off and the loop takes it to 0.034 in 90 symbols, which costs
+       0.8 to 4.7 dB of pooled MER against the model in five of seven runs. The sampling loop
+       follows its ramp.
+   * - echo near the guard at GI 1/32 (``t2k_echo90_g32`` in ``test-top``,
+       ``t8k_echo90_g32``)
+     - With a 0 dB echo at 90% of the guard, acquisition never completes in 2K or in 8K, so the
+       ISI-free window is never checked. In 2K the acquisition correlator's checker fails after
+       64 symbols (``a_issue_spacing``, samples issued closer than six clocks).
+   * - window stability (every static run without clock offset)
+     - Fine timing's placement overshoots and is taken back. After moves of +16 and +14 samples
+       the window moves back by 8 or 9 samples three symbols later (2K, 4K and 8K), and on urban
+       channels at GI 1/4 it first moves 48 samples early and then 96 late. The check is listed
+       under ``known_checks`` in ``dv/top/top_tests.json``, so a test that fails it alone is a
+       known failure. In ``t8k_cold_m20_m50_s5`` (with clock offset) the window hunts by 7
+       samples every 2 to 6 symbols.
+   * - MER in a 5 MHz channel (``t2k_bw5_ra`` in ``test-top``)
+     - 25.15 dB against the model's 27.84 dB in 2K, rural, 25 dB. The 6 and 7 MHz runs are
+       within 0.5 dB (``test-top-long``).
    * - ``test-acq-limits``
      - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
@@ -99,3 +132,8 @@ Weaknesses
 * Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
   so 33 branch points in saturating functions read as missed although they run.
 * The test plan defines no cover points beyond the six in the register-file and TPS checkers.
+* At 15 dB on a rural channel one or two deeply faded carriers set the MER of a symbol, for the
+  model as for the design (model MER from -4.5 to 18 dB across the cold-start seeds), so the
+  cold-start runs judge each symbol by its hard decisions against the model's as well as by its
+  MER. The ISI-free check reads ``FINE_TIMING_STATUS`` from six symbols after ``TRACK_LOCK``,
+  because a CIR describes a window a few symbols old.
