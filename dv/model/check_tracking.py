@@ -30,7 +30,7 @@ def _reads(status, name, start):
 
 
 def _polls(status, start):
-    return [(c, v) for c, v in _reads(status, "status", start)]
+    return _reads(status, "status", start)
 
 
 def _last_acquisition(status):
@@ -125,8 +125,11 @@ def check_window_stability(status, ref, config, out):
     start = _last_acquisition(status)
     moves = window_moves(status, start)
     windows = _reads(status, "window", start)
-    if not moves or not windows:
-        out.figures["moves_per_100_symbols"] = 0.0 if windows else None
+    if not windows:
+        out.fail(f"{STABILITY}: no WINDOW read after acquisition, stability not checked")
+        return
+    if not moves:
+        out.figures["moves_per_100_symbols"] = 0.0
         return
     placement = 1
     while placement < len(moves) and np.sign(moves[placement][1]) == np.sign(moves[0][1]):
