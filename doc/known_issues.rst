@@ -21,7 +21,8 @@ Failing tests and missed targets
        is often not the transmitted symbol: in 3 of 7 2K runs, 6 of 6 4K runs and 7 of 7 8K runs
        an early symbol falls more than 3 dB below the model's MER for that symbol or has
        hard-decision errors nearer an unrelated symbol's than the model's. In 8K the first four
-       to six symbols are lost while fine timing places the window in 16-sample moves.
+       to six symbols are lost while fine timing places the window in 16-sample moves. The 4K
+       build (ADC 10) shows the same in ``b_4k_cold_target`` (``test-top-builds``).
    * - cold-start target, TPS lock (``t2k_cold_m20_m50_s5``, ``t4k_cold_m20_m50_s5``,
        ``t8k_cold_m20_m50_s5``)
      - TPS lock comes 86.3, 86.5 and 86.4 symbols after acquisition in 2K, 4K and 8K, above the
