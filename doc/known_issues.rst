@@ -33,8 +33,9 @@ Failing tests and missed targets
        ``test-top``, 8K cold-start runs)
      - At the reset loop shifts the carrier loop barely moves after acquisition. A drift of 0.3
        carrier over 620 symbols moves ``NCO_FREQ`` by 0.06 carrier, so the equalized symbols
-       become unusable (pooled MER -2.1 dB against the model's 20.2 dB) while ``STATUS`` keeps
-       TRACK and TPS lock and no lock loss is counted. In the 8K cold start the acquisition's
+       become unusable (pooled MER -2.1 dB against the model's 20.2 dB) and the window leaves
+       the ISI-free region in 137 of 2,120 reads, while ``STATUS`` keeps TRACK and TPS lock and no
+       lock loss is counted. In the 8K cold start the acquisition's
        fraction is 0.039 carrier off and the loop takes it to 0.034 in 90 symbols, which costs
        0.8 to 4.7 dB of pooled MER against the model in five of seven runs. The sampling loop
        follows its ramp.
