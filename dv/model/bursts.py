@@ -1,0 +1,171 @@
+"""Stimulus of a sleep schedule: bursts, the channel's drift during each off-time, and references."""
+
+import json
+import os
+
+import numpy as np
+
+from . import channel, rx, stimulus, tx
+from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS, Geometry
+
+# The entry ends at most about four symbols after the request (three boundaries, then the FFT,
+# fine timing and output drain), so the channel changes halfway between that and the wake.
+ENTRY_SYMBOLS = 4.0
+# symbols from the wake to the first output allowed by the target, and a margin after the tail
+WAKE_OUTPUT_SYMBOLS = 8
+TAIL_MARGIN_SYMBOLS = 6
+# a running receiver leaves no output gap this long, the warm path always does
+QUIET_SYMBOLS = 2
+EXPECTS = ("warm", "warm_fail", "cancel", "late", "cold")
+
+
+def _clock_of_tx(t_tx, start, g, ppm):
+    """Clock at which the ADC takes the sample of transmit time t_tx (elementary samples)."""
+    adc = (t_tx - start) * ADC_RATE_HZ * (1.0 + ppm * 1e-6) / g.elementary_rate
+    return int(round(adc * CLOCKS_PER_ADC_SAMPLE))
+
+
+def _tx_of_clock(clock, start, g, ppm):
+    adc = clock / CLOCKS_PER_ADC_SAMPLE
+    return start + adc * g.elementary_rate / (ADC_RATE_HZ * (1.0 + ppm * 1e-6))
+
+
+def sleep_symbols(c):
+    """Transmitted symbol of each request: given, or "gap" symbols after the previous wake."""
+    symbols, wake = [], 0.0
+    for b in c["bursts"]:
+        symbol = b["sleep"] if "sleep" in b else int(np.ceil(wake + b["gap"]))
+        symbols.append(symbol)
+        wake = symbol + 0.5 + (b.get("wake_request") or b["off"])
+    return symbols, wake
+
+
+def plan(c, g, start):
+    """Sleep request, wake, wake request and drift clocks of every burst, from the test's list.
+
+    Each burst names the transmitted symbol in whose middle the sleep is requested ("sleep", or
+    "gap" symbols after the previous wake), the wake time in symbol periods ("off"), the tuner
+    lead in clocks ("lead"), an optional wake request in symbol periods after the request
+    ("wake_request"), the drift of the channel during the off-time ("cfo" carrier spacings,
+    "delay" samples) and the outcome the specification gives ("expect")."""
+    period = g.clocks_per_symbol
+    bursts = []
+    for n, (b, symbol) in enumerate(zip(c["bursts"], sleep_symbols(c)[0])):
+        expect = b.get("expect", "warm")
+        if expect not in EXPECTS:
+            raise ValueError(f"burst {n}: unknown outcome {expect}")
+        q = _clock_of_tx((symbol + 0.5) * g.symbol_length, start, g, c["ppm"])
+        wake_time = int(round(b["off"] * period))
+        request = int(round(b.get("wake_request", 0.0) * period))
+        wake = q + (request + 1 if request else wake_time)
+        drift = None
+        if b.get("cfo", 0.0) or b.get("delay", 0.0):
+            if request or b["off"] < ENTRY_SYMBOLS + 2:
+                raise ValueError(f"burst {n}: a drift needs a timed off-time of at least "
+                                 f"{ENTRY_SYMBOLS + 2} symbols")
+            drift = q + int(round(0.5 * (ENTRY_SYMBOLS + b["off"]) * period))
+        bursts.append({
+            "expect": expect, "sleep_symbol": symbol, "sleep_at": q, "wake_time": wake_time,
+            "lead": int(b.get("lead", 4321)), "wake_request": request, "wake": wake,
+            "drift_at": drift, "cfo": float(b.get("cfo", 0.0)), "delay": float(b.get("delay", 0.0)),
+            "tps_locked": int(b.get("tps_locked", 0)),
+            # the stream restarts unless the entry is cancelled
+            "segment": 0 if expect == "cancel" else 1,
+        })
+    return bursts
+
+
+def needed_symbols(c, g):
+    """Transmitted symbols that cover the schedule and the tail after the last wake."""
+    wake = sleep_symbols(c)[1]
+    return int(np.ceil(wake + WAKE_OUTPUT_SYMBOLS + c["want_symbols"] + TAIL_MARGIN_SYMBOLS))
+
+
+def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_from):
+    """Reference receiver on one drift segment; its symbols from keep_from (transmit time) on
+    replace the base reference's."""
+    full = 2 ** (c["adc_w"] - 1) - 1
+    got = rx.receive((adc_words[:, 0] + 1j * adc_words[:, 1]) / full, c["bandwidth"],
+                     ppm_correction=c["ppm"], window_margin=c["window_margin"])
+    first_tx = start + first_adc * g.elementary_rate / (ADC_RATE_HZ * (1.0 + c["ppm"] * 1e-6))
+    window_tx = first_tx + (got.window_times - got.window_pos) - tx_shift
+    tx_index = np.floor(window_tx / g.symbol_length).astype(int)
+    limit = (2 ** 15 - 1) / 2 ** OUT_FRAC_BITS
+    replaced = []
+    for i in np.flatnonzero(got.estimated):
+        j = tx_index[i]
+        if j < 0 or j >= ref["carriers"].shape[0] or j * g.symbol_length < keep_from:
+            continue
+        z = got.equalized[i]
+        z = np.clip(z.real, -limit, limit) + 1j * np.clip(z.imag, -limit, limit)
+        ref["ref_eq"][j] = z
+        ref["ref_csi"][j] = got.csi[i]
+        ref["ref_mer"][j] = rx.mer_db(z, ref["carriers"][j], ref["data_mask"][j])
+        replaced.append(int(j))
+    return {"integer_offset": got.integer_offset, "frac_offset": float(got.acquisition.frac_offset),
+            "symbols": replaced}
+
+
+def generate(test, outdir):
+    """stimulus.generate for the undrifted channel, then the drifted ADC input, the references of
+    the segments after each drift, the schedule's harness settings and bursts.json."""
+    c = stimulus.full_config(test)
+    g = Geometry(c["mode"], c["guard"], c["bandwidth"])
+    test = dict(test, symbols=max(c["symbols"], needed_symbols(c, g)))
+    c = stimulus.generate(test, outdir)
+    ref = dict(np.load(os.path.join(outdir, "reference.npz")))
+    start = float(ref["start"])
+    bursts = plan(c, g, start)
+
+    analog_path = os.path.join(outdir, "adc.f32")
+    analog = np.fromfile(analog_path, dtype=np.float32).reshape(-1, 2)
+    analog = analog[:, 0].astype(complex) + 1j * analog[:, 1]
+    tx_signal = None
+    cfo, delay = 0.0, 0.0
+    drifts = [b for b in bursts if b["drift_at"] is not None]
+    segments = []
+    for n, b in enumerate(drifts):
+        cfo += b["cfo"]
+        delay += b["delay"]
+        first = b["drift_at"] // CLOCKS_PER_ADC_SAMPLE
+        last = (drifts[n + 1]["drift_at"] // CLOCKS_PER_ADC_SAMPLE if n + 1 < len(drifts)
+                else analog.size)
+        if tx_signal is None:
+            tx_signal = tx.transmit(tx.TxConfig(g, constellation=c["constellation"],
+                                                first_symbol=c["first_symbol"],
+                                                symbols=c["symbols"], seed=c["seed"])).signal
+        # the same paths as the base channel, offset and delayed by the drift so far
+        segment_start = start + first * g.elementary_rate / (ADC_RATE_HZ * (1.0 + c["ppm"] * 1e-6))
+        chan = channel.ChannelConfig(profile=c["profile"], snr_db=c["snr_db"],
+                                     offset_carriers=c["offset"] + cfo, sampling_ppm=c["ppm"],
+                                     doppler_hz=c["doppler"], level=c["level"],
+                                     start=segment_start, seed=c["seed"] + 5, delay_step=delay,
+                                     delay_step_at=-1.0, echo_delay=c["echo_delay"],
+                                     echo_gain=c["echo_gain"])
+        drifted, _ = channel.apply(tx_signal, g, chan, last - first)
+        analog[first:last] = drifted
+        segments.append((first, last, delay, _tx_of_clock(b["drift_at"], start, g, c["ppm"])))
+    if segments:
+        np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(analog_path)
+        words = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
+        for n, (first, last, shift, drift_tx) in enumerate(segments):
+            summary = _segment_reference(words[first:last], c, g, first, shift, start, ref,
+                                         drift_tx)
+            drifts[n]["reference"] = summary
+        np.savez_compressed(os.path.join(outdir, "reference.npz"), **ref)
+
+    lines = {
+        "burst_sleep_at": [b["sleep_at"] for b in bursts],
+        "burst_wake_time": [b["wake_time"] for b in bursts],
+        "burst_tuner_lead": [b["lead"] for b in bursts],
+        "burst_wake_request": [b["wake_request"] for b in bursts],
+        "burst_segment": [b["segment"] for b in bursts],
+        "burst_drift_at": [b["drift_at"] for b in drifts],
+        "burst_quiet_clocks": [int(QUIET_SYMBOLS * g.clocks_per_symbol)],
+    }
+    with open(os.path.join(outdir, "harness.cfg"), "a") as f:
+        for key, values in lines.items():
+            f.write(f"{key} {' '.join(str(v) for v in values)}\n")
+    with open(os.path.join(outdir, "bursts.json"), "w") as f:
+        json.dump({"symbol_clocks": g.clocks_per_symbol, "bursts": bursts}, f, indent=1)
+    return c

@@ -1,0 +1,320 @@
+"""Checks of a run with sleep: the burst schedule's outcomes against the specification, the output
+after each wake against the reference, and the top checker's off-time power line."""
+
+import json
+import os
+import re
+
+import numpy as np
+
+from . import check
+from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, SYMBOL_COUNT_MODULO, Geometry
+
+POWER_LINE = re.compile(r"power check: off-time clocks (\d+), violations (\d+)")
+WAKE_TARGET_SYMBOLS = 8  # warm wake: valid equalized carriers within 8 symbols
+COLD_ACQUISITION_SYMBOLS = 10
+ENTRY_DISCARDS = 3  # a locked entry discards the three symbols after the request
+REQUEST_SLACK_CLOCKS = 2000  # a request queued behind status polls
+MODEL_CFO_TOLERANCE = 0.02  # carrier spacings
+
+STATUS_ACQ_DONE = 1 << 4
+STATUS_TRACK_LOCK = 1 << 6
+STATUS_TPS_LOCK = 1 << 7
+STATUS_ASLEEP = 1 << 8
+RX_STATE_SLEEP = 7
+COLD_STATES = (1, 2, 3)  # ACQUIRE, SET, SEARCH
+
+EVENT_WAKE, EVENT_DRAIN_TIMEOUT, EVENT_SLEEP_DISCARD = 0, 1, 2
+EVENT_WARM_FAIL, EVENT_LOCK_LOSS, EVENT_ACQ_DONE = 10, 11, 14
+
+
+def sleeps(config):
+    return bool(config.get("sleep_after_symbols") or config.get("bursts"))
+
+
+def check_sleep(outdir, config, log, out):
+    """Every test that sleeps needs the power line; a burst schedule gets its own checks."""
+    if config.get("bursts"):
+        try:
+            check_bursts(outdir, config, out)
+        except (OSError, KeyError, ValueError, IndexError) as error:
+            out.fail(f"burst checks could not run: {error!r}")
+    if sleeps(config):
+        check_power_line(log, config, out)
+
+
+def check_power_line(log, config, out):
+    found = POWER_LINE.findall(log)
+    if not found:
+        out.fail("no 'power check' line from the top's checker")
+        return
+    clocks, violations = (int(v) for v in found[-1])
+    out.figures["off_time_clocks"] = clocks
+    out.figures["off_time_violations"] = violations
+    # a run whose only entries are cancelled never gates the clocks
+    cancelled = config.get("bursts") and all(b.get("expect") == "cancel"
+                                             for b in config["bursts"])
+    if clocks == 0 and not cancelled:
+        out.fail("power check counted no off-time clock in a run that sleeps")
+    if violations:
+        out.fail(f"power check: {violations} off-time violations")
+
+
+class Records:
+    """The harness's records of a burst run, by kind."""
+
+    def __init__(self, status):
+        self.sleep, self.wake, self.wake_request = {}, {}, {}
+        self.status_at, self.counters, self.irq_at = {}, {}, {}
+        self.tuner, self.drift, self.polls, self.irq = [], [], [], []
+        for e in status:
+            kind = e[0]
+            if kind == "burst_sleep":
+                self.sleep[int(e[1])] = (int(e[2]), int(e[3]), int(e[4]))
+            elif kind == "burst_wake":
+                self.wake[int(e[1])] = int(e[2])
+            elif kind == "burst_wake_request":
+                self.wake_request[int(e[1])] = int(e[2])
+            elif kind == "burst_status":
+                self.status_at.setdefault(int(e[1]), int(e[3], 16))
+            elif kind == "burst_counter":
+                self.counters.setdefault(int(e[1]), {})[int(e[3])] = int(e[4])
+            elif kind == "burst_irq":
+                self.irq_at[int(e[1])] = (int(e[3], 16), int(e[4]))
+            elif kind == "burst_tuner":
+                self.tuner.append((int(e[1]), int(e[2])))
+            elif kind == "burst_drift":
+                self.drift.append((int(e[1]), int(e[2]), int(e[3])))
+            elif kind == "status":
+                self.polls.append((int(e[1]), int(e[2], 16)))
+            elif kind == "irq_status":
+                self.irq.append((int(e[1]), int(e[2], 16), int(e[3])))
+
+    def delta(self, burst, event):
+        """Count of an event from this burst's request to the next request (or the end)."""
+        before = self.counters.get(burst, {}).get(event)
+        after = self.counters.get(burst + 1, {}).get(event)
+        return None if before is None or after is None else after - before
+
+
+def received_symbols(outdir, ref):
+    """Complete received symbols as (cycle, transmitted index or -1, user, decoded, segment)."""
+    n_car = ref["carriers"].shape[1]
+    found = []
+    for s in check.read_beats(os.path.join(outdir, "beats.bin")):
+        if s.truncated or s.data.size != n_car:
+            continue
+        decoded = check.decode(s.data)
+        j, _ = check.identify(decoded[0], ref)
+        found.append((s.cycle, j, s.user, decoded, s.segment))
+    return found
+
+
+def mer_over(symbols, ref):
+    """Design and reference MER over the data carriers of the given symbols, in dB."""
+    power, design_err, ref_err, used = 0.0, 0.0, 0.0, 0
+    for _, j, _, decoded, _ in symbols:
+        if j < 0 or np.isnan(ref["ref_mer"][j]):
+            continue
+        mask = ref["data_mask"][j]
+        a = ref["carriers"][j][mask]
+        power += np.sum(np.abs(a) ** 2)
+        design_err += np.sum(np.abs(decoded[0][mask] - a) ** 2)
+        ref_err += np.sum(np.abs(ref["ref_eq"][j][mask] - a) ** 2)
+        used += 1
+    if not used:
+        return None, None, 0
+    return (10 * np.log10(power / max(design_err, 1e-30)),
+            10 * np.log10(power / max(ref_err, 1e-30)), used)
+
+
+def count_offset(symbol, ref):
+    _, j, user, _, _ = symbol
+    return ((user >> 9) - int(ref["positions"][j])) % SYMBOL_COUNT_MODULO
+
+
+def check_bursts(outdir, config, out):
+    with open(os.path.join(outdir, "bursts.json")) as f:
+        plan = json.load(f)
+    ref = dict(np.load(os.path.join(outdir, "reference.npz")))
+    records = Records(check.read_status(os.path.join(outdir, "status.txt")))
+    symbols = received_symbols(outdir, ref)
+    period = plan["symbol_clocks"]
+    start = float(ref["start"])
+    g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+
+    # the model's own segment references must see the drifted channel
+    cfo = config["offset"]
+    for burst in plan["bursts"]:
+        cfo += burst["cfo"]
+        seen = burst.get("reference")
+        if seen and abs(seen["integer_offset"] + seen["frac_offset"] - cfo) > MODEL_CFO_TOLERANCE:
+            out.fail(f"model: reference after a drift found offset "
+                     f"{seen['integer_offset'] + seen['frac_offset']:.3f}, channel {cfo:.3f}")
+
+    for k, clock, tuner in records.drift:
+        if tuner:
+            out.fail(f"drift {k} at clock {clock} while tuner_enable is high")
+    if len(records.drift) != sum(b["drift_at"] is not None for b in plan["bursts"]):
+        out.fail("the harness did not reach every drift point")
+
+    wake_figures, mer_figures = [], []
+    for n, burst in enumerate(plan["bursts"]):
+        name = f"burst {n} ({burst['expect']})"
+        if n not in records.sleep:
+            out.fail(f"{name}: no sleep request")
+            return
+        q, wake_time, lead = records.sleep[n]
+        if n not in records.wake:
+            out.fail(f"{name}: no wake")
+            return
+        wake = records.wake[n]
+        next_q = records.sleep[n + 1][0] if n + 1 in records.sleep else None
+        if q - burst["sleep_at"] > REQUEST_SLACK_CLOCKS:
+            out.fail(f"{name}: request at {q}, planned {burst['sleep_at']}")
+        status = records.status_at.get(n)
+        if status is None:
+            out.fail(f"{name}: STATUS not read at the request")
+            status = 0
+        if burst["expect"] == "cold":
+            if status & STATUS_ACQ_DONE:
+                out.fail(f"{name}: acquisition already complete at the request "
+                         f"(STATUS {status:08x}), the case needs a request before it")
+        elif not status & STATUS_TRACK_LOCK:
+            out.fail(f"{name}: not locked at the sleep request (STATUS {status:08x})")
+        if burst["tps_locked"] and not status & STATUS_TPS_LOCK:
+            out.fail(f"{name}: TPS not locked at the sleep request (STATUS {status:08x})")
+
+        timed = not burst["wake_request"]
+        horizon = next_q if next_q else wake + 40 * period
+        edges = [(c, v) for c, v in records.tuner if q <= c < horizon]
+        asleep_polls = [(c, v) for c, v in records.polls if q <= c <= wake and v & STATUS_ASLEEP]
+        if burst["expect"] in ("cancel", "late"):
+            if edges:
+                out.fail(f"{name}: tuner_enable changed at {edges[:2]}, it stays on")
+            if burst["expect"] == "cancel" and asleep_polls:
+                out.fail(f"{name}: STATUS.ASLEEP read at {asleep_polls[0][0]} after a cancel")
+        else:
+            falls = [c for c, v in edges if v == 0]
+            rises = [c for c, v in edges if v == 1]
+            expected_rise = q + wake_time - lead
+            if not falls or falls[0] >= wake:
+                out.fail(f"{name}: tuner_enable did not fall between the request and the wake")
+            if timed and rises[:1] != [expected_rise]:
+                out.fail(f"{name}: tuner_enable rose at {rises[:1]}, expected {expected_rise} "
+                         f"(request {q} + wake time {wake_time} - lead {lead})")
+            if not asleep_polls:
+                out.fail(f"{name}: STATUS.ASLEEP never read while asleep")
+            elif any((v & 0xF) != RX_STATE_SLEEP for _, v in asleep_polls):
+                out.fail(f"{name}: RX_STATE not SLEEP while asleep")
+
+        # counters over this burst
+        expect_counts = {EVENT_WAKE: 1, EVENT_DRAIN_TIMEOUT: 0,
+                         EVENT_WARM_FAIL: 1 if burst["expect"] == "warm_fail" else 0}
+        if burst["expect"] in ("warm", "warm_fail", "late"):
+            expect_counts[EVENT_SLEEP_DISCARD] = ENTRY_DISCARDS
+        if burst["expect"] == "cancel":
+            expect_counts[EVENT_SLEEP_DISCARD] = 0
+        if burst["expect"] in ("warm", "late", "cancel"):
+            expect_counts[EVENT_LOCK_LOSS] = 0
+        names = {EVENT_WAKE: "WAKE", EVENT_DRAIN_TIMEOUT: "DRAIN_TIMEOUT",
+                 EVENT_SLEEP_DISCARD: "SLEEP_DISCARD", EVENT_WARM_FAIL: "WARM_FAIL",
+                 EVENT_LOCK_LOSS: "LOCK_LOSS"}
+        for event, want in expect_counts.items():
+            got = records.delta(n, event)
+            if got is None:
+                out.fail(f"{name}: counter {names[event]} not read around the burst")
+            elif got != want:
+                out.fail(f"{name}: {names[event]} counted {got}, expected {want}")
+        acquisitions = records.delta(n, EVENT_ACQ_DONE)
+        if burst["expect"] in ("warm_fail", "cold") and not acquisitions:
+            out.fail(f"{name}: no acquisition after the wake (ACQ_DONE counted {acquisitions})")
+
+        # a warm wake passes through WARM_CHECK and VERIFY only, a cold start through the rest
+        polls_after = [(c, v) for c, v in records.polls if wake < c < horizon]
+        cold_states = [c for c, v in polls_after if (v & 0xF) in COLD_STATES]
+        if burst["expect"] in ("warm", "late", "cancel") and cold_states:
+            out.fail(f"{name}: RX_STATE read a cold acquisition state at {cold_states[0]}")
+        if burst["expect"] in ("warm_fail", "cold") and not cold_states:
+            out.fail(f"{name}: no cold acquisition state read after the wake")
+        if burst["expect"] in ("warm_fail", "cold"):
+            locked = [c for c, v in polls_after if v & STATUS_TRACK_LOCK]
+            if not locked:
+                out.fail(f"{name}: no lock after the wake")
+            acquired = [c for c, v in polls_after if v & STATUS_ACQ_DONE]
+            if acquired:
+                figure = round((acquired[0] - wake) / period, 1)
+                out.figures.setdefault("acquisition_after_wake", []).append(figure)
+                if figure > COLD_ACQUISITION_SYMBOLS:
+                    out.fail(f"{name}: acquisition {figure} symbols after the wake, "
+                             f"{COLD_ACQUISITION_SYMBOLS} allowed")
+        if burst["expect"] == "warm_fail":
+            raised = [(c, v, pin) for c, v, pin in records.irq if wake < c < horizon
+                      and (v >> EVENT_WARM_FAIL) & 1]
+            if not raised:
+                out.fail(f"{name}: IRQ_STATUS.WARM_FAIL not set after the wake")
+            elif not any(pin for _, _, pin in raised):
+                out.fail(f"{name}: irq low with IRQ_STATUS.WARM_FAIL set and enabled")
+        else:
+            flagged = [c for c, v, _ in records.irq if wake < c < horizon
+                       and (v >> EVENT_WARM_FAIL) & 1]
+            if flagged:
+                out.fail(f"{name}: IRQ_STATUS.WARM_FAIL set at {flagged[0]}")
+
+        # output after the wake: symbols transmitted from the one in flight at the wake on
+        wake_tx = start + (wake / CLOCKS_PER_ADC_SAMPLE) * g.elementary_rate / (
+            ADC_RATE_HZ * (1.0 + config["ppm"] * 1e-6))
+        first_after = int(wake_tx // g.symbol_length)
+        if burst["expect"] == "cancel":
+            window = [s for s in symbols if q - period <= s[0] < q + 8 * period]
+            indices = sorted(s[1] for s in window if s[1] >= 0)
+            gaps = [b for a, b in zip(indices, indices[1:]) if b != a + 1]
+            if not indices or gaps or len(indices) != len(window):
+                out.fail(f"{name}: symbols around the cancelled entry {indices}, expected "
+                         f"consecutive symbols with none lost")
+            after = [s for s in symbols if q <= s[0] < horizon]
+        else:
+            after = [s for s in symbols if wake < s[0] < horizon and s[1] >= first_after]
+            late_in_stream = [s for s in symbols if wake < s[0] < horizon and 0 <= s[1]
+                              < first_after]
+            if burst["expect"] != "late" and late_in_stream:
+                out.fail(f"{name}: symbol {late_in_stream[0][1]} from before the wake left "
+                         f"after it")
+        bad = [s for s in symbols if wake < s[0] < horizon and s[1] < 0]
+        if bad:
+            out.fail(f"{name}: {len(bad)} symbols after the wake match no transmitted symbol")
+        if not after:
+            out.fail(f"{name}: no valid symbol after the wake")
+            continue
+        if burst["expect"] != "cancel":
+            latency = round((after[0][0] - wake) / period, 2)
+            wake_figures.append(latency)
+            if burst["expect"] in ("warm", "late") and latency > WAKE_TARGET_SYMBOLS:
+                out.fail(f"{name}: first valid beat {latency} symbols after the wake, "
+                         f"target {WAKE_TARGET_SYMBOLS}")
+        # the count continues across the sleep, so it keeps its relation to the transmitted index
+        before = [count_offset(s, ref) for s in symbols if s[0] < q and s[1] >= 0]
+        if burst["expect"] in ("warm", "late", "cancel"):
+            offsets = {count_offset(s, ref) for s in after}
+            if not before:
+                out.fail(f"{name}: no identified symbol before the request")
+            elif offsets != {before[-1]}:
+                out.fail(f"{name}: symbol count less transmitted position {sorted(offsets)} "
+                         f"after the wake, {before[-1]} before")
+        if burst["tps_locked"] and burst["expect"] in ("warm", "late"):
+            untagged = [s[1] for s in after if not s[3][5]]
+            if untagged:
+                out.fail(f"{name}: symbols {untagged[:4]} after the wake without a frame "
+                         f"position, TPS was locked before the sleep")
+        settle = config["settle_symbols"] if burst["expect"] in ("warm_fail", "cold") else 0
+        design, reference, used = mer_over(after[settle:], ref)
+        if used < config["min_compared_after_wake"]:
+            out.fail(f"{name}: {used} symbols after the wake compared, "
+                     f"{config['min_compared_after_wake']} needed")
+            continue
+        mer_figures.append((round(float(design), 2), round(float(reference), 2)))
+        if design < reference - config["mer_margin_db"]:
+            out.fail(f"{name}: MER after the wake {design:.2f} dB against reference "
+                     f"{reference:.2f} dB, more than {config['mer_margin_db']} dB below")
+    out.figures["wake_to_valid_symbols"] = wake_figures
+    out.figures["mer_after_wake_db"] = mer_figures
