@@ -12,6 +12,7 @@
 #include "msh_regs.h"
 #include "msh_tb_apb.h"
 #include "msh_tb_axis.h"
+#include "msh_tb_bursts.h"
 #include "msh_tb_util.h"
 
 #ifndef MSH_ADC_W
@@ -23,6 +24,7 @@ using msh_tb::ApbOp;
 using msh_tb::ApbPins;
 using msh_tb::AxisPins;
 using msh_tb::AxisSink;
+using msh_tb::BurstSchedule;
 using msh_tb::Config;
 using msh_tb::Log;
 
@@ -140,6 +142,7 @@ class Harness {
     sleep_tuner_lead_ = cfg_.integer("sleep_tuner_lead", 0);
     sleep_drain_timeout_ = cfg_.integer("sleep_drain_timeout", 0);
     sleep_stall_ = cfg_.integer("sleep_stall", 0) != 0;
+    bursts_.load(cfg_, status_file_);
 
     // Initial reset with a real falling edge, then configuration from the first clock after it.
     // The build counts start values as edges, so a flop behind a reset net that starts low is
@@ -180,6 +183,7 @@ class Harness {
           sink_->segment_symbols() >= sleep_after_ && sink_->open_symbol())
         request_sleep();
       if (sleep_active_ && sleep_q_ && apb_.idle() && cycle_ >= sleep_next_read_) sleep_read();
+      bursts_.before_clock(cycle_, configured_, *sink_, want_symbols);
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
           !soft_active_ && !sleep_active_)
         poll();
@@ -198,7 +202,7 @@ class Harness {
       }
       bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
                          (!soft_reset_at || (soft_started_ && !soft_active_)) &&
-                         (!sleep_after_ || sleep_done_);
+                         (!sleep_after_ || sleep_done_) && bursts_.done();
       if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) {
         if (epilogue_started_) {
           done = true;
@@ -305,7 +309,8 @@ class Harness {
         log_.fail(cycle_, "SLEEP: tuner_gain %d after the wake, %d when the tuner went off",
                   gain_word_, gain_at_sleep_);
     }
-    if (rst_n_ && cycle_ > 0 && !sleep_active_ && !tuner)
+    bursts_.after_sample(cycle_, tuner, irq_pin_, last_valid_, *sink_);
+    if (rst_n_ && cycle_ > 0 && !sleep_active_ && !bursts_.sleeping() && !tuner)
       log_.fail(cycle_, "tuner_enable low while no sleep runs");
     tuner_on_ = tuner;
 
@@ -755,6 +760,8 @@ class Harness {
 
   bool soft_active_ = false, soft_pending_release_ = false;
   uint64_t soft_effective_ = 0, soft_release_at_ = 0;
+
+  BurstSchedule bursts_{log_, apb_};
 };
 
 }  // namespace
