@@ -14,7 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
-from model import check, selfcheck, stimulus  # noqa: E402
+from model import bursts, check, check_power, selfcheck, stimulus  # noqa: E402
 
 HARNESS = ["msh_tb_top.cpp"]
 RUN_TIMEOUT_S = 3600
@@ -52,7 +52,7 @@ def run_test(test, executable, args):
     # the reference quantizes like the build's ADC
     test = dict(test, adc_w=args.adc_w)
     t0 = time.time()
-    config = stimulus.generate(test, outdir)
+    config = (bursts.generate if test.get("bursts") else stimulus.generate)(test, outdir)
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:
         f.write(f"modes_in_build {args.max_fft_log2 - 10}\n")
     generated = time.time() - t0
@@ -74,6 +74,7 @@ def run_test(test, executable, args):
     with open(os.path.join(outdir, "harness.log")) as f:
         log = f.read()
     outcome = check.check_run(outdir, config)
+    check_power.check_sleep(outdir, config, log, outcome)
     if code != 0:
         failures = [line for line in log.splitlines() if "FAIL" in line or "Error" in line
                     or "Assertion" in line]
