@@ -128,8 +128,9 @@ class BurstSchedule {
     request.write = true;
     request.addr = MSH_REG_SLEEP;
     request.data = MSH_SLEEP_WAKE_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
+    // the pulse comes in the clock after the write completes, and the wake in the clock after it
     request.done = [this, burst](uint32_t, bool, uint64_t cycle) {
-      wake_clock_ = cycle + 1;
+      wake_clock_ = cycle + 2;
       std::fprintf(status_, "burst_wake_request %zu %llu\n", burst, ull(wake_clock_));
     };
     apb_.push(request);

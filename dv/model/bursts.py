@@ -11,8 +11,9 @@ from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS, Geometry
 # The entry ends at most about four symbols after the request (three boundaries, then the FFT,
 # fine timing and output drain), so the channel changes halfway between that and the wake.
 ENTRY_SYMBOLS = 4.0
-# symbols from the wake to the first output allowed by the target, and a margin after the tail
-WAKE_OUTPUT_SYMBOLS = 8
+# symbols from the wake to the first output of a cold start or a fallback (a warm wake needs 8),
+# and a margin after the tail
+WAKE_OUTPUT_SYMBOLS = 18
 TAIL_MARGIN_SYMBOLS = 6
 # a running receiver leaves no output gap this long, the warm path always does
 QUIET_SYMBOLS = 2

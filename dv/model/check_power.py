@@ -21,6 +21,7 @@ STATUS_ACQ_DONE = 1 << 4
 STATUS_TRACK_LOCK = 1 << 6
 STATUS_TPS_LOCK = 1 << 7
 STATUS_ASLEEP = 1 << 8
+RX_STATE_TRACK = 4
 RX_STATE_SLEEP = 7
 COLD_STATES = (1, 2, 3)  # ACQUIRE, SET, SEARCH
 
@@ -213,7 +214,7 @@ def check_bursts(outdir, config, out):
                          EVENT_WARM_FAIL: 1 if burst["expect"] == "warm_fail" else 0}
         if burst["expect"] in ("warm", "warm_fail", "late"):
             expect_counts[EVENT_SLEEP_DISCARD] = ENTRY_DISCARDS
-        if burst["expect"] == "cancel":
+        if burst["expect"] in ("cancel", "cold"):
             expect_counts[EVENT_SLEEP_DISCARD] = 0
         if burst["expect"] in ("warm", "late", "cancel"):
             expect_counts[EVENT_LOCK_LOSS] = 0
@@ -229,6 +230,9 @@ def check_bursts(outdir, config, out):
         acquisitions = records.delta(n, EVENT_ACQ_DONE)
         if burst["expect"] in ("warm_fail", "cold") and not acquisitions:
             out.fail(f"{name}: no acquisition after the wake (ACQ_DONE counted {acquisitions})")
+        if burst["expect"] in ("warm", "late", "cancel") and acquisitions:
+            out.fail(f"{name}: ACQ_DONE counted {acquisitions}, a warm wake that passes raises "
+                     f"none")
 
         # a warm wake passes through WARM_CHECK and VERIFY only, a cold start through the rest
         polls_after = [(c, v) for c, v in records.polls if wake < c < horizon]
@@ -237,16 +241,19 @@ def check_bursts(outdir, config, out):
             out.fail(f"{name}: RX_STATE read a cold acquisition state at {cold_states[0]}")
         if burst["expect"] in ("warm_fail", "cold") and not cold_states:
             out.fail(f"{name}: no cold acquisition state read after the wake")
-        if burst["expect"] in ("warm_fail", "cold"):
-            locked = [c for c, v in polls_after if v & STATUS_TRACK_LOCK]
-            if not locked:
+        if burst["expect"] in ("warm_fail", "cold") and cold_states:
+            # a cold start counts from the wake, a fallback from the first poll that shows it
+            origin = wake if burst["expect"] == "cold" else cold_states[0]
+            tracking = [c for c, v in polls_after if c > origin and (v & 0xF) == RX_STATE_TRACK
+                        and v & STATUS_TRACK_LOCK]
+            if not tracking:
                 out.fail(f"{name}: no lock after the wake")
-            acquired = [c for c, v in polls_after if v & STATUS_ACQ_DONE]
-            if acquired:
-                figure = round((acquired[0] - wake) / period, 1)
+            else:
+                figure = round((tracking[0] - origin) / period, 1)
                 out.figures.setdefault("acquisition_after_wake", []).append(figure)
                 if figure > COLD_ACQUISITION_SYMBOLS:
-                    out.fail(f"{name}: acquisition {figure} symbols after the wake, "
+                    out.fail(f"{name}: acquisition complete {figure} symbols after the "
+                             f"{'wake' if burst['expect'] == 'cold' else 'fallback'}, "
                              f"{COLD_ACQUISITION_SYMBOLS} allowed")
         if burst["expect"] == "warm_fail":
             raised = [(c, v, pin) for c, v, pin in records.irq if wake < c < horizon
@@ -265,6 +272,21 @@ def check_bursts(outdir, config, out):
         wake_tx = start + (wake / CLOCKS_PER_ADC_SAMPLE) * g.elementary_rate / (
             ADC_RATE_HZ * (1.0 + config["ppm"] * 1e-6))
         first_after = int(wake_tx // g.symbol_length)
+        # the symbol in progress at the request and the two after it are discarded, every
+        # earlier one leaves whole
+        if burst["expect"] in ("warm", "warm_fail", "late"):
+            discarded = range(burst["sleep_symbol"], burst["sleep_symbol"] + ENTRY_DISCARDS)
+            sent = [s[1] for s in symbols if s[1] in discarded]
+            if sent:
+                out.fail(f"{name}: discarded symbols {sent} were sent")
+            previous = plan["bursts"][n - 1]["sleep_symbol"] if n else -1
+            earlier = sorted({s[1] for s in symbols if s[0] < wake
+                              and previous < s[1] < burst["sleep_symbol"]})
+            missing = sorted(set(range(earlier[0], burst["sleep_symbol"])) - set(earlier)) \
+                if earlier else ["all"]
+            if missing:
+                out.fail(f"{name}: symbols {missing[:6]} before the request never left")
+
         if burst["expect"] == "cancel":
             window = [s for s in symbols if q - period <= s[0] < q + 8 * period]
             indices = sorted(s[1] for s in window if s[1] >= 0)
@@ -286,6 +308,15 @@ def check_bursts(outdir, config, out):
         if not after:
             out.fail(f"{name}: no valid symbol after the wake")
             continue
+        if burst["expect"] in ("warm", "late"):
+            # W+2, with either neighbour of a wake within a twentieth of a symbol of a boundary
+            fraction = wake_tx / g.symbol_length - first_after
+            allowed = {first_after + 2}
+            allowed |= {first_after + 1} if fraction < 0.05 else set()
+            allowed |= {first_after + 3} if fraction > 0.95 else set()
+            if after[0][1] not in allowed:
+                out.fail(f"{name}: first symbol after the wake is {after[0][1]}, W+2 is "
+                         f"{sorted(allowed)}")
         if burst["expect"] != "cancel":
             latency = round((after[0][0] - wake) / period, 2)
             wake_figures.append(latency)

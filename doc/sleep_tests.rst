@@ -1,0 +1,105 @@
+Sleep and wake at the top level
+===============================
+
+The top-level tests drive the receiver through sleep schedules the way software would: they
+write ``WAKE_TIME`` and ``TUNER_LEAD``, request sleep with ``SLEEP.SLEEP_REQUEST`` and
+``SLEEP.WARM_START`` set, and wake the receiver by its timer or by ``SLEEP.WAKE_REQUEST``. The
+expected behaviour is the one ``interface.rst`` gives under Sleep and wake, and every expected
+value comes from the reference model (``dv/model``), never from the design.
+
+A test lists its bursts under the key ``bursts`` of ``dv/top/top_tests.json``. The model
+(``dv/model/bursts.py``) turns the list into request clocks, lets the channel drift during each
+off-time and writes the harness settings. The harness (``dv/harness/msh_tb_bursts.h``) sends the
+requests and records the status, the counters, the ``tuner_enable`` edges and the drift points,
+and ``dv/model/check_power.py`` judges the run.
+
+Schedule
+--------
+
+Each sleep request is placed in the middle of a transmitted symbol, so the symbol in progress at
+the request and the three boundaries of the entry are known from the transmitter's timing. The
+channel drifts halfway between the latest end of the entry (four symbols after the request) and
+the wake, while the tuner is off. The drift changes the carrier offset and delays every path, and
+the model computes the reference for the symbols after it with its own acquisition on the drifted
+signal. The receiver sees zeros from the tuner while ``tuner_enable`` is low.
+
+============== ===================================================================================
+field          meaning
+============== ===================================================================================
+sleep          transmitted symbol in whose middle the sleep is requested
+gap            instead of ``sleep``: symbols from the previous wake to the request
+off            ``WAKE_TIME`` in symbol periods
+lead           ``TUNER_LEAD`` in clocks (4,321 if not given)
+wake_request   symbol periods from the request to a ``SLEEP.WAKE_REQUEST`` write
+cfo, delay     drift during the off-time, carrier spacings and elementary samples
+tps_locked     the TPS must be locked at the request, and the frame position valid after the wake
+expect         warm, warm_fail, cancel, late or cold
+============== ===================================================================================
+
+Checks
+------
+
+The wake clock is ``q + WAKE_TIME`` for a request pulse in clock ``q``, or the clock after the
+wake request pulse. Times are counted in symbols of the test's mode and guard at the nominal
+sample rate. Counters are read at every request and at the end of the run, so each count below is
+the difference over one burst.
+
+============ =====================================================================================
+expect       checked
+============ =====================================================================================
+every burst  the request is taken within 2,000 clocks of its plan; the channel drifts only while
+             ``tuner_enable`` is low; ``WAKE`` 1, ``DRAIN_TIMEOUT`` 0; every symbol after the wake
+             matches a transmitted symbol; at least 3 symbols after the wake
+warm         locked at the request (and TPS locked where asked); ``tuner_enable`` falls after the
+             request and rises exactly ``q + WAKE_TIME - TUNER_LEAD``; ``STATUS.ASLEEP`` with
+             RX_STATE SLEEP read while asleep; ``SLEEP_DISCARD`` 3; ``WARM_FAIL`` 0,
+             ``LOCK_LOSS`` 0, ``ACQ_DONE`` 0 and no IRQ_STATUS.WARM_FAIL; RX_STATE never ACQUIRE,
+             SET or SEARCH after the wake; the symbol in progress at the request and the two after
+             it never sent and every earlier one sent; the first symbol after the wake is W+2 and
+             its first beat leaves within 8 symbols of the wake clock; the symbol count keeps its
+             relation to the transmitted symbol index, and the frame position is valid from the
+             first beat when the TPS was locked; MER over every symbol after the wake within
+             0.5 dB of the reference
+late         as warm, measured from the wake request clock, and ``tuner_enable`` stays high
+cancel       ``tuner_enable`` stays high, ``STATUS.ASLEEP`` never read, ``SLEEP_DISCARD`` 0,
+             ``ACQ_DONE`` 0, no symbol lost around the request and the count unchanged
+warm_fail    ``WARM_FAIL`` 1 with IRQ_STATUS bit 10 and ``irq`` high; a cold state read after the
+             wake and tracking lock within 10 symbols of the first such read; ``ACQ_DONE`` at
+             least 1; MER after the first 4 symbols within 0.5 dB
+cold         ``ACQUIRE`` not complete at the request; ``SLEEP_DISCARD`` 0; acquisition and lock
+             within 10 symbols of the wake; MER after the first 4 symbols within 0.5 dB
+============ =====================================================================================
+
+The polls of ``STATUS`` come every 4,096 clocks, so a fallback is seen up to a quarter of a 2K
+symbol late, and the lock time after a fallback is short by as much. Every test that sleeps, the
+three older sleep tests included, must end with the line ``power check: off-time clocks <N>,
+violations <V>`` of the top's power checker (``power.rst``), with ``V`` = 0 and ``N`` > 0 unless
+every entry was cancelled. A missing line fails the test.
+
+Tests
+-----
+
+=================== ===================== ========================================================
+test                channel               schedule
+=================== ===================== ========================================================
+t2k_warm_p01_p2     2K, 1/8, RA           sleep at 97 (TPS locked), 12.37 symbols, +0.1, +2
+t2k_warm_m01_m2     2K, 1/32, TU          sleep at 97 (TPS locked), 10.81 symbols, -0.1, -2
+t2k_warm_p01_m2     2K, 1/4, RA           sleep at 22, 9.5 symbols, +0.1, -2
+t2k_warm_m01_p2     2K, 1/16, RA          sleep at 22, 11.2 symbols, -0.1, +2
+t8k_warm_p01_p2     8K, 1/32, RA          sleep at 18, 9.4 symbols, +0.1, +2
+t2k_warm_stale      2K, 1/8, RA           sleep at 22, 10.6 symbols, +1.0 carrier spacing
+_offset                                   (the retained integer offset is one off): warm_fail
+t2k_bursts_dvbh     2K, 1/32, RA, +10 ppm five timed bursts 15 symbols apart, off-times of 15.6
+                                          to 25.1 symbols, leads 250 to 30,000 clocks, drifts
+                                          up to 0.1 and 2 samples either way, TPS locked
+t2k_wake_cancel     2K, 1/8, RA           wake request 1.2 symbols after the request: cancel
+t2k_wake_late       2K, 1/8, RA           wake request 2.65 symbols after the request, after the
+                                          window stopped: late
+t2k_sleep_before    2K, 1/8, RA           sleep at symbol 1, before acquisition completes: cold
+_lock
+t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2 (``test-top-long``)
+=================== ===================== ========================================================
+
+All but the last run in ``make test-top``. The seeds were chosen so that the static channel has
+no deep fade, because a faded rural channel leaves the reference MER near 3 dB and the comparison
+meaningless.
