@@ -66,7 +66,7 @@ cancel       ``tuner_enable`` stays high, ``STATUS.ASLEEP`` never read, ``SLEEP_
 warm_fail    ``WARM_FAIL`` 1 with IRQ_STATUS bit 10 and ``irq`` high; a cold state read after the
              wake and tracking lock within 10 symbols of the first such read; ``ACQ_DONE`` at
              least 1; MER after the first 4 symbols within 0.5 dB
-cold         ``ACQUIRE`` not complete at the request; ``SLEEP_DISCARD`` 0; acquisition and lock
+cold         acquisition not complete at the request (``STATUS.ACQ_DONE`` clear); ``SLEEP_DISCARD`` 0; acquisition and lock
              within 10 symbols of the wake; MER after the first 4 symbols within 0.5 dB
 ============ =====================================================================================
 
@@ -95,6 +95,10 @@ t2k_bursts_dvbh     2K, 1/32, RA, +10 ppm five timed bursts 15 symbols apart, of
 t2k_wake_cancel     2K, 1/8, RA           wake request 1.2 symbols after the request: cancel
 t2k_wake_late       2K, 1/8, RA           wake request 2.65 symbols after the request, after the
                                           window stopped: late
+t2k_wake_cancel     2K, 1/16, RA          wake time 1.4 symbols: cancel
+_timer
+t2k_wake_late       2K, 1/16, RA          wake time 2.62 symbols, after the window stopped: late
+_timer
 t2k_sleep_before    2K, 1/8, RA           sleep at symbol 1, before acquisition completes: cold
 _lock
 t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2 (``test-top-long``)

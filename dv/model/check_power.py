@@ -280,7 +280,7 @@ def check_bursts(outdir, config, out):
             if sent:
                 out.fail(f"{name}: discarded symbols {sent} were sent")
             previous = plan["bursts"][n - 1]["sleep_symbol"] if n else -1
-            earlier = sorted({s[1] for s in symbols if s[0] < wake
+            earlier = sorted({s[1] for s in symbols if s[0] < horizon
                               and previous < s[1] < burst["sleep_symbol"]})
             missing = sorted(set(range(earlier[0], burst["sleep_symbol"])) - set(earlier)) \
                 if earlier else ["all"]
