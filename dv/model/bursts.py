@@ -1,4 +1,4 @@
-"""Stimulus of a sleep schedule: bursts, the channel's drift during each off-time, and references."""
+"""Stimulus of a sleep schedule: bursts, the channel drift in each off-time, and references."""
 
 import json
 import os

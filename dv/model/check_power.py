@@ -38,7 +38,7 @@ def check_sleep(outdir, config, log, out):
     if config.get("bursts"):
         try:
             check_bursts(outdir, config, out)
-        except (OSError, KeyError, ValueError, IndexError) as error:
+        except Exception as error:  # a check that cannot run fails
             out.fail(f"burst checks could not run: {error!r}")
     if sleeps(config):
         check_power_line(log, config, out)
