@@ -314,6 +314,8 @@ def check_bursts(outdir, config, out):
             allowed = {first_after + 2}
             allowed |= {first_after + 1} if fraction < 0.05 else set()
             allowed |= {first_after + 3} if fraction > 0.95 else set()
+            # a late wake is counted from the request, and the entry may end a symbol later
+            allowed |= {first_after + 3} if burst["expect"] == "late" else set()
             if after[0][1] not in allowed:
                 out.fail(f"{name}: first symbol after the wake is {after[0][1]}, W+2 is "
                          f"{sorted(allowed)}")
