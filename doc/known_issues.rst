@@ -46,6 +46,36 @@ Failing tests and missed targets
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
        test can tell them apart; it is waived on that reason.
+   * - ``t2k_warm_m01_m2`` (``test-top``)
+     - On the 2K GI 1/32 TU channel the warm check fails and the receiver falls back to a cold
+       start, also with no drift at all. The first beat comes 13.9 symbols after the wake, the
+       count is relabelled and the frame position is lost. The same wake on a rural channel
+       passes, so the check's prediction or its tolerance does not hold for the urban channel's
+       delay spread at the shortest guard.
+   * - ``t2k_warm_m01_p2`` (``test-top``)
+     - With +2 samples of drift in 2K at GI 1/16 the acquisition correlator's checker fires
+       (samples issued closer than six clocks) during the warm check, 1.3 symbols after the
+       wake. The same wake with -0.1 carrier spacing and no timing drift passes (5.5 symbols).
+   * - ``t8k_warm_p01_p2`` (``test-top``)
+     - With +2 samples of drift the 8K warm check fails and the receiver falls back to a cold
+       start, so the first beat comes 12.4 symbols after the wake. With +0.1 carrier spacing
+       alone the wake passes in 5.4 symbols.
+   * - ``t8k_warm_m01_m2`` (``test-top-long``)
+     - The 8K TU warm wake with -0.1 carrier spacing and -2 samples falls back to a cold start
+       (13.1 symbols to the first beat).
+   * - ``t2k_bursts_dvbh`` (``test-top``)
+     - The third of five timed wakes (+0.1 carrier spacing and +2 samples) falls back to a cold
+       start, 11.6 symbols to the first beat. The other four wake in 5.3 to 6.1 symbols with the
+       count and frame position kept.
+   * - ``t2k_warm_stale_offset`` (``test-top``)
+     - The FFT memory checker fires (fill port without a bank) about 4.4 symbols after the
+       wake, where the offset verification should find the stale offset and fall back, so the
+       fallback is not seen.
+   * - ``t2k_sleep_before_lock`` (``test-top``)
+     - ``SLEEP_DISCARD`` counts 1 where the interface's event table gives 0 for an entry that
+       was not locked. Acquisition completed during the entry and the window gave one boundary
+       before it stopped, and ``power.rst`` counts every symbol completed after the request, so
+       the two pages disagree. The cold wake itself passes (acquisition 7.0 symbols after it).
 
 Features not yet built
 ----------------------

@@ -107,3 +107,36 @@ t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2 (`
 All but the last run in ``make test-top``. The seeds were chosen so that the static channel has
 no deep fade, because a faded rural channel leaves the reference MER near 3 dB and the comparison
 meaningless.
+
+Results
+-------
+
+Measured with ``make test-top`` (``make test-top-long`` for ``t8k_warm_m01_m2``). The wake time
+is counted from the wake clock to the first beat after it, in symbol periods, against the
+specification's 8. MER is over every symbol after the wake (after the first 4 for a cold start)
+against the reference over the same symbols. Failing tests are listed in ``known_issues.rst``.
+
+===================== ================== ===================== =====================================
+test                  wake to first beat MER after wake, dB    outcome
+===================== ================== ===================== =====================================
+t2k_warm_p01_p2       5.34               20.60 (ref. 20.80)    pass
+t2k_warm_m01_m2       13.91              18.16 (18.39)         fallback to a cold start
+t2k_warm_p01_m2       6.18               19.90 (20.13)         pass
+t2k_warm_m01_p2       none               none                  checker fires in the warm check
+t8k_warm_p01_p2       12.35              20.07 (20.43)         fallback to a cold start
+t8k_warm_m01_m2       13.08              17.60 (18.34)         fallback to a cold start
+t2k_warm_stale_offset none               none                  checker fires before the fallback
+t2k_bursts_dvbh       5.42, 5.92, 11.62, 20.82, 20.79, 20.44,  third wake falls back
+                      6.12, 5.32         20.68, 20.78
+t2k_wake_cancel       no wake            21.66 (21.81)         pass
+t2k_wake_cancel_timer no wake            20.63 (21.09)         pass
+t2k_wake_late         6.05 from the      23.04 (23.44)         pass
+                      request
+t2k_wake_late_timer   6.10               21.83 (22.29)         pass
+t2k_sleep_before_lock 10.70 (cold)       19.98 (20.11)         ``SLEEP_DISCARD`` 1, table gives 0
+===================== ================== ===================== =====================================
+
+In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
+``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
+(``make test-top``, 61 tests with the model's self-checks and the harness build) took 8 min 46 s
+with two tests at a time on a shared machine.
