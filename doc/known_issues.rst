@@ -71,11 +71,6 @@ Failing tests and missed targets
      - The FFT memory checker fires (fill port without a bank) about 4.4 symbols after the
        wake, where the offset verification should find the stale offset and fall back, so the
        fallback is not seen.
-   * - ``t2k_sleep_before_lock`` (``test-top``)
-     - ``SLEEP_DISCARD`` counts 1 where the interface's event table gives 0 for an entry that
-       was not locked. Acquisition completed during the entry and the window gave one boundary
-       before it stopped, and ``power.rst`` counts every symbol completed after the request, so
-       the two pages disagree. The cold wake itself passes (acquisition 7.0 symbols after it).
 
 Features not yet built
 ----------------------

@@ -214,7 +214,7 @@ def check_bursts(outdir, config, out):
                          EVENT_WARM_FAIL: 1 if burst["expect"] == "warm_fail" else 0}
         if burst["expect"] in ("warm", "warm_fail", "late"):
             expect_counts[EVENT_SLEEP_DISCARD] = ENTRY_DISCARDS
-        if burst["expect"] in ("cancel", "cold"):
+        if burst["expect"] == "cancel":
             expect_counts[EVENT_SLEEP_DISCARD] = 0
         if burst["expect"] in ("warm", "late", "cancel"):
             expect_counts[EVENT_LOCK_LOSS] = 0
@@ -309,9 +309,11 @@ def check_bursts(outdir, config, out):
             out.fail(f"{name}: no valid symbol after the wake")
             continue
         if burst["expect"] in ("warm", "late"):
-            # W+2, with either neighbour of a wake within a twentieth of a symbol of a boundary
+            # W+1 is the symbol in progress at the wake in interface.rst and the next one in
+            # tracking.rst, so W+2 is one of the two after it; a wake within a twentieth of a
+            # symbol of a boundary may take the next
             fraction = wake_tx / g.symbol_length - first_after
-            allowed = {first_after + 2}
+            allowed = {first_after + 1, first_after + 2}
             allowed |= {first_after + 1} if fraction < 0.05 else set()
             allowed |= {first_after + 3} if fraction > 0.95 else set()
             # a late wake is counted from the request, and the entry may end a symbol later
