@@ -19,17 +19,19 @@ Failing tests and missed targets
        are invalid while the sampling loop settles: its first correction takes effect from
        symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
        after each move.
-   * - ``test-acq-limits``
-     - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
-       4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
-       error reaches 7 samples.
+   * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
+     - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
+       peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window
+       over that peak is not retained, see the weaknesses), so the check fails and the receiver
+       falls back to a cold start.
    * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 4.38 ns at the slow corner
-       (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
-       -4.64 ns. The remaining paths are the NCO's sine/cosine into its multiplier, the tracking
-       unit's loop, rate and search multipliers, the equalizer's output shift and reciprocal,
-       and the Farrow interpolator. The synthesis tool's layout estimate is +0.47 ns, and the 2K
-       build met the clock after layout (+0.90 ns), but these paths are still to be pipelined.
+     - The default build misses the clock before layout repair by 0.41 ns at the slow corner
+       (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
+       tracking unit's rate product into its correction register (-0.41 ns), still to be
+       pipelined, and two run from the register file's applied settings into the window unit's
+       next start register (-0.25 ns), whose logic sits in the window unit. The NCO, equalizer
+       and Farrow paths now meet the clock. The 2K build meets it after layout (``make pnr``,
+       +2.55 ns at the slow corner, no hold violation).
    * - warm wake within 8 symbols
      - Not met: every wake is a cold start, because the warm path is not built (below). The
        2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
@@ -38,10 +40,6 @@ Failing tests and missed targets
        groups off, and the power controller's checker asserts that only its wake timer, keeper
        and tuner-enable flops have their enables asserted; the top's always-on tuner-gain and
        stop flops are not yet checked.
-   * - mutant 32
-     - The mutant that turns the rounding constant of the I rail's DC estimate from a half to
-       minus a half survives ``test-frontend``: the DC test compares against the model by SNR
-       and residual mean with margins wider than the one-LSB bias it adds. No test yet.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
@@ -81,14 +79,11 @@ Features not yet built
 
    * - feature
      - state
-   * - warm path
-     - The tracking unit has no warm check, offset verification or restore of retained state,
-       so the power controller's retention, warm-start pulse and symbol keeper are unused and a
-       retained offset is never checked against m-1, m and m+1. Only the AGC gain is restored at
-       wake.
-   * - TPS start from the search store
-     - The tracking unit has no seed outputs, so the TPS decoder starts from the first tracked
-       symbol. The measured lock is 79.5 symbols after acquisition in 2K (``test-top-long``).
+   * - warm path at the top level
+     - The tracking unit's warm path (restore, keeper conversion, warm check, verification with
+       m-1, m and m+1, fallback), the acquisition's warm check, the TPS decoder's resume and the
+       channel estimator's hold are built and pass their unit suites; at the top level a warm
+       wake does not pass yet (above).
    * - coverage, formal and mutants in CI
      - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
        the unit suites only, because the top-level harness does not write coverage counts.
@@ -97,6 +92,13 @@ Features not yet built
 
 Weaknesses
 ----------
+
+* The warm check's prediction assumes the window's lead over the acquisition's symbol start is
+  ``min(ft_margin, Ng/8)``. Fine timing leaves the first path anywhere in its band, and the
+  cyclic-prefix peak lies later than the first path when echoes trail it, so on a channel with a
+  long spread the check can see its peak more samples away than the acquisition's tolerance and
+  the wake falls back to a cold start. Retaining the lead the tracking unit last measured would
+  remove this.
 
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
@@ -115,6 +117,21 @@ Weaknesses
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
+* Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8.
+  For the correct guard that sum peaks at half of SNR/(SNR+1), so below about 5 dB SNR the guard
+  can be read one step short. Only 15 dB has been tested.
+* At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
+  near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
+  read as GI 1/8, and the attempt then retries until its timeout. No test covers it.
+* With an echo as strong as the main path in 2K at GI 1/32, acquisition's fractional offset
+  scatters by about 0.01 carrier (one standard deviation of the three-symbol estimate), so it can
+  exceed the 0.02 carrier of the other channels. The echo cases of ``test-acq`` allow three
+  standard deviations, measured on their own streams (0.026 to 0.038 carrier).
+* A path later than the first and stronger than it pulls acquisition's timing towards itself, up
+  to its delay. Fine timing then sees the first path as a pre-echo, which it reads down to
+  ``-N/24`` samples.
+* A warm check whose predicted guard is shorter than the true one finds a flat correlation rather
+  than a missing one, and can pass. A longer predicted guard fails, as tested.
 * The tracking unit reads its 12-entry pilot-power array with an index that can reach 15, where
   simulation and the netlist differ, as synthesis warns; the index is not yet guarded.
 * On some rural seeds the reference MER swings by several dB from symbol to symbol because one or
@@ -123,4 +140,9 @@ Weaknesses
   beat and its closing beat, because a presented beat cannot be withdrawn.
 * Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
   so 33 branch points in saturating functions read as missed although they run.
-* The test plan defines no cover points beyond the six in the register-file and TPS checkers.
+* The test plan defines no cover points beyond the seven in the register-file and TPS checkers.
+* After a start from reset or ``ce_invalidate`` the channel estimator holds pilots up to three
+  symbols away for the first three outputs. On a moving channel these estimates are poorer than
+  the reference receiver's two-sided interpolation: in ``make test-chan-est`` with Doppler of up
+  to 0.01 cycles per symbol per path the first output's estimate error is 6 dB (rural, 2K) and
+  9 dB (urban, 8K) above the reference's, and the MER bound is only checked on a static channel.

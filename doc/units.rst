@@ -106,6 +106,17 @@ acq_busy                         out  logic             attempt in progress (idl
 sample after the guard interval) of a symbol that has not yet started, so the window unit can take
 it directly.
 
+For a warm check ``track_acq_predicted.symbol_start`` (``S``) names the same sample for the symbol
+to be checked (W+1): the first sample of its FFT window on the first path. The start pulse must
+come before sample ``S - 2 Ng - 8`` arrives, or the check moves on by whole symbols. The check
+searches for the symbol end within plus or minus 8 samples of ``S + N - 1``, with the same
+estimator as a cold attempt, and passes when the matched sum reaches ``acq_guard_threshold`` and
+the end lies within 3 samples of ``S + N - 1``. ``acq_track_done`` or
+``acq_track_fail`` pulses at most 96 clocks after sample ``S + N + 7`` arrives, at least 40 samples
+before the window of W+2 starts. On a pass ``symbol_start`` is the corrected window start of W+2
+(``S + N + Ng`` plus the measured drift) and ``frac_cfo`` the residual fractional offset of the
+stream, as in a cold result. ``acquisition.rst`` gives the details.
+
 ``acq_busy`` falls in the clock of ``acq_track_done`` or ``acq_track_fail``, whose registers still
 need one clock edge to end the pulse. A clock gate in front of the unit must therefore stay on while
 ``acq_busy``, ``acq_track_done``, ``acq_track_fail`` or a start is high.
@@ -214,28 +225,45 @@ symbol in a register that never follows the wrap of the symbol count.
 Tracking (``msh_sync_track``)
 -----------------------------
 
-===========================  ===  ===================  ==========================================
-port                         dir  type                 meaning
-===========================  ===  ===================  ==========================================
-cfg                          in   msh_cfg_t            run, loops, search settings
-acq_track_*                  in                        acquisition result
-seq_all_*                    in                        carrier stream
-win_all_boundary, _tag       in                        symbol boundary
-tps_track_lock               in   logic                TPS decoder locked
-tps_track_sync_loss          in   pulse                TPS sync lost for the programmed count
-map_track_cp_data            in   [CAR_IDX_W-1:0]      continual-pilot list, second read port
-track_map_cp_addr            out  [CP_MAP_ADDR_W-1:0]  its address
-track_acq_*                  out                       acquisition control
-track_win_*                  out                       window control
-track_all_mode, _guard       out                       current mode and guard
-track_fft_mode               out  msh_mode_e           transform size
-track_seq_*                  out                       sequencer control
-track_cond_nco_freq, _load   out                       NCO
-track_rsmp_rate_corr, _load  out                       resampler
-track_all_state              out  msh_rx_state_e       receiver state
-track_reg_status             out  msh_status_t         acquisition, offset, lock and loop fields
-track_reg_events             out  msh_event_t          acq_done, acq_fail, search_fail, lock_loss
-===========================  ===  ===================  ==========================================
+===========================  ===  ====================  ==========================================
+port                         dir  type                  meaning
+===========================  ===  ====================  ==========================================
+cfg                          in   msh_cfg_t             run, loops, search, layout, PRBS, margin
+pwr_track_warm_start         in   pulse                 warm wake, first clock out of reset
+pwr_track_retain             in   msh_retain_t          retained state, held
+pwr_track_keeper             in   msh_keeper_t          next symbol count and samples to it
+acq_track_*                  in                         acquisition result
+seq_all_*                    in                         carrier stream
+win_all_boundary, _tag       in                         symbol boundary
+tps_track_lock               in   logic                 TPS decoder locked
+tps_track_sync_loss          in   pulse                 TPS sync lost for the programmed count
+map_track_cp_data            in   [CAR_IDX_W-1:0]       continual-pilot list, second read port
+track_map_cp_addr            out  [CP_MAP_ADDR_W-1:0]   its address
+map_track_tps_data           in   [CAR_IDX_W-1:0]       TPS list, second read port
+track_map_tps_addr           out  [TPS_MAP_ADDR_W-1:0]  its address
+track_acq_*                  out                        acquisition control, warm check request
+track_win_*                  out                        window control, warm count and position
+track_tps_start              out  pulse                 TPS decoder restart
+track_tps_seed_*             out                        TPS seed from the search store
+track_all_mode, _guard       out                        current mode and guard
+track_fft_mode               out  msh_mode_e            transform size
+track_seq_*                  out                        sequencer control
+track_cond_nco_freq, _load   out                        NCO
+track_rsmp_rate_corr, _load  out                        resampler
+track_all_state              out  msh_rx_state_e        receiver state
+track_reg_status             out  msh_status_t          acquisition, offset, lock and loop fields
+track_reg_events             out  msh_event_t           acq_done, acq_fail, search_fail,
+                                                        lock_loss, warm_fail
+===========================  ===  ====================  ==========================================
+
+``pwr_track_warm_start`` is taken only in the first clock out of reset (state IDLE with
+``cfg.run`` high). The unit then loads the retained NCO word and rate correction two clocks later,
+pulses ``track_acq_warm_start`` four clocks later with ``track_acq_predicted`` held valid until the
+next request, and, two clocks after a passing ``acq_track_done``, gives ``track_win_load`` and
+``track_win_count_load`` in the same clock. ``track_tps_start`` pulses in the clock after a
+successful cold search and in the clock after a failed warm path, never after a verified one. The
+seed port then carries the TPS carriers of A+1 in list order, at most one per 7 clocks, the last
+with ``flags.last`` and the differential bit. ``doc/tracking.rst`` gives the rules and timing.
 
 Channel estimator (``msh_chan_est``)
 ------------------------------------
@@ -258,6 +286,9 @@ ce_invalidate              in   pulse                drop the ring and pilot sto
 
 The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next
 ``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
+After a reset or ``ce_invalidate`` the first symbol in leaves with a valid estimate in the drain of
+the fourth, three drains later, because time interpolation holds a pilot up to three symbols from
+its target while the store fills. A grid position with no pilot that near has no valid estimate.
 
 Equalizer (``msh_equalizer``)
 -----------------------------
@@ -293,4 +324,6 @@ TPS decoder and fine timing
 
 The ports of ``msh_tps`` and ``msh_fine_timing`` are listed with their designs, in the TPS decoder
 and fine timing pages. Both take the carrier stream or the CIR port above and follow the same
-conventions.
+conventions. On ``pwr_tps_resume`` the TPS decoder takes back the retained word, lock and frame
+offset, and since the symbol counts continue the keeper's count through sleep, the frame position
+is known from the first symbol after a warm wake.
