@@ -66,9 +66,9 @@ Failing tests and missed targets
        start, 11.6 symbols to the first beat. The other four wake in 5.3 to 6.1 symbols with the
        count and frame position kept.
    * - ``t2k_warm_stale_offset`` (``test-top``)
-     - The FFT memory checker fires (fill port without a bank) about 4.4 symbols after the
-       wake, where the offset verification should find the stale offset and fall back, so the
-       fallback is not seen.
+     - An FFT checker fires about 4.4 symbols after the wake, where the offset verification
+       should find the stale offset and fall back, so the fallback is not seen. The assertion
+       was the fill port without a bank in one run and a load done outside loading in the last.
 
 Features not yet built
 ----------------------
