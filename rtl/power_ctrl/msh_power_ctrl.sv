@@ -60,6 +60,7 @@ module msh_power_ctrl
   msh_power_state_e                state_d;
   logic                            sequencer_enable;
 
+  logic                            asleep_q;
   logic                            locked_entry_q;
   logic                            keeper_valid_q;
   logic                            wake_pending_q;
@@ -132,7 +133,7 @@ module msh_power_ctrl
 
   assign all_idle = !acq_busy && !fft_busy && !ce_busy && !eq_busy && !ft_busy;
   assign gate_now = (state_q == PWR_IDLE_WAIT) && all_idle && (discard_left_q == '0);
-  assign retain_valid = retain_in.valid && track_pwr_locked && keeper_valid_q;
+  assign retain_valid = retain_in.valid && track_pwr_locked && keeper_valid_q && cfg.warm_start;
   assign retain_capture = gate_now;
 
   // While asleep every sequencer flop holds until the wake
@@ -202,6 +203,7 @@ module msh_power_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= PWR_AWAKE;
+      asleep_q       <= 1'b0;
       locked_entry_q <= 1'b0;
       keeper_valid_q <= 1'b0;
       wake_pending_q <= 1'b0;
@@ -210,7 +212,9 @@ module msh_power_ctrl
       drain_left_q   <= '0;
       discard_left_q <= '0;
     end else if (sequencer_enable) begin
-      state_q <= state_d;
+      state_q  <= state_d;
+      // The top holds the core reset with this flag, so it is a flop of its own, not a decode
+      asleep_q <= (state_d == PWR_ASLEEP);
 
       if (entry_start) begin
         locked_entry_q <= track_pwr_locked;
@@ -393,7 +397,7 @@ module msh_power_ctrl
   assign pwr_carrier_enable = groups_on_q;
   assign pwr_ft_enable = groups_on_q;
   assign tuner_enable = tuner_q;
-  assign pwr_reg_asleep = (state_q == PWR_ASLEEP);
+  assign pwr_reg_asleep = asleep_q;
   assign pwr_reg_sleep_discard = discard_event_q;
   assign pwr_reg_drain_timeout = flush_q;
   assign pwr_reg_wake = wake_event_q;

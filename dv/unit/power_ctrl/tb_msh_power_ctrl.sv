@@ -295,6 +295,7 @@ module tb_msh_power_ctrl;
   msh_keeper_t keeper_at_restore;
   logic        tuner_prev = 1'b1;
   logic        carrier_prev = 1'b1;
+  bit          asleep_low_at_restore = 1'b0;
 
   task automatic log_clear();
     discard_count = 0;
@@ -331,6 +332,7 @@ module tb_msh_power_ctrl;
       if (pwr_restore) begin
         restore_cycle = cyc;
         keeper_at_restore = pwr_keeper;
+        asleep_low_at_restore = !pwr_reg_asleep;
       end
       if (pwr_track_warm_start) warm_cycle = cyc;
       if (pwr_track_cold_start) cold_cycle = cyc;
@@ -546,6 +548,8 @@ module tb_msh_power_ctrl;
     check(retain_out == {1'b1, retain_at_gate[$bits(msh_retain_t)-2:0]},
           "retained state differs from the state captured at the gate");
     check(wake_events == 1, "one wake event");
+    check(asleep_cycle == gate_cycle, "asleep flag rises with the gated groups");
+    check(asleep_low_at_restore, "asleep flag still high in the restore clock");
     check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_8K, GUARD_1_32, stop_count, 1.75);
     // Reception resumes
     env_clear();
@@ -772,6 +776,36 @@ module tb_msh_power_ctrl;
     check(pwr_keeper == '0, "keeper given without a lock");
   endtask
 
+  // WARM_START cleared: a locked entry keeps nothing valid and wakes cold; the bit is read at the
+  // gate, so setting it again makes the next wake warm
+  task automatic test_warm_off();
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd20000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'd3000;
+    cfg.warm_start = 1'b0;
+    wait_cycles(sym_clocks * 5 + 71);
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    check(discard_count == 3 && invalidate_count == 1, "locked entry runs whole");
+    check(!retain_out.valid, "retained state valid with WARM_START clear");
+    cfg.warm_start = 1'b1;
+    wait_until_awake(25000);
+    check(cold_cycle == request_cycle + 20000 && restore_cycle < 0 && warm_cycle < 0,
+          "cold start at the wake time without a restore");
+    check(pwr_keeper == '0, "keeper given for a cold start");
+    env_clear();
+    wait_cycles(sym_clocks * 5 + 13);
+    log_clear();
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    wait_until_awake(25000);
+    check(warm_cycle == request_cycle + 20000 && restore_cycle == warm_cycle && cold_cycle < 0,
+          "warm start once WARM_START is set at the gate");
+  endtask
+
   // Reset in the middle of an entry, then a request in the first clock after reset
   task automatic test_reset();
     start_run(1'b1);
@@ -955,6 +989,7 @@ module tb_msh_power_ctrl;
 
   initial begin
     cfg = '0;
+    cfg.warm_start = 1'b1;
     retain_in = '0;
     track_pwr_rate = '0;
     win_all_tag = '0;
@@ -969,6 +1004,7 @@ module tb_msh_power_ctrl;
       "keeper": test_keeper();
       "cold": test_cold();
       "reset": test_reset();
+      "warm_off": test_warm_off();
       "random": test_random();
       default: begin
         $display("ERROR unknown test %s", test_name);

@@ -81,6 +81,10 @@ module msh_power_ctrl_chk
       !pwr_carrier_enable && !pwr_ft_enable)
   else $error("group enabled while asleep");
 
+  a_asleep_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_reg_asleep == (state_q == PWR_ASLEEP))
+  else $error("asleep flag differs from the state");
+
   a_asleep_enables_low :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwr_reg_asleep && !wake_now |-> !sequencer_enable && !retain_capture)
