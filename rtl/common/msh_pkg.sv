@@ -307,6 +307,9 @@ package msh_pkg;
     logic [1:0]                      pilot_phase;
     logic signed [NCO_FREQ_W-1:0]    nco_freq;
     logic signed [RATE_W-1:0]        rate_corr;
+    // loop integrators in the retention format, for the power controller only
+    logic signed [NCO_FREQ_W-1:0]    carrier_integrator;
+    logic signed [RATE_W-1:0]        sampling_integrator;
     logic [GAIN_W-1:0]               tuner_gain;
     logic [WIN_POS_W-1:0]            win_pos;
     logic [TPS_BITS-1:0]             tps_word;
