@@ -2,8 +2,8 @@
 // framed into FFT windows and transformed; the carrier side then tracks, estimates the channel and
 // equalizes, and the result leaves on AXI4-Stream. We hold the core in reset while the receiver is
 // stopped, soft-reset or asleep, and clock each unit group only while it has work and the power
-// controller allows it. Every wake is a cold start: the core leaves reset and acquires again, with
-// only the tuner gain restored.
+// controller allows it. At a warm wake the core leaves reset with a one-clock warm start that
+// loads the retained state into the tracking unit, the TPS decoder and the AGC.
 
 module msh_ofdm_rx
   import msh_pkg::*;
@@ -49,7 +49,7 @@ module msh_ofdm_rx
   logic reg_sleep_request;
   logic reg_wake_request;
   logic core_stop_q;
-  logic core_sleep_q;
+  logic core_stop_enable;
 
   // Group clocks
   logic clk_front;
@@ -69,6 +69,7 @@ module msh_ofdm_rx
   logic [GAIN_W-1:0] cond_tuner_gain;
   logic cond_tuner_gain_valid;
   logic [GAIN_W-1:0] tuner_gain_q;
+  logic tuner_gain_enable;
   logic cond_reg_adc_drop;
   msh_sample_t rsmp_out_sample;
   logic rsmp_out_valid;
@@ -226,18 +227,16 @@ module msh_ofdm_rx
   logic pwr_reg_sleep_discard;
   logic pwr_reg_drain_timeout;
   logic pwr_reg_wake;
-  // The warm path is not built: the core is held in reset through sleep, so every wake starts
-  // from acquisition and of the retained state only the gain is used
-  /* verilator lint_off UNUSEDSIGNAL */
   msh_retain_t retain_out;
   msh_keeper_t pwr_keeper;
+  // Both pulse with or instead of pwr_restore; the core reset at the wake starts acquisition, so
+  // only the bound checker reads them
+  /* verilator lint_off UNUSEDSIGNAL */
   logic pwr_track_warm_start;
   logic pwr_track_cold_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic win_stopped_q;
-  logic win_halt;
-  logic win_enable;
   logic gain_restore_q;
+  logic gain_restore_enable;
 
   // Reset tree
   msh_reset_sync u_sys_reset_sync (
@@ -247,24 +246,19 @@ module msh_ofdm_rx
   );
 
   // A stopped or soft-reset receiver holds its core in reset
+  assign core_stop_enable = core_stop_q != (reg_soft_reset | ~cfg.run);
+
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       core_stop_q <= 1'b1;
-    end else if (core_stop_q != (reg_soft_reset | ~cfg.run)) begin
+    end else if (core_stop_enable) begin
       core_stop_q <= reg_soft_reset | ~cfg.run;
     end
   end
 
-  // An asleep receiver holds its core in reset too, so the wake is a cold start
-  always_ff @(posedge clk or negedge sys_rst_n) begin
-    if (!sys_rst_n) begin
-      core_sleep_q <= 1'b0;
-    end else if (core_sleep_q != pwr_reg_asleep) begin
-      core_sleep_q <= pwr_reg_asleep;
-    end
-  end
-
-  assign core_rst_n_raw = sys_rst_n & ~core_stop_q & ~core_sleep_q;
+  // So does an asleep one; the asleep flag is a flop of the power controller, high from the first
+  // gated clock to the wake
+  assign core_rst_n_raw = sys_rst_n & ~core_stop_q & ~pwr_reg_asleep;
 
   msh_reset_sync u_core_reset_sync (
       .clk      (clk),
@@ -358,19 +352,21 @@ module msh_ofdm_rx
   assign track_pwr_rate   = cfg.rate_nominal + RATE_W'(track_reg_status.rate_corr);
 
   always_comb begin
-    retain_in              = '0;
-    retain_in.valid        = track_pwr_locked;
-    retain_in.nco_freq     = track_reg_status.nco_freq;
-    retain_in.rate_corr    = track_reg_status.rate_corr;
-    retain_in.tuner_gain   = tuner_gain_q;
-    retain_in.mode         = track_all_mode;
-    retain_in.guard        = track_all_guard;
-    retain_in.int_offset   = track_reg_status.int_offset;
-    retain_in.pilot_phase  = track_reg_status.pilot_phase;
-    retain_in.win_pos      = win_all_tag.win_pos;
-    retain_in.tps_word     = tps_reg_word;
-    retain_in.tps_lock     = tps_reg_lock;
-    retain_in.frame_offset = tps_seq_frame_offset;
+    retain_in                     = '0;
+    retain_in.valid               = track_pwr_locked;
+    retain_in.nco_freq            = track_reg_status.nco_freq;
+    retain_in.rate_corr           = track_reg_status.rate_corr;
+    retain_in.carrier_integrator  = track_reg_status.carrier_integrator;
+    retain_in.sampling_integrator = track_reg_status.sampling_integrator;
+    retain_in.tuner_gain          = tuner_gain_q;
+    retain_in.mode                = track_all_mode;
+    retain_in.guard               = track_all_guard;
+    retain_in.int_offset          = track_reg_status.int_offset;
+    retain_in.pilot_phase         = track_reg_status.pilot_phase;
+    retain_in.win_pos             = win_all_tag.win_pos;
+    retain_in.tps_word            = tps_reg_word;
+    retain_in.tps_lock            = tps_reg_lock;
+    retain_in.frame_offset        = tps_seq_frame_offset;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -410,31 +406,18 @@ module msh_ofdm_rx
       .pwr_reg_wake         (pwr_reg_wake)
   );
 
-  // The window ends on the first boundary it gives while the stop is high; the next window's
-  // start is a guard interval away, so dropping its enable with that boundary loses nothing
-  always_ff @(posedge clk or negedge sys_rst_n) begin
-    if (!sys_rst_n) begin
-      win_stopped_q <= 1'b0;
-    end else if (win_stopped_q != (win_halt & pwr_win_stop)) begin
-      win_stopped_q <= win_halt & pwr_win_stop;
-    end
-  end
+  // The restore waits for the core's first clock out of reset, two clocks after pwr_restore. A
+  // receiver stopped at the wake drops it, so a later start is a cold one.
+  assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stop_q));
 
-  assign win_halt   = win_stopped_q | (pwr_win_stop & win_all_boundary);
-  assign win_enable = track_win_enable & ~win_halt;
-
-  // The retained gain waits for the front end's first clock out of reset
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       gain_restore_q <= 1'b0;
-    end else if (pwr_restore) begin
-      gain_restore_q <= 1'b1;
-    end else if (core_rst_n && gain_restore_q) begin
-      gain_restore_q <= 1'b0;
+    end else if (gain_restore_enable) begin
+      gain_restore_q <= pwr_restore & ~core_stop_q;
     end
   end
 
-  // The warm start reaches the core in its first clock out of reset
   assign core_warm_start = gain_restore_q & core_rst_n;
 
   // Status and events
@@ -493,13 +476,14 @@ module msh_ofdm_rx
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
   // the front end's word once it runs. The front end's clock is gated while stopped, so its
   // outputs mean nothing until its reset has been released.
+  assign tuner_gain_enable = core_stop_q ? (tuner_gain_q != cfg.agc_manual_gain)
+                                        : (core_rst_n & cond_tuner_gain_valid);
+
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       tuner_gain_q <= '0;
-    end else if (core_stop_q) begin
-      tuner_gain_q <= cfg.agc_manual_gain;
-    end else if (core_rst_n && cond_tuner_gain_valid) begin
-      tuner_gain_q <= cond_tuner_gain;
+    end else if (tuner_gain_enable) begin
+      tuner_gain_q <= core_stop_q ? cfg.agc_manual_gain : cond_tuner_gain;
     end
   end
 
@@ -544,12 +528,13 @@ module msh_ofdm_rx
       .rsmp_out_sample     (rsmp_out_sample),
       .rsmp_out_valid      (rsmp_out_valid),
       .rsmp_out_count      (rsmp_out_count),
-      .track_win_enable    (win_enable),
+      .track_win_enable    (track_win_enable),
       .track_win_load      (track_win_load),
       .track_win_start     (track_win_start),
       .track_win_count_load(track_win_count_load),
       .track_win_count     (track_win_count),
       .track_win_pos       (track_win_pos),
+      .pwr_win_stop        (pwr_win_stop),
       .track_win_mode      (track_win_mode),
       .track_win_guard     (track_win_guard),
       .cfg                 (cfg),
