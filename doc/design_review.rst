@@ -27,8 +27,11 @@ First review
        offset is known. The symbol count runs modulo 272 and is never relabelled, so it survives
        sleep in the wake timer.
      - ``test-track``: pilot phase found for all four phases; ``test-top``: cold starts at each of
-       the four phases with pilot flags checked beat by beat. The warm-wake part is not covered,
-       because every wake is a cold start (the warm path is not built).
+       the four phases with pilot flags checked beat by beat. Warm wake: ``test-power-ctrl``
+       (keeper count and boundary after 13 to 290 symbols off, across the 272 wrap) and, in
+       ``test-top``, ``t2k_warm_p01_p2``, ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2``,
+       ``t2k_warm_m01_p2``, ``t8k_warm_p01_p2`` and ``t2k_bursts_dvbh`` (off-times of 9.4 to
+       25.1 symbols, pilot flags and tags checked, count continued across the sleep).
    * - R2
      - One pilot-store slot holds pilots of four different symbols. Rotating a whole slot by one
        window difference after a move rotates half of them wrongly, by up to 2.6 rad in 8K.
@@ -66,7 +69,8 @@ First review
      - serious
      - The search datapath verifies the retained offset with candidates m-1, m and m+1 on two
        symbols, and anything but m falls back to a cold start.
-     - Not built yet: the tracking unit has no warm verification states.
+     - ``t2k_warm_stale_offset`` in ``test-top`` (a whole carrier of drift during sleep: one
+       ``WARM_FAIL``, acquisition from scratch, no beat of the failed warm path sent).
    * - R6
      - A full output FIFO dropped the beat with tlast, so two symbols ran together downstream. A
        soft reset dropped tvalid while tready was low.
@@ -157,5 +161,6 @@ Second review
      - serious
      - Cancellation is allowed only until the window stops; after that the entry finishes and
        the warm path starts at once, with symbol phase and count kept running.
-     - ``test-power-ctrl`` (wake after the window stops). At the top level every wake is a cold
-       start, so the window counter is not carried over.
+     - ``test-power-ctrl`` (``wake_after_stop``, and late wakes in ``random``); ``test-top``:
+       ``t2k_wake_late`` (wake request just after the window stops: the entry finishes, warm wake
+       with the count kept running) and ``t2k_wake_cancel`` (wake before the stop cancels).

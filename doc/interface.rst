@@ -73,9 +73,7 @@ asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time.
 
 While asleep (``STATUS.ASLEEP``, ``RX_STATE`` SLEEP) the receiver's core is held in reset with its
 clocks gated, ``m_axis_tvalid`` is low and every symbol that had begun on the stream before the
-sleep has been completed or closed with a truncated beat. Each wake is a cold start: the receiver
-acquires again from the first samples after the wake, with only the tuner gain restored, and the
-stream resumes with a symbol count that starts again, as after a soft reset.
+sleep has been completed or closed with a truncated beat. Sleep and wake are described below.
 
 Output stream
 -------------
@@ -123,6 +121,87 @@ the rest of the current symbol is dropped, and one reserved entry carries a clos
 The truncation raises the ``FIFO_TRUNCATE`` counter, a sticky status bit and an interrupt. The
 next symbol starts complete if the FIFO has room by then.
 
+Sleep and wake
+--------------
+
+Software requests sleep with ``SLEEP.SLEEP_REQUEST`` after writing ``WAKE_TIME`` (clocks from the
+request to the wake) and ``TUNER_LEAD``, and can wake the receiver early with
+``SLEEP.WAKE_REQUEST``. The entry, the wake time and the tuner lead are specified in
+``power.rst``. This section gives what is seen at the ports after the wake. The wake clock is the
+clock in which ``STATUS.ASLEEP`` falls (``q + WAKE_TIME`` for a request in clock ``q``, or the
+clock after a wake request). Times after the wake are counted in symbols of the retained mode and
+guard at the nominal sample rate.
+
+A wake is warm when the entry was locked (RX_TRACK at the request and through the three symbols
+that follow it) and ``SLEEP.WARM_START`` was set when the clocks were gated. Every other wake is
+cold: the receiver acquires from the first samples after the wake, with only the tuner gain
+restored, as after a soft reset. A sleep request before acquisition completes therefore always
+gives a cold wake.
+
+Warm wake
+~~~~~~~~~
+
+At a warm wake the receiver restores its mode, guard, integer offset, pilot phase, window
+position, loop state, tuner gain and TPS word, lock and frame position, and continues the symbol
+count modulo 272 from the symbol keeper. Let W be the symbol in progress at the wake. The warm
+check runs on W+1 and corrects up to 2 samples and 0.1 carrier spacing of drift, the FFT restarts
+with W+2, the integer offset is verified on W+2 and W+3, and the first equalized symbol is W+2.
+Seen at the ports:
+
+* The first beat after the wake belongs to symbol W+2, and it leaves within **8 symbols** of the
+  wake clock when the offsets have drifted at most 0.1 carrier spacing and 2 samples during the
+  off-time (the specification's warm-wake target). The design budget is about W+6.5.
+* The symbol count in ``m_axis_tuser`` continues the count before the sleep as if the receiver had
+  kept running, so the first count after the wake is the count before the sleep plus the number
+  of symbols that passed. The scattered-pilot flags follow the same count, and with ``TPS_LOCK``
+  retained the frame position is valid (``tag_valid``) from the first beat.
+* ``TPS_LOCK`` stays set if it was set before the sleep and the next sync word agrees. It drops,
+  with its usual loss count, if not.
+* No ``ACQ_DONE`` event is raised by a warm wake that passes.
+* Every symbol completed before the request has left the stream before ``STATUS.ASLEEP`` rises,
+  and none of the symbols discarded by the entry is sent after the wake.
+
+Fallback
+~~~~~~~~
+
+The warm path falls back to a cold start when the warm check fails (no correlation peak within 3
+samples of the predicted boundary, or below the threshold), or when the integer verification on
+W+2 and W+3 finds any winner but the retained offset, or no clear winner. The verification catches
+a stale retained offset, for example a tuner that drifted by 0.8 carrier spacing, which the warm
+check alone would read as -0.2. On a fallback:
+
+* the ``WARM_FAIL`` event is raised once (counter 10 and ``IRQ_STATUS`` bit 10, so ``irq`` if
+  enabled),
+* the receiver acquires from scratch, so ``ACQ_DONE`` follows, and the TPS decoder restarts,
+* no carrier of the failed warm path is sent. The first beat after the fallback belongs to a
+  symbol equalized after the new acquisition, and acquisition and TPS lock then take the
+  cold-start times of the specification.
+
+Cancel and late wake
+~~~~~~~~~~~~~~~~~~~~
+
+A wake request, or the wake time, before the symbol window has stopped cancels the entry: the
+receiver stays locked, ``STATUS.ASLEEP`` never rises, no symbol is discarded, the stream continues
+without a gap in its count, and one ``WAKE`` event is raised. A wake after the window has stopped
+cannot cancel. The entry finishes, ``STATUS.ASLEEP`` is set for at least one clock and the warm
+wake follows at once with the symbol count kept running, so the stream resumes exactly as after a
+timed warm wake. ``tuner_enable`` stays high through a late wake.
+
+Events
+~~~~~~
+
+============== ===================================================================================
+event          raised
+============== ===================================================================================
+SLEEP_DISCARD  once for each symbol completed after the request and dropped (3 in a locked entry,
+               0 in an entry that was not locked or was cancelled)
+DRAIN_TIMEOUT  once when the output FIFO has not drained within ``DRAIN_TIMEOUT`` clocks
+WAKE           once at every wake, and once when an entry is cancelled
+WARM_FAIL      once at each fallback of the warm path
+ACQ_DONE       at the end of each acquisition from scratch, so after a cold wake or a fallback,
+               never for a passed warm check
+============== ===================================================================================
+
 Interrupts
 ----------
 
@@ -164,6 +243,7 @@ integer search failure                           retry on the next pair of symbo
 loss of lock                                     back to acquisition, symbols in flight marked invalid,
                                                  status, counter, interrupt
 move request beyond the bound                    clamped to the bound, counter
+warm check or offset verification failure        cold start, counter, interrupt (``WARM_FAIL``)
 FFT overrun (no free bank)                       symbol dropped, counter, interrupt
 output FIFO full                                 symbol truncated with a closing beat, counter, sticky
                                                  status, interrupt
@@ -181,6 +261,8 @@ quantity                                               bound
 equalized-carrier MER against the floating-point       within 0.5 dB, at 25 dB SNR, rural and urban
 model                                                  profiles, 2K and 8K, GI 1/4 and 1/32
 acquisition complete                                   within 10 symbols of the first sample
+first beat after a warm wake (drift at most 0.1        within 8 symbols of the wake clock
+carrier spacing and 2 samples)
 TPS lock after acquisition complete                    at most 84 symbols
 stored against current pilot phase after a window move at most 0.01 rad, every grid class
 window position once locked                            never outside the ISI-free region

@@ -9,10 +9,10 @@ idle. Through sleep only the wake timer, the symbol keeper and the retention reg
 enable. At the wake time, or on a wake request, it raises the group enables, hands the retained
 state and the symbol position to the units and starts the warm path.
 
-In this receiver the warm path is not built: each wake is a cold start, with only the gain
-restored (see In the receiver below). The controller is built from ``msh_power_ctrl.sv`` (sequencer, wake timer, tuner enable,
+The controller is built from ``msh_power_ctrl.sv`` (sequencer, wake timer, tuner enable,
 retention), ``msh_power_keeper.sv`` (symbol keeper) and ``msh_power_pkg.sv`` (states). The
-checker ``chk/msh_power_ctrl_chk.sv`` is bound into it.
+checker ``chk/msh_power_ctrl_chk.sv`` is bound into it. How the receiver around it restores the
+state and keeps the off-time quiet is described under In the receiver.
 
 Sleep entry
 -----------
@@ -23,9 +23,9 @@ controller is awake. The entry runs these steps.
 1. Three more symbols. If ``track_pwr_locked`` is high at ``q``, the controller counts
    ``win_all_boundary`` pulses after ``q`` and raises ``pwr_win_stop`` in the clock after the second
    one. The window ends with the first boundary it gives while ``pwr_win_stop`` is high, which is
-   the third. The symbol that was being received at ``q`` and the two after it are in the FFT and
-   the delay ring then, and every symbol completed before ``q`` leaves the equalizer during the
-   drain of the third.
+   the third, and that last window takes no move. The symbol that was being received at ``q`` and
+   the two after it are in the FFT and the delay ring then, and every symbol completed before
+   ``q`` leaves the equalizer during the drain of the third.
 2. Empty. The controller waits until ``fft_busy`` and ``ft_busy`` are low, then another
    ``SETTLE_CLOCKS + 1`` clocks (65) so that the carriers of the delayed symbol leave the channel
    estimator.
@@ -45,9 +45,9 @@ top keeps a group's clock on while its busy flag is high (enable OR busy), as it
 FFT and the carrier side, so a flag that rises in the clock where the controller decides is still
 covered.
 
-``retain_out.valid`` is set only when ``retain_in.valid`` and ``track_pwr_locked`` are high at
-``g`` and the entry was locked at ``q`` with the window stopped on its third boundary. Otherwise
-the wake is a cold start.
+``retain_out.valid`` is set only when ``retain_in.valid``, ``track_pwr_locked`` and
+``cfg.warm_start`` (``SLEEP.WARM_START``) are high at ``g`` and the entry was locked at ``q`` with
+the window stopped on its third boundary. Otherwise the wake is a cold start.
 
 Wake
 ----
@@ -59,6 +59,9 @@ group enable rises, ``pwr_reg_wake`` pulses, ``pwr_keeper`` is valid and ``pwr_t
 pulses with ``pwr_restore``. When nothing valid was retained, ``pwr_track_cold_start`` pulses
 instead, ``pwr_restore`` stays low and ``pwr_keeper`` is zero.
 
+``pwr_reg_asleep`` is a flop of its own, high from ``g+1`` to the clock before the wake pulses. The
+top holds the core reset with it, so it must not glitch.
+
 ``tuner_enable`` is high while awake. It drops with the group enables at ``g+1`` and rises in clock
 ``q + wake_time - cfg.tuner_lead``, or with the wake if that comes first. For example, with
 ``wake_time`` 31,234 and ``tuner_lead`` 4,321 the tuner is enabled 26,913 clocks after the request
@@ -67,24 +70,41 @@ and the units are restored at 31,234.
 Symbol keeper
 -------------
 
-The keeper starts at the window's last boundary (clock ``b``) with the boundary's symbol count
-``c``, the resampler step ``r = track_pwr_rate`` (ADC samples per elementary sample, 30 fraction
-bits) and the symbol length ``L = N + Ng`` from ``retain_in.mode`` and ``retain_in.guard``. One
-elementary sample lasts ``4r`` clocks. The keeper adds one clock per clock to an accumulator and
-subtracts ``4r`` whenever the sum reaches it, so after ``E`` clocks exactly
-``S = floor(E / 4r)`` samples have been counted with no divide. A sample counter wraps at ``L`` and
-carries into a symbol count modulo 272.
+The keeper carries the window's symbol grid through sleep. Its origin is the window's last
+boundary: clock ``b``, in which ``win_all_boundary`` pulses for the window completed while
+``pwr_win_stop`` was high. The window pulses a boundary exactly 3 clocks after the clock in which
+the resampler presents the window's last sample (``rsmp_out_valid``), and the last window takes no
+move, so without drift the next symbol's window would end on the resampler sample presented at
+``b - 3 + 4rL`` and pulse its boundary at ``b + 4rL``.
 
-At the wake, ``E`` is the number of clocks from ``b`` to the ``pwr_restore`` clock, and
+The keeper starts at ``b`` with the boundary's symbol count ``c``, the resampler step
+``r = track_pwr_rate`` (ADC samples per elementary sample, 30 fraction bits) and the symbol length
+``L = N + Ng`` from ``retain_in.mode`` and ``retain_in.guard``. One elementary sample lasts ``4r``
+clocks. The keeper adds one clock per clock to an accumulator that starts half a sample in and
+subtracts ``4r`` whenever the sum reaches it, so after ``E`` clocks exactly
+``S = floor(E / 4r + 1/2)`` samples have been counted, with no divide. A sample counter wraps at
+``L`` and carries into a symbol count modulo 272.
+
+At the wake, ``E`` is the number of clocks from ``b`` to the ``pwr_restore`` clock ``R``, and
 
 * ``pwr_keeper.sym_count = (c + 1 + floor(S / L)) mod 272``, the count of the next symbol to
   complete,
-* ``pwr_keeper.samples_to_boundary = L - (S mod L)``, between 1 and ``L`` elementary samples.
+* ``pwr_keeper.samples_to_boundary = n = L - (S mod L)``, between 1 and ``L`` elementary
+  samples.
 
-The keeper runs from ``b`` whether or not the entry is finished, so a wake that comes during the
-drain loses no symbol. It ignores any window move that was pending at the stop, and its phase is
-that of the boundary pulse, a fixed pipeline delay after the resampler's sample. The warm check
-corrects both.
+So the boundary of symbol ``sym_count`` is expected in clock ``R + 4rn``, within half a sample
+(``2r`` clocks), and its window's last sample is the resampler output presented 3 clocks before
+that. The symbols after it follow every ``L`` samples with counts ``sym_count + 1`` and so on,
+modulo 272. The keeper follows the window, which stood ``retain_out.win_pos`` samples from the
+grid that acquisition measured on the first path, so the warm check's prediction is the keeper's
+window start less that position. The keeper runs from ``b`` whether or not the entry is finished,
+so a wake that comes during the drain loses no symbol. What it cannot know is the drift of the
+tuner and the transmitter clock during the off-time, which the warm check measures and corrects.
+
+For example, in 2K at GI 1/32 (``L`` = 2,112) with ``r`` = 1.75 (``4r`` = 7 clocks), a last
+boundary with count 270 and a wake 30,000 clocks later give ``S`` = floor(4,285.71 + 0.5) =
+4,286, so ``sym_count`` = (270 + 1 + 2) mod 272 = 1 and ``n`` = 2,112 - 62 = 2,050. The boundary
+of symbol 1 is expected 14,350 clocks after ``R``.
 
 Special cases
 -------------
@@ -97,9 +117,9 @@ Cancel
 
 Late wake
   A wake request or the wake time after the window has stopped (in the clock of the third
-  boundary or later) cannot cancel. The entry finishes, the groups are gated for one clock and the
-  wake follows at once (``pwr_restore`` in ``g+2``) with the keeper's position. The tuner stays
-  on.
+  boundary or later) cannot cancel, because the window has lost its place. The entry finishes,
+  the groups are gated for one clock and the warm path follows at once (``pwr_restore`` in
+  ``g+2``) with the keeper's position, which has run since the stop. The tuner stays on.
 
 Drain timeout
   If ``eq_busy`` is high in every clock from ``i`` to ``i + drain_timeout``, ``pwr_eq_flush`` and
@@ -112,8 +132,9 @@ Drain timeout
 Sleep before lock
   A request while ``track_pwr_locked`` is low raises ``pwr_win_stop`` at once. The window stops at
   its next boundary, or, when the tracking state is idle or acquiring, as soon as the acquisition
-  enable has dropped (after the running attempt ends), because no window can be placed then. The
-  wake is a cold start. A lock lost during the three symbols ends the count the same way.
+  enable has dropped (after the running attempt ends), because no window can be placed then.
+  Nothing valid is retained and the wake is a cold start. A lock lost during the three symbols
+  ends the count the same way.
 
 Reset
   ``rst_n`` returns the controller to awake with every group enable and ``tuner_enable`` high,
@@ -128,16 +149,16 @@ Other units
 
 The sequence relies on these behaviours of the units around the controller.
 
-* The symbol window ends after the boundary it gives while ``pwr_win_stop`` is high, and keeps
-  running if the stop drops before that boundary.
+* The symbol window ends after the boundary it gives while ``pwr_win_stop`` is high, takes no
+  move on that last window, and keeps running if the stop drops before that boundary.
 * The channel estimator sends the last carrier of its delayed symbol within ``SETTLE_CLOCKS``
   (64) clocks of ``fft_busy`` falling. On ``pwr_ce_invalidate`` it drops the ring and pilot store
   and lowers ``ce_busy``.
 * The equalizer takes ``pwr_eq_flush`` as described under the drain timeout.
 * The top ORs each busy flag into its group's clock gate enable, and ANDs
   ``pwr_acq_enable_allow`` with the acquisition's own run condition.
-* The tracking unit takes ``pwr_keeper`` with ``pwr_restore`` and runs the warm check on
-  ``pwr_track_warm_start``, or acquisition on ``pwr_track_cold_start``.
+* The tracking unit and the TPS decoder take ``retain_out`` and ``pwr_keeper`` with the top's
+  ``core_warm_start``, and the core starts from acquisition after a cold wake.
 
 Ports
 -----
@@ -173,7 +194,7 @@ pwr_fft_enable                out   logic                  FFT and window group
 pwr_carrier_enable            out   logic                  carrier side group
 pwr_ft_enable                 out   logic                  fine timing group
 tuner_enable                  out   logic                  tuner power
-pwr_reg_asleep                out   logic                  status: asleep
+pwr_reg_asleep                out   logic                  asleep, a flop: status and core reset
 pwr_reg_sleep_discard         out   pulse                  event: one symbol discarded
 pwr_reg_drain_timeout         out   pulse                  event: drain timed out, FIFO flushed
 pwr_reg_wake                  out   pulse                  event: woken or entry cancelled
@@ -211,6 +232,8 @@ keeper              8K and 2K at plus and minus 50 ppm over 13 to 290 symbols (o
 cold                request during acquisition: the attempt finishes, cold start, nothing valid
 reset               reset during the drain, outputs at reset values, request in the first clock
                     after the reset
+warm_off            ``WARM_START`` clear at the gate: a locked entry keeps nothing valid and wakes
+                    cold with a zero keeper; set again, the next wake is warm
 random              40 sleep cycles on a fixed seed: random request phase, mode, guard, rate,
                     backpressure, drain timeout and tuner lead, wake by time or by request
                     before, during or after the entry. Cancel or warm wake is predicted from the
@@ -218,9 +241,9 @@ random              40 sleep cycles on a fixed seed: random request phase, mode,
 =================== ===========================================================================
 
 Keeper accuracy (``make test-power-ctrl``, test keeper): the count and the samples to the boundary
-match the reference in every case, and the phase is behind the ideal position by 0 to 1 sample
-(the floor), for example -0.38 samples after 290 symbols in 2K at -50 ppm. Rounding the rate to 30
-fraction bits adds about 0.0001 samples over that time.
+match the reference in every case, and the position is within half a sample of the ideal one
+(the rounding; the largest seen is 0.49), for example -0.38 samples after 290 symbols in 2K at
+-50 ppm. Rounding the rate to 30 fraction bits adds about 0.0001 samples over that time.
 
 The proof ``dv/formal/power_ctrl/msh_power_ctrl.sby`` runs the controller with ``TIMER_W`` 5,
 ``DRAIN_W`` 3 and ``SETTLE_CLOCKS`` 2 under free inputs, with these bounds on the receiver around
@@ -263,55 +286,153 @@ In the receiver
 ---------------
 
 ``msh_ofdm_rx`` runs the controller on the always-on clock with the hardware reset
-(``sys_rst_n``). Its inputs are wired as follows.
+(``sys_rst_n``). The register file's ``sleep_request`` and ``wake_request`` are its requests and
+the applied configuration is its ``cfg``. ``track_pwr_locked`` is high while the receiver state is
+RX_TRACK, and ``track_pwr_rate`` is ``cfg.rate_nominal`` plus the tracking unit's rate
+correction.
 
-* ``reg_pwr_sleep`` and ``reg_pwr_wake`` are the register file's ``sleep_request`` and
-  ``wake_request``, and ``cfg`` is the applied configuration.
-* ``track_pwr_locked`` is high while the receiver state is RX_TRACK, and ``track_pwr_rate`` is
-  ``cfg.rate_nominal`` plus the tracking unit's ``rate_corr``.
-* ``retain_in`` takes the NCO word, rate correction, integer offset and pilot phase from the
-  tracking status, the tuner gain word, the mode and guard, the window position, the TPS word,
-  lock and frame offset. Its ``valid`` is ``track_pwr_locked``. The loop integrators are not
-  retained (zero).
+Retained state
+~~~~~~~~~~~~~~
 
-Its outputs drive the receiver:
+``retain_in`` is taken from the units as below and captured at the gate ``g``. Its ``valid`` is
+``track_pwr_locked``. A bound checker of the top compares the fields marked "checked" at ``g``
+against what the units run with (see The checker below).
+
+=============================== ========================================= ====================
+field                           source                                    checked against
+=============================== ========================================= ====================
+``nco_freq``                    tracking status ``nco_freq``              last word loaded
+                                                                          into the NCO
+``carrier_integrator``          tracking status ``carrier_integrator``    not checked
+``rate_corr``                   tracking status ``rate_corr``             last correction
+                                                                          loaded into the
+                                                                          resampler
+``sampling_integrator``         tracking status ``sampling_integrator``   not checked
+``tuner_gain``                  the tuner gain word ``tuner_gain``        not checked
+``mode``, ``guard``             ``track_all_mode``, ``track_all_guard``   the window's
+``int_offset``, ``pilot_phase`` tracking status, same names               the carrier
+                                                                          sequencer's
+``win_pos``                     the last boundary's tag                   the window's own
+                                                                          position
+``tps_word``, ``tps_lock``      ``tps_reg_word``, ``tps_reg_lock``        not checked
+``frame_offset``                ``tps_seq_frame_offset``                  not checked
+=============================== ========================================= ====================
+
+The two loop integrators are fields of the tracking status (``msh_status_t``) that no register
+shows. The tracking unit fills them in the format it restores them from.
+
+Warm start
+~~~~~~~~~~
+
+The core (every unit but the register file and the power controller) is held in reset while
+``pwr_reg_asleep`` is high, and while the receiver is stopped or soft-reset. The flag goes
+straight into the core reset synchronizer, which asserts the reset at once and releases it two
+clocks after the flag falls. At a warm wake the sequence is:
+
+======== =====================================================================================
+clock    event
+======== =====================================================================================
+``R-1``  the controller wakes, the last clock with ``pwr_reg_asleep`` high
+``R``    ``pwr_restore``, ``pwr_track_warm_start`` and ``pwr_reg_wake`` pulse, every group enable
+         is high, ``pwr_keeper`` holds the keeper's position, the core is still in reset
+``R+2``  ``core_rst_n`` rises and ``core_warm_start`` pulses for this clock only
+======== =====================================================================================
+
+So ``core_warm_start`` comes exactly **2 clocks** after ``pwr_restore``, in the core's first clock
+out of reset. The tracking unit adds these 2 clocks when it converts the keeper's position: seen
+from ``core_warm_start``, the boundary of symbol ``sym_count`` is expected ``4rn - 2`` clocks
+later and its window's last sample ``4rn - 5`` clocks later, within half a sample. The resampler
+restarts its sample count with the core reset.
+
+``core_warm_start`` drives the tracking unit's warm start (with ``retain_out`` and
+``pwr_keeper``), the TPS decoder's resume (with ``retain_out.tps_word``, ``tps_lock`` and
+``frame_offset``) and the AGC's gain restore. The top holds ``cond_gain_restore`` with
+``retain_out.tuner_gain`` from ``R+1`` to ``R+2``, so the AGC loads the retained word in its
+first clock, and with the AGC off the manual gain is used as always. A receiver that is stopped
+at ``R`` drops the pending warm start, so its next start is a cold one. At a cold wake
+(``pwr_track_cold_start``) the core leaves reset at ``R+2`` in the same way and acquires from
+scratch. The output stage of the equalizer is on the hardware reset and is empty by then.
+
+A late wake (see Special cases) passes through one asleep clock, so the core is reset for that
+clock and the warm path starts from the keeper like any other warm wake.
+
+Other wiring
+~~~~~~~~~~~~
 
 * Each clock gate enable is the group's run condition ANDed with the group enable, ORed with the
   group's busy flag (FFT and window: ``fft_busy``, carrier side: ``ce_busy`` and ``eq_busy``, fine
   timing: ``ft_busy``, acquisition: ``acq_busy`` and its done and fail pulses). The front end has
   no flag. ``pwr_acq_enable_allow`` gates only the acquisition's start pulses.
-* ``pwr_win_stop`` is glue in the top: the window's enable drops in the clock of the first
-  boundary it gives while the stop is high, and stays low until the stop falls. The next window
-  begins a guard interval after that boundary, so nothing of the last symbol is lost, and the
-  FFT keeps its own enable. ``msh_window`` is unchanged.
+* ``pwr_win_stop`` goes to the window (``msh_window``), which takes no move on the window it
+  completes while the stop is high, ends there and holds until the stop falls. The next window
+  would begin a guard interval after that boundary, so nothing of the last symbol is lost. The
+  FFT keeps its own enable.
 * ``pwr_ce_invalidate`` is ORed into the channel estimator's ``ce_invalidate`` with the lock loss
   event, and ``pwr_eq_flush`` goes to the equalizer's flush input.
 * ``tuner_enable`` is the receiver's output of that name. ``pwr_reg_asleep`` is ``STATUS.ASLEEP``,
-  and while it is high ``STATUS.RX_STATE`` reads SLEEP. The three events feed the ``SLEEP_DISCARD``,
-  ``DRAIN_TIMEOUT`` and ``WAKE`` counters.
+  and while it is high ``STATUS.RX_STATE`` reads SLEEP. The three events feed the
+  ``SLEEP_DISCARD``, ``DRAIN_TIMEOUT`` and ``WAKE`` counters.
 
-Cold restart
-  The warm path of the tracking unit is not built, so every wake is a cold start. The top holds
-  the core reset while ``pwr_reg_asleep`` is high (registered once, then through the core reset
-  synchronizer, as for a stop), which clears every core unit; at the wake the reset is released
-  two to three clocks after the groups are enabled and the receiver acquires as after a start.
-  This needs no new port on the tracking unit and covers the warm and cold start pulses alike, so
-  ``pwr_track_warm_start``, ``pwr_track_cold_start`` and ``pwr_keeper`` are not used. The output
-  stage of the equalizer is on the hardware reset and is empty by then. A late wake still passes
-  through one asleep clock and so restarts the same way.
+Off-time power
+~~~~~~~~~~~~~~
 
-Gain restore
-  ``retain_out`` still captures at the gate, but only its tuner gain is used. On ``pwr_restore``
-  (a valid retained state) the top raises ``cond_gain_restore`` with ``retain_out.tuner_gain`` and
-  holds it until the core reset has been released, so the AGC loads the retained word in its first
-  clock; with the AGC off the manual gain is used as always.
+The off-time is every clock with ``pwr_reg_asleep`` high, from the first gated clock ``g+1`` to the
+clock in which the controller wakes. Through it every clock gate enable is low, so no flop of the
+front end, acquisition, FFT and window, carrier side or fine timing is clocked, and the core is
+held in reset as well. The always-on flops of the top each have a named enable, which is low
+through the off-time:
 
-Through sleep the front end, acquisition, FFT, carrier side and fine timing clocks are gated and
-their units are in reset. The register file, the power controller, the core reset synchronizers
-and the top's few always-on flops (stop and sleep, window stop, gain restore, tuner gain word) run
-on the always-on clock, each with its enable.
+==================== ========================= ==============================================
+flop                 enable                    asserted when
+==================== ========================= ==============================================
+``core_stop_q``      ``core_stop_enable``      ``CTRL.RUN`` or the soft reset changes
+``tuner_gain_q``     ``tuner_gain_enable``     a new gain word from the running front end, or
+                                               a new manual gain while stopped
+``gain_restore_q``   ``gain_restore_enable``   ``pwr_restore``, and the clock that ends the
+                                               restore
+==================== ========================= ==============================================
 
-``make test-top`` runs two sleep cases in 2K (``dv/top/top_tests.json``):
+Only the flops below may run through the off-time. Each has a reason:
+
+=================================== ===========================================================
+allowed                             reason
+=================================== ===========================================================
+register file                       APB access while asleep, and the wake request itself
+wake timer (``timer_q``)            counts down to the wake time
+tuner enable flop (``tuner_q``)     raises ``tuner_enable`` the lead time before the wake
+symbol keeper                       carries the symbol grid through sleep
+retention registers                 hold ``retain_out`` (their enable is the gate clock only,
+                                    which is before the off-time)
+power controller sequencer          only in the wake clock, which ends the off-time
+reset synchronizers (system, core)  a synchronizer has no enable by design. Through the
+                                    off-time the core's is held in reset and the system's holds
+                                    its released value, so neither changes
+=================================== ===========================================================
+
+The rule assumes that software leaves ``CTRL.RUN`` and the soft reset alone while the receiver
+is asleep. A change of either would clock the stop flop, and the checker reports it.
+
+The checker
+~~~~~~~~~~~
+
+``rtl/top/chk/msh_ofdm_rx_power_chk.sv`` is bound into the top in every top-level simulation
+(``dv/top/msh_ofdm_rx_chk.f``). In each off-time clock it requires the five clock gate enables
+low, the three enables above low, the controller's sequencer enable low except in the wake clock,
+its retention capture low, and the core reset asserted, and it counts the clocks and the clocks
+with any violation. At the end of the simulation it prints one line::
+
+    power check: off-time clocks <N>, violations <V>
+
+The top-level runner reads it in every test that sleeps and requires ``V`` = 0, and ``N`` > 0
+unless every entry of the test was cancelled. The
+checker also asserts that ``core_warm_start`` comes exactly 2 clocks after ``pwr_restore``, lasts
+one clock and never follows a cold wake, that the core is in reset at either wake pulse, and the
+comparisons of the retained fields in the table above.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``make test-top`` runs three sleep cases in 2K (``dv/top/top_tests.json``):
 
 ================ ==============================================================================
 test             what is checked
@@ -322,8 +443,8 @@ t2k_sleep        sleep requested through ``SLEEP`` while a symbol is on the stre
                  falls after the request and rises exactly ``q + WAKE_TIME - TUNER_LEAD``, the
                  wake comes at ``q + WAKE_TIME`` (between the last asleep and first awake read,
                  read back to back), counters ``SLEEP_DISCARD`` 3, ``DRAIN_TIMEOUT`` 0, ``WAKE``
-                 1, acquisition within 10 symbols of the wake, and at least 3 equalized symbols
-                 after the wake with MER within 0.5 dB of the reference model
+                 1, and at least 3 equalized symbols after the wake with MER within 0.5 dB of
+                 the reference model
 t2k_sleep_stall  the same with ``tready`` held low from the request until the ``DRAIN_TIMEOUT``
                  counter reads 1 (``DRAIN_TIMEOUT`` 3,000 clocks): after the release only the
                  presented beat and, inside a symbol, its closing beat leave (the FIFO behind
@@ -334,14 +455,7 @@ t2k_sleep_agc    the same as t2k_sleep with the AGC on: the gain word 64 clocks 
                  while the AGC changes it every 288 samples, so each update fails that check
 ================ ==============================================================================
 
-With the AGC off (the first two cases) the gain check only shows that the manual word is kept.
-In t2k_sleep_agc the word was 697 before sleep and after the wake, and every other check of the
-run passed.
-
-The AXI4-Stream checks of the harness (handshake, framing, count continuity) run throughout.
-Both pass (``python3 dv/top/run_top.py --list quick --tests t2k_sleep t2k_sleep_stall``): acquisition
-4.9 and 5.0 symbols after the wake, MER after the wake 17.34 dB against a reference of 17.47 dB,
-and 8.64 dB against 9.01 dB in the stalled run (its channel, RA at seed 91, is a hard one).
-With the flush input of the equalizer tied low in a copy of the design, t2k_sleep_stall fails
-(68 beats left after the release). A wake request, a cancelled entry, a sleep before lock and the 4K and 8K modes are not run at the
-top; the unit test covers them.
+The warm-wake tests (warm wake after off-times that are not a multiple of 4 symbols with 0.1
+carrier and 2 samples of drift, a stale offset, bursts, a wake that cannot cancel, a sleep before
+lock) belong to the top-level suite and are listed with their results in the design review and
+the known issues.

@@ -227,6 +227,9 @@ Notes on the settings:
   The 15th bit of the ``tps_parity_poly`` field of ``cfg`` is driven 0.
 * Fields narrower in the build than in the register (carrier counts, list bases and lengths) keep
   their full value, since every accepted value fits the build.
+* ``SLEEP.WARM_START`` set (the reset value) lets a locked sleep end in a warm wake. Cleared, every
+  wake is a cold start. The power controller reads it in the clock in which it gates the clocks,
+  so a change during sleep acts from the next entry.
 
 .. list-table:: Status, read only
    :header-rows: 1
