@@ -2,7 +2,6 @@
 // We add one clock per clock to a fractional accumulator and take out 4*rate clocks (one
 // elementary sample) whenever it has gathered that much, so no divide is needed. Whole samples
 // step a sample-in-symbol counter that wraps at N+Ng and carries into the symbol count modulo 272.
-// The accumulator starts half a sample in, so the count is rounded rather than truncated.
 
 module msh_power_keeper
   import msh_pkg::*;
@@ -47,7 +46,6 @@ module msh_power_keeper
   logic                    sample_tick;
   logic                    symbol_wrap;
   logic [SAMPLE_CNT_W-1:0] start_length;
-  logic [       ACC_W-1:0] start_clocks;
 
   assign keeper_enable = keeper_start || keeper_stop || running_q;
 
@@ -57,7 +55,6 @@ module msh_power_keeper
   assign sample_tick   = (clocks_plus >= rate_clocks_q);
   assign symbol_wrap   = (in_symbol_q == last_sample_q);
   assign start_length  = symbol_length(start_mode, start_guard);
-  assign start_clocks  = START_CLOCKS + {2'b00, start_rate, 1'b0};
 
   // Symbol geometry and rate, loaded once at the start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,7 +79,7 @@ module msh_power_keeper
     end else if (keeper_enable) begin
       if (keeper_start) begin
         running_q <= 1'b1;
-        sample_clocks_q <= start_clocks;
+        sample_clocks_q <= START_CLOCKS;
         in_symbol_q <= '0;
         symbol_count_q  <= (start_count == SYM_CNT_W'(SYM_MOD - 1)) ? '0 :
             start_count + SYM_CNT_W'(1);

@@ -433,7 +433,7 @@ module tb_msh_power_ctrl;
   endfunction
 
   // Reference keeper from the stated arithmetic: E clocks after the last boundary are
-  // floor(E / (4 rate) + 1/2) elementary samples, rate exact in its fixed-point value
+  // floor(E / (4 rate)) elementary samples, rate exact in its fixed-point value
   function automatic int unsigned symbol_samples(input msh_mode_e mode, input msh_guard_e guard);
     int unsigned size;
     size = 2048 << int'(mode);
@@ -451,7 +451,7 @@ module tb_msh_power_ctrl;
     real ideal_samples;
     real phase_error;
     length = symbol_samples(mode, guard);
-    samples = ((longint'(elapsed) << RATE_FRAC_W) + longint'(rate) * 2) / (longint'(rate) * 4);
+    samples = (longint'(elapsed) << RATE_FRAC_W) / (longint'(rate) * 4);
     symbols = samples / longint'(length);
     expected_count = (int'(last_count) + 1 + int'(symbols % longint'(SYM_MOD))) % SYM_MOD;
     expected_to_boundary = length - int'(samples % longint'(length));
@@ -464,7 +464,7 @@ module tb_msh_power_ctrl;
           ));
     ideal_samples = real'(elapsed) / (4.0 * ideal_rate);
     phase_error   = real'(samples) - ideal_samples;
-    check(phase_error > -0.501 && phase_error <= 0.501, $sformatf(
+    check(phase_error > -1.0 && phase_error <= 0.001, $sformatf(
           "keeper phase error %f samples against the ideal rate", phase_error));
     $display("keeper: %0d clocks, %0d samples, %0d symbols, count %0d, to boundary %0d, error %f",
              elapsed, samples, symbols, keeper_at_restore.sym_count,
@@ -741,7 +741,7 @@ module tb_msh_power_ctrl;
                  real'(track_pwr_rate) / (2.0 ** RATE_FRAC_W));
     $display(
         "keeper against the unquantized rate: %f samples",
-        real'(((longint'(restore_cycle - stop_cycle) << RATE_FRAC_W) + longint'(track_pwr_rate) * 2) / (longint'(track_pwr_rate) * 4)) - real'(restore_cycle - stop_cycle) / (4.0 * rate));
+        real'((longint'(restore_cycle - stop_cycle) << RATE_FRAC_W) / (longint'(track_pwr_rate) * 4)) - real'(restore_cycle - stop_cycle) / (4.0 * rate));
   endtask
 
   task automatic test_keeper();
