@@ -47,6 +47,7 @@ module msh_power_ctrl
     output logic                       pwr_fft_enable,
     output logic                       pwr_carrier_enable,
     output logic                       pwr_ft_enable,
+    output logic                       pwr_core_hold,
     output logic                       tuner_enable,
     output logic                       pwr_reg_asleep,
     output logic                       pwr_reg_sleep_discard,
@@ -60,7 +61,6 @@ module msh_power_ctrl
   msh_power_state_e                state_d;
   logic                            sequencer_enable;
 
-  logic                            asleep_q;
   logic                            locked_entry_q;
   logic                            keeper_valid_q;
   logic                            wake_pending_q;
@@ -69,6 +69,8 @@ module msh_power_ctrl
   logic             [SETTLE_W-1:0] settle_q;
   logic             [ DRAIN_W-1:0] drain_left_q;
   logic                            groups_on_q;
+  logic                            core_hold_q;
+  logic                            core_hold_enable;
   logic                            acq_allow_q;
   logic                            win_stop_q;
   logic                            invalidate_q;
@@ -133,7 +135,7 @@ module msh_power_ctrl
 
   assign all_idle = !acq_busy && !fft_busy && !ce_busy && !eq_busy && !ft_busy;
   assign gate_now = (state_q == PWR_IDLE_WAIT) && all_idle && (discard_left_q == '0);
-  assign retain_valid = retain_in.valid && track_pwr_locked && keeper_valid_q && cfg.warm_start;
+  assign retain_valid = retain_in.valid && track_pwr_locked && keeper_valid_q;
   assign retain_capture = gate_now;
 
   // While asleep every sequencer flop holds until the wake
@@ -203,7 +205,6 @@ module msh_power_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= PWR_AWAKE;
-      asleep_q       <= 1'b0;
       locked_entry_q <= 1'b0;
       keeper_valid_q <= 1'b0;
       wake_pending_q <= 1'b0;
@@ -212,9 +213,7 @@ module msh_power_ctrl
       drain_left_q   <= '0;
       discard_left_q <= '0;
     end else if (sequencer_enable) begin
-      state_q  <= state_d;
-      // The top holds the core reset with this flag, so it is a flop of its own, not a decode
-      asleep_q <= (state_d == PWR_ASLEEP);
+      state_q <= state_d;
 
       if (entry_start) begin
         locked_entry_q <= track_pwr_locked;
@@ -291,6 +290,18 @@ module msh_power_ctrl
     end
   end
 
+  // Core reset hold, from the first gated clock to the wake pulses; a flop of its own because it
+  // feeds a reset synchronizer
+  assign core_hold_enable = gate_now || (core_hold_q && (state_q == PWR_AWAKE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_hold_q <= 1'b0;
+    end else if (core_hold_enable) begin
+      core_hold_q <= gate_now;
+    end
+  end
+
   // Wake outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,9 +311,10 @@ module msh_power_ctrl
       wake_event_q <= 1'b0;
       keeper_out_q <= '0;
     end else if (sequencer_enable) begin
+      // With WARM_START clear only the gain is restored, and the wake acquires from scratch
       restore_q    <= wake_now && retain_out.valid;
-      warm_start_q <= wake_now && retain_out.valid;
-      cold_start_q <= wake_now && !retain_out.valid;
+      warm_start_q <= wake_now && retain_out.valid && cfg.warm_start;
+      cold_start_q <= wake_now && !(retain_out.valid && cfg.warm_start);
       wake_event_q <= wake_now || cancel;
       if (wake_now) begin
         keeper_out_q <= retain_out.valid ? keeper_position : '0;
@@ -397,7 +409,8 @@ module msh_power_ctrl
   assign pwr_carrier_enable = groups_on_q;
   assign pwr_ft_enable = groups_on_q;
   assign tuner_enable = tuner_q;
-  assign pwr_reg_asleep = asleep_q;
+  assign pwr_core_hold = core_hold_q;
+  assign pwr_reg_asleep = (state_q == PWR_ASLEEP);
   assign pwr_reg_sleep_discard = discard_event_q;
   assign pwr_reg_drain_timeout = flush_q;
   assign pwr_reg_wake = wake_event_q;

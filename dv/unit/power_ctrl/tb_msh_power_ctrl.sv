@@ -39,6 +39,7 @@ module tb_msh_power_ctrl;
   logic                       pwr_fft_enable;
   logic                       pwr_carrier_enable;
   logic                       pwr_ft_enable;
+  logic                       pwr_core_hold;
   logic                       tuner_enable;
   logic                       pwr_reg_asleep;
   logic                       pwr_reg_sleep_discard;
@@ -79,6 +80,7 @@ module tb_msh_power_ctrl;
       .pwr_fft_enable       (pwr_fft_enable),
       .pwr_carrier_enable   (pwr_carrier_enable),
       .pwr_ft_enable        (pwr_ft_enable),
+      .pwr_core_hold        (pwr_core_hold),
       .tuner_enable         (tuner_enable),
       .pwr_reg_asleep       (pwr_reg_asleep),
       .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
@@ -296,6 +298,9 @@ module tb_msh_power_ctrl;
   logic        tuner_prev = 1'b1;
   logic        carrier_prev = 1'b1;
   bit          asleep_low_at_restore = 1'b0;
+  logic        hold_prev = 1'b0;
+  longint      hold_rise_cycle = -1;
+  longint      hold_fall_cycle = -1;
 
   task automatic log_clear();
     discard_count = 0;
@@ -309,6 +314,8 @@ module tb_msh_power_ctrl;
     warm_cycle = -1;
     cold_cycle = -1;
     asleep_cycle = -1;
+    hold_rise_cycle = -1;
+    hold_fall_cycle = -1;
     tuner_rise_cycle = -1;
     tuner_fall_cycle = -1;
     gate_cycle = -1;
@@ -337,6 +344,9 @@ module tb_msh_power_ctrl;
       if (pwr_track_warm_start) warm_cycle = cyc;
       if (pwr_track_cold_start) cold_cycle = cyc;
       if (pwr_reg_asleep && asleep_cycle < 0) asleep_cycle = cyc;
+      if (pwr_core_hold && !hold_prev) hold_rise_cycle = cyc;
+      if (!pwr_core_hold && hold_prev) hold_fall_cycle = cyc;
+      hold_prev = pwr_core_hold;
       if (tuner_enable && !tuner_prev) tuner_rise_cycle = cyc;
       if (!tuner_enable && tuner_prev) tuner_fall_cycle = cyc;
       if (!pwr_carrier_enable && carrier_prev) begin
@@ -550,6 +560,8 @@ module tb_msh_power_ctrl;
     check(wake_events == 1, "one wake event");
     check(asleep_cycle == gate_cycle, "asleep flag rises with the gated groups");
     check(asleep_low_at_restore, "asleep flag still high in the restore clock");
+    check(hold_rise_cycle == gate_cycle && hold_fall_cycle == restore_cycle + 1,
+          "core reset hold not from the gated clock to the clock after the restore");
     check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_8K, GUARD_1_32, stop_count, 1.75);
     // Reception resumes
     env_clear();
@@ -684,6 +696,8 @@ module tb_msh_power_ctrl;
     check(asleep_cycle >= 0 && restore_cycle == asleep_cycle + 1,
           "warm path did not start in the clock after the entry finished");
     check(warm_cycle == restore_cycle, "warm start with the restore");
+    check(hold_rise_cycle == asleep_cycle && hold_fall_cycle == restore_cycle + 1,
+          "core reset not held from the one asleep clock to the clock after the restore");
     check(tuner_fall_cycle < 0, "tuner stayed on through a pending wake");
     check(wake_events == 1, "one wake event");
     check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_4K, GUARD_1_16, stop_count,
@@ -776,8 +790,8 @@ module tb_msh_power_ctrl;
     check(pwr_keeper == '0, "keeper given without a lock");
   endtask
 
-  // WARM_START cleared: a locked entry keeps nothing valid and wakes cold; the bit is read at the
-  // gate, so setting it again makes the next wake warm
+  // WARM_START cleared: a locked entry wakes cold with the restore (for the gain) and its keeper;
+  // the bit is read in the wake clock, so setting it during the next sleep makes that wake warm
   task automatic test_warm_off();
     start_run(1'b1);
     retain_in = random_retain(MODE_2K, GUARD_1_8);
@@ -790,20 +804,20 @@ module tb_msh_power_ctrl;
     pulse_sleep();
     wait_asleep(20 * sym_clocks);
     check(discard_count == 3 && invalidate_count == 1, "locked entry runs whole");
-    check(!retain_out.valid, "retained state valid with WARM_START clear");
-    cfg.warm_start = 1'b1;
+    check(retain_out.valid, "locked entry retained nothing");
     wait_until_awake(25000);
-    check(cold_cycle == request_cycle + 20000 && restore_cycle < 0 && warm_cycle < 0,
-          "cold start at the wake time without a restore");
-    check(pwr_keeper == '0, "keeper given for a cold start");
+    check(cold_cycle == request_cycle + 20000 && restore_cycle == cold_cycle && warm_cycle < 0,
+          "cold start with the restore at the wake time");
+    check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_2K, GUARD_1_8, stop_count, 2.0);
     env_clear();
     wait_cycles(sym_clocks * 5 + 13);
     log_clear();
     pulse_sleep();
     wait_asleep(20 * sym_clocks);
+    cfg.warm_start = 1'b1;
     wait_until_awake(25000);
     check(warm_cycle == request_cycle + 20000 && restore_cycle == warm_cycle && cold_cycle < 0,
-          "warm start once WARM_START is set at the gate");
+          "warm start with WARM_START set in the wake clock");
   endtask
 
   // Reset in the middle of an entry, then a request in the first clock after reset

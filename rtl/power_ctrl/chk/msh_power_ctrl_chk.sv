@@ -30,6 +30,7 @@ module msh_power_ctrl_chk
     input logic             pwr_track_cold_start,
     input logic             pwr_reg_wake,
     input logic             pwr_reg_asleep,
+    input logic             pwr_core_hold,
     input msh_retain_t      retain_out,
     input msh_keeper_t      pwr_keeper,
     input logic             drain_zero,
@@ -81,9 +82,15 @@ module msh_power_ctrl_chk
       !pwr_carrier_enable && !pwr_ft_enable)
   else $error("group enabled while asleep");
 
-  a_asleep_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_reg_asleep == (state_q == PWR_ASLEEP))
-  else $error("asleep flag differs from the state");
+  // Core reset hold: all of the asleep time, and the wake clock, then released
+  a_hold_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_reg_asleep |-> pwr_core_hold)
+  else $error("core reset not held while asleep");
+
+  a_hold_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_core_hold && !pwr_reg_asleep |-> (pwr_restore || pwr_track_cold_start) ##1 !pwr_core_hold)
+  else $error("core reset hold outside sleep and its wake clock");
 
   a_asleep_enables_low :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,10 +132,10 @@ module msh_power_ctrl_chk
       pwr_track_warm_start |-> pwr_restore && retain_out.valid && !pwr_track_cold_start)
   else $error("warm start without valid retained state");
 
-  a_cold_invalid :
+  a_cold_not_warm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_track_cold_start |-> !pwr_restore && !retain_out.valid)
-  else $error("cold start with valid retained state");
+      pwr_track_cold_start |-> !pwr_track_warm_start && (pwr_restore == retain_out.valid))
+  else $error("cold start with a warm start, or restore without valid retained state");
 
   // Order of the entry steps
   a_invalidate_after_empty :
@@ -200,6 +207,7 @@ bind msh_power_ctrl msh_power_ctrl_chk #(
     .pwr_track_cold_start(pwr_track_cold_start),
     .pwr_reg_wake        (pwr_reg_wake),
     .pwr_reg_asleep      (pwr_reg_asleep),
+    .pwr_core_hold       (pwr_core_hold),
     .retain_out          (retain_out),
     .pwr_keeper          (pwr_keeper),
     .drain_zero          (drain_left_q == '0),
