@@ -223,20 +223,22 @@ module msh_ofdm_rx
   logic pwr_fft_enable;
   logic pwr_carrier_enable;
   logic pwr_ft_enable;
+  logic pwr_core_hold;
   logic pwr_reg_asleep;
   logic pwr_reg_sleep_discard;
   logic pwr_reg_drain_timeout;
   logic pwr_reg_wake;
   msh_retain_t retain_out;
   msh_keeper_t pwr_keeper;
-  // Both pulse with or instead of pwr_restore; the core reset at the wake starts acquisition, so
-  // only the bound checker reads them
-  /* verilator lint_off UNUSEDSIGNAL */
   logic pwr_track_warm_start;
+  // The core reset at the wake starts acquisition, so only the bound checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic pwr_track_cold_start;
   /* verilator lint_on UNUSEDSIGNAL */
   logic gain_restore_q;
   logic gain_restore_enable;
+  logic warm_start_q;
+  logic warm_start_enable;
 
   // Reset tree
   msh_reset_sync u_sys_reset_sync (
@@ -256,9 +258,8 @@ module msh_ofdm_rx
     end
   end
 
-  // So does an asleep one; the asleep flag is a flop of the power controller, high from the first
-  // gated clock to the wake
-  assign core_rst_n_raw = sys_rst_n & ~core_stop_q & ~pwr_reg_asleep;
+  // So does an asleep one, from the first gated clock to the wake pulses
+  assign core_rst_n_raw = sys_rst_n & ~core_stop_q & ~pwr_core_hold;
 
   msh_reset_sync u_core_reset_sync (
       .clk      (clk),
@@ -399,6 +400,7 @@ module msh_ofdm_rx
       .pwr_fft_enable       (pwr_fft_enable),
       .pwr_carrier_enable   (pwr_carrier_enable),
       .pwr_ft_enable        (pwr_ft_enable),
+      .pwr_core_hold        (pwr_core_hold),
       .tuner_enable         (tuner_enable),
       .pwr_reg_asleep       (pwr_reg_asleep),
       .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
@@ -406,9 +408,10 @@ module msh_ofdm_rx
       .pwr_reg_wake         (pwr_reg_wake)
   );
 
-  // The restore waits for the core's first clock out of reset, two clocks after pwr_restore. A
-  // receiver stopped at the wake drops it, so a later start is a cold one.
+  // Gain restore and warm start wait for the core's first clock out of reset, three clocks after
+  // pwr_restore. A receiver stopped at the wake drops them, so a later start is a cold one.
   assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stop_q));
+  assign warm_start_enable   = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stop_q));
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
@@ -418,7 +421,15 @@ module msh_ofdm_rx
     end
   end
 
-  assign core_warm_start = gain_restore_q & core_rst_n;
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      warm_start_q <= 1'b0;
+    end else if (warm_start_enable) begin
+      warm_start_q <= pwr_track_warm_start & ~core_stop_q;
+    end
+  end
+
+  assign core_warm_start = warm_start_q & core_rst_n;
 
   // Status and events
   always_comb begin

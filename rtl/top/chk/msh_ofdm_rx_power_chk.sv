@@ -7,7 +7,7 @@
 module msh_ofdm_rx_power_chk
   import msh_pkg::*;
 #(
-    parameter int WARM_START_CLOCKS = 2
+    parameter int WARM_START_CLOCKS = 3
 ) (
     input logic                           clk,
     input logic                           sys_rst_n,
@@ -23,8 +23,10 @@ module msh_ofdm_rx_power_chk
     input logic                           core_stop_enable,
     input logic                           tuner_gain_enable,
     input logic                           gain_restore_enable,
+    input logic                           warm_start_enable,
     // power controller flops outside the wake timer, keeper and retention
     input logic                           sequencer_enable,
+    input logic                           core_hold_enable,
     input logic                           retain_capture,
     input logic                           wake_now,
     // warm start
@@ -59,10 +61,11 @@ module msh_ofdm_rx_power_chk
 
   assign gates_on = front_enable || acq_enable || fft_group_enable || carrier_enable ||
       ft_group_enable;
-  assign flops_on = core_stop_enable || tuner_gain_enable || gain_restore_enable;
+  assign flops_on = core_stop_enable || tuner_gain_enable || gain_restore_enable ||
+      warm_start_enable;
 
   // The sequencer may act only in the wake clock, which ends the off-time
-  assign controller_on = (sequencer_enable && !wake_now) || retain_capture;
+  assign controller_on = (sequencer_enable && !wake_now) || core_hold_enable || retain_capture;
   assign violation = gates_on || flops_on || controller_on || core_rst_n;
 
   // Off-time count
@@ -81,11 +84,12 @@ module msh_ofdm_rx_power_chk
   assert property (@(posedge clk) disable iff (!sys_rst_n) pwr_reg_asleep |-> !violation)
   else
     $error(
-        "off-time: gates %b, stop/gain/restore flops %b%b%b, controller %b, core reset released %b",
+        "off-time: gates %b, stop/gain/restore/warm flops %b%b%b%b, controller %b, core reset %b",
         gates_on,
         core_stop_enable,
         tuner_gain_enable,
         gain_restore_enable,
+        warm_start_enable,
         controller_on,
         core_rst_n
     );
@@ -93,12 +97,12 @@ module msh_ofdm_rx_power_chk
   // Warm start: one clock, a fixed delay after the restore, and never on a cold wake
   a_warm_start_delay :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      pwr_restore && !core_stop_q |-> ##WARM_START_CLOCKS core_warm_start || core_stop_q)
+      pwr_track_warm_start && !core_stop_q |-> ##WARM_START_CLOCKS core_warm_start || core_stop_q)
   else $error("warm start not %0d clocks after the restore", WARM_START_CLOCKS);
 
   a_warm_start_after_restore :
   assert property (@(posedge clk) disable iff (!sys_rst_n) core_warm_start |-> $past(
-      pwr_restore, WARM_START_CLOCKS
+      pwr_track_warm_start, WARM_START_CLOCKS
   ))
   else $error("warm start without a restore");
 
@@ -108,8 +112,8 @@ module msh_ofdm_rx_power_chk
 
   a_warm_with_restore :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      pwr_track_warm_start == pwr_restore && !(pwr_restore && pwr_track_cold_start))
-  else $error("warm and cold start pulses disagree with the restore");
+      pwr_track_warm_start |-> pwr_restore && !pwr_track_cold_start)
+  else $error("warm start without the restore, or with a cold start");
 
   a_core_reset_at_wake :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
@@ -165,7 +169,9 @@ bind msh_ofdm_rx msh_ofdm_rx_power_chk u_msh_ofdm_rx_power_chk (
     .core_stop_enable     (core_stop_enable),
     .tuner_gain_enable    (tuner_gain_enable),
     .gain_restore_enable  (gain_restore_enable),
+    .warm_start_enable    (warm_start_enable),
     .sequencer_enable     (u_power_ctrl.sequencer_enable),
+    .core_hold_enable     (u_power_ctrl.core_hold_enable),
     .retain_capture       (u_power_ctrl.retain_capture),
     .wake_now             (u_power_ctrl.wake_now),
     .core_stop_q          (core_stop_q),
