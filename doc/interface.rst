@@ -133,10 +133,11 @@ clock after a wake request). Times after the wake are counted in symbols of the 
 guard at the nominal sample rate.
 
 A wake is warm when the entry was locked (RX_TRACK at the request and through the three symbols
-that follow it) and ``SLEEP.WARM_START`` was set when the clocks were gated. Every other wake is
-cold: the receiver acquires from the first samples after the wake, with only the tuner gain
-restored, as after a soft reset. A sleep request before acquisition completes therefore always
-gives a cold wake.
+that follow it) and ``SLEEP.WARM_START`` is set at the wake. Every other wake is cold: the
+receiver acquires from the first samples after the wake, as after a soft reset, with the tuner
+gain restored if the entry was locked. A sleep request before acquisition completes therefore
+always gives a cold wake. Note that ``SLEEP`` is one register, so software that writes
+``SLEEP_REQUEST`` or ``WAKE_REQUEST`` writes ``WARM_START`` in the same word.
 
 Warm wake
 ~~~~~~~~~

@@ -45,9 +45,9 @@ top keeps a group's clock on while its busy flag is high (enable OR busy), as it
 FFT and the carrier side, so a flag that rises in the clock where the controller decides is still
 covered.
 
-``retain_out.valid`` is set only when ``retain_in.valid``, ``track_pwr_locked`` and
-``cfg.warm_start`` (``SLEEP.WARM_START``) are high at ``g`` and the entry was locked at ``q`` with
-the window stopped on its third boundary. Otherwise the wake is a cold start.
+``retain_out.valid`` is set only when ``retain_in.valid`` and ``track_pwr_locked`` are high at
+``g`` and the entry was locked at ``q`` with the window stopped on its third boundary. Otherwise
+the wake is a cold start.
 
 Wake
 ----
@@ -57,10 +57,14 @@ asleep by then, ``pwr_restore`` pulses in clock ``q + wake_time``. A wake reques
 (``reg_pwr_wake`` in clock ``w`` while asleep) gives the pulse in ``w+1``. In that clock every
 group enable rises, ``pwr_reg_wake`` pulses, ``pwr_keeper`` is valid and ``pwr_track_warm_start``
 pulses with ``pwr_restore``. When nothing valid was retained, ``pwr_track_cold_start`` pulses
-instead, ``pwr_restore`` stays low and ``pwr_keeper`` is zero.
+instead, ``pwr_restore`` stays low and ``pwr_keeper`` is zero. When ``cfg.warm_start``
+(``SLEEP.WARM_START``) is low in the wake clock, ``pwr_restore`` and the keeper are given as usual
+but ``pwr_track_cold_start`` pulses in place of ``pwr_track_warm_start``, so only the tuner gain
+is restored.
 
-``pwr_reg_asleep`` is a flop of its own, high from ``g+1`` to the clock before the wake pulses. The
-top holds the core reset with it, so it must not glitch.
+``pwr_core_hold`` holds the core reset. It is a flop of its own, because it feeds a reset
+synchronizer, and it is high from ``g+1`` to the clock of the wake pulses, one clock longer than
+``pwr_reg_asleep``.
 
 ``tuner_enable`` is high while awake. It drops with the group enables at ``g+1`` and rises in clock
 ``q + wake_time - cfg.tuner_lead``, or with the wake if that comes first. For example, with
@@ -80,10 +84,9 @@ move, so without drift the next symbol's window would end on the resampler sampl
 The keeper starts at ``b`` with the boundary's symbol count ``c``, the resampler step
 ``r = track_pwr_rate`` (ADC samples per elementary sample, 30 fraction bits) and the symbol length
 ``L = N + Ng`` from ``retain_in.mode`` and ``retain_in.guard``. One elementary sample lasts ``4r``
-clocks. The keeper adds one clock per clock to an accumulator that starts half a sample in and
-subtracts ``4r`` whenever the sum reaches it, so after ``E`` clocks exactly
-``S = floor(E / 4r + 1/2)`` samples have been counted, with no divide. A sample counter wraps at
-``L`` and carries into a symbol count modulo 272.
+clocks. The keeper adds one clock per clock to an accumulator and subtracts ``4r`` whenever the
+sum reaches it, so after ``E`` clocks exactly ``S = floor(E / 4r)`` samples have been counted,
+with no divide. A sample counter wraps at ``L`` and carries into a symbol count modulo 272.
 
 At the wake, ``E`` is the number of clocks from ``b`` to the ``pwr_restore`` clock ``R``, and
 
@@ -92,9 +95,9 @@ At the wake, ``E`` is the number of clocks from ``b`` to the ``pwr_restore`` clo
 * ``pwr_keeper.samples_to_boundary = n = L - (S mod L)``, between 1 and ``L`` elementary
   samples.
 
-So the boundary of symbol ``sym_count`` is expected in clock ``R + 4rn``, within half a sample
-(``2r`` clocks), and its window's last sample is the resampler output presented 3 clocks before
-that. The symbols after it follow every ``L`` samples with counts ``sym_count + 1`` and so on,
+So the boundary of symbol ``sym_count`` is expected in clock ``R + 4rn - p``, where
+``p = E - 4rS`` is the part of a sample that the floor dropped (0 to ``4r`` clocks, unknown to the
+units), and its window's last sample is the resampler output presented 3 clocks before that. The symbols after it follow every ``L`` samples with counts ``sym_count + 1`` and so on,
 modulo 272. The keeper follows the window, which stood ``retain_out.win_pos`` samples from the
 grid that acquisition measured on the first path, so the warm check's prediction is the keeper's
 window start less that position. The keeper runs from ``b`` whether or not the entry is finished,
@@ -102,9 +105,10 @@ so a wake that comes during the drain loses no symbol. What it cannot know is th
 tuner and the transmitter clock during the off-time, which the warm check measures and corrects.
 
 For example, in 2K at GI 1/32 (``L`` = 2,112) with ``r`` = 1.75 (``4r`` = 7 clocks), a last
-boundary with count 270 and a wake 30,000 clocks later give ``S`` = floor(4,285.71 + 0.5) =
-4,286, so ``sym_count`` = (270 + 1 + 2) mod 272 = 1 and ``n`` = 2,112 - 62 = 2,050. The boundary
-of symbol 1 is expected 14,350 clocks after ``R``.
+boundary with count 270 and a wake 30,000 clocks later give ``S`` = floor(4,285.71) = 4,285, so
+``sym_count`` = (270 + 1 + 2) mod 272 = 1 and ``n`` = 2,112 - 61 = 2,051. With ``p`` = 5 clocks
+the boundary of symbol 1 is expected 14,352 clocks after ``R``, which is 3 x 2,112 samples after
+``b`` as it should be.
 
 Special cases
 -------------
@@ -194,7 +198,8 @@ pwr_fft_enable                out   logic                  FFT and window group
 pwr_carrier_enable            out   logic                  carrier side group
 pwr_ft_enable                 out   logic                  fine timing group
 tuner_enable                  out   logic                  tuner power
-pwr_reg_asleep                out   logic                  asleep, a flop: status and core reset
+pwr_core_hold                 out   logic                  hold the core in reset, ``g+1`` to ``R``
+pwr_reg_asleep                out   logic                  status: asleep
 pwr_reg_sleep_discard         out   pulse                  event: one symbol discarded
 pwr_reg_drain_timeout         out   pulse                  event: drain timed out, FIFO flushed
 pwr_reg_wake                  out   pulse                  event: woken or entry cancelled
@@ -232,8 +237,8 @@ keeper              8K and 2K at plus and minus 50 ppm over 13 to 290 symbols (o
 cold                request during acquisition: the attempt finishes, cold start, nothing valid
 reset               reset during the drain, outputs at reset values, request in the first clock
                     after the reset
-warm_off            ``WARM_START`` clear at the gate: a locked entry keeps nothing valid and wakes
-                    cold with a zero keeper; set again, the next wake is warm
+warm_off            ``WARM_START`` clear in the wake clock: a locked entry wakes cold with the
+                    restore and its keeper; set during the next sleep, that wake is warm
 random              40 sleep cycles on a fixed seed: random request phase, mode, guard, rate,
                     backpressure, drain timeout and tuner lead, wake by time or by request
                     before, during or after the entry. Cancel or warm wake is predicted from the
@@ -241,9 +246,8 @@ random              40 sleep cycles on a fixed seed: random request phase, mode,
 =================== ===========================================================================
 
 Keeper accuracy (``make test-power-ctrl``, test keeper): the count and the samples to the boundary
-match the reference in every case, and the position is within half a sample of the ideal one
-(the rounding; the largest seen is 0.49), for example -0.38 samples after 290 symbols in 2K at
--50 ppm. Rounding the rate to 30 fraction bits adds about 0.0001 samples over that time.
+match the reference in every case, and the phase is behind the ideal position by 0 to 1 sample
+(the floor), for example -0.38 samples after 290 symbols in 2K at -50 ppm. Rounding the rate to 30 fraction bits adds about 0.0001 samples over that time.
 
 The proof ``dv/formal/power_ctrl/msh_power_ctrl.sby`` runs the controller with ``TIMER_W`` 5,
 ``DRAIN_W`` 3 and ``SETTLE_CLOCKS`` 2 under free inputs, with these bounds on the receiver around
@@ -325,33 +329,36 @@ Warm start
 ~~~~~~~~~~
 
 The core (every unit but the register file and the power controller) is held in reset while
-``pwr_reg_asleep`` is high, and while the receiver is stopped or soft-reset. The flag goes
+``pwr_core_hold`` is high, and while the receiver is stopped or soft-reset. The hold goes
 straight into the core reset synchronizer, which asserts the reset at once and releases it two
-clocks after the flag falls. At a warm wake the sequence is:
+clocks after the hold falls. At a warm wake the sequence is:
 
 ======== =====================================================================================
 clock    event
 ======== =====================================================================================
 ``R-1``  the controller wakes, the last clock with ``pwr_reg_asleep`` high
 ``R``    ``pwr_restore``, ``pwr_track_warm_start`` and ``pwr_reg_wake`` pulse, every group enable
-         is high, ``pwr_keeper`` holds the keeper's position, the core is still in reset
-``R+2``  ``core_rst_n`` rises and ``core_warm_start`` pulses for this clock only
+         is high, ``pwr_keeper`` holds the keeper's position, ``pwr_core_hold`` is high for the
+         last clock
+``R+3``  ``core_rst_n`` rises and ``core_warm_start`` pulses for this clock only
 ======== =====================================================================================
 
-So ``core_warm_start`` comes exactly **2 clocks** after ``pwr_restore``, in the core's first clock
-out of reset. The tracking unit adds these 2 clocks when it converts the keeper's position: seen
-from ``core_warm_start``, the boundary of symbol ``sym_count`` is expected ``4rn - 2`` clocks
-later and its window's last sample ``4rn - 5`` clocks later, within half a sample. The resampler
-restarts its sample count with the core reset.
+So ``core_warm_start`` comes exactly **3 clocks** after ``pwr_restore``, in the core's first clock
+out of reset. The tracking unit adds these 3 clocks when it converts the keeper's position: seen
+from ``core_warm_start``, the boundary of symbol ``sym_count`` is expected ``4rn - p - 3`` clocks
+later and its window's last sample ``4rn - p - 6`` clocks later, with ``p`` between 0 and ``4r``
+as above. The resampler restarts its sample count with the core reset.
 
-``core_warm_start`` drives the tracking unit's warm start (with ``retain_out`` and
-``pwr_keeper``), the TPS decoder's resume (with ``retain_out.tps_word``, ``tps_lock`` and
-``frame_offset``) and the AGC's gain restore. The top holds ``cond_gain_restore`` with
-``retain_out.tuner_gain`` from ``R+1`` to ``R+2``, so the AGC loads the retained word in its
-first clock, and with the AGC off the manual gain is used as always. A receiver that is stopped
-at ``R`` drops the pending warm start, so its next start is a cold one. At a cold wake
-(``pwr_track_cold_start``) the core leaves reset at ``R+2`` in the same way and acquires from
-scratch. The output stage of the equalizer is on the hardware reset and is empty by then.
+``core_warm_start`` (``warm_start_q``, set by ``pwr_track_warm_start``, ANDed with
+``core_rst_n``) drives the tracking unit's warm start (with ``retain_out`` and ``pwr_keeper``) and
+the TPS decoder's resume (with ``retain_out.tps_word``, ``tps_lock`` and ``frame_offset``). The
+gain restore runs beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` with
+``retain_out.tuner_gain`` from ``R+1`` to ``R+3``, so the AGC loads the retained word in its
+first clock, and with the AGC off the manual gain is used as always. The gain is therefore
+restored after every locked entry, also when ``WARM_START`` is clear. A receiver that is stopped
+at ``R`` drops both, so its next start is a cold one. At a cold wake (``pwr_track_cold_start``)
+the core leaves reset at ``R+3`` in the same way and acquires from scratch. The output stage of
+the equalizer is on the hardware reset and is empty by then.
 
 A late wake (see Special cases) passes through one asleep clock, so the core is reset for that
 clock and the warm path starts from the keeper like any other warm wake.
@@ -377,7 +384,7 @@ Off-time power
 ~~~~~~~~~~~~~~
 
 The off-time is every clock with ``pwr_reg_asleep`` high, from the first gated clock ``g+1`` to the
-clock in which the controller wakes. Through it every clock gate enable is low, so no flop of the
+clock in which the controller wakes (``R-1``). Through it every clock gate enable is low, so no flop of the
 front end, acquisition, FFT and window, carrier side or fine timing is clocked, and the core is
 held in reset as well. The always-on flops of the top each have a named enable, which is low
 through the off-time:
@@ -390,6 +397,8 @@ flop                 enable                    asserted when
                                                a new manual gain while stopped
 ``gain_restore_q``   ``gain_restore_enable``   ``pwr_restore``, and the clock that ends the
                                                restore
+``warm_start_q``     ``warm_start_enable``     ``pwr_track_warm_start``, and the clock of
+                                               ``core_warm_start``
 ==================== ========================= ==============================================
 
 Only the flops below may run through the off-time. Each has a reason:
@@ -403,7 +412,8 @@ tuner enable flop (``tuner_q``)     raises ``tuner_enable`` the lead time before
 symbol keeper                       carries the symbol grid through sleep
 retention registers                 hold ``retain_out`` (their enable is the gate clock only,
                                     which is before the off-time)
-power controller sequencer          only in the wake clock, which ends the off-time
+power controller sequencer          only in the wake clock, which ends the off-time (the core
+                                    hold flop changes only at ``g`` and ``R``)
 reset synchronizers (system, core)  a synchronizer has no enable by design. Through the
                                     off-time the core's is held in reset and the system's holds
                                     its released value, so neither changes
@@ -417,16 +427,16 @@ The checker
 
 ``rtl/top/chk/msh_ofdm_rx_power_chk.sv`` is bound into the top in every top-level simulation
 (``dv/top/msh_ofdm_rx_chk.f``). In each off-time clock it requires the five clock gate enables
-low, the three enables above low, the controller's sequencer enable low except in the wake clock,
-its retention capture low, and the core reset asserted, and it counts the clocks and the clocks
+low, the four enables above low, the controller's sequencer enable low except in the wake clock,
+its core hold and retention capture enables low, and the core reset asserted, and it counts the clocks and the clocks
 with any violation. At the end of the simulation it prints one line::
 
     power check: off-time clocks <N>, violations <V>
 
 The top-level runner reads it in every test that sleeps and requires ``V`` = 0, and ``N`` > 0
 unless every entry of the test was cancelled. The
-checker also asserts that ``core_warm_start`` comes exactly 2 clocks after ``pwr_restore``, lasts
-one clock and never follows a cold wake, that the core is in reset at either wake pulse, and the
+checker also asserts that ``core_warm_start`` comes exactly 3 clocks after ``pwr_restore`` and
+``pwr_track_warm_start``, lasts one clock and never follows a cold wake, that the core is in reset at either wake pulse, and the
 comparisons of the retained fields in the table above.
 
 Top-level tests

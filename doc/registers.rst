@@ -228,8 +228,9 @@ Notes on the settings:
 * Fields narrower in the build than in the register (carrier counts, list bases and lengths) keep
   their full value, since every accepted value fits the build.
 * ``SLEEP.WARM_START`` set (the reset value) lets a locked sleep end in a warm wake. Cleared, every
-  wake is a cold start. The power controller reads it in the clock in which it gates the clocks,
-  so a change during sleep acts from the next entry.
+  wake acquires from scratch, and only the tuner gain of a locked entry is restored. The power
+  controller reads it in the clock in which it wakes. A write of ``SLEEP_REQUEST`` or
+  ``WAKE_REQUEST`` also writes this bit, so software sets bit 8 in the same word to keep it.
 
 .. list-table:: Status, read only
    :header-rows: 1
