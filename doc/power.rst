@@ -154,7 +154,8 @@ Other units
 The sequence relies on these behaviours of the units around the controller.
 
 * The symbol window ends after the boundary it gives while ``pwr_win_stop`` is high, takes no
-  move on that last window, and keeps running if the stop drops before that boundary.
+  move on that last window, and keeps running if the stop drops before that boundary (glue in
+  the top, see Other wiring).
 * The channel estimator sends the last carrier of its delayed symbol within ``SETTLE_CLOCKS``
   (64) clocks of ``fft_busy`` falling. On ``pwr_ce_invalidate`` it drops the ring and pilot store
   and lowers ``ce_busy``.
@@ -370,10 +371,14 @@ Other wiring
   group's busy flag (FFT and window: ``fft_busy``, carrier side: ``ce_busy`` and ``eq_busy``, fine
   timing: ``ft_busy``, acquisition: ``acq_busy`` and its done and fail pulses). The front end has
   no flag. ``pwr_acq_enable_allow`` gates only the acquisition's start pulses.
-* ``pwr_win_stop`` goes to the window (``msh_window``), which takes no move on the window it
-  completes while the stop is high, ends there and holds until the stop falls. The next window
-  would begin a guard interval after that boundary, so nothing of the last symbol is lost. The
-  FFT keeps its own enable.
+* ``pwr_win_stop`` is glue in the top: the window's enable drops in the clock of the first
+  boundary it gives while the stop is high, and stays low until the stop falls (``win_stopped_q``).
+  The next window would begin a guard interval after that boundary, so nothing of the last symbol
+  is lost. The FFT keeps its own enable. The fine timing's move request reaches the window only
+  while the stop is low, so the last window takes no move and the window's grid and position
+  stand exactly where the keeper and the retention take them. The stop rises in the clock after
+  a boundary, so a request that fine timing holds is masked only from a boundary on, as the
+  window's handshake allows, and is taken at the next boundary if the entry is cancelled.
 * ``pwr_ce_invalidate`` is ORed into the channel estimator's ``ce_invalidate`` with the lock loss
   event, and ``pwr_eq_flush`` goes to the equalizer's flush input.
 * ``tuner_enable`` is the receiver's output of that name. ``pwr_reg_asleep`` is ``STATUS.ASLEEP``,
@@ -393,6 +398,8 @@ through the off-time:
 flop                 enable                    asserted when
 ==================== ========================= ==============================================
 ``core_stop_q``      ``core_stop_enable``      ``CTRL.RUN`` or the soft reset changes
+``win_stopped_q``    ``win_stop_enable``       the window stops, or the stop falls at a wake
+                                               or cancel
 ``tuner_gain_q``     ``tuner_gain_enable``     a new gain word from the running front end, or
                                                a new manual gain while stopped
 ``gain_restore_q``   ``gain_restore_enable``   ``pwr_restore``, and the clock that ends the
@@ -427,17 +434,17 @@ The checker
 
 ``rtl/top/chk/msh_ofdm_rx_power_chk.sv`` is bound into the top in every top-level simulation
 (``dv/top/msh_ofdm_rx_chk.f``). In each off-time clock it requires the five clock gate enables
-low, the four enables above low, the controller's sequencer enable low except in the wake clock,
+low, the five enables above low, the controller's sequencer enable low except in the wake clock,
 its core hold and retention capture enables low, and the core reset asserted, and it counts the clocks and the clocks
 with any violation. At the end of the simulation it prints one line::
 
     power check: off-time clocks <N>, violations <V>
 
 The top-level runner reads it in every test that sleeps and requires ``V`` = 0, and ``N`` > 0
-unless every entry of the test was cancelled. The
-checker also asserts that ``core_warm_start`` comes exactly 3 clocks after ``pwr_restore`` and
-``pwr_track_warm_start``, lasts one clock and never follows a cold wake, that the core is in reset at either wake pulse, and the
-comparisons of the retained fields in the table above.
+unless every entry of the test was cancelled. The checker also asserts that ``core_warm_start``
+comes exactly 3 clocks after ``pwr_restore`` and ``pwr_track_warm_start``, lasts one clock and
+never follows a cold wake, that the core is in reset at either wake pulse, that no move is taken
+while the stop is high, and the comparisons of the retained fields in the table above.
 
 Top-level tests
 ~~~~~~~~~~~~~~~

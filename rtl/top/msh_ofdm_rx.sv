@@ -235,6 +235,11 @@ module msh_ofdm_rx
   /* verilator lint_off UNUSEDSIGNAL */
   logic pwr_track_cold_start;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic win_stopped_q;
+  logic win_stop_enable;
+  logic win_halt;
+  logic win_enable;
+  logic win_move_valid;
   logic gain_restore_q;
   logic gain_restore_enable;
   logic warm_start_q;
@@ -408,10 +413,29 @@ module msh_ofdm_rx
       .pwr_reg_wake         (pwr_reg_wake)
   );
 
+  // The window ends on the first boundary it gives while the stop is high; the next window's
+  // start is a guard interval away, so dropping its enable with that boundary loses nothing
+  assign win_halt = win_stopped_q | (pwr_win_stop & win_all_boundary);
+  assign win_stop_enable = win_stopped_q != (win_halt & pwr_win_stop);
+  assign win_enable = track_win_enable & ~win_halt;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      win_stopped_q <= 1'b0;
+    end else if (win_stop_enable) begin
+      win_stopped_q <= win_halt & pwr_win_stop;
+    end
+  end
+
+  // The last window takes no move, so the stopped grid and the retained position are exactly what
+  // the keeper and retention take. The stop rises the clock after a boundary, so a request held
+  // by fine timing is masked only from a boundary on.
+  assign win_move_valid = ft_win_move_valid & ~pwr_win_stop;
+
   // Gain restore and warm start wait for the core's first clock out of reset, three clocks after
   // pwr_restore. A receiver stopped at the wake drops them, so a later start is a cold one.
   assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stop_q));
-  assign warm_start_enable   = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stop_q));
+  assign warm_start_enable = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stop_q));
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
@@ -539,18 +563,17 @@ module msh_ofdm_rx
       .rsmp_out_sample     (rsmp_out_sample),
       .rsmp_out_valid      (rsmp_out_valid),
       .rsmp_out_count      (rsmp_out_count),
-      .track_win_enable    (track_win_enable),
+      .track_win_enable    (win_enable),
       .track_win_load      (track_win_load),
       .track_win_start     (track_win_start),
       .track_win_count_load(track_win_count_load),
       .track_win_count     (track_win_count),
       .track_win_pos       (track_win_pos),
-      .pwr_win_stop        (pwr_win_stop),
       .track_win_mode      (track_win_mode),
       .track_win_guard     (track_win_guard),
       .cfg                 (cfg),
       .ft_win_move         (ft_win_move),
-      .ft_win_move_valid   (ft_win_move_valid),
+      .ft_win_move_valid   (win_move_valid),
       .win_ft_move_ack     (win_ft_move_ack),
       .win_fft_we          (win_fft_we),
       .win_fft_addr        (win_fft_addr),

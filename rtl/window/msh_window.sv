@@ -1,8 +1,7 @@
 // Symbol window: places the FFT window on the elementary-rate sample stream and fills the FFT.
 // We wait for the loaded start count, write the N window samples to the fill port, and after the
 // last one pulse the boundary with the symbol's tag. The next window starts N+Ng samples after the
-// previous start, shifted by a move request if one is pending at the boundary. A window completed
-// while the power controller's stop is high is the last one until the stop falls.
+// previous start, shifted by a move request if one is pending at the boundary.
 
 module msh_window
   import msh_pkg::*;
@@ -18,7 +17,6 @@ module msh_window
     input  logic                             track_win_count_load,
     input  logic          [   SYM_CNT_W-1:0] track_win_count,
     input  logic          [   WIN_POS_W-1:0] track_win_pos,
-    input  logic                             pwr_win_stop,
     input  msh_mode_e                        track_win_mode,
     input  msh_guard_e                       track_win_guard,
     // Only move_bound of the shared configuration is read
@@ -63,8 +61,6 @@ module msh_window
   endfunction
 
   logic                            enable;
-  logic                            stopped_q;
-  logic                            stop_s1;
   logic                            valid_s1_q;
   msh_sample_t                     sample_s1_q;
   logic         [SAMPLE_CNT_W-1:0] count_s1_q;
@@ -95,19 +91,7 @@ module msh_window
   logic                            boundary_s2_q;
   msh_sym_tag_t                    tag_s2_q;
 
-  assign enable  = track_win_enable && !stopped_q;
-
-  // Stop after the last window. That window takes no move, so the stopped grid and the tagged
-  // position are exactly where the power controller's keeper and retention take them from.
-  assign stop_s1 = process_s1 && last_s1 && pwr_win_stop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stopped_q <= 1'b0;
-    end else if (stopped_q ? !pwr_win_stop : stop_s1) begin
-      stopped_q <= !stopped_q;
-    end
-  end
+  assign enable = track_win_enable;
 
   // Input stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,7 +137,7 @@ module msh_window
     end
   end
 
-  assign take_move_s1 = process_s1 && last_s1 && ft_win_move_valid && !pwr_win_stop;
+  assign take_move_s1 = process_s1 && last_s1 && ft_win_move_valid;
 
   // Placement state
   always_ff @(posedge clk or negedge rst_n) begin

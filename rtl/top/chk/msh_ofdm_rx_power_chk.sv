@@ -21,6 +21,7 @@ module msh_ofdm_rx_power_chk
     input logic                           ft_group_enable,
     // always-on flops of the top
     input logic                           core_stop_enable,
+    input logic                           win_stop_enable,
     input logic                           tuner_gain_enable,
     input logic                           gain_restore_enable,
     input logic                           warm_start_enable,
@@ -44,6 +45,8 @@ module msh_ofdm_rx_power_chk
     input msh_mode_e                      track_win_mode,
     input msh_guard_e                     track_win_guard,
     input logic        [   WIN_POS_W-1:0] window_win_pos,
+    input logic                           pwr_win_stop,
+    input logic                           win_ft_move_ack,
     input logic signed [INT_OFFSET_W-1:0] track_seq_offset,
     input logic        [             1:0] track_seq_pilot_phase
 );
@@ -61,8 +64,8 @@ module msh_ofdm_rx_power_chk
 
   assign gates_on = front_enable || acq_enable || fft_group_enable || carrier_enable ||
       ft_group_enable;
-  assign flops_on = core_stop_enable || tuner_gain_enable || gain_restore_enable ||
-      warm_start_enable;
+  assign flops_on = core_stop_enable || win_stop_enable || tuner_gain_enable ||
+      gain_restore_enable || warm_start_enable;
 
   // The sequencer may act only in the wake clock, which ends the off-time
   assign controller_on = (sequencer_enable && !wake_now) || core_hold_enable || retain_capture;
@@ -84,9 +87,10 @@ module msh_ofdm_rx_power_chk
   assert property (@(posedge clk) disable iff (!sys_rst_n) pwr_reg_asleep |-> !violation)
   else
     $error(
-        "off-time: gates %b, stop/gain/restore/warm flops %b%b%b%b, controller %b, core reset %b",
+        "off-time: gates %b, stop/window/gain/restore/warm flops %b%b%b%b%b, controller %b, core reset %b",
         gates_on,
         core_stop_enable,
+        win_stop_enable,
         tuner_gain_enable,
         gain_restore_enable,
         warm_start_enable,
@@ -119,6 +123,11 @@ module msh_ofdm_rx_power_chk
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       pwr_restore || pwr_track_cold_start |-> !core_rst_n)
   else $error("core out of reset at the wake");
+
+  // The window's last symbol before a stop takes no move
+  a_no_move_at_stop :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) win_ft_move_ack |-> !$past(pwr_win_stop))
+  else $error("move taken by the last window before a stop");
 
   // Words the NCO and resampler run with
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -167,6 +176,7 @@ bind msh_ofdm_rx msh_ofdm_rx_power_chk u_msh_ofdm_rx_power_chk (
     .carrier_enable       (carrier_enable),
     .ft_group_enable      (ft_group_enable),
     .core_stop_enable     (core_stop_enable),
+    .win_stop_enable      (win_stop_enable),
     .tuner_gain_enable    (tuner_gain_enable),
     .gain_restore_enable  (gain_restore_enable),
     .warm_start_enable    (warm_start_enable),
@@ -187,6 +197,8 @@ bind msh_ofdm_rx msh_ofdm_rx_power_chk u_msh_ofdm_rx_power_chk (
     .track_win_mode       (track_win_mode),
     .track_win_guard      (track_win_guard),
     .window_win_pos       (u_window.win_pos_q),
+    .pwr_win_stop         (pwr_win_stop),
+    .win_ft_move_ack      (win_ft_move_ack),
     .track_seq_offset     (track_seq_offset),
     .track_seq_pilot_phase(track_seq_pilot_phase)
 );

@@ -15,8 +15,6 @@ module msh_window_chk
     input msh_move_t                  ft_win_move,
     input logic                       track_win_enable,
     input logic                       track_win_load,
-    input logic                       pwr_win_stop,
-    input logic                       stopped_q,
     input logic      [FFT_ADDR_W-1:0] last_index_q,
     input logic                       boundary_s2_q
 );
@@ -118,19 +116,6 @@ module msh_window_chk
   assert property (p_request_held)
   else $error("move request dropped or changed before its acknowledge");
 
-  // Stop: the last window takes no move, and nothing is written after it
-  a_no_move_at_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) win_ft_move_ack |-> !$past(pwr_win_stop))
-  else $error("move taken on the last window before a stop");
-
-  a_stopped_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(stopped_q) |-> !win_fft_we)
-  else $error("fill write after the window stopped");
-
-  a_stop_on_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(stopped_q) |-> boundary_s2_q)
-  else $error("window stopped away from the end of a window");
-
 endmodule
 
 bind msh_window msh_window_chk u_msh_window_chk (
@@ -146,8 +131,6 @@ bind msh_window msh_window_chk u_msh_window_chk (
     .ft_win_move      (ft_win_move),
     .track_win_enable (track_win_enable),
     .track_win_load   (track_win_load),
-    .pwr_win_stop     (pwr_win_stop),
-    .stopped_q        (stopped_q),
     .last_index_q     (last_index_q),
     .boundary_s2_q    (boundary_s2_q)
 );
