@@ -285,7 +285,9 @@ Commands, from the repository root::
     cd dv/formal/power_ctrl && sby -f msh_power_ctrl.sby
 
 The same testbench also runs in the simulator (every test passed with seed 1, and random with
-seed 3), and the checker's assertions fire there as in Verilator. Coverage was not measured.
+seed 3), and the checker's assertions fire there as in Verilator. That run predates the core hold
+output, the ``WARM_START`` rule and the warm_off test, which were run in Verilator only. Coverage
+was not measured.
 
 In the receiver
 ---------------

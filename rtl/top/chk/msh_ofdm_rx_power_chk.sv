@@ -51,16 +51,18 @@ module msh_ofdm_rx_power_chk
     input logic        [             1:0] track_seq_pilot_phase
 );
 
-  logic gates_on;
-  logic flops_on;
-  logic controller_on;
-  logic violation;
+  logic                         gates_on;
+  logic                         flops_on;
+  logic                         controller_on;
+  logic                         violation;
 
   logic signed [NCO_FREQ_W-1:0] nco_loaded_q;
-  logic signed [RATE_W-1:0] rate_loaded_q;
+  logic signed [    RATE_W-1:0] rate_loaded_q;
 
-  longint off_clocks = 0;
-  longint violations = 0;
+  // Counting starts with the first system reset, so random start values before it count nothing
+  bit                           armed = 1'b0;
+  longint                       off_clocks = 0;
+  longint                       violations = 0;
 
   assign gates_on = front_enable || acq_enable || fft_group_enable || carrier_enable ||
       ft_group_enable;
@@ -72,10 +74,15 @@ module msh_ofdm_rx_power_chk
   assign violation = gates_on || flops_on || controller_on || core_rst_n;
 
   // Off-time count
-  always @(posedge clk) begin
-    if (sys_rst_n && pwr_reg_asleep) begin
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      armed <= 1'b1;
+    end else if (armed && pwr_reg_asleep) begin
       off_clocks <= off_clocks + 1;
-      if (violation) violations <= violations + 1;
+      if (violation) begin
+        violations <= violations + 1;
+        if (violations == 0) $display("power check: first violation at %0t", $time);
+      end
     end
   end
 
