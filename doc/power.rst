@@ -264,8 +264,10 @@ a_gate_idle_*                  a group enable (acquisition, FFT, carrier side, f
                                falls only after a clock in which that group's flag was low
 a_gate_front_after_stop        the front end is gated only from the gate step
 a_asleep_groups_off            every group enable low while asleep
-a_asleep_enables_low           while asleep and not waking, the sequencer and retention
-                               enables are low (only timer, tuner enable and keeper may run)
+a_asleep_enables_low           while asleep and not waking, the sequencer, core hold and
+                               retention enables are low (only timer, tuner enable and keeper
+                               may run)
+a_hold_asleep                  the core reset hold is high whenever the controller is asleep
 a_asleep_holds                 state, retained state, keeper output and stop hold while asleep
 a_no_cancel_after_stop         no return to awake from a step after the window stopped
 a_entry_bound                  every entry ends asleep or cancelled within 40 clocks
@@ -326,7 +328,8 @@ field                           source                                    checke
 =============================== ========================================= ====================
 
 The two loop integrators are fields of the tracking status (``msh_status_t``) that no register
-shows. The tracking unit fills them in the format it restores them from.
+shows. The tracking unit fills them in the format it restores them from, or leaves them zero if
+it restores its loops from their outputs alone.
 
 Warm start
 ~~~~~~~~~~

@@ -48,6 +48,7 @@ module msh_power_ctrl_formal
   logic        pwr_fft_enable;
   logic        pwr_carrier_enable;
   logic        pwr_ft_enable;
+  logic        pwr_core_hold;
   logic        tuner_enable;
   logic        pwr_reg_asleep;
   logic        pwr_reg_sleep_discard;
@@ -224,7 +225,10 @@ module msh_power_ctrl_formal
 
   a_asleep_enables_low :
   assert property (@(posedge clk) !(rst_n && pwr_reg_asleep && !u_dut.wake_now &&
-      (u_dut.sequencer_enable || u_dut.retain_capture)));
+      (u_dut.sequencer_enable || u_dut.core_hold_enable || u_dut.retain_capture)));
+
+  a_hold_asleep :
+  assert property (@(posedge clk) !(rst_n && pwr_reg_asleep && !pwr_core_hold));
 
   a_asleep_holds :
   assert property (@(posedge clk) !(rst_n && past_valid_q && asleep_quiet_q &&

@@ -10,6 +10,7 @@ module msh_power_ctrl_chk
     input logic             rst_n,
     input msh_power_state_e state_q,
     input logic             sequencer_enable,
+    input logic             core_hold_enable,
     input logic             retain_capture,
     input logic             wake_now,
     input logic             acq_busy,
@@ -94,7 +95,7 @@ module msh_power_ctrl_chk
 
   a_asleep_enables_low :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_reg_asleep && !wake_now |-> !sequencer_enable && !retain_capture)
+      pwr_reg_asleep && !wake_now |-> !sequencer_enable && !core_hold_enable && !retain_capture)
   else $error("sequencer or retention enabled while asleep");
 
   a_asleep_holds :
@@ -187,6 +188,7 @@ bind msh_power_ctrl msh_power_ctrl_chk #(
     .rst_n               (rst_n),
     .state_q             (state_q),
     .sequencer_enable    (sequencer_enable),
+    .core_hold_enable    (core_hold_enable),
     .retain_capture      (retain_capture),
     .wake_now            (wake_now),
     .acq_busy            (acq_busy),
