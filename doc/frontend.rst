@@ -12,12 +12,13 @@ Input conditioning
 A sample is accepted when ``adc_valid`` is high and no sample was accepted in the clock before, so
 samples two clocks apart are both taken. A sample that follows an accepted one in the next clock is
 dropped and ``cond_reg_adc_drop`` pulses in the clock after it. Every accepted sample passes these
-steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid``.
+steps and leaves on ``cond_rsmp_sample`` exactly 10 clocks after its ``adc_valid``.
 
 1. The sample is left-aligned to Q1.15, whatever ``ADC_W`` is, so ADC full scale is 14-bit full
    scale at the output.
 2. DC removal (``cfg.dc_enable``) subtracts a leaky-integrator estimate per rail,
-   ``dc += (x - dc) / 2^13``. The time constant is 8,192 samples (512 us), a highpass corner of
+   ``dc += (x - dc) / 2^13``, held as an integrator of the output whose value over 2^13, rounded
+   half up to the internal LSB, is the estimate subtracted. The time constant is 8,192 samples (512 us), a highpass corner of
    about 310 Hz. Disabled, nothing is subtracted and the estimate is cleared by the samples.
 3. Blind I/Q correction (``cfg.iq_enable``) keeps I and corrects Q as
    ``Qout = g * (Q - eps * I)``. Two loop integrators with a step of 2^-8 take ``I * Qout`` into
@@ -31,7 +32,9 @@ steps and leaves on ``cond_rsmp_sample`` exactly 9 clocks after its ``adc_valid`
    last ``track_cond_nco_freq`` taken by ``track_cond_nco_load``. A load in clock ``t`` is used from
    the first sample accepted after ``t``, and it changes only the step, so the phase never jumps.
    Sine and cosine (``msh_sincos``, top 16 phase bits) run alongside steps 2 and 3, and the complex
-   multiply (``msh_cmul``) rounds and saturates to 14 bits.
+   multiply (``msh_cmul``) rounds and saturates to 14 bits. The multiply splits the rotation at
+   bit 8 into two partial products and sums the upper half in a clock of its own, which is one of
+   the 10 clocks.
 
 A reset clears the phase, the frequency word, both estimates and the pipeline, so the first sample
 after the release is accepted and starts from phase 0.
@@ -128,7 +131,9 @@ but the two-clock input rule would then need a FIFO that can overflow.
 The Farrow interpolator keeps the last four filtered samples ``x[-1]`` to ``x[2]`` per rail and
 evaluates ``((c3 mu + c2) mu + c1) mu + x[0]`` by Horner's rule, where each ``c_p`` is a fixed
 weighted sum of the four samples (12 constant products, registered). The rails share three Horner
-multipliers. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
+multipliers. Each Horner step takes three clocks: the coefficient is split at bit 12 into two
+partial products with ``mu``, these are summed with the rounding, and the sum is added to the next
+coefficient. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
 rate) a cubic Lagrange interpolator loses up to 0.9 dB depending on ``mu``, and the pattern of
 ``mu`` spreads that error onto other carriers. Behind a channel that slopes by 15 dB across the
 band this cost 0.9 to 1.6 dB of equalized MER in the top-level tests. The weights below are the
@@ -157,7 +162,7 @@ therefore sits at prefilter time ``k * step - 2``, the prefilter having started 
 
 The decision for an input sample is made 6 clocks after its ``cond_rsmp_valid``. A rate
 correction taken by ``track_rsmp_rate_load`` in clock ``t`` is added at every decision after
-``t``. An output leaves 16 clocks after the ``cond_rsmp_valid`` of the sample that completes its
+``t``. An output leaves 19 clocks after the ``cond_rsmp_valid`` of the sample that completes its
 window, and ``rsmp_out_count`` numbers the outputs from 0 after a reset, wrapping at 2^24.
 
 Prefilter coefficients
@@ -200,6 +205,7 @@ NCO phase step error, loads incl.   2e-3 rad     3.5e-4 rad cond12_nco, cond8_nc
 NCO mean frequency error            0.5 Hz       0.02 Hz    cond12_nco, cond8_nco
 DC removal against the model        60 dB        72.4 dB    cond12_dc, cond8_dc
 residual DC after 12 time constants 1 LSB        0.13 LSB   cond12_dc (input offset 1,140 LSB)
+DC step, against the integer rules  exact        exact      cond12_dc_step, cond8_dc_step
 image rejection, 1 dB and 3 degrees 40 dB        54.3 dB    cond12_iq (28.2 dB in the first window)
 samples until image rejection holds              24,576     cond12_iq (8,192-sample windows)
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
@@ -211,6 +217,11 @@ error within 20 outputs of a wrap   3 LSB        0.76 LSB   rsmp_ppm_up (2 wraps
 rate loads, input two clocks apart  60 dB        70.3 dB    rsmp_load (12 loads up to 1,000 ppm)
 mid-stream resets                   60 dB        70.3 dB    rsmp_reset
 =================================== ============ ========== =====================================
+
+The DC step tests apply a constant from reset, with no noise, for twelve time constants, and
+compare every output with an integer form of the rules above: the estimate is the integrator over
+2^13 rounded half up, and at phase 0 the multiply by 32,767 rounds half up to 14 bits. A bias of a
+single LSB in the estimate's rounding shifts the decay and shows in the first samples.
 
 The limits are the unit specification's. The input is a six-tone signal across the occupied band at
 a peak near -7 dBFS for the resampler, and a constant, tones with noise, or random samples for the

@@ -24,12 +24,13 @@ Failing tests and missed targets
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
        error reaches 7 samples.
    * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 4.38 ns at the slow corner
-       (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
-       -4.64 ns. The remaining paths are the NCO's sine/cosine into its multiplier, the tracking
-       unit's loop, rate and search multipliers, the equalizer's output shift and reciprocal,
-       and the Farrow interpolator. The synthesis tool's layout estimate is +0.47 ns, and the 2K
-       build met the clock after layout (+0.90 ns), but these paths are still to be pipelined.
+     - The default build misses the clock before layout repair by 0.41 ns at the slow corner
+       (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
+       tracking unit's rate product into its correction register (-0.41 ns), still to be
+       pipelined, and two run from the register file's applied settings into the window unit's
+       next start register (-0.25 ns), whose logic sits in the window unit. The NCO, equalizer
+       and Farrow paths now meet the clock. The 2K build meets it after layout (``make pnr``,
+       +2.55 ns at the slow corner, no hold violation).
    * - warm wake within 8 symbols
      - Not met: every wake is a cold start, because the warm path is not built (below). The
        2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
@@ -59,8 +60,10 @@ Features not yet built
    * - warm path
      - The tracking unit has no warm check, offset verification or restore of retained state,
        so the power controller's retention, warm-start pulse and symbol keeper are unused and a
-       retained offset is never checked against m-1, m and m+1. Only the AGC gain is restored at
-       wake.
+       retained offset is never checked against m-1, m and m+1. Only the AGC gain and the TPS
+       decoder's word, lock and frame offset are restored at wake. Until the tracking unit
+       restores the window's symbol count, a restored TPS lock reads in the status while the
+       receiver reacquires, until the tracking unit's TPS start restarts the decoder.
    * - TPS start from the search store
      - The tracking unit has no seed outputs, so the TPS decoder starts from the first tracked
        symbol. The measured lock is 79.5 symbols after acquisition in 2K (``test-top-long``).
@@ -98,4 +101,9 @@ Weaknesses
   beat and its closing beat, because a presented beat cannot be withdrawn.
 * Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
   so 33 branch points in saturating functions read as missed although they run.
-* The test plan defines no cover points beyond the six in the register-file and TPS checkers.
+* The test plan defines no cover points beyond the seven in the register-file and TPS checkers.
+* After a start from reset or ``ce_invalidate`` the channel estimator holds pilots up to three
+  symbols away for the first three outputs. On a moving channel these estimates are poorer than
+  the reference receiver's two-sided interpolation: in ``make test-chan-est`` with Doppler of up
+  to 0.01 cycles per symbol per path the first output's estimate error is 6 dB (rural, 2K) and
+  9 dB (urban, 8K) above the reference's, and the MER bound is only checked on a static channel.
