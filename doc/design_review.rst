@@ -162,5 +162,6 @@ Second review
      - Cancellation is allowed only until the window stops; after that the entry finishes and
        the warm path starts at once, with symbol phase and count kept running.
      - ``test-power-ctrl`` (``wake_after_stop``, and late wakes in ``random``); ``test-top``:
-       ``t2k_wake_late`` (wake request just after the window stops: the entry finishes, warm wake
-       with the count kept running) and ``t2k_wake_cancel`` (wake before the stop cancels).
+       ``t2k_wake_late`` and ``t2k_wake_late_timer`` (wake request or wake time just after the
+       window stops: the entry finishes, warm wake with the count kept running), and
+       ``t2k_wake_cancel`` and ``t2k_wake_cancel_timer`` (wake before the stop cancels).
