@@ -97,11 +97,11 @@ At the wake, ``E`` is the number of clocks from ``b`` to the ``pwr_restore`` clo
 
 So the boundary of symbol ``sym_count`` is expected in clock ``R + 4rn - p``, where
 ``p = E - 4rS`` is the part of a sample that the floor dropped (0 to ``4r`` clocks, unknown to the
-units), and its window's last sample is the resampler output presented 3 clocks before that. The symbols after it follow every ``L`` samples with counts ``sym_count + 1`` and so on,
-modulo 272. The keeper follows the window, which stood ``retain_out.win_pos`` samples from the
-grid that acquisition measured on the first path, so the warm check's prediction is the keeper's
-window start less that position. The keeper runs from ``b`` whether or not the entry is finished,
-so a wake that comes during the drain loses no symbol. What it cannot know is the drift of the
+units), and its window's last sample is the resampler output presented 3 clocks before that.
+The symbols after it follow every ``L`` samples with counts ``sym_count + 1`` and so on, modulo
+272. The keeper follows the window itself, wherever fine timing had placed it, and not the first
+path. It runs from ``b`` whether or not the entry is finished, so a wake that comes during the
+drain loses no symbol. What it cannot know is the drift of the
 tuner and the transmitter clock during the off-time, which the warm check measures and corrects.
 
 For example, in 2K at GI 1/32 (``L`` = 2,112) with ``r`` = 1.75 (``4r`` = 7 clocks), a last
@@ -454,7 +454,9 @@ while the stop is high, and the comparisons of the retained fields in the table 
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-``make test-top`` runs three sleep cases in 2K (``dv/top/top_tests.json``):
+``make test-top`` runs three sleep cases in 2K (``dv/top/top_tests.json``). Their request writes
+``SLEEP`` with only ``SLEEP_REQUEST`` set, which clears ``WARM_START``, so each wake acquires from
+scratch with the gain restored:
 
 ================ ==============================================================================
 test             what is checked
@@ -472,12 +474,14 @@ t2k_sleep_stall  the same with ``tready`` held low from the request until the ``
                  presented beat and, inside a symbol, its closing beat leave (the FIFO behind
                  was dropped), ``DRAIN_TIMEOUT`` counter 1
 t2k_sleep_agc    the same as t2k_sleep with the AGC on: the gain word 64 clocks after the wake
-                 equals the word when the tuner went off (the AGC took the retained word).
-                 Listed as a known failure: the harness allows one gain change per 2K symbol,
-                 while the AGC changes it every 288 samples, so each update fails that check
+                 equals the word when the tuner went off (the AGC took the retained word)
 ================ ==============================================================================
 
+All three pass with the checker bound (``make test-top``), with 57,618, 54,586 and 46,641
+off-time clocks and no violation. With the front end's clock gate enable made independent of the
+power controller in a copy of the design, t2k_sleep stops on ``a_off_time_quiet``, which reports
+the front end's gate enable.
+
 The warm-wake tests (warm wake after off-times that are not a multiple of 4 symbols with 0.1
-carrier and 2 samples of drift, a stale offset, bursts, a wake that cannot cancel, a sleep before
-lock) belong to the top-level suite and are listed with their results in the design review and
-the known issues.
+carrier and 2 samples of drift, a stale offset, bursts, wakes that cancel or come late, a sleep
+before lock) belong to the top-level suite and are named in the design review.
