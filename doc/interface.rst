@@ -144,10 +144,11 @@ Warm wake
 
 At a warm wake the receiver restores its mode, guard, integer offset, pilot phase, window
 position, loop state, tuner gain and TPS word, lock and frame position, and continues the symbol
-count modulo 272 from the symbol keeper. Let W be the symbol in progress at the wake. The warm
-check runs on W+1 and corrects up to 2 samples and 0.1 carrier spacing of drift, the FFT restarts
-with W+2, the integer offset is verified on W+2 and W+3, and the first equalized symbol is W+2.
-Seen at the ports:
+count modulo 272 from the symbol keeper. Let W+1 be the first symbol after the wake that the warm
+check can still take (the symbol in progress at the wake, or the next one when the wake comes too
+close to its guard, see ``tracking.rst``). The warm check runs on W+1 and corrects up to 2 samples
+and 0.1 carrier spacing of drift, the FFT restarts with W+2, the integer offset is verified on W+2
+and W+3, and the first equalized symbol is W+2. Seen at the ports:
 
 * The first beat after the wake belongs to symbol W+2, and it leaves within **8 symbols** of the
   wake clock when the offsets have drifted at most 0.1 carrier spacing and 2 samples during the
@@ -195,7 +196,7 @@ Events
 event          raised
 ============== ===================================================================================
 SLEEP_DISCARD  once for each symbol completed after the request and dropped (3 in a locked entry,
-               0 in an entry that was not locked or was cancelled)
+               none in a cancelled one)
 DRAIN_TIMEOUT  once when the output FIFO has not drained within ``DRAIN_TIMEOUT`` clocks
 WAKE           once at every wake, and once when an entry is cancelled
 WARM_FAIL      once at each fallback of the warm path
