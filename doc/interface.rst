@@ -195,8 +195,9 @@ Events
 ============== ===================================================================================
 event          raised
 ============== ===================================================================================
-SLEEP_DISCARD  once for each symbol completed after the request and dropped (3 in a locked entry,
-               none in a cancelled one)
+SLEEP_DISCARD  once for each symbol the window completes after the request, all of which are
+               dropped: 3 in a locked entry, none in a cancelled one, and before lock 1 if the
+               window was running (placed after acquisition) and 0 if it was not
 DRAIN_TIMEOUT  once when the output FIFO has not drained within ``DRAIN_TIMEOUT`` clocks
 WAKE           once at every wake, and once when an entry is cancelled
 WARM_FAIL      once at each fallback of the warm path
