@@ -47,6 +47,7 @@ module msh_power_ctrl
     output logic                       pwr_fft_enable,
     output logic                       pwr_carrier_enable,
     output logic                       pwr_ft_enable,
+    output logic                       pwr_core_hold,
     output logic                       tuner_enable,
     output logic                       pwr_reg_asleep,
     output logic                       pwr_reg_sleep_discard,
@@ -68,6 +69,8 @@ module msh_power_ctrl
   logic             [SETTLE_W-1:0] settle_q;
   logic             [ DRAIN_W-1:0] drain_left_q;
   logic                            groups_on_q;
+  logic                            core_hold_q;
+  logic                            core_hold_enable;
   logic                            acq_allow_q;
   logic                            win_stop_q;
   logic                            invalidate_q;
@@ -287,6 +290,18 @@ module msh_power_ctrl
     end
   end
 
+  // Core reset hold, from the first gated clock to the wake pulses; a flop of its own because it
+  // feeds a reset synchronizer
+  assign core_hold_enable = gate_now || (core_hold_q && (state_q == PWR_AWAKE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_hold_q <= 1'b0;
+    end else if (core_hold_enable) begin
+      core_hold_q <= gate_now;
+    end
+  end
+
   // Wake outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,9 +311,10 @@ module msh_power_ctrl
       wake_event_q <= 1'b0;
       keeper_out_q <= '0;
     end else if (sequencer_enable) begin
+      // With WARM_START clear only the gain is restored, and the wake acquires from scratch
       restore_q    <= wake_now && retain_out.valid;
-      warm_start_q <= wake_now && retain_out.valid;
-      cold_start_q <= wake_now && !retain_out.valid;
+      warm_start_q <= wake_now && retain_out.valid && cfg.warm_start;
+      cold_start_q <= wake_now && !(retain_out.valid && cfg.warm_start);
       wake_event_q <= wake_now || cancel;
       if (wake_now) begin
         keeper_out_q <= retain_out.valid ? keeper_position : '0;
@@ -393,6 +409,7 @@ module msh_power_ctrl
   assign pwr_carrier_enable = groups_on_q;
   assign pwr_ft_enable = groups_on_q;
   assign tuner_enable = tuner_q;
+  assign pwr_core_hold = core_hold_q;
   assign pwr_reg_asleep = (state_q == PWR_ASLEEP);
   assign pwr_reg_sleep_discard = discard_event_q;
   assign pwr_reg_drain_timeout = flush_q;

@@ -39,6 +39,7 @@ module tb_msh_power_ctrl;
   logic                       pwr_fft_enable;
   logic                       pwr_carrier_enable;
   logic                       pwr_ft_enable;
+  logic                       pwr_core_hold;
   logic                       tuner_enable;
   logic                       pwr_reg_asleep;
   logic                       pwr_reg_sleep_discard;
@@ -79,6 +80,7 @@ module tb_msh_power_ctrl;
       .pwr_fft_enable       (pwr_fft_enable),
       .pwr_carrier_enable   (pwr_carrier_enable),
       .pwr_ft_enable        (pwr_ft_enable),
+      .pwr_core_hold        (pwr_core_hold),
       .tuner_enable         (tuner_enable),
       .pwr_reg_asleep       (pwr_reg_asleep),
       .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
@@ -295,6 +297,10 @@ module tb_msh_power_ctrl;
   msh_keeper_t keeper_at_restore;
   logic        tuner_prev = 1'b1;
   logic        carrier_prev = 1'b1;
+  bit          asleep_low_at_restore = 1'b0;
+  logic        hold_prev = 1'b0;
+  longint      hold_rise_cycle = -1;
+  longint      hold_fall_cycle = -1;
 
   task automatic log_clear();
     discard_count = 0;
@@ -308,6 +314,8 @@ module tb_msh_power_ctrl;
     warm_cycle = -1;
     cold_cycle = -1;
     asleep_cycle = -1;
+    hold_rise_cycle = -1;
+    hold_fall_cycle = -1;
     tuner_rise_cycle = -1;
     tuner_fall_cycle = -1;
     gate_cycle = -1;
@@ -331,10 +339,14 @@ module tb_msh_power_ctrl;
       if (pwr_restore) begin
         restore_cycle = cyc;
         keeper_at_restore = pwr_keeper;
+        asleep_low_at_restore = !pwr_reg_asleep;
       end
       if (pwr_track_warm_start) warm_cycle = cyc;
       if (pwr_track_cold_start) cold_cycle = cyc;
       if (pwr_reg_asleep && asleep_cycle < 0) asleep_cycle = cyc;
+      if (pwr_core_hold && !hold_prev) hold_rise_cycle = cyc;
+      if (!pwr_core_hold && hold_prev) hold_fall_cycle = cyc;
+      hold_prev = pwr_core_hold;
       if (tuner_enable && !tuner_prev) tuner_rise_cycle = cyc;
       if (!tuner_enable && tuner_prev) tuner_fall_cycle = cyc;
       if (!pwr_carrier_enable && carrier_prev) begin
@@ -546,6 +558,10 @@ module tb_msh_power_ctrl;
     check(retain_out == {1'b1, retain_at_gate[$bits(msh_retain_t)-2:0]},
           "retained state differs from the state captured at the gate");
     check(wake_events == 1, "one wake event");
+    check(asleep_cycle == gate_cycle, "asleep flag rises with the gated groups");
+    check(asleep_low_at_restore, "asleep flag still high in the restore clock");
+    check(hold_rise_cycle == gate_cycle && hold_fall_cycle == restore_cycle + 1,
+          "core reset hold not from the gated clock to the clock after the restore");
     check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_8K, GUARD_1_32, stop_count, 1.75);
     // Reception resumes
     env_clear();
@@ -680,6 +696,8 @@ module tb_msh_power_ctrl;
     check(asleep_cycle >= 0 && restore_cycle == asleep_cycle + 1,
           "warm path did not start in the clock after the entry finished");
     check(warm_cycle == restore_cycle, "warm start with the restore");
+    check(hold_rise_cycle == asleep_cycle && hold_fall_cycle == restore_cycle + 1,
+          "core reset not held from the one asleep clock to the clock after the restore");
     check(tuner_fall_cycle < 0, "tuner stayed on through a pending wake");
     check(wake_events == 1, "one wake event");
     check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_4K, GUARD_1_16, stop_count,
@@ -770,6 +788,36 @@ module tb_msh_power_ctrl;
     check(!retain_out.valid, "retained state marked valid before lock");
     check(discard_count == 0, "no discard before lock");
     check(pwr_keeper == '0, "keeper given without a lock");
+  endtask
+
+  // WARM_START cleared: a locked entry wakes cold with the restore (for the gain) and its keeper;
+  // the bit is read in the wake clock, so setting it during the next sleep makes that wake warm
+  task automatic test_warm_off();
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd20000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'd3000;
+    cfg.warm_start = 1'b0;
+    wait_cycles(sym_clocks * 5 + 71);
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    check(discard_count == 3 && invalidate_count == 1, "locked entry runs whole");
+    check(retain_out.valid, "locked entry retained nothing");
+    wait_until_awake(25000);
+    check(cold_cycle == request_cycle + 20000 && restore_cycle == cold_cycle && warm_cycle < 0,
+          "cold start with the restore at the wake time");
+    check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_2K, GUARD_1_8, stop_count, 2.0);
+    env_clear();
+    wait_cycles(sym_clocks * 5 + 13);
+    log_clear();
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    cfg.warm_start = 1'b1;
+    wait_until_awake(25000);
+    check(warm_cycle == request_cycle + 20000 && restore_cycle == warm_cycle && cold_cycle < 0,
+          "warm start with WARM_START set in the wake clock");
   endtask
 
   // Reset in the middle of an entry, then a request in the first clock after reset
@@ -955,6 +1003,7 @@ module tb_msh_power_ctrl;
 
   initial begin
     cfg = '0;
+    cfg.warm_start = 1'b1;
     retain_in = '0;
     track_pwr_rate = '0;
     win_all_tag = '0;
@@ -969,6 +1018,7 @@ module tb_msh_power_ctrl;
       "keeper": test_keeper();
       "cold": test_cold();
       "reset": test_reset();
+      "warm_off": test_warm_off();
       "random": test_random();
       default: begin
         $display("ERROR unknown test %s", test_name);
