@@ -86,7 +86,8 @@ module msh_acq_corr
 
   // Input queue. The resampler can deliver two samples four clocks apart, so we queue them and
   // start one every ISSUE_CLOCKS clocks, which also keeps up with a rate above one per 7 clocks.
-  // A start clears every sum and drops the samples queued or in flight.
+  // A start clears every sum and drops the samples queued or in flight, and the next sample still
+  // waits out the spacing of the last one issued.
   typedef struct packed {
     msh_sample_t sample;
     logic [SAMPLE_CNT_W-1:0] count;
@@ -134,7 +135,9 @@ module msh_acq_corr
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_used_q  <= '0;
-      issue_wait_q  <= '0;
+      // The spacing keeps counting through a start, so samples stay six clocks apart across a
+      // restart and the RAM slot schedule needs no exception for it
+      if (issue_wait_q != '0) issue_wait_q <= issue_wait_q - 1'b1;
     end else begin
       if (push) queue_write_q <= queue_write_q + 1'b1;
       if (accept) queue_read_q <= queue_read_q + 1'b1;
