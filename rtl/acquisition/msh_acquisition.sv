@@ -20,6 +20,7 @@ module msh_acquisition
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               track_acq_start,
     input  logic                               track_acq_warm_start,
+    input  logic                               track_acq_reference,
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_acq_result_t                    track_acq_predicted,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,6 +35,7 @@ module msh_acquisition
   localparam int LAGS = MAX_FFT_LOG2 - 10;
   localparam int WARM_GATE = 8;
   localparam int WARM_TOLERANCE = 3;
+  localparam int REFERENCE_GATE = 16;
   localparam int ALIGN_MARGIN = 2;
   localparam int FUTURE_MARGIN = 4;
   localparam int DELTA_W = 16;
@@ -50,6 +52,7 @@ module msh_acquisition
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
   localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(WARM_TOLERANCE);
+  localparam logic signed [DELTA_W-1:0] REFERENCE_LIMIT = DELTA_W'(REFERENCE_GATE - 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -87,6 +90,7 @@ module msh_acquisition
 
   state_e                         state_q;
   logic                           warm_q;
+  logic                           reference_q;
   msh_mode_e                      mode_q;
   msh_guard_e                     guard_q;
   logic                           second_span_q;
@@ -355,7 +359,10 @@ module msh_acquisition
   logic [SAMPLE_CNT_W-1:0] tick_length;
 
   assign symbol_length = fft_size(mode_q) + guard_size(mode_q, guard_q);
-  assign gate_half = warm_q ? SAMPLE_CNT_W'(WARM_GATE) : (fft_size(mode_q) >> 6);
+  assign gate_half = reference_q ? SAMPLE_CNT_W'(REFERENCE_GATE)
+      : (warm_q ? SAMPLE_CNT_W'(WARM_GATE) : (fft_size(
+      mode_q
+  ) >> 6));
   assign gate_early = warm_q ? gate_half : gate_half + guard_size(mode_q, guard_q);
   assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4) : fft_size(
       mode_q
@@ -398,6 +405,7 @@ module msh_acquisition
   logic        [     DELTA_W-1:0] spread;
   logic        [SAMPLE_CNT_W-1:0] agree_limit;
   logic                           warm_pass;
+  logic signed [     DELTA_W-1:0] warm_limit;
 
   // The gate moves on by a symbol when its matched part has begun. When only the early reach of a
   // cold gate has passed, the gate starts at the next sample instead, which saves a symbol.
@@ -437,8 +445,10 @@ module msh_acquisition
       && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
-  assign warm_pass = peak_pass[guard_q] && (delta_taken >= -DELTA_LIMIT)
-      && (delta_taken <= DELTA_LIMIT);
+  // A reference check measures the lead before sleep and takes any peak inside its gate
+  assign warm_limit = reference_q ? REFERENCE_LIMIT : DELTA_LIMIT;
+  assign warm_pass = peak_pass[guard_q] && (delta_taken >= -warm_limit)
+      && (delta_taken <= warm_limit);
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -478,6 +488,7 @@ module msh_acquisition
     if (!rst_n) begin
       state_q             <= ST_IDLE;
       warm_q              <= 1'b0;
+      reference_q         <= 1'b0;
       mode_q              <= MODE_2K;
       guard_q             <= GUARD_1_32;
       second_span_q       <= 1'b0;
@@ -518,6 +529,7 @@ module msh_acquisition
         state_q <= ST_IDLE;
       end else if (track_acq_start) begin
         warm_q       <= 1'b0;
+        reference_q  <= 1'b0;
         peak_track_q <= '0;
         if (cfg.mode_auto) begin
           state_q <= ST_MODE;
@@ -529,6 +541,7 @@ module msh_acquisition
       end else if (track_acq_warm_start) begin
         state_q <= ST_ALIGN;
         warm_q <= 1'b1;
+        reference_q <= track_acq_reference;
         mode_q <= build_mode(track_acq_predicted.mode);
         guard_q <= track_acq_predicted.guard;
         peak_track_q <= '0;

@@ -37,6 +37,7 @@ package msh_pkg;
   localparam int SAMPLE_CNT_W = 24;
   localparam int WIN_POS_W = 16;
   localparam int MOVE_W = 8;
+  localparam int WIN_LEAD_W = 10;
   localparam int INT_OFFSET_W = 8;
   localparam int GAIN_W = 10;
   localparam int CSI_W = 8;
@@ -205,15 +206,14 @@ package msh_pkg;
   typedef struct packed {
     logic                            valid;
     logic signed [NCO_FREQ_W-1:0]    nco_freq;
-    logic signed [NCO_FREQ_W-1:0]    carrier_integrator;
     logic signed [RATE_W-1:0]        rate_corr;
-    logic signed [RATE_W-1:0]        sampling_integrator;
     logic [GAIN_W-1:0]               tuner_gain;
     msh_mode_e                       mode;
     msh_guard_e                      guard;
     logic signed [INT_OFFSET_W-1:0]  int_offset;
     logic [1:0]                      pilot_phase;
     logic [WIN_POS_W-1:0]            win_pos;
+    logic signed [WIN_LEAD_W-1:0]    win_lead;
     logic [TPS_BITS-1:0]             tps_word;
     logic                            tps_lock;
     logic [SYM_CNT_W-1:0]            frame_offset;
@@ -307,9 +307,8 @@ package msh_pkg;
     logic [1:0]                      pilot_phase;
     logic signed [NCO_FREQ_W-1:0]    nco_freq;
     logic signed [RATE_W-1:0]        rate_corr;
-    // loop integrators in the retention format, for the power controller only
-    logic signed [NCO_FREQ_W-1:0]    carrier_integrator;
-    logic signed [RATE_W-1:0]        sampling_integrator;
+    // window lead over the acquisition's symbol start, for the power controller only
+    logic signed [WIN_LEAD_W-1:0]    win_lead;
     logic [GAIN_W-1:0]               tuner_gain;
     logic [WIN_POS_W-1:0]            win_pos;
     logic [TPS_BITS-1:0]             tps_word;

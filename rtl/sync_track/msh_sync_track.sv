@@ -15,11 +15,15 @@ module msh_sync_track
     input  logic                                 rst_n,
     // warm start: retained state and the keeper's next boundary
     input  logic                                 pwr_track_warm_start,
-    // the gain, TPS fields and loop integrators are restored elsewhere or not needed here
+    // the gain and TPS fields are restored elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_retain_t                          pwr_track_retain,
     /* verilator lint_on UNUSEDSIGNAL */
     input  msh_keeper_t                          pwr_track_keeper,
+    // sleep entry: reference check of the window's lead
+    input  logic                                 pwr_track_entry,
+    input  logic                                 pwr_track_stop,
+    input  logic            [  SAMPLE_CNT_W-1:0] rsmp_out_count,
     // tracking reads the run, search, loop and layout fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                             cfg,
@@ -30,6 +34,7 @@ module msh_sync_track
     input  msh_acq_result_t                      acq_track_result,
     output logic                                 track_acq_start,
     output logic                                 track_acq_warm_start,
+    output logic                                 track_acq_reference,
     output msh_acq_result_t                      track_acq_predicted,
     output logic                                 track_acq_abort,
     // carrier stream
@@ -123,6 +128,10 @@ module msh_sync_track
   logic seed_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SAMPLE_CNT_W-1:0] warm_lead;
+  logic reference_begin;
+  logic reference_active;
+  logic reference_abort;
+  logic signed [WIN_LEAD_W-1:0] live_lead;
   logic warm_result_valid;
   logic warm_result_ok;
   logic [SYM_CNT_W-1:0] warm_count;
@@ -180,9 +189,11 @@ module msh_sync_track
 
   assign run = cfg.run;
   assign watchdog_expired = watchdog_q[WATCHDOG_LOG2];
-  assign acquire_done = (state_q == RX_ACQUIRE) && !restart_q && acq_track_done;
+  // An answer to a reference check that a lock loss cut short is not an acquisition result
+  assign acquire_done = (state_q == RX_ACQUIRE) && !restart_q && acq_track_done
+      && !reference_active;
   assign acquire_fail = (state_q == RX_ACQUIRE) && !restart_q && !acq_track_done
-      && (acq_track_fail || watchdog_expired);
+      && ((acq_track_fail && !reference_active) || watchdog_expired);
   assign search_state = (state_q == RX_SEARCH) || (state_q == RX_VERIFY);
   assign search_stalled = search_state && win_all_boundary
       && (search_symbols_q == 4'(SEARCH_SYMBOL_LIMIT - 1));
@@ -305,33 +316,50 @@ module msh_sync_track
       track_acq_abort <= 1'b0;
     end else begin
       track_acq_start <= run && restart_q;
-      track_acq_abort <= (((state_q == RX_ACQUIRE) && !restart_q) || state_q == RX_WARM_CHECK)
-          && ((!run) || (watchdog_expired && !acq_track_fail && !acq_track_done));
+      track_acq_abort <= ((((state_q == RX_ACQUIRE) && !restart_q) || state_q == RX_WARM_CHECK)
+          && ((!run) || (watchdog_expired && !acq_track_fail && !acq_track_done)))
+          || reference_abort;
     end
   end
 
-  // Warm start: prediction of W+1 for the acquisition's warm check
+  // Warm start: prediction of W+1 for the acquisition's warm check. A locked sleep entry first
+  // measures the window's lead with a reference check, for the retention.
   assign warm_begin = pwr_track_warm_start && run && (state_q == RX_IDLE);
+  assign reference_begin = pwr_track_entry && run && (state_q == RX_TRACK);
 
   msh_sync_track_warm #(
       .LAG_HALF_CLOCKS(WAKE_LAG_HALF_CLOCKS)
   ) u_warm (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .warm_start       (warm_begin),
-      .warm_mode        (pwr_track_retain.mode),
-      .warm_guard       (pwr_track_retain.guard),
-      .warm_keeper      (pwr_track_keeper),
-      .cfg_bandwidth    (cfg.bandwidth),
-      .cfg_ft_margin    (cfg.ft_margin),
-      .warm_check_start (track_acq_warm_start),
-      .warm_predicted   (track_acq_predicted),
-      .warm_result_take ((state_q == RX_WARM_CHECK) && acq_track_done),
-      .warm_result_start(acq_track_result.symbol_start),
-      .warm_result_valid(warm_result_valid),
-      .warm_result_ok   (warm_result_ok),
-      .warm_count       (warm_count),
-      .warm_lead        (warm_lead)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .warm_start          (warm_begin),
+      .warm_mode           (pwr_track_retain.mode),
+      .warm_guard          (pwr_track_retain.guard),
+      .warm_keeper         (pwr_track_keeper),
+      .warm_retain_lead    (pwr_track_retain.win_lead),
+      .cfg_bandwidth       (cfg.bandwidth),
+      .cfg_ft_margin       (cfg.ft_margin),
+      .entry_start         (reference_begin),
+      .entry_stop          (pwr_track_stop),
+      .live_mode           (result_q.mode),
+      .live_guard          (result_q.guard),
+      .win_all_boundary    (win_all_boundary),
+      .rsmp_out_count      (rsmp_out_count),
+      .acq_track_done      (acq_track_done),
+      .acq_track_fail      (acq_track_fail),
+      .acq_start           (track_acq_start),
+      .reference_active    (reference_active),
+      .reference_abort     (reference_abort),
+      .live_lead           (live_lead),
+      .warm_check_start    (track_acq_warm_start),
+      .warm_check_reference(track_acq_reference),
+      .warm_predicted      (track_acq_predicted),
+      .warm_result_take    ((state_q == RX_WARM_CHECK) && acq_track_done),
+      .warm_result_start   (acq_track_result.symbol_start),
+      .warm_result_valid   (warm_result_valid),
+      .warm_result_ok      (warm_result_ok),
+      .warm_count          (warm_count),
+      .warm_lead           (warm_lead)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -649,7 +677,7 @@ module msh_sync_track
 
   // Retained loop state: the NCO word and the rate correction at sleep are bases under the loops'
   // own outputs. A PI loop restarted on its last output as a base behaves as the restored loop,
-  // so the retained integrators need no port of their own.
+  // so no integrator is retained.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_base_q <= '0;
@@ -702,6 +730,7 @@ module msh_sync_track
     track_reg_status.nco_freq = track_cond_nco_freq;
     track_reg_status.rate_corr = track_rsmp_rate_corr;
     track_reg_status.search_metric = search_metric;
+    track_reg_status.win_lead = live_lead;
   end
 
   // Events

@@ -1,7 +1,8 @@
-// Warm-start prediction. At a warm wake we turn the keeper's next boundary into the resampler's
-// sample count, pick the first symbol whose warm check can still start in time (W+1), and send the
-// acquisition its predicted window start. When the check answers we compare its corrected start
-// with the prediction and hand back the window count of W+2.
+// Warm-start prediction and the window's lead. During a sleep entry we ask the acquisition for a
+// reference check on one of the last symbols and measure how far its symbol start lies after the
+// window's start (the lead), which is retained. At a warm wake we turn the keeper's next boundary
+// into the resampler's sample count, add the retained lead, pick the first symbol whose check can
+// still start in time (W+1), and compare the check's corrected start with the prediction.
 
 module msh_sync_track_warm
   import msh_pkg::*;
@@ -18,10 +19,25 @@ module msh_sync_track_warm
     input  msh_mode_e                          warm_mode,
     input  msh_guard_e                         warm_guard,
     input  msh_keeper_t                        warm_keeper,
+    input  logic signed     [  WIN_LEAD_W-1:0] warm_retain_lead,
     input  msh_bandwidth_e                     cfg_bandwidth,
     input  logic            [SAMPLE_CNT_W-1:0] cfg_ft_margin,
-    // warm check request
+    // reference check during a sleep entry
+    input  logic                               entry_start,
+    input  logic                               entry_stop,
+    input  msh_mode_e                          live_mode,
+    input  msh_guard_e                         live_guard,
+    input  logic                               win_all_boundary,
+    input  logic            [SAMPLE_CNT_W-1:0] rsmp_out_count,
+    input  logic                               acq_track_done,
+    input  logic                               acq_track_fail,
+    input  logic                               acq_start,
+    output logic                               reference_active,
+    output logic                               reference_abort,
+    output logic signed     [  WIN_LEAD_W-1:0] live_lead,
+    // check request, at a wake or for the reference
     output logic                               warm_check_start,
+    output logic                               warm_check_reference,
     output msh_acq_result_t                    warm_predicted,
     // warm check answer
     input  logic                               warm_result_take,
@@ -35,6 +51,8 @@ module msh_sync_track_warm
   localparam int GATE = 8;
   localparam int LATEST_GUARD_START = GATE + CHECK_MARGIN;
   localparam int DRIFT_LIMIT = 8;
+  // The acquisition's reference gate, plus or minus samples around the predicted symbol end
+  localparam int REFERENCE_GATE = 16;
 
   // Whole samples from the wake clock back to resampler sample 0, rounded, per channel bandwidth
   function automatic logic [SAMPLE_CNT_W-1:0] lag_samples(input msh_bandwidth_e bandwidth);
@@ -56,13 +74,17 @@ module msh_sync_track_warm
     return sum[SYM_CNT_W-1:0];
   endfunction
 
+  function automatic logic [SAMPLE_CNT_W-1:0] guard_samples(input msh_mode_e mode,
+                                                            input msh_guard_e guard);
+    return SAMPLE_CNT_W'(1) << (fft_log2(mode) - 5 + int'(guard));
+  endfunction
+
   logic                           s1_q;
   logic                           s2_q;
   logic                           s3_q;
   logic        [SAMPLE_CNT_W-1:0] boundary_q;
   logic        [SAMPLE_CNT_W-1:0] guard_q;
   logic        [SAMPLE_CNT_W-1:0] length_q;
-  logic        [SAMPLE_CNT_W-1:0] backoff;
   logic        [   SYM_CNT_W-1:0] keeper_count_q;
   logic        [SAMPLE_CNT_W-1:0] guard_start_q;
   logic                           late;
@@ -71,36 +93,141 @@ module msh_sync_track_warm
   logic        [SAMPLE_CNT_W-1:0] expected_q;
   logic signed [SAMPLE_CNT_W-1:0] drift;
 
-  // The cold path places its first window Ng/8 before the cyclic-prefix peak, and fine timing then
-  // puts the first path ft_margin into the window. We take the smaller of the two as the window's
-  // lead over the acquisition's symbol start.
-  assign backoff = SAMPLE_CNT_W'(1) << (fft_log2(warm_mode) - 8 + int'(warm_guard));
+  logic        [SAMPLE_CNT_W-1:0] live_backoff;
+  logic        [SAMPLE_CNT_W-1:0] default_lead;
+  logic        [SAMPLE_CNT_W-1:0] last_count_q;
+  logic                           reference_pending_q;
+  logic                           reference_request_q;
+  logic        [SAMPLE_CNT_W-1:0] reference_start_q;
+  logic                           reference_ok_q;
+  logic        [SAMPLE_CNT_W-1:0] reference_result_q;
+  logic                           reference_end;
+  logic                           measure_q;
+  logic                           measure_ok_q;
+  logic signed [SAMPLE_CNT_W-1:0] measured_q;
+  logic signed [SAMPLE_CNT_W-1:0] measured_error;
+  logic                           lead_valid_q;
+  logic signed [  WIN_LEAD_W-1:0] lead_q;
 
-  // s1: keeper boundary in resampler samples, symbol geometry
+  // Reference check. The cold path places its first window Ng/8 before the cyclic-prefix peak,
+  // and fine timing then puts the first path ft_margin into the window, so the smaller of the two
+  // is our first guess of the lead. The check's gate is wide enough for the guess to be some
+  // samples off, and the acquisition moves its gate on to the first symbol it can still check.
+  assign live_backoff = SAMPLE_CNT_W'(1) << (fft_log2(live_mode) - 8 + int'(live_guard));
+  assign default_lead = (cfg_ft_margin < live_backoff) ? cfg_ft_margin : live_backoff;
+
+  // Last sample of the latest window; the boundary pulses 3 clocks after the resampler presents
+  // it, and the next sample comes at least 4 clocks after the last
+  always_ff @(posedge clk) begin
+    if (win_all_boundary) begin
+      last_count_q <= rsmp_out_count;
+    end
+  end
+
+  // A reference that has not answered by the window's last boundary is aborted, so it never runs
+  // into the gated time
+  assign reference_end = reference_pending_q && win_all_boundary && entry_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_pending_q <= 1'b0;
+      reference_request_q <= 1'b0;
+      reference_active <= 1'b0;
+      reference_abort <= 1'b0;
+      reference_ok_q <= 1'b0;
+      measure_q <= 1'b0;
+      measure_ok_q <= 1'b0;
+    end else begin
+      reference_request_q <= entry_start;
+      reference_abort <= reference_end && reference_active && !acq_track_done && !acq_track_fail;
+      measure_q <= reference_end;
+      if (reference_end) begin
+        measure_ok_q <= reference_ok_q;
+      end
+      if (entry_start) begin
+        reference_pending_q <= 1'b1;
+        reference_ok_q <= 1'b0;
+      end else if (reference_end || acq_start) begin
+        reference_pending_q <= 1'b0;
+      end
+      if (reference_request_q) begin
+        reference_active <= 1'b1;
+      end else if (acq_track_done || acq_track_fail || acq_start || reference_end) begin
+        reference_active <= 1'b0;
+      end
+      if (reference_active && acq_track_done) begin
+        reference_ok_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_start) begin
+      reference_start_q <= last_count_q + SAMPLE_CNT_W'(1) + guard_samples(live_mode, live_guard) +
+          default_lead;
+    end
+    if (reference_active && acq_track_done) begin
+      reference_result_q <= warm_result_start;
+    end
+  end
+
+  // The answer names the window that ends on the last boundary, which took no move after it, so
+  // the lead is the answer less that window's first sample
+  always_ff @(posedge clk) begin
+    if (reference_end) begin
+      measured_q <= $signed(
+          reference_result_q - rsmp_out_count + (SAMPLE_CNT_W'(1) << fft_log2(
+              live_mode
+          )) - SAMPLE_CNT_W'(1)
+      );
+    end
+  end
+
+  assign measured_error = measured_q - $signed(default_lead);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_valid_q <= 1'b0;
+      lead_q <= '0;
+    end else if (entry_start) begin
+      lead_valid_q <= 1'b0;
+    end else if (measure_q) begin
+      lead_valid_q <= measure_ok_q && (measured_error >= -$signed(
+          SAMPLE_CNT_W'(REFERENCE_GATE)
+      )) && (measured_error <= $signed(
+          SAMPLE_CNT_W'(REFERENCE_GATE)
+      ));
+      lead_q <= WIN_LEAD_W'(measured_q);
+    end
+  end
+
+  assign live_lead = lead_valid_q ? lead_q : WIN_LEAD_W'(default_lead);
+
+  // Wake, s1: keeper boundary in resampler samples, symbol geometry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_q <= 1'b0;
       s2_q <= 1'b0;
       s3_q <= 1'b0;
       warm_check_start <= 1'b0;
+      warm_check_reference <= 1'b0;
     end else begin
       s1_q <= warm_start;
       s2_q <= s1_q;
       s3_q <= s2_q;
-      warm_check_start <= s3_q;
+      warm_check_start <= s3_q || reference_request_q;
+      warm_check_reference <= reference_request_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (warm_start) begin
       boundary_q <= warm_keeper.samples_to_boundary - lag_samples(cfg_bandwidth);
-      guard_q <= SAMPLE_CNT_W'(1) << (fft_log2(warm_mode) - 5 + int'(warm_guard));
-      length_q <= (SAMPLE_CNT_W'(1) << fft_log2(
-          warm_mode
-      )) + (SAMPLE_CNT_W'(1) << (fft_log2(
-          warm_mode
-      ) - 5 + int'(warm_guard)));
-      warm_lead <= (cfg_ft_margin < backoff) ? cfg_ft_margin : backoff;
+      guard_q <= guard_samples(warm_mode, warm_guard);
+      length_q <= (SAMPLE_CNT_W'(1) << fft_log2(warm_mode)) + guard_samples(warm_mode, warm_guard);
+      warm_lead <= {
+        {(SAMPLE_CNT_W - WIN_LEAD_W) {warm_retain_lead[WIN_LEAD_W-1]}}, warm_retain_lead
+      };
       keeper_count_q <= warm_keeper.sym_count;
     end
   end
@@ -129,13 +256,18 @@ module msh_sync_track_warm
     end
   end
 
-  assign warm_predicted = '{
-          mode: warm_mode,
-          guard: warm_guard,
-          symbol_start: predicted_start_q,
-          frac_cfo: '0,
-          quality: '0
-      };
+  always_comb begin
+    warm_predicted = '0;
+    if (warm_check_reference) begin
+      warm_predicted.mode = live_mode;
+      warm_predicted.guard = live_guard;
+      warm_predicted.symbol_start = reference_start_q;
+    end else begin
+      warm_predicted.mode = warm_mode;
+      warm_predicted.guard = warm_guard;
+      warm_predicted.symbol_start = predicted_start_q;
+    end
+  end
 
   // Answer: the corrected start of W+2 must lie within the gate of the prediction
   assign drift = $signed(warm_result_start - expected_q);

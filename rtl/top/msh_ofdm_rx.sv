@@ -128,9 +128,12 @@ module msh_ofdm_rx
   // Tracking
   logic track_acq_start;
   logic track_acq_warm_start;
+  logic track_acq_reference;
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
   logic track_win_enable;
+  logic fft_enable_q;
+  logic fft_enable;
   logic track_win_load;
   logic [SAMPLE_CNT_W-1:0] track_win_start;
   logic track_win_count_load;
@@ -220,6 +223,7 @@ module msh_ofdm_rx
   logic [RATE_W-1:0] track_pwr_rate;
   msh_retain_t retain_in;
   logic pwr_win_stop;
+  logic pwr_track_entry;
   logic pwr_ce_invalidate;
   logic pwr_eq_flush;
   logic pwr_restore;
@@ -363,21 +367,20 @@ module msh_ofdm_rx
   assign track_pwr_rate   = cfg.rate_nominal + RATE_W'(track_reg_status.rate_corr);
 
   always_comb begin
-    retain_in                     = '0;
-    retain_in.valid               = track_pwr_locked;
-    retain_in.nco_freq            = track_reg_status.nco_freq;
-    retain_in.rate_corr           = track_reg_status.rate_corr;
-    retain_in.carrier_integrator  = track_reg_status.carrier_integrator;
-    retain_in.sampling_integrator = track_reg_status.sampling_integrator;
-    retain_in.tuner_gain          = tuner_gain_q;
-    retain_in.mode                = track_all_mode;
-    retain_in.guard               = track_all_guard;
-    retain_in.int_offset          = track_reg_status.int_offset;
-    retain_in.pilot_phase         = track_reg_status.pilot_phase;
-    retain_in.win_pos             = win_all_tag.win_pos;
-    retain_in.tps_word            = tps_reg_word;
-    retain_in.tps_lock            = tps_reg_lock;
-    retain_in.frame_offset        = tps_seq_frame_offset;
+    retain_in              = '0;
+    retain_in.valid        = track_pwr_locked;
+    retain_in.nco_freq     = track_reg_status.nco_freq;
+    retain_in.rate_corr    = track_reg_status.rate_corr;
+    retain_in.tuner_gain   = tuner_gain_q;
+    retain_in.mode         = track_all_mode;
+    retain_in.guard        = track_all_guard;
+    retain_in.int_offset   = track_reg_status.int_offset;
+    retain_in.pilot_phase  = track_reg_status.pilot_phase;
+    retain_in.win_pos      = win_all_tag.win_pos;
+    retain_in.win_lead     = track_reg_status.win_lead;
+    retain_in.tps_word     = tps_reg_word;
+    retain_in.tps_lock     = tps_reg_lock;
+    retain_in.frame_offset = tps_seq_frame_offset;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -397,6 +400,7 @@ module msh_ofdm_rx
       .eq_busy              (eq_busy),
       .ft_busy              (ft_busy),
       .retain_in            (retain_in),
+      .pwr_track_entry      (pwr_track_entry),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
@@ -553,6 +557,7 @@ module msh_ofdm_rx
       .cfg                 (cfg),
       .track_acq_start     (track_acq_start),
       .track_acq_warm_start(track_acq_warm_start),
+      .track_acq_reference (track_acq_reference),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
       .acq_track_done      (acq_track_done),
@@ -589,11 +594,23 @@ module msh_ofdm_rx
       .win_reg_clamp       (win_reg_clamp)
   );
 
+  // The window's last fill write lands in the FFT two clocks after its enable drops, so the FFT
+  // keeps its banks one clock longer
+  always_ff @(posedge clk_carrier or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fft_enable_q <= 1'b0;
+    end else begin
+      fft_enable_q <= track_win_enable;
+    end
+  end
+
+  assign fft_enable = track_win_enable | fft_enable_q;
+
   msh_fft u_fft (
       .clk              (clk_fft),
       .rst_n            (core_rst_n),
       .track_fft_mode   (track_fft_mode),
-      .fft_enable       (track_win_enable),
+      .fft_enable       (fft_enable),
       .win_fft_we       (win_fft_we),
       .win_fft_addr     (win_fft_addr),
       .win_fft_data     (win_fft_data),
@@ -663,12 +680,16 @@ module msh_ofdm_rx
       .pwr_track_warm_start  (core_warm_start),
       .pwr_track_retain      (retain_out),
       .pwr_track_keeper      (pwr_keeper),
+      .pwr_track_entry       (pwr_track_entry),
+      .pwr_track_stop        (pwr_win_stop),
+      .rsmp_out_count        (rsmp_out_count),
       .cfg                   (cfg),
       .acq_track_done        (acq_track_done),
       .acq_track_fail        (acq_track_fail),
       .acq_track_result      (acq_track_result),
       .track_acq_start       (track_acq_start),
       .track_acq_warm_start  (track_acq_warm_start),
+      .track_acq_reference   (track_acq_reference),
       .track_acq_predicted   (track_acq_predicted),
       .track_acq_abort       (track_acq_abort),
       .seq_all_carrier       (seq_all_carrier),
@@ -714,7 +735,8 @@ module msh_ofdm_rx
       .track_reg_events      (track_reg_events)
   );
 
-  assign ce_invalidate = track_reg_events.lock_loss | pwr_ce_invalidate;
+  // A lock loss and a failed warm path both end the symbols in flight
+  assign ce_invalidate = track_reg_events.lock_loss | track_reg_events.warm_fail | pwr_ce_invalidate;
 
   msh_chan_est u_chan_est (
       .clk               (clk_carrier),

@@ -29,6 +29,7 @@ module tb_acq;
       .cfg                 (cfg),
       .track_acq_start     (track_acq_start),
       .track_acq_warm_start(track_acq_warm_start),
+      .track_acq_reference (1'b0),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
       .acq_track_done      (acq_track_done),

@@ -15,6 +15,9 @@ module tb_sync_track;
   msh_acq_result_t acq_track_result;
   logic track_acq_start;
   logic track_acq_warm_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic track_acq_reference;
+  /* verilator lint_on UNUSEDSIGNAL */
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
   msh_carrier_t seq_all_carrier;
@@ -69,12 +72,16 @@ module tb_sync_track;
       .pwr_track_warm_start (1'b0),
       .pwr_track_retain     ('0),
       .pwr_track_keeper     ('0),
+      .pwr_track_entry      (1'b0),
+      .pwr_track_stop       (1'b0),
+      .rsmp_out_count       ('0),
       .cfg                  (cfg),
       .acq_track_done       (acq_track_done),
       .acq_track_fail       (acq_track_fail),
       .acq_track_result     (acq_track_result),
       .track_acq_start      (track_acq_start),
       .track_acq_warm_start (track_acq_warm_start),
+      .track_acq_reference  (track_acq_reference),
       .track_acq_predicted  (track_acq_predicted),
       .track_acq_abort      (track_acq_abort),
       .seq_all_carrier      (seq_all_carrier),

@@ -27,6 +27,10 @@ module tb_sync_track_warm;
   msh_acq_result_t acq_track_result;
   logic track_acq_start;
   logic track_acq_warm_start;
+  logic track_acq_reference;
+  logic pwr_track_entry;
+  logic pwr_track_stop;
+  logic [SAMPLE_CNT_W-1:0] rsmp_out_count;
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
   msh_carrier_t seq_all_carrier;
@@ -80,12 +84,16 @@ module tb_sync_track_warm;
       .pwr_track_warm_start  (pwr_track_warm_start),
       .pwr_track_retain      (pwr_track_retain),
       .pwr_track_keeper      (pwr_track_keeper),
+      .pwr_track_entry       (pwr_track_entry),
+      .pwr_track_stop        (pwr_track_stop),
+      .rsmp_out_count        (rsmp_out_count),
       .cfg                   (cfg),
       .acq_track_done        (acq_track_done),
       .acq_track_fail        (acq_track_fail),
       .acq_track_result      (acq_track_result),
       .track_acq_start       (track_acq_start),
       .track_acq_warm_start  (track_acq_warm_start),
+      .track_acq_reference   (track_acq_reference),
       .track_acq_predicted   (track_acq_predicted),
       .track_acq_abort       (track_acq_abort),
       .seq_all_carrier       (seq_all_carrier),
@@ -207,6 +215,7 @@ module tb_sync_track_warm;
   logic [SYM_CNT_W-1:0] win_count_seen;
   logic [WIN_POS_W-1:0] win_pos_seen;
   msh_acq_result_t predicted_seen;
+  bit reference_seen;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -219,6 +228,7 @@ module tb_sync_track_warm;
         warm_check_count <= warm_check_count + 1;
         warm_check_cycle <= cycle - t0;
         predicted_seen   <= track_acq_predicted;
+        reference_seen   <= track_acq_reference;
       end
       if (track_acq_start) acq_start_count <= acq_start_count + 1;
       if (track_acq_abort) acq_abort_count <= acq_abort_count + 1;
@@ -530,8 +540,10 @@ module tb_sync_track_warm;
     n = 1 << fft_log2(mode);
     ng = guard_length(mode, guard);
     cfg.bandwidth = bandwidth;
-    cfg.ft_margin = SAMPLE_CNT_W'(margin);
+    // the window's lead comes from the retention, never from the margin setting
+    cfg.ft_margin = SAMPLE_CNT_W'(margin + 5);
     retain = '0;
+    retain.win_lead = WIN_LEAD_W'(lead(mode, guard, margin));
     retain.valid = 1'b1;
     retain.nco_freq = NCO_FREQ_W'(-3217);
     retain.rate_corr = RATE_W'(93_501);
@@ -697,6 +709,76 @@ module tb_sync_track_warm;
     end
   endtask
 
+  // Reference check of a locked sleep entry: the request from the last boundary's sample count
+  // and the lead guessed from the margin, the answer for the window that ends on the last
+  // boundary, and the lead measured against that window's first sample. A move of the last
+  // windows must not disturb the measurement. Without an answer the check is aborted on the last
+  // boundary and the guess is kept.
+  task automatic boundary_at(input int count);
+    @(negedge clk);
+    rsmp_out_count = SAMPLE_CNT_W'(count);
+    win_all_boundary = 1'b1;
+    @(negedge clk);
+    win_all_boundary = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic reference_case(input string name, input msh_mode_e mode, input msh_guard_e guard,
+                                input int margin, input int move, input int true_lead,
+                                input bit answer);
+    msh_acq_result_t result;
+    int n;
+    int ng;
+    int length;
+    int c0;
+    int guess;
+    int want;
+    n = 1 << fft_log2(mode);
+    ng = guard_length(mode, guard);
+    length = n + ng;
+    c0 = 1_000_000 + 777 * int'(mode) + true_lead;
+    cfg.ft_margin = SAMPLE_CNT_W'(margin);
+    guess = lead(mode, guard, margin);
+    check(track_all_state == RX_TRACK && track_all_mode == mode && track_all_guard == guard,
+          $sformatf("%s: not tracking in the case's mode and guard", name));
+    clear_log();
+    t0 = cycle;
+    boundary_at(c0);
+    repeat (100) @(negedge clk);
+    pwr_track_entry = 1'b1;
+    @(negedge clk);
+    pwr_track_entry = 1'b0;
+    repeat (10) @(negedge clk);
+    check(warm_check_count == 1 && reference_seen && predicted_seen.mode == mode
+          && predicted_seen.guard == guard
+          && int'(predicted_seen.symbol_start) == c0 + 1 + ng + guess, $sformatf(
+          "%s: %0d checks, reference %b, predicted start %0d, want %0d",
+          name, warm_check_count, reference_seen, predicted_seen.symbol_start,
+          c0 + 1 + ng + guess));
+    boundary_at(c0 + length);
+    boundary_at(c0 + 2 * length + move);
+    pwr_track_stop = 1'b1;
+    if (answer) begin
+      result = '0;
+      result.mode = mode;
+      result.guard = guard;
+      result.symbol_start = SAMPLE_CNT_W'(c0 + 3 * length + move - n + 1 + true_lead);
+      answer_done(result);
+    end
+    boundary_at(c0 + 3 * length + move);
+    repeat (20) @(negedge clk);
+    pwr_track_stop = 1'b0;
+    want = answer && (true_lead - guess <= 16) && (guess - true_lead <= 16) ? true_lead : guess;
+    check(int'(track_reg_status.win_lead) == want, $sformatf(
+          "%s: lead %0d, want %0d", name, track_reg_status.win_lead, want));
+    check(acq_abort_count == (answer ? 0 : 1), $sformatf(
+          "%s: %0d aborts, want %0d", name, acq_abort_count, answer ? 0 : 1));
+    check(track_all_state == RX_TRACK && acq_start_count == 0 && warm_fail_count == 0,
+          $sformatf("%s: state %0d, %0d cold starts, %0d warm_fail after the reference", name,
+                    track_all_state, acq_start_count, warm_fail_count));
+    $display("%s: lead %0d (guess %0d)", name, track_reg_status.win_lead, guess);
+  endtask
+
   // Store value: rounded half up after the right shift to 8 bits, saturated
   function automatic int store_value(input int value);
     int rounded;
@@ -852,6 +934,9 @@ module tb_sync_track_warm;
     pwr_track_warm_start = 1'b0;
     pwr_track_retain = '0;
     pwr_track_keeper = '0;
+    pwr_track_entry = 1'b0;
+    pwr_track_stop = 1'b0;
+    rsmp_out_count = '0;
     acq_track_done = 1'b0;
     acq_track_fail = 1'b0;
     acq_track_result = '0;
@@ -924,6 +1009,13 @@ module tb_sync_track_warm;
     // warm wake across the 272 wrap, drift of 2 samples and 0.08 carrier, offset verified
     warm_case("warm_pass", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 270, 1500, 5, 17, 0, 2, 0.08, p);
     verify_walks("warm_pass", p, 17, 0, 1'b0, 1'b1);
+
+    // lead measured during the next entry: later and earlier than the guess, a move on the last
+    // windows, beyond the gate, and no answer
+    reference_case("reference_late", MODE_2K, GUARD_1_32, 8, 0, 13, 1'b1);
+    reference_case("reference_move", MODE_2K, GUARD_1_32, 3, -6, 1, 1'b1);
+    reference_case("reference_far", MODE_2K, GUARD_1_32, 8, 0, 30, 1'b1);
+    reference_case("reference_none", MODE_2K, GUARD_1_32, 8, 4, 9, 1'b0);
 
     // the same with the drift the other way and a negative offset
     warm_case("warm_pass_neg", MODE_2K, GUARD_1_8, BW_7MHZ, 8, 93, 800, -20, 4, 0, -2, -0.1, p);

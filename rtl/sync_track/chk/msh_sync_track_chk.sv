@@ -9,6 +9,10 @@ module msh_sync_track_chk
     input logic                track_acq_start,
     input logic                track_acq_abort,
     input logic                track_acq_warm_start,
+    input logic                track_acq_reference,
+    input logic                reference_active,
+    input logic                pwr_track_stop,
+    input logic                win_all_boundary,
     input logic                track_win_count_load,
     input logic                track_tps_start,
     input logic                warm_q,
@@ -53,8 +57,17 @@ module msh_sync_track_chk
 
   // Warm path handshakes
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_acq_warm_start |-> state_q == RX_WARM_CHECK && !track_acq_start)
+      track_acq_warm_start && !track_acq_reference |-> state_q == RX_WARM_CHECK && !track_acq_start)
   else $error("warm check requested outside the warm check state");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_reference |-> track_acq_warm_start && state_q == RX_TRACK && !track_acq_start)
+  else $error("reference check requested outside tracking");
+
+  // The reference check never outlives the window
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reference_active && pwr_track_stop && win_all_boundary |=> !reference_active)
+  else $error("reference check still running after the window's last boundary");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       track_acq_warm_start |=> !track_acq_warm_start)
@@ -122,6 +135,10 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .track_acq_start     (track_acq_start),
     .track_acq_abort     (track_acq_abort),
     .track_acq_warm_start(track_acq_warm_start),
+    .track_acq_reference (track_acq_reference),
+    .reference_active    (reference_active),
+    .pwr_track_stop      (pwr_track_stop),
+    .win_all_boundary    (win_all_boundary),
     .track_win_count_load(track_win_count_load),
     .track_tps_start     (track_tps_start),
     .warm_q              (warm_q),
