@@ -53,6 +53,7 @@ module msh_sync_track_warm
   localparam int DRIFT_LIMIT = 8;
   // The acquisition's reference gate, plus or minus samples around the predicted symbol end
   localparam int REFERENCE_GATE = 16;
+  localparam logic signed [SAMPLE_CNT_W-1:0] REFERENCE_LIMIT = SAMPLE_CNT_W'(REFERENCE_GATE);
 
   // Whole samples from the wake clock back to resampler sample 0, rounded, per channel bandwidth
   function automatic logic [SAMPLE_CNT_W-1:0] lag_samples(input msh_bandwidth_e bandwidth);
@@ -98,6 +99,7 @@ module msh_sync_track_warm
   logic        [SAMPLE_CNT_W-1:0] last_count_q;
   logic                           reference_pending_q;
   logic                           reference_request_q;
+  logic                           predict_reference_q;
   logic        [SAMPLE_CNT_W-1:0] reference_start_q;
   logic                           reference_ok_q;
   logic        [SAMPLE_CNT_W-1:0] reference_result_q;
@@ -106,6 +108,9 @@ module msh_sync_track_warm
   logic                           measure_ok_q;
   logic signed [SAMPLE_CNT_W-1:0] measured_q;
   logic signed [SAMPLE_CNT_W-1:0] measured_error;
+  logic                           measured_in_range;
+  logic        [SAMPLE_CNT_W-1:0] last_window_first;
+  logic        [SAMPLE_CNT_W-1:0] live_size;
   logic                           lead_valid_q;
   logic signed [  WIN_LEAD_W-1:0] lead_q;
 
@@ -173,17 +178,18 @@ module msh_sync_track_warm
 
   // The answer names the window that ends on the last boundary, which took no move after it, so
   // the lead is the answer less that window's first sample
+  assign live_size = SAMPLE_CNT_W'(1) << fft_log2(live_mode);
+  assign last_window_first = rsmp_out_count - live_size + SAMPLE_CNT_W'(1);
+
   always_ff @(posedge clk) begin
     if (reference_end) begin
-      measured_q <= $signed(
-          reference_result_q - rsmp_out_count + (SAMPLE_CNT_W'(1) << fft_log2(
-              live_mode
-          )) - SAMPLE_CNT_W'(1)
-      );
+      measured_q <= $signed(reference_result_q - last_window_first);
     end
   end
 
   assign measured_error = measured_q - $signed(default_lead);
+  assign measured_in_range = (measured_error >= -REFERENCE_LIMIT)
+      && (measured_error <= REFERENCE_LIMIT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,11 +198,7 @@ module msh_sync_track_warm
     end else if (entry_start) begin
       lead_valid_q <= 1'b0;
     end else if (measure_q) begin
-      lead_valid_q <= measure_ok_q && (measured_error >= -$signed(
-          SAMPLE_CNT_W'(REFERENCE_GATE)
-      )) && (measured_error <= $signed(
-          SAMPLE_CNT_W'(REFERENCE_GATE)
-      ));
+      lead_valid_q <= measure_ok_q && measured_in_range;
       lead_q <= WIN_LEAD_W'(measured_q);
     end
   end
@@ -211,12 +213,16 @@ module msh_sync_track_warm
       s3_q <= 1'b0;
       warm_check_start <= 1'b0;
       warm_check_reference <= 1'b0;
+      predict_reference_q <= 1'b0;
     end else begin
       s1_q <= warm_start;
       s2_q <= s1_q;
       s3_q <= s2_q;
       warm_check_start <= s3_q || reference_request_q;
       warm_check_reference <= reference_request_q;
+      if (reference_request_q || s3_q) begin
+        predict_reference_q <= reference_request_q;
+      end
     end
   end
 
@@ -256,9 +262,10 @@ module msh_sync_track_warm
     end
   end
 
+  // The prediction of the last request is held
   always_comb begin
     warm_predicted = '0;
-    if (warm_check_reference) begin
+    if (predict_reference_q) begin
       warm_predicted.mode = live_mode;
       warm_predicted.guard = live_guard;
       warm_predicted.symbol_start = reference_start_q;

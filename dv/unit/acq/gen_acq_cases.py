@@ -42,7 +42,7 @@ def base_args(seed):
         "true_start": 0, "symbol": 1, "tol_time": 0, "tol_early": 0, "cfo": 0, "tol_cfo": 0,
         "budget": 0,
         "fail_at": 0, "reset_at": -1, "abort_at": -1, "restart_at": -1, "ratio": RATIO_8MHZ_FAST,
-        "warm_shift": 0,
+        "warm_shift": 0, "reference": 0,
         "seed": seed, "count0": 0,
     }
 
@@ -105,12 +105,12 @@ def echo_case(directory, name, seed, mode, guard, share):
 
 
 def warm_case(directory, name, seed, mode, guard, error, expect, cfo=None, predicted_guard=None,
-              noise=False, start_margin=None):
+              noise=False, start_margin=None, reference=False):
     """A warm check of the second whole symbol, with the prediction off by error samples and the
     stream at cfo carrier spacings (the residual drift after the retained NCO word). With
     start_margin the start comes that many samples before the last sample that still lets the
     check run on the predicted symbol (2 Ng + 8 before its window), and a negative margin moves
-    the check on by one symbol."""
+    the check on by one symbol. A reference check takes any peak within 15 samples."""
     rng = np.random.default_rng(seed + 2000)
     if cfo is None:
         cfo = float(rng.uniform(-0.45, 0.45))
@@ -131,7 +131,8 @@ def warm_case(directory, name, seed, mode, guard, error, expect, cfo=None, predi
         exp_guard=model.GUARD_CODE[guard], true_start=(count0 + first) % model.COUNT_MOD,
         symbol=symbol, tol_time=WARM_TIMING_TOLERANCE, tol_early=WARM_TIMING_TOLERANCE,
         cfo=int(round(cfo * model.PHASE_SCALE)),
-        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=4 * symbol)
+        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=4 * symbol,
+        reference=int(reference))
     write_case(directory, name, re, im, args)
 
 
@@ -209,6 +210,10 @@ def main():
         # a start on the last sample that still checks the predicted symbol, and one sample later
         add("warm_start_last_2k", warm_case, 140, "2K", "1/16", 1, 0, start_margin=0)
         add("warm_start_late_2k", warm_case, 141, "2K", "1/16", 1, 0, start_margin=-1)
+        # reference checks: a guess of the lead 12 late or 14 early passes, 20 late fails
+        add("reference_late_2k", warm_case, 142, "2K", "1/8", 12, 0, reference=True)
+        add("reference_early_2k", warm_case, 143, "2K", "1/32", -14, 0, reference=True)
+        add("reference_out_2k", warm_case, 144, "2K", "1/8", 20, 1, reference=True)
         # echoes as strong as the main path near the guard length
         for mode, guard, share, seed in (("2K", "1/32", 50, 90), ("2K", "1/32", 90, 91),
                                          ("2K", "1/8", 90, 92), ("4K", "1/16", 90, 93),

@@ -13,6 +13,7 @@ module tb_acq;
   msh_cfg_t                           cfg;
   logic                               track_acq_start;
   logic                               track_acq_warm_start;
+  logic                               track_acq_reference;
   msh_acq_result_t                    track_acq_predicted;
   logic                               track_acq_abort;
   logic                               acq_track_done;
@@ -29,7 +30,7 @@ module tb_acq;
       .cfg                 (cfg),
       .track_acq_start     (track_acq_start),
       .track_acq_warm_start(track_acq_warm_start),
-      .track_acq_reference (1'b0),
+      .track_acq_reference (track_acq_reference),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
       .acq_track_done      (acq_track_done),
@@ -48,7 +49,7 @@ module tb_acq;
   int    count0;
   int mode_auto, mode, guard_auto, guard;
   int thr_mode, thr_guard, timeout;
-  int action, start_at, predicted, expect_fail;
+  int action, start_at, predicted, expect_fail, reference;
   int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
   int fail_at, reset_at, abort_at, restart_at, ratio, seed, warm_shift;
 
@@ -86,6 +87,8 @@ module tb_acq;
   localparam int WARM_RESULT_CLOCKS = 96;
   localparam int WARM_GATE_END = 7;
   localparam int WARM_TOLERANCE = 3;
+  localparam int REFERENCE_GATE_END = 15;
+  localparam int REFERENCE_TOLERANCE = 15;
   longint clock_count;
   longint gate_end_clock;
   int     gate_end_count;
@@ -140,8 +143,9 @@ module tb_acq;
         int next_start;
         next_start = int'($signed(acq_track_result.symbol_start - SAMPLE_CNT_W'(predicted)));
         check(
-            next_start >= (1 + warm_shift) * symbol - WARM_TOLERANCE
-              && next_start <= (1 + warm_shift) * symbol + WARM_TOLERANCE,
+            next_start >= (1 + warm_shift) * symbol - (reference ? REFERENCE_TOLERANCE
+              : WARM_TOLERANCE) && next_start <= (1 + warm_shift) * symbol + (reference
+              ? REFERENCE_TOLERANCE : WARM_TOLERANCE),
             $sformatf("warm result names a start %0d samples after the prediction", next_start));
         check_warm_timing();
       end
@@ -210,7 +214,9 @@ module tb_acq;
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
     warm_shift = arg("warm_shift");
-    gate_end_count = predicted + warm_shift * symbol + (2048 << exp_mode) - 1 + WARM_GATE_END;
+    reference = arg("reference");
+    gate_end_count = predicted + warm_shift * symbol + (2048 << exp_mode) - 1
+        + (reference ? REFERENCE_GATE_END : WARM_GATE_END);
 
     cfg = '0;
     cfg.mode_auto = 1'(mode_auto);
@@ -226,6 +232,7 @@ module tb_acq;
     track_acq_predicted.symbol_start = SAMPLE_CNT_W'(predicted);
     track_acq_start = 1'b0;
     track_acq_warm_start = 1'b0;
+    track_acq_reference = 1'(reference);
     track_acq_abort = 1'b0;
     rsmp_out_valid = 1'b0;
     rsmp_out_sample = '0;
