@@ -24,6 +24,7 @@ STATUS_ASLEEP = 1 << 8
 RX_STATE_TRACK = 4
 RX_STATE_SLEEP = 7
 COLD_STATES = (1, 2, 3)  # ACQUIRE, SET, SEARCH
+WINDOW_STATES = (2, 3, 4)  # SET, SEARCH, TRACK: the window is placed
 
 EVENT_WAKE, EVENT_DRAIN_TIMEOUT, EVENT_SLEEP_DISCARD = 0, 1, 2
 EVENT_WARM_FAIL, EVENT_LOCK_LOSS, EVENT_ACQ_DONE = 10, 11, 14
@@ -216,6 +217,18 @@ def check_bursts(outdir, config, out):
             expect_counts[EVENT_SLEEP_DISCARD] = ENTRY_DISCARDS
         if burst["expect"] == "cancel":
             expect_counts[EVENT_SLEEP_DISCARD] = 0
+        if burst["expect"] == "cold":
+            # interface.rst: one discard when the window was running (placed after the attempt
+            # that was under way at the request), none when it was not; a poll that reads a
+            # state with the window placed between the request and sleep settles it
+            entry_polls = [v & 0xF for c, v in records.polls
+                           if q <= c <= wake and not v & STATUS_ASLEEP]
+            placed = any(state in WINDOW_STATES for state in entry_polls)
+            discards = records.delta(n, EVENT_SLEEP_DISCARD)
+            if discards is not None and (discards > 1 or (placed and discards != 1)):
+                out.fail(f"{name}: SLEEP_DISCARD counted {discards}, expected "
+                         f"{'1' if placed else 'at most 1'} for an entry before lock "
+                         f"(window placed during the entry: {placed})")
         if burst["expect"] in ("warm", "late", "cancel"):
             expect_counts[EVENT_LOCK_LOSS] = 0
         names = {EVENT_WAKE: "WAKE", EVENT_DRAIN_TIMEOUT: "DRAIN_TIMEOUT",
