@@ -102,6 +102,7 @@ close test                1/16         margin that calls for a second span
 GI 1/4 test               9/16, 9/16   level, share of the best peak
 agreement                 Ng/16        gate and span peaks averaged within it
 warm gate, tolerance      +-8, +-3     samples
+reference gate, range     +-16, +-15   samples
 ========================= ============ =====================================================
 
 The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
@@ -157,6 +158,13 @@ tracking unit adds to the NCO word exactly as it does with a cold result. The ch
 it. An offset that has drifted by more than half a carrier aliases, and the integer verification
 on W+2 and W+3 catches it.
 
+A reference check (``track_acq_warm_start`` with ``track_acq_reference`` high) runs the same way
+while the receiver is still locked, during a sleep entry, so that the tracking unit can measure the
+window's lead over the symbol start before sleep (``tracking.rst``). Its gate covers
+``S + N - 1`` plus or minus 16 samples and it passes on the threshold with any peak within 15
+samples, because its prediction is a guess of the lead rather than a boundary that may only have
+drifted. Its result has the same meaning as a warm result.
+
 =============================== ========================================================
 warm check contract             value
 =============================== ========================================================
@@ -167,6 +175,7 @@ pass                            peak at least ``acq_guard_threshold``, within 3 
 done or fail                    at most 96 clocks after sample ``S + N + 7``
 result ``symbol_start``         ``S + N + Ng`` plus the measured drift (window of W+2)
 result ``frac_cfo``             residual fractional offset, carrier spacings x 2^16
+reference check                 gate plus or minus 16, pass within 15 samples
 =============================== ========================================================
 
 Schedule and memories
@@ -174,7 +183,9 @@ Schedule and memories
 
 The resampler can deliver two samples four clocks apart, so samples enter a four-entry queue and
 start through the schedule at most once every 6 clocks, which is faster than the fastest average
-rate (one per 7 clocks). Every RAM access of a sample falls in a fixed slot after its start
+rate (one per 7 clocks). A start empties the queue and drops the samples in flight, and the spacing
+keeps counting through it, so a sample issued just before a restart and the first one after it are
+also 6 clocks apart (a start can follow a failed attempt by two clocks). Every RAM access of a sample falls in a fixed slot after its start
 (s0), and each RAM's slots span at most 6 clocks, so no RAM is accessed twice in a clock. The
 checker asserts the spacing, the slots and that the queue never overflows.
 
@@ -262,6 +273,9 @@ warm check, off by +5 and -4 (2K and 4K), +5 and     fail                       
 for 1/32
 warm start on the last sample that allows W+1, and   check of W+1, and of W+2,      both as
 one sample later (2K GI 1/16)                        start within 1 sample          expected
+reference check, guess off by +12 (2K GI 1/8) and    pass, start within 1 sample    0 samples
+-14 (2K GI 1/32)
+reference check, guess off by +20 (2K GI 1/8)        fail                           fail
 warm result after the sample that ends the gate      96 clocks                      88 (pass), 47
                                                                                     (fail)
 timeout after 3 (8K build) or 4 (2K) periods         within one sample              exact

@@ -144,7 +144,9 @@ Warm wake
 
 At a warm wake the receiver restores its mode, guard, integer offset, pilot phase, window
 position, loop state, tuner gain and TPS word, lock and frame position, and continues the symbol
-count modulo 272 from the symbol keeper. Let W+1 be the first symbol after the wake that the warm
+count modulo 272 from the symbol keeper. It also restores the window's lead over the cyclic-prefix
+peak, which it measures during the entry on the symbol after the one in progress at the request,
+with no event. Let W+1 be the first symbol after the wake that the warm
 check can still take (the symbol in progress at the wake, or the next one when the wake comes too
 close to its guard, see ``tracking.rst``). The warm check runs on W+1 and corrects up to 2 samples
 and 0.1 carrier spacing of drift, the FFT restarts with W+2, the integer offset is verified on W+2

@@ -39,11 +39,10 @@ Failing tests and missed targets
        fraction is 0.039 carrier off and the loop takes it to 0.034 in 90 symbols, which costs
        0.8 to 4.7 dB of pooled MER against the model in five of seven runs. The sampling loop
        follows its ramp.
-   * - echo near the guard at GI 1/32 (``t2k_echo90_g32`` in ``test-top``,
-       ``t8k_echo90_g32``)
-     - With a 0 dB echo at 90% of the guard, acquisition never completes in 2K or in 8K, so the
-       ISI-free window is never checked. In 2K the acquisition correlator's checker fails after
-       64 symbols (``a_issue_spacing``, samples issued closer than six clocks).
+   * - echo near the guard at GI 1/32 (``t8k_echo90_g32`` in ``test-top-long``)
+     - With a 0 dB echo at 90% of the guard, acquisition never completed in 8K when last run, so
+       the ISI-free window is never checked. The 2K case (``t2k_echo90_g32``) passes since the
+       correlator keeps its issue spacing through a restart. The 8K case was not rerun since.
    * - window stability (every static run without clock offset)
      - Fine timing's placement overshoots and is taken back. After moves of +16 and +14 samples
        the window moves back by 8 or 9 samples three symbols later (2K, 4K and 8K), and on urban
@@ -54,11 +53,6 @@ Failing tests and missed targets
    * - MER in a 5 MHz channel (``t2k_bw5_ra`` in ``test-top``)
      - 25.15 dB against the model's 27.84 dB in 2K, rural, 25 dB. The 6 and 7 MHz runs are
        within 0.5 dB (``test-top-long``).
-   * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
-     - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
-       peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window
-       over that peak is not retained, see the weaknesses), so the check fails and the receiver
-       falls back to a cold start.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.41 ns at the slow corner
        (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
@@ -68,42 +62,37 @@ Failing tests and missed targets
        and Farrow paths now meet the clock. The 2K build meets it after layout (``make pnr``,
        +2.55 ns at the slow corner, no hold violation).
    * - warm wake within 8 symbols
-     - Not met: every wake is a cold start, because the warm path is not built (below). The
-       2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
+     - Met by every warm wake whose check passes (5.3 to 6.2 symbols to the first beat,
+       ``test-top``), missed by the three listed below, which fall back to a cold start.
    * - power during off-time
-     - Not measured at the top level. While asleep the core is held in reset with its clock
-       groups off, and the power controller's checker asserts that only its wake timer, keeper
-       and tuner-enable flops have their enables asserted; the top's always-on tuner-gain and
-       stop flops are not yet checked.
+     - The top's power checker finds no enable asserted outside the allowed flops in any
+       sleeping test (``test-top``). The power itself is not estimated.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
        test can tell them apart; it is waived on that reason.
    * - ``t2k_warm_m01_m2`` (``test-top``)
-     - On the 2K GI 1/32 TU channel the warm check fails and the receiver falls back to a cold
-       start, also with no drift at all. The first beat comes 13.9 symbols after the wake, the
-       count is relabelled and the frame position is lost. The same wake on a rural channel
-       passes, so the check's prediction or its tolerance does not hold for the urban channel's
-       delay spread at the shortest guard.
-   * - ``t2k_warm_m01_p2`` (``test-top``)
-     - With +2 samples of drift in 2K at GI 1/16 the acquisition correlator's checker fires
-       (samples issued closer than six clocks) during the warm check, 1.3 symbols after the
-       wake. The same wake with -0.1 carrier spacing and no timing drift passes (5.5 symbols).
-   * - ``t8k_warm_p01_p2`` (``test-top``)
-     - With +2 samples of drift the 8K warm check fails and the receiver falls back to a cold
-       start, so the first beat comes 12.4 symbols after the wake. With +0.1 carrier spacing
-       alone the wake passes in 5.4 symbols.
+     - On the 2K GI 1/32 TU channel the lead measured before sleep is 22 samples, but the wake's
+       check finds the peak 10 samples before its prediction with -2 samples of drift (seen with
+       a widened gate in a copy of the design). The urban delay spread (5 us, 46 samples of the
+       64-sample guard) widens the top of the correlation, and the peak of a single symbol moves
+       across it, so the check fails and the receiver falls back to a cold start (first beat 13.9
+       symbols after the wake, count relabelled, frame position lost).
+   * - ``t2k_warm_p01_m2`` (``test-top``)
+     - The wake's check finds the peak 5 samples before its prediction with -2 samples of drift
+       (2K GI 1/4, rural). The lead measured before sleep (13 samples) and the wake's estimate
+       differ by 3 samples, which is the scatter of a single-symbol peak on this channel, and the
+       check falls back to a cold start (13.2 symbols to the first beat). With the fixed lead of
+       8 samples used before, this wake passed in 6.2 symbols.
    * - ``t8k_warm_m01_m2`` (``test-top-long``)
      - The 8K TU warm wake with -0.1 carrier spacing and -2 samples falls back to a cold start
        (13.1 symbols to the first beat).
    * - ``t2k_bursts_dvbh`` (``test-top``)
-     - The third of five timed wakes (+0.1 carrier spacing and +2 samples) falls back to a cold
-       start, 11.6 symbols to the first beat. The other four wake in 5.3 to 6.1 symbols with the
-       count and frame position kept.
-   * - ``t2k_warm_stale_offset`` (``test-top``)
-     - An FFT checker fires about 4.4 symbols after the wake, where the offset verification
-       should find the stale offset and fall back, so the fallback is not seen. The assertion
-       was the fill port without a bank in one run and a load done outside loading in the last.
+     - The third of five timed wakes (+0.1 carrier spacing and +2 samples) finds the peak 4
+       samples after its prediction (tolerance 3) and falls back to a cold start, 12.6 symbols to
+       the first beat. The wake estimates of the five wakes lie 0 to 2 samples after the true
+       drift. The other four wake in 5.3 to 6.1 symbols with the count and frame position
+       kept.
 
 Features not yet built
 ----------------------
@@ -115,10 +104,9 @@ Features not yet built
    * - feature
      - state
    * - warm path at the top level
-     - The tracking unit's warm path (restore, keeper conversion, warm check, verification with
-       m-1, m and m+1, fallback), the acquisition's warm check, the TPS decoder's resume and the
-       channel estimator's hold are built and pass their unit suites; at the top level a warm
-       wake does not pass yet (above).
+     - Built. Warm wakes pass at the top level except the cases listed above, where the
+       single-symbol estimate of the check scatters by more than the tolerance leaves after
+       the drift.
    * - coverage, formal and mutants in CI
      - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
        the unit suites only, because the top-level harness does not write coverage counts.
@@ -128,12 +116,20 @@ Features not yet built
 Weaknesses
 ----------
 
-* The warm check's prediction assumes the window's lead over the acquisition's symbol start is
-  ``min(ft_margin, Ng/8)``. Fine timing leaves the first path anywhere in its band, and the
-  cyclic-prefix peak lies later than the first path when echoes trail it, so on a channel with a
-  long spread the check can see its peak more samples away than the acquisition's tolerance and
-  the wake falls back to a cold start. Retaining the lead the tracking unit last measured would
-  remove this.
+* The warm check and the reference check before sleep each take the matched sum's peak of one
+  symbol. On a multipath channel the correlation has a flat top as wide as the delay spread, and
+  the peak of one symbol lies anywhere on it: 1 to 3 samples apart between the two checks on the
+  rural channel, 8 on the urban one at GI 1/32. The check's tolerance of 3 samples leaves 1 for
+  this after the 2 samples of drift, so a wake with 2 samples of drift can fall back to a cold
+  start. An estimate of the middle of the top, or one averaged over more symbols, would remove
+  this.
+* The reference check needs the request at least ``Ng + 16 - T`` samples before the end of the
+  symbol in progress (``tracking.rst``). A later request keeps the guess ``min(ft_margin, Ng/8)``
+  as the lead.
+* The offset verification scans three candidates only. With the scrambled (uncorrelated) walks
+  of the ``ambiguous`` case in ``make test-track`` and a different random draw of the pilots,
+  the ratio test was seen to pass on ``m``, so noise alone can verify the retained offset now and
+  then.
 
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of

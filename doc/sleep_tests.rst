@@ -67,8 +67,10 @@ cancel       ``tuner_enable`` stays high, ``STATUS.ASLEEP`` never read, ``SLEEP_
 warm_fail    ``WARM_FAIL`` 1 with IRQ_STATUS bit 10 and ``irq`` high; a cold state read after the
              wake and tracking lock within 10 symbols of the first such read; ``ACQ_DONE`` at
              least 1; MER after the first 4 symbols within 0.5 dB
-cold         acquisition not complete at the request (``STATUS.ACQ_DONE`` clear); acquisition and
-             lock within 10 symbols of the wake; MER after the first 4 symbols within 0.5 dB
+cold         acquisition not complete at the request (``STATUS.ACQ_DONE`` clear); ``SLEEP_DISCARD``
+             at most 1, and exactly 1 when a state with the window placed (SET, SEARCH or TRACK)
+             is read between the request and sleep; acquisition and lock within 10 symbols of
+             the wake; MER after the first 4 symbols within 0.5 dB
 ============ =====================================================================================
 
 The polls of ``STATUS`` come every 4,096 clocks, so a fallback is seen up to a quarter of a 2K
@@ -120,24 +122,29 @@ against the reference over the same symbols. Failing tests are listed in ``known
 ===================== ================== ===================== =====================================
 test                  wake to first beat MER after wake, dB    outcome
 ===================== ================== ===================== =====================================
-t2k_warm_p01_p2       5.34               20.60 (ref. 20.80)    pass
-t2k_warm_m01_m2       13.91              18.16 (18.39)         fallback to a cold start
-t2k_warm_p01_m2       6.18               19.90 (20.13)         pass
-t2k_warm_m01_p2       none               none                  checker fires in the warm check
-t8k_warm_p01_p2       12.35              20.07 (20.43)         fallback to a cold start
-t8k_warm_m01_m2       13.08              17.60 (18.34)         fallback to a cold start
-t2k_warm_stale_offset none               none                  checker fires before the fallback
-t2k_bursts_dvbh       5.42, 5.92, 11.62, 20.82, 20.79, 20.44,  third wake falls back
-                      6.12, 5.32         20.68, 20.78
+t2k_warm_p01_p2       5.34               20.59 (ref. 20.80)    pass
+t2k_warm_m01_m2       13.91              18.15 (18.39)         fallback to a cold start
+t2k_warm_p01_m2       13.17              19.91 (20.15)         fallback to a cold start
+t2k_warm_m01_p2       5.52               23.22 (23.69)         pass
+t8k_warm_p01_p2       5.35               20.18 (20.53)         pass
+t2k_warm_stale_offset 16.1 (cold, 8.1 to 20.56 (20.73)         pass, fallback as expected
+                      acquisition)
+t2k_bursts_dvbh       5.42, 5.92, 12.62, 20.82, 20.78, 20.45,  third wake falls back
+                      6.12, 5.32         20.67, 20.79
 t2k_wake_cancel       no wake            21.66 (21.81)         pass
 t2k_wake_cancel_timer no wake            20.63 (21.09)         pass
-t2k_wake_late         6.05 from the      23.04 (23.44)         pass
+t2k_wake_late         6.05 from the      23.03 (23.44)         pass
                       request
 t2k_wake_late_timer   6.10               21.83 (22.29)         pass
 t2k_sleep_before_lock 10.70 (cold)       19.98 (20.11)         pass
 ===================== ================== ===================== =====================================
 
-In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
+A pass here means that every check of this page holds. Every test of the table except the three
+fallbacks still reports the window-stability check of ``known_checks`` (a move of fine timing
+taken back within 5 symbols, ``known_issues.rst``), so ``make test-top`` lists them as known
+failures. The wake estimates of the checks are compared in ``known_issues.rst``.
+
+In every run that sleeps the power checker counted its off-time clocks (for example 1,260,638 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
-(``make test-top``, 61 tests with the model's self-checks and the harness build) took 8 min 46 s
+(``make test-top``, with the model's self-checks and the harness build) took about 10 min
 with two tests at a time on a shared machine.

@@ -161,15 +161,46 @@ We restore the state, predict where the next whole symbol W+1 lies in the resamp
 count, let the acquisition check that symbol, load the window for W+2 and verify the integer offset
 on W+2 and W+3. W+2 and W+3 are tracked walks, so they are equalized like any later symbol.
 
+The prediction needs one figure that only the running receiver knows: the window's lead, the
+number of samples by which the acquisition's symbol start (the cyclic-prefix peak) lies after the
+window's first sample. Fine timing leaves the first path anywhere in its band and the peak lies
+after the first path when echoes trail it, so the lead is 2 to 7 samples away from the cold path's
+back-off on the test channels. We measure it during the sleep entry and retain it.
+
+Window lead
+  The power controller pulses ``pwr_track_entry`` in the clock after it takes a sleep request
+  while locked (``q + 1``). In TRACK we then ask the acquisition for a reference check:
+  ``track_acq_warm_start`` with ``track_acq_reference`` two clocks later, and
+  ``symbol_start = c + 1 + Ng + T``, where ``c`` is the resampler count at the last boundary and
+  ``T = min(cfg.ft_margin, Ng/8)`` is the first guess of the lead. The count is
+  ``rsmp_out_count`` sampled with ``win_all_boundary``, which is the window's last sample, because
+  the boundary comes 3 clocks after that sample and the next one at least 4 clocks after it. The
+  acquisition moves its gate on by whole symbols to the first symbol it can check, X1 (the symbol
+  after the one in progress at the request), and answers with the window start of X2 plus the
+  lead. X2 is the window that ends on the boundary where ``pwr_track_stop`` is high, and it takes
+  no move, so on that boundary the lead is the answer less X2's first sample, ``c3 - N + 1`` for
+  the count ``c3`` at that boundary. Moves of fine timing before that boundary therefore do not
+  disturb the figure.
+
+  A check that has not answered by that boundary (X1 was too close, so the gate moved on to X2) is
+  aborted with ``track_acq_abort``, so the acquisition is idle before the controller drops its
+  clock. X1 can be checked when the request comes at least ``Ng + 16 - T`` samples before the end
+  of the symbol in progress. A failed or aborted check, or a lead more than 16 samples from ``T``,
+  keeps ``T``. The lead is the status field ``win_lead``, which the power controller retains, and
+  the wake uses it in place of ``T``. A lock loss during the entry restarts acquisition, which
+  ends the reference check, and its answer is then never taken for an acquisition result.
+
 Restore
   Mode, guard, integer offset ``m`` and pilot phase are taken from the retained state and go out to
   the window, FFT and sequencer from ``t0 + 2``. The retained NCO word and rate correction become
   bases added to the carrier and sampling loops' outputs, and both are loaded at once
   (``track_cond_nco_load`` and ``track_rsmp_rate_load`` in ``t0 + 2``). The loops restart from zero
-  on top of their bases, so they continue from the retained frequency and rate. This is the PI state
-  that was retained, with the integrator folded into the base, so the retained integrator fields are
-  not used. A cold restart clears the NCO base (acquisition runs with the NCO at 0). The rate base
-  is kept, like the sampling loop's own correction, until ``cfg.run`` falls.
+  on top of their bases, so they continue from the retained frequency and rate. This is how the
+  loop state is retained: the NCO word and the rate correction are the loops' last outputs, with
+  each integrator folded in, and no integrator is retained on its own. Only the proportional part
+  of the last update goes along with the integrator, a fraction of the loop's noise. A cold
+  restart clears the NCO base (acquisition runs with the NCO at 0). The rate base is kept, like the
+  sampling loop's own correction, until ``cfg.run`` falls.
 
 Keeper to sample count
   The keeper's boundary lies ``samples_to_boundary`` (``B``) elementary samples of ``4r`` clocks
@@ -198,24 +229,19 @@ Keeper to sample count
   sample either way, and the warm check measures what is left.
 
 Prediction
-  The window keeps the lead ``T = min(cfg.ft_margin, Ng/8)`` over the acquisition's symbol start,
-  the margin fine timing gave it before sleep, never more than the cold path's back-off. The guard
-  of the next symbol starts at ``b + 1``, so we predict ``S = b + 1 + T + Ng`` for W+1 (count
-  ``sym_count + 1``). The acquisition needs the start pulse before sample ``S - Ng - 8``, so when
+  With the retained lead ``T`` (``pwr_track_retain.win_lead``), and the guard of the next symbol
+  starting at ``b + 1``, we predict ``S = b + 1 + T + Ng`` for W+1 (count ``sym_count + 1``). The acquisition needs the start pulse before sample ``S - Ng - 8``, so when
   ``b + 1 + T`` is below 12 (8 samples and a margin of 4) W+1 is the symbol after it:
   ``S`` grows by ``N + Ng`` and the count by one. ``track_acq_warm_start`` pulses in ``t0 + 4`` with
   ``track_acq_predicted`` (retained mode and guard, ``symbol_start = S``), which stays valid.
 
-  The prediction is only as good as the lead ``T``. Fine timing leaves the first path anywhere in
-  its band around the margin (``margin/2 + 1`` samples either way) and moves the window only when
-  the path leaves it, and the acquisition's symbol start lies later than the first path when
-  echoes trail it. Neither offset survives sleep, because nothing retained records it, so the
-  check can see the peak several samples away from ``S`` before any drift. A wake whose peak falls
-  outside the acquisition's tolerance falls back to a cold start (see ``doc/known_issues.rst``).
+  The check then sees the drift of the off-time, the rounding of the lag (at most half a sample)
+  and the estimates' own scatter on W+1 and on the reference symbol. On the urban channel at GI
+  1/32 that scatter alone exceeds the acquisition's tolerance (see ``doc/known_issues.rst``).
 
 Check answer
   ``acq_track_done`` gives the corrected window start of W+2, ``S + N + Ng`` plus the drift. When it
-  lies within 8 samples of that (the acquisition passes only within 4, so anything further is an
+  lies within 8 samples of that (the acquisition passes only within 3, so anything further is an
   answer for a later symbol), we load the window two clocks after ``acq_track_done``:
   ``track_win_load`` with ``track_win_start = symbol_start - T``, and in the same clock
   ``track_win_count_load`` with ``track_win_count = sym_count + 2`` (or ``+ 3`` in the late case)
@@ -241,8 +267,11 @@ Fallback
   failed ratio test, or ``SEARCH_SYMBOL_LIMIT`` boundaries without a result end the warm path: a
   ``warm_fail`` event (counter and interrupt), the window and tracked walks stop, acquisition starts
   from scratch (``track_acq_start`` two clocks later) and ``track_tps_start`` pulses once so the
-  decoder drops the resumed word. The cold path then runs as after a start, with its own TPS start
-  and seed after the search.
+  decoder drops the resumed word. As after a lock loss, the top ORs the event into the channel
+  estimator's ``ce_invalidate`` and stops the FFT with the window. The FFT's enable falls one
+  clock after the window's, because the window's last fill write reaches the FFT two clocks after
+  the window's enable drops. The cold path then runs as after a start, with its own TPS start and
+  seed after the search.
 
 The clocks of a warm wake, from the unit testbench (``make test-track``) and, for ``t0``, the power
 controller's warm start timing (``doc/power.rst``):
@@ -258,6 +287,9 @@ window and count load for W+2                  ``acq_track_done + 2``, state VER
 NCO word with the check's offset               ``acq_track_done + 29``
 verification result, TRACK                     W+3 walk end + 64 (2K, 45 pilots)
 fallback: ``warm_fail`` and ``track_tps_start``  failing clock + 1, ``track_acq_start`` + 2
+locked entry: ``pwr_track_entry``              ``e = q + 1``
+reference check request                        ``e + 2``
+lead taken                                     last boundary + 2
 ============================================== ==========================================
 
 Carrier and sampling loops
@@ -297,8 +329,9 @@ restarts and cleared when ``cfg.run`` falls.
 Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
 the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)
 and ``track_lock`` (TRACK and the last measured symbol not low). ``acq_done`` is also set by a
-passed warm check. The events are ``acq_done``, ``acq_fail``, ``search_fail``, ``lock_loss`` and
-``warm_fail``, and the other status fields and events are driven as zero by this unit.
+passed warm check. ``win_lead`` is the window's lead for the retention. The events are
+``acq_done``, ``acq_fail``, ``search_fail``, ``lock_loss`` and ``warm_fail``, and the other status
+fields and events are driven as zero by this unit.
 
 Results
 -------
@@ -327,14 +360,20 @@ widths.
 case                what is checked
 =================== ==========================================================================
 convert_*           prediction and count over the four bandwidths, the three modes, all guards,
-                    margins below and above Ng/8, a wake just before the boundary (late case),
-                    the edge of the late case and the 272 wrap; restore loads and their values
+                    retained leads of 0 to Ng/8 (with ``ft_margin`` set 5 higher, so a prediction
+                    from the setting fails), a wake just before the boundary (late case), the
+                    edge of the late case and the 272 wrap; restore loads and their values
 check_far           an answer one symbol beyond the prediction: fallback
 check_timeout       no answer: abort, fallback
 warm_pass, _neg     drift of +2 and -2 samples, residual of +0.08 and -0.1 carrier: window start,
                     count and position loaded in one clock, NCO word within one LSB of the
                     retained word plus the residual, tracked walks, TRACK after W+3, no TPS
                     start and no ``warm_fail``
+reference_late,     lead measured in a locked entry after warm_pass: request at the entry + 2 with
+_move, _far, _none  the reference flag and ``c + 1 + Ng + T``; a lead 5 samples after the guess,
+                    one 2 samples before it with a move of -6 on the last windows, one beyond the
+                    16-sample range (guess kept), and no answer (abort on the last boundary, guess
+                    kept); state stays TRACK without a restart
 stale_plus, _minus  retained offset one carrier off either way: ``warm_fail``, cold start, one
                     TPS start, window and tracked walks stopped
 ambiguous           no pilot correlation on W+2 and W+3: the ratio test fails, fallback

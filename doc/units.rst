@@ -94,6 +94,7 @@ rsmp_out_sample, _valid, _count  in                     elementary-rate samples
 cfg                              in   msh_cfg_t         thresholds, timeout, mode and guard overrides
 track_acq_start                  in   pulse             start a cold attempt
 track_acq_warm_start             in   pulse             start a warm check
+track_acq_reference              in   logic             with the warm start: a reference check (wider gate)
 track_acq_predicted              in   msh_acq_result_t  known mode, guard, predicted window start
 track_acq_abort                  in   pulse             stop and return to idle
 acq_track_done                   out  pulse             result valid
@@ -232,6 +233,9 @@ cfg                          in   msh_cfg_t             run, loops, search, layo
 pwr_track_warm_start         in   pulse                 warm wake, first clock out of reset
 pwr_track_retain             in   msh_retain_t          retained state, held
 pwr_track_keeper             in   msh_keeper_t          next symbol count and samples to it
+pwr_track_entry              in   pulse                 locked sleep entry: measure the lead
+pwr_track_stop               in   logic                 the window stops at its next boundary
+rsmp_out_count               in   [SAMPLE_CNT_W-1:0]    resampler count, taken at boundaries
 acq_track_*                  in                         acquisition result
 seq_all_*                    in                         carrier stream
 win_all_boundary, _tag       in                         symbol boundary
@@ -263,7 +267,10 @@ next request, and, two clocks after a passing ``acq_track_done``, gives ``track_
 ``track_win_count_load`` in the same clock. ``track_tps_start`` pulses in the clock after a
 successful cold search and in the clock after a failed warm path, never after a verified one. The
 seed port then carries the TPS carriers of A+1 in list order, at most one per 7 clocks, the last
-with ``flags.last`` and the differential bit. ``doc/tracking.rst`` gives the rules and timing.
+with ``flags.last`` and the differential bit. On ``pwr_track_entry`` in TRACK the unit pulses
+``track_acq_warm_start`` with ``track_acq_reference`` two clocks later, takes the lead from the
+answer on the boundary where ``pwr_track_stop`` is high, and aborts the check there if it has not
+answered. ``doc/tracking.rst`` gives the rules and timing.
 
 Channel estimator (``msh_chan_est``)
 ------------------------------------
