@@ -63,7 +63,7 @@ Failing tests and missed targets
        +2.55 ns at the slow corner, no hold violation).
    * - warm wake within 8 symbols
      - Met by every warm wake whose check passes (5.3 to 6.2 symbols to the first beat,
-       ``test-top``), missed by the three listed below, which fall back to a cold start.
+       ``test-top``), missed by the four listed below, which fall back to a cold start.
    * - power during off-time
      - The top's power checker finds no enable asserted outside the allowed flops in any
        sleeping test (``test-top``). The power itself is not estimated.
@@ -85,8 +85,10 @@ Failing tests and missed targets
        check falls back to a cold start (13.2 symbols to the first beat). With the fixed lead of
        8 samples used before, this wake passed in 6.2 symbols.
    * - ``t8k_warm_m01_m2`` (``test-top-long``)
-     - The 8K TU warm wake with -0.1 carrier spacing and -2 samples falls back to a cold start
-       (13.1 symbols to the first beat).
+     - The 8K TU warm wake at GI 1/4 with -0.1 carrier spacing and -2 samples still falls back to
+       a cold start with the measured lead (13.1 symbols to the first beat, MER after the wake
+       0.7 dB below the model because of the cold restart). The estimates of its two checks were
+       not inspected; the urban channel's scatter above is the likely cause.
    * - ``t2k_bursts_dvbh`` (``test-top``)
      - The third of five timed wakes (+0.1 carrier spacing and +2 samples) finds the peak 4
        samples after its prediction (tolerance 3) and falls back to a cold start, 12.6 symbols to
