@@ -1,5 +1,6 @@
 rtl/sync_track/msh_sync_track_store.sv
 rtl/sync_track/msh_sync_track_search.sv
+rtl/sync_track/msh_sync_track_mult.sv
 rtl/sync_track/msh_sync_track_loop.sv
 rtl/sync_track/msh_sync_track_rate.sv
 rtl/sync_track/msh_sync_track.sv

@@ -1,6 +1,7 @@
 # Carrier sequencer and tracking unit tests, run from the repository root
 #   make test-track    sequencer drain and tracking cold path against the Python model, at the
-#                      default carrier width and at both ends of its range (CE_W 10 and 14)
+#                      default carrier width and at both ends of its range (CE_W 10 and 14), and
+#                      the loops' multiplier against the simulator's own product
 
 TRACK_DIR := dv/unit/track
 TRACK_BUILD ?= $(BUILD)/track
@@ -57,5 +58,22 @@ endef
 $(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,seq,$(w),gen_seq_cases.py,tb_carrier_seq,$(TRACK_SEQ_FILES),$(TRACK_SEQ_SOURCES))))
 $(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,sync,$(w),gen_track_cases.py,tb_sync_track,$(TRACK_SYNC_FILES),$(TRACK_SYNC_SOURCES))))
 
+# Loop multiplier
+TRACK_MULT_SOURCES := rtl/sync_track/msh_sync_track_mult.sv $(TRACK_DIR)/tb_sync_track_mult.sv
+
+$(TRACK_BUILD)/mult/Vtb_sync_track_mult: $(TRACK_MULT_SOURCES)
+	@mkdir -p $(TRACK_BUILD)
+	$(TRACK_VERILATOR) $(TRACK_MULT_SOURCES) --top-module tb_sync_track_mult -Mdir $(@D) \
+	  -o Vtb_sync_track_mult > $(TRACK_BUILD)/mult.build.log 2>&1 \
+	  || (tail -20 $(TRACK_BUILD)/mult.build.log; false)
+
+.PHONY: test-track-mult
+test-track-mult: $(TRACK_BUILD)/mult/Vtb_sync_track_mult
+	@echo "== tb_sync_track_mult"
+	@$< $(TRACK_RUN_FLAGS) > $(TRACK_BUILD)/mult.log 2>&1; status=$$?; \
+	grep -E "^multiplier" $(TRACK_BUILD)/mult.log; \
+	if [ $$status -eq 0 ] && grep -q "test PASSED" $(TRACK_BUILD)/mult.log; then true; \
+	else echo "FAIL: see $(TRACK_BUILD)/mult.log"; tail -5 $(TRACK_BUILD)/mult.log; false; fi
+
 .PHONY: test-track
-test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w))
+test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w)) test-track-mult
