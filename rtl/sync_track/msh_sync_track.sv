@@ -396,6 +396,8 @@ module msh_sync_track
       .cfg_lock_loss_count  (cfg.lock_loss_count),
       .cfg_bandwidth        (cfg.bandwidth),
       .loop_mode            (result_q.mode),
+      .seq_all_carrier      (seq_all_carrier),
+      .seq_all_valid        (seq_all_valid),
       .seq_all_search       (seq_all_search),
       .seq_all_tag          (seq_all_tag),
       .seq_all_sym_start    (seq_all_sym_start),

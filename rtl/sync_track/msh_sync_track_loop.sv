@@ -1,7 +1,10 @@
-// Carrier loop. For every tracked symbol that directly follows the previous one with the same
-// window, we sum Y(l,k) Y*(l-1,k) over the continual pilots, take its angle as the frequency error
-// in turns per symbol, and step a PI loop whose output, in carrier spacings, becomes the NCO word
-// at the next symbol boundary. The same sum against the pilot power gives the lock indicator.
+// Carrier loop. For every tracked symbol that directly follows the previous one, we sum
+// Y(l,k) Y*(l-1,k) over the continual pilots, take its angle as the frequency error in turns per
+// symbol, and step a PI loop whose output, in carrier spacings, becomes the NCO word at the next
+// symbol boundary. A window move of d samples between the two symbols turns bin b by exactly
+// 2 pi b d / N, so each product is rotated back by that before the sums, and the symbol is measured
+// like any other. The sums against the pilot power give the lock indicator and mark a symbol whose
+// angles cannot be trusted.
 
 module msh_sync_track_loop
   import msh_pkg::*;
@@ -20,7 +23,11 @@ module msh_sync_track_loop
     input  logic           [           7:0] cfg_lock_loss_count,
     input  msh_bandwidth_e                  cfg_bandwidth,
     input  msh_mode_e                       loop_mode,
-    // carrier stream framing
+    // carrier stream; of a carrier only its bin and continual flag are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_carrier_t                    seq_all_carrier,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            seq_all_valid,
     input  logic                            seq_all_search,
     // frame fields unused here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,21 +49,23 @@ module msh_sync_track_loop
     output logic                            loop_measured,
     output logic                            loop_locked,
     output logic                            loop_lock_loss,
-    // phase slope for the sampling loop
+    // phase slope for the sampling loop, valid only for a trusted symbol
     output logic                            loop_slope_valid,
     output logic signed    [   PHASE_W-1:0] loop_slope
 );
-
-
 
   localparam int CORDIC_ITERATIONS = 16;
   localparam int FREQ_FRAC_EXTRA = 8;
   localparam int FREQ_W = 32;
   localparam int SCALE_FRAC_W = 24;
   localparam int SCALE_W = 24;
-  localparam int PRODUCT_FULL_W = FREQ_W + SCALE_W;
-  localparam int STEP_W = 5;
+  localparam int WORD_PRODUCT_W = FREQ_W + SCALE_W;
   localparam int WORD_SHIFT_BASE = SCALE_FRAC_W + PHASE_W + FREQ_FRAC_EXTRA - NCO_FREQ_W;
+  localparam int WORD_SHIFTED_W = NCO_FREQ_W + 2;
+  localparam int BIN_FIFO_DEPTH = 4;
+  localparam int BIN_FIFO_PTR_W = 2;
+  localparam int ROTATOR_TAG_W = 2 + POWER_W;
+  localparam int STORE_DRAIN = 6 + msh_common_pkg::ROTATOR_LATENCY;
 
   // Carrier spacing over the ADC rate is BW / (14 N); the scale keeps BW / 14 at 24 bits
   function automatic logic [SCALE_W-1:0] bandwidth_scale(input msh_bandwidth_e bandwidth);
@@ -68,18 +77,30 @@ module msh_sync_track_loop
     endcase
   endfunction
 
-  typedef enum logic [1:0] {
-    WORD_IDLE,
-    WORD_MULTIPLY,
-    WORD_ROUND
-  } word_state_e;
-
   // symbol bookkeeping
   logic previous_valid_q;
   logic [SYM_CNT_W-1:0] previous_count_q;
   logic [WIN_POS_W-1:0] previous_win_pos_q;
   logic [SYM_CNT_W-1:0] expected_count;
+  logic pilots_q;
   logic measure_q;
+  logic signed [WIN_POS_W-1:0] move_q;
+
+  // bins of the pilots in the store
+  logic [BIN_FIFO_DEPTH-1:0][BIN_W:0] bin_fifo_q;
+  logic [BIN_FIFO_PTR_W-1:0] bin_write_q;
+  logic [BIN_FIFO_PTR_W-1:0] bin_read_q;
+  logic bin_push;
+
+  // products rotated back by the window move
+  logic rotated_valid;
+  logic signed [PRODUCT_W-1:0] rotated_re;
+  logic signed [PRODUCT_W-1:0] rotated_im;
+  logic [ROTATOR_TAG_W-1:0] rotated_tag;
+  logic [1:0] rotated_side;
+  logic [POWER_W-1:0] rotated_power;
+
+  // sums
   logic signed [ACC_W-1:0] sum_re_q;
   logic signed [ACC_W-1:0] sum_im_q;
   logic [ACC_W-1:0] power_q;
@@ -87,42 +108,52 @@ module msh_sync_track_loop
   logic signed [ACC_W-1:0] high_im_q;
   logic signed [ACC_W-1:0] low_re_q;
   logic signed [ACC_W-1:0] low_im_q;
+  logic [STORE_DRAIN-1:0] end_delay_q;
+
+  // angles
   logic feeding_q;
   logic [1:0] feed_step_q;
   logic [1:0] result_step_q;
   logic signed [ACC_W-1:0] cordic_re;
   logic signed [ACC_W-1:0] cordic_im;
-  logic common_valid;
-  logic signed [PHASE_W-1:0] high_angle_q;
-
-  // angle
   logic cordic_valid;
   logic [ACC_W-1:0] cordic_magnitude;
   logic signed [PHASE_W-1:0] cordic_angle;
+  logic common_valid;
+  logic common_low_q;
+  logic signed [PHASE_W-1:0] high_angle_q;
+  logic low;
 
-  // loop filter
+  // loop filter, three stages
   logic signed [FREQ_W-1:0] cfo_q;
   logic signed [FREQ_W-1:0] integrator_q;
   logic signed [FREQ_W-1:0] error_wide;
+  logic signed [FREQ_W-1:0] ki_term_f1_q;
+  logic signed [FREQ_W-1:0] kp_term_f1_q;
+  logic signed [FREQ_W-1:0] kp_term_f2_q;
+  logic filter_f1_q;
+  logic filter_f2_q;
   logic signed [FREQ_W-1:0] frequency_q;
-  logic filter_step_q;
+  logic filter_done_q;
   logic [7:0] low_count_q;
-  logic low;
-  logic common_low_q;
 
   // NCO word
-  word_state_e word_state_q;
-  logic [STEP_W-1:0] word_step_q;
-  logic [SCALE_W-1:0] word_scale_q;
-  logic signed [PRODUCT_FULL_W-1:0] word_product_q;
-  logic signed [PRODUCT_FULL_W-1:0] word_rounded;
-  logic [5:0] word_shift;
-  logic [5:0] mode_log2;
+  logic init_start_q;
   logic word_init_q;
+  logic word_start;
+  logic word_busy;
+  logic word_product_valid;
+  logic signed [WORD_PRODUCT_W-1:0] word_product;
+  logic [5:0] mode_shift;
+  logic signed [WORD_SHIFTED_W-1:0] word_shifted_r1_q;
+  logic word_half_r1_q;
+  logic word_valid_r1_q;
+  logic signed [WORD_SHIFTED_W-1:0] word_rounded_r2_q;
+  logic word_valid_r2_q;
   logic word_pending_q;
   logic signed [NCO_FREQ_W-1:0] word_q;
 
-  // Measurement gate
+  // Measurement gate: the previous tracked symbol has the count one lower
   always_comb begin
     if (previous_count_q == SYM_CNT_W'(SYM_MOD - 1)) begin
       expected_count = '0;
@@ -137,6 +168,7 @@ module msh_sync_track_loop
       previous_count_q <= '0;
       previous_win_pos_q <= '0;
       measure_q <= 1'b0;
+      move_q <= '0;
     end else if (loop_init) begin
       previous_valid_q <= 1'b0;
       measure_q <= 1'b0;
@@ -145,11 +177,69 @@ module msh_sync_track_loop
       previous_count_q <= seq_all_tag.count;
       previous_win_pos_q <= seq_all_tag.win_pos;
       measure_q <= loop_enable && !seq_all_search && previous_valid_q
-          && seq_all_tag.count == expected_count && seq_all_tag.win_pos == previous_win_pos_q;
-    end else if (seq_all_sym_end) begin
-      measure_q <= 1'b0;
+          && seq_all_tag.count == expected_count;
+      move_q <= $signed(seq_all_tag.win_pos - previous_win_pos_q);
     end
   end
+
+  // The store answers the continual pilots of a tracked walk in order, so their bins wait in a
+  // FIFO. Like the store, it follows the walk type taken at the symbol start, even across a
+  // restart in mid-walk.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilots_q <= 1'b0;
+    end else if (seq_all_sym_start) begin
+      pilots_q <= loop_enable && !seq_all_search;
+    end
+  end
+
+  assign bin_push = seq_all_valid && pilots_q && seq_all_carrier.flags.continual;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_write_q <= '0;
+      bin_read_q  <= '0;
+    end else if (seq_all_sym_start) begin
+      bin_write_q <= '0;
+      bin_read_q  <= '0;
+    end else begin
+      if (bin_push) begin
+        bin_write_q <= bin_write_q + 1'b1;
+      end
+      if (store_loop_valid) begin
+        bin_read_q <= bin_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bin_push) begin
+      bin_fifo_q[bin_write_q] <= seq_all_carrier.bin;
+    end
+  end
+
+  // Rotate each product back by the move between its two symbols
+  msh_rotator #(
+      .DATA_W(PRODUCT_W),
+      .TAG_W (ROTATOR_TAG_W)
+  ) u_move_rotator (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (store_loop_valid && measure_q),
+      .in_re      (store_loop_product_re),
+      .in_im      (store_loop_product_im),
+      .in_bin     (bin_fifo_q[bin_read_q]),
+      .in_delta   (move_q),
+      .in_fft_log2(4'(fft_log2(loop_mode))),
+      .in_tag     ({store_loop_side, store_loop_power}),
+      .out_valid  (rotated_valid),
+      .out_re     (rotated_re),
+      .out_im     (rotated_im),
+      .out_tag    (rotated_tag)
+  );
+
+  assign rotated_side  = rotated_tag[ROTATOR_TAG_W-1-:2];
+  assign rotated_power = rotated_tag[POWER_W-1:0];
 
   // Pilot sums
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,25 +259,22 @@ module msh_sync_track_loop
       high_im_q <= '0;
       low_re_q  <= '0;
       low_im_q  <= '0;
-    end else if (store_loop_valid && measure_q) begin
-      sum_re_q <= sum_re_q + ACC_W'(store_loop_product_re);
-      sum_im_q <= sum_im_q + ACC_W'(store_loop_product_im);
-      power_q  <= power_q + ACC_W'(store_loop_power);
-      if (store_loop_side[1]) begin
-        high_re_q <= high_re_q + ACC_W'(store_loop_product_re);
-        high_im_q <= high_im_q + ACC_W'(store_loop_product_im);
+    end else if (rotated_valid) begin
+      sum_re_q <= sum_re_q + ACC_W'(rotated_re);
+      sum_im_q <= sum_im_q + ACC_W'(rotated_im);
+      power_q  <= power_q + ACC_W'(rotated_power);
+      if (rotated_side[1]) begin
+        high_re_q <= high_re_q + ACC_W'(rotated_re);
+        high_im_q <= high_im_q + ACC_W'(rotated_im);
       end
-      if (store_loop_side[0]) begin
-        low_re_q <= low_re_q + ACC_W'(store_loop_product_re);
-        low_im_q <= low_im_q + ACC_W'(store_loop_product_im);
+      if (rotated_side[0]) begin
+        low_re_q <= low_re_q + ACC_W'(rotated_re);
+        low_im_q <= low_im_q + ACC_W'(rotated_im);
       end
     end
   end
 
-  // The last product leaves the store a few clocks after the symbol end
-  localparam int STORE_DRAIN = 6;
-  logic [STORE_DRAIN-1:0] end_delay_q;
-
+  // The last product leaves the store and the rotator a few clocks after the symbol end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_delay_q <= '0;
@@ -261,8 +348,7 @@ module msh_sync_track_loop
 
   assign common_valid = cordic_valid && (result_step_q == 2'd0);
 
-  // PI loop in carrier spacings with FREQ_FRAC_EXTRA more fraction bits than the angle
-  assign error_wide = FREQ_W'(cordic_angle) <<< FREQ_FRAC_EXTRA;
+  // A symbol is low when twice the magnitude of the sum is below the pilot power
   assign low = ({1'b0, cordic_magnitude} << 1) < {1'b0, power_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,42 +359,58 @@ module msh_sync_track_loop
     end
   end
 
+  // PI loop in carrier spacings with FREQ_FRAC_EXTRA more fraction bits than the angle
+  assign error_wide = FREQ_W'(cordic_angle) <<< FREQ_FRAC_EXTRA;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ki_term_f1_q <= '0;
+      kp_term_f1_q <= '0;
+      kp_term_f2_q <= '0;
+      filter_f1_q <= 1'b0;
+      filter_f2_q <= 1'b0;
+      filter_done_q <= 1'b0;
       cfo_q <= '0;
       integrator_q <= '0;
       frequency_q <= '0;
-      filter_step_q <= 1'b0;
       low_count_q <= '0;
       loop_phase_error <= '0;
       loop_measured <= 1'b0;
       loop_lock_loss <= 1'b0;
     end else begin
-      filter_step_q  <= 1'b0;
       loop_measured  <= 1'b0;
       loop_lock_loss <= 1'b0;
+      filter_f1_q    <= 1'b0;
+      filter_f2_q    <= filter_f1_q && !loop_init;
+      filter_done_q  <= filter_f2_q && !loop_init;
       if (loop_init) begin
         cfo_q <= FREQ_W'(loop_init_cfo) <<< FREQ_FRAC_EXTRA;
         integrator_q <= '0;
         frequency_q <= FREQ_W'(loop_init_cfo) <<< FREQ_FRAC_EXTRA;
         low_count_q <= '0;
-      end else if (common_valid && loop_enable) begin
-        // A low symbol (a fade, a timing step of the channel) gives a meaningless angle, so it
-        // counts towards loss of lock but steers neither loop
-        if (!low) begin
-          integrator_q <= integrator_q + (error_wide >>> cfg_ki_shift);
-          frequency_q <= cfo_q + integrator_q + (error_wide >>> cfg_ki_shift)
-              + (error_wide >>> cfg_kp_shift);
-          filter_step_q <= 1'b1;
+      end else begin
+        if (common_valid && loop_enable) begin
+          // A low symbol (a fade, a timing step of the channel) gives a meaningless angle, so
+          // it counts towards loss of lock but steers neither loop
+          filter_f1_q <= !low;
+          ki_term_f1_q <= error_wide >>> cfg_ki_shift;
+          kp_term_f1_q <= error_wide >>> cfg_kp_shift;
+          loop_phase_error <= cordic_angle;
+          loop_measured <= 1'b1;
+          if (low) begin
+            low_count_q <= (low_count_q == 8'hFF) ? low_count_q : low_count_q + 1'b1;
+            loop_lock_loss <= (cfg_lock_loss_count != '0)
+                && (low_count_q + 1'b1 == cfg_lock_loss_count);
+          end else begin
+            low_count_q <= '0;
+          end
         end
-        loop_phase_error <= cordic_angle;
-        loop_measured <= 1'b1;
-        if (low) begin
-          low_count_q <= (low_count_q == 8'hFF) ? low_count_q : low_count_q + 1'b1;
-          loop_lock_loss <= (cfg_lock_loss_count != '0)
-              && (low_count_q + 1'b1 == cfg_lock_loss_count);
-        end else begin
-          low_count_q <= '0;
+        if (filter_f1_q) begin
+          integrator_q <= integrator_q + ki_term_f1_q;
+          kp_term_f2_q <= kp_term_f1_q;
+        end
+        if (filter_f2_q) begin
+          frequency_q <= cfo_q + integrator_q + kp_term_f2_q;
         end
       end
     end
@@ -316,63 +418,75 @@ module msh_sync_track_loop
 
   assign loop_locked = loop_enable && (low_count_q == '0);
 
-  // NCO word = frequency x BW / (14 N), by shift and add
-  assign mode_log2 = 6'(fft_log2(loop_mode));
-  assign word_shift = 6'(WORD_SHIFT_BASE) + mode_log2;
-  assign word_rounded = (word_product_q + (PRODUCT_FULL_W'(1) <<< (word_shift - 1'b1)))
-      >>> word_shift;
+  // NCO word = frequency x BW / (14 N), rounded half up and saturated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_start_q <= 1'b0;
+      word_init_q  <= 1'b0;
+    end else begin
+      init_start_q <= loop_init;
+      if (init_start_q) begin
+        word_init_q <= 1'b1;
+      end else if (filter_done_q) begin
+        word_init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign word_start = init_start_q || filter_done_q;
+
+  msh_sync_track_mult #(
+      .A_W(FREQ_W),
+      .B_W(SCALE_W)
+  ) u_word_mult (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_start   (word_start),
+      .in_a       (frequency_q),
+      .in_b       (bandwidth_scale(cfg_bandwidth)),
+      .mult_busy  (word_busy),
+      .out_valid  (word_product_valid),
+      .out_product(word_product)
+  );
+
+  assign mode_shift = 6'(WORD_SHIFT_BASE) + 6'(fft_log2(loop_mode));
+
+  // Rounding: the bit below the cut is added after the shift
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_r1_q   <= 1'b0;
+      word_valid_r2_q   <= 1'b0;
+      word_shifted_r1_q <= '0;
+      word_half_r1_q    <= 1'b0;
+      word_rounded_r2_q <= '0;
+    end else begin
+      word_valid_r1_q <= word_product_valid && !word_start;
+      word_valid_r2_q <= word_valid_r1_q && !word_start;
+      if (word_product_valid) begin
+        word_shifted_r1_q <= WORD_SHIFTED_W'(word_product >>> mode_shift);
+        word_half_r1_q    <= word_product[mode_shift-1'b1];
+      end
+      if (word_valid_r1_q) begin
+        word_rounded_r2_q <= word_shifted_r1_q + WORD_SHIFTED_W'(word_half_r1_q);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_state_q <= WORD_IDLE;
-      word_step_q <= '0;
-      word_scale_q <= '0;
-      word_product_q <= '0;
-      word_init_q <= 1'b0;
       word_pending_q <= 1'b0;
       word_q <= '0;
     end else begin
-      case (word_state_q)
-        WORD_IDLE: begin
-          if (filter_step_q) begin
-            word_state_q <= WORD_MULTIPLY;
-            word_step_q <= '0;
-            word_scale_q <= bandwidth_scale(cfg_bandwidth);
-            word_product_q <= '0;
-            word_init_q <= 1'b0;
-          end
+      if (word_valid_r2_q) begin
+        if (word_rounded_r2_q > WORD_SHIFTED_W'((64'sd1 <<< (NCO_FREQ_W - 1)) - 1)) begin
+          word_q <= NCO_FREQ_W'((64'sd1 <<< (NCO_FREQ_W - 1)) - 1);
+        end else if (word_rounded_r2_q < WORD_SHIFTED_W'(-(64'sd1 <<< (NCO_FREQ_W - 1)))) begin
+          word_q <= NCO_FREQ_W'(-(64'sd1 <<< (NCO_FREQ_W - 1)));
+        end else begin
+          word_q <= word_rounded_r2_q[NCO_FREQ_W-1:0];
         end
-        WORD_MULTIPLY: begin
-          if (word_scale_q[0]) begin
-            word_product_q <= word_product_q + (PRODUCT_FULL_W'(frequency_q) <<< word_step_q);
-          end
-          word_scale_q <= word_scale_q >> 1;
-          word_step_q  <= word_step_q + 1'b1;
-          if (word_step_q == STEP_W'(SCALE_W - 1)) begin
-            word_state_q <= WORD_ROUND;
-          end
-        end
-        default: begin
-          word_state_q <= WORD_IDLE;
-          if (word_rounded > PRODUCT_FULL_W'((64'sd1 <<< (NCO_FREQ_W - 1)) - 1)) begin
-            word_q <= NCO_FREQ_W'((64'sd1 <<< (NCO_FREQ_W - 1)) - 1);
-          end else if (word_rounded < PRODUCT_FULL_W'(-(64'sd1 <<< (NCO_FREQ_W - 1)))) begin
-            word_q <= NCO_FREQ_W'(-(64'sd1 <<< (NCO_FREQ_W - 1)));
-          end else begin
-            word_q <= word_rounded[NCO_FREQ_W-1:0];
-          end
-          word_pending_q <= 1'b1;
-        end
-      endcase
-      if (track_cond_nco_load) begin
-        word_pending_q <= 1'b0;
-      end
-      if (loop_init) begin
-        word_state_q <= WORD_MULTIPLY;
-        word_step_q <= '0;
-        word_scale_q <= bandwidth_scale(cfg_bandwidth);
-        word_product_q <= '0;
-        word_init_q <= 1'b1;
+        word_pending_q <= 1'b1;
+      end else if (track_cond_nco_load || loop_init) begin
         word_pending_q <= 1'b0;
       end
     end
@@ -385,7 +499,8 @@ module msh_sync_track_loop
       track_cond_nco_load <= 1'b0;
     end else begin
       track_cond_nco_load <= 1'b0;
-      if (word_pending_q && !track_cond_nco_load && (word_init_q || win_all_boundary)) begin
+      if (word_pending_q && !track_cond_nco_load && !word_busy
+          && (word_init_q || win_all_boundary)) begin
         track_cond_nco_freq <= word_q;
         track_cond_nco_load <= 1'b1;
       end

@@ -113,7 +113,7 @@ def main():
     zeta_true = 50e-6
     ratio_word = tm.rate_word_exact(1.0, 0)
     s.add("loop", f"{eps_true:.6f}", f"{spacing_word:.6f}", 0, 60,
-          f"{tm.nco_word_exact(eps_true, 0, 0):.3f}", 3, 42, 17, 30, 5,
+          f"{tm.nco_word_exact(eps_true, 0, 0):.3f}", 3, 42, 17, 30, 5, 1,
           f"{zeta_true:.9f}", f"{ratio_word:.3f}", f"{tm.rate_word_exact(zeta_true, 0):.3f}",
           f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
     s.add("corr_loss", 6)
@@ -200,13 +200,20 @@ def main():
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
 
-    # 8K, offset +20 at pilot phase 2, search duration measured
+    # 8K, offset +20 at pilot phase 2, search duration measured; then both loops pull in while
+    # the window moves by 16 samples on each of eight symbols, as fine timing does from the first
+    # window, and every symbol after the first is measured
     case = Case(s, 2, 6817, 100, cp_8k, 64, 0x28, 2, bandwidth=0)
     s.add("run", 1)
     s.add("expect_acq_start")
-    case.acq_done(0, 4242, 0.2)
+    eps_8k = 0.18
+    case.acq_done(0, 4242, eps_8k + 0.02)
     case.pair(20, 6, 150, 8)
     s.add("expect_state", STATE["track"])
+    s.add("loop", f"{eps_8k:.6f}", f"{tm.nco_word_exact(1.0, 0, 2):.6f}", 0, 40,
+          f"{tm.nco_word_exact(eps_8k, 0, 2):.3f}", 3, 152, 8, 3, 16, 8,
+          f"{zeta_true:.9f}", f"{ratio_word:.3f}", f"{tm.rate_word_exact(zeta_true, 0):.3f}",
+          f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
     s.add("end")

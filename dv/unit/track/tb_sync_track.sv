@@ -261,8 +261,9 @@ module tb_sync_track;
       real angle;
       real amplitude;
       if (cp_flag[k]) begin
+        // a window D samples later turns bin b by +2 pi b D / N
         angle = theta + slope * real'(k - half + found_offset)
-            - 2.0 * PI * real'(k - half + found_offset) * real'(window_shift) / real'(1 << mode_log2);
+            + 2.0 * PI * real'(k - half + found_offset) * real'(window_shift) / real'(1 << mode_log2);
         if (random_pilots) angle = 2.0 * PI * real'($urandom_range(0, 999)) / 1000.0;
         amplitude = 256.0 * 4.0 / 3.0;
         carrier_flags[k] = 6'b010000;
@@ -555,6 +556,7 @@ module tb_sync_track;
           int  tolerance;
           int  move_at;
           int  move_delta;
+          int  move_count;
           int  shift;
           int  measured_before;
           eps = read_real();
@@ -567,6 +569,7 @@ module tb_sync_track;
           current_win_pos = read_int();
           move_at = read_int();
           move_delta = read_int();
+          move_count = read_int();
           zeta = read_real();
           ratio_word = read_real();
           expected_corr = read_real();
@@ -583,7 +586,7 @@ module tb_sync_track;
             zeta_residual = zeta - real'(rate_corr_now) / ratio_word;
             theta = theta + 2.0 * PI * residual * (1.0 + guard_fraction);
             slope = slope - 2.0 * PI * zeta_residual * (1.0 + guard_fraction);
-            if (l == move_at) begin
+            if (l >= move_at && l < move_at + move_count) begin
               shift = shift + move_delta;
               current_win_pos = current_win_pos + move_delta;
             end
@@ -612,11 +615,11 @@ module tb_sync_track;
                  corr_tolerance
                  ));
           end
-          if (measured_count - measured_before != nsym - 2) begin
+          if (measured_count - measured_before != nsym - 1) begin
             fail($sformatf(
-                 "%0d measured symbols, want %0d (first and after move skipped)",
+                 "%0d measured symbols, want %0d (every one after the first, moves included)",
                  measured_count - measured_before,
-                 nsym - 2
+                 nsym - 1
                  ));
           end
           if (!track_reg_status.track_lock || track_all_state != RX_TRACK
