@@ -1,7 +1,8 @@
 // Sampling loop. The phase slope across the band, the angle between the upper and the lower half
 // of the continual-pilot products, is turned into a relative sampling offset by a shift for the
-// transform size, filtered by a PI loop, scaled by the nominal resampler ratio 14 / BW and loaded
-// into the resampler at the next symbol boundary.
+// transform size and filtered by a PI loop. The first two clean measurements seed the integrator
+// (the first alone, then their mean), and later ones step the PI loop. The result is scaled by the
+// nominal resampler ratio 14 / BW and loaded into the resampler at the next symbol boundary.
 
 module msh_sync_track_rate
   import msh_pkg::*;
@@ -21,24 +22,22 @@ module msh_sync_track_rate
     output logic                         track_rsmp_rate_load
 );
 
-  // offset in units of 2^-40, ratio 14 / BW with 16 fraction bits
+  // offset in units of 2^-40, ratio 14 / BW with 16 fraction bits; 32 bits hold +-1953 ppm
   localparam int OFFSET_FRAC_W = 40;
-  localparam int OFFSET_W = 48;
+  localparam int OFFSET_W = 32;
+  localparam int SLOPE_W = OFFSET_FRAC_W + 1;
   localparam int RATIO_FRAC_W = 16;
   localparam int RATIO_W = 18;
   localparam int PRODUCT_W = OFFSET_W + RATIO_W;
-  localparam int STEP_W = 5;
   localparam int CORR_SHIFT = OFFSET_FRAC_W + RATIO_FRAC_W - RATE_FRAC_W;
+  localparam int SHIFTED_W = RATE_W + 1;
   localparam int ERROR_LIMIT_LOG2 = 14;
   localparam logic signed [OFFSET_W-1:0] ERROR_LIMIT = OFFSET_W'(1) <<< (OFFSET_FRAC_W
       - ERROR_LIMIT_LOG2);
-
-  localparam logic signed [PRODUCT_W-1:0] CORR_MAX = {
-    {(PRODUCT_W - RATE_W + 1) {1'b0}}, {(RATE_W - 1) {1'b1}}
-  };
-  localparam logic signed [PRODUCT_W-1:0] CORR_MIN = {
-    {(PRODUCT_W - RATE_W + 1) {1'b1}}, {(RATE_W - 1) {1'b0}}
-  };
+  localparam logic signed [SHIFTED_W-1:0] CORR_MAX = SHIFTED_W'((64'sd1 <<< (RATE_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] CORR_MIN = SHIFTED_W'(-(64'sd1 <<< (RATE_W - 1)));
+  localparam int SEED_COUNT = 2;
+  localparam logic signed [OFFSET_W-1:0] INTEGRATOR_LIMIT = OFFSET_W'(1) <<< (OFFSET_FRAC_W - 11);
 
   function automatic logic [RATIO_W-1:0] nominal_ratio(input msh_bandwidth_e bandwidth);
     case (bandwidth)
@@ -49,120 +48,210 @@ module msh_sync_track_rate
     endcase
   endfunction
 
-  typedef enum logic [1:0] {
-    RATE_IDLE,
-    RATE_MULTIPLY,
-    RATE_ROUND
-  } rate_state_e;
+  // measurement stages
+  logic                        error_valid_e1_q;
+  logic signed [ OFFSET_W-1:0] error_e1_q;
+  logic                        error_valid_e2_q;
+  logic                        error_clean_e2_q;
+  logic signed [ OFFSET_W-1:0] limited_e2_q;
+  logic                        error_valid_e3_q;
+  logic                        error_clean_e3_q;
+  logic signed [ OFFSET_W-1:0] limited_e3_q;
+  logic signed [ OFFSET_W-1:0] ki_term_e3_q;
+  logic signed [ OFFSET_W-1:0] kp_term_e3_q;
 
-  logic signed [OFFSET_W-1:0] error_offset;
-  logic signed [OFFSET_W-1:0] error_limited;
-  logic signed [OFFSET_W-1:0] integrator_q;
-  logic signed [OFFSET_W-1:0] offset_q;
-  logic filter_step_q;
-  logic seeded_q;
-  rate_state_e state_q;
-  logic [STEP_W-1:0] step_q;
-  logic [RATIO_W-1:0] ratio_q;
-  logic signed [PRODUCT_W-1:0] product_q;
-  logic signed [PRODUCT_W-1:0] rounded;
-  logic pending_q;
-  logic signed [RATE_W-1:0] corr_q;
+  // filter
+  logic        [          1:0] seeds_q;
+  logic                        step_f1_q;
+  logic                        seeding_f1_q;
+  logic signed [ OFFSET_W-1:0] kp_term_f1_q;
+  logic signed [ OFFSET_W-1:0] integrator_q;
+  logic                        integrator_free;
+  logic signed [ OFFSET_W-1:0] offset_q;
+  logic                        filter_done_q;
+
+  // correction
+  logic                        product_live_q;
+  logic                        mult_busy;
+  logic                        product_valid;
+  logic signed [PRODUCT_W-1:0] product;
+  logic                        round_valid_r1_q;
+  logic signed [SHIFTED_W-1:0] shifted_r1_q;
+  logic                        half_r1_q;
+  logic                        round_valid_r2_q;
+  logic signed [SHIFTED_W-1:0] rounded_r2_q;
+  logic                        pending_q;
+  logic signed [   RATE_W-1:0] corr_q;
 
   // A slope of s turns over about N/2 bins is an offset of -2 s / N; the symbol length factor
   // 1 + Ng/N is left to the loop gain
-  assign error_offset = -((OFFSET_W'(loop_slope) <<< (OFFSET_FRAC_W - PHASE_W + 1)) >>> fft_log2(
-      rate_mode
-  ));
-
-  // A timing step of the channel (a delay change, an echo appearing) shows as one large slope,
-  // wrapped to anything up to half a turn, so we limit each measurement to 2^-14 (61 ppm). That
-  // is above the 50 ppm the loop must pull in, and such a symbol only nudges the loop.
-  always_comb begin
-    if (error_offset > ERROR_LIMIT) error_limited = ERROR_LIMIT;
-    else if (error_offset < -ERROR_LIMIT) error_limited = -ERROR_LIMIT;
-    else error_limited = error_offset;
-  end
-
-  // PI loop. The first measurement after a clear is taken whole into the integrator, because an
-  // 8K symbol drifts by half a sample at 50 ppm and the channel estimate cannot follow a drift
-  // while the PI loop pulls in.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      integrator_q <= '0;
-      offset_q <= '0;
-      filter_step_q <= 1'b0;
-      seeded_q <= 1'b0;
-    end else if (rate_clear) begin
-      integrator_q <= '0;
-      offset_q <= '0;
-      filter_step_q <= 1'b0;
-      seeded_q <= 1'b0;
+      error_valid_e1_q <= 1'b0;
+      error_e1_q <= '0;
     end else begin
-      filter_step_q <= 1'b0;
-      if (loop_slope_valid && rate_enable) begin
-        filter_step_q <= 1'b1;
-        seeded_q <= 1'b1;
-        if (!seeded_q) begin
-          integrator_q <= error_limited;
-          offset_q <= error_limited;
-        end else begin
-          integrator_q <= integrator_q + (error_limited >>> cfg_ki_shift);
-          offset_q <= integrator_q + (error_limited >>> cfg_ki_shift)
-              + (error_limited >>> cfg_kp_shift);
-        end
+      error_valid_e1_q <= loop_slope_valid && rate_enable && !rate_clear;
+      if (loop_slope_valid) begin
+        error_e1_q <= OFFSET_W'(-((SLOPE_W'(loop_slope) <<< (OFFSET_FRAC_W - PHASE_W + 1))
+            >>> fft_log2(rate_mode)));
       end
     end
   end
 
-  // Correction = offset x 14 / BW, by shift and add
-  assign rounded = (product_q + (PRODUCT_W'(1) <<< (CORR_SHIFT - 1))) >>> CORR_SHIFT;
+  // A timing step of the channel (a delay change, an echo appearing) shows as one large slope,
+  // wrapped to anything up to half a turn. Beyond 2^-14 (61 ppm), above the 50 ppm the loop must
+  // pull in, a measurement is not clean: it never seeds the loop and steps it only by the limit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid_e2_q <= 1'b0;
+      error_clean_e2_q <= 1'b0;
+      limited_e2_q <= '0;
+      error_valid_e3_q <= 1'b0;
+      error_clean_e3_q <= 1'b0;
+      limited_e3_q <= '0;
+      ki_term_e3_q <= '0;
+      kp_term_e3_q <= '0;
+    end else begin
+      error_valid_e2_q <= error_valid_e1_q && !rate_clear;
+      error_valid_e3_q <= error_valid_e2_q && !rate_clear;
+      if (error_valid_e1_q) begin
+        error_clean_e2_q <= 1'b1;
+        limited_e2_q <= error_e1_q;
+        if (error_e1_q > ERROR_LIMIT) begin
+          error_clean_e2_q <= 1'b0;
+          limited_e2_q <= ERROR_LIMIT;
+        end else if (error_e1_q < -ERROR_LIMIT) begin
+          error_clean_e2_q <= 1'b0;
+          limited_e2_q <= -ERROR_LIMIT;
+        end
+      end
+      if (error_valid_e2_q) begin
+        error_clean_e3_q <= error_clean_e2_q;
+        limited_e3_q <= limited_e2_q;
+        ki_term_e3_q <= limited_e2_q >>> cfg_ki_shift;
+        kp_term_e3_q <= limited_e2_q >>> cfg_kp_shift;
+      end
+    end
+  end
+
+  // The integrator stops growing at 2^-11 (488 ppm), far beyond any offset the loop can see, so
+  // a loop that runs away never wraps. The test runs beside the add, on the registered value.
+  assign integrator_free = (integrator_q < INTEGRATOR_LIMIT && integrator_q > -INTEGRATOR_LIMIT)
+      || (integrator_q[OFFSET_W-1] != ki_term_e3_q[OFFSET_W-1]);
+
+  // Seeding, then the PI loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeds_q <= '0;
+      step_f1_q <= 1'b0;
+      seeding_f1_q <= 1'b0;
+      kp_term_f1_q <= '0;
+      integrator_q <= '0;
+      offset_q <= '0;
+      filter_done_q <= 1'b0;
+    end else if (rate_clear) begin
+      seeds_q <= '0;
+      step_f1_q <= 1'b0;
+      seeding_f1_q <= 1'b0;
+      integrator_q <= '0;
+      offset_q <= '0;
+      filter_done_q <= 1'b0;
+    end else begin
+      step_f1_q <= 1'b0;
+      filter_done_q <= step_f1_q;
+      if (error_valid_e3_q) begin
+        if (seeds_q == 2'd0) begin
+          if (error_clean_e3_q) begin
+            integrator_q <= limited_e3_q;
+            seeds_q <= 2'd1;
+            step_f1_q <= 1'b1;
+            seeding_f1_q <= 1'b1;
+          end
+        end else if (seeds_q < 2'(SEED_COUNT)) begin
+          if (error_clean_e3_q) begin
+            integrator_q <= (integrator_q + limited_e3_q) >>> 1;
+            seeds_q <= seeds_q + 1'b1;
+            step_f1_q <= 1'b1;
+            seeding_f1_q <= 1'b1;
+          end
+        end else begin
+          if (integrator_free) begin
+            integrator_q <= integrator_q + ki_term_e3_q;
+          end
+          kp_term_f1_q <= kp_term_e3_q;
+          step_f1_q <= 1'b1;
+          seeding_f1_q <= 1'b0;
+        end
+      end
+      if (step_f1_q) begin
+        offset_q <= seeding_f1_q ? integrator_q : integrator_q + kp_term_f1_q;
+      end
+    end
+  end
+
+  // Correction = offset x 14 / BW, rounded half up and saturated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_live_q <= 1'b0;
+    end else if (rate_clear) begin
+      product_live_q <= 1'b0;
+    end else if (filter_done_q) begin
+      product_live_q <= 1'b1;
+    end
+  end
+
+  msh_sync_track_mult #(
+      .A_W(OFFSET_W),
+      .B_W(RATIO_W)
+  ) u_ratio_mult (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_start   (filter_done_q),
+      .in_a       (offset_q),
+      .in_b       (nominal_ratio(cfg_bandwidth)),
+      .mult_busy  (mult_busy),
+      .out_valid  (product_valid),
+      .out_product(product)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= RATE_IDLE;
-      step_q <= '0;
-      ratio_q <= '0;
-      product_q <= '0;
+      round_valid_r1_q <= 1'b0;
+      round_valid_r2_q <= 1'b0;
+      shifted_r1_q <= '0;
+      half_r1_q <= 1'b0;
+      rounded_r2_q <= '0;
+    end else begin
+      round_valid_r1_q <= product_valid && product_live_q && !rate_clear && !filter_done_q;
+      round_valid_r2_q <= round_valid_r1_q && !rate_clear && !filter_done_q;
+      if (product_valid) begin
+        shifted_r1_q <= SHIFTED_W'(product >>> CORR_SHIFT);
+        half_r1_q <= product[CORR_SHIFT-1];
+      end
+      if (round_valid_r1_q) begin
+        rounded_r2_q <= shifted_r1_q + SHIFTED_W'(half_r1_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q <= 1'b0;
       corr_q <= '0;
     end else if (rate_clear) begin
-      state_q <= RATE_IDLE;
       corr_q <= '0;
       pending_q <= 1'b1;
     end else begin
-      case (state_q)
-        RATE_IDLE: begin
-          if (filter_step_q) begin
-            state_q <= RATE_MULTIPLY;
-            step_q <= '0;
-            ratio_q <= nominal_ratio(cfg_bandwidth);
-            product_q <= '0;
-          end
+      if (round_valid_r2_q) begin
+        if (rounded_r2_q > CORR_MAX) begin
+          corr_q <= CORR_MAX[RATE_W-1:0];
+        end else if (rounded_r2_q < CORR_MIN) begin
+          corr_q <= CORR_MIN[RATE_W-1:0];
+        end else begin
+          corr_q <= rounded_r2_q[RATE_W-1:0];
         end
-        RATE_MULTIPLY: begin
-          if (ratio_q[0]) begin
-            product_q <= product_q + (PRODUCT_W'(offset_q) <<< step_q);
-          end
-          ratio_q <= ratio_q >> 1;
-          step_q  <= step_q + 1'b1;
-          if (step_q == STEP_W'(RATIO_W - 1)) begin
-            state_q <= RATE_ROUND;
-          end
-        end
-        default: begin
-          state_q <= RATE_IDLE;
-          if (rounded > CORR_MAX) begin
-            corr_q <= CORR_MAX[RATE_W-1:0];
-          end else if (rounded < CORR_MIN) begin
-            corr_q <= CORR_MIN[RATE_W-1:0];
-          end else begin
-            corr_q <= rounded[RATE_W-1:0];
-          end
-          pending_q <= 1'b1;
-        end
-      endcase
-      if (track_rsmp_rate_load) begin
+        pending_q <= 1'b1;
+      end else if (track_rsmp_rate_load) begin
         pending_q <= 1'b0;
       end
     end
@@ -175,7 +264,8 @@ module msh_sync_track_rate
       track_rsmp_rate_load <= 1'b0;
     end else begin
       track_rsmp_rate_load <= 1'b0;
-      if (pending_q && !track_rsmp_rate_load && (win_all_boundary || !rate_enable)) begin
+      if (pending_q && !track_rsmp_rate_load && !mult_busy
+          && (win_all_boundary || !rate_enable)) begin
         track_rsmp_rate_corr <= corr_q;
         track_rsmp_rate_load <= 1'b1;
       end
