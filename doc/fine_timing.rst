@@ -111,7 +111,15 @@ Tracking enable
 ---------------
 
 Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only while
-``ft_enable`` is high at the end of the decision. A request that is still pending at a
+``ft_enable`` is high at the end of the decision, and not for the first three decisions that end
+with it high since it last rose. Tracking starts with an empty pilot grid, and the channel
+estimator adds one scattered-pilot class per symbol. A grid with one, two or three of the four
+classes gives a CIR with copies every N/8 or N/4 bins, and a copy in the top eighth of the bins
+reads as a pre-echo. In 2K at GI 1/4, with the first window Ng/8 = 64 samples early, such CIRs
+asked for three moves of -16 before the first complete grid asked for six of +16. With the three
+decisions held back, the window moves one way only (test ``fill2k``). At the top level
+``ft_enable`` is high while the tracking unit is in TRACK, so the count restarts with every cold
+start and after every loss of lock, when the channel estimator's grid is emptied. A request that is still pending at a
 ``win_all_boundary`` with ``ft_enable`` low is withdrawn there. This is the one safe point: the
 window takes a move only at the end of a window and acknowledges it by the boundary pulse, so a
 request still pending at the pulse was not taken, and the next window end is at least N samples
@@ -215,6 +223,8 @@ clamp2k         steps of plus and minus 40 with a bound of 16: moves of 16, 16 a
 clampguard2k    step of -80 with a bound of 100 at GI 1/32: clamped to -64
 reset2k         reset in the first and in the second pass, a CIR in the first clock after the release
 enable2k        no request while disabled, a pending request withdrawn, a late request kept
+fill2k          first window 64 samples early at GI 1/4, the first three CIRs from a grid with one,
+                two and three pilot classes: no request from them, then moves in one direction only
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================

@@ -2,7 +2,9 @@
 // 2b, and place the first path T thirds into the window, T being the margin or less when the
 // spread of the paths leaves less room in the guard. A window whose first path already sits
 // within a band around T, and inside the ISI-free range, is left alone. Otherwise we request the
-// move that lands on T, less every move taken since the CIR's reference window.
+// move that lands on T, less every move taken since the CIR's reference window. The first CIRs
+// after the enable rises come from a pilot grid the channel estimator is still filling, so they
+// are decided and reported but make no request.
 
 module msh_ft_decide
   import msh_pkg::*;
@@ -40,6 +42,8 @@ module msh_ft_decide
   localparam int THIRD_SHIFT = 18;
   localparam int THIRD_FACTOR = 87382;
   localparam int QUOTIENT_W = 16;
+  localparam int SETTLE_CIRS = 3;
+  localparam int SETTLE_W = 2;
 
   typedef logic signed [THIRD_W-1:0] third_t;
 
@@ -108,6 +112,7 @@ module msh_ft_decide
   logic                                     clamped_d6_q;
   logic signed [                MOVE_W-1:0] move_d6_q;
   logic                                     issue;
+  logic        [              SETTLE_W-1:0] settle_q;
 
   always_comb begin
     int unsigned size_log2;
@@ -249,9 +254,23 @@ module msh_ft_decide
     end
   end
 
+  // The grid gains one pilot class per symbol after tracking starts, and a grid with one to three
+  // classes aliases the CIR by N/8 or N/4 bins, which reads as a pre-echo. Decisions are counted
+  // from the rise of the enable and the first SETTLE_CIRS of them make no request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (!ft_enable) begin
+      settle_q <= '0;
+    end else if (stage_valid_q[STAGES-1] && settle_q != SETTLE_W'(SETTLE_CIRS)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
   // Issue, at most one request outstanding
   assign issue = stage_valid_q[STAGES-1] && found_d6_q && !in_band_d6_q && (move_d6_q != '0) &&
-      ft_enable && position_known_q && !stale_q && !request_valid_q;
+      ft_enable && position_known_q && !stale_q && !request_valid_q &&
+      (settle_q == SETTLE_W'(SETTLE_CIRS));
 
   // A request still valid at a boundary was not taken, and the window takes the next one only at
   // the end of the next window, so it is withdrawn there when tracking has been dropped

@@ -5,6 +5,7 @@ import numpy as np
 CARRIERS = {11: 1705, 12: 3409, 13: 6817}
 MARGIN_MAX = 4095
 FRACTION_MAX = 255
+SETTLE_CIRS = 3  # decisions after the enable rises that make no request
 
 
 def geometry(size_log2, guard):
@@ -70,15 +71,28 @@ class FineTimingModel:
 
     def __init__(self):
         self.size_log2, self.guard, self.bound, self.threshold, self.margin = 11, 0, 16, 1024, 8
-        self.enable = 0
+        self.settle = 0
+        self._enable = 0
         self.window_pos = 0
         self.reset_unit()
+
+    @property
+    def enable(self):
+        return self._enable
+
+    @enable.setter
+    def enable(self, value):
+        # decisions are counted from the rise of the enable
+        self._enable = value
+        if not value:
+            self.settle = 0
 
     def reset_unit(self):
         self.position = 0
         self.known = False
         self.request = None
         self.clamped = 0
+        self.settle = 0
 
     def boundary(self, log, take=True):
         tag = self.window_pos
@@ -99,7 +113,9 @@ class FineTimingModel:
         in_band, over, move, clamped = decide(result, reference, self.position, self.size_log2,
                                               self.guard, self.bound, self.margin)
         issue = (result["found"] and not in_band and move != 0 and self.enable and self.known
-                 and self.request is None)
+                 and self.request is None and self.settle >= SETTLE_CIRS)
+        if self.enable:
+            self.settle = min(self.settle + 1, SETTLE_CIRS)
         if issue:
             self.request = move
         self.clamped = int(issue and clamped)
@@ -108,11 +124,13 @@ class FineTimingModel:
         return issue
 
 
-def channel_cir(size_log2, paths, noise_rms=0.0, rng=None, scale=8192.0):
+def channel_cir(size_log2, paths, noise_rms=0.0, rng=None, scale=8192.0, classes=None):
     """Integer CIR, by address, of the time-interpolated pilots of a channel.
 
     paths: (delay in samples relative to the reference window, complex amplitude). Pilot-grid
-    index p is carrier 3p, and the pilot estimate of a delay d is e^{-j 2 pi bin d / N}.
+    index p is carrier 3p, and the pilot estimate of a delay d is e^{-j 2 pi bin d / N}. With
+    classes given, only grid positions p with p mod 4 in classes carry an estimate, as while the
+    channel estimator fills its grid, and the others are zero.
     """
     size = 1 << size_log2
     carriers = CARRIERS[size_log2]
@@ -124,6 +142,8 @@ def channel_cir(size_log2, paths, noise_rms=0.0, rng=None, scale=8192.0):
         response += amplitude * np.exp(-2j * np.pi * fft_bin * delay / size)
     if noise_rms > 0.0:
         response += noise_rms * (rng.standard_normal(pilots) + 1j * rng.standard_normal(pilots))
+    if classes is not None:
+        response[~np.isin(np.arange(pilots) % 4, list(classes))] = 0.0
     padded = np.zeros(bins, dtype=complex)
     padded[:pilots] = response
     impulse = np.fft.ifft(padded) * bins / pilots * scale

@@ -63,6 +63,11 @@ TESTS = {
     # Tracking not locked: no request; a pending request withdrawn at a boundary
     "enable2k": dict(size=11, guard=1, symbols=24, disabled=range(0, 5), withdraw=[9], late=[15],
                      paths=single(steps(30, [(9, 10), (15, 12)]))),
+    # Tracking starts with the backoff window and a grid that gains one pilot class per symbol:
+    # the aliased CIRs of the first three make no request, and the window then moves one way
+    "fill2k": dict(size=11, guard=3, bound=16, symbols=16, noise=0.02, isi=True, one_way=True,
+                   classes=lambda s: [{0}, {0, 1}, {0, 1, 2}][s] if s < 3 else None,
+                   paths=lambda s: [(64, 1.0), (70, 0.6), (90, 0.4)]),
     # Hand-made CIRs: threshold ties, empty and saturated CIRs, equal peaks, window edges
     "scan": dict(raw=True),
 }
@@ -156,8 +161,9 @@ def generate(name, folder, seed):
     skip_boundary = False
 
     def cir_lines(symbol, reference, reset_at=-1):
+        classes = test["classes"](symbol) if "classes" in test else None
         cir = ft_model.channel_cir(size, [(d - reference, a) for d, a in test["paths"](symbol)],
-                                   test.get("noise", 0.0), rng)
+                                   test.get("noise", 0.0), rng, classes=classes)
         lines = [f"cir {reference} {symbol % 32} {reset_at}"]
         lines += [f"{re} {im}" for re, im in cir]
         return cir, lines
@@ -206,7 +212,8 @@ def generate(name, folder, seed):
     (folder / "expected.txt").write_text("\n".join(log) + "\n")
     paths = [test["paths"](s) for s in range(len(positions))]
     meta = dict(positions=positions, paths=paths, guard_len=(1 << size) // 32 << guard,
-                step=test.get("step", []), isi=test.get("isi", False), quiet=test.get("quiet", False))
+                step=test.get("step", []), isi=test.get("isi", False), quiet=test.get("quiet", False),
+                one_way=test.get("one_way", False))
     (folder / "meta.json").write_text(json.dumps(meta, default=lambda c: [c.real, c.imag]))
 
 
@@ -260,6 +267,8 @@ def check(name, folder):
             if left:
                 failures.append(f"window left the ISI-free region at symbols {left}")
             figures.append(f"ISI-free from symbol {locked}")
+    if meta.get("one_way") and moves and min(moves) < 0 < max(moves):
+        failures.append(f"moves {moves} go both ways")
     if meta["quiet"] and moves:
         failures.append(f"moves {moves} on a window in place")
     if failures:
