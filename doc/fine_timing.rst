@@ -111,20 +111,31 @@ Tracking enable
 ---------------
 
 Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only while
-``ft_enable`` is high at the end of the decision, and not for the first three decisions that end
-with it high since it last rose. Tracking starts with an empty pilot grid, and the channel
-estimator adds one scattered-pilot class per symbol. A grid with one, two or three of the four
-classes gives a CIR with copies every N/8 or N/4 bins, and a copy in the top eighth of the bins
-reads as a pre-echo. In 2K at GI 1/4, with the first window Ng/8 = 64 samples early, such CIRs
-asked for three moves of -16 before the first complete grid asked for six of +16. With the three
-decisions held back, the window moves one way only (test ``fill2k``). At the top level
-``ft_enable`` is high while the tracking unit is in TRACK, so the count restarts with every cold
-start and after every loss of lock, when the channel estimator's grid is emptied. A request that is still pending at a
-``win_all_boundary`` with ``ft_enable`` low is withdrawn there. This is the one safe point: the
-window takes a move only at the end of a window and acknowledges it by the boundary pulse, so a
-request still pending at the pulse was not taken, and the next window end is at least N samples
-away. While the symbol window is stopped there is no boundary, and a pending request stays until it
-is taken or withdrawn.
+``ft_enable`` is high at the end of the decision.
+
+Tracking starts with an empty pilot grid, and the channel estimator adds one scattered-pilot class
+per symbol. A grid with one, two or three of the four classes gives a CIR with copies of the
+channel every N/8 or N/4 bins. A copy before the first path lands in the top eighth of the bins
+and reads as a pre-echo, and a copy after it reads as a spread beyond the guard. The first three
+decisions that end with ``ft_enable`` high since it last rose are therefore settling decisions.
+Their target is the margin alone (``T = min(M, G)``, the band reaching up to ``G``), whatever the
+last path, and they may only move the window later. A copy can never ask for that, because any
+copy that lands before the first path reads as negative. A settling request puts the first path
+on the margin, and a later decision can then only move the window further later, when the true
+spread leaves less room than the margin. The window therefore never turns back.
+
+For example, in 2K at GI 1/4 the first window starts Ng/8 = 64 samples early. Without the rule,
+the first CIRs asked for three moves of -16 before the first complete grid asked for six of +16
+(9 moves in the first 14 symbols of ``t2k_g4_tu``). With it, the window makes three moves of
++16 (tests ``fill2k`` and ``fill8k``). At the top level ``ft_enable`` is high while the tracking
+unit is in TRACK, so the count restarts with every cold start and after every loss of lock, when
+the channel estimator's grid is emptied.
+
+A request that is still pending at a ``win_all_boundary`` with ``ft_enable`` low is withdrawn there.
+This is the one safe point: the window takes a move only at the end of a window and acknowledges it
+by the boundary pulse, so a request still pending at the pulse was not taken, and the next window
+end is at least N samples away. While the symbol window is stopped there is no boundary, and a
+pending request stays until it is taken or withdrawn.
 
 Reset
 -----
@@ -224,7 +235,10 @@ clampguard2k    step of -80 with a bound of 100 at GI 1/32: clamped to -64
 reset2k         reset in the first and in the second pass, a CIR in the first clock after the release
 enable2k        no request while disabled, a pending request withdrawn, a late request kept
 fill2k          first window 64 samples early at GI 1/4, the first three CIRs from a grid with one,
-                two and three pilot classes: no request from them, then moves in one direction only
+                two and three pilot classes: no request from their pre-echo copies, then moves in
+                one direction only
+fill8k          the same in 8K with the window 256 samples early: the copies fall after the first
+                path, so the settling CIRs move the window later, one direction only
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================

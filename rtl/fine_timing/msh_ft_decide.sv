@@ -4,7 +4,7 @@
 // within a band around T, and inside the ISI-free range, is left alone. Otherwise we request the
 // move that lands on T, less every move taken since the CIR's reference window. The first CIRs
 // after the enable rises come from a pilot grid the channel estimator is still filling, so they
-// are decided and reported but make no request.
+// may only move the window later, onto the margin.
 
 module msh_ft_decide
   import msh_pkg::*;
@@ -68,6 +68,15 @@ module msh_ft_decide
   third_t                                   guard_d1_q;
   third_t                                   margin_d1_q;
   third_t                                   moved_d1_q;
+
+  logic                                     settling_d1_q;
+  logic                                     settling_d2_q;
+  logic                                     settling_d3_q;
+  logic                                     settling_d4_q;
+  logic                                     settling_d5_q;
+  logic                                     settling_d6_q;
+  third_t                                   guard_d2_q;
+  third_t                                   guard_d3_q;
 
   logic                                     found_d2_q;
   third_t                                   first_d2_q;
@@ -160,6 +169,7 @@ module msh_ft_decide
       first_d1_q <= THIRD_W'(scan_result.first_bin) <<< 1;
       last_d1_q <= THIRD_W'(scan_result.last_bin) <<< 1;
       guard_d1_q <= THIRD_W'(guard_length) * 3;
+      settling_d1_q <= (settle_q != SETTLE_W'(SETTLE_CIRS));
       margin_d1_q <= (margin > SAMPLE_CNT_W'((1 << MARGIN_W) - 1)) ?
           THIRD_W'((1 << MARGIN_W) - 1) * 3 : THIRD_W'(margin) * 3;
       moved_d1_q <= THIRD_W'(moved_since);
@@ -172,6 +182,8 @@ module msh_ft_decide
       found_d2_q        <= found_d1_q;
       first_d2_q        <= first_d1_q;
       room_d2_q         <= guard_d1_q - (last_d1_q - first_d1_q);
+      guard_d2_q        <= guard_d1_q;
+      settling_d2_q     <= settling_d1_q;
       margin_d2_q       <= margin_d1_q;
       band_d2_q         <= (margin_d1_q >>> 1) + THIRD_W'(3);
       window_first_d2_q <= first_d1_q - moved_d1_q * 3;
@@ -188,7 +200,12 @@ module msh_ft_decide
       band_d3_q         <= band_d2_q;
       window_first_d3_q <= window_first_d2_q;
       moved_d3_q        <= moved_d2_q;
-      if (room_d2_q < 0) begin
+      guard_d3_q        <= guard_d2_q;
+      settling_d3_q     <= settling_d2_q;
+      // While the grid fills, the last path may be an alias, so the margin alone sets the target
+      if (settling_d2_q) begin
+        target_d3_q <= (margin_d2_q < guard_d2_q) ? margin_d2_q : guard_d2_q;
+      end else if (room_d2_q < 0) begin
         target_d3_q <= '0;
       end else if (room_d2_q < margin_d2_q) begin
         target_d3_q <= room_d2_q;
@@ -205,8 +222,11 @@ module msh_ft_decide
       spread_d4_q       <= (room_d3_q < 0);
       window_first_d4_q <= window_first_d3_q;
       moved_d4_q        <= moved_d3_q;
+      settling_d4_q     <= settling_d3_q;
       low_d4_q          <= (target_d3_q > band_d3_q) ? target_d3_q - band_d3_q : '0;
-      if (room_d3_q < 0) begin
+      if (settling_d3_q) begin
+        high_d4_q <= (target_d3_q + band_d3_q < guard_d3_q) ? target_d3_q + band_d3_q : guard_d3_q;
+      end else if (room_d3_q < 0) begin
         high_d4_q <= band_d3_q;
       end else if (target_d3_q + band_d3_q < room_d3_q) begin
         high_d4_q <= target_d3_q + band_d3_q;
@@ -226,6 +246,7 @@ module msh_ft_decide
       found_d5_q    <= found_d4_q;
       spread_d5_q   <= spread_d4_q;
       moved_d5_q    <= moved_d4_q;
+      settling_d5_q <= settling_d4_q;
       in_band_d5_q  <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
       quotient_d5_q <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
     end
@@ -238,8 +259,9 @@ module msh_ft_decide
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[4]) begin
-      found_d6_q   <= found_d5_q;
-      spread_d6_q  <= spread_d5_q;
+      found_d6_q    <= found_d5_q;
+      spread_d6_q   <= spread_d5_q;
+      settling_d6_q <= settling_d5_q;
       in_band_d6_q <= in_band_d5_q;
       if (request_d5 > upper_d5) begin
         move_d6_q    <= MOVE_W'(upper_d5);
@@ -255,8 +277,10 @@ module msh_ft_decide
   end
 
   // The grid gains one pilot class per symbol after tracking starts, and a grid with one to three
-  // classes aliases the CIR by N/8 or N/4 bins, which reads as a pre-echo. Decisions are counted
-  // from the rise of the enable and the first SETTLE_CIRS of them make no request.
+  // classes aliases the CIR by N/8 or N/4 bins. An alias before the first path reads as a
+  // pre-echo, and one after it as a spread beyond the guard. Decisions are counted from the rise
+  // of the enable, and the first SETTLE_CIRS of them may only move the window later, towards the
+  // margin, which an alias can never ask for.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= '0;
@@ -270,7 +294,7 @@ module msh_ft_decide
   // Issue, at most one request outstanding
   assign issue = stage_valid_q[STAGES-1] && found_d6_q && !in_band_d6_q && (move_d6_q != '0) &&
       ft_enable && position_known_q && !stale_q && !request_valid_q &&
-      (settle_q == SETTLE_W'(SETTLE_CIRS));
+      (!settling_d6_q || move_d6_q > 0);
 
   // A request still valid at a boundary was not taken, and the window takes the next one only at
   // the end of the next window, so it is withdrawn there when tracking has been dropped

@@ -5,7 +5,7 @@ import numpy as np
 CARRIERS = {11: 1705, 12: 3409, 13: 6817}
 MARGIN_MAX = 4095
 FRACTION_MAX = 255
-SETTLE_CIRS = 3  # decisions after the enable rises that make no request
+SETTLE_CIRS = 3  # decisions after the enable rises that may only move the window later
 
 
 def geometry(size_log2, guard):
@@ -44,8 +44,10 @@ def scan(cir, size_log2, guard, threshold):
     }
 
 
-def decide(result, reference, position, size_log2, guard, bound, margin):
-    """Move decision in thirds of a sample. Returns (in_band, over_guard, move, clamped)."""
+def decide(result, reference, position, size_log2, guard, bound, margin, settling=False):
+    """Move decision in thirds of a sample. Returns (in_band, over_guard, move, clamped).
+
+    While settling, the last path may be an alias, so the margin alone sets the target."""
     _, _, guard_len = geometry(size_log2, guard)
     first = 2 * result["first"]
     last = 2 * result["last"]
@@ -54,10 +56,16 @@ def decide(result, reference, position, size_log2, guard, bound, margin):
     moved = wrap16(position - reference)
     room = guard3 - (last - first)
     band = (margin3 >> 1) + 3
-    target = 0 if room < 0 else min(room, margin3)
+    if settling:
+        target = min(margin3, guard3)
+    else:
+        target = 0 if room < 0 else min(room, margin3)
     window_first = first - 3 * moved
     low = max(target - band, 0)
-    high = band if room < 0 else min(target + band, room)
+    if settling:
+        high = min(target + band, guard3)
+    else:
+        high = band if room < 0 else min(target + band, room)
     in_band = low <= window_first <= high
     request = (first - target + 1) // 3 - moved
     lower = -min(guard_len, bound)
@@ -110,10 +118,11 @@ class FineTimingModel:
 
     def cir(self, log, cir, reference):
         result = scan(cir, self.size_log2, self.guard, self.threshold)
+        settling = self.settle < SETTLE_CIRS
         in_band, over, move, clamped = decide(result, reference, self.position, self.size_log2,
-                                              self.guard, self.bound, self.margin)
+                                              self.guard, self.bound, self.margin, settling)
         issue = (result["found"] and not in_band and move != 0 and self.enable and self.known
-                 and self.request is None and self.settle >= SETTLE_CIRS)
+                 and self.request is None and (not settling or move > 0))
         if self.enable:
             self.settle = min(self.settle + 1, SETTLE_CIRS)
         if issue:

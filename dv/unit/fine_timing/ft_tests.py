@@ -68,6 +68,11 @@ TESTS = {
     "fill2k": dict(size=11, guard=3, bound=16, symbols=16, noise=0.02, isi=True, one_way=True,
                    classes=lambda s: [{0}, {0, 1}, {0, 1, 2}][s] if s < 3 else None,
                    paths=lambda s: [(64, 1.0), (70, 0.6), (90, 0.4)]),
+    # The same in 8K with the window 256 samples early: the aliases fall after the first path,
+    # so the first three CIRs already move the window later
+    "fill8k": dict(size=13, guard=3, bound=16, symbols=24, noise=0.02, isi=True, one_way=True,
+                   classes=lambda s: [{0}, {0, 1}, {0, 1, 2}][s] if s < 3 else None,
+                   paths=lambda s: [(256, 1.0), (262, 0.5), (300, 0.3)]),
     # Hand-made CIRs: threshold ties, empty and saturated CIRs, equal peaks, window edges
     "scan": dict(raw=True),
 }
