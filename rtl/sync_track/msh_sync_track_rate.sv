@@ -1,7 +1,7 @@
 // Sampling loop. The phase slope across the band, the angle between the upper and the lower half
 // of the continual-pilot products, is turned into a relative sampling offset by a shift for the
-// transform size and filtered by a PI loop. The first two clean measurements seed the integrator
-// (the first alone, then their mean), and later ones step the PI loop. The result is scaled by the
+// transform size and filtered by a PI loop. The first two measurements seed the integrator (the
+// first alone, then their mean), and later ones step the PI loop. The result is scaled by the
 // nominal resampler ratio 14 / BW and loaded into the resampler at the next symbol boundary.
 
 module msh_sync_track_rate
@@ -52,10 +52,8 @@ module msh_sync_track_rate
   logic                        error_valid_e1_q;
   logic signed [ OFFSET_W-1:0] error_e1_q;
   logic                        error_valid_e2_q;
-  logic                        error_clean_e2_q;
   logic signed [ OFFSET_W-1:0] limited_e2_q;
   logic                        error_valid_e3_q;
-  logic                        error_clean_e3_q;
   logic signed [ OFFSET_W-1:0] limited_e3_q;
   logic signed [ OFFSET_W-1:0] ki_term_e3_q;
   logic signed [ OFFSET_W-1:0] kp_term_e3_q;
@@ -99,15 +97,16 @@ module msh_sync_track_rate
   end
 
   // A timing step of the channel (a delay change, an echo appearing) shows as one large slope,
-  // wrapped to anything up to half a turn. Beyond 2^-14 (61 ppm), above the 50 ppm the loop must
-  // pull in, a measurement is not clean: it never seeds the loop and steps it only by the limit.
+  // wrapped to anything up to half a turn, so each measurement is limited to 2^-14 (61 ppm). That
+  // is above the 50 ppm the loop must pull in, and such a symbol only nudges the loop. A limited
+  // measurement still seeds the loop, because the pilot power on a frequency-selective channel
+  // moves the centres of the halves: on the rural channel the first 2K slopes at 50 ppm read up
+  // to 75 ppm.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_valid_e2_q <= 1'b0;
-      error_clean_e2_q <= 1'b0;
       limited_e2_q <= '0;
       error_valid_e3_q <= 1'b0;
-      error_clean_e3_q <= 1'b0;
       limited_e3_q <= '0;
       ki_term_e3_q <= '0;
       kp_term_e3_q <= '0;
@@ -115,18 +114,15 @@ module msh_sync_track_rate
       error_valid_e2_q <= error_valid_e1_q && !rate_clear;
       error_valid_e3_q <= error_valid_e2_q && !rate_clear;
       if (error_valid_e1_q) begin
-        error_clean_e2_q <= 1'b1;
-        limited_e2_q <= error_e1_q;
         if (error_e1_q > ERROR_LIMIT) begin
-          error_clean_e2_q <= 1'b0;
           limited_e2_q <= ERROR_LIMIT;
         end else if (error_e1_q < -ERROR_LIMIT) begin
-          error_clean_e2_q <= 1'b0;
           limited_e2_q <= -ERROR_LIMIT;
+        end else begin
+          limited_e2_q <= error_e1_q;
         end
       end
       if (error_valid_e2_q) begin
-        error_clean_e3_q <= error_clean_e2_q;
         limited_e3_q <= limited_e2_q;
         ki_term_e3_q <= limited_e2_q >>> cfg_ki_shift;
         kp_term_e3_q <= limited_e2_q >>> cfg_kp_shift;
@@ -161,19 +157,15 @@ module msh_sync_track_rate
       filter_done_q <= step_f1_q;
       if (error_valid_e3_q) begin
         if (seeds_q == 2'd0) begin
-          if (error_clean_e3_q) begin
-            integrator_q <= limited_e3_q;
-            seeds_q <= 2'd1;
-            step_f1_q <= 1'b1;
-            seeding_f1_q <= 1'b1;
-          end
+          integrator_q <= limited_e3_q;
+          seeds_q <= 2'd1;
+          step_f1_q <= 1'b1;
+          seeding_f1_q <= 1'b1;
         end else if (seeds_q < 2'(SEED_COUNT)) begin
-          if (error_clean_e3_q) begin
-            integrator_q <= (integrator_q + limited_e3_q) >>> 1;
-            seeds_q <= seeds_q + 1'b1;
-            step_f1_q <= 1'b1;
-            seeding_f1_q <= 1'b1;
-          end
+          integrator_q <= (integrator_q + limited_e3_q) >>> 1;
+          seeds_q <= seeds_q + 1'b1;
+          step_f1_q <= 1'b1;
+          seeding_f1_q <= 1'b1;
         end else begin
           if (integrator_free) begin
             integrator_q <= integrator_q + ki_term_e3_q;
