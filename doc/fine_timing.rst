@@ -71,7 +71,8 @@ integer. With ``F`` and ``L`` the first and last path, ``G = 3 Ng`` and the marg
   margin plus one sample either side of the target, clipped to the ISI-free range. With ``room``
   negative it is ``[0, H]``.
 - With ``c`` the moves taken since the CIR's reference window (next section), the first path lies at
-  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band.
+  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band
+  (with one exception while tracking starts, see below).
 - Otherwise the request is ``floor((F - T + 1) / 3) - c`` samples, which puts the first path within
   one third of a sample of ``T``. It is clamped to ``[-min(Ng, move_bound), move_bound]``, the
   bound the symbol window applies itself, and a request of 0 is not made.
@@ -122,7 +123,10 @@ Their target is the margin alone (``T = min(M, G)``, the band reaching up to ``G
 last path, and they may only move the window later. A copy can never ask for that, because any
 copy that lands before the first path reads as negative. A settling request puts the first path
 on the margin, and a later decision can then only move the window further later, when the true
-spread leaves less room than the margin. The window therefore never turns back.
+spread leaves less room than the margin. The window therefore never turns back. The first path of
+a settling decision is read through the copies and may be off by a few samples, so the first
+decision on a complete grid (the fourth) also requests a move from inside the band, provided it
+is a move later, which lands the first path on the target.
 
 For example, in 2K at GI 1/4 the first window starts Ng/8 = 64 samples early. Without the rule,
 the first CIRs asked for three moves of -16 before the first complete grid asked for six of +16
@@ -193,7 +197,7 @@ field                   meaning
 valid                   a scan has finished since reset
 found                   the last CIR had a significant bin
 spread_over_guard       ``room`` was negative, no window position is free of ISI
-in_band                 the window was left alone
+in_band                 the first path was inside the band
 request_pending         ``ft_win_move_valid``
 clamped                 the last request was clamped to the bound
 clamp_event             pulse when a clamped request is made

@@ -43,7 +43,7 @@ module msh_ft_decide
   localparam int THIRD_FACTOR = 87382;
   localparam int QUOTIENT_W = 16;
   localparam int SETTLE_CIRS = 3;
-  localparam int SETTLE_W = 2;
+  localparam int SETTLE_W = 3;
 
   typedef logic signed [THIRD_W-1:0] third_t;
 
@@ -70,6 +70,12 @@ module msh_ft_decide
   third_t                                   moved_d1_q;
 
   logic                                     settling_d1_q;
+  logic                                     centring_d1_q;
+  logic                                     centring_d2_q;
+  logic                                     centring_d3_q;
+  logic                                     centring_d4_q;
+  logic                                     centring_d5_q;
+  logic                                     centring_d6_q;
   logic                                     settling_d2_q;
   logic                                     settling_d3_q;
   logic                                     settling_d4_q;
@@ -169,7 +175,8 @@ module msh_ft_decide
       first_d1_q <= THIRD_W'(scan_result.first_bin) <<< 1;
       last_d1_q <= THIRD_W'(scan_result.last_bin) <<< 1;
       guard_d1_q <= THIRD_W'(guard_length) * 3;
-      settling_d1_q <= (settle_q != SETTLE_W'(SETTLE_CIRS));
+      settling_d1_q <= (settle_q < SETTLE_W'(SETTLE_CIRS));
+      centring_d1_q <= (settle_q == SETTLE_W'(SETTLE_CIRS));
       margin_d1_q <= (margin > SAMPLE_CNT_W'((1 << MARGIN_W) - 1)) ?
           THIRD_W'((1 << MARGIN_W) - 1) * 3 : THIRD_W'(margin) * 3;
       moved_d1_q <= THIRD_W'(moved_since);
@@ -184,6 +191,7 @@ module msh_ft_decide
       room_d2_q         <= guard_d1_q - (last_d1_q - first_d1_q);
       guard_d2_q        <= guard_d1_q;
       settling_d2_q     <= settling_d1_q;
+      centring_d2_q     <= centring_d1_q;
       margin_d2_q       <= margin_d1_q;
       band_d2_q         <= (margin_d1_q >>> 1) + THIRD_W'(3);
       window_first_d2_q <= first_d1_q - moved_d1_q * 3;
@@ -202,6 +210,7 @@ module msh_ft_decide
       moved_d3_q        <= moved_d2_q;
       guard_d3_q        <= guard_d2_q;
       settling_d3_q     <= settling_d2_q;
+      centring_d3_q     <= centring_d2_q;
       // While the grid fills, the last path may be an alias, so the margin alone sets the target
       if (settling_d2_q) begin
         target_d3_q <= (margin_d2_q < guard_d2_q) ? margin_d2_q : guard_d2_q;
@@ -223,6 +232,7 @@ module msh_ft_decide
       window_first_d4_q <= window_first_d3_q;
       moved_d4_q        <= moved_d3_q;
       settling_d4_q     <= settling_d3_q;
+      centring_d4_q     <= centring_d3_q;
       low_d4_q          <= (target_d3_q > band_d3_q) ? target_d3_q - band_d3_q : '0;
       if (settling_d3_q) begin
         high_d4_q <= (target_d3_q + band_d3_q < guard_d3_q) ? target_d3_q + band_d3_q : guard_d3_q;
@@ -247,6 +257,7 @@ module msh_ft_decide
       spread_d5_q   <= spread_d4_q;
       moved_d5_q    <= moved_d4_q;
       settling_d5_q <= settling_d4_q;
+      centring_d5_q <= centring_d4_q;
       in_band_d5_q  <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
       quotient_d5_q <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
     end
@@ -262,6 +273,7 @@ module msh_ft_decide
       found_d6_q    <= found_d5_q;
       spread_d6_q   <= spread_d5_q;
       settling_d6_q <= settling_d5_q;
+      centring_d6_q <= centring_d5_q;
       in_band_d6_q <= in_band_d5_q;
       if (request_d5 > upper_d5) begin
         move_d6_q    <= MOVE_W'(upper_d5);
@@ -286,15 +298,17 @@ module msh_ft_decide
       settle_q <= '0;
     end else if (!ft_enable) begin
       settle_q <= '0;
-    end else if (stage_valid_q[STAGES-1] && settle_q != SETTLE_W'(SETTLE_CIRS)) begin
+    end else if (stage_valid_q[STAGES-1] && settle_q != SETTLE_W'(SETTLE_CIRS + 1)) begin
       settle_q <= settle_q + 1'b1;
     end
   end
 
-  // Issue, at most one request outstanding
-  assign issue = stage_valid_q[STAGES-1] && found_d6_q && !in_band_d6_q && (move_d6_q != '0) &&
-      ft_enable && position_known_q && !stale_q && !request_valid_q &&
-      (!settling_d6_q || move_d6_q > 0);
+  // Issue, at most one request outstanding. The first decision on a complete grid may still pull
+  // the window later onto the target from inside the band, because the settling moves rest on a
+  // first path read through the copies.
+  assign issue = stage_valid_q[STAGES-1] && found_d6_q &&
+      (!in_band_d6_q || (centring_d6_q && move_d6_q > 0)) && (move_d6_q != '0) && ft_enable &&
+      position_known_q && !stale_q && !request_valid_q && (!settling_d6_q || move_d6_q > 0);
 
   // A request still valid at a boundary was not taken, and the window takes the next one only at
   // the end of the next window, so it is withdrawn there when tracking has been dropped

@@ -119,12 +119,14 @@ class FineTimingModel:
     def cir(self, log, cir, reference):
         result = scan(cir, self.size_log2, self.guard, self.threshold)
         settling = self.settle < SETTLE_CIRS
+        centring = self.settle == SETTLE_CIRS
         in_band, over, move, clamped = decide(result, reference, self.position, self.size_log2,
                                               self.guard, self.bound, self.margin, settling)
-        issue = (result["found"] and not in_band and move != 0 and self.enable and self.known
-                 and self.request is None and (not settling or move > 0))
+        issue = (result["found"] and (not in_band or (centring and move > 0)) and move != 0
+                 and self.enable and self.known and self.request is None
+                 and (not settling or move > 0))
         if self.enable:
-            self.settle = min(self.settle + 1, SETTLE_CIRS)
+            self.settle = min(self.settle + 1, SETTLE_CIRS + 1)
         if issue:
             self.request = move
         self.clamped = int(issue and clamped)
