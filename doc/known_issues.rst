@@ -15,21 +15,43 @@ Failing tests and missed targets
      - reason
    * - ``t8k_cold_target`` (``test-top-long``)
      - The requirement's cold-start case in 8K (rural, 15 dB, 20.3 carriers, 50 ppm) meets its
-       acquisition and TPS-lock targets (4.7 and 79.4 symbols), but the first equalized symbols
-       are invalid while the sampling loop settles: its first correction takes effect from
-       symbol A+5, and after it the window moves on every symbol and the loop skips the symbol
-       after each move.
+       acquisition and TPS-lock targets (4.7 and 79.4 symbols), but two of the first four
+       equalized symbols (counts 2 and 4, correlation 0.39 and 0.49) match no transmitted
+       symbol. Symbols A+2 to A+4 drift by 0.46 samples each before the first sampling
+       correction can take effect at A+5, because the first slope needs the tracked symbols
+       A+2 and A+3. The channel estimator interpolates pilots of these symbols into the
+       estimates up to A+5, and nothing marks those estimates as untrusted. The sampling loop
+       now measures through window moves and is within 1 ppm of 50 ppm from 8 symbols after
+       acquisition.
+   * - ``t2k_sleep_stall`` (``test-top``)
+     - MER 9.11 dB against 9.64 dB for the reference, 0.03 dB beyond the margin, and 8.41 against
+       9.01 dB after the wake. On this seed two carriers sit in a deep fade (CSI 0) and carry up
+       to three quarters of a symbol's error (72% in symbol 38), so the comparison rests on the
+       noise of those two carriers. The reworked carrier and sampling loops and fine timing
+       moved that noise. The same test at seeds 201 to 205 passes and gives the same MER as the
+       earlier design within 0.02 dB.
+   * - carrier drift over a long run
+     - A 2K run of 640 symbols (GI 1/32, rural, 25 dB) with the carrier offset ramping by 0.3
+       spacing and the sampling offset by 20 ppm holds TPS lock, but its symbols stop matching
+       the transmitted ones after about 300 symbols. At the reset ``CARRIER_KI_SHIFT`` of 10 the
+       carrier loop's integrator lags a ramp of ``r`` spacings per symbol by about ``r 2^10``,
+       here 0.48 spacing, and the intercarrier interference grows with it. With
+       ``CARRIER_KI_SHIFT`` at 4 every one of the 600 symbols matches its transmitted symbol
+       (MER 24.9 dB against the transmitted carriers) and the window never moves. Measured with
+       a local script around the top-level harness; the top-level test of this case is not yet
+       in the lists.
    * - ``test-acq-limits``
      - With an echo as strong as the main path delayed by 90% of the guard, 2K at GI 1/32 and
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
        error reaches 7 samples.
    * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 4.38 ns at the slow corner
-       (237 failing ends), after one round of RTL fixes that took it from 1,057 ends at
-       -4.64 ns. The remaining paths are the NCO's sine/cosine into its multiplier, the tracking
-       unit's loop, rate and search multipliers, the equalizer's output shift and reciprocal,
-       and the Farrow interpolator. The synthesis tool's layout estimate is +0.47 ns, and the 2K
-       build met the clock after layout (+0.90 ns), but these paths are still to be pipelined.
+     - The default build misses the clock before layout repair by 4.91 ns at the slow corner
+       (176 failing ends). The tracking loops' multipliers and filters now meet it. The
+       remaining paths are the equalizer's datapath and reciprocal, the integer search's ratio
+       product, configuration into the symbol window, the sine/cosine generator inside every
+       rotator and NCO (the carrier loop's move rotator included, -1.84 ns), and the Farrow
+       interpolator. The synthesis tool's layout estimate is +0.09 ns, and the 2K build met the
+       clock after layout (+0.90 ns), but these paths are still to be pipelined.
    * - warm wake within 8 symbols
      - Not met: every wake is a cold start, because the warm path is not built (below). The
        2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
@@ -84,7 +106,8 @@ Weaknesses
 * The integer-search ratio test at 3.0 is marginal in 2K with 45 continual pilots at 20 dB on a
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
-  its gain.
+  its gain, so its seed reads about 13% low (43.5 ppm for 50 ppm in ``t8k_cold_target``) and
+  the PI loop removes the rest over the next two symbols.
 * The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
 * With both consumers changing address every clock, an APB access to the 8K continual-pilot map
   waits until one of them holds its address.

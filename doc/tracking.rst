@@ -124,34 +124,81 @@ Carrier and sampling loops
 
 In TRACK the store reads and writes the continual pilots of every tracked walk at their carrier
 index, so each one gives ``Y(l) Y*(l-1)``. A symbol is measured when the previous drain was a
-tracked walk with the count one lower and the same ``win_pos``. The first tracked symbol and the
-symbol after a window move are skipped. The sums over all pilots, over pilots of positive bin and
-over pilots of negative bin go through ``msh_cordic_vec``.
+tracked walk with the count one lower. Only the first tracked symbol after a search, a restart or a
+dropped symbol is skipped. A window move between the two symbols does not stop the measurement.
+With ``d = win_pos(l) - win_pos(l-1)`` (modulo 2^16, signed) the move turns the product of bin
+``b`` by exactly ``2 pi b d / N``, so each product is rotated by ``e^{-j 2 pi b d / N}`` in an
+``msh_rotator`` before it is summed. The bins of the pilots wait in a four-entry queue between the
+carrier stream and the store's products. For example, a move of +16 samples in 8K turns a pilot at
+bin 3,000 by 5.86 turns and one at bin -3,000 by -5.86 turns. Without the rotation the sums would
+lose most of their magnitude and the slope would read as a drift of 16 samples in one symbol.
 
-The angle of the whole sum is the frequency error ``e`` in turns per symbol. The loop keeps the
-frequency in carrier spacings with 24 fraction bits: ``I += e / 2^ki``,
-``f = f_acq + I + e / 2^ki + e / 2^kp`` (``cfg.carrier_kp_shift``, ``cfg.carrier_ki_shift``), where
-``f_acq`` is the fractional offset of acquisition. The NCO word is
+The sums over all pilots, over pilots of positive bin and over pilots of negative bin go through
+``msh_cordic_vec``. The angle of the whole sum is the frequency error ``e`` in turns per symbol.
+The loop keeps the frequency in carrier spacings with 24 fraction bits: ``I += e / 2^ki``,
+``f = f_acq + I + e / 2^kp`` (``cfg.carrier_kp_shift``, ``cfg.carrier_ki_shift``), where ``f_acq``
+is the fractional offset of acquisition. The NCO word is
 ``round(f * round(2^24 BW / 14) / 2^(24 + log2 N))``, the carrier spacing over the 16 MS/s ADC
-rate, computed by shift and add. The word set in SET goes out at once, and each loop update waits
-for the next ``win_all_boundary``. A symbol is low when twice the CORDIC magnitude of the sum is
-below the sum of ``|Y(l)|^2`` over the pilots, that is a normalized correlation below one half.
-A low symbol counts towards loss of lock but steers neither loop, because its angles mean nothing
-(a deep fade, or a timing step of the channel, which turns distant pilots by many turns).
+rate. The word set in SET goes out at once, and each loop update waits for the next
+``win_all_boundary``. A carrier offset that drifts by ``r`` spacings per symbol leaves a lag of
+about ``r 2^ki`` spacings, so ``cfg.carrier_ki_shift`` sets how fast a drift can be followed (at
+the reset value 10, a drift of 0.3 spacing over 600 symbols already lags by half a spacing).
 
-The sampling loop takes the phase slope ``s``, the angle of the positive half minus the angle of
-the negative half. With the pilots spread over the band the halves are about ``N/2`` bins apart,
-so the relative sampling offset is taken as ``z = -2 s / N`` and the factor ``1 + Ng/N`` is left to
-the loop gain. A PI loop on ``z`` with ``cfg.sampling_kp_shift`` and ``cfg.sampling_ki_shift``
-gives ``track_rsmp_rate_corr = round(z * (14 / BW) * 2^30)``, loaded at the next boundary. Each
-``z`` is first limited to plus or minus 2^-14 (61 ppm), above the 50 ppm the loop must pull in, so
-a symbol whose slope is wrapped by a timing step only nudges the loop. The first measurement after
-the correction was cleared goes whole into the integrator, because an 8K symbol drifts by half a
-sample at 50 ppm and the channel estimate cannot follow a drift while the PI loop pulls in. With
-the reset shifts (3 and 2) a 50 ppm offset is within 5 ppm at the end of the top-level tests
-``t2k_ppm_plus50`` and ``t2k_ppm_minus50``. A positive correction lengthens the resampler step,
-which is right when the received symbols drift later in the window. The correction is kept through
-restarts and cleared when ``cfg.run`` falls.
+A symbol is low when twice the CORDIC magnitude of the sum is below the sum of ``|Y(l)|^2`` over
+the pilots, that is a normalized correlation below one half. A low symbol's angles mean nothing (a
+deep fade, or a timing step of the channel, which turns distant pilots by many turns), so its
+estimate leaves the loop marked invalid. It counts towards loss of lock but steers neither loop.
+
+The sampling loop takes the phase slope ``s``, the angle of the positive half minus the angle of the
+negative half. With the pilots spread over the band the halves are about ``N/2`` bins apart, so the
+relative sampling offset is taken as ``z = -2 s / N`` and the factor ``1 + Ng/N`` is left to the
+loop gain. Each measurement is limited to plus or minus 2^-14 (61 ppm, above the 50 ppm the loop
+must pull in), so a symbol whose slope is wrapped by a timing step of the channel only nudges the
+loop. After ``cfg.run`` rises, the first measurement is loaded whole into the integrator, and the
+second replaces it with the mean of the two. A limited measurement seeds the loop too, because the
+pilot power of a frequency-selective channel moves the centres of the halves. On the rural channel
+the first 2K slopes at 50 ppm read 64 to 75 ppm, and in 8K about 43 ppm. An 8K symbol drifts by
+almost half a sample at 50 ppm, and the channel estimate cannot follow a drift while a PI loop pulls
+in, so the seed must be both early and good. The offset is kept in 32 bits with 40 fraction bits,
+and the integrator stops growing beyond 2^-11 (488 ppm), so a loop that runs away can never wrap.
+After the seed a PI loop with ``cfg.sampling_kp_shift`` and ``cfg.sampling_ki_shift`` takes over.
+The correction ``track_rsmp_rate_corr = round(z * (14 / BW) * 2^30)`` is loaded at the next
+boundary. A positive correction lengthens the resampler step, which is right when the received
+symbols drift later in the window. The correction is kept through restarts and cleared when
+``cfg.run`` falls.
+
+The sampling loop and fine timing share the work without overlap. The loop removes the drift
+rate and never sees a move, because every move is rotated out of its measurement. Fine timing
+removes the position error that has built up, and moves the window only for the drift the loop
+has not yet removed (the residual before the seed, about 0.46 samples per 8K symbol at 50 ppm)
+and for changes of the channel. A move can therefore never feed back into the rate.
+
+The multiplies of both loops run in ``msh_sync_track_mult``, a digit-serial multiplier. It splits
+the signed multiplicand and the unsigned multiplier into 12-bit digits and issues one 13x13 digit
+product per clock, in order of weight. Each product is registered and then added into a 30-bit
+column sum. A complete column hands its low 12 bits to the result and carries the rest, so no stage
+holds more than one 13x13 multiply or one 30-bit add. Digits of 16 bits gave a 38-bit column add,
+which synthesis builds as a ripple chain that missed the clock at the slow corner. A product of
+``a`` and ``b`` digits is ready ``a b + 3`` clocks after its start pulse. Rounding and saturation
+then take three more registered stages, and every loop filter step is split so that each stage holds
+one shifter and one add.
+
+=============================== ======== =================================================
+step                            clocks   from, to
+=============================== ======== =================================================
+rotation of a product           9        ``ROTATOR_LATENCY``
+symbol end to the common angle  37       store and rotator drain (15), CORDIC (21)
+symbol end to the slope         40       two more angles and their difference
+common angle to frequency       3        carrier loop, two filter stages
+NCO product (32 x 24 bits)      9        start to result, 6 digit products
+NCO word rounded, saturated     3
+slope to offset                 5        sampling loop, three measurement stages
+rate product (32 x 18 bits)     9        start to result, 6 digit products
+rate correction rounded         3
+=============================== ======== =================================================
+
+Every result then waits for the next ``win_all_boundary``, thousands of clocks away, so the
+latency never delays a load.
 
 Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
 the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)
@@ -174,6 +221,10 @@ quantity                                        measured
                                                 (14,336) and the A+1 walk (13,890) to the scan
 2K search, end of A+1 walk to result            about 1,515 clocks (45 pilots, span 64)
 carrier loop, 2K, 0.02 carrier start error      within 0.0005 carrier after 30 symbols
-sampling loop, 2K, 50 ppm                       0.2 ppm residual after 60 symbols
+sampling loop, 2K, 50 ppm, a move of 5 at 30    0.03 to 0.53 ppm residual after 60 symbols
+                                                (CE_W 12, 10 and 14)
+both loops, 8K, moves of 16 on symbols 3 to 10  carrier within 0.0003 spacing and rate within
+                                                0.82 ppm after 40 symbols, every symbol after
+                                                the first measured
 8K tracked drain, ready to symbol end           13,647 clocks for 6,817 carriers
 =============================================== ===============================================
