@@ -174,13 +174,14 @@ has not yet removed (the residual before the seed, about 0.46 samples per 8K sym
 and for changes of the channel. A move can therefore never feed back into the rate.
 
 The multiplies of both loops run in ``msh_sync_track_mult``, a digit-serial multiplier. It splits
-the signed multiplicand and the unsigned multiplier into 12-bit digits and issues one 13x13 digit
-product per clock, in order of weight. Each product is registered and then added into a 30-bit
-column sum. A complete column hands its low 12 bits to the result and carries the rest, so no stage
-holds more than one 13x13 multiply or one 30-bit add. Digits of 16 bits gave a 38-bit column add,
-which synthesis builds as a ripple chain that missed the clock at the slow corner. A product of
-``a`` and ``b`` digits is ready ``a b + 3`` clocks after its start pulse. Rounding and saturation
-then take three more registered stages, and every loop filter step is split so that each stage holds
+the signed multiplicand and the unsigned multiplier into 10-bit digits and issues one 11x11 digit
+product per clock, in order of weight. Each product is registered and then added into a 24-bit
+column sum. A complete column hands its low 10 bits to the result and carries the rest, so no
+stage holds more than one 11x11 multiply or one 24-bit add. Synthesis builds these adds as ripple
+chains, about half a nanosecond per bit at the slow corner, so digits of 16 bits (a 38-bit column
+add) missed the clock and digits of 12 bits (28 bits) met it by only 0.3 ns. A product of ``a``
+and ``b`` digits is ready ``a b + 3`` clocks after its start pulse. Rounding and saturation then
+take three more registered stages, and every loop filter step is split so that each stage holds
 one shifter and one add.
 
 =============================== ======== =================================================
@@ -190,10 +191,10 @@ rotation of a product           9        ``ROTATOR_LATENCY``
 symbol end to the common angle  37       store and rotator drain (15), CORDIC (21)
 symbol end to the slope         40       two more angles and their difference
 common angle to frequency       3        carrier loop, two filter stages
-NCO product (32 x 24 bits)      9        start to result, 6 digit products
+NCO product (32 x 24 bits)      15       start to result, 12 digit products
 NCO word rounded, saturated     3
 slope to offset                 5        sampling loop, three measurement stages
-rate product (32 x 18 bits)     9        start to result, 6 digit products
+rate product (32 x 18 bits)     11       start to result, 8 digit products
 rate correction rounded         3
 =============================== ======== =================================================
 

@@ -145,6 +145,7 @@ module msh_sync_track_loop
   logic word_product_valid;
   logic signed [WORD_PRODUCT_W-1:0] word_product;
   logic [5:0] mode_shift;
+  logic signed [WORD_PRODUCT_W-1:0] word_below;
   logic signed [WORD_SHIFTED_W-1:0] word_shifted_r1_q;
   logic word_half_r1_q;
   logic word_valid_r1_q;
@@ -450,6 +451,7 @@ module msh_sync_track_loop
   );
 
   assign mode_shift = 6'(WORD_SHIFT_BASE) + 6'(fft_log2(loop_mode));
+  assign word_below = word_product >>> (mode_shift - 1'b1);
 
   // Rounding: the bit below the cut is added after the shift
   always_ff @(posedge clk or negedge rst_n) begin
@@ -463,8 +465,8 @@ module msh_sync_track_loop
       word_valid_r1_q <= word_product_valid && !word_start;
       word_valid_r2_q <= word_valid_r1_q && !word_start;
       if (word_product_valid) begin
-        word_shifted_r1_q <= WORD_SHIFTED_W'(word_product >>> mode_shift);
-        word_half_r1_q    <= word_product[mode_shift-1'b1];
+        word_shifted_r1_q <= WORD_SHIFTED_W'(word_below >>> 1);
+        word_half_r1_q    <= word_below[0];
       end
       if (word_valid_r1_q) begin
         word_rounded_r2_q <= word_shifted_r1_q + WORD_SHIFTED_W'(word_half_r1_q);

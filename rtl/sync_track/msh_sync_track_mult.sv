@@ -1,8 +1,8 @@
 // Digit-serial multiplier of the tracking loops. We split the signed multiplicand and the unsigned
-// multiplier into 12-bit digits and issue one digit product per clock in order of weight. Each
-// 13x13 product is registered, then added into a narrow column sum, and every column that is
-// complete retires its low 12 bits into the result, so no stage holds more than one multiply or
-// one add of 30 bits. Wider adds synthesize as ripple chains that miss the clock.
+// multiplier into 10-bit digits and issue one digit product per clock in order of weight. Each
+// 11x11 product is registered, then added into a narrow column sum, and every column that is
+// complete retires its low 10 bits into the result, so no stage holds more than one multiply or
+// one add of 24 bits. Wider adds synthesize as ripple chains that miss the clock.
 
 module msh_sync_track_mult #(
     parameter  int A_W = 32,
@@ -19,7 +19,7 @@ module msh_sync_track_mult #(
     output logic signed [P_W-1:0] out_product
 );
 
-  localparam int DIGIT_W = 12;
+  localparam int DIGIT_W = 10;
   localparam int A_DIGITS = (A_W + DIGIT_W - 1) / DIGIT_W;
   localparam int B_DIGITS = (B_W + DIGIT_W - 1) / DIGIT_W;
   localparam int COLUMNS = A_DIGITS + B_DIGITS - 1;
@@ -30,7 +30,8 @@ module msh_sync_track_mult #(
   localparam int COLUMN_W = 3;
   localparam int OPERAND_W = DIGIT_W + 1;
   localparam int PRODUCT_W = 2 * OPERAND_W;
-  localparam int SUM_W = PRODUCT_W + 4;
+  // up to four products of 2^20 and a 13-bit carry per column
+  localparam int SUM_W = PRODUCT_W + 2;
 
   if (A_DIGITS > 4 || B_DIGITS > 4) begin : g_bad_width
     $error("msh_sync_track_mult: operands are limited to four digits");
