@@ -24,12 +24,12 @@ Failing tests and missed targets
        now measures through window moves and is within 1 ppm of 50 ppm from 8 symbols after
        acquisition.
    * - ``t2k_sleep_stall`` (``test-top``)
-     - MER 9.11 dB against 9.64 dB for the reference, 0.03 dB beyond the margin, and 8.41 against
+     - MER 9.02 dB against 9.64 dB for the reference, 0.12 dB beyond the margin, and 8.32 against
        9.01 dB after the wake. On this seed two carriers sit in a deep fade (CSI 0) and carry up
        to three quarters of a symbol's error (72% in symbol 38), so the comparison rests on the
        noise of those two carriers. The reworked carrier and sampling loops and fine timing
-       moved that noise. The same test at seeds 201 to 205 passes and gives the same MER as the
-       earlier design within 0.02 dB.
+       moved that noise. The same test at seeds 201 to 205 passes, with an MER within 0.1 dB of the
+       earlier design's or above it.
    * - carrier drift over a long run
      - A 2K run of 640 symbols (GI 1/32, rural, 25 dB) with the carrier offset ramping by 0.3
        spacing and the sampling offset by 20 ppm holds TPS lock, but its symbols stop matching
