@@ -45,13 +45,14 @@ Failing tests and missed targets
        4K at GI 1/16 give no acquisition result (2 of 6 cases). At half the guard the timing
        error reaches 7 samples.
    * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 4.91 ns at the slow corner
-       (176 failing ends). The tracking loops' multipliers and filters now meet it. The
-       remaining paths are the equalizer's datapath and reciprocal, the integer search's ratio
-       product, configuration into the symbol window, the sine/cosine generator inside every
-       rotator and NCO (the carrier loop's move rotator included, -1.84 ns), and the Farrow
-       interpolator. The synthesis tool's layout estimate is +0.09 ns, and the 2K build met the
-       clock after layout (+0.90 ns), but these paths are still to be pipelined.
+     - The default build misses the clock before layout repair by 4.78 ns at the slow corner
+       (169 failing ends). The tracking loops' multipliers and filters and fine timing now meet
+       it. The remaining paths are the integer search's ratio product, the equalizer's datapath
+       and reciprocals, the sine/cosine generator inside every rotator and NCO (the carrier
+       loop's move rotator included, -1.18 ns into its own stages and -0.62 ns into its complex
+       multiplier), the Farrow interpolator and configuration into the symbol window. The
+       synthesis tool's layout estimate is +0.08 ns, and the 2K build met the clock after layout
+       (+0.90 ns), but these paths are still to be pipelined.
    * - warm wake within 8 symbols
      - Not met: every wake is a cold start, because the warm path is not built (below). The
        2K sleep test reacquires 4.9 symbols after the wake (``test-top``).
