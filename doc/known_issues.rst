@@ -13,6 +13,33 @@ Failing tests and missed targets
 
    * - item
      - reason
+   * - ``t8k_cold_target`` (``test-top-long``)
+     - The requirement's cold-start case in 8K (rural, 15 dB, 20.3 carriers, 50 ppm) meets its
+       acquisition and TPS-lock targets (4.7 and 79.4 symbols), but two of the first four
+       equalized symbols (counts 2 and 4, correlation 0.39 and 0.49) match no transmitted
+       symbol. Symbols A+2 to A+4 drift by 0.46 samples each before the first sampling
+       correction can take effect at A+5, because the first slope needs the tracked symbols
+       A+2 and A+3. The channel estimator interpolates pilots of these symbols into the
+       estimates up to A+5, and nothing marks those estimates as untrusted. The sampling loop
+       now measures through window moves and is within 1 ppm of 50 ppm from 8 symbols after
+       acquisition.
+   * - ``t2k_sleep_stall`` (``test-top``)
+     - MER 9.02 dB against 9.64 dB for the reference, 0.12 dB beyond the margin, and 8.32 against
+       9.01 dB after the wake. On this seed two carriers sit in a deep fade (CSI 0) and carry up
+       to three quarters of a symbol's error (72% in symbol 38), so the comparison rests on the
+       noise of those two carriers. The reworked carrier and sampling loops and fine timing
+       moved that noise. The same test at seeds 201 to 205 passes, with an MER within 0.1 dB of the
+       earlier design's or above it.
+   * - carrier drift over a long run
+     - A 2K run of 640 symbols (GI 1/32, rural, 25 dB) with the carrier offset ramping by 0.3
+       spacing and the sampling offset by 20 ppm holds TPS lock, but its symbols stop matching
+       the transmitted ones after about 300 symbols. At the reset ``CARRIER_KI_SHIFT`` of 10 the
+       carrier loop's integrator lags a ramp of ``r`` spacings per symbol by about ``r 2^10``,
+       here 0.48 spacing, and the intercarrier interference grows with it. With
+       ``CARRIER_KI_SHIFT`` at 4 every one of the 600 symbols matches its transmitted symbol
+       (MER 24.9 dB against the transmitted carriers) and the window never moves. Measured with
+       a local script around the top-level harness; the top-level test of this case is not yet
+       in the lists.
    * - cold-start target, first symbols (``test-top-long``, ``t2k_cold_m20_m50_s3`` in
        ``test-top``)
      - The cold-start sweep runs rural 15 dB at plus and minus 20.3 carriers and plus and minus
@@ -146,7 +173,8 @@ Weaknesses
 * The integer-search ratio test at 3.0 is marginal in 2K with 45 continual pilots at 20 dB on a
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
-  its gain.
+  its gain, so its seed reads about 13% low (43.5 ppm for 50 ppm in ``t8k_cold_target``) and
+  the PI loop removes the rest over the next two symbols.
 * The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
 * With both consumers changing address every clock, an APB access to the 8K continual-pilot map
   waits until one of them holds its address.
