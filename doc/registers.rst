@@ -170,7 +170,7 @@ staged or acts at once.
    * - 0x06C
      - LOOPS
      - staged
-     - 0x000823A4
+     - 0x00082344
      - [3:0] CARRIER_KP_SHIFT, [7:4] CARRIER_KI_SHIFT, [11:8] SAMPLING_KP_SHIFT,
        [15:12] SAMPLING_KI_SHIFT, [23:16] LOCK_LOSS_COUNT
    * - 0x070

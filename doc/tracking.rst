@@ -282,8 +282,9 @@ is the fractional offset of acquisition. The NCO word is
 ``round(f * round(2^24 BW / 14) / 2^(24 + log2 N))``, the carrier spacing over the 16 MS/s ADC
 rate. The word set in SET goes out at once, and each loop update waits for the next
 ``win_all_boundary``. A carrier offset that drifts by ``r`` spacings per symbol leaves a lag of
-about ``r 2^ki`` spacings, so ``cfg.carrier_ki_shift`` sets how fast a drift can be followed (at
-the reset value 10, a drift of 0.3 spacing over 600 symbols already lags by half a spacing).
+about ``r 2^ki`` spacings, so ``cfg.carrier_ki_shift`` sets how fast a drift can be followed. The
+reset value is 4, where a drift of 0.3 spacing over 600 symbols lags by 0.008 spacing; at 10 the
+same drift would lag by half a spacing.
 
 A symbol is low when twice the CORDIC magnitude of the sum is below the sum of ``|Y(l)|^2`` over
 the pilots, that is a normalized correlation below one half. A low symbol's angles mean nothing (a

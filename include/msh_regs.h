@@ -138,7 +138,7 @@
 #define MSH_SEARCH_SPAN_MAX               64u
 
 #define MSH_REG_LOOPS                     0x06Cu
-#define MSH_LOOPS_RESET                   0x000823A4u
+#define MSH_LOOPS_RESET                   0x00082344u
 #define MSH_LOOPS_CARRIER_KP_SHIFT_SHIFT  0u
 #define MSH_LOOPS_CARRIER_KP_SHIFT_MASK   0x0000000Fu
 #define MSH_LOOPS_CARRIER_KI_SHIFT_SHIFT  4u

@@ -67,7 +67,7 @@ module msh_regfile_cfg
     value.search_ratio = 8'h30;
     value.search_retries = 4'd3;
     value.carrier_kp_shift = 4'd4;
-    value.carrier_ki_shift = 4'd10;
+    value.carrier_ki_shift = 4'd4;
     value.sampling_kp_shift = 4'd3;
     value.sampling_ki_shift = 4'd2;
     value.lock_loss_count = 8'd8;

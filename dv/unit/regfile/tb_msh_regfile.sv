@@ -308,7 +308,7 @@ module tb_msh_regfile;
       A_ACQ: return 32'h8000_8000;
       A_ACQ_TIMEOUT: return 32'h0000_0010;
       A_SEARCH: return 32'h0003_3040;
-      A_LOOPS: return 32'h0008_23A4;
+      A_LOOPS: return 32'h0008_2344;
       A_FINE_TIMING: return 32'h0400_0010;
       A_FT_MARGIN: return 32'h0000_0008;
       A_EQUALIZER: return 32'h0100_0000;
