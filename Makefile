@@ -73,7 +73,7 @@ FORCE:
 formal: formal-fft formal-chan-est formal-power-ctrl
 
 # Deliberate one-line faults, each applied to a copy of the project and run against its own test
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
