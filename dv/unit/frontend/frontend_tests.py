@@ -36,6 +36,10 @@ DROP_VALUE_TOLERANCE_LSB = 1.0
 RESET_VALUE_TOLERANCE_LSB = 1.5
 RSMP_SNR_DB = 60.0
 RSMP_MAX_ERROR_LSB = 3.0
+RSMP_ALIAS_REJECTION_DB = 30.0
+RSMP_ALIAS_MODEL_DB = 0.5
+RSMP_ALIAS_NOISE_RMS = 2000.0
+RSMP_ALIAS_SETTLE = 32
 # one 2K symbol at 8 MHz and guard 1/32, in ADC samples
 AGC_SETTLE_LIMIT_SAMPLES = 3696
 AGC_SETTLE_BAND_WORDS = 16
@@ -668,15 +672,60 @@ def check_cond(test, directory, meta):
 # Resampler
 
 
-def rsmp_tones(rng, bandwidth, count):
+def rsmp_tones(rng, bandwidth, count, tones=6, amplitude=0.07):
     elementary = prefilter_design.ELEMENTARY_MHZ[bandwidth] * 1e6
     edge = prefilter_design.OCCUPIED_HALF * elementary / ADC_RATE_HZ
-    freqs = rng.uniform(-0.95 * edge, 0.95 * edge, 6)
+    freqs = rng.uniform(-0.95 * edge, 0.95 * edge, tones)
     freqs[0] = 0.95 * edge
     freqs[1] = -0.93 * edge
-    amps = np.full(6, 0.07 * (1 << 13))
+    amps = np.full(tones, amplitude * (1 << 13))
     n = np.arange(count)
-    return tone_sum(n, freqs, amps, rng.uniform(0, 2 * np.pi, 6))
+    return tone_sum(n, freqs, amps, rng.uniform(0, 2 * np.pi, tones))
+
+
+def in_band_power(values):
+    """Mean power per output sample within the occupied band."""
+    spectrum = np.fft.fft(values)
+    band = np.abs(np.fft.fftfreq(values.size)) <= prefilter_design.OCCUPIED_HALF
+    return float(np.sum(np.abs(spectrum[band]) ** 2) / values.size ** 2)
+
+
+def alias_rejection(directory, meta, events, got, want):
+    """Rejection of the stopband noise that folds onto the occupied band, design and model.
+
+    The model's outputs for the tones alone are taken from both, which leaves the folded noise
+    (and, for the design, its own rounding). The reference is the in-band power that noise of the
+    same density would have had inside the band."""
+    tones = np.load(os.path.join(directory, "tones.npy"))
+    tone_events = []
+    index = 0
+    for cycle, kind, a, b in events:
+        if kind == "sample":
+            a, b = tones[index].real, tones[index].imag
+            index += 1
+        tone_events.append((cycle, kind, a, b))
+    tone_out = np.array([row[2] for row in model.resampler(
+        tone_events, meta["rate_nominal"], meta["half"], meta["last_cycle"])])
+    inputs = np.array([complex(a, b) for _, kind, a, b in events if kind == "sample"])
+    density = np.mean(np.abs(inputs - tones) ** 2) / (1.0 - 2.0 * meta["stop"])
+    elementary = prefilter_design.ELEMENTARY_MHZ[meta["bandwidth"]] * 1e6
+    white = density * 2.0 * prefilter_design.OCCUPIED_HALF * elementary / ADC_RATE_HZ
+    settle = slice(RSMP_ALIAS_SETTLE, None)
+    return [10.0 * math.log10(white / in_band_power((values - tone_out)[settle]))
+            for values in (got, want)]
+
+
+def stopband_noise(rng, bandwidth, count, peak_room):
+    """Complex white noise over the band that folds onto the occupied band, scaled so that no
+    rail exceeds peak_room."""
+    elementary = prefilter_design.ELEMENTARY_MHZ[bandwidth] * 1e6
+    stop = (1.0 - prefilter_design.OCCUPIED_HALF) * elementary / ADC_RATE_HZ
+    spectrum = rng.normal(size=count) + 1j * rng.normal(size=count)
+    spectrum[np.abs(np.fft.fftfreq(count)) < stop] = 0.0
+    noise = np.fft.ifft(spectrum)
+    noise *= RSMP_ALIAS_NOISE_RMS / np.sqrt(np.mean(np.abs(noise) ** 2))
+    peak = max(np.abs(noise.real).max(), np.abs(noise.imag).max())
+    return noise * min(1.0, peak_room / peak), stop
 
 
 def gen_rsmp(test, directory, seed):
@@ -695,6 +744,9 @@ def gen_rsmp(test, directory, seed):
 
     if test.startswith("bw"):
         bandwidth = int(test[2:])
+    elif test.startswith("alias"):
+        bandwidth = int(test[5:])
+        count = 24000
     elif test in ("ppm_up", "ppm_down"):
         bandwidth = 7
         sign = 1 if test == "ppm_up" else -1
@@ -717,6 +769,15 @@ def gen_rsmp(test, directory, seed):
     _, half = prefilter_design.design(bandwidth)
     cycles = spacing_sequence(rng, count, spacing[0], spacing[1], start)
     signal = rsmp_tones(rng, bandwidth, count)
+    extra = {}
+    if test.startswith("alias"):
+        # two of the tones keep the comparison with the model meaningful, the noise is the test
+        signal = rsmp_tones(rng, bandwidth, count, tones=2, amplitude=0.1)
+        room = (1 << 13) - 64 - max(np.abs(signal.real).max(), np.abs(signal.imag).max())
+        noise, stop = stopband_noise(rng, bandwidth, count, room)
+        np.save(os.path.join(directory, "tones.npy"), signal)
+        signal = signal + noise
+        extra = {"stop": stop}
     samples = list(zip(quantize(signal.real, 14), quantize(signal.imag, 14)))
     if rate_corr:
         events.append((start - 3, "rate", rate_corr, 0))
@@ -745,7 +806,7 @@ def gen_rsmp(test, directory, seed):
     with open(os.path.join(directory, "meta.json"), "w") as handle:
         json.dump({"unit": "rsmp", "test": test, "bandwidth": bandwidth, "rate_nominal": rate_nominal,
                    "half": half, "last_cycle": last_cycle, "rate_corr": rate_corr,
-                   "resets": sorted(reset_set)}, handle)
+                   "resets": sorted(reset_set), **extra}, handle)
 
 
 def check_rsmp(test, directory, meta):
@@ -799,6 +860,14 @@ def check_rsmp(test, directory, meta):
             require(len(wraps) >= 2, "the run did not cross a whole sample twice")
             near = [error[max(0, index - 20):index + 20].max() for index in wraps]
             figures["max_error_near_crossings_lsb"] = float(max(near))
+    if test.startswith("alias"):
+        design, expected = alias_rejection(directory, meta, events, got, want)
+        figures["alias_rejection_db"] = design
+        figures["model_alias_rejection_db"] = expected
+        require(expected >= RSMP_ALIAS_REJECTION_DB,
+                f"the model rejects folded noise by {expected:.1f} dB, below {RSMP_ALIAS_REJECTION_DB}")
+        require(abs(design - expected) <= RSMP_ALIAS_MODEL_DB,
+                f"folded noise rejection {design:.1f} dB against the model's {expected:.1f} dB")
     if test == "load":
         figures["loads"] = sum(1 for event in events if event[1] == "rate")
     if test == "reset":

@@ -18,7 +18,6 @@ ELEMENTARY_MHZ = {8: 64.0 / 7.0, 7: 8.0, 6: 48.0 / 7.0, 5: 40.0 / 7.0}
 OCCUPIED_HALF = 6817.0 / 8192.0 / 2.0
 
 
-
 def design(bandwidth_mhz):
     """Return the float taps and the quantized half (tap 0 is the centre)."""
     elementary = ELEMENTARY_MHZ[bandwidth_mhz]
@@ -44,16 +43,22 @@ def full_taps(half):
 
 
 def figures(bandwidth_mhz, half):
-    """Passband ripple and stopband attenuation of the quantized taps, in dB."""
+    """Pass and stop edges in MHz, then passband ripple, stopband attenuation and the rejection
+    of white ADC noise aliased onto the occupied band, in dB, of the quantized taps."""
     elementary = ELEMENTARY_MHZ[bandwidth_mhz]
     passband = OCCUPIED_HALF * elementary
     stopband = elementary - passband
     freqs = np.linspace(0.0, ADC_RATE_MHZ / 2.0, 4097)
     _, response = signal.freqz(full_taps(half), worN=freqs, fs=ADC_RATE_MHZ)
-    magnitude = 20.0 * np.log10(np.maximum(np.abs(response), 1e-12))
-    in_band = magnitude[freqs <= passband]
-    out_band = magnitude[freqs >= stopband]
-    return passband, stopband, in_band.max() - in_band.min(), -out_band.max()
+    power = np.maximum(np.abs(response) ** 2, 1e-24)
+    magnitude = 10.0 * np.log10(power)
+    in_band = freqs <= passband
+    out_band = freqs >= stopband
+    # every frequency above the stop edge folds onto the occupied band, because the elementary
+    # rate plus the pass edge is above the ADC's Nyquist frequency for each bandwidth
+    aliased = 10.0 * np.log10(power[in_band].sum() / power[out_band].sum())
+    ripple = magnitude[in_band].max() - magnitude[in_band].min()
+    return passband, stopband, ripple, -magnitude[out_band].max(), aliased
 
 
 def main():
@@ -64,16 +69,13 @@ def main():
     if args.bandwidth:
         print(" ".join(str(value) for value in design(args.bandwidth)[1]))
         return
-    rows = []
+    if args.table:
+        print("bandwidth  pass edge  stop edge  ripple  rejection  aliased noise  coefficients 0 to 15")
     for bandwidth in (8, 7, 6, 5):
         _, half = design(bandwidth)
-        passband, stopband, ripple, attenuation = figures(bandwidth, half)
-        rows.append((bandwidth, passband, stopband, ripple, attenuation, half))
-    if args.table:
-        print("bandwidth  pass edge  stop edge  ripple  rejection  coefficients 0 to 15")
-    for bandwidth, passband, stopband, ripple, attenuation, half in rows:
+        passband, stopband, ripple, attenuation, aliased = figures(bandwidth, half)
         print(f"{bandwidth} MHz  {passband:.2f} MHz  {stopband:.2f} MHz  {ripple:.2f} dB  "
-              f"{attenuation:.1f} dB  {' '.join(str(value) for value in half)}")
+              f"{attenuation:.1f} dB  {aliased:.1f} dB  {' '.join(str(value) for value in half)}")
 
 
 if __name__ == "__main__":
