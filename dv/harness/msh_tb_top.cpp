@@ -406,6 +406,21 @@ class Harness {
     apb_.write(MSH_REG_MODE, mode_value);
     apb_.write(MSH_REG_RATE_NOMINAL, static_cast<uint32_t>(cfg_.integer("rate_nominal")));
 
+    // prefilter set of a bandwidth other than the reset one, loaded after every reset because a
+    // hardware reset restores the 8 MHz set
+    if (cfg_.has("prefilter")) {
+      const std::vector<int64_t> prefilter = cfg_.list("prefilter");
+      if (prefilter.size() != MSH_MAP_PREFILTER_DEPTH)
+        log_.fail(cycle_, "config: %zu prefilter coefficients", prefilter.size());
+      for (size_t i = 0; i < prefilter.size(); ++i)
+        apb_.write(MSH_MAP_ENTRY(MSH_MAP_PREFILTER_BASE, i),
+                   static_cast<uint32_t>(prefilter[i]) & MSH_MAP_PREFILTER_ENTRY_MASK);
+      if (!prefilter.empty())
+        apb_.expect(MSH_MAP_ENTRY(MSH_MAP_PREFILTER_BASE, 0),
+                    static_cast<uint32_t>(prefilter[0]) & MSH_MAP_PREFILTER_ENTRY_MASK,
+                    MSH_MAP_PREFILTER_ENTRY_MASK);
+    }
+
     // DC and I/Q correction on, AGC as the test asks, manual gain
     uint32_t cond = MSH_COND_DC_ENABLE_MASK | MSH_COND_IQ_ENABLE_MASK |
                     (MSH_COND_RESET & MSH_COND_AGC_SHIFT_MASK) |

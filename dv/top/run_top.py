@@ -13,8 +13,10 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "frontend"))
 
 from model import check, selfcheck, stimulus  # noqa: E402
+import prefilter_design  # noqa: E402
 
 HARNESS = ["msh_tb_top.cpp"]
 RUN_TIMEOUT_S = 3600
@@ -55,6 +57,10 @@ def run_test(test, executable, args):
     config = stimulus.generate(test, outdir)
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:
         f.write(f"modes_in_build {args.max_fft_log2 - 10}\n")
+        # the prefilter set firmware loads for a bandwidth; the 8 MHz set is the reset value
+        if config["bandwidth"] != 8:
+            _, half = prefilter_design.design(config["bandwidth"])
+            f.write("prefilter " + " ".join(str(value) for value in half) + "\n")
     generated = time.time() - t0
     for stale in ("beats.bin", "status.txt"):
         path = os.path.join(outdir, stale)
