@@ -168,24 +168,38 @@ window, and ``rsmp_out_count`` numbers the outputs from 0 after a reset, wrappin
 Prefilter coefficients
 ----------------------
 
-The register file holds the coefficients. The sets below are designed by
-``dv/unit/frontend/prefilter_design.py`` (SciPy ``firwin`` with a Kaiser window, the cutoff at half
-the elementary rate and the window's attenuation set by the transition band a 31-tap filter
-allows), and the tests load them. The pass edge is the occupied half-band (6,817 of 8,192 bins) and
-the stop edge the frequency that aliases onto it. The table is the script's output.
+The register file holds the coefficients, and firmware must load the set of the channel's
+bandwidth while ``CTRL.RUN`` is 0. A reset restores the 8 MHz set, which matches the reset
+bandwidth and nominal rate. The set matters because everything the ADC delivers above the stop
+edge folds onto the occupied band when the resampler decimates to the elementary rate. The 8 MHz
+set passes up to about 4.6 MHz and stops from 5.3 MHz, so in a 5 MHz channel most of the noise
+between 3.3 and 5.3 MHz folds into the band. The top-level test ``t2k_bw5_ra`` ran that way before its testbench
+loaded the maps and lost 2.7 dB of MER against the model (25.15 against 27.84 dB).
 
-========== ========= ========= ======= ========= ==============================================
-bandwidth  pass edge stop edge ripple  rejection coefficients 0 (centre) to 15
-========== ========= ========= ======= ========= ==============================================
-8 MHz      3.80 MHz  5.34 MHz  0.06 dB 48.0 dB   18711 10074 -2184 -2510 1769 724 -1224 0 701
-                                                 -233 -308 220 84 -124 0 40
-7 MHz      3.33 MHz  4.67 MHz  0.11 dB 42.3 dB   16399 10363 0 -3254 0 1728 0 -1020 0 605 0
-                                                 -342 0 172 0 -69
-6 MHz      2.85 MHz  4.00 MHz  0.19 dB 39.1 dB   14034 10101 2207 -2572 -1848 776 1354 0 -844
-                                                 -297 420 325 -137 -229 0 111
-5 MHz      2.38 MHz  3.34 MHz  0.34 dB 34.4 dB   11688 9343 3999 -742 -2359 -1157 637 1181 416
-                                                 -487 -620 -115 323 294 0 -173
-========== ========= ========= ======= ========= ==============================================
+The sets below are designed by ``dv/unit/frontend/prefilter_design.py`` (SciPy ``firwin`` with a
+Kaiser window, the cutoff at half the elementary rate and the window's attenuation set by the
+transition band a 31-tap filter allows). The pass edge is the occupied half-band (6,817 of 8,192
+bins) and the stop edge the frequency that folds onto the pass edge. For every bandwidth the
+elementary rate plus the pass edge lies above 8 MHz, so all of the band above the stop edge folds
+onto the occupied band and nothing else does. The figure that counts for the MER is therefore the
+aliased noise rejection, the in-band power of white ADC noise over the power that folds onto the
+band. At 40.5 dB for 5 MHz, folded noise raises the in-band noise by less than 0.001 dB. The
+passband ripple is static and the channel estimator takes it out with the channel. The table is
+the script's output (``prefilter_design.py --table``).
+
+========== ========= ========= ======= ========= ======== =======================================
+bandwidth  pass edge stop edge ripple  rejection aliased  coefficients 0 (centre) to 15
+                                                 noise
+========== ========= ========= ======= ========= ======== =======================================
+8 MHz      3.80 MHz  5.34 MHz  0.06 dB 48.0 dB   61.2 dB  18711 10074 -2184 -2510 1769 724 -1224
+                                                          0 701 -233 -308 220 84 -124 0 40
+7 MHz      3.33 MHz  4.67 MHz  0.11 dB 42.3 dB   56.4 dB  16399 10363 0 -3254 0 1728 0 -1020 0
+                                                          605 0 -342 0 172 0 -69
+6 MHz      2.85 MHz  4.00 MHz  0.19 dB 39.1 dB   48.5 dB  14034 10101 2207 -2572 -1848 776 1354 0
+                                                          -844 -297 420 325 -137 -229 0 111
+5 MHz      2.38 MHz  3.34 MHz  0.34 dB 34.4 dB   40.5 dB  11688 9343 3999 -742 -2359 -1157 637
+                                                          1181 416 -487 -620 -115 323 294 0 -173
+========== ========= ========= ======= ========= ======== =======================================
 
 Verification
 ------------
@@ -211,6 +225,10 @@ samples until image rejection holds              24,576     cond12_iq (8,192-sam
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
 mid-stream resets, against model    1.5 LSB      1.10 LSB   cond12_reset, cond8_reset
 resampler against the model         60 dB        70.0 dB    rsmp_bw8, rsmp_bw7, rsmp_bw6, rsmp_bw5
+folded noise rejection, 5 MHz       30 dB        41.4 dB    rsmp_alias5 (model 41.4 dB)
+folded noise, 8, 7 and 6 MHz        30 dB        62.7 dB    rsmp_alias8, _alias7 (56.2), _alias6 (49.6)
+folded noise against the model      0.5 dB       0.2 dB     every rsmp_alias test
+alias tests against the model       60 dB        68.3 dB    rsmp_alias8 to rsmp_alias5
 resampler largest error             3 LSB        0.88 LSB   every rsmp test
 plus and minus 50 ppm, 7 MHz        60 dB        70.3 dB    rsmp_ppm_up, rsmp_ppm_down
 error within 20 outputs of a wrap   3 LSB        0.76 LSB   rsmp_ppm_up (2 wraps), _down (3 wraps)
@@ -225,7 +243,13 @@ single LSB in the estimate's rounding shifts the decay and shows in the first sa
 
 The limits are the unit specification's. The input is a six-tone signal across the occupied band at
 a peak near -7 dBFS for the resampler, and a constant, tones with noise, or random samples for the
-input conditioning. The reset tests release every reset into a clock with a sample, which is
+input conditioning. The alias tests add complex white noise of 2,000 LSB RMS over every frequency
+above the stop edge to two tones. The model's outputs for the tones alone are subtracted from the
+design's outputs and from the model's own, and the in-band power that is left is the folded noise.
+The rejection compares it with the in-band power that white noise of the same density would have
+had. It measures the prefilter and the Farrow interpolator together, so it lies within 1.7 dB of
+the table's aliased noise. The 30 dB limit keeps folded ADC noise 30 dB below the in-band noise,
+where it costs less than 0.005 dB of MER. The reset tests release every reset into a clock with a sample, which is
 accepted. Not tested yet: the clamps of the I/Q loop.
 
 The AGC tests (``cond12_agc_*``, and ``rise``, ``fall``, ``manual`` and ``reset`` also as

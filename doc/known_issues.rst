@@ -52,8 +52,15 @@ Failing tests and missed targets
        known failure. In ``t8k_cold_m20_m50_s5`` (with clock offset) the window hunts by 7
        samples every 2 to 6 symbols.
    * - MER in a 5 MHz channel (``t2k_bw5_ra`` in ``test-top``)
-     - 25.15 dB against the model's 27.84 dB in 2K, rural, 25 dB. The 6 and 7 MHz runs are
-       within 0.5 dB (``test-top-long``).
+     - 26.68 dB against the model's 27.78 dB in 2K, rural, 25 dB. Loading the 5 MHz prefilter set
+       in the testbench took it up from 25.15 dB, and the resampler's alias tests reject folded
+       noise by 41.4 dB at 5 MHz (``test-frontend``). Two losses outside the resampler remain, and
+       this run shows them first because its model MER is the highest in ``test-top``. The input
+       conditioning's DC removal notches about 310 Hz around the tuner's DC, a ninth of the
+       2.79 kHz carrier spacing of a 5 MHz 2K channel, so carriers 851 and 852 come out at 6.1 and
+       12.4 dB. Without carriers 842 to 861 the MER is 27.14 dB against 27.76 dB. That error grows
+       as 1/|H|^2, so it is added ahead of the equalizer, and a run of the same channel at 8 MHz
+       outside the test lists shows it too.
    * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
      - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
        peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window
@@ -122,7 +129,11 @@ Weaknesses
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
   its gain.
-* The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
+* The 31-tap prefilter's stopband rejects 48, 42, 39 and 34 dB at its worst frequency for 8, 7, 6
+  and 5 MHz channels. White noise folds onto the band 62.7, 56.2, 49.6 and 41.4 dB down
+  (``rsmp_alias8`` to ``rsmp_alias5``), which is ample, but a strong adjacent channel just above
+  the stop edge of a 5 MHz channel would fold onto the band only 34 dB down. No test has an
+  adjacent channel.
 * With both consumers changing address every clock, an APB access to the 8K continual-pilot map
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
