@@ -225,8 +225,10 @@ samples until image rejection holds              24,576     cond12_iq (8,192-sam
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
 mid-stream resets, against model    1.5 LSB      1.10 LSB   cond12_reset, cond8_reset
 resampler against the model         60 dB        70.0 dB    rsmp_bw8, rsmp_bw7, rsmp_bw6, rsmp_bw5
+folded noise rejection, 8 MHz       30 dB        62.7 dB    rsmp_alias8 (model 62.9 dB)
+folded noise rejection, 7 MHz       30 dB        56.2 dB    rsmp_alias7 (model 56.3 dB)
+folded noise rejection, 6 MHz       30 dB        49.6 dB    rsmp_alias6 (model 49.7 dB)
 folded noise rejection, 5 MHz       30 dB        41.4 dB    rsmp_alias5 (model 41.4 dB)
-folded noise, 8, 7 and 6 MHz        30 dB        62.7 dB    rsmp_alias8, _alias7 (56.2), _alias6 (49.6)
 folded noise against the model      0.5 dB       0.2 dB     every rsmp_alias test
 alias tests against the model       60 dB        68.3 dB    rsmp_alias8 to rsmp_alias5
 resampler largest error             3 LSB        0.88 LSB   every rsmp test

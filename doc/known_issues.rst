@@ -58,9 +58,9 @@ Failing tests and missed targets
        this run shows them first because its model MER is the highest in ``test-top``. The input
        conditioning's DC removal notches about 310 Hz around the tuner's DC, a ninth of the
        2.79 kHz carrier spacing of a 5 MHz 2K channel, so carriers 851 and 852 come out at 6.1 and
-       12.4 dB. Without carriers 842 to 861 the MER is 27.14 dB against 27.76 dB. That error grows
-       as 1/|H|^2, so it is added ahead of the equalizer, and a run of the same channel at 8 MHz
-       outside the test lists shows it too.
+       12.4 dB. Without carriers 842 to 861 the MER is 27.14 dB against 27.76 dB. The error behind
+       that 0.6 dB grows where the channel is weak, so it is added ahead of the equalizer, and a
+       run of the same channel at 8 MHz outside the test lists shows it too.
    * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
      - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
        peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window

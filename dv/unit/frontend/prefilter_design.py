@@ -70,7 +70,8 @@ def main():
         print(" ".join(str(value) for value in design(args.bandwidth)[1]))
         return
     if args.table:
-        print("bandwidth  pass edge  stop edge  ripple  rejection  aliased noise  coefficients 0 to 15")
+        print("bandwidth  pass edge  stop edge  ripple  rejection  aliased noise  "
+              "coefficients 0 to 15")
     for bandwidth in (8, 7, 6, 5):
         _, half = design(bandwidth)
         passband, stopband, ripple, attenuation, aliased = figures(bandwidth, half)
