@@ -421,8 +421,9 @@ class Harness {
                     MSH_MAP_PREFILTER_ENTRY_MASK);
     }
 
-    // DC and I/Q correction on, AGC as the test asks, manual gain
-    uint32_t cond = MSH_COND_DC_ENABLE_MASK | MSH_COND_IQ_ENABLE_MASK |
+    // DC and I/Q correction on unless the test turns them off, AGC as the test asks, manual gain
+    uint32_t cond = (cfg_.integer("dc_enable", 1) ? MSH_COND_DC_ENABLE_MASK : 0u) |
+                    (cfg_.integer("iq_enable", 1) ? MSH_COND_IQ_ENABLE_MASK : 0u) |
                     (MSH_COND_RESET & MSH_COND_AGC_SHIFT_MASK) |
                     field(cfg_.integer("manual_gain"), MSH_COND_AGC_MANUAL_GAIN_SHIFT,
                           MSH_COND_AGC_MANUAL_GAIN_MASK);

@@ -61,6 +61,9 @@ def run_test(test, executable, args):
         if config["bandwidth"] != 8:
             _, half = prefilter_design.design(config["bandwidth"])
             f.write("prefilter " + " ".join(str(value) for value in half) + "\n")
+        for key in ("dc_enable", "iq_enable"):
+            if key in test:
+                f.write(f"{key} {test[key]}\n")
     generated = time.time() - t0
     for stale in ("beats.bin", "status.txt"):
         path = os.path.join(outdir, stale)
