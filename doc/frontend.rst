@@ -169,12 +169,15 @@ Prefilter coefficients
 ----------------------
 
 The register file holds the coefficients, and firmware must load the set of the channel's
-bandwidth while ``CTRL.RUN`` is 0. A reset restores the 8 MHz set, which matches the reset
-bandwidth and nominal rate. The set matters because everything the ADC delivers above the stop
-edge folds onto the occupied band when the resampler decimates to the elementary rate. The 8 MHz
-set passes up to about 4.6 MHz and stops from 5.3 MHz, so in a 5 MHz channel most of the noise
-between 3.3 and 5.3 MHz folds into the band. The top-level test ``t2k_bw5_ra`` ran that way before its testbench
-loaded the maps and lost 2.7 dB of MER against the model (25.15 against 27.84 dB).
+bandwidth while ``CTRL.RUN`` is 0. A hardware reset restores the 8 MHz set, which matches the
+reset bandwidth and nominal rate, and a soft reset keeps the loaded set. The set matters because
+everything the ADC delivers above the stop edge folds onto the occupied band when the resampler
+decimates to the elementary rate. The 8 MHz set passes up to about 4.6 MHz and stops from 5.3 MHz,
+so in a 5 MHz channel most of the noise between 3.3 and 5.3 MHz folds into the band. The
+top-level test ``t2k_bw5_ra`` ran that way before its testbench loaded the set and lost 2.7 dB of
+MER against the model (25.15 against 27.84 dB). With the set loaded it gives 26.68 against
+27.78 dB, and 27.74 dB with the DC removal and I/Q correction off (``t2k_bw5_ra_nocond``). The
+rest of its loss is listed in ``known_issues.rst``.
 
 The sets below are designed by ``dv/unit/frontend/prefilter_design.py`` (SciPy ``firwin`` with a
 Kaiser window, the cutoff at half the elementary rate and the window's attenuation set by the
