@@ -79,8 +79,17 @@ Failing tests and missed targets
        known failure. In ``t8k_cold_m20_m50_s5`` (with clock offset) the window hunts by 7
        samples every 2 to 6 symbols.
    * - MER in a 5 MHz channel (``t2k_bw5_ra`` in ``test-top``)
-     - 25.15 dB against the model's 27.84 dB in 2K, rural, 25 dB. The 6 and 7 MHz runs are
-       within 0.5 dB (``test-top-long``).
+     - 26.68 dB against the model's 27.78 dB in 2K, rural, 25 dB. Loading the 5 MHz prefilter set
+       in the testbench took it up from 25.15 dB, and the resampler's alias tests reject folded
+       noise by 41.4 dB at 5 MHz (``test-frontend``). The rest of the loss is in the input
+       conditioning, and this run shows it first because its model MER is the highest in
+       ``test-top``. The DC removal notches about 310 Hz around the tuner's DC, a ninth of the
+       2.79 kHz carrier spacing of a 5 MHz 2K channel, so carriers 851 and 852 come out at 6.1 and
+       12.4 dB. Without carriers 842 to 861 the MER is still 27.14 dB against 27.76 dB, an error
+       that grows where the channel is weak and comes from the blind I/Q correction. The same run
+       with ``COND.DC_ENABLE`` and ``COND.IQ_ENABLE`` cleared (``t2k_bw5_ra_nocond``) gives
+       27.74 dB against 27.78 dB. The notch costs more in narrower channels, where it is a larger
+       part of a carrier spacing, and a channel with a lower model MER hides both losses.
    * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
      - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
        peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window
@@ -175,7 +184,11 @@ Weaknesses
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
   its gain, so its seed reads about 13% low (43.5 ppm for 50 ppm in ``t8k_cold_target``) and
   the PI loop removes the rest over the next two symbols.
-* The 31-tap prefilter rejects 48, 42, 39 and 34 dB for 8, 7, 6 and 5 MHz channels.
+* The 31-tap prefilter's stopband rejects 48, 42, 39 and 34 dB at its worst frequency for 8, 7, 6
+  and 5 MHz channels. White noise folds onto the band 62.7, 56.2, 49.6 and 41.4 dB down
+  (``rsmp_alias8`` to ``rsmp_alias5``), which is ample, but a strong adjacent channel just above
+  the stop edge of a 5 MHz channel would fold onto the band only 34 dB down. No test has an
+  adjacent channel.
 * With both consumers changing address every clock, an APB access to the 8K continual-pilot map
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
