@@ -1,9 +1,10 @@
 // Input conditioning at the ADC rate.
 // We accept an ADC sample only if the previous one was accepted at least two clocks earlier,
 // subtract a slow per-rail DC estimate, correct the I/Q gain and phase imbalance with a blind
-// adaptive 2x2 and derotate by the NCO phase to 14-bit samples. Every stage register loads only
-// when a sample passes, and the result leaves nine clocks after its adc_valid. The AGC loop
-// measures the same accepted samples before DC removal and drives the tuner gain word.
+// adaptive 2x2 and derotate by the NCO phase to 14-bit samples. The DC time constant starts short
+// after a reset and steps up to 2^16 samples. Every stage register loads only when a sample
+// passes, and the result leaves nine clocks after its adc_valid. The AGC loop measures the same
+// accepted samples before DC removal and drives the tuner gain word.
 
 module msh_input_cond
   import msh_pkg::*;
@@ -32,30 +33,38 @@ module msh_input_cond
   // clocks from acceptance to the balanced sample
   localparam int BALANCE_DELAY = 6;
   localparam int DIFF_W = DATA_W + 2;
-  localparam int DC_SHIFT = 13;
+  localparam int DC_SHIFT = 16;
+  localparam int DC_SHIFT_START = 10;
+  localparam int DC_STAGES = DC_SHIFT - DC_SHIFT_START;
+  localparam int DC_STAGE_W = $clog2(DC_STAGES + 1);
+  localparam int DC_STAGE_LOG2 = 12;
   localparam int DC_ACC_W = DATA_W + DC_SHIFT + 2;
   localparam logic signed [DC_ACC_W-1:0] DC_ROUND = DC_ACC_W'(1) <<< (DC_SHIFT - 1);
   localparam logic signed [DIFF_W-1:0] DATA_MAX = DIFF_W'((1 <<< (DATA_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] DATA_MIN = -DIFF_W'(1 <<< (DATA_W - 1));
 
-  logic                       accept;
-  logic                       accepted_last_q;
-  logic                       valid_s0_q;
-  logic                       valid_s1_q;
-  logic signed [  DATA_W-1:0] x_i_s0_q;
-  logic signed [  DATA_W-1:0] x_q_s0_q;
-  logic                       dc_enable_s0_q;
-  logic signed [DC_ACC_W-1:0] dc_i_acc_q;
-  logic signed [DC_ACC_W-1:0] dc_q_acc_q;
-  logic signed [  DIFF_W-1:0] dc_i_s0;
-  logic signed [  DIFF_W-1:0] dc_q_s0;
-  logic signed [  DIFF_W-1:0] diff_i_s0;
-  logic signed [  DIFF_W-1:0] diff_q_s0;
-  logic signed [  DATA_W-1:0] y_i_s1_q;
-  logic signed [  DATA_W-1:0] y_q_s1_q;
-  logic                       balanced_valid_s5;
-  logic signed [  DATA_W-1:0] balanced_i_s5;
-  logic signed [  DATA_W-1:0] balanced_q_s5;
+  logic                            accept;
+  logic                            accepted_last_q;
+  logic                            valid_s0_q;
+  logic                            valid_s1_q;
+  logic signed [       DATA_W-1:0] x_i_s0_q;
+  logic signed [       DATA_W-1:0] x_q_s0_q;
+  logic                            dc_enable_s0_q;
+  logic signed [     DC_ACC_W-1:0] dc_i_acc_q;
+  logic signed [     DC_ACC_W-1:0] dc_q_acc_q;
+  logic        [   DC_STAGE_W-1:0] dc_stage_q;
+  logic        [DC_STAGE_LOG2-1:0] dc_stage_count_q;
+  logic signed [     DC_ACC_W-1:0] dc_i_step_s0;
+  logic signed [     DC_ACC_W-1:0] dc_q_step_s0;
+  logic signed [       DIFF_W-1:0] dc_i_s0;
+  logic signed [       DIFF_W-1:0] dc_q_s0;
+  logic signed [       DIFF_W-1:0] diff_i_s0;
+  logic signed [       DIFF_W-1:0] diff_q_s0;
+  logic signed [       DATA_W-1:0] y_i_s1_q;
+  logic signed [       DATA_W-1:0] y_q_s1_q;
+  logic                            balanced_valid_s5;
+  logic signed [       DATA_W-1:0] balanced_i_s5;
+  logic signed [       DATA_W-1:0] balanced_q_s5;
 
   // Drop rule
   assign accept = adc_valid && !accepted_last_q;
@@ -83,11 +92,15 @@ module msh_input_cond
     end
   end
 
-  // DC removal, time constant 2^DC_SHIFT samples; disabled, the estimate is cleared by samples
-  assign dc_i_s0   = dc_enable_s0_q ? DIFF_W'((dc_i_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
-  assign dc_q_s0   = dc_enable_s0_q ? DIFF_W'((dc_q_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
+  // DC removal, integrator in 2^-DC_SHIFT LSB; disabled, the estimate is cleared by samples
+  assign dc_i_s0 = dc_enable_s0_q ? DIFF_W'((dc_i_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
+  assign dc_q_s0 = dc_enable_s0_q ? DIFF_W'((dc_q_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
   assign diff_i_s0 = DIFF_W'(x_i_s0_q) - dc_i_s0;
   assign diff_q_s0 = DIFF_W'(x_q_s0_q) - dc_q_s0;
+
+  // Stage s weighs a difference by 2^(s - DC_STAGES), a time constant of 2^(DC_SHIFT_START + s)
+  assign dc_i_step_s0 = DC_ACC_W'(diff_i_s0) <<< (DC_STAGES - int'(dc_stage_q));
+  assign dc_q_step_s0 = DC_ACC_W'(diff_q_s0) <<< (DC_STAGES - int'(dc_stage_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,11 +108,28 @@ module msh_input_cond
       dc_q_acc_q <= '0;
     end else if (valid_s0_q) begin
       if (dc_enable_s0_q) begin
-        dc_i_acc_q <= dc_i_acc_q + DC_ACC_W'(diff_i_s0);
-        dc_q_acc_q <= dc_q_acc_q + DC_ACC_W'(diff_q_s0);
+        dc_i_acc_q <= dc_i_acc_q + dc_i_step_s0;
+        dc_q_acc_q <= dc_q_acc_q + dc_q_step_s0;
       end else begin
         dc_i_acc_q <= '0;
         dc_q_acc_q <= '0;
+      end
+    end
+  end
+
+  // Time constant steps up once per 2^DC_STAGE_LOG2 samples, so the tuner's DC goes within about
+  // 1.5 ms of a reset and the final notch stays far below a carrier spacing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_stage_q       <= '0;
+      dc_stage_count_q <= '0;
+    end else if (valid_s0_q) begin
+      if (!dc_enable_s0_q) begin
+        dc_stage_q       <= '0;
+        dc_stage_count_q <= '0;
+      end else if (int'(dc_stage_q) != DC_STAGES) begin
+        dc_stage_count_q <= dc_stage_count_q + 1'b1;
+        if (&dc_stage_count_q) dc_stage_q <= dc_stage_q + 1'b1;
       end
     end
   end

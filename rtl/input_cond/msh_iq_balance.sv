@@ -23,7 +23,8 @@ module msh_iq_balance #(
   localparam int ACC_W = ACC_FRAC + 3;
   localparam int COEF_FRAC = 16;
   localparam int COEF_W = COEF_FRAC + 3;
-  localparam int STEP_SHIFT = 8;
+  // A step of 2^-8 settles 16 times faster but its jitter cost 0.55 dB of MER at 25 dB SNR
+  localparam int STEP_SHIFT = 12;
   localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(1) <<< ACC_FRAC;
   localparam logic [COEF_FRAC:0] GAIN_ONE = (COEF_FRAC + 1)'(1) << COEF_FRAC;
   localparam logic signed [ACC_W-1:0] EPS_MAX = ACC_ONE >>> 1;

@@ -14,8 +14,12 @@ RATE_FRAC_W = 30
 COEF_FRAC = 15
 
 COND_LATENCY = 10
-DC_SHIFT = 13
-IQ_STEP = 2.0 ** -8
+# DC time constant 2^DC_SHIFT_START samples after a reset, doubling every 2^DC_STAGE_LOG2 samples
+# up to 2^DC_SHIFT
+DC_SHIFT = 16
+DC_SHIFT_START = 10
+DC_STAGE_LOG2 = 12
+IQ_STEP = 2.0 ** -12
 # Q1.15 range in 14-bit output units
 INTERNAL_MIN = -8192.0
 INTERNAL_MAX = 8191.75
@@ -40,8 +44,14 @@ class CondState:
         self.phase = 0
         self.track = 0
         self.dc = [0.0, 0.0]
+        self.dc_samples = 0
         self.eps = 0.0
         self.gain = 1.0
+
+
+def dc_shift(samples):
+    """log2 of the DC time constant for the sample that many samples after a reset."""
+    return min(DC_SHIFT, DC_SHIFT_START + (samples >> DC_STAGE_LOG2))
 
 
 def input_cond(events, cfg, adc_w, last_cycle):
@@ -84,8 +94,10 @@ def input_cond(events, cfg, adc_w, last_cycle):
             if cfg["dc_enable"]:
                 y_i -= state.dc[0]
                 y_q -= state.dc[1]
-                state.dc[0] += y_i / (1 << DC_SHIFT)
-                state.dc[1] += y_q / (1 << DC_SHIFT)
+                shift = dc_shift(state.dc_samples)
+                state.dc[0] += y_i / (1 << shift)
+                state.dc[1] += y_q / (1 << shift)
+                state.dc_samples += 1
             y_i = _saturate(y_i, INTERNAL_MIN, INTERNAL_MAX)
             y_q = _saturate(y_q, INTERNAL_MIN, INTERNAL_MAX)
             if cfg["iq_enable"]:

@@ -29,7 +29,6 @@ DC_MODEL_SNR_DB = 60.0
 # cosine at phase 0, and the shift from the Q1.15 product to the 14-bit output
 COSINE_ZERO = 32767
 OUTPUT_SHIFT = 17
-DC_SHIFT_SAMPLES_LOG2 = 13
 SAMPLE_W_BITS = 16
 IQ_IMAGE_REJECTION_DB = 40.0
 DROP_VALUE_TOLERANCE_LSB = 1.0
@@ -163,7 +162,9 @@ def gen_cond(test, directory, adc_w, seed):
         last_cycle = cycles[-1] + 20
     elif test == "dc":
         cfg["dc_enable"] = 1
-        count = 100000
+        # the start-up stages, then six final time constants
+        count = (model.DC_SHIFT - model.DC_SHIFT_START << model.DC_STAGE_LOG2) + \
+            (6 << model.DC_SHIFT)
         cycles = [start + 4 * index for index in range(count)]
         n = np.arange(count)
         signal = tone_sum(n, [608 / 16384, -1480 / 16384], [0.2 * full, 0.1 * full], [0.3, 1.9])
@@ -174,9 +175,11 @@ def gen_cond(test, directory, adc_w, seed):
             events.append((cycle, "adc", int(i_value), int(q_value)))
         last_cycle = cycles[-1] + 20
     elif test == "dc_step":
-        # a constant from an empty estimate, no noise, twelve time constants
+        # a constant from an empty estimate, no noise, every stage and then six final time
+        # constants
         cfg["dc_enable"] = 1
-        count = 12 << DC_SHIFT_SAMPLES_LOG2
+        count = (model.DC_SHIFT - model.DC_SHIFT_START << model.DC_STAGE_LOG2) + \
+            (6 << model.DC_SHIFT)
         cycles = [start + 4 * index for index in range(count)]
         level_i = int(round(0.12 * full))
         level_q = -int(round(0.08 * full))
@@ -186,7 +189,7 @@ def gen_cond(test, directory, adc_w, seed):
     elif test == "iq":
         cfg["dc_enable"] = 1
         cfg["iq_enable"] = 1
-        count = 1 << 17
+        count = 1 << 19
         cycles = [start + 4 * index for index in range(count)]
         n = np.arange(count)
         freqs = [254 / 8192, 925 / 8192, 1679 / 8192, -573 / 8192]
@@ -615,7 +618,8 @@ def check_cond(test, directory, meta):
         snr = snr_db(want, got)
         figures["snr_vs_model_db"] = snr
         require(snr >= DC_MODEL_SNR_DB, f"DC removal SNR against the model {snr:.1f} dB")
-        residual = abs(np.mean(got[-16384:]))
+        # mean over the last two time constants
+        residual = abs(np.mean(got[-(2 << model.DC_SHIFT):]))
         input_dc = abs(np.mean(want[:64]))
         figures["residual_dc_lsb"] = float(residual)
         figures["input_dc_lsb"] = float(input_dc)
@@ -892,17 +896,19 @@ def read_stimulus_events_rsmp(path):
 def dc_step_outputs(level, count):
     """One rail's outputs for a constant input from an empty estimate, at NCO phase 0.
 
-    Independent integer form of the frontend document: the estimate is the integrator over 2^13
-    rounded half up, the integrator takes the difference, and the complex multiply by the cosine
-    32,767 rounds half up to 14 bits.
+    Independent integer form of the frontend document: the estimate is the integrator over 2^16
+    rounded half up, the integrator takes the difference times 2^(16 - k) for a time constant of
+    2^k, with k from 10 stepping up by one every 4,096 samples to 16, and the complex multiply by
+    the cosine 32,767 rounds half up to 14 bits.
     """
-    shift = DC_SHIFT_SAMPLES_LOG2
+    final_shift = 16
     integrator = 0
     outputs = np.empty(count, dtype=np.int64)
     for index in range(count):
-        estimate = (integrator + (1 << (shift - 1))) >> shift
+        shift = min(final_shift, 10 + (index >> 12))
+        estimate = (integrator + (1 << (final_shift - 1))) >> final_shift
         difference = level - estimate
-        integrator += difference
+        integrator += difference << (final_shift - shift)
         outputs[index] = (difference * COSINE_ZERO + (1 << (OUTPUT_SHIFT - 1))) >> OUTPUT_SHIFT
     return outputs
 

@@ -12,7 +12,7 @@ module tb_msh_input_cond;
   localparam int EVENT_RESTORE = 5;
   localparam int TUNER_WORDS = 1 << GAIN_W;
   localparam int TUNER_SHIFT = 36;
-  localparam int MAX_CYCLES = 1 << 20;
+  localparam int MAX_CYCLES = 1 << 22;
   localparam longint ADC_MAX = (longint'(1) <<< (ADC_W - 1)) - 1;
 
   logic                         clk;
