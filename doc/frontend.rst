@@ -17,16 +17,26 @@ steps and leaves on ``cond_rsmp_sample`` exactly 10 clocks after its ``adc_valid
 1. The sample is left-aligned to Q1.15, whatever ``ADC_W`` is, so ADC full scale is 14-bit full
    scale at the output.
 2. DC removal (``cfg.dc_enable``) subtracts a leaky-integrator estimate per rail,
-   ``dc += (x - dc) / 2^13``, held as an integrator of the output whose value over 2^13, rounded
-   half up to the internal LSB, is the estimate subtracted. The time constant is 8,192 samples (512 us), a highpass corner of
-   about 310 Hz. Disabled, nothing is subtracted and the estimate is cleared by the samples.
+   ``dc += (x - dc) / 2^k``. The estimate is held as an integrator of the output in units of
+   2^-16 LSB, and its value over 2^16, rounded half up to the internal LSB, is the estimate
+   subtracted. Each output enters the integrator multiplied by 2^(16 - k). After a reset, and
+   while the removal is disabled, ``k`` is 10. It steps up by one every 4,096 accepted samples and
+   holds at 16 from sample 24,576 (1.5 ms) on. The short start takes a tuner's DC out quickly, by
+   a factor of about e^-7.9 over the six start stages. The final time constant of 65,536 samples
+   (4.1 ms) puts the highpass corner near 39 Hz, 1.4% of the 2.79 kHz carrier spacing of a 5 MHz
+   2K channel, so the carriers next to DC keep their MER. Disabled, nothing is subtracted and the estimate is cleared by the samples.
 3. Blind I/Q correction (``cfg.iq_enable``) keeps I and corrects Q as
-   ``Qout = g * (Q - eps * I)``. Two loop integrators with a step of 2^-8 take ``I * Qout`` into
+   ``Qout = g * (Q - eps * I)``. Two loop integrators with a step of 2^-12 take ``I * Qout`` into
    ``eps`` and ``I^2 - Qout^2`` into ``g``, so the corrected pair settles at ``E[I Qout] = 0`` and
    ``E[I^2] = E[Qout^2]``. ``eps`` is clamped to plus or minus 1/2 and ``g`` to 1/2 up to 2.
-   Disabled, the multipliers take ``eps = 0`` and ``g = 1`` and the path is exact. The settling time
-   scales with the inverse of the signal power, which the test below fixes at a rail RMS of about
-   -17 dBFS.
+   Disabled, the multipliers take ``eps = 0`` and ``g = 1`` and the path is exact. The step is
+   small because the loops' jitter lands on every carrier as noise. A step of 2^-8 cost about
+   0.55 dB of MER at 25 dB SNR in the 2K rural runs at 5 and 8 MHz (``t2k_bw5_ra`` against
+   ``t2k_bw5_ra_nocond``). The price is a slow loop. Its
+   time constant is ``1 / (2^-12 P)`` samples for the phase and half that for the gain, where
+   ``P`` is ``E[I^2]`` over full scale squared. That is about 210,000 samples (13 ms) in the test
+   below, at a rail RMS of about -17 dBFS, and about 820,000 samples (51 ms) at the AGC's usual
+   -20 dBFS target.
 4. The NCO derotates by ``e^{-j 2 pi phi}``. The 24-bit phase word of a sample is taken when it is
    accepted, and the accumulator then steps by ``cfg.nco_offset + word``, where ``word`` is the
    last ``track_cond_nco_freq`` taken by ``track_cond_nco_load``. A load in clock ``t`` is used from
@@ -175,9 +185,11 @@ everything the ADC delivers above the stop edge folds onto the occupied band whe
 decimates to the elementary rate. The 8 MHz set passes up to about 4.6 MHz and stops from 5.3 MHz,
 so in a 5 MHz channel most of the noise between 3.3 and 5.3 MHz folds into the band. The
 top-level test ``t2k_bw5_ra`` ran that way before its testbench loaded the set and lost 2.7 dB of
-MER against the model (25.15 against 27.84 dB). With the set loaded it gives 26.68 against
-27.78 dB, and 27.74 dB with the DC removal and I/Q correction off (``t2k_bw5_ra_nocond``). The
-rest of its loss is listed in ``known_issues.rst``.
+MER against the model (25.15 against 27.84 dB). With the set loaded it gives 27.63 against
+27.78 dB (``make test-top``), and 27.73 dB with the DC removal and I/Q correction off
+(``t2k_bw5_ra_nocond``). With the earlier DC time constant of 2^13 and I/Q step of 2^-8 it gave
+26.68 dB, because the DC notch took carriers 851 and 852 down to 6.1 and 12.4 dB and the I/Q
+loops' jitter cost most of the rest.
 
 The sets below are designed by ``dv/unit/frontend/prefilter_design.py`` (SciPy ``firwin`` with a
 Kaiser window, the cutoff at half the elementary rate and the window's attenuation set by the
@@ -220,11 +232,11 @@ bound                               limit        measured   test (``make test-fr
 NCO output against the model        1.5 LSB      1.11 LSB   cond12_nco, cond8_nco (1.08)
 NCO phase step error, loads incl.   2e-3 rad     3.5e-4 rad cond12_nco, cond8_nco
 NCO mean frequency error            0.5 Hz       0.02 Hz    cond12_nco, cond8_nco
-DC removal against the model        60 dB        72.4 dB    cond12_dc, cond8_dc
-residual DC after 12 time constants 1 LSB        0.13 LSB   cond12_dc (input offset 1,140 LSB)
+DC removal against the model        60 dB        72.6 dB    cond12_dc, cond8_dc (71.9 dB)
+residual DC at the end of the run   1 LSB        0.21 LSB   cond12_dc (input offset 1,110 LSB)
 DC step, against the integer rules  exact        exact      cond12_dc_step, cond8_dc_step
-image rejection, 1 dB and 3 degrees 40 dB        54.3 dB    cond12_iq (28.2 dB in the first window)
-samples until image rejection holds              24,576     cond12_iq (8,192-sample windows)
+image rejection, 1 dB and 3 degrees 40 dB        49.5 dB    cond12_iq (24.1 dB in the first window)
+samples until image rejection holds              294,912    cond12_iq (8,192-sample windows)
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
 mid-stream resets, against model    1.5 LSB      1.10 LSB   cond12_reset, cond8_reset
 resampler against the model         60 dB        70.0 dB    rsmp_bw8, rsmp_bw7, rsmp_bw6, rsmp_bw5
@@ -241,10 +253,13 @@ rate loads, input two clocks apart  60 dB        70.3 dB    rsmp_load (12 loads 
 mid-stream resets                   60 dB        70.3 dB    rsmp_reset
 =================================== ============ ========== =====================================
 
-The DC step tests apply a constant from reset, with no noise, for twelve time constants, and
-compare every output with an integer form of the rules above: the estimate is the integrator over
-2^13 rounded half up, and at phase 0 the multiply by 32,767 rounds half up to 14 bits. A bias of a
-single LSB in the estimate's rounding shifts the decay and shows in the first samples.
+The DC step tests apply a constant from reset, with no noise, through the six start stages and
+six final time constants, and compare every output with an integer form of the rules above: the
+integrator takes each output times 2^(16 - k), the estimate is the integrator over 2^16 rounded
+half up, and at phase 0 the multiply by 32,767 rounds half up to 14 bits. A bias of a single LSB
+in the estimate's rounding shifts the decay and shows in the first samples. The DC test measures
+the residual as the output's mean over its last two time constants, after the start stages and
+six time constants.
 
 The limits are the unit specification's. The input is a six-tone signal across the occupied band at
 a peak near -7 dBFS for the resampler, and a constant, tones with noise, or random samples for the

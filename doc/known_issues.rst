@@ -78,18 +78,6 @@ Failing tests and missed targets
        under ``known_checks`` in ``dv/top/top_tests.json``, so a test that fails it alone is a
        known failure. In ``t8k_cold_m20_m50_s5`` (with clock offset) the window hunts by 7
        samples every 2 to 6 symbols.
-   * - MER in a 5 MHz channel (``t2k_bw5_ra`` in ``test-top``)
-     - 26.68 dB against the model's 27.78 dB in 2K, rural, 25 dB. Loading the 5 MHz prefilter set
-       in the testbench took it up from 25.15 dB, and the resampler's alias tests reject folded
-       noise by 41.4 dB at 5 MHz (``test-frontend``). The rest of the loss is in the input
-       conditioning, and this run shows it first because its model MER is the highest in
-       ``test-top``. The DC removal notches about 310 Hz around the tuner's DC, a ninth of the
-       2.79 kHz carrier spacing of a 5 MHz 2K channel, so carriers 851 and 852 come out at 6.1 and
-       12.4 dB. Without carriers 842 to 861 the MER is still 27.14 dB against 27.76 dB, an error
-       that grows where the channel is weak and comes from the blind I/Q correction. The same run
-       with ``COND.DC_ENABLE`` and ``COND.IQ_ENABLE`` cleared (``t2k_bw5_ra_nocond``) gives
-       27.74 dB against 27.78 dB. The notch costs more in narrower channels, where it is a larger
-       part of a carrier spacing, and a channel with a lower model MER hides both losses.
    * - ``t2k_sleep``, ``t2k_sleep_stall`` (``test-top``)
      - The wake now takes the warm path. The warm check's prediction misses the cyclic-prefix
        peak by more than the acquisition unit's tolerance of 3 samples (the lead of the window
