@@ -257,9 +257,11 @@ The DC step tests apply a constant from reset, with no noise, through the six st
 six final time constants, and compare every output with an integer form of the rules above: the
 integrator takes each output times 2^(16 - k), the estimate is the integrator over 2^16 rounded
 half up, and at phase 0 the multiply by 32,767 rounds half up to 14 bits. A bias of a single LSB
-in the estimate's rounding shifts the decay and shows in the first samples. The DC test measures
-the residual as the output's mean over its last two time constants, after the start stages and
-six time constants.
+in the estimate's rounding shifts the decay and shows in the first samples (index 9), and rounding
+ties down instead of up shows at index 273. A rounding constant one above a half, an error of
+2^-16 LSB, was tried on a copy and passes, because the integrator never lands just below a tie in
+this run. The DC test measures the residual as the output's mean over its last two time
+constants, after the start stages and six time constants.
 
 The limits are the unit specification's. The input is a six-tone signal across the occupied band at
 a peak near -7 dBFS for the resampler, and a constant, tones with noise, or random samples for the
