@@ -71,7 +71,8 @@ integer. With ``F`` and ``L`` the first and last path, ``G = 3 Ng`` and the marg
   margin plus one sample either side of the target, clipped to the ISI-free range. With ``room``
   negative it is ``[0, H]``.
 - With ``c`` the moves taken since the CIR's reference window (next section), the first path lies at
-  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band.
+  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band
+  (with one exception while tracking starts, see below).
 - Otherwise the request is ``floor((F - T + 1) / 3) - c`` samples, which puts the first path within
   one third of a sample of ``T``. It is clamped to ``[-min(Ng, move_bound), move_bound]``, the
   bound the symbol window applies itself, and a request of 0 is not made.
@@ -111,12 +112,34 @@ Tracking enable
 ---------------
 
 Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only while
-``ft_enable`` is high at the end of the decision. A request that is still pending at a
-``win_all_boundary`` with ``ft_enable`` low is withdrawn there. This is the one safe point: the
-window takes a move only at the end of a window and acknowledges it by the boundary pulse, so a
-request still pending at the pulse was not taken, and the next window end is at least N samples
-away. While the symbol window is stopped there is no boundary, and a pending request stays until it
-is taken or withdrawn.
+``ft_enable`` is high at the end of the decision.
+
+Tracking starts with an empty pilot grid, and the channel estimator adds one scattered-pilot class
+per symbol. A grid with one, two or three of the four classes gives a CIR with copies of the
+channel every N/8 or N/4 bins. A copy before the first path lands in the top eighth of the bins
+and reads as a pre-echo, and a copy after it reads as a spread beyond the guard. The first three
+decisions that end with ``ft_enable`` high since it last rose are therefore settling decisions.
+Their target is the margin alone (``T = min(M, G)``, the band reaching up to ``G``), whatever the
+last path, and they may only move the window later. A copy can never ask for that, because any
+copy that lands before the first path reads as negative. A settling request puts the first path
+on the margin, and a later decision can then only move the window further later, when the true
+spread leaves less room than the margin. The window therefore never turns back. The first path of
+a settling decision is read through the copies and may be off by a few samples, so the first
+decision on a complete grid (the fourth) also requests a move from inside the band, provided it
+is a move later, which lands the first path on the target.
+
+For example, in 2K at GI 1/4 the first window starts Ng/8 = 64 samples early. Without the rule,
+the first CIRs asked for three moves of -16 before the first complete grid asked for six of +16
+(9 moves in the first 14 symbols of ``t2k_g4_tu``). With it, the window makes three moves of
++16 (tests ``fill2k`` and ``fill8k``). At the top level ``ft_enable`` is high while the tracking
+unit is in TRACK, so the count restarts with every cold start and after every loss of lock, when
+the channel estimator's grid is emptied.
+
+A request that is still pending at a ``win_all_boundary`` with ``ft_enable`` low is withdrawn there.
+This is the one safe point: the window takes a move only at the end of a window and acknowledges it
+by the boundary pulse, so a request still pending at the pulse was not taken, and the next window
+end is at least N samples away. While the symbol window is stopped there is no boundary, and a
+pending request stays until it is taken or withdrawn.
 
 Reset
 -----
@@ -174,7 +197,7 @@ field                   meaning
 valid                   a scan has finished since reset
 found                   the last CIR had a significant bin
 spread_over_guard       ``room`` was negative, no window position is free of ISI
-in_band                 the window was left alone
+in_band                 the first path was inside the band
 request_pending         ``ft_win_move_valid``
 clamped                 the last request was clamped to the bound
 clamp_event             pulse when a clamped request is made
@@ -215,6 +238,11 @@ clamp2k         steps of plus and minus 40 with a bound of 16: moves of 16, 16 a
 clampguard2k    step of -80 with a bound of 100 at GI 1/32: clamped to -64
 reset2k         reset in the first and in the second pass, a CIR in the first clock after the release
 enable2k        no request while disabled, a pending request withdrawn, a late request kept
+fill2k          first window 64 samples early at GI 1/4, the first three CIRs from a grid with one,
+                two and three pilot classes: no request from their pre-echo copies, then moves in
+                one direction only
+fill8k          the same in 8K with the window 256 samples early: the copies fall after the first
+                path, so the settling CIRs move the window later, one direction only
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================
