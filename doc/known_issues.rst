@@ -86,7 +86,7 @@ Failing tests and missed targets
        and Farrow paths now meet the clock. The 2K build meets it after layout (``make pnr``,
        +2.55 ns at the slow corner, no hold violation).
    * - warm wake within 8 symbols
-     - Met by every warm wake whose check passes (5.3 to 6.2 symbols to the first beat,
+     - Met by every warm wake whose check passes (5.3 to 6.1 symbols to the first beat,
        ``test-top``), missed by the four listed below, which fall back to a cold start.
    * - power during off-time
      - The top's power checker finds no enable asserted outside the allowed flops in any
@@ -108,6 +108,13 @@ Failing tests and missed targets
        differ by 3 samples, which is the scatter of a single-symbol peak on this channel, and the
        check falls back to a cold start (13.2 symbols to the first beat). With the fixed lead of
        8 samples used before, this wake passed in 6.2 symbols.
+   * - ``t2k_wake_late``, ``t2k_warm_m01_p2`` (``test-top``)
+     - Both wakes pass their checks (first beat 6.05 and 5.51 symbols after the wake), but the
+       MER after the wake is 22.56 dB against the model's 23.44 dB and 22.88 dB against 23.69 dB,
+       beyond the 0.5 dB margin. This came with the merge of the reworked carrier and sampling
+       loops and fine timing: main without the warm-path changes gives 22.55 dB in
+       ``t2k_wake_late``, which gave 23.03 dB before that merge. Its cause (the loops' restart
+       on their retained bases after a wake is the first suspect) has not been analysed.
    * - ``t8k_warm_m01_m2`` (``test-top-long``)
      - The 8K TU warm wake at GI 1/4 with -0.1 carrier spacing and -2 samples still falls back to
        a cold start with the measured lead (13.1 symbols to the first beat, MER after the wake

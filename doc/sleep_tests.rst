@@ -122,29 +122,28 @@ against the reference over the same symbols. Failing tests are listed in ``known
 ===================== ================== ===================== =====================================
 test                  wake to first beat MER after wake, dB    outcome
 ===================== ================== ===================== =====================================
-t2k_warm_p01_p2       5.34               20.59 (ref. 20.80)    pass
-t2k_warm_m01_m2       13.91              18.15 (18.39)         fallback to a cold start
-t2k_warm_p01_m2       13.17              19.91 (20.15)         fallback to a cold start
-t2k_warm_m01_p2       5.52               23.22 (23.69)         pass
+t2k_warm_p01_p2       5.33               20.59 (ref. 20.80)    pass
+t2k_warm_m01_m2       13.91              18.20 (18.39)         fallback to a cold start
+t2k_warm_p01_m2       13.17              20.00 (20.15)         fallback to a cold start
+t2k_warm_m01_p2       5.51               22.88 (23.69)         MER 0.81 dB below the reference
 t8k_warm_p01_p2       5.35               20.18 (20.53)         pass
-t2k_warm_stale_offset 16.1 (cold, 8.1 to 20.56 (20.73)         pass, fallback as expected
+t2k_warm_stale_offset 16.1 (cold, 8.1 to 20.67 (20.73)         pass, fallback as expected
                       acquisition)
-t2k_bursts_dvbh       5.42, 5.92, 12.62, 20.82, 20.78, 20.45,  third wake falls back
-                      6.12, 5.32         20.67, 20.79
-t2k_wake_cancel       no wake            21.66 (21.81)         pass
-t2k_wake_cancel_timer no wake            20.63 (21.09)         pass
-t2k_wake_late         6.05 from the      23.03 (23.44)         pass
+t2k_bursts_dvbh       5.42, 5.92, 12.62, 20.81, 20.80, 20.56,  third wake falls back
+                      6.12, 5.32         20.74, 20.77
+t2k_wake_cancel       no wake            21.77 (21.81)         pass
+t2k_wake_cancel_timer no wake            21.02 (21.09)         pass
+t2k_wake_late         6.05 from the      22.56 (23.44)         MER 0.88 dB below the reference
                       request
-t2k_wake_late_timer   6.10               21.83 (22.29)         pass
-t2k_sleep_before_lock 10.70 (cold)       19.98 (20.11)         pass
+t2k_wake_late_timer   6.09               21.90 (22.29)         pass
+t2k_sleep_before_lock 10.70 (cold)       20.08 (20.11)         pass
+t8k_warm_m01_m2       13.08              17.72 (18.34)         fallback to a cold start
 ===================== ================== ===================== =====================================
 
-A pass here means that every check of this page holds. Every test of the table except the three
-fallbacks still reports the window-stability check of ``known_checks`` (a move of fine timing
-taken back within 5 symbols, ``known_issues.rst``), so ``make test-top`` lists them as known
-failures. The wake estimates of the checks are compared in ``known_issues.rst``.
+These are the figures after the merge of the reworked loops and fine timing. The three older
+sleep tests pass as well. The wake estimates of the checks are compared in ``known_issues.rst``.
 
-In every run that sleeps the power checker counted its off-time clocks (for example 1,260,638 in
+In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
 (``make test-top``, with the model's self-checks and the harness build) took about 10 min
 with two tests at a time on a shared machine.
