@@ -177,7 +177,9 @@ def check_run(outdir: str, config: dict) -> Outcome:
         return out
     symbols = read_beats(beats_path)
     n_car = ref["carriers"].shape[1]
-    complete = [s for s in symbols if not s.truncated and s.data.size == n_car]
+    check_tracking.report_invalid_and_dropped(symbols, out)
+    complete = [s for s in symbols if not s.truncated and s.data.size == n_car
+                and not check_tracking.all_invalid(s.data)]
     truncated = [s for s in symbols if s.truncated]
     out.figures["symbols"] = len(symbols)
     out.figures["truncated"] = len(truncated)

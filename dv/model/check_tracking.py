@@ -259,6 +259,37 @@ def symbol_errors(z, ref, j, config):
     return rate(z[mask]), (np.nan if np.isnan(reference).any() else rate(reference))
 
 
+def all_invalid(data):
+    """An output symbol sent with its estimate marked invalid: zero I/Q and CSI on every beat."""
+    return data.size > 0 and not np.any(data & np.uint64(0xFF_FFFF_FFFF))
+
+
+def missing_counts(counts, modulo):
+    """Count tags skipped between successive symbols of one stream segment."""
+    missing = []
+    for before, after in zip(counts, counts[1:]):
+        missing.extend((before + step) % modulo for step in range(1, (after - before) % modulo))
+    return missing
+
+
+def report_invalid_and_dropped(symbols, out):
+    """Symbols sent invalid leave the match, and count tags never sent are listed. Both are the
+    specification's outcome for a symbol whose estimate cannot be trusted, so neither fails."""
+    from .params import SYMBOL_COUNT_MODULO
+    invalid, dropped, segments = [], [], {}
+    for s in symbols:
+        count = (s.user >> 9) & 0x1FF
+        segments.setdefault(s.segment, []).append(count)
+        if not s.truncated and all_invalid(s.data):
+            invalid.append(count)
+    for counts in segments.values():
+        dropped.extend(missing_counts(counts, SYMBOL_COUNT_MODULO))
+    if invalid:
+        out.figures["invalid_symbols"] = invalid
+    if dropped:
+        out.figures["dropped_symbols"] = dropped
+
+
 def check_symbols(compared, decisions, config, out):
     """Every output symbol is the transmitted symbol its count names, settling symbols included:
     its hard-decision error rate is nearer the reference's for that symbol than the 1 - 1/M of an
@@ -423,6 +454,15 @@ def self_checks(record):
            symbols(2.9) and symbols(0.0, 0.45) and not symbols(3.1) and not symbols(0.0, 0.6)
            and right == (0.0, 0.0) and abs(wrong[0] - 15 / 16) < 0.05,
            f"{100 * wrong[0]:.0f}% for another symbol")
+
+    flagged = np.array([0x0100_0000_0000, 0x0020_0000_0000_0000], dtype=np.uint64)
+    kept = np.array([0x0100_0000_0000, 0x0100_0000_0800], dtype=np.uint64)
+    record("invalid symbols need zero I/Q and CSI on every beat, and skipped count tags are "
+           "listed across the count's wrap",
+           all_invalid(flagged) and not all_invalid(kept) and not all_invalid(kept[:0])
+           and missing_counts([269, 270, 2, 3], 272) == [271, 0, 1]
+           and missing_counts([5, 6, 7], 272) == [],
+           "index and flag bits alone, one beat with CSI")
 
     ref = {"carriers": np.ones((40, 8), complex), "data_mask": np.ones((40, 8), bool),
            "start": 0.0}
