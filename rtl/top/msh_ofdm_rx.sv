@@ -215,6 +215,22 @@ module msh_ofdm_rx
 
   logic ce_invalidate;
 
+  // Sampling loop pull-in
+  localparam int RATE_STEP_W = RATE_W + 1;
+  localparam int RATE_STEP_LIMIT_LOG2 = 26;
+  localparam int RATE_PULL_IN_LOADS = 4;
+  localparam int RATE_PULL_IN_W = $clog2(RATE_PULL_IN_LOADS + 1);
+  logic signed [RATE_W-1:0] rate_loaded_q;
+  logic signed [RATE_STEP_W-1:0] rate_step;
+  logic [RATE_STEP_W-1:0] rate_step_abs_s1;
+  logic [RATE_STEP_W-1:0] rate_step_limit;
+  logic [RATE_PULL_IN_W-1:0] rate_pull_in_left_q;
+  logic rate_pull_in_check_s1;
+  logic rate_pull_in_drop;
+  logic rate_drop_pending_q;
+  logic rate_drop_started_q;
+  logic rate_ce_invalidate_q;
+
   // Power controller
   logic track_pwr_locked;
   logic [RATE_W-1:0] track_pwr_rate;
@@ -714,7 +730,58 @@ module msh_ofdm_rx
       .track_reg_events      (track_reg_events)
   );
 
-  assign ce_invalidate = track_reg_events.lock_loss | pwr_ce_invalidate;
+  // The first corrections after an acquisition from scratch end a drift that the estimator's
+  // stored pilots still carry. When one of the first four rate loads drifts the four-symbol
+  // interpolation span by BW/56 MHz of a sample or more, we drop the ring and pilot store at the
+  // load and again at the end of the next drain, which is the last symbol sampled at the old rate.
+  assign rate_step = RATE_STEP_W'(track_rsmp_rate_corr) - RATE_STEP_W'(rate_loaded_q);
+  assign rate_step_limit = RATE_STEP_W'(1) << (RATE_STEP_LIMIT_LOG2 - fft_log2(track_all_mode));
+  assign rate_pull_in_drop = rate_pull_in_check_s1 && (rate_step_abs_s1 >= rate_step_limit);
+
+  always_ff @(posedge clk_carrier or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rate_loaded_q         <= '0;
+      rate_step_abs_s1      <= '0;
+      rate_pull_in_check_s1 <= 1'b0;
+      rate_pull_in_left_q   <= '0;
+      rate_drop_pending_q   <= 1'b0;
+      rate_drop_started_q   <= 1'b0;
+      rate_ce_invalidate_q  <= 1'b0;
+    end else begin
+      rate_pull_in_check_s1 <= track_rsmp_rate_load && (rate_pull_in_left_q != '0)
+          && (track_all_state == RX_TRACK);
+      rate_ce_invalidate_q  <= rate_pull_in_drop
+          || (rate_drop_started_q && seq_all_sym_end && !seq_all_search);
+
+      if (track_rsmp_rate_load) begin
+        rate_loaded_q    <= track_rsmp_rate_corr;
+        rate_step_abs_s1 <= rate_step[RATE_STEP_W-1] ? RATE_STEP_W'(-rate_step) : rate_step;
+      end
+
+      if (track_reg_events.acq_done) begin
+        rate_pull_in_left_q <= RATE_PULL_IN_W'(RATE_PULL_IN_LOADS);
+      end else if (track_rsmp_rate_load && (track_all_state == RX_TRACK)
+                   && (rate_pull_in_left_q != '0)) begin
+        rate_pull_in_left_q <= rate_pull_in_left_q - 1'b1;
+      end
+
+      // Drain after the load
+      if (track_all_state != RX_TRACK) begin
+        rate_drop_pending_q <= 1'b0;
+        rate_drop_started_q <= 1'b0;
+      end else if (rate_pull_in_drop) begin
+        rate_drop_pending_q <= 1'b1;
+        rate_drop_started_q <= 1'b0;
+      end else if (rate_drop_started_q && seq_all_sym_end && !seq_all_search) begin
+        rate_drop_pending_q <= 1'b0;
+        rate_drop_started_q <= 1'b0;
+      end else if (rate_drop_pending_q && seq_all_sym_start && !seq_all_search) begin
+        rate_drop_started_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ce_invalidate = track_reg_events.lock_loss | pwr_ce_invalidate | rate_ce_invalidate_q;
 
   msh_chan_est u_chan_est (
       .clk               (clk_carrier),
