@@ -15,14 +15,12 @@ Failing tests and missed targets
      - reason
    * - ``t8k_cold_target`` (``test-top-long``)
      - The requirement's cold-start case in 8K (rural, 15 dB, 20.3 carriers, 50 ppm) meets its
-       acquisition and TPS-lock targets (4.7 and 79.4 symbols), but two of the first four
-       equalized symbols (counts 2 and 4, correlation 0.39 and 0.49) match no transmitted
-       symbol. Symbols A+2 to A+4 drift by 0.46 samples each before the first sampling
-       correction can take effect at A+5, because the first slope needs the tracked symbols
-       A+2 and A+3. The channel estimator interpolates pilots of these symbols into the
-       estimates up to A+5, and nothing marks those estimates as untrusted. The sampling loop
-       now measures through window moves and is within 1 ppm of 50 ppm from 8 symbols after
-       acquisition.
+       acquisition and TPS-lock targets (5.8 and 78.4 symbols), but the first two equalized
+       symbols fall 6.0 and 3.3 dB below the model's MER, the first with 53% hard-decision errors
+       against 11%. The drift of A+2 to A+4 before the first sampling correction no longer reaches
+       the output, because the sampling loop's pull-in drops those symbols (``carrier_path.rst``).
+       What is left comes with fine timing, which still places the window in 16-sample moves up
+       to 14 symbols after the start, so the first symbols sent are taken while the window walks.
    * - ``t2k_sleep_stall`` (``test-top``)
      - MER 9.02 dB against 9.64 dB for the reference, 0.12 dB beyond the margin, and 8.32 against
        9.01 dB after the wake. On this seed two carriers sit in a deep fade (CSI 0) and carry up
@@ -40,16 +38,16 @@ Failing tests and missed targets
        (MER 24.9 dB against the transmitted carriers) and the window never moves. Measured with
        a local script around the top-level harness; the top-level test of this case is not yet
        in the lists.
-   * - cold-start target, first symbols (``test-top-long``, ``t2k_cold_m20_m50_s3`` in
-       ``test-top``)
+   * - cold-start target, first symbols (``test-top-long``)
      - The cold-start sweep runs rural 15 dB at plus and minus 20.3 carriers and plus and minus
        50 ppm on six or seven seeds per mode. Acquisition meets its target in every run (worst
-       4.5, 4.9 and 4.9 symbols in 2K, 4K and 8K). The first equalized symbol after acquisition
-       is often not the transmitted symbol: in 3 of 7 2K runs, 6 of 6 4K runs and 7 of 7 8K runs
-       an early symbol falls more than 3 dB below the model's MER for that symbol or has
-       hard-decision errors nearer an unrelated symbol's than the model's. In 8K the first four
-       to six symbols are lost while fine timing places the window in 16-sample moves. The 4K
-       build (ADC 10) shows the same in ``b_4k_cold_target`` (``test-top-builds``).
+       4.5, 4.9 and 4.9 symbols in 2K, 4K and 8K). Before the sampling loop's pull-in drops, the
+       first equalized symbol was often not the transmitted symbol. With them,
+       ``t2k_cold_target``, ``t2k_cold_p20_p50_s0``, ``t2k_cold_m20_m50_s3`` and
+       ``t4k_cold_p20_p50_s0`` pass, while ``t8k_cold_target`` and ``t8k_cold_p20_p50_s0`` still
+       send their first two symbols 3.3 to 8.6 dB below the model's MER as fine timing walks the
+       window in 16-sample moves. The other seeds of the sweep and ``b_4k_cold_target``
+       (``test-top-builds``) have not been run since and keep their earlier entries.
    * - cold-start target, TPS lock (``t2k_cold_m20_m50_s5``, ``t4k_cold_m20_m50_s5``,
        ``t8k_cold_m20_m50_s5``)
      - TPS lock comes 86.3, 86.5 and 86.4 symbols after acquisition in 2K, 4K and 8K, above the
