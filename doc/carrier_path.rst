@@ -195,9 +195,9 @@ Sampling loop pull-in
   estimator starts again from A+5 as after a reset, so the first output is A+5 during the drain
   of A+8. In 8K the seed reads 13 to 35% low and the first PI update moves the rate by another
   8 ppm or so, so a second drop follows two symbols later. Nothing is dropped at 0 ppm (the
-  first step in ``t2k_g4_ra`` is 3,080, a tenth of the 2K limit), after a restart that keeps
-  the correction, or at a warm wake, whose restored rate is loaded outside TRACK and which
-  raises no ``acq_done``. The dropped symbols are not counted. Downstream sees
+  pull-in steps reach 3,080 in ``t2k_g4_ra`` and 1,666 in ``t8k_cold_g32_sp0``, against limits
+  of 32,768 and 8,192), after a restart that keeps the correction, or at a warm wake, whose
+  restored rate is loaded outside TRACK and which raises no ``acq_done``. The dropped symbols are not counted. Downstream sees
   their count tags missing ahead of the first symbol sent.
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
