@@ -73,6 +73,9 @@ def unit_of(pin):
 
 
 def failing_ends(text):
+    # gatesyn writes this one line when no end fails
+    if text.strip() == "no path is found":
+        return []
     ends = []
     pattern = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
     for line in text.splitlines():
@@ -99,6 +102,8 @@ def main():
     if not macros:
         fail("cells.rpt lists no SRAM macro")
     ends = failing_ends(read_text(folder / "failing_ends.rpt"))
+    if not ends and float(figures["worst_slack"]) < 0:
+        fail("failing_ends.rpt lists no end but results.rpt gives a negative worst slack")
     warnings = record.get("counts", {}).get("warnings_by_code", {})
 
     by_unit = defaultdict(list)
