@@ -87,9 +87,10 @@ First review
      - One-frame assembly with the parity recomputed, the boundary bit discarded, and the decode
        starting from the search store at A+1.
      - ``test-tps``: all 68 start positions bit-exact, latest lock 81.98 symbols with the seed
-       (83.37 without it); start one symbol after the sync word. ``test-top``:
-       ``t2k_tps_after_sync`` (lock 71.5 symbols after acquisition). The seed from the search
-       store is not wired in the top yet.
+       (83.64 without it); start one symbol after the sync word. ``test-top``:
+       ``t2k_tps_after_sync`` (acquisition in the symbol after the sync word, lock 69.3 symbols
+       after acquisition, with the tracking unit's seed from the search store);
+       ``test-top-long``: the cold-start sweep over six or seven seeds per mode.
    * - R8
      - Guard detection from peak spacing misread GI 1/4 in 8K in a quarter of cases, because the
        flat top of a short-window correlator is 1,793 positions wide.
@@ -110,8 +111,10 @@ First review
        MHz channels.
      - serious
      - The prefilter runs at the ADC rate without decimation.
-     - ``test-frontend``: all four bandwidths within 70 dB of the float model. MER at the top
-       level is measured in the 8 MHz channel only; 5 to 7 MHz are not run there yet.
+     - ``test-frontend``: all four bandwidths within 70 dB of the float model, and the noise
+       folded onto the band per bandwidth (``rsmp_alias8`` to ``rsmp_alias5``). Top level:
+       ``t2k_bw5_ra`` (``test-top``), ``t2k_bw6_ra`` and ``t2k_bw7_ra`` (``test-top-long``), 2K
+       rural at 25 dB with the bandwidth's prefilter set loaded, each within 0.5 dB of the model.
    * - R11
      - The integer search skipped symbol A and finished 3.6 symbols after it.
      - minor
