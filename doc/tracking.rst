@@ -208,10 +208,10 @@ Keeper to sample count
   sleep that boundary pulse came 3 clocks after the resampler presented the window's last sample.
   The resampler restarts with the core. It takes output ``k`` at ``k * step - 2`` input samples
   after the first ADC sample the core accepts (``a``) and presents it about 31 clocks after that
-  point, so output ``k`` comes at about ``a + 23 + 4rk``. The core leaves reset in ``t0 = w + 2``
+  point, so output ``k`` comes at about ``a + 23 + 4rk``. The core leaves reset in ``t0 = w + 3``
   and accepts its first ADC sample 1.5 clocks later on average, so the last window sample of the
   keeper's symbol is resampler sample ``b = B - lag``, with ``lag`` the rounded value of 0.5 plus
-  29.5 clocks (2 + 1.5 + 26) in samples:
+  30.5 clocks (3 + 1.5 + 26) in samples:
 
   ========== ======= ======
   bandwidth  clocks  lag
@@ -224,8 +224,8 @@ Keeper to sample count
   5 MHz      11.2    3
   ========== ======= ======
 
-  The 29.5 clocks are the parameter ``WAKE_LAG_HALF_CLOCKS`` (59), and
-  ``lag = 1 + floor(59 * BW / 112)`` with ``BW`` in MHz. The ADC phase adds up to a quarter of a
+  The 30.5 clocks are the parameter ``WAKE_LAG_HALF_CLOCKS`` (61), and
+  ``lag = 1 + floor(61 * BW / 112)`` with ``BW`` in MHz. The ADC phase adds up to a quarter of a
   sample either way, and the warm check measures what is left.
 
 Prediction
@@ -276,21 +276,21 @@ Fallback
 The clocks of a warm wake, from the unit testbench (``make test-track``) and, for ``t0``, the power
 controller's warm start timing (``doc/power.rst``):
 
-============================================== ==========================================
-step                                           clock
-============================================== ==========================================
-power controller wake, keeper frozen           ``w``
-``pwr_track_warm_start``, state WARM_CHECK     ``t0 = w + 2``, WARM_CHECK from ``t0 + 1``
-NCO word and rate correction restored          ``t0 + 2``
-``track_acq_warm_start``                       ``t0 + 4``
-window and count load for W+2                  ``acq_track_done + 2``, state VERIFY
-NCO word with the check's offset               ``acq_track_done + 29``
-verification result, TRACK                     W+3 walk end + 64 (2K, 45 pilots)
+================================================ ==========================================
+step                                             clock
+================================================ ==========================================
+power controller wake, keeper frozen             ``w``
+``pwr_track_warm_start``, state WARM_CHECK       ``t0 = w + 3``, WARM_CHECK from ``t0 + 1``
+NCO word and rate correction restored            ``t0 + 2``
+``track_acq_warm_start``                         ``t0 + 4``
+window and count load for W+2                    ``acq_track_done + 2``, state VERIFY
+NCO word with the check's offset                 ``acq_track_done + 29``
+verification result, TRACK                       W+3 walk end + 64 (2K, 45 pilots)
 fallback: ``warm_fail`` and ``track_tps_start``  failing clock + 1, ``track_acq_start`` + 2
-locked entry: ``pwr_track_entry``              ``e = q + 1``
-reference check request                        ``e + 2``
-lead taken                                     last boundary + 2
-============================================== ==========================================
+locked entry: ``pwr_track_entry``                ``e = q + 1``
+reference check request                          ``e + 2``
+lead taken                                       last boundary + 2
+================================================ ==========================================
 
 Carrier and sampling loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

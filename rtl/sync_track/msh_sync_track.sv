@@ -9,7 +9,7 @@ module msh_sync_track
 #(
     parameter int WATCHDOG_LOG2 = 22,
     parameter int SEARCH_SYMBOL_LIMIT = 8,
-    parameter int WAKE_LAG_HALF_CLOCKS = 59
+    parameter int WAKE_LAG_HALF_CLOCKS = 61
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,

@@ -9,7 +9,7 @@ module msh_sync_track_warm
 #(
     // Half clocks by which the resampler's new sample grid trails the keeper's: reset release,
     // first ADC sample and resampler latency, less the window's boundary delay
-    parameter int LAG_HALF_CLOCKS = 59,
+    parameter int LAG_HALF_CLOCKS = 61,
     // Samples of slack kept before the check's latest start
     parameter int CHECK_MARGIN = 4
 ) (

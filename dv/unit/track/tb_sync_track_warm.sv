@@ -295,7 +295,7 @@ module tb_sync_track_warm;
   endfunction
 
   function automatic int lag_samples(input msh_bandwidth_e bandwidth);
-    return 1 + (59 * bandwidth_mhz(bandwidth)) / 112;
+    return 1 + (61 * bandwidth_mhz(bandwidth)) / 112;
   endfunction
 
   function automatic int guard_length(input msh_mode_e mode, input msh_guard_e guard);
