@@ -13,117 +13,44 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - ``t8k_cold_target`` (``test-top-long``)
-     - The requirement's cold-start case in 8K (rural, 15 dB, 20.3 carriers, 50 ppm) meets its
-       acquisition and TPS-lock targets (5.8 and 78.4 symbols), but the first two equalized
-       symbols fall 6.0 and 3.3 dB below the model's MER, the first with 53% hard-decision errors
-       against 11%. The drift of A+2 to A+4 before the first sampling correction no longer reaches
-       the output, because the sampling loop's pull-in drops those symbols (``carrier_path.rst``).
-       What is left comes with fine timing, which still places the window in 16-sample moves up
-       to 14 symbols after the start, so the first symbols sent are taken while the window walks.
-   * - ``t2k_sleep_stall`` (``test-top``)
-     - MER 9.02 dB against 9.64 dB for the reference, 0.12 dB beyond the margin, and 8.32 against
-       9.01 dB after the wake. On this seed two carriers sit in a deep fade (CSI 0) and carry up
-       to three quarters of a symbol's error (72% in symbol 38), so the comparison rests on the
-       noise of those two carriers. The reworked carrier and sampling loops and fine timing
-       moved that noise. The same test at seeds 201 to 205 passes, with an MER within 0.1 dB of the
-       earlier design's or above it.
-   * - carrier drift over a long run
-     - A 2K run of 640 symbols (GI 1/32, rural, 25 dB) with the carrier offset ramping by 0.3
-       spacing and the sampling offset by 20 ppm holds TPS lock, but its symbols stop matching
-       the transmitted ones after about 300 symbols. At the reset ``CARRIER_KI_SHIFT`` of 10 the
-       carrier loop's integrator lags a ramp of ``r`` spacings per symbol by about ``r 2^10``,
-       here 0.48 spacing, and the intercarrier interference grows with it. With
-       ``CARRIER_KI_SHIFT`` at 4 every one of the 600 symbols matches its transmitted symbol
-       (MER 24.9 dB against the transmitted carriers) and the window never moves. Measured with
-       a local script around the top-level harness; the top-level test of this case is not yet
-       in the lists.
-   * - cold-start target, first symbols (``test-top-long``)
-     - The cold-start sweep runs rural 15 dB at plus and minus 20.3 carriers and plus and minus
-       50 ppm on six or seven seeds per mode. Acquisition meets its target in every run (worst
-       4.5, 4.9 and 4.9 symbols in 2K, 4K and 8K). Before the sampling loop's pull-in drops, the
-       first equalized symbol was often not the transmitted symbol. With them,
-       ``t2k_cold_target``, ``t2k_cold_p20_p50_s0``, ``t2k_cold_m20_m50_s3`` and
-       ``t4k_cold_p20_p50_s0`` pass, while ``t8k_cold_target`` and ``t8k_cold_p20_p50_s0`` still
-       send their first two symbols 3.3 to 8.6 dB below the model's MER as fine timing walks the
-       window in 16-sample moves. The other seeds of the sweep and ``b_4k_cold_target``
-       (``test-top-builds``) have not been run since and keep their earlier entries.
-   * - cold-start target, TPS lock (``t2k_cold_m20_m50_s5``, ``t4k_cold_m20_m50_s5``,
-       ``t8k_cold_m20_m50_s5``)
-     - TPS lock comes 86.3, 86.5 and 86.4 symbols after acquisition in 2K, 4K and 8K, above the
-       target's 84, when acquisition completes about two symbols before a frame start (first
-       transmitted symbol at frame 1, position 62). The other seeds lock within 57.4 to 79.5
-       symbols.
-   * - carrier loop (``t2k_drift_ramp`` in ``test-top-long``, ``t2k_drift_ramp_short`` in
-       ``test-top``, 8K cold-start runs)
-     - At the reset loop shifts the carrier loop barely moves after acquisition. A drift of 0.3
-       carrier over 620 symbols moves ``NCO_FREQ`` by 0.06 carrier, so the equalized symbols
-       become unusable (pooled MER -2.1 dB against the model's 20.2 dB) and the window leaves
-       the ISI-free region in 137 of 2,120 reads, while ``STATUS`` keeps TRACK and TPS lock and no
-       lock loss is counted. In the 8K cold start the acquisition's
-       fraction is 0.039 carrier off and the loop takes it to 0.034 in 90 symbols, which costs
-       0.8 to 4.7 dB of pooled MER against the model in five of seven runs. The sampling loop
-       follows its ramp.
-   * - echo near the guard at GI 1/32 (``t8k_echo90_g32`` in ``test-top-long``)
-     - With a 0 dB echo at 90% of the guard, acquisition never completed in 8K when last run, so
-       the ISI-free window is never checked. The 2K case (``t2k_echo90_g32``) passes since the
-       correlator keeps its issue spacing through a restart. The 8K case was not rerun since.
-   * - window stability (every static run without clock offset)
-     - Fine timing's placement overshoots and is taken back. After moves of +16 and +14 samples
-       the window moves back by 8 or 9 samples three symbols later (2K, 4K and 8K), and on urban
-       channels at GI 1/4 it first moves 48 samples early and then 96 late. The check is listed
-       under ``known_checks`` in ``dv/top/top_tests.json``, so a test that fails it alone is a
-       known failure. In ``t8k_cold_m20_m50_s5`` (with clock offset) the window hunts by 7
-       samples every 2 to 6 symbols.
+   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and the third wake
+       of ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
+     - Every warm wake whose check passes gives its first valid beat 5.3 to 6.1 symbols after
+       the wake (``test-top``). These four fall back to a cold start (13.1 to 13.9 symbols,
+       count relabelled), because the warm check's single-symbol peak lies further from the
+       prediction than its tolerance of 3 samples leaves after the drift: 8 samples on the
+       urban channel at GI 1/32 with -2 samples of drift, 5 on the rural channel at GI 1/4,
+       4 in the third burst (+2 samples). See the first weakness below.
+   * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2`` (``test-top``)
+     - Both wakes pass their checks (first beat 6.05 and 5.51 symbols after the wake), but the
+       MER of the symbols after the wake is 22.56 dB against the model's 23.44 dB and
+       22.88 dB against 23.69 dB, beyond the 0.5 dB margin. The loss appeared with the slower
+       DC and I/Q loops of the input conditioning and the reworked tracking loops. The input
+       conditioning's loops restart after every wake, because the core is held in reset while
+       asleep, and the DC removal starts from its short time constant; this is the first
+       suspect and has not been confirmed.
+   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
+       ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
+     - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
+       their targets in every run of the sweep, and the pooled MER is within 0.5 dB of the
+       model's. The first one to three equalized symbols after acquisition still fall more than
+       3 dB below the model's MER for the same symbol, or have hard-decision errors nearer an
+       unrelated symbol's. The drift before the sampling loop's first correction no longer
+       reaches the output (the estimator is invalidated at the pull-in), but in 8K fine timing
+       still moves the window in 16-sample steps up to about 14 symbols after the start, and
+       the first symbols sent fall inside that walk. In 2K every seed and in 4K five of six
+       pass.
    * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 0.41 ns at the slow corner
-       (15 failing ends, from -3.83 ns and 205 ends before this round). Thirteen ends are the
-       tracking unit's rate product into its correction register (-0.41 ns), still to be
-       pipelined, and two run from the register file's applied settings into the window unit's
-       next start register (-0.25 ns), whose logic sits in the window unit. The NCO, equalizer
-       and Farrow paths now meet the clock. The 2K build meets it after layout (``make pnr``,
-       +2.55 ns at the slow corner, no hold violation).
-   * - warm wake within 8 symbols
-     - Met by every warm wake whose check passes (5.3 to 6.1 symbols to the first beat,
-       ``test-top``), missed by the four listed below, which fall back to a cold start.
-   * - power during off-time
-     - The top's power checker finds no enable asserted outside the allowed flops in any
-       sleeping test (``test-top``). The power itself is not estimated.
+     - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
+       on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
+       tool's layout estimate at +0.01 ns. Two rounds of RTL pipelining took it from -3.83 ns and
+       205 failing ends; the clock was not relaxed. The 2K build meets the clock after layout at
+       both corners (``make pnr``: +2.13 ns at the slow corner, no hold violation, no routing or
+       antenna violation).
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
-       test can tell them apart; it is waived on that reason.
-   * - ``t2k_warm_m01_m2`` (``test-top``)
-     - On the 2K GI 1/32 TU channel the lead measured before sleep is 22 samples, but the wake's
-       check finds the peak 10 samples before its prediction with -2 samples of drift (seen with
-       a widened gate in a copy of the design). The urban delay spread (5 us, 46 samples of the
-       64-sample guard) widens the top of the correlation, and the peak of a single symbol moves
-       across it, so the check fails and the receiver falls back to a cold start (first beat 13.9
-       symbols after the wake, count relabelled, frame position lost).
-   * - ``t2k_warm_p01_m2`` (``test-top``)
-     - The wake's check finds the peak 5 samples before its prediction with -2 samples of drift
-       (2K GI 1/4, rural). The lead measured before sleep (13 samples) and the wake's estimate
-       differ by 3 samples, which is the scatter of a single-symbol peak on this channel, and the
-       check falls back to a cold start (13.2 symbols to the first beat). With the fixed lead of
-       8 samples used before, this wake passed in 6.2 symbols.
-   * - ``t2k_wake_late``, ``t2k_warm_m01_p2`` (``test-top``)
-     - Both wakes pass their checks (first beat 6.05 and 5.51 symbols after the wake), but the
-       MER after the wake is 22.56 dB against the model's 23.44 dB and 22.88 dB against 23.69 dB,
-       beyond the 0.5 dB margin. This came with the merge of the reworked carrier and sampling
-       loops and fine timing: main without the warm-path changes gives 22.55 dB in
-       ``t2k_wake_late``, which gave 23.03 dB before that merge. Its cause (the loops' restart
-       on their retained bases after a wake is the first suspect) has not been analysed.
-   * - ``t8k_warm_m01_m2`` (``test-top-long``)
-     - The 8K TU warm wake at GI 1/4 with -0.1 carrier spacing and -2 samples still falls back to
-       a cold start with the measured lead (13.1 symbols to the first beat, MER after the wake
-       0.7 dB below the model because of the cold restart). The estimates of its two checks were
-       not inspected; the urban channel's scatter above is the likely cause.
-   * - ``t2k_bursts_dvbh`` (``test-top``)
-     - The third of five timed wakes (+0.1 carrier spacing and +2 samples) finds the peak 4
-       samples after its prediction (tolerance 3) and falls back to a cold start, 12.6 symbols to
-       the first beat. The wake estimates of the five wakes lie 0 to 2 samples after the true
-       drift. The other four wake in 5.3 to 6.1 symbols with the count and frame position
-       kept.
+       test can tell them apart; it is waived on that reason in ``dv/mutants/mutants.csv``.
 
 Features not yet built
 ----------------------
@@ -134,15 +61,16 @@ Features not yet built
 
    * - feature
      - state
-   * - warm path at the top level
-     - Built. Warm wakes pass at the top level except the cases listed above, where the
-       single-symbol estimate of the check scatters by more than the tolerance leaves after
-       the drift.
-   * - coverage, formal and mutants in CI
-     - ``make coverage``, ``make formal`` and ``make mutants`` run outside CI. Coverage counts
-       the unit suites only, because the top-level harness does not write coverage counts.
+   * - coverage and formal in CI
+     - ``make coverage`` and ``make formal`` run outside CI (``make mutants`` runs in it).
+       ``make formal`` passed on this release in 7.7 minutes. Coverage counts the unit suites
+       only, because the top-level harness does not write coverage counts, and its figure in
+       the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
      - No routed netlist has been proven equal to its RTL, and no netlist has been simulated.
+   * - power estimate
+     - The off-time rule is checked in every sleeping top-level test (no enable asserted
+       outside the allowed flops), but no power figure is estimated.
 
 Weaknesses
 ----------
@@ -162,6 +90,10 @@ Weaknesses
   the ratio test was seen to pass on ``m``, so noise alone can verify the retained offset now and
   then.
 
+* The blind I/Q correction's loop step is 2^-12, so its time constant is about 13 ms at the unit
+  test's level and about 51 ms at the AGC's target, and the loop starts again after every wake
+  because its state is not retained. A strong tuner imbalance takes tens of milliseconds to
+  remove after each wake. The top-level stimulus has no I/Q imbalance.
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
