@@ -47,6 +47,10 @@ Failing tests and missed targets
        205 failing ends; the clock was not relaxed. The 2K build meets the clock after layout at
        both corners (``make pnr``: +2.13 ns at the slow corner, no hold violation, no routing or
        antenna violation).
+   * - CI time
+     - One run of ``.ci/run`` on a clean clone took 33.6 minutes on an 8-core machine (lint,
+       elab, the suites side by side in 19 minutes, and the 32 mutants eight at a time), against
+       the half hour CI aims at.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
