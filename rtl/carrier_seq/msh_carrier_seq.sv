@@ -6,6 +6,8 @@
 module msh_carrier_seq
   import msh_pkg::*;
   import msh_common_pkg::CMUL_LATENCY;
+  import msh_common_pkg::msh_turn32_t;
+  import msh_common_pkg::turn32_rotation;
 (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -50,9 +52,9 @@ module msh_carrier_seq
     output logic                               seq_all_sym_end
 );
 
-  localparam int ROTATION_W = 16;
-  localparam int ROTATION_FRAC_W = 14;
-  localparam int PHASE_STEPS_W = 5;
+  localparam int ROTATION_W = msh_common_pkg::TURN32_W;
+  localparam int ROTATION_FRAC_W = msh_common_pkg::TURN32_FRAC_W;
+  localparam int PHASE_STEPS_W = msh_common_pkg::TURN32_STEPS_W;
   localparam int SHIFT_W = 6;
   localparam int LEFT_MAX = CE_W;
   localparam int RIGHT_MAX = FFT_W + 1;
@@ -82,11 +84,6 @@ module msh_carrier_seq
     logic last;
   } carrier_meta_t;
 
-  typedef struct packed {
-    logic signed [ROTATION_W-1:0] re;
-    logic signed [ROTATION_W-1:0] im;
-  } rotation_t;
-
   // Saturate a wide value to the carrier width
   function automatic logic signed [CE_W-1:0] saturate(input logic signed [WIDE_W-1:0] value);
     if (value > WIDE_W'(CE_MAX)) begin
@@ -96,30 +93,6 @@ module msh_carrier_seq
     end else begin
       return value[CE_W-1:0];
     end
-  endfunction
-
-  // e^{-j 2 pi p / 32} in Q1.14
-  function automatic rotation_t rotation_lookup(input logic [PHASE_STEPS_W-1:0] phase);
-    rotation_t base;
-    rotation_t quadrant;
-    case (phase[2:0])
-      3'd0: base = '{re: 16'sd16384, im: 16'sd0};
-      3'd1: base = '{re: 16'sd16069, im: -16'sd3196};
-      3'd2: base = '{re: 16'sd15137, im: -16'sd6270};
-      3'd3: base = '{re: 16'sd13623, im: -16'sd9102};
-      3'd4: base = '{re: 16'sd11585, im: -16'sd11585};
-      3'd5: base = '{re: 16'sd9102, im: -16'sd13623};
-      3'd6: base = '{re: 16'sd6270, im: -16'sd15137};
-      default: base = '{re: 16'sd3196, im: -16'sd16069};
-    endcase
-    // each quadrant multiplies by -j
-    case (phase[4:3])
-      2'd0: quadrant = base;
-      2'd1: quadrant = '{re: base.im, im: -base.re};
-      2'd2: quadrant = '{re: -base.re, im: -base.im};
-      default: quadrant = '{re: -base.im, im: base.re};
-    endcase
-    return quadrant;
   endfunction
 
   seq_state_e state_q;
@@ -162,7 +135,7 @@ module msh_carrier_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PHASE_STEPS_W-1:0] phase_product;
   logic [PHASE_STEPS_W-1:0] phase_step;
-  rotation_t rotation_q;
+  msh_turn32_t rotation_q;
 
   // superframe position
   logic [SYM_CNT_W:0] position_sum;
@@ -415,7 +388,7 @@ module msh_carrier_seq
     if (!rst_n) begin
       rotation_q <= '{re: 16'sd16384, im: 16'sd0};
     end else if (state_q == SEQ_START) begin
-      rotation_q <= rotation_lookup(offset_phase_q);
+      rotation_q <= turn32_rotation(offset_phase_q);
     end
   end
 

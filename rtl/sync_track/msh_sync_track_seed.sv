@@ -6,6 +6,8 @@
 
 module msh_sync_track_seed
   import msh_pkg::*;
+  import msh_common_pkg::msh_turn32_t;
+  import msh_common_pkg::turn32_rotation;
 #(
     parameter int VALUE_W = 8,
     localparam int BANK_ADDR_W = $clog2((SEARCH_BINS + 3) / 4)
@@ -37,8 +39,8 @@ module msh_sync_track_seed
     output logic                                             track_tps_seed_bit
 );
 
-  localparam int ROTATION_W = 16;
-  localparam int ROTATION_FRAC = 14;
+  localparam int ROTATION_W = msh_common_pkg::TURN32_W;
+  localparam int ROTATION_FRAC = msh_common_pkg::TURN32_FRAC_W;
   localparam int PRODUCT_W = VALUE_W + ROTATION_W;
   localparam int ROTATED_SHIFT = ROTATION_FRAC - (CE_W - VALUE_W);
   localparam int SUM_W = 2 * VALUE_W + TPS_MAP_ADDR_W;
@@ -68,34 +70,6 @@ module msh_sync_track_seed
     logic signed [VALUE_W-1:0] im;
   } value_t;
 
-  typedef struct packed {
-    logic signed [ROTATION_W-1:0] re;
-    logic signed [ROTATION_W-1:0] im;
-  } rotation_t;
-
-  // e^{-j 2 pi p / 32} in Q1.14
-  function automatic rotation_t rotation_lookup(input logic [4:0] phase);
-    rotation_t base;
-    rotation_t quadrant;
-    case (phase[2:0])
-      3'd0: base = '{re: 16'sd16384, im: 16'sd0};
-      3'd1: base = '{re: 16'sd16069, im: -16'sd3196};
-      3'd2: base = '{re: 16'sd15137, im: -16'sd6270};
-      3'd3: base = '{re: 16'sd13623, im: -16'sd9102};
-      3'd4: base = '{re: 16'sd11585, im: -16'sd11585};
-      3'd5: base = '{re: 16'sd9102, im: -16'sd13623};
-      3'd6: base = '{re: 16'sd6270, im: -16'sd15137};
-      default: base = '{re: 16'sd3196, im: -16'sd16069};
-    endcase
-    case (phase[4:3])
-      2'd0: quadrant = base;
-      2'd1: quadrant = '{re: base.im, im: -base.re};
-      2'd2: quadrant = '{re: -base.re, im: -base.im};
-      default: quadrant = '{re: -base.im, im: base.re};
-    endcase
-    return quadrant;
-  endfunction
-
   function automatic logic signed [CE_W-1:0] to_carrier(input logic signed [PRODUCT_W:0] sum);
     logic signed [PRODUCT_W:0] rounded;
     rounded = (sum + ((PRODUCT_W + 1)'(1) <<< (ROTATED_SHIFT - 1))) >>> ROTATED_SHIFT;
@@ -114,8 +88,8 @@ module msh_sync_track_seed
   logic [CAR_IDX_W-1:0] position_q;
   logic [15:0] prbs_q;
   logic [4:0] step_q;
-  rotation_t forward_q;
-  rotation_t backward_q;
+  msh_turn32_t forward_q;
+  msh_turn32_t backward_q;
   logic signed [INDEX_W-1:0] walk_index;
   logic [1:0] bank_q;
   value_t value_q;
@@ -214,8 +188,8 @@ module msh_sync_track_seed
       step_q <= 5'(seed_offset) << seed_guard;
     end
     if (state_q == SEED_LIST) begin
-      forward_q  <= rotation_lookup(-step_q);
-      backward_q <= rotation_lookup(step_q);
+      forward_q  <= turn32_rotation(-step_q);
+      backward_q <= turn32_rotation(step_q);
     end
   end
 
