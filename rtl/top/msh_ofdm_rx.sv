@@ -228,6 +228,7 @@ module msh_ofdm_rx
   logic [RATE_STEP_W-1:0] rate_step_abs_s1;
   logic [RATE_STEP_W-1:0] rate_step_limit;
   logic [RATE_PULL_IN_W-1:0] rate_pull_in_left_q;
+  logic rate_pull_in_load;
   logic rate_pull_in_check_s1;
   logic rate_pull_in_drop;
   logic rate_drop_pending_q;
@@ -757,6 +758,8 @@ module msh_ofdm_rx
   // load and again at the end of the next drain, which is the last symbol sampled at the old rate.
   assign rate_step = RATE_STEP_W'(track_rsmp_rate_corr) - RATE_STEP_W'(rate_loaded_q);
   assign rate_step_limit = RATE_STEP_W'(1) << (RATE_STEP_LIMIT_LOG2 - fft_log2(track_all_mode));
+  assign rate_pull_in_load = track_rsmp_rate_load && (rate_pull_in_left_q != '0)
+      && (track_all_state == RX_TRACK);
   assign rate_pull_in_drop = rate_pull_in_check_s1 && (rate_step_abs_s1 >= rate_step_limit);
 
   always_ff @(posedge clk_carrier or negedge core_rst_n) begin
@@ -769,8 +772,7 @@ module msh_ofdm_rx
       rate_drop_started_q   <= 1'b0;
       rate_ce_invalidate_q  <= 1'b0;
     end else begin
-      rate_pull_in_check_s1 <= track_rsmp_rate_load && (rate_pull_in_left_q != '0)
-          && (track_all_state == RX_TRACK);
+      rate_pull_in_check_s1 <= rate_pull_in_load;
       rate_ce_invalidate_q  <= rate_pull_in_drop
           || (rate_drop_started_q && seq_all_sym_end && !seq_all_search);
 
@@ -781,8 +783,7 @@ module msh_ofdm_rx
 
       if (track_reg_events.acq_done) begin
         rate_pull_in_left_q <= RATE_PULL_IN_W'(RATE_PULL_IN_LOADS);
-      end else if (track_rsmp_rate_load && (track_all_state == RX_TRACK)
-                   && (rate_pull_in_left_q != '0)) begin
+      end else if (rate_pull_in_load) begin
         rate_pull_in_left_q <= rate_pull_in_left_q - 1'b1;
       end
 
