@@ -40,6 +40,9 @@ package msh_pkg;
   localparam int WIN_LEAD_W = 10;
   localparam int INT_OFFSET_W = 8;
   localparam int GAIN_W = 10;
+  localparam int FT_PATH_W = 12;
+  localparam int COND_DC_W = 24;
+  localparam int COND_IQ_W = 19;
   localparam int CSI_W = 8;
   localparam int COEF_W = 16;
 
@@ -202,6 +205,21 @@ package msh_pkg;
     logic [SYM_IN_FRAME_W-1:0] sym_in_frame;
   } msh_axis_user_t;
 
+  // Channel profile of fine timing's last decision, in samples of the window in force
+  typedef struct packed {
+    logic                            valid;
+    logic [FT_PATH_W-1:0]            first;
+    logic [FT_PATH_W-1:0]            spread;
+  } msh_ft_profile_t;
+
+  // Input conditioning loop state: DC estimates and I/Q correction
+  typedef struct packed {
+    logic signed [COND_DC_W-1:0]     dc_i;
+    logic signed [COND_DC_W-1:0]     dc_q;
+    logic signed [COND_IQ_W-1:0]     iq_gain;
+    logic signed [COND_IQ_W-1:0]     iq_phase;
+  } msh_cond_retain_t;
+
   // State kept by the power controller through sleep
   typedef struct packed {
     logic                            valid;
@@ -217,6 +235,8 @@ package msh_pkg;
     logic [TPS_BITS-1:0]             tps_word;
     logic                            tps_lock;
     logic [SYM_CNT_W-1:0]            frame_offset;
+    msh_ft_profile_t                 ft_profile;
+    msh_cond_retain_t                cond;
   } msh_retain_t;
 
   // Symbol timing kept through sleep, handed to the tracking unit at wake
