@@ -24,7 +24,7 @@ module msh_sync_track
     input  logic                                 pwr_track_entry,
     input  logic                                 pwr_track_stop,
     input  logic            [  SAMPLE_CNT_W-1:0] rsmp_out_count,
-    // tracking reads the run, search, loop and layout fields only
+    // tracking reads the run, search, loop, layout and nominal rate fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -74,6 +74,7 @@ module msh_sync_track
     output msh_mode_e                            track_all_mode,
     output msh_guard_e                           track_all_guard,
     output msh_mode_e                            track_fft_mode,
+    output logic                                 track_fft_enable,
     output msh_mode_e                            track_seq_mode,
     output msh_guard_e                           track_seq_guard,
     output logic                                 track_seq_search,
@@ -84,6 +85,10 @@ module msh_sync_track
     output logic                                 track_cond_nco_load,
     output logic signed     [        RATE_W-1:0] track_rsmp_rate_corr,
     output logic                                 track_rsmp_rate_load,
+    // channel estimator and power controller
+    output logic                                 track_ce_invalidate,
+    output logic                                 track_pwr_locked,
+    output logic            [        RATE_W-1:0] track_pwr_rate,
     // state, status and events
     output msh_rx_state_e                        track_all_state,
     output msh_status_t                          track_reg_status,
@@ -141,6 +146,7 @@ module msh_sync_track
   logic loop_nco_load;
   logic signed [RATE_W-1:0] rate_corr;
   logic rate_load;
+  logic win_enable_q;
 
   // submodule wiring
   logic search_start;
@@ -471,6 +477,18 @@ module msh_sync_track
     end
   end
 
+  // The window's last fill write reaches the FFT two clocks after the window's enable drops, so
+  // the FFT keeps its banks one clock longer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_enable_q <= 1'b0;
+    end else begin
+      win_enable_q <= track_win_enable;
+    end
+  end
+
+  assign track_fft_enable = track_win_enable || win_enable_q;
+
   // The cyclic-prefix peak sits later than the first path when echoes trail it, so A and A+1 of
   // the search would take intersymbol interference from the next symbol. We start the first
   // window Ng/8 early, and fine timing places it once tracking runs. A warm window keeps the lead
@@ -717,6 +735,25 @@ module msh_sync_track
       end
     end
   end
+
+  // Pull-in of the sampling loop after an acquisition from scratch
+  msh_sync_track_pull_in u_pull_in (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pull_in_start       (acquire_done),
+      .pull_in_enable      (state_q == RX_TRACK),
+      .pull_in_mode        (result_q.mode),
+      .track_rsmp_rate_corr(track_rsmp_rate_corr),
+      .track_rsmp_rate_load(track_rsmp_rate_load),
+      .seq_all_search      (seq_all_search),
+      .seq_all_sym_start   (seq_all_sym_start),
+      .seq_all_sym_end     (seq_all_sym_end),
+      .track_ce_invalidate (track_ce_invalidate)
+  );
+
+  // Power controller: lock and the resampler step in force
+  assign track_pwr_locked = (state_q == RX_TRACK);
+  assign track_pwr_rate   = cfg.rate_nominal + RATE_W'(track_rsmp_rate_corr);
 
   // Status
   always_comb begin

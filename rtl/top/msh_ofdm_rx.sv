@@ -132,8 +132,7 @@ module msh_ofdm_rx
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
   logic track_win_enable;
-  logic fft_enable_q;
-  logic fft_enable;
+  logic track_fft_enable;
   logic track_win_load;
   logic [SAMPLE_CNT_W-1:0] track_win_start;
   logic track_win_count_load;
@@ -160,6 +159,9 @@ module msh_ofdm_rx
   logic track_cond_nco_load;
   logic signed [RATE_W-1:0] track_rsmp_rate_corr;
   logic track_rsmp_rate_load;
+  logic track_ce_invalidate;
+  logic track_pwr_locked;
+  logic [RATE_W-1:0] track_pwr_rate;
   msh_status_t track_reg_status;
   msh_event_t track_reg_events;
 
@@ -218,26 +220,7 @@ module msh_ofdm_rx
 
   logic ce_invalidate;
 
-  // Sampling loop pull-in
-  localparam int RATE_STEP_W = RATE_W + 1;
-  localparam int RATE_STEP_LIMIT_LOG2 = 26;
-  localparam int RATE_PULL_IN_LOADS = 4;
-  localparam int RATE_PULL_IN_W = $clog2(RATE_PULL_IN_LOADS + 1);
-  logic signed [RATE_W-1:0] rate_loaded_q;
-  logic signed [RATE_STEP_W-1:0] rate_step;
-  logic [RATE_STEP_W-1:0] rate_step_abs_s1;
-  logic [RATE_STEP_W-1:0] rate_step_limit;
-  logic [RATE_PULL_IN_W-1:0] rate_pull_in_left_q;
-  logic rate_pull_in_load;
-  logic rate_pull_in_check_s1;
-  logic rate_pull_in_drop;
-  logic rate_drop_pending_q;
-  logic rate_drop_started_q;
-  logic rate_ce_invalidate_q;
-
   // Power controller
-  logic track_pwr_locked;
-  logic [RATE_W-1:0] track_pwr_rate;
   msh_retain_t retain_in;
   logic pwr_win_stop;
   logic pwr_track_entry;
@@ -380,9 +363,6 @@ module msh_ofdm_rx
   );
 
   // Power controller
-  assign track_pwr_locked = (track_all_state == RX_TRACK);
-  assign track_pwr_rate   = cfg.rate_nominal + RATE_W'(track_reg_status.rate_corr);
-
   always_comb begin
     retain_in              = '0;
     retain_in.valid        = track_pwr_locked;
@@ -611,23 +591,11 @@ module msh_ofdm_rx
       .win_reg_clamp       (win_reg_clamp)
   );
 
-  // The window's last fill write lands in the FFT two clocks after its enable drops, so the FFT
-  // keeps its banks one clock longer
-  always_ff @(posedge clk_carrier or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      fft_enable_q <= 1'b0;
-    end else begin
-      fft_enable_q <= track_win_enable;
-    end
-  end
-
-  assign fft_enable = track_win_enable | fft_enable_q;
-
   msh_fft u_fft (
       .clk              (clk_fft),
       .rst_n            (core_rst_n),
       .track_fft_mode   (track_fft_mode),
-      .fft_enable       (fft_enable),
+      .fft_enable       (track_fft_enable),
       .win_fft_we       (win_fft_we),
       .win_fft_addr     (win_fft_addr),
       .win_fft_data     (win_fft_data),
@@ -738,6 +706,7 @@ module msh_ofdm_rx
       .track_all_mode        (track_all_mode),
       .track_all_guard       (track_all_guard),
       .track_fft_mode        (track_fft_mode),
+      .track_fft_enable      (track_fft_enable),
       .track_seq_mode        (track_seq_mode),
       .track_seq_guard       (track_seq_guard),
       .track_seq_search      (track_seq_search),
@@ -747,65 +716,18 @@ module msh_ofdm_rx
       .track_cond_nco_load   (track_cond_nco_load),
       .track_rsmp_rate_corr  (track_rsmp_rate_corr),
       .track_rsmp_rate_load  (track_rsmp_rate_load),
+      .track_ce_invalidate   (track_ce_invalidate),
+      .track_pwr_locked      (track_pwr_locked),
+      .track_pwr_rate        (track_pwr_rate),
       .track_all_state       (track_all_state),
       .track_reg_status      (track_reg_status),
       .track_reg_events      (track_reg_events)
   );
 
-  // The first corrections after an acquisition from scratch end a drift that the estimator's
-  // stored pilots still carry. When one of the first four rate loads drifts the four-symbol
-  // interpolation span by BW/56 MHz of a sample or more, we drop the ring and pilot store at the
-  // load and again at the end of the next drain, which is the last symbol sampled at the old rate.
-  assign rate_step = RATE_STEP_W'(track_rsmp_rate_corr) - RATE_STEP_W'(rate_loaded_q);
-  assign rate_step_limit = RATE_STEP_W'(1) << (RATE_STEP_LIMIT_LOG2 - fft_log2(track_all_mode));
-  assign rate_pull_in_load = track_rsmp_rate_load && (rate_pull_in_left_q != '0)
-      && (track_all_state == RX_TRACK);
-  assign rate_pull_in_drop = rate_pull_in_check_s1 && (rate_step_abs_s1 >= rate_step_limit);
-
-  always_ff @(posedge clk_carrier or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      rate_loaded_q         <= '0;
-      rate_step_abs_s1      <= '0;
-      rate_pull_in_check_s1 <= 1'b0;
-      rate_pull_in_left_q   <= '0;
-      rate_drop_pending_q   <= 1'b0;
-      rate_drop_started_q   <= 1'b0;
-      rate_ce_invalidate_q  <= 1'b0;
-    end else begin
-      rate_pull_in_check_s1 <= rate_pull_in_load;
-      rate_ce_invalidate_q  <= rate_pull_in_drop
-          || (rate_drop_started_q && seq_all_sym_end && !seq_all_search);
-
-      if (track_rsmp_rate_load) begin
-        rate_loaded_q    <= track_rsmp_rate_corr;
-        rate_step_abs_s1 <= rate_step[RATE_STEP_W-1] ? RATE_STEP_W'(-rate_step) : rate_step;
-      end
-
-      if (track_reg_events.acq_done) begin
-        rate_pull_in_left_q <= RATE_PULL_IN_W'(RATE_PULL_IN_LOADS);
-      end else if (rate_pull_in_load) begin
-        rate_pull_in_left_q <= rate_pull_in_left_q - 1'b1;
-      end
-
-      // Drain after the load
-      if (track_all_state != RX_TRACK) begin
-        rate_drop_pending_q <= 1'b0;
-        rate_drop_started_q <= 1'b0;
-      end else if (rate_pull_in_drop) begin
-        rate_drop_pending_q <= 1'b1;
-        rate_drop_started_q <= 1'b0;
-      end else if (rate_drop_started_q && seq_all_sym_end && !seq_all_search) begin
-        rate_drop_pending_q <= 1'b0;
-        rate_drop_started_q <= 1'b0;
-      end else if (rate_drop_pending_q && seq_all_sym_start && !seq_all_search) begin
-        rate_drop_started_q <= 1'b1;
-      end
-    end
-  end
-
-  // A lock loss, a failed warm path and a large first correction all end the symbols in flight
+  // A lock loss, a failed warm path, a sleep entry and a large first sampling correction all end
+  // the symbols in flight
   assign ce_invalidate = track_reg_events.lock_loss | track_reg_events.warm_fail | pwr_ce_invalidate
-      | rate_ce_invalidate_q;
+      | track_ce_invalidate;
 
   msh_chan_est u_chan_est (
       .clk               (clk_carrier),
@@ -855,7 +777,7 @@ module msh_ofdm_rx
       .eq_busy        (eq_busy)
   );
 
-  // TPS starts when the receiver enters tracking, which is acquisition complete
+  // Tracking state, registered for fine timing
   always_ff @(posedge clk_carrier or negedge core_rst_n) begin
     if (!core_rst_n) begin
       track_locked_q <= 1'b0;

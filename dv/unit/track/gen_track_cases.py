@@ -41,8 +41,11 @@ class Case:
         self.bandwidth = bandwidth
         self.tps_list = make_cp_list(script.rng, k_active, 17)
         self.tx = tm.Transmitter(script.rng, k_active, cp_list, self.tps_list, 0x002D, 0xACE1)
+        # nominal resampler step 14 / BW with 30 fraction bits, written as a signed 32-bit word
+        nominal = int(round(14.0 / tm.BANDWIDTH_MHZ[bandwidth] * (1 << 30)))
+        nominal -= (1 << 32) if nominal >= (1 << 31) else 0
         script.add("cfg", mode, k_active, cp_base, len(cp_list), span, ratio, retries, kp, ki,
-                   lock_loss, bandwidth, sampling_kp, sampling_ki)
+                   lock_loss, bandwidth, sampling_kp, sampling_ki, nominal)
         script.add("cpmap", cp_base, len(cp_list), *cp_list)
 
     def acq_done(self, guard, start, cfo_carriers):
@@ -116,14 +119,23 @@ def main():
           f"{tm.nco_word_exact(eps_true, 0, 0):.3f}", 3, 42, 17, 30, 5, 1,
           f"{zeta_true:.9f}", f"{ratio_word:.3f}", f"{tm.rate_word_exact(zeta_true, 0):.3f}",
           f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
+    # the first rate load of the pull-in moves the correction by 50 ppm: a drop and its drain
+    s.add("expect_invalidates", 2, 2 * 4)
     s.add("corr_loss", 6)
     s.add("expect_events", 1, 2, 0, 1)
 
-    # offset -64 at pilot phase 2, across the count wrap; loss by TPS
+    # offset -64 at pilot phase 2, across the count wrap; the loops run on with the kept rate
+    # correction, so the pull-in drops nothing; loss by TPS
     s.add("expect_acq_start")
-    case.acq_done(0, 5000, -0.31)
+    eps_restart = -0.33
+    case.acq_done(0, 5000, eps_restart + 0.02)
     case.pair(-64, 70, 271, 900)
     s.add("expect_state", STATE["track"])
+    s.add("loop", f"{eps_restart:.6f}", f"{spacing_word:.6f}", 0, 40,
+          f"{tm.nco_word_exact(eps_restart, 0, 0):.3f}", 3, 1, 900, 100, 0, 0,
+          f"{zeta_true:.9f}", f"{ratio_word:.3f}", f"{tm.rate_word_exact(zeta_true, 0):.3f}",
+          f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
+    s.add("expect_invalidates", 0, 0)
     s.add("lock_loss_tps")
     s.add("expect_events", 2, 2, 0, 2)
 
@@ -136,11 +148,17 @@ def main():
     s.add("expect_state", STATE["idle"])
     s.add("run", 1)
 
-    # offset +20 at pilot phase 0
+    # offset +20 at pilot phase 0, loops from scratch at 0 ppm: the pull-in drops nothing
     s.add("expect_acq_start")
-    case.acq_done(0, 99, 0.45)
+    eps_zero = 0.43
+    case.acq_done(0, 99, eps_zero + 0.02)
     case.pair(20, 4, 14, 5)
     s.add("expect_state", STATE["track"])
+    s.add("loop", f"{eps_zero:.6f}", f"{spacing_word:.6f}", 0, 40,
+          f"{tm.nco_word_exact(eps_zero, 0, 0):.3f}", 3, 16, 5, 100, 0, 0,
+          f"{0.0:.9f}", f"{ratio_word:.3f}", f"{0.0:.3f}",
+          f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
+    s.add("expect_invalidates", 0, 0)
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
 
@@ -214,6 +232,7 @@ def main():
           f"{tm.nco_word_exact(eps_8k, 0, 2):.3f}", 3, 152, 8, 3, 16, 8,
           f"{zeta_true:.9f}", f"{ratio_word:.3f}", f"{tm.rate_word_exact(zeta_true, 0):.3f}",
           f"{0.02 * tm.rate_word_exact(zeta_true, 0):.3f}")
+    s.add("expect_invalidates", 2, 2 * 4)
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
     s.add("end")

@@ -49,6 +49,7 @@ module tb_sync_track;
   msh_mode_e track_all_mode;
   msh_guard_e track_all_guard;
   msh_mode_e track_fft_mode;
+  logic track_fft_enable;
   msh_mode_e track_seq_mode;
   msh_guard_e track_seq_guard;
   logic track_seq_search;
@@ -58,6 +59,9 @@ module tb_sync_track;
   logic track_cond_nco_load;
   logic signed [RATE_W-1:0] track_rsmp_rate_corr;
   logic track_rsmp_rate_load;
+  logic track_ce_invalidate;
+  logic track_pwr_locked;
+  logic [RATE_W-1:0] track_pwr_rate;
   msh_rx_state_e track_all_state;
   msh_status_t track_reg_status;
   msh_event_t track_reg_events;
@@ -67,62 +71,66 @@ module tb_sync_track;
   msh_sync_track #(
       .WATCHDOG_LOG2(WATCHDOG_LOG2)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .pwr_track_warm_start (1'b0),
-      .pwr_track_retain     ('0),
-      .pwr_track_keeper     ('0),
-      .pwr_track_entry      (1'b0),
-      .pwr_track_stop       (1'b0),
-      .rsmp_out_count       ('0),
-      .cfg                  (cfg),
-      .acq_track_done       (acq_track_done),
-      .acq_track_fail       (acq_track_fail),
-      .acq_track_result     (acq_track_result),
-      .track_acq_start      (track_acq_start),
-      .track_acq_warm_start (track_acq_warm_start),
-      .track_acq_reference  (track_acq_reference),
-      .track_acq_predicted  (track_acq_predicted),
-      .track_acq_abort      (track_acq_abort),
-      .seq_all_carrier      (seq_all_carrier),
-      .seq_all_valid        (seq_all_valid),
-      .seq_all_search       (seq_all_search),
-      .seq_all_tag          (seq_all_tag),
-      .seq_all_sym_start    (seq_all_sym_start),
-      .seq_all_sym_end      (seq_all_sym_end),
-      .win_all_boundary     (win_all_boundary),
-      .win_all_tag          (win_all_tag),
-      .track_win_enable     (track_win_enable),
-      .track_win_load       (track_win_load),
-      .track_win_start      (track_win_start),
-      .track_win_count_load (track_win_count_load),
-      .track_win_count      (track_win_count),
-      .track_win_pos        (track_win_pos),
-      .track_win_mode       (track_win_mode),
-      .track_win_guard      (track_win_guard),
-      .tps_track_lock       (tps_track_lock),
-      .tps_track_sync_loss  (tps_track_sync_loss),
-      .track_tps_start      (track_tps_start),
-      .track_tps_seed_valid (track_tps_seed_valid),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pwr_track_warm_start  (1'b0),
+      .pwr_track_retain      ('0),
+      .pwr_track_keeper      ('0),
+      .pwr_track_entry       (1'b0),
+      .pwr_track_stop        (1'b0),
+      .rsmp_out_count        ('0),
+      .cfg                   (cfg),
+      .acq_track_done        (acq_track_done),
+      .acq_track_fail        (acq_track_fail),
+      .acq_track_result      (acq_track_result),
+      .track_acq_start       (track_acq_start),
+      .track_acq_warm_start  (track_acq_warm_start),
+      .track_acq_reference   (track_acq_reference),
+      .track_acq_predicted   (track_acq_predicted),
+      .track_acq_abort       (track_acq_abort),
+      .seq_all_carrier       (seq_all_carrier),
+      .seq_all_valid         (seq_all_valid),
+      .seq_all_search        (seq_all_search),
+      .seq_all_tag           (seq_all_tag),
+      .seq_all_sym_start     (seq_all_sym_start),
+      .seq_all_sym_end       (seq_all_sym_end),
+      .win_all_boundary      (win_all_boundary),
+      .win_all_tag           (win_all_tag),
+      .track_win_enable      (track_win_enable),
+      .track_win_load        (track_win_load),
+      .track_win_start       (track_win_start),
+      .track_win_count_load  (track_win_count_load),
+      .track_win_count       (track_win_count),
+      .track_win_pos         (track_win_pos),
+      .track_win_mode        (track_win_mode),
+      .track_win_guard       (track_win_guard),
+      .tps_track_lock        (tps_track_lock),
+      .tps_track_sync_loss   (tps_track_sync_loss),
+      .track_tps_start       (track_tps_start),
+      .track_tps_seed_valid  (track_tps_seed_valid),
       .track_tps_seed_carrier(track_tps_seed_carrier),
-      .track_tps_seed_bit   (track_tps_seed_bit),
-      .track_map_cp_addr    (track_map_cp_addr),
-      .map_track_cp_data    (map_track_cp_data),
-      .track_all_mode       (track_all_mode),
-      .track_all_guard      (track_all_guard),
-      .track_fft_mode       (track_fft_mode),
-      .track_seq_mode       (track_seq_mode),
-      .track_seq_guard      (track_seq_guard),
-      .track_seq_search     (track_seq_search),
-      .track_seq_offset     (track_seq_offset),
-      .track_seq_pilot_phase(track_seq_pilot_phase),
-      .track_cond_nco_freq  (track_cond_nco_freq),
-      .track_cond_nco_load  (track_cond_nco_load),
-      .track_rsmp_rate_corr (track_rsmp_rate_corr),
-      .track_rsmp_rate_load (track_rsmp_rate_load),
-      .track_all_state      (track_all_state),
-      .track_reg_status     (track_reg_status),
-      .track_reg_events     (track_reg_events)
+      .track_tps_seed_bit    (track_tps_seed_bit),
+      .track_map_cp_addr     (track_map_cp_addr),
+      .map_track_cp_data     (map_track_cp_data),
+      .track_all_mode        (track_all_mode),
+      .track_all_guard       (track_all_guard),
+      .track_fft_mode        (track_fft_mode),
+      .track_fft_enable      (track_fft_enable),
+      .track_seq_mode        (track_seq_mode),
+      .track_seq_guard       (track_seq_guard),
+      .track_seq_search      (track_seq_search),
+      .track_seq_offset      (track_seq_offset),
+      .track_seq_pilot_phase (track_seq_pilot_phase),
+      .track_cond_nco_freq   (track_cond_nco_freq),
+      .track_cond_nco_load   (track_cond_nco_load),
+      .track_rsmp_rate_corr  (track_rsmp_rate_corr),
+      .track_rsmp_rate_load  (track_rsmp_rate_load),
+      .track_ce_invalidate   (track_ce_invalidate),
+      .track_pwr_locked      (track_pwr_locked),
+      .track_pwr_rate        (track_pwr_rate),
+      .track_all_state       (track_all_state),
+      .track_reg_status      (track_reg_status),
+      .track_reg_events      (track_reg_events)
   );
 
   // Continual-pilot map, one clock read latency
@@ -168,6 +176,92 @@ module tb_sync_track;
       if (track_reg_events.lock_loss) event_lock_loss <= event_lock_loss + 1;
       if (dut.loop_measured) measured_count <= measured_count + 1;
       if (track_rsmp_rate_load) rate_corr_now <= track_rsmp_rate_corr;
+    end
+  end
+
+  // Outputs for the FFT and the power controller, every clock
+  logic win_enable_before = 1'b0;
+  int   fft_tail_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_enable_before <= 1'b0;
+    end else begin
+      win_enable_before <= track_win_enable;
+      if (track_fft_enable != (track_win_enable || win_enable_before)) begin
+        $error("FFT enable %b with the window enable %b now and %b a clock before",
+               track_fft_enable, track_win_enable, win_enable_before);
+        errors++;
+      end
+      if (track_fft_enable && !track_win_enable) fft_tail_count <= fft_tail_count + 1;
+      if (track_pwr_locked != (track_all_state == RX_TRACK)
+          || track_pwr_rate != cfg.rate_nominal + RATE_W'(track_rsmp_rate_corr)) begin
+        $error("power controller lock %b rate %0d, state %0d correction %0d", track_pwr_locked,
+               track_pwr_rate, track_all_state, track_rsmp_rate_corr);
+        errors++;
+      end
+    end
+  end
+
+  // Pull-in invalidates. Of the first four resampler loads in TRACK after an acquisition, each
+  // that moves the correction by 2^26 / N or more from the last load expects a pulse two clocks
+  // later and one in the clock after the next tracked drain ends.
+  localparam int PULL_IN_LOADS = 4;
+  localparam int PULL_IN_LIMIT_LOG2 = 26;
+  int pull_in_left = 0;
+  longint pull_in_last = 0;
+  bit pull_in_armed = 1'b0;
+  bit pull_in_open = 1'b0;
+  int invalidate_due[$];
+  int invalidate_count = 0;
+  int pull_in_drop_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pull_in_left  = 0;
+      pull_in_last  = 0;
+      pull_in_armed = 1'b0;
+      pull_in_open  = 1'b0;
+      invalidate_due.delete();
+    end else begin
+      bit due;
+      due = invalidate_due.size() != 0 && invalidate_due[0] == cycle;
+      if (due) void'(invalidate_due.pop_front());
+      if (track_ce_invalidate != due) begin
+        $error("channel estimator invalidate %b at clock %0d, expected %b", track_ce_invalidate,
+               cycle, due);
+        errors++;
+      end
+      if (track_ce_invalidate) invalidate_count++;
+      if (track_reg_events.acq_done) pull_in_left = PULL_IN_LOADS;
+      if (track_all_state != RX_TRACK) begin
+        pull_in_armed = 1'b0;
+        pull_in_open  = 1'b0;
+      end else begin
+        if (pull_in_open && seq_all_sym_end && !seq_all_search) begin
+          invalidate_due.push_back(cycle + 1);
+          pull_in_open = 1'b0;
+        end
+        if (pull_in_armed && seq_all_sym_start && !seq_all_search) begin
+          pull_in_open  = 1'b1;
+          pull_in_armed = 1'b0;
+        end
+      end
+      if (track_rsmp_rate_load) begin
+        longint step;
+        step = longint'(track_rsmp_rate_corr) - pull_in_last;
+        pull_in_last = longint'(track_rsmp_rate_corr);
+        if (track_all_state == RX_TRACK && pull_in_left > 0) begin
+          pull_in_left--;
+          if (step >= (64'sd1 << (PULL_IN_LIMIT_LOG2 - mode_log2))
+              || -step >= (64'sd1 << (PULL_IN_LIMIT_LOG2 - mode_log2))) begin
+            invalidate_due.push_back(cycle + 2);
+            pull_in_armed = 1'b1;
+            pull_in_open  = 1'b0;
+            pull_in_drop_count++;
+          end
+        end
+      end
     end
   end
 
@@ -372,6 +466,7 @@ module tb_sync_track;
           cfg.bandwidth = msh_bandwidth_e'(read_int());
           cfg.sampling_kp_shift = 4'(read_int());
           cfg.sampling_ki_shift = 4'(read_int());
+          cfg.rate_nominal = RATE_W'(read_int());
           clear_counters();
         end
         "cpmap": begin
@@ -653,6 +748,22 @@ module tb_sync_track;
             fail("loops not locked or status not current");
           end
         end
+        "expect_invalidates": begin
+          int low;
+          int high;
+          low  = read_int();
+          high = read_int();
+          repeat (5) @(negedge clk);
+          if (invalidate_due.size() != 0) fail("pull-in invalidate still due");
+          $display("tracking pull-in: %0d invalidates from %0d drops, want %0d to %0d",
+                   invalidate_count, pull_in_drop_count, low, high);
+          if (invalidate_count < low || invalidate_count > high) begin
+            fail($sformatf("%0d pull-in invalidates, want %0d to %0d", invalidate_count, low, high
+                 ));
+          end
+          invalidate_count   = 0;
+          pull_in_drop_count = 0;
+        end
         "corr_loss": begin
           n = read_int();
           for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
@@ -666,6 +777,7 @@ module tb_sync_track;
     end
     $fclose(fd);
     repeat (10) @(negedge clk);
+    if (fft_tail_count == 0) fail("the FFT enable never outlasted the window's");
     if (errors != 0 || symbols == 0) begin
       $error("tracking test FAILED: %0d errors", errors);
     end else begin
