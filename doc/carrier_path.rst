@@ -176,29 +176,12 @@ Start and warm wake
   evicted pilot may be nearer the target than the one kept (case ``gaps`` below).
 
 Sampling loop pull-in
-  A cold start with a large clock offset reaches the estimator with pilots that drift. The first
-  sampling correction needs the tracked symbols A+2 and A+3 and takes effect at the boundary of
-  A+5, so A+2 to A+4 drift by up to 0.46 sample per symbol in 8K at 50 ppm (0.13 in 2K). An
-  estimate that holds or interpolates those pilots against later ones mixes different phase
-  slopes, and the symbol would leave looking valid while matching nothing that was sent.
-
-  The top therefore watches the first four ``track_rsmp_rate_load`` pulses in TRACK after an
-  acquisition from scratch (``acq_done``), which are the loop's two seed loads and its first two
-  PI updates. When one of them moves ``track_rsmp_rate_corr`` by ``2^26 / N`` or more from the
-  rate last loaded (``2^15`` in 2K, ``2^14`` in 4K, ``2^13`` in 8K), we pulse ``ce_invalidate``
-  two clocks after the load and again at the end of the next drain, which carries the last
-  symbol sampled at the old rate. Since ``track_rsmp_rate_corr`` is ``z (14 / BW) 2^30``, the
-  limit is a change of drift of ``BW / 56 MHz`` of a sample (1/7 at 8 MHz) over the four useful
-  symbol lengths between the two pilots of an interpolation, or 17.4, 8.7 and 4.4 ppm at 8 MHz.
-
-  At the first correction in the example above A+2 to A+4 are dropped and never leave, and the
-  estimator starts again from A+5 as after a reset, so the first output is A+5 during the drain
-  of A+8. In 8K the seed reads 13 to 35% low and the first PI update moves the rate by another
-  8 ppm or so, so a second drop follows two symbols later. Nothing is dropped at 0 ppm (the
-  pull-in steps reach 3,080 in ``t2k_g4_ra`` and 1,666 in ``t8k_cold_g32_sp0``, against limits
-  of 32,768 and 8,192), after a restart that keeps the correction, or at a warm wake, whose
-  restored rate is loaded outside TRACK and which raises no ``acq_done``. The dropped symbols are not counted. Downstream sees
-  their count tags missing ahead of the first symbol sent.
+  While the sampling loop pulls in after a cold start with a large clock offset, the tracking
+  unit drops the ring and the pilot store through ``ce_invalidate`` at each large early correction
+  and again after the last symbol sampled at the old rate (``tracking.rst``, Sampling loop
+  pull-in). At 50 ppm A+2 to A+4 are dropped and the estimator starts again from A+5 as after a
+  reset, so the first output is A+5 during the drain of A+8. The dropped symbols are not counted.
+  Downstream sees their count tags missing ahead of the first symbol sent.
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
 and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_busy`` is high

@@ -306,8 +306,8 @@ In the receiver
 
 ``msh_ofdm_rx`` runs the controller on the always-on clock with the hardware reset
 (``sys_rst_n``). The register file's ``sleep_request`` and ``wake_request`` are its requests and
-the applied configuration is its ``cfg``. ``track_pwr_locked`` is high while the receiver state is
-RX_TRACK, and ``track_pwr_rate`` is ``cfg.rate_nominal`` plus the tracking unit's rate
+the applied configuration is its ``cfg``. The tracking unit drives ``track_pwr_locked``, high
+while the receiver state is RX_TRACK, and ``track_pwr_rate``, ``cfg.rate_nominal`` plus its rate
 correction.
 
 Retained state

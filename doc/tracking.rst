@@ -87,6 +87,10 @@ peak marks the energy centre of the guard, which is later than the first path wh
 and a window placed there takes intersymbol interference from the next symbol into the search pair
 and the first equalized symbols. Fine timing then places the window from the CIR.
 
+The FFT's enable ``track_fft_enable`` is the window's enable ORed with its value one clock
+earlier. The window's last fill write reaches the FFT two clocks after the window's enable drops,
+so the FFT must keep its banks one clock longer than the window runs.
+
 An acquisition failure (``acq_track_fail``) restarts acquisition at once. If acquisition answers
 neither done nor fail within ``2^WATCHDOG_LOG2`` clocks (parameter, default 22, about 71 symbols
 in 8K), the unit pulses ``track_acq_abort`` and starts again. The same watchdog returns SET to
@@ -380,7 +384,38 @@ the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnit
 and ``track_lock`` (TRACK and the last measured symbol not low). ``acq_done`` is also set by a
 passed warm check. ``win_lead`` is the window's lead for the retention. The events are
 ``acq_done``, ``acq_fail``, ``search_fail``, ``lock_loss`` and ``warm_fail``, and the other status
-fields and events are driven as zero by this unit.
+fields and events are driven as zero by this unit. The power controller gets ``track_pwr_locked``,
+high in TRACK, and ``track_pwr_rate``, the resampler step in force (``cfg.rate_nominal`` plus
+``track_rsmp_rate_corr``).
+
+Sampling loop pull-in
+~~~~~~~~~~~~~~~~~~~~~
+
+A cold start with a large clock offset reaches the channel estimator with pilots that drift. The
+first sampling correction needs the tracked symbols A+2 and A+3 and takes effect at the boundary of
+A+5, so A+2 to A+4 drift by up to 0.46 sample per symbol in 8K at 50 ppm (0.13 in 2K). An estimate
+that holds or interpolates those pilots against later ones mixes different phase slopes, and the
+symbol would leave looking valid while matching nothing that was sent. We therefore drop what the
+estimator holds while the loop pulls in (``msh_sync_track_pull_in``).
+
+The unit watches the first four ``track_rsmp_rate_load`` pulses in TRACK after an acquisition from
+scratch (``acq_done``), which are the loop's two seed loads and its first two PI updates. When one
+of them moves ``track_rsmp_rate_corr`` by ``2^26 / N`` or more from the rate last loaded (``2^15``
+in 2K, ``2^14`` in 4K, ``2^13`` in 8K), ``track_ce_invalidate`` pulses two clocks after the load.
+It pulses again in the clock after ``seq_all_sym_end`` of the next tracked drain that starts after
+the load, because that drain carries the last symbol sampled at the old rate. Leaving TRACK
+cancels the second pulse. Since ``track_rsmp_rate_corr`` is ``z (14 / BW) 2^30``, the limit is a
+change of drift of ``BW / 56 MHz`` of a sample (1/7 at 8 MHz) over the four useful symbol lengths
+between the two pilots of an interpolation, or 17.4, 8.7 and 4.4 ppm at 8 MHz.
+
+At the first correction in the example above A+2 to A+4 are dropped and never leave, and the
+estimator starts again from A+5 as after a reset. In 8K the seed reads 13 to 35% low and the first
+PI update moves the rate by another 8 ppm or so, so a second drop follows two symbols later.
+Nothing is dropped at 0 ppm (the pull-in steps reach 3,080 in ``t2k_g4_ra`` and 1,666 in
+``t8k_cold_g32_sp0``, against limits of 32,768 and 8,192), after a restart that keeps the
+correction, or at a warm wake, whose restored rate is loaded outside TRACK and which raises no
+``acq_done``. The top ORs ``track_ce_invalidate`` with the other invalidate sources into the
+estimator's ``ce_invalidate``.
 
 Results
 -------
@@ -402,7 +437,15 @@ both loops, 8K, moves of 16 on symbols 3 to 10  carrier within 0.0003 spacing an
                                                 0.82 ppm after 40 symbols, every symbol after
                                                 the first measured
 8K tracked drain, ready to symbol end           13,647 clocks for 6,817 carriers
+pull-in, 2K, 50 ppm from scratch                2 drops, 4 invalidates
+pull-in, 8K, 50 ppm from scratch, moves of 16   3 drops, 6 invalidates
+pull-in, 2K, 0 ppm from scratch, and 50 ppm     none
+after a restart that keeps the correction
 =============================================== ===============================================
+
+The testbench checks every ``track_ce_invalidate`` pulse, and its absence in every other clock,
+against a scoreboard of the pull-in rule, and checks ``track_fft_enable``, ``track_pwr_locked``
+and ``track_pwr_rate`` in every clock.
 
 The warm path and the seed are checked by ``dv/unit/track/tb_sync_track_warm.sv`` in the same
 target, with every expected value computed in the testbench from the rules above and the

@@ -251,9 +251,13 @@ track_tps_start              out  pulse                 TPS decoder restart
 track_tps_seed_*             out                        TPS seed from the search store
 track_all_mode, _guard       out                        current mode and guard
 track_fft_mode               out  msh_mode_e            transform size
+track_fft_enable             out  logic                 FFT enable, the window's one clock longer
 track_seq_*                  out                        sequencer control
 track_cond_nco_freq, _load   out                        NCO
 track_rsmp_rate_corr, _load  out                        resampler
+track_ce_invalidate          out  pulse                 pull-in: drop the ring and pilot store
+track_pwr_locked             out  logic                 state TRACK, for the power controller
+track_pwr_rate               out  [RATE_W-1:0]          resampler step in force
 track_all_state              out  msh_rx_state_e        receiver state
 track_reg_status             out  msh_status_t          acquisition, offset, lock and loop fields
 track_reg_events             out  msh_event_t           acq_done, acq_fail, search_fail,
@@ -270,7 +274,9 @@ seed port then carries the TPS carriers of A+1 in list order, at most one per 7 
 with ``flags.last`` and the differential bit. On ``pwr_track_entry`` in TRACK the unit pulses
 ``track_acq_warm_start`` with ``track_acq_reference`` two clocks later, takes the lead from the
 answer on the boundary where ``pwr_track_stop`` is high, and aborts the check there if it has not
-answered. ``doc/tracking.rst`` gives the rules and timing.
+answered. ``track_ce_invalidate`` pulses while the sampling loop pulls in after an acquisition from
+scratch, two clocks after a large rate load and in the clock after the next tracked drain ends.
+``doc/tracking.rst`` gives the rules and timing.
 
 Channel estimator (``msh_chan_est``)
 ------------------------------------
