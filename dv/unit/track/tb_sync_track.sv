@@ -216,6 +216,13 @@ module tb_sync_track;
   int invalidate_count = 0;
   int pull_in_drop_count = 0;
 
+  function automatic void expect_invalidate(input int at);
+    int i = 0;
+    while (i < invalidate_due.size() && invalidate_due[i] < at) i++;
+    if (i < invalidate_due.size() && invalidate_due[i] == at) return;
+    invalidate_due.insert(i, at);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pull_in_left  = 0;
@@ -239,7 +246,7 @@ module tb_sync_track;
         pull_in_open  = 1'b0;
       end else begin
         if (pull_in_open && seq_all_sym_end && !seq_all_search) begin
-          invalidate_due.push_back(cycle + 1);
+          expect_invalidate(cycle + 1);
           pull_in_open = 1'b0;
         end
         if (pull_in_armed && seq_all_sym_start && !seq_all_search) begin
@@ -255,7 +262,7 @@ module tb_sync_track;
           pull_in_left--;
           if (step >= (64'sd1 << (PULL_IN_LIMIT_LOG2 - mode_log2))
               || -step >= (64'sd1 << (PULL_IN_LIMIT_LOG2 - mode_log2))) begin
-            invalidate_due.push_back(cycle + 2);
+            expect_invalidate(cycle + 2);
             pull_in_armed = 1'b1;
             pull_in_open  = 1'b0;
             pull_in_drop_count++;
