@@ -42,6 +42,7 @@ package msh_pkg;
   localparam int GAIN_W = 10;
   localparam int FT_PATH_W = 12;
   localparam int COND_DC_W = 24;
+  localparam int COND_DC_STAGE_W = 3;
   localparam int COND_IQ_W = 19;
   localparam int CSI_W = 8;
   localparam int COEF_W = 16;
@@ -212,10 +213,12 @@ package msh_pkg;
     logic [FT_PATH_W-1:0]            spread;
   } msh_ft_profile_t;
 
-  // Input conditioning loop state: DC estimates and I/Q correction
+  // Input conditioning loop state: DC estimates in 2^-7 of the Q1.15 LSB with their time-constant
+  // stage, and the I/Q gain and phase correction in Q.16
   typedef struct packed {
     logic signed [COND_DC_W-1:0]     dc_i;
     logic signed [COND_DC_W-1:0]     dc_q;
+    logic [COND_DC_STAGE_W-1:0]      dc_stage;
     logic signed [COND_IQ_W-1:0]     iq_gain;
     logic signed [COND_IQ_W-1:0]     iq_phase;
   } msh_cond_retain_t;

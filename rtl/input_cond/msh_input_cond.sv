@@ -4,29 +4,33 @@
 // adaptive 2x2 and derotate by the NCO phase to 14-bit samples. The DC time constant starts short
 // after a reset and steps up to 2^16 samples. Every stage register loads only when a sample
 // passes, and the result leaves nine clocks after its adc_valid. The AGC loop measures the same
-// accepted samples before DC removal and drives the tuner gain word.
+// accepted samples before DC removal and drives the tuner gain word. The DC and I/Q loop state is
+// shown for retention and can be loaded back, so a wake resumes where the loops stood.
 
 module msh_input_cond
   import msh_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic signed [     ADC_W-1:0] adc_i,
-    input  logic signed [     ADC_W-1:0] adc_q,
-    input  logic                         adc_valid,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic signed      [     ADC_W-1:0] adc_i,
+    input  logic signed      [     ADC_W-1:0] adc_q,
+    input  logic                              adc_valid,
     // only the conditioning fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                     cfg,
+    input  msh_cfg_t                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq,
-    input  logic                         track_cond_nco_load,
-    input  logic                         cond_gain_restore,
-    input  logic        [    GAIN_W-1:0] cond_gain_restore_value,
-    output msh_sample_t                  cond_rsmp_sample,
-    output logic                         cond_rsmp_valid,
-    output logic        [    GAIN_W-1:0] cond_tuner_gain,
-    output logic                         cond_tuner_gain_valid,
-    output logic                         cond_reg_adc_drop
+    input  logic signed      [NCO_FREQ_W-1:0] track_cond_nco_freq,
+    input  logic                              track_cond_nco_load,
+    input  logic                              cond_gain_restore,
+    input  logic             [    GAIN_W-1:0] cond_gain_restore_value,
+    input  logic                              cond_loop_restore,
+    input  msh_cond_retain_t                  cond_loop_restore_value,
+    output msh_cond_retain_t                  cond_loop_state,
+    output msh_sample_t                       cond_rsmp_sample,
+    output logic                              cond_rsmp_valid,
+    output logic             [    GAIN_W-1:0] cond_tuner_gain,
+    output logic                              cond_tuner_gain_valid,
+    output logic                              cond_reg_adc_drop
 );
 
   localparam int DATA_W = 16;
@@ -36,10 +40,13 @@ module msh_input_cond
   localparam int DC_SHIFT = 16;
   localparam int DC_SHIFT_START = 10;
   localparam int DC_STAGES = DC_SHIFT - DC_SHIFT_START;
-  localparam int DC_STAGE_W = $clog2(DC_STAGES + 1);
+  localparam int DC_STAGE_W = COND_DC_STAGE_W;
   localparam int DC_STAGE_LOG2 = 12;
   localparam int DC_ACC_W = DATA_W + DC_SHIFT + 2;
   localparam logic signed [DC_ACC_W-1:0] DC_ROUND = DC_ACC_W'(1) <<< (DC_SHIFT - 1);
+  // The estimate stays within the input range, so the integrator's top bit only copies its sign
+  // and the retained word drops it with the low bits
+  localparam int DC_RETAIN_SHIFT = DC_ACC_W - 1 - COND_DC_W;
   localparam logic signed [DIFF_W-1:0] DATA_MAX = DIFF_W'((1 <<< (DATA_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] DATA_MIN = -DIFF_W'(1 <<< (DATA_W - 1));
 
@@ -65,6 +72,8 @@ module msh_input_cond
   logic                            balanced_valid_s5;
   logic signed [       DATA_W-1:0] balanced_i_s5;
   logic signed [       DATA_W-1:0] balanced_q_s5;
+  logic                            dc_restore;
+  logic        [   DC_STAGE_W-1:0] dc_restore_stage;
 
   // Drop rule
   assign accept = adc_valid && !accepted_last_q;
@@ -102,10 +111,18 @@ module msh_input_cond
   assign dc_i_step_s0 = DC_ACC_W'(diff_i_s0) <<< (DC_STAGES - int'(dc_stage_q));
   assign dc_q_step_s0 = DC_ACC_W'(diff_q_s0) <<< (DC_STAGES - int'(dc_stage_q));
 
+  // Restore, ignored while the removal is disabled
+  assign dc_restore = cond_loop_restore && cfg.dc_enable;
+  assign dc_restore_stage = int'(cond_loop_restore_value.dc_stage) > DC_STAGES ?
+      DC_STAGE_W'(DC_STAGES) : cond_loop_restore_value.dc_stage;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_i_acc_q <= '0;
       dc_q_acc_q <= '0;
+    end else if (dc_restore) begin
+      dc_i_acc_q <= DC_ACC_W'(cond_loop_restore_value.dc_i) <<< DC_RETAIN_SHIFT;
+      dc_q_acc_q <= DC_ACC_W'(cond_loop_restore_value.dc_q) <<< DC_RETAIN_SHIFT;
     end else if (valid_s0_q) begin
       if (dc_enable_s0_q) begin
         dc_i_acc_q <= dc_i_acc_q + dc_i_step_s0;
@@ -118,10 +135,14 @@ module msh_input_cond
   end
 
   // Time constant steps up once per 2^DC_STAGE_LOG2 samples, so the tuner's DC goes within about
-  // 1.5 ms of a reset and the final notch stays far below a carrier spacing
+  // 1.5 ms of a reset and the final notch stays far below a carrier spacing. A restore resumes
+  // the retained stage from its start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_stage_q       <= '0;
+      dc_stage_count_q <= '0;
+    end else if (dc_restore) begin
+      dc_stage_q       <= dc_restore_stage;
       dc_stage_count_q <= '0;
     end else if (valid_s0_q) begin
       if (!dc_enable_s0_q) begin
@@ -148,18 +169,29 @@ module msh_input_cond
 
   // Gain and phase imbalance
   msh_iq_balance #(
-      .DATA_W(DATA_W)
+      .DATA_W(DATA_W),
+      .CORR_W(COND_IQ_W)
   ) u_iq_balance (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (cfg.iq_enable),
-      .in_valid (valid_s1_q),
-      .in_i     (y_i_s1_q),
-      .in_q     (y_q_s1_q),
-      .out_valid(balanced_valid_s5),
-      .out_i    (balanced_i_s5),
-      .out_q    (balanced_q_s5)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (cfg.iq_enable),
+      .restore      (cond_loop_restore),
+      .restore_gain (cond_loop_restore_value.iq_gain),
+      .restore_phase(cond_loop_restore_value.iq_phase),
+      .in_valid     (valid_s1_q),
+      .in_i         (y_i_s1_q),
+      .in_q         (y_q_s1_q),
+      .out_valid    (balanced_valid_s5),
+      .out_i        (balanced_i_s5),
+      .out_q        (balanced_q_s5),
+      .corr_gain    (cond_loop_state.iq_gain),
+      .corr_phase   (cond_loop_state.iq_phase)
   );
+
+  // Loop state for retention
+  assign cond_loop_state.dc_i = COND_DC_W'(dc_i_acc_q >>> DC_RETAIN_SHIFT);
+  assign cond_loop_state.dc_q = COND_DC_W'(dc_q_acc_q >>> DC_RETAIN_SHIFT);
+  assign cond_loop_state.dc_stage = dc_stage_q;
 
   // NCO derotation; the phase of a sample is taken in s0
   msh_nco_derotator #(

@@ -3,26 +3,34 @@
 // integrators drive E[I*Qout] and E[I^2 - Qout^2] to zero (a sign-free LMS step of 2^-STEP_SHIFT),
 // so eps and g converge to the tuner's phase and gain error. With enable low the multipliers take
 // eps = 0 and g = 1, so the path is transparent, and the integrators are cleared by the samples.
+// A restore loads both integrators and coefficients from retained coefficients, and the loops go
+// on from there.
 
 module msh_iq_balance #(
-    parameter int DATA_W = 16
+    parameter int DATA_W = 16,
+    parameter int CORR_W = 19
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     enable,
+    input  logic                     restore,
+    input  logic signed [CORR_W-1:0] restore_gain,
+    input  logic signed [CORR_W-1:0] restore_phase,
     input  logic                     in_valid,
     input  logic signed [DATA_W-1:0] in_i,
     input  logic signed [DATA_W-1:0] in_q,
     output logic                     out_valid,
     output logic signed [DATA_W-1:0] out_i,
-    output logic signed [DATA_W-1:0] out_q
+    output logic signed [DATA_W-1:0] out_q,
+    output logic signed [CORR_W-1:0] corr_gain,
+    output logic signed [CORR_W-1:0] corr_phase
 );
 
-  // Loop integrators in Q.30, multiplier operands in Q.16
+  // Loop integrators in Q.30, multiplier operands and retained values in Q.16
   localparam int ACC_FRAC = 2 * (DATA_W - 1);
   localparam int ACC_W = ACC_FRAC + 3;
-  localparam int COEF_FRAC = 16;
-  localparam int COEF_W = COEF_FRAC + 3;
+  localparam int COEF_FRAC = CORR_W - 3;
+  localparam int COEF_W = CORR_W;
   // A step of 2^-8 settles 16 times faster but its jitter cost 0.55 dB of MER at 25 dB SNR
   localparam int STEP_SHIFT = 12;
   localparam logic signed [ACC_W-1:0] ACC_ONE = ACC_W'(1) <<< ACC_FRAC;
@@ -31,6 +39,10 @@ module msh_iq_balance #(
   localparam logic signed [ACC_W-1:0] EPS_MIN = -(ACC_ONE >>> 1);
   localparam logic signed [ACC_W-1:0] GAIN_MAX = (ACC_ONE <<< 1) - ACC_W'(1);
   localparam logic signed [ACC_W-1:0] GAIN_MIN = ACC_ONE >>> 1;
+  localparam logic signed [COEF_W-1:0] EPS_MAX_COEF = COEF_W'(EPS_MAX >>> (ACC_FRAC - COEF_FRAC));
+  localparam logic signed [COEF_W-1:0] EPS_MIN_COEF = COEF_W'(EPS_MIN >>> (ACC_FRAC - COEF_FRAC));
+  localparam logic signed [COEF_W-1:0] GAIN_MAX_COEF = COEF_W'(GAIN_MAX >>> (ACC_FRAC - COEF_FRAC));
+  localparam logic signed [COEF_W-1:0] GAIN_MIN_COEF = COEF_W'(GAIN_MIN >>> (ACC_FRAC - COEF_FRAC));
 
   localparam int EPS_PRODUCT_W = COEF_W + DATA_W;
   // |Q1| <= 3/2 full scale, because |eps| <= 1/2
@@ -78,6 +90,9 @@ module msh_iq_balance #(
   logic signed [       ERROR_W-1:0] gain_error_f_q;
   logic signed [         ACC_W-1:0] eps_next;
   logic signed [         ACC_W-1:0] gain_next;
+  logic                             load;
+  logic signed [        COEF_W-1:0] restore_eps;
+  logic signed [        COEF_W-1:0] restore_gain_clamped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,11 +114,21 @@ module msh_iq_balance #(
     end
   end
 
-  // Coefficients one clock behind the integrators
+  // Retained values, clamped as the integrators are
+  assign restore_eps = restore_phase > EPS_MAX_COEF ? EPS_MAX_COEF
+                     : restore_phase < EPS_MIN_COEF ? EPS_MIN_COEF : restore_phase;
+  assign restore_gain_clamped = restore_gain > GAIN_MAX_COEF ? GAIN_MAX_COEF
+                              : restore_gain < GAIN_MIN_COEF ? GAIN_MIN_COEF : restore_gain;
+  assign load = restore && enable;
+
+  // Coefficients one clock behind the integrators, or loaded with them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eps_q  <= '0;
       gain_q <= GAIN_ONE;
+    end else if (load) begin
+      eps_q  <= restore_eps;
+      gain_q <= restore_gain_clamped[COEF_FRAC:0];
     end else if (enable) begin
       eps_q  <= COEF_W'(eps_acc_q >>> (ACC_FRAC - COEF_FRAC));
       gain_q <= (COEF_FRAC + 1)'(gain_acc_q >>> (ACC_FRAC - COEF_FRAC));
@@ -112,6 +137,9 @@ module msh_iq_balance #(
       gain_q <= GAIN_ONE;
     end
   end
+
+  assign corr_phase = eps_q;
+  assign corr_gain  = COEF_W'($signed({1'b0, gain_q}));
 
   // Phase term
   always_ff @(posedge clk) begin
@@ -188,6 +216,9 @@ module msh_iq_balance #(
     if (!rst_n) begin
       eps_acc_q  <= '0;
       gain_acc_q <= ACC_ONE;
+    end else if (load) begin
+      eps_acc_q  <= ACC_W'(restore_eps) <<< (ACC_FRAC - COEF_FRAC);
+      gain_acc_q <= ACC_W'(restore_gain_clamped) <<< (ACC_FRAC - COEF_FRAC);
     end else if (valid_f_q) begin
       if (!enable) begin
         eps_acc_q  <= '0;

@@ -3,7 +3,7 @@
 // equalizes, and the result leaves on AXI4-Stream. We hold the core in reset while the receiver is
 // stopped, soft-reset or asleep, and clock each unit group only while it has work and the power
 // controller allows it. At a warm wake the core leaves reset with a one-clock warm start that
-// loads the retained state into the tracking unit, the TPS decoder and the AGC.
+// loads the retained state into the tracking unit, the TPS decoder and the input conditioning.
 
 module msh_ofdm_rx
   import msh_pkg::*;
@@ -71,6 +71,7 @@ module msh_ofdm_rx
   logic [GAIN_W-1:0] tuner_gain_q;
   logic tuner_gain_enable;
   logic cond_reg_adc_drop;
+  msh_cond_retain_t cond_loop_state;
   msh_sample_t rsmp_out_sample;
   logic rsmp_out_valid;
   logic [SAMPLE_CNT_W-1:0] rsmp_out_count;
@@ -398,6 +399,7 @@ module msh_ofdm_rx
     retain_in.tps_word     = tps_reg_word;
     retain_in.tps_lock     = tps_reg_lock;
     retain_in.frame_offset = tps_seq_frame_offset;
+    retain_in.cond         = cond_loop_state;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -458,8 +460,9 @@ module msh_ofdm_rx
   // by fine timing is masked only from a boundary on.
   assign win_move_valid = ft_win_move_valid & ~pwr_win_stop;
 
-  // Gain restore and warm start wait for the core's first clock out of reset, three clocks after
-  // pwr_restore. A receiver stopped at the wake drops them, so a later start is a cold one.
+  // Gain and conditioning restore and warm start wait for the core's first clock out of reset,
+  // three clocks after pwr_restore. A receiver stopped at the wake drops them, so a later start
+  // is a cold one.
   assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stop_q));
   assign warm_start_enable = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stop_q));
 
@@ -531,6 +534,9 @@ module msh_ofdm_rx
       .cond_tuner_gain_valid  (cond_tuner_gain_valid),
       .cond_gain_restore      (gain_restore_q),
       .cond_gain_restore_value(retain_out.tuner_gain),
+      .cond_loop_restore      (gain_restore_q),
+      .cond_loop_restore_value(retain_out.cond),
+      .cond_loop_state        (cond_loop_state),
       .cond_reg_adc_drop      (cond_reg_adc_drop)
   );
 

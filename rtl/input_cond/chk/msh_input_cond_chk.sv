@@ -3,30 +3,40 @@
 module msh_input_cond_chk
   import msh_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     adc_valid,
-    input logic                     cfg_agc_enable,
-    input logic        [GAIN_W-1:0] cfg_agc_manual_gain,
-    input logic                     cond_gain_restore,
-    input logic        [GAIN_W-1:0] cond_gain_restore_value,
-    input logic                     cond_tuner_gain_valid,
-    input logic                     u_agc_update,
-    input logic                     u_agc_power_log_valid,
-    input logic                     u_agc_target_log_valid,
-    input logic                     accept,
-    input logic                     accepted_last_q,
-    input logic                     cond_rsmp_valid,
-    input msh_sample_t              cond_rsmp_sample,
-    input logic        [GAIN_W-1:0] cond_tuner_gain,
-    input logic                     cond_reg_adc_drop,
-    input logic                     balanced_valid_s5,
-    input logic                     u_nco_derotator_rotation_valid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          adc_valid,
+    input logic                          cfg_agc_enable,
+    input logic             [GAIN_W-1:0] cfg_agc_manual_gain,
+    input logic                          cond_gain_restore,
+    input logic             [GAIN_W-1:0] cond_gain_restore_value,
+    input logic                          cond_tuner_gain_valid,
+    input logic                          u_agc_update,
+    input logic                          u_agc_power_log_valid,
+    input logic                          u_agc_target_log_valid,
+    input logic                          accept,
+    input logic                          accepted_last_q,
+    input logic                          cond_rsmp_valid,
+    input msh_sample_t                   cond_rsmp_sample,
+    input logic             [GAIN_W-1:0] cond_tuner_gain,
+    input logic                          cond_reg_adc_drop,
+    input logic                          balanced_valid_s5,
+    input logic                          u_nco_derotator_rotation_valid,
+    input logic                          cfg_dc_enable,
+    input logic                          cfg_iq_enable,
+    input logic                          cond_loop_restore,
+    input msh_cond_retain_t              cond_loop_restore_value,
+    input msh_cond_retain_t              cond_loop_state
 );
 
   localparam int COND_LATENCY = 10;
   // holdoff and block of the AGC, in accepted samples
   localparam int AGC_SAMPLES_PER_UPDATE = 32 + 256;
+  localparam logic [COND_DC_STAGE_W-1:0] DC_LAST_STAGE = 6;
+  // I/Q correction range in Q.16: gain from 1/2 to 2, phase within 1/2
+  localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_MIN = COND_IQ_W'(1 << 15);
+  localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_MAX = COND_IQ_W'((1 << 17) - 1);
+  localparam logic signed [COND_IQ_W-1:0] IQ_PHASE_MAX = COND_IQ_W'(1 << 15);
 
   logic [9:0] samples_since_change_q;
 
@@ -112,6 +122,28 @@ module msh_input_cond_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       u_agc_power_log_valid == u_agc_target_log_valid);
 
+  // A restore of an enabled loop shows the restored state in the next clock, values in range
+  a_restore_dc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cond_loop_restore && cfg_dc_enable && cond_loop_restore_value.dc_stage <= DC_LAST_STAGE |=>
+      cond_loop_state.dc_i == $past(
+      cond_loop_restore_value.dc_i
+  ) && cond_loop_state.dc_q == $past(
+      cond_loop_restore_value.dc_q
+  ) && cond_loop_state.dc_stage == $past(
+      cond_loop_restore_value.dc_stage
+  ));
+  a_restore_iq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cond_loop_restore && cfg_iq_enable &&
+      cond_loop_restore_value.iq_gain >= IQ_GAIN_MIN && cond_loop_restore_value.iq_gain <= IQ_GAIN_MAX &&
+      cond_loop_restore_value.iq_phase >= -IQ_PHASE_MAX && cond_loop_restore_value.iq_phase <= IQ_PHASE_MAX
+      |=> cond_loop_state.iq_gain == $past(
+      cond_loop_restore_value.iq_gain
+  ) && cond_loop_state.iq_phase == $past(
+      cond_loop_restore_value.iq_phase
+  ));
+
   // Reset holds the outputs low
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !cond_rsmp_valid && !cond_reg_adc_drop);
@@ -137,5 +169,10 @@ bind msh_input_cond msh_input_cond_chk u_msh_input_cond_chk (
     .cond_tuner_gain               (cond_tuner_gain),
     .cond_reg_adc_drop             (cond_reg_adc_drop),
     .balanced_valid_s5             (balanced_valid_s5),
-    .u_nco_derotator_rotation_valid(u_nco_derotator.rotation_valid)
+    .u_nco_derotator_rotation_valid(u_nco_derotator.rotation_valid),
+    .cfg_dc_enable                 (cfg.dc_enable),
+    .cfg_iq_enable                 (cfg.iq_enable),
+    .cond_loop_restore             (cond_loop_restore),
+    .cond_loop_restore_value       (cond_loop_restore_value),
+    .cond_loop_state               (cond_loop_state)
 );
