@@ -39,6 +39,11 @@ module msh_input_cond_chk
   localparam logic signed [COND_IQ_W-1:0] IQ_PHASE_MAX = COND_IQ_W'(1 << 15);
 
   logic [9:0] samples_since_change_q;
+  msh_cond_retain_t restore_value_q;
+  logic dc_restore_in_range;
+  logic iq_restore_in_range;
+  logic dc_state_restored;
+  logic iq_state_restored;
 
   // Accepted samples since the last update, restore or manual clock
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,26 +128,27 @@ module msh_input_cond_chk
       u_agc_power_log_valid == u_agc_target_log_valid);
 
   // A restore of an enabled loop shows the restored state in the next clock, values in range
+  assign dc_restore_in_range = cond_loop_restore_value.dc_stage <= DC_LAST_STAGE;
+  assign iq_restore_in_range = cond_loop_restore_value.iq_gain >= IQ_GAIN_MIN &&
+      cond_loop_restore_value.iq_gain <= IQ_GAIN_MAX &&
+      cond_loop_restore_value.iq_phase >= -IQ_PHASE_MAX &&
+      cond_loop_restore_value.iq_phase <= IQ_PHASE_MAX;
+  assign dc_state_restored = cond_loop_state.dc_i == restore_value_q.dc_i &&
+      cond_loop_state.dc_q == restore_value_q.dc_q &&
+      cond_loop_state.dc_stage == restore_value_q.dc_stage;
+  assign iq_state_restored = cond_loop_state.iq_gain == restore_value_q.iq_gain &&
+      cond_loop_state.iq_phase == restore_value_q.iq_phase;
+
+  always_ff @(posedge clk) begin
+    if (cond_loop_restore) restore_value_q <= cond_loop_restore_value;
+  end
+
   a_restore_dc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cond_loop_restore && cfg_dc_enable && cond_loop_restore_value.dc_stage <= DC_LAST_STAGE |=>
-      cond_loop_state.dc_i == $past(
-      cond_loop_restore_value.dc_i
-  ) && cond_loop_state.dc_q == $past(
-      cond_loop_restore_value.dc_q
-  ) && cond_loop_state.dc_stage == $past(
-      cond_loop_restore_value.dc_stage
-  ));
+      cond_loop_restore && cfg_dc_enable && dc_restore_in_range |=> dc_state_restored);
   a_restore_iq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cond_loop_restore && cfg_iq_enable &&
-      cond_loop_restore_value.iq_gain >= IQ_GAIN_MIN && cond_loop_restore_value.iq_gain <= IQ_GAIN_MAX &&
-      cond_loop_restore_value.iq_phase >= -IQ_PHASE_MAX && cond_loop_restore_value.iq_phase <= IQ_PHASE_MAX
-      |=> cond_loop_state.iq_gain == $past(
-      cond_loop_restore_value.iq_gain
-  ) && cond_loop_state.iq_phase == $past(
-      cond_loop_restore_value.iq_phase
-  ));
+      cond_loop_restore && cfg_iq_enable && iq_restore_in_range |=> iq_state_restored);
 
   // Reset holds the outputs low
   a_reset_quiet :
