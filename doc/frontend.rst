@@ -58,6 +58,68 @@ sine, cosine           signed 16 bits, 32,767 = 1   from the top 16 bits of the 
 output                 signed 14 bits               rounded half up, saturated
 ====================== ============================ ==========================================
 
+Retained loop state
+-------------------
+
+From scratch, the DC removal needs 1.5 ms for its start stages and the I/Q loops 13 to 51 ms to
+settle, against the 8 symbols (about 2 ms in 2K) that a warm wake is given, and the short start
+stages notch the carriers next to DC while they run. Because the core is held in reset while the receiver sleeps, we keep both loops' state in the
+power controller's retention registers with the tuner gain and load it back at the wake, so the
+loops carry on where they stood. The input conditioning shows its state on ``cond_loop_state``
+(``msh_cond_retain_t``) in every clock:
+
+============ ================================ ===================================================
+field        format                           content
+============ ================================ ===================================================
+``dc_i``,    signed ``COND_DC_W`` (24) bits,  DC estimate per rail, bits 32 to 9 of the
+``dc_q``     2^-7 of the Q1.15 LSB            integrator
+``dc_stage`` ``COND_DC_STAGE_W`` (3) bits     start stage of the DC removal, 0 to 6, time
+                                              constant 2^(10 + stage)
+``iq_gain``  signed ``COND_IQ_W`` (19) bits,  the gain ``g`` the multiplier uses, 32,768 to
+             Q.16                             131,071
+``iq_phase`` signed ``COND_IQ_W`` bits, Q.16  the phase term ``eps`` the multiplier uses,
+                                              -32,768 to 32,768
+============ ================================ ===================================================
+
+The DC estimate never leaves the input range, so bit 33 of its integrator only repeats the sign,
+and the bits below bit 9 are below 2^-7 of an LSB. The I/Q fields are the multiplier operands,
+so the integrators' bits below 2^-16 are not kept. An error of 2^-16 in ``g`` or ``eps`` leaves an
+image more than 90 dB down.
+
+``cond_loop_restore`` in clock ``r`` loads ``cond_loop_restore_value`` into each loop that is
+enabled in that clock (``cfg.dc_enable``, ``cfg.iq_enable``), and a disabled loop ignores it. The
+DC integrators take the retained estimates shifted up by 9 bits, and the stage takes the retained
+stage with its count of 4,096 samples started again (a stage above 6 is taken as 6). The I/Q
+integrators and the multiplier operands both take the retained gain and phase, clamped to the
+loops' range. A restore wins over a loop update in the same clock, and the sample accepted in
+clock ``r`` is the first to use the restored state. Sampled once more after the restore,
+``cond_loop_state`` returns the restored word.
+
+A restored loop therefore continues from its retained state, and a final stage stays final, so
+the start stages are not run again after a wake. We retain the stage rather than jump to the last
+one because a locked entry can come before the start stages have ended, and an estimate taken
+then has not settled yet. The estimates belong to the tuner and the ADC, as the gain does, so the
+power controller restores them after every locked entry, also when the wake is cold
+(``power.rst``, Warm start). A tuner whose DC or imbalance changed while it was off is followed
+by the loops at their restored speed.
+
+Restarting from scratch after every wake cost 0.8 to 0.9 dB of MER in the symbols after the wake
+in the top-level tests ``t2k_wake_late`` and ``t2k_warm_m01_p2``. Copies of both tests with the DC
+removal disabled met the 0.5 dB margin, while copies with only the I/Q correction disabled lost as
+much as before, so the loss came from the DC removal's start stages, which span the first five
+symbols after the wake. The model's channel has no DC or imbalance, so the I/Q loop stayed at its
+identity start and cost nothing there. With the state restored, the MER after the wake is
+23.14 dB against the model's 23.44 dB in ``t2k_wake_late`` (22.56 dB before) and 23.49 dB against
+23.69 dB in ``t2k_warm_m01_p2`` (22.88 dB before), measured with ``make test-top``.
+
+=========================== ===== ================== =================================================
+port                        dir   type               meaning
+=========================== ===== ================== =================================================
+cond_loop_state             out   msh_cond_retain_t  DC and I/Q loop state, for retention
+cond_loop_restore           in    pulse              load the restore value into the enabled loops
+cond_loop_restore_value     in    msh_cond_retain_t  state to load
+=========================== ===== ================== =================================================
+
 AGC loop
 --------
 
@@ -224,7 +286,16 @@ values) for ``ADC_W`` 12 and 8, plays stimulus made by ``dv/unit/frontend/fronte
 compares every output with the reference model in ``frontend_model.py``, which is written from the
 contracts above in floating point. Output clocks, drop clocks and output counts must match exactly.
 The bound checkers in ``rtl/input_cond/chk`` and ``rtl/resampler/chk`` check the drop rule, the
-fixed latencies, the pairing of rails, the output count and the output spacing.
+fixed latencies, the pairing of rails, the output count and the output spacing, and that a
+restore of an in-range word shows on ``cond_loop_state`` in the next clock.
+
+``cond12_restore`` plays a tuner with a DC offset and an imbalance of -0.8 dB and -2.5 degrees.
+The testbench takes ``cond_loop_state`` as the retention registers would, once in the third DC
+stage and once with every loop settled, resets the unit for 20 clocks and restores the word in
+the first clock after the reset, with a sample in that clock. The check converts each retained
+word by the table above and compares it with the model's loop state at the same point, then
+restores the model with it and compares the outputs after each restore. Run without the
+restores, the same check fails on the outputs after the first one.
 
 =================================== ============ ========== =====================================
 bound                               limit        measured   test (``make test-frontend``)
@@ -237,6 +308,10 @@ residual DC at the end of the run   1 LSB        0.21 LSB   cond12_dc (input off
 DC step, against the integer rules  exact        exact      cond12_dc_step, cond8_dc_step
 image rejection, 1 dB and 3 degrees 40 dB        49.5 dB    cond12_iq (24.1 dB in the first window)
 samples until image rejection holds              294,912    cond12_iq (8,192-sample windows)
+retained DC against the model       0.05 LSB     0.002 LSB  cond12_restore (stages 2 and 6)
+retained I/Q correction, model      2e-3         7.1e-5     cond12_restore
+outputs after a restore, model      60 dB        71.9 dB    cond12_restore (73.3 dB, settled)
+image rejection after a restore     40 dB        41.7 dB    cond12_restore (first window)
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
 mid-stream resets, against model    1.5 LSB      1.10 LSB   cond12_reset, cond8_reset
 resampler against the model         60 dB        70.0 dB    rsmp_bw8, rsmp_bw7, rsmp_bw6, rsmp_bw5

@@ -65,6 +65,9 @@ cond_tuner_gain          out  [GAIN_W-1:0]           tuner gain word, from the A
 cond_tuner_gain_valid    out  logic                  the word is loaded; high from the second clock after reset
 cond_gain_restore        in   pulse                  load the retained word (ignored in manual mode)
 cond_gain_restore_value  in   [GAIN_W-1:0]           retained word
+cond_loop_state          out  msh_cond_retain_t      DC and I/Q loop state, for retention
+cond_loop_restore        in   pulse                  load the retained loop state (enabled loops only)
+cond_loop_restore_value  in   msh_cond_retain_t      retained loop state
 cond_reg_adc_drop        out  pulse                  event: ADC sample dropped
 =======================  ===  =====================  ==========================================================
 

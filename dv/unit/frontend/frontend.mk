@@ -28,7 +28,7 @@ FRONTEND_SCRIPTS := $(wildcard $(FRONTEND_DIR)/*.py)
 
 # Tests per build: ADC_W 12 runs every conditioning test, ADC_W 8 all but the imbalance, steady,
 # clipping and restore ones
-FRONTEND_COND12_TESTS := nco dc dc_step iq drop reset agc_rise agc_fall agc_steady agc_clip agc_manual \
+FRONTEND_COND12_TESTS := nco dc dc_step iq restore drop reset agc_rise agc_fall agc_steady agc_clip agc_manual \
   agc_restore agc_reset agc_limits agc_steep agc_shallow
 FRONTEND_COND8_TESTS := nco dc dc_step drop reset agc_rise agc_fall agc_manual agc_reset
 FRONTEND_RSMP_TESTS := bw8 bw7 bw6 bw5 alias8 alias7 alias6 alias5 ppm_up ppm_down ppm8 load \

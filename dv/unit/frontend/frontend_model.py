@@ -20,6 +20,10 @@ DC_SHIFT = 16
 DC_SHIFT_START = 10
 DC_STAGE_LOG2 = 12
 IQ_STEP = 2.0 ** -12
+# Retained loop state: DC estimates in 2^-7 of the Q1.15 LSB, I/Q correction in Q.16
+RETAIN_DC_FRAC = 7
+RETAIN_IQ_FRAC = 16
+DC_STAGES = DC_SHIFT - DC_SHIFT_START
 # Q1.15 range in 14-bit output units
 INTERNAL_MIN = -8192.0
 INTERNAL_MAX = 8191.75
@@ -54,13 +58,22 @@ def dc_shift(samples):
     return min(DC_SHIFT, DC_SHIFT_START + (samples >> DC_STAGE_LOG2))
 
 
-def input_cond(events, cfg, adc_w, last_cycle):
+def retained_state(dc_i, dc_q, stage, gain, phase):
+    """The loop state a retained word stands for, in the units of CondState (14-bit LSB)."""
+    internal = 2.0 ** -(RETAIN_DC_FRAC + 2)
+    return {"dc": [dc_i * internal, dc_q * internal], "stage": stage,
+            "gain": gain / 2.0 ** RETAIN_IQ_FRAC, "eps": phase / 2.0 ** RETAIN_IQ_FRAC}
+
+
+def input_cond(events, cfg, adc_w, last_cycle, snapshots=None):
     """Expected drops and outputs of the input conditioning.
 
-    events: (cycle, kind, a, b) with kind "adc" (a = I, b = Q), "nco" (a = word) or "reset"
-    (rst_n low in that cycle). Returns (drops, outputs): drops lists the cycles in which
-    cond_reg_adc_drop is high, outputs holds (cycle, value, phase) with value the complex output in
-    units of the 14-bit LSB before rounding and phase the NCO phase word of the sample.
+    events: (cycle, kind, a, b) with kind "adc" (a = I, b = Q), "nco" (a = word), "reset"
+    (rst_n low in that cycle), "loop_restore" (a = retained_state(), loaded before the samples of
+    that cycle, each loop only while enabled) or "snapshot". Returns (drops, outputs): drops lists
+    the cycles in which cond_reg_adc_drop is high, outputs holds (cycle, value, phase) with value
+    the complex output in units of the 14-bit LSB before rounding and phase the NCO phase word of
+    the sample. A list passed as snapshots receives (cycle, dc, stage, gain, eps) at each snapshot.
     """
     by_cycle = {}
     for event in events:
@@ -83,6 +96,16 @@ def input_cond(events, cfg, adc_w, last_cycle):
                 sample = (a, b)
             elif kind == "nco":
                 load = a
+            elif kind == "loop_restore":
+                if cfg["dc_enable"]:
+                    state.dc = list(a["dc"])
+                    state.dc_samples = min(a["stage"], DC_STAGES) << DC_STAGE_LOG2
+                if cfg["iq_enable"]:
+                    state.eps = _saturate(a["eps"], -0.5, 0.5)
+                    state.gain = _saturate(a["gain"], 0.5, 2.0)
+            elif kind == "snapshot" and snapshots is not None:
+                stage = min(DC_STAGES, state.dc_samples >> DC_STAGE_LOG2)
+                snapshots.append((cycle, list(state.dc), stage, state.gain, state.eps))
         accepted = sample is not None and not state.accepted_last
         if sample is not None and state.accepted_last:
             if cycle + 1 <= last_cycle and (cycle + 1) not in resets:

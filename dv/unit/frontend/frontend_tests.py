@@ -16,9 +16,10 @@ import numpy as np
 import frontend_model as model
 import prefilter_design
 
-EVENT_KIND = {"adc": 0, "nco": 1, "reset": 2, "analog": 3, "agc": 4, "restore": 5, "sample": 0,
-              "rate": 1}
-COND_KINDS = {"adc": 0, "nco": 1, "reset": 2, "analog": 3, "agc": 4, "restore": 5}
+EVENT_KIND = {"adc": 0, "nco": 1, "reset": 2, "analog": 3, "agc": 4, "restore": 5, "snapshot": 6,
+              "loop_restore": 7, "sample": 0, "rate": 1}
+COND_KINDS = {"adc": 0, "nco": 1, "reset": 2, "analog": 3, "agc": 4, "restore": 5, "snapshot": 6,
+              "loop_restore": 7}
 
 # Limits, the unit specification's
 NCO_VALUE_TOLERANCE_LSB = 1.5
@@ -31,6 +32,10 @@ COSINE_ZERO = 32767
 OUTPUT_SHIFT = 17
 SAMPLE_W_BITS = 16
 IQ_IMAGE_REJECTION_DB = 40.0
+# retained loop state against the model's loops, and the outputs after a restore
+RESTORE_DC_TOLERANCE_LSB = 0.05
+RESTORE_IQ_TOLERANCE = 2e-3
+RESTORE_MODEL_SNR_DB = 60.0
 DROP_VALUE_TOLERANCE_LSB = 1.0
 RESET_VALUE_TOLERANCE_LSB = 1.5
 RSMP_SNR_DB = 60.0
@@ -46,6 +51,8 @@ AGC_STEADY_ERROR_WORDS = 8
 AGC_LIMIT_CYCLE_WORDS = 1
 # -20 dBFS: mean I^2 + Q^2 of 1/100 of full scale squared, in units of 2^-16
 AGC_TARGET = 655
+# tone frequencies of the restore test, in cycles per sample on bins of an 8,192-sample window
+RESTORE_TONES = [254 / 8192, 925 / 8192, 1679 / 8192, -573 / 8192]
 
 ADC_RATE_HZ = 16e6
 BANDWIDTH_RATE = {8: 7 << 28, 7: 2 << 30, 6: (7 << 30) // 3, 5: (14 << 30) // 5}
@@ -99,7 +106,7 @@ def read_log(path):
             if fields[0] == "E":
                 ended = True
                 continue
-            require(fields[0] in ("O", "D", "G"), f"unparsed log line: {line.strip()}")
+            require(fields[0] in ("O", "D", "G", "S"), f"unparsed log line: {line.strip()}")
             rows.append((fields[0], [int(value) for value in fields[1:]]))
     require(ended, "simulation log is cut off (no end line)")
     return rows
@@ -203,6 +210,41 @@ def gen_cond(test, directory, adc_w, seed):
                                            quantize(received.imag, adc_w)):
             events.append((cycle, "adc", int(i_value), int(q_value)))
         last_cycle = cycles[-1] + 20
+    elif test == "restore":
+        # A tuner with DC and I/Q imbalance. The state is taken and the unit reset twice, as at a
+        # sleep: once in the third DC stage and once with every loop settled, and each time the
+        # state is restored in the first clock after the reset.
+        cfg["dc_enable"] = 1
+        cfg["iq_enable"] = 1
+        segments = (10000, 1 << 18, 1 << 15)
+        count = sum(segments)
+        n = np.arange(count)
+        signal = tone_sum(n, RESTORE_TONES, [0.12 * full, 0.1 * full, 0.08 * full, 0.09 * full],
+                          rng.uniform(0, 2 * np.pi, 4))
+        signal += 0.01 * full * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        gain = 10 ** (-0.8 / 20.0)
+        phase = np.deg2rad(-2.5)
+        received = signal.real + 1j * gain * (signal.imag * np.cos(phase)
+                                              + signal.real * np.sin(phase))
+        received += complex(0.09 * full, -0.06 * full)
+        samples = list(zip(quantize(received.real, adc_w), quantize(received.imag, adc_w)))
+        cycle = start
+        index = 0
+        for number, length in enumerate(segments):
+            for i_value, q_value in samples[index:index + length]:
+                events.append((cycle, "adc", int(i_value), int(q_value)))
+                cycle += 4
+            index += length
+            if number == len(segments) - 1:
+                break
+            # the pipeline drains, the state is taken, then a reset and the restore
+            cycle += 40
+            events.append((cycle, "snapshot", 0, 0))
+            for reset_cycle in range(cycle + 1, cycle + 21):
+                events.append((reset_cycle, "reset", 0, 0))
+            cycle += 21
+            events.append((cycle, "loop_restore", 0, 0))
+        last_cycle = cycle + 20
     elif test == "drop":
         count = 6000
         cycles = spacing_sequence(rng, count, [1, 2, 3, 4, 5], [0.2, 0.2, 0.1, 0.4, 0.1], start)
@@ -561,9 +603,22 @@ def check_cond(test, directory, meta):
     adc_events, want_gains = model.agc_loop(events, cfg, meta["adc_w"], meta["last_cycle"],
                                             cfg["tuner_delay"], cfg["tuner_start"],
                                             meta.get("slope", 1.0))
-    path_events = [event for event in events if event[1] in ("nco", "reset")] + adc_events
+    # a restore loads what the design showed at the snapshot before it
+    taken = [values for kind, values in rows if kind == "S"]
+    require(len(taken) == sum(1 for event in events if event[1] == "snapshot"),
+            "a snapshot is missing from the log")
+    restores = []
+    for cycle, kind, _, _ in events:
+        if kind == "loop_restore":
+            earlier = [values for values in taken if values[0] < cycle]
+            require(earlier, "a restore before any snapshot")
+            restores.append((cycle, kind, model.retained_state(*earlier[-1][1:]), 0))
+    path_events = [event for event in events if event[1] in ("nco", "reset", "snapshot")]
+    path_events += adc_events + restores
     path_events.sort(key=lambda event: event[0])
-    drops, expected = model.input_cond(path_events, cfg, meta["adc_w"], meta["last_cycle"])
+    snapshots = []
+    drops, expected = model.input_cond(path_events, cfg, meta["adc_w"], meta["last_cycle"],
+                                       snapshots)
     got_outputs = [(values[0], complex(values[1], values[2])) for kind, values in rows if kind == "O"]
     got_drops = [values[0] for kind, values in rows if kind == "D"]
     gains = [values for kind, values in rows if kind == "G"]
@@ -652,6 +707,8 @@ def check_cond(test, directory, meta):
         figures["samples_to_target"] = None if settled is None else (settled + 1) * window
         require(rejections[-1] >= IQ_IMAGE_REJECTION_DB,
                 f"image rejection {rejections[-1]:.1f} dB below {IQ_IMAGE_REJECTION_DB}")
+    elif test == "restore":
+        check_restore(meta, events, taken, snapshots, got_outputs, want, figures)
     elif test == "drop":
         figures["max_error_lsb"] = float(error.max())
         require(len(drops) > 100, "too few drops exercised")
@@ -671,6 +728,45 @@ def check_cond(test, directory, meta):
                 "a sample in the first clock after a reset was lost")
         figures["resets"] = len(releases)
     return figures
+
+
+def check_restore(meta, events, taken, snapshots, got_outputs, want, figures):
+    """Retained state against the model's loops, and the loops resuming from it after a reset."""
+    require(len(taken) == len(snapshots) == 2, "two snapshots expected")
+    dc_error = 0.0
+    iq_error = 0.0
+    for values, (_, dc, stage, gain, eps) in zip(taken, snapshots):
+        design = model.retained_state(*values[1:])
+        dc_error = max(dc_error, max(abs(a - b) for a, b in zip(design["dc"], dc)))
+        iq_error = max(iq_error, abs(design["gain"] - gain), abs(design["eps"] - eps))
+        require(design["stage"] == stage, f"retained DC stage {design['stage']}, model {stage}")
+    figures["retained_stages"] = "/".join(str(values[3]) for values in taken)
+    figures["retained_dc_error_lsb"] = dc_error
+    figures["retained_iq_error"] = iq_error
+    require(dc_error <= RESTORE_DC_TOLERANCE_LSB, f"retained DC {dc_error:.3f} LSB off the model")
+    require(iq_error <= RESTORE_IQ_TOLERANCE,
+            f"retained I/Q correction {iq_error:.2e} off the model")
+
+    # each stretch after a restore, against the model restored with the same words
+    got = np.array([value for _, value in got_outputs])
+    cycles = np.array([cycle for cycle, _ in got_outputs])
+    window = 8192
+    restore_cycles = [event[0] for event in events if event[1] == "loop_restore"]
+    for number, cycle in enumerate(restore_cycles):
+        first = int(np.searchsorted(cycles, cycle))
+        end = int(np.searchsorted(cycles, restore_cycles[number + 1])) if number + 1 < len(
+            restore_cycles) else len(cycles)
+        snr = snr_db(want[first:end], got[first:end])
+        figures[f"restore{number + 1}_snr_vs_model_db"] = snr
+        require(snr >= RESTORE_MODEL_SNR_DB, f"outputs after restore {number + 1} at {snr:.1f} dB "
+                f"against the restored model")
+    # the settled restore holds the image rejection from its first window on, which a start
+    # from identity reaches only after about 36 windows (cond12_iq)
+    first = int(np.searchsorted(cycles, restore_cycles[-1]))
+    rejection = image_rejection(got[first:first + window], RESTORE_TONES)
+    figures["image_rejection_first_window_db"] = rejection
+    require(rejection >= IQ_IMAGE_REJECTION_DB, f"image rejection {rejection:.1f} dB in the first "
+            "window after the restore")
 
 
 # Resampler

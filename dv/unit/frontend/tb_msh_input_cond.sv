@@ -10,33 +10,40 @@ module tb_msh_input_cond;
   localparam int EVENT_ANALOG = 3;
   localparam int EVENT_AGC = 4;
   localparam int EVENT_RESTORE = 5;
+  localparam int EVENT_SNAPSHOT = 6;
+  localparam int EVENT_LOOP_RESTORE = 7;
   localparam int TUNER_WORDS = 1 << GAIN_W;
   localparam int TUNER_SHIFT = 36;
   localparam int MAX_CYCLES = 1 << 22;
   localparam longint ADC_MAX = (longint'(1) <<< (ADC_W - 1)) - 1;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic signed [     ADC_W-1:0] adc_i;
-  logic signed [     ADC_W-1:0] adc_q;
-  logic                         adc_valid;
-  msh_cfg_t                     cfg;
-  logic signed [NCO_FREQ_W-1:0] track_cond_nco_freq;
-  logic                         track_cond_nco_load;
-  logic                         cond_gain_restore;
-  logic        [    GAIN_W-1:0] cond_gain_restore_value;
-  msh_sample_t                  cond_rsmp_sample;
-  logic                         cond_rsmp_valid;
-  logic        [    GAIN_W-1:0] cond_tuner_gain;
-  logic                         cond_tuner_gain_valid;
-  logic                         cond_reg_adc_drop;
+  logic                              clk;
+  logic                              rst_n;
+  logic signed      [     ADC_W-1:0] adc_i;
+  logic signed      [     ADC_W-1:0] adc_q;
+  logic                              adc_valid;
+  msh_cfg_t                          cfg;
+  logic signed      [NCO_FREQ_W-1:0] track_cond_nco_freq;
+  logic                              track_cond_nco_load;
+  logic                              cond_gain_restore;
+  logic             [    GAIN_W-1:0] cond_gain_restore_value;
+  logic                              cond_loop_restore;
+  msh_cond_retain_t                  cond_loop_restore_value;
+  msh_cond_retain_t                  cond_loop_state;
+  // the retention register of the power controller
+  msh_cond_retain_t                  retained;
+  msh_sample_t                       cond_rsmp_sample;
+  logic                              cond_rsmp_valid;
+  logic             [    GAIN_W-1:0] cond_tuner_gain;
+  logic                              cond_tuner_gain_valid;
+  logic                              cond_reg_adc_drop;
 
   // tuner: gain table in Q.16 and the word it holds in each clock
-  longint                       tuner_table             [TUNER_WORDS];
-  logic        [    GAIN_W-1:0] tuner_word              [ MAX_CYCLES];
+  longint                            tuner_table             [TUNER_WORDS];
+  logic             [    GAIN_W-1:0] tuner_word              [ MAX_CYCLES];
 
-  int                           cycle;
-  int                           last_cycle;
+  int                                cycle;
+  int                                last_cycle;
 
   msh_input_cond dut (
       .clk                    (clk),
@@ -49,6 +56,9 @@ module tb_msh_input_cond;
       .track_cond_nco_load    (track_cond_nco_load),
       .cond_gain_restore      (cond_gain_restore),
       .cond_gain_restore_value(cond_gain_restore_value),
+      .cond_loop_restore      (cond_loop_restore),
+      .cond_loop_restore_value(cond_loop_restore_value),
+      .cond_loop_state        (cond_loop_state),
       .cond_rsmp_sample       (cond_rsmp_sample),
       .cond_rsmp_valid        (cond_rsmp_valid),
       .cond_tuner_gain        (cond_tuner_gain),
@@ -107,6 +117,12 @@ module tb_msh_input_cond;
     // printed from plain variables, the simulator mis-prints a struct field at bit 0
     int out_re;
     int out_im;
+    int state_dc_i;
+    int state_dc_q;
+    int state_dc_stage;
+    int state_gain;
+    int state_phase;
+    logic snapshot;
 
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "missing +stim=FILE");
     if (!$value$plusargs("out=%s", out_path)) $fatal(1, "missing +out=FILE");
@@ -155,6 +171,9 @@ module tb_msh_input_cond;
     last_gain = '0;
     cond_gain_restore = 1'b0;
     cond_gain_restore_value = '0;
+    cond_loop_restore = 1'b0;
+    cond_loop_restore_value = '0;
+    retained = '0;
     held_word = GAIN_W'(tuner_start);
 
     have_event = $fscanf(stim, "%d %d %d %d\n", event_cycle, event_kind, event_a, event_b) == 4;
@@ -168,6 +187,9 @@ module tb_msh_input_cond;
       track_cond_nco_freq = NCO_FREQ_W'($urandom);
       cond_gain_restore = 1'b0;
       cond_gain_restore_value = GAIN_W'($urandom);
+      cond_loop_restore = 1'b0;
+      cond_loop_restore_value = $bits(msh_cond_retain_t)'({$urandom, $urandom, $urandom});
+      snapshot = 1'b0;
       while (have_event && event_cycle == cycle) begin
         case (event_kind)
           EVENT_ADC: begin
@@ -196,6 +218,11 @@ module tb_msh_input_cond;
             cond_gain_restore = 1'b1;
             cond_gain_restore_value = event_a[GAIN_W-1:0];
           end
+          EVENT_SNAPSHOT: snapshot = 1'b1;
+          EVENT_LOOP_RESTORE: begin
+            cond_loop_restore = 1'b1;
+            cond_loop_restore_value = retained;
+          end
           default: $fatal(1, "unknown event kind %0d", event_kind);
         endcase
         have_event = $fscanf(stim, "%d %d %d %d\n", event_cycle, event_kind, event_a, event_b) == 4;
@@ -210,6 +237,16 @@ module tb_msh_input_cond;
         $fwrite(out, "O %0d %0d %0d\n", cycle, out_re, out_im);
       end
       if (cond_reg_adc_drop) $fwrite(out, "D %0d\n", cycle);
+      if (snapshot) begin
+        retained = cond_loop_state;
+        state_dc_i = int'(cond_loop_state.dc_i);
+        state_dc_q = int'(cond_loop_state.dc_q);
+        state_dc_stage = int'(cond_loop_state.dc_stage);
+        state_gain = int'(cond_loop_state.iq_gain);
+        state_phase = int'(cond_loop_state.iq_phase);
+        $fwrite(out, "S %0d %0d %0d %0d %0d %0d\n", cycle, state_dc_i, state_dc_q, state_dc_stage,
+                state_gain, state_phase);
+      end
       if (cond_tuner_gain != last_gain) begin
         $fwrite(out, "G %0d %0d\n", cycle, cond_tuner_gain);
         last_gain = cond_tuner_gain;
