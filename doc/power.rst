@@ -64,7 +64,7 @@ pulses with ``pwr_restore``. When nothing valid was retained, ``pwr_track_cold_s
 instead, ``pwr_restore`` stays low and ``pwr_keeper`` is zero. When ``cfg.warm_start``
 (``SLEEP.WARM_START``) is low in the wake clock, ``pwr_restore`` and the keeper are given as usual
 but ``pwr_track_cold_start`` pulses in place of ``pwr_track_warm_start``, so only the tuner gain
-is restored.
+and the input conditioning's loops are restored.
 
 ``pwr_core_hold`` holds the core reset. It is a flop of its own, because it feeds a reset
 synchronizer, and it is high from ``g+1`` to the clock of the wake pulses, one clock longer than
@@ -334,10 +334,15 @@ field                           source                                    checke
 ``win_lead``                    tracking status ``win_lead``              not checked
 ``tps_word``, ``tps_lock``      ``tps_reg_word``, ``tps_reg_lock``        not checked
 ``frame_offset``                ``tps_seq_frame_offset``                  not checked
+``cond``                        the input conditioning's                  not checked
+                                ``cond_loop_state``: DC estimates and
+                                stage, I/Q gain and phase
 =============================== ========================================= ====================
 
 The loop state is retained as the loops' outputs, the NCO word and the rate correction, into
-which each loop's integrator is folded. The tracking unit restarts both loops on top of them
+which each loop's integrator is folded. The input conditioning's DC and I/Q loops are retained
+whole, with estimates, start stage and correction (``frontend.rst``, Retained loop state),
+because from scratch they settle far more slowly than the 8 symbols a warm wake is given. The tracking unit restarts both loops on top of them
 (``tracking.rst``), so no integrator is retained on its own. ``win_lead`` is the window's lead over
 the acquisition's symbol start, measured by the tracking unit's reference check during the entry
 (or its first guess when the check could not run), a field of the tracking status that no register
@@ -370,10 +375,14 @@ as above. The resampler restarts its sample count with the core reset.
 ``core_warm_start`` (``warm_start_q``, set by ``pwr_track_warm_start``, ANDed with
 ``core_rst_n``) drives the tracking unit's warm start (with ``retain_out`` and ``pwr_keeper``) and
 the TPS decoder's resume (with ``retain_out.tps_word``, ``tps_lock`` and ``frame_offset``). The
-gain restore runs beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` with
-``retain_out.tuner_gain`` from ``R+1`` to ``R+3``, so the AGC loads the retained word in its
-first clock, and with the AGC off the manual gain is used as always. The gain is therefore
-restored after every locked entry, also when ``WARM_START`` is clear. A receiver that is stopped
+front-end restore runs beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` and
+``cond_loop_restore`` (``gain_restore_q``) with ``retain_out.tuner_gain`` and
+``retain_out.cond`` from ``R+1`` to ``R+3``, so the AGC loads the retained word and the DC and
+I/Q loops their retained state in the core's first clock. With the AGC off the manual gain is
+used as always, and a disabled DC removal or I/Q correction ignores its part. The gain and the
+loop state belong to the tuner and the ADC rather than to the signal's timing, so they are
+restored after every locked entry, also when ``WARM_START`` is clear. The DC removal then goes on
+at the retained stage, normally the last, and does not run its start stages again. A receiver that is stopped
 at ``R`` drops both, so its next start is a cold one. At a cold wake (``pwr_track_cold_start``)
 the core leaves reset at ``R+3`` in the same way and acquires from scratch. The output stage of
 the equalizer is on the hardware reset and is empty by then.
@@ -420,7 +429,7 @@ flop                 enable                    asserted when
 ``tuner_gain_q``     ``tuner_gain_enable``     a new gain word from the running front end, or
                                                a new manual gain while stopped
 ``gain_restore_q``   ``gain_restore_enable``   ``pwr_restore``, and the clock that ends the
-                                               restore
+                                               restore (gain and conditioning loops)
 ``warm_start_q``     ``warm_start_enable``     ``pwr_track_warm_start``, and the clock of
                                                ``core_warm_start``
 ==================== ========================= ==============================================
