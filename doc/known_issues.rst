@@ -21,14 +21,6 @@ Failing tests and missed targets
        prediction than its tolerance of 3 samples leaves after the drift: 8 samples on the
        urban channel at GI 1/32 with -2 samples of drift, 5 on the rural channel at GI 1/4,
        4 in the third burst (+2 samples). See the first weakness below.
-   * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2`` (``test-top``)
-     - Both wakes pass their checks (first beat 6.05 and 5.51 symbols after the wake), but the
-       MER of the symbols after the wake is 22.56 dB against the model's 23.44 dB and
-       22.88 dB against 23.69 dB, beyond the 0.5 dB margin. The loss appeared with the slower
-       DC and I/Q loops of the input conditioning and the reworked tracking loops. The input
-       conditioning's loops restart after every wake, because the core is held in reset while
-       asleep, and the DC removal starts from its short time constant; this is the first
-       suspect and has not been confirmed.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
@@ -95,9 +87,14 @@ Weaknesses
   then.
 
 * The blind I/Q correction's loop step is 2^-12, so its time constant is about 13 ms at the unit
-  test's level and about 51 ms at the AGC's target, and the loop starts again after every wake
-  because its state is not retained. A strong tuner imbalance takes tens of milliseconds to
-  remove after each wake. The top-level stimulus has no I/Q imbalance.
+  test's level and about 51 ms at the AGC's target. A strong tuner imbalance takes tens of
+  milliseconds to remove after a reset or a soft reset. A wake restores the retained correction
+  and does not pay this again. The top-level stimulus has no I/Q imbalance.
+* The DC removal's start stages after a reset (time constant 2^10 rising to 2^16 samples over
+  1.5 ms) notch the carriers next to DC while they run. In copies of ``t2k_wake_late`` and
+  ``t2k_warm_m01_p2`` with the removal disabled, the symbols just after the cold acquisition
+  before the sleep gained up to 0.9 dB each. A wake restores the retained stage and does not run
+  them again.
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
