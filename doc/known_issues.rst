@@ -91,10 +91,13 @@ Weaknesses
   milliseconds to remove after a reset or a soft reset. A wake restores the retained correction
   and does not pay this again. The top-level stimulus has no I/Q imbalance.
 * The DC removal's start stages after a reset (time constant 2^10 rising to 2^16 samples over
-  1.5 ms) notch the carriers next to DC while they run. In copies of ``t2k_wake_late`` and
-  ``t2k_warm_m01_p2`` with the removal disabled, the symbols just after the cold acquisition
-  before the sleep gained up to 0.9 dB each. A wake restores the retained stage and does not run
-  them again.
+  1.5 ms) each last 4,096 samples, so the later ones average for less than their own time
+  constant. The estimate leaves them holding the signal's own content near DC at about 35 dB
+  below the signal (a float run of the stage rules on the ADC stream of ``t2k_wake_late``), and
+  this decays only with the final time constant of 4.1 ms, about 15 symbols in 2K. In copies of
+  ``t2k_wake_late`` and ``t2k_warm_m01_p2`` with the removal disabled, single symbols after the
+  cold acquisition gained up to 0.9 dB. A wake restores the retained estimate and stage, so it
+  runs no start stage but keeps what is left of that residue.
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
