@@ -92,7 +92,9 @@ DC integrators take the retained estimates shifted up by 9 bits, and the stage t
 stage with its count of 4,096 samples started again (a stage above 6 is taken as 6). The I/Q
 integrators and the multiplier operands both take the retained gain and phase, clamped to the
 loops' range. A restore wins over a loop update in the same clock, and the sample accepted in
-clock ``r`` is the first to use the restored state. Sampled once more after the restore,
+clock ``r`` is the first to use the restored state. Samples accepted before ``r`` that are still
+in the pipeline can update the I/Q integrators after the restore. The receiver restores in the
+core's first clock out of reset, when the pipeline is empty. Sampled once more after the restore,
 ``cond_loop_state`` returns the restored word.
 
 A restored loop therefore continues from its retained state, and a final stage stays final, so
