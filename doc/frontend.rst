@@ -95,7 +95,7 @@ loops' range. A restore wins over a loop update in the same clock, and the sampl
 clock ``r`` is the first to use the restored state. Samples accepted before ``r`` that are still
 in the pipeline can update the I/Q integrators after the restore. The receiver restores in the
 core's first clock out of reset, when the pipeline is empty. Sampled once more after the restore,
-``cond_loop_state`` returns the restored word.
+``cond_loop_state`` returns the restored word, clamped as above.
 
 A restored loop therefore continues from its retained state, and a final stage stays final, so
 the start stages are not run again after a wake. We retain the stage rather than jump to the last
