@@ -102,6 +102,12 @@ class BurstSchedule {
     apb_.read(MSH_REG_STATUS, [this, burst](uint32_t value, bool, uint64_t cycle) {
       std::fprintf(status_, "burst_status %zu %llu %08x\n", burst, ull(cycle), value);
     });
+    // WARM_FAIL is sticky, so it is read and cleared at every request to judge each wake alone
+    apb_.read(MSH_REG_IRQ_STATUS, [this, burst](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_, "burst_irq_request %zu %llu %08x %d\n", burst, ull(cycle), value,
+                   irq_ ? 1 : 0);
+    });
+    apb_.write(MSH_REG_IRQ_STATUS, 1u << MSH_EVENT_WARM_FAIL);
     apb_.write(MSH_REG_WAKE_TIME, static_cast<uint32_t>(wake_time_[burst]));
     apb_.write(MSH_REG_TUNER_LEAD, static_cast<uint32_t>(lead_[burst]));
     ApbOp request;

@@ -601,6 +601,12 @@ class Harness {
     read_irq_status();
     read_irq_status();
     read_irq_status();
+    for (uint32_t event : {MSH_EVENT_WARM_FAIL, MSH_EVENT_ACQ_DONE})
+      apb_.read(MSH_REG_COUNTER(event), [this, event](uint32_t value, bool, uint64_t cycle) {
+        std::fprintf(status_file_, "end_counter %llu %u %u\n",
+                     static_cast<unsigned long long>(cycle), event,
+                     value & MSH_COUNTER_COUNT_MASK);
+      });
   }
 
   // Sleep request mid-burst: WAKE_TIME first, since the controller takes it with the request

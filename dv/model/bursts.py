@@ -48,7 +48,9 @@ def plan(c, g, start):
     "gap" symbols after the previous wake), the wake time in symbol periods ("off"), the tuner
     lead in clocks ("lead"), an optional wake request in symbol periods after the request
     ("wake_request"), the drift of the channel during the off-time ("cfo" carrier spacings,
-    "delay" samples) and the outcome the specification gives ("expect")."""
+    "delay" samples), a guard interval the transmitter changes to during the off-time
+    ("new_guard") and the outcome the specification gives ("expect"). "relock_tps" asks for the
+    TPS lock after the cold start that follows a fallback."""
     period = g.clocks_per_symbol
     bursts = []
     for n, (b, symbol) in enumerate(zip(c["bursts"], sleep_symbols(c)[0])):
@@ -60,7 +62,7 @@ def plan(c, g, start):
         request = int(round(b.get("wake_request", 0.0) * period))
         wake = q + (request + 1 if request else wake_time)
         drift = None
-        if b.get("cfo", 0.0) or b.get("delay", 0.0):
+        if b.get("cfo", 0.0) or b.get("delay", 0.0) or b.get("new_guard"):
             if request or b["off"] < ENTRY_SYMBOLS + 2:
                 raise ValueError(f"burst {n}: a drift needs a timed off-time of at least "
                                  f"{ENTRY_SYMBOLS + 2} symbols")
@@ -69,7 +71,8 @@ def plan(c, g, start):
             "expect": expect, "sleep_symbol": symbol, "sleep_at": q, "wake_time": wake_time,
             "lead": int(b.get("lead", 4321)), "wake_request": request, "wake": wake,
             "drift_at": drift, "cfo": float(b.get("cfo", 0.0)), "delay": float(b.get("delay", 0.0)),
-            "tps_locked": int(b.get("tps_locked", 0)),
+            "tps_locked": int(b.get("tps_locked", 0)), "new_guard": b.get("new_guard"),
+            "relock_tps": int(b.get("relock_tps", 0)),
             # the stream restarts unless the entry is cancelled
             "segment": 0 if expect == "cancel" else 1,
         })
@@ -77,12 +80,41 @@ def plan(c, g, start):
 
 
 def needed_symbols(c, g):
-    """Transmitted symbols that cover the schedule and the tail after the last wake."""
+    """Transmitted symbols that cover the schedule and the tail after the last wake. After a
+    guard change a shorter guard sends more symbols in the same time, and a longer one needs more
+    time for the same symbols."""
     wake = sleep_symbols(c)[1]
-    return int(np.ceil(wake + WAKE_OUTPUT_SYMBOLS + c["want_symbols"] + TAIL_MARGIN_SYMBOLS))
+    count = wake + WAKE_OUTPUT_SYMBOLS + c["want_symbols"] + TAIL_MARGIN_SYMBOLS
+    for b in c["bursts"]:
+        if b.get("new_guard"):
+            length = Geometry(c["mode"], b["new_guard"], c["bandwidth"]).symbol_length
+            count *= max(g.symbol_length / length, length / g.symbol_length)
+    return int(np.ceil(count))
 
 
-def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_from):
+class Timeline:
+    """Transmitted symbol index of a transmit time (elementary samples). After a guard change
+    the symbols from index "symbol" on follow each other at the new length."""
+
+    def __init__(self, length, change=None):
+        self.length = length
+        self.change = change
+
+    def index(self, t):
+        t = np.asarray(t, dtype=float)
+        plain = np.floor(t / self.length).astype(int)
+        if not self.change:
+            return plain
+        first, length = self.change["symbol"], self.change["length"]
+        after = first + np.floor((t - first * self.length) / length).astype(int)
+        return np.where(t >= first * self.length, after, plain)
+
+    @staticmethod
+    def of(plan_json, g):
+        return Timeline(g.symbol_length, plan_json.get("guard_change"))
+
+
+def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_from, timeline):
     """Reference receiver on one drift segment; its symbols from keep_from (transmit time) on
     replace the base reference's."""
     full = 2 ** (c["adc_w"] - 1) - 1
@@ -90,7 +122,7 @@ def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_fr
                      ppm_correction=c["ppm"], window_margin=c["window_margin"])
     first_tx = start + first_adc * g.elementary_rate / (ADC_RATE_HZ * (1.0 + c["ppm"] * 1e-6))
     window_tx = first_tx + (got.window_times - got.window_pos) - tx_shift
-    tx_index = np.floor(window_tx / g.symbol_length).astype(int)
+    tx_index = timeline.index(window_tx)
     limit = (2 ** 15 - 1) / 2 ** OUT_FRAC_BITS
     replaced = []
     for i in np.flatnonzero(got.estimated):
@@ -104,7 +136,7 @@ def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_fr
         ref["ref_mer"][j] = rx.mer_db(z, ref["carriers"][j], ref["data_mask"][j])
         replaced.append(int(j))
     return {"integer_offset": got.integer_offset, "frac_offset": float(got.acquisition.frac_offset),
-            "symbols": replaced}
+            "guard": got.geometry.guard, "symbols": replaced}
 
 
 def generate(test, outdir):
@@ -125,22 +157,41 @@ def generate(test, outdir):
     cfo, delay = 0.0, 0.0
     drifts = [b for b in bursts if b["drift_at"] is not None]
     segments = []
+    timeline = Timeline(g.symbol_length)
+    # after a guard change the transmitter's own time runs behind the old timeline by the guard
+    # samples it no longer sends
+    tx_lag, tx_geometry = 0.0, g
     for n, b in enumerate(drifts):
         cfo += b["cfo"]
         delay += b["delay"]
         first = b["drift_at"] // CLOCKS_PER_ADC_SAMPLE
         last = (drifts[n + 1]["drift_at"] // CLOCKS_PER_ADC_SAMPLE if n + 1 < len(drifts)
                 else analog.size)
-        if tx_signal is None:
-            tx_signal = tx.transmit(tx.TxConfig(g, constellation=c["constellation"],
-                                                first_symbol=c["first_symbol"],
-                                                symbols=c["symbols"], seed=c["seed"])).signal
-        # the same paths as the base channel, offset and delayed by the drift so far
         segment_start = start + first * g.elementary_rate / (ADC_RATE_HZ * (1.0 + c["ppm"] * 1e-6))
+        if b["new_guard"]:
+            if timeline.change:
+                raise ValueError("one guard change per test")
+            tx_geometry = Geometry(c["mode"], b["new_guard"], c["bandwidth"])
+            change = int(np.floor(segment_start / g.symbol_length)) + 1
+            timeline = Timeline(g.symbol_length, {"symbol": change,
+                                                  "length": tx_geometry.symbol_length})
+            tx_lag = change * (g.symbol_length - tx_geometry.symbol_length)
+            tx_signal = None
+        if tx_signal is None:
+            sent = tx.transmit(tx.TxConfig(tx_geometry, constellation=c["constellation"],
+                                           first_symbol=c["first_symbol"], symbols=c["symbols"],
+                                           seed=c["seed"]))
+            tx_signal = sent.signal
+            if b["new_guard"]:
+                # the TPS words name the new guard from the change on
+                ref["tps_words_after"] = np.array([sent.tps_words[f] for f in range(4)])
+                ref["tps_change_clock"] = np.array(b["drift_at"])
+        # the same paths as the base channel, offset and delayed by the drift so far
         chan = channel.ChannelConfig(profile=c["profile"], snr_db=c["snr_db"],
                                      offset_carriers=c["offset"] + cfo, sampling_ppm=c["ppm"],
                                      doppler_hz=c["doppler"], level=c["level"],
-                                     start=segment_start, seed=c["seed"] + 5, delay_step=delay,
+                                     start=segment_start - tx_lag, seed=c["seed"] + 5,
+                                     delay_step=delay,
                                      delay_step_at=-1.0, echo_delay=c["echo_delay"],
                                      echo_gain=c["echo_gain"])
         drifted, _ = channel.apply(tx_signal, g, chan, last - first)
@@ -151,7 +202,7 @@ def generate(test, outdir):
         words = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
         for n, (first, last, shift, drift_tx) in enumerate(segments):
             summary = _segment_reference(words[first:last], c, g, first, shift, start, ref,
-                                         drift_tx)
+                                         drift_tx, timeline)
             drifts[n]["reference"] = summary
         np.savez_compressed(os.path.join(outdir, "reference.npz"), **ref)
 
@@ -168,5 +219,6 @@ def generate(test, outdir):
         for key, values in lines.items():
             f.write(f"{key} {' '.join(str(v) for v in values)}\n")
     with open(os.path.join(outdir, "bursts.json"), "w") as f:
-        json.dump({"symbol_clocks": g.clocks_per_symbol, "bursts": bursts}, f, indent=1)
+        json.dump({"symbol_clocks": g.clocks_per_symbol, "bursts": bursts,
+                   "guard_change": timeline.change}, f, indent=1)
     return c

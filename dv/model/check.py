@@ -14,6 +14,7 @@ from .params import (ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS, SYMBOL_C
 MATCH_MIN = 0.5  # normalized correlation needed to name the transmitted symbol
 MATCH_GAP = 0.2  # and its lead over the runner-up
 FT_MARGIN_RESET = 8  # FT_MARGIN after reset, samples; the harness keeps it
+EVENT_WARM_FAIL = 10
 
 
 @dataclass
@@ -138,7 +139,7 @@ def measure_lock(status, ref, config, out):
         out.fail(f"TPS not locked within {limit} symbols of acquisition complete")
 
 
-def check_after_wake(symbols, used, ref, config, out):
+def check_after_wake(symbols, used, ref, config, status, out):
     """A sleep run: equalized symbols after the wake, with their own MER against the reference."""
     last = max((s.segment for s in symbols), default=0)
     if last == 0:
@@ -146,6 +147,24 @@ def check_after_wake(symbols, used, ref, config, out):
         return
     after = [c for c in used if c[4] == last]
     out.figures["compared_after_wake"] = len(after)
+    first = [s.cycle for s in symbols if s.segment == last]
+    wake = [int(e[1]) for e in status if e[0] == "sleep_request"]
+    if first and wake:
+        symbol_clocks = float(ref["symbol_clocks"])
+        out.figures["wake_to_valid_symbols"] = [
+            round((first[0] - wake[0]) / symbol_clocks - config["sleep_wake_symbols"], 2)]
+    # WARM_START is clear in these requests, so the wake is cold and no warm check can fail
+    counts = {int(e[2]): int(e[3]) for e in status if e[0] == "end_counter"}
+    if EVENT_WARM_FAIL not in counts:
+        out.fail("WARM_FAIL counter not read at the end")
+    else:
+        out.figures["warm_fail_per_wake"] = [counts[EVENT_WARM_FAIL]]
+        if counts[EVENT_WARM_FAIL]:
+            out.fail(f"WARM_FAIL counted {counts[EVENT_WARM_FAIL]} after a cold wake")
+    flagged = [int(e[1]) for e in status if e[0] == "irq_status"
+               and (int(e[2], 16) >> EVENT_WARM_FAIL) & 1]
+    if flagged:
+        out.fail(f"IRQ_STATUS.WARM_FAIL set at {flagged[0]} after a cold wake")
     if len(after) < config["min_compared_after_wake"]:
         out.fail(f"only {len(after)} symbols compared after the wake, "
                  f"{config['min_compared_after_wake']} needed")
@@ -277,7 +296,8 @@ def check_run(outdir: str, config: dict) -> Outcome:
             out.fail(f"MER {design:.2f} dB against reference {reference:.2f} dB over "
                      f"{len(used)} symbols, more than {config['mer_margin_db']} dB below")
     if config.get("sleep_after_symbols"):
-        check_after_wake(symbols, used, ref, config, out)
+        status = read_status(os.path.join(outdir, "status.txt"))
+        check_after_wake(symbols, used, ref, config, status, out)
     usable = out.figures.pop("csi_usable", [])
     if usable:
         out.figures["csi_in_range"] = round(float(np.mean(usable)), 2)
@@ -342,13 +362,23 @@ def check_tps_words(status, ref, config, out):
     if not reads:
         return
     sent = {f: sum(int(b) << i for i, b in enumerate(ref["tps_words"][f])) for f in range(4)}
-    frames, cell_bytes, bad = [], {}, 0
+    # after a guard change a read holds the resumed word of the old guard or a word of the new
+    changed = {}
+    if "tps_words_after" in ref:
+        changed = {f: sum(int(b) << i for i, b in enumerate(ref["tps_words_after"][f]))
+                   for f in range(4)}
+        change_clock = int(ref["tps_change_clock"])
+    frames, cell_bytes, bad, new_words = [], {}, 0, 0
     for cycle, value in reads:
         bits = [(value >> i) & 1 for i in range(68)]
         frame = (bits[23] << 1) | bits[24]
         cell = sum(bits[40 + i] << (7 - i) for i in range(8))
         cell_bytes.setdefault(frame, cell)
-        if value != sent[frame]:
+        if changed and cycle > change_clock and value == changed[frame]:
+            new_words += 1
+            if not frames or frames[-1] != frame:
+                frames.append(frame)
+        elif value != sent[frame]:
             bad += 1
             if bad <= 3:
                 differ = [i for i in range(68) if ((value ^ sent[frame]) >> i) & 1]
@@ -357,6 +387,10 @@ def check_tps_words(status, ref, config, out):
         elif not frames or frames[-1] != frame:
             frames.append(frame)
     out.figures["tps_words_read"] = len(reads)
+    if changed:
+        out.figures["tps_words_of_new_guard"] = new_words
+        if not new_words:
+            out.fail("no TPS word of the new guard read after the guard change")
     out.figures["tps_frames_seen"] = frames
     out.figures["tps_cell_bytes"] = {f: f"{c:02x}" for f, c in sorted(cell_bytes.items())}
     need = config.get("tps_frames_min", 0)

@@ -8,11 +8,13 @@ import re
 import numpy as np
 
 from . import check
+from .bursts import Timeline
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, SYMBOL_COUNT_MODULO, Geometry
 
 POWER_LINE = re.compile(r"power check: off-time clocks (\d+), violations (\d+)")
 WAKE_TARGET_SYMBOLS = 8  # warm wake: valid equalized carriers within 8 symbols
 COLD_ACQUISITION_SYMBOLS = 10
+TPS_LOCK_SYMBOLS = 84  # TPS lock after acquisition complete
 ENTRY_DISCARDS = 3  # a locked entry discards the three symbols after the request
 REQUEST_SLACK_CLOCKS = 2000  # a request queued behind status polls
 MODEL_CFO_TOLERANCE = 0.02  # carrier spacings
@@ -67,7 +69,7 @@ class Records:
 
     def __init__(self, status):
         self.sleep, self.wake, self.wake_request = {}, {}, {}
-        self.status_at, self.counters, self.irq_at = {}, {}, {}
+        self.status_at, self.counters, self.irq_at, self.irq_request = {}, {}, {}, {}
         self.tuner, self.drift, self.polls, self.irq = [], [], [], []
         for e in status:
             kind = e[0]
@@ -83,6 +85,8 @@ class Records:
                 self.counters.setdefault(int(e[1]), {})[int(e[3])] = int(e[4])
             elif kind == "burst_irq":
                 self.irq_at[int(e[1])] = (int(e[3], 16), int(e[4]))
+            elif kind == "burst_irq_request":
+                self.irq_request[int(e[1])] = (int(e[2]), int(e[3], 16))
             elif kind == "burst_tuner":
                 self.tuner.append((int(e[1]), int(e[2])))
             elif kind == "burst_drift":
@@ -144,6 +148,7 @@ def check_bursts(outdir, config, out):
     period = plan["symbol_clocks"]
     start = float(ref["start"])
     g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+    timeline = Timeline.of(plan, g)
 
     # the model's own segment references must see the drifted channel
     cfo = config["offset"]
@@ -153,6 +158,9 @@ def check_bursts(outdir, config, out):
         if seen and abs(seen["integer_offset"] + seen["frac_offset"] - cfo) > MODEL_CFO_TOLERANCE:
             out.fail(f"model: reference after a drift found offset "
                      f"{seen['integer_offset'] + seen['frac_offset']:.3f}, channel {cfo:.3f}")
+        if seen and burst.get("new_guard") and seen["guard"] != burst["new_guard"]:
+            out.fail(f"model: reference after the guard change found guard {seen['guard']}, "
+                     f"channel {burst['new_guard']}")
 
     for k, clock, tuner in records.drift:
         if tuner:
@@ -160,7 +168,7 @@ def check_bursts(outdir, config, out):
     if len(records.drift) != sum(b["drift_at"] is not None for b in plan["bursts"]):
         out.fail("the harness did not reach every drift point")
 
-    wake_figures, mer_figures = [], []
+    wake_figures, mer_figures, warm_fail_figures = [], [], []
     for n, burst in enumerate(plan["bursts"]):
         name = f"burst {n} ({burst['expect']})"
         if n not in records.sleep:
@@ -234,6 +242,9 @@ def check_bursts(outdir, config, out):
         names = {EVENT_WAKE: "WAKE", EVENT_DRAIN_TIMEOUT: "DRAIN_TIMEOUT",
                  EVENT_SLEEP_DISCARD: "SLEEP_DISCARD", EVENT_WARM_FAIL: "WARM_FAIL",
                  EVENT_LOCK_LOSS: "LOCK_LOSS"}
+        warm_fail_figures.append(records.delta(n, EVENT_WARM_FAIL))
+        if n not in records.irq_request:
+            out.fail(f"{name}: IRQ_STATUS not read and cleared at the request")
         for event, want in expect_counts.items():
             got = records.delta(n, event)
             if got is None:
@@ -268,6 +279,9 @@ def check_bursts(outdir, config, out):
                     out.fail(f"{name}: acquisition complete {figure} symbols after the "
                              f"{'wake' if burst['expect'] == 'cold' else 'fallback'}, "
                              f"{COLD_ACQUISITION_SYMBOLS} allowed")
+                if burst.get("relock_tps"):
+                    check_relock_tps(name, records, origin, tracking[0], horizon, status,
+                                     period, out)
         if burst["expect"] == "warm_fail":
             raised = [(c, v, pin) for c, v, pin in records.irq if wake < c < horizon
                       and (v >> EVENT_WARM_FAIL) & 1]
@@ -284,7 +298,7 @@ def check_bursts(outdir, config, out):
         # output after the wake: symbols transmitted from the one in flight at the wake on
         wake_tx = start + (wake / CLOCKS_PER_ADC_SAMPLE) * g.elementary_rate / (
             ADC_RATE_HZ * (1.0 + config["ppm"] * 1e-6))
-        first_after = int(wake_tx // g.symbol_length)
+        first_after = int(timeline.index(wake_tx))
         # the symbol in progress at the request and the two after it are discarded, every
         # earlier one leaves whole
         if burst["expect"] in ("warm", "warm_fail", "late"):
@@ -366,3 +380,21 @@ def check_bursts(outdir, config, out):
                      f"{reference:.2f} dB, more than {config['mer_margin_db']} dB below")
     out.figures["wake_to_valid_symbols"] = wake_figures
     out.figures["mer_after_wake_db"] = mer_figures
+    out.figures["warm_fail_per_wake"] = warm_fail_figures
+
+
+def check_relock_tps(name, records, origin, acquired, horizon, status, period, out):
+    """After a fallback the TPS decoder starts again: TPS_LOCK reads clear after the fallback
+    when it was set at the request, and sets within 84 symbols of the new acquisition."""
+    polls = [(c, v) for c, v in records.polls if origin <= c < horizon]
+    if status & STATUS_TPS_LOCK and not any(not v & STATUS_TPS_LOCK for c, v in polls):
+        out.fail(f"{name}: TPS_LOCK never read clear after the fallback")
+    locked = [c for c, v in polls if c > acquired and v & STATUS_TPS_LOCK]
+    if not locked:
+        out.fail(f"{name}: no TPS lock after the cold start that followed the fallback")
+        return
+    figure = round((locked[0] - acquired) / period, 1)
+    out.figures.setdefault("tps_lock_after_fallback", []).append(figure)
+    if figure > TPS_LOCK_SYMBOLS:
+        out.fail(f"{name}: TPS lock {figure} symbols after acquisition, {TPS_LOCK_SYMBOLS} "
+                 f"allowed")

@@ -99,6 +99,12 @@ def report_groups(tests, outcomes):
         if "group" in test:
             groups.setdefault((test["group"], test["mode"]), []).append(outcome.figures)
     for (group, mode), figures in sorted(groups.items()):
+        if any("wake_to_valid_symbols" in f for f in figures):
+            wakes = [w for f in figures for w in f.get("wake_to_valid_symbols", [None])]
+            worst = max(wakes) if wakes and None not in wakes else "missing"
+            print(f"{group} {mode}: {len(figures)} runs, {len(wakes)} wakes, worst first valid "
+                  f"beat {worst} symbols after the wake")
+            continue
         acquisition = [f.get("acquisition_symbols") for f in figures]
         lock = [f.get("tps_lock_after_acquisition") for f in figures]
         worst = [max(v) if None not in v else "missing" for v in (acquisition, lock)]
