@@ -29,6 +29,22 @@ Failing tests and missed targets
        conditioning's loops restart after every wake, because the core is held in reset while
        asleep, and the DC removal starts from its short time constant; this is the first
        suspect and has not been confirmed.
+   * - warm-wake sweep and second urban GI 1/32 case: ``t2k_warm_tu32_pm2`` (``test-top``),
+       ``warm_2k_g4_ra``, ``warm_2k_g4_tu``, ``warm_8k_g4_ra``, ``warm_8k_g4_tu``,
+       ``warm_8k_g32_tu`` (``test-top-long``)
+     - Nine of the 18 wakes fall back to a cold start, with their first beat 11.3 to 13.3 symbols
+       after the wake: both wakes of the three GI 1/4 runs other than the rural 2K one, the first
+       wake of ``warm_2k_g4_ra`` and of ``warm_8k_g32_tu`` (+0.1 carrier spacing and +2 samples),
+       and the second wake of ``t2k_warm_tu32_pm2`` (+0.1, +2). The cause is the warm check's
+       single-symbol peak, as in the first row. Every warm wake that passes gives its first beat
+       5.3 to 6.1 symbols after the wake. These wait for the warm check that places the window
+       from the keeper and the retained lead.
+   * - MER after a warm wake in the sweep: ``warm_2k_g32_ra``, ``warm_2k_g4_ra``
+       (``test-top-long``)
+     - Both wakes of ``warm_2k_g32_ra`` are warm, but after the second (-0.1 carrier spacing,
+       +2 samples) the MER is 24.79 dB against the model's 26.58 dB. The second wake of
+       ``warm_2k_g4_ra`` gives 26.92 dB against 28.34 dB. These wait for the DC and I/Q loop
+       state retained through sleep, the suspect named for ``t2k_wake_late`` above.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet

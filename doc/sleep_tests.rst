@@ -23,6 +23,12 @@ the wake, while the tuner is off. The drift changes the carrier offset and delay
 the model computes the reference for the symbols after it with its own acquisition on the drifted
 signal. The receiver sees zeros from the tuner while ``tuner_enable`` is low.
 
+A burst can also change the transmitter's guard interval during the off-time (``new_guard``).
+The symbols from the first whole symbol after the drift point on are then sent with the new guard,
+with the same data, so each keeps its index and its carriers, and the symbol times after the
+change follow the new length. Only the TPS words differ, since they carry the guard. The model's
+reference after the change acquires the new guard blindly, and the run fails if it finds another.
+
 ============== ===================================================================================
 field          meaning
 ============== ===================================================================================
@@ -32,7 +38,9 @@ off            ``WAKE_TIME`` in symbol periods
 lead           ``TUNER_LEAD`` in clocks (4,321 if not given)
 wake_request   symbol periods from the request to a ``SLEEP.WAKE_REQUEST`` write
 cfo, delay     drift during the off-time, carrier spacings and elementary samples
+new_guard      guard interval of the transmitter from the drift point on
 tps_locked     the TPS must be locked at the request, and the frame position valid after the wake
+relock_tps     after a fallback, the TPS must lock again (see the checks)
 expect         warm, warm_fail, cancel, late or cold
 ============== ===================================================================================
 
@@ -42,7 +50,10 @@ Checks
 The wake clock is ``q + WAKE_TIME`` for a request pulse in clock ``q``, or the clock after the
 wake request pulse. Times are counted in symbols of the test's mode and guard at the nominal
 sample rate. Counters are read at every request and at the end of the run, so each count below is
-the difference over one burst.
+the difference over one burst. ``IRQ_STATUS`` is read at every request and its ``WARM_FAIL`` bit is
+cleared there, because the bit is sticky. Each wake is therefore judged alone, and a run reports
+three figures per wake: the time from the wake to the first beat, the MER of the symbols after the
+wake against the reference over the same symbols, and the ``WARM_FAIL`` count.
 
 ============ =====================================================================================
 expect       checked
@@ -66,7 +77,11 @@ cancel       ``tuner_enable`` stays high, ``STATUS.ASLEEP`` never read, ``SLEEP_
              ``ACQ_DONE`` 0, no symbol lost around the request and the count unchanged
 warm_fail    ``WARM_FAIL`` 1 with IRQ_STATUS bit 10 and ``irq`` high; a cold state read after the
              wake and tracking lock within 10 symbols of the first such read; ``ACQ_DONE`` at
-             least 1; MER after the first 4 symbols within 0.5 dB
+             least 1; MER after the first 4 symbols within 0.5 dB. With ``relock_tps``,
+             ``TPS_LOCK`` reads clear after the fallback if it was set at the request, and reads
+             set within 84 symbols of that tracking lock. After a guard change every TPS word
+             read is the resumed word or a word of the new guard, and at least one of the new
+             guard is read
 cold         acquisition not complete at the request (``STATUS.ACQ_DONE`` clear); ``SLEEP_DISCARD``
              at most 1, and exactly 1 when a state with the window placed (SET, SEARCH or TRACK)
              is read between the request and sleep; acquisition and lock within 10 symbols of
@@ -78,6 +93,12 @@ symbol late, and the lock time after a fallback is short by as much. Every test 
 three older sleep tests included, must end with the line ``power check: off-time clocks <N>,
 violations <V>`` of the top's power checker (``power.rst``), with ``V`` = 0 and ``N`` > 0 unless
 every entry was cancelled. A missing line fails the test.
+
+The three older sleep tests (``power.rst``) request sleep with ``WARM_START`` clear, so their one
+wake is cold by the specification and never a fallback. They read the ``WARM_FAIL`` counter at the
+end of the run and require 0, require that no ``IRQ_STATUS`` read shows ``WARM_FAIL``, and report
+the time from the wake to the first beat. Their acquisition must complete within 10 symbols of
+the wake, and the MER after the wake is checked as before.
 
 Tests
 -----
@@ -105,11 +126,72 @@ _timer
 t2k_sleep_before    2K, 1/8, RA           sleep at symbol 1, before acquisition completes: cold
 _lock
 t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2 (``test-top-long``)
+t2k_warm_tu32_pm2   2K, 1/32, TU          sleep at 22, 10.3 symbols, -0.1, -2, then 15 symbols
+                                          later 9.7 symbols, +0.1, +2
 =================== ===================== ========================================================
 
-All but the last run in ``make test-top``. The seeds were chosen so that the static channel has
-no deep fade, because a faded rural channel leaves the reference MER near 3 dB and the comparison
-meaningless.
+All but ``t8k_warm_m01_m2`` run in ``make test-top``. ``t2k_warm_tu32_pm2`` is the urban case at
+GI 1/32 in 2K whose single-symbol peak scattered by 8 samples, with the drift of 2 samples taken
+both ways on a second seed.
+
+Warm-wake sweep
+~~~~~~~~~~~~~~~
+
+``make test-top-long`` runs eight runs of group ``warm_sweep``: 2K and 8K, rural and urban, GI 1/4
+and 1/32, each with two timed wakes. The drift corners are split so that every mode sees all four
+corners (+0.1 and -0.1 carrier spacing with +2 and -2 samples) on each profile. Every wake must be
+warm, and the runner prints the worst first valid beat per mode.
+
+============== ===== ======= ============ ===================== ============================
+test           mode  guard   profile      first wake            second wake
+============== ===== ======= ============ ===================== ============================
+warm_2k_g4_ra  2K    1/4     RA           +0.1, +2              -0.1, -2
+warm_2k_g32_ra 2K    1/32    RA           +0.1, -2              -0.1, +2
+warm_2k_g4_tu  2K    1/4     TU           +0.1, -2              -0.1, +2
+warm_2k_g32_tu 2K    1/32    TU           +0.1, +2              -0.1, -2
+warm_8k_g4_ra  8K    1/4     RA           +0.1, +2              -0.1, -2
+warm_8k_g32_ra 8K    1/32    RA           +0.1, -2              -0.1, +2
+warm_8k_g4_tu  8K    1/4     TU           +0.1, -2              -0.1, +2
+warm_8k_g32_tu 8K    1/32    TU           +0.1, +2              -0.1, -2
+============== ===== ======= ============ ===================== ============================
+
+The 2K runs sleep at symbol 22 and again 15 symbols after the first wake, with off-times of 9.4
+and 11.2 symbols. The 8K runs sleep at symbol 18 and 12 symbols after the first wake, with
+off-times of 10.6 and 9.4 symbols. The seeds were picked from the model's channel alone: their
+static channels have no deep fade (zero-forcing MER at 25 dB SNR of 23.7 dB and above on the rural
+channel, 19.9 dB and above on the urban one).
+
+Cases that must fall back
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these runs in ``make test-top-long`` with one burst that expects ``warm_fail`` and
+``relock_tps``, so it needs exactly one ``WARM_FAIL``, then a cold lock, the TPS lock and the MER
+after it. ``t2k_warm_stale_offset`` in ``make test-top`` is the first such case and keeps its
+checks without the TPS lock.
+
+The window's ISI-free room follows from ``fine_timing.rst``. With the reset margin of 8 samples,
+fine timing puts the first path 8 samples into the window whenever the spread leaves that room,
+so an early drift of more than 8 samples brings the previous symbol into the window, and a late
+drift of more than ``Ng - spread - 8`` samples brings in the next. The urban channel of seed 312
+has its paths within 18 dB of the strongest (fine timing's threshold) spread over 45.7 samples, so
+at GI 1/32 in 2K (``Ng`` = 64) the room is 8 samples early and 10.3 samples late. The two drift
+cases go about twice as far.
+
+==================== ============= ===========================================================
+test                 channel       off-time change
+==================== ============= ===========================================================
+t2k_warm_early_tu32  2K, 1/32, TU  -16 samples (early, room 8) and +0.05 carrier spacing
+t2k_warm_late_tu32   2K, 1/32, TU  +24 samples (late, room 10.3) and -0.05 carrier spacing
+t2k_warm_stale_minus 2K, 1/8, RA   -1.0 carrier spacing, so the retained integer offset is one
+                                   carrier off the other way from ``t2k_warm_stale_offset``
+t2k_warm_guard_8_32  2K, 1/8, RA   the transmitter changes to GI 1/32, so the retained guard is
+                                   longer than the one sent
+t2k_warm_guard_32_8  2K, 1/32, RA  the transmitter changes to GI 1/8, so the retained guard is
+                                   shorter than the one sent
+==================== ============= ===========================================================
+
+The seeds of the older cases were chosen so that the static channel has no deep fade, because a
+faded rural channel leaves the reference MER near 3 dB and the comparison meaningless.
 
 Results
 -------
