@@ -280,8 +280,9 @@ def check_bursts(outdir, config, out):
                              f"{'wake' if burst['expect'] == 'cold' else 'fallback'}, "
                              f"{COLD_ACQUISITION_SYMBOLS} allowed")
                 if burst.get("relock_tps"):
-                    check_relock_tps(name, records, origin, tracking[0], horizon, status,
-                                     period, out)
+                    # TPS lock may take 84 symbols, past the horizon of the other checks
+                    check_relock_tps(name, records, origin, tracking[0],
+                                     next_q if next_q else float("inf"), status, period, out)
         if burst["expect"] == "warm_fail":
             raised = [(c, v, pin) for c, v, pin in records.irq if wake < c < horizon
                       and (v >> EVENT_WARM_FAIL) & 1]
