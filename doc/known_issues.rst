@@ -13,14 +13,17 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and the third wake
-       of ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
+   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and one wake of
+       ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
      - Every warm wake whose check passes gives its first valid beat 5.3 to 6.1 symbols after
        the wake (``test-top``). These four fall back to a cold start (13.1 to 13.9 symbols,
        count relabelled), because the warm check's single-symbol peak lies further from the
        prediction than its tolerance of 3 samples leaves after the drift: 8 samples on the
        urban channel at GI 1/32 with -2 samples of drift, 5 on the rural channel at GI 1/4,
-       4 in the third burst (+2 samples). See the first weakness below.
+       4 in the third burst (+2 samples). Since each request also reads and clears
+       ``IRQ_STATUS``, the requests of ``t2k_bursts_dvbh`` come a few clocks later, its third
+       wake passes (5.62 symbols) and its fourth (-0.1, -2) falls back (13.12 symbols), so the
+       fifth finds the TPS unlocked at its request. See the first weakness below.
    * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2`` (``test-top``)
      - Both wakes pass their checks (first beat 6.05 and 5.51 symbols after the wake), but the
        MER of the symbols after the wake is 22.56 dB against the model's 23.44 dB and

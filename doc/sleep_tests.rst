@@ -196,36 +196,86 @@ faded rural channel leaves the reference MER near 3 dB and the comparison meanin
 Results
 -------
 
-Measured with ``make test-top`` (``make test-top-long`` for ``t8k_warm_m01_m2``). The wake time
-is counted from the wake clock to the first beat after it, in symbol periods, against the
-specification's 8. MER is over every symbol after the wake (after the first 4 for a cold start)
-against the reference over the same symbols. Failing tests are listed in ``known_issues.rst``.
+Measured with ``dv/top/run_top.py --tests`` on the tests named, which runs them as
+``make test-top`` and ``make test-top-long`` do, with each request reading and clearing
+``IRQ_STATUS``. The wake time is counted from the wake clock to the first beat after it, in symbol
+periods, against the specification's 8. MER is over every symbol after the wake (after the first 4
+for a cold start) against the reference over the same symbols, shown as design (reference).
+Failing tests are listed in ``known_issues.rst``.
 
 ===================== ================== ===================== =====================================
 test                  wake to first beat MER after wake, dB    outcome
 ===================== ================== ===================== =====================================
-t2k_warm_p01_p2       5.33               20.59 (ref. 20.80)    pass
-t2k_warm_m01_m2       13.91              18.20 (18.39)         fallback to a cold start
-t2k_warm_p01_m2       13.17              20.00 (20.15)         fallback to a cold start
+t2k_warm_p01_p2       5.33               20.60 (20.80)         pass
+t2k_warm_m01_m2       13.91              18.22 (18.39)         fallback to a cold start
+t2k_warm_p01_m2       13.17              19.99 (20.15)         fallback to a cold start
 t2k_warm_m01_p2       5.51               22.88 (23.69)         MER 0.81 dB below the reference
-t8k_warm_p01_p2       5.35               20.18 (20.53)         pass
+t8k_warm_p01_p2       5.35               20.25 (20.53)         pass
 t2k_warm_stale_offset 16.1 (cold, 8.1 to 20.67 (20.73)         pass, fallback as expected
                       acquisition)
-t2k_bursts_dvbh       5.42, 5.92, 12.62, 20.81, 20.80, 20.56,  third wake falls back
-                      6.12, 5.32         20.74, 20.77
+t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.83 (20.97), 20.83  fourth wake falls back, the fifth
+                      13.12, 5.32        (20.98), 20.69        finds the TPS unlocked at its request
+                                         (20.94), 20.62
+                                         (20.90), 20.75
+                                         (21.00)
 t2k_wake_cancel       no wake            21.77 (21.81)         pass
 t2k_wake_cancel_timer no wake            21.02 (21.09)         pass
 t2k_wake_late         6.05 from the      22.56 (23.44)         MER 0.88 dB below the reference
                       request
 t2k_wake_late_timer   6.09               21.90 (22.29)         pass
-t2k_sleep_before_lock 10.70 (cold)       20.08 (20.11)         pass
-t8k_warm_m01_m2       13.08              17.72 (18.34)         fallback to a cold start
+t2k_sleep_before_lock 10.70 (cold)       20.10 (20.11)         pass
+t8k_warm_m01_m2       13.08              17.70 (18.34)         fallback to a cold start
 ===================== ================== ===================== =====================================
 
-These are the figures after the merge of the reworked loops and fine timing. The three older
-sleep tests pass as well. The wake estimates of the checks are compared in ``known_issues.rst``.
+In ``t2k_bursts_dvbh`` the third wake fell back before the requests read and cleared
+``IRQ_STATUS`` (12.62 symbols). The few clocks this adds to each request move the ADC phase at
+the wake, and with it the single-symbol peak, so now the fourth falls back instead. The three
+older sleep tests pass, with their cold wakes' first beats 11.0 (``t2k_sleep``), 14.0
+(``t2k_sleep_stall``) and 10.98 symbols (``t2k_sleep_agc``) after the wake and ``WARM_FAIL`` 0.
+
+The new tests give the figures below. A dash marks a wake whose symbols before the next request
+were fewer than the 3 needed for a MER figure, after a fallback.
+
+================= ============== ============================= ========= ===========================
+test              wake to first  MER after wake, dB            WARM_FAIL outcome
+                  beat
+================= ============== ============================= ========= ===========================
+t2k_warm_tu32_pm2 5.42, 13.02    16.95 (17.21), 17.43 (17.56)  0, 1      second wake falls back
+warm_2k_g4_ra     13.27, 5.48    27.81 (28.33), 26.92 (28.34)  1, 0      first wake falls back,
+                                                                         MER 1.42 dB below after
+                                                                         the second
+warm_2k_g32_ra    5.32, 5.52     26.22 (26.62), 24.79 (26.58)  0, 0      MER 1.79 dB below after
+                                                                         the second
+warm_2k_g4_tu     13.26, 12.46   19.39 (20.39), 20.14 (20.46)  1, 1      both fall back
+warm_2k_g32_tu    5.32, 5.52     16.52 (16.67), 16.20 (16.40)  0, 0      pass
+warm_8k_g4_ra     12.08, 11.28   \-, 22.57 (23.38)             1, 1      both fall back
+warm_8k_g32_ra    6.14, 5.35     23.61 (23.79), 23.43 (23.79)  0, 0      pass
+warm_8k_g4_tu     12.08, 11.28   \-, 19.59 (20.34)             1, 1      both fall back
+warm_8k_g32_tu    12.15, 5.35    \-, 16.34 (16.81)             1, 0      first wake falls back
+================= ============== ============================= ========= ===========================
+
+The runner's worst first valid beat is 13.27 symbols in 2K and 12.15 in 8K, both from wakes that
+fell back. Over the wakes that stayed warm it is 5.52 symbols in 2K and 6.14 in 8K.
+
+Every case that must fall back does, with one ``WARM_FAIL``, a cold lock and the TPS lock:
+
+==================== ============== ============ ============ ============== =========================
+test                 wake to first  acquisition  TPS lock     MER after      note
+                     beat           after the    after        wake, dB
+                                    fallback     acquisition
+==================== ============== ============ ============ ============== =========================
+t2k_warm_early_tu32  13.11          7.5          57.9         20.41 (20.45)
+t2k_warm_late_tu32   11.33          6.6          56.8         20.05 (20.14)
+t2k_warm_stale_minus 15.6           8.1          67.0         28.15 (28.27)
+t2k_warm_guard_8_32  12.08          7.4          61.5         23.26 (23.32)  130 TPS words of GI 1/32
+                                                                             read after the change
+t2k_warm_guard_32_8  14.66          8.6          63.2         26.44 (26.60)  178 TPS words of GI 1/8
+                                                                             read after the change
+==================== ============== ============ ============ ============== =========================
 
 In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
 (``make test-top``, with the model's self-checks and the harness build) took about 10 min
-with two tests at a time on a shared machine.
+with two tests at a time on a shared machine, before the sweep's quick case was added. A 2K run
+with two wakes takes about a minute of simulation, an 8K one about three, and a fallback case
+with its 100 symbols after the wake about a minute and a half.
