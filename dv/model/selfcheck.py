@@ -6,7 +6,7 @@ import time
 
 import numpy as np
 
-from . import channel, check, check_tracking, maps, rx, tps, tx
+from . import bursts, channel, check, check_tracking, maps, rx, tps, tx
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -101,6 +101,7 @@ def run():
            f"{len(found.words)} frames")
 
     _check_checks(record)
+    _check_guard_change(record)
     check_tracking.self_checks(record)
     return results
 
@@ -155,3 +156,32 @@ def _check_checks(record):
     record("ISI check passes a window 2 samples before the first path, fails -3, 9 and 2 then 9",
            isi(2.0) and isi(2.0, 2.0) and not isi(-3.0) and not isi(9.0) and not isi(2.0, 9.0),
            "echo at 60 of 64, 2K")
+
+
+def _check_guard_change(record):
+    """A guard change keeps the index of every symbol, from its first sample to its last, and the
+    TPS word check takes a word of the new guard only after the change."""
+    old, new = Geometry("2K", "1/8"), Geometry("2K", "1/32")
+    timeline = bursts.Timeline(old.symbol_length, {"symbol": 10, "length": new.symbol_length})
+    index = np.arange(1, 20)
+    first = np.where(index < 10, index * old.symbol_length,
+                     10 * old.symbol_length + (index - 10) * new.symbol_length)
+    kept = np.array_equal(timeline.index(first), index)
+    kept &= np.array_equal(timeline.index(first - 1), index - 1)
+
+    words = {g: np.array([tps.tps_word(f, tps.TpsInfo(guard=g)) for f in range(4)])
+             for g in ("1/8", "1/32")}
+    ref = {"tps_words": words["1/8"], "tps_words_after": words["1/32"],
+           "tps_change_clock": np.array(1000)}
+    value = sum(int(b) << i for i, b in enumerate(words["1/32"][1]))
+
+    def read_at(cycle):
+        return [["status", str(cycle - 10), "00000080"],
+                ["tps_word0", str(cycle), f"{value & 0xFFFFFFFF:08x}"],
+                ["tps_word1", str(cycle + 2), f"{(value >> 32) & 0xFFFFFFFF:08x}"],
+                ["tps_word2", str(cycle + 4), f"{value >> 64:08x}"]]
+
+    after = _verdicts(check.check_tps_words, read_at(1500), ref, {})
+    before = _verdicts(check.check_tps_words, read_at(500), ref, {})
+    record("guard change keeps symbol indices; a new guard's TPS word passes only after it",
+           kept and after and not before, f"index kept {kept}, after {after}, before {before}")
