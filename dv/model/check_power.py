@@ -15,6 +15,7 @@ POWER_LINE = re.compile(r"power check: off-time clocks (\d+), violations (\d+)")
 WAKE_TARGET_SYMBOLS = 8  # warm wake: valid equalized carriers within 8 symbols
 COLD_ACQUISITION_SYMBOLS = 10
 TPS_LOCK_SYMBOLS = 84  # TPS lock after acquisition complete
+SHORTFALL_SYMBOLS = 8  # symbols after a wake whose own MER is reported
 ENTRY_DISCARDS = 3  # a locked entry discards the three symbols after the request
 REQUEST_SLACK_CLOCKS = 2000  # a request queued behind status polls
 MODEL_CFO_TOLERANCE = 0.02  # carrier spacings
@@ -370,6 +371,12 @@ def check_bursts(outdir, config, out):
                 out.fail(f"{name}: symbols {untagged[:4]} after the wake without a frame "
                          f"position, TPS was locked before the sleep")
         settle = config["settle_symbols"] if burst["expect"] in ("warm_fail", "cold") else 0
+        # how the MER after the wake settles: design less reference, symbol by symbol
+        shortfall = []
+        for symbol in after[:SHORTFALL_SYMBOLS]:
+            design, reference, used = mer_over([symbol], ref)
+            shortfall.append(round(float(design - reference), 2) if used else None)
+        out.figures.setdefault("mer_shortfall_per_symbol_db", []).append(shortfall)
         design, reference, used = mer_over(after[settle:], ref)
         if used < config["min_compared_after_wake"]:
             out.fail(f"{name}: {used} symbols after the wake compared, "
