@@ -46,8 +46,14 @@ Failing tests and missed targets
        (``test-top-long``)
      - Both wakes of ``warm_2k_g32_ra`` are warm, but after the second (-0.1 carrier spacing,
        +2 samples) the MER is 24.79 dB against the model's 26.58 dB. The second wake of
-       ``warm_2k_g4_ra`` gives 26.92 dB against 28.34 dB. These wait for the DC and I/Q loop
-       state retained through sleep, the suspect named for ``t2k_wake_late`` above.
+       ``warm_2k_g4_ra`` gives 26.92 dB against 28.34 dB. Symbol by symbol the loss is a
+       transient: after that second wake of ``warm_2k_g32_ra`` the first eight symbols read
+       2.62, 3.21, 3.04, 1.36, 1.91, 0.59, 0.21 and 0.09 dB below the model, and the same decay,
+       smaller, follows every wake of ``t2k_bursts_dvbh`` (0.5 to 1.0 dB in the first symbol,
+       under 0.2 dB from the fourth) and the cold start after a fallback. ``t2k_wake_late`` and
+       ``t2k_warm_m01_p2`` show it as well. A loop that starts again at the wake fits this.
+       These wait for the DC and I/Q loop state retained through sleep, the suspect named for
+       ``t2k_wake_late`` above.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet

@@ -53,7 +53,10 @@ sample rate. Counters are read at every request and at the end of the run, so ea
 the difference over one burst. ``IRQ_STATUS`` is read at every request and its ``WARM_FAIL`` bit is
 cleared there, because the bit is sticky. Each wake is therefore judged alone, and a run reports
 three figures per wake: the time from the wake to the first beat, the MER of the symbols after the
-wake against the reference over the same symbols, and the ``WARM_FAIL`` count.
+wake against the reference over the same symbols, and the ``WARM_FAIL`` count. It also reports the
+MER of each of the first 8 symbols after every wake less the reference's for that symbol
+(``mer_shortfall_per_symbol_db``), which shows how a loss after the wake settles. That figure is
+not checked.
 
 ============ =====================================================================================
 expect       checked
