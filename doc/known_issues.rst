@@ -50,7 +50,7 @@ Failing tests and missed targets
        transient: after that second wake of ``warm_2k_g32_ra`` the first eight symbols read
        2.62, 3.21, 3.04, 1.36, 1.91, 0.59, 0.21 and 0.09 dB below the model, and the same decay,
        smaller, follows every wake of ``t2k_bursts_dvbh`` (0.5 to 1.0 dB in the first symbol,
-       under 0.2 dB from the fourth) and the cold start after a fallback. ``t2k_wake_late`` and
+       0.2 dB or less from the fourth) and the cold start after a fallback. ``t2k_wake_late`` and
        ``t2k_warm_m01_p2`` show it as well. A loop that starts again at the wake fits this.
        These wait for the DC and I/Q loop state retained through sleep, the suspect named for
        ``t2k_wake_late`` above.
