@@ -41,6 +41,8 @@ cfo, delay     drift during the off-time, carrier spacings and elementary sample
 new_guard      guard interval of the transmitter from the drift point on
 tps_locked     the TPS must be locked at the request, and the frame position valid after the wake
 relock_tps     after a fallback, the TPS must lock again (see the checks)
+beyond_room    the drift must leave the window's ISI-free room by half as much again (see
+               Cases that must fall back)
 expect         warm, warm_fail, cancel, late or cold
 ============== ===================================================================================
 
@@ -178,7 +180,10 @@ so an early drift of more than 8 samples brings the previous symbol into the win
 drift of more than ``Ng - spread - 8`` samples brings in the next. The urban channel of seed 312
 has its paths within 18 dB of the strongest (fine timing's threshold) spread over 45.7 samples, so
 at GI 1/32 in 2K (``Ng`` = 64) the room is 8 samples early and 10.3 samples late. The two drift
-cases go about twice as far.
+cases go about twice as far. With ``beyond_room`` the check computes the room itself, from the
+first path that ``FINE_TIMING_STATUS`` reads last before the request (8.0 samples in both runs)
+and the model's spread of the paths, and fails the run when the drift is less than 1.5 times the
+room, so the case cannot pass on a premise that no longer holds.
 
 ==================== ============= ===========================================================
 test                 channel       off-time change

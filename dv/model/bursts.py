@@ -50,7 +50,8 @@ def plan(c, g, start):
     ("wake_request"), the drift of the channel during the off-time ("cfo" carrier spacings,
     "delay" samples), a guard interval the transmitter changes to during the off-time
     ("new_guard") and the outcome the specification gives ("expect"). "relock_tps" asks for the
-    TPS lock after the cold start that follows a fallback."""
+    TPS lock after the cold start that follows a fallback, and "beyond_room" checks that the drift
+    leaves the window's ISI-free room."""
     period = g.clocks_per_symbol
     bursts = []
     for n, (b, symbol) in enumerate(zip(c["bursts"], sleep_symbols(c)[0])):
@@ -73,6 +74,7 @@ def plan(c, g, start):
             "drift_at": drift, "cfo": float(b.get("cfo", 0.0)), "delay": float(b.get("delay", 0.0)),
             "tps_locked": int(b.get("tps_locked", 0)), "new_guard": b.get("new_guard"),
             "relock_tps": int(b.get("relock_tps", 0)),
+            "beyond_room": int(b.get("beyond_room", 0)),
             # the stream restarts unless the entry is cancelled
             "segment": 0 if expect == "cancel" else 1,
         })

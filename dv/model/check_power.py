@@ -7,7 +7,7 @@ import re
 
 import numpy as np
 
-from . import check
+from . import channel, check
 from .bursts import Timeline
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, SYMBOL_COUNT_MODULO, Geometry
 
@@ -16,6 +16,7 @@ WAKE_TARGET_SYMBOLS = 8  # warm wake: valid equalized carriers within 8 symbols
 COLD_ACQUISITION_SYMBOLS = 10
 TPS_LOCK_SYMBOLS = 84  # TPS lock after acquisition complete
 SHORTFALL_SYMBOLS = 8  # symbols after a wake whose own MER is reported
+BEYOND_ROOM = 1.5  # a drift meant to leave the ISI-free room exceeds it by this factor
 ENTRY_DISCARDS = 3  # a locked entry discards the three symbols after the request
 REQUEST_SLACK_CLOCKS = 2000  # a request queued behind status polls
 MODEL_CFO_TOLERANCE = 0.02  # carrier spacings
@@ -72,6 +73,7 @@ class Records:
         self.sleep, self.wake, self.wake_request = {}, {}, {}
         self.status_at, self.counters, self.irq_at, self.irq_request = {}, {}, {}, {}
         self.tuner, self.drift, self.polls, self.irq = [], [], [], []
+        self.fine_timing = []
         for e in status:
             kind = e[0]
             if kind == "burst_sleep":
@@ -96,6 +98,8 @@ class Records:
                 self.polls.append((int(e[1]), int(e[2], 16)))
             elif kind == "irq_status":
                 self.irq.append((int(e[1]), int(e[2], 16), int(e[3])))
+            elif kind == "fine_timing_status":
+                self.fine_timing.append((int(e[1]), int(e[2], 16)))
 
     def delta(self, burst, event):
         """Count of an event from this burst's request to the next request (or the end)."""
@@ -195,6 +199,9 @@ def check_bursts(outdir, config, out):
             out.fail(f"{name}: not locked at the sleep request (STATUS {status:08x})")
         if burst["tps_locked"] and not status & STATUS_TPS_LOCK:
             out.fail(f"{name}: TPS not locked at the sleep request (STATUS {status:08x})")
+
+        if burst.get("beyond_room"):
+            check_beyond_room(name, burst, records, q, config, g, out)
 
         timed = not burst["wake_request"]
         horizon = next_q if next_q else wake + 40 * period
@@ -406,3 +413,25 @@ def check_relock_tps(name, records, origin, acquired, horizon, status, period, o
     if figure > TPS_LOCK_SYMBOLS:
         out.fail(f"{name}: TPS lock {figure} symbols after acquisition, {TPS_LOCK_SYMBOLS} "
                  f"allowed")
+
+
+def check_beyond_room(name, burst, records, q, config, g, out):
+    """The premise of a drift case: the drift leaves the ISI-free room by a clear factor. The room
+    is taken from the first path that FINE_TIMING_STATUS reads last before the request and from
+    the spread of the channel's paths within fine timing's 18 dB (doc/fine_timing.rst)."""
+    reads = [v for c, v in records.fine_timing if c < q and v]
+    if not reads:
+        out.fail(f"{name}: no FINE_TIMING_STATUS read before the request, room unknown")
+        return
+    bins = reads[-1] & 0xFFFF
+    first = (bins - (1 << 16) if bins & 0x8000 else bins) * 2.0 / 3.0
+    chan = channel.ChannelConfig(profile=config["profile"], seed=config["seed"] + 5)
+    delays, gains = channel.path_gains(chan, np.array([0.0]), g.elementary_rate)
+    power = np.abs(gains[:, 0]) ** 2
+    significant = delays[power >= power.max() / 64] * g.elementary_rate
+    spread = float(significant.max() - significant.min())
+    room = first if burst["delay"] < 0 else g.guard_length - spread - first
+    out.figures.setdefault("isi_free_room_samples", []).append(round(room, 1))
+    if abs(burst["delay"]) < BEYOND_ROOM * room:
+        out.fail(f"{name}: drift of {burst['delay']} samples is not clearly beyond the room of "
+                 f"{room:.1f} samples (first path {first:.1f}, spread {spread:.1f})")
