@@ -13,14 +13,39 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and the third wake
-       of ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
+   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and one wake of
+       ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
      - Every warm wake whose check passes gives its first valid beat 5.3 to 6.1 symbols after
        the wake (``test-top``). These four fall back to a cold start (13.1 to 13.9 symbols,
        count relabelled), because the warm check's single-symbol peak lies further from the
        prediction than its tolerance of 3 samples leaves after the drift: 8 samples on the
        urban channel at GI 1/32 with -2 samples of drift, 5 on the rural channel at GI 1/4,
-       4 in the third burst (+2 samples). See the first weakness below.
+       4 in the third burst (+2 samples). Since each request also reads and clears
+       ``IRQ_STATUS``, the requests of ``t2k_bursts_dvbh`` come a few clocks later, its third
+       wake passes (5.62 symbols) and its fourth (-0.1, -2) falls back (13.12 symbols), so the
+       fifth finds the TPS unlocked at its request. See the first weakness below.
+   * - warm-wake sweep and second urban GI 1/32 case: ``t2k_warm_tu32_pm2`` (``test-top``),
+       ``warm_2k_g4_ra``, ``warm_2k_g4_tu``, ``warm_8k_g4_ra``, ``warm_8k_g4_tu``,
+       ``warm_8k_g32_tu`` (``test-top-long``)
+     - Nine of the 18 wakes fall back to a cold start, with their first beat 11.3 to 13.3 symbols
+       after the wake: both wakes of the three GI 1/4 runs other than the rural 2K one, the first
+       wake of ``warm_2k_g4_ra`` and of ``warm_8k_g32_tu`` (+0.1 carrier spacing and +2 samples),
+       and the second wake of ``t2k_warm_tu32_pm2`` (+0.1, +2). The cause is the warm check's
+       single-symbol peak, as in the first row. Every warm wake that passes gives its first beat
+       5.3 to 6.1 symbols after the wake. These wait for the warm check that places the window
+       from the keeper and the retained lead.
+   * - MER after a warm wake in the sweep: ``warm_2k_g32_ra``, ``warm_2k_g4_ra``
+       (``test-top-long``)
+     - Both wakes of ``warm_2k_g32_ra`` are warm, but after the second (-0.1 carrier spacing,
+       +2 samples) the MER is 24.79 dB against the model's 26.58 dB. The second wake of
+       ``warm_2k_g4_ra`` gives 26.92 dB against 28.34 dB. Symbol by symbol the loss is a
+       transient: after that second wake of ``warm_2k_g32_ra`` the first eight symbols read
+       2.62, 3.21, 3.04, 1.36, 1.91, 0.59, 0.21 and 0.09 dB below the model, and the same decay,
+       smaller, follows every wake of ``t2k_bursts_dvbh`` (0.5 to 1.0 dB in the first symbol,
+       0.2 dB or less from the fourth) and the cold start after a fallback. ``t2k_wake_late`` and
+       ``t2k_warm_m01_p2`` show it as well. A loop that starts again at the wake fits this.
+       These wait for the DC and I/Q loop state retained through sleep, the suspect named for
+       ``t2k_wake_late`` above.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet

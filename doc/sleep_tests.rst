@@ -23,6 +23,12 @@ the wake, while the tuner is off. The drift changes the carrier offset and delay
 the model computes the reference for the symbols after it with its own acquisition on the drifted
 signal. The receiver sees zeros from the tuner while ``tuner_enable`` is low.
 
+A burst can also change the transmitter's guard interval during the off-time (``new_guard``).
+The symbols from the first whole symbol after the drift point on are then sent with the new guard,
+with the same data, so each keeps its index and its carriers, and the symbol times after the
+change follow the new length. Only the TPS words differ, since they carry the guard. The model's
+reference after the change acquires the new guard blindly, and the run fails if it finds another.
+
 ============== ===================================================================================
 field          meaning
 ============== ===================================================================================
@@ -32,7 +38,11 @@ off            ``WAKE_TIME`` in symbol periods
 lead           ``TUNER_LEAD`` in clocks (4,321 if not given)
 wake_request   symbol periods from the request to a ``SLEEP.WAKE_REQUEST`` write
 cfo, delay     drift during the off-time, carrier spacings and elementary samples
+new_guard      guard interval of the transmitter from the drift point on
 tps_locked     the TPS must be locked at the request, and the frame position valid after the wake
+relock_tps     after a fallback, the TPS must lock again (see the checks)
+beyond_room    the drift must leave the window's ISI-free room by half as much again (see
+               Cases that must fall back)
 expect         warm, warm_fail, cancel, late or cold
 ============== ===================================================================================
 
@@ -42,7 +52,13 @@ Checks
 The wake clock is ``q + WAKE_TIME`` for a request pulse in clock ``q``, or the clock after the
 wake request pulse. Times are counted in symbols of the test's mode and guard at the nominal
 sample rate. Counters are read at every request and at the end of the run, so each count below is
-the difference over one burst.
+the difference over one burst. ``IRQ_STATUS`` is read at every request and its ``WARM_FAIL`` bit is
+cleared there, because the bit is sticky. Each wake is therefore judged alone, and a run reports
+three figures per wake: the time from the wake to the first beat, the MER of the symbols after the
+wake against the reference over the same symbols, and the ``WARM_FAIL`` count. It also reports the
+MER of each of the first 8 symbols after every wake less the reference's for that symbol
+(``mer_shortfall_per_symbol_db``), which shows how a loss after the wake settles. That figure is
+not checked.
 
 ============ =====================================================================================
 expect       checked
@@ -66,7 +82,11 @@ cancel       ``tuner_enable`` stays high, ``STATUS.ASLEEP`` never read, ``SLEEP_
              ``ACQ_DONE`` 0, no symbol lost around the request and the count unchanged
 warm_fail    ``WARM_FAIL`` 1 with IRQ_STATUS bit 10 and ``irq`` high; a cold state read after the
              wake and tracking lock within 10 symbols of the first such read; ``ACQ_DONE`` at
-             least 1; MER after the first 4 symbols within 0.5 dB
+             least 1; MER after the first 4 symbols within 0.5 dB. With ``relock_tps``,
+             ``TPS_LOCK`` reads clear after the fallback if it was set at the request, and reads
+             set within 84 symbols of that tracking lock. After a guard change every TPS word
+             read is the resumed word or a word of the new guard, and at least one of the new
+             guard is read
 cold         acquisition not complete at the request (``STATUS.ACQ_DONE`` clear); ``SLEEP_DISCARD``
              at most 1, and exactly 1 when a state with the window placed (SET, SEARCH or TRACK)
              is read between the request and sleep; acquisition and lock within 10 symbols of
@@ -78,6 +98,12 @@ symbol late, and the lock time after a fallback is short by as much. Every test 
 three older sleep tests included, must end with the line ``power check: off-time clocks <N>,
 violations <V>`` of the top's power checker (``power.rst``), with ``V`` = 0 and ``N`` > 0 unless
 every entry was cancelled. A missing line fails the test.
+
+The three older sleep tests (``power.rst``) request sleep with ``WARM_START`` clear, so their one
+wake is cold by the specification and never a fallback. They read the ``WARM_FAIL`` counter at the
+end of the run and require 0, require that no ``IRQ_STATUS`` read shows ``WARM_FAIL``, and report
+the time from the wake to the first beat. Their acquisition must complete within 10 symbols of
+the wake, and the MER after the wake is checked as before.
 
 Tests
 -----
@@ -105,45 +131,159 @@ _timer
 t2k_sleep_before    2K, 1/8, RA           sleep at symbol 1, before acquisition completes: cold
 _lock
 t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2 (``test-top-long``)
+t2k_warm_tu32_pm2   2K, 1/32, TU          sleep at 22, 10.3 symbols, -0.1, -2, then 15 symbols
+                                          later 9.7 symbols, +0.1, +2
 =================== ===================== ========================================================
 
-All but the last run in ``make test-top``. The seeds were chosen so that the static channel has
-no deep fade, because a faded rural channel leaves the reference MER near 3 dB and the comparison
-meaningless.
+All but ``t8k_warm_m01_m2`` run in ``make test-top``. ``t2k_warm_tu32_pm2`` is the urban case at
+GI 1/32 in 2K whose single-symbol peak scattered by 8 samples, with the drift of 2 samples taken
+both ways on a second seed.
+
+Warm-wake sweep
+~~~~~~~~~~~~~~~
+
+``make test-top-long`` runs eight runs of group ``warm_sweep``: 2K and 8K, rural and urban, GI 1/4
+and 1/32, each with two timed wakes. The drift corners are split so that every mode sees all four
+corners (+0.1 and -0.1 carrier spacing with +2 and -2 samples) on each profile. Every wake must be
+warm, and the runner prints the worst first valid beat per mode.
+
+============== ===== ======= ============ ===================== ============================
+test           mode  guard   profile      first wake            second wake
+============== ===== ======= ============ ===================== ============================
+warm_2k_g4_ra  2K    1/4     RA           +0.1, +2              -0.1, -2
+warm_2k_g32_ra 2K    1/32    RA           +0.1, -2              -0.1, +2
+warm_2k_g4_tu  2K    1/4     TU           +0.1, -2              -0.1, +2
+warm_2k_g32_tu 2K    1/32    TU           +0.1, +2              -0.1, -2
+warm_8k_g4_ra  8K    1/4     RA           +0.1, +2              -0.1, -2
+warm_8k_g32_ra 8K    1/32    RA           +0.1, -2              -0.1, +2
+warm_8k_g4_tu  8K    1/4     TU           +0.1, -2              -0.1, +2
+warm_8k_g32_tu 8K    1/32    TU           +0.1, +2              -0.1, -2
+============== ===== ======= ============ ===================== ============================
+
+The 2K runs sleep at symbol 22 and again 15 symbols after the first wake, with off-times of 9.4
+and 11.2 symbols. The 8K runs sleep at symbol 18 and 12 symbols after the first wake, with
+off-times of 10.6 and 9.4 symbols. The seeds were picked from the model's channel alone: their
+static channels have no deep fade (zero-forcing MER at 25 dB SNR of 23.7 dB and above on the rural
+channel, 19.9 dB and above on the urban one).
+
+Cases that must fall back
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these runs in ``make test-top-long`` with one burst that expects ``warm_fail`` and
+``relock_tps``, so it needs exactly one ``WARM_FAIL``, then a cold lock, the TPS lock and the MER
+after it. ``t2k_warm_stale_offset`` in ``make test-top`` is the first such case and keeps its
+checks without the TPS lock.
+
+The window's ISI-free room follows from ``fine_timing.rst``. With the reset margin of 8 samples,
+fine timing puts the first path 8 samples into the window whenever the spread leaves that room,
+so an early drift of more than 8 samples brings the previous symbol into the window, and a late
+drift of more than ``Ng - spread - 8`` samples brings in the next. The urban channel of seed 312
+has its paths within 18 dB of the strongest (fine timing's threshold) spread over 45.7 samples, so
+at GI 1/32 in 2K (``Ng`` = 64) the room is 8 samples early and 10.3 samples late. The two drift
+cases go about twice as far. With ``beyond_room`` the check computes the room itself, from the
+first path that ``FINE_TIMING_STATUS`` reads last before the request (8.0 samples in both runs)
+and the model's spread of the paths, and fails the run when the drift is less than 1.5 times the
+room, so the case cannot pass on a premise that no longer holds.
+
+==================== ============= ===========================================================
+test                 channel       off-time change
+==================== ============= ===========================================================
+t2k_warm_early_tu32  2K, 1/32, TU  -16 samples (early, room 8) and +0.05 carrier spacing
+t2k_warm_late_tu32   2K, 1/32, TU  +24 samples (late, room 10.3) and -0.05 carrier spacing
+t2k_warm_stale_minus 2K, 1/8, RA   -1.0 carrier spacing, so the retained integer offset is one
+                                   carrier off the other way from ``t2k_warm_stale_offset``
+t2k_warm_guard_8_32  2K, 1/8, RA   the transmitter changes to GI 1/32, so the retained guard is
+                                   longer than the one sent
+t2k_warm_guard_32_8  2K, 1/32, RA  the transmitter changes to GI 1/8, so the retained guard is
+                                   shorter than the one sent
+==================== ============= ===========================================================
+
+The seeds of the older cases were chosen so that the static channel has no deep fade, because a
+faded rural channel leaves the reference MER near 3 dB and the comparison meaningless.
 
 Results
 -------
 
-Measured with ``make test-top`` (``make test-top-long`` for ``t8k_warm_m01_m2``). The wake time
-is counted from the wake clock to the first beat after it, in symbol periods, against the
-specification's 8. MER is over every symbol after the wake (after the first 4 for a cold start)
-against the reference over the same symbols. Failing tests are listed in ``known_issues.rst``.
+Measured with ``dv/top/run_top.py --tests`` on the tests named, which runs them as
+``make test-top`` and ``make test-top-long`` do, with each request reading and clearing
+``IRQ_STATUS``. The wake time is counted from the wake clock to the first beat after it, in symbol
+periods, against the specification's 8. MER is over every symbol after the wake (after the first 4
+for a cold start) against the reference over the same symbols, shown as design (reference).
+Failing tests are listed in ``known_issues.rst``.
 
 ===================== ================== ===================== =====================================
 test                  wake to first beat MER after wake, dB    outcome
 ===================== ================== ===================== =====================================
-t2k_warm_p01_p2       5.33               20.59 (ref. 20.80)    pass
-t2k_warm_m01_m2       13.91              18.20 (18.39)         fallback to a cold start
-t2k_warm_p01_m2       13.17              20.00 (20.15)         fallback to a cold start
+t2k_warm_p01_p2       5.33               20.60 (20.80)         pass
+t2k_warm_m01_m2       13.91              18.22 (18.39)         fallback to a cold start
+t2k_warm_p01_m2       13.17              19.99 (20.15)         fallback to a cold start
 t2k_warm_m01_p2       5.51               22.88 (23.69)         MER 0.81 dB below the reference
-t8k_warm_p01_p2       5.35               20.18 (20.53)         pass
+t8k_warm_p01_p2       5.35               20.25 (20.53)         pass
 t2k_warm_stale_offset 16.1 (cold, 8.1 to 20.67 (20.73)         pass, fallback as expected
                       acquisition)
-t2k_bursts_dvbh       5.42, 5.92, 12.62, 20.81, 20.80, 20.56,  third wake falls back
-                      6.12, 5.32         20.74, 20.77
+t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.83 (20.97), 20.83  fourth wake falls back, the fifth
+                      13.12, 5.32        (20.98), 20.69        finds the TPS unlocked at its request
+                                         (20.94), 20.62
+                                         (20.90), 20.75
+                                         (21.00)
 t2k_wake_cancel       no wake            21.77 (21.81)         pass
 t2k_wake_cancel_timer no wake            21.02 (21.09)         pass
 t2k_wake_late         6.05 from the      22.56 (23.44)         MER 0.88 dB below the reference
                       request
 t2k_wake_late_timer   6.09               21.90 (22.29)         pass
-t2k_sleep_before_lock 10.70 (cold)       20.08 (20.11)         pass
-t8k_warm_m01_m2       13.08              17.72 (18.34)         fallback to a cold start
+t2k_sleep_before_lock 10.70 (cold)       20.10 (20.11)         pass
+t8k_warm_m01_m2       13.08              17.70 (18.34)         fallback to a cold start
 ===================== ================== ===================== =====================================
 
-These are the figures after the merge of the reworked loops and fine timing. The three older
-sleep tests pass as well. The wake estimates of the checks are compared in ``known_issues.rst``.
+In ``t2k_bursts_dvbh`` the third wake fell back before the requests read and cleared
+``IRQ_STATUS`` (12.62 symbols). The few clocks this adds to each request move the ADC phase at
+the wake, and with it the single-symbol peak, so now the fourth falls back instead. The three
+older sleep tests pass, with their cold wakes' first beats 11.0 (``t2k_sleep``), 14.0
+(``t2k_sleep_stall``) and 10.98 symbols (``t2k_sleep_agc``) after the wake and ``WARM_FAIL`` 0.
+
+The new tests give the figures below. A dash marks a wake whose symbols before the next request
+were fewer than the 3 needed for a MER figure, after a fallback.
+
+================= ============== ============================= ========= ===========================
+test              wake to first  MER after wake, dB            WARM_FAIL outcome
+                  beat
+================= ============== ============================= ========= ===========================
+t2k_warm_tu32_pm2 5.42, 13.02    16.95 (17.21), 17.43 (17.56)  0, 1      second wake falls back
+warm_2k_g4_ra     13.27, 5.48    27.81 (28.33), 26.92 (28.34)  1, 0      first wake falls back,
+                                                                         MER 1.42 dB below after
+                                                                         the second
+warm_2k_g32_ra    5.32, 5.52     26.22 (26.62), 24.79 (26.58)  0, 0      MER 1.79 dB below after
+                                                                         the second
+warm_2k_g4_tu     13.26, 12.46   19.39 (20.39), 20.14 (20.46)  1, 1      both fall back
+warm_2k_g32_tu    5.32, 5.52     16.52 (16.67), 16.20 (16.40)  0, 0      pass
+warm_8k_g4_ra     12.08, 11.28   \-, 22.57 (23.38)             1, 1      both fall back
+warm_8k_g32_ra    6.14, 5.35     23.61 (23.79), 23.43 (23.79)  0, 0      pass
+warm_8k_g4_tu     12.08, 11.28   \-, 19.59 (20.34)             1, 1      both fall back
+warm_8k_g32_tu    12.15, 5.35    \-, 16.34 (16.81)             1, 0      first wake falls back
+================= ============== ============================= ========= ===========================
+
+The runner's worst first valid beat is 13.27 symbols in 2K and 12.15 in 8K, both from wakes that
+fell back. Over the wakes that stayed warm it is 5.52 symbols in 2K and 6.14 in 8K.
+
+Every case that must fall back does, with one ``WARM_FAIL``, a cold lock and the TPS lock:
+
+==================== ============== ============ ============ ============== =========================
+test                 wake to first  acquisition  TPS lock     MER after      note
+                     beat           after the    after        wake, dB
+                                    fallback     acquisition
+==================== ============== ============ ============ ============== =========================
+t2k_warm_early_tu32  13.11          7.5          57.9         20.41 (20.45)
+t2k_warm_late_tu32   11.33          6.6          56.8         20.05 (20.14)
+t2k_warm_stale_minus 15.6           8.1          67.0         28.15 (28.27)
+t2k_warm_guard_8_32  12.08          7.4          61.5         23.26 (23.32)  130 TPS words of GI 1/32
+                                                                             read after the change
+t2k_warm_guard_32_8  14.66          8.6          63.2         26.44 (26.60)  178 TPS words of GI 1/8
+                                                                             read after the change
+==================== ============== ============ ============ ============== =========================
 
 In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
 (``make test-top``, with the model's self-checks and the harness build) took about 10 min
-with two tests at a time on a shared machine.
+with two tests at a time on a shared machine, before the sweep's quick case was added. A 2K run
+with two wakes takes about a minute of simulation, an 8K one about three, and a fallback case
+with its 100 symbols after the wake about a minute and a half.
