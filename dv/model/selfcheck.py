@@ -6,7 +6,7 @@ import time
 
 import numpy as np
 
-from . import channel, check, check_tracking, maps, rx, tps, tx
+from . import channel, check, check_duty, check_tracking, maps, rx, tps, tx
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -102,6 +102,7 @@ def run():
 
     _check_checks(record)
     check_tracking.self_checks(record)
+    check_duty.self_checks(record)
     return results
 
 

@@ -14,3 +14,4 @@
 -f rtl/fine_timing/chk/msh_fine_timing_chk.f
 -f rtl/power_ctrl/chk/msh_power_ctrl_chk.f
 -f rtl/top/chk/msh_ofdm_rx_power_chk.f
+-f rtl/top/chk/msh_ofdm_rx_fft_duty_chk.f
