@@ -271,7 +271,9 @@ Bounds for verification
 quantity                                               bound
 ====================================================== ===============================================
 equalized-carrier MER against the floating-point       within 0.5 dB, at 25 dB SNR, rural and urban
-model                                                  profiles, 2K and 8K, GI 1/4 and 1/32
+model                                                  profiles, 2K and 8K, GI 1/4 and 1/32, in the
+                                                       default build (other builds in the table below)
+FFT engine clock enabled over tracking, 8K at GI 1/32  at most 50% of the clocks
 acquisition complete                                   within 10 symbols of the first sample
 first beat after a warm wake (drift at most 0.1        within 8 symbols of the wake clock
 carrier spacing and 2 samples)
@@ -281,3 +283,30 @@ window position once locked                            never outside the ISI-fre
 ====================================================== ===============================================
 
 The FFT engine's error bound is given with its design in ``fft.rst``.
+
+MER bounds per build
+~~~~~~~~~~~~~~~~~~~~
+
+The 0.5 dB bound holds for the default channel-estimate width of 12 bits. The reference receiver
+takes the same ADC words as the design, so the ADC width adds nothing to the bound. The carrier
+path rounds each carrier ``Y`` and each estimate ``H`` to ``CE_W`` bits. With a data carrier at the
+carrier format's RMS of ``2^(CE_W-4)`` LSB, each rounding adds an error power of
+``q = 2^(-2 (CE_W-4)) / 6`` relative to the carrier. The equalized carrier ``Y / H`` scales both
+roundings by ``1/|H|^2``, exactly as it scales the channel noise, so against the noise power
+``n = 10^(-2.5)`` of 25 dB SNR the error power grows by ``(n + 2 q(CE_W)) / (n + 2 q(12))``. A
+narrower build adds this growth in dB to the bound, rounded up to 0.01 dB, and a wider build keeps
+0.5 dB. For example, at 10 bits ``q`` is 4.1e-5, the growth is 0.10 dB and the bound is 0.61 dB.
+
+===========================  ===========  ========  ====  =========================
+file list in ``rtl/``        largest FFT  ADC bits  CE_W  MER bound below the model
+===========================  ===========  ========  ====  =========================
+``msh_ofdm_rx.f``            8K           12        12    0.50 dB
+``msh_ofdm_rx_2k.f``         2K           8         10    0.61 dB
+``msh_ofdm_rx_4k.f``         4K           10        14    0.50 dB
+``msh_ofdm_rx_8k_wide.f``    8K           12        14    0.50 dB
+``msh_ofdm_rx_8k_narrow.f``  8K           8         10    0.61 dB
+===========================  ===========  ========  ====  =========================
+
+The top-level runner takes ``CE_W`` from the build's file list and applies the build's bound to
+every MER comparison of its runs, the pooled MER, the MER after a wake and the pool around a window
+move.

@@ -31,6 +31,38 @@ BANDWIDTH_CODE = {8: 0, 7: 1, 6: 2, 5: 3}
 OUT_FRAC_BITS = 11
 OUT_IQ_W = 16
 
+# cold start at the requirements' conditions (rural, 15 dB, 20.3 carriers, 50 ppm)
+COLD_START_GROUP = "cold_target"
+COLD_ACQUISITION_SYMBOLS = 10  # acquisition complete after the first sample
+COLD_TPS_LOCK_SYMBOLS = 84  # TPS lock after acquisition complete
+
+# MER against the reference: the specification's 0.5 dB at 25 dB SNR holds for the default
+# channel-estimate width, and a narrower build adds the quantization of its carriers and estimates
+DEFAULT_CE_W = 12
+MER_MARGIN_DB = 0.5
+MER_TARGET_SNR_DB = 25.0
+
+
+def ce_quantization_power(ce_w: int) -> float:
+    """Rounding noise of one complex carrier-path word, relative to a data carrier's power, with
+    the data carrier at the carrier format's RMS of 2^(CE_W-4) LSB."""
+    step = 2.0 ** -(ce_w - 4)
+    return 2 * step ** 2 / 12
+
+
+def mer_margin_db(ce_w: int) -> float:
+    """The build's MER bound below the reference, in dB, rounded up to 0.01 dB.
+
+    The reference takes the same ADC words, so the ADC width adds nothing. The equalized carrier
+    Y / H carries the rounding of Y and of H, each scaled by 1/|H|^2 like the channel noise, so
+    against noise at 25 dB SNR the error power grows by (N + 2 q(CE_W)) / (N + 2 q(12)). A build at
+    or above the default width keeps the specification's 0.5 dB."""
+    import math
+    noise = 10.0 ** (-MER_TARGET_SNR_DB / 10.0)
+    grows = ((noise + 2 * ce_quantization_power(ce_w))
+             / (noise + 2 * ce_quantization_power(DEFAULT_CE_W)))
+    return MER_MARGIN_DB + math.ceil(100 * max(0.0, 10 * math.log10(grows))) / 100
+
 
 @dataclass(frozen=True)
 class Geometry:

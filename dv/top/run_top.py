@@ -15,7 +15,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "frontend"))
 
-from model import bursts, check, check_power, selfcheck, stimulus  # noqa: E402
+from model import bursts, check, check_duty, check_power, params, selfcheck, stimulus  # noqa: E402
 import prefilter_design  # noqa: E402
 
 HARNESS = ["msh_tb_top.cpp"]
@@ -49,10 +49,34 @@ def build(args):
     return os.path.join(obj, "Vmsh_ofdm_rx")
 
 
+def build_define(filelists, name, default):
+    """A build option as the design's file lists define it (the last definition stands)."""
+    value = default
+    for path in filelists:
+        with open(path) as f:
+            for line in f:
+                if line.strip().startswith(f"+define+{name}="):
+                    value = int(line.strip().split("=", 1)[1])
+    return value
+
+
+def is_cold_start(test):
+    return test.get("group") == params.COLD_START_GROUP
+
+
+def cold_start_checks(test):
+    """A cold start is held to both targets and judged symbol by symbol from its first output."""
+    return dict(test, acquisition_symbols=params.COLD_ACQUISITION_SYMBOLS,
+                tps_lock_symbols=params.COLD_TPS_LOCK_SYMBOLS, symbol_check=1)
+
+
 def run_test(test, executable, args):
     outdir = os.path.join(args.build_dir, test["name"])
-    # the reference quantizes like the build's ADC
+    # the reference quantizes like the build's ADC, and the MER bound is the build's
     test = dict(test, adc_w=args.adc_w)
+    test.setdefault("mer_margin_db", params.mer_margin_db(args.ce_w))
+    if is_cold_start(test):
+        test = cold_start_checks(test)
     t0 = time.time()
     config = (bursts.generate if test.get("bursts") else stimulus.generate)(test, outdir)
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:
@@ -84,10 +108,12 @@ def run_test(test, executable, args):
         log = f.read()
     outcome = check.check_run(outdir, config)
     check_power.check_sleep(outdir, config, log, outcome)
+    check_duty.check_fft_duty(log, config, outcome)
     if code != 0:
         failures = [line for line in log.splitlines() if "FAIL" in line or "Error" in line
                     or "Assertion" in line]
         outcome.failures.insert(0, f"harness exit {code}: " + "; ".join(failures[:6]))
+    outcome.figures["mer_bound_db"] = test["mer_margin_db"]
     outcome.figures["seconds"] = f"stimulus {generated:.1f}, simulation {simulated:.1f}"
     return outcome
 
@@ -106,9 +132,27 @@ def report_groups(tests, outcomes):
               f"TPS lock {worst[1]} symbols after acquisition")
 
 
+def report_cold_starts(tests, outcomes):
+    """Acquisition and TPS lock of every cold start, with the first symbols' check."""
+    for test, outcome in zip(tests, outcomes):
+        if not is_cold_start(test):
+            continue
+        figures = outcome.figures
+        acquisition = figures.get("acquisition_symbols", "missing")
+        lock = figures.get("tps_lock_after_acquisition", "missing")
+        checked = figures.get("symbols_checked", "none")
+        shortfall = figures.get("worst_symbol_shortfall_db", "missing")
+        verdict = "passed" if outcome.passed else "failed"
+        print(f"cold start {test['name']}: acquisition {acquisition} symbols (target "
+              f"{params.COLD_ACQUISITION_SYMBOLS}), TPS lock {lock} symbols after it (target "
+              f"{params.COLD_TPS_LOCK_SYMBOLS}), symbols checked {checked}, worst shortfall "
+              f"{shortfall} dB, {verdict}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default="quick", help="quick, long, builds or all")
+    parser.add_argument("--list", default="quick",
+                        help="quick, long, all, or a build's list (builds, builds_8k_wide, ...)")
     parser.add_argument("--tests", nargs="*", help="run only these tests")
     parser.add_argument("--build-dir", default=os.environ.get("TOP_BUILD", os.path.join(
         ROOT, "build", "top")))
@@ -128,6 +172,9 @@ def main():
         os.path.join(ROOT, "rtl", "msh_ofdm_rx.f"),
         os.path.join(ROOT, "dv", "models", "msh_sram_models.f")]]
     args.include = os.path.abspath(args.include)
+    args.ce_w = build_define(args.filelist, "MSH_CE_W", params.DEFAULT_CE_W)
+    print(f"build: ADC {args.adc_w} bits, channel estimates {args.ce_w} bits, MER bound "
+          f"{params.mer_margin_db(args.ce_w)} dB below the reference", flush=True)
     args.build_dir = os.path.abspath(args.build_dir)
     os.makedirs(args.build_dir, exist_ok=True)
 
@@ -192,6 +239,7 @@ def main():
         for line in outcome.failures[:8]:
             print("    " + line)
     report_groups(tests, outcomes)
+    report_cold_starts(tests, outcomes)
     if known:
         print(f"{known} tests failed as listed known issues")
     print(f"{passed} passed, {failed} failed")

@@ -18,15 +18,23 @@ test-top:
 test-top-long:
 	$(TOP_RUN) --list long --parallel $(TOP_PARALLEL)
 
-# A few runs in the smallest build (2K, ADC 8, CE 10) and the 4K build (ADC 10, CE 14)
-TOP_BUILDS_RUN = $(PYTHON) dv/top/run_top.py --verilate "$(VERILATOR)" --jobs $(JOBS) \
-	--parallel $(TOP_PARALLEL) --list builds --no-self-check --filelist $(SRAM_MODELS)
+# A few runs in the smallest build (2K, ADC 8, CE 10) and the 4K build (ADC 10, CE 14), then
+# the 8K builds at both ends of the widths (ADC 12 and CE 14, ADC 8 and CE 10) with lists of their own
+TOP_BUILDS_BASE = $(PYTHON) dv/top/run_top.py --verilate "$(VERILATOR)" --jobs $(JOBS) \
+	--parallel $(TOP_PARALLEL) --no-self-check --filelist $(SRAM_MODELS)
+TOP_BUILDS_RUN = $(TOP_BUILDS_BASE) --list builds
 
-# both builds run even when the first has failures
+# every build runs even when an earlier one has failures
 test-top-builds:
 	status=0; \
 	$(TOP_BUILDS_RUN) --build-dir $(TOP_BUILD)_2k --filelist rtl/msh_ofdm_rx_2k.f \
 		--filelist $(TOP_CHECKERS) --adc-w 8 --max-fft-log2 11 || status=1; \
 	$(TOP_BUILDS_RUN) --build-dir $(TOP_BUILD)_4k --filelist rtl/msh_ofdm_rx_4k.f \
 		--filelist $(TOP_CHECKERS) --adc-w 10 --max-fft-log2 12 || status=1; \
+	$(TOP_BUILDS_BASE) --list builds_8k_wide --build-dir $(TOP_BUILD)_8k_wide \
+		--filelist rtl/msh_ofdm_rx_8k_wide.f --filelist $(TOP_CHECKERS) --adc-w 12 \
+		--max-fft-log2 13 || status=1; \
+	$(TOP_BUILDS_BASE) --list builds_8k_narrow --build-dir $(TOP_BUILD)_8k_narrow \
+		--filelist rtl/msh_ofdm_rx_8k_narrow.f --filelist $(TOP_CHECKERS) --adc-w 8 \
+		--max-fft-log2 13 || status=1; \
 	exit $$status
