@@ -173,6 +173,11 @@ def main():
         os.path.join(ROOT, "dv", "models", "msh_sram_models.f")]]
     args.include = os.path.abspath(args.include)
     args.ce_w = build_define(args.filelist, "MSH_CE_W", params.DEFAULT_CE_W)
+    # the reference and the harness take the ADC width and largest mode from the options
+    for name, value in (("MSH_ADC_W", args.adc_w), ("MSH_MAX_FFT_LOG2", args.max_fft_log2)):
+        if build_define(args.filelist, name, value) != value:
+            print(f"FAIL the file lists define {name} other than the option's {value}")
+            return 1
     print(f"build: ADC {args.adc_w} bits, channel estimates {args.ce_w} bits, MER bound "
           f"{params.mer_margin_db(args.ce_w)} dB below the reference", flush=True)
     args.build_dir = os.path.abspath(args.build_dir)
