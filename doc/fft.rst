@@ -218,6 +218,16 @@ The engine enable in 8K at GI 1/32 is 34.9% of the clocks, against the specifica
 50%. The accuracy runs report higher figures because they start the next window as soon as the
 CIR is ready.
 
+At the top the figure is measured with the real schedule in every 8K run at GI 1/32 of
+``make test-top``, ``make test-top-long`` and ``make test-top-builds``. The bound checker
+``rtl/top/chk/msh_ofdm_rx_fft_duty_chk.sv`` counts the clocks in which the tracking unit is in
+``RX_TRACK``. Of those it counts the clocks with ``fft_engine_active`` high (forward transforms
+and fine timing's inverse transforms alike) and the clocks with the FFT and window group's gate
+enable (``fft_group_enable``) high, and it prints both at the end of the simulation. The runner
+fails a run whose engine figure is above 50% or whose line is missing. Over tracking the engine
+reads 33.9% to 34.7% in nine runs. The group's gate reads 100%, because the window fills a bank
+through the whole useful part of every symbol and ``fft_busy`` holds the gate on.
+
 Ports and timing
 ----------------
 
