@@ -29,17 +29,34 @@ Failing tests and missed targets
        conditioning's loops restart after every wake, because the core is held in reset while
        asleep, and the DC removal starts from its short time constant; this is the first
        suspect and has not been confirmed.
-   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
+   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and six of the nine seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
-       their targets in every run of the sweep, and the pooled MER is within 0.5 dB of the
-       model's. The first one to three equalized symbols after acquisition still fall more than
+       their targets in every run of the sweep but ``t8k_cold_p20_m50_s6`` (next item), and the
+       pooled MER is within 0.5 dB of the model's. The first one to three equalized symbols after acquisition still fall more than
        3 dB below the model's MER for the same symbol, or have hard-decision errors nearer an
        unrelated symbol's. The drift before the sampling loop's first correction no longer
        reaches the output (the estimator is invalidated at the pull-in), but in 8K fine timing
        still moves the window in 16-sample steps up to about 14 symbols after the start, and
        the first symbols sent fall inside that walk. In 2K every seed and in 4K five of six
-       pass.
+       pass. In ``t8k_cold_m20_p50_s7`` the CSI of the first five outputs, estimated during the
+       walk, also correlates with the model's at only 0.84 to 0.94.
+   * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
+     - The integer search ends without a result after each of the first three acquisitions
+       (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
+       attempt tracks at 53.1 symbols, so TPS lock comes 96.4 symbols after the first
+       acquisition, against the target of 84, and only 48 of the 90 wanted symbols leave before
+       the stimulus ends. The channel (rural, 15 dB, +20.3 carriers, -50 ppm, seed 126) is one on
+       which the model's MER is -2.3 to 0.4 dB in every symbol, but the model's own search finds
+       the offset of 20. The first symbols sent pass the symbol check. The cause has not been
+       looked into.
+   * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
+     - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
+       the 0.5 dB bound of that build. One carrier in a null (``k`` = 82, CSI 0) carries 280 of
+       the 314 units of error power of the last symbol (the model's error there is 127 of 163),
+       so that symbol reads 6.83 dB against 9.69 dB and sets the pooled figure. The default build
+       on the same stimulus reads 13.51 dB, and its last symbol also falls 1 dB below the model's.
+       Whether the 14-bit carrier path treats a null differently has not been looked into.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
        on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
@@ -142,6 +159,11 @@ Weaknesses
 * Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
   so 33 branch points in saturating functions read as missed although they run.
 * The test plan defines no cover points beyond the seven in the register-file and TPS checkers.
+* The FFT and window group's clock gate (``fft_group_enable``) is on in every tracking clock of
+  the 8K GI 1/32 runs, because the window fills a bank through the whole useful part of each
+  symbol. Only the engine's own clock gate is off between transforms (on 33.9% to 34.7% of the
+  tracking clocks), so the 50% target is met by the engine alone and gating the group saves
+  nothing while tracking.
 * After a start from reset or ``ce_invalidate`` the channel estimator holds pilots up to three
   symbols away for the first three outputs. On a moving channel these estimates are poorer than
   the reference receiver's two-sided interpolation: in ``make test-chan-est`` with Doppler of up
