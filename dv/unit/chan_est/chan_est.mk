@@ -6,9 +6,9 @@ CHAN_EST_VERILATOR ?= $(or $(VERILATOR),verilator)
 CHAN_EST_PYTHON ?= $(or $(PYTHON),python3)
 CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	rtl/lint/msh_lint.vlt
-CHAN_EST_CASES := static_moves two_path three_path rural urban urban_8k wake_static wake_rural \
-	wake_urban_8k gaps wiener_rural wiener_urban wiener_sets wiener_long wiener_urban_8k
-CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush
+CHAN_EST_CASES := static_moves two_path three_path null rural urban urban_8k wake_static \
+	wake_rural wake_urban_8k gaps wiener_rural wiener_urban wiener_sets wiener_long wiener_urban_8k
+CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush null
 CHAN_EST_SEED ?= 7
 # Power-up states of unreset flops: zeros, ones, random
 CHAN_EST_POWER_UP := 0 1 2
@@ -84,7 +84,7 @@ test-chan-est-widths:
 			-f $(CHAN_EST_DIR)/tb_chan_est.f --top-module tb_chan_est -Mdir $$out/obj_ce -o tb; \
 		$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) +define+MSH_CE_W=$$width \
 			-f $(CHAN_EST_DIR)/tb_equalizer.f --top-module tb_equalizer -Mdir $$out/obj_eq -o tb; \
-		for name in static_moves urban wiener_urban wiener_sets; do \
+		for name in static_moves null urban wiener_urban wiener_sets; do \
 			MSH_CE_W=$$width $(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$name $$out; \
 			$$out/obj_ce/tb +stimulus=$$out/$$name.stim +log=$$out/$$name.log +spacing=3 \
 				$$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py args $$name $$out); \

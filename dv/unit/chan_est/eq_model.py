@@ -49,6 +49,23 @@ def carriers(rng, count, pilot_every=12):
     return rows
 
 
+def null_carriers(rng, count):
+    """Carriers in a deep fade: |H| of at most 8.5 LSB and noise of 40 LSB per part, the noise of
+    a 25 dB channel at the 14-bit format's unit magnitude, so the quotients are large and part
+    of them saturate."""
+    noise = 40.0
+    rows = []
+    for k in range(count):
+        h = complex(rng.integers(-6, 7), rng.integers(-6, 7))
+        x = complex(rng.choice([-1, 1]), rng.choice([-1, 1])) / np.sqrt(2)
+        y = h * x + complex(rng.standard_normal(), rng.standard_normal()) * noise
+        y = complex(int(np.clip(round(y.real), -CE_MAX - 1, CE_MAX)),
+                    int(np.clip(round(y.imag), -CE_MAX - 1, CE_MAX)))
+        flags = (int(k == 0) << 2) | (int(k == count - 1) << 1)
+        rows.append((k, int(y.real), int(y.imag), int(h.real), int(h.imag), flags, 1))
+    return rows
+
+
 def expected(row):
     k, yre, yim, hre, him, flags, valid = row
     power = hre * hre + him * him
@@ -66,14 +83,14 @@ def saturate(value):
 # Scenarios: (name, list of steps)
 def scenario(name):
     rng = np.random.default_rng({"flow": 1, "backpressure": 2, "soft_reset": 3,
-                                 "hard_reset": 4, "flush": 5}[name])
+                                 "hard_reset": 4, "flush": 5, "null": 6}[name])
     steps, symbols = [], {}
     count = [0]
 
-    def symbol(length, gap=20, cut=None):
+    def symbol(length, gap=20, cut=None, fade=False):
         c = count[0]
         count[0] += 1
-        rows = carriers(rng, length)
+        rows = null_carriers(rng, length) if fade else carriers(rng, length)
         symbols[c] = rows
         steps.append("S %d %d %d %d" % (c, c % 68, (c // 68) % 4, int(c % 3 != 0)))
         for i, row in enumerate(rows):
@@ -125,6 +142,10 @@ def scenario(name):
         steps.append("F 40")
         steps.append("T 4")
         symbol(50)
+    elif name == "null":
+        steps.append("T 0")
+        for _ in range(8):
+            symbol(256, fade=True)
     elif name == "hard_reset":
         steps.append("T 1")
         symbol(200, cut=120)
@@ -182,6 +203,7 @@ def check(name, outdir, log_name):
                 current = None
     truncated_symbols = 0
     worst = 0.0
+    saturated, in_range = 0, 0
     seen = set()
     for sym in received:
         c = sym["count"]
@@ -226,20 +248,25 @@ def check(name, outdir, log_name):
             bound = 1.0 + (mag + 1) * RECIP_REL_BOUND
             for got, exact in ((re, zr), (im, zi)):
                 if abs(exact) > OUT_MAX + 1:
+                    saturated += 1
                     if got != saturate(exact):
                         failures.append("symbol %d carrier %d saturation %d for %.1f" % (
                             c, k, got, exact))
                 else:
+                    in_range += 1
                     worst = max(worst, abs(got - exact) - 0.5)
                     if abs(got - exact) > bound:
                         failures.append("symbol %d carrier %d I/Q %d for %.2f" % (c, k, got, exact))
             if csi != ecsi:
                 failures.append("symbol %d carrier %d CSI %d, expected %d" % (c, k, csi, ecsi))
-    if name in ("flow",):
+    if name in ("flow", "null"):
         if truncated_symbols or truncates:
             failures.append("truncation without backpressure")
         if len(received) != len(symbols):
             failures.append("%d symbols of %d" % (len(received), len(symbols)))
+    # the fade case must reach both the saturation and the large unsaturated quotients
+    if name == "null" and min(saturated, in_range) < (saturated + in_range) // 10:
+        failures.append("fade case: %d saturated and %d in range" % (saturated, in_range))
     if name == "backpressure" and truncated_symbols == 0:
         failures.append("sustained backpressure never truncated")
     if name == "hard_reset" and (resets != 2 or not received or received[-1].get("reset_cut")
@@ -265,7 +292,9 @@ def check(name, outdir, log_name):
             failures.append("beats accepted before busy fell %s, expected [2, 1]"
                             % [f.get("beats") for f in flushes])
     print("%s: %d symbols received, %d truncated, %d truncate pulses, I/Q error beyond rounding "
-          "%.3f LSB" % (name, len(received), truncated_symbols, truncates, worst))
+          "%.3f LSB, %d of %d parts saturated" % (name, len(received), truncated_symbols,
+                                                  truncates, worst, saturated,
+                                                  saturated + in_range))
     if failures:
         for failure in failures[:20]:
             print("FAIL:", failure)

@@ -34,6 +34,9 @@ WAKE_DRAINS = 3
 WAKE_SYMBOLS = 8
 WAKE_MER_BOUND_DB = 0.5
 
+# A deep-fade case must hold estimates this far below the format's unit magnitude 2^(CE_W-4)
+NULL_DEPTH = 2.0 ** -5
+
 # Window positions: moves of several sizes and signs, three in a row so that the three buffered
 # symbols carry three different windows, and one while the ring is full
 MOVES_A = {10: 3, 14: -5, 15: 1, 16: -1, 21: 7, 26: -2}
@@ -76,6 +79,9 @@ CASES = {
                           wake=True),
     # Symbols never sent: the one after the first gap has no pilot of three classes within three
     # symbols and must leave without a valid estimate there
+    # Two equal static paths: fades to within a few LSB of zero, at 25 dB
+    "null": dict(mode="2k", profile="null", windows=windows(16, {9: 2}), seed=26, offset=0,
+                 pilot_phase=1, first_count=20, invalidate=(), snr_db=25.0, null_check=True),
     "gaps": dict(mode="2k", profile="two_path", windows=windows(18, {12: 1}), seed=19, offset=-1,
                  pilot_phase=0, first_count=200, invalidate=(), skips={10: 4, 11: 4}),
 }
@@ -321,7 +327,8 @@ def check(name, outdir, log_name):
     skip_counts = set()
     if len(symbols) != len(est.outputs):
         failures.append("output symbols %d, model %d" % (len(symbols), len(est.outputs)))
-    data_err = chan_err = edge_err = 0.0
+    data_err = chan_err = edge_err = null_err = 0.0
+    null_rows = 0
     edge_rows = 0
     invalid_rows = 0
     true_err = []
@@ -367,6 +374,9 @@ def check(name, outdir, log_name):
             data_err = max(data_err, abs(complex(dre, dim) - data))
             if valid:
                 chan_err = max(chan_err, abs(complex(cre, cim) - chan))
+                if abs(chan) < NULL_DEPTH * 2 ** (m.CE_W - 4):
+                    null_err = max(null_err, abs(complex(cre, cim) - chan))
+                    null_rows += 1
                 true_err.append(abs(complex(cre, cim) - true) ** 2)
                 signal.append(abs(true) ** 2)
                 if exp["interp"] == "wiener" and (k <= 8 or k >= stream.k - 9):
@@ -381,6 +391,8 @@ def check(name, outdir, log_name):
         failures.append("data error %.2f LSB over %.1f" % (data_err, DATA_BOUND))
     if chan_err > CHAN_BOUND:
         failures.append("estimate error %.2f LSB over %.1f" % (chan_err, CHAN_BOUND))
+    if case.get("null_check") and null_rows == 0:
+        failures.append("no estimate in a deep fade")
     wiener_symbols = sum(1 for exp in est.outputs if exp["interp"] == "wiener")
     if name in SCHEDULES and wiener_symbols and edge_rows == 0:
         failures.append("no band-edge carrier checked under the Wiener map")
@@ -467,6 +479,9 @@ def check(name, outdir, log_name):
           "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s" % (
               name, len(symbols), data_err, chan_err, load_err,
               np.array2string(phase_max, precision=3), model_phase, mse, wiener_text))
+    if null_rows:
+        print("%s: %d estimates below %.0f LSB, worst error there %.2f LSB" % (
+            name, null_rows, NULL_DEPTH * 2 ** (m.CE_W - 4), null_err))
     if invalid_rows:
         print("%s: %d carriers without a valid estimate, as the hold rule gives" % (
             name, invalid_rows))
