@@ -260,6 +260,8 @@ hold rule                                                               ``gaps``
                                                                         without an estimate
 delayed carrier against the model            2 LSB           0.72 LSB   all estimator cases
 estimate against the model                   3 LSB           1.74 LSB   ``three_path``
+estimate against the model in a fade, model  3 LSB           1.33 LSB   ``null`` (268 estimates)
+estimate below ``2^(CE_W-9)`` (8 LSB)
 Wiener estimate against the model            3 LSB           1.63 LSB   ``wiener_urban``
 Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener_urban``
 edges (9 carriers each side)
@@ -275,6 +277,9 @@ equalizer reciprocal, relative               2^-13           2^-13.93   every ma
                                                                         values per exponent
 equalized I/Q against ``Y H* / |H|^2``       1 + ``|Z|``/4   1.33 LSB   ``flow``
                                              LSB
+equalized I/Q in a fade, ``|H|`` at most     1 + ``|Z|``/4   2.00 LSB   ``null`` (equalizer, 468
+8.5 LSB                                      LSB, exact                 of 4,096 parts saturated)
+                                             when saturated
 CSI                                          exact           exact      all equalizer cases
 ============================================ =============== ========== ===========================
 
@@ -323,10 +328,17 @@ case              channel        first   second  third   fourth  reference MER d
 ``gaps`` leaves out four symbols twice in a row, so that one symbol has no neighbour within three
 symbols on either side and three of its classes have no pilot.
 
+``null`` has two equal static paths 9 samples apart at 25 dB, so its channel fades to within a few
+LSB of zero about every 228 carriers. Zero forcing is most sensitive at such a carrier, because
+its equalized value scales any error of the estimate by ``|Y| / |H|^2``. The estimates there stay
+as close to the model as elsewhere.
+
 The equalizer cases are ``flow`` (no truncation allowed), ``backpressure`` (sustained and random
 ``tready``, 11 symbols truncated and 3 dropped whole, every one framed), ``soft_reset`` (soft reset
 with ``tvalid`` high and ``tready`` low, then a new symbol in the first clock after it) and
-``hard_reset`` (reset in mid-stream, then a new symbol in the first clock after it). The estimator's
+``hard_reset`` (reset in mid-stream, then a new symbol in the first clock after it), ``flush`` and
+``null`` (eight symbols in a deep fade, ``|H|`` at most 8.5 LSB against 40 LSB of noise in each
+part of ``Y``, so the quotients are large and some saturate). The estimator's
 ``urban`` case invalidates in mid-symbol and resets in mid-symbol with the next symbol in the first
 clock after the reset, and ``rural`` starts with two search walks and invalidates between symbols.
 The AXI4-Stream, FIFO and estimator assertions of the bound checkers run in every case.
@@ -335,12 +347,14 @@ clocks at the smallest build. With 14 carriers of look-ahead the first ring writ
 after reset, so the 24-clock check no longer reaches a ring write and the induction proof is what
 covers the ring. The testbench's shadow of every ring access runs in every simulation case.
 
-``make test-chan-est-widths`` runs ``static_moves``, ``urban``, ``wiener_urban``, ``wiener_sets``
-and the four equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold (phase
-0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and equal
-at 14). Both units were synthesized alone at the slow corner and meet 64 MHz by the synthesis
-estimate (1.24 ns to spare for the estimator with the Wiener datapath, 73,638 cells of which 8,395
-are registers in the default build, and 0 for the equalizer, which trades spare time for area).
+``make test-chan-est-widths`` runs ``static_moves``, ``null``, ``urban``, ``wiener_urban``,
+``wiener_sets`` and the equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold
+(phase 0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and
+equal at 14, and in ``null`` 255 estimates below 2 LSB within 1.24 LSB of the model at 10 bits and
+267 below 32 LSB within 1.31 LSB at 14). Both units were synthesized alone at the slow corner and
+meet 64 MHz by the synthesis estimate (1.24 ns to spare for the estimator with the Wiener datapath,
+73,638 cells of which 8,395 are registers in the default build, and 0 for the equalizer, which
+trades spare time for area).
 
 Port additions
 --------------

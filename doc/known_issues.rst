@@ -69,11 +69,18 @@ Failing tests and missed targets
        looked into.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
-       the 0.5 dB bound of that build. One carrier in a null (``k`` = 82, CSI 0) carries 280 of
-       the 314 units of error power of the last symbol (the model's error there is 127 of 163),
-       so that symbol reads 6.83 dB against 9.69 dB and sets the pooled figure. The default build
-       on the same stimulus reads 13.51 dB, and its last symbol also falls 1 dB below the model's.
-       Whether the 14-bit carrier path treats a null differently has not been looked into.
+       the 0.5 dB bound of that build. One zero-forced carrier sets it. In the last symbol the
+       model's estimate at ``k`` = 82 is about 10 LSB of the 14-bit format, 40 dB below the unit
+       magnitude, and that carrier holds 280 of the symbol's 314 units of error power (127 of
+       163 in the model). The design's carriers differ from the model's by noise about 46 dB
+       below the carrier power, at the same level in the 12-bit and 14-bit builds, and the
+       difference at ``k`` = 82 is a typical one. With white noise 46 dB below the carriers, the
+       model's own pooled MER on this stimulus spreads from 11.85 to 14.53 dB, and 20 of 100 draws
+       fall more than 0.5 dB below 13.63 dB (``dv/unit/chan_est/mer_spread.py builds_8k_wide
+       b_wide_2k_g32_tu 12 21``). So the stimulus, not the 14-bit carrier path, fails the bound
+       here. The estimator and the equalizer match their models in deep fades at 10, 12 and 14
+       bits (cases ``null`` of ``make test-chan-est`` and ``make test-chan-est-widths``). The
+       default build reads 13.51 dB on the same stimulus.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
        on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
