@@ -3,8 +3,9 @@
 // symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
 // their peaks give the guard, with a second span averaged in when a test came out close. A gate one
 // symbol later refines the timing and the offset, and there a sharpened sum that marks the end of
-// the first path overrules the matched sum when an echo has spread its peak. A warm check runs one
-// narrow gate around the predicted symbol end.
+// the first path overrules the matched sum when an echo has spread its peak. A warm check runs the
+// matched sum over the gate it is given around the predicted symbol end and passes when its peak
+// reaches the threshold inside the gate.
 
 module msh_acquisition
   import msh_pkg::*;
@@ -20,7 +21,8 @@ module msh_acquisition
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               track_acq_start,
     input  logic                               track_acq_warm_start,
-    input  logic                               track_acq_reference,
+    input  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_first,
+    input  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_last,
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_acq_result_t                    track_acq_predicted,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,9 +35,6 @@ module msh_acquisition
 
   localparam int CORR_W = 20;
   localparam int LAGS = MAX_FFT_LOG2 - 10;
-  localparam int WARM_GATE = 8;
-  localparam int WARM_TOLERANCE = 3;
-  localparam int REFERENCE_GATE = 16;
   localparam int ALIGN_MARGIN = 2;
   localparam int FUTURE_MARGIN = 4;
   localparam int DELTA_W = 16;
@@ -51,8 +50,6 @@ module msh_acquisition
   localparam int AGREE_SHIFT = 4;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
-  localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(WARM_TOLERANCE);
-  localparam logic signed [DELTA_W-1:0] REFERENCE_LIMIT = DELTA_W'(REFERENCE_GATE - 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -90,7 +87,6 @@ module msh_acquisition
 
   state_e                         state_q;
   logic                           warm_q;
-  logic                           reference_q;
   msh_mode_e                      mode_q;
   msh_guard_e                     guard_q;
   logic                           second_span_q;
@@ -359,11 +355,8 @@ module msh_acquisition
   logic [SAMPLE_CNT_W-1:0] tick_length;
 
   assign symbol_length = fft_size(mode_q) + guard_size(mode_q, guard_q);
-  assign gate_half = reference_q ? SAMPLE_CNT_W'(REFERENCE_GATE)
-      : (warm_q ? SAMPLE_CNT_W'(WARM_GATE) : (fft_size(
-      mode_q
-  ) >> 6));
-  assign gate_early = warm_q ? gate_half : gate_half + guard_size(mode_q, guard_q);
+  assign gate_half = fft_size(mode_q) >> 6;
+  assign gate_early = gate_half + guard_size(mode_q, guard_q);
   assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4) : fft_size(
       mode_q
   ) + (fft_size(
@@ -386,7 +379,6 @@ module msh_acquisition
 
   logic signed [SAMPLE_CNT_W-1:0] align_lead;
   logic signed [SAMPLE_CNT_W-1:0] align_late_lead;
-  logic signed [SAMPLE_CNT_W-1:0] align_fill;
   logic        [SAMPLE_CNT_W-1:0] align_first;
   logic                           align_step;
   logic signed [SAMPLE_CNT_W-1:0] future_lead;
@@ -404,28 +396,31 @@ module msh_acquisition
   logic signed [     DELTA_W-1:0] sharp_delta;
   logic        [     DELTA_W-1:0] spread;
   logic        [SAMPLE_CNT_W-1:0] agree_limit;
+  logic signed [ WARM_GATE_W-1:0] warm_first_q;
+  logic signed [ WARM_GATE_W-1:0] warm_last_q;
+  logic        [SAMPLE_CNT_W-1:0] warm_gate_first;
+  logic        [SAMPLE_CNT_W-1:0] warm_gate_last;
+  logic                           warm_late;
   logic                           warm_pass;
-  logic signed [     DELTA_W-1:0] warm_limit;
 
   // The gate moves on by a symbol when its matched part has begun. When only the early reach of a
   // cold gate has passed, the gate starts at the next sample instead, which saves a symbol.
   assign align_lead = $signed(predicted_q - gate_early - corr_latest_count);
   assign align_late_lead = $signed(predicted_q - gate_half - corr_latest_count);
-  assign align_fill = $signed(predicted_q - gate_early - valid_from_q);
-  assign align_step = (align_late_lead <= ALIGN_LEAD_MIN) || (warm_q && (align_fill < 0));
+  assign align_step = align_late_lead <= ALIGN_LEAD_MIN;
   assign align_first = (align_lead <= ALIGN_LEAD_MIN)
       ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
-  // Timing. The matched sum's estimate is its gate peak, averaged for a cold attempt with the last
-  // span's peak one symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an
+  // Timing. The matched sum's estimate is its gate peak, averaged with the last span's peak one
+  // symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an
   // echo has spread the matched peak, and the sharpened peak is taken instead. A sharpened sum that
   // never became ready in the gate leaves its magnitude cleared and is ignored.
   assign sharpened = guard_q != GUARD_1_4;
   assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
   assign sharp_pos = peak_pos[gate_index];
   assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
-  assign matched_delta = warm_q ? delta : (delta >>> 1);
+  assign matched_delta = delta >>> 1;
   assign sharp_delta = DELTA_W'($signed(sharp_pos - predicted_q));
   assign spread = (sharp_delta >= matched_delta) ? DELTA_W'(sharp_delta - matched_delta)
                                                  : DELTA_W'(matched_delta - sharp_delta);
@@ -445,10 +440,16 @@ module msh_acquisition
       && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
-  // A reference check measures the lead before sleep and takes any peak inside its gate
-  assign warm_limit = reference_q ? REFERENCE_LIMIT : DELTA_LIMIT;
-  assign warm_pass = peak_pass[guard_q] && (delta_taken >= -warm_limit)
-      && (delta_taken <= warm_limit);
+
+  // Warm gate. It reaches one sample further each way than the given gate, and a peak on either
+  // edge fails, because the true maximum may lie outside. A check that cannot cover its gate from
+  // samples of this attempt fails rather than move on to a later symbol.
+  assign warm_gate_first = predicted_q + SAMPLE_CNT_W'(warm_first_q) - 1'b1;
+  assign warm_gate_last = predicted_q + SAMPLE_CNT_W'(warm_last_q) + 1'b1;
+  assign warm_late = ($signed(warm_gate_first - corr_latest_count) <= ALIGN_LEAD_MIN)
+      || ($signed(warm_gate_first - valid_from_q) < 0);
+  assign warm_pass = peak_pass[guard_q] && (delta >= DELTA_W'(warm_first_q))
+      && (delta <= DELTA_W'(warm_last_q));
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -470,7 +471,7 @@ module msh_acquisition
     end
   end
 
-  // First position whose sharpened sum holds only samples of this attempt, for the warm gate
+  // First position whose matched sum holds only samples of this attempt, for the warm gate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have_first_q <= 1'b0;
@@ -479,7 +480,7 @@ module msh_acquisition
       have_first_q <= 1'b0;
     end else if (corr_accept && !have_first_q) begin
       have_first_q <= 1'b1;
-      valid_from_q <= corr_accept_count + symbol_length + guard_size(mode_q, guard_q) - 1'b1;
+      valid_from_q <= corr_accept_count + symbol_length - 1'b1;
     end
   end
 
@@ -488,7 +489,8 @@ module msh_acquisition
     if (!rst_n) begin
       state_q             <= ST_IDLE;
       warm_q              <= 1'b0;
-      reference_q         <= 1'b0;
+      warm_first_q        <= '0;
+      warm_last_q         <= '0;
       mode_q              <= MODE_2K;
       guard_q             <= GUARD_1_32;
       second_span_q       <= 1'b0;
@@ -529,7 +531,6 @@ module msh_acquisition
         state_q <= ST_IDLE;
       end else if (track_acq_start) begin
         warm_q       <= 1'b0;
-        reference_q  <= 1'b0;
         peak_track_q <= '0;
         if (cfg.mode_auto) begin
           state_q <= ST_MODE;
@@ -541,7 +542,8 @@ module msh_acquisition
       end else if (track_acq_warm_start) begin
         state_q <= ST_ALIGN;
         warm_q <= 1'b1;
-        reference_q <= track_acq_reference;
+        warm_first_q <= track_acq_gate_first;
+        warm_last_q <= track_acq_gate_last;
         mode_q <= build_mode(track_acq_predicted.mode);
         guard_q <= track_acq_predicted.guard;
         peak_track_q <= '0;
@@ -629,6 +631,17 @@ module msh_acquisition
           ST_ALIGN: begin
             if (!have_first_q) begin
               state_q <= ST_ALIGN;
+            end else if (warm_q) begin
+              if (warm_late) begin
+                state_q        <= ST_IDLE;
+                acq_track_fail <= 1'b1;
+              end else begin
+                state_q      <= ST_GATE;
+                peak_clear_q <= 1'b1;
+                peak_track_q <= 4'b0001 << guard_q;
+                gate_first_q <= warm_gate_first;
+                gate_last_q  <= warm_gate_last;
+              end
             end else if (align_step) begin
               predicted_q <= predicted_q + symbol_length;
             end else begin
@@ -650,7 +663,7 @@ module msh_acquisition
             if (warm_q) begin
               if (warm_pass) begin
                 state_q       <= ST_FINISH;
-                final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
+                final_pos_q   <= peak_pos[guard_q];
                 final_angle_q <= peak_angle[guard_q];
               end else begin
                 state_q        <= ST_IDLE;

@@ -34,7 +34,6 @@ module msh_power_ctrl
     input  logic                       eq_busy,
     input  logic                       ft_busy,
     input  msh_retain_t                retain_in,
-    output logic                       pwr_track_entry,
     output logic                       pwr_win_stop,
     output logic                       pwr_ce_invalidate,
     output logic                       pwr_eq_flush,
@@ -74,7 +73,6 @@ module msh_power_ctrl
   logic                            core_hold_enable;
   logic                            acq_allow_q;
   logic                            win_stop_q;
-  logic                            entry_q;
   logic                            invalidate_q;
   logic                            flush_q;
   logic                            restore_q;
@@ -256,16 +254,14 @@ module msh_power_ctrl
     end
   end
 
-  // Locked entry (the tracking unit measures the window's lead), window stop, invalidate, flush
+  // Window stop, invalidate, flush
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_q         <= 1'b0;
       win_stop_q      <= 1'b0;
       invalidate_q    <= 1'b0;
       flush_q         <= 1'b0;
       discard_event_q <= 1'b0;
     end else if (sequencer_enable) begin
-      entry_q         <= entry_start && track_pwr_locked;
       win_stop_q      <= (state_d != PWR_AWAKE) && (state_d != PWR_COUNT);
       invalidate_q    <= (state_q == PWR_SETTLE) && (settle_q == '0);
       flush_q         <= (state_q == PWR_DRAIN) && eq_busy && (drain_left_q == '0);
@@ -400,7 +396,6 @@ module msh_power_ctrl
   );
 
   // Outputs
-  assign pwr_track_entry = entry_q;
   assign pwr_win_stop = win_stop_q;
   assign pwr_ce_invalidate = invalidate_q;
   assign pwr_eq_flush = flush_q;

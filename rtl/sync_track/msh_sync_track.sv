@@ -20,10 +20,6 @@ module msh_sync_track
     input  msh_retain_t                          pwr_track_retain,
     /* verilator lint_on UNUSEDSIGNAL */
     input  msh_keeper_t                          pwr_track_keeper,
-    // sleep entry: reference check of the window's lead
-    input  logic                                 pwr_track_entry,
-    input  logic                                 pwr_track_stop,
-    input  logic            [  SAMPLE_CNT_W-1:0] rsmp_out_count,
     // tracking reads the run, search, loop and layout fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                             cfg,
@@ -34,8 +30,9 @@ module msh_sync_track
     input  msh_acq_result_t                      acq_track_result,
     output logic                                 track_acq_start,
     output logic                                 track_acq_warm_start,
-    output logic                                 track_acq_reference,
     output msh_acq_result_t                      track_acq_predicted,
+    output logic signed     [   WARM_GATE_W-1:0] track_acq_gate_first,
+    output logic signed     [   WARM_GATE_W-1:0] track_acq_gate_last,
     output logic                                 track_acq_abort,
     // carrier stream
     input  msh_carrier_t                         seq_all_carrier,
@@ -110,6 +107,9 @@ module msh_sync_track
   logic warm_q;
   logic warm_begin;
   logic warm_accept;
+  logic warm_answer_q;
+  logic warm_window_load;
+  logic warm_window_q;
   logic warm_fail;
   logic warm_fail_q;
   logic warm_restore_q;
@@ -127,13 +127,7 @@ module msh_sync_track
   /* verilator lint_off UNUSEDSIGNAL */
   logic seed_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SAMPLE_CNT_W-1:0] warm_lead;
-  logic reference_begin;
-  logic reference_active;
-  logic reference_abort;
-  logic signed [WIN_LEAD_W-1:0] live_lead;
-  logic warm_result_valid;
-  logic warm_result_ok;
+  logic [SAMPLE_CNT_W-1:0] warm_window_start;
   logic [SYM_CNT_W-1:0] warm_count;
   logic signed [NCO_FREQ_W-1:0] nco_base_q;
   logic signed [RATE_W-1:0] rate_base_q;
@@ -178,7 +172,6 @@ module msh_sync_track
   logic [CP_MAP_ADDR_W:0] cp_len;
 
   logic [SAMPLE_CNT_W-1:0] win_backoff;
-  logic [SAMPLE_CNT_W-1:0] win_lead;
   logic run;
   logic acquire_done;
   logic acquire_fail;
@@ -189,11 +182,9 @@ module msh_sync_track
 
   assign run = cfg.run;
   assign watchdog_expired = watchdog_q[WATCHDOG_LOG2];
-  // An answer to a reference check that a lock loss cut short is not an acquisition result
-  assign acquire_done = (state_q == RX_ACQUIRE) && !restart_q && acq_track_done
-      && !reference_active;
+  assign acquire_done = (state_q == RX_ACQUIRE) && !restart_q && acq_track_done;
   assign acquire_fail = (state_q == RX_ACQUIRE) && !restart_q && !acq_track_done
-      && ((acq_track_fail && !reference_active) || watchdog_expired);
+      && (acq_track_fail || watchdog_expired);
   assign search_state = (state_q == RX_SEARCH) || (state_q == RX_VERIFY);
   assign search_stalled = search_state && win_all_boundary
       && (search_symbols_q == 4'(SEARCH_SYMBOL_LIMIT - 1));
@@ -201,12 +192,12 @@ module msh_sync_track
   assign set_timeout = (state_q == RX_SET) && !win_all_boundary && watchdog_expired;
   assign lock_lost = (state_q == RX_TRACK) && (loop_lock_loss || tps_track_sync_loss);
 
-  // Warm path decisions: the check answered in time and near the prediction, and the search
-  // datapath found the retained offset again
-  assign warm_accept = (state_q == RX_WARM_CHECK) && warm_result_valid && warm_result_ok;
+  // Warm path decisions: the check passed in its gate, and the search datapath found the retained
+  // offset again
+  assign warm_accept = (state_q == RX_WARM_CHECK) && warm_answer_q;
   assign verify_pass = search_success && (search_offset == track_seq_offset);
-  assign warm_fail = run && (((state_q == RX_WARM_CHECK) && ((warm_result_valid && !warm_result_ok)
-      || (!warm_result_valid && (acq_track_fail || watchdog_expired))))
+  assign warm_fail = run && (((state_q == RX_WARM_CHECK) && !warm_answer_q
+      && (acq_track_fail || watchdog_expired))
       || ((state_q == RX_VERIFY) && ((search_done_q && !verify_pass) || search_stalled)));
 
   // Receiver state
@@ -317,63 +308,54 @@ module msh_sync_track
     end else begin
       track_acq_start <= run && restart_q;
       track_acq_abort <= ((((state_q == RX_ACQUIRE) && !restart_q) || state_q == RX_WARM_CHECK)
-          && ((!run) || (watchdog_expired && !acq_track_fail && !acq_track_done)))
-          || reference_abort;
+          && ((!run) || (watchdog_expired && !acq_track_fail && !acq_track_done)));
     end
   end
 
-  // Warm start: prediction of W+1 for the acquisition's warm check. A locked sleep entry first
-  // measures the window's lead with a reference check, for the retention.
+  // Warm start: prediction of W+1 for the acquisition's warm check, and the window of W+2
   assign warm_begin = pwr_track_warm_start && run && (state_q == RX_IDLE);
-  assign reference_begin = pwr_track_entry && run && (state_q == RX_TRACK);
 
   msh_sync_track_warm #(
       .LAG_HALF_CLOCKS(WAKE_LAG_HALF_CLOCKS)
   ) u_warm (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .warm_start          (warm_begin),
-      .warm_mode           (pwr_track_retain.mode),
-      .warm_guard          (pwr_track_retain.guard),
-      .warm_keeper         (pwr_track_keeper),
-      .warm_retain_lead    (pwr_track_retain.win_lead),
-      .cfg_bandwidth       (cfg.bandwidth),
-      .cfg_ft_margin       (cfg.ft_margin),
-      .entry_start         (reference_begin),
-      .entry_stop          (pwr_track_stop),
-      .live_mode           (result_q.mode),
-      .live_guard          (result_q.guard),
-      .win_all_boundary    (win_all_boundary),
-      .rsmp_out_count      (rsmp_out_count),
-      .acq_track_done      (acq_track_done),
-      .acq_track_fail      (acq_track_fail),
-      .acq_start           (track_acq_start),
-      .reference_active    (reference_active),
-      .reference_abort     (reference_abort),
-      .live_lead           (live_lead),
-      .warm_check_start    (track_acq_warm_start),
-      .warm_check_reference(track_acq_reference),
-      .warm_predicted      (track_acq_predicted),
-      .warm_result_take    ((state_q == RX_WARM_CHECK) && acq_track_done),
-      .warm_result_start   (acq_track_result.symbol_start),
-      .warm_result_valid   (warm_result_valid),
-      .warm_result_ok      (warm_result_ok),
-      .warm_count          (warm_count),
-      .warm_lead           (warm_lead)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .warm_start       (warm_begin),
+      .warm_mode        (pwr_track_retain.mode),
+      .warm_guard       (pwr_track_retain.guard),
+      .warm_keeper      (pwr_track_keeper),
+      .warm_profile     (pwr_track_retain.ft_profile),
+      .cfg_bandwidth    (cfg.bandwidth),
+      .warm_check_start (warm_window_load),
+      .warm_predicted   (track_acq_predicted),
+      .warm_gate_first  (track_acq_gate_first),
+      .warm_gate_last   (track_acq_gate_last),
+      .warm_window_start(warm_window_start),
+      .warm_count       (warm_count)
   );
+
+  assign track_acq_warm_start = warm_window_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warm_q <= 1'b0;
       warm_restore_q <= 1'b0;
       warm_fail_q <= 1'b0;
+      warm_answer_q <= 1'b0;
+      warm_window_q <= 1'b0;
     end else begin
       warm_restore_q <= warm_begin;
       warm_fail_q <= warm_fail;
+      warm_answer_q <= (state_q == RX_WARM_CHECK) && acq_track_done;
       if (warm_restore_q) begin
         warm_q <= 1'b1;
       end else if (restart_q || !run) begin
         warm_q <= 1'b0;
+      end
+      if (warm_window_load) begin
+        warm_window_q <= 1'b1;
+      end else if (state_q != RX_WARM_CHECK) begin
+        warm_window_q <= 1'b0;
       end
     end
   end
@@ -425,12 +407,12 @@ module msh_sync_track
     if (!rst_n) begin
       track_win_count_load <= 1'b0;
     end else begin
-      track_win_count_load <= warm_accept;
+      track_win_count_load <= warm_window_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (warm_accept) begin
+    if (warm_window_load) begin
       track_win_count <= warm_count;
       track_win_pos   <= pwr_track_retain.win_pos;
     end
@@ -465,19 +447,18 @@ module msh_sync_track
       track_win_load   <= 1'b0;
     end else begin
       // The enable rises with the load, which the window ignores while disabled
-      track_win_enable <= run && (acquire_done || warm_accept || state_q == RX_SET
-          || search_state || state_q == RX_TRACK) && !restart_q && !warm_fail;
-      track_win_load <= acquire_done || warm_accept;
+      track_win_enable <= run && (acquire_done || warm_window_load || warm_window_q
+          || state_q == RX_SET || search_state || state_q == RX_TRACK) && !restart_q && !warm_fail;
+      track_win_load <= acquire_done || warm_window_load;
     end
   end
 
   // The cyclic-prefix peak sits later than the first path when echoes trail it, so A and A+1 of
   // the search would take intersymbol interference from the next symbol. We start the first
-  // window Ng/8 early, and fine timing places it once tracking runs. A warm window keeps the lead
-  // fine timing gave it before sleep, up to that much.
+  // window Ng/8 early, and fine timing places it once tracking runs. A warm window continues the
+  // keeper's grid, where fine timing had placed it before sleep.
   assign win_backoff = SAMPLE_CNT_W'(1) << (fft_log2(result_q.mode) - 8 + int'(result_q.guard));
-  assign win_lead = warm_q ? warm_lead : win_backoff;
-  assign track_win_start = result_q.symbol_start - win_lead;
+  assign track_win_start = warm_q ? warm_window_start : result_q.symbol_start - win_backoff;
   assign track_win_mode = result_q.mode;
   assign track_win_guard = result_q.guard;
   assign track_all_mode = result_q.mode;
@@ -732,7 +713,6 @@ module msh_sync_track
     track_reg_status.nco_freq = track_cond_nco_freq;
     track_reg_status.rate_corr = track_rsmp_rate_corr;
     track_reg_status.search_metric = search_metric;
-    track_reg_status.win_lead = live_lead;
   end
 
   // Events

@@ -128,7 +128,8 @@ module msh_ofdm_rx
   // Tracking
   logic track_acq_start;
   logic track_acq_warm_start;
-  logic track_acq_reference;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_first;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_last;
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
   logic track_win_enable;
@@ -240,7 +241,6 @@ module msh_ofdm_rx
   logic [RATE_W-1:0] track_pwr_rate;
   msh_retain_t retain_in;
   logic pwr_win_stop;
-  logic pwr_track_entry;
   logic pwr_ce_invalidate;
   logic pwr_eq_flush;
   logic pwr_restore;
@@ -394,7 +394,6 @@ module msh_ofdm_rx
     retain_in.int_offset   = track_reg_status.int_offset;
     retain_in.pilot_phase  = track_reg_status.pilot_phase;
     retain_in.win_pos      = win_all_tag.win_pos;
-    retain_in.win_lead     = track_reg_status.win_lead;
     retain_in.tps_word     = tps_reg_word;
     retain_in.tps_lock     = tps_reg_lock;
     retain_in.frame_offset = tps_seq_frame_offset;
@@ -417,7 +416,6 @@ module msh_ofdm_rx
       .eq_busy              (eq_busy),
       .ft_busy              (ft_busy),
       .retain_in            (retain_in),
-      .pwr_track_entry      (pwr_track_entry),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
@@ -574,7 +572,8 @@ module msh_ofdm_rx
       .cfg                 (cfg),
       .track_acq_start     (track_acq_start),
       .track_acq_warm_start(track_acq_warm_start),
-      .track_acq_reference (track_acq_reference),
+      .track_acq_gate_first(track_acq_gate_first),
+      .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
       .acq_track_done      (acq_track_done),
@@ -697,17 +696,15 @@ module msh_ofdm_rx
       .pwr_track_warm_start  (core_warm_start),
       .pwr_track_retain      (retain_out),
       .pwr_track_keeper      (pwr_keeper),
-      .pwr_track_entry       (pwr_track_entry),
-      .pwr_track_stop        (pwr_win_stop),
-      .rsmp_out_count        (rsmp_out_count),
       .cfg                   (cfg),
       .acq_track_done        (acq_track_done),
       .acq_track_fail        (acq_track_fail),
       .acq_track_result      (acq_track_result),
       .track_acq_start       (track_acq_start),
       .track_acq_warm_start  (track_acq_warm_start),
-      .track_acq_reference   (track_acq_reference),
       .track_acq_predicted   (track_acq_predicted),
+      .track_acq_gate_first  (track_acq_gate_first),
+      .track_acq_gate_last   (track_acq_gate_last),
       .track_acq_abort       (track_acq_abort),
       .seq_all_carrier       (seq_all_carrier),
       .seq_all_valid         (seq_all_valid),

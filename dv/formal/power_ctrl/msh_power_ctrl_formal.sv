@@ -35,7 +35,6 @@ module msh_power_ctrl_formal
 
   localparam int COUNT_W = 8;
 
-  logic        pwr_track_entry;
   logic        pwr_win_stop;
   logic        pwr_ce_invalidate;
   logic        pwr_eq_flush;

@@ -15,12 +15,20 @@ CFO_TOLERANCE = 0.02
 BUDGET_SYMBOLS = 10
 TIMING_TOLERANCE = 3
 TWO_PATH_DELAY = 4
-WARM_TIMING_TOLERANCE = 1
 WARM_DRIFT_CFO = 0.1
+# warm gate rule of the tracking unit: drift reach, the peak's noise, the gate's end before the
+# next window, and fine timing's leakage (first path read early and last path late by that much)
+WARM_DRIFT_REACH = 3
+WARM_PEAK_NOISE = 1
+WARM_LATE_MARGIN = 32
+FT_LEAKAGE = 2
+# a passing case's noise-free peak lies this far inside its gate
+WARM_CLEAR = 4
+# place of the first path in the window in force before sleep
+WARM_PLACE = 8
 # fine timing reads delays from -N/24 and the tracking unit loads the window Ng/8 early, so a
 # coarse start later than the first path by more than N/24 + Ng/8 - FINE_MARGIN hides that path
 FINE_MARGIN = 3
-WARM_GATE = 8
 # resampler ratio in millionths: 8 MHz channel at -50 ppm (the fastest output) and 5 MHz nominal
 RATIO_8MHZ_FAST = 1749913
 RATIO_5MHZ = 2800000
@@ -42,7 +50,7 @@ def base_args(seed):
         "true_start": 0, "symbol": 1, "tol_time": 0, "tol_early": 0, "cfo": 0, "tol_cfo": 0,
         "budget": 0,
         "fail_at": 0, "reset_at": -1, "abort_at": -1, "restart_at": -1, "ratio": RATIO_8MHZ_FAST,
-        "warm_shift": 0, "reference": 0,
+        "gate_first": 0, "gate_last": 0,
         "seed": seed, "count0": 0,
     }
 
@@ -104,35 +112,87 @@ def echo_case(directory, name, seed, mode, guard, share):
                      "tol_cfo": int(round(tol_cfo * model.PHASE_SCALE))})
 
 
-def warm_case(directory, name, seed, mode, guard, error, expect, cfo=None, predicted_guard=None,
-              noise=False, start_margin=None, reference=False):
-    """A warm check of the second whole symbol, with the prediction off by error samples and the
-    stream at cfo carrier spacings (the residual drift after the retained NCO word). With
+def urban_paths(seed):
+    """The urban profile of the channel model at one sample per 7/64 us (8 MHz channel), as fixed
+    amplitudes with random phases."""
+    delays = [0, 1, 3, 5, 7, 10, 12, 16, 21, 28, 29, 46]
+    powers_db = [-4.0, -3.0, 0.0, -2.6, -3.0, -5.0, -7.0, -5.0, -6.5, -8.6, -11.0, -10.0]
+    phases = np.random.default_rng(seed + 3000).uniform(0, 2 * np.pi, len(delays))
+    return [(delay, 10 ** (power / 20) * np.exp(1j * phase))
+            for delay, power, phase in zip(delays, powers_db, phases)]
+
+
+def warm_gate(guard_length, profile):
+    """Gate around the predicted end of W+1, in samples, from fine timing's retained profile
+    (first, spread) or None when it is not valid."""
+    last = guard_length - WARM_LATE_MARGIN
+    if profile is None:
+        return -WARM_PEAK_NOISE, last
+    first, spread = profile
+    early = max(first - WARM_DRIFT_REACH, 0) - WARM_PEAK_NOISE
+    return early, min(first + spread + WARM_DRIFT_REACH + WARM_PEAK_NOISE, last)
+
+
+def expected_peak(paths, guard_length):
+    """Noise-free peak of the guard-matched correlation, in samples after the first path's symbol
+    end: each path adds a triangle of its power, Ng wide on either side of its own end."""
+    delays = np.array([delay for delay, _ in paths])
+    powers = np.abs(np.array([gain for _, gain in paths])) ** 2
+    positions = np.arange(-guard_length, delays.max() + guard_length + 1)
+    sums = [np.sum(powers * np.maximum(0, guard_length - np.abs(o - delays))) for o in positions]
+    top = np.flatnonzero(np.isclose(sums, np.max(sums)))
+    return int(positions[top[0]]), int(positions[top[-1]])
+
+
+def warm_case(directory, name, seed, mode, guard, drift, expect, cfo=None, paths=None,
+              profile="channel", predicted_guard=None, predicted_mode=None, noise=False,
+              start_margin=None):
+    """A warm check of the second whole symbol W+1. The window in force put the first path
+    WARM_PLACE samples into the window, and the signal has since drifted by drift samples, so the
+    first path now lies WARM_PLACE + drift samples into the predicted window. The stream is at cfo
+    carrier spacings (the residual drift after the retained NCO word). The gate comes from the
+    channel's profile as fine timing reads it, or from no profile (profile=None). With
     start_margin the start comes that many samples before the last sample that still lets the
-    check run on the predicted symbol (2 Ng + 8 before its window), and a negative margin moves
-    the check on by one symbol. A reference check takes any peak within 15 samples."""
+    check cover its gate, and a negative margin fails the check."""
     rng = np.random.default_rng(seed + 2000)
     if cfo is None:
         cfo = float(rng.uniform(-0.45, 0.45))
+    paths = paths or [(0, 1.0)]
     size, guard_length, symbol = model.geometry(mode, guard)
-    re, im, first = model.ofdm_stream(seed, mode, guard, 5, cfo, SNR_DB, [(0, 1.0)])
+    re, im, first = model.ofdm_stream(seed, mode, guard, 5, cfo, SNR_DB, paths)
     if noise:
         re, im = model.noise_stream(seed, len(re))
     count0 = int(rng.integers(0, model.COUNT_MOD))
+    spread = max(delay for delay, _ in paths)
+    if profile == "channel":
+        profile = (WARM_PLACE - FT_LEAKAGE, spread + 2 * FT_LEAKAGE)
+    gate_first, gate_last = warm_gate(guard_length, profile)
+    # A passing case has its noise-free peak clear of the gate's edges. The single-symbol peak
+    # can lie anywhere between the first and the last path, so a failing case has the whole
+    # spread outside the gate, plus a sample for noise. A late start fails for its own reason.
+    wrong = noise or predicted_guard or predicted_mode or (start_margin or 0) < 0
+    if not wrong:
+        low, high = (WARM_PLACE + drift + offset for offset in expected_peak(paths, guard_length))
+        inside = low >= gate_first + WARM_CLEAR and high <= gate_last - WARM_CLEAR
+        early, late = WARM_PLACE + drift - 1, WARM_PLACE + drift + spread + 1
+        outside = late < gate_first or early > gate_last
+        if (expect and not outside) or (not expect and not inside):
+            raise ValueError(f"{name}: peak {low}..{high}, spread {early}..{late} against gate "
+                             f"{gate_first}..{gate_last} does not give expect={expect}")
     predicted_guard = predicted_guard or guard
+    predicted_mode = predicted_mode or mode
+    start = first + symbol - WARM_PLACE - drift
     args = base_args(seed)
-    predicted = (count0 + first + symbol + error) % model.COUNT_MOD
     if start_margin is not None:
-        args.update(start_at=first + symbol + error - 2 * guard_length - WARM_GATE - start_margin,
-                    warm_shift=0 if start_margin >= 0 else 1)
+        args.update(start_at=start + gate_first - 1 - guard_length - start_margin)
     args.update(
-        action=1, count0=count0, predicted=predicted, mode=model.MODE_CODE[mode],
-        guard=model.GUARD_CODE[predicted_guard], expect=expect, exp_mode=model.MODE_CODE[mode],
-        exp_guard=model.GUARD_CODE[guard], true_start=(count0 + first) % model.COUNT_MOD,
-        symbol=symbol, tol_time=WARM_TIMING_TOLERANCE, tol_early=WARM_TIMING_TOLERANCE,
-        cfo=int(round(cfo * model.PHASE_SCALE)),
+        action=1, count0=count0, predicted=(count0 + start) % model.COUNT_MOD,
+        mode=model.MODE_CODE[predicted_mode], guard=model.GUARD_CODE[predicted_guard],
+        expect=expect, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol, tol_time=spread + 2,
+        tol_early=2, cfo=int(round(cfo * model.PHASE_SCALE)),
         tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=4 * symbol,
-        reference=int(reference))
+        gate_first=gate_first, gate_last=gate_last)
     write_case(directory, name, re, im, args)
 
 
@@ -174,7 +234,7 @@ def main():
             add(f"awgn_2k_{guard.replace('/', '_')}", cold_case, 80 + index, "2K", guard,
                 [(0, 1.0)])
         add("warm_pass_2k", warm_case, 40, "2K", "1/8", 1, 0)
-        add("warm_fail_2k", warm_case, 41, "2K", "1/8", 5, 1)
+        add("warm_fail_2k", warm_case, 41, "2K", "1/8", -15, 1)
         add("reset_2k", cold_case, 50, "2K", "1/16", two_path,
             extra={"reset_at": 3000, "late_symbols": 2})
         add("abort_2k", cold_case, 51, "2K", "1/4", two_path,
@@ -192,28 +252,31 @@ def main():
         add("override_4k", cold_case, 60, "4K", "1/8", two_path,
             extra={"mode_auto": 0, "mode": 1, "guard_auto": 0, "guard": 2})
         add("warm_early_4k", warm_case, 42, "4K", "1/4", -2, 0)
-        add("warm_late_4k", warm_case, 43, "4K", "1/32", -4, 1)
-        # drift of the specification's size in both modes and both directions, then checks that
-        # must fail: no signal, a guard longer than the true one and boundaries out of range
+        add("warm_late_4k", warm_case, 43, "4K", "1/32", 40, 1)
+        # drift of the specification's size in both modes and both directions on the urban
+        # channel, then checks that must fail: no signal, a wrong guard or mode, and drifts
+        # beyond the room the spread leaves on either side
         for mode, guard, seed in (("2K", "1/32", 44), ("8K", "1/8", 45)):
             tag = mode.lower()
-            for index, (error, cfo) in enumerate(((2, WARM_DRIFT_CFO), (-2, -WARM_DRIFT_CFO),
+            urban = urban_paths(seed)
+            for index, (drift, cfo) in enumerate(((2, WARM_DRIFT_CFO), (-2, -WARM_DRIFT_CFO),
                                                   (2, -WARM_DRIFT_CFO), (-2, WARM_DRIFT_CFO))):
-                sign = ("p" if error > 0 else "m") + ("p" if cfo > 0 else "m")
-                add(f"warm_drift_{tag}_{sign}", warm_case, seed + 10 * index, mode, guard, error, 0,
-                    cfo=cfo)
+                sign = ("p" if drift > 0 else "m") + ("p" if cfo > 0 else "m")
+                add(f"warm_drift_{tag}_{sign}", warm_case, seed + 10 * index, mode, guard, drift, 0,
+                    cfo=cfo, paths=urban)
             add(f"warm_noise_{tag}", warm_case, seed + 50, mode, guard, 0, 1, noise=True)
             add(f"warm_guard_{tag}", warm_case, seed + 60, mode, "1/32", 0, 1,
                 predicted_guard="1/4")
-            add(f"warm_out_late_{tag}", warm_case, seed + 70, mode, guard, 5, 1)
-            add(f"warm_out_early_{tag}", warm_case, seed + 80, mode, guard, -12, 1)
-        # a start on the last sample that still checks the predicted symbol, and one sample later
+            add(f"warm_out_early_{tag}", warm_case, seed + 80, mode, guard, -58, 1, paths=urban)
+        add("warm_out_late_2k", warm_case, 114, "2K", "1/32", 30, 1, paths=urban_paths(114))
+        add("warm_out_late_8k", warm_case, 115, "8K", "1/8", 60, 1, paths=urban_paths(115))
+        add("warm_mode_2k", warm_case, 116, "2K", "1/8", 0, 1, predicted_mode="4K")
+        # no profile retained: the gate holds every peak of a window free of interference
+        add("warm_noprofile_2k", warm_case, 117, "2K", "1/32", -2, 0, profile=None)
+        add("warm_noprofile_out_2k", warm_case, 118, "2K", "1/32", -14, 1, profile=None)
+        # a start on the last sample that still covers the gate, and one sample later
         add("warm_start_last_2k", warm_case, 140, "2K", "1/16", 1, 0, start_margin=0)
-        add("warm_start_late_2k", warm_case, 141, "2K", "1/16", 1, 0, start_margin=-1)
-        # reference checks: a guess of the lead 12 late or 14 early passes, 20 late fails
-        add("reference_late_2k", warm_case, 142, "2K", "1/8", 12, 0, reference=True)
-        add("reference_early_2k", warm_case, 143, "2K", "1/32", -14, 0, reference=True)
-        add("reference_out_2k", warm_case, 144, "2K", "1/8", 20, 1, reference=True)
+        add("warm_start_late_2k", warm_case, 141, "2K", "1/16", 1, 1, start_margin=-1)
         # echoes as strong as the main path near the guard length
         for mode, guard, share, seed in (("2K", "1/32", 50, 90), ("2K", "1/32", 90, 91),
                                          ("2K", "1/8", 90, 92), ("4K", "1/16", 90, 93),

@@ -13,7 +13,8 @@ module tb_acq;
   msh_cfg_t                           cfg;
   logic                               track_acq_start;
   logic                               track_acq_warm_start;
-  logic                               track_acq_reference;
+  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_first;
+  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_last;
   msh_acq_result_t                    track_acq_predicted;
   logic                               track_acq_abort;
   logic                               acq_track_done;
@@ -30,7 +31,8 @@ module tb_acq;
       .cfg                 (cfg),
       .track_acq_start     (track_acq_start),
       .track_acq_warm_start(track_acq_warm_start),
-      .track_acq_reference (track_acq_reference),
+      .track_acq_gate_first(track_acq_gate_first),
+      .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
       .acq_track_done      (acq_track_done),
@@ -49,9 +51,9 @@ module tb_acq;
   int    count0;
   int mode_auto, mode, guard_auto, guard;
   int thr_mode, thr_guard, timeout;
-  int action, start_at, predicted, expect_fail, reference;
+  int action, start_at, predicted, expect_fail, gate_first, gate_last;
   int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
-  int fail_at, reset_at, abort_at, restart_at, ratio, seed, warm_shift;
+  int fail_at, reset_at, abort_at, restart_at, ratio, seed;
 
   function automatic int arg(input string key);
     int value;
@@ -82,13 +84,10 @@ module tb_acq;
   int attempt_first;
   logic [SAMPLE_CNT_W-1:0] latest_count;
 
-  // Warm check contract: the result comes within WARM_RESULT_CLOCKS of the sample that ends the
-  // gate (predicted window start + N + 7) and names the window of the next symbol
+  // Warm check contract: the answer comes within WARM_RESULT_CLOCKS of the sample one after the
+  // gate's last (predicted window start + N + gate_last), and a result names the peak inside the
+  // gate
   localparam int WARM_RESULT_CLOCKS = 96;
-  localparam int WARM_GATE_END = 7;
-  localparam int WARM_TOLERANCE = 3;
-  localparam int REFERENCE_GATE_END = 15;
-  localparam int REFERENCE_TOLERANCE = 15;
   longint clock_count;
   longint gate_end_clock;
   int     gate_end_count;
@@ -140,13 +139,11 @@ module tb_acq;
       check(int'(acq_track_result.guard) == exp_guard, "guard");
       check(timing_error >= -tol_early && timing_error <= tol_time, "coarse timing");
       if (action == 1) begin
-        int next_start;
-        next_start = int'($signed(acq_track_result.symbol_start - SAMPLE_CNT_W'(predicted)));
-        check(
-            next_start >= (1 + warm_shift) * symbol - (reference ? REFERENCE_TOLERANCE
-              : WARM_TOLERANCE) && next_start <= (1 + warm_shift) * symbol + (reference
-              ? REFERENCE_TOLERANCE : WARM_TOLERANCE),
-            $sformatf("warm result names a start %0d samples after the prediction", next_start));
+        int peak;
+        peak = int'($signed(acq_track_result.symbol_start - SAMPLE_CNT_W'(predicted))) - symbol;
+        $display("WARM %s peak=%0d gate=%0d..%0d", name, peak, gate_first, gate_last);
+        check(peak >= gate_first && peak <= gate_last, $sformatf(
+              "warm result names a peak %0d samples after the predicted symbol end", peak));
         check_warm_timing();
       end
       check(cfo_error >= -tol_cfo && cfo_error <= tol_cfo, "fractional offset");
@@ -161,7 +158,8 @@ module tb_acq;
       $display("RESULT %s fail samples=%0d", name, used);
       check(expect_fail != 0, "failure where a result was expected");
       if (fail_at > 0) check(used >= fail_at - 1 && used <= fail_at + 1, "timeout sample");
-      check_warm_timing();
+      // a warm check that cannot cover its gate fails before the gate ends
+      if (gate_end_clock >= 0) check_warm_timing();
     end
     if (rst_n) check(!(acq_track_done && acq_track_fail), "done and fail together");
   end
@@ -213,10 +211,9 @@ module tb_acq;
     seed = arg("seed");
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
-    warm_shift = arg("warm_shift");
-    reference = arg("reference");
-    gate_end_count = predicted + warm_shift * symbol + (2048 << exp_mode) - 1
-        + (reference ? REFERENCE_GATE_END : WARM_GATE_END);
+    gate_first = arg("gate_first");
+    gate_last = arg("gate_last");
+    gate_end_count = predicted + (2048 << mode) + gate_last;
 
     cfg = '0;
     cfg.mode_auto = 1'(mode_auto);
@@ -232,7 +229,8 @@ module tb_acq;
     track_acq_predicted.symbol_start = SAMPLE_CNT_W'(predicted);
     track_acq_start = 1'b0;
     track_acq_warm_start = 1'b0;
-    track_acq_reference = 1'(reference);
+    track_acq_gate_first = WARM_GATE_W'(gate_first);
+    track_acq_gate_last = WARM_GATE_W'(gate_last);
     track_acq_abort = 1'b0;
     rsmp_out_valid = 1'b0;
     rsmp_out_sample = '0;

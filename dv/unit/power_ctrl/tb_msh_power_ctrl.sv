@@ -40,7 +40,6 @@ module tb_msh_power_ctrl;
   logic                       pwr_carrier_enable;
   logic                       pwr_ft_enable;
   logic                       pwr_core_hold;
-  logic                       pwr_track_entry;
   logic                       tuner_enable;
   logic                       pwr_reg_asleep;
   logic                       pwr_reg_sleep_discard;
@@ -68,7 +67,6 @@ module tb_msh_power_ctrl;
       .eq_busy              (eq_busy),
       .ft_busy              (ft_busy),
       .retain_in            (retain_in),
-      .pwr_track_entry      (pwr_track_entry),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
@@ -304,12 +302,7 @@ module tb_msh_power_ctrl;
   longint      hold_rise_cycle = -1;
   longint      hold_fall_cycle = -1;
 
-  int     entry_count = 0;
-  longint entry_cycle = -1;
-
   task automatic log_clear();
-    entry_count = 0;
-    entry_cycle = -1;
     discard_count = 0;
     drain_events = 0;
     wake_events = 0;
@@ -333,10 +326,6 @@ module tb_msh_power_ctrl;
   always @(posedge clk) begin
     if (rst_n) begin
       if (pwr_reg_sleep_discard) discard_count++;
-      if (pwr_track_entry) begin
-        entry_count++;
-        entry_cycle = cyc;
-      end
       if (pwr_reg_drain_timeout) drain_events++;
       if (pwr_reg_wake) wake_events++;
       if (pwr_ce_invalidate) begin
@@ -445,7 +434,6 @@ module tb_msh_power_ctrl;
     value.int_offset = INT_OFFSET_W'($urandom);
     value.pilot_phase = 2'($urandom);
     value.win_pos = WIN_POS_W'($urandom);
-    value.win_lead = WIN_LEAD_W'($urandom);
     value.tps_word = {4'($urandom), $urandom, $urandom};
     value.tps_lock = 1'b1;
     value.frame_offset = SYM_CNT_W'($urandom_range(0, SYM_MOD - 1));
@@ -550,9 +538,6 @@ module tb_msh_power_ctrl;
     wait_asleep(20 * sym_clocks);
     check(boundaries_after_request == 3, $sformatf(
           "%0d boundaries between request and stop, want 3", boundaries_after_request));
-    check(entry_count == 1 && entry_cycle == request_cycle + 1, $sformatf(
-          "%0d locked entry pulses, the last %0d clocks after the request, want 1 and 1",
-          entry_count, entry_cycle - request_cycle));
     check(stop_id == last_before + 3, "window did not stop on the third symbol");
     check(ring_at_invalidate == 3, $sformatf(
           "ring held %0d symbols at invalidate, want 3", ring_at_invalidate));
@@ -800,7 +785,6 @@ module tb_msh_power_ctrl;
           "cold start at the wake time without a restore");
     check(!retain_out.valid, "retained state marked valid before lock");
     check(discard_count == 0, "no discard before lock");
-    check(entry_count == 0, "locked entry pulse before lock");
     check(pwr_keeper == '0, "keeper given without a lock");
   endtask
 

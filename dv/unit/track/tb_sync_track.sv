@@ -16,7 +16,10 @@ module tb_sync_track;
   logic track_acq_start;
   logic track_acq_warm_start;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic track_acq_reference;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_first;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
@@ -72,17 +75,15 @@ module tb_sync_track;
       .pwr_track_warm_start (1'b0),
       .pwr_track_retain     ('0),
       .pwr_track_keeper     ('0),
-      .pwr_track_entry      (1'b0),
-      .pwr_track_stop       (1'b0),
-      .rsmp_out_count       ('0),
       .cfg                  (cfg),
       .acq_track_done       (acq_track_done),
       .acq_track_fail       (acq_track_fail),
       .acq_track_result     (acq_track_result),
       .track_acq_start      (track_acq_start),
       .track_acq_warm_start (track_acq_warm_start),
-      .track_acq_reference  (track_acq_reference),
       .track_acq_predicted  (track_acq_predicted),
+      .track_acq_gate_first (track_acq_gate_first),
+      .track_acq_gate_last  (track_acq_gate_last),
       .track_acq_abort      (track_acq_abort),
       .seq_all_carrier      (seq_all_carrier),
       .seq_all_valid        (seq_all_valid),

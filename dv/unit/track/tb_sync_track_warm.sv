@@ -27,11 +27,9 @@ module tb_sync_track_warm;
   msh_acq_result_t acq_track_result;
   logic track_acq_start;
   logic track_acq_warm_start;
-  logic track_acq_reference;
-  logic pwr_track_entry;
-  logic pwr_track_stop;
-  logic [SAMPLE_CNT_W-1:0] rsmp_out_count;
   msh_acq_result_t track_acq_predicted;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_first;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_last;
   logic track_acq_abort;
   msh_carrier_t seq_all_carrier;
   logic seq_all_valid;
@@ -84,17 +82,15 @@ module tb_sync_track_warm;
       .pwr_track_warm_start  (pwr_track_warm_start),
       .pwr_track_retain      (pwr_track_retain),
       .pwr_track_keeper      (pwr_track_keeper),
-      .pwr_track_entry       (pwr_track_entry),
-      .pwr_track_stop        (pwr_track_stop),
-      .rsmp_out_count        (rsmp_out_count),
       .cfg                   (cfg),
       .acq_track_done        (acq_track_done),
       .acq_track_fail        (acq_track_fail),
       .acq_track_result      (acq_track_result),
       .track_acq_start       (track_acq_start),
       .track_acq_warm_start  (track_acq_warm_start),
-      .track_acq_reference   (track_acq_reference),
       .track_acq_predicted   (track_acq_predicted),
+      .track_acq_gate_first  (track_acq_gate_first),
+      .track_acq_gate_last   (track_acq_gate_last),
       .track_acq_abort       (track_acq_abort),
       .seq_all_carrier       (seq_all_carrier),
       .seq_all_valid         (seq_all_valid),
@@ -215,7 +211,9 @@ module tb_sync_track_warm;
   logic [SYM_CNT_W-1:0] win_count_seen;
   logic [WIN_POS_W-1:0] win_pos_seen;
   msh_acq_result_t predicted_seen;
-  bit reference_seen;
+  int gate_first_seen;
+  int gate_last_seen;
+  int enable_cycle = -1;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -228,7 +226,8 @@ module tb_sync_track_warm;
         warm_check_count <= warm_check_count + 1;
         warm_check_cycle <= cycle - t0;
         predicted_seen   <= track_acq_predicted;
-        reference_seen   <= track_acq_reference;
+        gate_first_seen  <= int'(track_acq_gate_first);
+        gate_last_seen   <= int'(track_acq_gate_last);
       end
       if (track_acq_start) acq_start_count <= acq_start_count + 1;
       if (track_acq_abort) acq_abort_count <= acq_abort_count + 1;
@@ -259,6 +258,7 @@ module tb_sync_track_warm;
         rate_corr_now   <= track_rsmp_rate_corr;
       end
       if (track_all_state == RX_TRACK && track_cycle < 0) track_cycle <= cycle - t0;
+      if (track_win_enable && enable_cycle < 0) enable_cycle <= cycle - t0;
     end
   end
 
@@ -279,6 +279,7 @@ module tb_sync_track_warm;
     rate_load_count = 0;
     rate_load_cycle = -1;
     track_cycle = -1;
+    enable_cycle = -1;
   endtask
 
   task automatic check(input bit ok, input string message);
@@ -302,28 +303,42 @@ module tb_sync_track_warm;
     return (1 << fft_log2(mode)) >> (5 - int'(guard));
   endfunction
 
-  function automatic int lead(input msh_mode_e mode, input msh_guard_e guard, input int margin);
-    int backoff;
-    backoff = guard_length(mode, guard) / 8;
-    return (margin < backoff) ? margin : backoff;
-  endfunction
-
   typedef struct {
     int start;
     int check_count;
+    int gate_first;
+    int gate_last;
   } prediction_t;
 
+  function automatic int max_int(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int min_int(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
   function automatic prediction_t predict(input msh_mode_e mode, input msh_guard_e guard,
-                                          input msh_bandwidth_e bandwidth, input int margin,
-                                          input int sym_count, input int samples_to_boundary);
+                                          input msh_bandwidth_e bandwidth,
+                                          input msh_ft_profile_t profile, input int sym_count,
+                                          input int samples_to_boundary);
     prediction_t p;
     int guard_start;
     int n;
     int ng;
     n = 1 << fft_log2(mode);
     ng = guard_length(mode, guard);
-    // first sample after the keeper's boundary, moved on by the window's lead
-    guard_start = samples_to_boundary - lag_samples(bandwidth) + 1 + lead(mode, guard, margin);
+    // gate: the profile plus 3 samples of drift, one of noise, clipped at a first path on the
+    // window start and ending 32 samples before the guard's end; without a profile the guard
+    if (profile.valid) begin
+      p.gate_first = max_int(int'(profile.first) - 3, 0) - 1;
+      p.gate_last = min_int(int'(profile.first) + int'(profile.spread) + 4, ng - 32);
+    end else begin
+      p.gate_first = -1;
+      p.gate_last = ng - 32;
+    end
+    // first sample after the keeper's boundary
+    guard_start = samples_to_boundary - lag_samples(bandwidth) + 1;
     if (guard_start < 12) begin
       p.start = guard_start + ng + n + ng;
       p.check_count = (sym_count + 2) % SYM_MOD;
@@ -524,26 +539,33 @@ module tb_sync_track_warm;
           ));
   endtask
 
-  // One warm wake: restore, prediction and the check's answer
+  function automatic msh_ft_profile_t profile_of(input bit valid, input int first,
+                                                 input int spread);
+    msh_ft_profile_t profile;
+    profile.valid = valid;
+    profile.first = FT_PATH_W'(first);
+    profile.spread = FT_PATH_W'(spread);
+    return profile;
+  endfunction
+
+  // One warm wake: restore, prediction, gate and window of W+2, and the check's answer (0 a pass
+  // with the peak that many samples after the predicted symbol end, 1 a failure, 2 none)
   task automatic warm_case(input string name, input msh_mode_e mode, input msh_guard_e guard,
-                           input msh_bandwidth_e bandwidth, input int margin, input int sym_count,
-                           input int samples_to_boundary, input int offset, input int win_pos,
-                           input int answer, input int drift, input real residual,
-                           output prediction_t p);
+                           input msh_bandwidth_e bandwidth, input msh_ft_profile_t profile,
+                           input int sym_count, input int samples_to_boundary, input int offset,
+                           input int win_pos, input int answer, input int peak,
+                           input real residual, output prediction_t p);
     msh_retain_t retain;
     msh_keeper_t keeper;
     msh_acq_result_t result;
     int n;
     int ng;
-    int expected_start;
     real expected_word;
     n = 1 << fft_log2(mode);
     ng = guard_length(mode, guard);
     cfg.bandwidth = bandwidth;
-    // the window's lead comes from the retention, never from the margin setting
-    cfg.ft_margin = SAMPLE_CNT_W'(margin + 5);
+    cfg.ft_margin = SAMPLE_CNT_W'(5);
     retain = '0;
-    retain.win_lead = WIN_LEAD_W'(lead(mode, guard, margin));
     retain.valid = 1'b1;
     retain.nco_freq = NCO_FREQ_W'(-3217);
     retain.rate_corr = RATE_W'(93_501);
@@ -552,9 +574,10 @@ module tb_sync_track_warm;
     retain.int_offset = INT_OFFSET_W'(offset);
     retain.pilot_phase = 2'd2;
     retain.win_pos = WIN_POS_W'(win_pos);
+    retain.ft_profile = profile;
     keeper.sym_count = SYM_CNT_W'(sym_count);
     keeper.samples_to_boundary = SAMPLE_CNT_W'(samples_to_boundary);
-    p = predict(mode, guard, bandwidth, margin, sym_count, samples_to_boundary);
+    p = predict(mode, guard, bandwidth, profile, sym_count, samples_to_boundary);
     warm_wake(retain, keeper);
     wait_warm_check();
     repeat (60) @(negedge clk);
@@ -564,13 +587,18 @@ module tb_sync_track_warm;
           "%s: state %0d after the warm start", name, track_all_state));
     check(
         warm_check_count == 1 && predicted_seen.mode == mode && predicted_seen.guard == guard
-          && int'(predicted_seen.symbol_start) == p.start,
+          && int'(predicted_seen.symbol_start) == p.start && gate_first_seen == p.gate_first
+          && gate_last_seen == p.gate_last,
         $sformatf(
-        "%s: %0d warm checks, predicted start %0d, want %0d",
+        "%s: %0d warm checks, predicted start %0d gate %0d..%0d, want %0d gate %0d..%0d",
         name,
         warm_check_count,
         predicted_seen.symbol_start,
-        p.start
+        gate_first_seen,
+        gate_last_seen,
+        p.start,
+        p.gate_first,
+        p.gate_last
         ));
     check(nco_load_count == 1 && nco_word_now == retain.nco_freq, $sformatf(
           "%s: %0d NCO loads, word %0d, want the retained %0d",
@@ -597,15 +625,48 @@ module tb_sync_track_warm;
         track_all_mode,
         track_all_guard
         ));
-    check(!track_win_enable && acq_start_count == 0 && tps_start_count == 0, $sformatf(
-          "%s: window enable %b, %0d cold starts, %0d TPS starts during the check",
+
+    // window of W+2 on the keeper's grid, loaded with its count and position in the clock after
+    // the check's request, before any answer
+    check(
+        win_load_count == 1 && count_load_count == 1 && win_load_cycle == count_load_cycle
+          && win_load_cycle == warm_check_cycle + 1 && enable_cycle == win_load_cycle,
+        $sformatf(
+        "%s: %0d window loads at +%0d, %0d count loads at +%0d, enable at +%0d, check at +%0d",
+        name,
+        win_load_count,
+        win_load_cycle,
+        count_load_count,
+        count_load_cycle,
+        enable_cycle,
+        warm_check_cycle
+        ));
+    check(
+        int'(win_start_seen) == p.start + n + ng && int'(win_count_seen)
+          == (p.check_count + 1) % SYM_MOD && int'(win_pos_seen) == win_pos,
+        $sformatf(
+        "%s: window start %0d count %0d pos %0d, want %0d %0d %0d",
+        name,
+        win_start_seen,
+        win_count_seen,
+        win_pos_seen,
+        p.start + n + ng,
+        (p.check_count + 1) % SYM_MOD,
+        win_pos
+        ));
+    check(track_win_enable && track_seq_search && acq_start_count == 0 && tps_start_count == 0,
+          $sformatf(
+          "%s: window enable %b, search walks %b, %0d cold starts, %0d TPS starts in the check",
           name,
           track_win_enable,
+          track_seq_search,
           acq_start_count,
           tps_start_count
           ));
-    $display("%s: restore NCO at +%0d, rate at +%0d, warm check at +%0d clocks, predicted %0d",
-             name, nco_load_cycle, rate_load_cycle, warm_check_cycle, p.start);
+    $display(
+        "%s: restore NCO at +%0d, rate at +%0d, check and window at +%0d clocks, predicted %0d, gate %0d..%0d",
+        name, nco_load_cycle, rate_load_cycle, warm_check_cycle, p.start, p.gate_first,
+        p.gate_last);
 
     // answer per the acquisition's contract
     case (answer)
@@ -613,56 +674,33 @@ module tb_sync_track_warm;
         result = '0;
         result.mode = mode;
         result.guard = guard;
-        result.symbol_start = SAMPLE_CNT_W'(p.start + n + ng + drift);
+        result.symbol_start = SAMPLE_CNT_W'(p.start + n + ng + peak);
         result.frac_cfo = PHASE_W'(int'($floor(residual * 65536.0 + 0.5)));
         result.quality = 16'h4000;
         nco_load_count = 0;
+        win_load_count = 0;
         answer_done(result);
-        if (drift > 8 || drift < -8) begin
-          expect_cold_fallback(name);
-        end else begin
-          expected_start = p.start + n + ng + drift - lead(mode, guard, margin);
-          expected_word  = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
-          check(win_load_count == 1 && count_load_count == 1 && win_load_cycle == count_load_cycle,
-                $sformatf(
-                "%s: %0d window loads, %0d count loads, not in one clock",
-                name,
-                win_load_count,
-                count_load_count
-                ));
-          check(
-              int'(win_start_seen) == expected_start && int'(win_count_seen)
-                == (p.check_count + 1) % SYM_MOD && int'(win_pos_seen) == win_pos,
-              $sformatf(
-              "%s: window start %0d count %0d pos %0d, want %0d %0d %0d",
+        expected_word = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
+        check(win_load_count == 0 && track_win_enable && track_all_state == RX_VERIFY
+              && !track_seq_search, $sformatf(
+              "%s: %0d window loads, enable %b state %0d search walks %b after the check",
               name,
-              win_start_seen,
-              win_count_seen,
-              win_pos_seen,
-              expected_start,
-              (p.check_count + 1) % SYM_MOD,
-              win_pos
+              win_load_count,
+              track_win_enable,
+              track_all_state,
+              track_seq_search
               ));
-          check(track_win_enable && track_all_state == RX_VERIFY && !track_seq_search, $sformatf(
-                "%s: enable %b state %0d search walks %b after the check",
-                name,
-                track_win_enable,
-                track_all_state,
-                track_seq_search
-                ));
-          check(
-              nco_load_count == 1 && real'(nco_word_now) - expected_word <= 1.0
-                && expected_word - real'(nco_word_now) <= 1.0,
-              $sformatf(
-              "%s: %0d NCO loads, word %0d, want %f within 1",
-              name,
-              nco_load_count,
-              nco_word_now,
-              expected_word
-              ));
-          $display("%s: window load %0d clocks after done, NCO %0d clocks after done", name,
-                   win_load_cycle - done_cycle, nco_load_cycle - done_cycle);
-        end
+        check(
+            nco_load_count == 1 && real'(nco_word_now) - expected_word <= 1.0
+              && expected_word - real'(nco_word_now) <= 1.0,
+            $sformatf(
+            "%s: %0d NCO loads, word %0d, want %f within 1",
+            name,
+            nco_load_count,
+            nco_word_now,
+            expected_word
+            ));
+        $display("%s: NCO %0d clocks after done", name, nco_load_cycle - done_cycle);
       end
       1: begin
         answer_fail();
@@ -707,76 +745,6 @@ module tb_sync_track_warm;
     end else begin
       expect_cold_fallback(name);
     end
-  endtask
-
-  // Reference check of a locked sleep entry: the request from the last boundary's sample count
-  // and the lead guessed from the margin, the answer for the window that ends on the last
-  // boundary, and the lead measured against that window's first sample. A move of the last
-  // windows must not disturb the measurement. Without an answer the check is aborted on the last
-  // boundary and the guess is kept.
-  task automatic boundary_at(input int count);
-    @(negedge clk);
-    rsmp_out_count = SAMPLE_CNT_W'(count);
-    win_all_boundary = 1'b1;
-    @(negedge clk);
-    win_all_boundary = 1'b0;
-    repeat (4) @(negedge clk);
-  endtask
-
-  task automatic reference_case(input string name, input msh_mode_e mode, input msh_guard_e guard,
-                                input int margin, input int move, input int true_lead,
-                                input bit answer);
-    msh_acq_result_t result;
-    int n;
-    int ng;
-    int length;
-    int c0;
-    int guess;
-    int want;
-    n = 1 << fft_log2(mode);
-    ng = guard_length(mode, guard);
-    length = n + ng;
-    c0 = 1_000_000 + 777 * int'(mode) + true_lead;
-    cfg.ft_margin = SAMPLE_CNT_W'(margin);
-    guess = lead(mode, guard, margin);
-    check(track_all_state == RX_TRACK && track_all_mode == mode && track_all_guard == guard,
-          $sformatf("%s: not tracking in the case's mode and guard", name));
-    clear_log();
-    t0 = cycle;
-    boundary_at(c0);
-    repeat (100) @(negedge clk);
-    pwr_track_entry = 1'b1;
-    @(negedge clk);
-    pwr_track_entry = 1'b0;
-    repeat (10) @(negedge clk);
-    check(warm_check_count == 1 && reference_seen && predicted_seen.mode == mode
-          && predicted_seen.guard == guard
-          && int'(predicted_seen.symbol_start) == c0 + 1 + ng + guess, $sformatf(
-          "%s: %0d checks, reference %b, predicted start %0d, want %0d",
-          name, warm_check_count, reference_seen, predicted_seen.symbol_start,
-          c0 + 1 + ng + guess));
-    boundary_at(c0 + length);
-    boundary_at(c0 + 2 * length + move);
-    pwr_track_stop = 1'b1;
-    if (answer) begin
-      result = '0;
-      result.mode = mode;
-      result.guard = guard;
-      result.symbol_start = SAMPLE_CNT_W'(c0 + 3 * length + move - n + 1 + true_lead);
-      answer_done(result);
-    end
-    boundary_at(c0 + 3 * length + move);
-    repeat (20) @(negedge clk);
-    pwr_track_stop = 1'b0;
-    want = answer && (true_lead - guess <= 16) && (guess - true_lead <= 16) ? true_lead : guess;
-    check(int'(track_reg_status.win_lead) == want, $sformatf(
-          "%s: lead %0d, want %0d", name, track_reg_status.win_lead, want));
-    check(acq_abort_count == (answer ? 0 : 1), $sformatf(
-          "%s: %0d aborts, want %0d", name, acq_abort_count, answer ? 0 : 1));
-    check(track_all_state == RX_TRACK && acq_start_count == 0 && warm_fail_count == 0,
-          $sformatf("%s: state %0d, %0d cold starts, %0d warm_fail after the reference", name,
-                    track_all_state, acq_start_count, warm_fail_count));
-    $display("%s: lead %0d (guess %0d)", name, track_reg_status.win_lead, guess);
   endtask
 
   // Store value: rounded half up after the right shift to 8 bits, saturated
@@ -916,6 +884,13 @@ module tb_sync_track_warm;
 
   initial begin
     prediction_t p;
+    msh_ft_profile_t urban;
+    msh_ft_profile_t rural;
+    msh_ft_profile_t none;
+    // fine timing's reading of the urban and rural channels in 2K at 8 MHz
+    urban = profile_of(1'b1, 6, 50);
+    rural = profile_of(1'b1, 6, 9);
+    none = profile_of(1'b0, 0, 0);
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     cfg = '0;
@@ -934,9 +909,6 @@ module tb_sync_track_warm;
     pwr_track_warm_start = 1'b0;
     pwr_track_retain = '0;
     pwr_track_keeper = '0;
-    pwr_track_entry = 1'b0;
-    pwr_track_stop = 1'b0;
-    rsmp_out_count = '0;
     acq_track_done = 1'b0;
     acq_track_fail = 1'b0;
     acq_track_result = '0;
@@ -993,48 +965,49 @@ module tb_sync_track_warm;
     cfg.prbs_seed   = 16'(PRBS_SEED);
     repeat (3) @(negedge clk);
 
-    // keeper conversion over bandwidths, modes, guards, margins and the late case
-    warm_case("convert_8mhz", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 100, 1200, 5, 17, 1, 0, 0.0, p);
-    warm_case("convert_7mhz", MODE_2K, GUARD_1_4, BW_7MHZ, 8, 271, 2000, -3, 0, 1, 0, 0.0, p);
-    warm_case("convert_6mhz", MODE_8K, GUARD_1_8, BW_6MHZ, 40, 3, 9000, 0, 9, 1, 0, 0.0, p);
-    warm_case("convert_5mhz", MODE_4K, GUARD_1_16, BW_5MHZ, 0, 40, 4000, 1, 3, 1, 0, 0.0, p);
-    warm_case("convert_late", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 270, 7, 2, 5, 1, 0, 0.0, p);
-    warm_case("convert_edge", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 271, 8, 2, 5, 1, 0, 0.0, p);
-    warm_case("convert_first", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 5, 1, 2, 5, 1, 0, 0.0, p);
+    // keeper conversion over bandwidths, modes, guards and the late case, and the gate from
+    // profiles as fine timing reads the urban and rural channels, a long one, a first path near
+    // the window start, a spread beyond the guard and none
+    warm_case("convert_8mhz", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 100, 1200, 5, 17, 1, 0, 0.0, p);
+    warm_case("convert_7mhz", MODE_2K, GUARD_1_4, BW_7MHZ, rural, 271, 2000, -3, 0, 1, 0, 0.0, p);
+    warm_case("convert_6mhz", MODE_8K, GUARD_1_8, BW_6MHZ, profile_of(1'b1, 40, 300), 3, 9000, 0,
+              9, 1, 0, 0.0, p);
+    warm_case("convert_5mhz", MODE_4K, GUARD_1_16, BW_5MHZ, none, 40, 4000, 1, 3, 1, 0, 0.0, p);
+    warm_case("convert_late", MODE_2K, GUARD_1_32, BW_8MHZ, profile_of(1'b1, 2, 10), 270, 7, 2, 5,
+              1, 0, 0.0, p);
+    warm_case("convert_edge", MODE_2K, GUARD_1_32, BW_8MHZ, profile_of(1'b1, 3, 70), 271, 8, 2, 5,
+              1, 0, 0.0, p);
+    warm_case("convert_first", MODE_2K, GUARD_1_32, BW_8MHZ, none, 5, 1, 2, 5, 1, 0, 0.0, p);
 
-    // the check's answer out of its gate, and no answer at all
-    warm_case("check_far", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 11, 1500, 4, 0, 0, 2112, 0.0, p);
-    warm_case("check_timeout", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 11, 1500, 4, 0, 2, 0, 0.0, p);
+    // no answer at all
+    warm_case("check_timeout", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 11, 1500, 4, 0, 2, 0, 0.0, p);
 
-    // warm wake across the 272 wrap, drift of 2 samples and 0.08 carrier, offset verified
-    warm_case("warm_pass", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 270, 1500, 5, 17, 0, 2, 0.08, p);
+    // warm wake across the 272 wrap on the urban channel, a peak 12 samples after the symbol end
+    // and a residual of 0.08 carrier, offset verified
+    warm_case("warm_pass", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 270, 1500, 5, 17, 0, 12, 0.08, p);
     verify_walks("warm_pass", p, 17, 0, 1'b0, 1'b1);
 
-    // lead measured during the next entry: later and earlier than the guess, a move on the last
-    // windows, beyond the gate, and no answer
-    reference_case("reference_late", MODE_2K, GUARD_1_32, 8, 0, 13, 1'b1);
-    reference_case("reference_move", MODE_2K, GUARD_1_32, 3, -6, 1, 1'b1);
-    reference_case("reference_far", MODE_2K, GUARD_1_32, 8, 0, 30, 1'b1);
-    reference_case("reference_none", MODE_2K, GUARD_1_32, 8, 4, 9, 1'b0);
-
-    // the same with the drift the other way and a negative offset
-    warm_case("warm_pass_neg", MODE_2K, GUARD_1_8, BW_7MHZ, 8, 93, 800, -20, 4, 0, -2, -0.1, p);
+    // the rural channel with the peak early in its gate and a negative offset, and a wake
+    // without a retained profile
+    warm_case("warm_pass_neg", MODE_2K, GUARD_1_8, BW_7MHZ, rural, 93, 800, -20, 4, 0, 5, -0.1, p);
     verify_walks("warm_pass_neg", p, 4, 0, 1'b0, 1'b1);
+    warm_case("warm_noprofile", MODE_2K, GUARD_1_32, BW_8MHZ, none, 94, 700, 3, 8, 0, 0, 0.1, p);
+    verify_walks("warm_noprofile", p, 8, 0, 1'b0, 1'b1);
 
     // stale offsets: the carrier drifted by a whole spacing either way during sleep
-    warm_case("stale_plus", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 60, 1500, 7, 2, 0, 1, -0.2, p);
+    warm_case("stale_plus", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 60, 1500, 7, 2, 0, 9, -0.2, p);
     verify_walks("stale_plus", p, 2, 1, 1'b0, 1'b0);
-    warm_case("stale_minus", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 61, 1500, -64, 2, 0, 0, 0.2, p);
+    warm_case("stale_minus", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 61, 1500, -64, 2, 0, 8, 0.2, p);
     verify_walks("stale_minus", p, 2, -1, 1'b0, 1'b0);
 
     // no pilot correlation at all: an ambiguous verification
-    warm_case("ambiguous", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 62, 1500, 0, 2, 0, 0, 0.0, p);
+    warm_case("ambiguous", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 62, 1500, 0, 2, 0, 10, 0.0, p);
     verify_walks("ambiguous", p, 2, 0, 1'b1, 1'b0);
 
     // reset during the verification, then a warm wake that passes
-    warm_case("reset_verify", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 200, 900, 3, 6, 0, 1, 0.0, p);
+    warm_case("reset_verify", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 200, 900, 3, 6, 0, 11, 0.0, p);
     reset_in_verify("reset_verify", p, 6);
-    warm_case("after_reset", MODE_2K, GUARD_1_32, BW_8MHZ, 8, 201, 900, 3, 6, 0, -1, 0.0, p);
+    warm_case("after_reset", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 201, 900, 3, 6, 0, 7, 0.0, p);
     verify_walks("after_reset", p, 6, 0, 1'b0, 1'b1);
 
     // TPS seed of cold decodes, with the offset's phase step at 21/32 and 1/4 turn

@@ -9,10 +9,8 @@ module msh_sync_track_chk
     input logic                track_acq_start,
     input logic                track_acq_abort,
     input logic                track_acq_warm_start,
-    input logic                track_acq_reference,
-    input logic                reference_active,
-    input logic                pwr_track_stop,
-    input logic                win_all_boundary,
+    input logic                acq_track_done,
+    input logic                acq_track_fail,
     input logic                track_win_count_load,
     input logic                track_tps_start,
     input logic                warm_q,
@@ -52,29 +50,31 @@ module msh_sync_track_chk
   else $error("acquisition started and aborted together");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_win_load |-> state_q == RX_SET || state_q == RX_VERIFY)
-  else $error("window loaded outside the set and verify states");
+      track_win_load |-> state_q == RX_SET || state_q == RX_WARM_CHECK)
+  else $error("window loaded outside the set and warm check states");
 
   // Warm path handshakes
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_acq_warm_start && !track_acq_reference |-> state_q == RX_WARM_CHECK && !track_acq_start)
+      track_acq_warm_start |-> state_q == RX_WARM_CHECK && !track_acq_start)
   else $error("warm check requested outside the warm check state");
 
+  // The warm window is placed with the check's request, before the check answers
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_acq_reference |-> track_acq_warm_start && state_q == RX_TRACK && !track_acq_start)
-  else $error("reference check requested outside tracking");
+      track_acq_warm_start |=> track_win_load && track_win_count_load)
+  else $error("warm check started without the window of W+2");
 
-  // The reference check never outlives the window
+  // A warm answer moves the state on in the next clock
   assert property (@(posedge clk) disable iff (!rst_n)
-      reference_active && pwr_track_stop && win_all_boundary |=> !reference_active)
-  else $error("reference check still running after the window's last boundary");
+      state_q == RX_WARM_CHECK && (acq_track_done || acq_track_fail) |=> ##1
+      state_q != RX_WARM_CHECK)
+  else $error("warm check answer not taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       track_acq_warm_start |=> !track_acq_warm_start)
   else $error("warm check start longer than a pulse");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_win_count_load |-> track_win_load && state_q == RX_VERIFY)
+      track_win_count_load |-> track_win_load && state_q == RX_WARM_CHECK)
   else $error("window count loaded without the warm window");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,10 +135,8 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .track_acq_start     (track_acq_start),
     .track_acq_abort     (track_acq_abort),
     .track_acq_warm_start(track_acq_warm_start),
-    .track_acq_reference (track_acq_reference),
-    .reference_active    (reference_active),
-    .pwr_track_stop      (pwr_track_stop),
-    .win_all_boundary    (win_all_boundary),
+    .acq_track_done      (acq_track_done),
+    .acq_track_fail      (acq_track_fail),
     .track_win_count_load(track_win_count_load),
     .track_tps_start     (track_tps_start),
     .warm_q              (warm_q),
