@@ -101,8 +101,7 @@ guard tests               11/16, 3/8   share of the best peak, level of the next
 close test                1/16         margin that calls for a second span
 GI 1/4 test               9/16, 9/16   level, share of the best peak
 agreement                 Ng/16        gate and span peaks averaged within it
-warm gate, tolerance      +-8, +-3     samples
-reference gate, range     +-16, +-15   samples
+warm gate                 given        by the tracking unit, plus one edge sample each side
 ========================= ============ =====================================================
 
 The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
@@ -113,43 +112,38 @@ the recommended setting.
 Warm check
 ~~~~~~~~~~
 
-After a warm wake the tracking unit knows the mode, the guard and, from the symbol keeper, where
-the next symbol should be. The warm check confirms that with one correlation over that symbol
-(W+1) and corrects the timing and the fractional offset before the window of W+2 starts. We
-follow only the sums of the known guard and look for their peaks in a gate around the predicted
-end of W+1. Let ``S`` be ``track_acq_predicted.symbol_start``, ``N`` the FFT size and ``Ng`` the guard
-length of the predicted mode and guard.
+After a warm wake the tracking unit knows the mode and the guard, and the symbol keeper tells it
+where the window of the next symbol lies. It places the window there itself. The warm check then
+confirms, with one correlation over that symbol (W+1), that a signal of the retained mode and guard
+is present and that its timing still allows a window free of intersymbol interference, and it
+measures the residual fractional offset before the window of W+2 starts. The check never moves
+the window. We follow only the matched sum of the known guard. Let ``S`` be
+``track_acq_predicted.symbol_start``, ``N`` the FFT size, ``Ng`` the guard length of the predicted
+mode and guard, and ``g1`` and ``g2`` the signed offsets ``track_acq_gate_first`` and
+``track_acq_gate_last``.
 
-``S`` names the same sample as the ``symbol_start`` of a cold result: the first sample of the FFT
-window of W+1 (the first sample after its guard) on the first path, as acquisition would measure
-it. The guard of W+1 is then ``S - Ng`` to ``S - 1`` and the symbol ends at ``S + N - 1``, where
-the matched sum peaks.
+``S`` is the first sample of the FFT window of W+1 on the window grid in force before sleep, not
+the first path. A path that lies ``t`` samples into that window ends its symbol at ``S + N - 1 + t``,
+where its share of the matched sum peaks, so the sum's peak lies between the symbol ends of the
+first and the last path (at the power-weighted median of the paths when all of them are shorter
+than the guard). The gate is given as offsets from ``S + N - 1``, and ``tracking.rst`` says how the
+tracking unit derives it from fine timing's channel profile.
 
-1. The gate covers ``S + N - 1 - 8`` to ``S + N - 1 + 8`` and follows the matched and the
-   sharpened sums as the cold gate does (with the matched gate peak alone as the matched
-   estimate), so a check and a cold result agree on a channel with echoes. The sharpened sum at a
-   position needs every sample back to ``2 Ng + N - 1`` samples before it, so the check runs on
-   W+1 only when the first sample the unit takes after the start is no later than
-   ``S - 2 Ng - 8``. The tracking unit must therefore pulse ``track_acq_warm_start`` before that
-   sample arrives. When the start comes later, or ``S`` has already passed, the gate moves on by
-   whole symbols (``N + Ng``) to the first symbol that can be checked, and the result names the
-   symbol after that one.
-2. The check passes when the matched sum's largest normalized correlation in the gate reaches
-   ``acq_guard_threshold`` and the estimated peak lies within 3 samples of ``S + N - 1``. The
-   3 samples are the 2 samples of drift the specification allows plus one for the peak's own
-   noise at 15 dB. A peak below the threshold (no signal, or a wrong mode or guard) or further
-   than 3 samples away (the boundary has drifted outside the range) fails the check. A boundary
-   more than 8 samples away is outside the gate, whose largest value then lies at its edge, and
-   fails as well.
+1. The gate covers ``S + N - 1 + g1 - 1`` to ``S + N - 1 + g2 + 1``, one sample wider on each side
+   than the offsets. The matched sum at a position needs every sample back to ``N + Ng - 1``
+   samples before it, so the check runs only when the first sample the unit takes after the start
+   is no later than ``S + g1 - 1 - Ng``, and the gate's first position is more than 2 samples
+   ahead of the latest sample when the unit has its first sample. Otherwise the check fails at
+   once. It does not move on to a later symbol, because the window of W+2 has already been placed.
+2. The check passes when the largest normalized correlation in the gate reaches
+   ``acq_guard_threshold`` and its position ``p`` lies from ``S + N - 1 + g1`` to
+   ``S + N - 1 + g2``. A peak on one of the two edge samples fails, because the true maximum may
+   lie outside the gate. A peak below the threshold (no signal, or a wrong mode or guard) fails.
 3. On a pass ``acq_track_done`` pulses with the mode and guard of the prediction,
-   ``symbol_start = p + 1 + Ng`` for the peak ``p`` (the corrected window start of W+2, that is
-   ``S + N + Ng`` plus the measured drift), ``frac_cfo`` and ``quality`` as in a cold result.
-   On a failure ``acq_track_fail`` pulses instead. Either pulse comes no more than 96 clocks
-   after the sample ``S + N + 7`` (the end of the gate) arrives, that is within 14 samples at the
-   fastest sample rate (one per 7 clocks). The window of W+2 starts at ``S + N + Ng``, at least
-   64 samples after the end of W+1, so the result arrives at least 40 samples before it in every
-   mode and guard, and the tracking unit can load the corrected start into the symbol window in
-   time.
+   ``symbol_start = p + 1 + Ng`` (the window start of W+2 that the peak alone would give, kept for
+   the status), ``frac_cfo`` and ``quality`` as in a cold result. On a failure ``acq_track_fail``
+   pulses instead. Either pulse comes no more than 96 clocks after the sample ``S + N + g2`` (one
+   after the gate's last) arrives, that is within 14 samples at the fastest sample rate.
 
 ``frac_cfo`` is the fractional carrier offset of the stream that enters the unit, in carrier
 spacings scaled by 2^16 (plus or minus one half), measured from the angle of the matched sum at
@@ -158,24 +152,16 @@ tracking unit adds to the NCO word exactly as it does with a cold result. The ch
 it. An offset that has drifted by more than half a carrier aliases, and the integer verification
 on W+2 and W+3 catches it.
 
-A reference check (``track_acq_warm_start`` with ``track_acq_reference`` high) runs the same way
-while the receiver is still locked, during a sleep entry, so that the tracking unit can measure the
-window's lead over the symbol start before sleep (``tracking.rst``). Its gate covers
-``S + N - 1`` plus or minus 16 samples and it passes on the threshold with any peak within 15
-samples, because its prediction is a guess of the lead rather than a boundary that may only have
-drifted. Its result has the same meaning as a warm result.
-
 =============================== ========================================================
 warm check contract             value
 =============================== ========================================================
-``track_acq_predicted``         mode, guard, ``symbol_start`` of W+1 (cold meaning)
-start no later than             before sample ``S - 2 Ng - 8`` arrives
-search range                    ``S + N - 1`` plus or minus 8 samples
-pass                            peak at least ``acq_guard_threshold``, within 3 samples
-done or fail                    at most 96 clocks after sample ``S + N + 7``
-result ``symbol_start``         ``S + N + Ng`` plus the measured drift (window of W+2)
+``track_acq_predicted``         mode, guard, ``symbol_start`` of W+1 (window grid)
+``track_acq_gate_first, _last`` gate offsets ``g1``, ``g2`` from ``S + N - 1``, signed
+start no later than             before sample ``S + g1 - 1 - Ng`` arrives, else fail
+pass                            peak at least ``acq_guard_threshold``, from ``g1`` to ``g2``
+done or fail                    at most 96 clocks after sample ``S + N + g2``
+result ``symbol_start``         ``p + 1 + Ng``
 result ``frac_cfo``             residual fractional offset, carrier spacings x 2^16
-reference check                 gate plus or minus 16, pass within 15 samples
 =============================== ========================================================
 
 Schedule and memories
@@ -250,8 +236,10 @@ build, and the window case in both builds. ``make test-acq-sweep`` runs every mo
 three channels each in the 8K build, and ``make test-acq-limits`` runs an echo of 0.9 times the
 main path at half and at 90% of the guard in 2K at GI 1/32 and 1/8 and in 4K at GI 1/16. The
 signal is random 16-QAM OFDM with a two-path channel (second path at 4 samples, amplitude 0.5), a
-three-path one, a single path or a strong echo, a carrier offset drawn from -0.45 to 0.45 carrier
-(plus or minus 0.1 for the warm drift cases), and white noise at 15 dB SNR over the sampled band.
+three-path one, a single path, a strong echo or, for the warm cases, the urban profile of the
+channel model at 8 MHz (12 paths over 46 samples, fixed amplitudes and random phases), a carrier
+offset drawn from -0.45 to 0.45 carrier (plus or minus 0.1 for the warm drift cases), and white
+noise at 15 dB SNR over the sampled band.
 The resampler timing is that of an 8 MHz channel at 50 ppm or of a 5 MHz channel. Expected values
 come from the stream model in ``dv/unit/acq/acq_model.py``.
 
@@ -265,18 +253,18 @@ coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +    
                                                      Ng/8 - 3) samples
 fractional offset error, strong echo                 0.02 carrier, or 3 sigma of    0.0186 at most
                                                      the case (0.026 to 0.038)
-warm check, prediction off by +-2, offset +-0.1      pass, start within 1 sample,   0 samples,
-(2K GI 1/32 and 8K GI 1/8, 8 cases)                  offset within 0.02 carrier     0.0054 carrier
-warm check, off by +1 (2K) and -2 (4K)               pass, start within 1 sample    0 samples
-warm check, off by +5 and -4 (2K and 4K), +5 and     fail                           fail
--12 (2K and 8K), noise only, guard 1/4 predicted
-for 1/32
-warm start on the last sample that allows W+1, and   check of W+1, and of W+2,      both as
-one sample later (2K GI 1/16)                        start within 1 sample          expected
-reference check, guess off by +12 (2K GI 1/8) and    pass, start within 1 sample    0 samples
--14 (2K GI 1/32)
-reference check, guess off by +20 (2K GI 1/8)        fail                           fail
-warm result after the sample that ends the gate      96 clocks                      88 (pass), 47
+warm check, urban channel, drift +-2, offset +-0.1   pass, peak in the gate, offset peak 8 to 18
+(2K GI 1/32 and 8K GI 1/8, 8 cases)                  within 0.02 carrier            after the end,
+                                                                                    0.0082 carrier
+warm check, one path, drift +1 (2K), -2 (4K), and    pass, peak in the gate         peak 6 to 9
+-2 with no profile (2K GI 1/32)
+warm check, urban channel, drift -58 and +30 (2K),   fail                           fail
+-58 and +60 (8K), one path -15 (2K), +40 (4K) and
+-14 with no profile (2K), noise only, guard 1/4
+predicted for 1/32, 4K predicted for 2K
+warm start on the last sample that covers the gate,  pass, and fail                 as expected
+and one sample later (2K GI 1/16)
+warm answer after the sample one after the gate      96 clocks                      81 (pass), 41
                                                                                     (fail)
 timeout after 3 (8K build) or 4 (2K) periods         within one sample              exact
 ==================================================== ============================== ==============
@@ -323,5 +311,7 @@ Known limits
 The guard test assumes an SNR well above 5 dB, because the sum twice as long as the guard must
 reach 3/8. At GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the
 guard length can read as GI 1/8. A path later than the first and stronger than it pulls the timing
-towards itself. A warm check whose predicted guard is shorter than the true one can pass.
+towards itself. A warm check whose predicted guard is shorter than the true one can pass, and so
+can a warm check whose window has drifted past its room by less than the channel's spread
+(``tracking.rst``).
 ``known_issues.rst`` lists these.

@@ -68,9 +68,12 @@ First review
        drift of 0.8 carrier reads as -0.2 and the warm path runs one bin off.
      - serious
      - The search datapath verifies the retained offset with candidates m-1, m and m+1 on two
-       symbols, and anything but m falls back to a cold start.
+       symbols, and anything but m falls back to a cold start. The warm check itself only
+       confirms signal, mode, guard and a timing inside the gate of the retained channel
+       profile, and the window comes from the keeper whatever the check measures.
      - ``t2k_warm_stale_offset`` in ``test-top`` (a whole carrier of drift during sleep: one
-       ``WARM_FAIL``, acquisition from scratch, no beat of the failed warm path sent).
+       ``WARM_FAIL``, acquisition from scratch, no beat of the failed warm path sent);
+       ``stale_plus`` and ``stale_minus`` in ``test-track``.
    * - R6
      - A full output FIFO dropped the beat with tlast, so two symbols ran together downstream. A
        soft reset dropped tvalid while tready was low.
@@ -163,8 +166,10 @@ Second review
        behind while status shows lock.
      - serious
      - Cancellation is allowed only until the window stops; after that the entry finishes and
-       the warm path starts at once, with symbol phase and count kept running.
-     - ``test-power-ctrl`` (``wake_after_stop``, and late wakes in ``random``); ``test-top``:
+       the warm path starts at once, with symbol phase and count kept running and the window
+       placed on the keeper's grid.
+     - ``test-power-ctrl`` (``wake_after_stop``, and late wakes in ``random``); the late case
+       and its edge (``convert_late``, ``convert_edge``) in ``test-track``; ``test-top``:
        ``t2k_wake_late`` and ``t2k_wake_late_timer`` (wake request or wake time just after the
        window stops: the entry finishes, warm wake with the count kept running), and
        ``t2k_wake_cancel`` and ``t2k_wake_cancel_timer`` (wake before the stop cancels).

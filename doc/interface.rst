@@ -150,14 +150,15 @@ Warm wake
 ~~~~~~~~~
 
 At a warm wake the receiver restores its mode, guard, integer offset, pilot phase, window
-position, loop state, tuner gain and TPS word, lock and frame position, and continues the symbol
-count modulo 272 from the symbol keeper. It also restores the window's lead over the cyclic-prefix
-peak, which it measures during the entry on the symbol after the one in progress at the request,
-with no event. Let W+1 be the first symbol after the wake that the warm
-check can still take (the symbol in progress at the wake, or the next one when the wake comes too
-close to its guard, see ``tracking.rst``). The warm check runs on W+1 and corrects up to 2 samples
-and 0.1 carrier spacing of drift, the FFT restarts with W+2, the integer offset is verified on W+2
-and W+3, and the first equalized symbol is W+2. Seen at the ports:
+position, loop state, tuner gain, TPS word, lock and frame position and fine timing's channel
+profile, and continues the symbol count modulo 272 from the symbol keeper. The window continues
+the grid it had before the sleep. Let W+1 be the first symbol after the wake that the warm check
+can still take (the symbol in progress at the wake, or the next one when the wake comes too close
+to its guard, see ``tracking.rst``). The warm check runs on W+1, confirms the signal, mode, guard
+and timing, and corrects up to 0.1 carrier spacing of drift. The FFT restarts with W+2, the
+integer offset is verified on W+2 and W+3, the first equalized symbol is W+2, and fine timing
+takes up to 2 samples of timing drift with its first window move after the wake. Seen at the
+ports:
 
 * The first beat after the wake belongs to symbol W+2, and it leaves within **8 symbols** of the
   wake clock when the offsets have drifted at most 0.1 carrier spacing and 2 samples during the
@@ -175,8 +176,9 @@ and W+3, and the first equalized symbol is W+2. Seen at the ports:
 Fallback
 ~~~~~~~~
 
-The warm path falls back to a cold start when the warm check fails (no correlation peak within 3
-samples of the predicted boundary, or below the threshold), or when the integer verification on
+The warm path falls back to a cold start when the warm check fails (a correlation peak below the
+threshold, or outside the gate that the retained channel profile leaves, see ``tracking.rst``), or
+when the integer verification on
 W+2 and W+3 finds any winner but the retained offset, or no clear winner. The verification catches
 a stale retained offset, for example a tuner that drifted by 0.8 carrier spacing, which the warm
 check alone would read as -0.2. On a fallback:

@@ -79,16 +79,18 @@ Features not yet built
 Weaknesses
 ----------
 
-* The warm check and the reference check before sleep each take the matched sum's peak of one
-  symbol. On a multipath channel the correlation has a flat top as wide as the delay spread, and
-  the peak of one symbol lies anywhere on it: 1 to 3 samples apart between the two checks on the
-  rural channel, 8 on the urban one at GI 1/32. The check's tolerance of 3 samples leaves 1 for
-  this after the 2 samples of drift, so a wake with 2 samples of drift can fall back to a cold
-  start. An estimate of the middle of the top, or one averaged over more symbols, would remove
-  this.
-* The reference check needs the request at least ``Ng + 16 - T`` samples before the end of the
-  symbol in progress (``tracking.rst``). A later request keeps the guess ``min(ft_margin, Ng/8)``
-  as the lead.
+* The warm check takes the matched sum's peak of one symbol, which on a dispersive channel lies
+  anywhere between the first and the last path: 2 to 8 samples after the first path in the
+  urban drift cases of ``make test-acq`` (2K at GI 1/32 and 8K at GI 1/8). Its gate must hold the
+  whole retained spread, so a drift past the window's ISI-free room by up to the spread plus
+  5 samples can pass, and the window then takes intersymbol interference until fine timing's first
+  CIR after the wake moves it back (``tracking.rst``, Gate). A probe on the urban channel in 2K at
+  GI 1/32 with a drift of -20 samples (12 samples past the room) passed with its peak 15 samples
+  after the first path, which is why the failing urban case of ``test-acq`` drifts by -58.
+* The warm gate ends 32 samples before the end of the guard, so that the check's offset is in
+  force for W+2. A peak in the last 32 samples of the guard fails even where the window would be
+  free of interference, which needs a first path further into the guard than fine timing places
+  it.
 * The offset verification scans three candidates only. With the scrambled (uncorrelated) walks
   of the ``ambiguous`` case in ``make test-track`` and a different random draw of the pilots,
   the ratio test was seen to pass on ``m``, so noise alone can verify the retained offset now and

@@ -20,13 +20,12 @@ Sleep entry
 A sleep request is the pulse ``reg_pwr_sleep`` in clock ``q``. It is taken only while the
 controller is awake. The entry runs these steps.
 
-1. Three more symbols. If ``track_pwr_locked`` is high at ``q``, the controller pulses
-   ``pwr_track_entry`` in ``q + 1``, so that the tracking unit measures the window's lead during
-   these symbols (``tracking.rst``), counts ``win_all_boundary`` pulses after ``q`` and raises
-   ``pwr_win_stop`` in the clock after the second one. The window ends with the first boundary it gives while ``pwr_win_stop`` is high, which is
-   the third, and that last window takes no move. The symbol that was being received at ``q`` and
-   the two after it are in the FFT and the delay ring then, and every symbol completed before
-   ``q`` leaves the equalizer during the drain of the third.
+1. Three more symbols. If ``track_pwr_locked`` is high at ``q``, the controller counts
+   ``win_all_boundary`` pulses after ``q`` and raises ``pwr_win_stop`` in the clock after the
+   second one. The window ends with the first boundary it gives while ``pwr_win_stop`` is high,
+   which is the third, and that last window takes no move. The symbol that was being received at
+   ``q`` and the two after it are in the FFT and the delay ring then, and every symbol completed
+   before ``q`` leaves the equalizer during the drain of the third.
 2. Empty. The controller waits until ``fft_busy`` and ``ft_busy`` are low, then another
    ``SETTLE_CLOCKS + 1`` clocks (65) so that the carriers of the delayed symbol leave the channel
    estimator.
@@ -42,10 +41,7 @@ controller is awake. The entry runs these steps.
 
 The acquisition enable ``pwr_acq_enable_allow`` drops earlier, in the clock after the first clock
 with ``acq_busy`` low once the window has stopped (or at once, for an entry that is not locked).
-It is high while the window runs, so the tracking unit's reference check starts with the group's
-clock on, and the tracking unit aborts a check that is still running on the window's last
-boundary. The
-top keeps a group's clock on while its busy flag is high (enable OR busy), as it does now for the
+The top keeps a group's clock on while its busy flag is high (enable OR busy), as it does for the
 FFT and the carrier side, so a flag that rises in the clock where the controller decides is still
 covered.
 
@@ -105,8 +101,10 @@ units), and its window's last sample is the resampler output presented 3 clocks 
 The symbols after it follow every ``L`` samples with counts ``sym_count + 1`` and so on, modulo
 272. The keeper follows the window itself, wherever fine timing had placed it, and not the first
 path. It runs from ``b`` whether or not the entry is finished, so a wake that comes during the
-drain loses no symbol. What it cannot know is the drift of the
-tuner and the transmitter clock during the off-time, which the warm check measures and corrects.
+drain loses no symbol. The window after a warm wake continues this grid. What the keeper cannot
+know is the drift of the tuner and the transmitter clock during the off-time. The warm check makes
+sure that drift still leaves the window where fine timing can take it back, and measures the
+carrier's share, and fine timing's first CIR after the wake corrects the timing.
 
 For example, in 2K at GI 1/32 (``L`` = 2,112) with ``r`` = 1.75 (``4r`` = 7 clocks), a last
 boundary with count 270 and a wake 30,000 clocks later give ``S`` = floor(4,285.71) = 4,285, so
@@ -168,9 +166,9 @@ The sequence relies on these behaviours of the units around the controller.
   ``pwr_acq_enable_allow`` with the acquisition's own run condition.
 * The tracking unit and the TPS decoder take ``retain_out`` and ``pwr_keeper`` with the top's
   ``core_warm_start``, and the core starts from acquisition after a cold wake.
-* The tracking unit's reference check, started by ``pwr_track_entry``, has ended by the window's
-  last boundary, and the lead it measured is in ``retain_in`` two clocks later, long before the
-  gate.
+* Fine timing's channel profile in ``retain_in`` describes the window in force, which the last
+  window before the stop no longer moves, so the profile taken at the gate matches the keeper's
+  grid.
 
 Ports
 -----
@@ -192,7 +190,6 @@ track_pwr_rate                in    [RATE_W-1:0]           resampler step, nomin
 acq_busy, fft_busy, ce_busy,  in    logic                  idle flags, low when idle
 eq_busy, ft_busy
 retain_in                     in    msh_retain_t           live state to retain
-pwr_track_entry               out   pulse                  locked entry taken, in ``q + 1``
 pwr_win_stop                  out   logic                  stop the window at its next boundary
 pwr_ce_invalidate             out   pulse                  drop the delay ring and pilot store
 pwr_eq_flush                  out   pulse                  drop the FIFO behind the presented beat
@@ -230,8 +227,7 @@ design.
 =================== ===========================================================================
 test                what is checked
 =================== ===========================================================================
-burst               request mid-symbol while locked: one ``pwr_track_entry`` in ``q + 1``, three
-                    boundaries to the stop, three ring symbols invalidated and counted, every
+burst               request mid-symbol while locked: three boundaries to the stop, three ring symbols invalidated and counted, every
                     earlier symbol output whole, restore and warm start at ``q + wake_time``,
                     retained state, keeper
 drain_slow          ``tready`` low through the invalidate, drained within the timeout, no flush
@@ -244,8 +240,8 @@ wake_after_stop     wake request during the drain: the entry finishes, restore i
 wake_time           tuner rises ``tuner_lead`` clocks before the restore
 keeper              8K and 2K at plus and minus 50 ppm over 13 to 290 symbols (off-times not a
                     multiple of 4, across the 272 wrap), and 16 consecutive wake clocks
-cold                request during acquisition: no ``pwr_track_entry``, the attempt finishes,
-                    cold start, nothing valid
+cold                request during acquisition: the attempt finishes, cold start, nothing
+                    valid
 reset               reset during the drain, outputs at reset values, request in the first clock
                     after the reset
 warm_off            ``WARM_START`` clear in the wake clock: a locked entry wakes cold with the
@@ -331,17 +327,16 @@ field                           source                                    checke
                                                                           sequencer's
 ``win_pos``                     the last boundary's tag                   the window's own
                                                                           position
-``win_lead``                    tracking status ``win_lead``              not checked
+``ft_profile``                  fine timing's channel profile             not checked
 ``tps_word``, ``tps_lock``      ``tps_reg_word``, ``tps_reg_lock``        not checked
 ``frame_offset``                ``tps_seq_frame_offset``                  not checked
 =============================== ========================================= ====================
 
 The loop state is retained as the loops' outputs, the NCO word and the rate correction, into
 which each loop's integrator is folded. The tracking unit restarts both loops on top of them
-(``tracking.rst``), so no integrator is retained on its own. ``win_lead`` is the window's lead over
-the acquisition's symbol start, measured by the tracking unit's reference check during the entry
-(or its first guess when the check could not run), a field of the tracking status that no register
-shows.
+(``tracking.rst``), so no integrator is retained on its own. ``ft_profile`` is the first path's
+position in the window and the spread of fine timing's last decision on a complete grid, from
+which the tracking unit sets the warm check's gate.
 
 Warm start
 ~~~~~~~~~~

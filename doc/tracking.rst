@@ -76,9 +76,10 @@ SET        window loaded Ng/8 before ``symbol_start``, NCO         first ``win_a
            set from the fractional offset, mode and guard out to
            every unit
 SEARCH     integer offset and pilot phase search on A and A+1      search success
-WARM_CHECK retained state restored, warm check of W+1 requested    check passed, or fallback
-VERIFY     window loaded for W+2, retained offset verified on      ``m`` found, or fallback
-           the tracked walks W+2 and W+3
+WARM_CHECK retained state restored, window loaded for W+2, warm    check passed, or fallback
+           check of W+1 requested
+VERIFY     retained offset verified on the tracked walks W+2 and   ``m`` found, or fallback
+           W+3
 TRACK      tracked walks, carrier and sampling loops               loss of lock
 ========== ======================================================= ===========================
 
@@ -158,37 +159,18 @@ At a warm wake the core leaves reset with the retained state on ``pwr_track_reta
 symbol keeper's position on ``pwr_track_keeper``, and ``pwr_track_warm_start`` pulses in its first
 clock (clock ``t0``, two clocks after the power controller's wake clock ``w`` in the receiver).
 We restore the state, predict where the next whole symbol W+1 lies in the resampler's new sample
-count, let the acquisition check that symbol, load the window for W+2 and verify the integer offset
-on W+2 and W+3. W+2 and W+3 are tracked walks, so they are equalized like any later symbol.
+count, place the window of W+2 on the keeper's grid, let the acquisition check W+1 and verify the
+integer offset on W+2 and W+3. W+2 and W+3 are tracked walks, so they are equalized like any later
+symbol.
 
-The prediction needs one figure that only the running receiver knows: the window's lead, the
-number of samples by which the acquisition's symbol start (the cyclic-prefix peak) lies after the
-window's first sample. Fine timing leaves the first path anywhere in its band and the peak lies
-after the first path when echoes trail it, so the lead is 2 to 7 samples away from the cold path's
-back-off on the test channels. We measure it during the sleep entry and retain it.
-
-Window lead
-  The power controller pulses ``pwr_track_entry`` in the clock after it takes a sleep request
-  while locked (``q + 1``). In TRACK we then ask the acquisition for a reference check:
-  ``track_acq_warm_start`` with ``track_acq_reference`` two clocks later, and
-  ``symbol_start = c + 1 + Ng + T``, where ``c`` is the resampler count at the last boundary and
-  ``T = min(cfg.ft_margin, Ng/8)`` is the first guess of the lead. The count is
-  ``rsmp_out_count`` sampled with ``win_all_boundary``, which is the window's last sample, because
-  the boundary comes 3 clocks after that sample and the next one at least 4 clocks after it. The
-  acquisition moves its gate on by whole symbols to the first symbol it can check, X1 (the symbol
-  after the one in progress at the request), and answers with the window start of X2 plus the
-  lead. X2 is the window that ends on the boundary where ``pwr_track_stop`` is high, and it takes
-  no move, so on that boundary the lead is the answer less X2's first sample, ``c3 - N + 1`` for
-  the count ``c3`` at that boundary. Moves of fine timing before that boundary therefore do not
-  disturb the figure.
-
-  A check that has not answered by that boundary (X1 was too close, so the gate moved on to X2) is
-  aborted with ``track_acq_abort``, so the acquisition is idle before the controller drops its
-  clock. X1 can be checked when the request comes at least ``Ng + 16 - T`` samples before the end
-  of the symbol in progress. A failed or aborted check, or a lead more than 16 samples from ``T``,
-  keeps ``T``. The lead is the status field ``win_lead``, which the power controller retains, and
-  the wake uses it in place of ``T``. A lock loss during the entry restarts acquisition, which
-  ends the reference check, and its answer is then never taken for an acquisition result.
+The keeper followed the window itself through sleep, wherever fine timing had placed it, so the
+window continues its grid with no figure measured before sleep. The first path then lies where
+fine timing left it, moved by the drift of the off-time. Fine timing corrects that error by its
+normal bounded moves once its first CIR after the wake is ready, and the channel estimator's
+rotation covers those moves. Until then the window stays free of intersymbol interference only as
+long as the drift stays inside the room that fine timing's placement left on either side. The
+check on W+1 confirms the signal, the mode and the guard, makes sure the timing is still where an
+ISI-free window can be, and measures the residual fractional offset. It never moves the window.
 
 Restore
   Mode, guard, integer offset ``m`` and pilot phase are taken from the retained state and go out to
@@ -226,30 +208,82 @@ Keeper to sample count
 
   The 30.5 clocks are the parameter ``WAKE_LAG_HALF_CLOCKS`` (61), and
   ``lag = 1 + floor(61 * BW / 112)`` with ``BW`` in MHz. The ADC phase adds up to a quarter of a
-  sample either way, and the warm check measures what is left.
+  sample either way. Together with the rounding of the lag and the part of a sample that the
+  keeper's floor dropped, the prediction can be about one sample off before any drift.
 
-Prediction
-  With the retained lead ``T`` (``pwr_track_retain.win_lead``), and the guard of the next symbol
-  starting at ``b + 1``, we predict ``S = b + 1 + T + Ng`` for W+1 (count ``sym_count + 1``). The acquisition needs the start pulse before sample ``S - Ng - 8``, so when
-  ``b + 1 + T`` is below 12 (8 samples and a margin of 4) W+1 is the symbol after it:
-  ``S`` grows by ``N + Ng`` and the count by one. ``track_acq_warm_start`` pulses in ``t0 + 4`` with
-  ``track_acq_predicted`` (retained mode and guard, ``symbol_start = S``), which stays valid.
+Prediction and window
+  With the guard of the next symbol starting at ``b + 1``, W+1 (count ``sym_count + 1``) has its
+  window start at ``S = b + 1 + Ng`` on the keeper's grid. The acquisition needs the start pulse
+  before sample ``S + g1 - 1 - Ng`` (see the gate below, ``g1`` is at least -1), so when
+  ``b + 1`` is below 12 (8 samples and a margin of 4) W+1 is the symbol after it: ``S`` grows by
+  ``N + Ng`` and the count by one. ``track_acq_warm_start`` pulses in ``t0 + 4`` with
+  ``track_acq_predicted`` (retained mode and guard, ``symbol_start = S``) and the gate on
+  ``track_acq_gate_first`` and ``track_acq_gate_last``, which stay valid. In the next clock we load
+  the window of W+2: ``track_win_load`` with ``track_win_start = S + N + Ng``, and in the same clock
+  ``track_win_count_load`` with ``track_win_count = sym_count + 2`` (or ``+ 3`` in the late case)
+  modulo 272 and ``track_win_pos`` the retained window position. The window's enable rises with
+  the load. The count continues the keeper's, so the scattered-pilot phase, the TPS frame position
+  and the output tags go on without a relabel.
 
-  The check then sees the drift of the off-time, the rounding of the lag (at most half a sample)
-  and the estimates' own scatter on W+1 and on the reference symbol. On the urban channel at GI
-  1/32 that scatter alone exceeds the acquisition's tolerance (see ``doc/known_issues.rst``).
+Gate
+  Fine timing retains its channel profile (``pwr_track_retain.ft_profile``): ``first`` (``F``), the
+  first path's position in the window in force, and ``spread`` (``D``), the last path less the
+  first, both in samples. The window is free of intersymbol interference while the first path lies
+  from 0 to ``Ng - D`` samples into it. After a drift of ``d`` samples the first path lies at
+  ``F + d``, and the matched sum's peak lies somewhere from ``F + d`` to ``F + D + d`` samples after
+  the predicted symbol end ``S + N - 1``. A single symbol's peak wanders over that whole range on a
+  dispersive channel, so the gate must hold all of it:
+
+  * ``g1 = max(F - 3, 0) - 1``
+  * ``g2 = min(F + D + 4, Ng - 32)``
+
+  The 3 samples are the specification's 2 samples of drift and one for the prediction's own error.
+  The 1 (4 = 3 + 1 on the late side) is for the peak's noise. A peak before the symbol end means a
+  first path before the window start, so the early side never reaches further than that. The gate
+  ends 32 samples before the end of the guard, so that the answer (at most 96 clocks, 14 samples)
+  and the NCO word it gives (22 clocks after the answer, then the derotator and the resampler)
+  are in force before the window of W+2 starts.
+
+  With ``F`` and ``D`` as retained, and the peak anywhere between the first and the last path plus
+  a sample of noise, these drifts are certain to fail the check:
+
+  * early, ``d < max(-3, -F) - 2 - D``,
+  * late, ``d > min(D + 5, Ng - 31 - F)``.
+
+  The window is ISI-free for ``-F <= d <= Ng - D - F``. Every drift of up to 2 samples that keeps
+  it so passes (its peak lies from ``F - 2`` to ``F + D + 2``), unless that range reaches into the
+  last 32 samples of the guard. Drifts from ``max(-3, -F) - 2 - D`` to ``-F - 1`` and from
+  ``Ng - D - F + 1`` to ``min(D + 5, Ng - 31 - F)`` may pass with the window in intersymbol
+  interference, depending on where in the spread the peak of W+1 falls. Fine timing's first CIR
+  after the wake then moves the window back, and the symbols up to that move carry the
+  interference (``known_issues.rst``). A drift larger than the profile's spread plus 5 samples
+  fails even where the room is larger, because the specification allows 2 samples and such a
+  drift means the keeper or the retained state is wrong.
+
+  For example, fine timing reads the urban channel of the tests in 2K at GI 1/32 as ``F`` = 6 and
+  ``D`` = 50 (the first path about 2 samples early, the last about 2 late, ``fine_timing.rst``).
+  The gate is 2 to 32, the window is ISI-free for drifts from -6 to 8, drifts below -55 or above
+  27 certainly fail, and drifts from -55 to -7 and from 9 to 27 may pass. On the rural channel in
+  2K at GI 1/4, ``F`` = 6 and ``D`` = 9 give a gate of 2 to 19, and drifts below -14 or above 14
+  fail. There the early side is exact, and a drift of 15 to 497 samples fails though the window
+  would be ISI-free.
+
+  Where the spread leaves less than 2 samples of room on a side (``F < 2`` or ``Ng - D - F < 2``),
+  a drift of 2 samples towards that side puts the window in intersymbol interference until fine
+  timing's first CIR, and the check still passes it. With a spread beyond the guard, fine timing
+  puts the first path at the window start and no window is free of interference. The gate is then
+  -1 to ``Ng - 32``, and the check confirms the signal, mode and guard only.
+
+  When the profile is not valid (fine timing made no decision on a complete grid before sleep),
+  the gate is -1 to ``Ng - 32``. That is every peak of an ISI-free window except the last 32
+  samples of the guard, so the check fails only a drift that certainly put the first path before
+  the window start, or a peak too late to answer in time.
 
 Check answer
-  ``acq_track_done`` gives the corrected window start of W+2, ``S + N + Ng`` plus the drift. When it
-  lies within 8 samples of that (the acquisition passes only within 3, so anything further is an
-  answer for a later symbol), we load the window two clocks after ``acq_track_done``:
-  ``track_win_load`` with ``track_win_start = symbol_start - T``, and in the same clock
-  ``track_win_count_load`` with ``track_win_count = sym_count + 2`` (or ``+ 3`` in the late case)
-  modulo 272 and ``track_win_pos`` the retained window position. The carrier loop restarts from the
-  check's ``frac_cfo`` on top of the NCO base, and the new word is loaded 29 clocks after
-  ``acq_track_done``. The acquisition answers at least 40 samples before the window of W+2 starts,
-  so both are in force for W+2. The count continues the keeper's, so the scattered-pilot phase, the
-  TPS frame position and the output tags go on without a relabel.
+  A pass (``acq_track_done``) takes the state to VERIFY in the next clock. The carrier loop restarts
+  from the check's ``frac_cfo`` on top of the NCO base, and the new word is loaded 22 clocks after
+  ``acq_track_done``. The window already runs, and the answer leaves at least 18 samples before the
+  window of W+2 starts, so the word is in force for W+2.
 
 Verification
   The search datapath then takes the tracked walks W+2 and W+3 (count one apart, same
@@ -262,9 +296,9 @@ Verification
   W+4.
 
 Fallback
-  A failed or timed-out check (``acq_track_fail``, no answer within the watchdog, which then aborts
-  the check), an answer outside the 8 samples, a verification won by ``m - 1`` or ``m + 1``, a
-  failed ratio test, or ``SEARCH_SYMBOL_LIMIT`` boundaries without a result end the warm path: a
+  A failed or timed-out check (``acq_track_fail``, or no answer within the watchdog, which then
+  aborts the check), a verification won by ``m - 1`` or ``m + 1``, a failed ratio test, or
+  ``SEARCH_SYMBOL_LIMIT`` boundaries without a result end the warm path: a
   ``warm_fail`` event (counter and interrupt), the window and tracked walks stop, acquisition starts
   from scratch (``track_acq_start`` two clocks later) and ``track_tps_start`` pulses once so the
   decoder drops the resumed word. As after a lock loss, the top ORs the event into the channel
@@ -282,14 +316,12 @@ step                                             clock
 power controller wake, keeper frozen             ``w``
 ``pwr_track_warm_start``, state WARM_CHECK       ``t0 = w + 3``, WARM_CHECK from ``t0 + 1``
 NCO word and rate correction restored            ``t0 + 2``
-``track_acq_warm_start``                         ``t0 + 4``
-window and count load for W+2                    ``acq_track_done + 2``, state VERIFY
-NCO word with the check's offset                 ``acq_track_done + 29``
+``track_acq_warm_start`` with prediction, gate   ``t0 + 4``
+window and count load for W+2, window enable     ``t0 + 5``
+state VERIFY                                     ``acq_track_done + 2``
+NCO word with the check's offset                 ``acq_track_done + 22``
 verification result, TRACK                       W+3 walk end + 64 (2K, 45 pilots)
 fallback: ``warm_fail`` and ``track_tps_start``  failing clock + 1, ``track_acq_start`` + 2
-locked entry: ``pwr_track_entry``                ``e = q + 1``
-reference check request                          ``e + 2``
-lead taken                                       last boundary + 2
 ================================================ ==========================================
 
 Carrier and sampling loops
@@ -378,7 +410,7 @@ latency never delays a load.
 Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
 the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)
 and ``track_lock`` (TRACK and the last measured symbol not low). ``acq_done`` is also set by a
-passed warm check. ``win_lead`` is the window's lead for the retention. The events are
+passed warm check. The events are
 ``acq_done``, ``acq_fail``, ``search_fail``, ``lock_loss`` and ``warm_fail``, and the other status
 fields and events are driven as zero by this unit.
 
@@ -413,20 +445,17 @@ widths.
 case                what is checked
 =================== ==========================================================================
 convert_*           prediction and count over the four bandwidths, the three modes, all guards,
-                    retained leads of 0 to Ng/8 (with ``ft_margin`` set 5 higher, so a prediction
-                    from the setting fails), a wake just before the boundary (late case), the
-                    edge of the late case and the 272 wrap; restore loads and their values
-check_far           an answer one symbol beyond the prediction: fallback
+                    a wake just before the boundary (late case), the edge of the late case and
+                    the 272 wrap; the gate from the urban and rural profiles, a long one, a first
+                    path near the window start, a spread beyond the guard and no profile; restore
+                    loads and their values; window start, count and position loaded in the clock
+                    after the check's request with the enable; a failed check: fallback
 check_timeout       no answer: abort, fallback
-warm_pass, _neg     drift of +2 and -2 samples, residual of +0.08 and -0.1 carrier: window start,
-                    count and position loaded in one clock, NCO word within one LSB of the
-                    retained word plus the residual, tracked walks, TRACK after W+3, no TPS
-                    start and no ``warm_fail``
-reference_late,     lead measured in a locked entry after warm_pass: request at the entry + 2 with
-_move, _far, _none  the reference flag and ``c + 1 + Ng + T``; a lead 5 samples after the guess,
-                    one 2 samples before it with a move of -6 on the last windows, one beyond the
-                    16-sample range (guess kept), and no answer (abort on the last boundary, guess
-                    kept); state stays TRACK without a restart
+warm_pass, _neg     peaks 12 and 5 samples after the predicted symbol end on the urban and rural
+                    profiles, residual of +0.08 and -0.1 carrier: no second window load, NCO
+                    word within one LSB of the retained word plus the residual, tracked walks,
+                    TRACK after W+3, no TPS start and no ``warm_fail``
+warm_noprofile      the same with the profile not valid: gate -1 to ``Ng - 32``
 stale_plus, _minus  retained offset one carrier off either way: ``warm_fail``, cold start, one
                     TPS start, window and tracked walks stopped
 ambiguous           no pilot correlation on W+2 and W+3: the ratio test fails, fallback

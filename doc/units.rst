@@ -94,8 +94,8 @@ rsmp_out_sample, _valid, _count  in                     elementary-rate samples
 cfg                              in   msh_cfg_t         thresholds, timeout, mode and guard overrides
 track_acq_start                  in   pulse             start a cold attempt
 track_acq_warm_start             in   pulse             start a warm check
-track_acq_reference              in   logic             with the warm start: a reference check (wider gate)
 track_acq_predicted              in   msh_acq_result_t  known mode, guard, predicted window start
+track_acq_gate_first, _last      in   logic signed      warm gate in samples from the predicted symbol end
 track_acq_abort                  in   pulse             stop and return to idle
 acq_track_done                   out  pulse             result valid
 acq_track_fail                   out  pulse             timeout or warm check failure
@@ -233,9 +233,6 @@ cfg                          in   msh_cfg_t             run, loops, search, layo
 pwr_track_warm_start         in   pulse                 warm wake, first clock out of reset
 pwr_track_retain             in   msh_retain_t          retained state, held
 pwr_track_keeper             in   msh_keeper_t          next symbol count and samples to it
-pwr_track_entry              in   pulse                 locked sleep entry: measure the lead
-pwr_track_stop               in   logic                 the window stops at its next boundary
-rsmp_out_count               in   [SAMPLE_CNT_W-1:0]    resampler count, taken at boundaries
 acq_track_*                  in                         acquisition result
 seq_all_*                    in                         carrier stream
 win_all_boundary, _tag       in                         symbol boundary
@@ -262,15 +259,12 @@ track_reg_events             out  msh_event_t           acq_done, acq_fail, sear
 
 ``pwr_track_warm_start`` is taken only in the first clock out of reset (state IDLE with
 ``cfg.run`` high). The unit then loads the retained NCO word and rate correction two clocks later,
-pulses ``track_acq_warm_start`` four clocks later with ``track_acq_predicted`` held valid until the
-next request, and, two clocks after a passing ``acq_track_done``, gives ``track_win_load`` and
-``track_win_count_load`` in the same clock. ``track_tps_start`` pulses in the clock after a
+pulses ``track_acq_warm_start`` four clocks later with ``track_acq_predicted`` and the gate held
+valid until the next request, and gives ``track_win_load`` and ``track_win_count_load`` for W+2
+together in the clock after it. ``track_tps_start`` pulses in the clock after a
 successful cold search and in the clock after a failed warm path, never after a verified one. The
 seed port then carries the TPS carriers of A+1 in list order, at most one per 7 clocks, the last
-with ``flags.last`` and the differential bit. On ``pwr_track_entry`` in TRACK the unit pulses
-``track_acq_warm_start`` with ``track_acq_reference`` two clocks later, takes the lead from the
-answer on the boundary where ``pwr_track_stop`` is high, and aborts the check there if it has not
-answered. ``doc/tracking.rst`` gives the rules and timing.
+with ``flags.last`` and the differential bit. ``doc/tracking.rst`` gives the rules and timing.
 
 Channel estimator (``msh_chan_est``)
 ------------------------------------

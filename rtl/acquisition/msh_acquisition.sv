@@ -446,8 +446,11 @@ module msh_acquisition
   // samples of this attempt fails rather than move on to a later symbol.
   assign warm_gate_first = predicted_q + SAMPLE_CNT_W'(warm_first_q) - 1'b1;
   assign warm_gate_last = predicted_q + SAMPLE_CNT_W'(warm_last_q) + 1'b1;
-  assign warm_late = ($signed(warm_gate_first - corr_latest_count) <= ALIGN_LEAD_MIN)
-      || ($signed(warm_gate_first - valid_from_q) < 0);
+  assign warm_late = ($signed(
+      warm_gate_first - corr_latest_count
+  ) <= ALIGN_LEAD_MIN) || ($signed(
+      warm_gate_first - valid_from_q
+  ) < 0);
   assign warm_pass = peak_pass[guard_q] && (delta >= DELTA_W'(warm_first_q))
       && (delta <= DELTA_W'(warm_last_q));
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))

@@ -17,21 +17,21 @@ module msh_sync_track_warm
     // force for that window
     parameter int LATE_MARGIN = 32
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              warm_start,
-    input  msh_mode_e                         warm_mode,
-    input  msh_guard_e                        warm_guard,
-    input  msh_keeper_t                       warm_keeper,
-    input  msh_ft_profile_t                   warm_profile,
-    input  msh_bandwidth_e                    cfg_bandwidth,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               warm_start,
+    input  msh_mode_e                          warm_mode,
+    input  msh_guard_e                         warm_guard,
+    input  msh_keeper_t                        warm_keeper,
+    input  msh_ft_profile_t                    warm_profile,
+    input  msh_bandwidth_e                     cfg_bandwidth,
     // check request and window of W+2, in the same clock
-    output logic                              warm_check_start,
-    output msh_acq_result_t                   warm_predicted,
-    output logic signed    [ WARM_GATE_W-1:0] warm_gate_first,
-    output logic signed    [ WARM_GATE_W-1:0] warm_gate_last,
-    output logic           [SAMPLE_CNT_W-1:0] warm_window_start,
-    output logic           [   SYM_CNT_W-1:0] warm_count
+    output logic                               warm_check_start,
+    output msh_acq_result_t                    warm_predicted,
+    output logic signed     [ WARM_GATE_W-1:0] warm_gate_first,
+    output logic signed     [ WARM_GATE_W-1:0] warm_gate_last,
+    output logic            [SAMPLE_CNT_W-1:0] warm_window_start,
+    output logic            [   SYM_CNT_W-1:0] warm_count
 );
 
   localparam int LATEST_GUARD_START = 8 + CHECK_MARGIN;
@@ -62,23 +62,23 @@ module msh_sync_track_warm
     return SAMPLE_CNT_W'(1) << (fft_log2(mode) - 5 + int'(guard));
   endfunction
 
-  logic                           s1_q;
-  logic                           s2_q;
-  logic                           s3_q;
-  logic        [SAMPLE_CNT_W-1:0] boundary_q;
-  logic        [SAMPLE_CNT_W-1:0] guard_q;
-  logic        [SAMPLE_CNT_W-1:0] length_q;
-  logic        [   SYM_CNT_W-1:0] keeper_count_q;
-  msh_ft_profile_t                profile_q;
-  logic        [SAMPLE_CNT_W-1:0] guard_start_q;
-  logic                           late;
-  logic        [SAMPLE_CNT_W-1:0] predicted_start_q;
-  logic        [   SYM_CNT_W-1:0] check_count_q;
-  logic        [  PATH_SUM_W-1:0] reach_early_q;
-  logic        [  PATH_SUM_W-1:0] reach_late_q;
-  logic        [ WARM_GATE_W-1:0] late_cap_q;
-  logic signed [ WARM_GATE_W-1:0] gate_first;
-  logic signed [ WARM_GATE_W-1:0] gate_last;
+  logic                               s1_q;
+  logic                               s2_q;
+  logic                               s3_q;
+  logic            [SAMPLE_CNT_W-1:0] boundary_q;
+  logic            [SAMPLE_CNT_W-1:0] guard_q;
+  logic            [SAMPLE_CNT_W-1:0] length_q;
+  logic            [   SYM_CNT_W-1:0] keeper_count_q;
+  msh_ft_profile_t                    profile_q;
+  logic            [SAMPLE_CNT_W-1:0] guard_start_q;
+  logic                               late;
+  logic            [SAMPLE_CNT_W-1:0] predicted_start_q;
+  logic            [   SYM_CNT_W-1:0] check_count_q;
+  logic            [  PATH_SUM_W-1:0] reach_early_q;
+  logic            [  PATH_SUM_W-1:0] reach_late_q;
+  logic            [ WARM_GATE_W-1:0] late_cap_q;
+  logic signed     [ WARM_GATE_W-1:0] gate_first;
+  logic signed     [ WARM_GATE_W-1:0] gate_last;
 
   // s1: keeper boundary in resampler samples, symbol geometry
   always_ff @(posedge clk or negedge rst_n) begin
