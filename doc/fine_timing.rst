@@ -141,6 +141,22 @@ by the boundary pulse, so a request still pending at the pulse was not taken, an
 end is at least N samples away. While the symbol window is stopped there is no boundary, and a
 pending request stays until it is taken or withdrawn.
 
+Channel profile
+---------------
+
+The power controller retains the channel as fine timing last saw it, so the warm check can judge
+how much room the window has after a wake. ``ft_pwr_profile`` (``msh_ft_profile_t``) is updated by
+every decision on a complete grid that found a significant bin, that is every decision but the
+three settling ones, once the window position is known. ``first`` is the first path in the window
+now in force, ``F - 3c`` in whole samples, rounded down (towards the window start) and clipped to
+0 .. 4095. A first path before the window start therefore reads 0. ``spread`` is ``L - F`` in
+samples, rounded up and clipped to 4095. Both include the leakage of the first and the last path,
+so a single path reads a spread of about 4 samples. ``valid`` is low from reset until the first
+such decision. A decision that asks for a move reports the window before that move.
+
+For example, the single path of ``step2k`` at bin 12 gives a first path of 8 samples and a
+spread of 4 samples (bins 12 to 18).
+
 Reset
 -----
 
@@ -171,6 +187,7 @@ cfg                         in    msh_cfg_t                  ``move_bound``, ``f
 track_all_mode              in    msh_mode_e                 mode of the CIR
 track_all_guard             in    msh_guard_e                guard interval
 ft_enable                   in    logic                      tracking locked, requests allowed
+track_ft_warm               in    logic                      a warm wake is in force
 fft_ft_ready                in    pulse                      a CIR is ready, taken when not scanning
 fft_ft_win_pos              in    [WIN_POS_W-1:0]            its reference window position
 fft_ft_exponent             in    [BFP_EXP_W-1:0]            its block exponent (reported only)
@@ -186,6 +203,7 @@ ft_win_move_valid           out   logic                      held until acknowle
 win_ft_move_ack             in    pulse                      move taken by the window
 ft_reg_first_path           out   signed [WIN_POS_W-1:0]     first path, signed CIR bin (2/3 sample)
 ft_reg_status               out   msh_ft_status_t            see below
+ft_pwr_profile              out   msh_ft_profile_t           channel profile, to the retention registers
 ft_busy                     out   logic                      scan or decision in progress
 =========================== ===== ========================== =========================================
 
@@ -243,6 +261,10 @@ fill2k          first window 64 samples early at GI 1/4, the first three CIRs fr
                 one direction only
 fill8k          the same in 8K with the window 256 samples early: the copies fall after the first
                 path, so the settling CIRs move the window later, one direction only
+profile2k       a late window at GI 1/8 whose first path reads before the window start: the profile's
+                first path reads 0 until the window has moved back, then the channel's
+profile8k       three paths over 90 samples at GI 1/8, placed from 100 samples early: the profile
+                matches the true first path within 3 samples and the spread within 6
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================

@@ -7,34 +7,39 @@ module msh_fine_timing
   import msh_pkg::*;
   import msh_ft_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // Only the fine timing fields of the shared configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                        cfg,
+    input  msh_cfg_t                         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  msh_mode_e                       track_all_mode,
-    input  msh_guard_e                      track_all_guard,
-    input  logic                            ft_enable,
-    input  logic                            fft_ft_ready,
-    input  logic           [ WIN_POS_W-1:0] fft_ft_win_pos,
-    input  logic           [ BFP_EXP_W-1:0] fft_ft_exponent,
-    output logic                            ft_fft_rd,
-    output logic           [FFT_ADDR_W-2:0] ft_fft_addr,
-    input  msh_fft_word_t                   fft_ft_data,
-    input  logic                            fft_ft_valid,
-    output logic                            ft_fft_done,
-    input  logic                            win_all_boundary,
+    input  msh_mode_e                        track_all_mode,
+    input  msh_guard_e                       track_all_guard,
+    input  logic                             ft_enable,
+    // Warm wake in force, not read by the decision yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                             track_ft_warm,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             fft_ft_ready,
+    input  logic            [ WIN_POS_W-1:0] fft_ft_win_pos,
+    input  logic            [ BFP_EXP_W-1:0] fft_ft_exponent,
+    output logic                             ft_fft_rd,
+    output logic            [FFT_ADDR_W-2:0] ft_fft_addr,
+    input  msh_fft_word_t                    fft_ft_data,
+    input  logic                             fft_ft_valid,
+    output logic                             ft_fft_done,
+    input  logic                             win_all_boundary,
     // Only the window position of the tag is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t                    win_all_tag,
+    input  msh_sym_tag_t                     win_all_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output msh_move_t                       ft_win_move,
-    output logic                            ft_win_move_valid,
-    input  logic                            win_ft_move_ack,
-    output logic signed    [ WIN_POS_W-1:0] ft_reg_first_path,
-    output msh_ft_status_t                  ft_reg_status,
-    output logic                            ft_busy
+    output msh_move_t                        ft_win_move,
+    output logic                             ft_win_move_valid,
+    input  logic                             win_ft_move_ack,
+    output logic signed     [ WIN_POS_W-1:0] ft_reg_first_path,
+    output msh_ft_status_t                   ft_reg_status,
+    output msh_ft_profile_t                  ft_pwr_profile,
+    output logic                             ft_busy
 );
 
   logic         scan_valid;
@@ -87,7 +92,8 @@ module msh_fine_timing
       .spread_over_guard(spread_over_guard),
       .clamped          (clamped),
       .clamp_event      (clamp_event),
-      .withdraw_event   (withdraw_event)
+      .withdraw_event   (withdraw_event),
+      .ft_pwr_profile   (ft_pwr_profile)
   );
 
   // Register file view

@@ -10,29 +10,30 @@ module msh_ft_decide
   import msh_pkg::*;
   import msh_ft_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  msh_mode_e                       mode,
-    input  msh_guard_e                      guard,
-    input  logic         [      MOVE_W-2:0] move_bound,
-    input  logic         [SAMPLE_CNT_W-1:0] margin,
-    input  logic                            ft_enable,
-    input  logic                            scan_valid,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  msh_mode_e                          mode,
+    input  msh_guard_e                         guard,
+    input  logic            [      MOVE_W-2:0] move_bound,
+    input  logic            [SAMPLE_CNT_W-1:0] margin,
+    input  logic                               ft_enable,
+    input  logic                               scan_valid,
     // Only the found flag, the first and last bins and the window position are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_ft_scan_t                    scan_result,
+    input  msh_ft_scan_t                       scan_result,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            win_all_boundary,
-    input  logic         [   WIN_POS_W-1:0] boundary_win_pos,
-    output msh_move_t                       ft_win_move,
-    output logic                            ft_win_move_valid,
-    input  logic                            win_ft_move_ack,
-    output logic                            decide_busy,
-    output logic                            in_band,
-    output logic                            spread_over_guard,
-    output logic                            clamped,
-    output logic                            clamp_event,
-    output logic                            withdraw_event
+    input  logic                               win_all_boundary,
+    input  logic            [   WIN_POS_W-1:0] boundary_win_pos,
+    output msh_move_t                          ft_win_move,
+    output logic                               ft_win_move_valid,
+    input  logic                               win_ft_move_ack,
+    output logic                               decide_busy,
+    output logic                               in_band,
+    output logic                               spread_over_guard,
+    output logic                               clamped,
+    output logic                               clamp_event,
+    output logic                               withdraw_event,
+    output msh_ft_profile_t                    ft_pwr_profile
 );
 
   localparam int STAGES = 6;
@@ -44,6 +45,7 @@ module msh_ft_decide
   localparam int QUOTIENT_W = 16;
   localparam int SETTLE_CIRS = 3;
   localparam int SETTLE_W = 3;
+  localparam int PROFILE_MAX = (1 << FT_PATH_W) - 1;
 
   typedef logic signed [THIRD_W-1:0] third_t;
 
@@ -91,6 +93,7 @@ module msh_ft_decide
   third_t                                   band_d2_q;
   third_t                                   window_first_d2_q;
   third_t                                   moved_d2_q;
+  third_t                                   spread_d2_q;
 
   logic                                     found_d3_q;
   third_t                                   first_d3_q;
@@ -99,6 +102,7 @@ module msh_ft_decide
   third_t                                   band_d3_q;
   third_t                                   window_first_d3_q;
   third_t                                   moved_d3_q;
+  third_t                                   spread_d3_q;
 
   logic                                     found_d4_q;
   logic                                     spread_d4_q;
@@ -110,13 +114,19 @@ module msh_ft_decide
   // The low bits of the product are the dropped fraction of the division by three
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [THIRD_SHIFT+QUOTIENT_W-1:0] product_d4;
+  logic        [THIRD_SHIFT+QUOTIENT_W-1:0] profile_first_product_d4;
+  logic        [THIRD_SHIFT+QUOTIENT_W-1:0] profile_spread_product_d4;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [            QUOTIENT_W-1:0] profile_first_d4_q;
+  logic        [            QUOTIENT_W-1:0] profile_spread_d4_q;
 
   logic                                     found_d5_q;
   logic                                     spread_d5_q;
   logic                                     in_band_d5_q;
   logic        [            QUOTIENT_W-1:0] quotient_d5_q;
   third_t                                   moved_d5_q;
+  logic        [             FT_PATH_W-1:0] profile_first_d5_q;
+  logic        [             FT_PATH_W-1:0] profile_spread_d5_q;
   third_t                                   request_d5;
   third_t                                   upper_d5;
   third_t                                   lower_d5;
@@ -196,6 +206,7 @@ module msh_ft_decide
       band_d2_q         <= (margin_d1_q >>> 1) + THIRD_W'(3);
       window_first_d2_q <= first_d1_q - moved_d1_q * 3;
       moved_d2_q        <= moved_d1_q;
+      spread_d2_q       <= last_d1_q - first_d1_q;
     end
   end
 
@@ -208,6 +219,7 @@ module msh_ft_decide
       band_d3_q         <= band_d2_q;
       window_first_d3_q <= window_first_d2_q;
       moved_d3_q        <= moved_d2_q;
+      spread_d3_q       <= spread_d2_q;
       guard_d3_q        <= guard_d2_q;
       settling_d3_q     <= settling_d2_q;
       centring_d3_q     <= centring_d2_q;
@@ -245,11 +257,27 @@ module msh_ft_decide
       end
       numerator_d4_q <= QUOTIENT_W'(first_d3_q - target_d3_q + THIRD_W'(1) +
                                     THIRD_W'(3 * THIRD_OFFSET));
+      // Profile: first path floored, spread rounded up, both clipped to FT_PATH_W bits
+      if (window_first_d3_q < 0) begin
+        profile_first_d4_q <= '0;
+      end else if (window_first_d3_q > THIRD_W'(3 * PROFILE_MAX)) begin
+        profile_first_d4_q <= QUOTIENT_W'(3 * PROFILE_MAX);
+      end else begin
+        profile_first_d4_q <= QUOTIENT_W'(window_first_d3_q);
+      end
+      if (spread_d3_q > THIRD_W'(3 * PROFILE_MAX)) begin
+        profile_spread_d4_q <= QUOTIENT_W'(3 * PROFILE_MAX);
+      end else begin
+        profile_spread_d4_q <= QUOTIENT_W'(spread_d3_q + THIRD_W'(2));
+      end
     end
   end
 
   // Stage 5: band check and the division by three
   assign product_d4 = numerator_d4_q * (THIRD_SHIFT + QUOTIENT_W)'(THIRD_FACTOR);
+  assign profile_first_product_d4 = profile_first_d4_q * (THIRD_SHIFT + QUOTIENT_W)'(THIRD_FACTOR);
+  assign profile_spread_product_d4 = profile_spread_d4_q *
+      (THIRD_SHIFT + QUOTIENT_W)'(THIRD_FACTOR);
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[3]) begin
@@ -260,6 +288,8 @@ module msh_ft_decide
       centring_d5_q <= centring_d4_q;
       in_band_d5_q  <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
       quotient_d5_q <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
+      profile_first_d5_q <= profile_first_product_d4[THIRD_SHIFT+FT_PATH_W-1:THIRD_SHIFT];
+      profile_spread_d5_q <= profile_spread_product_d4[THIRD_SHIFT+FT_PATH_W-1:THIRD_SHIFT];
     end
   end
 
@@ -343,6 +373,15 @@ module msh_ft_decide
       in_band           <= found_d6_q && in_band_d6_q;
       spread_over_guard <= found_d6_q && spread_d6_q;
       clamped           <= issue && clamped_d6_q;
+    end
+  end
+
+  // Channel profile, from decisions on a complete grid only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ft_pwr_profile <= '0;
+    end else if (stage_valid_q[STAGES-2] && found_d5_q && !settling_d5_q && position_known_q) begin
+      ft_pwr_profile <= '{valid: 1'b1, first: profile_first_d5_q, spread: profile_spread_d5_q};
     end
   end
 

@@ -84,6 +84,8 @@ module msh_sync_track
     output logic                                 track_cond_nco_load,
     output logic signed     [        RATE_W-1:0] track_rsmp_rate_corr,
     output logic                                 track_rsmp_rate_load,
+    // fine timing: warm wake in force
+    output logic                                 track_ft_warm,
     // state, status and events
     output msh_rx_state_e                        track_all_state,
     output msh_status_t                          track_reg_status,
@@ -477,6 +479,7 @@ module msh_sync_track
   // fine timing gave it before sleep, up to that much.
   assign win_backoff = SAMPLE_CNT_W'(1) << (fft_log2(result_q.mode) - 8 + int'(result_q.guard));
   assign win_lead = warm_q ? warm_lead : win_backoff;
+  assign track_ft_warm = warm_q;
   assign track_win_start = result_q.symbol_start - win_lead;
   assign track_win_mode = result_q.mode;
   assign track_win_guard = result_q.guard;

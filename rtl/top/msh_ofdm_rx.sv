@@ -210,6 +210,8 @@ module msh_ofdm_rx
   logic ft_fft_done;
   logic ft_enable;
   logic ft_busy;
+  logic track_ft_warm;
+  msh_ft_profile_t ft_pwr_profile;
   // Only some fine timing status fields are mapped to registers
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WIN_POS_W-1:0] ft_reg_first_path;
@@ -398,6 +400,7 @@ module msh_ofdm_rx
     retain_in.tps_word     = tps_reg_word;
     retain_in.tps_lock     = tps_reg_lock;
     retain_in.frame_offset = tps_seq_frame_offset;
+    retain_in.ft_profile   = ft_pwr_profile;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -747,6 +750,7 @@ module msh_ofdm_rx
       .track_cond_nco_load   (track_cond_nco_load),
       .track_rsmp_rate_corr  (track_rsmp_rate_corr),
       .track_rsmp_rate_load  (track_rsmp_rate_load),
+      .track_ft_warm         (track_ft_warm),
       .track_all_state       (track_all_state),
       .track_reg_status      (track_reg_status),
       .track_reg_events      (track_reg_events)
@@ -908,6 +912,7 @@ module msh_ofdm_rx
       .track_all_mode   (track_all_mode),
       .track_all_guard  (track_all_guard),
       .ft_enable        (ft_enable),
+      .track_ft_warm    (track_ft_warm),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_exponent  (fft_ft_exponent),
@@ -923,6 +928,7 @@ module msh_ofdm_rx
       .win_ft_move_ack  (win_ft_move_ack),
       .ft_reg_first_path(ft_reg_first_path),
       .ft_reg_status    (ft_reg_status),
+      .ft_pwr_profile   (ft_pwr_profile),
       .ft_busy          (ft_busy)
   );
 

@@ -6,6 +6,7 @@ CARRIERS = {11: 1705, 12: 3409, 13: 6817}
 MARGIN_MAX = 4095
 FRACTION_MAX = 255
 SETTLE_CIRS = 3  # decisions after the enable rises that may only move the window later
+PROFILE_MAX = (1 << 12) - 1  # FT_PATH_W bits
 
 
 def geometry(size_log2, guard):
@@ -74,12 +75,22 @@ def decide(result, reference, position, size_log2, guard, bound, margin, settlin
     return found and in_band, found and room < 0, move, move != request
 
 
+def profile(result, reference, position):
+    """Channel profile in samples: first path in the window in force (floored) and the spread
+    (rounded up), each clipped to 0 .. PROFILE_MAX."""
+    window_first = 2 * result["first"] - 3 * wrap16(position - reference)
+    spread = 2 * (result["last"] - result["first"])
+    first = min(max(window_first // 3, 0), PROFILE_MAX)
+    return first, min(-(-spread // 3), PROFILE_MAX)
+
+
 class FineTimingModel:
     """Plays the stimulus commands and returns the expected log."""
 
     def __init__(self):
         self.size_log2, self.guard, self.bound, self.threshold, self.margin = 11, 0, 16, 1024, 8
         self.settle = 0
+        self.profile = (0, 0, 0)
         self._enable = 0
         self.window_pos = 0
         self.reset_unit()
@@ -101,6 +112,7 @@ class FineTimingModel:
         self.request = None
         self.clamped = 0
         self.settle = 0
+        self.profile = (0, 0, 0)
 
     def boundary(self, log, take=True):
         tag = self.window_pos
@@ -125,13 +137,16 @@ class FineTimingModel:
         issue = (result["found"] and (not in_band or (centring and move > 0)) and move != 0
                  and self.enable and self.known and self.request is None
                  and (not settling or move > 0))
+        if result["found"] and not settling and self.known:
+            self.profile = (1,) + profile(result, reference, self.position)
         if self.enable:
             self.settle = min(self.settle + 1, SETTLE_CIRS + 1)
         if issue:
             self.request = move
         self.clamped = int(issue and clamped)
         log.append("scan {found} {peak} {first} {last} {fraction}".format(**result) +
-                   f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}")
+                   f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}"
+                   " profile {} {} {}".format(*self.profile))
         return issue
 
 

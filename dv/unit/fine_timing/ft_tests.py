@@ -73,6 +73,12 @@ TESTS = {
     "fill8k": dict(size=13, guard=3, bound=16, symbols=24, noise=0.02, isi=True, one_way=True,
                    classes=lambda s: [{0}, {0, 1}, {0, 1, 2}][s] if s < 3 else None,
                    paths=lambda s: [(256, 1.0), (262, 0.5), (300, 0.3)]),
+    # Channel profile: a three-path channel placed from afar, and a late window whose first path
+    # reads before the window start (first clipped to 0) until the window has moved back
+    "profile8k": dict(size=13, guard=2, bound=127, symbols=14, noise=0.02, profile=True,
+                      paths=lambda s: [(100, 1.0), (130, 0.6), (190, 0.4)]),
+    "profile2k": dict(size=11, guard=2, bound=16, symbols=14, noise=0.02, profile=True,
+                      paths=lambda s: [(-20, 1.0), (15, 0.5)]),
     # Hand-made CIRs: threshold ties, empty and saturated CIRs, equal peaks, window edges
     "scan": dict(raw=True),
 }
@@ -218,7 +224,7 @@ def generate(name, folder, seed):
     paths = [test["paths"](s) for s in range(len(positions))]
     meta = dict(positions=positions, paths=paths, guard_len=(1 << size) // 32 << guard,
                 step=test.get("step", []), isi=test.get("isi", False), quiet=test.get("quiet", False),
-                one_way=test.get("one_way", False))
+                one_way=test.get("one_way", False), profile=test.get("profile", False))
     (folder / "meta.json").write_text(json.dumps(meta, default=lambda c: [c.real, c.imag]))
 
 
@@ -274,6 +280,17 @@ def check(name, folder):
             figures.append(f"ISI-free from symbol {locked}")
     if meta.get("one_way") and moves and min(moves) < 0 < max(moves):
         failures.append(f"moves {moves} go both ways")
+    if meta.get("profile"):
+        fields = [line.split() for line in expected if line.startswith("scan")][-1]
+        valid, first, spread = (int(v) for v in fields[-3:])
+        delays = [d for d, _ in paths[-1]]
+        true_first = min(delays) - positions[-1]
+        true_spread = max(delays) - min(delays)
+        # leakage reads the first path up to 3 samples early and the last as much late
+        if not valid or abs(first - true_first) > 3 or not 0 <= spread - true_spread <= 6:
+            failures.append(f"profile {valid} {first} {spread}, paths from {true_first} over"
+                            f" {true_spread} samples")
+        figures.append(f"profile {first} {spread} for paths at {true_first} over {true_spread}")
     if meta["quiet"] and moves:
         failures.append(f"moves {moves} on a window in place")
     if failures:

@@ -10,28 +10,30 @@ module tb_fine_timing;
   localparam int WATCHDOG = 100000;
   localparam int RESET_CLOCKS = 3;
 
-  logic                            clk;
-  logic                            rst_n;
-  msh_cfg_t                        cfg;
-  msh_mode_e                       track_all_mode;
-  msh_guard_e                      track_all_guard;
-  logic                            ft_enable;
-  logic                            fft_ft_ready;
-  logic           [ WIN_POS_W-1:0] fft_ft_win_pos;
-  logic           [ BFP_EXP_W-1:0] fft_ft_exponent;
-  logic                            ft_fft_rd;
-  logic           [FFT_ADDR_W-2:0] ft_fft_addr;
-  msh_fft_word_t                   fft_ft_data;
-  logic                            fft_ft_valid;
-  logic                            ft_fft_done;
-  logic                            win_all_boundary;
-  msh_sym_tag_t                    win_all_tag;
-  msh_move_t                       ft_win_move;
-  logic                            ft_win_move_valid;
-  logic                            win_ft_move_ack;
-  logic signed    [ WIN_POS_W-1:0] ft_reg_first_path;
-  msh_ft_status_t                  ft_reg_status;
-  logic                            ft_busy;
+  logic                             clk;
+  logic                             rst_n;
+  msh_cfg_t                         cfg;
+  msh_mode_e                        track_all_mode;
+  msh_guard_e                       track_all_guard;
+  logic                             ft_enable;
+  logic                             track_ft_warm;
+  logic                             fft_ft_ready;
+  logic            [ WIN_POS_W-1:0] fft_ft_win_pos;
+  logic            [ BFP_EXP_W-1:0] fft_ft_exponent;
+  logic                             ft_fft_rd;
+  logic            [FFT_ADDR_W-2:0] ft_fft_addr;
+  msh_fft_word_t                    fft_ft_data;
+  logic                             fft_ft_valid;
+  logic                             ft_fft_done;
+  logic                             win_all_boundary;
+  msh_sym_tag_t                     win_all_tag;
+  msh_move_t                        ft_win_move;
+  logic                             ft_win_move_valid;
+  logic                             win_ft_move_ack;
+  logic signed     [ WIN_POS_W-1:0] ft_reg_first_path;
+  msh_ft_status_t                   ft_reg_status;
+  msh_ft_profile_t                  ft_pwr_profile;
+  logic                             ft_busy;
 
   msh_fine_timing u_dut (
       .clk              (clk),
@@ -40,6 +42,7 @@ module tb_fine_timing;
       .track_all_mode   (track_all_mode),
       .track_all_guard  (track_all_guard),
       .ft_enable        (ft_enable),
+      .track_ft_warm    (track_ft_warm),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_exponent  (fft_ft_exponent),
@@ -55,6 +58,7 @@ module tb_fine_timing;
       .win_ft_move_ack  (win_ft_move_ack),
       .ft_reg_first_path(ft_reg_first_path),
       .ft_reg_status    (ft_reg_status),
+      .ft_pwr_profile   (ft_pwr_profile),
       .ft_busy          (ft_busy)
   );
 
@@ -218,9 +222,10 @@ module tb_fine_timing;
     status   = ft_reg_status;
     peak_bin = status.peak_bin;
     last_bin = status.last_bin;
-    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d", status.found, peak_bin,
-              ft_reg_first_path, last_bin, status.energy_fraction, status.in_band,
-              status.spread_over_guard, status.clamped, status.request_pending);
+    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d profile %0d %0d %0d",
+              status.found, peak_bin, ft_reg_first_path, last_bin, status.energy_fraction,
+              status.in_band, status.spread_over_guard, status.clamped, status.request_pending,
+              ft_pwr_profile.valid, ft_pwr_profile.first, ft_pwr_profile.spread);
   endtask
 
   initial begin
@@ -251,6 +256,7 @@ module tb_fine_timing;
     track_all_mode = MODE_2K;
     track_all_guard = GUARD_1_32;
     ft_enable = 1'b0;
+    track_ft_warm = 1'b0;
     fft_ft_ready = 1'b0;
     fft_ft_win_pos = '0;
     fft_ft_exponent = '0;
@@ -275,6 +281,9 @@ module tb_fine_timing;
         cfg.ft_threshold <= 16'(d);
         cfg.ft_margin <= SAMPLE_CNT_W'(e);
         cir_bins = 1 << (a + 10);
+      end else if (command == "warm") begin
+        void'($fscanf(fd, "%d", a));
+        track_ft_warm <= a[0];
       end else if (command == "enable") begin
         void'($fscanf(fd, "%d", a));
         ft_enable <= a[0];
