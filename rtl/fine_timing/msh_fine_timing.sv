@@ -1,7 +1,8 @@
 // Fine timing: scans each channel impulse response from the FFT's inverse transform for the first,
-// strongest and last paths, and keeps the FFT window in the ISI-free region with bounded moves that
-// the symbol window takes at a symbol boundary. Every CIR is scanned, so the status follows the
-// channel, while requests are made only with ft_enable high.
+// strongest and last paths, places the FFT window once after an acquisition and then keeps it in
+// the ISI-free region with bounded moves that the symbol window takes at a symbol boundary. We
+// count the pilot classes of the channel estimator's grid behind every CIR, because a partial grid
+// aliases the CIR. Every CIR is scanned, while requests are made only with ft_enable high.
 
 module msh_fine_timing
   import msh_pkg::*;
@@ -16,10 +17,9 @@ module msh_fine_timing
     input  msh_mode_e                        track_all_mode,
     input  msh_guard_e                       track_all_guard,
     input  logic                             ft_enable,
-    // Warm wake in force, not read by the decision yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                             track_ft_warm,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             ce_fft_done,
+    input  logic                             ce_invalidate,
     input  logic                             fft_ft_ready,
     input  logic            [ WIN_POS_W-1:0] fft_ft_win_pos,
     input  logic            [ BFP_EXP_W-1:0] fft_ft_exponent,
@@ -35,30 +35,65 @@ module msh_fine_timing
     /* verilator lint_on UNUSEDSIGNAL */
     output msh_move_t                        ft_win_move,
     output logic                             ft_win_move_valid,
+    output logic                             ft_win_place,
+    output msh_place_t                       ft_win_place_move,
     input  logic                             win_ft_move_ack,
+    output logic                             ft_ce_invalidate,
     output logic signed     [ WIN_POS_W-1:0] ft_reg_first_path,
     output msh_ft_status_t                   ft_reg_status,
     output msh_ft_profile_t                  ft_pwr_profile,
     output logic                             ft_busy
 );
 
-  logic         scan_valid;
-  msh_ft_scan_t scan_result;
-  logic         scan_busy;
-  logic         decide_busy;
-  logic         scanned_q;
-  logic         in_band;
-  logic         spread_over_guard;
-  logic         clamped;
-  logic         clamp_event;
-  logic         withdraw_event;
+  logic                      scan_valid;
+  msh_ft_scan_t              scan_result;
+  logic                      scan_busy;
+  logic                      decide_busy;
+  logic                      scanned_q;
+  logic                      in_band;
+  logic                      spread_over_guard;
+  logic                      clamped;
+  logic                      clamp_event;
+  logic                      withdraw_event;
+  logic         [FILL_W-1:0] fill_q;
+  logic         [FILL_W-1:0] loaded_fill_q;
+  logic         [FILL_W-1:0] cir_fill_q;
+  logic                      placing;
+  logic         [      15:0] scan_threshold;
+
+  // Grid fill: pilot classes behind each CIR, one per load since the estimator last dropped its
+  // store. The count of a load travels with its CIR, so a drop during the inverse transform does
+  // not change it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q        <= '0;
+      loaded_fill_q <= '0;
+      cir_fill_q    <= '0;
+    end else begin
+      if (ce_invalidate) begin
+        fill_q <= '0;
+      end else if (ce_fft_done && fill_q != FILL_W'(GRID_CLASSES)) begin
+        fill_q <= fill_q + 1'b1;
+      end
+      if (ce_fft_done) begin
+        loaded_fill_q <= (fill_q == FILL_W'(GRID_CLASSES)) ? fill_q : fill_q + 1'b1;
+      end
+      if (fft_ft_ready && !scan_busy) begin
+        cir_fill_q <= loaded_fill_q;
+      end
+    end
+  end
+
+  // Placement threshold
+  assign scan_threshold = (placing && loaded_fill_q == FILL_W'(GRID_CLASSES - 1) &&
+                           cfg.ft_threshold < PLACE_THRESHOLD) ? PLACE_THRESHOLD : cfg.ft_threshold;
 
   msh_ft_scan u_scan (
       .clk            (clk),
       .rst_n          (rst_n),
       .mode           (track_all_mode),
       .guard          (track_all_guard),
-      .threshold      (cfg.ft_threshold),
+      .threshold      (scan_threshold),
       .fft_ft_ready   (fft_ft_ready),
       .fft_ft_win_pos (fft_ft_win_pos),
       .fft_ft_exponent(fft_ft_exponent),
@@ -80,13 +115,20 @@ module msh_fine_timing
       .move_bound       (cfg.move_bound),
       .margin           (cfg.ft_margin),
       .ft_enable        (ft_enable),
+      .track_ft_warm    (track_ft_warm),
+      .ce_fft_done      (ce_fft_done),
+      .cir_fill         (cir_fill_q),
+      .placing          (placing),
       .scan_valid       (scan_valid),
       .scan_result      (scan_result),
       .win_all_boundary (win_all_boundary),
       .boundary_win_pos (win_all_tag.win_pos),
       .ft_win_move      (ft_win_move),
       .ft_win_move_valid(ft_win_move_valid),
+      .ft_win_place     (ft_win_place),
+      .ft_win_place_move(ft_win_place_move),
       .win_ft_move_ack  (win_ft_move_ack),
+      .ft_ce_invalidate (ft_ce_invalidate),
       .decide_busy      (decide_busy),
       .in_band          (in_band),
       .spread_over_guard(spread_over_guard),

@@ -1,10 +1,10 @@
 // Move decision of the fine timing unit. We work in thirds of a sample, where CIR bin b lies at
-// 2b, and place the first path T thirds into the window, T being the margin or less when the
-// spread of the paths leaves less room in the guard. A window whose first path already sits
-// within a band around T, and inside the ISI-free range, is left alone. Otherwise we request the
-// move that lands on T, less every move taken since the CIR's reference window. The first CIRs
-// after the enable rises come from a pilot grid the channel estimator is still filling, so they
-// may only move the window later, onto the margin.
+// 2b, and place the first path T thirds into the window, T being the margin, kept 2 samples clear
+// of both ends of the ISI-free range, or the middle of that range when the spread leaves little
+// room. After an acquisition the first decision on a grid of three or four pilot classes is a
+// placement, one move of any size up to a guard length, and the symbols captured before it are
+// invalidated in the channel estimator. From then on a window whose first path sits in a band
+// around T is left alone, and other windows get one bounded move towards T.
 
 module msh_ft_decide
   import msh_pkg::*;
@@ -17,6 +17,10 @@ module msh_ft_decide
     input  logic            [      MOVE_W-2:0] move_bound,
     input  logic            [SAMPLE_CNT_W-1:0] margin,
     input  logic                               ft_enable,
+    input  logic                               track_ft_warm,
+    input  logic                               ce_fft_done,
+    input  logic            [      FILL_W-1:0] cir_fill,
+    output logic                               placing,
     input  logic                               scan_valid,
     // Only the found flag, the first and last bins and the window position are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -26,7 +30,10 @@ module msh_ft_decide
     input  logic            [   WIN_POS_W-1:0] boundary_win_pos,
     output msh_move_t                          ft_win_move,
     output logic                               ft_win_move_valid,
+    output logic                               ft_win_place,
+    output msh_place_t                         ft_win_place_move,
     input  logic                               win_ft_move_ack,
+    output logic                               ft_ce_invalidate,
     output logic                               decide_busy,
     output logic                               in_band,
     output logic                               spread_over_guard,
@@ -43,20 +50,25 @@ module msh_ft_decide
   localparam int THIRD_SHIFT = 18;
   localparam int THIRD_FACTOR = 87382;
   localparam int QUOTIENT_W = 16;
-  localparam int SETTLE_CIRS = 3;
-  localparam int SETTLE_W = 3;
   localparam int PROFILE_MAX = (1 << FT_PATH_W) - 1;
+  // Drift room kept at each end of the ISI-free range, and the narrow band of a tight channel
+  localparam int DRIFT_THIRDS = 3 * DRIFT_SAMPLES;
+  localparam int TIGHT_BAND = 4;
+  localparam int ROOMY = 2 * DRIFT_THIRDS + 2 * TIGHT_BAND;
 
   typedef logic signed [THIRD_W-1:0] third_t;
 
   // Position accounting
   logic        [             WIN_POS_W-1:0] position_q;
   logic                                     position_known_q;
-  logic signed [                MOVE_W-1:0] taken_q;
+  msh_place_t                               taken_q;
 
-  // Request
+  // Request and placement
   logic                                     request_valid_q;
-  msh_move_t                                request_move_q;
+  logic                                     request_place_q;
+  msh_place_t                               request_move_q;
+  logic                                     placed_q;
+  logic                                     drop_pending_q;
 
   // Decision pipeline
   logic        [                STAGES-1:0] stage_valid_q;
@@ -65,28 +77,17 @@ module msh_ft_decide
   logic signed [             WIN_POS_W-1:0] moved_since;
 
   logic                                     found_d1_q;
+  logic                                     complete_d1_q;
+  logic                                     place_d1_q;
   third_t                                   first_d1_q;
   third_t                                   last_d1_q;
   third_t                                   guard_d1_q;
   third_t                                   margin_d1_q;
   third_t                                   moved_d1_q;
 
-  logic                                     settling_d1_q;
-  logic                                     centring_d1_q;
-  logic                                     centring_d2_q;
-  logic                                     centring_d3_q;
-  logic                                     centring_d4_q;
-  logic                                     centring_d5_q;
-  logic                                     centring_d6_q;
-  logic                                     settling_d2_q;
-  logic                                     settling_d3_q;
-  logic                                     settling_d4_q;
-  logic                                     settling_d5_q;
-  logic                                     settling_d6_q;
-  third_t                                   guard_d2_q;
-  third_t                                   guard_d3_q;
-
   logic                                     found_d2_q;
+  logic                                     complete_d2_q;
+  logic                                     place_d2_q;
   third_t                                   first_d2_q;
   third_t                                   room_d2_q;
   third_t                                   margin_d2_q;
@@ -96,6 +97,8 @@ module msh_ft_decide
   third_t                                   spread_d2_q;
 
   logic                                     found_d3_q;
+  logic                                     complete_d3_q;
+  logic                                     place_d3_q;
   third_t                                   first_d3_q;
   third_t                                   room_d3_q;
   third_t                                   target_d3_q;
@@ -105,22 +108,26 @@ module msh_ft_decide
   third_t                                   spread_d3_q;
 
   logic                                     found_d4_q;
+  logic                                     complete_d4_q;
+  logic                                     place_d4_q;
   logic                                     spread_d4_q;
   third_t                                   low_d4_q;
   third_t                                   high_d4_q;
   logic        [            QUOTIENT_W-1:0] numerator_d4_q;
   third_t                                   window_first_d4_q;
   third_t                                   moved_d4_q;
-  // The low bits of the product are the dropped fraction of the division by three
+  logic        [            QUOTIENT_W-1:0] profile_first_d4_q;
+  logic        [            QUOTIENT_W-1:0] profile_spread_d4_q;
+  // The low bits of the products are the dropped fraction of the division by three
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [THIRD_SHIFT+QUOTIENT_W-1:0] product_d4;
   logic        [THIRD_SHIFT+QUOTIENT_W-1:0] profile_first_product_d4;
   logic        [THIRD_SHIFT+QUOTIENT_W-1:0] profile_spread_product_d4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            QUOTIENT_W-1:0] profile_first_d4_q;
-  logic        [            QUOTIENT_W-1:0] profile_spread_d4_q;
 
   logic                                     found_d5_q;
+  logic                                     complete_d5_q;
+  logic                                     place_d5_q;
   logic                                     spread_d5_q;
   logic                                     in_band_d5_q;
   logic        [            QUOTIENT_W-1:0] quotient_d5_q;
@@ -132,12 +139,15 @@ module msh_ft_decide
   third_t                                   lower_d5;
 
   logic                                     found_d6_q;
+  logic                                     complete_d6_q;
+  logic                                     place_d6_q;
   logic                                     spread_d6_q;
   logic                                     in_band_d6_q;
   logic                                     clamped_d6_q;
-  logic signed [                MOVE_W-1:0] move_d6_q;
+  msh_place_t                               move_d6_q;
+  logic                                     allowed;
   logic                                     issue;
-  logic        [              SETTLE_W-1:0] settle_q;
+  logic                                     place_done;
 
   always_comb begin
     int unsigned size_log2;
@@ -182,11 +192,11 @@ module msh_ft_decide
   always_ff @(posedge clk) begin
     if (scan_valid) begin
       found_d1_q <= scan_result.found;
+      complete_d1_q <= (cir_fill == FILL_W'(GRID_CLASSES));
+      place_d1_q <= placing && (cir_fill >= FILL_W'(GRID_CLASSES - 1));
       first_d1_q <= THIRD_W'(scan_result.first_bin) <<< 1;
       last_d1_q <= THIRD_W'(scan_result.last_bin) <<< 1;
       guard_d1_q <= THIRD_W'(guard_length) * 3;
-      settling_d1_q <= (settle_q < SETTLE_W'(SETTLE_CIRS));
-      centring_d1_q <= (settle_q == SETTLE_W'(SETTLE_CIRS));
       margin_d1_q <= (margin > SAMPLE_CNT_W'((1 << MARGIN_W) - 1)) ?
           THIRD_W'((1 << MARGIN_W) - 1) * 3 : THIRD_W'(margin) * 3;
       moved_d1_q <= THIRD_W'(moved_since);
@@ -197,11 +207,10 @@ module msh_ft_decide
   always_ff @(posedge clk) begin
     if (stage_valid_q[0]) begin
       found_d2_q        <= found_d1_q;
+      complete_d2_q     <= complete_d1_q;
+      place_d2_q        <= place_d1_q;
       first_d2_q        <= first_d1_q;
       room_d2_q         <= guard_d1_q - (last_d1_q - first_d1_q);
-      guard_d2_q        <= guard_d1_q;
-      settling_d2_q     <= settling_d1_q;
-      centring_d2_q     <= centring_d1_q;
       margin_d2_q       <= margin_d1_q;
       band_d2_q         <= (margin_d1_q >>> 1) + THIRD_W'(3);
       window_first_d2_q <= first_d1_q - moved_d1_q * 3;
@@ -210,26 +219,27 @@ module msh_ft_decide
     end
   end
 
-  // Stage 3: target
+  // Stage 3: target. A roomy channel keeps DRIFT_SAMPLES clear at both ends, a tight one gets
+  // the middle of its room, and a spread over the guard puts the first path at the window start.
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       found_d3_q        <= found_d2_q;
+      complete_d3_q     <= complete_d2_q;
+      place_d3_q        <= place_d2_q;
       first_d3_q        <= first_d2_q;
       room_d3_q         <= room_d2_q;
       band_d3_q         <= band_d2_q;
       window_first_d3_q <= window_first_d2_q;
       moved_d3_q        <= moved_d2_q;
       spread_d3_q       <= spread_d2_q;
-      guard_d3_q        <= guard_d2_q;
-      settling_d3_q     <= settling_d2_q;
-      centring_d3_q     <= centring_d2_q;
-      // While the grid fills, the last path may be an alias, so the margin alone sets the target
-      if (settling_d2_q) begin
-        target_d3_q <= (margin_d2_q < guard_d2_q) ? margin_d2_q : guard_d2_q;
-      end else if (room_d2_q < 0) begin
+      if (room_d2_q < 0) begin
         target_d3_q <= '0;
-      end else if (room_d2_q < margin_d2_q) begin
-        target_d3_q <= room_d2_q;
+      end else if (room_d2_q < THIRD_W'(ROOMY)) begin
+        target_d3_q <= room_d2_q >>> 1;
+      end else if (margin_d2_q < THIRD_W'(DRIFT_THIRDS)) begin
+        target_d3_q <= THIRD_W'(DRIFT_THIRDS);
+      end else if (margin_d2_q > room_d2_q - THIRD_W'(DRIFT_THIRDS)) begin
+        target_d3_q <= room_d2_q - THIRD_W'(DRIFT_THIRDS);
       end else begin
         target_d3_q <= margin_d2_q;
       end
@@ -240,23 +250,26 @@ module msh_ft_decide
   always_ff @(posedge clk) begin
     if (stage_valid_q[2]) begin
       found_d4_q        <= found_d3_q;
+      complete_d4_q     <= complete_d3_q;
+      place_d4_q        <= place_d3_q;
       spread_d4_q       <= (room_d3_q < 0);
       window_first_d4_q <= window_first_d3_q;
       moved_d4_q        <= moved_d3_q;
-      settling_d4_q     <= settling_d3_q;
-      centring_d4_q     <= centring_d3_q;
-      low_d4_q          <= (target_d3_q > band_d3_q) ? target_d3_q - band_d3_q : '0;
-      if (settling_d3_q) begin
-        high_d4_q <= (target_d3_q + band_d3_q < guard_d3_q) ? target_d3_q + band_d3_q : guard_d3_q;
-      end else if (room_d3_q < 0) begin
+      if (room_d3_q < 0) begin
+        low_d4_q  <= '0;
         high_d4_q <= band_d3_q;
-      end else if (target_d3_q + band_d3_q < room_d3_q) begin
-        high_d4_q <= target_d3_q + band_d3_q;
+      end else if (room_d3_q < THIRD_W'(ROOMY)) begin
+        low_d4_q  <= target_d3_q - THIRD_W'(TIGHT_BAND);
+        high_d4_q <= target_d3_q + THIRD_W'(TIGHT_BAND);
       end else begin
-        high_d4_q <= room_d3_q;
+        low_d4_q <= (target_d3_q - band_d3_q > THIRD_W'(DRIFT_THIRDS)) ?
+            target_d3_q - band_d3_q : THIRD_W'(DRIFT_THIRDS);
+        high_d4_q <= (target_d3_q + band_d3_q < room_d3_q - THIRD_W'(DRIFT_THIRDS)) ?
+            target_d3_q + band_d3_q : room_d3_q - THIRD_W'(DRIFT_THIRDS);
       end
       numerator_d4_q <= QUOTIENT_W'(first_d3_q - target_d3_q + THIRD_W'(1) +
                                     THIRD_W'(3 * THIRD_OFFSET));
+
       // Profile: first path floored, spread rounded up, both clipped to FT_PATH_W bits
       if (window_first_d3_q < 0) begin
         profile_first_d4_q <= '0;
@@ -273,7 +286,7 @@ module msh_ft_decide
     end
   end
 
-  // Stage 5: band check and the division by three
+  // Stage 5: band check and the divisions by three
   assign product_d4 = numerator_d4_q * (THIRD_SHIFT + QUOTIENT_W)'(THIRD_FACTOR);
   assign profile_first_product_d4 = profile_first_d4_q * (THIRD_SHIFT + QUOTIENT_W)'(THIRD_FACTOR);
   assign profile_spread_product_d4 = profile_spread_d4_q *
@@ -281,76 +294,65 @@ module msh_ft_decide
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[3]) begin
-      found_d5_q    <= found_d4_q;
-      spread_d5_q   <= spread_d4_q;
-      moved_d5_q    <= moved_d4_q;
-      settling_d5_q <= settling_d4_q;
-      centring_d5_q <= centring_d4_q;
-      in_band_d5_q  <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
-      quotient_d5_q <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
-      profile_first_d5_q <= profile_first_product_d4[THIRD_SHIFT+FT_PATH_W-1:THIRD_SHIFT];
+      found_d5_q          <= found_d4_q;
+      complete_d5_q       <= complete_d4_q;
+      place_d5_q          <= place_d4_q;
+      spread_d5_q         <= spread_d4_q;
+      moved_d5_q          <= moved_d4_q;
+      in_band_d5_q        <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
+      quotient_d5_q       <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
+      profile_first_d5_q  <= profile_first_product_d4[THIRD_SHIFT+FT_PATH_W-1:THIRD_SHIFT];
       profile_spread_d5_q <= profile_spread_product_d4[THIRD_SHIFT+FT_PATH_W-1:THIRD_SHIFT];
     end
   end
 
-  // Stage 6: request against the current window, clamped to the window's own bound
+  // Stage 6: request against the current window, clamped to the window's own bound, or for a
+  // placement to one guard length either way
   assign request_d5 = THIRD_W'(quotient_d5_q) - THIRD_W'(THIRD_OFFSET) - moved_d5_q;
-  assign upper_d5   = THIRD_W'(move_bound);
-  assign lower_d5   = (THIRD_W'(guard_length) < upper_d5) ? -THIRD_W'(guard_length) : -upper_d5;
+  assign upper_d5 = place_d5_q ? THIRD_W'(guard_length) : THIRD_W'(move_bound);
+  assign lower_d5 = (place_d5_q || THIRD_W'(guard_length) < THIRD_W'(move_bound)) ?
+      -THIRD_W'(guard_length) : -THIRD_W'(move_bound);
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[4]) begin
       found_d6_q    <= found_d5_q;
+      complete_d6_q <= complete_d5_q;
+      place_d6_q    <= place_d5_q;
       spread_d6_q   <= spread_d5_q;
-      settling_d6_q <= settling_d5_q;
-      centring_d6_q <= centring_d5_q;
-      in_band_d6_q <= in_band_d5_q;
+      in_band_d6_q  <= in_band_d5_q;
       if (request_d5 > upper_d5) begin
-        move_d6_q    <= MOVE_W'(upper_d5);
+        move_d6_q    <= PLACE_W'(upper_d5);
         clamped_d6_q <= 1'b1;
       end else if (request_d5 < lower_d5) begin
-        move_d6_q    <= MOVE_W'(lower_d5);
+        move_d6_q    <= PLACE_W'(lower_d5);
         clamped_d6_q <= 1'b1;
       end else begin
-        move_d6_q    <= MOVE_W'(request_d5);
+        move_d6_q    <= PLACE_W'(request_d5);
         clamped_d6_q <= 1'b0;
       end
     end
   end
 
-  // The grid gains one pilot class per symbol after tracking starts, and a grid with one to three
-  // classes aliases the CIR by N/8 or N/4 bins. An alias before the first path reads as a
-  // pre-echo, and one after it as a spread beyond the guard. Decisions are counted from the rise
-  // of the enable, and the first SETTLE_CIRS of them may only move the window later, towards the
-  // margin, which an alias can never ask for.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_q <= '0;
-    end else if (!ft_enable) begin
-      settle_q <= '0;
-    end else if (stage_valid_q[STAGES-1] && settle_q != SETTLE_W'(SETTLE_CIRS + 1)) begin
-      settle_q <= settle_q + 1'b1;
-    end
-  end
-
-  // Issue, at most one request outstanding. The first decision on a complete grid may still pull
-  // the window later onto the target from inside the band, because the settling moves rest on a
-  // first path read through the copies.
-  assign issue = stage_valid_q[STAGES-1] && found_d6_q &&
-      (!in_band_d6_q || (centring_d6_q && move_d6_q > 0)) && (move_d6_q != '0) && ft_enable &&
-      position_known_q && !stale_q && !request_valid_q && (!settling_d6_q || move_d6_q > 0);
+  // Issue, at most one request outstanding, from outside the band only. A placement may move
+  // by up to a guard length, later decisions by the bound and on a complete grid only, because a
+  // partial grid aliases the CIR by N/8 or N/4 bins. A placement inside the band moves nothing.
+  assign allowed = stage_valid_q[STAGES-1] && found_d6_q && ft_enable && position_known_q &&
+      !stale_q && !request_valid_q;
+  assign issue = allowed && (move_d6_q != '0) && !in_band_d6_q && (place_d6_q || complete_d6_q);
+  assign place_done = allowed && place_d6_q && ((move_d6_q == '0) || in_band_d6_q);
 
   // A request still valid at a boundary was not taken, and the window takes the next one only at
   // the end of the next window, so it is withdrawn there when tracking has been dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_valid_q <= 1'b0;
+      request_place_q <= 1'b0;
       request_move_q  <= '0;
       withdraw_event  <= 1'b0;
       clamp_event     <= 1'b0;
     end else begin
       withdraw_event <= 1'b0;
-      clamp_event    <= issue && clamped_d6_q;
+      clamp_event    <= issue && clamped_d6_q && !place_d6_q;
       if (win_ft_move_ack) begin
         request_valid_q <= 1'b0;
       end else if (win_all_boundary && request_valid_q && !ft_enable) begin
@@ -358,7 +360,33 @@ module msh_ft_decide
         withdraw_event  <= 1'b1;
       end else if (issue) begin
         request_valid_q <= 1'b1;
+        request_place_q <= place_d6_q;
         request_move_q  <= move_d6_q;
+      end
+    end
+  end
+
+  // Placement: needed after every rise of the enable except in a warm wake. Once it is taken,
+  // the channel estimator drops its ring and pilot store, and again after the next symbol it
+  // loads, which is the last one captured with the old window.
+  assign placing = ft_enable && !placed_q && !track_ft_warm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q         <= 1'b0;
+      drop_pending_q   <= 1'b0;
+      ft_ce_invalidate <= 1'b0;
+    end else begin
+      ft_ce_invalidate <= (win_ft_move_ack && request_place_q) || (drop_pending_q && ce_fft_done);
+      if (!ft_enable) begin
+        placed_q <= 1'b0;
+      end else if ((win_ft_move_ack && request_place_q) || place_done) begin
+        placed_q <= 1'b1;
+      end
+      if (win_ft_move_ack && request_place_q) begin
+        drop_pending_q <= 1'b1;
+      end else if (ce_fft_done || !ft_enable) begin
+        drop_pending_q <= 1'b0;
       end
     end
   end
@@ -372,7 +400,7 @@ module msh_ft_decide
     end else if (stage_valid_q[STAGES-1]) begin
       in_band           <= found_d6_q && in_band_d6_q;
       spread_over_guard <= found_d6_q && spread_d6_q;
-      clamped           <= issue && clamped_d6_q;
+      clamped           <= issue && clamped_d6_q && !place_d6_q;
     end
   end
 
@@ -380,13 +408,16 @@ module msh_ft_decide
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ft_pwr_profile <= '0;
-    end else if (stage_valid_q[STAGES-2] && found_d5_q && !settling_d5_q && position_known_q) begin
+    end else if (stage_valid_q[STAGES-2] && found_d5_q && complete_d5_q && position_known_q) begin
       ft_pwr_profile <= '{valid: 1'b1, first: profile_first_d5_q, spread: profile_spread_d5_q};
     end
   end
 
-  assign ft_win_move = request_move_q;
+  // A bounded request always fits the move port
+  assign ft_win_move = MOVE_W'(request_move_q);
   assign ft_win_move_valid = request_valid_q;
+  assign ft_win_place = request_place_q;
+  assign ft_win_place_move = request_move_q;
   assign decide_busy = scan_valid || (stage_valid_q != '0);
 
 endmodule

@@ -14,6 +14,21 @@ package msh_ft_pkg;
   localparam int THIRD_W = 20;
   localparam int MARGIN_W = 12;
 
+  // Drift through a sleep that the window must take without intersymbol interference
+  localparam int DRIFT_SAMPLES = 2;
+
+  // Pilot grid: four scattered-pilot classes, counted from the last channel estimator drop
+  localparam int GRID_CLASSES = 4;
+  localparam int FILL_W = 3;
+
+  // Placement raises the threshold to -6 dB on a grid of three classes, whose aliases lie
+  // 9.5 dB below the path they copy
+  localparam logic [15:0] PLACE_THRESHOLD = 16'h4000;
+
+  // Placement move, up to a guard length either way
+  localparam int PLACE_W = MAX_FFT_LOG2 + 1;
+  typedef logic signed [PLACE_W-1:0] msh_place_t;
+
   // One scanned CIR
   typedef struct packed {
     logic                        found;

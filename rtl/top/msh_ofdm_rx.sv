@@ -205,6 +205,9 @@ module msh_ofdm_rx
   // Fine timing
   msh_move_t ft_win_move;
   logic ft_win_move_valid;
+  logic ft_win_place;
+  msh_ft_pkg::msh_place_t ft_win_place_move;
+  logic ft_ce_invalidate;
   logic ft_fft_rd;
   logic [FFT_ADDR_W-2:0] ft_fft_addr;
   logic ft_fft_done;
@@ -604,6 +607,8 @@ module msh_ofdm_rx
       .cfg                 (cfg),
       .ft_win_move         (ft_win_move),
       .ft_win_move_valid   (win_move_valid),
+      .ft_win_place        (ft_win_place),
+      .ft_win_place_move   (ft_win_place_move),
       .win_ft_move_ack     (win_ft_move_ack),
       .win_fft_we          (win_fft_we),
       .win_fft_addr        (win_fft_addr),
@@ -807,9 +812,10 @@ module msh_ofdm_rx
     end
   end
 
-  // A lock loss, a failed warm path and a large first correction all end the symbols in flight
+  // A lock loss, a failed warm path, a large first correction and the window's placement all end
+  // the symbols in flight
   assign ce_invalidate = track_reg_events.lock_loss | track_reg_events.warm_fail | pwr_ce_invalidate
-      | rate_ce_invalidate_q;
+      | rate_ce_invalidate_q | ft_ce_invalidate;
 
   msh_chan_est u_chan_est (
       .clk               (clk_carrier),
@@ -913,6 +919,8 @@ module msh_ofdm_rx
       .track_all_guard  (track_all_guard),
       .ft_enable        (ft_enable),
       .track_ft_warm    (track_ft_warm),
+      .ce_fft_done      (ce_fft_done),
+      .ce_invalidate    (ce_invalidate),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_exponent  (fft_ft_exponent),
@@ -925,7 +933,10 @@ module msh_ofdm_rx
       .win_all_tag      (win_all_tag),
       .ft_win_move      (ft_win_move),
       .ft_win_move_valid(ft_win_move_valid),
+      .ft_win_place     (ft_win_place),
+      .ft_win_place_move(ft_win_place_move),
       .win_ft_move_ack  (win_ft_move_ack),
+      .ft_ce_invalidate (ft_ce_invalidate),
       .ft_reg_first_path(ft_reg_first_path),
       .ft_reg_status    (ft_reg_status),
       .ft_pwr_profile   (ft_pwr_profile),

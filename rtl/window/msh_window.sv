@@ -25,6 +25,9 @@ module msh_window
     /* verilator lint_on UNUSEDSIGNAL */
     input  msh_move_t                        ft_win_move,
     input  logic                             ft_win_move_valid,
+    // placement: a move of up to a guard length, not bounded
+    input  logic                             ft_win_place,
+    input  logic signed   [  MAX_FFT_LOG2:0] ft_win_place_move,
     output logic                             win_ft_move_ack,
     output logic                             win_fft_we,
     output logic          [  FFT_ADDR_W-1:0] win_fft_addr,
@@ -120,7 +123,7 @@ module msh_window
   assign symbol_length_s1 = symbol_length(track_win_mode, track_win_guard);
 
   // Move bound: the programmed bound, and never before the next sample
-  assign move_request_s1 = SHIFT_W'(ft_win_move);
+  assign move_request_s1 = ft_win_place ? SHIFT_W'(ft_win_place_move) : SHIFT_W'(ft_win_move);
   assign move_upper_s1 = SHIFT_W'(cfg.move_bound);
   assign move_lower_s1 = (SHIFT_W'(guard_length_q) < move_upper_s1) ? -SHIFT_W'(guard_length_q)
                                                                    : -move_upper_s1;
@@ -128,7 +131,9 @@ module msh_window
   always_comb begin
     move_taken_s1   = move_request_s1;
     move_clamped_s1 = 1'b0;
-    if (move_request_s1 > move_upper_s1) begin
+    if (ft_win_place) begin
+      move_taken_s1 = move_request_s1;
+    end else if (move_request_s1 > move_upper_s1) begin
       move_taken_s1   = move_upper_s1;
       move_clamped_s1 = 1'b1;
     end else if (move_request_s1 < move_lower_s1) begin

@@ -48,6 +48,8 @@ module tb_window;
       .cfg              (cfg),
       .ft_win_move      (ft_win_move),
       .ft_win_move_valid(ft_win_move_valid),
+      .ft_win_place     (1'b0),
+      .ft_win_place_move('0),
       .win_ft_move_ack  (win_ft_move_ack),
       .win_fft_we       (win_fft_we),
       .win_fft_addr     (win_fft_addr),

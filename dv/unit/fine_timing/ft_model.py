@@ -5,8 +5,12 @@ import numpy as np
 CARRIERS = {11: 1705, 12: 3409, 13: 6817}
 MARGIN_MAX = 4095
 FRACTION_MAX = 255
-SETTLE_CIRS = 3  # decisions after the enable rises that may only move the window later
 PROFILE_MAX = (1 << 12) - 1  # FT_PATH_W bits
+GRID_CLASSES = 4
+PLACE_THRESHOLD = 0x4000  # -6 dB, for a placement on a grid of three classes
+DRIFT = 6  # two samples, in thirds
+TIGHT_BAND = 4
+ROOMY = 2 * DRIFT + 2 * TIGHT_BAND
 
 
 def geometry(size_log2, guard):
@@ -45,32 +49,34 @@ def scan(cir, size_log2, guard, threshold):
     }
 
 
-def decide(result, reference, position, size_log2, guard, bound, margin, settling=False):
-    """Move decision in thirds of a sample. Returns (in_band, over_guard, move, clamped).
+def target_band(room, margin3, band):
+    """Target and accepted band of the first path, in thirds of a sample."""
+    if room < 0:
+        return 0, 0, band
+    if room < ROOMY:
+        target = room >> 1
+        return target, target - TIGHT_BAND, target + TIGHT_BAND
+    target = min(max(margin3, DRIFT), room - DRIFT)
+    return target, max(target - band, DRIFT), min(target + band, room - DRIFT)
 
-    While settling, the last path may be an alias, so the margin alone sets the target."""
+
+def decide(result, reference, position, size_log2, guard, bound, margin, place=False):
+    """Move decision in thirds of a sample. Returns (in_band, over_guard, move, clamped)."""
     _, _, guard_len = geometry(size_log2, guard)
     first = 2 * result["first"]
     last = 2 * result["last"]
-    guard3 = 3 * guard_len
     margin3 = 3 * min(margin, MARGIN_MAX)
     moved = wrap16(position - reference)
-    room = guard3 - (last - first)
-    band = (margin3 >> 1) + 3
-    if settling:
-        target = min(margin3, guard3)
-    else:
-        target = 0 if room < 0 else min(room, margin3)
+    room = 3 * guard_len - (last - first)
+    target, low, high = target_band(room, margin3, (margin3 >> 1) + 3)
     window_first = first - 3 * moved
-    low = max(target - band, 0)
-    if settling:
-        high = min(target + band, guard3)
-    else:
-        high = band if room < 0 else min(target + band, room)
     in_band = low <= window_first <= high
     request = (first - target + 1) // 3 - moved
-    lower = -min(guard_len, bound)
-    move = min(max(request, lower), bound)
+    if place:
+        lower, upper = -guard_len, guard_len
+    else:
+        lower, upper = -min(guard_len, bound), bound
+    move = min(max(request, lower), upper)
     found = bool(result["found"])
     return found and in_band, found and room < 0, move, move != request
 
@@ -89,9 +95,8 @@ class FineTimingModel:
 
     def __init__(self):
         self.size_log2, self.guard, self.bound, self.threshold, self.margin = 11, 0, 16, 1024, 8
-        self.settle = 0
-        self.profile = (0, 0, 0)
         self._enable = 0
+        self.warm = 0
         self.window_pos = 0
         self.reset_unit()
 
@@ -101,26 +106,53 @@ class FineTimingModel:
 
     @enable.setter
     def enable(self, value):
-        # decisions are counted from the rise of the enable
+        # a placement is needed after every rise of the enable
         self._enable = value
         if not value:
-            self.settle = 0
+            self.placed = False
+            self.drop_pending = False
+
+    @property
+    def placing(self):
+        return self.enable and not self.placed and not self.warm
 
     def reset_unit(self):
         self.position = 0
         self.known = False
         self.request = None
+        self.request_place = False
         self.clamped = 0
-        self.settle = 0
+        self.fill = 0
+        self.placed = False
+        self.drop_pending = False
         self.profile = (0, 0, 0)
+
+    def drop(self):
+        """The channel estimator drops its store (any source of ce_invalidate)."""
+        self.fill = 0
+
+    def load(self, log):
+        """One CIR loaded by the channel estimator; returns the classes behind it."""
+        loaded = min(self.fill + 1, GRID_CLASSES)
+        self.fill = loaded
+        if self.drop_pending:
+            log.append("invalidate")
+            self.drop_pending = False
+            self.drop()
+        return loaded
 
     def boundary(self, log, take=True):
         tag = self.window_pos
         taken = 0
         if self.request is not None and take:
             taken = self.request
-            log.append(f"move {taken}")
+            log.append(f"{'place' if self.request_place else 'move'} {taken}")
             self.window_pos = (self.window_pos + taken) & 0xFFFF
+            if self.request_place:
+                log.append("invalidate")
+                self.placed = True
+                self.drop_pending = True
+                self.drop()
             self.request = None
         elif self.request is not None and not self.enable:
             log.append("withdraw")
@@ -128,22 +160,27 @@ class FineTimingModel:
         self.position = (tag + taken) & 0xFFFF
         self.known = True
 
-    def cir(self, log, cir, reference):
-        result = scan(cir, self.size_log2, self.guard, self.threshold)
-        settling = self.settle < SETTLE_CIRS
-        centring = self.settle == SETTLE_CIRS
+    def scan_threshold(self, fill):
+        if self.placing and fill == GRID_CLASSES - 1 and self.threshold < PLACE_THRESHOLD:
+            return PLACE_THRESHOLD
+        return self.threshold
+
+    def cir(self, log, cir, reference, fill):
+        result = scan(cir, self.size_log2, self.guard, self.scan_threshold(fill))
+        place = self.placing and fill >= GRID_CLASSES - 1
+        complete = fill == GRID_CLASSES
         in_band, over, move, clamped = decide(result, reference, self.position, self.size_log2,
-                                              self.guard, self.bound, self.margin, settling)
-        issue = (result["found"] and (not in_band or (centring and move > 0)) and move != 0
-                 and self.enable and self.known and self.request is None
-                 and (not settling or move > 0))
-        if result["found"] and not settling and self.known:
+                                              self.guard, self.bound, self.margin, place)
+        allowed = result["found"] and self.enable and self.known and self.request is None
+        issue = allowed and move != 0 and not in_band and (place or complete)
+        if allowed and place and (move == 0 or in_band):
+            self.placed = True
+        if result["found"] and complete and self.known:
             self.profile = (1,) + profile(result, reference, self.position)
-        if self.enable:
-            self.settle = min(self.settle + 1, SETTLE_CIRS + 1)
         if issue:
             self.request = move
-        self.clamped = int(issue and clamped)
+            self.request_place = place
+        self.clamped = int(issue and clamped and not place)
         log.append("scan {found} {peak} {first} {last} {fraction}".format(**result) +
                    f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}"
                    " profile {} {} {}".format(*self.profile))

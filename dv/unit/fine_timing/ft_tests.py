@@ -64,15 +64,34 @@ TESTS = {
     "enable2k": dict(size=11, guard=1, symbols=24, disabled=range(0, 5), withdraw=[9], late=[15],
                      paths=single(steps(30, [(9, 10), (15, 12)]))),
     # Tracking starts with the backoff window and a grid that gains one pilot class per symbol:
-    # the aliased CIRs of the first three make no request, and the window then moves one way
+    # the aliased CIRs of the first two make no request, the third places the window
     "fill2k": dict(size=11, guard=3, bound=16, symbols=16, noise=0.02, isi=True, one_way=True,
-                   classes=lambda s: [{0}, {0, 1}, {0, 1, 2}][s] if s < 3 else None,
                    paths=lambda s: [(64, 1.0), (70, 0.6), (90, 0.4)]),
-    # The same in 8K with the window 256 samples early: the aliases fall after the first path,
-    # so the first three CIRs already move the window later
     "fill8k": dict(size=13, guard=3, bound=16, symbols=24, noise=0.02, isi=True, one_way=True,
-                   classes=lambda s: [{0}, {0, 1}, {0, 1, 2}][s] if s < 3 else None,
                    paths=lambda s: [(256, 1.0), (262, 0.5), (300, 0.3)]),
+    # Placement after a coarse error of a quarter of the guard (GI 1/8) and of a whole guard
+    # (GI 1/32), both signs, 2K and 8K, and of a whole guard early at GI 1/4 in 8K: one move of
+    # the error's size, then bounded moves only; two with a drop of the estimator's store
+    **{f"place{k}k_{name}": dict(size=size, guard=guard, bound=16, symbols=16, noise=0.02,
+                                  isi=True, place=error, drops=drops, quiet_after=9,
+                                  paths=lambda s, e=error: [(8 + e, 1.0), (20 + e, 0.4)])
+       for k, size, name, guard, error, drops in [
+           (2, 11, "q_early", 2, 64, [1]), (2, 11, "q_late", 2, -64, []),
+           (2, 11, "g_early", 0, 64, []), (2, 11, "g_late", 0, -64, []),
+           (8, 13, "q_early", 2, 256, []), (8, 13, "q_late", 2, -256, [2]),
+           (8, 13, "g_early", 0, 256, []), (8, 13, "g_late", 0, -256, []),
+           (8, 13, "g4_early", 3, 2048, [])]},
+    # Room for drift: a roomy channel keeps 2 samples at both ends, a tight one gets the middle
+    "room2k_roomy": dict(size=11, guard=2, bound=16, symbols=20, noise=0.02, margins=2,
+                         quiet_after=8, paths=lambda s: [(20, 1.0), (50, 0.5)]),
+    "room2k_tight": dict(size=11, guard=0, bound=16, symbols=20, noise=0.02, margins=2,
+                         quiet_after=10, paths=lambda s: [(30, 1.0), (82, 0.6)]),
+    "room2k_mid": dict(size=11, guard=0, bound=16, symbols=20, noise=0.02, margins=2,
+                       quiet_after=8, paths=lambda s: [(30, 1.0), (87, 0.6)]),
+    # Warm wake: no placement, the partial grids move nothing, and a drift of 8 samples early is
+    # corrected by a bounded move from the first complete grid
+    "warm2k": dict(size=11, guard=2, bound=16, symbols=16, noise=0.02, warm=True, isi=True,
+                   paths=lambda s: [(0, 1.0), (12, 0.4)]),
     # Channel profile: a three-path channel placed from afar, and a late window whose first path
     # reads before the window start (first clipped to 0) until the window has moved back
     "profile8k": dict(size=13, guard=2, bound=127, symbols=14, noise=0.02, profile=True,
@@ -127,7 +146,9 @@ def generate_raw(folder, seed):
     rng = np.random.default_rng(seed)
     model = ft_model.FineTimingModel()
     model.enable = 1
-    stim = ["enable 1"]
+    # no placement, so every CIR is scanned with its own threshold
+    model.warm = 1
+    stim = ["warm 1", "enable 1"]
     log = []
     for size_log2, guard, threshold, cir in raw_cirs(rng):
         model.size_log2, model.guard, model.threshold = size_log2, guard, threshold
@@ -137,7 +158,7 @@ def generate_raw(folder, seed):
         reference = model.window_pos
         stim.append(f"cir {reference} 0 -1")
         stim += [f"{re} {im}" for re, im in cir]
-        model.cir(log, cir, reference)
+        model.cir(log, cir, reference, model.load(log))
     stim.append("end")
     folder = pathlib.Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
@@ -171,14 +192,21 @@ def generate(name, folder, seed):
     resets = test.get("resets", {})
     skip_boundary = False
 
-    def cir_lines(symbol, reference, reset_at=-1):
-        classes = test["classes"](symbol) if "classes" in test else None
+    def cir_lines(symbol, reference, reset_at=-1, fill=0):
+        # the grid holds the classes of the last `fill` symbols loaded
+        classes = None
+        if 0 < fill < ft_model.GRID_CLASSES:
+            classes = {(symbol - k) % 4 for k in range(fill)}
         cir = ft_model.channel_cir(size, [(d - reference, a) for d, a in test["paths"](symbol)],
                                    test.get("noise", 0.0), rng, classes=classes)
         lines = [f"cir {reference} {symbol % 32} {reset_at}"]
         lines += [f"{re} {im}" for re, im in cir]
         return cir, lines
 
+    if test.get("warm"):
+        stim.append("warm 1")
+        model.warm = 1
+    after_reset = False
     for symbol in range(test["symbols"]):
         enable = 0 if symbol in disabled else 1
         if enable != model.enable:
@@ -195,14 +223,21 @@ def generate(name, folder, seed):
         if source < 0:
             continue
         reference = positions[source]
+        if symbol in test.get("drops", []):
+            stim.append("drop")
+            model.drop()
         if symbol in resets:
-            _, lines = cir_lines(source, reference, resets[symbol])
+            fill = 0 if after_reset else model.load(log)
+            _, lines = cir_lines(source, reference, resets[symbol], fill)
             stim += lines
             model.reset_unit()
             log.append("ready_after_reset")
-        cir, lines = cir_lines(source, reference)
+            after_reset = True
+        fill = 0 if after_reset else model.load(log)
+        after_reset = False
+        cir, lines = cir_lines(source, reference, fill=fill)
         stim += lines
-        model.cir(log, cir, reference)
+        model.cir(log, cir, reference, fill)
         if symbol in test.get("withdraw", []) and model.request is not None:
             stim.append("enable 0")
             stim.append("notake")
@@ -224,7 +259,9 @@ def generate(name, folder, seed):
     paths = [test["paths"](s) for s in range(len(positions))]
     meta = dict(positions=positions, paths=paths, guard_len=(1 << size) // 32 << guard,
                 step=test.get("step", []), isi=test.get("isi", False), quiet=test.get("quiet", False),
-                one_way=test.get("one_way", False), profile=test.get("profile", False))
+                one_way=test.get("one_way", False), profile=test.get("profile", False),
+                place=test.get("place"), margins=test.get("margins"), bound=bound,
+                quiet_after=test.get("quiet_after"), warm=test.get("warm", False))
     (folder / "meta.json").write_text(json.dumps(meta, default=lambda c: [c.real, c.imag]))
 
 
@@ -256,7 +293,9 @@ def check(name, folder):
     meta = json.loads((folder / "meta.json").read_text())
     positions = [ft_model.wrap16(w) for w in meta["positions"]]
     paths, guard_len = meta["paths"], meta["guard_len"]
-    moves = [int(line.split()[1]) for line in expected if line.startswith("move")]
+    moves = [int(line.split()[1]) for line in expected if line.startswith(("move", "place"))]
+    places = [int(line.split()[1]) for line in expected if line.startswith("place")]
+    bounded = [int(line.split()[1]) for line in expected if line.startswith("move")]
     move_symbols = [s for s in range(1, len(positions)) if positions[s] != positions[s - 1]]
     figures = [f"{len(moves)} moves"]
     for at, size in meta["step"]:
@@ -280,6 +319,34 @@ def check(name, folder):
             figures.append(f"ISI-free from symbol {locked}")
     if meta.get("one_way") and moves and min(moves) < 0 < max(moves):
         failures.append(f"moves {moves} go both ways")
+    if meta.get("bound") is not None and any(abs(m) > meta["bound"] for m in bounded):
+        failures.append(f"moves {bounded} beyond the bound {meta['bound']}")
+    if meta.get("place") is not None:
+        # the first path reads up to 3 samples early, so the move lands it on the margin
+        if len(places) != 1 or abs(places[0] - meta["place"]) > 4 or not moves or \
+                moves[0] != places[0]:
+            failures.append(f"placements {places} of moves {moves}, expected one of about"
+                            f" {meta['place']} first")
+        figures.append(f"placement {places}")
+    if meta.get("warm") and places:
+        failures.append(f"placement {places} after a warm wake")
+    if meta.get("quiet_after") is not None:
+        late = [s for s in move_symbols if s > meta["quiet_after"]]
+        if late:
+            failures.append(f"moves at symbols {late} on a static channel")
+    if meta.get("margins") is not None:
+        need = meta["margins"]
+        for s in range(len(positions) - 6, len(positions)):
+            delays = [d for d, _ in paths[s]]
+            early = min(delays) - positions[s]
+            late = positions[s] + guard_len - max(delays)
+            if early < need or late < need:
+                failures.append(f"symbol {s}: first path {early} inside the window, last path"
+                                f" {late} inside the guard, want {need}")
+                break
+        figures.append(f"first path {min(d for d, _ in paths[-1]) - positions[-1]} inside,"
+                       f" last {positions[-1] + guard_len - max(d for d, _ in paths[-1])}"
+                       " inside the guard")
     if meta.get("profile"):
         fields = [line.split() for line in expected if line.startswith("scan")][-1]
         valid, first, spread = (int(v) for v in fields[-3:])

@@ -17,6 +17,9 @@ module tb_fine_timing;
   msh_guard_e                       track_all_guard;
   logic                             ft_enable;
   logic                             track_ft_warm;
+  logic                             ce_fft_done;
+  logic                             ce_invalidate;
+  logic                             drop_q;
   logic                             fft_ft_ready;
   logic            [ WIN_POS_W-1:0] fft_ft_win_pos;
   logic            [ BFP_EXP_W-1:0] fft_ft_exponent;
@@ -29,6 +32,9 @@ module tb_fine_timing;
   msh_sym_tag_t                     win_all_tag;
   msh_move_t                        ft_win_move;
   logic                             ft_win_move_valid;
+  logic                             ft_win_place;
+  msh_place_t                       ft_win_place_move;
+  logic                             ft_ce_invalidate;
   logic                             win_ft_move_ack;
   logic signed     [ WIN_POS_W-1:0] ft_reg_first_path;
   msh_ft_status_t                   ft_reg_status;
@@ -43,6 +49,8 @@ module tb_fine_timing;
       .track_all_guard  (track_all_guard),
       .ft_enable        (ft_enable),
       .track_ft_warm    (track_ft_warm),
+      .ce_fft_done      (ce_fft_done),
+      .ce_invalidate    (ce_invalidate),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_exponent  (fft_ft_exponent),
@@ -55,12 +63,18 @@ module tb_fine_timing;
       .win_all_tag      (win_all_tag),
       .ft_win_move      (ft_win_move),
       .ft_win_move_valid(ft_win_move_valid),
+      .ft_win_place     (ft_win_place),
+      .ft_win_place_move(ft_win_place_move),
       .win_ft_move_ack  (win_ft_move_ack),
+      .ft_ce_invalidate (ft_ce_invalidate),
       .ft_reg_first_path(ft_reg_first_path),
       .ft_reg_status    (ft_reg_status),
       .ft_pwr_profile   (ft_pwr_profile),
       .ft_busy          (ft_busy)
   );
+
+  // The unit's own drop reaches its grid count through the OR of the top
+  assign ce_invalidate = drop_q || ft_ce_invalidate;
 
   initial clk = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
@@ -128,18 +142,20 @@ module tb_fine_timing;
       end
       if (ft_fft_done) dones <= dones + 1;
       if (ft_reg_status.withdraw_event) $fdisplay(out_file, "withdraw");
+      if (ft_ce_invalidate) $fdisplay(out_file, "invalidate");
     end
   end
 
   // One symbol boundary of the window: take a pending move, acknowledge it one clock before the
   // boundary pulse or in the same clock
   task automatic boundary(input int gap, input bit take_allowed, input bit same_clock);
-    bit        take;
-    msh_move_t taken;
+    bit         take;
+    msh_place_t taken;
     repeat (gap) @(posedge clk);
     take  = take_allowed && ft_win_move_valid;
-    taken = ft_win_move;
-    if (take) $fdisplay(out_file, "move %0d", taken);
+    taken = ft_win_place ? ft_win_place_move : PLACE_W'(ft_win_move);
+    if (take && ft_win_place) $fdisplay(out_file, "place %0d", taken);
+    if (take && !ft_win_place) $fdisplay(out_file, "move %0d", taken);
     if (!same_clock) begin
       win_ft_move_ack <= take;
       @(posedge clk);
@@ -189,7 +205,13 @@ module tb_fine_timing;
       cir_memory[index].re = FFT_W'(re);
       cir_memory[index].im = FFT_W'(im);
     end
-    if (!no_wait) @(posedge clk);
+    if (!no_wait) begin
+      repeat (2) @(posedge clk);
+      ce_fft_done <= 1'b1;
+      @(posedge clk);
+      ce_fft_done <= 1'b0;
+      repeat (3) @(posedge clk);
+    end
     reads = 0;
     dones = 0;
     fft_ft_ready <= 1'b1;
@@ -257,6 +279,8 @@ module tb_fine_timing;
     track_all_guard = GUARD_1_32;
     ft_enable = 1'b0;
     track_ft_warm = 1'b0;
+    ce_fft_done = 1'b0;
+    drop_q = 1'b0;
     fft_ft_ready = 1'b0;
     fft_ft_win_pos = '0;
     fft_ft_exponent = '0;
@@ -284,6 +308,10 @@ module tb_fine_timing;
       end else if (command == "warm") begin
         void'($fscanf(fd, "%d", a));
         track_ft_warm <= a[0];
+      end else if (command == "drop") begin
+        drop_q <= 1'b1;
+        @(posedge clk);
+        drop_q <= 1'b0;
       end else if (command == "enable") begin
         void'($fscanf(fd, "%d", a));
         ft_enable <= a[0];

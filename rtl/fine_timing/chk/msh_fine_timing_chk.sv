@@ -10,6 +10,7 @@ module msh_fine_timing_chk
     input msh_guard_e                track_all_guard,
     input logic         [MOVE_W-2:0] move_bound,
     input logic                      ft_enable,
+    input logic                      track_ft_warm,
     input logic                      fft_ft_ready,
     input logic                      ft_fft_rd,
     input logic                      fft_ft_valid,
@@ -17,6 +18,9 @@ module msh_fine_timing_chk
     input logic                      win_all_boundary,
     input msh_move_t                 ft_win_move,
     input logic                      ft_win_move_valid,
+    input logic                      ft_win_place,
+    input msh_place_t                ft_win_place_move,
+    input logic                      ft_ce_invalidate,
     input logic                      win_ft_move_ack,
     input logic                      scan_busy,
     input logic                      scan_valid,
@@ -29,6 +33,7 @@ module msh_fine_timing_chk
   logic [COUNT_W-1:0] reads_expected;
   int                 guard_length;
   int                 lower_bound;
+  logic               placed_q;
 
   always_comb begin
     int unsigned size_log2;
@@ -47,6 +52,17 @@ module msh_fine_timing_chk
       reads_q <= '0;
     end else if (ft_fft_rd) begin
       reads_q <= reads_q + 1'b1;
+    end
+  end
+
+  // Placements taken since the enable rose
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q <= 1'b0;
+    end else if (!ft_enable) begin
+      placed_q <= 1'b0;
+    end else if (win_ft_move_ack && ft_win_place) begin
+      placed_q <= 1'b1;
     end
   end
 
@@ -110,6 +126,10 @@ module msh_fine_timing_chk
       ft_win_move_valid && !win_ft_move_ack && !(win_all_boundary && !ft_enable) |=>
         ft_win_move_valid && $stable(
         ft_win_move
+    ) && $stable(
+        ft_win_place
+    ) && $stable(
+        ft_win_place_move
     );
   endproperty
   a_request_held :
@@ -142,13 +162,41 @@ module msh_fine_timing_chk
 
   property p_request_bounded;
     @(posedge clk) disable iff (!rst_n)
-      ft_win_move_valid |->
+      ft_win_move_valid && !ft_win_place |->
         (int'(ft_win_move) <= int'(move_bound)) && (int'(ft_win_move) >= lower_bound) &&
         (ft_win_move != '0);
   endproperty
   a_request_bounded :
   assert property (p_request_bounded)
   else $error("move request outside the bound");
+
+  // Placement: once per rise of the enable, never in a warm wake, within a guard length, and
+  // followed by the estimator's drop
+  property p_place_bounded;
+    @(posedge clk) disable iff (!rst_n)
+      ft_win_move_valid && ft_win_place |->
+        (int'(ft_win_place_move) <= guard_length) && (int'(ft_win_place_move) >= -guard_length) &&
+        (ft_win_place_move != '0);
+  endproperty
+  a_place_bounded :
+  assert property (p_place_bounded)
+  else $error("placement beyond a guard length");
+
+  property p_place_once;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        ft_win_move_valid
+    ) && ft_win_place |-> !placed_q && !track_ft_warm;
+  endproperty
+  a_place_once :
+  assert property (p_place_once)
+  else $error("second placement, or a placement in a warm wake");
+
+  property p_place_drop;
+    @(posedge clk) disable iff (!rst_n) win_ft_move_ack && ft_win_place |=> ft_ce_invalidate;
+  endproperty
+  a_place_drop :
+  assert property (p_place_drop)
+  else $error("placement taken without dropping the estimator's symbols");
 
   property p_ack_with_request;
     @(posedge clk) disable iff (!rst_n) win_ft_move_ack |-> ft_win_move_valid;
@@ -166,6 +214,7 @@ bind msh_fine_timing msh_fine_timing_chk u_msh_fine_timing_chk (
     .track_all_guard  (track_all_guard),
     .move_bound       (cfg.move_bound),
     .ft_enable        (ft_enable),
+    .track_ft_warm    (track_ft_warm),
     .fft_ft_ready     (fft_ft_ready),
     .ft_fft_rd        (ft_fft_rd),
     .fft_ft_valid     (fft_ft_valid),
@@ -173,6 +222,9 @@ bind msh_fine_timing msh_fine_timing_chk u_msh_fine_timing_chk (
     .win_all_boundary (win_all_boundary),
     .ft_win_move      (ft_win_move),
     .ft_win_move_valid(ft_win_move_valid),
+    .ft_win_place     (ft_win_place),
+    .ft_win_place_move(ft_win_place_move),
+    .ft_ce_invalidate (ft_ce_invalidate),
     .win_ft_move_ack  (win_ft_move_ack),
     .scan_busy        (scan_busy),
     .scan_valid       (scan_valid),
