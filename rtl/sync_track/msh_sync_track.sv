@@ -81,6 +81,8 @@ module msh_sync_track
     output logic                                 track_cond_nco_load,
     output logic signed     [        RATE_W-1:0] track_rsmp_rate_corr,
     output logic                                 track_rsmp_rate_load,
+    // fine timing: warm wake in force
+    output logic                                 track_ft_warm,
     // state, status and events
     output msh_rx_state_e                        track_all_state,
     output msh_status_t                          track_reg_status,
@@ -458,6 +460,7 @@ module msh_sync_track
   // window Ng/8 early, and fine timing places it once tracking runs. A warm window continues the
   // keeper's grid, where fine timing had placed it before sleep.
   assign win_backoff = SAMPLE_CNT_W'(1) << (fft_log2(result_q.mode) - 8 + int'(result_q.guard));
+  assign track_ft_warm = warm_q;
   assign track_win_start = warm_q ? warm_window_start : result_q.symbol_start - win_backoff;
   assign track_win_mode = result_q.mode;
   assign track_win_guard = result_q.guard;

@@ -69,6 +69,7 @@ module tb_sync_track_warm;
   logic track_cond_nco_load;
   logic signed [RATE_W-1:0] track_rsmp_rate_corr;
   logic track_rsmp_rate_load;
+  logic track_ft_warm;
   msh_rx_state_e track_all_state;
   msh_event_t track_reg_events;
 
@@ -130,6 +131,7 @@ module tb_sync_track_warm;
       .track_cond_nco_load   (track_cond_nco_load),
       .track_rsmp_rate_corr  (track_rsmp_rate_corr),
       .track_rsmp_rate_load  (track_rsmp_rate_load),
+      .track_ft_warm         (track_ft_warm),
       .track_all_state       (track_all_state),
       .track_reg_status      (track_reg_status),
       .track_reg_events      (track_reg_events)
@@ -531,6 +533,7 @@ module tb_sync_track_warm;
           track_all_state
           ));
     check(tps_start_count == 1, $sformatf("%s: %0d TPS starts, want 1", name, tps_start_count));
+    check(!track_ft_warm, $sformatf("%s: fine timing still told of a warm wake", name));
     check(!track_win_enable && track_seq_search, $sformatf(
           "%s: window enable %b, search walks %b after the fallback",
           name,
@@ -731,14 +734,15 @@ module tb_sync_track_warm;
     if (expect_pass) begin
       check(
           track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
-            && acq_start_count == 0 && !track_seq_search,
+            && acq_start_count == 0 && !track_seq_search && track_ft_warm,
           $sformatf(
-          "%s: state %0d, %0d warm_fail, %0d TPS starts, %0d cold starts after W+3",
+          "%s: state %0d, %0d warm_fail, %0d TPS starts, %0d cold starts, warm flag %b after W+3",
           name,
           track_all_state,
           warm_fail_count,
           tps_start_count,
-          acq_start_count
+          acq_start_count,
+          track_ft_warm
           ));
       $display("%s: verified, tracking %0d clocks after the W+3 walk", name,
                track_cycle - walk_end);
