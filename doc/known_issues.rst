@@ -13,22 +13,17 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and the third wake
-       of ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
-     - Every warm wake whose check passes gives its first valid beat 5.3 to 6.1 symbols after
-       the wake (``test-top``). These four fall back to a cold start (13.1 to 13.9 symbols,
-       count relabelled), because the warm check's single-symbol peak lies further from the
-       prediction than its tolerance of 3 samples leaves after the drift: 8 samples on the
-       urban channel at GI 1/32 with -2 samples of drift, 5 on the rural channel at GI 1/4,
-       4 in the third burst (+2 samples). See the first weakness below.
-   * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2`` (``test-top``)
-     - Both wakes pass their checks (first beat 6.05 and 5.51 symbols after the wake), but the
-       MER of the symbols after the wake is 22.56 dB against the model's 23.44 dB and
-       22.88 dB against 23.69 dB, beyond the 0.5 dB margin. The loss appeared with the slower
-       DC and I/Q loops of the input conditioning and the reworked tracking loops. The input
-       conditioning's loops restart after every wake, because the core is held in reset while
-       asleep, and the DC removal starts from its short time constant; this is the first
-       suspect and has not been confirmed.
+   * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2``, ``t2k_warm_m01_m2``
+       (``test-top``)
+     - All three wakes pass their checks (first beat 6.05, 5.51 and 5.91 symbols after the
+       wake), but the MER of the symbols after the wake is 22.56 dB against the model's
+       23.44 dB, 22.88 dB against 23.69 dB and, on the urban channel, 17.15 dB against
+       18.26 dB, beyond the 0.5 dB margin. The first symbols after the wake carry the loss
+       (3.6, 1.8 and 0.7 dB on the urban channel), and it fades over four symbols. The urban
+       run with no drift and no offset during sleep loses as much (17.46 against 18.34 dB), so
+       the window's timing is not the cause. The input conditioning's loops restart after
+       every wake, because the core is held in reset while asleep, and the DC removal starts
+       from its short time constant; this is the first suspect and has not been confirmed.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet

@@ -122,26 +122,30 @@ against the reference over the same symbols. Failing tests are listed in ``known
 ===================== ================== ===================== =====================================
 test                  wake to first beat MER after wake, dB    outcome
 ===================== ================== ===================== =====================================
-t2k_warm_p01_p2       5.33               20.59 (ref. 20.80)    pass
-t2k_warm_m01_m2       13.91              18.20 (18.39)         fallback to a cold start
-t2k_warm_p01_m2       13.17              20.00 (20.15)         fallback to a cold start
+t2k_warm_p01_p2       5.33               20.58 (ref. 20.80)    pass
+t2k_warm_m01_m2       5.91               17.15 (18.26)         MER 1.11 dB below the reference
+t2k_warm_p01_m2       6.18               19.91 (20.13)         pass
 t2k_warm_m01_p2       5.51               22.88 (23.69)         MER 0.81 dB below the reference
-t8k_warm_p01_p2       5.35               20.18 (20.53)         pass
-t2k_warm_stale_offset 16.1 (cold, 8.1 to 20.67 (20.73)         pass, fallback as expected
+t8k_warm_p01_p2       5.35               20.23 (20.53)         pass
+t2k_warm_stale_offset 20.1 (cold, 8.1 to 20.65 (20.68)         pass, fallback as expected
                       acquisition)
-t2k_bursts_dvbh       5.42, 5.92, 12.62, 20.81, 20.80, 20.56,  third wake falls back
-                      6.12, 5.32         20.74, 20.77
-t2k_wake_cancel       no wake            21.77 (21.81)         pass
+t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.82, 20.80, 20.65,  pass, every wake warm
+                      6.12, 5.32         20.73, 20.76
+t2k_wake_cancel       no wake            21.78 (21.81)         pass
 t2k_wake_cancel_timer no wake            21.02 (21.09)         pass
 t2k_wake_late         6.05 from the      22.56 (23.44)         MER 0.88 dB below the reference
                       request
-t2k_wake_late_timer   6.09               21.90 (22.29)         pass
-t2k_sleep_before_lock 10.70 (cold)       20.08 (20.11)         pass
-t8k_warm_m01_m2       13.08              17.72 (18.34)         fallback to a cold start
+t2k_wake_late_timer   6.09               21.89 (22.29)         pass
+t2k_sleep_before_lock 10.70 (cold)       20.08 (20.11)         pass (not rerun)
+t8k_warm_m01_m2       6.10               18.28 (18.61)         pass
 ===================== ================== ===================== =====================================
 
-These are the figures after the merge of the reworked loops and fine timing. The three older
-sleep tests pass as well. The wake estimates of the checks are compared in ``known_issues.rst``.
+These are the figures of the warm check that confirms the timing in a gate from fine timing's
+channel profile and leaves the window on the keeper's grid, with fine timing's placement that
+keeps two samples of drift room, run by name with the top-level runner.
+``t2k_sleep_before_lock`` was not rerun. The three older sleep tests (``t2k_sleep``,
+``t2k_sleep_stall``, ``t2k_sleep_agc``) fail with fine timing's placement merged
+(``known_issues.rst``).
 
 In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list

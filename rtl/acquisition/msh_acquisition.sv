@@ -413,9 +413,9 @@ module msh_acquisition
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
   // Timing. The matched sum's estimate is its gate peak, averaged with the last span's peak one
-  // symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an
-  // echo has spread the matched peak, and the sharpened peak is taken instead. A sharpened sum that
-  // never became ready in the gate leaves its magnitude cleared and is ignored.
+  // symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an echo has spread
+  // the matched peak, and the sharpened peak is taken instead. A sharpened sum that never became
+  // ready in the gate leaves its magnitude cleared and is ignored.
   assign sharpened = guard_q != GUARD_1_4;
   assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
   assign sharp_pos = peak_pos[gate_index];
