@@ -24,6 +24,12 @@ Failing tests and missed targets
        the window's timing is not the cause. The input conditioning's loops restart after
        every wake, because the core is held in reset while asleep, and the DC removal starts
        from its short time constant; this is the first suspect and has not been confirmed.
+   * - ``t2k_sleep``, ``t2k_sleep_stall``, ``t2k_sleep_agc`` (``test-top``) with fine timing's
+       placement after acquisition merged
+     - The cold wake of these short runs gives only 6 of the 10 symbols the harness waits for,
+       so 2 symbols are compared after the wake where 3 are needed. ``t2k_sleep`` and
+       ``t2k_sleep_agc`` fail in the same way on the fine timing branch alone, without the warm
+       check's redesign (``t2k_sleep_stall`` was not run there). These wakes are cold.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
