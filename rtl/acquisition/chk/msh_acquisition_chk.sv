@@ -12,7 +12,9 @@ module msh_acquisition_chk
     input logic                               acq_track_fail,
     input msh_acq_result_t                    acq_track_result,
     input logic                               acq_busy,
-    input logic            [SAMPLE_CNT_W-1:0] corr_latest_count
+    input logic            [SAMPLE_CNT_W-1:0] corr_latest_count,
+    input logic                               warm_q,
+    input logic            [SAMPLE_CNT_W-1:0] predicted_q
 );
 
   // Results are single pulses of a running attempt
@@ -63,6 +65,17 @@ module msh_acquisition_chk
   assert property (p_start_ahead)
   else $error("window start not ahead of the stream");
 
+  // A warm check stays on its predicted symbol, because the window of the next one is placed
+  property p_warm_fixed;
+    @(posedge clk) disable iff (!rst_n)
+      warm_q && !track_acq_start && !track_acq_warm_start |=> $stable(
+        predicted_q
+    );
+  endproperty
+  a_warm_fixed :
+  assert property (p_warm_fixed)
+  else $error("warm check moved on from its predicted symbol");
+
   property p_abort_idle;
     @(posedge clk) disable iff (!rst_n)
       track_acq_abort && !track_acq_start && !track_acq_warm_start |=> !acq_busy;
@@ -92,5 +105,7 @@ bind msh_acquisition msh_acquisition_chk u_msh_acquisition_chk (
     .acq_track_fail      (acq_track_fail),
     .acq_track_result    (acq_track_result),
     .acq_busy            (acq_busy),
-    .corr_latest_count   (corr_latest_count)
+    .corr_latest_count   (corr_latest_count),
+    .warm_q              (warm_q),
+    .predicted_q         (predicted_q)
 );
