@@ -260,13 +260,13 @@ Gate
   fails even where the room is larger, because the specification allows 2 samples and such a
   drift means the keeper or the retained state is wrong.
 
-  For example, fine timing reads the urban channel of the tests in 2K at GI 1/32 as ``F`` = 6 and
-  ``D`` = 50 (the first path about 2 samples early, the last about 2 late, ``fine_timing.rst``).
-  The gate is 2 to 32, the window is ISI-free for drifts from -6 to 8, drifts below -55 or above
-  27 certainly fail, and drifts from -55 to -7 and from 9 to 27 may pass. On the rural channel in
-  2K at GI 1/4, ``F`` = 6 and ``D`` = 9 give a gate of 2 to 19, and drifts below -14 or above 14
-  fail. There the early side is exact, and a drift of 15 to 497 samples fails though the window
-  would be ISI-free.
+  For example, the unit tests model fine timing's reading of the urban channel (46 samples of
+  spread in 2K) as ``F`` = 6 and ``D`` = 50, with the first path read 2 samples early and the last
+  2 late (``fine_timing.rst``). At GI 1/32 the gate is 2 to 32, the window is ISI-free for drifts
+  from -6 to 8, drifts below -55 or above 27 certainly fail, and drifts from -55 to -7 and from 9
+  to 27 may pass. For the rural channel in 2K at GI 1/4, ``F`` = 6 and ``D`` = 9 give a gate of 2
+  to 19. Drifts below -14 or above 14 fail, drifts from -14 to -7 may pass with the window in
+  interference, and a drift of 15 to 497 samples fails though the window would be ISI-free.
 
   Where the spread leaves less than 2 samples of room on a side (``F < 2`` or ``Ng - D - F < 2``),
   a drift of 2 samples towards that side puts the window in intersymbol interference until fine
