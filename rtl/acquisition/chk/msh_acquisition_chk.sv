@@ -65,10 +65,12 @@ module msh_acquisition_chk
   assert property (p_start_ahead)
   else $error("window start not ahead of the stream");
 
-  // A warm check stays on its predicted symbol, because the window of the next one is placed
+  // A running warm check stays on its predicted symbol, because the window of the next one is
+  // placed. Only a busy unit is sure to keep its clock, so an idle one is not followed across
+  // sleep.
   property p_warm_fixed;
     @(posedge clk) disable iff (!rst_n)
-      warm_q && !track_acq_start && !track_acq_warm_start |=> $stable(
+      warm_q && acq_busy && !track_acq_start && !track_acq_warm_start |=> $stable(
         predicted_q
     );
   endproperty
