@@ -13,8 +13,7 @@ module msh_acquisition_chk
     input msh_acq_result_t                    acq_track_result,
     input logic                               acq_busy,
     input logic            [SAMPLE_CNT_W-1:0] corr_latest_count,
-    input logic                               warm_q,
-    input logic            [SAMPLE_CNT_W-1:0] predicted_q
+    input logic                               warm_align
 );
 
   // Results are single pulses of a running attempt
@@ -65,14 +64,11 @@ module msh_acquisition_chk
   assert property (p_start_ahead)
   else $error("window start not ahead of the stream");
 
-  // A running warm check stays on its predicted symbol, because the window of the next one is
-  // placed. Only a busy unit is sure to keep its clock, so an idle one is not followed across
-  // sleep.
+  // A warm check leaves its alignment step at once, to its gate or to a failure, and never steps
+  // on to a later symbol, because the window of the next one is placed
   property p_warm_fixed;
     @(posedge clk) disable iff (!rst_n)
-      warm_q && acq_busy && !track_acq_start && !track_acq_warm_start |=> $stable(
-        predicted_q
-    );
+      warm_align && !track_acq_start && !track_acq_warm_start && !track_acq_abort |=> !warm_align;
   endproperty
   a_warm_fixed :
   assert property (p_warm_fixed)
@@ -108,6 +104,5 @@ bind msh_acquisition msh_acquisition_chk u_msh_acquisition_chk (
     .acq_track_result    (acq_track_result),
     .acq_busy            (acq_busy),
     .corr_latest_count   (corr_latest_count),
-    .warm_q              (warm_q),
-    .predicted_q         (predicted_q)
+    .warm_align          (warm_q && (state_q == ST_ALIGN) && have_first_q)
 );
