@@ -135,7 +135,7 @@ tracking unit derives it from fine timing's channel profile.
    is no later than ``S + g1 - 1 - Ng``, and the gate's first position is more than 2 samples
    ahead of the latest sample when the unit has its first sample. Otherwise the check fails at
    once. It does not move on to a later symbol, because the window of W+2 has already been placed,
-   and the checker asserts that a running warm check keeps its predicted symbol.
+   and the checker asserts that a warm check never steps on to a later symbol.
 2. The check passes when the largest normalized correlation in the gate reaches
    ``acq_guard_threshold`` and its position ``p`` lies from ``S + N - 1 + g1`` to
    ``S + N - 1 + g2``. A peak on one of the two edge samples fails, because the true maximum may
