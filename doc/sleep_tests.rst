@@ -136,14 +136,14 @@ t2k_wake_cancel_timer no wake            21.02 (21.09)         pass
 t2k_wake_late         6.05 from the      22.56 (23.44)         MER 0.88 dB below the reference
                       request
 t2k_wake_late_timer   6.09               21.89 (22.29)         pass
-t2k_sleep_before_lock 10.70 (cold)       20.08 (20.11)         pass (not rerun)
+t2k_sleep_before_lock 14.7 (cold)        20.02 (20.05)         pass
 t8k_warm_m01_m2       6.10               18.28 (18.61)         pass
 ===================== ================== ===================== =====================================
 
 These are the figures of the warm check that confirms the timing in a gate from fine timing's
 channel profile and leaves the window on the keeper's grid, with fine timing's placement that
-keeps two samples of drift room, run by name with the top-level runner.
-``t2k_sleep_before_lock`` was not rerun. The three older sleep tests (``t2k_sleep``,
+keeps two samples of drift room, run by name with the top-level runner. The three older sleep
+tests (``t2k_sleep``,
 ``t2k_sleep_stall``, ``t2k_sleep_agc``) fail with fine timing's placement merged
 (``known_issues.rst``).
 
