@@ -13,17 +13,6 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - warm wake within 8 symbols: ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2`` and one wake of
-       ``t2k_bursts_dvbh`` (``test-top``), ``t8k_warm_m01_m2`` (``test-top-long``)
-     - Every warm wake whose check passes gives its first valid beat 5.3 to 6.1 symbols after
-       the wake (``test-top``). These four fall back to a cold start (13.1 to 13.9 symbols,
-       count relabelled), because the warm check's single-symbol peak lies further from the
-       prediction than its tolerance of 3 samples leaves after the drift: 8 samples on the
-       urban channel at GI 1/32 with -2 samples of drift, 5 on the rural channel at GI 1/4,
-       4 in the third burst (+2 samples). Since each request also reads and clears
-       ``IRQ_STATUS``, the requests of ``t2k_bursts_dvbh`` come a few clocks later, its third
-       wake passes (5.62 symbols) and its fourth (-0.1, -2) falls back (13.12 symbols), so the
-       fifth finds the TPS unlocked at its request. See the first weakness below.
    * - warm-wake sweep and second urban GI 1/32 case: ``t2k_warm_tu32_pm2`` (``test-top``),
        ``warm_2k_g4_ra``, ``warm_2k_g4_tu``, ``warm_8k_g4_ra``, ``warm_8k_g4_tu``,
        ``warm_8k_g32_tu`` (``test-top-long``)
@@ -46,6 +35,23 @@ Failing tests and missed targets
        ``t2k_warm_m01_p2`` show it as well. A loop that starts again at the wake fits this.
        These wait for the DC and I/Q loop state retained through sleep, the suspect named for
        ``t2k_wake_late`` above.
+   * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2``, ``t2k_warm_m01_m2``
+       (``test-top``)
+     - All three wakes pass their checks (first beat 6.05, 5.51 and 5.91 symbols after the
+       wake), but the MER of the symbols after the wake is 22.56 dB against the model's
+       23.44 dB, 22.88 dB against 23.69 dB and, on the urban channel, 17.15 dB against
+       18.26 dB, beyond the 0.5 dB margin. The first symbols after the wake carry the loss
+       (3.6, 1.8 and 0.7 dB on the urban channel), and it fades over four symbols. The urban
+       run with no drift and no offset during sleep loses as much (17.46 against 18.34 dB), so
+       the window's timing is not the cause. The input conditioning's loops restart after
+       every wake, because the core is held in reset while asleep, and the DC removal starts
+       from its short time constant; this is the first suspect and has not been confirmed.
+   * - ``t2k_sleep``, ``t2k_sleep_stall``, ``t2k_sleep_agc`` (``test-top``) with fine timing's
+       placement after acquisition merged
+     - The cold wake of these short runs gives only 6 of the 10 symbols the harness waits for,
+       so 2 symbols are compared after the wake where 3 are needed. ``t2k_sleep`` and
+       ``t2k_sleep_agc`` fail in the same way on the fine timing branch alone, without the warm
+       check's redesign (``t2k_sleep_stall`` was not run there). These wakes are cold.
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and six of the nine seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
@@ -120,16 +126,18 @@ Features not yet built
 Weaknesses
 ----------
 
-* The warm check and the reference check before sleep each take the matched sum's peak of one
-  symbol. On a multipath channel the correlation has a flat top as wide as the delay spread, and
-  the peak of one symbol lies anywhere on it: 1 to 3 samples apart between the two checks on the
-  rural channel, 8 on the urban one at GI 1/32. The check's tolerance of 3 samples leaves 1 for
-  this after the 2 samples of drift, so a wake with 2 samples of drift can fall back to a cold
-  start. An estimate of the middle of the top, or one averaged over more symbols, would remove
-  this.
-* The reference check needs the request at least ``Ng + 16 - T`` samples before the end of the
-  symbol in progress (``tracking.rst``). A later request keeps the guess ``min(ft_margin, Ng/8)``
-  as the lead.
+* The warm check takes the matched sum's peak of one symbol, which on a dispersive channel lies
+  anywhere between the first and the last path: 2 to 8 samples after the first path in the
+  urban drift cases of ``make test-acq`` (2K at GI 1/32 and 8K at GI 1/8). Its gate must hold the
+  whole retained spread, so a drift past the window's ISI-free room by up to the spread plus
+  5 samples can pass, and the window then takes intersymbol interference until fine timing's first
+  CIR after the wake moves it back (``tracking.rst``, Gate). A probe on the urban channel in 2K at
+  GI 1/32 with a drift of -20 samples (12 samples past the room) passed with its peak 15 samples
+  after the first path, which is why the failing urban case of ``test-acq`` drifts by -58.
+* The warm gate ends 32 samples before the end of the guard, so that the check's offset is in
+  force for W+2. A peak in the last 32 samples of the guard fails even where the window would be
+  free of interference, which needs a first path further into the guard than fine timing places
+  it.
 * The offset verification scans three candidates only. With the scrambled (uncorrelated) walks
   of the ``ambiguous`` case in ``make test-track`` and a different random draw of the pilots,
   the ratio test was seen to pass on ``m``, so noise alone can verify the retained offset now and

@@ -129,7 +129,8 @@ module msh_ofdm_rx
   // Tracking
   logic track_acq_start;
   logic track_acq_warm_start;
-  logic track_acq_reference;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_first;
+  logic signed [WARM_GATE_W-1:0] track_acq_gate_last;
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
   logic track_win_enable;
@@ -208,11 +209,16 @@ module msh_ofdm_rx
   // Fine timing
   msh_move_t ft_win_move;
   logic ft_win_move_valid;
+  logic ft_win_place;
+  msh_ft_pkg::msh_place_t ft_win_place_move;
+  logic ft_ce_invalidate;
   logic ft_fft_rd;
   logic [FFT_ADDR_W-2:0] ft_fft_addr;
   logic ft_fft_done;
   logic ft_enable;
   logic ft_busy;
+  logic track_ft_warm;
+  msh_ft_profile_t ft_pwr_profile;
   // Only some fine timing status fields are mapped to registers
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WIN_POS_W-1:0] ft_reg_first_path;
@@ -224,7 +230,6 @@ module msh_ofdm_rx
   // Power controller
   msh_retain_t retain_in;
   logic pwr_win_stop;
-  logic pwr_track_entry;
   logic pwr_ce_invalidate;
   logic pwr_eq_flush;
   logic pwr_restore;
@@ -375,11 +380,11 @@ module msh_ofdm_rx
     retain_in.int_offset   = track_reg_status.int_offset;
     retain_in.pilot_phase  = track_reg_status.pilot_phase;
     retain_in.win_pos      = win_all_tag.win_pos;
-    retain_in.win_lead     = track_reg_status.win_lead;
     retain_in.tps_word     = tps_reg_word;
     retain_in.tps_lock     = tps_reg_lock;
     retain_in.frame_offset = tps_seq_frame_offset;
     retain_in.cond         = cond_loop_state;
+    retain_in.ft_profile   = ft_pwr_profile;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -399,7 +404,6 @@ module msh_ofdm_rx
       .eq_busy              (eq_busy),
       .ft_busy              (ft_busy),
       .retain_in            (retain_in),
-      .pwr_track_entry      (pwr_track_entry),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
@@ -560,7 +564,8 @@ module msh_ofdm_rx
       .cfg                 (cfg),
       .track_acq_start     (track_acq_start),
       .track_acq_warm_start(track_acq_warm_start),
-      .track_acq_reference (track_acq_reference),
+      .track_acq_gate_first(track_acq_gate_first),
+      .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
       .acq_track_done      (acq_track_done),
@@ -587,6 +592,8 @@ module msh_ofdm_rx
       .cfg                 (cfg),
       .ft_win_move         (ft_win_move),
       .ft_win_move_valid   (win_move_valid),
+      .ft_win_place        (ft_win_place),
+      .ft_win_place_move   (ft_win_place_move),
       .win_ft_move_ack     (win_ft_move_ack),
       .win_fft_we          (win_fft_we),
       .win_fft_addr        (win_fft_addr),
@@ -671,17 +678,15 @@ module msh_ofdm_rx
       .pwr_track_warm_start  (core_warm_start),
       .pwr_track_retain      (retain_out),
       .pwr_track_keeper      (pwr_keeper),
-      .pwr_track_entry       (pwr_track_entry),
-      .pwr_track_stop        (pwr_win_stop),
-      .rsmp_out_count        (rsmp_out_count),
       .cfg                   (cfg),
       .acq_track_done        (acq_track_done),
       .acq_track_fail        (acq_track_fail),
       .acq_track_result      (acq_track_result),
       .track_acq_start       (track_acq_start),
       .track_acq_warm_start  (track_acq_warm_start),
-      .track_acq_reference   (track_acq_reference),
       .track_acq_predicted   (track_acq_predicted),
+      .track_acq_gate_first  (track_acq_gate_first),
+      .track_acq_gate_last   (track_acq_gate_last),
       .track_acq_abort       (track_acq_abort),
       .seq_all_carrier       (seq_all_carrier),
       .seq_all_valid         (seq_all_valid),
@@ -725,15 +730,16 @@ module msh_ofdm_rx
       .track_ce_invalidate   (track_ce_invalidate),
       .track_pwr_locked      (track_pwr_locked),
       .track_pwr_rate        (track_pwr_rate),
+      .track_ft_warm         (track_ft_warm),
       .track_all_state       (track_all_state),
       .track_reg_status      (track_reg_status),
       .track_reg_events      (track_reg_events)
   );
 
-  // A lock loss, a failed warm path, a sleep entry and a large first sampling correction all end
-  // the symbols in flight
+  // A lock loss, a failed warm path, a sleep entry, a large first sampling correction and the
+  // window's placement all end the symbols in flight
   assign ce_invalidate = track_reg_events.lock_loss | track_reg_events.warm_fail | pwr_ce_invalidate
-      | track_ce_invalidate;
+      | track_ce_invalidate | ft_ce_invalidate;
 
   msh_chan_est u_chan_est (
       .clk               (clk_carrier),
@@ -836,6 +842,9 @@ module msh_ofdm_rx
       .track_all_mode   (track_all_mode),
       .track_all_guard  (track_all_guard),
       .ft_enable        (ft_enable),
+      .track_ft_warm    (track_ft_warm),
+      .ce_fft_done      (ce_fft_done),
+      .ce_invalidate    (ce_invalidate),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_exponent  (fft_ft_exponent),
@@ -848,9 +857,13 @@ module msh_ofdm_rx
       .win_all_tag      (win_all_tag),
       .ft_win_move      (ft_win_move),
       .ft_win_move_valid(ft_win_move_valid),
+      .ft_win_place     (ft_win_place),
+      .ft_win_place_move(ft_win_place_move),
       .win_ft_move_ack  (win_ft_move_ack),
+      .ft_ce_invalidate (ft_ce_invalidate),
       .ft_reg_first_path(ft_reg_first_path),
       .ft_reg_status    (ft_reg_status),
+      .ft_pwr_profile   (ft_pwr_profile),
       .ft_busy          (ft_busy)
   );
 

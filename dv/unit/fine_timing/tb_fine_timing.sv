@@ -10,28 +10,36 @@ module tb_fine_timing;
   localparam int WATCHDOG = 100000;
   localparam int RESET_CLOCKS = 3;
 
-  logic                            clk;
-  logic                            rst_n;
-  msh_cfg_t                        cfg;
-  msh_mode_e                       track_all_mode;
-  msh_guard_e                      track_all_guard;
-  logic                            ft_enable;
-  logic                            fft_ft_ready;
-  logic           [ WIN_POS_W-1:0] fft_ft_win_pos;
-  logic           [ BFP_EXP_W-1:0] fft_ft_exponent;
-  logic                            ft_fft_rd;
-  logic           [FFT_ADDR_W-2:0] ft_fft_addr;
-  msh_fft_word_t                   fft_ft_data;
-  logic                            fft_ft_valid;
-  logic                            ft_fft_done;
-  logic                            win_all_boundary;
-  msh_sym_tag_t                    win_all_tag;
-  msh_move_t                       ft_win_move;
-  logic                            ft_win_move_valid;
-  logic                            win_ft_move_ack;
-  logic signed    [ WIN_POS_W-1:0] ft_reg_first_path;
-  msh_ft_status_t                  ft_reg_status;
-  logic                            ft_busy;
+  logic                             clk;
+  logic                             rst_n;
+  msh_cfg_t                         cfg;
+  msh_mode_e                        track_all_mode;
+  msh_guard_e                       track_all_guard;
+  logic                             ft_enable;
+  logic                             track_ft_warm;
+  logic                             ce_fft_done;
+  logic                             ce_invalidate;
+  logic                             drop_q;
+  logic                             fft_ft_ready;
+  logic            [ WIN_POS_W-1:0] fft_ft_win_pos;
+  logic            [ BFP_EXP_W-1:0] fft_ft_exponent;
+  logic                             ft_fft_rd;
+  logic            [FFT_ADDR_W-2:0] ft_fft_addr;
+  msh_fft_word_t                    fft_ft_data;
+  logic                             fft_ft_valid;
+  logic                             ft_fft_done;
+  logic                             win_all_boundary;
+  msh_sym_tag_t                     win_all_tag;
+  msh_move_t                        ft_win_move;
+  logic                             ft_win_move_valid;
+  logic                             ft_win_place;
+  msh_place_t                       ft_win_place_move;
+  logic                             ft_ce_invalidate;
+  logic                             win_ft_move_ack;
+  logic signed     [ WIN_POS_W-1:0] ft_reg_first_path;
+  msh_ft_status_t                   ft_reg_status;
+  msh_ft_profile_t                  ft_pwr_profile;
+  logic                             ft_busy;
 
   msh_fine_timing u_dut (
       .clk              (clk),
@@ -40,6 +48,9 @@ module tb_fine_timing;
       .track_all_mode   (track_all_mode),
       .track_all_guard  (track_all_guard),
       .ft_enable        (ft_enable),
+      .track_ft_warm    (track_ft_warm),
+      .ce_fft_done      (ce_fft_done),
+      .ce_invalidate    (ce_invalidate),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_exponent  (fft_ft_exponent),
@@ -52,11 +63,18 @@ module tb_fine_timing;
       .win_all_tag      (win_all_tag),
       .ft_win_move      (ft_win_move),
       .ft_win_move_valid(ft_win_move_valid),
+      .ft_win_place     (ft_win_place),
+      .ft_win_place_move(ft_win_place_move),
       .win_ft_move_ack  (win_ft_move_ack),
+      .ft_ce_invalidate (ft_ce_invalidate),
       .ft_reg_first_path(ft_reg_first_path),
       .ft_reg_status    (ft_reg_status),
+      .ft_pwr_profile   (ft_pwr_profile),
       .ft_busy          (ft_busy)
   );
+
+  // The unit's own drop reaches its grid count through the OR of the top
+  assign ce_invalidate = drop_q || ft_ce_invalidate;
 
   initial clk = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
@@ -124,18 +142,20 @@ module tb_fine_timing;
       end
       if (ft_fft_done) dones <= dones + 1;
       if (ft_reg_status.withdraw_event) $fdisplay(out_file, "withdraw");
+      if (ft_ce_invalidate) $fdisplay(out_file, "invalidate");
     end
   end
 
   // One symbol boundary of the window: take a pending move, acknowledge it one clock before the
   // boundary pulse or in the same clock
   task automatic boundary(input int gap, input bit take_allowed, input bit same_clock);
-    bit        take;
-    msh_move_t taken;
+    bit         take;
+    msh_place_t taken;
     repeat (gap) @(posedge clk);
     take  = take_allowed && ft_win_move_valid;
-    taken = ft_win_move;
-    if (take) $fdisplay(out_file, "move %0d", taken);
+    taken = ft_win_place ? ft_win_place_move : PLACE_W'(ft_win_move);
+    if (take && ft_win_place) $fdisplay(out_file, "place %0d", taken);
+    if (take && !ft_win_place) $fdisplay(out_file, "move %0d", taken);
     if (!same_clock) begin
       win_ft_move_ack <= take;
       @(posedge clk);
@@ -185,7 +205,13 @@ module tb_fine_timing;
       cir_memory[index].re = FFT_W'(re);
       cir_memory[index].im = FFT_W'(im);
     end
-    if (!no_wait) @(posedge clk);
+    if (!no_wait) begin
+      repeat (2) @(posedge clk);
+      ce_fft_done <= 1'b1;
+      @(posedge clk);
+      ce_fft_done <= 1'b0;
+      repeat (3) @(posedge clk);
+    end
     reads = 0;
     dones = 0;
     fft_ft_ready <= 1'b1;
@@ -218,9 +244,10 @@ module tb_fine_timing;
     status   = ft_reg_status;
     peak_bin = status.peak_bin;
     last_bin = status.last_bin;
-    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d", status.found, peak_bin,
-              ft_reg_first_path, last_bin, status.energy_fraction, status.in_band,
-              status.spread_over_guard, status.clamped, status.request_pending);
+    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d profile %0d %0d %0d",
+              status.found, peak_bin, ft_reg_first_path, last_bin, status.energy_fraction,
+              status.in_band, status.spread_over_guard, status.clamped, status.request_pending,
+              ft_pwr_profile.valid, ft_pwr_profile.first, ft_pwr_profile.spread);
   endtask
 
   initial begin
@@ -251,6 +278,9 @@ module tb_fine_timing;
     track_all_mode = MODE_2K;
     track_all_guard = GUARD_1_32;
     ft_enable = 1'b0;
+    track_ft_warm = 1'b0;
+    ce_fft_done = 1'b0;
+    drop_q = 1'b0;
     fft_ft_ready = 1'b0;
     fft_ft_win_pos = '0;
     fft_ft_exponent = '0;
@@ -275,6 +305,13 @@ module tb_fine_timing;
         cfg.ft_threshold <= 16'(d);
         cfg.ft_margin <= SAMPLE_CNT_W'(e);
         cir_bins = 1 << (a + 10);
+      end else if (command == "warm") begin
+        void'($fscanf(fd, "%d", a));
+        track_ft_warm <= a[0];
+      end else if (command == "drop") begin
+        drop_q <= 1'b1;
+        @(posedge clk);
+        drop_q <= 1'b0;
       end else if (command == "enable") begin
         void'($fscanf(fd, "%d", a));
         ft_enable <= a[0];
