@@ -227,8 +227,10 @@ A move request is taken when the last sample of a window is processed while
 ``ft_win_move_valid`` is high. ``win_ft_move_ack`` and ``win_reg_move`` pulse with the last fill
 write, and the next window starts at its nominal position plus the move. The move is limited to
 plus or minus ``move_bound``, and never earlier than Ng samples, which would place the next start
-before the next sample. A limited move pulses ``win_reg_clamp`` and is taken at the limit. The
-tag of the boundary that takes a move still carries the old ``win_pos``.
+before the next sample. A limited move pulses ``win_reg_clamp`` and is taken at the limit. A request
+with ``ft_win_place`` high is fine timing's placement: the move is ``ft_win_place_move`` (up to a
+guard length either way, see ``fine_timing.rst``) and is taken as it is. The tag of the boundary
+that takes a move still carries the old ``win_pos``.
 
 ``track_win_enable`` low stops the unit in that clock. A window in progress is dropped without a
 boundary, and a new load is needed. A pending request stays pending.

@@ -4,8 +4,9 @@ Fine timing
 Fine timing (``msh_fine_timing``) keeps the FFT window in the ISI-free region of the channel. The
 channel estimator loads the time-interpolated pilot estimates into the FFT, which runs an N/2-point
 inverse transform, and this unit scans the resulting channel impulse response (CIR) for its first,
-strongest and last paths. From them it decides whether the window must move, and it hands the
-symbol window one bounded move at a time, taken at a symbol boundary. The method is the IFFT-based
+strongest and last paths. From them it places the window once after an acquisition, with a move
+of up to a guard length, and from then on hands the symbol window one bounded move at a time,
+taken at a symbol boundary. The method is the IFFT-based
 fine symbol synchronization of the reference thesis on carrier-offset synchronization for DVB-T/H
 (section 2.1.3, Effect of Carrier Phase Mismatch).
 
@@ -64,18 +65,22 @@ integer. With ``F`` and ``L`` the first and last path, ``G = 3 Ng`` and the marg
 
 - ``room = G - (L - F)`` is the slack the spread leaves in the guard (negative when no window
   position is free of ISI).
-- The target ``T`` for the first path in the new window is ``M``, or ``room`` when that is smaller,
-  and 0 when ``room`` is negative. The window then starts ``T/3`` samples before the first path,
-  with as much margin as the spread allows on the early side.
-- The band is ``[max(T - H, 0), min(T + H, room)]`` with ``H = floor(M/2) + 3``, that is half the
-  margin plus one sample either side of the target, clipped to the ISI-free range. With ``room``
-  negative it is ``[0, H]``.
+- ``D = 6`` (two samples) is the drift that the window must take in either direction, through a
+  sleep for example, without leaving the ISI-free range. ``H = floor(M/2) + 3`` is the half-width
+  of the band, half the margin plus one sample.
+- With ``room`` of at least ``2D + 8`` (20 thirds, 6.7 samples) the channel is roomy. The target
+  ``T`` is ``M`` clipped to ``[D, room - D]``, and the band is
+  ``[max(T - H, D), min(T + H, room - D)]``. The first path then stays at least two samples inside
+  the window and the last path at least two samples inside the guard, as read.
+- With ``room`` from 0 to 19 thirds the channel is tight. ``T = floor(room/2)`` puts the first path
+  in the middle of the room, and the band is ``[T - 4, T + 4]``.
+- With ``room`` negative, ``T = 0`` and the band is ``[0, H]``.
 - With ``c`` the moves taken since the CIR's reference window (next section), the first path lies at
-  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band
-  (with one exception while tracking starts, see below).
+  ``F - 3c`` in the window now in force. The window is left alone when that is inside the band.
 - Otherwise the request is ``floor((F - T + 1) / 3) - c`` samples, which puts the first path within
   one third of a sample of ``T``. It is clamped to ``[-min(Ng, move_bound), move_bound]``, the
-  bound the symbol window applies itself, and a request of 0 is not made.
+  bound the symbol window applies, and a request of 0 is not made. The placement (below) is
+  clamped to ``[-Ng, Ng]`` instead.
 
 The band is the hysteresis. A window that was moved lands within one third of a sample of the
 target, so noise must shift the measured first path by about ``H/3`` samples (5 samples for the
@@ -85,10 +90,14 @@ margin, a single path measured at bin 27 (18 samples) gives ``F = 54``, ``T = 24
 (8 samples).
 
 The leakage of the zero-padded grid spreads every path over a few bins, so at the reset threshold
-the first path reads about two samples early and the last about two samples late. The rule is
-conservative for that reason. An echo at 60 of 64 samples (2K, GI 1/32) reads as a spread just over
-the guard, the first path is put at the window start, and the true paths then sit at 3 and 63
-samples (test ``echo2k``).
+the first path reads about two samples early and the last about two samples late, and the true room
+is about four samples more than ``room``. We keep the two drift samples on the measured values all
+the same, because a weak last path leaks less. A channel whose true room is 4 to about 11 samples
+is therefore tight, and the middle of its measured room gives each end about half the true room,
+at least two samples. The tight band is narrower than the drift room, which we accept, because a
+wider band would let noise walk the window out of a room this small. An echo at 60 of 64 samples
+(2K, GI 1/32) reads as a spread just over the guard, the first path is put at the window start, and
+the true paths then sit at 3 and 63 samples (test ``echo2k``).
 
 Each error corrected once
 -------------------------
@@ -108,32 +117,53 @@ boundary, and no request is made before it.
 The symbol window must acknowledge a move no later than the boundary pulse of the window at whose
 end it took it (the window of ``doc/units.rst`` acknowledges one clock before the pulse).
 
-Tracking enable
----------------
+Grid fill and placement
+-----------------------
 
 Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only while
 ``ft_enable`` is high at the end of the decision.
 
-Tracking starts with an empty pilot grid, and the channel estimator adds one scattered-pilot class
-per symbol. A grid with one, two or three of the four classes gives a CIR with copies of the
-channel every N/8 or N/4 bins. A copy before the first path lands in the top eighth of the bins
-and reads as a pre-echo, and a copy after it reads as a spread beyond the guard. The first three
-decisions that end with ``ft_enable`` high since it last rose are therefore settling decisions.
-Their target is the margin alone (``T = min(M, G)``, the band reaching up to ``G``), whatever the
-last path, and they may only move the window later. A copy can never ask for that, because any
-copy that lands before the first path reads as negative. A settling request puts the first path
-on the margin, and a later decision can then only move the window further later, when the true
-spread leaves less room than the margin. The window therefore never turns back. The first path of
-a settling decision is read through the copies and may be off by a few samples, so the first
-decision on a complete grid (the fourth) also requests a move from inside the band, provided it
-is a move later, which lands the first path on the target.
+The channel estimator's grid starts empty after a reset or ``ce_invalidate`` and gains one
+scattered-pilot class with every symbol it loads (``ce_fft_done``). A grid with one, two or three of
+the four classes gives a CIR with copies of the channel every N/8 or N/4 bins, which read as
+pre-echoes or as a spread beyond the guard. We count the loads since the last ``ce_invalidate``
+(any source, saturating at four) and hand the count of each load on with its CIR, so a drop while
+the inverse transform runs does not change it. A CIR from all four classes is complete.
 
-For example, in 2K at GI 1/4 the first window starts Ng/8 = 64 samples early. Without the rule,
-the first CIRs asked for three moves of -16 before the first complete grid asked for six of +16
-(9 moves in the first 14 symbols of ``t2k_g4_tu``). With it, the window makes three moves of
-+16 (tests ``fill2k`` and ``fill8k``). At the top level ``ft_enable`` is high while the tracking
-unit is in TRACK, so the count restarts with every cold start and after every loss of lock, when
-the channel estimator's grid is emptied.
+After an acquisition the window starts Ng/8 before the cyclic-prefix peak, which may be off by
+much more than the move bound in 8K or on a long echo. The first decision with ``ft_enable`` high on
+a grid of three or four classes is therefore a placement. It uses the target and band above, and
+when the first path is outside the band it asks for one move of up to a guard length either way
+(``ft_win_place`` with ``ft_win_place_move``), which the symbol window takes as it is. A placement
+inside the band moves nothing. Either way the window counts as placed until ``ft_enable`` falls.
+Decisions before the placement and decisions on a partial grid after it make no request.
+
+Three classes are enough because the missing class leaves copies of each path a quarter of its
+amplitude against three quarters for the path, 9.5 dB below it. The placement scan raises the
+threshold to 1/4 (``PLACE_THRESHOLD``, 6 dB below the peak) on such a grid, so the copies never
+count as paths, nor do echoes more than 6 dB below the strongest path. The first decision on a
+complete grid then corrects the last path with a bounded move if it needs one.
+
+The grid of three classes comes from the third symbol the estimator loads after a drop, and the
+first of those symbols leaves the estimator while it loads the fourth. The placement is taken at
+the end of the window after the third, before that drain starts, so every symbol sampled with the
+old window is still inside the estimator. Fine timing then drops them with ``ft_ce_invalidate``,
+which the top ORs into ``ce_invalidate``: one pulse in the clock after the acknowledge, which
+empties the ring and pilot store, and a second in the clock after the next ``ce_fft_done``, which
+ends the load of the last window sampled before the move. No symbol leaves marked valid from a
+window that the placement moved. The estimator then refills, and the first symbol after the
+placement leaves three drains later. For example, after the search pair A, A+1 the estimator
+loads A+2, A+3 and A+4, the placement from A+4 is taken at the end of A+5, A+2 to A+5 are dropped,
+and A+6 is the first symbol out (during the drain of A+9). A request that misses the end of that
+window would let the first symbol leave before the drop. That does not happen in the schedule of
+``architecture.rst``, where the decision ends about 0.8 symbol after the window of its CIR.
+
+After a warm wake (``track_ft_warm``) the window comes from the retained position and lead, and
+there is no placement. Decisions on a partial grid make no request, so the window stays where the
+wake put it until the first complete grid, and from there every decision is a bounded move. When
+the warm path fails over to a cold start, ``track_ft_warm`` falls with the restart and the
+acquisition that follows gets its placement. At the top level ``ft_enable`` is high while the
+tracking unit is in TRACK, so a placement follows every cold start and every loss of lock.
 
 A request that is still pending at a ``win_all_boundary`` with ``ft_enable`` low is withdrawn there.
 This is the one safe point: the window takes a move only at the end of a window and acknowledges it
@@ -146,8 +176,8 @@ Channel profile
 
 The power controller retains the channel as fine timing last saw it, so the warm check can judge
 how much room the window has after a wake. ``ft_pwr_profile`` (``msh_ft_profile_t``) is updated by
-every decision on a complete grid that found a significant bin, that is every decision but the
-three settling ones, once the window position is known. ``first`` is the first path in the window
+every decision on a complete grid that found a significant bin, once the window position is
+known. ``first`` is the first path in the window
 now in force, ``F - 3c`` in whole samples, rounded down (towards the window start) and clipped to
 0 .. 4095. A first path before the window start therefore reads 0. ``spread`` is ``L - F`` in
 samples, rounded up and clipped to 4095. Both include the leakage of the first and the last path,
@@ -187,7 +217,9 @@ cfg                         in    msh_cfg_t                  ``move_bound``, ``f
 track_all_mode              in    msh_mode_e                 mode of the CIR
 track_all_guard             in    msh_guard_e                guard interval
 ft_enable                   in    logic                      tracking locked, requests allowed
-track_ft_warm               in    logic                      a warm wake is in force
+track_ft_warm               in    logic                      a warm wake is in force, no placement
+ce_fft_done                 in    pulse                      the estimator loaded a CIR (grid fill)
+ce_invalidate               in    pulse                      the estimator dropped its store, any source
 fft_ft_ready                in    pulse                      a CIR is ready, taken when not scanning
 fft_ft_win_pos              in    [WIN_POS_W-1:0]            its reference window position
 fft_ft_exponent             in    [BFP_EXP_W-1:0]            its block exponent (reported only)
@@ -200,7 +232,10 @@ win_all_boundary            in    pulse                      symbol boundary
 win_all_tag                 in    msh_sym_tag_t              ``win_pos`` of the window just ended
 ft_win_move                 out   msh_move_t                 move in samples, positive is later
 ft_win_move_valid           out   logic                      held until acknowledged or withdrawn
+ft_win_place                out   logic                      the request is the placement
+ft_win_place_move           out   msh_place_t                placement move, up to Ng either way
 win_ft_move_ack             in    pulse                      move taken by the window
+ft_ce_invalidate            out   pulse                      drop the estimator's symbols after placement
 ft_reg_first_path           out   signed [WIN_POS_W-1:0]     first path, signed CIR bin (2/3 sample)
 ft_reg_status               out   msh_ft_status_t            see below
 ft_pwr_profile              out   msh_ft_profile_t           channel profile, to the retention registers
@@ -256,11 +291,21 @@ clamp2k         steps of plus and minus 40 with a bound of 16: moves of 16, 16 a
 clampguard2k    step of -80 with a bound of 100 at GI 1/32: clamped to -64
 reset2k         reset in the first and in the second pass, a CIR in the first clock after the release
 enable2k        no request while disabled, a pending request withdrawn, a late request kept
-fill2k          first window 64 samples early at GI 1/4, the first three CIRs from a grid with one,
-                two and three pilot classes: no request from their pre-echo copies, then moves in
-                one direction only
-fill8k          the same in 8K with the window 256 samples early: the copies fall after the first
-                path, so the settling CIRs move the window later, one direction only
+fill2k          first window 64 samples early at GI 1/4, the CIRs from a grid that fills one class
+                per symbol: no request from the aliased CIRs, the placement from the third, moves in
+                one direction only, ISI-free from then on
+fill8k          the same in 8K with the window 256 samples early
+place2k_*,      coarse error of a quarter guard (``q``, GI 1/8) and of a whole guard (``g``, GI 1/32),
+place8k_*       early and late, 2K and 8K, and a whole guard early at GI 1/4 in 8K (``g4_early``):
+                exactly one placement, within 4 samples of the error, first, then bounded moves only
+                and none after symbol 9; two of them with a drop of the estimator's store before the
+                grid is full
+room2k_roomy    two paths 30 samples apart at GI 1/8: both at least 2 samples inside after placement
+room2k_tight    paths 52 samples apart at GI 1/32 (true room 12 samples): both at least 2 inside
+room2k_mid      paths 57 samples apart at GI 1/32 (true room 7 samples): the middle, both at least 2
+                samples inside
+warm2k          warm wake with a drift of 8 samples early: no placement, no request from the partial
+                grids, one bounded move from the first complete grid
 profile2k       a late window at GI 1/8 whose first path reads before the window start: the profile's
                 first path reads 0 until the window has moved back, then the channel's
 profile8k       three paths over 90 samples at GI 1/8, placed from 100 samples early: the profile

@@ -136,6 +136,8 @@ track_win_mode, _guard           in   msh_mode_e, guard   symbol geometry
 cfg                              in   msh_cfg_t           ``move_bound``
 ft_win_move                      in   msh_move_t          requested move, samples, positive is later
 ft_win_move_valid                in   logic               request held until acknowledged
+ft_win_place                     in   logic               the request is a placement, not bounded
+ft_win_place_move                in   msh_place_t         placement move, samples, positive is later
 win_ft_move_ack                  out  pulse               request taken at a symbol boundary
 win_fft_we                       out  pulse               fill write
 win_fft_addr                     out  [FFT_ADDR_W-1:0]    sample index 0..N-1 in the window
