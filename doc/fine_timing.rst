@@ -145,18 +145,20 @@ count as paths, nor do echoes more than 6 dB below the strongest path. The first
 complete grid then corrects the last path with a bounded move if it needs one.
 
 The grid of three classes comes from the third symbol the estimator loads after a drop, and the
-first of those symbols leaves the estimator while it loads the fourth. The placement is taken at
-the end of the window after the third, before that drain starts, so every symbol sampled with the
-old window is still inside the estimator. Fine timing then drops them with ``ft_ce_invalidate``,
-which the top ORs into ``ce_invalidate``: one pulse in the clock after the acknowledge, which
-empties the ring and pilot store, and a second in the clock after the next ``ce_fft_done``, which
-ends the load of the last window sampled before the move. No symbol leaves marked valid from a
-window that the placement moved. The estimator then refills, and the first symbol after the
-placement leaves three drains later. For example, after the search pair A, A+1 the estimator
-loads A+2, A+3 and A+4, the placement from A+4 is taken at the end of A+5, A+2 to A+5 are dropped,
-and A+6 is the first symbol out (during the drain of A+9). A request that misses the end of that
-window would let the first symbol leave before the drop. That does not happen in the schedule of
-``architecture.rst``, where the decision ends about 0.8 symbol after the window of its CIR.
+first of those symbols leaves the estimator while it loads the fourth. A symbol is loaded about
+1.24 symbols after its window ends, so the placement from the third load is taken at the end of
+the window two after it, before the first symbol leaves. For example, after the search pair A,
+A+1 the estimator loads A+2, A+3 and A+4, the decision on A+4 ends during window A+6, and the move
+is taken at the end of A+6, while A+2 would leave during the drain of A+5 that follows. Fine
+timing then drops every symbol sampled with the old window with ``ft_ce_invalidate``, which the
+top ORs into ``ce_invalidate``. One pulse, in the clock after the acknowledge, empties the ring
+and pilot store (A+2 to A+4). Then each CIR whose reference window is not the one now in force
+(A+5 and A+6 here) pulses it again when the scan starts, because its symbol has entered the ring
+by then, and the first CIR from the new window ends the drops. No symbol leaves marked valid from
+a window that the placement moved, and the first symbol out is A+7 (during the drain of A+10).
+A placement request that misses the end of that window would let A+2 leave before the drop. That
+does not happen in the schedule of ``architecture.rst``, where the decision ends about 0.8 symbol
+after the drain of its CIR.
 
 After a warm wake (``track_ft_warm``) the window comes from the retained position and lead, and
 there is no placement. Decisions on a partial grid make no request, so the window stays where the

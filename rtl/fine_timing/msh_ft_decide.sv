@@ -18,7 +18,8 @@ module msh_ft_decide
     input  logic            [SAMPLE_CNT_W-1:0] margin,
     input  logic                               ft_enable,
     input  logic                               track_ft_warm,
-    input  logic                               ce_fft_done,
+    input  logic                               cir_start,
+    input  logic            [   WIN_POS_W-1:0] cir_win_pos,
     input  logic            [      FILL_W-1:0] cir_fill,
     output logic                               placing,
     input  logic                               scan_valid,
@@ -367,8 +368,8 @@ module msh_ft_decide
   end
 
   // Placement: needed after every rise of the enable except in a warm wake. Once it is taken,
-  // the channel estimator drops its ring and pilot store, and again after the next symbol it
-  // loads, which is the last one captured with the old window.
+  // the channel estimator drops its ring and pilot store, and again whenever the CIR of a symbol
+  // sampled before the move arrives, because that symbol has entered the ring by then.
   assign placing = ft_enable && !placed_q && !track_ft_warm;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,7 +378,8 @@ module msh_ft_decide
       drop_pending_q   <= 1'b0;
       ft_ce_invalidate <= 1'b0;
     end else begin
-      ft_ce_invalidate <= (win_ft_move_ack && request_place_q) || (drop_pending_q && ce_fft_done);
+      ft_ce_invalidate <= (win_ft_move_ack && request_place_q) ||
+          (drop_pending_q && cir_start && (cir_win_pos != position_q));
       if (!ft_enable) begin
         placed_q <= 1'b0;
       end else if ((win_ft_move_ack && request_place_q) || place_done) begin
@@ -385,7 +387,7 @@ module msh_ft_decide
       end
       if (win_ft_move_ack && request_place_q) begin
         drop_pending_q <= 1'b1;
-      end else if (ce_fft_done || !ft_enable) begin
+      end else if ((cir_start && (cir_win_pos == position_q)) || !ft_enable) begin
         drop_pending_q <= 1'b0;
       end
     end

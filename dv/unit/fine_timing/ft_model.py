@@ -135,10 +135,6 @@ class FineTimingModel:
         """One CIR loaded by the channel estimator; returns the classes behind it."""
         loaded = min(self.fill + 1, GRID_CLASSES)
         self.fill = loaded
-        if self.drop_pending:
-            log.append("invalidate")
-            self.drop_pending = False
-            self.drop()
         return loaded
 
     def boundary(self, log, take=True):
@@ -166,6 +162,13 @@ class FineTimingModel:
         return self.threshold
 
     def cir(self, log, cir, reference, fill):
+        # after a placement, the CIR of every symbol sampled before it drops that symbol
+        if self.drop_pending:
+            if reference != self.position:
+                log.append("invalidate")
+                self.drop()
+            else:
+                self.drop_pending = False
         result = scan(cir, self.size_log2, self.guard, self.scan_threshold(fill))
         place = self.placing and fill >= GRID_CLASSES - 1
         complete = fill == GRID_CLASSES

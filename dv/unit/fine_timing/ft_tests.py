@@ -71,16 +71,17 @@ TESTS = {
                    paths=lambda s: [(256, 1.0), (262, 0.5), (300, 0.3)]),
     # Placement after a coarse error of a quarter of the guard (GI 1/8) and of a whole guard
     # (GI 1/32), both signs, 2K and 8K, and of a whole guard early at GI 1/4 in 8K: one move of
-    # the error's size, then bounded moves only; two with a drop of the estimator's store
+    # the error's size, then bounded moves only; two with a drop of the estimator's store, and
+    # the 8K whole-guard ones with the CIR two symbols late, so two old symbols follow the move
     **{f"place{k}k_{name}": dict(size=size, guard=guard, bound=16, symbols=16, noise=0.02,
-                                  isi=True, place=error, drops=drops, quiet_after=9,
+                                  isi=True, place=error, drops=drops, quiet_after=10, lag=lag,
                                   paths=lambda s, e=error: [(8 + e, 1.0), (20 + e, 0.4)])
-       for k, size, name, guard, error, drops in [
-           (2, 11, "q_early", 2, 64, [1]), (2, 11, "q_late", 2, -64, []),
-           (2, 11, "g_early", 0, 64, []), (2, 11, "g_late", 0, -64, []),
-           (8, 13, "q_early", 2, 256, []), (8, 13, "q_late", 2, -256, [2]),
-           (8, 13, "g_early", 0, 256, []), (8, 13, "g_late", 0, -256, []),
-           (8, 13, "g4_early", 3, 2048, [])]},
+       for k, size, name, guard, error, drops, lag in [
+           (2, 11, "q_early", 2, 64, [1], 1), (2, 11, "q_late", 2, -64, [], 1),
+           (2, 11, "g_early", 0, 64, [], 1), (2, 11, "g_late", 0, -64, [], 1),
+           (8, 13, "q_early", 2, 256, [], 1), (8, 13, "q_late", 2, -256, [2], 1),
+           (8, 13, "g_early", 0, 256, [], 2), (8, 13, "g_late", 0, -256, [], 2),
+           (8, 13, "g4_early", 3, 2048, [], 1)]},
     # Room for drift: a roomy channel keeps 2 samples at both ends, a tight one gets the middle
     "room2k_roomy": dict(size=11, guard=2, bound=16, symbols=20, noise=0.02, margins=2,
                          quiet_after=8, paths=lambda s: [(20, 1.0), (50, 0.5)]),
