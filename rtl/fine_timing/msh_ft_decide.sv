@@ -67,6 +67,7 @@ module msh_ft_decide
   // Request and placement
   logic                                     request_valid_q;
   logic                                     request_place_q;
+  logic                                     request_drop_q;
   msh_place_t                               request_move_q;
   logic                                     placed_q;
   logic                                     drop_pending_q;
@@ -112,6 +113,7 @@ module msh_ft_decide
   logic                                     complete_d4_q;
   logic                                     place_d4_q;
   logic                                     spread_d4_q;
+  logic                                     free_d4_q;
   third_t                                   low_d4_q;
   third_t                                   high_d4_q;
   logic        [            QUOTIENT_W-1:0] numerator_d4_q;
@@ -130,6 +132,7 @@ module msh_ft_decide
   logic                                     complete_d5_q;
   logic                                     place_d5_q;
   logic                                     spread_d5_q;
+  logic                                     free_d5_q;
   logic                                     in_band_d5_q;
   logic        [            QUOTIENT_W-1:0] quotient_d5_q;
   third_t                                   moved_d5_q;
@@ -143,6 +146,7 @@ module msh_ft_decide
   logic                                     complete_d6_q;
   logic                                     place_d6_q;
   logic                                     spread_d6_q;
+  logic                                     free_d6_q;
   logic                                     in_band_d6_q;
   logic                                     clamped_d6_q;
   msh_place_t                               move_d6_q;
@@ -254,6 +258,7 @@ module msh_ft_decide
       complete_d4_q     <= complete_d3_q;
       place_d4_q        <= place_d3_q;
       spread_d4_q       <= (room_d3_q < 0);
+      free_d4_q         <= (window_first_d3_q >= 0) && (window_first_d3_q <= room_d3_q);
       window_first_d4_q <= window_first_d3_q;
       moved_d4_q        <= moved_d3_q;
       if (room_d3_q < 0) begin
@@ -299,6 +304,7 @@ module msh_ft_decide
       complete_d5_q       <= complete_d4_q;
       place_d5_q          <= place_d4_q;
       spread_d5_q         <= spread_d4_q;
+      free_d5_q           <= free_d4_q;
       moved_d5_q          <= moved_d4_q;
       in_band_d5_q        <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
       quotient_d5_q       <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
@@ -320,6 +326,7 @@ module msh_ft_decide
       complete_d6_q <= complete_d5_q;
       place_d6_q    <= place_d5_q;
       spread_d6_q   <= spread_d5_q;
+      free_d6_q     <= free_d5_q;
       in_band_d6_q  <= in_band_d5_q;
       if (request_d5 > upper_d5) begin
         move_d6_q    <= PLACE_W'(upper_d5);
@@ -348,6 +355,7 @@ module msh_ft_decide
     if (!rst_n) begin
       request_valid_q <= 1'b0;
       request_place_q <= 1'b0;
+      request_drop_q  <= 1'b0;
       request_move_q  <= '0;
       withdraw_event  <= 1'b0;
       clamp_event     <= 1'b0;
@@ -362,14 +370,17 @@ module msh_ft_decide
       end else if (issue) begin
         request_valid_q <= 1'b1;
         request_place_q <= place_d6_q;
+        request_drop_q  <= place_d6_q && !free_d6_q;
         request_move_q  <= move_d6_q;
       end
     end
   end
 
-  // Placement: needed after every rise of the enable except in a warm wake. Once it is taken,
-  // the channel estimator drops its ring and pilot store, and again whenever the CIR of a symbol
-  // sampled before the move arrives, because that symbol has entered the ring by then.
+  // Placement: needed after every rise of the enable except in a warm wake. When the window it
+  // moves was not free of ISI, the channel estimator drops its ring and pilot store once the move
+  // is taken, and again whenever the CIR of a symbol sampled before the move arrives, because
+  // that symbol has entered the ring by then. A move from an ISI-free window is rotated out by
+  // the estimator like any other.
   assign placing = ft_enable && !placed_q && !track_ft_warm;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,14 +389,14 @@ module msh_ft_decide
       drop_pending_q   <= 1'b0;
       ft_ce_invalidate <= 1'b0;
     end else begin
-      ft_ce_invalidate <= (win_ft_move_ack && request_place_q) ||
+      ft_ce_invalidate <= (win_ft_move_ack && request_drop_q) ||
           (drop_pending_q && cir_start && (cir_win_pos != position_q));
       if (!ft_enable) begin
         placed_q <= 1'b0;
       end else if ((win_ft_move_ack && request_place_q) || place_done) begin
         placed_q <= 1'b1;
       end
-      if (win_ft_move_ack && request_place_q) begin
+      if (win_ft_move_ack && request_drop_q) begin
         drop_pending_q <= 1'b1;
       end else if ((cir_start && (cir_win_pos == position_q)) || !ft_enable) begin
         drop_pending_q <= 1'b0;

@@ -71,6 +71,7 @@ def decide(result, reference, position, size_log2, guard, bound, margin, place=F
     target, low, high = target_band(room, margin3, (margin3 >> 1) + 3)
     window_first = first - 3 * moved
     in_band = low <= window_first <= high
+    free = 0 <= window_first <= room
     request = (first - target + 1) // 3 - moved
     if place:
         lower, upper = -guard_len, guard_len
@@ -78,7 +79,7 @@ def decide(result, reference, position, size_log2, guard, bound, margin, place=F
         lower, upper = -min(guard_len, bound), bound
     move = min(max(request, lower), upper)
     found = bool(result["found"])
-    return found and in_band, found and room < 0, move, move != request
+    return found and in_band, found and room < 0, move, move != request, free
 
 
 def profile(result, reference, position):
@@ -121,6 +122,7 @@ class FineTimingModel:
         self.known = False
         self.request = None
         self.request_place = False
+        self.request_drop = False
         self.clamped = 0
         self.fill = 0
         self.placed = False
@@ -145,8 +147,9 @@ class FineTimingModel:
             log.append(f"{'place' if self.request_place else 'move'} {taken}")
             self.window_pos = (self.window_pos + taken) & 0xFFFF
             if self.request_place:
-                log.append("invalidate")
                 self.placed = True
+            if self.request_drop:
+                log.append("invalidate")
                 self.drop_pending = True
                 self.drop()
             self.request = None
@@ -172,8 +175,9 @@ class FineTimingModel:
         result = scan(cir, self.size_log2, self.guard, self.scan_threshold(fill))
         place = self.placing and fill >= GRID_CLASSES - 1
         complete = fill == GRID_CLASSES
-        in_band, over, move, clamped = decide(result, reference, self.position, self.size_log2,
-                                              self.guard, self.bound, self.margin, place)
+        in_band, over, move, clamped, free = decide(result, reference, self.position,
+                                                    self.size_log2, self.guard, self.bound,
+                                                    self.margin, place)
         allowed = result["found"] and self.enable and self.known and self.request is None
         issue = allowed and move != 0 and not in_band and (place or complete)
         if allowed and place and (move == 0 or in_band):
@@ -183,6 +187,7 @@ class FineTimingModel:
         if issue:
             self.request = move
             self.request_place = place
+            self.request_drop = place and not free
         self.clamped = int(issue and clamped and not place)
         log.append("scan {found} {peak} {first} {last} {fraction}".format(**result) +
                    f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}"

@@ -20,7 +20,6 @@ module msh_fine_timing_chk
     input logic                      ft_win_move_valid,
     input logic                      ft_win_place,
     input msh_place_t                ft_win_place_move,
-    input logic                      ft_ce_invalidate,
     input logic                      win_ft_move_ack,
     input logic                      scan_busy,
     input logic                      scan_valid,
@@ -170,8 +169,7 @@ module msh_fine_timing_chk
   assert property (p_request_bounded)
   else $error("move request outside the bound");
 
-  // Placement: once per rise of the enable, never in a warm wake, within a guard length, and
-  // followed by the estimator's drop
+  // Placement: once per rise of the enable, never in a warm wake, within a guard length
   property p_place_bounded;
     @(posedge clk) disable iff (!rst_n)
       ft_win_move_valid && ft_win_place |->
@@ -190,13 +188,6 @@ module msh_fine_timing_chk
   a_place_once :
   assert property (p_place_once)
   else $error("second placement, or a placement in a warm wake");
-
-  property p_place_drop;
-    @(posedge clk) disable iff (!rst_n) win_ft_move_ack && ft_win_place |=> ft_ce_invalidate;
-  endproperty
-  a_place_drop :
-  assert property (p_place_drop)
-  else $error("placement taken without dropping the estimator's symbols");
 
   property p_ack_with_request;
     @(posedge clk) disable iff (!rst_n) win_ft_move_ack |-> ft_win_move_valid;
@@ -224,7 +215,6 @@ bind msh_fine_timing msh_fine_timing_chk u_msh_fine_timing_chk (
     .ft_win_move_valid(ft_win_move_valid),
     .ft_win_place     (ft_win_place),
     .ft_win_place_move(ft_win_place_move),
-    .ft_ce_invalidate (ft_ce_invalidate),
     .win_ft_move_ack  (win_ft_move_ack),
     .scan_busy        (scan_busy),
     .scan_valid       (scan_valid),
