@@ -149,16 +149,25 @@ first of those symbols leaves the estimator while it loads the fourth. A symbol 
 1.24 symbols after its window ends, so the placement from the third load is taken at the end of
 the window two after it, before the first symbol leaves. For example, after the search pair A,
 A+1 the estimator loads A+2, A+3 and A+4, the decision on A+4 ends during window A+6, and the move
-is taken at the end of A+6, while A+2 would leave during the drain of A+5 that follows. Fine
-timing then drops every symbol sampled with the old window with ``ft_ce_invalidate``, which the
-top ORs into ``ce_invalidate``. One pulse, in the clock after the acknowledge, empties the ring
-and pilot store (A+2 to A+4). Then each CIR whose reference window is not the one now in force
-(A+5 and A+6 here) pulses it again when the scan starts, because its symbol has entered the ring
-by then, and the first CIR from the new window ends the drops. No symbol leaves marked valid from
-a window that the placement moved, and the first symbol out is A+7 (during the drain of A+10).
-A placement request that misses the end of that window would let A+2 leave before the drop. That
-does not happen in the schedule of ``architecture.rst``, where the decision ends about 0.8 symbol
-after the drain of its CIR.
+is taken at the end of A+6, while A+2 would leave during the drain of A+5 that follows.
+
+When the placement finds that the window it moves was not free of ISI (the first path read
+before the window start, or more than ``room`` into it), every symbol sampled with that window is
+dropped with ``ft_ce_invalidate``, which the top ORs into ``ce_invalidate``. One pulse, in the
+clock after the acknowledge, empties the ring and pilot store (A+2 to A+4 above). Then each CIR
+whose reference window is not the one now in force (A+5 and A+6) pulses it again when its scan
+starts, because its symbol has entered the ring by then, and the first CIR from the new window
+ends the drops. No symbol from a window with ISI leaves marked valid, and the first symbol out is
+A+7 (during the drain of A+10). A placement from a window that was free of ISI drops nothing. The
+estimator rotates its stored pilots and delayed data by the move as it does for any move, so those
+symbols stay valid. We drop only when we must, because a drop restarts the estimator, and its first
+output after a restart holds pilots up to three symbols away (``carrier_path.rst``), which at the
+15 dB of the cold-start runs cost more than the move did (``t4k_cold_p20_m50_s1``,
+``t4k_cold_g32_sp0``).
+
+A placement request that misses the end of the window two after its CIR would let A+2 leave
+before the drop. That does not happen in the schedule of ``architecture.rst``, where the decision
+ends about 0.8 symbol after the drain of its CIR.
 
 After a warm wake (``track_ft_warm``) the window comes from the retained position and lead, and
 there is no placement. Decisions on a partial grid make no request, so the window stays where the
@@ -300,8 +309,10 @@ fill8k          the same in 8K with the window 256 samples early
 place2k_*,      coarse error of a quarter guard (``q``, GI 1/8) and of a whole guard (``g``, GI 1/32),
 place8k_*       early and late, 2K and 8K, and a whole guard early at GI 1/4 in 8K (``g4_early``):
                 exactly one placement, within 4 samples of the error, first, then bounded moves only
-                and none after symbol 9; two of them with a drop of the estimator's store before the
-                grid is full
+                and none after symbol 10; the estimator's symbols dropped when the first path lay
+                outside the ISI-free range (late windows and a whole guard early at GI 1/32 and
+                1/4), not otherwise; two with a drop of the store before the grid is full, and the
+                8K whole-guard ones with the CIR two symbols late (two old CIRs after the move)
 room2k_roomy    two paths 30 samples apart at GI 1/8: both at least 2 samples inside after placement
 room2k_tight    paths 52 samples apart at GI 1/32 (true room 12 samples): both at least 2 inside
 room2k_mid      paths 57 samples apart at GI 1/32 (true room 7 samples): the middle, both at least 2

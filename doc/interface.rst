@@ -82,16 +82,16 @@ Every active carrier of every symbol that has passed the channel estimator is se
 included, in ascending carrier order, as one beat. ``m_axis_tlast`` marks the last carrier of a
 symbol. The stream is valid from the first symbol equalized after acquisition completes.
 
-A symbol whose channel estimate cannot be trusted is never sent as valid data. Either it is
-sent with zero I/Q and CSI on every beat, or it is not sent at all and its count is skipped.
-After a cold start with a large sampling offset, the symbols sampled while the sampling loop
-pulls in are dropped in this way. A start at 50 ppm drops three or more, and a start at 0 ppm or
-a warm wake drops none. After every cold start fine timing places the window once from the
-channel impulse response, and when that moves the window, the five symbols sampled before the
-move (A+2 to A+6 for the search pair A, A+1) are dropped in the same way, so no symbol leaves
-from a window that was still being placed. The rule is given in ``fine_timing.rst`` (Grid fill and
-placement). The rule is given in ``carrier_path.rst`` (Sampling loop pull-in).
-These symbols are not counted, and the next symbol sent carries its own count.
+A symbol whose channel estimate cannot be trusted is never sent as valid data. Either it is sent
+with zero I/Q and CSI on every beat, or it is not sent at all and its count is skipped. After a cold
+start with a large sampling offset, the symbols sampled while the sampling loop pulls in are dropped
+in this way. A start at 50 ppm drops three or more, and a start at 0 ppm or a warm wake drops none.
+The rule is given in ``carrier_path.rst`` (Sampling loop pull-in). After every cold start fine
+timing places the window once from the channel impulse response. When the window it moves was not
+free of intersymbol interference, the five symbols sampled with it (A+2 to A+6 for the search pair
+A, A+1) are dropped in the same way, so no symbol leaves from a window with intersymbol
+interference. The rule is given in ``fine_timing.rst`` (Grid fill and placement). These symbols are
+not counted, and the next symbol sent carries its own count.
 
 ``m_axis_tdata`` (``msh_axis_data_t``):
 

@@ -29,17 +29,22 @@ Failing tests and missed targets
        conditioning's loops restart after every wake, because the core is held in reset while
        asleep, and the DC removal starts from its short time constant; this is the first
        suspect and has not been confirmed.
-   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and five of the six seeds of
-       ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
+   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and four of the six seeds of
+       ``t8k_cold_*`` (``test-top-long``)
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
        their targets in every run of the sweep, and the pooled MER is within 0.5 dB of the
-       model's. The first one to three equalized symbols after acquisition still fall more than
-       3 dB below the model's MER for the same symbol, or have hard-decision errors nearer an
-       unrelated symbol's. The drift before the sampling loop's first correction no longer
-       reaches the output (the estimator is invalidated at the pull-in), but in 8K fine timing
-       still moves the window in 16-sample steps up to about 14 symbols after the start, and
-       the first symbols sent fall inside that walk. In 2K every seed and in 4K five of six
-       pass.
+       model's. Fine timing no longer walks the window. It places it once, 12 symbols after
+       acquisition, with a move of 115 to 129 samples from an early but ISI-free window, and then
+       moves it by at most 9 samples. The first one or two equalized symbols still fall more than
+       3 dB below the model's MER or have hard-decision errors nearer an unrelated symbol's
+       (symbol 13 of ``t8k_cold_target`` at 5.55 dB against 11.60 dB). When the placement
+       instead drops the five symbols sampled before the move, the estimator restarts and its
+       first output, which holds pilots up to three symbols away while the carrier loop is still
+       settling (it settles 25 symbols after acquisition), fails the same check (symbol 17 at
+       7.63 dB against 11.78 dB), and the same drop made ``t4k_cold_p20_m50_s1`` and
+       ``t4k_cold_g32_sp0`` fail. The cause lies in the estimator's first outputs, not in the
+       window. ``t8k_cold_m20_m50_s5`` and ``t4k_cold_p20_p50_s4`` now pass, and every 2K and 4K
+       seed passes.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
        on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
@@ -103,6 +108,17 @@ Weaknesses
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
 * The fine timing scan takes N + 5 clocks and decides at N + 30, against the schedule's 8,192 in
   8K.
+* Fine timing places the window from a grid of three pilot classes with the threshold raised to
+  -6 dB, so an early path more than 6 dB below the strongest one is not seen by the placement.
+  The first decision on a complete grid then moves the window back with bounded moves (for
+  example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2``), and the symbols in between
+  are sent.
+* The placement must be taken at the end of the window two after the one whose CIR it comes
+  from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
+  that, but no check enforces it.
+* On a tight channel (room of 4 to about 11 samples as read) fine timing centres the first path
+  in the room with a band of 4/3 sample either side, which is less than the 2 samples of drift that
+  a sleep may add, because a wider band would not stop noise from walking the window.
 * At the fine timing's default -18 dB threshold, leakage from the zero-padded pilot grid widens
   each path by about 2 samples, so an echo within about 4 samples of the guard reads as beyond it.
   Fine timing was tested down to about 7 dB per pilot; lower SNR may cause false early moves.

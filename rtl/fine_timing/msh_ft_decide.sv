@@ -3,8 +3,9 @@
 // of both ends of the ISI-free range, or the middle of that range when the spread leaves little
 // room. After an acquisition the first decision on a grid of three or four pilot classes is a
 // placement, one move of any size up to a guard length, and the symbols captured before it are
-// invalidated in the channel estimator. From then on a window whose first path sits in a band
-// around T is left alone, and other windows get one bounded move towards T.
+// invalidated in the channel estimator when their window was not free of ISI. From then on a
+// window whose first path sits in a band around T is left alone, and other windows get one
+// bounded move towards T.
 
 module msh_ft_decide
   import msh_pkg::*;
