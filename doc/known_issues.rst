@@ -45,6 +45,12 @@ Failing tests and missed targets
        ``t4k_cold_g32_sp0`` fail. The cause lies in the estimator's first outputs, not in the
        window. ``t8k_cold_m20_m50_s5`` and ``t4k_cold_p20_p50_s4`` now pass, and every 2K and 4K
        seed passes.
+   * - first symbol after the placement: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
+     - The placement moves the window by 22 samples from a window that was free of ISI, so the
+       symbols before it are kept and rotated by the estimator. The first one sent (symbol 11)
+       is 3.02 dB below the model's MER against the 3.0 dB allowed (-2.14 dB against 0.89 dB, at
+       a pooled MER of -1.2 dB). Dropping those symbols passes this seed (0.92 dB worst), but
+       fails ``t4k_cold_p20_m50_s1`` and ``t4k_cold_g32_sp0`` for the reason given above.
    * - 64 MHz in synthesis (``make synth``)
      - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
        on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
