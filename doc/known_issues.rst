@@ -52,18 +52,28 @@ Failing tests and missed targets
        so 2 symbols are compared after the wake where 3 are needed. ``t2k_sleep`` and
        ``t2k_sleep_agc`` fail in the same way on the fine timing branch alone, without the warm
        check's redesign (``t2k_sleep_stall`` was not run there). These wakes are cold.
-   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and six of the nine seeds of
-       ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
+   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and four of the six seeds of
+       ``t8k_cold_*`` (``test-top-long``)
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
-       their targets in every run of the sweep but ``t8k_cold_p20_m50_s6`` (next item), and the
-       pooled MER is within 0.5 dB of the model's. The first one to three equalized symbols after acquisition still fall more than
-       3 dB below the model's MER for the same symbol, or have hard-decision errors nearer an
-       unrelated symbol's. The drift before the sampling loop's first correction no longer
-       reaches the output (the estimator is invalidated at the pull-in), but in 8K fine timing
-       still moves the window in 16-sample steps up to about 14 symbols after the start, and
-       the first symbols sent fall inside that walk. In 2K every seed and in 4K five of six
-       pass. In ``t8k_cold_m20_p50_s7`` the CSI of the first five outputs, estimated during the
-       walk, also correlates with the model's at only 0.84 to 0.94.
+       their targets in every run of the sweep, and the pooled MER is within 0.5 dB of the
+       model's. Fine timing no longer walks the window. It places it once, 12 symbols after
+       acquisition, with a move of 115 to 129 samples from an early but ISI-free window, and then
+       moves it by at most 9 samples. The first one or two equalized symbols still fall more than
+       3 dB below the model's MER or have hard-decision errors nearer an unrelated symbol's
+       (symbol 13 of ``t8k_cold_target`` at 5.55 dB against 11.60 dB). When the placement
+       instead drops the five symbols sampled before the move, the estimator restarts and its
+       first output, which holds pilots up to three symbols away while the carrier loop is still
+       settling (it settles 25 symbols after acquisition), fails the same check (symbol 17 at
+       7.63 dB against 11.78 dB), and the same drop made ``t4k_cold_p20_m50_s1`` and
+       ``t4k_cold_g32_sp0`` fail. The cause lies in the estimator's first outputs, not in the
+       window. ``t8k_cold_m20_m50_s5`` and ``t4k_cold_p20_p50_s4`` now pass, and every 2K and 4K
+       seed passes.
+   * - first symbol after the placement: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
+     - The placement moves the window by 22 samples from a window that was free of ISI, so the
+       symbols before it are kept and rotated by the estimator. The first one sent (symbol 11)
+       is 3.02 dB below the model's MER against the 3.0 dB allowed (-2.14 dB against 0.89 dB, at
+       a pooled MER of -1.2 dB). Dropping those symbols passes this seed (0.92 dB worst), but
+       fails ``t4k_cold_p20_m50_s1`` and ``t4k_cold_g32_sp0`` for the reason given above.
    * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
      - The integer search ends without a result after each of the first three acquisitions
        (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
@@ -160,6 +170,17 @@ Weaknesses
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
 * The fine timing scan takes N + 5 clocks and decides at N + 30, against the schedule's 8,192 in
   8K.
+* Fine timing places the window from a grid of three pilot classes with the threshold raised to
+  -6 dB, so an early path more than 6 dB below the strongest one is not seen by the placement.
+  The first decision on a complete grid then moves the window back with bounded moves (for
+  example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2``), and the symbols in between
+  are sent.
+* The placement must be taken at the end of the window two after the one whose CIR it comes
+  from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
+  that, but no check enforces it.
+* On a tight channel (room of 4 to about 11 samples as read) fine timing centres the first path
+  in the room with a band of 4/3 sample either side, which is less than the 2 samples of drift that
+  a sleep may add, because a wider band would not stop noise from walking the window.
 * At the fine timing's default -18 dB threshold, leakage from the zero-padded pilot grid widens
   each path by about 2 samples, so an echo within about 4 samples of the guard reads as beyond it.
   Fine timing was tested down to about 7 dB per pilot; lower SNR may cause false early moves.

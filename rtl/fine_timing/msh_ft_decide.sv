@@ -3,8 +3,9 @@
 // of both ends of the ISI-free range, or the middle of that range when the spread leaves little
 // room. After an acquisition the first decision on a grid of three or four pilot classes is a
 // placement, one move of any size up to a guard length, and the symbols captured before it are
-// invalidated in the channel estimator. From then on a window whose first path sits in a band
-// around T is left alone, and other windows get one bounded move towards T.
+// invalidated in the channel estimator when their window was not free of ISI. From then on a
+// window whose first path sits in a band around T is left alone, and other windows get one
+// bounded move towards T.
 
 module msh_ft_decide
   import msh_pkg::*;
@@ -18,7 +19,8 @@ module msh_ft_decide
     input  logic            [SAMPLE_CNT_W-1:0] margin,
     input  logic                               ft_enable,
     input  logic                               track_ft_warm,
-    input  logic                               ce_fft_done,
+    input  logic                               cir_start,
+    input  logic            [   WIN_POS_W-1:0] cir_win_pos,
     input  logic            [      FILL_W-1:0] cir_fill,
     output logic                               placing,
     input  logic                               scan_valid,
@@ -66,6 +68,7 @@ module msh_ft_decide
   // Request and placement
   logic                                     request_valid_q;
   logic                                     request_place_q;
+  logic                                     request_drop_q;
   msh_place_t                               request_move_q;
   logic                                     placed_q;
   logic                                     drop_pending_q;
@@ -111,6 +114,7 @@ module msh_ft_decide
   logic                                     complete_d4_q;
   logic                                     place_d4_q;
   logic                                     spread_d4_q;
+  logic                                     free_d4_q;
   third_t                                   low_d4_q;
   third_t                                   high_d4_q;
   logic        [            QUOTIENT_W-1:0] numerator_d4_q;
@@ -129,6 +133,7 @@ module msh_ft_decide
   logic                                     complete_d5_q;
   logic                                     place_d5_q;
   logic                                     spread_d5_q;
+  logic                                     free_d5_q;
   logic                                     in_band_d5_q;
   logic        [            QUOTIENT_W-1:0] quotient_d5_q;
   third_t                                   moved_d5_q;
@@ -142,6 +147,7 @@ module msh_ft_decide
   logic                                     complete_d6_q;
   logic                                     place_d6_q;
   logic                                     spread_d6_q;
+  logic                                     free_d6_q;
   logic                                     in_band_d6_q;
   logic                                     clamped_d6_q;
   msh_place_t                               move_d6_q;
@@ -253,6 +259,7 @@ module msh_ft_decide
       complete_d4_q     <= complete_d3_q;
       place_d4_q        <= place_d3_q;
       spread_d4_q       <= (room_d3_q < 0);
+      free_d4_q         <= (window_first_d3_q >= 0) && (window_first_d3_q <= room_d3_q);
       window_first_d4_q <= window_first_d3_q;
       moved_d4_q        <= moved_d3_q;
       if (room_d3_q < 0) begin
@@ -298,6 +305,7 @@ module msh_ft_decide
       complete_d5_q       <= complete_d4_q;
       place_d5_q          <= place_d4_q;
       spread_d5_q         <= spread_d4_q;
+      free_d5_q           <= free_d4_q;
       moved_d5_q          <= moved_d4_q;
       in_band_d5_q        <= (window_first_d4_q >= low_d4_q) && (window_first_d4_q <= high_d4_q);
       quotient_d5_q       <= product_d4[THIRD_SHIFT+QUOTIENT_W-1:THIRD_SHIFT];
@@ -319,6 +327,7 @@ module msh_ft_decide
       complete_d6_q <= complete_d5_q;
       place_d6_q    <= place_d5_q;
       spread_d6_q   <= spread_d5_q;
+      free_d6_q     <= free_d5_q;
       in_band_d6_q  <= in_band_d5_q;
       if (request_d5 > upper_d5) begin
         move_d6_q    <= PLACE_W'(upper_d5);
@@ -347,6 +356,7 @@ module msh_ft_decide
     if (!rst_n) begin
       request_valid_q <= 1'b0;
       request_place_q <= 1'b0;
+      request_drop_q  <= 1'b0;
       request_move_q  <= '0;
       withdraw_event  <= 1'b0;
       clamp_event     <= 1'b0;
@@ -361,14 +371,17 @@ module msh_ft_decide
       end else if (issue) begin
         request_valid_q <= 1'b1;
         request_place_q <= place_d6_q;
+        request_drop_q  <= place_d6_q && !free_d6_q;
         request_move_q  <= move_d6_q;
       end
     end
   end
 
-  // Placement: needed after every rise of the enable except in a warm wake. Once it is taken,
-  // the channel estimator drops its ring and pilot store, and again after the next symbol it
-  // loads, which is the last one captured with the old window.
+  // Placement: needed after every rise of the enable except in a warm wake. When the window it
+  // moves was not free of ISI, the channel estimator drops its ring and pilot store once the move
+  // is taken, and again whenever the CIR of a symbol sampled before the move arrives, because
+  // that symbol has entered the ring by then. A move from an ISI-free window is rotated out by
+  // the estimator like any other.
   assign placing = ft_enable && !placed_q && !track_ft_warm;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,15 +390,16 @@ module msh_ft_decide
       drop_pending_q   <= 1'b0;
       ft_ce_invalidate <= 1'b0;
     end else begin
-      ft_ce_invalidate <= (win_ft_move_ack && request_place_q) || (drop_pending_q && ce_fft_done);
+      ft_ce_invalidate <= (win_ft_move_ack && request_drop_q) ||
+          (drop_pending_q && cir_start && (cir_win_pos != position_q));
       if (!ft_enable) begin
         placed_q <= 1'b0;
       end else if ((win_ft_move_ack && request_place_q) || place_done) begin
         placed_q <= 1'b1;
       end
-      if (win_ft_move_ack && request_place_q) begin
+      if (win_ft_move_ack && request_drop_q) begin
         drop_pending_q <= 1'b1;
-      end else if (ce_fft_done || !ft_enable) begin
+      end else if ((cir_start && (cir_win_pos == position_q)) || !ft_enable) begin
         drop_pending_q <= 1'b0;
       end
     end
