@@ -44,6 +44,7 @@ module msh_acquisition
   localparam int QUALITY_W = 16;
   localparam int GUARD_SHARE = 11;
   localparam int TOP_GUARD_SHARE = 9;
+  localparam int LEVEL_SHARE = 7;
   localparam int GUARD_SHARE_SHIFT = 4;
   localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
   localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
@@ -267,9 +268,14 @@ module msh_acquisition
   // sum j reaches 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a
   // strong echo near the guard length from reading as the next guard up: it pulls the matched sum
   // down to about 0.6 and the sum twice as long to 0.5, but leaves the sum four times as long at
-  // 0.25. GI 1/4 has no longer sum and needs 9/16, absolute and of the best peak. A test within
-  // 1/16 of its limit, with its partner passing or close too, could flip the decision, so the
-  // first span then waits for a second one to average in.
+  // 0.25. For GI 1/8 the level test also passes at 7/16 of the best peak. A sampling offset
+  // slips the prefix against its copy (0.4 sample at 50 ppm in 8K) and takes up to a third off
+  // every peak, so the N/4 sum of a clean GI 1/8 channel can fall below 3/8 while staying near
+  // half the best. The echo leaves it near 0.39 of the best, because the two shorter sums keep
+  // the best up. GI 1/16 has one shorter sum only, which the echo pulls down as well, so its
+  // level test stays absolute. GI 1/4 has no longer sum and needs 9/16, absolute and of the best
+  // peak. A test within 1/16 of its limit, with its partner passing or close too, could flip the
+  // decision, so the first span then waits for a second one to average in.
   localparam int DECIDE_WAIT = 2;
 
   logic       [     RATIO_W-1:0] best_low;
@@ -279,6 +285,7 @@ module msh_acquisition
   logic       [     RATIO_W+3:0] best_ratio_scaled;
   logic       [     RATIO_W+3:0] best_ratio_top;
   logic       [     RATIO_W+3:0] best_ratio_near;
+  logic       [     RATIO_W+3:0] best_ratio_level;
   logic       [     RATIO_W+3:0] share_scaled      [4];
   msh_guard_e                    decided_guard;
   logic                          decided_pass;
@@ -287,6 +294,10 @@ module msh_acquisition
   logic                          share_close;
   logic                          level_pass;
   logic                          level_close;
+  logic                          absolute_pass;
+  logic                          absolute_close;
+  logic                          relative_pass;
+  logic                          relative_close;
   msh_guard_e                    decided_guard_q;
   logic                          decided_pass_q;
   logic                          decided_close_q;
@@ -300,6 +311,7 @@ module msh_acquisition
     best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
     best_ratio_top = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(TOP_GUARD_SHARE);
     best_ratio_near = (RATIO_W + 4)'(best_ratio_q);
+    best_ratio_level = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(LEVEL_SHARE);
     for (int index = 0; index < 4; index++) begin
       share_scaled[index] = (RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT;
     end
@@ -309,9 +321,18 @@ module msh_acquisition
       share_pass = share_scaled[index] >= best_ratio_scaled;
       share_close = (share_scaled[index] + best_ratio_near > best_ratio_scaled)
           && (share_scaled[index] < best_ratio_scaled + best_ratio_near);
-      level_pass = peak_ratio_q[index+1] >= SATURATED_LEVEL;
-      level_close = (peak_ratio_q[index+1] + CLOSE_MARGIN > SATURATED_LEVEL)
+      absolute_pass = peak_ratio_q[index+1] >= SATURATED_LEVEL;
+      absolute_close = (peak_ratio_q[index+1] + CLOSE_MARGIN > SATURATED_LEVEL)
           && (peak_ratio_q[index+1] < SATURATED_LEVEL + CLOSE_MARGIN);
+      relative_pass = (index == int'(GUARD_1_8)) && (share_scaled[index+1] >= best_ratio_level);
+      relative_close = (index == int'(GUARD_1_8))
+          && (share_scaled[index+1] + best_ratio_near > best_ratio_level)
+          && (share_scaled[index+1] < best_ratio_level + best_ratio_near);
+
+      // close only when no test passes clear of its limit
+      level_pass = absolute_pass || relative_pass;
+      level_close = (absolute_close || relative_close)
+          && !(absolute_pass && !absolute_close) && !(relative_pass && !relative_close);
       if (share_pass && level_pass) decided_guard = msh_guard_e'(index);
       if ((share_close && (level_pass || level_close))
           || (level_close && (share_pass || share_close))) begin
