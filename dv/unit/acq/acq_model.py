@@ -58,15 +58,31 @@ def quantize(signal, rms):
     return re, im
 
 
-def ofdm_stream(seed, mode, guard, symbols, cfo, snr_db, paths, rms=900.0):
-    """Received stream starting at a random point of a symbol.
+def sample_offset(signal, ppm, taps=16):
+    """The stream as a receiver clock ppm fast samples it, from the transmitter's sample 0 on, by
+    windowed-sinc interpolation; the last 2 taps samples are dropped."""
+    times = np.arange(int((len(signal) - 2 * taps) * (1.0 + ppm * 1e-6))) / (1.0 + ppm * 1e-6)
+    base = np.floor(times).astype(int)
+    frac = times - base
+    padded = np.concatenate([np.zeros(taps, complex), signal, np.zeros(taps + 1, complex)])
+    out = np.zeros(len(times), complex)
+    for k in range(-taps + 1, taps + 1):
+        arg = k - frac
+        out += np.sinc(arg) * (0.5 + 0.5 * np.cos(np.pi * arg / taps)) * padded[base + k + taps]
+    return out
+
+
+def ofdm_stream(seed, mode, guard, symbols, cfo, snr_db, paths, rms=900.0, ppm=0.0):
+    """Received stream starting at a random point of a symbol, with a receiver clock ppm fast.
 
     Returns (re, im, first_start) where first_start is the stream index of the first FFT-window
-    sample of the first whole symbol of the first path."""
+    sample of the first whole symbol of the first path, at the transmitter's clock."""
     rng = np.random.default_rng(seed)
     size, guard_length, symbol = geometry(mode, guard)
-    signal = ofdm_symbols(rng, mode, guard, symbols + 1)
+    signal = ofdm_symbols(rng, mode, guard, symbols + (2 if ppm else 1))
     received = channel(rng, signal, paths, cfo, snr_db, size)
+    if ppm:
+        received = sample_offset(received, ppm)
     skip = int(rng.integers(0, symbol))
     received = received[skip:skip + symbols * symbol]
     first_start = (symbol - skip + guard_length) % symbol

@@ -53,7 +53,8 @@ def cold_case(directory, name, seed, mode, guard, paths, count0=None, extra=None
         cfo = float(rng.uniform(-0.45, 0.45))
     size, guard_length, symbol = model.geometry(mode, guard)
     symbols = BUDGET_SYMBOLS + 2 + (extra or {}).get("late_symbols", 0)
-    re, im, first = model.ofdm_stream(seed, mode, guard, symbols, cfo, SNR_DB, paths)
+    ppm = (extra or {}).get("ppm", 0.0)
+    re, im, first = model.ofdm_stream(seed, mode, guard, symbols, cfo, SNR_DB, paths, ppm=ppm)
     if count0 is None:
         count0 = int(rng.integers(0, model.COUNT_MOD))
     args = base_args(seed)
@@ -64,8 +65,13 @@ def cold_case(directory, name, seed, mode, guard, paths, count0=None, extra=None
         tol_time=TIMING_TOLERANCE + delay, tol_early=TIMING_TOLERANCE + delay,
         cfo=int(round(cfo * model.PHASE_SCALE)),
         tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol)
+    if ppm:
+        # the symbols drift against the nominal grid the testbench extends the start on
+        drift = int(np.ceil((symbols + 1) * symbol * abs(ppm) * 1e-6))
+        args.update(tol_time=args["tol_time"] + drift, tol_early=args["tol_early"] + drift)
     if extra:
-        args.update({key: value for key, value in extra.items() if key != "late_symbols"})
+        args.update({key: value for key, value in extra.items()
+                     if key not in ("late_symbols", "ppm")})
     write_case(directory, name, re, im, args)
 
 
@@ -220,6 +226,9 @@ def main():
                                          ("8K", "1/32", 90, 94)):
             add(f"echo_{mode.lower()}_{guard.replace('/', '_')}_{share}", echo_case, seed, mode,
                 guard, share)
+        # a clock 50 ppm slow slips the prefix 0.4 sample against its copy, and a channel with
+        # its power at the band edges turns that into a third off every peak
+        add("ppm_8k_1_8", cold_case, 97, "8K", "1/8", [(0, 1.0), (1, -0.7)], extra={"ppm": -50.0})
         add("timeout_8k", timeout_case, 70, 8192, 3)
         register_defaults = {"thr_mode": 0x6000, "thr_guard": 0x4000}
         add("regdefault_2k", cold_case, 55, "2K", "1/32", two_path, extra=register_defaults)
