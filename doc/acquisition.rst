@@ -35,7 +35,14 @@ A cold attempt (``track_acq_start``) goes through three steps.
    reaches 9/16 on its own and 9/16 of the best peak. The second test is what copes with echoes.
    An echo of nearly the main path's power at 90% of the guard pulls the matched sum down to about
    0.6 and leaves the sum twice as long at 0.5, which the share test alone reads as the next guard
-   up, but the sum four times as long stays at 0.25. When any of these tests lands within 1/16 of
+   up, but the sum four times as long stays at 0.25. For GI 1/8 the level test also passes when
+   the N/4 sum reaches 7/16 of the best peak. A sampling offset slips the prefix against its copy
+   one FFT length later (0.41 sample at 50 ppm in 8K), and on a channel with its power near the
+   band edges that takes a third off every peak, so a clean GI 1/8 channel at 15 dB can leave the
+   N/4 sum at 0.33 to 0.37 while it stays at half the best peak. The strong echo at GI 1/16 leaves
+   that sum near 0.39 of the best, because the N/32 sum keeps the best up. At GI 1/16 the only
+   shorter sum is pulled down by the echo as well, so that level test stays absolute. When any of
+   these tests lands within 1/16 of
    its limit (in level, or in share of the best peak), a second span follows and each sum's two
    peaks are averaged before the guard is chosen again. Most clean channels need one span only.
    The chosen peak must also reach ``acq_guard_threshold``, or the spans are discarded and the
@@ -98,6 +105,7 @@ crossing spacing          samples      N + N/32 - N/64 to N + N/4 + N/64
 guard choice              11/16        of the best of the four normalized peaks
 cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
 guard tests               11/16, 3/8   share of the best peak, level of the next sum
+GI 1/8 level, relative    7/16         of the best peak, either level test passes
 close test                1/16         margin that calls for a second span
 GI 1/4 test               9/16, 9/16   level, share of the best peak
 agreement                 Ng/16        gate and span peaks averaged within it
@@ -252,13 +260,18 @@ main path at half and at 90% of the guard in 2K at GI 1/32 and 1/8 and in 4K at 
 signal is random 16-QAM OFDM with a two-path channel (second path at 4 samples, amplitude 0.5), a
 three-path one, a single path or a strong echo, a carrier offset drawn from -0.45 to 0.45 carrier
 (plus or minus 0.1 for the warm drift cases), and white noise at 15 dB SNR over the sampled band.
-The resampler timing is that of an 8 MHz channel at 50 ppm or of a 5 MHz channel. Expected values
-come from the stream model in ``dv/unit/acq/acq_model.py``.
+The resampler timing is that of an 8 MHz channel at 50 ppm or of a 5 MHz channel. One 8K GI 1/8
+case (``ppm_8k_1_8``) is also sampled by a clock 50 ppm slow, by band-limited interpolation, on a
+channel of two paths one sample apart, the second at -0.7 times the first, which puts the power
+at the band edges. Its N/4 sum peaks at 0.32 to 0.37, and without the relative GI 1/8 level test
+the unit reads it as GI 1/16. Its timing limit is widened by 6 samples, the drift of the stream
+against the nominal symbol grid over its 13 symbols. Expected values come from the stream model
+in ``dv/unit/acq/acq_model.py``.
 
 ==================================================== ============================== ==============
 figure                                               limit in the tests             measured
 ==================================================== ============================== ==============
-symbols from the first sample to the result          10                             5.81 at most
+symbols from the first sample to the result          10                             5.88 at most
 coarse timing error, channels without a strong echo  3 + longest echo, samples      2 at most
 fractional offset error, same channels               0.02 carrier                   0.0072 at most
 coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +        0 to 19
@@ -282,7 +295,7 @@ timeout after 3 (8K build) or 4 (2K) periods         within one sample          
 ==================================================== ============================== ==============
 
 The figures are the worst of the summary lines of ``test-acq``, ``test-acq-sweep`` and
-``test-acq-limits`` (69 results without a strong echo, 13 with one). Four of the cases have one
+``test-acq-limits`` (70 results without a strong echo, 13 with one). Four of the cases have one
 path only, and their mean timing error must stay within 0.5 samples and their mean offset error
 within 0.005 carrier, so that a constant offset of one sample cannot hide in the tolerance. The
 measured means are 0.00 samples and -0.0004 carrier.
@@ -297,7 +310,7 @@ case                         d     ``e``    target
 2K GI 1/8, 50% (limits)      128   16       ``test-acq-limits``
 2K GI 1/8, 90% (limits)      230   13       ``test-acq-limits``
 4K GI 1/16, 50% (limits)     128   4        ``test-acq-limits``
-4K GI 1/16, 90% (limits)     230   15       ``test-acq-limits``
+4K GI 1/16, 90% (limits)     230   3        ``test-acq-limits``
 2K GI 1/32, 50%              32    1        ``test-acq`` (8K build)
 2K GI 1/32, 90%              57    2, 1     ``test-acq`` (8K and 2K builds)
 2K GI 1/8, 90%               230   15       ``test-acq`` (8K build)
@@ -306,11 +319,16 @@ case                         d     ``e``    target
 8K GI 1/32, 90%              230   19       ``test-acq`` (8K build)
 ============================ ===== ======== ========================================
 
-Every strong-echo case gives the right mode and guard within 5.36 symbols. The offset of such a
+Every strong-echo case gives the right mode and guard within 5.69 symbols. The offset of such a
 channel scatters more, because less of the prefix is correlated, so each echo case allows three
 standard deviations of a three-symbol mean, measured by the generator on the case's own stream,
 and never less than 0.02 carrier. That came to 0.026 carrier for 2K GI 1/32 at half the guard and
 0.037 and 0.038 at 90% (two streams). Every case measured within 0.02 carrier.
+
+The echo at 90% of the guard in 4K at GI 1/16 (limits) is the case nearest the relative GI 1/8
+level test. Its N/4 sum reaches 0.38 of the best peak, within 1/16 of the 7/16 limit, so a second
+span is averaged in and GI 1/16 is kept. The second span moved its start error from 15 to 3
+samples and its result from 4.69 to 5.69 symbols.
 
 The window case plays 649,576 samples with loads, late starts, moves of both signs at and beyond
 the bound, an enable drop, a reset with a sample and a load in the first clock after it, and a
@@ -321,7 +339,8 @@ Known limits
 ~~~~~~~~~~~~
 
 The guard test assumes an SNR well above 5 dB, because the sum twice as long as the guard must
-reach 3/8. At GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the
+reach 3/8 (or, for GI 1/8, 7/16 of the best peak). A sampling offset takes off a further share of
+every peak in 8K, up to a third at 50 ppm, and at GI 1/16 only the absolute level applies. At GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the
 guard length can read as GI 1/8. A path later than the first and stronger than it pulls the timing
 towards itself. A warm check whose predicted guard is shorter than the true one can pass.
 ``known_issues.rst`` lists these.

@@ -49,8 +49,8 @@ Failing tests and missed targets
    * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and six of the nine seeds of
        ``t8k_cold_*`` (``test-top-long``), ``t4k_cold_p20_p50_s4``
      - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
-       their targets in every run of the sweep but ``t8k_cold_p20_m50_s6`` (next item), and the
-       pooled MER is within 0.5 dB of the model's. The first one to three equalized symbols after acquisition still fall more than
+       their targets in every run of the sweep, and the pooled MER is within 0.5 dB of the
+       model's. The first one to three equalized symbols after acquisition still fall more than
        3 dB below the model's MER for the same symbol, or have hard-decision errors nearer an
        unrelated symbol's. The drift before the sampling loop's first correction no longer
        reaches the output (the estimator is invalidated at the pull-in), but in 8K fine timing
@@ -58,15 +58,6 @@ Failing tests and missed targets
        the first symbols sent fall inside that walk. In 2K every seed and in 4K five of six
        pass. In ``t8k_cold_m20_p50_s7`` the CSI of the first five outputs, estimated during the
        walk, also correlates with the model's at only 0.84 to 0.94.
-   * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
-     - The integer search ends without a result after each of the first three acquisitions
-       (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
-       attempt tracks at 53.1 symbols, so TPS lock comes 96.4 symbols after the first
-       acquisition, against the target of 84, and only 48 of the 90 wanted symbols leave before
-       the stimulus ends. The channel (rural, 15 dB, +20.3 carriers, -50 ppm, seed 126) is one on
-       which the model's MER is -2.3 to 0.4 dB in every symbol, but the model's own search finds
-       the offset of 20. The first symbols sent pass the symbol check. The cause has not been
-       looked into.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build. One carrier in a null (``k`` = 82, CSI 0) carries 280 of
@@ -162,9 +153,21 @@ Weaknesses
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
-* Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8.
-  For the correct guard that sum peaks at half of SNR/(SNR+1), so below about 5 dB SNR the guard
-  can be read one step short. Only 15 dB has been tested.
+* Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8
+  (for GI 1/8 also with 7/16 of the best peak). For the correct guard that sum peaks at half of
+  SNR/(SNR+1), so below about 5 dB SNR the guard can be read one step short. Only 15 dB has been
+  tested. A sampling offset lowers every peak further in 8K, because the prefix slips against its
+  copy by 0.41 sample at 50 ppm. ``t8k_cold_p20_m50_s6`` (rural, 15 dB, -50 ppm, seed 126) shows
+  it: the channel puts its power near the band edges, where the slip turns the most, and the
+  stream's normalized peaks fall to 0.70, 0.68, 0.66 and 0.35 for the N/32 to N/4 sums at the
+  nominal clock (0.92, 0.91, 0.90 and 0.48 with the clock corrected, from the stimulus in
+  Python). Before the relative test the design took GI 1/16 in the first three acquisitions
+  (N/4 peak 0.34 to 0.37 in both spans), the walks came 8,704 samples apart, the integer search
+  failed on every pair and TPS locked 96.4 symbols after the first acquisition. The model finds
+  offset 20 with a best-to-runner-up ratio of 3.5 to 5.5 on every pair of the stream at the
+  nominal clock, so the search was never at fault. At GI 1/16 the level test stays absolute, so
+  an 8K GI 1/16 stream on such a channel at 50 ppm can still be read as GI 1/32. No test covers
+  that case.
 * At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
   near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
   read as GI 1/8, and the attempt then retries until its timeout. No test covers it.
