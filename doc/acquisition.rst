@@ -339,8 +339,9 @@ Known limits
 ~~~~~~~~~~~~
 
 The guard test assumes an SNR well above 5 dB, because the sum twice as long as the guard must
-reach 3/8 (or, for GI 1/8, 7/16 of the best peak). A sampling offset takes off a further share of
-every peak in 8K, up to a third at 50 ppm, and at GI 1/16 only the absolute level applies. At GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the
-guard length can read as GI 1/8. A path later than the first and stronger than it pulls the timing
-towards itself. A warm check whose predicted guard is shorter than the true one can pass.
+reach 3/8 (or, for GI 1/8, 7/16 of the best peak). A sampling offset takes a further share off
+every peak in 8K, up to a third at 50 ppm, and at GI 1/16 only the absolute level applies. At
+GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the guard length
+can read as GI 1/8. A path later than the first and stronger than it pulls the timing towards
+itself. A warm check whose predicted guard is shorter than the true one can pass.
 ``known_issues.rst`` lists these.
