@@ -160,13 +160,18 @@ Weaknesses
   copy by 0.41 sample at 50 ppm. ``t8k_cold_p20_m50_s6`` (rural, 15 dB, -50 ppm, seed 126) shows
   it: the channel puts its power near the band edges, where the slip turns the most, and the
   stream's normalized peaks fall to 0.70, 0.68, 0.66 and 0.35 for the N/32 to N/4 sums at the
-  nominal clock (0.92, 0.91, 0.90 and 0.48 with the clock corrected, from the stimulus in
-  Python). Before the relative test the design took GI 1/16 in the first three acquisitions
+  nominal clock, against 0.92, 0.91, 0.90 and 0.48 with the clock corrected (means over 98
+  spans, computed outside the suite from the test's stimulus with the reference model's
+  resampler). Before the relative test the design took GI 1/16 in the first three acquisitions
   (N/4 peak 0.34 to 0.37 in both spans), the walks came 8,704 samples apart, the integer search
   failed on every pair and TPS locked 96.4 symbols after the first acquisition. The model finds
   offset 20 with a best-to-runner-up ratio of 3.5 to 5.5 on every pair of the stream at the
-  nominal clock, so the search was never at fault. At GI 1/16 the level test stays absolute, so
-  an 8K GI 1/16 stream on such a channel at 50 ppm can still be read as GI 1/32. No test covers
+  nominal clock and GI 1/8 (same computation), so the search was never at fault. With the
+  relative test the run acquires at 4.6 symbols and locks TPS 69.4 symbols later. The relative
+  test's margin on the echo side is small: the 4K GI 1/16 echo at 90% of the guard in
+  ``test-acq-limits`` leaves the N/4 sum at 0.38 of the best peak, against the limit of 7/16
+  (0.44), and is decided after a second span. At GI 1/16 the level test stays absolute, so an
+  8K GI 1/16 stream on such a channel at 50 ppm can still be read as GI 1/32. No test covers
   that case.
 * At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
   near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
