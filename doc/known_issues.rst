@@ -74,15 +74,6 @@ Failing tests and missed targets
        is 3.02 dB below the model's MER against the 3.0 dB allowed (-2.14 dB against 0.89 dB, at
        a pooled MER of -1.2 dB). Dropping those symbols passes this seed (0.92 dB worst), but
        fails ``t4k_cold_p20_m50_s1`` and ``t4k_cold_g32_sp0`` for the reason given above.
-   * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
-     - The integer search ends without a result after each of the first three acquisitions
-       (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
-       attempt tracks at 53.1 symbols, so TPS lock comes 96.4 symbols after the first
-       acquisition, against the target of 84, and only 48 of the 90 wanted symbols leave before
-       the stimulus ends. The channel (rural, 15 dB, +20.3 carriers, -50 ppm, seed 126) is one on
-       which the model's MER is -2.3 to 0.4 dB in every symbol, but the model's own search finds
-       the offset of 20. The first symbols sent pass the symbol check. The cause has not been
-       looked into.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build. One zero-forced carrier sets it. In the last symbol the
@@ -198,9 +189,26 @@ Weaknesses
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
-* Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8.
-  For the correct guard that sum peaks at half of SNR/(SNR+1), so below about 5 dB SNR the guard
-  can be read one step short. Only 15 dB has been tested.
+* Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8
+  (for GI 1/8 also with 7/16 of the best peak). For the correct guard that sum peaks at half of
+  SNR/(SNR+1), so below about 5 dB SNR the guard can be read one step short. Only 15 dB has been
+  tested. A sampling offset lowers every peak further in 8K, because the prefix slips against its
+  copy by 0.41 sample at 50 ppm. ``t8k_cold_p20_m50_s6`` (rural, 15 dB, -50 ppm, seed 126) shows
+  it: the channel puts its power near the band edges, where the slip turns the most, and the
+  stream's normalized peaks fall to 0.70, 0.68, 0.66 and 0.35 for the N/32 to N/4 sums at the
+  nominal clock, against 0.92, 0.91, 0.90 and 0.48 with the clock corrected (means over 98
+  spans, computed outside the suite from the test's stimulus with the reference model's
+  resampler). Before the relative test the design took GI 1/16 in the first three acquisitions
+  (N/4 peak 0.34 to 0.37 in both spans), the walks came 8,704 samples apart, the integer search
+  failed on every pair and TPS locked 96.4 symbols after the first acquisition. The model finds
+  offset 20 with a best-to-runner-up ratio of 3.5 to 5.5 on every pair of the stream at the
+  nominal clock and GI 1/8 (same computation), so the search was never at fault. With the
+  relative test the run acquires at 4.6 symbols and locks TPS 69.4 symbols later. The relative
+  test's margin on the echo side is small: the 4K GI 1/16 echo at 90% of the guard in
+  ``test-acq-limits`` leaves the N/4 sum at 0.38 of the best peak, against the limit of 7/16
+  (0.44), and is decided after a second span. At GI 1/16 the level test stays absolute, so an
+  8K GI 1/16 stream on such a channel at 50 ppm can still be read as GI 1/32. No test covers
+  that case.
 * At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
   near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
   read as GI 1/8, and the attempt then retries until its timeout. No test covers it.
