@@ -157,7 +157,7 @@ Measured by ``make test-fine-timing`` (``latency:`` lines of each test's ``sim.l
 from ``fft_ft_ready``                   clocks
 ======================================= =====================
 ``ft_fft_done``                         N + 5 (8,197 in 8K)
-decision done, request valid            N + 30
+decision done, request valid            N + 31
 ======================================= =====================
 
 Ports

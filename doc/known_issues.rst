@@ -101,7 +101,7 @@ Weaknesses
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
-* The fine timing scan takes N + 5 clocks and decides at N + 30, against the schedule's 8,192 in
+* The fine timing scan takes N + 5 clocks and decides at N + 31, against the schedule's 8,192 in
   8K.
 * At the fine timing's default -18 dB threshold, leakage from the zero-padded pilot grid widens
   each path by about 2 samples, so an echo within about 4 samples of the guard reads as beyond it.

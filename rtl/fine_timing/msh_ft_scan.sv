@@ -36,6 +36,9 @@ module msh_ft_scan
   localparam int THRESHOLD_W = 16;
   localparam int THRESHOLD_HALF_W = THRESHOLD_W / 2;
   localparam int PEAK_HALF_W = MAG_W / 2;
+  localparam int PEAK_QUARTER_W = PEAK_HALF_W / 2;
+  localparam int PEAK_QUARTERS = MAG_W / PEAK_QUARTER_W;
+  localparam int BYTE_PRODUCT_W = PEAK_QUARTER_W + THRESHOLD_HALF_W;
   localparam int PARTIAL_W = PEAK_HALF_W + THRESHOLD_HALF_W;
   localparam int PRODUCT_HIGH_W = MAG_W + THRESHOLD_W - PARTIAL_W;
   localparam int SETTLE = 2;
@@ -103,11 +106,13 @@ module msh_ft_scan
   logic                                  valid_s5_q;
   logic                                  valid_s6_q;
   logic                                  valid_s7_q;
+  logic                                  valid_s8_q;
   sample_t                               sample_s4_q;
   sample_t                               sample_s5_q;
   sample_t                               sample_s6_q;
   sample_t                               sample_s7_q;
-  logic                                  significant_s7_q;
+  sample_t                               sample_s8_q;
+  logic                                  significant_s8_q;
 
   // Peak pass
   logic          [            MAG_W-1:0] peak_q;
@@ -120,6 +125,8 @@ module msh_ft_scan
 
   // Threshold
   logic          [      THRESHOLD_W-1:0] threshold_q;
+  logic          [   BYTE_PRODUCT_W-1:0] byte_low_q                [PEAK_QUARTERS];
+  logic          [   BYTE_PRODUCT_W-1:0] byte_high_q               [PEAK_QUARTERS];
   logic          [        PARTIAL_W-1:0] partial_ll_q;
   logic          [        PARTIAL_W-1:0] partial_lh_q;
   logic          [        PARTIAL_W-1:0] partial_hl_q;
@@ -136,7 +143,7 @@ module msh_ft_scan
   logic          [            MAG_W-1:0] threshold_mag;
 
   // Path pass
-  logic                                  in_window_s7;
+  logic                                  in_window_s8;
   logic                                  found_q;
   logic          [          INDEX_W-1:0] first_path_index_q;
   logic          [          INDEX_W-1:0] last_path_index_q;
@@ -191,7 +198,7 @@ module msh_ft_scan
           reading_q    <= !read_pass_q;
         end
       end
-      if (valid_s7_q && sample_s7_q.last && !sample_s7_q.pass) begin
+      if (valid_s8_q && sample_s8_q.last && !sample_s8_q.pass) begin
         state_q <= SCAN_PATH;
       end else if (window_settle_q[SETTLE-1]) begin
         state_q <= SCAN_DIVIDE;
@@ -221,6 +228,7 @@ module msh_ft_scan
       valid_s5_q      <= 1'b0;
       valid_s6_q      <= 1'b0;
       valid_s7_q      <= 1'b0;
+      valid_s8_q      <= 1'b0;
       ft_fft_done     <= 1'b0;
     end else begin
       if (fft_ft_ready && (state_q == SCAN_IDLE)) begin
@@ -240,6 +248,7 @@ module msh_ft_scan
       valid_s5_q  <= valid_s4_q;
       valid_s6_q  <= valid_s5_q;
       valid_s7_q  <= valid_s6_q;
+      valid_s8_q  <= valid_s7_q;
       ft_fft_done <= fft_ft_valid && receive_pass_q && (receive_index_q == last_index);
     end
   end
@@ -282,8 +291,11 @@ module msh_ft_scan
       sample_s6_q <= sample_s5_q;
     end
     if (valid_s6_q) begin
-      sample_s7_q      <= sample_s6_q;
-      significant_s7_q <= (sample_s6_q.mag >= threshold_mag) && (sample_s6_q.mag != '0);
+      sample_s7_q <= sample_s6_q;
+    end
+    if (valid_s7_q) begin
+      sample_s8_q      <= sample_s7_q;
+      significant_s8_q <= (sample_s7_q.mag >= threshold_mag) && (sample_s7_q.mag != '0);
     end
   end
 
@@ -318,8 +330,9 @@ module msh_ft_scan
     end
   end
 
-  // Threshold relative to the peak: four partial products of the peak and threshold halves, then
-  // the low product bits with their carries, then the high bits
+  // Threshold relative to the peak: products of the peak bytes with each threshold half, then the
+  // four partial products of the halves, then the low product bits with their carries, then the
+  // high bits
   assign product_low_sum = (PARTIAL_W + 2)'(partial_ll_q)
       + (PARTIAL_W + 2)'({partial_lh_q[PARTIAL_W-THRESHOLD_HALF_W-1:0], THRESHOLD_HALF_W'(0)})
       + (PARTIAL_W + 2)'({partial_hl_q[PARTIAL_W-PEAK_HALF_W-1:0], PEAK_HALF_W'(0)});
@@ -327,10 +340,16 @@ module msh_ft_scan
 
   always_ff @(posedge clk) begin
     if (state_q != SCAN_IDLE) begin
-      partial_ll_q <= peak_q[PEAK_HALF_W-1:0] * threshold_q[THRESHOLD_HALF_W-1:0];
-      partial_lh_q <= peak_q[PEAK_HALF_W-1:0] * threshold_q[THRESHOLD_W-1:THRESHOLD_HALF_W];
-      partial_hl_q <= peak_q[MAG_W-1:PEAK_HALF_W] * threshold_q[THRESHOLD_HALF_W-1:0];
-      partial_hh_q <= peak_q[MAG_W-1:PEAK_HALF_W] * threshold_q[THRESHOLD_W-1:THRESHOLD_HALF_W];
+      for (int quarter = 0; quarter < PEAK_QUARTERS; quarter++) begin
+        byte_low_q[quarter] <= peak_q[quarter*PEAK_QUARTER_W+:PEAK_QUARTER_W]
+            * threshold_q[THRESHOLD_HALF_W-1:0];
+        byte_high_q[quarter] <= peak_q[quarter*PEAK_QUARTER_W+:PEAK_QUARTER_W]
+            * threshold_q[THRESHOLD_W-1:THRESHOLD_HALF_W];
+      end
+      partial_ll_q <= PARTIAL_W'(byte_low_q[0]) + PARTIAL_W'({byte_low_q[1], PEAK_QUARTER_W'(0)});
+      partial_lh_q <= PARTIAL_W'(byte_high_q[0]) + PARTIAL_W'({byte_high_q[1], PEAK_QUARTER_W'(0)});
+      partial_hl_q <= PARTIAL_W'(byte_low_q[2]) + PARTIAL_W'({byte_low_q[3], PEAK_QUARTER_W'(0)});
+      partial_hh_q <= PARTIAL_W'(byte_high_q[2]) + PARTIAL_W'({byte_high_q[3], PEAK_QUARTER_W'(0)});
       product_low_q <= product_low_sum;
       partial_lh_top_q <= partial_lh_q[PARTIAL_W-1:PARTIAL_W-THRESHOLD_HALF_W];
       partial_hl_top_q <= partial_hl_q[PARTIAL_W-1:PARTIAL_W-PEAK_HALF_W];
@@ -342,8 +361,8 @@ module msh_ft_scan
   end
 
   // Path pass, window energy in two halves like the total
-  assign in_window_s7 = found_q ? (WINDOW_W'(sample_s7_q.index) <= window_end_q) : significant_s7_q;
-  assign window_low_sum = {1'b0, window_low_q} + (LOW_W + 1)'(sample_s7_q.mag[LOW_W-1:0]);
+  assign in_window_s8 = found_q ? (WINDOW_W'(sample_s8_q.index) <= window_end_q) : significant_s8_q;
+  assign window_low_sum = {1'b0, window_low_q} + (LOW_W + 1)'(sample_s8_q.mag[LOW_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,19 +381,19 @@ module msh_ft_scan
       window_low_q       <= '0;
       window_high_q      <= '0;
       window_carry_q     <= 1'b0;
-    end else if (valid_s7_q && sample_s7_q.pass) begin
-      if (significant_s7_q && !found_q) begin
+    end else if (valid_s8_q && sample_s8_q.pass) begin
+      if (significant_s8_q && !found_q) begin
         found_q            <= 1'b1;
-        first_path_index_q <= sample_s7_q.index;
-        window_end_q       <= WINDOW_W'(sample_s7_q.index) + guard_bins;
+        first_path_index_q <= sample_s8_q.index;
+        window_end_q       <= WINDOW_W'(sample_s8_q.index) + guard_bins;
       end
-      if (significant_s7_q) begin
-        last_path_index_q <= sample_s7_q.index;
+      if (significant_s8_q) begin
+        last_path_index_q <= sample_s8_q.index;
       end
-      if (in_window_s7) begin
+      if (in_window_s8) begin
         window_low_q <= window_low_sum[LOW_W-1:0];
         window_carry_q <= window_low_sum[LOW_W];
-        window_high_q  <= window_high_q + HIGH_W'(sample_s7_q.mag[MAG_W-1:LOW_W])
+        window_high_q  <= window_high_q + HIGH_W'(sample_s8_q.mag[MAG_W-1:LOW_W])
             + HIGH_W'(window_carry_q);
       end else if (window_carry_q) begin
         window_carry_q <= 1'b0;
@@ -392,7 +411,7 @@ module msh_ft_scan
       window_settle_q <= '0;
     end else begin
       window_settle_q <= {
-        window_settle_q[SETTLE-2:0], valid_s7_q && sample_s7_q.pass && sample_s7_q.last
+        window_settle_q[SETTLE-2:0], valid_s8_q && sample_s8_q.pass && sample_s8_q.last
       };
     end
   end
