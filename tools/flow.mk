@@ -28,6 +28,7 @@ elab-%:
 # Standard cells come first among the Liberty files, since the first sets the units.
 SYNTH_BUILD ?= $(TOP)
 SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_STAGES ?=
 SYNTH_SCRIPT := tools/msh_synth.tcl
 SYNTH_SUMMARY := tools/msh_synth_summary.py
 
@@ -39,7 +40,8 @@ $(SYNTH_DIR)/$(TOP).v: $(shell find rtl -name '*.sv' -o -name '*.f') syn/$(TOP).
 	MSH_LIBS="$(STDCELL_SLOW_LIB) $(SRAM_SLOW_LIBS)" \
 	MSH_LEFS="$(TECH_LEF) $(STDCELL_LEF) $(SRAM_LEFS)" \
 	$(GATESYN) --run-record $(SYNTH_DIR)/synth.record $(SYNTH_SCRIPT) \
-	  $(SYNTH_DIR) $(TOP) rtl/$(SYNTH_BUILD).f syn/$(TOP).sdc $(JOBS) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  $(SYNTH_DIR) $(TOP) rtl/$(SYNTH_BUILD).f syn/$(TOP).sdc $(JOBS) $(SYNTH_STAGES) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || (tail -40 $(SYNTH_DIR)/synth.log; exit 1)
 
 $(SYNTH_DIR)/summary.txt: $(SYNTH_DIR)/$(TOP).v $(SYNTH_SUMMARY)
@@ -47,6 +49,7 @@ $(SYNTH_DIR)/summary.txt: $(SYNTH_DIR)/$(TOP).v $(SYNTH_SUMMARY)
 
 # Layout of the 2K build under the stock flow for IHP SG13G2, with laypnr in OpenROAD's place and
 # the netlist of gatesyn. Everything lands in $(BUILD)/pnr, with summary.txt beside the flow folder.
+# The synthesis also writes the reference and the inner stages that make eqcheck reads.
 FLOW_HOME ?= /opt/orfs/flow
 LAYPNR ?= $(shell command -v laypnr)
 PNR_BUILD ?= $(TOP)_2k
@@ -56,7 +59,8 @@ PNR_TARGET ?= finish
 .PHONY: pnr
 pnr:
 	@test -n "$(LAYPNR)" || (echo "pnr: laypnr is not on PATH"; exit 1)
-	$(MAKE) --no-print-directory synth SYNTH_BUILD=$(PNR_BUILD) SYNTH_DIR=$(abspath $(PNR_DIR))/synth
+	$(MAKE) --no-print-directory synth SYNTH_BUILD=$(PNR_BUILD) SYNTH_DIR=$(abspath $(PNR_DIR))/synth \
+	  SYNTH_STAGES=$(abspath $(PNR_DIR))/synth/stages
 	@mkdir -p $(PNR_DIR)/flow
 	cd $(PNR_DIR)/flow && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
@@ -68,6 +72,44 @@ ifeq ($(PNR_TARGET),finish)
 else
 	@echo "pnr: the flow stopped at $(PNR_TARGET), so no summary is written"
 endif
+
+# Equivalence of the routed netlist of make pnr with the RTL, against the reference that its
+# synthesis wrote and guided by the inner stages. eqcheck refuses inputs in its working folder and
+# paths through links, so the inputs are copied one folder below. Only exit 0 is a pass.
+EQCHECK ?= eqcheck
+EQCHECK_DIR = $(abspath $(PNR_DIR))/eqcheck
+EQCHECK_WALL ?= 3600
+PNR_RESULTS = $(abspath $(PNR_DIR))/flow/results/ihp-sg13g2/$(PNR_BUILD)/base
+STDCELL_TYP_LIB := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+SRAM_TYP_LIBS = $(wildcard $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_*_typ_1p20V_25C.lib)
+comma := ,
+
+.PHONY: eqcheck
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || (echo "eqcheck: no routed netlist, run make pnr"; exit 1)
+	@test -f $(PNR_DIR)/synth/ref.v || (echo "eqcheck: no reference, run make pnr"; exit 1)
+	rm -rf $(EQCHECK_DIR)
+	mkdir -p $(EQCHECK_DIR)/in
+	cp $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/ref.v.boxes $(EQCHECK_DIR)/in/
+	cp $(PNR_RESULTS)/6_final.v $(EQCHECK_DIR)/in/routed.v
+	cp -r $(PNR_DIR)/synth/stages $(EQCHECK_DIR)/in/stages
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(TOP)'" \
+	  "verilog_design2_top: '$(TOP)'" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(strip $(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)))]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "report_json: report.json" \
+	  "log_file: eqcheck.log" \
+	  "budget_wall_s: $(EQCHECK_WALL)" > $(EQCHECK_DIR)/job.yaml
+	cd $(EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; code=$$?; tail -20 run.log; \
+	  echo "eqcheck: exit $$code (0 is a pass)"; exit $$code
 
 # The team's tools that CI needs on the machine
 .PHONY: check-tools

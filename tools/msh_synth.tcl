@@ -1,8 +1,9 @@
 # Synthesis of one receiver build at the slow corner, with its timing reports.
-# Words: build folder, top module, file list, constraints, thread count.
+# Words: build folder, top module, file list, constraints, thread count, and optionally a folder for
+# the inner stages, which also writes the reference for an equivalence check (ref.v).
 # The Liberty and LEF files come from the environment (MSH_LIBS, MSH_LEFS), standard cells first.
 
-lassign $argv out_dir top file_list sdc_file threads
+lassign $argv out_dir top file_list sdc_file threads stages_dir
 
 # File lists: -f nesting, +define+, +incdir+, // comments
 proc read_file_list {list_path} {
@@ -56,7 +57,12 @@ read_sdc $sdc_file
 # estimate. A derate of the estimate alone keeps that room; the reports are timed unchanged.
 set_layout_estimate -figures {derate 0.3}
 
-synthesize
+if {$stages_dir ne ""} {
+  write_reference -findings $out_dir/ref.findings $out_dir/ref.v
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # Reports
