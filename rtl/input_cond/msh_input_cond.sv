@@ -39,6 +39,8 @@ module msh_input_cond
   localparam int DC_STAGE_W = $clog2(DC_STAGES + 1);
   localparam int DC_STAGE_LOG2 = 12;
   localparam int DC_ACC_W = DATA_W + DC_SHIFT + 2;
+  localparam int DC_LOW_W = DC_ACC_W / 2;
+  localparam int DC_HIGH_W = DC_ACC_W - DC_LOW_W;
   localparam logic signed [DC_ACC_W-1:0] DC_ROUND = DC_ACC_W'(1) <<< (DC_SHIFT - 1);
   localparam logic signed [DIFF_W-1:0] DATA_MAX = DIFF_W'((1 <<< (DATA_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] DATA_MIN = -DIFF_W'(1 <<< (DATA_W - 1));
@@ -52,12 +54,18 @@ module msh_input_cond
   logic                            dc_enable_s0_q;
   logic signed [     DC_ACC_W-1:0] dc_i_acc_q;
   logic signed [     DC_ACC_W-1:0] dc_q_acc_q;
+  logic                            dc_i_carry_q;
+  logic                            dc_q_carry_q;
+  logic        [       DC_LOW_W:0] dc_i_low_sum_s0;
+  logic        [       DC_LOW_W:0] dc_q_low_sum_s0;
   logic        [   DC_STAGE_W-1:0] dc_stage_q;
   logic        [DC_STAGE_LOG2-1:0] dc_stage_count_q;
   logic signed [     DC_ACC_W-1:0] dc_i_step_s0;
   logic signed [     DC_ACC_W-1:0] dc_q_step_s0;
   logic signed [       DIFF_W-1:0] dc_i_s0;
   logic signed [       DIFF_W-1:0] dc_q_s0;
+  logic signed [       DIFF_W-1:0] dc_i_s2_q;
+  logic signed [       DIFF_W-1:0] dc_q_s2_q;
   logic signed [       DIFF_W-1:0] diff_i_s0;
   logic signed [       DIFF_W-1:0] diff_q_s0;
   logic signed [       DATA_W-1:0] y_i_s1_q;
@@ -95,25 +103,60 @@ module msh_input_cond
   // DC removal, integrator in 2^-DC_SHIFT LSB; disabled, the estimate is cleared by samples
   assign dc_i_s0 = dc_enable_s0_q ? DIFF_W'((dc_i_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
   assign dc_q_s0 = dc_enable_s0_q ? DIFF_W'((dc_q_acc_q + DC_ROUND) >>> DC_SHIFT) : '0;
-  assign diff_i_s0 = DIFF_W'(x_i_s0_q) - dc_i_s0;
-  assign diff_q_s0 = DIFF_W'(x_q_s0_q) - dc_q_s0;
+
+  // The rounded estimate is registered the clock after the integrator loads, which takes the
+  // rounding out of the loop. Accepted samples are two clocks apart at least, so the next sample
+  // always finds it current. The integrator's carry between its halves is still pending in that
+  // clock and is added here, where it weighs 2 LSB. A disabled sample clears the integrator, and
+  // an estimate of zero then stands for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_i_s2_q <= '0;
+      dc_q_s2_q <= '0;
+    end else if (valid_s1_q) begin
+      dc_i_s2_q <= dc_i_s0 + DIFF_W'({dc_i_carry_q, 1'b0});
+      dc_q_s2_q <= dc_q_s0 + DIFF_W'({dc_q_carry_q, 1'b0});
+    end
+  end
+
+  assign diff_i_s0 = DIFF_W'(x_i_s0_q) - (dc_enable_s0_q ? dc_i_s2_q : '0);
+  assign diff_q_s0 = DIFF_W'(x_q_s0_q) - (dc_enable_s0_q ? dc_q_s2_q : '0);
 
   // Stage s weighs a difference by 2^(s - DC_STAGES), a time constant of 2^(DC_SHIFT_START + s)
   assign dc_i_step_s0 = DC_ACC_W'(diff_i_s0) <<< (DC_STAGES - int'(dc_stage_q));
   assign dc_q_step_s0 = DC_ACC_W'(diff_q_s0) <<< (DC_STAGES - int'(dc_stage_q));
 
+  // Integrator in two halves, the carry into the upper half landing one clock behind
+  assign dc_i_low_sum_s0 = {1'b0, dc_i_acc_q[DC_LOW_W-1:0]} + {1'b0, dc_i_step_s0[DC_LOW_W-1:0]};
+  assign dc_q_low_sum_s0 = {1'b0, dc_q_acc_q[DC_LOW_W-1:0]} + {1'b0, dc_q_step_s0[DC_LOW_W-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_i_acc_q <= '0;
-      dc_q_acc_q <= '0;
+      dc_i_acc_q   <= '0;
+      dc_q_acc_q   <= '0;
+      dc_i_carry_q <= 1'b0;
+      dc_q_carry_q <= 1'b0;
     end else if (valid_s0_q) begin
       if (dc_enable_s0_q) begin
-        dc_i_acc_q <= dc_i_acc_q + dc_i_step_s0;
-        dc_q_acc_q <= dc_q_acc_q + dc_q_step_s0;
+        dc_i_acc_q[DC_LOW_W-1:0] <= dc_i_low_sum_s0[DC_LOW_W-1:0];
+        dc_q_acc_q[DC_LOW_W-1:0] <= dc_q_low_sum_s0[DC_LOW_W-1:0];
+        dc_i_acc_q[DC_ACC_W-1:DC_LOW_W] <= dc_i_acc_q[DC_ACC_W-1:DC_LOW_W]
+            + dc_i_step_s0[DC_ACC_W-1:DC_LOW_W] + DC_HIGH_W'(dc_i_carry_q);
+        dc_q_acc_q[DC_ACC_W-1:DC_LOW_W] <= dc_q_acc_q[DC_ACC_W-1:DC_LOW_W]
+            + dc_q_step_s0[DC_ACC_W-1:DC_LOW_W] + DC_HIGH_W'(dc_q_carry_q);
+        dc_i_carry_q <= dc_i_low_sum_s0[DC_LOW_W];
+        dc_q_carry_q <= dc_q_low_sum_s0[DC_LOW_W];
       end else begin
-        dc_i_acc_q <= '0;
-        dc_q_acc_q <= '0;
+        dc_i_acc_q   <= '0;
+        dc_q_acc_q   <= '0;
+        dc_i_carry_q <= 1'b0;
+        dc_q_carry_q <= 1'b0;
       end
+    end else if (valid_s1_q) begin
+      dc_i_acc_q[DC_ACC_W-1:DC_LOW_W] <= dc_i_acc_q[DC_ACC_W-1:DC_LOW_W] + DC_HIGH_W'(dc_i_carry_q);
+      dc_q_acc_q[DC_ACC_W-1:DC_LOW_W] <= dc_q_acc_q[DC_ACC_W-1:DC_LOW_W] + DC_HIGH_W'(dc_q_carry_q);
+      dc_i_carry_q <= 1'b0;
+      dc_q_carry_q <= 1'b0;
     end
   end
 

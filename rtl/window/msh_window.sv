@@ -82,8 +82,10 @@ module msh_window
   logic         [SAMPLE_CNT_W-1:0] symbol_length_s1;
 
   logic signed  [     SHIFT_W-1:0] move_request_s1;
-  logic signed  [     SHIFT_W-1:0] move_upper_s1;
-  logic signed  [     SHIFT_W-1:0] move_lower_s1;
+  logic signed  [     SHIFT_W-1:0] move_upper_s0;
+  logic signed  [     SHIFT_W-1:0] move_lower_s0;
+  logic signed  [     SHIFT_W-1:0] move_upper_s1_q;
+  logic signed  [     SHIFT_W-1:0] move_lower_s1_q;
   logic signed  [     SHIFT_W-1:0] move_taken_s1;
   logic                            move_clamped_s1;
   logic                            take_move_s1;
@@ -119,20 +121,33 @@ module msh_window
   assign last_s1 = in_window_q && (fill_index_q == last_index_q);
   assign symbol_length_s1 = symbol_length(track_win_mode, track_win_guard);
 
-  // Move bound: the programmed bound, and never before the next sample
+  // Move bound: the programmed bound, and never before the next sample. The bounds are taken with
+  // the sample, a clock ahead of the move they clamp. While the receiver runs, the bound register
+  // is applied only at symbol boundaries and the guard length at the window start, so neither
+  // changes in that clock.
   assign move_request_s1 = SHIFT_W'(ft_win_move);
-  assign move_upper_s1 = SHIFT_W'(cfg.move_bound);
-  assign move_lower_s1 = (SHIFT_W'(guard_length_q) < move_upper_s1) ? -SHIFT_W'(guard_length_q)
-                                                                   : -move_upper_s1;
+  assign move_upper_s0 = SHIFT_W'(cfg.move_bound);
+  assign move_lower_s0 = (SHIFT_W'(guard_length_q) < move_upper_s0) ? -SHIFT_W'(guard_length_q)
+                                                                   : -move_upper_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_upper_s1_q <= '0;
+      move_lower_s1_q <= '0;
+    end else if (rsmp_out_valid) begin
+      move_upper_s1_q <= move_upper_s0;
+      move_lower_s1_q <= move_lower_s0;
+    end
+  end
 
   always_comb begin
     move_taken_s1   = move_request_s1;
     move_clamped_s1 = 1'b0;
-    if (move_request_s1 > move_upper_s1) begin
-      move_taken_s1   = move_upper_s1;
+    if (move_request_s1 > move_upper_s1_q) begin
+      move_taken_s1   = move_upper_s1_q;
       move_clamped_s1 = 1'b1;
-    end else if (move_request_s1 < move_lower_s1) begin
-      move_taken_s1   = move_lower_s1;
+    end else if (move_request_s1 < move_lower_s1_q) begin
+      move_taken_s1   = move_lower_s1_q;
       move_clamped_s1 = 1'b1;
     end
   end
