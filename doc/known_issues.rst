@@ -40,13 +40,6 @@ Failing tests and missed targets
        still moves the window in 16-sample steps up to about 14 symbols after the start, and
        the first symbols sent fall inside that walk. In 2K every seed and in 4K five of six
        pass.
-   * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
-       on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
-       tool's layout estimate at +0.01 ns. Two rounds of RTL pipelining took it from -3.83 ns and
-       205 failing ends; the clock was not relaxed. The 2K build meets the clock after layout at
-       both corners (``make pnr``: +2.13 ns at the slow corner, no hold violation, no routing or
-       antenna violation).
    * - CI time
      - One run of ``.ci/run`` on a clean clone took 33.6 minutes on an 8-core machine (lint,
        elab, the suites side by side in 19 minutes, and the 32 mutants eight at a time), against
