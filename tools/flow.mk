@@ -75,7 +75,9 @@ endif
 
 # Equivalence of the routed netlist of make pnr with the RTL, against the reference that its
 # synthesis wrote and guided by the inner stages. eqcheck refuses inputs in its working folder and
-# paths through links, so the inputs are copied one folder below. Only exit 0 is a pass.
+# paths through links, so the inputs are copied one folder below. Only exit 0 is a pass. The
+# reference holds x where an array read can pass its end (SV-276), so an x of the reference may
+# take any value in the netlist (golden_x: dont_care).
 EQCHECK ?= eqcheck
 EQCHECK_DIR = $(abspath $(PNR_DIR))/eqcheck
 EQCHECK_WALL ?= 3600
@@ -101,12 +103,13 @@ eqcheck:
 	  "verilog_design2_top: '$(TOP)'" \
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(strip $(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)))]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: dont_care" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
 	  "report_json: report.json" \
 	  "log_file: eqcheck.log" \
+	  "threads: $(JOBS)" \
 	  "budget_wall_s: $(EQCHECK_WALL)" > $(EQCHECK_DIR)/job.yaml
 	cd $(EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; code=$$?; tail -20 run.log; \
 	  echo "eqcheck: exit $$code (0 is a pass)"; exit $$code
