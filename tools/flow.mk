@@ -114,6 +114,22 @@ eqcheck:
 	cd $(EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; code=$$?; tail -20 run.log; \
 	  echo "eqcheck: exit $$code (0 is a pass)"; exit $$code
 
+# The 2K netlist of make pnr's synthesis in Poppy, from unknown state with the kit's cell models and
+# no timing: every control output must be known from the reset release on.
+POPPY ?= poppy
+STDCELL_PRIMITIVES_DIR := $(IHP_REF)/sg13g2_stdcell/verilog
+GATE_RESET_DIR = $(abspath $(BUILD))/gate
+
+.PHONY: gate-reset
+gate-reset:
+	@test -f $(PNR_DIR)/synth/$(TOP).v || (echo "gate-reset: no netlist, run make pnr"; exit 1)
+	@mkdir -p $(GATE_RESET_DIR)
+	$(POPPY) sim $(shell grep '^+define+' rtl/$(PNR_BUILD).f) -nospecify --timescale 1ns/1ps \
+	  rtl/common/msh_pkg.sv $(STDCELL_PRIMITIVES) $(STDCELL_VERILOG) $(SRAM_MODEL_FILES) \
+	  $(PNR_DIR)/synth/$(TOP).v dv/gate/tb_msh_netlist_reset.sv --top tb_msh_netlist_reset \
+	  > $(GATE_RESET_DIR)/sim.log 2>&1 || (tail -20 $(GATE_RESET_DIR)/sim.log; exit 1)
+	@grep '^PASS' $(GATE_RESET_DIR)/sim.log || (echo "gate-reset: no pass line"; exit 1)
+
 # The team's tools that CI needs on the machine
 .PHONY: check-tools
 check-tools:
