@@ -77,7 +77,8 @@ endif
 # synthesis wrote and guided by the inner stages. eqcheck refuses inputs in its working folder and
 # paths through links, so the inputs are copied one folder below. Only exit 0 is a pass. The
 # reference holds x where an array read can pass its end (SV-276), so an x of the reference may
-# take any value in the netlist (golden_x: dont_care).
+# take any value in the netlist (golden_x: dont_care). Both designs start from a reset of four
+# clocks, which covers the reset synchronizer; without it no register pairing was found.
 EQCHECK ?= eqcheck
 EQCHECK_DIR = $(abspath $(PNR_DIR))/eqcheck
 EQCHECK_WALL ?= 3600
@@ -106,6 +107,8 @@ eqcheck:
 	  "golden_x: dont_care" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
+	  "reset: {rst_n: 0}" \
+	  "reset_cycles: 4" \
 	  "hints: ['in/stages']" \
 	  "report_json: report.json" \
 	  "log_file: eqcheck.log" \
