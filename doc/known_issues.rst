@@ -64,7 +64,13 @@ Features not yet built
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
-     - No routed netlist has been proven equal to its RTL, and no netlist has been simulated.
+     - No routed netlist has been proven equal to its RTL. ``make eqcheck`` on the routed 2K
+       netlist (about 409,000 cells, flat) ended without an answer after 45 minutes: the checker
+       paired no registers and left 4,221 without a partner. That run named no reset; the job
+       now starts both designs from a reset of four clocks, and that version has not yet
+       finished a run. The synthesized 2K netlist passes ``make gate-reset`` (every control
+       output known from the reset release on, from unknown state), and no top-level test has
+       run on a netlist.
    * - power estimate
      - The off-time rule is checked in every sleeping top-level test (no enable asserted
        outside the allowed flops), but no power figure is estimated.
