@@ -88,13 +88,6 @@ Failing tests and missed targets
        here. The estimator and the equalizer match their models in deep fades at 10, 12 and 14
        bits (cases ``null`` of ``make test-chan-est`` and ``make test-chan-est-widths``). The
        default build reads 13.51 dB on the same stimulus.
-   * - 64 MHz in synthesis (``make synth``)
-     - The default build misses the clock before layout repair by 0.005 ns at the slow corner,
-       on one end (``u_fine_timing.u_scan`` peak into its partial product), with the synthesis
-       tool's layout estimate at +0.01 ns. Two rounds of RTL pipelining took it from -3.83 ns and
-       205 failing ends; the clock was not relaxed. The 2K build meets the clock after layout at
-       both corners (``make pnr``: +2.13 ns at the slow corner, no hold violation, no routing or
-       antenna violation).
    * - CI time
      - One run of ``.ci/run`` on a clean clone took 33.6 minutes on an 8-core machine (lint,
        elab, the suites side by side in 19 minutes, and the 32 mutants eight at a time), against
@@ -119,7 +112,13 @@ Features not yet built
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
-     - No routed netlist has been proven equal to its RTL, and no netlist has been simulated.
+     - No routed netlist has been proven equal to its RTL. ``make eqcheck`` on the routed 2K
+       netlist (about 409,000 cells, flat) ended without an answer after 45 minutes: the checker
+       paired no registers and left 4,221 without a partner. That run named no reset; the job
+       now starts both designs from a reset of four clocks, and that version has not yet
+       finished a run. The synthesized 2K netlist passes ``make gate-reset`` (every control
+       output known from the reset release on, from unknown state), and no top-level test has
+       run on a netlist.
    * - power estimate
      - The off-time rule is checked in every sleeping top-level test (no enable asserted
        outside the allowed flops), but no power figure is estimated.
@@ -159,7 +158,7 @@ Weaknesses
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
-* The fine timing scan takes N + 5 clocks and decides at N + 30, against the schedule's 8,192 in
+* The fine timing scan takes N + 5 clocks and decides at N + 31, against the schedule's 8,192 in
   8K.
 * Fine timing places the window from a grid of three pilot classes with the threshold raised to
   -6 dB, so an early path more than 6 dB below the strongest one is not seen by the placement.
