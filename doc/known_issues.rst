@@ -13,39 +13,16 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - warm-wake sweep and second urban GI 1/32 case: ``t2k_warm_tu32_pm2`` (``test-top``),
-       ``warm_2k_g4_ra``, ``warm_2k_g4_tu``, ``warm_8k_g4_ra``, ``warm_8k_g4_tu``,
-       ``warm_8k_g32_tu`` (``test-top-long``)
-     - Nine of the 18 wakes fall back to a cold start, with their first beat 11.3 to 13.3 symbols
-       after the wake: both wakes of the three GI 1/4 runs other than the rural 2K one, the first
-       wake of ``warm_2k_g4_ra`` and of ``warm_8k_g32_tu`` (+0.1 carrier spacing and +2 samples),
-       and the second wake of ``t2k_warm_tu32_pm2`` (+0.1, +2). The cause is the warm check's
-       single-symbol peak, as in the first row. Every warm wake that passes gives its first beat
-       5.3 to 6.1 symbols after the wake. These wait for the warm check that places the window
-       from the keeper and the retained lead.
-   * - MER after a warm wake in the sweep: ``warm_2k_g32_ra``, ``warm_2k_g4_ra``
-       (``test-top-long``)
-     - Both wakes of ``warm_2k_g32_ra`` are warm, but after the second (-0.1 carrier spacing,
-       +2 samples) the MER is 24.79 dB against the model's 26.58 dB. The second wake of
-       ``warm_2k_g4_ra`` gives 26.92 dB against 28.34 dB. Symbol by symbol the loss is a
-       transient: after that second wake of ``warm_2k_g32_ra`` the first eight symbols read
-       2.62, 3.21, 3.04, 1.36, 1.91, 0.59, 0.21 and 0.09 dB below the model, and the same decay,
-       smaller, follows every wake of ``t2k_bursts_dvbh`` (0.5 to 1.0 dB in the first symbol,
-       0.2 dB or less from the fourth) and the cold start after a fallback. ``t2k_wake_late`` and
-       ``t2k_warm_m01_p2`` show it as well. A loop that starts again at the wake fits this.
-       These wait for the DC and I/Q loop state retained through sleep, the suspect named for
-       ``t2k_wake_late`` above.
-   * - MER after a warm wake: ``t2k_wake_late``, ``t2k_warm_m01_p2``, ``t2k_warm_m01_m2``
-       (``test-top``)
-     - All three wakes pass their checks (first beat 6.05, 5.51 and 5.91 symbols after the
-       wake), but the MER of the symbols after the wake is 22.56 dB against the model's
-       23.44 dB, 22.88 dB against 23.69 dB and, on the urban channel, 17.15 dB against
-       18.26 dB, beyond the 0.5 dB margin. The first symbols after the wake carry the loss
-       (3.6, 1.8 and 0.7 dB on the urban channel), and it fades over four symbols. The urban
-       run with no drift and no offset during sleep loses as much (17.46 against 18.34 dB), so
-       the window's timing is not the cause. The input conditioning's loops restart after
-       every wake, because the core is held in reset while asleep, and the DC removal starts
-       from its short time constant; this is the first suspect and has not been confirmed.
+   * - MER after a warm wake on the urban channel: ``t2k_warm_m01_m2`` (``test-top``)
+     - The wake is warm and its first beat comes 5.91 symbols after it, but the MER after the
+       wake is 17.21 dB against the model's 18.26 dB. The loss sits in the first symbols after
+       the wake (3.42, 1.72 and 0.58 dB, then less than 0.4 dB), and the same run with no drift
+       and no offset through the off-time loses as much, so neither the window's timing nor the
+       input conditioning's loops (now retained) cause it. The channel estimator starts empty
+       at every wake, because the core is held in reset through sleep, and its first outputs
+       hold pilots of one or two scattered-pilot classes. On this channel that is the suspected
+       cause; it has not been confirmed by a test. The eight-run warm sweep, urban runs
+       included, stays within 0.5 dB after every wake.
    * - ``t2k_sleep``, ``t2k_sleep_stall``, ``t2k_sleep_agc`` (``test-top``) with fine timing's
        placement after acquisition merged
      - The cold wake of these short runs gives only 6 of the 10 symbols the harness waits for,
