@@ -103,6 +103,17 @@ measured symbols with a low pilot correlation, or a ``tps_track_sync_loss`` puls
 ``lock_loss`` event and a restart of acquisition. ``cfg.run`` low returns to IDLE from any state
 and aborts a running acquisition.
 
+Common phase step to the estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every measured symbol in TRACK whose continual-pilot sum is not low also goes to the channel
+estimator: ``track_ce_phase_valid`` pulses one clock after the loop's measurement, and
+``track_ce_phase_step`` holds the angle of ``sum Y(l) Y*(l-1)`` in turns (``PHASE_W`` bits,
+signed) until the next pulse. This is the loop's residual, the common phase that the symbol gained
+over the one before. The estimator turns the pilots it holds by it while the loop settles
+(``carrier_path.rst``, Held pilots and the carrier loop). A low symbol sends no pulse, so the
+estimator keeps the last good step.
+
 Integer offset search
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -84,6 +84,8 @@ module msh_sync_track
     output logic                                 track_rsmp_rate_load,
     // channel estimator and power controller
     output logic                                 track_ce_invalidate,
+    output logic                                 track_ce_phase_valid,
+    output logic signed     [       PHASE_W-1:0] track_ce_phase_step,
     output logic                                 track_pwr_locked,
     output logic            [        RATE_W-1:0] track_pwr_rate,
     // fine timing: warm wake in force
@@ -734,6 +736,19 @@ module msh_sync_track
       .seq_all_sym_end     (seq_all_sym_end),
       .track_ce_invalidate (track_ce_invalidate)
   );
+
+  // Common phase step of the last trusted symbol, for the estimator's held pilots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_ce_phase_valid <= 1'b0;
+      track_ce_phase_step  <= '0;
+    end else begin
+      track_ce_phase_valid <= loop_measured && loop_locked;
+      if (loop_measured && loop_locked) begin
+        track_ce_phase_step <= loop_phase_error;
+      end
+    end
+  end
 
   // Power controller: lock and the resampler step in force
   assign track_pwr_locked = (state_q == RX_TRACK);

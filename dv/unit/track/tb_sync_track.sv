@@ -63,6 +63,8 @@ module tb_sync_track;
   logic signed [RATE_W-1:0] track_rsmp_rate_corr;
   logic track_rsmp_rate_load;
   logic track_ce_invalidate;
+  logic track_ce_phase_valid;
+  logic signed [PHASE_W-1:0] track_ce_phase_step;
   logic track_ft_warm;
   logic track_pwr_locked;
   logic [RATE_W-1:0] track_pwr_rate;
@@ -128,6 +130,8 @@ module tb_sync_track;
       .track_rsmp_rate_corr  (track_rsmp_rate_corr),
       .track_rsmp_rate_load  (track_rsmp_rate_load),
       .track_ce_invalidate   (track_ce_invalidate),
+      .track_ce_phase_valid  (track_ce_phase_valid),
+      .track_ce_phase_step   (track_ce_phase_step),
       .track_ft_warm         (track_ft_warm),
       .track_pwr_locked      (track_pwr_locked),
       .track_pwr_rate        (track_pwr_rate),
@@ -203,6 +207,30 @@ module tb_sync_track;
                track_pwr_rate, track_all_state, track_rsmp_rate_corr);
         errors++;
       end
+    end
+  end
+
+  // Common phase step to the estimator: one clock after every measured symbol whose sum is not
+  // low, the loop's angle, held until the next
+  bit phase_due = 1'b0;
+  logic signed [PHASE_W-1:0] phase_expected = '0;
+  int phase_sent_count = 0;
+  int phase_low_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_due <= 1'b0;
+    end else begin
+      if (track_ce_phase_valid != phase_due
+          || (phase_due && track_ce_phase_step != phase_expected)) begin
+        $error("estimator phase step %b %0d, expected %b %0d", track_ce_phase_valid,
+               track_ce_phase_step, phase_due, phase_expected);
+        errors++;
+      end
+      if (track_ce_phase_valid) phase_sent_count <= phase_sent_count + 1;
+      phase_due <= dut.loop_measured && (dut.u_loop.low_count_q == '0);
+      if (dut.loop_measured && dut.u_loop.low_count_q != '0) phase_low_count <= phase_low_count + 1;
+      if (dut.loop_measured) phase_expected <= dut.loop_phase_error;
     end
   end
 
@@ -788,6 +816,9 @@ module tb_sync_track;
     $fclose(fd);
     repeat (10) @(negedge clk);
     if (fft_tail_count == 0) fail("the FFT enable never outlasted the window's");
+    $display("tracking phase steps: %0d sent, %0d low symbols held back", phase_sent_count,
+             phase_low_count);
+    if (phase_sent_count == 0) fail("no common phase step reached the estimator");
     if (errors != 0 || symbols == 0) begin
       $error("tracking test FAILED: %0d errors", errors);
     end else begin
