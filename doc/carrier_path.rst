@@ -175,6 +175,23 @@ Start and warm wake
   zero I/Q and CSI. Note that a pilot that takes its slot evicts the one there, so after a gap the
   evicted pilot may be nearer the target than the one kept (case ``gaps`` below).
 
+Held pilots and the carrier loop
+  A held pilot also carries the common phase of its own symbol. While the carrier loop settles
+  after a cold start, that phase still moves by the loop's residual every symbol (0.035 carrier
+  spacing, or 14 degrees a symbol at GI 1/8, when the first 8K symbol leaves in
+  ``t8k_cold_target``), and a pilot held three symbols away would be 41 degrees off. An
+  interpolated pair needs no correction because a steady phase ramp interpolates to the target's
+  own phase. We therefore turn every held pilot back by its distance from the target times the
+  loop's last common phase step. The tracking unit sends that step (``track_ce_phase_step``, in
+  turns per symbol, the angle of the continual-pilot sum ``Y(l) Y*(l-1)``) with a pulse on
+  ``track_ce_phase_valid`` for every symbol whose sum is not low. The estimator keeps the gains
+  ``e^{-j 2 pi d step} / p`` for d = 1, 2 and 3 (one ``msh_sincos``, refreshed within 9 clocks of
+  the pulse), and at ``sym_load`` gives each grid class the gain of its held source, the
+  conjugate for a source before the target, or ``1/p`` when nothing is held. The gain replaces
+  the reciprocal of the boost in the last multiply, so an estimate that holds nothing is exactly
+  as before. Until the first step after a reset every class uses ``1/p``. A change of
+  ``cfg.pilot_boost`` reaches the held gains at the next step.
+
 Sampling loop pull-in
   While the sampling loop pulls in after a cold start with a large clock offset, the tracking
   unit drops the ring and the pilot store through ``ce_invalidate`` at each large early correction
@@ -255,6 +272,9 @@ MER of the first 8 outputs after an          0.5 dB below    0.09 dB    ``wake_s
 invalidate, held estimates included,         the reference   below      (static, 25 dB)
 against the reference receiver's two-sided
 time interpolation (``dv/model``)
+the same with a common phase step of 2,600   0.5 dB below    0.87 dB    ``wake_phase_ramp``
+(14.3 degrees) a symbol, sent to the         the reference   above      (static, 25 dB)
+estimator before every symbol
 valid flag of every carrier against the      exact           exact      every linear-mode symbol;
 hold rule                                                               ``gaps`` has 4,261 carriers
                                                                         without an estimate
@@ -347,6 +367,11 @@ clocks at the smallest build. With 14 carriers of look-ahead the first ring writ
 after reset, so the 24-clock check no longer reaches a ring write and the induction proof is what
 covers the ring. The testbench's shadow of every ring access runs in every simulation case.
 
+In ``wake_phase_ramp`` every symbol turns by 2,600/65,536 of a turn more than the one before. Its
+first output after the invalidate holds pilots one, two and three symbols away and reaches 10.37 dB
+against the reference's 9.77 dB. The same stimulus without the step pulses gives 5.83 dB for that
+output, and the case then fails its estimate, load and MER bounds.
+
 ``make test-chan-est-widths`` runs ``static_moves``, ``null``, ``urban``, ``wiener_urban``,
 ``wiener_sets`` and the equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold
 (phase 0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and
@@ -360,4 +385,5 @@ Port additions
 --------------
 
 ``msh_chan_est`` also takes ``track_all_mode`` (``msh_mode_e``), the transform size that the rotators
-need. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.
+need, and ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` (signed ``PHASE_W``, turns
+per symbol) from the tracking unit for the held pilots. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.

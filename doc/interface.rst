@@ -93,6 +93,11 @@ A, A+1) are dropped in the same way, so no symbol leaves from a window with inte
 interference. The rule is given in ``fine_timing.rst`` (Grid fill and placement). These symbols are
 not counted, and the next symbol sent carries its own count.
 
+The first three symbols after the estimator starts again hold pilots from up to three symbols
+away. Each held pilot is turned back by its distance times the carrier loop's last common phase
+step, so these symbols are sent as valid data even while the loop still settles. The rule is given
+in ``carrier_path.rst`` (Held pilots and the carrier loop).
+
 ``m_axis_tdata`` (``msh_axis_data_t``):
 
 ========= =========== =================================================================

@@ -1,8 +1,11 @@
 // Pilot extraction, two-slot pilot store and time interpolation. A scattered pilot Y * sign goes
 // to slot (count div 4) mod 2 of its grid position, while the pilot-grid value for the delayed
 // symbol is formed from both stored slots and the bypassed current pilot and then multiplied by
-// the reciprocal of the boost, which gives H = Y / p. The eight slot-and-class entries each remember the count and window of the symbol that
-// wrote them, so every stored value is rotated by its own window difference (never per slot).
+// the reciprocal of the boost, which gives H = Y / p. The eight slot-and-class entries each
+// remember the count and window of the symbol that wrote them, so every stored value is rotated by
+// its own window difference (never per slot). A held pilot d symbols from the target is also turned
+// back by d times the carrier loop's last common phase step, because the phase still moves by that
+// step every symbol while the loop settles.
 
 module msh_ce_pilot_path
   import msh_pkg::*;
@@ -17,6 +20,9 @@ module msh_ce_pilot_path
     input  logic            [ SYM_CNT_W-1:0] sym_target_count,
     input  logic            [           3:0] sym_fft_log2,
     input  logic            [   RECIP_W-1:0] boost_recip,
+    // common phase step per symbol from the carrier loop
+    input  logic                             phase_valid,
+    input  logic signed     [   PHASE_W-1:0] phase_step,
     // source table
     input  logic                             table_clear,
     input  logic                             table_write,
@@ -39,7 +45,11 @@ module msh_ce_pilot_path
     output msh_carrier_iq_t                  grid_iq
 );
 
-  localparam int PRODUCT_W = CE_W + RECIP_W + 1;
+  localparam int COEF_GAIN_W = RECIP_W + 1;
+  localparam int PRODUCT_W = CE_W + COEF_GAIN_W;
+  localparam int CPRODUCT_W = PRODUCT_W + 1;
+  localparam int SINCOS_W = 16;
+  localparam int HOLD_STEPS = 3;
   localparam int REL_W = SYM_CNT_W + 1;
   localparam int SUM_W = CE_W + 4;
   localparam int HOLD_LIMIT = 3;
@@ -49,6 +59,12 @@ module msh_ce_pilot_path
   localparam logic signed [REL_W-1:0] SYM_MOD_REL = REL_W'(SYM_MOD);
   localparam logic signed [REL_W-1:0] HALF_MOD_REL = REL_W'(SYM_MOD / 2);
 
+  // Reciprocal of the boost, turned by a phase where the pilot is held
+  typedef struct packed {
+    logic signed [COEF_GAIN_W-1:0] re;
+    logic signed [COEF_GAIN_W-1:0] im;
+  } ce_gain_t;
+
   typedef struct packed {
     logic                  epoch;
     logic [GRID_IDX_W-1:0] grid;
@@ -57,45 +73,62 @@ module msh_ce_pilot_path
   } rot_tag_t;
 
   // Source table, indexed by slot and grid class
-  logic                              source_valid_q  [ PILOT_SLOTS] [GRID_CLASSES];
-  logic            [  SYM_CNT_W-1:0] source_count_q  [ PILOT_SLOTS] [GRID_CLASSES];
-  logic            [  WIN_POS_W-1:0] source_win_q    [ PILOT_SLOTS] [GRID_CLASSES];
+  logic source_valid_q[PILOT_SLOTS][GRID_CLASSES];
+  logic [SYM_CNT_W-1:0] source_count_q[PILOT_SLOTS][GRID_CLASSES];
+  logic [WIN_POS_W-1:0] source_win_q[PILOT_SLOTS][GRID_CLASSES];
 
   // Per-symbol weights and rotations
-  ce_weights_t                       stored_weights_q[GRID_CLASSES];
-  ce_weights_t                       bypass_weights_q[GRID_CLASSES];
-  logic signed     [  WIN_POS_W-1:0] delta_q         [ PILOT_SLOTS] [GRID_CLASSES];
-  logic                              pilot_slot_q;
-  logic            [            3:0] fft_log2_q;
-  ce_weights_t                       stored_weights  [GRID_CLASSES];
-  ce_weights_t                       bypass_weights  [GRID_CLASSES];
+  ce_weights_t stored_weights_q[GRID_CLASSES];
+  ce_weights_t bypass_weights_q[GRID_CLASSES];
+  logic signed [WIN_POS_W-1:0] delta_q[PILOT_SLOTS][GRID_CLASSES];
+  logic pilot_slot_q;
+  logic [3:0] fft_log2_q;
+  ce_weights_t stored_weights[GRID_CLASSES];
+  ce_weights_t bypass_weights[GRID_CLASSES];
+
+  // Held-pilot phase correction
+  logic step_seen_q;
+  logic signed [PHASE_W-1:0] step_q;
+  logic [HOLD_STEPS-1:0] turn_issue_q;
+  logic [PHASE_W-1:0] turn_phase_q;
+  logic turn_valid;
+  logic signed [SINCOS_W-1:0] turn_sin;
+  logic signed [SINCOS_W-1:0] turn_cos;
+  logic [HOLD_STEPS-1:0] turn_slot_q[msh_common_pkg::SINCOS_LATENCY];
+  ce_gain_t hold_gain_q[HOLD_STEPS];
+  ce_gain_t stored_gain_q[GRID_CLASSES];
+  ce_gain_t bypass_gain_q[GRID_CLASSES];
+  logic signed [REL_W-1:0] stored_hold_rel[GRID_CLASSES];
+  logic signed [REL_W-1:0] bypass_hold_rel[GRID_CLASSES];
+  ce_gain_t gain_s12_q;
+  ce_gain_t gain_s13_q;
 
   // Pipeline
-  logic                              valid_s1_q;
-  logic                              epoch_s1_q;
-  logic                              epoch_s2_q;
-  logic                              epoch_s12_q;
-  logic            [ GRID_IDX_W-1:0] grid_s1_q;
-  logic                              scattered_s1_q;
-  logic                              prbs_s1_q;
-  logic signed     [        BIN_W:0] bin_s1_q;
-  msh_carrier_iq_t                   iq_s1_q;
-  logic                              valid_s2_q;
-  logic            [ GRID_IDX_W-1:0] grid_s2_q;
-  logic                              scattered_s2_q;
-  logic signed     [        BIN_W:0] bin_s2_q;
-  msh_carrier_iq_t                   stored0_s2_q;
-  msh_carrier_iq_t                   stored1_s2_q;
-  msh_carrier_iq_t                   pilot_s2_q;
-  logic            [     2*CE_W-1:0] store0_rdata;
-  logic            [     2*CE_W-1:0] store1_rdata;
-  logic                              store_write;
-  logic                              store0_en;
-  logic                              store1_en;
-  logic                              store0_we;
-  logic                              store1_we;
-  logic            [GRID_ADDR_W-1:0] store_addr;
-  logic signed     [      RECIP_W:0] recip_signed;
+  logic valid_s1_q;
+  logic epoch_s1_q;
+  logic epoch_s2_q;
+  logic epoch_s12_q;
+  logic [GRID_IDX_W-1:0] grid_s1_q;
+  logic scattered_s1_q;
+  logic prbs_s1_q;
+  logic signed [BIN_W:0] bin_s1_q;
+  msh_carrier_iq_t iq_s1_q;
+  logic valid_s2_q;
+  logic [GRID_IDX_W-1:0] grid_s2_q;
+  logic scattered_s2_q;
+  logic signed [BIN_W:0] bin_s2_q;
+  msh_carrier_iq_t stored0_s2_q;
+  msh_carrier_iq_t stored1_s2_q;
+  msh_carrier_iq_t pilot_s2_q;
+  logic [2*CE_W-1:0] store0_rdata;
+  logic [2*CE_W-1:0] store1_rdata;
+  logic store_write;
+  logic store0_en;
+  logic store1_en;
+  logic store0_we;
+  logic store1_we;
+  logic [GRID_ADDR_W-1:0] store_addr;
+  logic signed [RECIP_W:0] recip_signed;
 
   assign recip_signed = {1'b0, boost_recip};
   logic                             rot0_valid;
@@ -106,6 +139,7 @@ module msh_ce_pilot_path
   logic signed     [      CE_W-1:0] rot1_im;
   rot_tag_t                         rot_in_tag;
   ce_weights_t                      weights_s11;
+  ce_gain_t                         gain_s11;
   logic                             valid_s12_q;
   logic            [GRID_IDX_W-1:0] grid_s12_q;
   logic                             estimate_valid_s12_q;
@@ -120,8 +154,10 @@ module msh_ce_pilot_path
   logic                             epoch_s14_q;
   logic            [GRID_IDX_W-1:0] grid_s14_q;
   logic                             estimate_valid_s14_q;
-  logic signed     [ PRODUCT_W-1:0] product_re_s14_q;
-  logic signed     [ PRODUCT_W-1:0] product_im_s14_q;
+  logic signed     [ PRODUCT_W-1:0] product_rr_s14_q;
+  logic signed     [ PRODUCT_W-1:0] product_ii_s14_q;
+  logic signed     [ PRODUCT_W-1:0] product_ri_s14_q;
+  logic signed     [ PRODUCT_W-1:0] product_ir_s14_q;
 
   function automatic logic signed [SUM_W-1:0] weighted(input logic signed [CE_W-1:0] value,
                                                        input logic [WEIGHT_W-1:0] weight);
@@ -138,9 +174,9 @@ module msh_ce_pilot_path
 
   // The high bits only repeat the sign once the product is shifted
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [SUM_W-1:0] scale_down(input logic signed [PRODUCT_W-1:0] value);
-    logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (value + PRODUCT_W'(1 << (BOOST_FRAC_W - 1))) >>> BOOST_FRAC_W;
+  function automatic logic signed [SUM_W-1:0] scale_down(input logic signed [CPRODUCT_W-1:0] value);
+    logic signed [CPRODUCT_W-1:0] rounded;
+    rounded = (value + CPRODUCT_W'(1 << (BOOST_FRAC_W - 1))) >>> BOOST_FRAC_W;
     return rounded[SUM_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -163,6 +199,33 @@ module msh_ce_pilot_path
 
   function automatic logic [REL_W-1:0] magnitude(input logic signed [REL_W-1:0] value);
     return (value < 0) ? REL_W'(-value) : REL_W'(value);
+  endfunction
+
+  // Reciprocal of the boost times a sine or cosine at full scale; the high bits repeat the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [COEF_GAIN_W-1:0] turn_gain(
+      input logic signed [SINCOS_W-1:0] value);
+    logic signed [COEF_GAIN_W+SINCOS_W-1:0] product;
+    product = (recip_signed * value + (COEF_GAIN_W + SINCOS_W)'(1 << (SINCOS_W - 2)))
+        >>> (SINCOS_W - 1);
+    return product[COEF_GAIN_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Gain of a grid class: the plain reciprocal, or the turned one for a pilot held d symbols away
+  function automatic ce_gain_t hold_gain(input logic signed [REL_W-1:0] rel);
+    ce_gain_t gain;
+    gain.re = recip_signed;
+    gain.im = '0;
+    for (int step = 0; step < HOLD_STEPS; step++) begin
+      if (step_seen_q && rel == REL_W'(step + 1)) begin
+        gain = hold_gain_q[step];
+      end else if (step_seen_q && rel == -REL_W'(step + 1)) begin
+        gain.re = hold_gain_q[step].re;
+        gain.im = -hold_gain_q[step].im;
+      end
+    end
+    return gain;
   endfunction
 
   // Linear interpolation between two pilots four symbols apart around the target, else the
@@ -208,6 +271,12 @@ module msh_ce_pilot_path
       stored_weights[grid_class].slot1 = pair[2*WEIGHT_W-1-:WEIGHT_W];
       stored_weights[grid_class].slot0 = pair[WEIGHT_W-1:0];
       stored_weights[grid_class].current = '0;
+      stored_hold_rel[grid_class] = '0;
+      if (pair[2*WEIGHT_W] && pair[2*WEIGHT_W-1-:WEIGHT_W] == WEIGHT_W'(4)) begin
+        stored_hold_rel[grid_class] = rel_slot[1];
+      end else if (pair[2*WEIGHT_W] && pair[WEIGHT_W-1:0] == WEIGHT_W'(4)) begin
+        stored_hold_rel[grid_class] = rel_slot[0];
+      end
 
       pair = pair_weights(1'b1, rel_current, source_valid_q[other_slot][grid_class],
                           rel_slot[other_slot]);
@@ -215,6 +284,79 @@ module msh_ce_pilot_path
       bypass_weights[grid_class].current = pair[2*WEIGHT_W-1-:WEIGHT_W];
       bypass_weights[grid_class].slot0 = other_slot ? '0 : pair[WEIGHT_W-1:0];
       bypass_weights[grid_class].slot1 = other_slot ? pair[WEIGHT_W-1:0] : '0;
+      bypass_hold_rel[grid_class] = '0;
+      if (pair[2*WEIGHT_W] && pair[2*WEIGHT_W-1-:WEIGHT_W] == WEIGHT_W'(4)) begin
+        bypass_hold_rel[grid_class] = rel_current;
+      end else if (pair[2*WEIGHT_W] && pair[WEIGHT_W-1:0] == WEIGHT_W'(4)) begin
+        bypass_hold_rel[grid_class] = rel_slot[other_slot];
+      end
+    end
+  end
+
+  // Held-pilot gains: e^(-j d step) / p for d = 1 to 3, refreshed at every trusted step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_seen_q  <= 1'b0;
+      step_q       <= '0;
+      turn_issue_q <= '0;
+      turn_phase_q <= '0;
+    end else if (phase_valid) begin
+      step_seen_q  <= 1'b1;
+      step_q       <= phase_step;
+      turn_issue_q <= HOLD_STEPS'(1);
+      turn_phase_q <= -phase_step;
+    end else begin
+      turn_issue_q <= turn_issue_q << 1;
+      turn_phase_q <= turn_phase_q - step_q;
+    end
+  end
+
+  msh_sincos #(
+      .PHASE_W(PHASE_W),
+      .OUT_W  (SINCOS_W)
+  ) u_turn (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (turn_issue_q != '0),
+      .in_phase (turn_phase_q),
+      .out_valid(turn_valid),
+      .out_sin  (turn_sin),
+      .out_cos  (turn_cos)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < msh_common_pkg::SINCOS_LATENCY; stage++) begin
+        turn_slot_q[stage] <= '0;
+      end
+      for (int step = 0; step < HOLD_STEPS; step++) begin
+        hold_gain_q[step] <= '0;
+      end
+    end else begin
+      turn_slot_q[0] <= turn_issue_q;
+      for (int stage = 1; stage < msh_common_pkg::SINCOS_LATENCY; stage++) begin
+        turn_slot_q[stage] <= turn_slot_q[stage-1];
+      end
+      for (int step = 0; step < HOLD_STEPS; step++) begin
+        if (turn_valid && turn_slot_q[msh_common_pkg::SINCOS_LATENCY-1][step]) begin
+          hold_gain_q[step].re <= turn_gain(turn_cos);
+          hold_gain_q[step].im <= turn_gain(turn_sin);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
+        stored_gain_q[grid_class] <= '0;
+        bypass_gain_q[grid_class] <= '0;
+      end
+    end else if (sym_load) begin
+      for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
+        stored_gain_q[grid_class] <= hold_gain(stored_hold_rel[grid_class]);
+        bypass_gain_q[grid_class] <= hold_gain(bypass_hold_rel[grid_class]);
+      end
     end
   end
 
@@ -384,6 +526,8 @@ module msh_ce_pilot_path
   // Weighted sum in quarters
   assign weights_s11 = rot0_tag.scattered ? bypass_weights_q[rot0_tag.grid[1:0]]
                                           : stored_weights_q[rot0_tag.grid[1:0]];
+  assign gain_s11 = rot0_tag.scattered ? bypass_gain_q[rot0_tag.grid[1:0]]
+                                       : stored_gain_q[rot0_tag.grid[1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,6 +548,7 @@ module msh_ce_pilot_path
       epoch_s12_q <= rot0_tag.epoch;
       grid_s12_q <= rot0_tag.grid;
       estimate_valid_s12_q <= weights_s11.valid;
+      gain_s12_q <= gain_s11;
       sum_re_s12_q <= weighted(
           rot0_re, weights_s11.slot0
       ) + weighted(
@@ -426,6 +571,7 @@ module msh_ce_pilot_path
       epoch_s13_q          <= epoch_s12_q;
       grid_s13_q           <= grid_s12_q;
       estimate_valid_s13_q <= estimate_valid_s12_q;
+      gain_s13_q           <= gain_s12_q;
       interp_s13_q.re      <= saturate(sum_re_s12_q >>> 2);
       interp_s13_q.im      <= saturate(sum_im_s12_q >>> 2);
     end
@@ -433,19 +579,25 @@ module msh_ce_pilot_path
       epoch_s14_q          <= epoch_s13_q;
       grid_s14_q           <= grid_s13_q;
       estimate_valid_s14_q <= estimate_valid_s13_q;
-      product_re_s14_q     <= interp_s13_q.re * recip_signed;
-      product_im_s14_q     <= interp_s13_q.im * recip_signed;
+      product_rr_s14_q     <= interp_s13_q.re * gain_s13_q.re;
+      product_ii_s14_q     <= interp_s13_q.im * gain_s13_q.im;
+      product_ri_s14_q     <= interp_s13_q.re * gain_s13_q.im;
+      product_ir_s14_q     <= interp_s13_q.im * gain_s13_q.re;
     end
   end
 
-  // Divided by the boost
+  // Divided by the boost and turned
   always_ff @(posedge clk) begin
     if (valid_s14_q) begin
-      grid_epoch          <= epoch_s14_q;
-      grid_index          <= grid_s14_q;
+      grid_epoch <= epoch_s14_q;
+      grid_index <= grid_s14_q;
       grid_estimate_valid <= estimate_valid_s14_q;
-      grid_iq.re          <= saturate(scale_down(product_re_s14_q));
-      grid_iq.im          <= saturate(scale_down(product_im_s14_q));
+      grid_iq.re <= saturate(
+          scale_down(CPRODUCT_W'(product_rr_s14_q) - CPRODUCT_W'(product_ii_s14_q))
+      );
+      grid_iq.im <= saturate(
+          scale_down(CPRODUCT_W'(product_ri_s14_q) + CPRODUCT_W'(product_ir_s14_q))
+      );
     end
   end
 

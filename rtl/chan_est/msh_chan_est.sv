@@ -17,6 +17,8 @@ module msh_chan_est
     input  msh_cfg_t                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  msh_mode_e                         track_all_mode,
+    input  logic                              track_ce_phase_valid,
+    input  logic signed   [      PHASE_W-1:0] track_ce_phase_step,
     // carrier stream
     input  msh_carrier_t                      seq_all_carrier,
     input  logic                              seq_all_valid,
@@ -323,6 +325,8 @@ module msh_chan_est
       .sym_target_count   (target_count_q),
       .sym_fft_log2       (fft_log2_q),
       .boost_recip        (boost_recip),
+      .phase_valid        (track_ce_phase_valid),
+      .phase_step         (track_ce_phase_step),
       .table_clear        (ce_invalidate),
       .table_write        (finalize && class_valid_q),
       .table_count        (current_tag_q.count),

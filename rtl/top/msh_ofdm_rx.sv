@@ -162,6 +162,8 @@ module msh_ofdm_rx
   logic signed [RATE_W-1:0] track_rsmp_rate_corr;
   logic track_rsmp_rate_load;
   logic track_ce_invalidate;
+  logic track_ce_phase_valid;
+  logic signed [PHASE_W-1:0] track_ce_phase_step;
   logic track_pwr_locked;
   logic [RATE_W-1:0] track_pwr_rate;
   msh_status_t track_reg_status;
@@ -728,6 +730,8 @@ module msh_ofdm_rx
       .track_rsmp_rate_corr  (track_rsmp_rate_corr),
       .track_rsmp_rate_load  (track_rsmp_rate_load),
       .track_ce_invalidate   (track_ce_invalidate),
+      .track_ce_phase_valid  (track_ce_phase_valid),
+      .track_ce_phase_step   (track_ce_phase_step),
       .track_pwr_locked      (track_pwr_locked),
       .track_pwr_rate        (track_pwr_rate),
       .track_ft_warm         (track_ft_warm),
@@ -742,30 +746,32 @@ module msh_ofdm_rx
       | track_ce_invalidate | ft_ce_invalidate;
 
   msh_chan_est u_chan_est (
-      .clk               (clk_carrier),
-      .rst_n             (core_rst_n),
-      .cfg               (cfg),
-      .track_all_mode    (track_all_mode),
-      .seq_all_carrier   (seq_all_carrier),
-      .seq_all_valid     (seq_all_valid),
-      .seq_all_search    (seq_all_search),
-      .seq_all_tag       (seq_all_tag),
-      .seq_all_sym_start (seq_all_sym_start),
-      .seq_all_sym_end   (seq_all_sym_end),
-      .ce_map_wiener_addr(ce_map_wiener_addr),
-      .map_ce_wiener_data(map_ce_wiener_data),
-      .ce_fft_we         (ce_fft_we),
-      .ce_fft_addr       (ce_fft_addr),
-      .ce_fft_data       (ce_fft_data),
-      .ce_fft_done       (ce_fft_done),
-      .ce_fft_win_pos    (ce_fft_win_pos),
-      .ce_eq_data        (ce_eq_data),
-      .ce_eq_valid       (ce_eq_valid),
-      .ce_eq_tag         (ce_eq_tag),
-      .ce_eq_sym_start   (ce_eq_sym_start),
-      .ce_eq_sym_end     (ce_eq_sym_end),
-      .ce_busy           (ce_busy),
-      .ce_invalidate     (ce_invalidate)
+      .clk                 (clk_carrier),
+      .rst_n               (core_rst_n),
+      .cfg                 (cfg),
+      .track_all_mode      (track_all_mode),
+      .track_ce_phase_valid(track_ce_phase_valid),
+      .track_ce_phase_step (track_ce_phase_step),
+      .seq_all_carrier     (seq_all_carrier),
+      .seq_all_valid       (seq_all_valid),
+      .seq_all_search      (seq_all_search),
+      .seq_all_tag         (seq_all_tag),
+      .seq_all_sym_start   (seq_all_sym_start),
+      .seq_all_sym_end     (seq_all_sym_end),
+      .ce_map_wiener_addr  (ce_map_wiener_addr),
+      .map_ce_wiener_data  (map_ce_wiener_data),
+      .ce_fft_we           (ce_fft_we),
+      .ce_fft_addr         (ce_fft_addr),
+      .ce_fft_data         (ce_fft_data),
+      .ce_fft_done         (ce_fft_done),
+      .ce_fft_win_pos      (ce_fft_win_pos),
+      .ce_eq_data          (ce_eq_data),
+      .ce_eq_valid         (ce_eq_valid),
+      .ce_eq_tag           (ce_eq_tag),
+      .ce_eq_sym_start     (ce_eq_sym_start),
+      .ce_eq_sym_end       (ce_eq_sym_end),
+      .ce_busy             (ce_busy),
+      .ce_invalidate       (ce_invalidate)
   );
 
   msh_equalizer u_equalizer (

@@ -162,9 +162,10 @@ class Stream:
     """Transmitted and received symbols of one test."""
 
     def __init__(self, mode, profile, windows, seed, offset=0, pilot_phase=1, snr_db=35.0,
-                 first_count=0, boost=BOOST, search_walks=0, skips=None):
+                 first_count=0, boost=BOOST, search_walks=0, skips=None, phase_step=0):
         """skips: symbol index -> symbols never sent before it (the count and the channel move
-        on by that many)."""
+        on by that many). phase_step: common phase step per symbol in 2^-16 turns, as a carrier
+        loop leaves it while it settles."""
         window_phase_check()
         self.boost = boost
         self.search_walks = search_walks
@@ -174,6 +175,7 @@ class Stream:
         self.log2 = int(np.log2(self.n_fft))
         self.offset = offset
         self.pilot_phase = pilot_phase
+        self.phase_step = phase_step
         rng = np.random.default_rng(seed)
         k = np.arange(self.k)
         self.bins = k - (self.k - 1) // 2 + offset
@@ -196,10 +198,11 @@ class Stream:
             tx = data.copy()
             tx[scattered | self.continual] = boost * (1 - 2 * self.prbs[scattered | self.continual])
             tx[self.tps] = rng.choice([-1, 1], int(np.sum(self.tps)))
-            channel = np.zeros(self.k, dtype=complex)
+            channel = np.zeros(self.k, dtype=complex) + 0j
             for path, (delay, _, doppler) in enumerate(paths):
                 channel += gains[path] * np.exp(1j * (phases[path] + 2 * np.pi * doppler * time)) \
                     * np.exp(-2j * np.pi * self.bins * delay / self.n_fft)
+            channel *= np.exp(2j * np.pi * phase_step * time / 65536.0)
             noise = (rng.standard_normal(self.k) + 1j * rng.standard_normal(self.k)) \
                 * np.sqrt(10 ** (-snr_db / 10) / 2)
             received = (channel * tx + noise) * np.exp(2j * np.pi * self.bins * window / self.n_fft)
@@ -236,6 +239,8 @@ class Stream:
                     out.write("I\n")
                 for line in before.get(index, ()):
                     out.write(line + "\n")
+                if self.phase_step:
+                    out.write("P %d\n" % self.phase_step)
                 out.write("S %d %d %d %d %d 0 %d\n" % (
                     sym["count"], sym["win"], sym["sym_in_frame"], sym["frame"],
                     sym["frame_known"], 0 if after_cut else gap))
@@ -287,8 +292,10 @@ class Estimator:
                 if rel_a - rel_b == 4 and rel_b <= 0 <= rel_a:
                     return (-rel_b * va + rel_a * vb) / 4.0, True
         if fresh:
+            # a held pilot is turned back by its distance times the loop's phase step
             fresh.sort(key=lambda item: abs(item[0]))
-            return fresh[0][1], True
+            rel, value = fresh[0]
+            return value * np.exp(-2j * np.pi * rel * self.s.phase_step / 65536.0), True
         return 0j, False
 
     def drain(self, index, cut=None, interp="linear", words=None):

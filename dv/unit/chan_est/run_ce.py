@@ -77,6 +77,12 @@ CASES = {
     "wake_urban_8k": dict(mode="8k", profile="urban", windows=windows(20, {9: -2}), seed=18,
                           offset=0, pilot_phase=3, first_count=41, invalidate=(8,), snr_db=25.0,
                           wake=True),
+    # A carrier loop still settling: the common phase moves 14.3 degrees a symbol, as in 8K
+    # 0.035 carrier spacing from the frequency, and the first outputs hold pilots up to three
+    # symbols from their target
+    "wake_phase_ramp": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
+                            seed=27, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
+                            snr_db=25.0, wake=True, wake_mer_check=True, phase_step=2600),
     # Symbols never sent: the one after the first gap has no pilot of three classes within three
     # symbols and must leave without a valid estimate there
     # Two equal static paths: fades to within a few LSB of zero, at 25 dB
@@ -150,7 +156,7 @@ def build(name):
                       offset=case["offset"], pilot_phase=case["pilot_phase"],
                       first_count=case["first_count"], snr_db=case.get("snr_db", 35.0),
                       boost=case.get("boost", m.BOOST), search_walks=case.get("search_walks", 0),
-                      skips=case.get("skips"))
+                      skips=case.get("skips"), phase_step=case.get("phase_step", 0))
     return case, stream
 
 

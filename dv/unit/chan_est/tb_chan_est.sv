@@ -12,6 +12,8 @@ module tb_chan_est;
   logic                              sym_end;
   msh_sym_tag_t                      tag;
   logic                              invalidate;
+  logic                              phase_valid;
+  logic signed   [      PHASE_W-1:0] phase_step;
   msh_mode_e                         track_mode;
   logic                              search_walk;
   logic          [WIENER_ADDR_W-1:0] wiener_addr;
@@ -48,30 +50,32 @@ module tb_chan_est;
   endfunction
 
   msh_chan_est u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .track_all_mode    (track_mode),
-      .seq_all_carrier   (carrier),
-      .seq_all_valid     (carrier_valid),
-      .seq_all_search    (search_walk),
-      .seq_all_tag       (tag),
-      .seq_all_sym_start (sym_start),
-      .seq_all_sym_end   (sym_end),
-      .ce_map_wiener_addr(wiener_addr),
-      .map_ce_wiener_data(wiener_data),
-      .ce_fft_we         (fft_we),
-      .ce_fft_addr       (fft_addr),
-      .ce_fft_data       (fft_data),
-      .ce_fft_done       (fft_done),
-      .ce_fft_win_pos    (fft_win_pos),
-      .ce_eq_data        (eq_data),
-      .ce_eq_valid       (eq_valid),
-      .ce_eq_tag         (eq_tag),
-      .ce_eq_sym_start   (eq_sym_start),
-      .ce_eq_sym_end     (eq_sym_end),
-      .ce_busy           (busy),
-      .ce_invalidate     (invalidate)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .track_all_mode      (track_mode),
+      .track_ce_phase_valid(phase_valid),
+      .track_ce_phase_step (phase_step),
+      .seq_all_carrier     (carrier),
+      .seq_all_valid       (carrier_valid),
+      .seq_all_search      (search_walk),
+      .seq_all_tag         (tag),
+      .seq_all_sym_start   (sym_start),
+      .seq_all_sym_end     (sym_end),
+      .ce_map_wiener_addr  (wiener_addr),
+      .map_ce_wiener_data  (wiener_data),
+      .ce_fft_we           (fft_we),
+      .ce_fft_addr         (fft_addr),
+      .ce_fft_data         (fft_data),
+      .ce_fft_done         (fft_done),
+      .ce_fft_win_pos      (fft_win_pos),
+      .ce_eq_data          (eq_data),
+      .ce_eq_valid         (eq_valid),
+      .ce_eq_tag           (eq_tag),
+      .ce_eq_sym_start     (eq_sym_start),
+      .ce_eq_sym_end       (eq_sym_end),
+      .ce_busy             (busy),
+      .ce_invalidate       (invalidate)
   );
 
   // Double-buffered Wiener map, read with one clock of latency from the active bank
@@ -213,6 +217,8 @@ module tb_chan_est;
     sym_start = 1'b0;
     sym_end = 1'b0;
     invalidate = 1'b0;
+    phase_valid = 1'b0;
+    phase_step = '0;
     tag = '0;
     @(negedge clk);
     idle(5);
@@ -290,6 +296,13 @@ module tb_chan_est;
         end
         "W": begin
           wiener_active = 1 - wiener_active;
+        end
+        "P": begin
+          code = $fscanf(stimulus, "%d", coefficient);
+          phase_step = PHASE_W'(coefficient);
+          phase_valid = 1'b1;
+          idle(1);
+          phase_valid = 1'b0;
         end
         "M": begin
           code = $fscanf(stimulus, "%d", coefficient);
