@@ -305,7 +305,7 @@ module msh_ce_pilot_path
       step_q       <= phase_step;
       turn_issue_q <= HOLD_STEPS'(1);
       turn_phase_q <= -phase_step;
-    end else begin
+    end else if (turn_issue_q != '0) begin
       turn_issue_q <= turn_issue_q << 1;
       turn_phase_q <= turn_phase_q - step_q;
     end
