@@ -52,28 +52,23 @@ Failing tests and missed targets
        so 2 symbols are compared after the wake where 3 are needed. ``t2k_sleep`` and
        ``t2k_sleep_agc`` fail in the same way on the fine timing branch alone, without the warm
        check's redesign (``t2k_sleep_stall`` was not run there). These wakes are cold.
-   * - cold-start target, first symbols in 8K: ``t8k_cold_target`` and four of the six seeds of
-       ``t8k_cold_*`` (``test-top-long``)
-     - Acquisition (worst 5.9 symbols) and TPS lock (worst 79.4 symbols after acquisition) meet
-       their targets in every run of the sweep, and the pooled MER is within 0.5 dB of the
-       model's. Fine timing no longer walks the window. It places it once, 12 symbols after
-       acquisition, with a move of 115 to 129 samples from an early but ISI-free window, and then
-       moves it by at most 9 samples. The first one or two equalized symbols still fall more than
-       3 dB below the model's MER or have hard-decision errors nearer an unrelated symbol's
-       (symbol 13 of ``t8k_cold_target`` at 5.55 dB against 11.60 dB). When the placement
-       instead drops the five symbols sampled before the move, the estimator restarts and its
-       first output, which holds pilots up to three symbols away while the carrier loop is still
-       settling (it settles 25 symbols after acquisition), fails the same check (symbol 17 at
-       7.63 dB against 11.78 dB), and the same drop made ``t4k_cold_p20_m50_s1`` and
-       ``t4k_cold_g32_sp0`` fail. The cause lies in the estimator's first outputs, not in the
-       window. ``t8k_cold_m20_m50_s5`` and ``t4k_cold_p20_p50_s4`` now pass, and every 2K and 4K
-       seed passes.
-   * - first symbol after the placement: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
-     - The placement moves the window by 22 samples from a window that was free of ISI, so the
-       symbols before it are kept and rotated by the estimator. The first one sent (symbol 11)
-       is 3.02 dB below the model's MER against the 3.0 dB allowed (-2.14 dB against 0.89 dB, at
-       a pooled MER of -1.2 dB). Dropping those symbols passes this seed (0.92 dB worst), but
-       fails ``t4k_cold_p20_m50_s1`` and ``t4k_cold_g32_sp0`` for the reason given above.
+   * - cold-start target, first symbols in 8K: ``t8k_cold_p20_p50_s0``,
+       ``t8k_cold_m20_p50_s2`` and ``t8k_cold_m20_p50_s7`` (``test-top-long``)
+     - The first outputs held pilots up to three symbols away while the carrier loop was still
+       0.035 carrier spacing off (14 degrees a symbol in 8K), which was the cause of symbol 13 of
+       ``t8k_cold_target`` at 5.55 dB against 11.60 dB. The estimator now turns every held pilot
+       back by the loop's common phase step, and ``t8k_cold_target`` (worst 1.17 dB below),
+       ``t8k_cold_p20_m50_s1`` and ``t8k_cold_m20_m50_s3`` pass, as does ``t2k_cold_m20_m50_s5``
+       (2.97 dB below, against 3.0 allowed). Three seeds still fail after that change. In
+       ``t8k_cold_p20_p50_s0`` the first output (symbol 12) is 12.01 dB against 18.16 dB. In
+       ``t8k_cold_m20_p50_s2`` outputs 2 to 5 and in ``t8k_cold_m20_p50_s7`` outputs 1 to 5 are
+       3.2 to 5.4 dB short, with a CSI correlation of 0.963 and 0.929. Holding is over by output
+       3, so those shortfalls have another cause, which has not been looked into.
+   * - regression in 8K: ``t8k_cold_m20_m50_s5`` (``test-top-long``)
+     - After the held-pilot turn this seed fails its CSI check (correlation 0.948 against the
+       reference ``|H|^2``) with every symbol within 1.2 dB of the model's MER. It passed before
+       the change. The symbol that sets the figure has not been found yet. No known key is set,
+       because the test passed before.
    * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
      - The integer search ends without a result after each of the first three acquisitions
        (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
@@ -175,6 +170,11 @@ Weaknesses
   The first decision on a complete grid then moves the window back with bounded moves (for
   example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2``), and the symbols in between
   are sent.
+* A held pilot is turned by its distance times the carrier loop's last step, measured on one
+  symbol. The step carries that symbol's noise (a few degrees in 2K at 15 dB, three times that
+  at a distance of three), and a loop whose residual changes within three symbols is followed
+  only to first order. This touches only the first three outputs after the estimator starts
+  again and the outputs around a missing symbol.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.
