@@ -67,8 +67,11 @@ Failing tests and missed targets
    * - regression in 8K: ``t8k_cold_m20_m50_s5`` (``test-top-long``)
      - After the held-pilot turn this seed fails its CSI check (correlation 0.948 against the
        reference ``|H|^2``) with every symbol within 1.2 dB of the model's MER. It passed before
-       the change. The symbol that sets the figure has not been found yet. No known key is set,
-       because the test passed before.
+       the change. The first output (symbol 13) sets the figure, and the correlation then rises
+       steadily (0.962, 0.974, 0.980, 0.985) to 0.99 by the sixth output and 0.998 by the
+       seventeenth. Held pilots end with the third output, so a slower settling takes part, and
+       the run before the change was not compared symbol by symbol. No known key is set, because
+       the test passed before.
    * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
      - The integer search ends without a result after each of the first three acquisitions
        (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
