@@ -488,7 +488,9 @@ after a restart that keeps the correction
 
 The testbench checks every ``track_ce_invalidate`` pulse, and its absence in every other clock,
 against a scoreboard of the pull-in rule, and checks ``track_fft_enable``, ``track_pwr_locked``
-and ``track_pwr_rate`` in every clock.
+and ``track_pwr_rate`` in every clock. It also checks ``track_ce_phase_valid`` and
+``track_ce_phase_step`` in every clock against the loop's measurements (176 steps sent and 3 low
+symbols held back in ``test-track-sync-12``).
 
 The warm path and the seed are checked by ``dv/unit/track/tb_sync_track_warm.sv`` in the same
 target, with every expected value computed in the testbench from the rules above and the
