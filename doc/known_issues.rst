@@ -69,9 +69,12 @@ Failing tests and missed targets
        reference ``|H|^2``) with every symbol within 1.2 dB of the model's MER. It passed before
        the change. The first output (symbol 13) sets the figure, and the correlation then rises
        steadily (0.962, 0.974, 0.980, 0.985) to 0.99 by the sixth output and 0.998 by the
-       seventeenth. Held pilots end with the third output, so a slower settling takes part, and
-       the run before the change was not compared symbol by symbol. No known key is set, because
-       the test passed before.
+       seventeenth. The same seed on the commit before the change passes (correlation 0.985 at
+       its first output, symbol 17), with window moves of +123, -1 and -9 samples at symbols 12,
+       17 and 19. After the change fine timing makes only the +123 move, so the held-pilot turn
+       changes the grid that fine timing transforms into its CIR, and the later corrections it
+       made on the old grid no longer come. No known key is set, because the test passed
+       before.
    * - cold-start target in 8K: ``t8k_cold_p20_m50_s6`` (``test-top-long``)
      - The integer search ends without a result after each of the first three acquisitions
        (8.6, 24.6 and 37.5 symbols after the start), and the receiver acquires again. The fourth
