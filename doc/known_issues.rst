@@ -23,12 +23,13 @@ Failing tests and missed targets
        hold pilots of one or two scattered-pilot classes. On this channel that is the suspected
        cause; it has not been confirmed by a test. The eight-run warm sweep, urban runs
        included, stays within 0.5 dB after every wake.
-   * - ``t2k_sleep``, ``t2k_sleep_stall``, ``t2k_sleep_agc`` (``test-top``) with fine timing's
-       placement after acquisition merged
-     - The cold wake of these short runs gives only 6 of the 10 symbols the harness waits for,
-       so 2 symbols are compared after the wake where 3 are needed. ``t2k_sleep`` and
-       ``t2k_sleep_agc`` fail in the same way on the fine timing branch alone, without the warm
-       check's redesign (``t2k_sleep_stall`` was not run there). These wakes are cold.
+   * - regression: ``t2k_sleep_agc`` (``test-top``)
+     - The test passed before fine timing's placement after acquisition was added. The pooled
+       MER over its 11 compared symbols is now 10.04 dB against the model's 10.59 dB. The 6
+       symbols after the wake give 12.09 dB against 11.82 dB, so the loss lies in the 5 symbols
+       sent between the cold start's placement (a move of 53 samples, 7.1 symbols after
+       acquisition, with the AGC on at a low input level) and the sleep request. The symbols
+       have not been looked at one by one. ``t2k_sleep`` and ``t2k_sleep_stall`` pass.
    * - cold-start target, first symbols in 8K: ``t8k_cold_p20_p50_s0``,
        ``t8k_cold_m20_p50_s2`` and ``t8k_cold_m20_p50_s7`` (``test-top-long``)
      - The first outputs held pilots up to three symbols away while the carrier loop was still
