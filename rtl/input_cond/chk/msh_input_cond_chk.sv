@@ -2,7 +2,9 @@
 
 module msh_input_cond_chk
   import msh_pkg::*;
-(
+#(
+    parameter int DIFF_W = 18
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          adc_valid,
@@ -26,7 +28,9 @@ module msh_input_cond_chk
     input logic                          cfg_iq_enable,
     input logic                          cond_loop_restore,
     input msh_cond_retain_t              cond_loop_restore_value,
-    input msh_cond_retain_t              cond_loop_state
+    input msh_cond_retain_t              cond_loop_state,
+    input logic signed      [DIFF_W-1:0] dc_i_s2_q,
+    input logic signed      [DIFF_W-1:0] dc_q_s2_q
 );
 
   localparam int COND_LATENCY = 10;
@@ -37,6 +41,9 @@ module msh_input_cond_chk
   localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_MIN = COND_IQ_W'(1 << 15);
   localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_MAX = COND_IQ_W'((1 << 17) - 1);
   localparam logic signed [COND_IQ_W-1:0] IQ_PHASE_MAX = COND_IQ_W'(1 << 15);
+  // retained DC estimate in 2^-7 of the data LSB, rounded half up to the LSB
+  localparam int DC_RETAIN_FRAC = 7;
+  localparam logic signed [COND_DC_W:0] DC_RETAIN_HALF = (COND_DC_W + 1)'(1 << (DC_RETAIN_FRAC - 1));
 
   logic [9:0] samples_since_change_q;
   msh_cond_retain_t restore_value_q;
@@ -44,6 +51,8 @@ module msh_input_cond_chk
   logic iq_restore_in_range;
   logic dc_state_restored;
   logic iq_state_restored;
+  logic signed [DIFF_W-1:0] dc_i_restored_estimate;
+  logic signed [DIFF_W-1:0] dc_q_restored_estimate;
 
   // Accepted samples since the last update, restore or manual clock
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,6 +155,20 @@ module msh_input_cond_chk
   a_restore_dc :
   assert property (@(posedge clk) disable iff (!rst_n)
       cond_loop_restore && cfg_dc_enable && dc_restore_in_range |=> dc_state_restored);
+  // The estimate in force for the first sample after a restore is the retained one, rounded
+  assign dc_i_restored_estimate = DIFF_W'(((COND_DC_W + 1)'(cond_loop_restore_value.dc_i)
+      + DC_RETAIN_HALF) >>> DC_RETAIN_FRAC);
+  assign dc_q_restored_estimate = DIFF_W'(((COND_DC_W + 1)'(cond_loop_restore_value.dc_q)
+      + DC_RETAIN_HALF) >>> DC_RETAIN_FRAC);
+
+  a_restore_dc_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cond_loop_restore && cfg_dc_enable |=>
+      dc_i_s2_q == $past(
+      dc_i_restored_estimate
+  ) && dc_q_s2_q == $past(
+      dc_q_restored_estimate
+  ));
   a_restore_iq :
   assert property (@(posedge clk) disable iff (!rst_n)
       cond_loop_restore && cfg_iq_enable && iq_restore_in_range |=> iq_state_restored);
@@ -156,7 +179,9 @@ module msh_input_cond_chk
 
 endmodule
 
-bind msh_input_cond msh_input_cond_chk u_msh_input_cond_chk (
+bind msh_input_cond msh_input_cond_chk #(
+    .DIFF_W(DIFF_W)
+) u_msh_input_cond_chk (
     .clk                           (clk),
     .rst_n                         (rst_n),
     .adc_valid                     (adc_valid),
@@ -180,5 +205,7 @@ bind msh_input_cond msh_input_cond_chk u_msh_input_cond_chk (
     .cfg_iq_enable                 (cfg.iq_enable),
     .cond_loop_restore             (cond_loop_restore),
     .cond_loop_restore_value       (cond_loop_restore_value),
-    .cond_loop_state               (cond_loop_state)
+    .cond_loop_state               (cond_loop_state),
+    .dc_i_s2_q                     (dc_i_s2_q),
+    .dc_q_s2_q                     (dc_q_s2_q)
 );
