@@ -88,10 +88,11 @@ image more than 90 dB down.
 
 ``cond_loop_restore`` in clock ``r`` loads ``cond_loop_restore_value`` into each loop that is
 enabled in that clock (``cfg.dc_enable``, ``cfg.iq_enable``), and a disabled loop ignores it. The
-DC integrators take the retained estimates shifted up by 9 bits, and the stage takes the retained
-stage with its count of 4,096 samples started again (a stage above 6 is taken as 6). The I/Q
-integrators and the multiplier operands both take the retained gain and phase, clamped to the
-loops' range. A restore wins over a loop update in the same clock, and the sample accepted in
+DC integrators take the retained estimates shifted up by 9 bits, the DC estimate that the sample
+accepted in clock ``r`` subtracts is the retained estimate rounded half up to the Q1.15 LSB, and
+the stage takes the retained stage with its count of 4,096 samples started again (a stage above
+6 is taken as 6). The I/Q integrators and the multiplier operands both take the retained gain and
+phase, clamped to the loops' range. A restore wins over a loop update in the same clock, and the sample accepted in
 clock ``r`` is the first to use the restored state. Samples accepted before ``r`` that are still
 in the pipeline can update the I/Q integrators after the restore. The receiver restores in the
 core's first clock out of reset, when the pipeline is empty. Sampled once more after the restore,
@@ -289,7 +290,8 @@ compares every output with the reference model in ``frontend_model.py``, which i
 contracts above in floating point. Output clocks, drop clocks and output counts must match exactly.
 The bound checkers in ``rtl/input_cond/chk`` and ``rtl/resampler/chk`` check the drop rule, the
 fixed latencies, the pairing of rails, the output count and the output spacing, and that a
-restore of an in-range word shows on ``cond_loop_state`` in the next clock.
+restore of an in-range word shows on ``cond_loop_state`` in the next clock, and that the DC
+estimate registered by a restore is the retained estimate rounded half up to the LSB.
 
 ``cond12_restore`` plays a tuner with a DC offset and an imbalance of -0.8 dB and -2.5 degrees.
 The testbench takes ``cond_loop_state`` as the retention registers would, once in the third DC
