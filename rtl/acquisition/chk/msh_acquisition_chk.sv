@@ -2,7 +2,9 @@
 
 module msh_acquisition_chk
   import msh_pkg::*;
-(
+#(
+    parameter int RATIO_W = 17
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               track_acq_start,
@@ -13,8 +15,20 @@ module msh_acquisition_chk
     input msh_acq_result_t                    acq_track_result,
     input logic                               acq_busy,
     input logic            [SAMPLE_CNT_W-1:0] corr_latest_count,
-    input logic                               warm_align
+    input logic                               warm_align,
+    input logic                               guard_auto,
+    input logic                               decide_last,
+    input logic                               second_span,
+    input logic            [     RATIO_W-1:0] peak_ratio          [4]
 );
+
+  // Guard level limits, in the ratio's 2^-16 of a full correlation
+  localparam int LEVEL_LIMIT = 24576;
+  localparam int LEVEL_MARGIN = 4096;
+
+  int   peak_best;
+  int   gi8_share_diff;
+  logic gi8_relative_close;
 
   // Results are single pulses of a running attempt
   property p_done_or_fail;
@@ -82,6 +96,28 @@ module msh_acquisition_chk
   assert property (p_abort_idle)
   else $error("busy after an abort");
 
+  // GI 1/8 taken by share, its N/4 sum within 1/16 of 7/16 of the best peak and not clear of the
+  // absolute level: the first span's decision waits for a second span
+  always_comb begin
+    peak_best = 0;
+    for (int index = 0; index < 4; index++) begin
+      if (int'(peak_ratio[index]) > peak_best) peak_best = int'(peak_ratio[index]);
+    end
+    gi8_share_diff = 16 * int'(peak_ratio[3]) - 7 * peak_best;
+    gi8_relative_close = 16 * int'(peak_ratio[2]) >= 11 * peak_best
+        && gi8_share_diff > -peak_best && gi8_share_diff < peak_best
+        && int'(peak_ratio[3]) < LEVEL_LIMIT + LEVEL_MARGIN;
+  end
+
+  property p_gi8_relative_close;
+    @(posedge clk) disable iff (!rst_n)
+      decide_last && guard_auto && !second_span && gi8_relative_close
+      && !track_acq_start && !track_acq_warm_start && !track_acq_abort |=> second_span;
+  endproperty
+  a_gi8_relative_close :
+  assert property (p_gi8_relative_close)
+  else $error("GI 1/8 relative level test close to its limit, but no second span");
+
   property p_result_known;
     @(posedge clk) disable iff (!rst_n) acq_track_done |-> !$isunknown(
         acq_track_result
@@ -93,7 +129,9 @@ module msh_acquisition_chk
 
 endmodule
 
-bind msh_acquisition msh_acquisition_chk u_msh_acquisition_chk (
+bind msh_acquisition msh_acquisition_chk #(
+    .RATIO_W(RATIO_W)
+) u_msh_acquisition_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .track_acq_start     (track_acq_start),
@@ -104,5 +142,9 @@ bind msh_acquisition msh_acquisition_chk u_msh_acquisition_chk (
     .acq_track_result    (acq_track_result),
     .acq_busy            (acq_busy),
     .corr_latest_count   (corr_latest_count),
-    .warm_align          (warm_q && (state_q == ST_ALIGN) && have_first_q)
+    .warm_align          (warm_q && (state_q == ST_ALIGN) && have_first_q),
+    .guard_auto          (cfg.guard_auto),
+    .decide_last         ((state_q == ST_DECIDE) && (decide_wait_q == 2'(DECIDE_WAIT))),
+    .second_span         (second_span_q),
+    .peak_ratio          (peak_ratio_q)
 );
