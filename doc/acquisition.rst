@@ -321,6 +321,12 @@ level test. Its N/4 sum reaches 0.38 of the best peak, within 1/16 of the 7/16 l
 span is averaged in and GI 1/16 is kept. The second span moved its start error from 15 to 3
 samples and its result from 4.69 to 5.69 symbols.
 
+The bound checker in ``rtl/acquisition/chk`` states the relative close rule: a first span whose GI
+1/8 sum reaches 11/16 of the best peak, whose N/4 sum lies within 1/16 of 7/16 of the best peak and
+whose N/4 level is not clear of the absolute limit (below 7/16 of a full sum) is followed by a
+second span. The 8K GI 1/8 case at -50 ppm of ``test-acq`` (``ppm_8k_1_8``) meets those conditions
+on its first span, and a copy whose close window is made empty fails the assertion there.
+
 The window case plays 649,576 samples with loads, late starts, moves of both signs at and beyond
 the bound, an enable drop, a reset with a sample and a load in the first clock after it, and a
 symbol-count wrap, and checks every fill write, boundary, tag and move against the model in

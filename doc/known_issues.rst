@@ -96,16 +96,6 @@ Failing tests and missed targets
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
        test can tell them apart; it is waived on that reason in ``dv/mutants/mutants.csv``.
-   * - mutant 41
-     - The mutant that turns the upper bound of the relative GI 1/8 close window in
-       ``msh_acquisition`` (``best_ratio_level + best_ratio_near``) into a difference survives
-       ``test-acq``. It is not equivalent: the window it leaves is empty, so a GI 1/8 stream whose
-       N/4 sum reaches 7/16 to 1/2 of the best peak, with its absolute level not clear of its
-       limit, is decided on one span where the specification asks for a second. The testbench
-       checks each result's mode, guard, timing, offset and time against the budget but not the
-       number of spans; whether any case puts the N/4 share inside the window was not measured.
-       A GI 1/8 case with that share and a span-count expectation taken from the unit's model is
-       still to be written.
 
 Features not yet built
 ----------------------
