@@ -37,22 +37,17 @@ Failing tests and missed targets
        ``t8k_cold_target`` at 5.55 dB against 11.60 dB. The estimator now turns every held pilot
        back by the loop's common phase step, and ``t8k_cold_target`` (worst 1.17 dB below),
        ``t8k_cold_p20_m50_s1`` and ``t8k_cold_m20_m50_s3`` pass, as does ``t2k_cold_m20_m50_s5``
-       (2.97 dB below, against 3.0 allowed). Three seeds still fail after that change. In
+       (2.97 dB below, against 3.0 allowed). Three seeds still fail after that change (worst
+       shortfalls 6.15, 5.4 and 5.41 dB in ``make test-top-long``). In
        ``t8k_cold_p20_p50_s0`` the first output (symbol 12) is 12.01 dB against 18.16 dB. In
        ``t8k_cold_m20_p50_s2`` outputs 2 to 5 and in ``t8k_cold_m20_p50_s7`` outputs 1 to 5 are
        3.2 to 5.4 dB short, with a CSI correlation of 0.963 and 0.929. Holding is over by output
        3, so those shortfalls have another cause, which has not been looked into.
-   * - regression in 8K: ``t8k_cold_m20_m50_s5`` (``test-top-long``)
-     - After the held-pilot turn this seed fails its CSI check (correlation 0.948 against the
-       reference ``|H|^2``) with every symbol within 1.2 dB of the model's MER. It passed before
-       the change. The first output (symbol 13) sets the figure, and the correlation then rises
-       steadily (0.962, 0.974, 0.980, 0.985) to 0.99 by the sixth output and 0.998 by the
-       seventeenth. The same seed on the commit before the change passes (correlation 0.985 at
-       its first output, symbol 17), with window moves of +123, -1 and -9 samples at symbols 12,
-       17 and 19. After the change fine timing makes only the +123 move, so the held-pilot turn
-       changes the grid that fine timing transforms into its CIR, and the later corrections it
-       made on the old grid no longer come. No known key is set, because the test passed
-       before.
+   * - margin of ``t8k_cold_m20_m50_s5`` (``test-top-long``)
+     - The seed passes, but its first output's CSI correlation with the model is 0.953 against
+       the 0.95 required (0.985 before the estimator's held-pilot turn). In a run of the turn
+       before the synthesis pipelining and the guard test were added, it read 0.948 and failed. After the turn fine timing makes only its placement move on this seed (+123
+       samples), where it used to add corrections of -1 and -9 samples.
    * - 64 MHz in synthesis (``make synth``)
      - With the synthesis tool's layout estimate the default build meets the clock by +0.004 ns.
        Before layout repair three ends still fail, by up to 0.181 ns: two bits of the Farrow

@@ -204,80 +204,71 @@ faded rural channel leaves the reference MER near 3 dB and the comparison meanin
 Results
 -------
 
-Measured with ``dv/top/run_top.py --tests`` on the tests named, which runs them as
-``make test-top`` and ``make test-top-long`` do, with each request reading and clearing
-``IRQ_STATUS``. The wake time is counted from the wake clock to the first beat after it, in symbol
-periods, against the specification's 8. MER is over every symbol after the wake (after the first 4
-for a cold start) against the reference over the same symbols, shown as design (reference).
-Failing tests are listed in ``known_issues.rst``.
+The quick tests below are from the ``make test`` of one ``.ci/run`` on this release and the long
+ones from one ``make test-top-long`` of the same design (its checkers differ by two assertions).
+The wake time is counted from the wake clock to the first beat after it, in symbol periods,
+against the specification's 8. MER is over every symbol after the wake (after the first 4 for a
+cold start) against the reference over the same symbols, shown as design (reference). Failing
+tests are listed in ``known_issues.rst``.
 
-===================== ================== ===================== =====================================
-test                  wake to first beat MER after wake, dB    outcome
-===================== ================== ===================== =====================================
-t2k_warm_p01_p2       5.33               20.58 (ref. 20.80)    pass
-t2k_warm_m01_m2       5.91               17.15 (18.26)         MER 1.11 dB below the reference
-t2k_warm_p01_m2       6.18               19.91 (20.13)         pass
-t2k_warm_m01_p2       5.51               22.88 (23.69)         MER 0.81 dB below the reference
-t8k_warm_p01_p2       5.35               20.23 (20.53)         pass
-t2k_warm_stale_offset 20.1 (cold, 8.1 to 20.65 (20.68)         pass, fallback as expected
-                      acquisition)
-t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.82, 20.80, 20.65,  pass, every wake warm
-                      6.12, 5.32         20.73, 20.76
-t2k_wake_cancel       no wake            21.78 (21.81)         pass
-t2k_wake_cancel_timer no wake            21.02 (21.09)         pass
-t2k_wake_late         6.05 from the      22.56 (23.44)         MER 0.88 dB below the reference
+===================== ================== ====================== ====================================
+test                  wake to first beat MER after wake, dB     outcome
+===================== ================== ====================== ====================================
+t2k_warm_p01_p2       5.33               20.66 (20.80)          pass
+t2k_warm_m01_m2       5.91               17.39 (18.26)          MER 0.87 dB below the reference
+t2k_warm_p01_m2       6.18               19.94 (20.13)          pass
+t2k_warm_m01_p2       5.51               23.49 (23.69)          pass
+t8k_warm_p01_p2       5.35               20.28 (20.53)          pass
+t2k_warm_tu32_pm2     5.42, 6.02         16.99 (17.21),         pass, both wakes warm
+                                         16.99 (17.23)
+t2k_warm_stale_offset 16.09 (cold)       20.71 (20.73)          pass, one ``WARM_FAIL`` as expected
+t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.87, 20.89, 20.83,   pass, every wake warm
+                      6.12, 5.32         20.68, 20.86 (20.93
+                                         to 21.00)
+t2k_wake_cancel       no wake            21.78 (21.81)          pass
+t2k_wake_cancel_timer no wake            21.02 (21.09)          pass
+t2k_wake_late         6.05 from the      23.17 (23.44)          pass
                       request
-t2k_wake_late_timer   6.09               21.89 (22.29)         pass
-t2k_sleep_before_lock 14.7 (cold)        20.02 (20.05)         pass
-t8k_warm_m01_m2       6.10               18.28 (18.61)         pass
-===================== ================== ===================== =====================================
+t2k_wake_late_timer   6.09               22.05 (22.29)          pass
+t2k_sleep_before_lock 10.69 (cold)       20.10 (20.11)          pass
+t2k_sleep             10.99 (cold)       17.41 (17.45)          pass
+t2k_sleep_stall       13.99 (cold)       11.58 (10.80)          pass
+t2k_sleep_agc         10.98 (cold)       12.09 (11.82)          pooled MER 10.04 (10.59), known
+t8k_warm_m01_m2       6.10               18.38 (18.61)          pass
+===================== ================== ====================== ====================================
 
-These are the figures of the warm check that confirms the timing in a gate from fine timing's
-channel profile and leaves the window on the keeper's grid, with fine timing's placement that
-keeps two samples of drift room, run by name with the top-level runner. The three older sleep
-tests (``t2k_sleep``,
-``t2k_sleep_stall``, ``t2k_sleep_agc``) fail with fine timing's placement merged
-(``known_issues.rst``).
+The warm-wake sweep of ``make test-top-long`` keeps every one of its 16 wakes warm:
 
-The new tests give the figures below. A dash marks a wake whose symbols before the next request
-were fewer than the 3 needed for a MER figure, after a fallback.
-
-================= ============== ============================= ========= ===========================
+================= ============== ============================= ========= =========
 test              wake to first  MER after wake, dB            WARM_FAIL outcome
                   beat
-================= ============== ============================= ========= ===========================
-t2k_warm_tu32_pm2 5.42, 13.02    16.95 (17.21), 17.43 (17.56)  0, 1      second wake falls back
-warm_2k_g4_ra     13.27, 5.48    27.81 (28.33), 26.92 (28.34)  1, 0      first wake falls back,
-                                                                         MER 1.42 dB below after
-                                                                         the second
-warm_2k_g32_ra    5.32, 5.52     26.22 (26.62), 24.79 (26.58)  0, 0      MER 1.79 dB below after
-                                                                         the second
-warm_2k_g4_tu     13.26, 12.46   19.39 (20.39), 20.14 (20.46)  1, 1      both fall back
-warm_2k_g32_tu    5.32, 5.52     16.52 (16.67), 16.20 (16.40)  0, 0      pass
-warm_8k_g4_ra     12.08, 11.28   \-, 22.57 (23.38)             1, 1      both fall back
-warm_8k_g32_ra    6.14, 5.35     23.61 (23.79), 23.43 (23.79)  0, 0      pass
-warm_8k_g4_tu     12.08, 11.28   \-, 19.59 (20.34)             1, 1      both fall back
-warm_8k_g32_tu    12.15, 5.35    \-, 16.34 (16.81)             1, 0      first wake falls back
-================= ============== ============================= ========= ===========================
+================= ============== ============================= ========= =========
+warm_2k_g4_ra     5.28, 5.48     28.04 (28.27), 27.99 (28.34)  0, 0      pass
+warm_2k_g32_ra    5.32, 5.52     26.47 (26.62), 26.36 (26.58)  0, 0      pass
+warm_2k_g4_tu     5.28, 5.48     19.94 (20.32), 20.28 (20.41)  0, 0      pass
+warm_2k_g32_tu    5.32, 5.52     16.56 (16.67), 16.22 (16.40)  0, 0      pass
+warm_8k_g4_ra     6.10, 5.30     23.17 (23.34), 23.07 (23.35)  0, 0      pass
+warm_8k_g32_ra    6.15, 5.34     23.60 (23.79), 23.50 (23.79)  0, 0      pass
+warm_8k_g4_tu     6.10, 5.30     20.18 (20.30), 20.41 (20.61)  0, 0      pass
+warm_8k_g32_tu    6.15, 5.35     16.75 (16.89), 16.35 (16.81)  0, 0      pass
+================= ============== ============================= ========= =========
 
-The runner's worst first valid beat is 13.27 symbols in 2K and 12.15 in 8K, both from wakes that
-fell back. Over the wakes that stayed warm it is 5.52 symbols in 2K and 6.14 in 8K.
+The runner's worst first valid beat is 5.52 symbols in 2K and 6.15 in 8K.
 
 Every case that must fall back does, with one ``WARM_FAIL``, a cold lock and the TPS lock:
 
-==================== ============== ============ ============ ============== =========================
-test                 wake to first  acquisition  TPS lock     MER after      note
-                     beat           after the    after        wake, dB
-                                    fallback     acquisition
-==================== ============== ============ ============ ============== =========================
-t2k_warm_early_tu32  13.11          7.5          57.9         20.41 (20.45)
-t2k_warm_late_tu32   11.33          6.6          56.8         20.05 (20.14)
-t2k_warm_stale_minus 15.6           8.1          67.0         28.15 (28.27)
-t2k_warm_guard_8_32  12.08          7.4          61.5         23.26 (23.32)  130 TPS words of GI 1/32
-                                                                             read after the change
-t2k_warm_guard_32_8  14.66          8.6          63.2         26.44 (26.60)  178 TPS words of GI 1/8
-                                                                             read after the change
-==================== ============== ============ ============ ============== =========================
+==================== ============== ============== =========================
+test                 wake to first  MER after      note
+                     beat           wake, dB
+==================== ============== ============== =========================
+t2k_warm_early_tu32  13.11          20.43 (20.45)
+t2k_warm_late_tu32   11.33          20.07 (20.14)
+t2k_warm_stale_minus 15.59          28.19 (28.27)
+t2k_warm_guard_8_32  12.08          23.27 (23.32)  TPS words of GI 1/32
+                                                   read after the change
+t2k_warm_guard_32_8  14.65          26.47 (26.60)  TPS words of GI 1/8
+                                                   read after the change
+==================== ============== ============== =========================
 
 In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
