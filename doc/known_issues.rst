@@ -70,10 +70,6 @@ Failing tests and missed targets
        here. The estimator and the equalizer match their models in deep fades at 10, 12 and 14
        bits (cases ``null`` of ``make test-chan-est`` and ``make test-chan-est-widths``). The
        default build reads 13.51 dB on the same stimulus.
-   * - CI time
-     - One run of ``.ci/run`` on a clean clone took 33.6 minutes on an 8-core machine (lint,
-       elab, the suites side by side in 19 minutes, and the 32 mutants eight at a time), against
-       the half hour CI aims at.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
