@@ -32,10 +32,9 @@ def full_config(test: dict) -> dict:
     return config
 
 
-def generate(test: dict, outdir: str) -> dict:
-    """Write adc.f32, harness.cfg and reference.npz for one test; return the full config."""
-    c = full_config(test)
-    os.makedirs(outdir, exist_ok=True)
+def signal_chain(c: dict):
+    """Transmitter and channel of one full test config: geometry, sent signal, stream start,
+    channel settings, ADC sample count and the analog stream at the ADC rate."""
     g = Geometry(c["mode"], c["guard"], c["bandwidth"])
     tx_result = tx.transmit(tx.TxConfig(g, constellation=c["constellation"],
                                         first_symbol=c["first_symbol"], symbols=c["symbols"],
@@ -52,6 +51,14 @@ def generate(test: dict, outdir: str) -> dict:
                                  echo_delay=c["echo_delay"], echo_gain=c["echo_gain"],
                                  offset_ramp=c["offset_ramp"], ppm_ramp=c["ppm_ramp"])
     analog, _ = channel.apply(tx_result.signal, g, chan, adc_count)
+    return g, tx_result, start, chan, adc_count, analog
+
+
+def generate(test: dict, outdir: str) -> dict:
+    """Write adc.f32, harness.cfg and reference.npz for one test; return the full config."""
+    c = full_config(test)
+    os.makedirs(outdir, exist_ok=True)
+    g, tx_result, start, chan, adc_count, analog = signal_chain(c)
     np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(
         os.path.join(outdir, "adc.f32"))
 

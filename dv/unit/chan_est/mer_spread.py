@@ -16,29 +16,14 @@ import numpy as np
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from model import channel, maps, rx, stimulus, tx  # noqa: E402
-from model.params import ADC_RATE_HZ, OUT_FRAC_BITS, Geometry  # noqa: E402
+from model import channel, maps, rx, stimulus  # noqa: E402
+from model.params import OUT_FRAC_BITS  # noqa: E402
 
 
 def reference_run(test):
     """The reference receiver on the test's ADC words, as stimulus.generate forms them."""
     c = stimulus.full_config(test)
-    g = Geometry(c["mode"], c["guard"], c["bandwidth"])
-    sent = tx.transmit(tx.TxConfig(g, constellation=c["constellation"],
-                                    first_symbol=c["first_symbol"], symbols=c["symbols"],
-                                    seed=c["seed"]))
-    rng = np.random.default_rng(c["seed"] + 17)
-    start = float(rng.uniform(0.1, 0.9) * g.symbol_length)
-    adc_count = int((sent.signal.size - start - g.symbol_length) * ADC_RATE_HZ
-                    / g.elementary_rate)
-    chan = channel.ChannelConfig(profile=c["profile"], snr_db=c["snr_db"],
-                                 offset_carriers=c["offset"], sampling_ppm=c["ppm"],
-                                 doppler_hz=c["doppler"], level=c["level"], start=start,
-                                 seed=c["seed"] + 5, delay_step=c["delay_step"],
-                                 delay_step_at=c["delay_step_symbol"] * g.symbol_length,
-                                 echo_delay=c["echo_delay"], echo_gain=c["echo_gain"],
-                                 offset_ramp=c["offset_ramp"], ppm_ramp=c["ppm_ramp"])
-    analog, _ = channel.apply(sent.signal, g, chan, adc_count)
+    g, sent, start, _, _, analog = stimulus.signal_chain(c)
     adc = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
     samples = (adc[:, 0] + 1j * adc[:, 1]) / (2 ** (c["adc_w"] - 1) - 1)
     ref = rx.receive(samples, c["bandwidth"], ppm_correction=c["ppm"],
