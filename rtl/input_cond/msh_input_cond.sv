@@ -149,7 +149,9 @@ module msh_input_cond
   assign dc_restore_stage = int'(cond_loop_restore_value.dc_stage) > DC_STAGES ?
       DC_STAGE_W'(DC_STAGES) : cond_loop_restore_value.dc_stage;
 
-  // Integrator in two halves, the carry into the upper half landing one clock behind
+  // Integrator in two halves, the carry into the upper half landing one clock behind. Accepted
+  // samples are two clocks apart at least, so that carry has always landed when the next sample
+  // updates the integrator.
   assign dc_i_low_sum_s0 = {1'b0, dc_i_acc_q[DC_LOW_W-1:0]} + {1'b0, dc_i_step_s0[DC_LOW_W-1:0]};
   assign dc_q_low_sum_s0 = {1'b0, dc_q_acc_q[DC_LOW_W-1:0]} + {1'b0, dc_q_step_s0[DC_LOW_W-1:0]};
 
@@ -169,9 +171,9 @@ module msh_input_cond
         dc_i_acc_q[DC_LOW_W-1:0] <= dc_i_low_sum_s0[DC_LOW_W-1:0];
         dc_q_acc_q[DC_LOW_W-1:0] <= dc_q_low_sum_s0[DC_LOW_W-1:0];
         dc_i_acc_q[DC_ACC_W-1:DC_LOW_W] <= dc_i_acc_q[DC_ACC_W-1:DC_LOW_W]
-            + dc_i_step_s0[DC_ACC_W-1:DC_LOW_W] + DC_HIGH_W'(dc_i_carry_q);
+            + dc_i_step_s0[DC_ACC_W-1:DC_LOW_W];
         dc_q_acc_q[DC_ACC_W-1:DC_LOW_W] <= dc_q_acc_q[DC_ACC_W-1:DC_LOW_W]
-            + dc_q_step_s0[DC_ACC_W-1:DC_LOW_W] + DC_HIGH_W'(dc_q_carry_q);
+            + dc_q_step_s0[DC_ACC_W-1:DC_LOW_W];
         dc_i_carry_q <= dc_i_low_sum_s0[DC_LOW_W];
         dc_q_carry_q <= dc_q_low_sum_s0[DC_LOW_W];
       end else begin
