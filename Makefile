@@ -29,6 +29,7 @@ include dv/unit/fine_timing/fine_timing.mk
 include dv/unit/power_ctrl/power_ctrl.mk
 include dv/top/top.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 # Lint every shipped build with both open front ends
 lint: $(addprefix lint-,$(BUILDS))
@@ -69,8 +70,8 @@ $(SUITES_DIR)/%.rc: FORCE
 .PHONY: FORCE
 FORCE:
 
-# Proofs at small sizes
-formal: formal-fft formal-chan-est formal-power-ctrl
+# Unbounded proofs at small sizes, side by side under make -j
+formal: formal-fft formal-chan-est formal-power-ctrl formal-equalizer formal-regfile
 
 # Deliberate one-line faults, each applied to a copy of the project and run against its own test
 MUTANT_JOBS ?= $(JOBS)

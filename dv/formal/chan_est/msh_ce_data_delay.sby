@@ -3,6 +3,7 @@ prove
 bmc
 
 [options]
+timeout 600
 prove: mode prove
 prove: depth 8
 bmc: mode bmc

@@ -3,13 +3,14 @@ prove
 bmc
 
 [options]
+timeout 600
 prove: mode prove
 bmc: mode bmc
 bmc: depth 24
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 read_slang -D MSH_MAX_FFT_LOG2=11 msh_pkg.sv msh_fft_pkg.sv msh_fft_ctrl.sv msh_fft_ctrl_formal.sv --top msh_fft_ctrl_formal

@@ -62,16 +62,6 @@ test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py check $$name $(CHAN_EST_BUILD); \
 	done
 
-# Delay-ring property: k-induction and a bounded check of 24 clocks at the smallest build
-.PHONY: formal-chan-est
-
-formal-chan-est:
-	@mkdir -p $(CHAN_EST_BUILD)/formal
-	cd dv/formal/chan_est && sby -f -d $(abspath $(CHAN_EST_BUILD))/formal/prove \
-		msh_ce_data_delay.sby prove
-	cd dv/formal/chan_est && sby -f -d $(abspath $(CHAN_EST_BUILD))/formal/bmc \
-		msh_ce_data_delay.sby bmc
-
 # The same cases at the narrowest and widest channel-estimate widths of the build range
 .PHONY: test-chan-est-widths
 

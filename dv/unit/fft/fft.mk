@@ -32,7 +32,7 @@ define fft_run
 	grep -E "worst|engine|overruns|PASS" $(FFT_BUILD)/$(3).log
 endef
 
-.PHONY: test-fft test-fft-long lint-fft formal-fft
+.PHONY: test-fft test-fft-long lint-fft
 
 # The overrun build turns the overrun assertion into a counted event
 $(FFT_BUILD)/obj%/Vmsh_fft_tb: $(FFT_SOURCES)
@@ -93,7 +93,3 @@ lint-fft:
 	    -f rtl/common/msh_common.f -f dv/models/msh_sram_models.f -f rtl/fft/msh_fft.f \
 	    --top-module msh_fft || exit 1; \
 	done
-
-formal-fft:
-	mkdir -p $(FFT_BUILD)/formal
-	cd $(FFT_DIR)/../../formal/fft && sby -f -d $(FFT_BUILD)/formal/prove msh_fft_ctrl.sby prove

@@ -43,9 +43,3 @@ $(POWER_CTRL_BUILD)/%/result.txt: $(POWER_CTRL_BUILD)/Vtb
 	cd $(@D) && $< +test=$* $(POWER_CTRL_RUN_FLAGS) > sim.log 2>&1 || (tail -20 sim.log; false)
 	@grep -q "^PASS tb_msh_power_ctrl $*$$" $(@D)/sim.log || (tail -20 $(@D)/sim.log; false)
 	@grep -E "^checks" $(@D)/sim.log | sed 's/^/$* /' > $@
-
-# Gating proof: unbounded by PDR, plus a bounded run to depth 44 for the entry bound
-formal-power-ctrl:
-	@mkdir -p $(POWER_CTRL_BUILD)/formal
-	cd dv/formal/power_ctrl && sby -f -d $(POWER_CTRL_BUILD)/formal/prove msh_power_ctrl.sby prove
-	cd dv/formal/power_ctrl && sby -f -d $(POWER_CTRL_BUILD)/formal/bmc msh_power_ctrl.sby bmc
