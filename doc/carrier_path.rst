@@ -362,10 +362,44 @@ part of ``Y``, so the quotients are large and some saturate). The estimator's
 ``urban`` case invalidates in mid-symbol and resets in mid-symbol with the next symbol in the first
 clock after the reset, and ``rural`` starts with two search walks and invalidates between symbols.
 The AXI4-Stream, FIFO and estimator assertions of the bound checkers run in every case.
-``make formal-chan-est`` proves the ring property by k-induction (depth 8) and checks it to 24
-clocks at the smallest build. With 14 carriers of look-ahead the first ring write comes 29 clocks
-after reset, so the 24-clock check no longer reaches a ring write and the induction proof is what
-covers the ring. The testbench's shadow of every ring access runs in every simulation case.
+The testbench's shadow of every ring access runs in every simulation case.
+
+Proofs
+------
+
+Two proofs run in ``make formal`` with SymbiYosys. ``make formal-chan-est`` proves the ring
+property (no ring address is written before the symbol stored there has been read) by k-induction
+of depth 8 at the smallest build (32-point transform, 27 carriers, 81 ring entries). ``make
+formal-bmc`` also checks it to depth 36 outside CI. With 14 carriers of look-ahead the first ring
+write comes 29 clocks after reset, so that bounded check reaches a few ring writes, and the
+induction proof is what covers the ring.
+
+``make formal-equalizer`` proves the output framing of the default build by PDR, without a depth
+limit, on the framer and the output stage (``msh_eq_framer`` and ``msh_eq_output``) with their
+64-entry FIFO. The carrier stream, the tags, ``tready``, the flush and both resets are free. The
+core reset falls only together with the soft reset or the hardware reset, or after a flush has
+drained the output, as in the receiver. The FIFO's SRAM is replaced by a memory whose read data is
+free on every clock, so the framing holds whatever the beats contain. The "write stream" below is
+the sequence of beats that the FIFO accepts. It is open from a beat without ``tlast`` to the next
+beat with it, or until a soft reset or flush empties the FIFO.
+
+=================== ===========================================================================
+property            statement
+=================== ===========================================================================
+a_open_room         while the write stream is open, at least one FIFO entry is free
+a_reserve_kept      a beat without ``tlast`` is never written into the last free entry
+a_symbol_closed     while the write stream is open, every beat written carries the open
+                    symbol's count, so no symbol is followed by another without ``tlast``
+a_hold_closed       the output stage holds ``tvalid`` low only after the last beat sent had
+                    ``tlast``
+=================== ===========================================================================
+
+The same four properties are concurrent assertions in ``msh_equalizer_chk``, so they run in every
+equalizer and top-level simulation. Each proof was seen to fail on a copy of the RTL with one
+planted fault: the framer's room test taking the reserved entry (``a_open_room``), the framer
+ignoring the write it issued in the clock before (``a_open_room``), an open symbol left unclosed at
+the next start marker (``a_symbol_closed``), and the output stage holding without its closing beat
+(``a_hold_closed``).
 
 In ``wake_phase_ramp`` every symbol turns by 2,600/65,536 of a turn more than the one before. Its
 first output after the invalidate holds pilots one, two and three symbols away and reaches 10.37 dB

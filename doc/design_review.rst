@@ -83,6 +83,7 @@ First review
      - ``test-chan-est``: backpressure with truncation and framing checks, and a soft reset
        with tvalid high and tready low. ``test-top``: ``t2k_backpressure``,
        ``t2k_soft_reset`` and ``t2k_soft_reset_stalled``, with AXI4-Stream checks on every beat.
+       ``formal-equalizer``: the reserved entry and the closing before the hold, proven.
    * - R7
      - The fast TPS decode mixed bits of two frames for starts at s23 to s67, and the worst start
        needed 84 symbols of data, so lock fell at 84.4 to 84.5 symbols.

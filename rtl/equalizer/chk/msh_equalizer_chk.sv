@@ -16,7 +16,11 @@ module msh_equalizer_chk
     input logic                     fifo_read,
     input logic [ FIFO_COUNT_W-1:0] fifo_count,
     input logic [QUEUE_COUNT_W-1:0] queue_count,
-    input logic                     holding
+    input logic                     holding,
+    // symbol framing of the FIFO
+    input logic [    SYM_CNT_W-1:0] write_count,
+    input logic                     fifo_emptied,
+    input logic                     output_open
 );
 
   // Beat left waiting at the last clock. The clock may be gated while out_rst_n is low, so the
@@ -84,6 +88,34 @@ module msh_equalizer_chk
   assert property (@(posedge clk) disable iff (!out_rst_n)
       tvalid && beat.truncated |-> tlast && (beat == beat_flag_only));
 
+  // Symbol framing of the FIFO, also proven by formal-equalizer. The write stream is open from a
+  // beat without tlast to the next beat with it, or until the FIFO is emptied.
+  logic                 write_open_q;
+  logic [SYM_CNT_W-1:0] open_count_q;
+
+  always_ff @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      write_open_q <= 1'b0;
+      open_count_q <= '0;
+    end else if (fifo_emptied) begin
+      write_open_q <= 1'b0;
+    end else if (fifo_write) begin
+      write_open_q <= !fifo_write_last;
+      open_count_q <= write_count;
+    end
+  end
+
+  a_open_room :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      write_open_q |-> fifo_count < FIFO_COUNT_W'(FIFO_DEPTH));
+
+  a_symbol_closed :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      fifo_write && write_open_q |-> write_count == open_count_q);
+
+  a_hold_closed :
+  assert property (@(posedge clk) disable iff (!out_rst_n) holding |-> !output_open);
+
 endmodule
 
 bind msh_equalizer msh_equalizer_chk u_chk (
@@ -99,5 +131,8 @@ bind msh_equalizer msh_equalizer_chk u_chk (
     .fifo_read      (u_output.read_issue),
     .fifo_count     (u_output.count_q),
     .queue_count    (u_output.queue_count_q),
-    .holding        (u_output.state_q == u_output.OUT_HOLD)
+    .holding        (u_output.state_q == u_output.OUT_HOLD),
+    .write_count    (fifo_beat.user.count),
+    .fifo_emptied   (u_output.soft_entry),
+    .output_open    (u_output.open_q)
 );
