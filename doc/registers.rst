@@ -574,3 +574,27 @@ the SRAM copies, 4,000 random transfers over the whole address space, and twelve
 in the middle of traffic, each followed by an access in the first clock after reset. The bound
 checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as concurrent
 assertions in every run. The same testbench runs in the simulator as well.
+
+``make formal-regfile`` proves the slave's handshake by PDR, without a depth limit, on
+``msh_regfile`` of the default build. The map SRAM copies of the 8K build are replaced by memories
+whose read data is free on every clock. The master keeps the APB4 rules whenever ``rst_n`` was high
+in this clock and the one before (``penable`` only with ``psel``, access after setup, request held
+until ``pready``, ``penable`` low after a completion). Every other input is free, so a transfer may
+already be in its access phase when the reset ends. The same properties are concurrent assertions
+in ``msh_regfile_chk``.
+
+====================== ========================================================================
+property               statement
+====================== ========================================================================
+a_ready_in_access      ``pready`` only in an access phase (``psel`` and ``penable``)
+a_error_with_ready     ``pslverr`` only together with ``pready``
+a_no_ready_in_reset    ``pready`` low while ``rst_n`` is low
+a_no_ready_after_reset ``pready`` low in the first clock after ``rst_n`` rises
+a_access_decoded       in every access cycle the registered word address, direction, write data
+                       and strobes are those on the bus
+====================== ========================================================================
+
+The specification sets no rule for ``prdata`` outside a completed read, so no stability property
+is stated for it. Each proof was seen to fail on a copy of the RTL with one planted fault: the
+setup register kept after a completion (``a_access_decoded``), ``pslverr`` from ``psel`` alone
+(``a_error_with_ready``) and ``pready`` in the setup phase (``a_ready_in_access``).

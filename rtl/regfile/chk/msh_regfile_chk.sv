@@ -25,7 +25,12 @@ module msh_regfile_chk
     input logic                      maps_hit,
     input logic                      access_error,
     input logic                      wiener_bank,
-    input logic                      wiener_swap_pending
+    input logic                      wiener_swap_pending,
+    // transfer registered in the setup cycle
+    input logic     [APB_ADDR_W-1:0] word_addr_q,
+    input logic                      write_q,
+    input logic     [APB_DATA_W-1:0] wdata_q,
+    input logic     [           3:0] strb_q
 );
 
   logic apply_window;
@@ -109,6 +114,25 @@ module msh_regfile_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_access && pwrite && maps_hit && !access_error && cfg.run
       |-> !(paddr >= MAP_CP_BASE && paddr < MAP_WIENER_BASE));
+
+  // Slave handshake, also proven by formal-regfile: no completion in the clock after reset, and the
+  // access phase serves the transfer on the bus
+  logic running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  a_no_ready_after_reset :
+  assert property (@(posedge clk) !running_q |-> !pready);
+  a_access_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access |-> word_addr_q == {paddr[APB_ADDR_W-1:2], 2'b00} && write_q == pwrite
+      && wdata_q == pwdata && strb_q == pstrb);
 
   c_map_wait :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready [* 2]);
