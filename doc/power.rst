@@ -279,8 +279,9 @@ a_no_cancel_after_stop         no return to awake from a step after the window s
 a_entry_bound                  every entry ends asleep or cancelled within 40 clocks
 ============================== ===============================================================
 
-The prove task (``abc pdr``) proves all of them without a depth limit. The bmc task checks them to
-depth 44. A bound of 39 fails in BMC, so 40 is tight at this size. It is the sum of the steps: up to
+``make formal-power-ctrl`` (the prove task, ``abc pdr``) proves all of them without a depth limit,
+and runs in ``make formal``. ``make formal-bmc`` runs the bmc task outside CI, which checks them to
+depth 44 with ``abc bmc3``. A bound of 39 fails in BMC, so 40 is tight at this size. It is the sum of the steps: up to
 three boundary gaps, the FFT latency after the stop, ``SETTLE_CLOCKS + 1``, ``drain_timeout + 1``
 (at most 8 here), the flush latency and the last idle wait. At full size the same sum gives three
 symbol periods, plus the FFT and fine-timing latency after the last boundary (about 42,500 clocks
@@ -290,7 +291,7 @@ beats after a flush, plus one acquisition attempt for an entry that was not lock
 Commands, from the repository root::
 
     make test-power-ctrl
-    cd dv/formal/power_ctrl && sby -f msh_power_ctrl.sby
+    make formal-power-ctrl
 
 The same testbench also runs in the simulator (every test passed with seed 1, and random with
 seed 3), and the checker's assertions fire there as in Verilator. That run predates the core hold
