@@ -395,11 +395,11 @@ a_hold_closed       the output stage holds ``tvalid`` low only after the last be
 =================== ===========================================================================
 
 The same four properties are concurrent assertions in ``msh_equalizer_chk``, so they run in every
-equalizer and top-level simulation. Each proof was seen to fail on a copy of the RTL with one
-planted fault: the framer's room test taking the reserved entry (``a_open_room``), the framer
-ignoring the write it issued in the clock before (``a_open_room``), an open symbol left unclosed at
-the next start marker (``a_symbol_closed``), and the output stage holding without its closing beat
-(``a_hold_closed``).
+equalizer and top-level simulation. The proof fails, with the assertion named here, on a copy of
+the RTL with any one of these planted faults: the framer's room test taking the reserved entry
+(``a_reserve_kept``), the framer ignoring the write it issued in the clock before
+(``a_reserve_kept``), an open symbol left unclosed at the next start marker
+(``a_symbol_closed``), and the output stage holding without its closing beat (``a_hold_closed``).
 
 In ``wake_phase_ramp`` every symbol turns by 2,600/65,536 of a turn more than the one before. Its
 first output after the invalidate holds pilots one, two and three symbols away and reaches 10.37 dB

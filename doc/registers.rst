@@ -595,6 +595,7 @@ a_access_decoded       in every access cycle the registered word address, direct
 ====================== ========================================================================
 
 The specification sets no rule for ``prdata`` outside a completed read, so no stability property
-is stated for it. Each proof was seen to fail on a copy of the RTL with one planted fault: the
-setup register kept after a completion (``a_access_decoded``), ``pslverr`` from ``psel`` alone
-(``a_error_with_ready``) and ``pready`` in the setup phase (``a_ready_in_access``).
+is stated for it. The proof fails, with the assertion named here, on a copy of the RTL with any
+one of these planted faults: the setup register kept after a completion, ``pready`` in the setup
+phase, or the setup register set by reset (each ``a_access_decoded``), and ``pslverr`` from
+``psel`` alone (``a_error_with_ready``).
