@@ -395,7 +395,9 @@ a_hold_closed       the output stage holds ``tvalid`` low only after the last be
 =================== ===========================================================================
 
 The same four properties are concurrent assertions in ``msh_equalizer_chk``, so they run in every
-equalizer and top-level simulation. The proof fails, with the assertion named here, on a copy of
+equalizer and top-level simulation. The six equalizer cases passed with them in Verilator
+(``make test-chan-est``) and in the simulator, and so did ``t2k_backpressure``,
+``t2k_soft_reset_stalled``, ``t2k_sleep_stall`` and ``t2k_hw_reset`` in ``test-top``. The proof fails, with the assertion named here, on a copy of
 the RTL with any one of these planted faults: the framer's room test taking the reserved entry
 (``a_reserve_kept``), the framer ignoring the write it issued in the clock before
 (``a_reserve_kept``), an open symbol left unclosed at the next start marker

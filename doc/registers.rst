@@ -581,7 +581,8 @@ whose read data is free on every clock. The master keeps the APB4 rules whenever
 in this clock and the one before (``penable`` only with ``psel``, access after setup, request held
 until ``pready``, ``penable`` low after a completion). Every other input is free, so a transfer may
 already be in its access phase when the reset ends. The same properties are concurrent assertions
-in ``msh_regfile_chk``.
+in ``msh_regfile_chk``, and the testbench passed with them on all three builds, in Verilator and
+in the simulator.
 
 ====================== ========================================================================
 property               statement
