@@ -70,8 +70,8 @@ $(SUITES_DIR)/%.rc: FORCE
 .PHONY: FORCE
 FORCE:
 
-# Unbounded proofs at small sizes, side by side under make -j
-formal: formal-fft formal-chan-est formal-power-ctrl formal-equalizer formal-regfile
+# Unbounded proofs at small sizes, side by side under make -j, the longest first
+formal: formal-power-ctrl formal-fft formal-chan-est formal-equalizer formal-regfile
 
 # Deliberate one-line faults, each applied to a copy of the project and run against its own test
 MUTANT_JOBS ?= $(JOBS)

@@ -86,7 +86,7 @@ Features not yet built
      - state
    * - coverage and formal in CI
      - ``make coverage`` and ``make formal`` run outside CI (``make mutants`` runs in it).
-       ``make -j2 formal`` passed on this release in 43 s. Coverage counts the unit suites
+       ``make -j2 formal`` passed on this release in 50 s. Coverage counts the unit suites
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation

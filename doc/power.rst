@@ -279,9 +279,11 @@ a_no_cancel_after_stop         no return to awake from a step after the window s
 a_entry_bound                  every entry ends asleep or cancelled within 40 clocks
 ============================== ===============================================================
 
-``make formal-power-ctrl`` (the prove task, ``abc pdr``) proves all of them without a depth limit,
-and runs in ``make formal``. ``make formal-bmc`` runs the bmc task outside CI, which checks them to
-depth 44 with ``abc bmc3``. A bound of 39 fails in BMC, so 40 is tight at this size. It is the sum of the steps: up to
+``make formal-power-ctrl`` proves all of them by PDR without a depth limit, and runs in ``make
+formal``. It runs two tasks side by side, because ``a_entry_bound`` is proven only at about 47
+frames and took most of the run time when it shared the search with the others: the entry task
+holds that property alone, and the prove task the other ten. ``make formal-bmc`` runs the bmc task
+outside CI, which checks all eleven to depth 44 with ``abc bmc3``. A bound of 39 fails in BMC, so 40 is tight at this size. It is the sum of the steps: up to
 three boundary gaps, the FFT latency after the stop, ``SETTLE_CLOCKS + 1``, ``drain_timeout + 1``
 (at most 8 here), the flush latency and the last idle wait. At full size the same sum gives three
 symbol periods, plus the FFT and fine-timing latency after the last boundary (about 42,500 clocks

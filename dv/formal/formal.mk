@@ -6,7 +6,8 @@ FORMAL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 SBY ?= sby
 
-# Unbounded proofs, run by make formal
+# Unbounded proofs, run by make formal. The power controller's entry bound, which PDR proves
+# only at about 47 frames, is a task of its own (entry) beside the other ten properties.
 FORMAL_PROOFS := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl \
 	equalizer/msh_eq_output regfile/msh_regfile
 
@@ -17,7 +18,7 @@ FORMAL_BOUNDED := chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
 
 formal-fft: $(FORMAL_BUILD)/fft/prove.pass
 formal-chan-est: $(FORMAL_BUILD)/chan_est/prove.pass
-formal-power-ctrl: $(FORMAL_BUILD)/power_ctrl/prove.pass
+formal-power-ctrl: $(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/prove.pass
 formal-equalizer: $(FORMAL_BUILD)/equalizer/prove.pass
 formal-regfile: $(FORMAL_BUILD)/regfile/prove.pass
 formal-bmc: $(foreach proof,$(FORMAL_BOUNDED),$(FORMAL_BUILD)/$(dir $(proof))bmc.pass)
@@ -37,4 +38,5 @@ $(FORMAL_BUILD)/$(dir $(1))$(2).pass: FORCE
 endef
 
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof),prove)))
+$(eval $(call formal_rule,power_ctrl/msh_power_ctrl,entry))
 $(foreach proof,$(FORMAL_BOUNDED),$(eval $(call formal_rule,$(proof),bmc)))

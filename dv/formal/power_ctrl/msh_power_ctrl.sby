@@ -1,21 +1,26 @@
 [tasks]
 prove
+entry
 bmc
 
 [options]
 timeout 600
 prove: mode prove
+entry: mode prove
 bmc: mode bmc
 bmc: depth 44
 
 [engines]
 prove: abc pdr
+entry: abc pdr
 bmc: abc bmc3
 
 [script]
 read_slang msh_pkg.sv msh_power_pkg.sv msh_power_keeper.sv msh_power_ctrl.sv msh_power_ctrl_formal.sv --top msh_power_ctrl_formal
 prep -top msh_power_ctrl_formal
 async2sync
+prove: chformal -remove c:a_entry_bound
+entry: chformal -remove t:$assert c:a_entry_bound %d
 
 [files]
 ../../../rtl/common/msh_pkg.sv
