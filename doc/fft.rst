@@ -264,4 +264,4 @@ and 8K maximum builds, with random initial register values, and runs:
 ``make test-fft-long`` repeats the accuracy runs with ten more seeds and runs 24 symbols at the 8K
 rate. ``make formal-fft`` proves with SymbiYosys, unbounded (PDR), that the 2K build's role table
 never gives one role to two banks and that the engine's two roles exist exactly while a transform
-job runs, with every input free.
+job runs, with every input free. ``make formal-bmc`` also checks both to depth 24, outside CI.

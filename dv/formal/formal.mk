@@ -12,7 +12,7 @@ FORMAL_PROOFS := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_powe
 	equalizer/msh_eq_output regfile/msh_regfile
 
 # Bounded checks of the same properties, run outside CI
-FORMAL_BOUNDED := chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
+FORMAL_BOUNDED := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
 
 .PHONY: formal-fft formal-chan-est formal-power-ctrl formal-equalizer formal-regfile formal-bmc
 
