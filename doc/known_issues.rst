@@ -86,7 +86,7 @@ Features not yet built
      - state
    * - coverage and formal in CI
      - ``make coverage`` and ``make formal`` run outside CI (``make mutants`` runs in it).
-       ``make formal`` passed on this release in 7.7 minutes. Coverage counts the unit suites
+       ``make -j2 formal`` passed on this release in 50 s. Coverage counts the unit suites
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
@@ -225,3 +225,10 @@ Weaknesses
   cold-start runs judge each symbol by its hard decisions against the model's as well as by its
   MER. The ISI-free check reads ``FINE_TIMING_STATUS`` from six symbols after ``TRACK_LOCK``,
   because a CIR describes a window a few symbols old.
+* The register-file testbench (``make test-regfile``) leaves ``psel`` low for at least one clock
+  between transfers, so it never drives a setup phase in the clock after a completion. A copy of
+  the slave that kept its setup register after a completion passed it in the simulator, and only
+  ``make formal-regfile`` (``a_access_decoded``) catches that fault.
+* The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
+  so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
+  framer and the output stage only, with the datapath's markers and carriers free.
