@@ -205,8 +205,10 @@ but the two-clock input rule would then need a FIFO that can overflow.
 
 The Farrow interpolator keeps the last four filtered samples ``x[-1]`` to ``x[2]`` per rail and
 evaluates ``((c3 mu + c2) mu + c1) mu + x[0]`` by Horner's rule, where each ``c_p`` is a fixed
-weighted sum of the four samples (12 constant products, registered). The rails share three Horner
-multipliers. Each Horner step takes three clocks: the coefficient is split at bit 12 into two
+weighted sum of the four samples. Each of the 12 constant products is taken as two partial
+products on the weight split at bit 8, registered with the window, and the halves are added in the
+next clock, because a whole constant product in one clock left no margin at 64 MHz. The rails
+share three Horner multipliers. Each Horner step takes three clocks: the coefficient is split at bit 12 into two
 partial products with ``mu``, these are summed with the rounding, and the sum is added to the next
 coefficient. The weights are not Lagrange's. At the edge of an 8 MHz channel (0.238 of the ADC
 rate) a cubic Lagrange interpolator loses up to 0.9 dB depending on ``mu``, and the pattern of

@@ -299,6 +299,7 @@ module msh_acquisition
   logic                          decided_close_q;
   logic       [SAMPLE_CNT_W-1:0] decided_symbol;
   logic       [             1:0] decide_wait_q;
+  logic       [             3:0] guard_pass_q;
 
   always_comb begin
     best_low = (peak_ratio_q[1] > peak_ratio_q[0]) ? peak_ratio_q[1] : peak_ratio_q[0];
@@ -349,7 +350,19 @@ module msh_acquisition
       end
     end
     if (!cfg.guard_auto) decided_guard = cfg.guard;
-    decided_pass = peak_ratio_q[decided_guard] >= RATIO_W'(cfg.acq_guard_threshold);
+    decided_pass = guard_pass_q[decided_guard];
+  end
+
+  // The threshold test of each guard is registered ahead of the choice, which is too long a path
+  // to be followed by a 17-bit compare. The ratios are final from the first decide clock on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_pass_q <= '0;
+    end else if (state_q == ST_DECIDE) begin
+      for (int index = 0; index < 4; index++) begin
+        guard_pass_q[index] <= peak_ratio_q[index] >= RATIO_W'(cfg.acq_guard_threshold);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,7 +8,9 @@
 // the mu pattern spreads that error onto other carriers. The table is a least-squares fit to an
 // ideal delay over the 8 MHz occupied band, exact at mu = 0, and serves every narrower channel.
 // Each Horner product is taken as two partial products on the coefficient split at COEF_LOW_W,
-// then summed with its rounding, then added to the next coefficient, one clock each.
+// then summed with its rounding, then added to the next coefficient, one clock each. The weighted
+// taps are split the same way, at WEIGHT_LOW_W: the two halves are taken from the window as it is
+// registered and added in the next clock, because one constant product per clock missed 64 MHz.
 
 module msh_resampler_farrow
   import msh_pkg::*;
@@ -33,6 +35,9 @@ module msh_resampler_farrow
   localparam int FARROW_COEF_W = 17;
   localparam int FARROW_COEF_FRAC = 14;
   localparam int TAP_PRODUCT_W = IN_W + FARROW_COEF_W;
+  localparam int WEIGHT_LOW_W = 8;
+  localparam int WEIGHT_HIGH_W = FARROW_COEF_W - WEIGHT_LOW_W;
+  localparam int TAP_HALF_W = IN_W + WEIGHT_HIGH_W;
   localparam int TAP_SUM_W = TAP_PRODUCT_W + 2;
   localparam int HORNER_PRODUCT_W = COEF_FULL_W + MU_W + 1;
   localparam int OUT_SHIFT = MU_W + IN_FRAC + GUARD;
@@ -60,6 +65,16 @@ module msh_resampler_farrow
       '{17'sd16655, 17'sd10194, -17'sd10482},
       '{-17'sd4003, 17'sd310, 17'sd3711}
   };
+  typedef logic signed [FARROW_COEF_W-1:0] weight_t;
+
+  function automatic logic signed [WEIGHT_HIGH_W:0] weight_low(input weight_t weight);
+    return (WEIGHT_HIGH_W + 1)'(weight & weight_t'((1 << WEIGHT_LOW_W) - 1));
+  endfunction
+
+  function automatic logic signed [WEIGHT_HIGH_W:0] weight_high(input weight_t weight);
+    return (WEIGHT_HIGH_W + 1)'(weight >>> WEIGHT_LOW_W);
+  endfunction
+
   localparam logic signed [TAP_SUM_W-1:0] TAP_ROUND = TAP_SUM_W'(1) <<<
       (FARROW_COEF_FRAC - GUARD - 1);
   localparam logic signed [PART_SUM_W-1:0] MU_ROUND = PART_SUM_W'(1) <<< (MU_W - COEF_LOW_W - 1);
@@ -113,7 +128,10 @@ module msh_resampler_farrow
   // Pipeline
   logic        [              STAGES-1:0] valid_q;
   logic        [              STAGES-1:0] rail_q;
-  logic signed [                IN_W-1:0] window_f0_q     [              4];
+  logic signed [          TAP_HALF_W-1:0] tap_low_f0_q    [              4] [3];
+  logic signed [          TAP_HALF_W-1:0] tap_high_f0_q   [              4] [3];
+  logic signed [                IN_W-1:0] window          [              4];
+  logic signed [                IN_W-1:0] c0_f0_q;
   logic        [                MU_W-1:0] mu_q            [    STEP1_STAGE];
   logic signed [       TAP_PRODUCT_W-1:0] tap_product_f1_q[              4] [3];
   logic signed [           TAP_SUM_W-1:0] tap_sum_f1      [              3];
@@ -200,13 +218,25 @@ module msh_resampler_farrow
     end
   end
 
-  // f0: window
+  // f0: window and the two halves of each weighted tap
+  assign window[0] = x_m1;
+  assign window[1] = x_0;
+  assign window[2] = x_1;
+  assign window[3] = x_2;
+
   always_ff @(posedge clk) begin
     if (in_valid && emit_rail) begin
-      window_f0_q[0] <= x_m1;
-      window_f0_q[1] <= x_0;
-      window_f0_q[2] <= x_1;
-      window_f0_q[3] <= x_2;
+      for (int tap = 0; tap < 4; tap++) begin
+        for (int power = 0; power < 3; power++) begin
+          tap_low_f0_q[tap][power] <= TAP_HALF_W'(window[tap]) * TAP_HALF_W'(weight_low(
+              FARROW_COEF[tap][power]
+          ));
+          tap_high_f0_q[tap][power] <= TAP_HALF_W'(window[tap]) * TAP_HALF_W'(weight_high(
+              FARROW_COEF[tap][power]
+          ));
+        end
+      end
+      c0_f0_q <= x_0;
     end
   end
 
@@ -215,11 +245,11 @@ module msh_resampler_farrow
     if (valid_q[0]) begin
       for (int tap = 0; tap < 4; tap++) begin
         for (int power = 0; power < 3; power++) begin
-          tap_product_f1_q[tap][power] <= TAP_PRODUCT_W'(window_f0_q[tap])
-              * TAP_PRODUCT_W'(FARROW_COEF[tap][power]);
+          tap_product_f1_q[tap][power] <= (TAP_PRODUCT_W'(tap_high_f0_q[tap][power])
+              <<< WEIGHT_LOW_W) + TAP_PRODUCT_W'(tap_low_f0_q[tap][power]);
         end
       end
-      c0_f1_q <= window_f0_q[1];
+      c0_f1_q <= c0_f0_q;
     end
   end
 
