@@ -64,7 +64,10 @@ Tracking
 --------
 
 The receiver state follows the cold path after a reset or a start, and the warm path when
-``pwr_track_warm_start`` comes in the first clock out of reset (see Warm path below).
+``pwr_track_warm_start`` comes in the first clock out of reset (see Warm path below). The state
+machine, its watchdog and the lock-loss and warm-path decisions are in ``msh_sync_track_state``,
+and the output registers (window, FFT and fine-timing enables, loop words, status) are in
+``msh_sync_track_outputs``.
 
 ========== ======================================================= ===========================
 state      what happens                                            leaves on
@@ -90,7 +93,9 @@ and the first equalized symbols. Fine timing then places the window from the CIR
 
 The FFT's enable ``track_fft_enable`` is the window's enable ORed with its value one clock
 earlier. The window's last fill write reaches the FFT two clocks after the window's enable drops,
-so the FFT must keep its banks one clock longer than the window runs.
+so the FFT must keep its banks one clock longer than the window runs. Fine timing's enable
+``track_ft_enable`` is high from the clock after the unit enters TRACK to the clock after it
+leaves, so fine timing requests moves only while the loops track.
 
 An acquisition failure (``acq_track_fail``) restarts acquisition at once. If acquisition answers
 neither done nor fail within ``2^WATCHDOG_LOG2`` clocks (parameter, default 22, about 71 symbols
@@ -487,8 +492,8 @@ after a restart that keeps the correction
 =============================================== ===============================================
 
 The testbench checks every ``track_ce_invalidate`` pulse, and its absence in every other clock,
-against a scoreboard of the pull-in rule, and checks ``track_fft_enable``, ``track_pwr_locked``
-and ``track_pwr_rate`` in every clock. It also checks ``track_ce_phase_valid`` and
+against a scoreboard of the pull-in rule, and checks ``track_fft_enable``, ``track_ft_enable``,
+``track_pwr_locked`` and ``track_pwr_rate`` in every clock. It also checks ``track_ce_phase_valid`` and
 ``track_ce_phase_step`` in every clock against the loop's measurements (176 steps sent and 3 low
 symbols held back in ``test-track-sync-12``).
 

@@ -254,6 +254,8 @@ track_tps_seed_*             out                        TPS seed from the search
 track_all_mode, _guard       out                        current mode and guard
 track_fft_mode               out  msh_mode_e            transform size
 track_fft_enable             out  logic                 FFT enable, the window's one clock longer
+track_ft_enable              out  logic                 fine timing enable, state TRACK one clock
+                                                        later
 track_seq_*                  out                        sequencer control
 track_cond_nco_freq, _load   out                        NCO
 track_rsmp_rate_corr, _load  out                        resampler

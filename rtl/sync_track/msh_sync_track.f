@@ -6,4 +6,6 @@ rtl/sync_track/msh_sync_track_rate.sv
 rtl/sync_track/msh_sync_track_pull_in.sv
 rtl/sync_track/msh_sync_track_warm.sv
 rtl/sync_track/msh_sync_track_seed.sv
+rtl/sync_track/msh_sync_track_state.sv
+rtl/sync_track/msh_sync_track_outputs.sv
 rtl/sync_track/msh_sync_track.sv

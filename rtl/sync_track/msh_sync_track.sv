@@ -72,6 +72,7 @@ module msh_sync_track
     output msh_guard_e                           track_all_guard,
     output msh_mode_e                            track_fft_mode,
     output logic                                 track_fft_enable,
+    output logic                                 track_ft_enable,
     output msh_mode_e                            track_seq_mode,
     output msh_guard_e                           track_seq_guard,
     output logic                                 track_seq_search,
@@ -103,12 +104,9 @@ module msh_sync_track
   localparam logic [1:0] STORE_PILOTS = 2'd3;
 
   msh_rx_state_e state_q;
-  logic [WATCHDOG_LOG2:0] watchdog_q;
   logic watchdog_expired;
   logic tps_start_q;
   logic restart_q;
-  logic [3:0] search_failures_q;
-  logic [3:0] search_symbols_q;
   msh_acq_result_t result_q;
   logic result_valid_q;
   logic search_done_q;
@@ -122,7 +120,6 @@ module msh_sync_track
   logic warm_fail;
   logic warm_fail_q;
   logic warm_restore_q;
-  logic verify_pass;
   logic search_state;
   logic [CAR_IDX_W-1:0] mode_carriers;
   logic [TPS_MAP_ADDR_W-1:0] tps_base;
@@ -138,13 +135,10 @@ module msh_sync_track
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SAMPLE_CNT_W-1:0] warm_window_start;
   logic [SYM_CNT_W-1:0] warm_count;
-  logic signed [NCO_FREQ_W-1:0] nco_base_q;
-  logic signed [RATE_W-1:0] rate_base_q;
   logic signed [NCO_FREQ_W-1:0] loop_nco_word;
   logic loop_nco_load;
   logic signed [RATE_W-1:0] rate_corr;
   logic rate_load;
-  logic win_enable_q;
 
   // submodule wiring
   logic search_start;
@@ -184,131 +178,43 @@ module msh_sync_track
   logic [SAMPLE_CNT_W-1:0] win_backoff;
   logic run;
   logic acquire_done;
-  logic acquire_fail;
   logic lock_lost;
-  logic search_exhausted;
-  logic search_stalled;
-  logic set_timeout;
 
   assign run = cfg.run;
-  assign watchdog_expired = watchdog_q[WATCHDOG_LOG2];
-  assign acquire_done = (state_q == RX_ACQUIRE) && !restart_q && acq_track_done;
-  assign acquire_fail = (state_q == RX_ACQUIRE) && !restart_q && !acq_track_done
-      && (acq_track_fail || watchdog_expired);
-  assign search_state = (state_q == RX_SEARCH) || (state_q == RX_VERIFY);
-  assign search_stalled = search_state && win_all_boundary
-      && (search_symbols_q == 4'(SEARCH_SYMBOL_LIMIT - 1));
-  assign search_exhausted = (search_failures_q >= cfg.search_retries);
-  assign set_timeout = (state_q == RX_SET) && !win_all_boundary && watchdog_expired;
-  assign lock_lost = (state_q == RX_TRACK) && (loop_lock_loss || tps_track_sync_loss);
-
-  // Warm path decisions: the check passed in its gate, and the search datapath found the retained
-  // offset again
-  assign warm_accept = (state_q == RX_WARM_CHECK) && warm_answer_q;
-  assign verify_pass = search_success && (search_offset == track_seq_offset);
-  assign warm_fail = run && (((state_q == RX_WARM_CHECK) && !warm_answer_q
-      && (acq_track_fail || watchdog_expired))
-      || ((state_q == RX_VERIFY) && ((search_done_q && !verify_pass) || search_stalled)));
 
   // Receiver state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= RX_IDLE;
-      restart_q <= 1'b0;
-      search_failures_q <= '0;
-      search_symbols_q <= '0;
-    end else if (!run) begin
-      state_q   <= RX_IDLE;
-      restart_q <= 1'b0;
-    end else begin
-      restart_q <= 1'b0;
-      case (state_q)
-        RX_IDLE: begin
-          if (pwr_track_warm_start) begin
-            state_q <= RX_WARM_CHECK;
-          end else begin
-            state_q   <= RX_ACQUIRE;
-            restart_q <= 1'b1;
-          end
-        end
-        RX_WARM_CHECK: begin
-          if (warm_accept) begin
-            state_q <= RX_VERIFY;
-            search_symbols_q <= '0;
-          end else if (warm_fail) begin
-            state_q   <= RX_ACQUIRE;
-            restart_q <= 1'b1;
-          end
-        end
-        RX_VERIFY: begin
-          if (win_all_boundary) begin
-            search_symbols_q <= search_symbols_q + 1'b1;
-          end
-          if (search_done_q && verify_pass) begin
-            state_q <= RX_TRACK;
-          end else if (warm_fail) begin
-            state_q   <= RX_ACQUIRE;
-            restart_q <= 1'b1;
-          end
-        end
-        RX_ACQUIRE: begin
-          if (acquire_done) begin
-            state_q <= RX_SET;
-          end else if (acquire_fail) begin
-            restart_q <= 1'b1;
-          end
-        end
-        RX_SET: begin
-          if (win_all_boundary) begin
-            state_q <= RX_SEARCH;
-            search_failures_q <= '0;
-            search_symbols_q <= '0;
-          end else if (set_timeout) begin
-            state_q   <= RX_ACQUIRE;
-            restart_q <= 1'b1;
-          end
-        end
-        RX_SEARCH: begin
-          if (win_all_boundary) begin
-            search_symbols_q <= search_symbols_q + 1'b1;
-          end
-          if (search_done_q && search_success) begin
-            state_q <= RX_TRACK;
-          end else if ((search_done_q && !search_success) || search_stalled) begin
-            search_symbols_q <= '0;
-            if (search_exhausted) begin
-              state_q   <= RX_ACQUIRE;
-              restart_q <= 1'b1;
-            end else begin
-              search_failures_q <= search_failures_q + 1'b1;
-            end
-          end
-        end
-        RX_TRACK: begin
-          if (lock_lost) begin
-            state_q   <= RX_ACQUIRE;
-            restart_q <= 1'b1;
-          end
-        end
-        default: begin
-          state_q <= RX_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Watchdog of acquisition, warm check and window set, restarted on every state change
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watchdog_q <= '0;
-    end else if (restart_q
-        || !(state_q == RX_ACQUIRE || state_q == RX_SET || state_q == RX_WARM_CHECK)
-        || ((state_q == RX_ACQUIRE || state_q == RX_WARM_CHECK) && acq_track_done)) begin
-      watchdog_q <= '0;
-    end else if (!watchdog_expired) begin
-      watchdog_q <= watchdog_q + 1'b1;
-    end
-  end
+  msh_sync_track_state #(
+      .WATCHDOG_LOG2      (WATCHDOG_LOG2),
+      .SEARCH_SYMBOL_LIMIT(SEARCH_SYMBOL_LIMIT)
+  ) u_state (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run                 (run),
+      .cfg_search_retries  (cfg.search_retries),
+      .pwr_track_warm_start(pwr_track_warm_start),
+      .acq_track_done      (acq_track_done),
+      .acq_track_fail      (acq_track_fail),
+      .win_all_boundary    (win_all_boundary),
+      .tps_track_sync_loss (tps_track_sync_loss),
+      .warm_answer         (warm_answer_q),
+      .search_done         (search_done),
+      .search_success      (search_success),
+      .search_offset       (search_offset),
+      .verify_offset       (track_seq_offset),
+      .loop_lock_loss      (loop_lock_loss),
+      .state               (state_q),
+      .restart             (restart_q),
+      .watchdog_expired    (watchdog_expired),
+      .acquire_done        (acquire_done),
+      .search_state        (search_state),
+      .search_finished     (search_done_q),
+      .search_start        (search_start),
+      .search_clear        (search_clear),
+      .lock_lost           (lock_lost),
+      .warm_accept         (warm_accept),
+      .warm_fail           (warm_fail),
+      .track_reg_events    (track_reg_events)
+  );
 
   // Acquisition control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -412,22 +318,6 @@ module msh_sync_track
       .track_tps_seed_bit    (track_tps_seed_bit)
   );
 
-  // Window count and position from the keeper, loaded with the warm window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_win_count_load <= 1'b0;
-    end else begin
-      track_win_count_load <= warm_window_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (warm_window_load) begin
-      track_win_count <= warm_count;
-      track_win_pos   <= pwr_track_retain.win_pos;
-    end
-  end
-
   // Acquisition result, or the retained mode and guard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,31 +340,6 @@ module msh_sync_track
     end
   end
 
-  // Window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_win_enable <= 1'b0;
-      track_win_load   <= 1'b0;
-    end else begin
-      // The enable rises with the load, which the window ignores while disabled
-      track_win_enable <= run && (acquire_done || warm_window_load || warm_window_q
-          || state_q == RX_SET || search_state || state_q == RX_TRACK) && !restart_q && !warm_fail;
-      track_win_load <= acquire_done || warm_window_load;
-    end
-  end
-
-  // The window's last fill write reaches the FFT two clocks after the window's enable drops, so
-  // the FFT keeps its banks one clock longer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_enable_q <= 1'b0;
-    end else begin
-      win_enable_q <= track_win_enable;
-    end
-  end
-
-  assign track_fft_enable = track_win_enable || win_enable_q;
-
   // The cyclic-prefix peak sits later than the first path when echoes trail it, so A and A+1 of
   // the search would take intersymbol interference from the next symbol. We start the first
   // window Ng/8 early, and fine timing places it once tracking runs. A warm window continues the
@@ -490,20 +355,6 @@ module msh_sync_track
   assign track_seq_mode = result_q.mode;
   assign track_seq_guard = result_q.guard;
   assign track_all_state = state_q;
-
-  // Search, or verification of the retained offset on tracked walks
-  assign search_start = run && ((state_q == RX_SET && win_all_boundary) || warm_accept
-      || (state_q == RX_SEARCH && ((search_done_q && !search_success) || search_stalled)
-      && !search_exhausted));
-  assign search_clear = !run || restart_q || search_stalled || warm_fail;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      search_done_q <= 1'b0;
-    end else begin
-      search_done_q <= search_done && search_state;
-    end
-  end
 
   // Walks are tracked from the verification on, so W+2 and W+3 are equalized
   always_ff @(posedge clk or negedge rst_n) begin
@@ -681,47 +532,6 @@ module msh_sync_track
       .track_rsmp_rate_load(rate_load)
   );
 
-  // Retained loop state: the NCO word and the rate correction at sleep are bases under the loops'
-  // own outputs. A PI loop restarted on its last output as a base behaves as the restored loop,
-  // so no integrator is retained.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nco_base_q <= '0;
-    end else if (warm_begin) begin
-      nco_base_q <= pwr_track_retain.nco_freq;
-    end else if (restart_q) begin
-      nco_base_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rate_base_q <= '0;
-    end else if (warm_begin) begin
-      rate_base_q <= pwr_track_retain.rate_corr;
-    end else if (rate_clear) begin
-      rate_base_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_cond_nco_freq  <= '0;
-      track_cond_nco_load  <= 1'b0;
-      track_rsmp_rate_corr <= '0;
-      track_rsmp_rate_load <= 1'b0;
-    end else begin
-      track_cond_nco_load  <= loop_nco_load || warm_restore_q;
-      track_rsmp_rate_load <= rate_load || warm_restore_q;
-      if (loop_nco_load || warm_restore_q) begin
-        track_cond_nco_freq <= nco_base_q + (loop_nco_load ? loop_nco_word : '0);
-      end
-      if (rate_load || warm_restore_q) begin
-        track_rsmp_rate_corr <= rate_base_q + rate_corr;
-      end
-    end
-  end
-
   // Pull-in of the sampling loop after an acquisition from scratch
   msh_sync_track_pull_in u_pull_in (
       .clk                 (clk),
@@ -737,52 +547,55 @@ module msh_sync_track
       .track_ce_invalidate (track_ce_invalidate)
   );
 
-  // Common phase step of the last trusted symbol, for the estimator's held pilots
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_ce_phase_valid <= 1'b0;
-      track_ce_phase_step  <= '0;
-    end else begin
-      track_ce_phase_valid <= loop_measured && loop_locked;
-      if (loop_measured && loop_locked) begin
-        track_ce_phase_step <= loop_phase_error;
-      end
-    end
-  end
-
-  // Power controller: lock and the resampler step in force
-  assign track_pwr_locked = (state_q == RX_TRACK);
-  assign track_pwr_rate   = cfg.rate_nominal + RATE_W'(track_rsmp_rate_corr);
-
-  // Status
-  always_comb begin
-    track_reg_status = '0;
-    track_reg_status.rx_state = state_q;
-    track_reg_status.acq_done = result_valid_q;
-    track_reg_status.search_done = (state_q == RX_TRACK);
-    track_reg_status.track_lock = (state_q == RX_TRACK) && loop_locked;
-    track_reg_status.tps_lock = tps_track_lock;
-    track_reg_status.acq = result_q;
-    track_reg_status.int_offset = track_seq_offset;
-    track_reg_status.pilot_phase = track_seq_pilot_phase;
-    track_reg_status.nco_freq = track_cond_nco_freq;
-    track_reg_status.rate_corr = track_rsmp_rate_corr;
-    track_reg_status.search_metric = search_metric;
-  end
-
-  // Events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_reg_events <= '0;
-    end else begin
-      track_reg_events <= '0;
-      track_reg_events.acq_done <= acquire_done;
-      track_reg_events.acq_fail <= acquire_fail || set_timeout;
-      track_reg_events.search_fail <= (state_q == RX_SEARCH)
-          && ((search_done_q && !search_success) || search_stalled);
-      track_reg_events.lock_loss <= lock_lost;
-      track_reg_events.warm_fail <= warm_fail;
-    end
-  end
+  // Output registers
+  msh_sync_track_outputs u_outputs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .run                  (run),
+      .cfg_rate_nominal     (cfg.rate_nominal),
+      .state                (state_q),
+      .restart              (restart_q),
+      .acquire_done         (acquire_done),
+      .search_state         (search_state),
+      .warm_begin           (warm_begin),
+      .warm_restore         (warm_restore_q),
+      .warm_window_load     (warm_window_load),
+      .warm_window_held     (warm_window_q),
+      .warm_fail            (warm_fail),
+      .warm_count           (warm_count),
+      .retain_win_pos       (pwr_track_retain.win_pos),
+      .retain_nco_freq      (pwr_track_retain.nco_freq),
+      .retain_rate_corr     (pwr_track_retain.rate_corr),
+      .loop_nco_word        (loop_nco_word),
+      .loop_nco_load        (loop_nco_load),
+      .loop_measured        (loop_measured),
+      .loop_locked          (loop_locked),
+      .loop_phase_error     (loop_phase_error),
+      .rate_corr            (rate_corr),
+      .rate_load            (rate_load),
+      .rate_clear           (rate_clear),
+      .result_valid         (result_valid_q),
+      .result               (result_q),
+      .tps_track_lock       (tps_track_lock),
+      .track_seq_offset     (track_seq_offset),
+      .track_seq_pilot_phase(track_seq_pilot_phase),
+      .search_metric        (search_metric),
+      .track_win_enable     (track_win_enable),
+      .track_win_load       (track_win_load),
+      .track_win_count_load (track_win_count_load),
+      .track_win_count      (track_win_count),
+      .track_win_pos        (track_win_pos),
+      .track_fft_enable     (track_fft_enable),
+      .track_ft_enable      (track_ft_enable),
+      .track_cond_nco_freq  (track_cond_nco_freq),
+      .track_cond_nco_load  (track_cond_nco_load),
+      .track_rsmp_rate_corr (track_rsmp_rate_corr),
+      .track_rsmp_rate_load (track_rsmp_rate_load),
+      .track_ce_phase_valid (track_ce_phase_valid),
+      .track_ce_phase_step  (track_ce_phase_step),
+      .track_pwr_locked     (track_pwr_locked),
+      .track_pwr_rate       (track_pwr_rate),
+      .track_reg_status     (track_reg_status)
+  );
 
 endmodule

@@ -135,6 +135,7 @@ module msh_ofdm_rx
   logic track_acq_abort;
   logic track_win_enable;
   logic track_fft_enable;
+  logic track_ft_enable;
   logic track_win_load;
   logic [SAMPLE_CNT_W-1:0] track_win_start;
   logic track_win_count_load;
@@ -206,7 +207,6 @@ module msh_ofdm_rx
   logic tps_reg_syndrome;
   logic tps_reg_change;
   logic track_tps_start;
-  logic track_locked_q;
 
   // Fine timing
   msh_move_t ft_win_move;
@@ -217,7 +217,6 @@ module msh_ofdm_rx
   logic ft_fft_rd;
   logic [FFT_ADDR_W-2:0] ft_fft_addr;
   logic ft_fft_done;
-  logic ft_enable;
   logic ft_busy;
   logic track_ft_warm;
   msh_ft_profile_t ft_pwr_profile;
@@ -720,6 +719,7 @@ module msh_ofdm_rx
       .track_all_guard       (track_all_guard),
       .track_fft_mode        (track_fft_mode),
       .track_fft_enable      (track_fft_enable),
+      .track_ft_enable       (track_ft_enable),
       .track_seq_mode        (track_seq_mode),
       .track_seq_guard       (track_seq_guard),
       .track_seq_search      (track_seq_search),
@@ -795,15 +795,6 @@ module msh_ofdm_rx
       .eq_busy        (eq_busy)
   );
 
-  // Tracking state, registered for fine timing
-  always_ff @(posedge clk_carrier or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      track_locked_q <= 1'b0;
-    end else if (track_locked_q != track_pwr_locked) begin
-      track_locked_q <= track_pwr_locked;
-    end
-  end
-
   msh_tps u_tps (
       .clk                   (clk_carrier),
       .rst_n                 (core_rst_n),
@@ -838,16 +829,13 @@ module msh_ofdm_rx
       .tps_reg_change        (tps_reg_change)
   );
 
-  // Fine timing moves the window only while the receiver tracks
-  assign ft_enable = track_locked_q;
-
   msh_fine_timing u_fine_timing (
       .clk              (clk_ft),
       .rst_n            (core_rst_n),
       .cfg              (cfg),
       .track_all_mode   (track_all_mode),
       .track_all_guard  (track_all_guard),
-      .ft_enable        (ft_enable),
+      .ft_enable        (track_ft_enable),
       .track_ft_warm    (track_ft_warm),
       .ce_fft_done      (ce_fft_done),
       .ce_invalidate    (ce_invalidate),

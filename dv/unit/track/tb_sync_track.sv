@@ -53,6 +53,7 @@ module tb_sync_track;
   msh_guard_e track_all_guard;
   msh_mode_e track_fft_mode;
   logic track_fft_enable;
+  logic track_ft_enable;
   msh_mode_e track_seq_mode;
   msh_guard_e track_seq_guard;
   logic track_seq_search;
@@ -120,6 +121,7 @@ module tb_sync_track;
       .track_all_guard       (track_all_guard),
       .track_fft_mode        (track_fft_mode),
       .track_fft_enable      (track_fft_enable),
+      .track_ft_enable       (track_ft_enable),
       .track_seq_mode        (track_seq_mode),
       .track_seq_guard       (track_seq_guard),
       .track_seq_search      (track_seq_search),
@@ -188,13 +190,21 @@ module tb_sync_track;
 
   // Outputs for the FFT and the power controller, every clock
   logic win_enable_before = 1'b0;
+  logic locked_before = 1'b0;
   int   fft_tail_count = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       win_enable_before <= 1'b0;
+      locked_before <= 1'b0;
     end else begin
       win_enable_before <= track_win_enable;
+      locked_before <= track_all_state == RX_TRACK;
+      if (track_ft_enable != locked_before) begin
+        $error("fine timing enable %b with the lock %b a clock before", track_ft_enable,
+               locked_before);
+        errors++;
+      end
       if (track_fft_enable != (track_win_enable || win_enable_before)) begin
         $error("FFT enable %b with the window enable %b now and %b a clock before",
                track_fft_enable, track_win_enable, win_enable_before);
