@@ -48,14 +48,6 @@ Failing tests and missed targets
        the 0.95 required (0.985 before the estimator's held-pilot turn). In a run of the turn
        before the synthesis pipelining and the guard test were added, it read 0.948 and failed. After the turn fine timing makes only its placement move on this seed (+123
        samples), where it used to add corrections of -1 and -9 samples.
-   * - 64 MHz in synthesis (``make synth``)
-     - With the synthesis tool's layout estimate the default build meets the clock by +0.004 ns.
-       Before layout repair three ends still fail, by up to 0.181 ns: two bits of the Farrow
-       interpolator's first tap product (``u_resampler.u_farrow``) and the acquisition's guard
-       decision (``u_acquisition.decided_pass_q``, after its new GI 1/8 relative level test).
-       One synthesis run earlier in this release, before the estimator's held-pilot turn and the
-       guard test were merged, had no failing end (+0.156 ns, layout estimate +0.11 ns). The
-       clock was not relaxed. The 2K layout figure is from that earlier run.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build. One zero-forced carrier sets it. In the last symbol the
