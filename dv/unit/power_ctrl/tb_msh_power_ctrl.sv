@@ -294,6 +294,8 @@ module tb_msh_power_ctrl;
   longint      gate_cycle = -1;
   int          sink_at_gate = -1;
   msh_retain_t retain_at_gate;
+  msh_retain_t retain_last;
+  msh_retain_t retain_at_restore;
   msh_keeper_t keeper_at_restore;
   logic        tuner_prev = 1'b1;
   logic        carrier_prev = 1'b1;
@@ -338,6 +340,7 @@ module tb_msh_power_ctrl;
       end
       if (pwr_restore) begin
         restore_cycle = cyc;
+        retain_at_restore = retain_out;
         keeper_at_restore = pwr_keeper;
         asleep_low_at_restore = !pwr_reg_asleep;
       end
@@ -357,7 +360,10 @@ module tb_msh_power_ctrl;
           errors++;
         end
       end
-      if (u_dut.retain_capture) retain_at_gate = retain_in;
+      // The gate g is the clock before the first asleep clock, and retain_out takes retain_in
+      // as it was in g
+      if (pwr_reg_asleep && asleep_cycle == cyc) retain_at_gate = retain_last;
+      retain_last  = retain_in;
       tuner_prev   = tuner_enable;
       carrier_prev = pwr_carrier_enable;
     end else begin
@@ -437,8 +443,56 @@ module tb_msh_power_ctrl;
     value.tps_word = {4'($urandom), $urandom, $urandom};
     value.tps_lock = 1'b1;
     value.frame_offset = SYM_CNT_W'($urandom_range(0, SYM_MOD - 1));
+    value.ft_profile = random_profile();
+    value.cond = random_cond();
     return value;
   endfunction
+
+  function automatic msh_ft_profile_t random_profile();
+    msh_ft_profile_t value;
+    value.valid = 1'($urandom);
+    value.first = FT_PATH_W'($urandom);
+    value.spread = FT_PATH_W'($urandom);
+    return value;
+  endfunction
+
+  function automatic msh_cond_retain_t random_cond();
+    msh_cond_retain_t value;
+    value.dc_i = COND_DC_W'($urandom);
+    value.dc_q = COND_DC_W'($urandom);
+    value.dc_stage = COND_DC_STAGE_W'($urandom);
+    value.iq_gain = COND_IQ_W'($urandom);
+    value.iq_phase = COND_IQ_W'($urandom);
+    return value;
+  endfunction
+
+  // Live input conditioning state and channel profile: new values in every clock, awake or
+  // asleep, so only a capture in the gate clock gives the retained value
+  bit retain_live = 1'b1;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1;
+      if (retain_live) begin
+        retain_in.ft_profile = random_profile();
+        retain_in.cond = random_cond();
+      end
+    end
+  end
+
+  // State handed over at the last restore: every field as in the gate clock, valid as given
+  task automatic check_retained(input bit valid, input string what);
+    check(restore_cycle >= 0, $sformatf("%s: no restore", what));
+    check(retain_at_restore.cond == retain_at_gate.cond, $sformatf(
+          "%s: conditioning state %h at the restore, %h in the gate clock", what,
+          retain_at_restore.cond, retain_at_gate.cond));
+    check(retain_at_restore.ft_profile == retain_at_gate.ft_profile, $sformatf(
+          "%s: channel profile %h at the restore, %h in the gate clock", what,
+          retain_at_restore.ft_profile, retain_at_gate.ft_profile));
+    check(retain_at_restore == {valid, retain_at_gate[$bits(msh_retain_t)-2:0]}, $sformatf(
+          "%s: retained state differs from the state in the gate clock", what));
+  endtask
 
   // Reference keeper from the stated arithmetic: E clocks after the last boundary are
   // floor(E / (4 rate)) elementary samples, rate exact in its fixed-point value
@@ -553,8 +607,8 @@ module tb_msh_power_ctrl;
           wake_time
           ));
     check(warm_cycle == restore_cycle && cold_cycle < 0, "warm start with the restore");
-    check(retain_out == {1'b1, retain_at_gate[$bits(msh_retain_t)-2:0]},
-          "retained state differs from the state captured at the gate");
+    check_retained(1'b1, "burst");
+    check(retain_out == retain_at_restore, "retained state changed after the restore");
     check(wake_events == 1, "one wake event");
     check(asleep_cycle == gate_cycle, "asleep flag rises with the gated groups");
     check(asleep_low_at_restore, "asleep flag still high in the restore clock");
@@ -694,6 +748,7 @@ module tb_msh_power_ctrl;
     check(asleep_cycle >= 0 && restore_cycle == asleep_cycle + 1,
           "warm path did not start in the clock after the entry finished");
     check(warm_cycle == restore_cycle, "warm start with the restore");
+    check_retained(1'b1, "late wake");
     check(hold_rise_cycle == asleep_cycle && hold_fall_cycle == restore_cycle + 1,
           "core reset not held from the one asleep clock to the clock after the restore");
     check(tuner_fall_cycle < 0, "tuner stayed on through a pending wake");
@@ -784,6 +839,8 @@ module tb_msh_power_ctrl;
     check(cold_cycle == request_cycle + 5000 && restore_cycle < 0 && warm_cycle < 0,
           "cold start at the wake time without a restore");
     check(!retain_out.valid, "retained state marked valid before lock");
+    check(retain_out == {1'b0, retain_at_gate[$bits(msh_retain_t)-2:0]},
+          "state before lock not taken in the gate clock");
     check(discard_count == 0, "no discard before lock");
     check(pwr_keeper == '0, "keeper given without a lock");
   endtask
@@ -806,6 +863,7 @@ module tb_msh_power_ctrl;
     wait_until_awake(25000);
     check(cold_cycle == request_cycle + 20000 && restore_cycle == cold_cycle && warm_cycle < 0,
           "cold start with the restore at the wake time");
+    check_retained(1'b1, "cold wake after a locked entry");
     check_keeper(restore_cycle - stop_cycle, track_pwr_rate, MODE_2K, GUARD_1_8, stop_count, 2.0);
     env_clear();
     wait_cycles(sym_clocks * 5 + 13);
@@ -816,6 +874,7 @@ module tb_msh_power_ctrl;
     wait_until_awake(25000);
     check(warm_cycle == request_cycle + 20000 && restore_cycle == warm_cycle && cold_cycle < 0,
           "warm start with WARM_START set in the wake clock");
+    check_retained(1'b1, "second entry");
   endtask
 
   // Reset in the middle of an entry, then a request in the first clock after reset
@@ -842,6 +901,7 @@ module tb_msh_power_ctrl;
           pwr_acq_enable_allow && tuner_enable && !pwr_win_stop && !pwr_reg_asleep &&
           !pwr_ce_invalidate && !pwr_eq_flush && !pwr_restore && !pwr_reg_wake,
         "outputs at their reset values during reset");
+    check(retain_out == '0, "retained state not cleared by the reset");
     wait_cycles(3);
     rst_n = 1'b1;
     log_clear();
@@ -973,6 +1033,7 @@ module tb_msh_power_ctrl;
               "cycle %0d: restore at %0d, want %0d", cycle, restore_cycle, expected_restore));
         check(warm_cycle == restore_cycle && cold_cycle < 0 && wake_events == 1,
               "warm start with the restore");
+        check_retained(1'b1, $sformatf("cycle %0d", cycle));
         check(discard_count == 3 && invalidate_count == 1, "three symbols discarded");
         check(stop_id == last_before + 3, "window stopped on the third symbol");
         check_keeper(restore_cycle - stop_cycle, track_pwr_rate, mode, guard, stop_count,
