@@ -23,6 +23,17 @@ the wake, while the tuner is off. The drift changes the carrier offset and delay
 the model computes the reference for the symbols after it with its own acquisition on the drifted
 signal. The receiver sees zeros from the tuner while ``tuner_enable`` is low.
 
+The reference's channel estimator starts empty at every warm or late wake, as the receiver's does
+(``carrier_path.rst``, Start and warm wake). The model's receiver runs through the off-time, so
+without that its first symbols after the wake would interpolate pilots of symbols sent while the
+tuner was off, which no receiver has. Its estimator restarts with W+2, the first symbol the warm
+path transforms. The model takes W+1 as the first symbol whose guard starts 24 or more elementary
+samples after the wake (the keeper's boundary lies about 8 samples ahead of the guard, the first
+resampled sample comes about 4 samples after the wake, and the check needs 12 more, see
+``tracking.rst``). While the slots fill, a grid position without a pilot on its earlier side holds
+its next pilot, turned back by its distance times the common phase step that the continual pilots
+of the symbols since the restart give.
+
 A burst can also change the transmitter's guard interval during the off-time (``new_guard``).
 The symbols from the first whole symbol after the drift point on are then sent with the new guard,
 with the same data, so each keeps its index and its carriers, and the symbol times after the

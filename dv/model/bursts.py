@@ -18,6 +18,12 @@ TAIL_MARGIN_SYMBOLS = 6
 # a running receiver leaves no output gap this long, the warm path always does
 QUIET_SYMBOLS = 2
 EXPECTS = ("warm", "warm_fail", "cancel", "late", "cold")
+# W+1, the warm check's symbol, is the first whose guard starts this many elementary samples
+# after the wake: the keeper's boundary lies about 8 samples before the guard, the core's first
+# resampled sample comes about 4.4 samples after the wake, and the check needs 12 more
+# (tracking.rst, Prediction and window). A wake within a few samples of that point may take the
+# next symbol.
+WARM_CHECK_LEAD = 24
 
 
 def _clock_of_tx(t_tx, start, g, ppm):
@@ -116,13 +122,25 @@ class Timeline:
         return Timeline(g.symbol_length, plan_json.get("guard_change"))
 
 
-def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_from, timeline):
+def warm_restart(burst, start, g, c, delay):
+    """Transmitted symbol W+2 of a warm wake, with which the channel estimator starts empty. The
+    core is held in reset through sleep, so no receiver has pilots from before it."""
+    wake_tx = _tx_of_clock(burst["wake"], start, g, c["ppm"])
+    check_symbol = int(np.ceil((wake_tx + WARM_CHECK_LEAD - delay) / g.symbol_length))
+    return check_symbol + 1
+
+
+def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_from, timeline,
+                       restarts=()):
     """Reference receiver on one drift segment; its symbols from keep_from (transmit time) on
-    replace the base reference's."""
+    replace the base reference's. restarts: transmitted symbols with which its channel estimator
+    starts empty."""
     full = 2 ** (c["adc_w"] - 1) - 1
-    got = rx.receive((adc_words[:, 0] + 1j * adc_words[:, 1]) / full, c["bandwidth"],
-                     ppm_correction=c["ppm"], window_margin=c["window_margin"])
     first_tx = start + first_adc * g.elementary_rate / (ADC_RATE_HZ * (1.0 + c["ppm"] * 1e-6))
+    times = [timeline_start(timeline, j) + tx_shift - first_tx for j in restarts]
+    got = rx.receive((adc_words[:, 0] + 1j * adc_words[:, 1]) / full, c["bandwidth"],
+                     ppm_correction=c["ppm"], window_margin=c["window_margin"],
+                     restart_times=times)
     window_tx = first_tx + (got.window_times - got.window_pos) - tx_shift
     tx_index = timeline.index(window_tx)
     limit = (2 ** 15 - 1) / 2 ** OUT_FRAC_BITS
@@ -138,7 +156,16 @@ def _segment_reference(adc_words, c, g, first_adc, tx_shift, start, ref, keep_fr
         ref["ref_mer"][j] = rx.mer_db(z, ref["carriers"][j], ref["data_mask"][j])
         replaced.append(int(j))
     return {"integer_offset": got.integer_offset, "frac_offset": float(got.acquisition.frac_offset),
-            "guard": got.geometry.guard, "symbols": replaced}
+            "guard": got.geometry.guard, "symbols": replaced,
+            "estimator_restarts": [int(j) for j in restarts]}
+
+
+def timeline_start(timeline, index):
+    """Transmit time of the start of transmitted symbol index (elementary samples)."""
+    if not timeline.change or index < timeline.change["symbol"]:
+        return index * timeline.length
+    first = timeline.change["symbol"]
+    return first * timeline.length + (index - first) * timeline.change["length"]
 
 
 def generate(test, outdir):
@@ -199,12 +226,28 @@ def generate(test, outdir):
         drifted, _ = channel.apply(tx_signal, g, chan, last - first)
         analog[first:last] = drifted
         segments.append((first, last, delay, _tx_of_clock(b["drift_at"], start, g, c["ppm"])))
-    if segments:
-        np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(analog_path)
+    # the estimator of every warm wake restarts, in the reference of the segment holding the wake
+    restarts = {n: [] for n in range(-1, len(segments))}
+    for b in bursts:
+        if b["expect"] not in ("warm", "late"):
+            continue
+        held = [n for n, (first, _, _, _) in enumerate(segments)
+                if first * CLOCKS_PER_ADC_SAMPLE < b["wake"]]
+        n = held[-1] if held else -1
+        b["estimator_restart"] = warm_restart(b, start, g, c, segments[n][2] if held else 0.0)
+        restarts[n].append(b["estimator_restart"])
+    if segments or restarts[-1]:
+        if segments:
+            np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(analog_path)
         words = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
+        if restarts[-1]:
+            # the wakes before any drift: the base reference again, with its restarts
+            last = segments[0][0] if segments else analog.size
+            _segment_reference(words[:last], c, g, 0, 0.0, start, ref,
+                               min(restarts[-1]) * g.symbol_length, timeline, restarts[-1])
         for n, (first, last, shift, drift_tx) in enumerate(segments):
             summary = _segment_reference(words[first:last], c, g, first, shift, start, ref,
-                                         drift_tx, timeline)
+                                         drift_tx, timeline, restarts[n])
             drifts[n]["reference"] = summary
         np.savez_compressed(os.path.join(outdir, "reference.npz"), **ref)
 

@@ -100,14 +100,31 @@ def pilot_phase(y: np.ndarray) -> int:
     return int(np.argmax(classes))
 
 
-def channel_estimate(carriers, phases, g: Geometry, reference, window_pos=None):
+def common_phase_steps(carriers, g: Geometry, window_pos, cp_list):
+    """Common phase step of each symbol over the one before, in turns: the angle of the
+    continual-pilot sum Y(l) Y*(l-1), with the earlier symbol brought to the later one's window."""
+    cp = np.asarray(cp_list)
+    turn = 2j * np.pi * (cp - g.centre) / g.fft_size
+    sums = np.zeros(carriers.shape[0], dtype=complex)
+    for i in range(1, carriers.shape[0]):
+        earlier = carriers[i - 1, cp] * np.exp(turn * (window_pos[i] - window_pos[i - 1]))
+        sums[i] = np.sum(carriers[i, cp] * np.conj(earlier))
+    return sums
+
+
+def channel_estimate(carriers, phases, g: Geometry, reference, window_pos=None, restarts=(),
+                     cp_list=None):
     """Time then frequency interpolation of the scattered pilots.
 
     carriers: (symbols, K); phases: l mod 4 per symbol; window_pos: window position per symbol in
     samples. A pilot of symbol s used for symbol i is first rotated by e^{+j2 pi b (w_i - w_s)/N}
     with b = k - (K-1)/2, which is what a window move of w_i - w_s does to a carrier.
+    restarts: symbols with which the estimator starts empty, as at a warm wake. From such a
+    symbol r on, a symbol i uses pilots of symbols r to i+3 only, so a grid position whose last
+    pilot came before r holds its next pilot, turned back by its distance from i times the common
+    phase step per symbol (measured on the continual pilots of cp_list from r on).
     Returns (H, full, grid estimates) where full marks symbols whose every grid position had a
-    pilot within 3 symbols on both sides.
+    pilot within 3 symbols on both sides, or a held one after a restart.
     """
     n_sym, n_car = carriers.shape
     grid = np.arange(0, n_car, 3)
@@ -117,6 +134,8 @@ def channel_estimate(carriers, phases, g: Geometry, reference, window_pos=None):
     for i in range(n_sym):
         k = np.arange(3 * phases[i], n_car, 12)
         pilots[i, k // 3] = carriers[i, k] / (PILOT_BOOST * reference[k])
+    restarts = sorted(int(r) for r in restarts)
+    steps = common_phase_steps(carriers, g, window_pos, cp_list) if restarts else None
     h_grid = np.full((n_sym, grid.size), np.nan + 0j)
     full = np.zeros(n_sym, dtype=bool)
     q = np.arange(grid.size)
@@ -130,6 +149,13 @@ def channel_estimate(carriers, phases, g: Geometry, reference, window_pos=None):
         after = pilots[source_after, q] * np.exp(turn * (window_pos[i]
                                                         - window_pos[source_after]))
         h_grid[i] = before + (after - before) * offset / 4.0
+        first = max((r for r in restarts if r <= i), default=None)
+        if first is not None and first > source_before.min():
+            # the pairs since the restart give the step the held pilots are turned back by
+            step = np.angle(np.sum(steps[first + 1:i + 4])) / (2 * np.pi)
+            held = source_before < first
+            distance = source_after[held] - i
+            h_grid[i, held] = after[held] * np.exp(-2j * np.pi * distance * step)
         full[i] = True
     k = np.arange(n_car)
     low = np.minimum(k // 3, grid.size - 1)
@@ -156,14 +182,16 @@ def first_path(h_grid_row: np.ndarray, g: Geometry) -> float:
 def receive(adc: np.ndarray, bandwidth_mhz: int = 8, mode: str = None, guard: str = None,
             ppm_correction: float = 0.0, prbs_poly: int = maps.PRBS_POLY,
             prbs_seed: int = maps.PRBS_SEED, window_margin: int = WINDOW_MARGIN,
-            window_moves=(), elementary: np.ndarray = None) -> RxResult:
+            window_moves=(), elementary: np.ndarray = None, restart_times=()) -> RxResult:
     """CP-correlation acquisition, FFT, integer search on continual pilots, pilot phase, time and
     linear frequency interpolation, one-tap equalization. The window is placed once from the CIR
     of the first estimates, window_margin samples before the first path.
 
     window_moves: (time, samples) pairs in elementary samples of the resampled stream; every
     window that starts at or after the time is moved by the samples (a known timing step).
-    elementary: samples already at the elementary rate, which replace the resampled ADC samples."""
+    elementary: samples already at the elementary rate, which replace the resampled ADC samples.
+    restart_times: elementary samples of the resampled stream; the channel estimator starts empty
+    with the first window whose nominal start (before any window move) is at or after each."""
     r = to_elementary(adc, bandwidth_mhz, ppm_correction) if elementary is None else elementary
     acq = acquire(r, mode, guard)
     g = Geometry(acq.mode, acq.guard, bandwidth_mhz)
@@ -205,7 +233,9 @@ def receive(adc: np.ndarray, bandwidth_mhz: int = 8, mode: str = None, guard: st
     starts, spectra, position = demodulate(window)
     carriers = carriers_of(starts, spectra)
     phases = (phase1 - 1 + shift + np.arange(carriers.shape[0])) % 4
-    h, full, _ = channel_estimate(carriers, phases, g, reference, position)
+    nominal = starts - position
+    restarts = [int(np.searchsorted(nominal, t)) for t in restart_times]
+    h, full, _ = channel_estimate(carriers, phases, g, reference, position, restarts, cp_list)
     with np.errstate(invalid="ignore", divide="ignore"):
         equalized = carriers / h
     return RxResult(g, acq, offset, int(phases[0]), int(window), carriers, equalized,
