@@ -450,8 +450,8 @@ module tb_msh_power_ctrl;
 
   function automatic msh_ft_profile_t random_profile();
     msh_ft_profile_t value;
-    value.valid = 1'($urandom);
-    value.first = FT_PATH_W'($urandom);
+    value.valid  = 1'($urandom);
+    value.first  = FT_PATH_W'($urandom);
     value.spread = FT_PATH_W'($urandom);
     return value;
   endfunction
@@ -485,11 +485,17 @@ module tb_msh_power_ctrl;
   task automatic check_retained(input bit valid, input string what);
     check(restore_cycle >= 0, $sformatf("%s: no restore", what));
     check(retain_at_restore.cond == retain_at_gate.cond, $sformatf(
-          "%s: conditioning state %h at the restore, %h in the gate clock", what,
-          retain_at_restore.cond, retain_at_gate.cond));
+          "%s: conditioning state %h at the restore, %h in the gate clock",
+          what,
+          retain_at_restore.cond,
+          retain_at_gate.cond
+          ));
     check(retain_at_restore.ft_profile == retain_at_gate.ft_profile, $sformatf(
-          "%s: channel profile %h at the restore, %h in the gate clock", what,
-          retain_at_restore.ft_profile, retain_at_gate.ft_profile));
+          "%s: channel profile %h at the restore, %h in the gate clock",
+          what,
+          retain_at_restore.ft_profile,
+          retain_at_gate.ft_profile
+          ));
     check(retain_at_restore == {valid, retain_at_gate[$bits(msh_retain_t)-2:0]}, $sformatf(
           "%s: retained state differs from the state in the gate clock", what));
   endtask
