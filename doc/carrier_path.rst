@@ -189,8 +189,34 @@ Held pilots and the carrier loop
   the pulse), and at ``sym_load`` gives each grid class the gain of its held source, the
   conjugate for a source before the target, or ``1/p`` when nothing is held. The gain replaces
   the reciprocal of the boost in the last multiply, so an estimate that holds nothing is exactly
-  as before. Until the first step after a reset every class uses ``1/p``. A change of
-  ``cfg.pilot_boost`` reaches the held gains at the next step.
+  as before. A change of ``cfg.pilot_boost`` reaches the held gains at the next step.
+
+Own phase step while the ring fills
+  The tracking unit's first step can come too late. After a warm wake the loops start measuring
+  with W+4, so the first step pulse follows the walk of W+5, just after the drain of W+5 has
+  loaded its gains for the first output W+2. The warm check leaves the carrier up to about 0.01
+  carrier spacing off (3.9 degrees a symbol in ``t2k_warm_m01_m2``), and W+2's pilots held 2 and
+  3 symbols away were then 8 and 12 degrees off, which cost 3.5 dB on that symbol. We therefore
+  measure the step ourselves while the ring fills. In a drain that has no delayed symbol, the
+  ring's read port is idle, so it reads the previous symbol's carrier of the same index instead
+  (the side read), when the previous slot holds the symbol whose count is one lower. The rotator
+  brings that carrier to the current window, and ``msh_ce_phase_meas`` sums
+  ``Y(l) Y*(l-1)`` over the carriers flagged continual in the current symbol. At the end of the
+  tail the angle of the sum (``msh_cordic_vec``, after the sum is scaled to 16 bits by its
+  leading one) is the step in turns per symbol, the quantity the carrier loop measures. By the
+  stages of its pipeline (scaling, the CORDIC and the gains' refresh) it reaches the held gains
+  about 35 clocks after the tail ends. A step measured in one drain is therefore in force from the
+  next load when that symbol starts 110 clocks or more after the previous one's end, as at the
+  top level, where the transform puts thousands of clocks between them, and from the load after
+  it otherwise.
+
+  The own step is used only until the tracking unit has sent a step after the reset, and every
+  tracking step replaces it. After a warm wake the second and third symbols in (W+3 and W+4)
+  give own steps, and both come before the drain of W+5, so W+2 leaves with its held pilots
+  turned back. The NCO word is not changed between W+2 and W+5, because the loop does not steer
+  before it measures W+5, so the step is the same over all the symbols held. After a cold start
+  the tracking unit's steps come before the first output, so they are the ones in force there.
+  Until the first step of either kind every class uses ``1/p``.
 
 Sampling loop pull-in
   While the sampling loop pulls in after a cold start with a large clock offset, the tracking
@@ -369,8 +395,10 @@ covers the ring. The testbench's shadow of every ring access runs in every simul
 
 In ``wake_phase_ramp`` every symbol turns by 2,600/65,536 of a turn more than the one before. Its
 first output after the invalidate holds pilots one, two and three symbols away and reaches 10.37 dB
-against the reference's 9.77 dB. The same stimulus without the step pulses gives 5.83 dB for that
-output, and the case then fails its estimate, load and MER bounds.
+against the reference's 9.77 dB. ``wake_own_step`` sends the same stimulus without the step
+pulses, as after a warm wake, and the estimator's own step gives 10.29 dB for that output. Without
+the own step the first output reached 5.83 dB, and the case failed its estimate, load and MER
+bounds.
 
 ``make test-chan-est-widths`` runs ``static_moves``, ``null``, ``urban``, ``wiener_urban``,
 ``wiener_sets`` and the equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold

@@ -4,7 +4,9 @@
 // equalizer. Everything is referred to the window of symbol l, and at the end of the symbol a short
 // flush empties the look-ahead FIFO before the ring slot and pilot table take the new symbol. The
 // interpolation setting is taken at the start of each symbol and the Wiener bank is copied into
-// flops while we are idle, so one symbol never mixes two settings.
+// flops while we are idle, so one symbol never mixes two settings. Until the tracking unit has sent
+// a common phase step after a reset, the held pilots use a step we measure ourselves while the
+// ring fills.
 
 module msh_chan_est
   import msh_pkg::*;
@@ -66,6 +68,18 @@ module msh_chan_est
   logic             [            1:0] ring_class_q         [RING_SLOTS];
   logic             [ RING_SLOTS-1:0] ring_class_valid_q;
   logic                               delayed_valid_q;
+  logic                               measure_q;
+  logic             [            1:0] previous_slot;
+  logic                               previous_valid;
+  logic             [  SYM_CNT_W-1:0] previous_count;
+  logic             [  WIN_POS_W-1:0] previous_win_pos;
+  logic             [  SYM_CNT_W-1:0] count_minus1;
+  logic                               track_seen_q;
+  logic                               own_step_valid;
+  logic signed      [    PHASE_W-1:0] own_step;
+  logic                               step_valid;
+  logic signed      [    PHASE_W-1:0] step;
+  msh_carrier_iq_t                    delay_current;
   logic                               slot_valid;
   msh_sym_tag_t                       slot_tag;
   logic             [            1:0] slot_class;
@@ -132,6 +146,33 @@ module msh_chan_est
   assign count_minus3   = (seq_all_tag.count >= SYM_CNT_W'(3)) ? seq_all_tag.count - SYM_CNT_W'(3)
                                                                 : seq_all_tag.count + SYM_MOD_VALUE
                                                                   - SYM_CNT_W'(3);
+
+  assign count_minus1 = (seq_all_tag.count != '0) ? seq_all_tag.count - 1'b1
+                                                    : SYM_MOD_VALUE - SYM_CNT_W'(1);
+
+  // The slot written last holds the previous symbol
+  always_comb begin
+    case (ring_slot_q)
+      2'd1: begin
+        previous_slot = 2'd0;
+        previous_valid = ring_valid_q[0];
+        previous_count = ring_tag_q[0].count;
+        previous_win_pos = ring_tag_q[0].win_pos;
+      end
+      2'd2: begin
+        previous_slot = 2'd1;
+        previous_valid = ring_valid_q[1];
+        previous_count = ring_tag_q[1].count;
+        previous_win_pos = ring_tag_q[1].win_pos;
+      end
+      default: begin
+        previous_slot = 2'd2;
+        previous_valid = ring_valid_q[2];
+        previous_count = ring_tag_q[2].count;
+        previous_win_pos = ring_tag_q[2].win_pos;
+      end
+    endcase
+  end
 
   // The ring slot being overwritten holds the delayed symbol
   always_comb begin
@@ -211,6 +252,7 @@ module msh_chan_est
     if (!rst_n) begin
       current_tag_q   <= '0;
       delayed_valid_q <= 1'b0;
+      measure_q       <= 1'b0;
       target_count_q  <= '0;
       fft_log2_q      <= 4'd13;
       epoch_q         <= 1'b0;
@@ -218,6 +260,7 @@ module msh_chan_est
     end else if (accept_start) begin
       current_tag_q   <= seq_all_tag;
       delayed_valid_q <= slot_valid;
+      measure_q       <= !slot_valid && previous_valid && (previous_count == count_minus1);
       target_count_q  <= slot_valid ? slot_tag.count : count_minus3;
       fft_log2_q      <= mode_log2;
       epoch_q         <= ~epoch_q;
@@ -242,7 +285,7 @@ module msh_chan_est
     if (!rst_n) begin
       data_delta_q <= '0;
     end else if (load_q) begin
-      data_delta_q <= slot_tag.win_pos - current_tag_q.win_pos;
+      data_delta_q <= (measure_q ? previous_win_pos : slot_tag.win_pos) - current_tag_q.win_pos;
     end
   end
 
@@ -325,8 +368,8 @@ module msh_chan_est
       .sym_target_count   (target_count_q),
       .sym_fft_log2       (fft_log2_q),
       .boost_recip        (boost_recip),
-      .phase_valid        (track_ce_phase_valid),
-      .phase_step         (track_ce_phase_step),
+      .phase_valid        (step_valid),
+      .phase_step         (step),
       .table_clear        (ce_invalidate),
       .table_write        (finalize && class_valid_q),
       .table_count        (current_tag_q.count),
@@ -352,6 +395,8 @@ module msh_chan_est
       .clear      (ce_invalidate),
       .ring_slot  (ring_slot_q),
       .read_enable(delayed_valid_q),
+      .side_enable(measure_q),
+      .side_slot  (previous_slot),
       .delta      (data_delta_q),
       .window_log2(fft_log2_q),
       .strobe     (strobe),
@@ -359,8 +404,33 @@ module msh_chan_est
       .push_entry (entry_s0_q),
       .out_valid  (delay_valid),
       .out_iq     (delay_iq),
-      .out_meta   (delay_meta)
+      .out_meta   (delay_meta),
+      .out_current(delay_current)
   );
+
+  // Own step from the previous symbol, used only until the tracking unit's first step
+  msh_ce_phase_meas u_phase_meas (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sym_start  (accept_start),
+      .in_valid   (delay_valid && measure_q && delay_meta.flags.continual && state_q != CE_IDLE),
+      .in_current (delay_current),
+      .in_previous(delay_iq),
+      .sym_finish (finalize && measure_q),
+      .step_valid (own_step_valid),
+      .step       (own_step)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_seen_q <= 1'b0;
+    end else if (track_ce_phase_valid) begin
+      track_seen_q <= 1'b1;
+    end
+  end
+
+  assign step_valid                = track_ce_phase_valid || (own_step_valid && !track_seen_q);
+  assign step                      = track_ce_phase_valid ? track_ce_phase_step : own_step;
 
   assign grid_value.grid           = grid_index;
   assign grid_value.epoch          = grid_epoch;
@@ -389,7 +459,7 @@ module msh_chan_est
       .last_grid          (last_grid_q),
       .grid_valid         (grid_valid),
       .grid_value         (grid_value),
-      .data_valid         (delay_valid),
+      .data_valid         (delay_valid && !measure_q),
       .data_iq            (delay_iq),
       .data_meta          (delay_meta),
       .set_index          (wiener_set),

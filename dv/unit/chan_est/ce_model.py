@@ -162,10 +162,12 @@ class Stream:
     """Transmitted and received symbols of one test."""
 
     def __init__(self, mode, profile, windows, seed, offset=0, pilot_phase=1, snr_db=35.0,
-                 first_count=0, boost=BOOST, search_walks=0, skips=None, phase_step=0):
+                 first_count=0, boost=BOOST, search_walks=0, skips=None, phase_step=0,
+                 phase_pulses=True):
         """skips: symbol index -> symbols never sent before it (the count and the channel move
         on by that many). phase_step: common phase step per symbol in 2^-16 turns, as a carrier
-        loop leaves it while it settles."""
+        loop leaves it while it settles. phase_pulses: the tracking unit's step is sent before
+        every symbol; without it the estimator must measure the step itself."""
         window_phase_check()
         self.boost = boost
         self.search_walks = search_walks
@@ -176,6 +178,7 @@ class Stream:
         self.offset = offset
         self.pilot_phase = pilot_phase
         self.phase_step = phase_step
+        self.phase_pulses = phase_pulses
         rng = np.random.default_rng(seed)
         k = np.arange(self.k)
         self.bins = k - (self.k - 1) // 2 + offset
@@ -239,7 +242,7 @@ class Stream:
                     out.write("I\n")
                 for line in before.get(index, ()):
                     out.write(line + "\n")
-                if self.phase_step:
+                if self.phase_step and self.phase_pulses:
                     out.write("P %d\n" % self.phase_step)
                 out.write("S %d %d %d %d %d 0 %d\n" % (
                     sym["count"], sym["win"], sym["sym_in_frame"], sym["frame"],
@@ -273,10 +276,21 @@ class Estimator:
         self.outputs = []
         self.loads = []
         self.phase_pairs = []
+        # step measured on the continual pilots while the ring fills, in 2^-16 turns
+        self.own_step = None
 
-    def invalidate(self):
+    def invalidate(self, reset=False):
         self.store = [[None] * self.grid for _ in range(2)]
         self.ring = [None] * 3
+        if reset:
+            self.own_step = None
+
+    def step(self):
+        """The tracking unit's step where the stimulus sends one before every symbol, else the
+        last one the estimator measured itself since the reset."""
+        if self.s.phase_step and self.s.phase_pulses:
+            return self.s.phase_step
+        return self.own_step or 0
 
     def rotate(self, value, k, w_from, w_to):
         delta = ((w_to - w_from + 32768) % 65536) - 32768
@@ -295,7 +309,7 @@ class Estimator:
             # a held pilot is turned back by its distance times the loop's phase step
             fresh.sort(key=lambda item: abs(item[0]))
             rel, value = fresh[0]
-            return value * np.exp(-2j * np.pi * rel * self.s.phase_step / 65536.0), True
+            return value * np.exp(-2j * np.pi * rel * self.step() / 65536.0), True
         return 0j, False
 
     def drain(self, index, cut=None, interp="linear", words=None):
@@ -305,6 +319,9 @@ class Estimator:
         y = (sym["re"] + 1j * sym["im"]).astype(complex)
         delayed = self.ring[self.pointer]
         target = delayed["count"] if delayed else (count - 3) % SYM_MOD
+        previous = self.ring[(self.pointer - 1) % 3]
+        measure = delayed is None and previous is not None \
+            and previous["count"] == (count - 1) % SYM_MOD
         slot_now = (count >> 2) & 1
         grid_values = np.zeros(self.grid, dtype=complex)
         grid_valid = np.zeros(self.grid, dtype=bool)
@@ -350,8 +367,15 @@ class Estimator:
                                  "cut": cut, "interp": interp, "linear": linear})
         if cut:
             self.loads.pop()
-            self.invalidate()
+            self.invalidate(reset=(cut == "R"))
             return
+        if measure:
+            # Y(l) Y*(l-1) over the continual pilots, the previous symbol in this window
+            total = 0j
+            for k in np.flatnonzero(self.s.continual):
+                total += y[k] * np.conj(self.rotate(previous["y"][k], k, previous["win"], w_l))
+            if total != 0:
+                self.own_step = int(np.round(np.angle(total) / (2 * np.pi) * 65536.0))
         for g in range(self.grid):
             k = 3 * g
             if sym["scattered"][k]:

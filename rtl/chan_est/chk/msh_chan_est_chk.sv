@@ -22,6 +22,8 @@ module msh_chan_est_chk
     input logic                   ring_read,
     input logic                   ring_write,
     input logic                   ring_read_enable,
+    input logic                   ring_side_enable,
+    input logic                   written_slot_valid,
     input logic [RING_ADDR_W-1:0] ring_addr,
     input logic [RING_ADDR_W-1:0] ring_write_addr,
     input logic                   store_read,
@@ -64,6 +66,11 @@ module msh_chan_est_chk
   assert property (@(posedge clk) !rst_n || !(ring_write && ring_read_enable)
       || (previous_read_q && previous_addr_q == ring_write_addr));
 
+  // A side read of the previous symbol only while the slot being written holds nothing
+  a_side_read_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_side_enable |-> !ring_read_enable && !written_slot_valid);
+
   a_ring_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(ring_read && ring_write));
 
@@ -99,29 +106,31 @@ module msh_chan_est_chk
 endmodule
 
 bind msh_chan_est msh_chan_est_chk u_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .sym_start        (seq_all_sym_start),
-    .search           (seq_all_search),
-    .idle             (state_q == CE_IDLE),
-    .accept_carrier   (accept_carrier),
-    .carrier_first    (seq_all_carrier.flags.first),
-    .carrier_index    (seq_all_carrier.index),
-    .carrier_scattered(seq_all_carrier.flags.scattered),
-    .carrier_class    (grid_count_q[1:0]),
-    .class_valid      (class_valid_q),
-    .class_value      (class_q),
-    .boost_ready      (boost_ready),
-    .recip_use        (u_pilot.valid_s13_q),
-    .strobe           (strobe),
-    .ring_read        (u_delay.ring_read),
-    .ring_write       (u_delay.ring_write_q),
-    .ring_read_enable (u_delay.read_enable),
-    .ring_addr        (u_delay.ring_addr),
-    .ring_write_addr  (u_delay.write_addr_q),
-    .store_read       (u_pilot.in_valid),
-    .store_write      (u_pilot.store_write),
-    .grid_mismatch    (interp_grid_mismatch && output_open_q),
-    .wiener_use       (wiener_use && output_open_q),
-    .wiener_filled    (wiener_filled)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sym_start         (seq_all_sym_start),
+    .search            (seq_all_search),
+    .idle              (state_q == CE_IDLE),
+    .accept_carrier    (accept_carrier),
+    .carrier_first     (seq_all_carrier.flags.first),
+    .carrier_index     (seq_all_carrier.index),
+    .carrier_scattered (seq_all_carrier.flags.scattered),
+    .carrier_class     (grid_count_q[1:0]),
+    .class_valid       (class_valid_q),
+    .class_value       (class_q),
+    .boost_ready       (boost_ready),
+    .recip_use         (u_pilot.valid_s13_q),
+    .strobe            (strobe),
+    .ring_read         (u_delay.ring_read),
+    .ring_write        (u_delay.ring_write_q),
+    .ring_read_enable  (u_delay.read_enable),
+    .ring_side_enable  (u_delay.side_enable),
+    .written_slot_valid(slot_valid),
+    .ring_addr         (u_delay.ring_addr),
+    .ring_write_addr   (u_delay.write_addr_q),
+    .store_read        (u_pilot.in_valid),
+    .store_write       (u_pilot.store_write),
+    .grid_mismatch     (interp_grid_mismatch && output_open_q),
+    .wiener_use        (wiener_use && output_open_q),
+    .wiener_filled     (wiener_filled)
 );
