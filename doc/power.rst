@@ -222,34 +222,42 @@ runs each test below. The testbench models the window, FFT, delay ring, output F
 handshake, and acquisition, and freezes every model unit whose group is gated, so gating with data
 in flight hangs or corrupts the model. Expected cycles and keeper values are computed in the
 testbench from the rules above (exact integer arithmetic for the keeper), never read from the
-design.
+design. The input conditioning's retained state (``cond``) and fine timing's profile
+(``ft_profile``) in ``retain_in`` take new random values in every clock, awake or asleep, as the
+live loops would, and the other fields are random per entry. The testbench takes the gate ``g`` as
+the clock before ``pwr_reg_asleep`` first reads high, and at every restore it requires
+``retain_out`` to equal ``retain_in`` as it was in ``g``, with ``valid`` as the entry gives it. A
+capture one clock early or late, or a field left out, fails the comparison.
 
 =================== ===========================================================================
 test                what is checked
 =================== ===========================================================================
 burst               request mid-symbol while locked: three boundaries to the stop, three ring symbols invalidated and counted, every
                     earlier symbol output whole, restore and warm start at ``q + wake_time``,
-                    retained state, keeper
+                    retained state at the restore and after it, keeper
 drain_slow          ``tready`` low through the invalidate, drained within the timeout, no flush
 drain_timeout       ``tready`` low mid-symbol: flush at ``i + drain_timeout + 1``, presented beat
                     kept, closing beat added, gate only after both are accepted, one event
 cancel              wake request after the second boundary and wake time before the stop: the
                     entry is cancelled and the window keeps running
 wake_after_stop     wake request during the drain: the entry finishes, restore in the clock after
-                    the gate, keeper from the last boundary
+                    the gate, retained state, keeper from the last boundary
 wake_time           tuner rises ``tuner_lead`` clocks before the restore
 keeper              8K and 2K at plus and minus 50 ppm over 13 to 290 symbols (off-times not a
                     multiple of 4, across the 272 wrap), and 16 consecutive wake clocks
 cold                request during acquisition: the attempt finishes, cold start, nothing
-                    valid
-reset               reset during the drain, outputs at reset values, request in the first clock
-                    after the reset
+                    valid, the state of ``g`` held with ``valid`` low
+reset               reset during the drain, outputs and ``retain_out`` at reset values, request
+                    in the first clock after the reset
 warm_off            ``WARM_START`` clear in the wake clock: a locked entry wakes cold with the
-                    restore and its keeper; set during the next sleep, that wake is warm
+                    restore, the retained state (the gain and conditioning loops use it) and its
+                    keeper; set during the next sleep, that wake is warm with the state of the
+                    second gate
 random              40 sleep cycles on a fixed seed: random request phase, mode, guard, rate,
                     backpressure, drain timeout and tuner lead, wake by time or by request
                     before, during or after the entry. Cancel or warm wake is predicted from the
-                    rules and checked, with the keeper, the restore clock and output framing
+                    rules and checked, with the keeper, the restore clock, the retained state and
+                    output framing
 =================== ===========================================================================
 
 Keeper accuracy (``make test-power-ctrl``, test keeper): the count and the samples to the boundary
