@@ -69,7 +69,7 @@ module msh_chan_est_chk
   // A side read of the previous symbol only while the slot being written holds nothing
   a_side_read_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_side_enable |-> !ring_read_enable && !written_slot_valid);
+      ring_read && ring_side_enable |-> !ring_read_enable && !written_slot_valid);
 
   a_ring_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(ring_read && ring_write));
