@@ -13,23 +13,21 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - MER after a warm wake on the urban channel: ``t2k_warm_m01_m2`` (``test-top``)
-     - The wake is warm and its first beat comes 5.91 symbols after it, but the MER after the
-       wake is 17.21 dB against the model's 18.26 dB. The loss sits in the first symbols after
-       the wake (3.42, 1.72 and 0.58 dB, then less than 0.4 dB), and the same run with no drift
-       and no offset through the off-time loses as much, so neither the window's timing nor the
-       input conditioning's loops (now retained) cause it. The channel estimator starts empty
-       at every wake, because the core is held in reset through sleep, and its first outputs
-       hold pilots of one or two scattered-pilot classes. On this channel that is the suspected
-       cause; it has not been confirmed by a test. The eight-run warm sweep, urban runs
-       included, stays within 0.5 dB after every wake.
    * - regression: ``t2k_sleep_agc`` (``test-top``)
-     - The test passed before fine timing's placement after acquisition was added. The pooled
-       MER over its 11 compared symbols is now 10.04 dB against the model's 10.59 dB. The 6
-       symbols after the wake give 12.09 dB against 11.82 dB, so the loss lies in the 5 symbols
-       sent between the cold start's placement (a move of 53 samples, 7.1 symbols after
-       acquisition, with the AGC on at a low input level) and the sleep request. The symbols
-       have not been looked at one by one. ``t2k_sleep`` and ``t2k_sleep_stall`` pass.
+     - The test passed before fine timing's placement after acquisition was added. The pooled MER
+       over its 11 compared symbols is 10.04 dB against the model's 10.59 dB, and the 6 symbols
+       after the wake give 12.09 dB against 11.82 dB. The 5 symbols before the sleep request were
+       compared one by one with the reference, from the beats of one ``test-top`` run of the test.
+       The first of them (A+6) was sampled with the window before the placement, which had the first
+       path 59 samples into it, inside the ISI-free room, so nothing was dropped and the estimator
+       did not restart. It is 2.4 dB short, like A+3 to A+5 before it (1.1 to 4.1 dB), because the
+       reference places its window before its first symbol. The other four come from the placed
+       window and are within 0.3 dB, except the last, which is 1.7 dB short on about 15 carriers in
+       the channel's deepest fade, where zero forcing scales up any error of the estimate. No AGC
+       step shows: the design's gain against the reference's moves by less than 0.06 dB over these
+       symbols. The reference's own pooled MER over the 5 symbols moves from 9.30 to 9.79 dB with
+       its window margin (4 to 12 samples), so a pool this small and this faded is a fragile
+       comparison. Nothing was changed for it.
    * - cold-start target, first symbols in 8K: ``t8k_cold_p20_p50_s0``,
        ``t8k_cold_m20_p50_s2`` and ``t8k_cold_m20_p50_s7`` (``test-top-long``)
      - The first outputs held pilots up to three symbols away while the carrier loop was still

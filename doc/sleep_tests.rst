@@ -215,38 +215,43 @@ faded rural channel leaves the reference MER near 3 dB and the comparison meanin
 Results
 -------
 
-The quick tests below are from the ``make test`` of one ``.ci/run`` on this release and the long
-ones from one ``make test-top-long`` of the same design (its checkers differ by two assertions).
-The wake time is counted from the wake clock to the first beat after it, in symbol periods,
-against the specification's 8. MER is over every symbol after the wake (after the first 4 for a
-cold start) against the reference over the same symbols, shown as design (reference). Failing
-tests are listed in ``known_issues.rst``.
+The figures below are from one run of these tests on this release, taken from the ``make
+test-top`` and ``make test-top-long`` lists. The wake time is counted from the wake clock to the
+first beat after it, in symbol periods, against the specification's 8. MER is over every symbol
+after the wake (after the first 4 for a cold start) against the reference over the same symbols,
+shown as design (reference). Failing tests are listed in ``known_issues.rst``.
 
 ===================== ================== ====================== ====================================
 test                  wake to first beat MER after wake, dB     outcome
 ===================== ================== ====================== ====================================
-t2k_warm_p01_p2       5.33               20.66 (20.80)          pass
-t2k_warm_m01_m2       5.91               17.39 (18.26)          MER 0.87 dB below the reference
-t2k_warm_p01_m2       6.18               19.94 (20.13)          pass
-t2k_warm_m01_p2       5.51               23.49 (23.69)          pass
-t8k_warm_p01_p2       5.35               20.28 (20.53)          pass
-t2k_warm_tu32_pm2     5.42, 6.02         16.99 (17.21),         pass, both wakes warm
-                                         16.99 (17.23)
+t2k_warm_p01_p2       5.33               20.61 (20.69)          pass
+t2k_warm_m01_m2       5.91               17.93 (18.17)          pass
+t2k_warm_p01_m2       6.18               19.95 (20.01)          pass
+t2k_warm_m01_p2       5.51               23.48 (23.56)          pass
+t8k_warm_p01_p2       5.35               20.27 (20.31)          pass
+t2k_warm_tu32_pm2     5.42, 6.02         17.08 (17.15),         pass, both wakes warm
+                                         17.06 (17.15)
 t2k_warm_stale_offset 16.09 (cold)       20.71 (20.73)          pass, one ``WARM_FAIL`` as expected
-t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.87, 20.89, 20.83,   pass, every wake warm
-                      6.12, 5.32         20.68, 20.86 (20.93
-                                         to 21.00)
+t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.82, 20.89, 20.84,   pass, every wake warm
+                      6.12, 5.32         20.75, 20.85 (20.84
+                                         to 20.91)
 t2k_wake_cancel       no wake            21.78 (21.81)          pass
 t2k_wake_cancel_timer no wake            21.02 (21.09)          pass
-t2k_wake_late         6.05 from the      23.17 (23.44)          pass
+t2k_wake_late         6.05 from the      23.17 (23.33)          pass
                       request
-t2k_wake_late_timer   6.09               22.05 (22.29)          pass
+t2k_wake_late_timer   6.09               22.05 (22.16)          pass
 t2k_sleep_before_lock 10.69 (cold)       20.10 (20.11)          pass
 t2k_sleep             10.99 (cold)       17.41 (17.45)          pass
 t2k_sleep_stall       13.99 (cold)       11.58 (10.80)          pass
 t2k_sleep_agc         10.98 (cold)       12.09 (11.82)          pooled MER 10.04 (10.59), known
-t8k_warm_m01_m2       6.10               18.38 (18.61)          pass
+t8k_warm_m01_m2       6.10               18.38 (18.39)          pass
 ===================== ================== ====================== ====================================
+
+In ``t2k_warm_m01_m2`` the first symbol after the wake is now 0.13 dB short of the reference. It
+was 3.51 dB short while the estimator held its first output's pilots with no phase step (17.39 dB
+against 18.26 dB after the wake). Compared with the earlier reference, which interpolated pilots
+of the off-time, the same beats give 17.93 dB against 18.26 dB, so the estimator's own step is
+what makes the test pass, and the reference's restart takes 0.09 dB off the reference.
 
 The warm-wake sweep of ``make test-top-long`` keeps every one of its 16 wakes warm:
 
@@ -254,14 +259,14 @@ The warm-wake sweep of ``make test-top-long`` keeps every one of its 16 wakes wa
 test              wake to first  MER after wake, dB            WARM_FAIL outcome
                   beat
 ================= ============== ============================= ========= =========
-warm_2k_g4_ra     5.28, 5.48     28.04 (28.27), 27.99 (28.34)  0, 0      pass
-warm_2k_g32_ra    5.32, 5.52     26.47 (26.62), 26.36 (26.58)  0, 0      pass
-warm_2k_g4_tu     5.28, 5.48     19.94 (20.32), 20.28 (20.41)  0, 0      pass
-warm_2k_g32_tu    5.32, 5.52     16.56 (16.67), 16.22 (16.40)  0, 0      pass
-warm_8k_g4_ra     6.10, 5.30     23.17 (23.34), 23.07 (23.35)  0, 0      pass
-warm_8k_g32_ra    6.15, 5.34     23.60 (23.79), 23.50 (23.79)  0, 0      pass
-warm_8k_g4_tu     6.10, 5.30     20.18 (20.30), 20.41 (20.61)  0, 0      pass
-warm_8k_g32_tu    6.15, 5.35     16.75 (16.89), 16.35 (16.81)  0, 0      pass
+warm_2k_g4_ra     5.28, 5.48     28.05 (28.19), 27.99 (28.21)  0, 0      pass
+warm_2k_g32_ra    5.32, 5.52     26.47 (26.54), 26.39 (26.47)  0, 0      pass
+warm_2k_g4_tu     5.28, 5.48     19.93 (19.93), 20.28 (20.31)  0, 0      pass
+warm_2k_g32_tu    5.32, 5.52     16.56 (16.61), 16.21 (16.25)  0, 0      pass
+warm_8k_g4_ra     6.10, 5.30     23.16 (23.24), 23.06 (23.12)  0, 0      pass
+warm_8k_g32_ra    6.15, 5.34     23.58 (23.67), 23.52 (23.57)  0, 0      pass
+warm_8k_g4_tu     6.10, 5.30     20.18 (20.22), 20.41 (20.45)  0, 0      pass
+warm_8k_g32_tu    6.15, 5.35     16.76 (16.79), 16.34 (16.43)  0, 0      pass
 ================= ============== ============================= ========= =========
 
 The runner's worst first valid beat is 5.52 symbols in 2K and 6.15 in 8K.
