@@ -172,6 +172,10 @@ ports:
 * The first beat after the wake belongs to symbol W+2, and it leaves within **8 symbols** of the
   wake clock when the offsets have drifted at most 0.1 carrier spacing and 2 samples during the
   off-time (the specification's warm-wake target). The design budget is about W+6.5.
+* The channel estimator starts empty with W+2, because the core is held in reset through sleep,
+  so the first three symbols after the wake leave with some of their pilots held rather than
+  interpolated (``carrier_path.rst``, Start and warm wake). The reference model's estimator
+  restarts with W+2 in the same way wherever the MER after a wake is compared.
 * The symbol count in ``m_axis_tuser`` continues the count before the sleep as if the receiver had
   kept running, so the first count after the wake is the count before the sleep plus the number
   of symbols that passed. The scattered-pilot flags follow the same count, and with ``TPS_LOCK``
