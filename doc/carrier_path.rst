@@ -294,13 +294,15 @@ quantity                                     bound           measured   case
 first valid output after a reset or an       first symbol    as bound   ``wake_static``,
 invalidate                                   in, 3 drains               ``wake_rural``,
                                              later                      ``wake_urban_8k``
-MER of the first 8 outputs after an          0.5 dB below    0.09 dB    ``wake_static``
+MER of the first 8 outputs after an          0.5 dB below    0.10 dB    ``wake_static``
 invalidate, held estimates included,         the reference   below      (static, 25 dB)
 against the reference receiver's two-sided
 time interpolation (``dv/model``)
 the same with a common phase step of 2,600   0.5 dB below    0.87 dB    ``wake_phase_ramp``
 (14.3 degrees) a symbol, sent to the         the reference   above      (static, 25 dB)
 estimator before every symbol
+the same ramp with no step sent, so the      0.5 dB below    0.86 dB    ``wake_own_step``
+estimator's own step turns the held pilots   the reference   above      (static, 25 dB)
 valid flag of every carrier against the      exact           exact      every linear-mode symbol;
 hold rule                                                               ``gaps`` has 4,261 carriers
                                                                         without an estimate
@@ -362,12 +364,14 @@ after the invalidate, against the reference receiver's two-sided interpolation o
 carriers, and the MER of the first eight outputs. Zero-forcing MER is set by the deepest fades, so
 it is well below the SNR and varies from symbol to symbol. In ``wake_urban_8k`` the reference is
 the worse one because one of its estimates is near zero. Only ``wake_static`` is held to the bound.
+These three cases send no step from the tracking unit, so their held pilots are turned back by the
+estimator's own step, which the model computes by the same rule from the same carriers.
 
 ================= ============== ======= ======= ======= ======= ========= =====================
 case              channel        first   second  third   fourth  reference MER design/reference
 ================= ============== ======= ======= ======= ======= ========= =====================
-``wake_static``   static, 2K     -28.8   -29.3   -29.9   -30.4   -30.5     14.46 / 14.55 dB
-``wake_rural``    rural, 2K      -24.5   -27.2   -29.5   -30.4   -30.8     16.30 / 16.68 dB
+``wake_static``   static, 2K     -28.1   -29.0   -29.8   -30.4   -30.5     14.45 / 14.55 dB
+``wake_rural``    rural, 2K      -24.6   -27.3   -29.5   -30.4   -30.8     16.30 / 16.68 dB
 ``wake_urban_8k`` urban, 8K      -21.1   -24.7   -28.5   -30.4   -30.5     11.99 / 11.16 dB
 ================= ============== ======= ======= ======= ======= ========= =====================
 
