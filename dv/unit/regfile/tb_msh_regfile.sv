@@ -851,13 +851,18 @@ module tb_msh_regfile;
   endtask
 
   bit apb_aborted;
+  bit apb_chain;
+  bit apb_held;
 
-  // one APB4 transfer; setup in the clock after the call's negedge
+  // One APB4 transfer, with its setup in the clock after the call's negedge. With apb_chain set,
+  // psel stays high after the completion and the next call must follow in the same negedge, so
+  // its setup phase comes in the clock right after this transfer's access phase.
   task automatic apb_transfer(bit write, int addr, bit [31:0] data, bit [3:0] strb,
                               output bit [31:0] rdata, output bit error);
     int waited;
     apb_aborted = 1'b0;
-    @(negedge clk);
+    if (!apb_held) @(negedge clk);
+    apb_held = 1'b0;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -881,12 +886,49 @@ module tb_msh_regfile;
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
-    psel <= 1'b0;
     penable <= 1'b0;
+    if (apb_chain && !apb_aborted) apb_held = 1'b1;
+    else psel <= 1'b0;
+    apb_chain = 1'b0;
   endtask
+
+  // a held bus must be taken by the next setup before the clock edge
+  always @(posedge clk) begin
+    if (apb_held) fail("psel held after a completion with no transfer following");
+  end
+
+  // setup phases right after a completion
+  int unsigned count_back_to_back;
+  bit completed_before;
+  always @(posedge clk) begin
+    if (rst_n && completed_before && psel && !penable) count_back_to_back++;
+    completed_before = rst_n && psel && penable && pready;
+  end
 
   bit [31:0] last_rdata;
   bit last_error;
+
+  int back_to_back_percent = 35;
+
+  // Transfers of random traffic, back-to-back or after 1 to 4 idle clocks. At 100 percent the
+  // caller's next action must be another transfer.
+  task automatic traffic_transfer(bit write, int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    int gap;
+    if (chance(back_to_back_percent)) gap = 0;
+    else if (chance(50)) gap = 1;
+    else gap = 2 + random_below(3);
+    apb_chain = gap == 0;
+    apb_transfer(write, addr, data, strb, last_rdata, last_error);
+    if (gap > 1) idle(gap - 1);
+  endtask
+
+  task automatic traffic_write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    traffic_transfer(1'b1, addr, data, strb);
+  endtask
+
+  task automatic traffic_read(int addr);
+    traffic_transfer(1'b0, addr, 32'h0, 4'h0);
+  endtask
 
   task automatic write_register(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     apb_transfer(1'b1, addr, data, strb, last_rdata, last_error);
@@ -1187,8 +1229,8 @@ module tb_msh_regfile;
     read_register(A_COUNTER + 4 * 15);
     event_percent = 5;
     repeat (200) begin
-      if (chance(30)) write_register(A_COUNTER + 4 * random_below(16), random32(), 4'(random32()));
-      else read_register(A_COUNTER + 4 * random_below(16));
+      if (chance(30)) traffic_write(A_COUNTER + 4 * random_below(16), random32(), 4'(random32()));
+      else traffic_read(A_COUNTER + 4 * random_below(16));
     end
     event_percent = 0;
   endtask
@@ -1215,11 +1257,10 @@ module tb_msh_regfile;
       case (random_below(
           4
       ))
-        0: write_register(A_IRQ_STATUS, random32(), 4'(random32()));
-        1: write_register(A_IRQ_ENABLE, random32(), 4'(random32()));
-        default: read_register(A_IRQ_STATUS);
+        0: traffic_write(A_IRQ_STATUS, random32(), 4'(random32()));
+        1: traffic_write(A_IRQ_ENABLE, random32(), 4'(random32()));
+        default: traffic_read(A_IRQ_STATUS);
       endcase
-      idle(random_below(4));
     end
     event_percent = 0;
     write_register(A_IRQ_ENABLE, 32'h0);
@@ -1250,7 +1291,7 @@ module tb_msh_regfile;
       @(negedge clk);
       sym_boundary <= 1'b0;
       idle(10);
-      repeat (10) read_register(A_MAP_WIENER_ACTIVE + 4 * random_below(WIENER_DEPTH));
+      repeat (10) traffic_read(A_MAP_WIENER_ACTIVE + 4 * random_below(WIENER_DEPTH));
     end
     write_register(A_CTRL, 32'h0);
     manual_boundary = 1'b0;
@@ -1271,22 +1312,29 @@ module tb_msh_regfile;
     port_move_percent[PORT_TRACK_CP] = 30;
     repeat (400) begin
       case (random_below(
-          3
+          4
       ))
-        0: read_register(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
-        1: read_register(A_MAP_TPS + 4 * random_below(TPS_MAP_DEPTH));
-        default: read_register(A_MAP_PREFILTER + 4 * random_below(PREFILTER_TAPS));
+        0: traffic_read(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
+        1: traffic_read(A_MAP_TPS + 4 * random_below(TPS_MAP_DEPTH));
+        2: traffic_read(settings_list[random_below(settings_list.size())]);
+        default: traffic_read(A_MAP_PREFILTER + 4 * random_below(PREFILTER_TAPS));
       endcase
     end
     port_move_percent[PORT_SEQ_CP]   = 20;
     port_move_percent[PORT_TRACK_CP] = 100;
-    repeat (200) read_register(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
+    repeat (200) traffic_read(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
     write_register(A_CTRL, 32'h0);
     port_move_percent[PORT_SEQ_CP]   = 50;
     port_move_percent[PORT_TRACK_CP] = 50;
-    repeat (200) begin
-      if (chance(50)) write_register(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH), random32());
-      else read_register(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
+    repeat (300) begin
+      case (random_below(
+          5
+      ))
+        0, 1: traffic_write(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH), random32());
+        2: traffic_write(A_MAP_TPS + 4 * random_below(TPS_MAP_DEPTH), random32());
+        3: traffic_read(A_MAP_TPS + 4 * random_below(TPS_MAP_DEPTH));
+        default: traffic_read(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
+      endcase
     end
     quiet_stimulus();
   endtask
@@ -1319,6 +1367,72 @@ module tb_msh_regfile;
     status_percent = 0;
   endtask
 
+  // Setup phases right after completions: a read after each write to the same register, refusals
+  // between accepted transfers, map reads and writes waiting for their consumers, and a long
+  // unbroken burst. A closing transfer takes the bus after each chain.
+  task automatic test_back_to_back();
+    int addr;
+    int index;
+    quiet_stimulus();
+    back_to_back_percent = 100;
+    foreach (settings_list[i]) begin
+      if (settings_list[i] == A_CTRL) continue;
+      traffic_write(settings_list[i], random32(), 4'(random32()));
+      traffic_read(settings_list[i]);
+    end
+    foreach (all_registers[i]) begin
+      if (target_of(all_registers[i]) != R_READ_ONLY) continue;
+      traffic_write(all_registers[i], random32());
+      traffic_read(A_PRBS);
+      traffic_read(all_registers[i]);
+    end
+    read_register(A_PRBS);
+
+    // maps while stopped, consumers moving
+    foreach (port_move_percent[p]) port_move_percent[p] = 60;
+    repeat (150) begin
+      index = random_below(CP_MAP_DEPTH);
+      traffic_write(A_MAP_CP + 4 * index, random32());
+      traffic_read(A_MAP_CP + 4 * index);
+      index = random_below(TPS_MAP_DEPTH);
+      traffic_write(A_MAP_TPS + 4 * index, random32());
+      traffic_read(A_MAP_TPS + 4 * index);
+      traffic_read(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
+      traffic_write(A_MAP_WIENER + 4 * random_below(WIENER_DEPTH), random32());
+      traffic_read(A_MAP_WIENER + 4 * random_below(WIENER_DEPTH));
+      traffic_read(A_MAP_PREFILTER + 4 * random_below(PREFILTER_TAPS));
+    end
+    read_register(A_CTRL);
+
+    // running: map writes refused, reads wait for both consumers, settings staged
+    write_register(A_CTRL, 32'h1);
+    port_move_percent[PORT_SEQ_CP] = 90;
+    port_move_percent[PORT_TRACK_CP] = 90;
+    boundary_percent = 5;
+    status_percent = 30;
+    event_percent = 3;
+    repeat (150) begin
+      index = random_below(CP_MAP_DEPTH);
+      traffic_read(A_MAP_CP + 4 * index);
+      traffic_write(A_MAP_CP + 4 * index, random32());
+      traffic_read(A_MAP_CP + 4 * random_below(CP_MAP_DEPTH));
+      traffic_write(settings_list[1+random_below(settings_list.size()-1)], random32());
+      traffic_read(all_registers[random_below(all_registers.size())]);
+      traffic_write(A_IRQ_STATUS, random32());
+    end
+    read_register(A_CTRL);
+
+    // one unbroken burst over the whole address space
+    boundary_percent = 2;
+    stopped_toggle_permille = 20;
+    foreach (port_move_percent[p]) port_move_percent[p] = 40;
+    repeat (1000) random_transfer();
+    quiet_stimulus();
+    back_to_back_percent = 35;
+    write_register(A_CTRL, 32'h0);
+    write_register(A_IRQ_ENABLE, 32'h0);
+  endtask
+
   task automatic random_transfer();
     int addr;
     bit write;
@@ -1336,8 +1450,7 @@ module tb_msh_regfile;
     endcase
     addr  = addr | random_below(4);
     write = chance(50);
-    apb_transfer(write, addr, random32(), 4'(random32()), last_rdata, last_error);
-    idle(random_below(3));
+    traffic_transfer(write, addr, random32(), 4'(random32()));
   endtask
 
   task automatic test_random(int transfers);
@@ -1369,6 +1482,8 @@ module tb_msh_regfile;
         end
       join_any
       disable fork;
+      apb_chain = 1'b0;
+      apb_held  = 1'b0;
       // the transfer in flight is cut by the reset, in the same negedge the traffic stopped
       rst_n <= 1'b0;
       psel <= 1'b0;
@@ -1451,6 +1566,10 @@ module tb_msh_regfile;
       $display("test power_tps at clock %0d", cycle);
       test_power_and_tps();
     end
+    if (test_name == "all" || test_name == "back_to_back") begin
+      $display("test back_to_back at clock %0d", cycle);
+      test_back_to_back();
+    end
     if (test_name == "all" || test_name == "random") begin
       $display("test random at clock %0d", cycle);
       test_random(4000);
@@ -1467,7 +1586,9 @@ module tb_msh_regfile;
 
     $display("checks: cfg %0d, responses %0d, read data %0d, ports %0d, outputs %0d", checks_cfg,
              checks_response, checks_read, checks_port, checks_output);
-    if (test_name == "all" && (checks_read < 1000 || checks_cfg < 50000 || checks_port < 10000)) begin
+    $display("checks: back-to-back setups %0d", count_back_to_back);
+    if (test_name == "all" && (checks_read < 1000 || checks_cfg < 50000 || checks_port < 10000 ||
+                               count_back_to_back < 2000)) begin
       fail("too few checks ran");
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
