@@ -225,10 +225,6 @@ Weaknesses
   cold-start runs judge each symbol by its hard decisions against the model's as well as by its
   MER. The ISI-free check reads ``FINE_TIMING_STATUS`` from six symbols after ``TRACK_LOCK``,
   because a CIR describes a window a few symbols old.
-* The register-file testbench (``make test-regfile``) leaves ``psel`` low for at least one clock
-  between transfers, so it never drives a setup phase in the clock after a completion. A copy of
-  the slave that kept its setup register after a completion passed it in the simulator, and only
-  ``make formal-regfile`` (``a_access_decoded``) catches that fault.
 * The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
   so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
   framer and the output stage only, with the datapath's markers and carriers free.

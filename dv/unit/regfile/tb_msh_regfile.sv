@@ -836,6 +836,10 @@ module tb_msh_regfile;
     return value;
   endfunction
 
+  bit apb_aborted;
+  bit apb_chain;
+  bit apb_held;
+
   task automatic quiet_stimulus();
     boundary_percent = 0;
     stopped_toggle_permille = 0;
@@ -844,15 +848,17 @@ module tb_msh_regfile;
     foreach (port_move_percent[p]) port_move_percent[p] = 0;
     event_force = '0;
     manual_boundary = 1'b0;
+    idle(0);
   endtask
 
+  // idle clocks, after closing a bus that the last transfer held
   task automatic idle(int clocks);
+    if (apb_held) begin
+      psel <= 1'b0;
+      apb_held = 1'b0;
+    end
     repeat (clocks) @(negedge clk);
   endtask
-
-  bit apb_aborted;
-  bit apb_chain;
-  bit apb_held;
 
   // One APB4 transfer, with its setup in the clock after the call's negedge. With apb_chain set,
   // psel stays high after the completion and the next call must follow in the same negedge, so
@@ -910,8 +916,8 @@ module tb_msh_regfile;
 
   int back_to_back_percent = 35;
 
-  // Transfers of random traffic, back-to-back or after 1 to 4 idle clocks. At 100 percent the
-  // caller's next action must be another transfer.
+  // Transfers of random traffic, back-to-back or after 1 to 4 idle clocks. After a back-to-back
+  // one the next action must be a transfer, idle() or quiet_stimulus(), which closes the bus.
   task automatic traffic_transfer(bit write, int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     int gap;
     if (chance(back_to_back_percent)) gap = 0;
