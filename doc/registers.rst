@@ -570,7 +570,9 @@ every register, all-ones, all-zeros and random writes with random strobes to eve
 register, the apply at a boundary and not before, at once while stopped, and in the boundary
 clock, each refusal listed above, counter saturation and clearing, W1C status with the interrupt
 line, Wiener swaps while running, map reads from every port with APB reads and writes competing for
-the SRAM copies, 4,000 random transfers over the whole address space, and twelve hardware resets
+the SRAM copies, 4,000 random transfers over the whole address space, back-to-back transfers (``psel`` held
+high from one completion into the next setup phase, about a third of the random traffic and a
+burst of 1,000, with at least 2,000 counted per run), and twelve hardware resets
 in the middle of traffic, each followed by an access in the first clock after reset. The bound
 checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as concurrent
 assertions in every run. The same testbench runs in the simulator as well.
