@@ -23,8 +23,20 @@ module msh_sram_model #(
 
   // A write with read enable is a write-through and returns the merged word, as the
   // datasheet's operation table gives; a write alone leaves the output as it was.
+  //
+  // An unknown enable may or may not have accessed the macro, so the output and every word it
+  // may have written become unknown. This only arises in four-state simulation of the netlist.
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if ($isunknown(enable)) begin
+      rdata <= 'x;
+      if (write !== 1'b0) begin
+        if ($isunknown(addr)) begin
+          memory_q <= '{default: 'x};
+        end else begin
+          memory_q[addr] <= 'x;
+        end
+      end
+    end else if (enable) begin
       if ($isunknown({write, read, addr}) || delay_tie !== 1'b1 || test_enable !== 1'b0) begin
         $error("%m: access with unknown controls, A_DLY not high or the test port enabled");
         rdata <= 'x;
