@@ -133,6 +133,29 @@ gate-reset:
 	  > $(GATE_RESET_DIR)/sim.log 2>&1 || (tail -20 $(GATE_RESET_DIR)/sim.log; exit 1)
 	@grep '^PASS' $(GATE_RESET_DIR)/sim.log || (echo "gate-reset: no pass line"; exit 1)
 
+# A top-level test on the netlist of make synth (the default build unless SYNTH_BUILD names
+# another) in Poppy, from unknown state, with the kit's cell models, the SRAM simulation models and
+# no timing. The C++ harness of the RTL runs drives the ports through DPI-C, built with the build's
+# ADC width, and run_gate.py checks the output with the RTL runs' model checks.
+GLS_DIR = $(abspath $(BUILD))/gls
+GLS_NETLIST = $(abspath $(SYNTH_DIR))/$(TOP).v
+GLS_TESTS ?= t2k_g4_ra
+GLS_TIMEOUT ?= 14400
+GLS_DEFINES = $(shell grep '^+define+' rtl/$(SYNTH_BUILD).f)
+GLS_ADC_W = $(or $(patsubst +define+MSH_ADC_W=%,%,$(filter +define+MSH_ADC_W=%,$(GLS_DEFINES))),12)
+GLS_SIM = $(POPPY) sim $(GLS_DEFINES) -nospecify --timescale 1ns/1ps --threads $(JOBS) \
+  -sv_lib $(GLS_DIR)/msh_gate_dpi $(CURDIR)/rtl/common/msh_pkg.sv $(STDCELL_PRIMITIVES) \
+  $(STDCELL_VERILOG) $(abspath $(SRAM_MODEL_FILES)) $(GLS_NETLIST) \
+  $(CURDIR)/dv/gate/tb_msh_gate_top.sv --top tb_msh_gate_top
+
+.PHONY: gls
+gls: $(SYNTH_DIR)/$(TOP).v
+	@mkdir -p $(GLS_DIR)
+	$(CXX) -O2 -std=c++17 -fPIC -shared -DMSH_ADC_W=$(GLS_ADC_W) -Idv/gate/shim -Idv/harness \
+	  -Iinclude dv/gate/msh_gate_dpi.cpp -o $(GLS_DIR)/msh_gate_dpi.so
+	$(PYTHON) dv/gate/run_gate.py --build-dir $(GLS_DIR) --filelist rtl/$(SYNTH_BUILD).f \
+	  --tests $(GLS_TESTS) --timeout $(GLS_TIMEOUT) --simulate "$(GLS_SIM)"
+
 # The team's tools that CI needs on the machine
 .PHONY: check-tools
 check-tools:
