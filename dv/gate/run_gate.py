@@ -14,6 +14,12 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
 
 import run_top  # noqa: E402
 
+# Lines that only the checkers bound into the RTL print; the netlist has none
+CHECKER_LINES = {
+    "fft duty: no closing line from the top's duty checker": "the FFT duty line",
+    "no 'power check' line from the top's checker": "the off-time power line",
+}
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -57,6 +63,8 @@ def main():
     for test in tests:
         start = time.time()
         outcome = run_top.run_test(test, launcher, args)
+        skipped = [CHECKER_LINES[line] for line in outcome.failures if line in CHECKER_LINES]
+        outcome.failures = [line for line in outcome.failures if line not in CHECKER_LINES]
         figures = {k: v for k, v in outcome.figures.items() if k != "per_symbol"}
         verdict = "PASS" if outcome.passed else "FAIL"
         failed += not outcome.passed
@@ -64,6 +72,8 @@ def main():
               flush=True)
         for line in outcome.failures[:12]:
             print("    " + line)
+        for name in skipped:
+            print(f"    not checked: {name}, which comes from a checker bound into the RTL")
         log = os.path.join(args.build_dir, test["name"], "harness.log")
         with open(log) as f:
             for line in f:
