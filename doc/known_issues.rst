@@ -95,8 +95,13 @@ Features not yet built
        paired no registers and left 4,221 without a partner. That run named no reset; the job
        now starts both designs from a reset of four clocks, and that version has not yet
        finished a run. The synthesized 2K netlist passes ``make gate-reset`` (every control
-       output known from the reset release on, from unknown state), and no top-level test has
-       run on a netlist.
+       output known from the reset release on, from unknown state).
+   * - top-level tests on the netlist
+     - ``make gls`` runs ``t2k_g4_ra`` on the default build's netlist from unknown state, outside
+       CI because it takes 14 to 25 minutes. Only the harness's and the model's checks judge it,
+       because the assertion checkers are bound into the RTL and the netlist has none. For the
+       same reason the FFT duty line of 8K GI 1/32 runs and the off-time power line of sleeping
+       runs are reported as not checked. No other top-level test has been run on a netlist.
    * - power estimate
      - The off-time rule is checked in every sleeping top-level test (no enable asserted
        outside the allowed flops), but no power figure is estimated.
