@@ -95,7 +95,6 @@ module tb_msh_gate_top;
   longint checked;
   int     unknown_outputs;
   bit     reset_seen;
-  bit     unknown_at_start;
 
   // Unknown bits of the outputs, by port
   function automatic string unknown_ports(outputs_t value);
@@ -182,7 +181,9 @@ module tb_msh_gate_top;
       #(HALF_PERIOD);
 
       // the run must start from unknown state, or the check below proves nothing
-      if (evaluations == 0) unknown_at_start = $isunknown(dut_outputs);
+      if (evaluations == 0 && !$isunknown(dut_outputs)) begin
+        $fatal(1, "FAIL x-check: outputs known before the first reset, not a start from X");
+      end
       evaluations++;
       if (evaluations % PROGRESS_EVALUATIONS == 0) begin
         $display("progress: clock %0d", evaluations / 2);
@@ -194,8 +195,8 @@ module tb_msh_gate_top;
         if ($isunknown(dut_outputs)) begin
           unknown_outputs++;
           if (unknown_outputs <= REPORT_LIMIT) begin
-            $display("FAIL x-check: evaluation %0d (clk %b) after the reset release, unknown:%s",
-                     evaluations, clk, unknown_ports(dut_outputs));
+            $display("FAIL x-check: clock %0d (clk %b), after a reset release, unknown:%s",
+                     evaluations / 2, clk, unknown_ports(dut_outputs));
           end
         end
       end
@@ -204,9 +205,6 @@ module tb_msh_gate_top;
     exit_code = msh_gate_exit_code();
     $display("x-check: %0d evaluations, %0d after a reset release, %0d with an unknown output",
              evaluations, checked, unknown_outputs);
-    if (evaluations != 0 && !unknown_at_start) begin
-      $error("FAIL x-check: outputs known before the first reset, so the run did not start from X");
-    end
     if (checked == 0) begin
       $error("FAIL x-check: no evaluation after a reset release");
     end
