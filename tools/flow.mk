@@ -139,7 +139,7 @@ gate-reset:
 # ADC width, and run_gate.py checks the output with the RTL runs' model checks.
 GLS_DIR = $(abspath $(BUILD))/gls
 GLS_NETLIST = $(abspath $(SYNTH_DIR))/$(TOP).v
-GLS_TESTS ?= t2k_g4_ra
+GLS_TESTS ?= t2k_g4_ra t8k_g32_ra_short
 GLS_TIMEOUT ?= 14400
 GLS_DEFINES = $(shell grep '^+define+' rtl/$(SYNTH_BUILD).f)
 GLS_ADC_W = $(or $(patsubst +define+MSH_ADC_W=%,%,$(filter +define+MSH_ADC_W=%,$(GLS_DEFINES))),12)
