@@ -97,11 +97,12 @@ Features not yet built
        finished a run. The synthesized 2K netlist passes ``make gate-reset`` (every control
        output known from the reset release on, from unknown state).
    * - top-level tests on the netlist
-     - ``make gls`` runs ``t2k_g4_ra`` on the default build's netlist from unknown state, outside
-       CI because it takes 14 to 25 minutes. Only the harness's and the model's checks judge it,
-       because the assertion checkers are bound into the RTL and the netlist has none. For the
-       same reason the FFT duty line of 8K GI 1/32 runs and the off-time power line of sleeping
-       runs are reported as not checked. No other top-level test has been run on a netlist.
+     - ``make gls`` runs ``t2k_g4_ra`` and ``t8k_g32_ra_short`` on the default build's netlist
+       from unknown state, outside CI because the two take about an hour. Only the harness's and
+       the model's checks judge them, because the assertion checkers are bound into the RTL and
+       the netlist has none. For the same reason the FFT duty line of 8K GI 1/32 runs and the
+       off-time power line of sleeping runs are reported as not checked. No other top-level test
+       has been run on a netlist, and no routed netlist has been simulated.
    * - power estimate
      - The off-time rule is checked in every sleeping top-level test (no enable asserted
        outside the allowed flops), but no power figure is estimated.
