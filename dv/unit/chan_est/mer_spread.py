@@ -1,11 +1,14 @@
 """Spread of the reference receiver's pooled MER on a top-level stimulus under small white noise.
 
 usage: mer_spread.py LIST TEST FIRST LAST [LEVEL_DB [DRAWS]]
+       mer_spread.py LIST TEST FIRST LAST --margins LOW HIGH
 
 The reference receiver of dv/model runs on the test's ADC words, then again with complex white
 noise LEVEL_DB below the carrier power added to its carriers before the channel estimate, DRAWS
 times. Each run prints the MER pooled over transmitted symbols FIRST to LAST, which tells how
 far an implementation that differs from the model by that much can land from the model's figure.
+With --margins the reference instead places its window LOW to HIGH samples before the first path
+and prints the pooled MER of each placement.
 """
 
 import json
@@ -20,9 +23,11 @@ from model import channel, maps, rx, stimulus  # noqa: E402
 from model.params import OUT_FRAC_BITS  # noqa: E402
 
 
-def reference_run(test):
+def reference_run(test, margin=None):
     """The reference receiver on the test's ADC words, as stimulus.generate forms them."""
     c = stimulus.full_config(test)
+    if margin is not None:
+        c["window_margin"] = margin
     g, sent, start, _, _, analog = stimulus.signal_chain(c)
     adc = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
     samples = (adc[:, 0] + 1j * adc[:, 1]) / (2 ** (c["adc_w"] - 1) - 1)
@@ -52,10 +57,17 @@ def pooled_mer(carriers, g, sent, ref, tx_index, first, last):
 
 def main():
     list_name, name, first, last = sys.argv[1], sys.argv[2], int(sys.argv[3]), int(sys.argv[4])
-    level_db = float(sys.argv[5]) if len(sys.argv) > 5 else -46.0
-    draws = int(sys.argv[6]) if len(sys.argv) > 6 else 100
     with open(os.path.join(ROOT, "dv", "top", "top_tests.json")) as f:
         test = next(t for t in json.load(f)[list_name] if t["name"] == name)
+    if sys.argv[5:6] == ["--margins"]:
+        for margin in range(int(sys.argv[6]), int(sys.argv[7]) + 1):
+            g, sent, ref, tx_index = reference_run(test, margin)
+            print("%s symbols %d to %d: window %d samples before the first path, %.2f dB" % (
+                name, first, last, margin,
+                pooled_mer(ref.carriers, g, sent, ref, tx_index, first, last)))
+        return
+    level_db = float(sys.argv[5]) if len(sys.argv) > 5 else -46.0
+    draws = int(sys.argv[6]) if len(sys.argv) > 6 else 100
     g, sent, ref, tx_index = reference_run(test)
     carriers = ref.carriers
     base = pooled_mer(carriers, g, sent, ref, tx_index, first, last)
