@@ -48,18 +48,30 @@ Failing tests and missed targets
        samples), where it used to add corrections of -1 and -9 samples.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
-       the 0.5 dB bound of that build. One zero-forced carrier sets it. In the last symbol the
-       model's estimate at ``k`` = 82 is about 10 LSB of the 14-bit format, 40 dB below the unit
-       magnitude, and that carrier holds 280 of the symbol's 314 units of error power (127 of
-       163 in the model). The design's carriers differ from the model's by noise about 46 dB
-       below the carrier power, at the same level in the 12-bit and 14-bit builds, and the
-       difference at ``k`` = 82 is a typical one. With white noise 46 dB below the carriers, the
-       model's own pooled MER on this stimulus spreads from 11.85 to 14.53 dB, and 20 of 100 draws
-       fall more than 0.5 dB below 13.63 dB (``dv/unit/chan_est/mer_spread.py builds_8k_wide
-       b_wide_2k_g32_tu 12 21``). So the stimulus, not the 14-bit carrier path, fails the bound
-       here. The estimator and the equalizer match their models in deep fades at 10, 12 and 14
-       bits (cases ``null`` of ``make test-chan-est`` and ``make test-chan-est-widths``). The
-       default build reads 13.51 dB on the same stimulus.
+       the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
+       carrier sets it. In the last symbol the estimate at ``k`` = 82 is about 10 LSB of the 14-bit
+       format, 40 dB below the unit magnitude, and that carrier holds 280 of the symbol's 314 units
+       of error power (127 of 163 in the model), so any difference of the design from the model
+       moves the figure. Over symbols 12 to 21 the design's carriers differ from the model's by a
+       median of 46.7 dB below the carrier power in the 14-bit build and 45.6 dB in the 12-bit
+       build. Compared stage by stage with float runs of the model, that floor comes from the
+       window and the resampler, not from a width. Fine timing leaves the window where its band
+       allows (``FIRST_PATH`` 9 bins, 6 samples), and the model with its window 3 samples later
+       than its own 8 differs from itself by 48.7 dB. The cubic Farrow against the model's
+       band-limited interpolator on the same sample grid adds 53.2 dB. The FFT's block floating
+       point, emulated on windows of this stimulus, is 67 dB below the carriers, and the 14-bit rounding
+       of carriers and estimates 68 dB. The DC removal's start residue (Weaknesses) puts a
+       difference 6 to 12 dB below the mean carrier power on the carriers next to the ADC's DC
+       (``k`` = 859 to 864 at this offset), and a copy of the run with the removal off reads
+       12.25 dB. No stage of the
+       carrier path is coarser than the 14-bit build needs, and nothing was changed. The model's
+       own pooled MER on this stimulus spans 12.69 to 13.92 dB as its window goes from 3 to 12
+       samples before the first path, every one of them ISI-free and inside fine timing's band
+       (``dv/unit/chan_est/mer_spread.py builds_8k_wide b_wide_2k_g32_tu 12 21 --margins 3 12``).
+       At 3 and 4 samples it reads 12.69 and 12.77 dB, next to the design. With white noise 46 dB
+       below the carriers, 20 of 100 draws fall more than 0.5 dB below 13.63 dB (the same script
+       with ``-46 100``). The stage figures are from one run's output against float variants of the
+       model in a comparison that is not kept in the repository.
    * - mutant 2
      - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
        which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
