@@ -24,7 +24,13 @@ steps and leaves on ``cond_rsmp_sample`` exactly 10 clocks after its ``adc_valid
    holds at 16 from sample 24,576 (1.5 ms) on. The short start takes a tuner's DC out quickly, by
    a factor of about e^-7.9 over the six start stages. The final time constant of 65,536 samples
    (4.1 ms) puts the highpass corner near 39 Hz, 1.4% of the 2.79 kHz carrier spacing of a 5 MHz
-   2K channel, so the carriers next to DC keep their MER. Disabled, nothing is subtracted and the estimate is cleared by the samples.
+   2K channel, so once the start residue has decayed the carriers next to DC keep their MER. The
+   later start stages last less than their own time constant, so the estimate leaves them holding
+   some of the signal's own content near DC, and this residue decays only with the final time
+   constant (see the weaknesses in ``known_issues.rst``). In ``b_wide_2k_g32_tu`` the six carriers
+   next to the ADC's DC differ from a run with the removal disabled by 6 to 12 dB below the mean
+   carrier power in the first compared symbols. Disabled, nothing is subtracted and the estimate
+   is cleared by the samples.
 3. Blind I/Q correction (``cfg.iq_enable``) keeps I and corrects Q as
    ``Qout = g * (Q - eps * I)``. Two loop integrators with a step of 2^-12 take ``I * Qout`` into
    ``eps`` and ``I^2 - Qout^2`` into ``g``, so the corrected pair settles at ``E[I Qout] = 0`` and
