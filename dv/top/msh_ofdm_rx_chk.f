@@ -15,3 +15,4 @@
 -f rtl/power_ctrl/chk/msh_power_ctrl_chk.f
 -f rtl/top/chk/msh_ofdm_rx_power_chk.f
 -f rtl/top/chk/msh_ofdm_rx_fft_duty_chk.f
+-f rtl/top/chk/msh_ofdm_rx_cover_chk.f

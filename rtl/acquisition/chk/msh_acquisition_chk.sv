@@ -19,7 +19,21 @@ module msh_acquisition_chk
     input logic                               guard_auto,
     input logic                               decide_last,
     input logic                               second_span,
-    input logic            [     RATIO_W-1:0] peak_ratio          [4]
+    input logic            [     RATIO_W-1:0] peak_ratio          [4],
+    input logic                               state_idle,
+    input logic                               state_mode,
+    input logic                               state_fill,
+    input logic                               state_span,
+    input logic                               state_ratio,
+    input logic                               state_decide,
+    input logic                               state_align,
+    input logic                               state_gate,
+    input logic                               state_measure,
+    input logic                               state_finish,
+    input logic                               state_future,
+    input logic                               state_quality,
+    input logic                               warm,
+    input logic                               timeout
 );
 
   // Guard level limits, in the ratio's 2^-16 of a full correlation
@@ -127,6 +141,86 @@ module msh_acquisition_chk
   assert property (p_result_known)
   else $error("unknown bits in the result");
 
+  // Cover points: every state, every transition, the results and the ways out of an attempt
+  c_state_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_idle);
+  c_state_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) state_mode);
+  c_state_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) state_fill);
+  c_state_span :
+  cover property (@(posedge clk) disable iff (!rst_n) state_span);
+  c_state_ratio :
+  cover property (@(posedge clk) disable iff (!rst_n) state_ratio);
+  c_state_decide :
+  cover property (@(posedge clk) disable iff (!rst_n) state_decide);
+  c_state_align :
+  cover property (@(posedge clk) disable iff (!rst_n) state_align);
+  c_state_gate :
+  cover property (@(posedge clk) disable iff (!rst_n) state_gate);
+  c_state_measure :
+  cover property (@(posedge clk) disable iff (!rst_n) state_measure);
+  c_state_finish :
+  cover property (@(posedge clk) disable iff (!rst_n) state_finish);
+  c_state_future :
+  cover property (@(posedge clk) disable iff (!rst_n) state_future);
+  c_state_quality :
+  cover property (@(posedge clk) disable iff (!rst_n) state_quality);
+
+  c_idle_to_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) state_idle ##1 state_mode);
+  c_idle_to_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) state_idle ##1 state_fill);
+  c_idle_to_align :
+  cover property (@(posedge clk) disable iff (!rst_n) state_idle ##1 state_align);
+  c_mode_to_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) state_mode ##1 state_fill);
+  c_fill_to_span :
+  cover property (@(posedge clk) disable iff (!rst_n) state_fill ##1 state_span);
+  c_span_to_ratio :
+  cover property (@(posedge clk) disable iff (!rst_n) state_span ##1 state_ratio);
+  c_ratio_to_decide :
+  cover property (@(posedge clk) disable iff (!rst_n) state_ratio ##1 state_decide);
+  c_decide_to_span :
+  cover property (@(posedge clk) disable iff (!rst_n) state_decide ##1 state_span);
+  c_decide_to_align :
+  cover property (@(posedge clk) disable iff (!rst_n) state_decide ##1 state_align);
+  c_decide_to_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) state_decide ##1 state_mode);
+  c_decide_to_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) state_decide ##1 state_fill);
+  c_align_to_gate :
+  cover property (@(posedge clk) disable iff (!rst_n) state_align ##1 state_gate);
+  c_align_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_align ##1 state_idle);
+  c_gate_to_measure :
+  cover property (@(posedge clk) disable iff (!rst_n) state_gate ##1 state_measure);
+  c_measure_to_finish :
+  cover property (@(posedge clk) disable iff (!rst_n) state_measure ##1 state_finish);
+  c_measure_to_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) state_measure ##1 state_fill);
+  c_measure_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_measure ##1 state_idle);
+  c_finish_to_future :
+  cover property (@(posedge clk) disable iff (!rst_n) state_finish ##1 state_future);
+  c_future_to_quality :
+  cover property (@(posedge clk) disable iff (!rst_n) state_future ##1 state_quality);
+  c_quality_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_quality ##1 state_idle);
+
+  c_done_cold :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_track_done && !warm);
+  c_done_warm :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_track_done && warm);
+  c_fail_warm :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_track_fail && warm);
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout);
+  c_abort_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) track_acq_abort && acq_busy);
+  c_second_span :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_last && second_span);
+
 endmodule
 
 bind msh_acquisition msh_acquisition_chk #(
@@ -146,5 +240,19 @@ bind msh_acquisition msh_acquisition_chk #(
     .guard_auto          (cfg.guard_auto),
     .decide_last         ((state_q == ST_DECIDE) && (decide_wait_q == 2'(DECIDE_WAIT))),
     .second_span         (second_span_q),
-    .peak_ratio          (peak_ratio_q)
+    .peak_ratio          (peak_ratio_q),
+    .state_idle          (state_q == ST_IDLE),
+    .state_mode          (state_q == ST_MODE),
+    .state_fill          (state_q == ST_FILL),
+    .state_span          (state_q == ST_SPAN),
+    .state_ratio         (state_q == ST_RATIO),
+    .state_decide        (state_q == ST_DECIDE),
+    .state_align         (state_q == ST_ALIGN),
+    .state_gate          (state_q == ST_GATE),
+    .state_measure       (state_q == ST_MEASURE),
+    .state_finish        (state_q == ST_FINISH),
+    .state_future        (state_q == ST_FUTURE),
+    .state_quality       (state_q == ST_QUALITY),
+    .warm                (warm_q),
+    .timeout             (timeout && (state_q != ST_IDLE))
 );

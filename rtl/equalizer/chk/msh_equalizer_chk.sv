@@ -16,7 +16,10 @@ module msh_equalizer_chk
     input logic                     fifo_read,
     input logic [ FIFO_COUNT_W-1:0] fifo_count,
     input logic [QUEUE_COUNT_W-1:0] queue_count,
-    input logic                     holding
+    input logic                     holding,
+    input logic                     truncate,
+    input logic                     truncate_closed,
+    input logic                     framer_write
 );
 
   // Beat left waiting at the last clock. The clock may be gated while out_rst_n is low, so the
@@ -84,6 +87,23 @@ module msh_equalizer_chk
   assert property (@(posedge clk) disable iff (!out_rst_n)
       tvalid && beat.truncated |-> tlast && (beat == beat_flag_only));
 
+  // Cover points: output stalls, the FIFO filled, and each kind of truncation
+  c_stall :
+  cover property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready);
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!out_rst_n)
+      fifo_count >= FIFO_COUNT_W'(FIFO_DEPTH - 1));
+  c_truncate_closed :
+  cover property (@(posedge clk) disable iff (!out_rst_n) truncate_closed);
+  c_truncate_marked :
+  cover property (@(posedge clk) disable iff (!out_rst_n) truncate && framer_write && !$past(
+      truncate_closed
+  ));
+  c_truncate_unmarked :
+  cover property (@(posedge clk) disable iff (!out_rst_n) truncate && !framer_write);
+  c_truncated_beat_out :
+  cover property (@(posedge clk) disable iff (!out_rst_n) tvalid && tready && beat.truncated);
+
 endmodule
 
 bind msh_equalizer msh_equalizer_chk u_chk (
@@ -99,5 +119,8 @@ bind msh_equalizer msh_equalizer_chk u_chk (
     .fifo_read      (u_output.read_issue),
     .fifo_count     (u_output.count_q),
     .queue_count    (u_output.queue_count_q),
-    .holding        (u_output.state_q == u_output.OUT_HOLD)
+    .holding        (u_output.state_q == u_output.OUT_HOLD),
+    .truncate       (eq_reg_truncate),
+    .truncate_closed(u_framer.close_open),
+    .framer_write   (u_framer.fifo_write)
 );

@@ -4,30 +4,32 @@ module msh_fft_chk
   import msh_pkg::*;
   import msh_fft_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              fft_enable,
-    input msh_mode_e         track_fft_mode,
-    input msh_fft_role_e     role              [    BANKS],
-    input msh_fft_job_e      job,
-    input logic              queue_valid,
-    input logic              seq_fft_rd,
-    input logic              seq_fft_done,
-    input logic              ce_fft_we,
-    input logic              ce_fft_done,
-    input logic              ft_fft_rd,
-    input logic              ft_fft_done,
-    input logic              load_we_q,
-    input logic              fft_seq_ready,
-    input logic              fft_ft_ready,
-    input logic              fft_engine_active,
-    input logic              engine_start,
-    input logic              engine_job_done,
-    input logic              engine_rd_en,
-    input logic              engine_wr_en,
-    input logic              result_en_q,
-    input msh_fft_sub_bank_t result_lane_bank_q[SUB_BANKS],
-    input logic              fft_reg_overrun
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              fft_enable,
+    input msh_mode_e                         track_fft_mode,
+    input msh_fft_role_e                     role              [    BANKS],
+    input msh_fft_job_e                      job,
+    input logic                              queue_valid,
+    input logic                              seq_fft_rd,
+    input logic                              seq_fft_done,
+    input logic                              ce_fft_we,
+    input logic                              ce_fft_done,
+    input logic                              ft_fft_rd,
+    input logic                              ft_fft_done,
+    input logic                              load_we_q,
+    input logic                              fft_seq_ready,
+    input logic                              fft_ft_ready,
+    input logic                              fft_engine_active,
+    input logic                              engine_start,
+    input logic                              engine_job_done,
+    input logic                              engine_rd_en,
+    input logic                              engine_wr_en,
+    input logic                              result_en_q,
+    input msh_fft_sub_bank_t                 result_lane_bank_q[SUB_BANKS],
+    input logic                              fft_reg_overrun,
+    input logic              [BFP_EXP_W-1:0] fft_seq_exponent,
+    input logic              [BFP_EXP_W-1:0] fft_ft_exponent
 );
 
   // Longest job: seven passes of N/4 butterflies, each with its pipeline drain
@@ -188,5 +190,68 @@ module msh_fft_chk
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !fft_reg_overrun);
 `endif
+
+  // Cover points: each transform size with its exponent at zero, between, and at least the
+  // transform's log2 size (the growth of a full-scale tone)
+  logic [BFP_EXP_W-1:0] forward_log2;
+  logic [BFP_EXP_W-1:0] inverse_log2;
+
+  assign forward_log2 = BFP_EXP_W'(fft_log2(track_fft_mode));
+  assign inverse_log2 = forward_log2 - 1'b1;
+
+  c_fwd_2k_exp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_2K && fft_seq_exponent == '0);
+  c_fwd_2k_exp_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_2K && fft_seq_exponent != '0 && fft_seq_exponent < forward_log2);
+  c_fwd_2k_exp_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_2K && fft_seq_exponent >= forward_log2);
+  c_inv_1k_exp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_2K && fft_ft_exponent == '0);
+  c_inv_1k_exp_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_2K && fft_ft_exponent != '0 && fft_ft_exponent < inverse_log2);
+  c_inv_1k_exp_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_2K && fft_ft_exponent >= inverse_log2);
+  c_fwd_4k_exp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_4K && fft_seq_exponent == '0);
+  c_fwd_4k_exp_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_4K && fft_seq_exponent != '0 && fft_seq_exponent < forward_log2);
+  c_fwd_4k_exp_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_4K && fft_seq_exponent >= forward_log2);
+  c_inv_2k_exp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_4K && fft_ft_exponent == '0);
+  c_inv_2k_exp_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_4K && fft_ft_exponent != '0 && fft_ft_exponent < inverse_log2);
+  c_inv_2k_exp_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_4K && fft_ft_exponent >= inverse_log2);
+  c_fwd_8k_exp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_8K && fft_seq_exponent == '0);
+  c_fwd_8k_exp_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_8K && fft_seq_exponent != '0 && fft_seq_exponent < forward_log2);
+  c_fwd_8k_exp_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_seq_ready && track_fft_mode == MODE_8K && fft_seq_exponent >= forward_log2);
+  c_inv_4k_exp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_8K && fft_ft_exponent == '0);
+  c_inv_4k_exp_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_8K && fft_ft_exponent != '0 && fft_ft_exponent < inverse_log2);
+  c_inv_4k_exp_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fft_ft_ready && track_fft_mode == MODE_8K && fft_ft_exponent >= inverse_log2);
 
 endmodule

@@ -23,7 +23,10 @@ module msh_fine_timing_chk
     input logic                      win_ft_move_ack,
     input logic                      scan_busy,
     input logic                      scan_valid,
-    input msh_ft_scan_t              scan_result
+    input msh_ft_scan_t              scan_result,
+    input logic                      clamp_event,
+    input logic                      withdraw_event,
+    input logic                      place_in_band
 );
 
   localparam int COUNT_W = FFT_ADDR_W + 1;
@@ -196,6 +199,21 @@ module msh_fine_timing_chk
   assert property (p_ack_with_request)
   else $error("move acknowledged without a request");
 
+  // Cover points: decided moves of both signs, clamped to the bound, withdrawn, and a placement
+  // that finds the window already in its band
+  c_request_later :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ft_win_move_valid) && ft_win_move > 0);
+  c_request_earlier :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ft_win_move_valid) && ft_win_move < 0);
+  c_clamp_later :
+  cover property (@(posedge clk) disable iff (!rst_n) clamp_event && ft_win_move > 0);
+  c_clamp_earlier :
+  cover property (@(posedge clk) disable iff (!rst_n) clamp_event && ft_win_move < 0);
+  c_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n) withdraw_event);
+  c_place_in_band :
+  cover property (@(posedge clk) disable iff (!rst_n) place_in_band);
+
 endmodule
 
 bind msh_fine_timing msh_fine_timing_chk u_msh_fine_timing_chk (
@@ -218,5 +236,8 @@ bind msh_fine_timing msh_fine_timing_chk u_msh_fine_timing_chk (
     .win_ft_move_ack  (win_ft_move_ack),
     .scan_busy        (scan_busy),
     .scan_valid       (scan_valid),
-    .scan_result      (scan_result)
+    .scan_result      (scan_result),
+    .clamp_event      (clamp_event),
+    .withdraw_event   (withdraw_event),
+    .place_in_band    (u_decide.place_done)
 );

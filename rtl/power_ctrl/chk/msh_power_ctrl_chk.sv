@@ -35,7 +35,11 @@ module msh_power_ctrl_chk
     input msh_retain_t      retain_out,
     input msh_keeper_t      pwr_keeper,
     input logic             drain_zero,
-    input logic             tuner_enable
+    input logic             tuner_enable,
+    input logic             wake_due,
+    input logic             wake_request,
+    input logic             wake_pending,
+    input logic             cancel
 );
 
   logic window_done;
@@ -179,6 +183,80 @@ module msh_power_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n) state_q == PWR_AWAKE |-> tuner_enable)
   else $error("tuner off while awake");
 
+  // Cover points: every sequencer state and transition, and each wake and cancel source
+  c_state_awake :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_AWAKE);
+  c_state_count :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_COUNT);
+  c_state_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_STOP);
+  c_state_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_EMPTY);
+  c_state_settle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_SETTLE);
+  c_state_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_DRAIN);
+  c_state_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_FLUSH);
+  c_state_idle_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_IDLE_WAIT);
+  c_state_asleep :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_ASLEEP);
+
+  c_awake_to_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_AWAKE ##1 state_q == PWR_COUNT);
+  c_awake_to_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_AWAKE ##1 state_q == PWR_STOP);
+  c_count_to_empty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_COUNT ##1 state_q == PWR_EMPTY);
+  c_count_to_awake :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_COUNT ##1 state_q == PWR_AWAKE);
+  c_count_to_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_COUNT ##1 state_q == PWR_STOP);
+  c_stop_to_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_STOP ##1 state_q == PWR_EMPTY);
+  c_stop_to_awake :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == PWR_STOP ##1 state_q == PWR_AWAKE);
+  c_empty_to_settle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_EMPTY ##1 state_q == PWR_SETTLE);
+  c_settle_to_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_SETTLE ##1 state_q == PWR_DRAIN);
+  c_drain_to_idle_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_DRAIN ##1 state_q == PWR_IDLE_WAIT);
+  c_drain_to_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_DRAIN ##1 state_q == PWR_FLUSH);
+  c_flush_to_idle_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_FLUSH ##1 state_q == PWR_IDLE_WAIT);
+  c_idle_wait_to_asleep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_IDLE_WAIT ##1 state_q == PWR_ASLEEP);
+  c_asleep_to_awake :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_ASLEEP ##1 state_q == PWR_AWAKE);
+
+  c_wake_timer :
+  cover property (@(posedge clk) disable iff (!rst_n) wake_now && wake_due);
+  c_wake_request :
+  cover property (@(posedge clk) disable iff (!rst_n) wake_now && wake_request);
+  c_wake_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) wake_now && wake_pending);
+  c_cancel_timer :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel && wake_due);
+  c_cancel_request :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel && wake_request);
+  c_warm_start :
+  cover property (@(posedge clk) disable iff (!rst_n) pwr_track_warm_start);
+  c_cold_start :
+  cover property (@(posedge clk) disable iff (!rst_n) pwr_track_cold_start);
+
 endmodule
 
 bind msh_power_ctrl msh_power_ctrl_chk #(
@@ -213,5 +291,9 @@ bind msh_power_ctrl msh_power_ctrl_chk #(
     .retain_out          (retain_out),
     .pwr_keeper          (pwr_keeper),
     .drain_zero          (drain_left_q == '0),
-    .tuner_enable        (tuner_enable)
+    .tuner_enable        (tuner_enable),
+    .wake_due            (wake_due),
+    .wake_request        (wake_request),
+    .wake_pending        (wake_pending_q),
+    .cancel              (cancel)
 );

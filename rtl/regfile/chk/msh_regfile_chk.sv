@@ -25,7 +25,11 @@ module msh_regfile_chk
     input logic                      maps_hit,
     input logic                      access_error,
     input logic                      wiener_bank,
-    input logic                      wiener_swap_pending
+    input logic                      wiener_swap_pending,
+    input logic                      decode_hit,
+    input logic                      cfg_hit,
+    input logic                      status_hit,
+    input logic                      map_wait
 );
 
   logic apply_window;
@@ -115,6 +119,28 @@ module msh_regfile_chk
   c_error :
   cover property (@(posedge clk) disable iff (!rst_n) pslverr);
 
+  // Cover points: each error response, a map access held by its consumer, the
+  // interrupt both ways
+  c_error_unmapped_read :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && !pwrite && !decode_hit);
+  c_error_unmapped_write :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && pwrite && !decode_hit);
+  c_error_status_write :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && status_hit);
+  c_error_setting_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && cfg_hit);
+  c_error_map_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && maps_hit);
+  c_map_wait_consumer :
+  cover property (@(posedge clk) disable iff (!rst_n) map_wait);
+  c_irq_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  c_irq_fall :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(irq));
+
 endmodule
 
-bind msh_regfile msh_regfile_chk u_msh_regfile_chk (.*);
+bind msh_regfile msh_regfile_chk u_msh_regfile_chk (
+    .*,
+    .map_wait(u_maps.start && !u_maps.granted)
+);

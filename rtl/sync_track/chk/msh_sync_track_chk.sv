@@ -32,7 +32,13 @@ module msh_sync_track_chk
     input logic                search_busy,
     input logic                event_lock_loss,
     input logic                event_search_fail,
-    input logic                event_warm_fail
+    input logic                event_warm_fail,
+    input logic                restart,
+    input logic                search_result_fail,
+    input logic                search_exhausted,
+    input logic                search_stalled,
+    input logic                loop_lock_loss,
+    input logic                tps_sync_loss
 );
 
   // Sleep is the power controller's state, never the tracking unit's
@@ -126,6 +132,78 @@ module msh_sync_track_chk
   assert property (@(posedge clk) disable iff (!rst_n) event_warm_fail |=> !event_warm_fail)
   else $error("warm failure event longer than a pulse");
 
+  // Cover points: every receiver state and transition, and each cause of a restart
+  c_state_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_IDLE);
+  c_state_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_ACQUIRE);
+  c_state_set :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_SET);
+  c_state_search :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_SEARCH);
+  c_state_track :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_TRACK);
+  c_state_warm_check :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_WARM_CHECK);
+  c_state_verify :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_VERIFY);
+
+  c_idle_to_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_IDLE ##1 state_q == RX_ACQUIRE);
+  c_idle_to_warm_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_IDLE ##1 state_q == RX_WARM_CHECK);
+  c_acquire_to_set :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_ACQUIRE ##1 state_q == RX_SET);
+  c_acquire_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_ACQUIRE ##1 state_q == RX_ACQUIRE && restart);
+  c_set_to_search :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_SET ##1 state_q == RX_SEARCH);
+  c_set_to_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_SET ##1 state_q == RX_ACQUIRE);
+  c_search_to_track :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_SEARCH ##1 state_q == RX_TRACK);
+  c_search_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_SEARCH && (search_result_fail || search_stalled) && !search_exhausted);
+  c_search_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) search_stalled);
+  c_search_to_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_SEARCH ##1 state_q == RX_ACQUIRE);
+  c_track_to_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_TRACK ##1 state_q == RX_ACQUIRE);
+  c_warm_check_to_verify :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_WARM_CHECK ##1 state_q == RX_VERIFY);
+  c_warm_check_to_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_WARM_CHECK ##1 state_q == RX_ACQUIRE);
+  c_verify_to_track :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_VERIFY ##1 state_q == RX_TRACK);
+  c_verify_to_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == RX_VERIFY ##1 state_q == RX_ACQUIRE);
+  c_track_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_TRACK ##1 state_q == RX_IDLE);
+  c_acquire_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_ACQUIRE ##1 state_q == RX_IDLE);
+  c_path_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !(state_q inside {RX_IDLE, RX_ACQUIRE, RX_TRACK}) ##1 state_q == RX_IDLE);
+
+  c_lock_loss_loop :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_TRACK && loop_lock_loss);
+  c_lock_loss_tps :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == RX_TRACK && tps_sync_loss);
+  c_event_lock_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) event_lock_loss);
+  c_event_search_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) event_search_fail);
+  c_event_warm_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) event_warm_fail);
+
 endmodule
 
 bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
@@ -158,5 +236,11 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .search_busy         (search_busy),
     .event_lock_loss     (track_reg_events.lock_loss),
     .event_search_fail   (track_reg_events.search_fail),
-    .event_warm_fail     (track_reg_events.warm_fail)
+    .event_warm_fail     (track_reg_events.warm_fail),
+    .restart             (restart_q),
+    .search_result_fail  (search_done_q && !search_success),
+    .search_exhausted    (search_exhausted),
+    .search_stalled      (search_stalled),
+    .loop_lock_loss      (loop_lock_loss),
+    .tps_sync_loss       (tps_track_sync_loss)
 );

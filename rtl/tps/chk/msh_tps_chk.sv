@@ -32,6 +32,8 @@ module msh_tps_chk
     input logic                      diff_ordinal_overflow,
     input logic                      diff_end,
     input logic                      decode_bit,
+    input logic                      decode_search_state,
+    input logic                      decode_assemble_state,
     input logic                      decode_parity_state,
     input logic                      decode_locked_state,
     input logic [               6:0] decode_fill,
@@ -180,6 +182,37 @@ module msh_tps_chk
   c_wake_locked :
   cover property (@(posedge clk) disable iff (!rst_n) pwr_tps_resume && pwr_tps_lock);
 
+  // Cover points of the decoder: every state and transition, restarts and wakes into each state
+  c_state_search :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_search_state);
+  c_state_assemble :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_assemble_state);
+  c_state_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_parity_state);
+  c_state_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_locked_state);
+  c_search_to_assemble :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_search_state ##1 decode_assemble_state);
+  c_assemble_to_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_assemble_state ##1 decode_search_state);
+  c_assemble_to_parity :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_assemble_state ##1 decode_parity_state);
+  c_parity_to_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_parity_state ##1 decode_locked_state);
+  c_locked_to_search :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_locked_state ##1 decode_search_state);
+  c_search_to_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_search_state ##1 decode_locked_state);
+  c_restart_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) track_tps_start && decode_locked_state);
+  c_restart_assembling :
+  cover property (@(posedge clk) disable iff (!rst_n) track_tps_start && decode_assemble_state);
+  c_wake_unlocked :
+  cover property (@(posedge clk) disable iff (!rst_n) pwr_tps_resume && !pwr_tps_lock);
+
 endmodule
 
 bind msh_tps msh_tps_chk u_msh_tps_chk (
@@ -212,6 +245,8 @@ bind msh_tps msh_tps_chk u_msh_tps_chk (
     .diff_ordinal_overflow(u_diff.ordinal_q[TPS_MAP_ADDR_W]),
     .diff_end             (u_diff.end_valid_q[msh_common_pkg::ROTATOR_LATENCY+1]),
     .decode_bit           (u_decode.valid_s2_q),
+    .decode_search_state  (u_decode.state_q == u_decode.STATE_SEARCH),
+    .decode_assemble_state(u_decode.state_q == u_decode.STATE_ASSEMBLE),
     .decode_parity_state  (u_decode.state_q == 2'd2),
     .decode_locked_state  (u_decode.state_q == 2'd3),
     .decode_fill          (u_decode.fill_q),

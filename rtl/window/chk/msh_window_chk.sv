@@ -3,20 +3,23 @@
 module msh_window_chk
   import msh_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       win_fft_we,
-    input logic      [FFT_ADDR_W-1:0] win_fft_addr,
-    input logic                       win_all_boundary,
-    input logic                       win_ft_move_ack,
-    input logic                       win_reg_move,
-    input logic                       win_reg_clamp,
-    input logic                       ft_win_move_valid,
-    input msh_move_t                  ft_win_move,
-    input logic                       track_win_enable,
-    input logic                       track_win_load,
-    input logic      [FFT_ADDR_W-1:0] last_index_q,
-    input logic                       boundary_s2_q
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         win_fft_we,
+    input logic        [FFT_ADDR_W-1:0] win_fft_addr,
+    input logic                         win_all_boundary,
+    input logic                         win_ft_move_ack,
+    input logic                         win_reg_move,
+    input logic                         win_reg_clamp,
+    input logic                         ft_win_move_valid,
+    input msh_move_t                    ft_win_move,
+    input logic                         track_win_enable,
+    input logic                         track_win_load,
+    input logic        [FFT_ADDR_W-1:0] last_index_q,
+    input logic                         boundary_s2_q,
+    input logic                         ft_win_place,
+    input logic signed [MAX_FFT_LOG2:0] ft_win_place_move,
+    input logic                         move_clamped
 );
 
   logic                  writing_q;
@@ -116,6 +119,26 @@ module msh_window_chk
   assert property (p_request_held)
   else $error("move request dropped or changed before its acknowledge");
 
+  // Cover points: moves of both signs, placements of both signs, clamped at either bound
+  c_move_later :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      win_ft_move_ack && !ft_win_place && ft_win_move > 0);
+  c_move_earlier :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      win_ft_move_ack && !ft_win_place && ft_win_move < 0);
+  c_place_later :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      win_ft_move_ack && ft_win_place && ft_win_place_move > 0);
+  c_place_earlier :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      win_ft_move_ack && ft_win_place && ft_win_place_move < 0);
+  c_clamp_later :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      win_ft_move_ack && move_clamped && ft_win_move > 0);
+  c_clamp_earlier :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      win_ft_move_ack && move_clamped && ft_win_move < 0);
+
 endmodule
 
 bind msh_window msh_window_chk u_msh_window_chk (
@@ -132,5 +155,8 @@ bind msh_window msh_window_chk u_msh_window_chk (
     .track_win_enable (track_win_enable),
     .track_win_load   (track_win_load),
     .last_index_q     (last_index_q),
-    .boundary_s2_q    (boundary_s2_q)
+    .boundary_s2_q    (boundary_s2_q),
+    .ft_win_place     (ft_win_place),
+    .ft_win_place_move(ft_win_place_move),
+    .move_clamped     (take_move_s1 && move_clamped_s1)
 );
