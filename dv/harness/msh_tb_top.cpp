@@ -19,6 +19,11 @@
 #define MSH_ADC_W 12
 #endif
 
+#if VM_COVERAGE
+#include <verilated_cov.h>
+void msh_coverage_pick_file(VerilatedContext* context);
+#endif
+
 using msh_tb::ApbMaster;
 using msh_tb::ApbOp;
 using msh_tb::ApbPins;
@@ -800,6 +805,19 @@ class Harness {
   BurstSchedule bursts_{log_, apb_};
 };
 
+#if VM_COVERAGE
+// Counts are written once, when the run returns or when a failed assertion ends it
+void write_coverage(void* data) {
+  static bool written = false;
+  if (written) return;
+  written = true;
+  auto* context = static_cast<VerilatedContext*>(data);
+  msh_coverage_pick_file(context);
+  context->coveragep()->write();
+  VL_PRINTF("coverage: wrote %s\n", context->coverageFilename().c_str());
+}
+#endif
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -818,5 +836,12 @@ int main(int argc, char** argv) {
     return 2;
   }
   Harness harness(cfg, context.get());
+#if VM_COVERAGE
+  Verilated::addExitCb(write_coverage, context.get());
+  const int status = harness.run();
+  write_coverage(context.get());
+  return status;
+#else
   return harness.run();
+#endif
 }

@@ -19,6 +19,8 @@ from model import bursts, check, check_duty, check_power, params, selfcheck, sti
 import prefilter_design  # noqa: E402
 
 HARNESS = ["msh_tb_top.cpp"]
+COVERAGE_HOOK = os.path.join(ROOT, "dv", "coverage", "msh_coverage_finish.cpp")
+COVERAGE_WROTE = "coverage: wrote "
 RUN_TIMEOUT_S = 3600
 
 
@@ -28,14 +30,19 @@ def build(args):
     defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
     cflags = (f"-O2 -std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
               f"-I{args.include}")
+    sources = [os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
+    coverage = []
+    if args.coverage:
+        cflags += " -DVL_USER_FINISH"
+        coverage = ["--coverage-line", "--coverage-user"]
+        sources.append(COVERAGE_HOOK)
     # start values count as edges, as in an event simulator: a reset net that starts low resets
     # its flops before the first clock
     command = shlex.split(args.verilate) + [
         "--cc", "--exe", "--build", "-j", str(args.jobs), "--assert", "-O2",
         "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge", "-Wno-fatal",
         "--top-module", "msh_ofdm_rx", "-Mdir", obj, "-CFLAGS", cflags,
-    ] + [item for f in args.filelist for item in ("-f", f)] + defines + [
-        os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
+    ] + coverage + [item for f in args.filelist for item in ("-f", f)] + defines + sources
     print("build:", " ".join(shlex.quote(c) for c in command), flush=True)
     log = os.path.join(args.build_dir, "build.log")
     with open(log, "w") as f:
@@ -95,11 +102,14 @@ def run_test(test, executable, args):
             os.remove(path)
     command = [executable, f"+config={os.path.join(outdir, 'harness.cfg')}",
                "+verilator+rand+reset+2", f"+verilator+seed+{config['seed']}"]
+    environment = dict(os.environ)
+    if args.coverage:
+        environment["MSH_COVERAGE_DIR"] = args.coverage
     t1 = time.time()
     try:
         with open(os.path.join(outdir, "harness.log"), "w") as f:
             result = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT, cwd=outdir,
-                                    timeout=RUN_TIMEOUT_S)
+                                    timeout=RUN_TIMEOUT_S, env=environment)
         code = result.returncode
     except subprocess.TimeoutExpired:
         code = "timeout"
@@ -113,6 +123,10 @@ def run_test(test, executable, args):
         failures = [line for line in log.splitlines() if "FAIL" in line or "Error" in line
                     or "Assertion" in line]
         outcome.failures.insert(0, f"harness exit {code}: " + "; ".join(failures[:6]))
+    # a run without its counts fails the list, known issue or not
+    outcome.coverage_missing = bool(args.coverage) and COVERAGE_WROTE not in log
+    if outcome.coverage_missing:
+        outcome.fail(f"coverage: the run wrote no counts into {args.coverage}")
     outcome.figures["mer_bound_db"] = test["mer_margin_db"]
     outcome.figures["seconds"] = f"stimulus {generated:.1f}, simulation {simulated:.1f}"
     return outcome
@@ -173,11 +187,17 @@ def main():
     parser.add_argument("--parallel", type=int, default=min(4, os.cpu_count() or 1),
                         help="tests run at once")
     parser.add_argument("--no-self-check", action="store_true")
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build with line, branch and cover-point counters; every run writes "
+                             "its own file into DIR")
     args = parser.parse_args()
     args.filelist = [os.path.abspath(f) for f in args.filelist or [
         os.path.join(ROOT, "rtl", "msh_ofdm_rx.f"),
         os.path.join(ROOT, "dv", "models", "msh_sram_models.f")]]
     args.include = os.path.abspath(args.include)
+    if args.coverage:
+        args.coverage = os.path.abspath(args.coverage)
+        os.makedirs(args.coverage, exist_ok=True)
     args.ce_w = build_define(args.filelist, "MSH_CE_W", params.DEFAULT_CE_W)
     # the reference and the harness take the ADC width and largest mode from the options
     for name, value in (("MSH_ADC_W", args.adc_w), ("MSH_MAX_FFT_LOG2", args.max_fft_log2)):
@@ -238,7 +258,7 @@ def main():
         if outcome.passed:
             verdict = "PASS"
             passed += 1
-        elif issue:
+        elif issue and not getattr(outcome, "coverage_missing", False):
             verdict = "KNOWN FAIL"
             known += 1
         else:
