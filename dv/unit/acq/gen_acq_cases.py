@@ -83,6 +83,20 @@ def cold_case(directory, name, seed, mode, guard, paths, count0=None, extra=None
     write_case(directory, name, re, im, args)
 
 
+def lost_case(directory, name, seed, mode, guard, paths, keep, timeout, max_fft=8192):
+    """A signal that turns into noise after `keep` samples, so the attempt ends in its timeout."""
+    size, guard_length, symbol = model.geometry(mode, guard)
+    re, im, _ = model.ofdm_stream(seed, mode, guard, keep // symbol + 2, 0.1, SNR_DB, paths)
+    length = (timeout + 1) * (max_fft + max_fft // 4)
+    noise_re, noise_im = model.noise_stream(seed, length)
+    re = np.concatenate([re[:keep], noise_re[keep:]])
+    im = np.concatenate([im[:keep], noise_im[keep:]])
+    args = base_args(seed)
+    args.update(expect=1, timeout=timeout, count0=int(np.random.default_rng(seed).integers(
+        0, model.COUNT_MOD)))
+    write_case(directory, name, re, im, args)
+
+
 def echo_offset_tolerance(seed, mode, guard, paths):
     """Offset bound for a strong echo. The echo leaves less of the prefix correlated, so the offset
     from three symbols scatters more than the fixed tolerance allows for. We measure the scatter of
@@ -296,6 +310,11 @@ def main():
         register_defaults = {"thr_mode": 0x6000, "thr_guard": 0x4000}
         add("regdefault_2k", cold_case, 55, "2K", "1/32", two_path, extra=register_defaults)
         add("regdefault_noise_8k", timeout_case, 72, 8192, 3, extra=register_defaults)
+        # noise with the mode fixed: each guard step finds no guard and starts over until the
+        # timeout. A signal lost after 3.1 symbols: its mode is found, then one guard step
+        # fails, a second passes, and the gate after it sees noise, so no result may follow.
+        add("noise_fixed_2k", timeout_case, 73, 2048, 4, extra={"mode_auto": 0, "mode": 0})
+        add("lost_2k", lost_case, 75, "2K", "1/4", two_path, 8000, 6)
     if options.set == "max2k":
         add("timeout_2k", timeout_case, 71, 2048, 4)
         for guard, share, seed in (("1/32", 90, 95), ("1/8", 50, 96)):

@@ -100,6 +100,16 @@ def main():
             forward = make_input("random", 1 << log2n, rng, 4 * AGC_RMS, WINDOW_MAX)
             load = make_input("random", grid_length(log2n), rng, CE_RMS, (1 << 11) - 1)
             cases.append((log2n, forward, load))
+            # both ends of the exponent: inputs small enough to need no shift, and a full-scale
+            # constant on every bin of the load, whose inverse is one impulse of the largest
+            # growth. They draw from their own generator, so the cases above keep their values.
+            ends = np.random.default_rng(args.seed * 1000 + log2n)
+            forward = make_input("random", 1 << log2n, ends, 4.0, WINDOW_MAX)
+            load = make_input("random", grid_length(log2n), ends, 4.0, WINDOW_MAX)
+            cases.append((log2n, forward, load))
+            forward = make_input("dc", 1 << log2n, ends, 0.0, FULL)
+            load = make_input("dc", half, ends, 0.0, FULL)
+            cases.append((log2n, forward, load))
     else:
         log2n = {"rate8k": 13, "rate2k": 11, "basic": args.max_log2}[args.set]
         for _ in range(args.symbols):

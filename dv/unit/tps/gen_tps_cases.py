@@ -305,6 +305,14 @@ def cases(seed):
     c.drops = {30, 140}
     result.append(c)
 
+    # a symbol dropped, and separately a restart, while the word after the sync is assembled
+    c = Case("dropped_assembling", "2K", 68, symbols=3 * 68, seed=seed + 82)
+    c.drops = {40}
+    result.append(c)
+    c = Case("restart_assembling", "8K", 68, symbols=3 * 68, seed=seed + 83)
+    c.restarts = {40}
+    result.append(c)
+
     # warm wake while locked after 37 symbols asleep, at s8, so that the first sync word after
     # the wake is incomplete and must decide nothing (a loss count of 1 would drop the lock on a
     # miss); the constellation changes during sleep
