@@ -788,6 +788,29 @@ module tb_msh_power_ctrl;
     check(pwr_keeper == '0, "keeper given without a lock");
   endtask
 
+  // Lock lost after the first boundary of a locked entry: the count ends once acquisition can no
+  // longer place a window, nothing valid is retained and the wake is a cold start
+  task automatic test_lock_lost();
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'd20000;
+    cfg.tuner_lead = 24'd100;
+    cfg.drain_timeout = 24'd3000;
+    wait_cycles(sym_clocks * 5 + 37);
+    pulse_sleep();
+    while (boundaries_after_request < 1) step();
+    wait_cycles(7);
+    check(u_dut.state_q == msh_power_pkg::PWR_COUNT, "entry still counting its boundaries");
+    env_locked  = 1'b0;
+    env_window  = 1'b0;
+    env_acquire = 1'b1;
+    wait_asleep(20 * sym_clocks);
+    check(!retain_out.valid, "retained state valid after the lock was lost");
+    wait_until_awake(25000);
+    check(cold_cycle == request_cycle + 20000 && warm_cycle < 0, "cold start at the wake time");
+  endtask
+
   // WARM_START cleared: a locked entry wakes cold with the restore (for the gain) and its keeper;
   // the bit is read in the wake clock, so setting it during the next sleep makes that wake warm
   task automatic test_warm_off();
@@ -1017,6 +1040,7 @@ module tb_msh_power_ctrl;
       "cold": test_cold();
       "reset": test_reset();
       "warm_off": test_warm_off();
+      "lock_lost": test_lock_lost();
       "random": test_random();
       default: begin
         $display("ERROR unknown test %s", test_name);
