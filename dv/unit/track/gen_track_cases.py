@@ -235,6 +235,19 @@ def main():
     s.add("expect_invalidates", 2, 2 * 4)
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
+
+    # the run bit drops while acquiring, and again with the window being set: each stops to idle
+    case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 1, 0.0)
+    s.add("expect_state", STATE["set"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
     s.add("end")
 
     with open(args.out, "w") as handle:
