@@ -83,7 +83,7 @@ def saturate(value):
 # Scenarios: (name, list of steps)
 def scenario(name):
     rng = np.random.default_rng({"flow": 1, "backpressure": 2, "soft_reset": 3,
-                                 "hard_reset": 4, "flush": 5, "null": 6}[name])
+                                 "hard_reset": 4, "flush": 5, "null": 6, "cut": 7}[name])
     steps, symbols = [], {}
     count = [0]
 
@@ -146,6 +146,15 @@ def scenario(name):
         steps.append("T 0")
         for _ in range(8):
             symbol(256, fade=True)
+    elif name == "cut":
+        # A symbol that ends before its last carrier, and one whose successor starts first: each
+        # is closed with a truncated tlast beat, and the stream goes on whole
+        steps.append("T 0")
+        symbol(120, cut=50)
+        steps.append("E")
+        steps.append("G 20")
+        symbol(80, cut=30)
+        symbol(90)
     elif name == "hard_reset":
         steps.append("T 1")
         symbol(200, cut=120)
@@ -277,6 +286,13 @@ def check(name, outdir, log_name):
     if name in ("flow", "backpressure") and truncates < truncated_symbols:
         failures.append("truncate pulses %d for %d truncated symbols" % (truncates,
                                                                          truncated_symbols))
+    if name == "cut":
+        lengths = [(sym["count"], len(sym["beats"]), sym["beats"][-1][7]) for sym in received]
+        if lengths != [(0, 51, 1), (1, 31, 1), (2, 90, 0)]:
+            failures.append("symbols, beats and closing flags %s, expected "
+                            "[(0, 51, 1), (1, 31, 1), (2, 90, 0)]" % lengths)
+        if truncates != 2:
+            failures.append("truncate pulses %d for 2 closed symbols" % truncates)
     if name == "flush":
         # Symbols 0 and 3 are cut to their presented beat, 1 and 4 dropped, 2 and 5 whole
         counts = [sym["count"] for sym in received]
