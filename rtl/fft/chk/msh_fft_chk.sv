@@ -186,6 +186,10 @@ module msh_fft_chk
       overrun_events <= overrun_events + 1;
     end
   end
+
+  // The only place the overrun event can be counted
+  c_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_reg_overrun);
 `else
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !fft_reg_overrun);

@@ -54,7 +54,8 @@ module msh_ofdm_rx_cover_chk
   cover property (@(posedge clk) disable iff (!sys_rst_n)
       tracking && track_all_mode == MODE_8K && track_all_guard == GUARD_1_4);
 
-  // Every event, each of them an interrupt source
+  // Every event, each of them an interrupt source. The FFT overrun is left out, because a legal
+  // configuration never overruns and the FFT checker asserts that; its overrun run counts it.
   c_event_wake :
   cover property (@(posedge clk) disable iff (!sys_rst_n) reg_events.wake);
   c_event_drain_timeout :
@@ -69,8 +70,6 @@ module msh_ofdm_rx_cover_chk
   cover property (@(posedge clk) disable iff (!sys_rst_n) reg_events.tps_lock);
   c_event_fifo_truncate :
   cover property (@(posedge clk) disable iff (!sys_rst_n) reg_events.fifo_truncate);
-  c_event_fft_overrun :
-  cover property (@(posedge clk) disable iff (!sys_rst_n) reg_events.fft_overrun);
   c_event_window_move :
   cover property (@(posedge clk) disable iff (!sys_rst_n) reg_events.window_move);
   c_event_move_clamp :

@@ -18,8 +18,7 @@ module msh_window_chk
     input logic        [FFT_ADDR_W-1:0] last_index_q,
     input logic                         boundary_s2_q,
     input logic                         ft_win_place,
-    input logic signed [MAX_FFT_LOG2:0] ft_win_place_move,
-    input logic                         move_clamped
+    input logic signed [MAX_FFT_LOG2:0] ft_win_place_move
 );
 
   logic                  writing_q;
@@ -133,11 +132,9 @@ module msh_window_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       win_ft_move_ack && ft_win_place && ft_win_place_move < 0);
   c_clamp_later :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      win_ft_move_ack && move_clamped && ft_win_move > 0);
+  cover property (@(posedge clk) disable iff (!rst_n) win_reg_clamp && ft_win_move > 0);
   c_clamp_earlier :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      win_ft_move_ack && move_clamped && ft_win_move < 0);
+  cover property (@(posedge clk) disable iff (!rst_n) win_reg_clamp && ft_win_move < 0);
 
 endmodule
 
@@ -157,6 +154,5 @@ bind msh_window msh_window_chk u_msh_window_chk (
     .last_index_q     (last_index_q),
     .boundary_s2_q    (boundary_s2_q),
     .ft_win_place     (ft_win_place),
-    .ft_win_place_move(ft_win_place_move),
-    .move_clamped     (take_move_s1 && move_clamped_s1)
+    .ft_win_place_move(ft_win_place_move)
 );
