@@ -225,3 +225,14 @@ Weaknesses
   cold-start runs judge each symbol by its hard decisions against the model's as well as by its
   MER. The ISI-free check reads ``FINE_TIMING_STATUS`` from six symbols after ``TRACK_LOCK``,
   because a CIR describes a window a few symbols old.
+* Four cover points of the top-level checker are reached by no top-level test: the events
+  ``ACQ_FAIL``, ``LOCK_LOSS``, ``TPS_CHANGE`` and ``TPS_SYNDROME`` (``c_event_acq_fail``,
+  ``c_event_lock_loss``, ``c_event_tps_change``, ``c_event_tps_syndrome``). The stimulus of the
+  top-level harness has no signal that disappears before an acquisition times out, no channel
+  that breaks a lock, no transmitter that changes a TPS field while the receiver runs and no TPS
+  bit received wrong at the tested SNR. The sources of these events are reached in their own
+  testbenches (``c_timeout`` in ``test-acq``, ``c_lock_loss_loop``, ``c_lock_loss_tps`` and
+  ``c_event_lock_loss`` in ``test-track``, ``c_change`` and ``c_syndrome`` in ``test-tps``), and the
+  register file counts every event bit and raises the interrupt through the same logic
+  (``test-regfile``), so only the wiring from those units to the register file is unchecked for
+  these four bits.

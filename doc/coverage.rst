@@ -1,0 +1,170 @@
+Coverage plan
+=============
+
+Coverage is measured with Verilator on the same testbenches that ``make test`` runs. Every suite
+is built again with ``--coverage-line --coverage-user``, and each simulation run writes its own
+counts when it reaches ``$finish``. ``make coverage`` merges the files and reports three kinds of
+point:
+
+* line points, one per block of statements,
+* branch points, one per arm of an ``if``, ``case`` or conditional operator,
+* cover points, one per ``cover property`` in a bound checker.
+
+Points are merged by source position, so a point counts as hit when any run of any testbench or
+build reached it. Line and branch points are counted only in the design RTL (``rtl/``, the
+checkers under ``chk/`` and the simulation models apart), and each unit (a folder of ``rtl/``)
+must reach 90% of its lines and 90% of its branches. Every cover point must be hit. Lines that no
+simulation can reach are listed in ``dv/coverage/exclusions.txt`` with their reason. A cover point
+that no test can reach is listed under Weaknesses in ``known_issues.rst`` with its reason instead,
+so that the report still shows it as missed.
+
+The top-level harness builds with the same counters when ``run_top.py`` gets ``--coverage DIR``,
+so the points of the top-level tests can be merged with those of the unit suites.
+
+Writing cover points
+--------------------
+
+Cover points sit in the bound checkers, next to the assertions of the same unit, in a block of
+their own at the end of the checker. Each point is one ``cover property`` with a label that starts
+with ``c_`` and names the bin (``c_decide_to_span``, ``c_event_lock_loss``). A state is covered
+by its own flag, a transition by ``A ##1 B``. We write one property per bin, even where a
+``generate`` loop over the states would be shorter, because Verilator counts every copy of a
+property in a loop as one point on its source line. Covergroups are not used. Their bins are a
+separate kind of point that the report leaves out, ``get_coverage()`` returns 0 and ``binsof`` is
+ignored. A checker that needs a state of its unit gets it through the ``bind`` as a comparison
+with the unit's own state name (``state_q == ST_SPAN``), so no state encoding is repeated in the
+checker.
+
+Acquisition
+-----------
+
+The points are in ``msh_acquisition_chk``: all 12 states of the sequencer, its 21 transitions, a
+cold and a warm result, a warm failure, the timeout, an abort of a running attempt and a second
+guard span. ``make test-acq`` reaches every point, and the top-level cold starts and warm wakes
+reach all but the failure paths. The transitions back to the mode step, back to the fill after a
+failed guard step and from the measurement back to the fill need a signal that fails after its
+mode was found. The case ``lost_2k`` sends 3.1 symbols of a 2K signal and then noise, which gives
+the first and the last of them, and ``noise_fixed_2k`` sends noise with the mode fixed, which gives
+the second. Both must end in the timeout with no result.
+
+Symbol window and fine timing
+-----------------------------
+
+``msh_window_chk`` counts the moves the window takes, later and earlier, the placements fine
+timing asks for after acquisition, later and earlier, and a move clamped at the upper and at the
+lower bound. ``msh_fine_timing_chk`` counts the requests fine timing issues, later and earlier,
+the requests it clamps to the bound in either direction, a request withdrawn at a boundary and a
+placement that finds the window already in its band.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - points
+     - reached by
+   * - window ``c_move_later``, ``c_move_earlier``, ``c_clamp_later``, ``c_clamp_earlier``
+     - ``test-acq`` (window cases)
+   * - window ``c_place_later``, ``c_place_earlier``
+     - top-level cold starts, the earlier placement in ``t2k_echo90_g32`` (the window unit
+       testbench makes no placement)
+   * - fine timing points
+     - ``test-fine-timing``
+
+Tracking
+--------
+
+``msh_sync_track_chk`` counts the seven receiver states of the cold and warm paths and their
+transitions: from idle to acquisition or to the warm check, acquisition to set and a failed
+attempt that starts again, set to search and its watchdog back to acquisition, search to tracking,
+a search that fails and retries, a stalled search and a search that runs out of retries, the warm
+check to verification or back to acquisition, verification to tracking or back to acquisition,
+tracking to acquisition on a lost lock, and the stop to idle from tracking, from acquisition and
+from the other states. A lost lock is counted once for each cause (the loop's lock detector and the
+TPS sync loss), and the three tracking events (lock loss, search failure, warm failure) have a
+point each. ``make test-track`` reaches every point. Its last case drops the run bit while
+acquiring and again while the window is set, for the two stops to idle that no other case makes.
+
+TPS decoder
+-----------
+
+``msh_tps_chk`` counts the four decoder states and their transitions, a lock, a syndrome, a field
+change, a sync loss, a restart while locked and while assembling, and a warm wake locked and
+unlocked. ``make test-tps`` reaches every point. A symbol dropped while the word is assembled
+(``dropped_assembling``) returns the decoder to its search, and ``restart_assembling`` restarts it
+in the same state.
+
+Power controller
+----------------
+
+``msh_power_ctrl_chk`` counts the nine sequencer states and their 14 transitions, including the
+drain time-out (``c_drain_to_flush``) and the cancels before the window stops, each wake source
+(timer, request, a wake pending from the entry), each cancel source, and the warm and cold start
+after a wake. ``make test-power-ctrl`` reaches every point. The case ``lock_lost`` loses the lock
+after the first boundary of a locked entry, which ends the count (``c_count_to_empty``).
+
+FFT
+---
+
+``msh_fft_chk`` counts every transform size with its block exponent in three ranges: 0, between 0
+and the transform's log2 size, and at least the log2 size, which is the growth of a full-scale
+tone. The sizes are the 2K, 4K and 8K forward transforms and the 1K, 2K and 4K inverse transforms
+of fine timing. ``make test-fft`` reaches all 18 bins. The two ends come from the last two cases
+of each size in the accuracy set: a window and a load small enough to need no shift, and a
+full-scale constant on every bin of the load, whose inverse is a single impulse. The overrun
+event (``c_overrun``) exists only in the build that counts overruns instead of asserting that none
+happens, and its ``overrun`` run reaches it.
+
+Equalizer output
+----------------
+
+``msh_equalizer_chk`` counts a stalled output beat, a full FIFO, each kind of truncation (a symbol
+closed by the next start or end marker, a symbol cut with a truncated ``tlast`` beat, and beats
+dropped with no room for a marker) and a truncated beat taken by the sink. ``make test-chan-est``
+reaches them in its ``backpressure`` case and, for the symbols closed by a marker, in ``cut``.
+
+Register file
+-------------
+
+``msh_regfile_chk`` counts each APB error response (a read and a write of an unmapped address, a
+write to a status register, a refused setting and a refused map write), a map access that waits
+while its consumer holds the memory's port, an access held two clocks, and the interrupt rising and
+falling. ``make test-regfile`` reaches every point.
+
+Top level
+---------
+
+``msh_ofdm_rx_cover_chk`` counts every mode crossed with every guard while the receiver tracks,
+15 events of ``msh_event_t`` (each of them an interrupt source) and a rise of ``irq``. The FFT
+overrun is left out at this level, because a legal configuration never overruns and the FFT
+checker asserts that. It is counted in the FFT unit instead. Only the top-level tests reach these
+points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - points
+     - reached by
+   * - 2K and 4K at every guard, 8K at GI 1/32
+     - the ``t2k_cold_*`` and ``t4k_cold_*`` cases, ``t2k_g4_ra``, ``t2k_g32_tu``,
+       ``t8k_g32_ra_short`` (quick list)
+   * - 8K at GI 1/16, 1/8 and 1/4
+     - ``t8k_cold_g16_sp1``, ``t8k_cold_g8_sp2``, ``t8k_g4_ra`` (long list)
+   * - ``ACQ_DONE``, ``WINDOW_MOVE``, a rise of ``irq``
+     - every cold start
+   * - ``TPS_LOCK``
+     - ``t2k_tps_after_sync``, ``t2k_bursts_dvbh``, ``t2k_warm_p01_p2``
+   * - ``WAKE``, ``SLEEP_DISCARD``
+     - ``t2k_sleep``, ``t2k_wake_late`` and the other sleep tests
+   * - ``SEARCH_FAIL``, ``DRAIN_TIMEOUT``
+     - ``t2k_sleep_stall``
+   * - ``WARM_FAIL``
+     - ``t2k_warm_stale_offset``, ``t2k_warm_guard_8_32``
+   * - ``FIFO_TRUNCATE``, ``ADC_DROP``, ``MOVE_CLAMP``
+     - ``t2k_backpressure``, ``t2k_adc_drop``, ``t2k_window_move_clamp``
+   * - ``ACQ_FAIL``, ``LOCK_LOSS``, ``TPS_CHANGE``, ``TPS_SYNDROME``
+     - no top-level test (``known_issues.rst``, Weaknesses)
+
+``t2k_window_move_clamp`` delays every path by 40 samples in the middle of the run, more than the
+reset move bound of 16 samples, so fine timing clamps its first request and follows the step in
+three moves.
