@@ -40,8 +40,9 @@ Acquisition
 
 The points are in ``msh_acquisition_chk``: all 12 states of the sequencer, its 21 transitions, a
 cold and a warm result, a warm failure, the timeout, an abort of a running attempt and a second
-guard span. ``make test-acq`` reaches every point, and the top-level cold starts and warm wakes
-reach all but the failure paths. The transitions back to the mode step, back to the fill after a
+guard span. ``make test-acq`` reaches every point. The top-level tests reach every state and the
+paths of a cold start and of a warm check, but not the timeout, the abort or a start with the mode
+fixed. The transitions back to the mode step, back to the fill after a
 failed guard step and from the measurement back to the fill need a signal that fails after its
 mode was found. The case ``lost_2k`` sends 3.1 symbols of a 2K signal and then noise, which gives
 the first and the last of them, and ``noise_fixed_2k`` sends noise with the mode fixed, which gives
@@ -166,5 +167,5 @@ points.
      - no top-level test (``known_issues.rst``, Weaknesses)
 
 ``t2k_window_move_clamp`` delays every path by 40 samples in the middle of the run, more than the
-reset move bound of 16 samples, so fine timing clamps its first request and follows the step in
-three moves.
+reset move bound of 16 samples, so a request is clamped to the bound and the window follows the
+step in more than one move.
