@@ -54,8 +54,12 @@ module msh_ofdm_rx_cover_chk
   cover property (@(posedge clk) disable iff (!sys_rst_n)
       tracking && track_all_mode == MODE_8K && track_all_guard == GUARD_1_4);
 
-  // Every event, each of them an interrupt source. The FFT overrun is left out, because a legal
-  // configuration never overruns and the FFT checker asserts that; its overrun run counts it.
+  // Every event, each of them an interrupt source. The FFT overrun has no cover point here,
+  // because a legal configuration never overruns. The FFT unit's overrun run counts it.
+  a_no_fft_overrun :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !reg_events.fft_overrun)
+  else $error("FFT overrun event in a legal configuration");
+
   c_event_wake :
   cover property (@(posedge clk) disable iff (!sys_rst_n) reg_events.wake);
   c_event_drain_timeout :
