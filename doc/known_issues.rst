@@ -236,3 +236,14 @@ Weaknesses
 * The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
   so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
   framer and the output stage only, with the datapath's markers and carriers free.
+* Four cover points of the top-level checker are reached by no top-level test: the events
+  ``ACQ_FAIL``, ``LOCK_LOSS``, ``TPS_CHANGE`` and ``TPS_SYNDROME`` (``c_event_acq_fail``,
+  ``c_event_lock_loss``, ``c_event_tps_change``, ``c_event_tps_syndrome``). The stimulus of the
+  top-level harness has no signal that disappears before an acquisition times out, no channel
+  that breaks a lock, no transmitter that changes a TPS field while the receiver runs and no TPS
+  bit received wrong at the tested SNR. The sources of these events are reached in their own
+  testbenches (``c_timeout`` in ``test-acq``, ``c_lock_loss_loop``, ``c_lock_loss_tps`` and
+  ``c_event_lock_loss`` in ``test-track``, ``c_change`` and ``c_syndrome`` in ``test-tps``), and the
+  register file counts every event bit and raises the interrupt through the same logic
+  (``test-regfile``), so only the wiring from those units to the register file is unchecked for
+  these four bits.

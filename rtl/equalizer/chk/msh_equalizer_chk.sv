@@ -20,7 +20,10 @@ module msh_equalizer_chk
     // symbol framing of the FIFO
     input logic [    SYM_CNT_W-1:0] write_count,
     input logic                     fifo_emptied,
-    input logic                     output_open
+    input logic                     output_open,
+    input logic                     truncate,
+    input logic                     truncate_closed,
+    input logic                     framer_write
 );
 
   // Beat left waiting at the last clock. The clock may be gated while out_rst_n is low, so the
@@ -116,6 +119,23 @@ module msh_equalizer_chk
   a_hold_closed :
   assert property (@(posedge clk) disable iff (!out_rst_n) holding |-> !output_open);
 
+  // Cover points: output stalls, the FIFO filled, and each kind of truncation
+  c_stall :
+  cover property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready);
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!out_rst_n)
+      fifo_count >= FIFO_COUNT_W'(FIFO_DEPTH - 1));
+  c_truncate_closed :
+  cover property (@(posedge clk) disable iff (!out_rst_n) truncate_closed);
+  c_truncate_marked :
+  cover property (@(posedge clk) disable iff (!out_rst_n) truncate && framer_write && !$past(
+      truncate_closed
+  ));
+  c_truncate_unmarked :
+  cover property (@(posedge clk) disable iff (!out_rst_n) truncate && !framer_write);
+  c_truncated_beat_out :
+  cover property (@(posedge clk) disable iff (!out_rst_n) tvalid && tready && beat.truncated);
+
 endmodule
 
 bind msh_equalizer msh_equalizer_chk u_chk (
@@ -134,5 +154,8 @@ bind msh_equalizer msh_equalizer_chk u_chk (
     .holding        (u_output.state_q == u_output.OUT_HOLD),
     .write_count    (fifo_beat.user.count),
     .fifo_emptied   (u_output.soft_entry),
-    .output_open    (u_output.open_q)
+    .output_open    (u_output.open_q),
+    .truncate       (eq_reg_truncate),
+    .truncate_closed(u_framer.close_open),
+    .framer_write   (u_framer.fifo_write)
 );
