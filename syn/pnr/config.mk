@@ -11,6 +11,10 @@ SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(CONFIG_DIR)../msh_ofdm_rx.sdc
 
+# The units arrive as modules of their own and stay so in the written netlist
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+
 # Corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
@@ -34,3 +38,6 @@ export PDN_TCL = $(CONFIG_DIR)pdn.tcl
 
 # Placement by wire length alone; the repairs after placement close the timing
 export GPL_TIMING_DRIVEN = 0
+
+# Slack per corner, antenna faults, unrouted nets and areas for the summary
+export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)final_figures.tcl
