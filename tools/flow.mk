@@ -49,20 +49,24 @@ $(SYNTH_DIR)/summary.txt: $(SYNTH_DIR)/$(TOP).v $(SYNTH_SUMMARY)
 
 # Layout of the 2K build under the stock flow for IHP SG13G2, with laypnr in OpenROAD's place and
 # the netlist of gatesyn. Everything lands in $(BUILD)/pnr, with summary.txt beside the flow folder.
-# The synthesis also writes the reference and the inner stages that make eqcheck reads.
+# The units stay whole modules with the ports of the text, through synthesis (MSH_KEEP_MODULES) and
+# layout (PNR_KEEP_MODULES, beside OPENROAD_HIERARCHICAL in syn/pnr/config.mk), so that the routed
+# netlist can be proven unit by unit.
 FLOW_HOME ?= /opt/orfs/flow
 LAYPNR ?= $(shell command -v laypnr)
 PNR_BUILD ?= $(TOP)_2k
 PNR_DIR = $(BUILD)/pnr
 PNR_TARGET ?= finish
+PNR_UNITS = msh_regfile msh_power_ctrl msh_input_cond msh_resampler msh_acquisition msh_window \
+  msh_fft msh_carrier_seq msh_sync_track msh_chan_est msh_equalizer msh_tps msh_fine_timing
 
 .PHONY: pnr
 pnr:
 	@test -n "$(LAYPNR)" || (echo "pnr: laypnr is not on PATH"; exit 1)
-	$(MAKE) --no-print-directory synth SYNTH_BUILD=$(PNR_BUILD) SYNTH_DIR=$(abspath $(PNR_DIR))/synth \
-	  SYNTH_STAGES=$(abspath $(PNR_DIR))/synth/stages
+	MSH_KEEP_MODULES="$(PNR_UNITS)" $(MAKE) --no-print-directory synth SYNTH_BUILD=$(PNR_BUILD) \
+	  SYNTH_DIR=$(abspath $(PNR_DIR))/synth
 	@mkdir -p $(PNR_DIR)/flow
-	cd $(PNR_DIR)/flow && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_DIR)/flow && MAKEFLAGS= PNR_KEEP_MODULES=1 $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/$(TOP).v \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) $(PNR_TARGET) > $(abspath $(PNR_DIR))/flow.log 2>&1 \
@@ -73,15 +77,18 @@ else
 	@echo "pnr: the flow stopped at $(PNR_TARGET), so no summary is written"
 endif
 
-# Equivalence of the routed netlist of make pnr with the RTL, against the reference that its
-# synthesis wrote and guided by the inner stages. eqcheck refuses inputs in its working folder and
-# paths through links, so the inputs are copied one folder below. Only exit 0 is a pass. The
-# reference holds x where an array read can pass its end (SV-276), so an x of the reference may
-# take any value in the netlist (golden_x: dont_care). Both designs start from a reset of four
-# clocks, which covers the reset synchronizer; without it no register pairing was found.
+# Equivalence of the routed netlist of make pnr with the RTL, one job for each unit and one for the
+# top's own logic and wiring, where the units are black boxes compared at their pins. Each job has
+# its own reference from the RTL and the unit's part of the routed netlist, copied one folder
+# below its working folder, since eqcheck refuses inputs there and paths through links. Macros
+# are compared at their pins. A reference holds x where an array read can pass its end (SV-276),
+# so an x of the reference may take any value in the netlist (golden_x: dont_care). Both designs
+# start from a reset of four clocks. Only exit 0 passes; every job runs, and eqcheck.txt lists
+# each job's exit, time and verdict.
 EQCHECK ?= eqcheck
 EQCHECK_DIR = $(abspath $(PNR_DIR))/eqcheck
-EQCHECK_WALL ?= 3600
+EQCHECK_WALL ?= 1800
+EQCHECK_JOBS ?= $(PNR_UNITS) $(TOP)
 PNR_RESULTS = $(abspath $(PNR_DIR))/flow/results/ihp-sg13g2/$(PNR_BUILD)/base
 STDCELL_TYP_LIB := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 SRAM_TYP_LIBS = $(wildcard $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_*_typ_1p20V_25C.lib)
@@ -90,18 +97,30 @@ comma := ,
 .PHONY: eqcheck
 eqcheck:
 	@test -f $(PNR_RESULTS)/6_final.v || (echo "eqcheck: no routed netlist, run make pnr"; exit 1)
-	@test -f $(PNR_DIR)/synth/ref.v || (echo "eqcheck: no reference, run make pnr"; exit 1)
-	rm -rf $(EQCHECK_DIR)
-	mkdir -p $(EQCHECK_DIR)/in
-	cp $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/ref.v.boxes $(EQCHECK_DIR)/in/
-	cp $(PNR_RESULTS)/6_final.v $(EQCHECK_DIR)/in/routed.v
-	cp -r $(PNR_DIR)/synth/stages $(EQCHECK_DIR)/in/stages
+	@mkdir -p $(EQCHECK_DIR) && rm -f $(EQCHECK_DIR)/eqcheck.txt
+	@failed=0; for job in $(EQCHECK_JOBS); do \
+	  $(MAKE) --no-print-directory eqcheck-job EQCHECK_TOP=$$job || failed=1; \
+	done; cat $(EQCHECK_DIR)/eqcheck.txt; \
+	if [ $$failed = 0 ]; then echo "eqcheck: every job passed"; else echo "eqcheck: FAILED"; fi; \
+	exit $$failed
+
+EQCHECK_JOB_DIR = $(EQCHECK_DIR)/$(EQCHECK_TOP)
+EQCHECK_BOXES = $(if $(filter $(TOP),$(EQCHECK_TOP)),$(addprefix --blackbox ,$(PNR_UNITS)))
+
+.PHONY: eqcheck-job
+eqcheck-job:
+	rm -rf $(EQCHECK_JOB_DIR) && mkdir -p $(EQCHECK_JOB_DIR)/in
+	$(GATESYN) ref --top $(EQCHECK_TOP) -D MSH_SYNTHESIS $(EQCHECK_BOXES) \
+	  $(addprefix --lib ,$(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)) -o $(EQCHECK_JOB_DIR)/in/ref.v \
+	  --findings $(EQCHECK_JOB_DIR)/ref.findings -f rtl/$(PNR_BUILD).f > $(EQCHECK_JOB_DIR)/ref.log 2>&1
+	$(PYTHON) tools/msh_netlist_part.py $(PNR_RESULTS)/6_final.v $(EQCHECK_TOP) \
+	  $(EQCHECK_JOB_DIR)/in/routed.v $(if $(EQCHECK_BOXES),--alone)
 	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$(TOP)'" \
-	  "verilog_design2_top: '$(TOP)'" \
+	  "verilog_design1_top: '$(EQCHECK_TOP)'" \
+	  "verilog_design2_top: '$(EQCHECK_TOP)'" \
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(strip $(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)))]" \
 	  "mode: replace" \
 	  "golden_x: dont_care" \
@@ -109,13 +128,14 @@ eqcheck:
 	  "clock: ['clk']" \
 	  "reset: {rst_n: 0}" \
 	  "reset_cycles: 4" \
-	  "hints: ['in/stages']" \
 	  "report_json: report.json" \
 	  "log_file: eqcheck.log" \
 	  "threads: $(JOBS)" \
-	  "budget_wall_s: $(EQCHECK_WALL)" > $(EQCHECK_DIR)/job.yaml
-	cd $(EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; code=$$?; tail -20 run.log; \
-	  echo "eqcheck: exit $$code (0 is a pass)"; exit $$code
+	  "budget_wall_s: $(EQCHECK_WALL)" > $(EQCHECK_JOB_DIR)/job.yaml
+	cd $(EQCHECK_JOB_DIR) && start=$$(date +%s); $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	  code=$$?; verdict=$$(grep -o 'Verdict: .*' run.log | tail -1); \
+	  printf '%-18s exit %s  %5s s  %s\n' $(EQCHECK_TOP) $$code $$(($$(date +%s) - start)) \
+	  "$$verdict" >> $(EQCHECK_DIR)/eqcheck.txt; exit $$code
 
 # The 2K netlist of make pnr's synthesis in Poppy, from unknown state with the kit's cell models and
 # no timing: every control output must be known from the reset release on.

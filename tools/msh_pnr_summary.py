@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Summary of one layout run of the stock flow: slack at the slow corner, hold, routing faults.
+"""Layout summary of one run of the stock flow: slack at each corner, routing, antenna, area.
 
-Reads the flow's final report and logs under FLOW_FOLDER for the design nickname, writes
-summary.txt beside the flow folder, and exits 1 if a figure is missing or cannot be read.
+Reads 6_figures.rpt (written by syn/pnr/final_figures.tcl after the final report), the detailed
+route log and the results under FLOW_FOLDER, writes SUMMARY, and exits 1 if a figure is missing,
+unread or violated (negative slack, a routing or antenna fault, an unrouted net).
 """
 
 import re
@@ -10,6 +11,24 @@ import sys
 from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
+SLACKS = [
+    (f"{check}_{kind}_{corner}", f"{check} {label}, {corner} (ns)")
+    for corner in CORNERS
+    for check in ("setup", "hold")
+    for kind, label in (("worst_slack", "worst slack"), ("total_negative_slack", "total negative"))
+]
+COUNTS = [
+    ("unrouted_nets", "unrouted nets"),
+    ("antenna_violations", "antenna violations"),
+]
+AREAS = [
+    ("cells_count", "logic cells"),
+    ("cells_area_um2", "logic cell area (um2)"),
+    ("macros_count", "macros"),
+    ("macros_area_um2", "macro area (um2)"),
+    ("physical_cells_count", "fill, tap and antenna cells"),
+]
 
 
 def fail(message):
@@ -23,11 +42,16 @@ def read_text(path):
     return path.read_text()
 
 
-def figure(text, pattern, name):
-    match = re.search(pattern, text, re.MULTILINE)
-    if not match:
-        fail(f"no figure for {name}")
-    return match.group(1)
+def read_figures(path):
+    figures = {}
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.strip() or line.startswith("wrote "):
+            continue
+        match = re.fullmatch(r"(\w+) (-?\d+(?:\.\d+)?)", line.strip())
+        if not match:
+            fail(f"{path}:{number}: unread line: {line!r}")
+        figures[match.group(1)] = float(match.group(2))
+    return figures
 
 
 def main():
@@ -39,44 +63,39 @@ def main():
     logs = flow / "logs" / PLATFORM / nickname / "base"
     results = flow / "results" / PLATFORM / nickname / "base"
 
-    finish = read_text(reports / "6_finish.rpt")
+    figures = read_figures(reports / "6_figures.rpt")
+    for key, _ in SLACKS + COUNTS + AREAS:
+        if key not in figures:
+            fail(f"no figure {key} in 6_figures.rpt")
+
     route = read_text(logs / "5_2_route.log")
-    report = read_text(logs / "6_report.log")
+    drc_counts = re.findall(r"Number of violations = (\d+)\.", route)
+    if not drc_counts:
+        fail("no routing violation count in 5_2_route.log")
+    figures["routing_violations"] = float(drc_counts[-1])
     if not (results / "6_final.gds").is_file():
         fail("no final GDS")
 
-    definition = read_text(results / "6_final.def")
-    units = float(figure(definition, r"^UNITS DISTANCE MICRONS (\d+)", "units"))
-    die = re.search(r"^DIEAREA \( 0 0 \) \( (\d+) (\d+) \)", definition, re.MULTILINE)
-    if not die:
-        fail("no die area")
-    die_width = float(die.group(1)) / units
-    die_height = float(die.group(2)) / units
+    faults = []
+    lines = []
+    for key, label in SLACKS:
+        value = figures[key]
+        lines.append(f"{label:40s}{value:+.3f}")
+        if value < 0:
+            faults.append(f"{label} is {value:+.3f}")
+    for key, label in [("routing_violations", "routing violations")] + COUNTS:
+        value = int(figures[key])
+        lines.append(f"{label:40s}{value}")
+        if value:
+            faults.append(f"{value} {label}")
+    for key, label in AREAS:
+        value = figures[key]
+        lines.append(f"{label:40s}{value:.0f}")
 
-    drc_counts = re.findall(r"Number of violations = (\d+)\.", route)
-    if not drc_counts:
-        fail("no routing violation count")
-    antenna = re.findall(r"Found (\d+) net violations", route)
-    if not antenna:
-        fail("no antenna count")
-
-    lines = [
-        f"die (um)                        {die_width:.0f} x {die_height:.0f}",
-        "cell area and utilization       "
-        + figure(report, r"^Design area (\d+ um\^2 \d+% utilization)", "design area"),
-        "worst setup slack, slow (ns)    "
-        + figure(finish, r"^worst slack max (\S+)", "worst slack"),
-        "total negative slack (ns)       " + figure(finish, r"^tns max (\S+)", "tns"),
-        "setup violations                "
-        + figure(finish, r"^setup violation count (\d+)", "setup count"),
-        "hold violations, both corners   "
-        + figure(finish, r"^hold violation count (\d+)", "hold count"),
-        "fmax, slow (MHz)                " + figure(finish, r"fmax = (\S+)", "fmax"),
-        f"routing violations              {drc_counts[-1]}",
-        f"antenna violations (nets)       {antenna[-1]}",
-    ]
     Path(sys.argv[3]).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
+    if faults:
+        fail("; ".join(faults))
 
 
 if __name__ == "__main__":

@@ -2,6 +2,7 @@
 # Words: build folder, top module, file list, constraints, thread count, and optionally a folder for
 # the inner stages, which also writes the reference for an equivalence check (ref.v).
 # The Liberty and LEF files come from the environment (MSH_LIBS, MSH_LEFS), standard cells first.
+# MSH_KEEP_MODULES, where set, names the modules that stay whole with the ports of the text.
 
 lassign $argv out_dir top file_list sdc_file threads stages_dir
 
@@ -47,6 +48,9 @@ set read_options [list -top $top]
 foreach define $rtl_defines { lappend read_options -define $define }
 foreach folder $rtl_includes { lappend read_options -include $folder }
 read_rtl {*}$read_options $rtl_files
+if {[info exists ::env(MSH_KEEP_MODULES)] && $::env(MSH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -in_place $::env(MSH_KEEP_MODULES)
+}
 set_reset_inputs rst_n
 set_design_rules -same_polarity
 link_design $top
