@@ -48,14 +48,6 @@ Failing tests and missed targets
        the 0.95 required (0.985 before the estimator's held-pilot turn). In a run of the turn
        before the synthesis pipelining and the guard test were added, it read 0.948 and failed. After the turn fine timing makes only its placement move on this seed (+123
        samples), where it used to add corrections of -1 and -9 samples.
-   * - 64 MHz in synthesis (``make synth``)
-     - With the synthesis tool's layout estimate the default build meets the clock by +0.004 ns.
-       Before layout repair three ends still fail, by up to 0.181 ns: two bits of the Farrow
-       interpolator's first tap product (``u_resampler.u_farrow``) and the acquisition's guard
-       decision (``u_acquisition.decided_pass_q``, after its new GI 1/8 relative level test).
-       One synthesis run earlier in this release, before the estimator's held-pilot turn and the
-       guard test were merged, had no failing end (+0.156 ns, layout estimate +0.11 ns). The
-       clock was not relaxed. The 2K layout figure is from that earlier run.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build. One zero-forced carrier sets it. In the last symbol the
@@ -86,7 +78,7 @@ Features not yet built
      - state
    * - coverage and formal in CI
      - ``make coverage`` and ``make formal`` run outside CI (``make mutants`` runs in it).
-       ``make formal`` passed on this release in 7.7 minutes. Coverage counts the unit suites
+       ``make -j2 formal`` passed on this release in 50 s. Coverage counts the unit suites
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
@@ -225,3 +217,10 @@ Weaknesses
   cold-start runs judge each symbol by its hard decisions against the model's as well as by its
   MER. The ISI-free check reads ``FINE_TIMING_STATUS`` from six symbols after ``TRACK_LOCK``,
   because a CIR describes a window a few symbols old.
+* The register-file testbench (``make test-regfile``) leaves ``psel`` low for at least one clock
+  between transfers, so it never drives a setup phase in the clock after a completion. A copy of
+  the slave that kept its setup register after a completion passed it in the simulator, and only
+  ``make formal-regfile`` (``a_access_decoded``) catches that fault.
+* The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
+  so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
+  framer and the output stage only, with the datapath's markers and carriers free.
