@@ -50,8 +50,8 @@ $(SYNTH_DIR)/summary.txt: $(SYNTH_DIR)/$(TOP).v $(SYNTH_SUMMARY)
 # Layout of the 2K build under the stock flow for IHP SG13G2, with laypnr in OpenROAD's place and
 # the netlist of gatesyn. Everything lands in $(BUILD)/pnr, with summary.txt beside the flow folder.
 # The units stay whole modules with the ports of the text, through synthesis (MSH_KEEP_MODULES) and
-# layout (PNR_KEEP_MODULES, beside OPENROAD_HIERARCHICAL in syn/pnr/config.mk), so that the routed
-# netlist can be proven unit by unit.
+# layout (msh_pnr_keep_modules.tcl before the floorplan, beside OPENROAD_HIERARCHICAL in
+# syn/pnr/config.mk), so that the routed netlist can be proven unit by unit.
 FLOW_HOME ?= /opt/orfs/flow
 LAYPNR ?= $(shell command -v laypnr)
 PNR_BUILD ?= $(TOP)_2k
@@ -64,10 +64,10 @@ PNR_UNITS = msh_regfile msh_power_ctrl msh_input_cond msh_resampler msh_acquisit
 pnr:
 	@test -n "$(LAYPNR)" || (echo "pnr: laypnr is not on PATH"; exit 1)
 	MSH_KEEP_MODULES="$(PNR_UNITS)" $(MAKE) --no-print-directory synth SYNTH_BUILD=$(PNR_BUILD) \
-	  SYNTH_DIR=$(abspath $(PNR_DIR))/synth
+	  SYNTH_DIR=$(abspath $(PNR_DIR))/synth SYNTH_STAGES=$(abspath $(PNR_DIR))/synth/stages
 	@mkdir -p $(PNR_DIR)/flow
-	cd $(PNR_DIR)/flow && MAKEFLAGS= PNR_KEEP_MODULES=1 $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	cd $(PNR_DIR)/flow && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PRE_FLOORPLAN_TCL=$(CURDIR)/tools/msh_pnr_keep_modules.tcl \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/$(TOP).v \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) $(PNR_TARGET) > $(abspath $(PNR_DIR))/flow.log 2>&1 \
 	  || (tail -40 $(abspath $(PNR_DIR))/flow.log; exit 1)
@@ -77,18 +77,20 @@ else
 	@echo "pnr: the flow stopped at $(PNR_TARGET), so no summary is written"
 endif
 
-# Equivalence of the routed netlist of make pnr with the RTL, one job for each unit and one for the
-# top's own logic and wiring, where the units are black boxes compared at their pins. Each job has
-# its own reference from the RTL and the unit's part of the routed netlist, copied one folder
-# below its working folder, since eqcheck refuses inputs there and paths through links. Macros
-# are compared at their pins. A reference holds x where an array read can pass its end (SV-276),
-# so an x of the reference may take any value in the netlist (golden_x: dont_care). Both designs
-# start from a reset of four clocks. Only exit 0 passes; every job runs, and eqcheck.txt lists
-# each job's exit, time and verdict.
+# Equivalence of the routed netlist of make pnr with the RTL, in two steps that each must end in
+# exit 0. The synthesis job proves the netlist of pnr's synthesis equal to the RTL as a whole,
+# guided by the inner stages that this synthesis wrote. The layout jobs then prove the routed
+# netlist equal to that netlist, one job for each unit and one for the top, whose units are black
+# boxes compared at their pins. Macros are compared at their pins throughout. Inputs are copied
+# one folder below each job's working folder, since eqcheck refuses inputs there and paths
+# through links. The reference holds x where an array read can pass its end (SV-276), so an x of
+# the reference may take any value (golden_x: dont_care). Both designs start from a reset of four
+# clocks. Every job runs, and eqcheck.txt lists each job's exit, time and verdict.
 EQCHECK ?= eqcheck
 EQCHECK_DIR = $(abspath $(PNR_DIR))/eqcheck
-EQCHECK_WALL ?= 1800
-EQCHECK_JOBS ?= $(PNR_UNITS) $(TOP)
+EQCHECK_WALL ?= 2700
+EQCHECK_JOBS ?= synthesis $(PNR_UNITS) $(TOP)
+PNR_SYNTH = $(abspath $(PNR_DIR))/synth
 PNR_RESULTS = $(abspath $(PNR_DIR))/flow/results/ihp-sg13g2/$(PNR_BUILD)/base
 STDCELL_TYP_LIB := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 SRAM_TYP_LIBS = $(wildcard $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_*_typ_1p20V_25C.lib)
@@ -97,6 +99,7 @@ comma := ,
 .PHONY: eqcheck
 eqcheck:
 	@test -f $(PNR_RESULTS)/6_final.v || (echo "eqcheck: no routed netlist, run make pnr"; exit 1)
+	@test -d $(PNR_SYNTH)/stages || (echo "eqcheck: no inner stages, run make pnr"; exit 1)
 	@mkdir -p $(EQCHECK_DIR) && rm -f $(EQCHECK_DIR)/eqcheck.txt
 	@failed=0; for job in $(EQCHECK_JOBS); do \
 	  $(MAKE) --no-print-directory eqcheck-job EQCHECK_TOP=$$job || failed=1; \
@@ -105,40 +108,55 @@ eqcheck:
 	exit $$failed
 
 EQCHECK_JOB_DIR = $(EQCHECK_DIR)/$(EQCHECK_TOP)
-EQCHECK_BOXES = $(if $(filter $(TOP),$(EQCHECK_TOP)),$(addprefix --blackbox ,$(PNR_UNITS)))
+EQCHECK_IS_SYNTH = $(filter synthesis,$(EQCHECK_TOP))
+EQCHECK_IS_TOP = $(filter $(TOP),$(EQCHECK_TOP))
+EQCHECK_MODULE = $(if $(EQCHECK_IS_SYNTH),$(TOP),$(EQCHECK_TOP))
 
-# The top's job runs without the control rule, which looks for pulses on clocks and clears that
-# the RTL lacks. The rule refuses core_stop_q: it resets to 1, the kit's only flip-flop with a set
-# pin is barred (dont_use), so synthesis stores its complement, and it drives the clear of the
-# core reset synchronizer and the clock gate enables, where the rule wants a register of the
-# same polarity. The proof of values is unchanged.
-EQCHECK_RULES = $(if $(filter $(TOP),$(EQCHECK_TOP)),"control_rule: off")
+# The synthesis job runs without the control rule, which looks for pulses on clocks and clears
+# that the RTL lacks. The rule refuses core_stop_q: it resets to 1, the kit's only flip-flop with
+# a set pin is barred (dont_use), so synthesis stores its complement, and it drives the clear of
+# the core reset synchronizer and the clock gate enables, where the rule wants a register of the
+# same polarity. The proof of values is unchanged, and the layout jobs keep the rule.
+EQCHECK_SETTINGS = $(if $(EQCHECK_IS_SYNTH),"coarse_cells: true" "hints: ['in/stages']" \
+  "control_rule: off")
 
 .PHONY: eqcheck-job
 eqcheck-job:
 	rm -rf $(EQCHECK_JOB_DIR) && mkdir -p $(EQCHECK_JOB_DIR)/in
-	$(GATESYN) ref --top $(EQCHECK_TOP) -D MSH_SYNTHESIS $(EQCHECK_BOXES) \
-	  $(addprefix --lib ,$(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)) -o $(EQCHECK_JOB_DIR)/in/ref.v \
-	  --findings $(EQCHECK_JOB_DIR)/ref.findings -f rtl/$(PNR_BUILD).f > $(EQCHECK_JOB_DIR)/ref.log 2>&1
+ifneq ($(EQCHECK_IS_SYNTH),)
+	cp $(PNR_SYNTH)/ref.v $(PNR_SYNTH)/ref.v.boxes $(EQCHECK_JOB_DIR)/in/
+	cp $(PNR_SYNTH)/$(TOP).v $(EQCHECK_JOB_DIR)/in/net.v
+	cp -r $(PNR_SYNTH)/stages $(EQCHECK_JOB_DIR)/in/stages
+else ifneq ($(EQCHECK_IS_TOP),)
+	$(GATESYN) ref --top $(TOP) -D MSH_SYNTHESIS $(addprefix --blackbox ,$(PNR_UNITS)) \
+	  $(addprefix --lib ,$(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)) -o $(EQCHECK_JOB_DIR)/boxes.v \
+	  -f rtl/$(PNR_BUILD).f > $(EQCHECK_JOB_DIR)/boxes.log 2>&1
+	cp $(EQCHECK_JOB_DIR)/boxes.v.boxes $(EQCHECK_JOB_DIR)/in/ref.v.boxes
+else
+	echo '// no black boxes' > $(EQCHECK_JOB_DIR)/in/ref.v.boxes
+endif
+ifeq ($(EQCHECK_IS_SYNTH),)
+	$(PYTHON) tools/msh_netlist_part.py $(PNR_SYNTH)/$(TOP).v $(EQCHECK_TOP) \
+	  $(EQCHECK_JOB_DIR)/in/ref.v $(if $(EQCHECK_IS_TOP),--alone)
 	$(PYTHON) tools/msh_netlist_part.py $(PNR_RESULTS)/6_final.v $(EQCHECK_TOP) \
-	  $(EQCHECK_JOB_DIR)/in/routed.v $(if $(EQCHECK_BOXES),--alone)
+	  $(EQCHECK_JOB_DIR)/in/net.v $(if $(EQCHECK_IS_TOP),--alone)
+endif
 	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$(EQCHECK_TOP)'" \
-	  "verilog_design2_top: '$(EQCHECK_TOP)'" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(EQCHECK_MODULE)'" \
+	  "verilog_design2_top: '$(EQCHECK_MODULE)'" \
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(strip $(STDCELL_TYP_LIB) $(SRAM_TYP_LIBS)))]" \
 	  "mode: replace" \
 	  "golden_x: dont_care" \
-	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "reset: {rst_n: 0}" \
 	  "reset_cycles: 4" \
 	  "report_json: report.json" \
 	  "log_file: eqcheck.log" \
 	  "threads: $(JOBS)" \
-	  "budget_wall_s: $(EQCHECK_WALL)" $(EQCHECK_RULES) > $(EQCHECK_JOB_DIR)/job.yaml
+	  "budget_wall_s: $(EQCHECK_WALL)" $(EQCHECK_SETTINGS) > $(EQCHECK_JOB_DIR)/job.yaml
 	cd $(EQCHECK_JOB_DIR) && start=$$(date +%s); $(EQCHECK) --config job.yaml > run.log 2>&1; \
 	  code=$$?; verdict=$$(grep -o 'Verdict: .*' run.log | tail -1); \
 	  printf '%-18s exit %s  %5s s  %s\n' $(EQCHECK_TOP) $$code $$(($$(date +%s) - start)) \
