@@ -82,13 +82,29 @@ Features not yet built
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
-     - No routed netlist has been proven equal to its RTL. ``make eqcheck`` on the routed 2K
-       netlist (about 409,000 cells, flat) ended without an answer after 45 minutes: the checker
-       paired no registers and left 4,221 without a partner. That run named no reset; the job
-       now starts both designs from a reset of four clocks, and that version has not yet
-       finished a run. The synthesized 2K netlist passes ``make gate-reset`` (every control
-       output known from the reset release on, from unknown state), and no top-level test has
-       run on a netlist.
+     - No routed netlist has yet been proven equal to its RTL as a whole. ``make eqcheck`` works
+       in two steps. The synthesis step passed: the hierarchical 2K netlist of ``make pnr``'s
+       synthesis, before the resampler and acquisition pipelining was merged, was proven equal
+       to the RTL in 1,231 s on two threads (9.2 GB), with the inner stages as hints and the
+       control rule off. The layout step, routed units against synthesized units, has not
+       passed on a routed netlist. In the layout run with the units kept, laypnr gave the
+       units 2,468 new port connections, and the stock floorplan step removed the drivers of
+       unit outputs that the top leaves unread (``pwr_track_cold_start``, ``win_all_tag[9]``,
+       ``cfg[497]``), so every unit job was refused. With module ports kept and that removal
+       skipped, the floorplan's netlist passed the unit jobs of ``msh_power_ctrl``,
+       ``msh_window`` and ``msh_regfile``, but the top's job was refused, because a top-level
+       ``cfg`` bit (``_3348_``) that fed the units through two inverters was left without a
+       driver when the inverter pair was removed. That flow was not run to a routed netlist.
+       Earlier, a flat job on the whole synthesized netlist compared no point in 900 s, and
+       unit jobs against the RTL without stages did not finish on the arithmetic units. The
+       synthesized 2K netlist passes ``make gate-reset``, and no top-level test has run on a
+       netlist.
+   * - stored complement of ``core_stop_q``
+     - ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred
+       (dont_use), so synthesis stores its complement. It drives the clear of the core reset
+       synchronizer, and the equivalence checker's control rule refuses such a register, so
+       the synthesis step runs with the rule off (glitches on clocks and clears are not
+       looked for). A register that resets to 0 with the opposite sense would keep the rule.
    * - power estimate
      - The off-time rule is checked in every sleeping top-level test (no enable asserted
        outside the allowed flops), but no power figure is estimated.
