@@ -91,10 +91,12 @@ Features not yet built
        units 2,468 new port connections, and the stock floorplan step removed the drivers of
        unit outputs that the top leaves unread (``pwr_track_cold_start``, ``win_all_tag[9]``,
        ``cfg[497]``), so every unit job was refused. With module ports kept and that removal
-       skipped, the floorplan's netlist passed the unit jobs of ``msh_power_ctrl``,
-       ``msh_window`` and ``msh_regfile``, but the top's job was refused, because a top-level
-       ``cfg`` bit (``_3348_``) that fed the units through two inverters was left without a
-       driver when the inverter pair was removed. That flow was not run to a routed netlist.
+       skipped, the floorplan's netlist passed the jobs of all thirteen units (1 to 9 s each on
+       one thread), but the top's job was refused. A ``cfg`` bit fed the units through
+       two inverters in the top. The floorplan's repair removed the pair and moved the units'
+       loads onto the inverters' input net (``_4010_``) in the layout database, but the
+       hierarchical netlist it writes still connects the units' ports to the old net
+       (``_3348_``), which has no driver there. That flow was not run to a routed netlist.
        Earlier, a flat job on the whole synthesized netlist compared no point in 900 s, and
        unit jobs against the RTL without stages did not finish on the arithmetic units. The
        synthesized 2K netlist passes ``make gate-reset``, and no top-level test has run on a
