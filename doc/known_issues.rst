@@ -84,13 +84,15 @@ Features not yet built
    * - equivalence and gate-level simulation
      - No routed netlist has yet been proven equal to its RTL as a whole. ``make eqcheck`` works
        in two steps. The synthesis step passed: the hierarchical 2K netlist of ``make pnr``'s
-       synthesis, before the resampler and acquisition pipelining was merged, was proven equal
-       to the RTL in 1,231 s on two threads (9.2 GB), with the inner stages as hints and the
-       control rule off. The layout step, routed units against synthesized units, has not
-       passed on a routed netlist. In the layout run with the units kept, laypnr gave the
-       units 2,468 new port connections, and the stock floorplan step removed the drivers of
-       unit outputs that the top leaves unread (``pwr_track_cold_start``, ``win_all_tag[9]``,
-       ``cfg[497]``), so every unit job was refused. With module ports kept and that removal
+       synthesis was proven equal to the RTL in 635 s on two threads (9.2 GB), with the inner
+       stages as hints and the control rule off, and so was the one before the resampler and
+       acquisition pipelining was merged (1,231 s). The layout step, routed units against
+       synthesized units, has not passed on a routed netlist. The first layout run with the
+       units kept gave them 2,468 new port connections. The next, with module ports kept, left
+       unit outputs that the top leaves unread without a driver, because the stock floorplan
+       step removes the logic behind them (``pwr_track_cold_start``, ``win_all_tag[9]``,
+       ``cfg[497]``): four units passed (``msh_input_cond``, ``msh_resampler``,
+       ``msh_acquisition``, ``msh_equalizer``) and nine units and the top were refused. With module ports kept and that removal
        skipped, the floorplan's netlist passed the jobs of all thirteen units (1 to 9 s each on
        one thread), but the top's job was refused. A ``cfg`` bit fed the units through
        two inverters in the top. The floorplan's repair removed the pair and moved the units'
