@@ -92,12 +92,33 @@ Features not yet built
        only, because the top-level harness does not write coverage counts, and its figure in
        the README is from the previous release; it was not rerun after this round's changes.
    * - equivalence and gate-level simulation
-     - No routed netlist has been proven equal to its RTL. ``make eqcheck`` on the routed 2K
-       netlist (about 409,000 cells, flat) ended without an answer after 45 minutes: the checker
-       paired no registers and left 4,221 without a partner. That run named no reset; the job
-       now starts both designs from a reset of four clocks, and that version has not yet
-       finished a run. The synthesized 2K netlist passes ``make gate-reset`` (every control
-       output known from the reset release on, from unknown state).
+     - No routed netlist has yet been proven equal to its RTL as a whole. ``make eqcheck`` works
+       in two steps. The synthesis step passed: the hierarchical 2K netlist of ``make pnr``'s
+       synthesis was proven equal to the RTL in 635 s on two threads (9.2 GB), with the inner
+       stages as hints and the control rule off, and so was the one before the resampler and
+       acquisition pipelining was merged (1,231 s). The layout step, routed units against
+       synthesized units, has not passed on a routed netlist. The first layout run with the
+       units kept gave them 2,468 new port connections. The next, with module ports kept, left
+       unit outputs that the top leaves unread without a driver, because the stock floorplan
+       step removes the logic behind them (``pwr_track_cold_start``, ``win_all_tag[9]``,
+       ``cfg[497]``): four units passed (``msh_input_cond``, ``msh_resampler``,
+       ``msh_acquisition``, ``msh_equalizer``) and nine units and the top were refused. With module ports kept and that removal
+       skipped, the floorplan's netlist passed the jobs of all thirteen units (1 to 9 s each on
+       one thread), but the top's job was refused. A ``cfg`` bit fed the units through
+       two inverters in the top. The floorplan's repair removed the pair and moved the units'
+       loads onto the inverters' input net (``_4010_``) in the layout database, but the
+       hierarchical netlist it writes still connects the units' ports to the old net
+       (``_3348_``), which has no driver there. That flow was not run to a routed netlist.
+       Earlier, a flat job on the whole synthesized netlist compared no point in 900 s, and
+       unit jobs against the RTL without stages did not finish on the arithmetic units. The
+       synthesized 2K netlist passes ``make gate-reset``, and no top-level test has run on a
+       netlist.
+   * - stored complement of ``core_stop_q``
+     - ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred
+       (dont_use), so synthesis stores its complement. It drives the clear of the core reset
+       synchronizer, and the equivalence checker's control rule refuses such a register, so
+       the synthesis step runs with the rule off (glitches on clocks and clears are not
+       looked for). A register that resets to 0 with the opposite sense would keep the rule.
    * - top-level tests on the netlist
      - ``make gls`` runs ``t2k_g4_ra`` and ``t8k_g32_ra_short`` on the default build's netlist
        from unknown state, outside CI because the two take about an hour. Only the harness's and
