@@ -1,7 +1,8 @@
 // Carrier loop. For every tracked symbol that directly follows the previous one, we sum
-// Y(l,k) Y*(l-1,k) over the continual pilots, take its angle as the frequency error in turns per
-// symbol, and step a PI loop whose output, in carrier spacings, becomes the NCO word at the next
-// symbol boundary. A window move of d samples between the two symbols turns bin b by exactly
+// Y(l,k) Y*(l-1,k) over the continual pilots, take the mean of the angles of the upper and the
+// lower half as the frequency error in turns per symbol, and step a PI loop whose output, in
+// carrier spacings, becomes the NCO word at the next symbol boundary. The first two errors after
+// an init seed the integrator. A window move of d samples between the two symbols turns bin b by exactly
 // 2 pi b d / N, so each product is rotated back by that before the sums, and the symbol is measured
 // like any other. The sums against the pilot power give the lock indicator and mark a symbol whose
 // angles cannot be trusted.
@@ -66,6 +67,8 @@ module msh_sync_track_loop
   localparam int BIN_FIFO_PTR_W = 2;
   localparam int ROTATOR_TAG_W = 2 + POWER_W;
   localparam int STORE_DRAIN = 6 + msh_common_pkg::ROTATOR_LATENCY;
+  localparam int SEED_COUNT = 2;
+  localparam int SEED_SHIFT = 3;
 
   // Carrier spacing over the ADC rate is BW / (14 N); the scale keeps BW / 14 at 24 bits
   function automatic logic [SCALE_W-1:0] bandwidth_scale(input msh_bandwidth_e bandwidth);
@@ -122,6 +125,9 @@ module msh_sync_track_loop
   logic common_valid;
   logic common_low_q;
   logic signed [PHASE_W-1:0] high_angle_q;
+  logic signed [PHASE_W-1:0] half_difference;
+  logic signed [PHASE_W-1:0] centre_angle;
+  logic centre_valid;
   logic low;
 
   // loop filter, three stages
@@ -131,6 +137,9 @@ module msh_sync_track_loop
   logic signed [FREQ_W-1:0] ki_term_f1_q;
   logic signed [FREQ_W-1:0] kp_term_f1_q;
   logic signed [FREQ_W-1:0] kp_term_f2_q;
+  logic signed [FREQ_W-1:0] seed_term_f1_q;
+  logic [1:0] seeds_q;
+  logic seeding_f2_q;
   logic filter_f1_q;
   logic filter_f2_q;
   logic signed [FREQ_W-1:0] frequency_q;
@@ -309,7 +318,7 @@ module msh_sync_track_loop
         end
         if (result_step_q == 2'd2) begin
           loop_slope_valid <= loop_enable && !common_low_q;
-          loop_slope <= high_angle_q - cordic_angle;
+          loop_slope <= half_difference;
         end
       end
     end
@@ -348,6 +357,14 @@ module msh_sync_track_loop
   );
 
   assign common_valid = cordic_valid && (result_step_q == 2'd0);
+  assign centre_valid = cordic_valid && (result_step_q == 2'd2);
+
+  // The angle of the whole sum leans towards the stronger half by the phase slope, which is
+  // large until the sampling loop has pulled in, so the error is taken at the band centre as the
+  // mean of the two half angles. The difference wraps like the angles, which keeps the mean right
+  // for slopes up to half a turn.
+  assign half_difference = high_angle_q - cordic_angle;
+  assign centre_angle = cordic_angle + (half_difference >>> 1);
 
   // A symbol is low when twice the magnitude of the sum is below the pilot power
   assign low = ({1'b0, cordic_magnitude} << 1) < {1'b0, power_q};
@@ -361,13 +378,16 @@ module msh_sync_track_loop
   end
 
   // PI loop in carrier spacings with FREQ_FRAC_EXTRA more fraction bits than the angle
-  assign error_wide = FREQ_W'(cordic_angle) <<< FREQ_FRAC_EXTRA;
+  assign error_wide = FREQ_W'(centre_angle) <<< FREQ_FRAC_EXTRA;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ki_term_f1_q <= '0;
       kp_term_f1_q <= '0;
       kp_term_f2_q <= '0;
+      seed_term_f1_q <= '0;
+      seeds_q <= '0;
+      seeding_f2_q <= 1'b0;
       filter_f1_q <= 1'b0;
       filter_f2_q <= 1'b0;
       filter_done_q <= 1'b0;
@@ -389,16 +409,18 @@ module msh_sync_track_loop
         integrator_q <= '0;
         frequency_q <= FREQ_W'(loop_init_cfo) <<< FREQ_FRAC_EXTRA;
         low_count_q <= '0;
+        seeds_q <= '0;
       end else begin
-        if (common_valid && loop_enable) begin
+        if (centre_valid && loop_enable) begin
           // A low symbol (a fade, a timing step of the channel) gives a meaningless angle, so
           // it counts towards loss of lock but steers neither loop
-          filter_f1_q <= !low;
+          filter_f1_q <= !common_low_q;
           ki_term_f1_q <= error_wide >>> cfg_ki_shift;
           kp_term_f1_q <= error_wide >>> cfg_kp_shift;
-          loop_phase_error <= cordic_angle;
+          seed_term_f1_q <= error_wide - (error_wide >>> SEED_SHIFT);
+          loop_phase_error <= centre_angle;
           loop_measured <= 1'b1;
-          if (low) begin
+          if (common_low_q) begin
             low_count_q <= (low_count_q == 8'hFF) ? low_count_q : low_count_q + 1'b1;
             loop_lock_loss <= (cfg_lock_loss_count != '0)
                 && (low_count_q + 1'b1 == cfg_lock_loss_count);
@@ -406,12 +428,30 @@ module msh_sync_track_loop
             low_count_q <= '0;
           end
         end
+
+        // The acquisition's fractional offset can be 0.1 carrier spacing out, which the PI loop
+        // takes 20 symbols to remove, and the channel estimate loses magnitude meanwhile
+        // because it interpolates pilots whose phases differ by four steps. So the first error
+        // is loaded whole and the second replaces it with the mean of the two, as in the
+        // sampling loop. The error in turns per symbol is the offset times 1 + Ng/N, and the
+        // seed takes 7/8 of it, within 10% for every guard.
         if (filter_f1_q) begin
-          integrator_q <= integrator_q + ki_term_f1_q;
           kp_term_f2_q <= kp_term_f1_q;
+          if (seeds_q == 2'd0) begin
+            integrator_q <= seed_term_f1_q;
+            seeds_q <= 2'd1;
+            seeding_f2_q <= 1'b1;
+          end else if (seeds_q < 2'(SEED_COUNT)) begin
+            integrator_q <= (integrator_q + seed_term_f1_q) >>> 1;
+            seeds_q <= seeds_q + 1'b1;
+            seeding_f2_q <= 1'b1;
+          end else begin
+            integrator_q <= integrator_q + ki_term_f1_q;
+            seeding_f2_q <= 1'b0;
+          end
         end
         if (filter_f2_q) begin
-          frequency_q <= cfo_q + integrator_q + kp_term_f2_q;
+          frequency_q <= seeding_f2_q ? cfo_q + integrator_q : cfo_q + integrator_q + kp_term_f2_q;
         end
       end
     end
