@@ -86,6 +86,7 @@ module msh_sync_track
     output logic                                 track_ce_invalidate,
     output logic                                 track_ce_phase_valid,
     output logic signed     [       PHASE_W-1:0] track_ce_phase_step,
+    output logic signed     [       PHASE_W-1:0] track_ce_phase_slope,
     output logic                                 track_pwr_locked,
     output logic            [        RATE_W-1:0] track_pwr_rate,
     // fine timing: warm wake in force
@@ -737,15 +738,17 @@ module msh_sync_track
       .track_ce_invalidate (track_ce_invalidate)
   );
 
-  // Common phase step of the last trusted symbol, for the estimator's held pilots
+  // Common phase step and phase slope of the last trusted symbol, for the estimator's held pilots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_ce_phase_valid <= 1'b0;
       track_ce_phase_step  <= '0;
+      track_ce_phase_slope <= '0;
     end else begin
       track_ce_phase_valid <= loop_measured && loop_locked;
       if (loop_measured && loop_locked) begin
-        track_ce_phase_step <= loop_phase_error;
+        track_ce_phase_step  <= loop_phase_error;
+        track_ce_phase_slope <= loop_slope;
       end
     end
   end

@@ -164,6 +164,7 @@ module msh_ofdm_rx
   logic track_ce_invalidate;
   logic track_ce_phase_valid;
   logic signed [PHASE_W-1:0] track_ce_phase_step;
+  logic signed [PHASE_W-1:0] track_ce_phase_slope;
   logic track_pwr_locked;
   logic [RATE_W-1:0] track_pwr_rate;
   msh_status_t track_reg_status;
@@ -732,6 +733,7 @@ module msh_ofdm_rx
       .track_ce_invalidate   (track_ce_invalidate),
       .track_ce_phase_valid  (track_ce_phase_valid),
       .track_ce_phase_step   (track_ce_phase_step),
+      .track_ce_phase_slope  (track_ce_phase_slope),
       .track_pwr_locked      (track_pwr_locked),
       .track_pwr_rate        (track_pwr_rate),
       .track_ft_warm         (track_ft_warm),
@@ -752,6 +754,7 @@ module msh_ofdm_rx
       .track_all_mode      (track_all_mode),
       .track_ce_phase_valid(track_ce_phase_valid),
       .track_ce_phase_step (track_ce_phase_step),
+      .track_ce_phase_slope(track_ce_phase_slope),
       .seq_all_carrier     (seq_all_carrier),
       .seq_all_valid       (seq_all_valid),
       .seq_all_search      (seq_all_search),
