@@ -19,6 +19,7 @@ module msh_chan_est
     input  msh_mode_e                         track_all_mode,
     input  logic                              track_ce_phase_valid,
     input  logic signed   [      PHASE_W-1:0] track_ce_phase_step,
+    input  logic signed   [      PHASE_W-1:0] track_ce_phase_slope,
     // carrier stream
     input  msh_carrier_t                      seq_all_carrier,
     input  logic                              seq_all_valid,
@@ -327,6 +328,7 @@ module msh_chan_est
       .boost_recip        (boost_recip),
       .phase_valid        (track_ce_phase_valid),
       .phase_step         (track_ce_phase_step),
+      .phase_slope        (track_ce_phase_slope),
       .table_clear        (ce_invalidate),
       .table_write        (finalize && class_valid_q),
       .table_count        (current_tag_q.count),
