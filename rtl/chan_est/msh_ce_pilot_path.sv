@@ -4,8 +4,8 @@
 // the reciprocal of the boost, which gives H = Y / p. The eight slot-and-class entries each
 // remember the count and window of the symbol that wrote them, so every stored value is rotated by
 // its own window difference (never per slot). A held pilot d symbols from the target is also turned
-// back by d times the carrier loop's last common phase step, because the phase still moves by that
-// step every symbol while the loop settles.
+// back by d times the last common phase step and phase slope of the loops, because the phase still
+// moves by them every symbol while the loops settle. The slope is applied in four bands of bins.
 
 module msh_ce_pilot_path
   import msh_pkg::*;
@@ -23,6 +23,7 @@ module msh_ce_pilot_path
     // common phase step per symbol from the carrier loop
     input  logic                             phase_valid,
     input  logic signed     [   PHASE_W-1:0] phase_step,
+    input  logic signed     [   PHASE_W-1:0] phase_slope,
     // source table
     input  logic                             table_clear,
     input  logic                             table_write,
@@ -50,10 +51,13 @@ module msh_ce_pilot_path
   localparam int CPRODUCT_W = PRODUCT_W + 1;
   localparam int SINCOS_W = 16;
   localparam int HOLD_STEPS = 3;
+  localparam int BANDS = 4;
+  localparam int BAND_W = 2;
+  localparam int TURN_TAG_W = BAND_W + 2;
   localparam int REL_W = SYM_CNT_W + 1;
   localparam int SUM_W = CE_W + 4;
   localparam int HOLD_LIMIT = 3;
-  localparam int ROT_TAG_W = GRID_IDX_W + 2 + 2 * CE_W;
+  localparam int ROT_TAG_W = GRID_IDX_W + BAND_W + 2 + 2 * CE_W;
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
   localparam logic signed [REL_W-1:0] SYM_MOD_REL = REL_W'(SYM_MOD);
@@ -68,9 +72,17 @@ module msh_ce_pilot_path
   typedef struct packed {
     logic                  epoch;
     logic [GRID_IDX_W-1:0] grid;
+    logic [BAND_W-1:0]     band;
     logic                  scattered;
     msh_carrier_iq_t       pilot;
   } rot_tag_t;
+
+  // Distance of a class's held source: none, or d = 1 to 3 after or before the target
+  typedef struct packed {
+    logic       held;
+    logic       early;
+    logic [1:0] distance;
+  } hold_code_t;
 
   // Source table, indexed by slot and grid class
   logic source_valid_q[PILOT_SLOTS][GRID_CLASSES];
@@ -89,17 +101,26 @@ module msh_ce_pilot_path
   // Held-pilot phase correction
   logic step_seen_q;
   logic signed [PHASE_W-1:0] step_q;
-  logic [HOLD_STEPS-1:0] turn_issue_q;
-  logic [PHASE_W-1:0] turn_phase_q;
+  logic signed [PHASE_W-1:0] slope_q;
+  logic turn_active_q;
+  logic [BAND_W-1:0] turn_band_q;
+  logic [1:0] turn_distance_q;
+  logic signed [PHASE_W-1:0] band_phase;
+  logic [PHASE_W-1:0] turn_phase;
   logic turn_valid;
   logic signed [SINCOS_W-1:0] turn_sin;
   logic signed [SINCOS_W-1:0] turn_cos;
-  logic [HOLD_STEPS-1:0] turn_slot_q[msh_common_pkg::SINCOS_LATENCY];
-  ce_gain_t hold_gain_q[HOLD_STEPS];
-  ce_gain_t stored_gain_q[GRID_CLASSES];
-  ce_gain_t bypass_gain_q[GRID_CLASSES];
+  logic [TURN_TAG_W-1:0] turn_tag_q[msh_common_pkg::SINCOS_LATENCY];
+  ce_gain_t hold_gain_q[BANDS][HOLD_STEPS];
+  ce_gain_t symbol_gain_q[BANDS][HOLD_STEPS];
+  logic symbol_turned_q;
+  logic signed [COEF_GAIN_W-1:0] symbol_recip_q;
+  hold_code_t stored_code_q[GRID_CLASSES];
+  hold_code_t bypass_code_q[GRID_CLASSES];
   logic signed [REL_W-1:0] stored_hold_rel[GRID_CLASSES];
   logic signed [REL_W-1:0] bypass_hold_rel[GRID_CLASSES];
+  logic [BAND_W-1:0] band_s2;
+  logic signed [BIN_W:0] band_edge;
   ce_gain_t gain_s12_q;
   ce_gain_t gain_s13_q;
 
@@ -212,17 +233,30 @@ module msh_ce_pilot_path
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Gain of a grid class: the plain reciprocal, or the turned one for a pilot held d symbols away
-  function automatic ce_gain_t hold_gain(input logic signed [REL_W-1:0] rel);
-    ce_gain_t gain;
-    gain.re = recip_signed;
-    gain.im = '0;
+  // Held source of a grid class, from its distance to the target
+  function automatic hold_code_t hold_code(input logic signed [REL_W-1:0] rel);
+    hold_code_t code;
+    code = '0;
     for (int step = 0; step < HOLD_STEPS; step++) begin
-      if (step_seen_q && rel == REL_W'(step + 1)) begin
-        gain = hold_gain_q[step];
-      end else if (step_seen_q && rel == -REL_W'(step + 1)) begin
-        gain.re = hold_gain_q[step].re;
-        gain.im = -hold_gain_q[step].im;
+      if (rel == REL_W'(step + 1)) begin
+        code = '{held: 1'b1, early: 1'b0, distance: 2'(step)};
+      end else if (rel == -REL_W'(step + 1)) begin
+        code = '{held: 1'b1, early: 1'b1, distance: 2'(step)};
+      end
+    end
+    return code;
+  endfunction
+
+  // Gain of a grid carrier: the plain reciprocal, or the turned one of its band for a pilot held
+  // d symbols away, conjugated for a source before the target
+  function automatic ce_gain_t hold_gain(input hold_code_t code, input logic [BAND_W-1:0] band);
+    ce_gain_t gain;
+    gain.re = symbol_recip_q;
+    gain.im = '0;
+    if (symbol_turned_q && code.held) begin
+      gain = symbol_gain_q[band][code.distance];
+      if (code.early) begin
+        gain.im = -gain.im;
       end
     end
     return gain;
@@ -293,22 +327,48 @@ module msh_ce_pilot_path
     end
   end
 
-  // Held-pilot gains: e^(-j d step) / p for d = 1 to 3, refreshed at every trusted step
+  // Held-pilot gains e^(-j d (step + slope w)) / p for d = 1 to 3 and the four bands, refreshed at
+  // every trusted step. The slope is the phase difference between the centres of the upper and
+  // the lower half of the band, about K/2 bins apart, so the bands centred at -3K/8, -K/8, K/8 and
+  // 3K/8 take w = -3/4, -1/4, 1/4 and 3/4.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_seen_q  <= 1'b0;
-      step_q       <= '0;
-      turn_issue_q <= '0;
-      turn_phase_q <= '0;
+      step_seen_q <= 1'b0;
+      step_q <= '0;
+      slope_q <= '0;
+      turn_active_q <= 1'b0;
+      turn_band_q <= '0;
+      turn_distance_q <= '0;
     end else if (phase_valid) begin
-      step_seen_q  <= 1'b1;
-      step_q       <= phase_step;
-      turn_issue_q <= HOLD_STEPS'(1);
-      turn_phase_q <= -phase_step;
-    end else if (turn_issue_q != '0) begin
-      turn_issue_q <= turn_issue_q << 1;
-      turn_phase_q <= turn_phase_q - step_q;
+      step_seen_q <= 1'b1;
+      step_q <= phase_step;
+      slope_q <= phase_slope;
+      turn_active_q <= 1'b1;
+      turn_band_q <= '0;
+      turn_distance_q <= '0;
+    end else if (turn_active_q) begin
+      if (turn_distance_q == 2'(HOLD_STEPS - 1)) begin
+        turn_distance_q <= '0;
+        turn_band_q <= turn_band_q + 1'b1;
+        turn_active_q <= (turn_band_q != BAND_W'(BANDS - 1));
+      end else begin
+        turn_distance_q <= turn_distance_q + 1'b1;
+      end
     end
+  end
+
+  always_comb begin
+    case (turn_band_q)
+      2'd0: band_phase = step_q - (slope_q >>> 1) - (slope_q >>> 2);
+      2'd1: band_phase = step_q - (slope_q >>> 2);
+      2'd2: band_phase = step_q + (slope_q >>> 2);
+      default: band_phase = step_q + (slope_q >>> 1) + (slope_q >>> 2);
+    endcase
+    case (turn_distance_q)
+      2'd0: turn_phase = -band_phase;
+      2'd1: turn_phase = -(band_phase <<< 1);
+      default: turn_phase = -((band_phase <<< 1) + band_phase);
+    endcase
   end
 
   msh_sincos #(
@@ -317,8 +377,8 @@ module msh_ce_pilot_path
   ) u_turn (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (turn_issue_q != '0),
-      .in_phase (turn_phase_q),
+      .in_valid (turn_active_q),
+      .in_phase (turn_phase),
       .out_valid(turn_valid),
       .out_sin  (turn_sin),
       .out_cos  (turn_cos)
@@ -327,36 +387,67 @@ module msh_ce_pilot_path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < msh_common_pkg::SINCOS_LATENCY; stage++) begin
-        turn_slot_q[stage] <= '0;
+        turn_tag_q[stage] <= '0;
       end
-      for (int step = 0; step < HOLD_STEPS; step++) begin
-        hold_gain_q[step] <= '0;
+      for (int band = 0; band < BANDS; band++) begin
+        for (int step = 0; step < HOLD_STEPS; step++) begin
+          hold_gain_q[band][step] <= '0;
+        end
       end
     end else begin
-      turn_slot_q[0] <= turn_issue_q;
+      turn_tag_q[0] <= {turn_band_q, turn_distance_q};
       for (int stage = 1; stage < msh_common_pkg::SINCOS_LATENCY; stage++) begin
-        turn_slot_q[stage] <= turn_slot_q[stage-1];
+        turn_tag_q[stage] <= turn_tag_q[stage-1];
       end
-      for (int step = 0; step < HOLD_STEPS; step++) begin
-        if (turn_valid && turn_slot_q[msh_common_pkg::SINCOS_LATENCY-1][step]) begin
-          hold_gain_q[step].re <= turn_gain(turn_cos);
-          hold_gain_q[step].im <= turn_gain(turn_sin);
-        end
+      if (turn_valid) begin
+        hold_gain_q[turn_tag_q[msh_common_pkg::SINCOS_LATENCY-1][TURN_TAG_W-1-:BAND_W]]
+            [turn_tag_q[msh_common_pkg::SINCOS_LATENCY-1][1:0]] <= '{
+            re: turn_gain(turn_cos),
+            im: turn_gain(turn_sin)
+        };
       end
     end
   end
 
+  // A symbol keeps the gains and held sources in force at its load, because a step may arrive
+  // while its last grid values are still formed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      symbol_turned_q <= 1'b0;
+      symbol_recip_q  <= '0;
+      for (int band = 0; band < BANDS; band++) begin
+        for (int step = 0; step < HOLD_STEPS; step++) begin
+          symbol_gain_q[band][step] <= '0;
+        end
+      end
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
-        stored_gain_q[grid_class] <= '0;
-        bypass_gain_q[grid_class] <= '0;
+        stored_code_q[grid_class] <= '0;
+        bypass_code_q[grid_class] <= '0;
       end
     end else if (sym_load) begin
+      symbol_turned_q <= step_seen_q;
+      symbol_recip_q  <= recip_signed;
+      symbol_gain_q   <= hold_gain_q;
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
-        stored_gain_q[grid_class] <= hold_gain(stored_hold_rel[grid_class]);
-        bypass_gain_q[grid_class] <= hold_gain(bypass_hold_rel[grid_class]);
+        stored_code_q[grid_class] <= hold_code(stored_hold_rel[grid_class]);
+        bypass_code_q[grid_class] <= hold_code(bypass_hold_rel[grid_class]);
       end
+    end
+  end
+
+  // Band of a grid carrier by its bin, with the edges at about K/4 = 0.208 N from bin 0
+  assign band_edge = (BIN_W + 1)'((1 << fft_log2_q) >> 2) - (BIN_W + 1)'((1 << fft_log2_q) >> 5)
+      - (BIN_W + 1)'((1 << fft_log2_q) >> 6);
+
+  always_comb begin
+    if (bin_s2_q < -band_edge) begin
+      band_s2 = 2'd0;
+    end else if (bin_s2_q < 0) begin
+      band_s2 = 2'd1;
+    end else if (bin_s2_q < band_edge) begin
+      band_s2 = 2'd2;
+    end else begin
+      band_s2 = 2'd3;
     end
   end
 
@@ -480,6 +571,7 @@ module msh_ce_pilot_path
   // Stored pilots brought to the current window
   assign rot_in_tag.epoch     = epoch_s2_q;
   assign rot_in_tag.grid      = grid_s2_q;
+  assign rot_in_tag.band      = band_s2;
   assign rot_in_tag.scattered = scattered_s2_q;
   assign rot_in_tag.pilot     = pilot_s2_q;
 
@@ -526,8 +618,10 @@ module msh_ce_pilot_path
   // Weighted sum in quarters
   assign weights_s11 = rot0_tag.scattered ? bypass_weights_q[rot0_tag.grid[1:0]]
                                           : stored_weights_q[rot0_tag.grid[1:0]];
-  assign gain_s11 = rot0_tag.scattered ? bypass_gain_q[rot0_tag.grid[1:0]]
-                                       : stored_gain_q[rot0_tag.grid[1:0]];
+  assign gain_s11 = hold_gain(
+      rot0_tag.scattered ? bypass_code_q[rot0_tag.grid[1:0]] : stored_code_q[rot0_tag.grid[1:0]],
+      rot0_tag.band
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
