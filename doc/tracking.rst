@@ -108,11 +108,12 @@ Common phase step to the estimator
 
 Every measured symbol in TRACK whose continual-pilot sum is not low also goes to the channel
 estimator: ``track_ce_phase_valid`` pulses one clock after the loop's measurement, and
-``track_ce_phase_step`` holds the angle of ``sum Y(l) Y*(l-1)`` in turns (``PHASE_W`` bits,
-signed) until the next pulse. This is the loop's residual, the common phase that the symbol gained
-over the one before. The estimator turns the pilots it holds by it while the loop settles
-(``carrier_path.rst``, Held pilots and the carrier loop). A low symbol sends no pulse, so the
-estimator keeps the last good step.
+``track_ce_phase_step`` holds the carrier loop's error ``e`` in turns (``PHASE_W`` bits, signed)
+until the next pulse. This is the loop's residual, the common phase that the symbol gained over
+the one before. ``track_ce_phase_slope`` holds the sampling loop's slope ``s`` of the same symbol
+(below) with the same format and timing. The estimator turns the pilots it holds by both while the
+loops settle (``carrier_path.rst``, Held pilots and the loops). A low symbol sends no pulse, so the
+estimator keeps the last good step and slope.
 
 Integer offset search
 ~~~~~~~~~~~~~~~~~~~~~
@@ -354,10 +355,25 @@ bin 3,000 by 5.86 turns and one at bin -3,000 by -5.86 turns. Without the rotati
 lose most of their magnitude and the slope would read as a drift of 16 samples in one symbol.
 
 The sums over all pilots, over pilots of positive bin and over pilots of negative bin go through
-``msh_cordic_vec``. The angle of the whole sum is the frequency error ``e`` in turns per symbol.
-The loop keeps the frequency in carrier spacings with 24 fraction bits: ``I += e / 2^ki``,
-``f = f_acq + I + e / 2^kp`` (``cfg.carrier_kp_shift``, ``cfg.carrier_ki_shift``), where ``f_acq``
-is the fractional offset of acquisition. The NCO word is
+``msh_cordic_vec``. The frequency error ``e`` in turns per symbol is the mean of the angles of the
+two halves, ``a_low + s / 2`` with the slope ``s = a_high - a_low`` taken modulo one turn. The angle
+of the whole sum is not used for it, because that angle leans towards the stronger half by the
+phase slope. Until the sampling loop has pulled in, the slope is large (0.23 turn between the
+halves in 8K at 50 ppm), and on a frequency-selective channel the whole angle was seen 0.1 turn
+away from the residual (``t8k_cold_m20_p50_s7``), which steered the loop the wrong way. The mean
+is the phase at the middle between the centres of the halves, close to bin 0.
+
+The loop keeps the frequency in carrier spacings with 24 fraction bits. The first error after the
+loop starts (SET or a warm restore) seeds the integrator with ``I = 7e/8``, and the second
+replaces it with the mean ``(I + 7e/8) / 2``. Both measure the frequency in force before the seed
+reaches the NCO, as in the sampling loop. The error is the offset times ``1 + Ng/N``, and 7/8
+brings the seed within 10% of the offset for every guard. From the third error on the loop is a PI
+filter: ``I += e / 2^ki``, ``f = f_acq + I + e / 2^kp`` (``cfg.carrier_kp_shift``,
+``cfg.carrier_ki_shift``), where ``f_acq`` is the fractional offset of acquisition. A seed
+``f = f_acq + I`` leaves out the proportional term. The seed matters because the acquisition's
+fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel, which the PI
+filter alone took about 30 symbols to remove. Meanwhile the estimator interpolates pilots whose
+common phase differs by four steps (0.4 turn), and such a pair loses a third of its magnitude. The NCO word is
 ``round(f * round(2^24 BW / 14) / 2^(24 + log2 N))``, the carrier spacing over the 16 MS/s ADC
 rate. The word set in SET goes out at once, and each loop update waits for the next
 ``win_all_boundary``. A carrier offset that drifts by ``r`` spacings per symbol leaves a lag of
@@ -410,8 +426,8 @@ step                            clocks   from, to
 =============================== ======== =================================================
 rotation of a product           9        ``ROTATOR_LATENCY``
 symbol end to the common angle  37       store and rotator drain (15), CORDIC (21)
-symbol end to the slope         40       two more angles and their difference
-common angle to frequency       3        carrier loop, two filter stages
+symbol end to error and slope   40       two more angles, their difference and mean
+error to frequency              3        carrier loop, two filter stages
 NCO product (32 x 24 bits)      15       start to result, 12 digit products
 NCO word rounded, saturated     3
 slope to offset                 5        sampling loop, three measurement stages
@@ -476,6 +492,11 @@ quantity                                        measured
 carrier loop, 2K, 0.02 carrier start error      within 0.0005 carrier after 30 symbols
 sampling loop, 2K, 50 ppm, a move of 5 at 30    0.03 to 0.53 ppm residual after 60 symbols
                                                 (CE_W 12, 10 and 14)
+carrier loop, 8K, acquisition 0.09 spacing      -0.0052 spacing residual at symbol 6 (bound
+                                                0.01), with the reset gains, the upper
+                                                pilots 10 dB down, a 50 ppm pull-in and the
+                                                loads applied one symbol late as in the
+                                                receiver
 both loops, 8K, moves of 16 on symbols 3 to 10  carrier within 0.0003 spacing and rate within
                                                 0.82 ppm after 40 symbols, every symbol after
                                                 the first measured

@@ -99,6 +99,25 @@ def main():
     cp_2k = make_cp_list(rng, 1705, 45)
     cp_8k = make_cp_list(rng, 6817, 177)
 
+    # 8K with the reset loop gains, the acquisition's fractional offset 0.09 carrier spacing out
+    # and the upper half of the pilots 10 dB down, while the sampling loop pulls in from 50 ppm:
+    # the slope leans the whole sum's angle towards the lower half, the mean of the half angles
+    # does not lean, and the seeded carrier loop is within 0.01 spacing by the sixth symbol
+    case = Case(s, 2, 6817, 100, cp_8k, 64, 0x28, 2, bandwidth=0, kp=4, ki=4, sampling_kp=3,
+                sampling_ki=2)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    eps_fade = -0.3
+    case.acq_done(0, 4242, eps_fade + 0.09)
+    case.pair(-20, 10, 40, 8)
+    s.add("expect_state", STATE["track"])
+    s.add("loop_fade", f"{eps_fade:.6f}", f"{tm.nco_word_exact(1.0, 0, 2):.6f}", 0, 40,
+          f"{tm.nco_word_exact(eps_fade, 0, 2):.3f}", 3, 42, 8, 100, 0, 0,
+          f"{50e-6:.9f}", f"{tm.rate_word_exact(1.0, 0):.3f}", f"{tm.rate_word_exact(50e-6, 0):.3f}",
+          f"{0.02 * tm.rate_word_exact(50e-6, 0):.3f}", "0.316", 6, "0.01")
+    s.add("expect_invalidates", 2, 2 * 4)
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
     # acquisition fail, timeout, done; offset +64 at pilot phase 1; carrier loop; loss by pilots
     case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2)
     s.add("run", 1)
@@ -235,6 +254,7 @@ def main():
     s.add("expect_invalidates", 2, 2 * 4)
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
+
     s.add("end")
 
     with open(args.out, "w") as handle:

@@ -412,7 +412,7 @@ module tb_sync_track;
 
   // Tracked walk of the carrier loop plant
   task automatic tracked_symbol(input real theta, input real slope, input int window_shift,
-                                input bit random_pilots);
+                                input bit random_pilots, input real high_gain = 1.0);
     int half;
     half = (k_active - 1) / 2;
     for (int k = 0; k < k_active; k++) begin
@@ -424,6 +424,7 @@ module tb_sync_track;
             + 2.0 * PI * real'(k - half + found_offset) * real'(window_shift) / real'(1 << mode_log2);
         if (random_pilots) angle = 2.0 * PI * real'($urandom_range(0, 999)) / 1000.0;
         amplitude = 256.0 * 4.0 / 3.0;
+        if (k - half + found_offset > 0) amplitude = amplitude * high_gain;
         carrier_flags[k] = 6'b010000;
       end else begin
         angle = 2.0 * PI * (real'($urandom_range(0, 3)) + 0.5) / 4.0;
@@ -697,7 +698,17 @@ module tb_sync_track;
           tps_track_sync_loss = 1'b0;
           wait_state(RX_ACQUIRE, 10);
         end
-        "loop": begin
+        // loop_fade adds a gain on the pilots of positive bin and a bound on the carrier residual
+        // at one symbol, and applies each NCO word and rate correction one symbol later, as the
+        // receiver does: a symbol's measurement comes while the next window is already sampled
+        "loop", "loop_fade": begin
+          real high_gain;
+          real nco_used;
+          real rate_used;
+          real nco_previous;
+          real rate_previous;
+          int early_symbol;
+          real early_tolerance;
           real eps;
           real spacing_word;
           real expected_word;
@@ -733,7 +744,17 @@ module tb_sync_track;
           ratio_word = read_real();
           expected_corr = read_real();
           corr_tolerance = read_real();
+          high_gain = 1.0;
+          early_symbol = -1;
+          early_tolerance = 0.0;
+          if (command == "loop_fade") begin
+            high_gain = read_real();
+            early_symbol = read_int();
+            early_tolerance = read_real();
+          end
           guard_fraction = 1.0 / real'(1 << guard_log2);
+          nco_previous = real'(nco_word_now);
+          rate_previous = real'(rate_corr_now);
           theta = 0.0;
           slope = 0.0;
           shift = 0;
@@ -741,15 +762,31 @@ module tb_sync_track;
           for (int l = 0; l < nsym; l++) begin
             pulse_boundary();
             // residual offsets under the NCO word and resampler correction in force
-            residual = eps - real'(nco_word_now) / spacing_word;
-            zeta_residual = zeta - real'(rate_corr_now) / ratio_word;
+            nco_used = real'(nco_word_now);
+            rate_used = real'(rate_corr_now);
+            if (command == "loop_fade") begin
+              nco_used = nco_previous;
+              rate_used = rate_previous;
+            end
+            nco_previous = real'(nco_word_now);
+            rate_previous = real'(rate_corr_now);
+            residual = eps - nco_used / spacing_word;
+            zeta_residual = zeta - rate_used / ratio_word;
             theta = theta + 2.0 * PI * residual * (1.0 + guard_fraction);
             slope = slope - 2.0 * PI * zeta_residual * (1.0 + guard_fraction);
             if (l >= move_at && l < move_at + move_count) begin
               shift = shift + move_delta;
               current_win_pos = current_win_pos + move_delta;
             end
-            tracked_symbol(theta, slope, shift, 1'b0);
+            tracked_symbol(theta, slope, shift, 1'b0, high_gain);
+            if (l == early_symbol) begin
+              $display("loop symbol %0d: carrier residual %f spacings, bound %f", l, residual,
+                       early_tolerance);
+              if (residual > early_tolerance || residual < -early_tolerance) begin
+                fail($sformatf("carrier residual %f at symbol %0d, bound %f", residual, l,
+                               early_tolerance));
+              end
+            end
             if (l % 10 == 0 || l == nsym - 1) begin
               $display(
                   "loop symbol %0d: NCO word %0d, residual %f carrier spacings; rate correction %0d, residual %f ppm",
