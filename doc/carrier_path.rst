@@ -175,22 +175,38 @@ Start and warm wake
   zero I/Q and CSI. Note that a pilot that takes its slot evicts the one there, so after a gap the
   evicted pilot may be nearer the target than the one kept (case ``gaps`` below).
 
-Held pilots and the carrier loop
-  A held pilot also carries the common phase of its own symbol. While the carrier loop settles
-  after a cold start, that phase still moves by the loop's residual every symbol (0.035 carrier
-  spacing, or 14 degrees a symbol at GI 1/8, when the first 8K symbol leaves in
-  ``t8k_cold_target``), and a pilot held three symbols away would be 41 degrees off. An
-  interpolated pair needs no correction because a steady phase ramp interpolates to the target's
-  own phase. We therefore turn every held pilot back by its distance from the target times the
-  loop's last common phase step. The tracking unit sends that step (``track_ce_phase_step``, in
-  turns per symbol, the angle of the continual-pilot sum ``Y(l) Y*(l-1)``) with a pulse on
-  ``track_ce_phase_valid`` for every symbol whose sum is not low. The estimator keeps the gains
-  ``e^{-j 2 pi d step} / p`` for d = 1, 2 and 3 (one ``msh_sincos``, refreshed within 9 clocks of
-  the pulse), and at ``sym_load`` gives each grid class the gain of its held source, the
-  conjugate for a source before the target, or ``1/p`` when nothing is held. The gain replaces
-  the reciprocal of the boost in the last multiply, so an estimate that holds nothing is exactly
-  as before. Until the first step after a reset every class uses ``1/p``. A change of
-  ``cfg.pilot_boost`` reaches the held gains at the next step.
+Held pilots and the loops
+  A held pilot also carries the common phase and the timing of its own symbol. While the carrier
+  loop settles after a cold start, the common phase still moves by the loop's residual every
+  symbol (0.035 carrier spacing, or 14 degrees a symbol at GI 1/8, when the first 8K symbol leaves
+  in ``t8k_cold_target``), and a pilot held three symbols away would be 41 degrees off. While the
+  sampling loop pulls in, the timing drifts as well, which turns each bin by a phase that grows
+  linearly from the band centre. In ``t8k_cold_p20_p50_s0`` the seed of the sampling loop read 35%
+  low, and the first output, holding pilots one to three symbols away, had a phase error of -18 to
+  +13 degrees across the band. An interpolated pair needs no phase correction because a steady
+  phase ramp interpolates to the target's own phase.
+
+  We therefore turn every held pilot back by its distance from the target times the loops' last
+  common phase step and phase slope. The tracking unit sends both with a pulse on
+  ``track_ce_phase_valid`` for every symbol whose continual-pilot sum is not low:
+  ``track_ce_phase_step`` is the common phase the symbol gained over the one before and
+  ``track_ce_phase_slope`` the phase difference between the centres of the upper and the lower half
+  of the band, about K/2 bins apart, both in turns. The slope is applied in four bands of bins,
+  split at 0 and at ``+-(N/4 - N/32 - N/64)`` (about K/4). Band ``j`` takes the phase at its
+  centre, ``step + w_j slope`` with ``w_j`` = -3/4, -1/4, 1/4 and 3/4, so at most 1/8 of the slope
+  across the band is left per symbol of distance. The estimator keeps the gains
+  ``e^{-j 2 pi d (step + w_j slope)} / p`` for d = 1, 2 and 3 and the four bands (one
+  ``msh_sincos`` issued 12 times, refreshed within 17 clocks of the pulse). At ``sym_load`` it
+  copies them and the held distance of every grid class, and each grid carrier takes the gain of
+  its class's held source in its own band, the conjugate for a source before the target, or
+  ``1/p`` when nothing is held. The gain replaces the reciprocal of the boost in the last
+  multiply, so an estimate that holds nothing is exactly as before. Until the first step after a
+  reset every class uses ``1/p``. A change of ``cfg.pilot_boost`` reaches the held gains at the
+  next step and the others at the next ``sym_load``.
+
+  The slope is measured from power sums, so on a frequency-selective channel it reads what the
+  halves' power centres see, which was 0.6 of the true slope in ``t8k_cold_p20_p50_s0``. The turn
+  then removes most of the error but not all.
 
 Sampling loop pull-in
   While the sampling loop pulls in after a cold start with a large clock offset, the tracking
@@ -275,6 +291,8 @@ time interpolation (``dv/model``)
 the same with a common phase step of 2,600   0.5 dB below    0.87 dB    ``wake_phase_ramp``
 (14.3 degrees) a symbol, sent to the         the reference   above      (static, 25 dB)
 estimator before every symbol
+the same with a phase slope of 2,662 as well 0.5 dB below    0.77 dB    ``wake_slope_ramp``
+(a timing drift of 0.1 sample a symbol)      the reference   above      (static, 25 dB)
 valid flag of every carrier against the      exact           exact      every linear-mode symbol;
 hold rule                                                               ``gaps`` has 4,261 carriers
                                                                         without an estimate
@@ -372,6 +390,13 @@ first output after the invalidate holds pilots one, two and three symbols away a
 against the reference's 9.77 dB. The same stimulus without the step pulses gives 5.83 dB for that
 output, and the case then fails its estimate, load and MER bounds.
 
+``wake_slope_ramp`` adds a timing drift, so the phase difference between bins K/4 and -K/4 grows
+by 2,662/65,536 of a turn every symbol, and the slope goes with every step. Its first output
+reaches 13.14 dB against the reference's 9.13 dB (whose two-sided interpolation loses magnitude on
+the drift), with an estimate error of -21.8 dB against the true channel. The same stimulus with
+the slope sent as zero, which is the estimator without the slope turn, gives 9.21 dB and -12.6 dB
+for that output and fails the estimate and load bounds.
+
 ``make test-chan-est-widths`` runs ``static_moves``, ``null``, ``urban``, ``wiener_urban``,
 ``wiener_sets`` and the equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold
 (phase 0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and
@@ -385,5 +410,6 @@ Port additions
 --------------
 
 ``msh_chan_est`` also takes ``track_all_mode`` (``msh_mode_e``), the transform size that the rotators
-need, and ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` (signed ``PHASE_W``, turns
-per symbol) from the tracking unit for the held pilots. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.
+need, and ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` and
+``track_ce_phase_slope`` (signed ``PHASE_W``, turns per symbol) from the tracking unit for the held
+pilots. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.

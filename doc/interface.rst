@@ -95,8 +95,12 @@ not counted, and the next symbol sent carries its own count.
 
 The first three symbols after the estimator starts again hold pilots from up to three symbols
 away. Each held pilot is turned back by its distance times the carrier loop's last common phase
-step, so these symbols are sent as valid data even while the loop still settles. The rule is given
-in ``carrier_path.rst`` (Held pilots and the carrier loop).
+step and the sampling loop's last phase slope, the slope taken at the centre of one of four bands
+of bins, so these symbols are sent as valid data even while the loops still settle. The rule is
+given in ``carrier_path.rst`` (Held pilots and the loops). After a cold start the carrier loop
+seeds its frequency from its first two measurements (``tracking.rst``, Carrier and sampling
+loops), so the residual carrier offset that the first symbols sent see is a small part of the
+acquisition's error.
 
 ``m_axis_tdata`` (``msh_axis_data_t``):
 

@@ -260,6 +260,7 @@ track_rsmp_rate_corr, _load  out                        resampler
 track_ce_invalidate          out  pulse                 pull-in: drop the ring and pilot store
 track_ce_phase_valid         out  pulse                 a trusted common phase step follows
 track_ce_phase_step          out  signed [PHASE_W-1:0]  common phase step per symbol, turns
+track_ce_phase_slope         out  signed [PHASE_W-1:0]  phase slope per symbol, turns
 track_pwr_locked             out  logic                 state TRACK, for the power controller
 track_pwr_rate               out  [RATE_W-1:0]          resampler step in force
 track_all_state              out  msh_rx_state_e        receiver state
@@ -298,6 +299,7 @@ ce_busy                    out  logic                data in the delay ring (idl
 ce_invalidate              in   pulse                drop the ring and pilot store
 track_ce_phase_valid       in   pulse                common phase step of a trusted symbol
 track_ce_phase_step        in   [PHASE_W-1:0]        that step, signed, turns per symbol
+track_ce_phase_slope       in   [PHASE_W-1:0]        its phase slope, signed, turns per symbol
 =========================  ===  ===================  =====================================
 
 The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next

@@ -162,10 +162,13 @@ class Stream:
     """Transmitted and received symbols of one test."""
 
     def __init__(self, mode, profile, windows, seed, offset=0, pilot_phase=1, snr_db=35.0,
-                 first_count=0, boost=BOOST, search_walks=0, skips=None, phase_step=0):
+                 first_count=0, boost=BOOST, search_walks=0, skips=None, phase_step=0,
+                 phase_slope=0):
         """skips: symbol index -> symbols never sent before it (the count and the channel move
         on by that many). phase_step: common phase step per symbol in 2^-16 turns, as a carrier
-        loop leaves it while it settles."""
+        loop leaves it while it settles. phase_slope: the phase difference per symbol between
+        bins K/4 and -K/4 in 2^-16 turns, the timing drift a sampling loop leaves while it
+        pulls in."""
         window_phase_check()
         self.boost = boost
         self.search_walks = search_walks
@@ -176,6 +179,7 @@ class Stream:
         self.offset = offset
         self.pilot_phase = pilot_phase
         self.phase_step = phase_step
+        self.phase_slope = phase_slope
         rng = np.random.default_rng(seed)
         k = np.arange(self.k)
         self.bins = k - (self.k - 1) // 2 + offset
@@ -202,7 +206,8 @@ class Stream:
             for path, (delay, _, doppler) in enumerate(paths):
                 channel += gains[path] * np.exp(1j * (phases[path] + 2 * np.pi * doppler * time)) \
                     * np.exp(-2j * np.pi * self.bins * delay / self.n_fft)
-            channel *= np.exp(2j * np.pi * phase_step * time / 65536.0)
+            channel *= np.exp(2j * np.pi * (phase_step + phase_slope * self.bins / (self.k / 2.0))
+                              * time / 65536.0)
             noise = (rng.standard_normal(self.k) + 1j * rng.standard_normal(self.k)) \
                 * np.sqrt(10 ** (-snr_db / 10) / 2)
             received = (channel * tx + noise) * np.exp(2j * np.pi * self.bins * window / self.n_fft)
@@ -239,8 +244,8 @@ class Stream:
                     out.write("I\n")
                 for line in before.get(index, ()):
                     out.write(line + "\n")
-                if self.phase_step:
-                    out.write("P %d\n" % self.phase_step)
+                if self.phase_step or self.phase_slope:
+                    out.write("P %d %d\n" % (self.phase_step, self.phase_slope))
                 out.write("S %d %d %d %d %d 0 %d\n" % (
                     sym["count"], sym["win"], sym["sym_in_frame"], sym["frame"],
                     sym["frame_known"], 0 if after_cut else gap))
@@ -282,7 +287,21 @@ class Estimator:
         delta = ((w_to - w_from + 32768) % 65536) - 32768
         return value * np.exp(2j * np.pi * self.s.bins[k] * delta / self.s.n_fft)
 
-    def weights(self, candidates, target):
+    def band_weight(self, k):
+        """Where the phase slope is taken for carrier k: the centre of its band of bins, as a
+        fraction of the half-band distance K/2; the band edges lie at 0 and +-0.203 N."""
+        n = self.s.n_fft
+        edge = n // 4 - n // 32 - n // 64
+        b = self.s.bins[k]
+        if b < -edge:
+            return -0.75
+        if b < 0:
+            return -0.25
+        if b < edge:
+            return 0.25
+        return 0.75
+
+    def weights(self, candidates, target, k):
         """candidates: list of (source count, value); linear between two four apart, else the
         nearest within HOLD_LIMIT symbols held, else no estimate."""
         fresh = [(relative(src, target), v) for src, v in candidates
@@ -292,10 +311,12 @@ class Estimator:
                 if rel_a - rel_b == 4 and rel_b <= 0 <= rel_a:
                     return (-rel_b * va + rel_a * vb) / 4.0, True
         if fresh:
-            # a held pilot is turned back by its distance times the loop's phase step
+            # a held pilot is turned back by its distance times the loops' phase step and the
+            # slope at the centre of its band
             fresh.sort(key=lambda item: abs(item[0]))
             rel, value = fresh[0]
-            return value * np.exp(-2j * np.pi * rel * self.s.phase_step / 65536.0), True
+            turn = self.s.phase_step + self.band_weight(k) * self.s.phase_slope
+            return value * np.exp(-2j * np.pi * rel * turn / 65536.0), True
         return 0j, False
 
     def drain(self, index, cut=None, interp="linear", words=None):
@@ -324,7 +345,7 @@ class Estimator:
                     entry = self.store[slot][g]
                     if entry:
                         cands.append((entry[0], self.rotate(entry[1], k, entry[2], w_l)))
-            grid_values[g], grid_valid[g] = self.weights(cands, target)
+            grid_values[g], grid_valid[g] = self.weights(cands, target, k)
         self.loads.append({"win": w_l, "values": grid_values, "valid": grid_valid})
         if delayed:
             rows = []

@@ -83,6 +83,12 @@ CASES = {
     "wake_phase_ramp": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
                             seed=27, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
                             snr_db=25.0, wake=True, wake_mer_check=True, phase_step=2600),
+    # A sampling loop still pulling in as well: the timing drifts by 0.1 sample a symbol, which
+    # turns bins K/4 apart by 2,662 units of 2^-16 turn a symbol
+    "wake_slope_ramp": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
+                            seed=28, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
+                            snr_db=25.0, wake=True, wake_mer_check=True, phase_step=2600,
+                            phase_slope=2662),
     # Symbols never sent: the one after the first gap has no pilot of three classes within three
     # symbols and must leave without a valid estimate there
     # Two equal static paths: fades to within a few LSB of zero, at 25 dB
@@ -156,7 +162,8 @@ def build(name):
                       offset=case["offset"], pilot_phase=case["pilot_phase"],
                       first_count=case["first_count"], snr_db=case.get("snr_db", 35.0),
                       boost=case.get("boost", m.BOOST), search_walks=case.get("search_walks", 0),
-                      skips=case.get("skips"), phase_step=case.get("phase_step", 0))
+                      skips=case.get("skips"), phase_step=case.get("phase_step", 0),
+                      phase_slope=case.get("phase_slope", 0))
     return case, stream
 
 

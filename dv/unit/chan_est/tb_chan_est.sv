@@ -14,6 +14,7 @@ module tb_chan_est;
   logic                              invalidate;
   logic                              phase_valid;
   logic signed   [      PHASE_W-1:0] phase_step;
+  logic signed   [      PHASE_W-1:0] phase_slope;
   msh_mode_e                         track_mode;
   logic                              search_walk;
   logic          [WIENER_ADDR_W-1:0] wiener_addr;
@@ -56,6 +57,7 @@ module tb_chan_est;
       .track_all_mode      (track_mode),
       .track_ce_phase_valid(phase_valid),
       .track_ce_phase_step (phase_step),
+      .track_ce_phase_slope(phase_slope),
       .seq_all_carrier     (carrier),
       .seq_all_valid       (carrier_valid),
       .seq_all_search      (search_walk),
@@ -219,6 +221,7 @@ module tb_chan_est;
     invalidate = 1'b0;
     phase_valid = 1'b0;
     phase_step = '0;
+    phase_slope = '0;
     tag = '0;
     @(negedge clk);
     idle(5);
@@ -300,6 +303,8 @@ module tb_chan_est;
         "P": begin
           code = $fscanf(stimulus, "%d", coefficient);
           phase_step = PHASE_W'(coefficient);
+          code = $fscanf(stimulus, "%d", coefficient);
+          phase_slope = PHASE_W'(coefficient);
           phase_valid = 1'b1;
           idle(1);
           phase_valid = 1'b0;
