@@ -30,24 +30,27 @@ Failing tests and missed targets
        sent between the cold start's placement (a move of 53 samples, 7.1 symbols after
        acquisition, with the AGC on at a low input level) and the sleep request. The symbols
        have not been looked at one by one. ``t2k_sleep`` and ``t2k_sleep_stall`` pass.
-   * - cold-start target, first symbols in 8K: ``t8k_cold_p20_p50_s0``,
-       ``t8k_cold_m20_p50_s2`` and ``t8k_cold_m20_p50_s7`` (``test-top-long``)
-     - The first outputs held pilots up to three symbols away while the carrier loop was still
-       0.035 carrier spacing off (14 degrees a symbol in 8K), which was the cause of symbol 13 of
-       ``t8k_cold_target`` at 5.55 dB against 11.60 dB. The estimator now turns every held pilot
-       back by the loop's common phase step, and ``t8k_cold_target`` (worst 1.17 dB below),
-       ``t8k_cold_p20_m50_s1`` and ``t8k_cold_m20_m50_s3`` pass, as does ``t2k_cold_m20_m50_s5``
-       (2.97 dB below, against 3.0 allowed). Three seeds still fail after that change (worst
-       shortfalls 6.15, 5.4 and 5.41 dB in ``make test-top-long``). In
-       ``t8k_cold_p20_p50_s0`` the first output (symbol 12) is 12.01 dB against 18.16 dB. In
-       ``t8k_cold_m20_p50_s2`` outputs 2 to 5 and in ``t8k_cold_m20_p50_s7`` outputs 1 to 5 are
-       3.2 to 5.4 dB short, with a CSI correlation of 0.963 and 0.929. Holding is over by output
-       3, so those shortfalls have another cause, which has not been looked into.
-   * - margin of ``t8k_cold_m20_m50_s5`` (``test-top-long``)
-     - The seed passes, but its first output's CSI correlation with the model is 0.953 against
-       the 0.95 required (0.985 before the estimator's held-pilot turn). In a run of the turn
-       before the synthesis pipelining and the guard test were added, it read 0.948 and failed. After the turn fine timing makes only its placement move on this seed (+123
-       samples), where it used to add corrections of -1 and -9 samples.
+   * - regression: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
+     - The test passed with its first output 2.97 dB below the model (3.0 allowed) and now fails
+       at 3.27 dB: its first two outputs (symbols 11 and 12) give -2.38 and -3.17 dB against the
+       model's 0.89 and 0.08 dB. The model's MER is near 0 dB on this seed, and in both symbols
+       the top eighth of the band, where the channel fades, carries an error 11 to 12 dB above
+       the signal while the rest of the band lies 9 to 15 dB below it. The first output holds
+       pilots up to three symbols away, and its top band is turned 39 degrees off; the held
+       pilots are now turned by the phase slope as well (``carrier_path.rst``, Held pilots and
+       the loops) and the carrier loop seeds from its first errors, which changed these
+       symbols. Which of the two moved the faded band has not been isolated. The test keeps no
+       ``known_issue`` key because it passed before.
+   * - regression: carrier loop end value in ``make test-track`` (``tb_sync_track``, CE_W 12)
+     - The second loop case (2K, offset -64, a restart that keeps the rate) ends 7 NCO words from
+       the expected word against 3 allowed, and the script stops there, so the cases after it do
+       not run. The plant of this testbench has no noise, and the tracking store keeps the
+       pilots as 8+8 bits (about 21 LSB of magnitude here), so the measured angle moves in steps
+       of a few hundred units of 2^-16 turn. From symbol 30 on the loop sits in a limit cycle of
+       +-336 units between two NCO words. Before this change it came to rest within 3 words.
+       The new first case of the script (8K, one half of the pilots 10 dB down) passes, and the
+       design before this change fails it (residual 0.073 carrier spacing at symbol 6 against
+       0.01). CE_W 10 and 14 were not run.
    * - 64 MHz in synthesis (``make synth``)
      - With the synthesis tool's layout estimate the default build meets the clock by +0.004 ns.
        Before layout repair three ends still fail, by up to 0.181 ns: two bits of the Farrow
@@ -141,13 +144,17 @@ Weaknesses
 * Fine timing places the window from a grid of three pilot classes with the threshold raised to
   -6 dB, so an early path more than 6 dB below the strongest one is not seen by the placement.
   The first decision on a complete grid then moves the window back with bounded moves (for
-  example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2``), and the symbols in between
-  are sent.
-* A held pilot is turned by its distance times the carrier loop's last step, measured on one
-  symbol. The step carries that symbol's noise (a few degrees in 2K at 15 dB, three times that
-  at a distance of three), and a loop whose residual changes within three symbols is followed
-  only to first order. This touches only the first three outputs after the estimator starts
-  again and the outputs around a missing symbol.
+  example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2`` before the carrier loop's seed
+  was added, which now leaves that run with the placement alone), and the symbols in between are
+  sent.
+* A held pilot is turned by its distance times the loops' last common phase step and phase
+  slope, measured on one symbol. The step carries that symbol's noise (a few degrees in 2K at
+  15 dB, three times that at a distance of three), and loops whose residuals change within three
+  symbols are followed only to first order. The slope is applied at the centre of four bands, so
+  up to 1/8 of the slope across the band is left per symbol of distance, and it is read from
+  power sums, which on the rural channel of ``t8k_cold_p20_p50_s0`` gave about 0.6 of the true
+  slope. This touches only the first three outputs after the estimator starts again and the
+  outputs around a missing symbol.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.
@@ -160,8 +167,16 @@ Weaknesses
 * The integer-search ratio test at 3.0 is marginal in 2K with 45 continual pilots at 20 dB on a
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
-  its gain, so its seed reads about 13% low (43.5 ppm for 50 ppm in ``t8k_cold_target``) and
-  the PI loop removes the rest over the next two symbols.
+  its gain, and the halves' power centres move with the channel, so its seed reads 13% low in
+  ``t8k_cold_target`` (43.5 ppm for 50 ppm), 35% low in ``t8k_cold_p20_p50_s0`` and 13% high in
+  ``t8k_cold_m20_p50_s7``. The PI loop then needs 6 to 8 symbols to come within 5%, and the
+  first outputs are estimated while the timing still drifts (see the held-pilot slope above).
+* The carrier loop's first errors are taken while the sampling loop has not yet pulled in. The
+  mean of the half angles removes most of the lean that the slope gives the whole sum, but not
+  all: in ``t8k_cold_m20_p50_s7`` the first error read 75% of the residual, so the seed removed
+  about three quarters of the acquisition's error of 0.095 carrier spacing, and the loop settled
+  15.9 symbols after the run start (34.9 without the seed and the mean, as the top-level check
+  reports it).
 * The 31-tap prefilter's stopband rejects 48, 42, 39 and 34 dB at its worst frequency for 8, 7, 6
   and 5 MHz channels. White noise folds onto the band 62.7, 56.2, 49.6 and 41.4 dB down
   (``rsmp_alias8`` to ``rsmp_alias5``), which is ample, but a strong adjacent channel just above

@@ -371,8 +371,9 @@ brings the seed within 10% of the offset for every guard. From the third error o
 filter: ``I += e / 2^ki``, ``f = f_acq + I + e / 2^kp`` (``cfg.carrier_kp_shift``,
 ``cfg.carrier_ki_shift``), where ``f_acq`` is the fractional offset of acquisition. A seed
 ``f = f_acq + I`` leaves out the proportional term. The seed matters because the acquisition's
-fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel, which the PI
-filter alone took about 30 symbols to remove. Meanwhile the estimator interpolates pilots whose
+fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel, and with the
+PI filter alone the loop settled 34.9 symbols after the run start (``t8k_cold_m20_p50_s7``, 15.9
+with the seed and the mean). Meanwhile the estimator interpolates pilots whose
 common phase differs by four steps (0.4 turn), and such a pair loses a third of its magnitude. The NCO word is
 ``round(f * round(2^24 BW / 14) / 2^(24 + log2 N))``, the carrier spacing over the 16 MS/s ADC
 rate. The word set in SET goes out at once, and each loop update waits for the next
