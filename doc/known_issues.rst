@@ -36,11 +36,13 @@ Failing tests and missed targets
        model's 0.89 and 0.08 dB. The model's MER is near 0 dB on this seed, and in both symbols
        the top eighth of the band, where the channel fades, carries an error 11 to 12 dB above
        the signal while the rest of the band lies 9 to 15 dB below it. The first output holds
-       pilots up to three symbols away, and its top band is turned 39 degrees off; the held
-       pilots are now turned by the phase slope as well (``carrier_path.rst``, Held pilots and
-       the loops) and the carrier loop seeds from its first errors, which changed these
-       symbols. Which of the two moved the faded band has not been isolated. The test keeps no
-       ``known_issue`` key because it passed before.
+       pilots up to three symbols away, and its top band is turned 39 degrees off. Three copies
+       of the design, each with one of this release's changes taken out (the slope turn of the
+       held pilots, the carrier loop's seed, or the mean of the half angles as its error), fail
+       as well, at 3.17, 3.28 and 3.19 dB, while the design before the changes gives 2.97 dB on
+       the same stimulus (one run each, outside the suite). So no single change causes it, and
+       the seed sits at the bound either way. The test keeps no ``known_issue`` key because it
+       passed before.
    * - regression: carrier loop end value in ``make test-track`` (``tb_sync_track``, CE_W 12)
      - The second loop case (2K, offset -64, a restart that keeps the rate) ends 7 NCO words from
        the expected word against 3 allowed, and the script stops there, so the cases after it do
