@@ -1,9 +1,9 @@
 // Carrier loop. For every tracked symbol that directly follows the previous one, we sum
 // Y(l,k) Y*(l-1,k) over the continual pilots, take the mean of the angles of the upper and the
 // lower half as the frequency error in turns per symbol, and step a PI loop whose output, in
-// carrier spacings, becomes the NCO word at the next symbol boundary. The first two errors after
-// an init seed the integrator. A window move of d samples between the two symbols turns bin b by exactly
-// 2 pi b d / N, so each product is rotated back by that before the sums, and the symbol is measured
+// carrier spacings, becomes the NCO word at the next symbol boundary. The first error after an
+// init seeds the integrator. A window move of d samples between the two symbols turns bin b by
+// exactly 2 pi b d / N, so each product is rotated back by that before the sums, and the symbol is measured
 // like any other. The sums against the pilot power give the lock indicator and mark a symbol whose
 // angles cannot be trusted.
 
@@ -67,7 +67,6 @@ module msh_sync_track_loop
   localparam int BIN_FIFO_PTR_W = 2;
   localparam int ROTATOR_TAG_W = 2 + POWER_W;
   localparam int STORE_DRAIN = 6 + msh_common_pkg::ROTATOR_LATENCY;
-  localparam int SEED_COUNT = 2;
   localparam int SEED_SHIFT = 3;
 
   // Carrier spacing over the ADC rate is BW / (14 N); the scale keeps BW / 14 at 24 bits
@@ -138,7 +137,7 @@ module msh_sync_track_loop
   logic signed [FREQ_W-1:0] kp_term_f1_q;
   logic signed [FREQ_W-1:0] kp_term_f2_q;
   logic signed [FREQ_W-1:0] seed_term_f1_q;
-  logic [1:0] seeds_q;
+  logic seeded_q;
   logic seeding_f2_q;
   logic filter_f1_q;
   logic filter_f2_q;
@@ -386,7 +385,7 @@ module msh_sync_track_loop
       kp_term_f1_q <= '0;
       kp_term_f2_q <= '0;
       seed_term_f1_q <= '0;
-      seeds_q <= '0;
+      seeded_q <= 1'b0;
       seeding_f2_q <= 1'b0;
       filter_f1_q <= 1'b0;
       filter_f2_q <= 1'b0;
@@ -409,7 +408,7 @@ module msh_sync_track_loop
         integrator_q <= '0;
         frequency_q <= FREQ_W'(loop_init_cfo) <<< FREQ_FRAC_EXTRA;
         low_count_q <= '0;
-        seeds_q <= '0;
+        seeded_q <= 1'b0;
       end else begin
         if (centre_valid && loop_enable) begin
           // A low symbol (a fade, a timing step of the channel) gives a meaningless angle, so
@@ -431,23 +430,20 @@ module msh_sync_track_loop
 
         // The acquisition's fractional offset can be 0.1 carrier spacing out, which the PI loop
         // takes 20 symbols to remove, and the channel estimate loses magnitude meanwhile
-        // because it interpolates pilots whose phases differ by four steps. So the first error
-        // is loaded whole and the second replaces it with the mean of the two, as in the
-        // sampling loop. The error in turns per symbol is the offset times 1 + Ng/N, and the
-        // seed takes 7/8 of it, within 10% for every guard.
+        // because it interpolates pilots whose phases differ by four steps. So the first error,
+        // measured with the initial word in force on both symbols, is loaded whole. The error in
+        // turns per symbol is the offset times 1 + Ng/N, and the seed takes 7/8 of it, within 10%
+        // for every guard. The second error is left to the PI loop because whether the seed was
+        // already in force for it depends on the processing latency, and averaging it in as a
+        // fresh estimate halves the seed whenever it was.
         if (filter_f1_q) begin
           kp_term_f2_q <= kp_term_f1_q;
-          if (seeds_q == 2'd0) begin
+          seeded_q <= 1'b1;
+          seeding_f2_q <= !seeded_q;
+          if (!seeded_q) begin
             integrator_q <= seed_term_f1_q;
-            seeds_q <= 2'd1;
-            seeding_f2_q <= 1'b1;
-          end else if (seeds_q < 2'(SEED_COUNT)) begin
-            integrator_q <= (integrator_q + seed_term_f1_q) >>> 1;
-            seeds_q <= seeds_q + 1'b1;
-            seeding_f2_q <= 1'b1;
           end else begin
             integrator_q <= integrator_q + ki_term_f1_q;
-            seeding_f2_q <= 1'b0;
           end
         end
         if (filter_f2_q) begin
