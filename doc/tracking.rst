@@ -364,17 +364,30 @@ away from the residual (``t8k_cold_m20_p50_s7``), which steered the loop the wro
 is the phase at the middle between the centres of the halves, close to bin 0.
 
 The loop keeps the frequency in carrier spacings with 24 fraction bits. The first error after the
-loop starts (SET or a warm restore) seeds the integrator with ``I = 7e/8``, and the second
-replaces it with the mean ``(I + 7e/8) / 2``. Both measure the frequency in force before the seed
-reaches the NCO, as in the sampling loop. The error is the offset times ``1 + Ng/N``, and 7/8
-brings the seed within 10% of the offset for every guard. From the third error on the loop is a PI
-filter: ``I += e / 2^ki``, ``f = f_acq + I + e / 2^kp`` (``cfg.carrier_kp_shift``,
-``cfg.carrier_ki_shift``), where ``f_acq`` is the fractional offset of acquisition. A seed
-``f = f_acq + I`` leaves out the proportional term. The seed matters because the acquisition's
-fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel, and with the
-PI filter alone the loop settled 34.9 symbols after the run start (``t8k_cold_m20_p50_s7``, 15.9
-with the seed and the mean). Meanwhile the estimator interpolates pilots whose
-common phase differs by four steps (0.4 turn), and such a pair loses a third of its magnitude. The NCO word is
+loop starts (SET or a warm restore) seeds the integrator with ``I = 7e/8``, and the word
+``f = f_acq + I`` leaves out the proportional term. That error is measured with the initial word
+in force on both of its symbols. The error is the offset times ``1 + Ng/N``, and 7/8 brings the
+seed within 10% of the offset for every guard. From the second error on the loop is a PI filter:
+``I += e / 2^ki``, ``f = f_acq + I + e / 2^kp`` (``cfg.carrier_kp_shift``,
+``cfg.carrier_ki_shift``), where ``f_acq`` is the fractional offset of acquisition. The second
+error is not averaged into the seed, because whether the seed was already in force for it depends
+on the processing latency against the symbol length. Where it was, a mean ``(I + 7e/8) / 2``
+takes the residual for the offset and halves the seed. In ``make test-track`` this left the 2K
+restart case (offset -0.33, acquisition 0.02 out) pulling in from half its error, and the loop
+ended in a two-symbol limit cycle 7 NCO words from the expected word. The seed matters because the
+acquisition's fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel,
+and with the PI filter alone the loop settled 34.9 symbols after the run start
+(``t8k_cold_m20_p50_s7``). Meanwhile the estimator interpolates pilots whose common phase differs
+by four steps (0.4 turn), and such a pair loses a third of its magnitude.
+
+On a noise-free input the loop can hold a limit cycle. The store keeps the pilots as 8+8 bits, so
+when the slope between pilots is small they all cross a rounding step together and the measured
+angle jumps by a few hundred units of 2^-16 turn. At the reset gains the proportional kick of one
+such step turns the next symbol's angle the other way, and the loop alternates between two words
+(+-336 units, 15 NCO words apart in 2K). Noise spreads the pilots over many steps and should
+break the cycle, which has not been tested, but the testbench's clean plant can enter it.
+
+The NCO word is
 ``round(f * round(2^24 BW / 14) / 2^(24 + log2 N))``, the carrier spacing over the 16 MS/s ADC
 rate. The word set in SET goes out at once, and each loop update waits for the next
 ``win_all_boundary``. A carrier offset that drifts by ``r`` spacings per symbol leaves a lag of

@@ -3,9 +3,9 @@
 // lower half as the frequency error in turns per symbol, and step a PI loop whose output, in
 // carrier spacings, becomes the NCO word at the next symbol boundary. The first error after an
 // init seeds the integrator. A window move of d samples between the two symbols turns bin b by
-// exactly 2 pi b d / N, so each product is rotated back by that before the sums, and the symbol is measured
-// like any other. The sums against the pilot power give the lock indicator and mark a symbol whose
-// angles cannot be trusted.
+// exactly 2 pi b d / N, so each product is rotated back by that before the sums, and the symbol is
+// measured like any other. The sums against the pilot power give the lock indicator and mark a
+// symbol whose angles cannot be trusted.
 
 module msh_sync_track_loop
   import msh_pkg::*;
