@@ -32,9 +32,11 @@ Failing tests and missed targets
        have not been looked at one by one. ``t2k_sleep`` and ``t2k_sleep_stall`` pass.
    * - regression: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed with its first output 2.97 dB below the model (3.0 allowed) and now fails
-       at 3.27 dB: its first two outputs (symbols 11 and 12) give -2.38 and -3.17 dB against the
-       model's 0.89 and 0.08 dB. The model's MER is near 0 dB on this seed, and in both symbols
-       the top eighth of the band, where the channel fades, carries an error 11 to 12 dB above
+       at 3.20 dB: its first two outputs (symbols 11 and 12) give -2.31 and -3.03 dB against the
+       model's 0.89 and 0.08 dB. With the carrier loop seeded from its first two errors it
+       failed at 3.27 dB (-2.38 and -3.17 dB). The carrier loop reports settled from the first
+       symbol on this seed. The model's MER is near 0 dB on this seed, and in the 3.27 dB run
+       both symbols showed the top eighth of the band, where the channel fades, carries an error 11 to 12 dB above
        the signal while the rest of the band lies 9 to 15 dB below it. The first output holds
        pilots up to three symbols away, and its top band is turned 39 degrees off. Three copies
        of the design, each with one of this release's changes taken out (the slope turn of the
@@ -43,16 +45,6 @@ Failing tests and missed targets
        the same stimulus (one run each, outside the suite). So no single change causes it, and
        the seed sits at the bound either way. The test keeps no ``known_issue`` key because it
        passed before.
-   * - regression: carrier loop end value in ``make test-track`` (``tb_sync_track``, CE_W 12)
-     - The second loop case (2K, offset -64, a restart that keeps the rate) ends 7 NCO words from
-       the expected word against 3 allowed, and the script stops there, so the cases after it do
-       not run. The plant of this testbench has no noise, and the tracking store keeps the
-       pilots as 8+8 bits (about 21 LSB of magnitude here), so the measured angle moves in steps
-       of a few hundred units of 2^-16 turn. From symbol 30 on the loop sits in a limit cycle of
-       +-336 units between two NCO words. Before this change it came to rest within 3 words.
-       The new first case of the script (8K, one half of the pilots 10 dB down) passes, and the
-       design before this change fails it (residual 0.073 carrier spacing at symbol 6 against
-       0.01). CE_W 10 and 14 were not run.
    * - 64 MHz in synthesis (``make synth``)
      - With the synthesis tool's layout estimate the default build meets the clock by +0.004 ns.
        Before layout repair three ends still fail, by up to 0.181 ns: two bits of the Farrow
@@ -177,8 +169,13 @@ Weaknesses
   mean of the half angles removes most of the lean that the slope gives the whole sum, but not
   all: in ``t8k_cold_m20_p50_s7`` the first error read 75% of the residual, so the seed removed
   about three quarters of the acquisition's error of 0.095 carrier spacing, and the loop settled
-  15.9 symbols after the run start (34.9 without the seed and the mean, as the top-level check
-  reports it).
+  9.9 symbols after the run start (15.9 with the older seed from two errors, 34.9 without a seed
+  and the mean, as the top-level check reports it).
+* On a noise-free input the carrier loop can hold a two-symbol limit cycle of one rounding step of
+  the 8+8-bit pilots (+-336 units of 2^-16 turn, 15 NCO words apart in 2K). It was seen in the
+  2K restart case of ``tb_sync_track`` with the older seed from two errors, and the case now
+  comes to rest 0.8 word from the expected word, but nothing in the design rules the cycle out
+  at the reset gains. Noise should break it, which has not been tested.
 * The 31-tap prefilter's stopband rejects 48, 42, 39 and 34 dB at its worst frequency for 8, 7, 6
   and 5 MHz channels. White noise folds onto the band 62.7, 56.2, 49.6 and 41.4 dB down
   (``rsmp_alias8`` to ``rsmp_alias5``), which is ample, but a strong adjacent channel just above

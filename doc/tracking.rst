@@ -376,8 +376,8 @@ takes the residual for the offset and halves the seed. In ``make test-track`` th
 restart case (offset -0.33, acquisition 0.02 out) pulling in from half its error, and the loop
 ended in a two-symbol limit cycle 7 NCO words from the expected word. The seed matters because the
 acquisition's fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel,
-and with the PI filter alone the loop settled 34.9 symbols after the run start
-(``t8k_cold_m20_p50_s7``). Meanwhile the estimator interpolates pilots whose common phase differs
+and with the PI filter alone the loop settled 34.9 symbols after the run start, 9.9 with the seed
+(``t8k_cold_m20_p50_s7`` in ``test-top-long``). Meanwhile the estimator interpolates pilots whose common phase differs
 by four steps (0.4 turn), and such a pair loses a third of its magnitude.
 
 On a noise-free input the loop can hold a limit cycle. The store keeps the pilots as 8+8 bits, so
