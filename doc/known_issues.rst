@@ -28,24 +28,21 @@ Failing tests and missed targets
        symbols. The reference's own pooled MER over the 5 symbols moves from 9.30 to 9.79 dB with
        its window margin (4 to 12 samples), so a pool this small and this faded is a fragile
        comparison. Nothing was changed for it.
-   * - cold-start target, first symbols in 8K: ``t8k_cold_p20_p50_s0``,
-       ``t8k_cold_m20_p50_s2`` and ``t8k_cold_m20_p50_s7`` (``test-top-long``)
-     - The first outputs held pilots up to three symbols away while the carrier loop was still
-       0.035 carrier spacing off (14 degrees a symbol in 8K), which was the cause of symbol 13 of
-       ``t8k_cold_target`` at 5.55 dB against 11.60 dB. The estimator now turns every held pilot
-       back by the loop's common phase step, and ``t8k_cold_target`` (worst 1.17 dB below),
-       ``t8k_cold_p20_m50_s1`` and ``t8k_cold_m20_m50_s3`` pass, as does ``t2k_cold_m20_m50_s5``
-       (2.97 dB below, against 3.0 allowed). Three seeds still fail after that change (worst
-       shortfalls 6.15, 5.4 and 5.41 dB in ``make test-top-long``). In
-       ``t8k_cold_p20_p50_s0`` the first output (symbol 12) is 12.01 dB against 18.16 dB. In
-       ``t8k_cold_m20_p50_s2`` outputs 2 to 5 and in ``t8k_cold_m20_p50_s7`` outputs 1 to 5 are
-       3.2 to 5.4 dB short, with a CSI correlation of 0.963 and 0.929. Holding is over by output
-       3, so those shortfalls have another cause, which has not been looked into.
-   * - margin of ``t8k_cold_m20_m50_s5`` (``test-top-long``)
-     - The seed passes, but its first output's CSI correlation with the model is 0.953 against
-       the 0.95 required (0.985 before the estimator's held-pilot turn). In a run of the turn
-       before the synthesis pipelining and the guard test were added, it read 0.948 and failed. After the turn fine timing makes only its placement move on this seed (+123
-       samples), where it used to add corrections of -1 and -9 samples.
+   * - regression: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
+     - The test passed with its first output 2.97 dB below the model (3.0 allowed) and now fails
+       at 3.20 dB: its first two outputs (symbols 11 and 12) give -2.31 and -3.03 dB against the
+       model's 0.89 and 0.08 dB. With the carrier loop seeded from its first two errors it
+       failed at 3.27 dB (-2.38 and -3.17 dB). The carrier loop reports settled from the first
+       symbol on this seed. The model's MER is near 0 dB on this seed. In the 3.27 dB run both
+       symbols showed an error 11 to 12 dB above the signal in the top eighth of the band, where
+       the channel fades, while the rest of the band lay 9 to 15 dB below it. The first output holds
+       pilots up to three symbols away, and its top band is turned 39 degrees off. Three copies
+       of the design, each with one of this release's changes taken out (the slope turn of the
+       held pilots, the carrier loop's seed, or the mean of the half angles as its error), fail
+       as well, at 3.17, 3.28 and 3.19 dB, while the design before the changes gives 2.97 dB on
+       the same stimulus (one run each, outside the suite). So no single change causes it, and
+       the seed sits at the bound either way. It is a regression of this release, keyed as a known
+       issue so that the long list still reports it.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
@@ -170,13 +167,17 @@ Weaknesses
 * Fine timing places the window from a grid of three pilot classes with the threshold raised to
   -6 dB, so an early path more than 6 dB below the strongest one is not seen by the placement.
   The first decision on a complete grid then moves the window back with bounded moves (for
-  example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2``), and the symbols in between
-  are sent.
-* A held pilot is turned by its distance times the carrier loop's last step, measured on one
-  symbol. The step carries that symbol's noise (a few degrees in 2K at 15 dB, three times that
-  at a distance of three), and a loop whose residual changes within three symbols is followed
-  only to first order. This touches only the first three outputs after the estimator starts
-  again and the outputs around a missing symbol.
+  example +129 then -1 and -8 samples in ``t8k_cold_m20_p50_s2`` before the carrier loop's seed
+  was added, which now leaves that run with the placement alone), and the symbols in between are
+  sent.
+* A held pilot is turned by its distance times the loops' last common phase step and phase
+  slope, measured on one symbol. The step carries that symbol's noise (a few degrees in 2K at
+  15 dB, three times that at a distance of three), and loops whose residuals change within three
+  symbols are followed only to first order. The slope is applied at the centre of four bands, so
+  up to 1/8 of the slope across the band is left per symbol of distance, and it is read from
+  power sums, which on the rural channel of ``t8k_cold_p20_p50_s0`` gave about 0.6 of the true
+  slope. This touches only the first three outputs after the estimator starts again and the
+  outputs around a missing symbol.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.
@@ -189,8 +190,21 @@ Weaknesses
 * The integer-search ratio test at 3.0 is marginal in 2K with 45 continual pilots at 20 dB on a
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
-  its gain, so its seed reads about 13% low (43.5 ppm for 50 ppm in ``t8k_cold_target``) and
-  the PI loop removes the rest over the next two symbols.
+  its gain, and the halves' power centres move with the channel, so its seed reads 13% low in
+  ``t8k_cold_target`` (43.5 ppm for 50 ppm), 35% low in ``t8k_cold_p20_p50_s0`` and 13% high in
+  ``t8k_cold_m20_p50_s7``. The PI loop then needs 6 to 8 symbols to come within 5%, and the
+  first outputs are estimated while the timing still drifts (see the held-pilot slope above).
+* The carrier loop's first errors are taken while the sampling loop has not yet pulled in. The
+  mean of the half angles removes most of the lean that the slope gives the whole sum, but not
+  all: in ``t8k_cold_m20_p50_s7`` the first error read 75% of the residual, so the seed removed
+  about three quarters of the acquisition's error of 0.095 carrier spacing, and the loop settled
+  9.9 symbols after the run start (15.9 with the older seed from two errors, 34.9 without a seed
+  and the mean, as the top-level check reports it).
+* On a noise-free input the carrier loop can hold a two-symbol limit cycle of one rounding step of
+  the 8+8-bit pilots (+-336 units of 2^-16 turn, 15 NCO words apart in 2K). It was seen in the
+  2K restart case of ``tb_sync_track`` with the older seed from two errors, and the case now
+  comes to rest 0.8 word from the expected word, but nothing in the design rules the cycle out
+  at the reset gains. Noise should break it, which has not been tested.
 * The 31-tap prefilter's stopband rejects 48, 42, 39 and 34 dB at its worst frequency for 8, 7, 6
   and 5 MHz channels. White noise folds onto the band 62.7, 56.2, 49.6 and 41.4 dB down
   (``rsmp_alias8`` to ``rsmp_alias5``), which is ample, but a strong adjacent channel just above

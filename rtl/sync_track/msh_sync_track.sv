@@ -87,6 +87,7 @@ module msh_sync_track
     output logic                                 track_ce_invalidate,
     output logic                                 track_ce_phase_valid,
     output logic signed     [       PHASE_W-1:0] track_ce_phase_step,
+    output logic signed     [       PHASE_W-1:0] track_ce_phase_slope,
     output logic                                 track_pwr_locked,
     output logic            [        RATE_W-1:0] track_pwr_rate,
     // fine timing: warm wake in force
@@ -571,6 +572,7 @@ module msh_sync_track
       .loop_measured        (loop_measured),
       .loop_locked          (loop_locked),
       .loop_phase_error     (loop_phase_error),
+      .loop_slope           (loop_slope),
       .rate_corr            (rate_corr),
       .rate_load            (rate_load),
       .rate_clear           (rate_clear),
@@ -593,6 +595,7 @@ module msh_sync_track
       .track_rsmp_rate_load (track_rsmp_rate_load),
       .track_ce_phase_valid (track_ce_phase_valid),
       .track_ce_phase_step  (track_ce_phase_step),
+      .track_ce_phase_slope (track_ce_phase_slope),
       .track_pwr_locked     (track_pwr_locked),
       .track_pwr_rate       (track_pwr_rate),
       .track_reg_status     (track_reg_status)

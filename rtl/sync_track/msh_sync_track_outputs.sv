@@ -28,6 +28,7 @@ module msh_sync_track_outputs
     input  logic                               loop_measured,
     input  logic                               loop_locked,
     input  logic signed     [     PHASE_W-1:0] loop_phase_error,
+    input  logic signed     [     PHASE_W-1:0] loop_slope,
     input  logic signed     [      RATE_W-1:0] rate_corr,
     input  logic                               rate_load,
     input  logic                               rate_clear,
@@ -50,6 +51,7 @@ module msh_sync_track_outputs
     output logic                               track_rsmp_rate_load,
     output logic                               track_ce_phase_valid,
     output logic signed     [     PHASE_W-1:0] track_ce_phase_step,
+    output logic signed     [     PHASE_W-1:0] track_ce_phase_slope,
     output logic                               track_pwr_locked,
     output logic            [      RATE_W-1:0] track_pwr_rate,
     output msh_status_t                        track_reg_status
@@ -149,15 +151,17 @@ module msh_sync_track_outputs
     end
   end
 
-  // Common phase step of the last trusted symbol, for the estimator's held pilots
+  // Common phase step and phase slope of the last trusted symbol, for the estimator's held pilots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_ce_phase_valid <= 1'b0;
       track_ce_phase_step  <= '0;
+      track_ce_phase_slope <= '0;
     end else begin
       track_ce_phase_valid <= loop_measured && loop_locked;
       if (loop_measured && loop_locked) begin
-        track_ce_phase_step <= loop_phase_error;
+        track_ce_phase_step  <= loop_phase_error;
+        track_ce_phase_slope <= loop_slope;
       end
     end
   end
