@@ -44,9 +44,10 @@ TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-tr
 	test-tps test-fine-timing test-power-ctrl test-top
 
 # The suites run side by side, each into its own log; every suite runs even when one fails, and the
-# closing line counts them
+# closing line counts them. With COVERAGE=1 they build with coverage counters in their own folder
+# and every run writes its counts for coverage-report.
 TEST_JOBS ?= 4
-SUITES_DIR = $(abspath $(BUILD))/suites
+SUITES_DIR = $(abspath $(BUILD))/suites$(if $(COVERAGE),-coverage)
 
 test:
 	@mkdir -p $(SUITES_DIR) && rm -f $(SUITES_DIR)/*.rc
@@ -63,7 +64,8 @@ test:
 
 $(SUITES_DIR)/%.rc: FORCE
 	@echo "start $* $$(date +%T)"
-	@$(MAKE) --no-print-directory $* > $(SUITES_DIR)/$*.log 2>&1; echo $$? > $@
+	@$(if $(COVERAGE),$(call coverage_env,$*)) $(MAKE) --no-print-directory $* \
+	  $(if $(COVERAGE),$(call coverage_args,$*)) > $(SUITES_DIR)/$*.log 2>&1; echo $$? > $@
 	@echo "end $* $$(date +%T) exit $$(cat $@)"
 
 .PHONY: FORCE

@@ -1,36 +1,51 @@
-# Line, branch and cover-point coverage of the RTL over the unit tests, in $(BUILD)/coverage
-#   make coverage    every suite rebuilt with coverage counters, merged report in summary.txt
+# Line, branch and cover-point coverage of the RTL, in $(BUILD)/coverage
+#   make test COVERAGE=1 && make coverage-report    the suites and the quick top-level list (CI)
+#   make coverage                                   the same with the long top-level list as well
 
-COVERAGE_BUILD := $(abspath $(BUILD))/coverage
-COVERAGE_DATA := $(COVERAGE_BUILD)/data
+COVERAGE_BUILD = $(abspath $(BUILD))/coverage
+COVERAGE_DATA = $(COVERAGE_BUILD)/data
 COVERAGE_TARGET := 90
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= 2
 COVERAGE_REPORT := dv/coverage/coverage_report.py
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# The top-level harness writes no coverage counts, so test-top is left out
-COVERAGE_SUITES ?= $(filter-out test-top,$(TEST_TARGETS))
-COVERAGE_DESIGN_BUILDS ?= $(BUILDS)
+# Suites whose counts the report needs; make coverage adds the long top-level list
+COVERAGE_SUITES ?= $(TEST_TARGETS)
 
-# A run that ended with $finish writes its counts to a fresh file in $MSH_COVERAGE_DIR
+# The quick list compiles the default build, the others only add their points at a count of zero
+COVERAGE_DESIGN_BUILDS ?= $(filter-out $(TOP),$(BUILDS))
+
+# A testbench that ended with $finish writes its counts to a fresh file in $MSH_COVERAGE_DIR
 COVERAGE_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FINISH \
   $(abspath dv/coverage/msh_coverage_finish.cpp)
 
-.PHONY: coverage coverage-suite-% coverage-design-%
+# Per suite: a fresh data folder, and its build in the coverage folder. Verilator creates only the
+# last folder of -Mdir, so the unit's build folder is made here. Top-level lists build their
+# harness through run_top.py, each in a folder of its own so that two lists can run at once.
+coverage_env = rm -rf $(COVERAGE_DATA)/$(1) && mkdir -p $(COVERAGE_DATA)/$(1) \
+  $(COVERAGE_BUILD)/$(subst -,_,$(patsubst test-%,%,$(1))) && MSH_COVERAGE_DIR=$(COVERAGE_DATA)/$(1)
+coverage_args = BUILD=$(COVERAGE_BUILD) $(if $(filter test-top%,$(1)), \
+  TOP_COVERAGE=$(COVERAGE_DATA)/$(1) TOP_BUILD=$(COVERAGE_BUILD)/$(1), \
+  VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)")
 
-# Every suite runs even when one fails; the report then fails too
+.PHONY: coverage coverage-report coverage-design-%
+
+# The suites with both top-level lists on one harness build. Every suite runs even when one fails;
+# the report then fails too.
+COVERAGE_ALL := $(filter-out test-top,$(TEST_TARGETS)) test-top-all
+
 coverage:
-	rm -rf $(COVERAGE_BUILD)
-	mkdir -p $(COVERAGE_DATA)
-	touch $(COVERAGE_BUILD)/start
-	-$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) \
-	  $(addprefix coverage-design-,$(COVERAGE_DESIGN_BUILDS)) \
-	  $(addprefix coverage-suite-,$(COVERAGE_SUITES))
-	@stray=$$(find . $(COVERAGE_BUILD) -name coverage.dat -newer $(COVERAGE_BUILD)/start); \
+	-$(MAKE) --no-print-directory test COVERAGE=1 TEST_TARGETS="$(COVERAGE_ALL)"
+	$(MAKE) --no-print-directory coverage-report COVERAGE_SUITES="$(COVERAGE_ALL)"
+
+# Merge the counts of the last make test COVERAGE=1; a suite without a passing exit fails it
+coverage-report: $(addprefix coverage-design-,$(COVERAGE_DESIGN_BUILDS))
+	@stray=$$(find $(COVERAGE_BUILD) -name coverage.dat); \
 	if [ -n "$$stray" ]; then echo "runs that ended without \$$finish wrote: $$stray"; exit 1; fi
 	failed=""; for suite in $(COVERAGE_SUITES); do \
-	  [ -e $(COVERAGE_BUILD)/$$suite.passed ] || failed="$$failed $$suite"; \
+	  [ "$$(cat $(abspath $(BUILD))/suites-coverage/$$suite.rc 2>/dev/null)" = 0 ] \
+	    || failed="$$failed $$suite"; \
 	done; \
 	$(PYTHON) $(COVERAGE_REPORT) --root . --data $(COVERAGE_DATA) \
 	  $(addprefix --suite ,$(COVERAGE_SUITES)) \
@@ -38,21 +53,14 @@ coverage:
 	  --exclusions $(COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) --out $(COVERAGE_BUILD) \
 	  --verilator-coverage $(VERILATOR_COVERAGE)
 
-# One suite with coverage counters; a suite that passes leaves a marker. Verilator creates only the
-# last folder of -Mdir, so the suite's build folder is made here.
-coverage-suite-%:
-	mkdir -p $(COVERAGE_DATA)/$* $(COVERAGE_BUILD)/$(subst -,_,$(patsubst test-%,%,$*))
-	MSH_COVERAGE_DIR=$(COVERAGE_DATA)/$* $(MAKE) --no-print-directory $* BUILD=$(COVERAGE_BUILD) \
-	  VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" > $(COVERAGE_BUILD)/$*.log 2>&1 \
-	  || (tail -30 $(COVERAGE_BUILD)/$*.log; echo "FAILED: $*"; false)
-	touch $(COVERAGE_BUILD)/$*.passed
-
-# Points of a shipped build, from a run that stops at time zero; the report counts none as hit
+# Points of a shipped build, from a run that stops at time zero; the report counts none as hit.
+# Only the points matter, so the model is compiled without optimization.
 coverage-design-%:
+	rm -rf $(COVERAGE_DATA)/design-$*
 	mkdir -p $(COVERAGE_BUILD)/design-$* $(COVERAGE_DATA)/design-$*
-	$(VERILATOR) --binary -j 2 --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module $(TOP) -f rtl/$*.f -f $(SRAM_MODELS) -Mdir $(COVERAGE_BUILD)/design-$* \
-	  -o Vdesign > $(COVERAGE_BUILD)/design-$*.build.log 2>&1 \
+	$(VERILATOR) --binary -j $(COVERAGE_JOBS) --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+	  -Wno-style -O0 -CFLAGS -O0 --top-module $(TOP) -f rtl/$*.f -f $(SRAM_MODELS) \
+	  -Mdir $(COVERAGE_BUILD)/design-$* -o Vdesign > $(COVERAGE_BUILD)/design-$*.build.log 2>&1 \
 	  || (tail -20 $(COVERAGE_BUILD)/design-$*.build.log; false)
 	$(COVERAGE_BUILD)/design-$*/Vdesign \
 	  +verilator+coverage+file+$(COVERAGE_DATA)/design-$*/$*.dat \

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Merge Verilator coverage files and report line, branch and cover-point coverage of the RTL.
+"""Merge Verilator coverage files and report line, branch and cover-point coverage per RTL unit.
 
 Points are Verilator's own: a line point per statement block, a branch point per arm of an if,
-case or conditional, a user point per cover property. The same source point from every testbench
-and parameter set is merged into one, so a point counts as hit when any run reached it. Points of
-the shipped builds are added with a count of zero, so RTL that no unit test compiles still counts.
+case or conditional, a user point per cover property. The same source point from every testbench,
+top-level run and parameter set is merged into one, so a point counts as hit when any run reached
+it. Points of the shipped builds are added with a count of zero, so RTL that no test compiles
+still counts. A unit is a folder of rtl/; its bound checkers (chk/) are not design RTL.
 """
 
 import argparse
@@ -168,7 +169,8 @@ def main():
             for fields, key, count in records:
                 name = source_name(root, fields["f"])
                 ident = (name, int(fields["l"]), int(fields["n"]), fields["t"], fields["o"])
-                point = points.setdefault(ident, {"key": key, "count": 0, "name": name})
+                point = points.setdefault(ident, {"key": key, "count": 0, "name": name,
+                                                  "label": fields["o"], "scope": fields.get("h", "")})
                 point["count"] += 0 if zero else count
 
     try:
@@ -268,28 +270,36 @@ def main():
     unseen = sorted(str(path.relative_to(root)) for path in (root / "rtl").rglob("*.sv")
                     if "chk" not in path.parts and str(path.relative_to(root)) not in seen)
 
-    # Verdict
-    overall = units["overall"]
-    short = [m for m in METRICS if percent(*overall[m]) < args.target]
+    # Verdict: every unit and the whole at the target
+    short = [(unit, metric) for unit in sorted(units) for metric in METRICS
+             if percent(*units[unit][metric]) < args.target]
     missed_covers = sorted(ident for ident, point in covers.items() if not point["count"])
     verdict = not errors and not short and not missed_covers and not args.failed
+    cover_units = collections.defaultdict(lambda: [0, 0])
+    for ident, point in covers.items():
+        cover_units[unit_of(ident[0])][0] += 1 if point["count"] else 0
+        cover_units[unit_of(ident[0])][1] += 1
 
     report = []
-    report.append(f"Coverage of rtl/ (bound checkers in rtl/*/chk not counted), "
-                  f"target {args.target:g}% of lines and branches")
+    report.append(f"Coverage of rtl/ per unit (bound checkers in rtl/*/chk not counted), "
+                  f"target {args.target:g}% of lines and branches in every unit")
     report.append("")
-    report.append(f"{'unit':16} {'line points':>20} {'branch points':>20}")
+    report.append(f"{'unit':16} {'line points':>20} {'branch points':>20} {'cover points':>14}")
     for unit in sorted(u for u in units if u != "overall") + ["overall"]:
         cells = []
         for metric in METRICS:
             hit, total = units[unit][metric]
             cells.append(f"{percent(hit, total):6.1f}% {hit:5}/{total:<5}")
-        report.append(f"{unit:16} {cells[0]:>20} {cells[1]:>20}")
+        if unit == "overall":
+            hit_covers = len(covers) - len(missed_covers)
+            cells.append(f"{hit_covers}/{len(covers)}")
+        else:
+            cells.append("{}/{}".format(*cover_units.get(unit, (0, 0))))
+        report.append(f"{unit:16} {cells[0]:>20} {cells[1]:>20} {cells[2]:>14}")
     report.append("")
-    hit_covers = len(covers) - len(missed_covers)
-    report.append(f"cover points: {hit_covers}/{len(covers)} hit")
-    for ident in sorted(covers):
-        report.append(f"  {ident[0]}:{ident[1]} count {covers[ident]['count']}")
+    report.append(f"cover points: {len(covers) - len(missed_covers)}/{len(covers)} hit, unhit:")
+    for ident in missed_covers:
+        report.append(f"  {covers[ident]['label']} ({ident[0]}:{ident[1]})")
     report.append("")
     report.append("coverage files read: " + ", ".join(f"{k} {v}" for k, v in files_read.items()))
     if tool:
@@ -321,11 +331,11 @@ def main():
     report.append("")
     for suite in args.failed:
         report.append(f"FAILED suite: {suite} (its coverage is partial)")
-    for metric in short:
-        report.append(f"BELOW TARGET: {metric} {percent(*overall[metric]):.1f}% "
+    for unit, metric in short:
+        report.append(f"BELOW TARGET: {unit} {metric} {percent(*units[unit][metric]):.1f}% "
                       f"< {args.target:g}%")
     for ident in missed_covers:
-        report.append(f"MISSED cover point: {ident[0]}:{ident[1]}")
+        report.append(f"MISSED cover point: {covers[ident]['label']} ({ident[0]}:{ident[1]})")
     for error in errors:
         report.append(f"ERROR: {error}")
     report.append("PASS coverage" if verdict else "FAIL coverage")

@@ -28,14 +28,18 @@ def build(args):
     """Verilate and compile the harness once; returns the executable path."""
     obj = os.path.join(args.build_dir, "obj")
     defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
-    cflags = (f"-O2 -std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
+    cflags = (f"-std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
               f"-I{args.include}")
     sources = [os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
     coverage = []
     if args.coverage:
+        # the counters' set-up code makes the start-up files huge, so only the per-clock code
+        # and the harness are optimized
         cflags += " -DVL_USER_FINISH"
-        coverage = ["--coverage-line", "--coverage-user"]
+        coverage = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O2"]
         sources.append(COVERAGE_HOOK)
+    else:
+        cflags = "-O2 " + cflags
     # start values count as edges, as in an event simulator: a reset net that starts low resets
     # its flops before the first clock
     command = shlex.split(args.verilate) + [

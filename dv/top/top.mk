@@ -1,14 +1,16 @@
 # Top-level tests: model self-checks, one harness build of the default design, then every test
 
 TOP_BUILD ?= $(BUILD)/top
+# A folder for the coverage counts of every run (make test COVERAGE=1 sets it)
+TOP_COVERAGE ?=
 TOP_CHECKERS = dv/top/msh_ofdm_rx_chk.f
 TOP_RUN = $(PYTHON) dv/top/run_top.py --build-dir $(TOP_BUILD) --verilate "$(VERILATOR)" \
 	--filelist rtl/msh_ofdm_rx.f --filelist $(SRAM_MODELS) --filelist $(TOP_CHECKERS) \
-	--jobs $(JOBS)
+	--jobs $(JOBS) $(if $(TOP_COVERAGE),--coverage $(TOP_COVERAGE))
 
 TOP_PARALLEL ?= $(JOBS)
 
-.PHONY: test-top test-top-long test-top-builds
+.PHONY: test-top test-top-long test-top-all test-top-builds
 
 # Short runs: 2K, and 8K at a few symbols
 test-top:
@@ -17,6 +19,10 @@ test-top:
 # Long runs: 8K on both profiles and guards, TPS lock
 test-top-long:
 	$(TOP_RUN) --list long --parallel $(TOP_PARALLEL)
+
+# Both lists on one harness build (make coverage)
+test-top-all:
+	$(TOP_RUN) --list all --parallel $(TOP_PARALLEL)
 
 # A few runs in the smallest build (2K, ADC 8, CE 10) and the 4K build (ADC 10, CE 14), then
 # the 8K builds at both ends of the widths (ADC 12 and CE 14, ADC 8 and CE 10) with lists of their own
