@@ -29,7 +29,7 @@ coverage_args = BUILD=$(COVERAGE_BUILD) $(if $(filter test-top%,$(1)), \
   TOP_COVERAGE=$(COVERAGE_DATA)/$(1) TOP_BUILD=$(COVERAGE_BUILD)/$(1), \
   VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)")
 
-.PHONY: coverage coverage-report coverage-design-%
+.PHONY: coverage coverage-report coverage-designs
 
 # The suites with both top-level lists on one harness build. Every suite runs even when one fails;
 # the report then fails too.
@@ -39,8 +39,13 @@ coverage:
 	-$(MAKE) --no-print-directory test COVERAGE=1 TEST_TARGETS="$(COVERAGE_ALL)"
 	$(MAKE) --no-print-directory coverage-report COVERAGE_SUITES="$(COVERAGE_ALL)"
 
+COVERAGE_DESIGN_FILES := $(foreach build,$(COVERAGE_DESIGN_BUILDS),\
+  $(COVERAGE_DATA)/design-$(build)/points.dat)
+
+coverage-designs: $(COVERAGE_DESIGN_FILES)
+
 # Merge the counts of the last make test COVERAGE=1; a suite without a passing exit fails it
-coverage-report: $(addprefix coverage-design-,$(COVERAGE_DESIGN_BUILDS))
+coverage-report: $(COVERAGE_DESIGN_FILES)
 	@stray=$$(find $(COVERAGE_BUILD) -name coverage.dat); \
 	if [ -n "$$stray" ]; then echo "runs that ended without \$$finish wrote: $$stray"; exit 1; fi
 	failed=""; for suite in $(COVERAGE_SUITES); do \
@@ -55,13 +60,12 @@ coverage-report: $(addprefix coverage-design-,$(COVERAGE_DESIGN_BUILDS))
 
 # Points of a shipped build, from a run that stops at time zero; the report counts none as hit.
 # Only the points matter, so the model is compiled without optimization.
-coverage-design-%:
-	rm -rf $(COVERAGE_DATA)/design-$*
-	mkdir -p $(COVERAGE_BUILD)/design-$* $(COVERAGE_DATA)/design-$*
+$(COVERAGE_DATA)/design-%/points.dat: $(shell find rtl dv/models -name '*.sv' -o -name '*.f')
+	rm -rf $(@D)
+	mkdir -p $(COVERAGE_BUILD)/design-$* $(@D)
 	$(VERILATOR) --binary -j $(COVERAGE_JOBS) --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-	  -Wno-style -O0 -CFLAGS -O0 --top-module $(TOP) -f rtl/$*.f -f $(SRAM_MODELS) \
+	  -Wno-style -O0 -MAKEFLAGS OPT_FAST=-O0 --top-module $(TOP) -f rtl/$*.f -f $(SRAM_MODELS) \
 	  -Mdir $(COVERAGE_BUILD)/design-$* -o Vdesign > $(COVERAGE_BUILD)/design-$*.build.log 2>&1 \
 	  || (tail -20 $(COVERAGE_BUILD)/design-$*.build.log; false)
-	$(COVERAGE_BUILD)/design-$*/Vdesign \
-	  +verilator+coverage+file+$(COVERAGE_DATA)/design-$*/$*.dat \
+	$(COVERAGE_BUILD)/design-$*/Vdesign +verilator+coverage+file+$@ \
 	  > $(COVERAGE_BUILD)/design-$*.log 2>&1 || (tail -20 $(COVERAGE_BUILD)/design-$*.log; false)
