@@ -47,12 +47,14 @@ TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-tr
 # closing line counts them. With COVERAGE=1 they build with coverage counters in their own folder
 # and every run writes its counts for coverage-report.
 TEST_JOBS ?= 4
+# the top-level lists are the longest suites, so they start first
+TEST_ORDER = $(filter test-top%,$(TEST_TARGETS)) $(filter-out test-top%,$(TEST_TARGETS))
 SUITES_DIR = $(abspath $(BUILD))/suites$(if $(COVERAGE),-coverage)
 
 test:
 	@mkdir -p $(SUITES_DIR) && rm -f $(SUITES_DIR)/*.rc
 	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) \
-	  $(addprefix $(SUITES_DIR)/,$(addsuffix .rc,$(TEST_TARGETS))) || true
+	  $(addprefix $(SUITES_DIR)/,$(addsuffix .rc,$(TEST_ORDER))) || true
 	@pass=0; fail=0; \
 	for suite in $(TEST_TARGETS); do \
 	  log=$(SUITES_DIR)/$$suite.log; rc=$$(cat $(SUITES_DIR)/$$suite.rc 2>/dev/null || echo missing); \
