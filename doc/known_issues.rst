@@ -84,11 +84,13 @@ Features not yet built
 
    * - feature
      - state
-   * - coverage and formal in CI
-     - ``make coverage`` and ``make formal`` run outside CI (``make mutants`` runs in it).
-       ``make formal`` passed on this release in 7.7 minutes. Coverage counts the unit suites
-       only, because the top-level harness does not write coverage counts, and its figure in
-       the README is from the previous release; it was not rerun after this round's changes.
+   * - coverage of the long list, and CI time
+     - CI runs the suites and the quick top-level list once with coverage counters, then the
+       proofs and the coverage report. The long list does not fit in CI time, so its coverage
+       is only in ``make coverage``, which has not finished a run on this release (see the
+       README for the runs that were merged). The 40-minute CI time on eight cores has not been
+       shown: the one timed ``.ci/run`` shared the machine with other jobs and is given in the
+       README as far as it got.
    * - equivalence and gate-level simulation
      - No routed netlist has been proven equal to its RTL. ``make eqcheck`` on the routed 2K
        netlist (about 409,000 cells, flat) ended without an answer after 45 minutes: the checker
