@@ -85,8 +85,8 @@ Features not yet built
    * - feature
      - state
    * - coverage of the long list, and CI time
-     - CI runs the suites and the quick top-level list once with coverage counters, then the
-       proofs and the coverage report. The long list does not fit in CI time, so its coverage
+     - CI runs the suites and the quick top-level list once with coverage counters, beside the
+       proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
        is only in ``make coverage``, which has not finished a run on this release (see the
        README for the runs that were merged). The 40-minute CI time on eight cores has not been
        shown: the one timed ``.ci/run`` shared the machine with other jobs and is given in the
