@@ -87,10 +87,9 @@ Features not yet built
    * - coverage of the long list, and CI time
      - CI runs the suites and the quick top-level list once with coverage counters, beside the
        proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
-       is only in ``make coverage``, which has not finished a run on this release (see the
-       README for the runs that were merged). The 40-minute CI time on eight cores has not been
-       shown: the one timed ``.ci/run`` shared the machine with other jobs and is given in the
-       README as far as it got.
+       is only in ``make coverage``, which has not finished a run on this release. The 40-minute CI
+       time on eight cores has not been shown: the one timed ``.ci/run`` shared the machine with
+       other jobs and took 77 minutes before the mutants (README).
    * - equivalence and gate-level simulation
      - No routed netlist has been proven equal to its RTL. ``make eqcheck`` on the routed 2K
        netlist (about 409,000 cells, flat) ended without an answer after 45 minutes: the checker
