@@ -83,11 +83,12 @@ Features not yet built
 
    * - feature
      - state
-   * - coverage and formal in CI
-     - ``make coverage`` and ``make formal`` run outside CI (``make mutants`` runs in it).
-       ``make -j2 formal`` passed on this release in 50 s. Coverage counts the unit suites
-       only, because the top-level harness does not write coverage counts, and its figure in
-       the README is from the previous release; it was not rerun after this round's changes.
+   * - coverage of the long list, and CI time
+     - CI runs the suites and the quick top-level list once with coverage counters, beside the
+       proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
+       is only in ``make coverage``, which has not finished a run on this release. The 40-minute CI
+       time on eight cores has not been shown: the one timed ``.ci/run`` shared the machine with
+       other jobs and took 77 minutes before the mutants (README).
    * - equivalence and gate-level simulation
      - No routed netlist has yet been proven equal to its RTL as a whole. ``make eqcheck`` works
        in two steps. The synthesis step passed: the hierarchical 2K netlist of ``make pnr``'s
