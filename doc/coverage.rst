@@ -146,11 +146,9 @@ points.
 
    * - points
      - reached by
-   * - 2K and 4K at every guard, 8K at GI 1/32
-     - the ``t2k_cold_*`` and ``t4k_cold_*`` cases, ``t2k_g4_ra``, ``t2k_g32_tu``,
-       ``t8k_g32_ra_short`` (quick list)
-   * - 8K at GI 1/16, 1/8 and 1/4
-     - ``t8k_cold_g16_sp1``, ``t8k_cold_g8_sp2``, ``t8k_g4_ra`` (long list)
+   * - every mode at every guard
+     - the ``t2k_cold_*``, ``t4k_cold_*`` and ``t8k_cold_g*`` cases, ``t2k_g4_ra``,
+       ``t2k_g32_tu``, ``t8k_g32_ra_short`` (quick list, so that CI reaches every pair)
    * - ``ACQ_DONE``, ``WINDOW_MOVE``, a rise of ``irq``
      - every cold start
    * - ``TPS_LOCK``
