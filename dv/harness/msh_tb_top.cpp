@@ -135,6 +135,8 @@ class Harness {
 
     const uint64_t budget = cfg_.integer("cycle_budget");
     const uint64_t want_symbols = cfg_.integer("want_symbols");
+    // a run with no signal to lock to ends at a clock instead of a symbol count
+    const uint64_t end_at = cfg_.integer("end_at", 0);
     const uint64_t hw_reset_at = cfg_.integer("hw_reset_at", 0);
     const uint64_t hw_reset_len = cfg_.integer("hw_reset_len", 16);
     const uint64_t soft_reset_at = cfg_.integer("soft_reset_at", 0);
@@ -208,7 +210,8 @@ class Harness {
       bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
                          (!soft_reset_at || (soft_started_ && !soft_active_)) &&
                          (!sleep_after_ || sleep_done_) && bursts_.done();
-      if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) {
+      if (sink_->segment_symbols() >= want_symbols && cycle_ >= end_at && resets_done &&
+          apb_.idle()) {
         if (epilogue_started_) {
           done = true;
         } else {
@@ -439,6 +442,10 @@ class Harness {
                           MSH_COND_AGC_MANUAL_GAIN_MASK);
     if (cfg_.integer("agc", 0)) cond |= MSH_COND_AGC_ENABLE_MASK;
     apb_.write(MSH_REG_COND, cond);
+    if (cfg_.has("acq_timeout"))
+      apb_.write(MSH_REG_ACQ_TIMEOUT, field(cfg_.integer("acq_timeout"),
+                                            MSH_ACQ_TIMEOUT_TIMEOUT_SHIFT,
+                                            MSH_ACQ_TIMEOUT_TIMEOUT_MASK));
     apb_.write(MSH_REG_IRQ_ENABLE, kIrqEnable);
     // linear interpolation, and a CSI scale that keeps a unit channel near the middle of the field
     apb_.write(MSH_REG_EQUALIZER,
@@ -591,7 +598,7 @@ class Harness {
   }
 
   // After the last symbol: the enable reads back, the line follows the status before and after
-  // every status bit is cleared, and the counters are read once more
+  // every status bit is cleared, and every event counter is read once more
   void epilogue() {
     if (!soft_active_) poll();
     apb_.expect(MSH_REG_IRQ_ENABLE, kIrqEnable);
@@ -606,7 +613,7 @@ class Harness {
     read_irq_status();
     read_irq_status();
     read_irq_status();
-    for (uint32_t event : {MSH_EVENT_WARM_FAIL, MSH_EVENT_ACQ_DONE})
+    for (uint32_t event = 0; event < MSH_COUNTERS; ++event)
       apb_.read(MSH_REG_COUNTER(event), [this, event](uint32_t value, bool, uint64_t cycle) {
         std::fprintf(status_file_, "end_counter %llu %u %u\n",
                      static_cast<unsigned long long>(cycle), event,

@@ -6,8 +6,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import channel, check_tracking
-from .params import (ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS, SYMBOL_COUNT_MODULO,
-                     SYMBOLS_PER_FRAME, Geometry)
+from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS,
+                     SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME, Geometry)
 
 # The harness checks every beat for protocol, order, framing and map flags. Here each received
 # symbol is matched to the transmitted symbol it carries by correlation over its data carriers.
@@ -15,6 +15,12 @@ MATCH_MIN = 0.5  # normalized correlation needed to name the transmitted symbol
 MATCH_GAP = 0.2  # and its lead over the runner-up
 FT_MARGIN_RESET = 8  # FT_MARGIN after reset, samples; the harness keeps it
 EVENT_WARM_FAIL = 10
+# event bits of IRQ_STATUS and the COUNTER registers
+EVENTS = ("WAKE", "DRAIN_TIMEOUT", "SLEEP_DISCARD", "TPS_CHANGE", "TPS_SYNDROME", "TPS_LOCK",
+          "FIFO_TRUNCATE", "FFT_OVERRUN", "WINDOW_MOVE", "MOVE_CLAMP", "WARM_FAIL", "LOCK_LOSS",
+          "SEARCH_FAIL", "ACQ_FAIL", "ACQ_DONE", "ADC_DROP")
+# output symbols that may still carry blanked input after a blank span ends
+BLANK_TAIL_SYMBOLS = 6
 
 
 @dataclass
@@ -187,6 +193,74 @@ def check_after_wake(symbols, used, ref, config, status, out):
                  f"than {config['mer_margin_db']} dB below")
 
 
+def split_at_blanks(complete, ref, out):
+    """Symbols output while a blank span or its echo in the pipeline passes are not judged, and
+    each span starts a new run of counts, because the receiver acquires again after it."""
+    tail = BLANK_TAIL_SYMBOLS * float(ref["symbol_clocks"])
+    kept, skipped = [], 0
+    for s in complete:
+        spans = [n for n, (first, last) in enumerate(ref["blank_clocks"]) if s.cycle >= first]
+        if spans and s.cycle < ref["blank_clocks"][spans[-1]][1] + tail:
+            skipped += 1
+            continue
+        if spans:
+            s = Received(s.segment + 1000 * (spans[-1] + 1), s.cycle, s.data, s.user, s.truncated)
+        kept.append(s)
+    out.figures["symbols_in_blanks"] = skipped
+    return kept
+
+
+def check_events(status, config, out):
+    """Event counters read at the end of the run and the IRQ_STATUS bits read before it is
+    cleared, against the counts the test expects (name: [least, most])."""
+    expect = config.get("expect_events")
+    if not expect:
+        return
+    counts = {int(e[2]): int(e[3]) for e in status if e[0] == "end_counter"}
+    if len(counts) < len(EVENTS):
+        out.fail(f"events: {len(counts)} of {len(EVENTS)} counters read at the end")
+        return
+    sticky = 0
+    for e in status:
+        if e[0] == "irq_status":
+            sticky |= int(e[2], 16)
+    seen = {}
+    for name, (least, most) in expect.items():
+        bit = EVENTS.index(name)
+        seen[name] = counts[bit]
+        if not least <= counts[bit] <= most:
+            out.fail(f"events: {name} counted {counts[bit]}, expected {least} to {most}")
+        if least and not (sticky >> bit) & 1:
+            out.fail(f"events: IRQ_STATUS.{name} never read set")
+        if not most and (sticky >> bit) & 1:
+            out.fail(f"events: IRQ_STATUS.{name} read set")
+    out.figures["events"] = seen
+
+
+def check_acq_timeouts(status, config, out):
+    """With no signal every attempt times out after ACQ_TIMEOUT periods of 5N/4 samples, N the
+    build's largest mode, and acquisition restarts at once."""
+    periods = config.get("acq_timeout", -1)
+    if config["reference"] or periods <= 0:
+        return
+    run = [int(e[1]) for e in status if e[0] == "run"]
+    reads = {int(e[2]): (int(e[1]), int(e[3])) for e in status if e[0] == "end_counter"}
+    bit = EVENTS.index("ACQ_FAIL")
+    if not run or bit not in reads:
+        out.fail("events: no run start or ACQ_FAIL read, timeouts not counted")
+        return
+    g = Geometry(config["mode"], config["guard"], config["bandwidth"])
+    samples = periods * 5 * 2 ** config["max_fft_log2"] // 4
+    elapsed = reads[bit][0] - run[-1]
+    due = int(elapsed * g.elementary_rate / CLOCK_HZ // samples)
+    seen = reads[bit][1]
+    out.figures["acq_timeouts"] = {"counted": seen, "due": due}
+    # the front end's latency delays the first attempt by far less than one period
+    if seen not in (due - 1, due):
+        out.fail(f"events: {seen} acquisition timeouts, {due} or {due - 1} due in {elapsed} "
+                 "clocks")
+
+
 def check_run(outdir: str, config: dict) -> Outcome:
     out = Outcome()
     ref = dict(np.load(os.path.join(outdir, "reference.npz")))
@@ -199,6 +273,8 @@ def check_run(outdir: str, config: dict) -> Outcome:
     check_tracking.report_invalid_and_dropped(symbols, out)
     complete = [s for s in symbols if not s.truncated and s.data.size == n_car
                 and not check_tracking.all_invalid(s.data)]
+    if "blank_clocks" in ref:
+        complete = split_at_blanks(complete, ref, out)
     truncated = [s for s in symbols if s.truncated]
     out.figures["symbols"] = len(symbols)
     out.figures["truncated"] = len(truncated)
@@ -331,6 +407,8 @@ def check_run(outdir: str, config: dict) -> Outcome:
     irq = [int(e[2]) for e in status if e[0] == "irq_checks"]
     out.figures["irq_checks"] = irq[-1] if irq else 0
     check_tracking.check_tracking(status, ref, config, compared, decisions, out)
+    check_events(status, config, out)
+    check_acq_timeouts(status, config, out)
     return out
 
 

@@ -102,6 +102,7 @@ def run():
 
     _check_checks(record)
     _check_guard_change(record)
+    _check_event_keys(record)
     check_tracking.self_checks(record)
     check_duty.self_checks(record)
     return results
@@ -157,6 +158,35 @@ def _check_checks(record):
     record("ISI check passes a window 2 samples before the first path, fails -3, 9 and 2 then 9",
            isi(2.0) and isi(2.0, 2.0) and not isi(-3.0) and not isi(9.0) and not isi(2.0, 9.0),
            "echo at 60 of 64, 2K")
+
+
+def _check_event_keys(record):
+    """The transmitter's TPS change and inverted bit reach the reference decode as sent, and the
+    event check fails a count outside its range or a status bit never set."""
+    g = Geometry("2K", "1/32")
+    info = tps.TpsInfo(mode="2K", guard="1/32")
+    decoded = {}
+    for name, keys in (("change", {"tps_change_at": 136,
+                                   "tps_change_info": tps.TpsInfo("2K", "1/32", rate_hp=2)}),
+                       ("flip", {"tps_flip_at": 135})):
+        sent = tx.transmit(tx.TxConfig(g, first_symbol=0, symbols=204, seed=2, tps_info=info,
+                                       **keys))
+        found = tps.decode(tps.differential_bits(sent.carriers[:, sent.tps_carrier]))
+        decoded[name] = (found.syndromes, [tps.word_value(w[30:33]) for w in found.words])
+    fields = decoded["change"][1]
+    change = decoded["change"][0] == [0, 0, 0] and fields == [1, 1, 2]
+    flip = decoded["flip"][0][0] == 0 and decoded["flip"][0][1] != 0
+    record("TX keys: TPS field change from frame 2, inverted parity bit in frame 1",
+           change and flip, f"syndromes {decoded['change'][0]} and {decoded['flip'][0]}")
+
+    status = [["end_counter", str(100 + n), str(n), "1" if n == 11 else "0"] for n in range(16)]
+    config = {"expect_events": {"LOCK_LOSS": [1, 1]}}
+    good = _verdicts(check.check_events, status + [["irq_status", "90", "00000800", "1"]], config)
+    no_bit = _verdicts(check.check_events, status, config)
+    wrong = _verdicts(check.check_events, status + [["irq_status", "90", "00000800", "1"]],
+                      {"expect_events": {"LOCK_LOSS": [2, 2]}})
+    record("event check passes the expected count and fails a wrong count or a clear bit",
+           good and not no_bit and not wrong, f"{good}, {no_bit}, {wrong}")
 
 
 def _check_guard_change(record):

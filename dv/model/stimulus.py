@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import channel, drift, maps, rx, tx
+from . import channel, drift, maps, rx, tps, tx
 from .params import (ADC_RATE_HZ, BANDWIDTH_CODE, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE, MODE_CODE,
                      OUT_FRAC_BITS, Geometry)
 
@@ -23,6 +23,8 @@ DEFAULTS = {
     "sleep_after_symbols": 0, "sleep_wake_symbols": 0, "sleep_tuner_lead": 0,
     "sleep_drain_timeout": 65536, "sleep_stall": 0, "min_compared_after_wake": 3,
     "offset_ramp": 0.0, "ppm_ramp": 0.0,
+    "blank": [], "tps_change_symbol": -1, "tps_change": {}, "tps_flip_symbol": -1,
+    "reference": 1, "acq_timeout": -1, "end_at_symbols": 0,
 }
 
 
@@ -36,9 +38,15 @@ def signal_chain(c: dict):
     """Transmitter and channel of one full test config: geometry, sent signal, stream start,
     channel settings, ADC sample count and the analog stream at the ADC rate."""
     g = Geometry(c["mode"], c["guard"], c["bandwidth"])
+    info = tps.TpsInfo(mode=g.mode, guard=g.guard, constellation=c["constellation"])
+    changed = dataclasses.replace(info, **c["tps_change"])
     tx_result = tx.transmit(tx.TxConfig(g, constellation=c["constellation"],
                                         first_symbol=c["first_symbol"], symbols=c["symbols"],
-                                        seed=c["seed"]))
+                                        seed=c["seed"], tps_change_at=c["tps_change_symbol"],
+                                        tps_change_info=changed, tps_flip_at=c["tps_flip_symbol"]))
+    # the transmitter is silent over each blank span of symbols, so the tuner sees noise alone
+    for first, last in c["blank"]:
+        tx_result.signal[first * g.symbol_length:last * g.symbol_length] = 0.0
     rng = np.random.default_rng(c["seed"] + 17)
     start = float(rng.uniform(0.1, 0.9) * g.symbol_length)
     adc_count = int((tx_result.signal.size - start - g.symbol_length) * ADC_RATE_HZ
@@ -73,9 +81,12 @@ def generate(test: dict, outdir: str) -> dict:
     # with ramps the reference is given the ideal clock and carrier correction
     ramped = c["offset_ramp"] or c["ppm_ramp"]
     samples = (adc[:, 0] + 1j * adc[:, 1]) / full
+    if not c["reference"]:
+        return generate_unreferenced(c, outdir, g, tx_result, start, adc_count)
     ref = rx.receive(samples, c["bandwidth"], ppm_correction=c["ppm"],
                      window_margin=c["window_margin"], window_moves=moves,
-                     elementary=drift.elementary(samples, g, chan) if ramped else None)
+                     elementary=drift.elementary(samples, g, chan) if ramped else None,
+                     restart_times=[last * g.symbol_length - start for _, last in c["blank"]])
     window_tx = start + (ref.window_times - ref.window_pos) * (1.0 + c["ppm"] * 1e-6)
     if ramped:
         window_tx = start + ref.window_times - ref.window_pos
@@ -95,13 +106,10 @@ def generate(test: dict, outdir: str) -> dict:
             ref_eq[j] = z
             ref_csi[j] = ref.csi[i]
             ref_mer[j] = rx.mer_db(z, tx_result.carriers[j], tx_result.data_mask[j])
-    np.savez_compressed(
-        os.path.join(outdir, "reference.npz"), carriers=tx_result.carriers,
-        data_mask=tx_result.data_mask, scattered=tx_result.scattered,
-        continual=tx_result.continual, tps_carrier=tx_result.tps_carrier,
-        positions=tx_result.positions, ref_eq=ref_eq, ref_csi=ref_csi, ref_mer=ref_mer,
-        tps_words=np.array([tx_result.tps_words[f] for f in range(4)]),
-        symbol_clocks=g.clocks_per_symbol, start=start)
+    # time interpolation reaches three symbols ahead, into the blank span
+    for first, last in c["blank"]:
+        ref_mer[max(first - 3, 0):last] = np.nan
+    save_reference(c, outdir, g, tx_result, start, ref_eq, ref_csi, ref_mer)
     summary = {
         "acquisition": dataclasses.asdict(ref.acquisition), "integer_offset": ref.integer_offset,
         "window_start": ref.window_start, "reference_mer_db": [
@@ -110,7 +118,44 @@ def generate(test: dict, outdir: str) -> dict:
     summary["acquisition"]["frac_offset"] = float(summary["acquisition"]["frac_offset"])
     with open(os.path.join(outdir, "reference.json"), "w") as f:
         json.dump(summary, f, indent=1)
+    write_harness_config(c, outdir, g, adc_count)
+    return c
 
+
+def tx_clock(c: dict, g: Geometry, start: float, symbol: int) -> int:
+    """Clock at which transmitted symbol index symbol begins at the tuner input."""
+    adc = (symbol * g.symbol_length - start) * ADC_RATE_HZ / g.elementary_rate
+    return int(adc * (1.0 + c["ppm"] * 1e-6) * CLOCKS_PER_ADC_SAMPLE)
+
+
+def save_reference(c, outdir, g, tx_result, start, ref_eq, ref_csi, ref_mer):
+    extra = {}
+    if c["tps_change_symbol"] >= 0:
+        extra["tps_words_after"] = np.array([tx_result.tps_words_after[f] for f in range(4)])
+        extra["tps_change_clock"] = np.array(tx_clock(c, g, start, c["tps_change_symbol"]))
+    if c["blank"]:
+        extra["blank_clocks"] = np.array([[tx_clock(c, g, start, first),
+                                           tx_clock(c, g, start, last)]
+                                          for first, last in c["blank"]])
+    np.savez_compressed(
+        os.path.join(outdir, "reference.npz"), carriers=tx_result.carriers,
+        data_mask=tx_result.data_mask, scattered=tx_result.scattered,
+        continual=tx_result.continual, tps_carrier=tx_result.tps_carrier,
+        positions=tx_result.positions, ref_eq=ref_eq, ref_csi=ref_csi, ref_mer=ref_mer,
+        tps_words=np.array([tx_result.tps_words[f] for f in range(4)]),
+        symbol_clocks=g.clocks_per_symbol, start=start, **extra)
+
+
+def generate_unreferenced(c, outdir, g, tx_result, start, adc_count):
+    """A stream with no signal to receive: no reference symbols, only the harness settings."""
+    shape = tx_result.carriers.shape
+    save_reference(c, outdir, g, tx_result, start, np.full(shape, np.nan + 0j),
+                   np.full(shape, np.nan), np.full(shape[0], np.nan))
+    write_harness_config(c, outdir, g, adc_count)
+    return c
+
+
+def write_harness_config(c, outdir, g, adc_count):
     clocks = adc_count * CLOCKS_PER_ADC_SAMPLE
     budget = int(min(clocks - 64, c["budget_factor"] * clocks))
     lines = {
@@ -133,7 +178,10 @@ def generate(test: dict, outdir: str) -> dict:
         "sleep_tuner_lead": c["sleep_tuner_lead"], "sleep_drain_timeout": c["sleep_drain_timeout"],
         "sleep_stall": c["sleep_stall"],
         "cycle_budget": budget, "want_symbols": c["want_symbols"],
+        "end_at": int(round(c["end_at_symbols"] * g.clocks_per_symbol)),
     }
+    if c["acq_timeout"] >= 0:
+        lines["acq_timeout"] = c["acq_timeout"]
     for mode in ("2K", "4K", "8K"):
         cp, tps_list = maps.carrier_maps(mode)
         lines["cp_" + mode] = " ".join(str(k) for k in cp)
@@ -141,7 +189,6 @@ def generate(test: dict, outdir: str) -> dict:
     with open(os.path.join(outdir, "harness.cfg"), "w") as f:
         for key, value in lines.items():
             f.write(f"{key} {value}\n")
-    return c
 
 
 def expected_beats(outdir: str, mode: str, count: int = None):

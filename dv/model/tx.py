@@ -29,6 +29,10 @@ class TxConfig:
     tps_info: tps.TpsInfo = None
     prbs_poly: int = maps.PRBS_POLY
     prbs_seed: int = maps.PRBS_SEED
+    # TPS fields sent from this symbol index on (a frame start), and one inverted TPS bit
+    tps_change_at: int = -1
+    tps_change_info: tps.TpsInfo = None
+    tps_flip_at: int = -1
 
 
 @dataclass
@@ -42,6 +46,7 @@ class TxResult:
     tps_carrier: np.ndarray  # (K,)
     positions: np.ndarray  # superframe position of each symbol
     tps_words: dict = field(default_factory=dict)  # frame -> 68 bits
+    tps_words_after: dict = field(default_factory=dict)  # the same from tps_change_at on
 
 
 def transmit(config: TxConfig) -> TxResult:
@@ -56,6 +61,10 @@ def transmit(config: TxConfig) -> TxResult:
     tps_carrier[list(tps_list)] = True
     reference = maps.pilot_reference(n_car, config.prbs_poly, config.prbs_seed)
     words = {f: tps.tps_word(f, info) for f in range(FRAMES_PER_SUPERFRAME)}
+    words_after = {}
+    if config.tps_change_at >= 0:
+        words_after = {f: tps.tps_word(f, config.tps_change_info)
+                       for f in range(FRAMES_PER_SUPERFRAME)}
     points = qam_points(config.constellation)
     rng = np.random.default_rng(config.seed)
 
@@ -73,11 +82,15 @@ def transmit(config: TxConfig) -> TxResult:
         if first_word[j]:
             tps_value = -tps_value
 
+    if config.tps_change_at >= 0 and positions[config.tps_change_at] % SYMBOLS_PER_FRAME:
+        raise ValueError("a TPS change starts at a frame boundary")
+
     for i, position in enumerate(positions):
         frame, l = divmod(int(position), SYMBOLS_PER_FRAME)
+        sent = words_after if 0 <= config.tps_change_at <= i else words
         if l == 0:
             tps_value = reference[tps_carrier].copy()
-        elif words[frame][l]:
+        elif sent[frame][l] ^ (i == config.tps_flip_at):
             tps_value = -tps_value
         sp = maps.scattered_mask(n_car, l)
         pilot = sp | continual
@@ -96,4 +109,4 @@ def transmit(config: TxConfig) -> TxResult:
     useful = np.fft.ifft(spectrum, axis=1) * (n_fft / np.sqrt(n_car))
     symbols = np.concatenate([useful[:, n_fft - n_guard:], useful], axis=1)
     return TxResult(config, symbols.ravel(), carriers, data_mask, scattered, continual, tps_carrier,
-                    positions, words)
+                    positions, words, words_after)

@@ -80,7 +80,7 @@ def cold_start_checks(test):
 def run_test(test, executable, args):
     outdir = os.path.join(args.build_dir, test["name"])
     # the reference quantizes like the build's ADC, and the MER bound is the build's
-    test = dict(test, adc_w=args.adc_w)
+    test = dict(test, adc_w=args.adc_w, max_fft_log2=args.max_fft_log2)
     test.setdefault("mer_margin_db", params.mer_margin_db(args.ce_w))
     if is_cold_start(test):
         test = cold_start_checks(test)
