@@ -163,8 +163,34 @@ points.
      - ``t2k_warm_stale_offset``, ``t2k_warm_guard_8_32``
    * - ``FIFO_TRUNCATE``, ``ADC_DROP``, ``MOVE_CLAMP``
      - ``t2k_backpressure``, ``t2k_adc_drop``, ``t2k_window_move_clamp``
-   * - ``ACQ_FAIL``, ``LOCK_LOSS``, ``TPS_CHANGE``, ``TPS_SYNDROME``
-     - no top-level test (``known_issues.rst``, Weaknesses)
+   * - ``ACQ_FAIL``
+     - ``t2k_acq_fail_noise``
+   * - ``LOCK_LOSS``
+     - ``t2k_lock_loss``
+   * - ``TPS_SYNDROME``
+     - ``t2k_tps_syndrome``
+   * - ``TPS_CHANGE``
+     - ``t2k_tps_change`` (long list)
+
+Four tests aim at one event each and read every event counter and ``IRQ_STATUS`` at the end of
+the run. Each lists the counts the specification gives for its stimulus in ``expect_events``, and
+the run fails on any other count or on a status bit that was never set.
+
+* ``t2k_acq_fail_noise`` sends noise alone with ``ACQ_TIMEOUT`` at 2. Every attempt times out after
+  two periods of 5N/4 samples, N the build's largest mode, so a run of 4.75 periods counts exactly
+  four ``ACQ_FAIL`` events (three are accepted when the front end's latency delays the first
+  attempt) and no ``ACQ_DONE``.
+* ``t2k_lock_loss`` locks and then turns the transmitter off for 16 symbols, twice
+  ``LOCK_LOSS_COUNT``. It expects one ``LOCK_LOSS``, two ``ACQ_DONE`` and no ``ACQ_FAIL``, because
+  the signal returns long before the timeout. The symbols output from the blank span until six
+  symbols after it are not judged, and the symbols of the second acquisition form a stream of their
+  own, since the search finds the pilot phase again. They are compared with the reference, whose
+  estimator restarts after the blank span.
+* ``t2k_tps_syndrome`` inverts the last parity bit (s67) of frame 1, after TPS lock. It expects one
+  ``TPS_SYNDROME`` and no ``TPS_CHANGE``, and every TPS word read must still be a transmitted one.
+* ``t2k_tps_change`` changes the high-priority code rate (s30 to s32) from 2/3 to 3/4 from frame 2
+  on. It expects one ``TPS_CHANGE`` and no ``TPS_SYNDROME``, and the words read after the change
+  must be the new ones.
 
 ``t2k_window_move_clamp`` delays every path by 40 samples in the middle of the run, more than the
 reset move bound of 16 samples, so a request is clamped to the bound and the window follows the

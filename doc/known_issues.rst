@@ -28,6 +28,14 @@ Failing tests and missed targets
        symbols. The reference's own pooled MER over the 5 symbols moves from 9.30 to 9.79 dB with
        its window margin (4 to 12 samples), so a pool this small and this faded is a fragile
        comparison. Nothing was changed for it.
+   * - ``t2k_lock_loss`` (``test-top``)
+     - The lock loss, the second acquisition and the symbols after it behave as specified (one
+       ``LOCK_LOSS``, two ``ACQ_DONE``, MER 20.11 dB against the model's 20.15 dB). The window
+       stability check fails. While the transmitter is off, fine timing moves the window on the
+       noise CIR (+7, -1 and -16 samples). After the second acquisition ``WIN_POS`` changes by -16
+       samples during the integer search with no ``WINDOW_MOVE`` event, although the search runs
+       with the window frozen, and fine timing then places the window 55 samples later. A move
+       requested before the lock loss appears to be applied after it. Nothing was changed for it.
    * - cold-start target, first symbols in 8K: ``t8k_cold_p20_p50_s0``,
        ``t8k_cold_m20_p50_s2`` and ``t8k_cold_m20_p50_s7`` (``test-top-long``)
      - The first outputs held pilots up to three symbols away while the carrier loop was still
@@ -236,14 +244,3 @@ Weaknesses
 * The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
   so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
   framer and the output stage only, with the datapath's markers and carriers free.
-* Four cover points of the top-level checker are reached by no top-level test: the events
-  ``ACQ_FAIL``, ``LOCK_LOSS``, ``TPS_CHANGE`` and ``TPS_SYNDROME`` (``c_event_acq_fail``,
-  ``c_event_lock_loss``, ``c_event_tps_change``, ``c_event_tps_syndrome``). The stimulus of the
-  top-level harness has no signal that disappears before an acquisition times out, no channel
-  that breaks a lock, no transmitter that changes a TPS field while the receiver runs and no TPS
-  bit received wrong at the tested SNR. The sources of these events are reached in their own
-  testbenches (``c_timeout`` in ``test-acq``, ``c_lock_loss_loop``, ``c_lock_loss_tps`` and
-  ``c_event_lock_loss`` in ``test-track``, ``c_change`` and ``c_syndrome`` in ``test-tps``), and the
-  register file counts every event bit and raises the interrupt through the same logic
-  (``test-regfile``), so only the wiring from those units to the register file is unchecked for
-  these four bits.

@@ -37,6 +37,7 @@ namespace {
 
 constexpr int kClocksPerSample = 4;
 constexpr int kResetClocks = 8;
+constexpr int kSegmentReacquire = 6;
 constexpr uint64_t kApbMaxWait = 64;
 constexpr uint32_t kIrqEnable = (1u << MSH_COUNTERS) - 1;
 
@@ -149,6 +150,7 @@ class Harness {
     sleep_tuner_lead_ = cfg_.integer("sleep_tuner_lead", 0);
     sleep_drain_timeout_ = cfg_.integer("sleep_drain_timeout", 0);
     sleep_stall_ = cfg_.integer("sleep_stall", 0) != 0;
+    reacquire_segment_ = cfg_.integer("reacquire_segment", 0) != 0;
     bursts_.load(cfg_, status_file_);
 
     // Initial reset with a real falling edge, then configuration from the first clock after it.
@@ -191,6 +193,11 @@ class Harness {
         request_sleep();
       if (sleep_active_ && sleep_q_ && apb_.idle() && cycle_ >= sleep_next_read_) sleep_read();
       bursts_.before_clock(cycle_, configured_, *sink_, want_symbols);
+      if (reacquire_pending_ && !sink_->open_symbol()) {
+        reacquire_pending_ = false;
+        log_.note(cycle_, "acquisition %u, a new stream segment", acq_done_count_);
+        sink_->new_segment(cycle_, kSegmentReacquire);
+      }
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
           !soft_active_ && !sleep_active_)
         poll();
@@ -556,6 +563,14 @@ class Harness {
                      value);
       };
     };
+    // after a lock loss the receiver acquires again and searches a new pilot phase, so the
+    // symbols from the new acquisition on are judged as a stream of their own
+    if (reacquire_segment_)
+      apb_.read(MSH_REG_COUNTER(MSH_EVENT_ACQ_DONE), [this](uint32_t value, bool, uint64_t) {
+        uint32_t count = value & MSH_COUNTER_COUNT_MASK;
+        if (count > acq_done_count_ && acq_done_count_) reacquire_pending_ = true;
+        acq_done_count_ = count;
+      });
     apb_.read(MSH_REG_WINDOW, record("window"));
     apb_.read(MSH_REG_FINE_TIMING_STATUS, record("fine_timing_status"));
     apb_.read(MSH_REG_RATE_CORR, record("rate_corr"));
@@ -790,6 +805,8 @@ class Harness {
   bool stalled_before_ = false;
   bool last_valid_ = false, last_tlast_ = false;
   bool irq_pin_ = false;
+  bool reacquire_segment_ = false, reacquire_pending_ = false;
+  uint32_t acq_done_count_ = 0;
   bool irq_read_valid_ = false;
   uint32_t irq_read_value_ = 0;
   uint64_t irq_read_cycle_ = 0, irq_checks_ = 0;

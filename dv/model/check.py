@@ -194,19 +194,11 @@ def check_after_wake(symbols, used, ref, config, status, out):
 
 
 def split_at_blanks(complete, ref, out):
-    """Symbols output while a blank span or its echo in the pipeline passes are not judged, and
-    each span starts a new run of counts, because the receiver acquires again after it."""
+    """Symbols output while a blank span or its echo in the pipeline passes are not judged."""
     tail = BLANK_TAIL_SYMBOLS * float(ref["symbol_clocks"])
-    kept, skipped = [], 0
-    for s in complete:
-        spans = [n for n, (first, last) in enumerate(ref["blank_clocks"]) if s.cycle >= first]
-        if spans and s.cycle < ref["blank_clocks"][spans[-1]][1] + tail:
-            skipped += 1
-            continue
-        if spans:
-            s = Received(s.segment + 1000 * (spans[-1] + 1), s.cycle, s.data, s.user, s.truncated)
-        kept.append(s)
-    out.figures["symbols_in_blanks"] = skipped
+    kept = [s for s in complete
+            if not any(first <= s.cycle < last + tail for first, last in ref["blank_clocks"])]
+    out.figures["symbols_in_blanks"] = len(complete) - len(kept)
     return kept
 
 

@@ -24,7 +24,7 @@ DEFAULTS = {
     "sleep_drain_timeout": 65536, "sleep_stall": 0, "min_compared_after_wake": 3,
     "offset_ramp": 0.0, "ppm_ramp": 0.0,
     "blank": [], "tps_change_symbol": -1, "tps_change": {}, "tps_flip_symbol": -1,
-    "reference": 1, "acq_timeout": -1, "end_at_symbols": 0,
+    "reference": 1, "acq_timeout": -1, "end_at_symbols": 0, "reacquire_segment": 0,
 }
 
 
@@ -179,6 +179,7 @@ def write_harness_config(c, outdir, g, adc_count):
         "sleep_stall": c["sleep_stall"],
         "cycle_budget": budget, "want_symbols": c["want_symbols"],
         "end_at": int(round(c["end_at_symbols"] * g.clocks_per_symbol)),
+        "reacquire_segment": c["reacquire_segment"],
     }
     if c["acq_timeout"] >= 0:
         lines["acq_timeout"] = c["acq_timeout"]
