@@ -458,9 +458,9 @@ def check_tps_words(status, ref, config, out):
             frames.append(frame)
     out.figures["tps_words_read"] = len(reads)
     if changed:
-        out.figures["tps_words_of_new_guard"] = new_words
+        out.figures["tps_words_after_change"] = new_words
         if not new_words:
-            out.fail("no TPS word of the new guard read after the guard change")
+            out.fail("no TPS word of the changed transmission read after the change")
     out.figures["tps_frames_seen"] = frames
     out.figures["tps_cell_bytes"] = {f: f"{c:02x}" for f, c in sorted(cell_bytes.items())}
     need = config.get("tps_frames_min", 0)
