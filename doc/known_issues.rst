@@ -43,6 +43,14 @@ Failing tests and missed targets
        the same stimulus (one run each, outside the suite). So no single change causes it, and
        the seed sits at the bound either way. It is a regression of this release, keyed as a known
        issue so that the long list still reports it.
+   * - ``t2k_lock_loss`` (``test-top``)
+     - The lock loss, the second acquisition and the symbols after it behave as specified (one
+       ``LOCK_LOSS``, two ``ACQ_DONE``, MER 20.11 dB against the model's 20.15 dB). The window
+       stability check fails. While the transmitter is off, fine timing moves the window on the
+       noise CIR (+7, -1 and -16 samples). After the second acquisition ``WIN_POS`` changes by -16
+       samples during the integer search with no ``WINDOW_MOVE`` event, although the search runs
+       with the window frozen, and fine timing then places the window 55 samples later. A move
+       requested before the lock loss appears to be applied after it. Nothing was changed for it.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
@@ -272,14 +280,8 @@ Weaknesses
 * The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
   so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
   framer and the output stage only, with the datapath's markers and carriers free.
-* Four cover points of the top-level checker are reached by no top-level test: the events
-  ``ACQ_FAIL``, ``LOCK_LOSS``, ``TPS_CHANGE`` and ``TPS_SYNDROME`` (``c_event_acq_fail``,
-  ``c_event_lock_loss``, ``c_event_tps_change``, ``c_event_tps_syndrome``). The stimulus of the
-  top-level harness has no signal that disappears before an acquisition times out, no channel
-  that breaks a lock, no transmitter that changes a TPS field while the receiver runs and no TPS
-  bit received wrong at the tested SNR. The sources of these events are reached in their own
-  testbenches (``c_timeout`` in ``test-acq``, ``c_lock_loss_loop``, ``c_lock_loss_tps`` and
-  ``c_event_lock_loss`` in ``test-track``, ``c_change`` and ``c_syndrome`` in ``test-tps``), and the
-  register file counts every event bit and raises the interrupt through the same logic
-  (``test-regfile``), so only the wiring from those units to the register file is unchecked for
-  these four bits.
+* At a lock loss the open output symbol is closed with a truncated closing beat and counted as a
+  ``FIFO_TRUNCATE`` event, as the equalizer's description allows for a symbol that ends without
+  its last carrier (``t2k_lock_loss`` counts one). The error table of the interface lists only
+  symbols marked invalid for a lock loss and a truncation only for a full FIFO, so the two
+  descriptions disagree, and ``t2k_lock_loss`` leaves the ``FIFO_TRUNCATE`` count unchecked.

@@ -37,6 +37,7 @@ namespace {
 
 constexpr int kClocksPerSample = 4;
 constexpr int kResetClocks = 8;
+constexpr int kSegmentReacquire = 6;
 constexpr uint64_t kApbMaxWait = 64;
 constexpr uint32_t kIrqEnable = (1u << MSH_COUNTERS) - 1;
 
@@ -135,6 +136,8 @@ class Harness {
 
     const uint64_t budget = cfg_.integer("cycle_budget");
     const uint64_t want_symbols = cfg_.integer("want_symbols");
+    // a run with no signal to lock to ends at a clock instead of a symbol count
+    const uint64_t end_at = cfg_.integer("end_at", 0);
     const uint64_t hw_reset_at = cfg_.integer("hw_reset_at", 0);
     const uint64_t hw_reset_len = cfg_.integer("hw_reset_len", 16);
     const uint64_t soft_reset_at = cfg_.integer("soft_reset_at", 0);
@@ -147,6 +150,7 @@ class Harness {
     sleep_tuner_lead_ = cfg_.integer("sleep_tuner_lead", 0);
     sleep_drain_timeout_ = cfg_.integer("sleep_drain_timeout", 0);
     sleep_stall_ = cfg_.integer("sleep_stall", 0) != 0;
+    reacquire_segment_ = cfg_.integer("reacquire_segment", 0) != 0;
     bursts_.load(cfg_, status_file_);
 
     // Initial reset with a real falling edge, then configuration from the first clock after it.
@@ -189,6 +193,11 @@ class Harness {
         request_sleep();
       if (sleep_active_ && sleep_q_ && apb_.idle() && cycle_ >= sleep_next_read_) sleep_read();
       bursts_.before_clock(cycle_, configured_, *sink_, want_symbols);
+      if (reacquire_pending_ && !sink_->open_symbol()) {
+        reacquire_pending_ = false;
+        log_.note(cycle_, "acquisition %u, a new stream segment", acq_done_count_);
+        sink_->new_segment(cycle_, kSegmentReacquire);
+      }
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
           !soft_active_ && !sleep_active_)
         poll();
@@ -208,7 +217,8 @@ class Harness {
       bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
                          (!soft_reset_at || (soft_started_ && !soft_active_)) &&
                          (!sleep_after_ || sleep_done_) && bursts_.done();
-      if (sink_->segment_symbols() >= want_symbols && resets_done && apb_.idle()) {
+      if (sink_->segment_symbols() >= want_symbols && cycle_ >= end_at && resets_done &&
+          apb_.idle()) {
         if (epilogue_started_) {
           done = true;
         } else {
@@ -439,6 +449,10 @@ class Harness {
                           MSH_COND_AGC_MANUAL_GAIN_MASK);
     if (cfg_.integer("agc", 0)) cond |= MSH_COND_AGC_ENABLE_MASK;
     apb_.write(MSH_REG_COND, cond);
+    if (cfg_.has("acq_timeout"))
+      apb_.write(MSH_REG_ACQ_TIMEOUT, field(cfg_.integer("acq_timeout"),
+                                            MSH_ACQ_TIMEOUT_TIMEOUT_SHIFT,
+                                            MSH_ACQ_TIMEOUT_TIMEOUT_MASK));
     apb_.write(MSH_REG_IRQ_ENABLE, kIrqEnable);
     // linear interpolation, and a CSI scale that keeps a unit channel near the middle of the field
     apb_.write(MSH_REG_EQUALIZER,
@@ -549,6 +563,14 @@ class Harness {
                      value);
       };
     };
+    // after a lock loss the receiver acquires again and searches a new pilot phase, so the
+    // symbols from the new acquisition on are judged as a stream of their own
+    if (reacquire_segment_)
+      apb_.read(MSH_REG_COUNTER(MSH_EVENT_ACQ_DONE), [this](uint32_t value, bool, uint64_t) {
+        uint32_t count = value & MSH_COUNTER_COUNT_MASK;
+        if (count > acq_done_count_ && acq_done_count_) reacquire_pending_ = true;
+        acq_done_count_ = count;
+      });
     apb_.read(MSH_REG_WINDOW, record("window"));
     apb_.read(MSH_REG_FINE_TIMING_STATUS, record("fine_timing_status"));
     apb_.read(MSH_REG_RATE_CORR, record("rate_corr"));
@@ -591,7 +613,7 @@ class Harness {
   }
 
   // After the last symbol: the enable reads back, the line follows the status before and after
-  // every status bit is cleared, and the counters are read once more
+  // every status bit is cleared, and every event counter is read once more
   void epilogue() {
     if (!soft_active_) poll();
     apb_.expect(MSH_REG_IRQ_ENABLE, kIrqEnable);
@@ -606,7 +628,7 @@ class Harness {
     read_irq_status();
     read_irq_status();
     read_irq_status();
-    for (uint32_t event : {MSH_EVENT_WARM_FAIL, MSH_EVENT_ACQ_DONE})
+    for (uint32_t event = 0; event < MSH_COUNTERS; ++event)
       apb_.read(MSH_REG_COUNTER(event), [this, event](uint32_t value, bool, uint64_t cycle) {
         std::fprintf(status_file_, "end_counter %llu %u %u\n",
                      static_cast<unsigned long long>(cycle), event,
@@ -783,6 +805,8 @@ class Harness {
   bool stalled_before_ = false;
   bool last_valid_ = false, last_tlast_ = false;
   bool irq_pin_ = false;
+  bool reacquire_segment_ = false, reacquire_pending_ = false;
+  uint32_t acq_done_count_ = 0;
   bool irq_read_valid_ = false;
   uint32_t irq_read_value_ = 0;
   uint64_t irq_read_cycle_ = 0, irq_checks_ = 0;
