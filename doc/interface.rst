@@ -139,7 +139,9 @@ unchanged until a clock with ``m_axis_tready`` high. A FIFO absorbs backpressure
 the rest of the current symbol is dropped, and one reserved entry carries a closing beat with
 ``m_axis_tlast`` and ``truncated`` set, so every symbol the downstream sees is closed by ``tlast``.
 The truncation raises the ``FIFO_TRUNCATE`` counter, a sticky status bit and an interrupt. The
-next symbol starts complete if the FIFO has room by then.
+next symbol starts complete if the FIFO has room by then. A symbol that ends before its last
+carrier for another reason, such as a loss of lock that empties the symbols in flight, is closed
+and counted the same way.
 
 Sleep and wake
 --------------
@@ -272,7 +274,8 @@ acquisition timeout                              retry, status, counter, interru
 integer search failure                           retry on the next pair of symbols; repeated failure
                                                  restarts acquisition, counter, interrupt
 loss of lock                                     back to acquisition, symbols in flight marked invalid,
-                                                 status, counter, interrupt
+                                                 an output symbol left open closed with a truncated
+                                                 beat (``FIFO_TRUNCATE``), status, counter, interrupt
 move request beyond the bound                    clamped to the bound, counter
 warm check or offset verification failure        cold start, counter, interrupt (``WARM_FAIL``)
 FFT overrun (no free bank)                       symbol dropped, counter, interrupt

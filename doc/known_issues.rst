@@ -280,8 +280,7 @@ Weaknesses
 * The output-framing and APB proofs replace each SRAM macro with a memory whose read data is free,
   so they say nothing about the data a beat or a map read carries. The FIFO proof covers the
   framer and the output stage only, with the datapath's markers and carriers free.
-* At a lock loss the open output symbol is closed with a truncated closing beat and counted as a
-  ``FIFO_TRUNCATE`` event, as the equalizer's description allows for a symbol that ends without
-  its last carrier (``t2k_lock_loss`` counts one). The error table of the interface lists only
-  symbols marked invalid for a lock loss and a truncation only for a full FIFO, so the two
-  descriptions disagree, and ``t2k_lock_loss`` leaves the ``FIFO_TRUNCATE`` count unchecked.
+* At a lock loss an open output symbol is closed with a truncated closing beat and counted as a
+  ``FIFO_TRUNCATE`` event (interface, Errors). ``t2k_lock_loss`` accepts 0 or 1 such events,
+  because the reference does not tell whether a symbol was open when the lock was lost; the run
+  counts one.
