@@ -77,27 +77,7 @@ Failing tests and missed targets
        below the carriers, 20 of 100 draws fall more than 0.5 dB below 13.63 dB (the same script
        with ``-46 100``). The stage figures are from one run's output against float variants of the
        model in a comparison that is not kept in the repository.
-   * - mutant 2
-     - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
-       which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
-       test can tell them apart; it is waived on that reason in ``dv/mutants/mutants.csv``.
-
-Features not yet built
-----------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - feature
-     - state
-   * - coverage of the long list, and CI time
-     - CI runs the suites and the quick top-level list once with coverage counters, beside the
-       proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
-       is only in ``make coverage``, which has not finished a run on this release. The 40-minute CI
-       time on eight cores has not been shown: the one timed ``.ci/run`` shared the machine with
-       other jobs and took 77 minutes before the mutants (README).
-   * - equivalence and gate-level simulation
+   * - equivalence of the routed netlist (``make eqcheck``)
      - No routed netlist has yet been proven equal to its RTL as a whole. ``make eqcheck`` works
        in two steps. The synthesis step passed: the hierarchical 2K netlist of ``make pnr``'s
        synthesis was proven equal to the RTL in 635 s on two threads (9.2 GB), with the inner
@@ -116,29 +96,43 @@ Features not yet built
        hierarchical netlist it writes still connects the units' ports to the old net
        (``_3348_``), which has no driver there. That flow was not run to a routed netlist.
        Earlier, a flat job on the whole synthesized netlist compared no point in 900 s, and
-       unit jobs against the RTL without stages did not finish on the arithmetic units. The
-       synthesized 2K netlist passes ``make gate-reset``, and no top-level test has run on a
-       netlist.
-   * - stored complement of ``core_stop_q``
-     - ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred
-       (dont_use), so synthesis stores its complement. It drives the clear of the core reset
-       synchronizer, and the equivalence checker's control rule refuses such a register, so
-       the synthesis step runs with the rule off (glitches on clocks and clears are not
-       looked for). A register that resets to 0 with the opposite sense would keep the rule.
-   * - top-level tests on the netlist
-     - ``make gls`` runs ``t2k_g4_ra`` and ``t8k_g32_ra_short`` on the default build's netlist
-       from unknown state, outside CI because the two take about an hour. Only the harness's and
-       the model's checks judge them, because the assertion checkers are bound into the RTL and
-       the netlist has none. For the same reason the FFT duty line of 8K GI 1/32 runs and the
-       off-time power line of sleeping runs are reported as not checked. No other top-level test
-       has been run on a netlist, and no routed netlist has been simulated.
-   * - power estimate
-     - The off-time rule is checked in every sleeping top-level test (no enable asserted
-       outside the allowed flops), but no power figure is estimated.
+       unit jobs against the RTL without stages did not finish on the arithmetic units. This was
+       the second attempt at the target, so it stands as a miss. ``make gate-reset`` passed on
+       the flat 2K netlist earlier in this release and was not rerun on the hierarchical one.
+   * - coverage of the long list, and CI time
+     - CI runs the suites and the quick top-level list once with coverage counters, beside the
+       proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
+       is only in ``make coverage``, which has not finished a run on this release. The 40-minute CI
+       time on eight cores has not been shown: the one timed ``.ci/run`` shared the machine with
+       other jobs and took 77 minutes before the mutants (README).
+   * - mutant 2
+     - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
+       which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
+       test can tell them apart; it is waived on that reason in ``dv/mutants/mutants.csv``.
+
+Features not yet built
+----------------------
+
+Every feature of the requirements is built.
 
 Weaknesses
 ----------
 
+* No power figure is estimated. The requirements set a rule for the off-time (no enable outside
+  the wake timer, the retention registers and the register file), which every sleeping top-level
+  test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
+  target, so no activity-based estimate was made.
+* ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred (dont_use),
+  so synthesis stores its complement. It drives the clear of the core reset synchronizer, and the
+  equivalence checker's control rule refuses such a register, so the synthesis step of ``make
+  eqcheck`` runs with the rule off (glitches on clocks and clears are not looked for). A register
+  that resets to 0 with the opposite sense would keep the rule.
+* ``make gls`` runs ``t2k_g4_ra`` and ``t8k_g32_ra_short`` on the default build's netlist from
+  unknown state, outside CI because the two take about an hour. Only the harness's and the
+  model's checks judge them, because the assertion checkers are bound into the RTL and the
+  netlist has none. For the same reason the FFT duty line of 8K GI 1/32 runs and the off-time
+  power line of sleeping runs are reported as not checked. No other top-level test has been run
+  on a netlist, and no routed netlist has been simulated.
 * The warm check takes the matched sum's peak of one symbol, which on a dispersive channel lies
   anywhere between the first and the last path: 2 to 8 samples after the first path in the
   urban drift cases of ``make test-acq`` (2K at GI 1/32 and 8K at GI 1/8). Its gate must hold the
