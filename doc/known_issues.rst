@@ -105,10 +105,7 @@ Failing tests and missed targets
        is only in ``make coverage``, which has not finished a run on this release. The 40-minute CI
        time on eight cores has not been shown: the one timed ``.ci/run`` shared the machine with
        other jobs and took 77 minutes before the mutants (README).
-   * - mutant 2
-     - The mutant of the macro-tiling area estimate in ``msh_ram_sp`` survives. It changes only
-       which tiling is chosen for a size, and every tiling is the same single-port RAM, so no
-       test can tell them apart; it is waived on that reason in ``dv/mutants/mutants.csv``.
+
 
 Features not yet built
 ----------------------
@@ -118,6 +115,11 @@ Every feature of the requirements is built.
 Weaknesses
 ----------
 
+* Two mutants of ``dv/mutants/mutants.csv`` survive and are waived, each with its reason in the
+  table. Row 2 changes only the area estimate that picks a macro tiling in ``msh_ram_sp``, and
+  every tiling is the same single-port RAM, so no test can tell them apart. Row 52 narrows a cast
+  in the estimator's band edge, and the value cast (N/64, at most 512 for any FFT size code)
+  fits either width, so the mutant is equivalent.
 * No power figure is estimated. The requirements set a rule for the off-time (no enable outside
   the wake timer, the retention registers and the register file), which every sleeping top-level
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
