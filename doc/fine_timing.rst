@@ -180,7 +180,9 @@ A request that is still pending at a ``win_all_boundary`` with ``ft_enable`` low
 This is the one safe point: the window takes a move only at the end of a window and acknowledges it
 by the boundary pulse, so a request still pending at the pulse was not taken, and the next window
 end is at least N samples away. While the symbol window is stopped there is no boundary, and a
-pending request stays until it is taken or withdrawn.
+pending request stays until it is taken or withdrawn. The symbol window takes no move in its first
+window after a load or a stop, so a request left from before a lock loss, a warm-path failure or a
+sleep is withdrawn at the first boundary of the new window and never moves it.
 
 Channel profile
 ---------------

@@ -159,6 +159,12 @@ A request is held unchanged until it is acknowledged, and may be withdrawn only 
 at its nominal position plus ``d`` and every later window follows. ``win_pos`` of every later tag
 includes ``d``.
 
+The first window after a load, or after the enable was low, takes no move. A request that fine
+timing made before a restart (a lock loss, a warm-path failure or a sleep) is therefore still
+pending at that window's boundary, where fine timing, no longer enabled, withdraws it. So every
+change of ``win_pos`` is a taken move with its ``win_reg_move`` event, or a load of the position
+with ``track_win_count_load``.
+
 FFT (``msh_fft``)
 -----------------
 

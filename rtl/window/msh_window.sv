@@ -1,7 +1,9 @@
 // Symbol window: places the FFT window on the elementary-rate sample stream and fills the FFT.
 // We wait for the loaded start count, write the N window samples to the fill port, and after the
 // last one pulse the boundary with the symbol's tag. The next window starts N+Ng samples after the
-// previous start, shifted by a move request if one is pending at the boundary.
+// previous start, shifted by a move request if one is pending at the boundary. The first window
+// after a load or a stop takes no move, so that fine timing withdraws a request left over from
+// before the restart at that window's boundary.
 
 module msh_window
   import msh_pkg::*;
@@ -70,6 +72,7 @@ module msh_window
   logic                            process_s1;
 
   logic                            armed_q;
+  logic                            settled_q;
   logic                            in_window_q;
   logic         [SAMPLE_CNT_W-1:0] next_start_q;
   logic         [  FFT_ADDR_W-1:0] fill_index_q;
@@ -157,7 +160,18 @@ module msh_window
     end
   end
 
-  assign take_move_s1 = process_s1 && last_s1 && ft_win_move_valid;
+  assign take_move_s1 = process_s1 && last_s1 && ft_win_move_valid && settled_q;
+
+  // Moves held back until the first boundary after a restart
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else if (!enable || track_win_load) begin
+      settled_q <= 1'b0;
+    end else if (process_s1 && last_s1) begin
+      settled_q <= 1'b1;
+    end
+  end
 
   // Placement state
   always_ff @(posedge clk or negedge rst_n) begin

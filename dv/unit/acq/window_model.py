@@ -2,7 +2,8 @@
 
 The stream is one sample per index; the count of sample k is count0 + k modulo 2^24. Events apply
 before their sample (load, enable, bound, reset), except a move request, which is raised after its
-sample and held until it is taken at a window's last sample."""
+sample and held until it is taken at a window's last sample. The first window after a reset, a
+load or a low enable takes no move."""
 
 COUNT_MOD = 1 << 24
 SIZE = {0: 2048, 1: 4096, 2: 8192}
@@ -52,6 +53,7 @@ class Window:
         self.symbols = 0
         self.win_pos = 0
         self.request = None
+        self.settled = False
 
     def symbol_length(self):
         return fft_size(self.mode, self.max_log2) + guard_length(self.mode, self.guard,
@@ -65,10 +67,12 @@ class Window:
             if not self.enable:
                 self.armed = False
                 self.in_window = False
+                self.settled = False
         elif kind == "bound":
             self.bound = args[0]
         elif kind == "load":
             self.mode, self.guard = args[1], args[2]
+            self.settled = False
             if self.enable:
                 self.armed = True
                 self.in_window = False
@@ -93,9 +97,10 @@ class Window:
             if self.fill == self.size - 1:
                 self.in_window = False
                 taken = 0
-                if self.request is not None:
+                if self.request is not None and self.settled:
                     taken, clamped = self.take_move()
                     self.expected.append(("M", taken, clamped))
+                self.settled = True
                 self.expected.append(("B", self.symbols, self.win_pos))
                 self.symbols = (self.symbols + 1) % SYMBOL_COUNT_MOD
                 self.win_pos = (self.win_pos + taken) % WIN_POS_MOD

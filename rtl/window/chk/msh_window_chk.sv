@@ -15,6 +15,8 @@ module msh_window_chk
     input msh_move_t                    ft_win_move,
     input logic                         track_win_enable,
     input logic                         track_win_load,
+    input logic                         track_win_count_load,
+    input logic        [ WIN_POS_W-1:0] win_pos_q,
     input logic        [FFT_ADDR_W-1:0] last_index_q,
     input logic                         boundary_s2_q,
     input logic                         ft_win_place,
@@ -24,6 +26,7 @@ module msh_window_chk
   logic                  writing_q;
   logic [FFT_ADDR_W-1:0] previous_addr_q;
   logic                  complete_q;
+  logic                  restarted_q;
 
   // Fill sequence of the current window
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,6 +42,17 @@ module msh_window_chk
         writing_q <= 1'b0;
       end
       complete_q <= win_fft_we && (win_fft_addr == last_index_q);
+    end
+  end
+
+  // No boundary yet since the last load or stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restarted_q <= 1'b1;
+    end else if (!track_win_enable || track_win_load) begin
+      restarted_q <= 1'b1;
+    end else if (win_all_boundary) begin
+      restarted_q <= 1'b0;
     end
   end
 
@@ -106,6 +120,26 @@ module msh_window_chk
   assert property (p_clamp_with_move)
   else $error("clamp event without a move");
 
+  // The position changes only with a counted move or a load
+  property p_position_counted;
+    @(posedge clk) disable iff (!rst_n) !$stable(
+        win_pos_q
+    ) |-> win_reg_move || $past(
+        track_win_count_load
+    );
+  endproperty
+  a_position_counted :
+  assert property (p_position_counted)
+  else $error("window position changed without a counted move or a load");
+
+  // A request from before a restart is never taken
+  property p_no_move_after_restart;
+    @(posedge clk) disable iff (!rst_n) win_ft_move_ack |-> !restarted_q;
+  endproperty
+  a_no_move_after_restart :
+  assert property (p_no_move_after_restart)
+  else $error("move taken in the first window after a load or stop");
+
   // A request is held, unchanged, until it is acknowledged; the requester may withdraw it only
   // in the clock of a boundary
   property p_request_held;
@@ -139,20 +173,22 @@ module msh_window_chk
 endmodule
 
 bind msh_window msh_window_chk u_msh_window_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .win_fft_we       (win_fft_we),
-    .win_fft_addr     (win_fft_addr),
-    .win_all_boundary (win_all_boundary),
-    .win_ft_move_ack  (win_ft_move_ack),
-    .win_reg_move     (win_reg_move),
-    .win_reg_clamp    (win_reg_clamp),
-    .ft_win_move_valid(ft_win_move_valid),
-    .ft_win_move      (ft_win_move),
-    .track_win_enable (track_win_enable),
-    .track_win_load   (track_win_load),
-    .last_index_q     (last_index_q),
-    .boundary_s2_q    (boundary_s2_q),
-    .ft_win_place     (ft_win_place),
-    .ft_win_place_move(ft_win_place_move)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .win_fft_we          (win_fft_we),
+    .win_fft_addr        (win_fft_addr),
+    .win_all_boundary    (win_all_boundary),
+    .win_ft_move_ack     (win_ft_move_ack),
+    .win_reg_move        (win_reg_move),
+    .win_reg_clamp       (win_reg_clamp),
+    .ft_win_move_valid   (ft_win_move_valid),
+    .ft_win_move         (ft_win_move),
+    .track_win_enable    (track_win_enable),
+    .track_win_load      (track_win_load),
+    .track_win_count_load(track_win_count_load),
+    .win_pos_q           (win_pos_q),
+    .last_index_q        (last_index_q),
+    .boundary_s2_q       (boundary_s2_q),
+    .ft_win_place        (ft_win_place),
+    .ft_win_place_move   (ft_win_place_move)
 );
