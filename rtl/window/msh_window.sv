@@ -2,8 +2,8 @@
 // We wait for the loaded start count, write the N window samples to the fill port, and after the
 // last one pulse the boundary with the symbol's tag. The next window starts N+Ng samples after the
 // previous start, shifted by a move request if one is pending at the boundary. The first window
-// after a load or a stop takes no move, so that fine timing withdraws a request left over from
-// before the restart at that window's boundary.
+// after a load, or after the enable was low, takes no move, so that fine timing withdraws a request
+// left over from before a restart at that window's boundary.
 
 module msh_window
   import msh_pkg::*;
