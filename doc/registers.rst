@@ -267,7 +267,8 @@ Notes on the settings:
      - [9:0] TUNER_GAIN
    * - 0x120
      - WINDOW
-     - [15:0] WIN_POS, [20:16] FFT_EXPONENT
+     - [15:0] WIN_POS, [20:16] FFT_EXPONENT. WIN_POS is the position of the window that ended
+       last, so a move taken at a boundary shows one boundary later.
    * - 0x124
      - TPS_WORD0
      - [31:0] TPS word bits 31 to 0, where bit i holds s_i (bit 0 is s0, the frame-boundary

@@ -51,10 +51,15 @@ def _locked_at(status, start):
     return locked[0] if locked else None
 
 
-def window_moves(status, start):
-    """(clock, samples) of every WIN_POS change read after the run start."""
+def window_moves(status, start, settle=0):
+    """(clock, samples) of every WIN_POS change read after the run start. WIN_POS shows the window
+    that ended last, so a move taken at the last boundary before a restart shows one boundary
+    after it: reads before the clock settle only set the reference."""
     moves, last = [], None
     for cycle, value in _reads(status, "window", start):
+        if cycle < settle:
+            last = value & 0xFFFF
+            continue
         position = value & 0xFFFF
         if last is not None and position != last:
             moves.append((cycle, _signed(position - last, 16)))
@@ -79,7 +84,8 @@ def report_tracking(status, ref, config, out):
         return
     per_symbol = g.clocks_per_symbol
     out.figures["moves_after_acquisition"] = [
-        (round((c - acquired) / per_symbol, 1), d) for c, d in window_moves(status, start)]
+        (round((c - acquired) / per_symbol, 1), d)
+        for c, d in window_moves(status, start, acquired + per_symbol)]
 
     # settled from the last read outside the tolerance on
     def settled(reads, error, tolerance):
@@ -123,7 +129,9 @@ def check_window_stability(status, ref, config, out):
         return
     g = Geometry(config["mode"], config["guard"], config["bandwidth"])
     start = _last_acquisition(status)
-    moves = window_moves(status, start)
+    acquired = _acquired_at(status, start)
+    settle = acquired + g.clocks_per_symbol if acquired is not None else 0
+    moves = window_moves(status, start, settle)
     windows = _reads(status, "window", start)
     if not windows:
         out.fail(f"{STABILITY}: no WINDOW read after acquisition, stability not checked")
