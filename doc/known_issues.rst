@@ -43,18 +43,6 @@ Failing tests and missed targets
        the same stimulus (one run each, outside the suite). So no single change causes it, and
        the seed sits at the bound either way. It is a regression of this release, keyed as a known
        issue so that the long list still reports it.
-   * - ``t2k_lock_loss`` (``test-top``)
-     - The lock loss, the second acquisition and the symbols after it behave as specified (one
-       ``LOCK_LOSS``, two ``ACQ_DONE``, MER 20.11 dB against the model's 20.15 dB). The window
-       stability check fails, and the design is not the cause. While the transmitter is off,
-       fine timing moves the window on the noise CIR (+7, -1, -16 and -16 samples), and every
-       move is counted (``WINDOW_MOVE`` reads 5 before the lock loss and 6 after the placement,
-       with six changes of ``WIN_POS`` in all). The second -16 is taken at the last boundary
-       before the lock loss. ``WIN_POS`` is the position of the window that just ended, so that
-       move first shows at the first boundary after the second acquisition. The check takes its
-       reference from a read before that boundary, counts the -16 as a move after the
-       acquisition, and reads the placement of +55 that follows as a reversal. The check needs
-       its reference from the first boundary after the last acquisition.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
