@@ -83,11 +83,11 @@ module msh_ce_freq_interp
   // F2 onwards: multiply I then Q, add pairs, add all, round
   logic                             valid_f2_q;
   logic                             valid_f3_q;
-  msh_carrier_iq_t [      TAPS-1:0] taps_f2_q;
+  logic signed     [      CE_W-1:0] imag_f2_q       [       TAPS];
   ce_coef_t        [      TAPS-1:0] coefs_f2_q;
   logic                             product_valid_q;
   logic                             product_imag_q;
-  logic signed     [      CE_W-1:0] multiplicand    [       TAPS];
+  logic signed     [      CE_W-1:0] multiplicand_q  [       TAPS];
   logic signed     [ PRODUCT_W-1:0] product_q       [       TAPS];
   logic                             pair_valid_q;
   logic                             pair_imag_q;
@@ -214,19 +214,23 @@ module msh_ce_freq_interp
     end
   end
 
+  // The multiplicand is chosen a clock ahead and registered, because a select in front of the
+  // multipliers missed 64 MHz. Carriers come at least two clocks apart, so F1 and F2 never meet.
   always_ff @(posedge clk) begin
     if (valid_f1_q) begin
-      taps_f2_q  <= taps_f1_q;
+      for (int tap = 0; tap < TAPS; tap++) begin
+        multiplicand_q[tap] <= taps_f1_q[tap].re;
+        imag_f2_q[tap]      <= taps_f1_q[tap].im;
+      end
       coefs_f2_q <= coefs;
+    end else if (valid_f2_q) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        multiplicand_q[tap] <= imag_f2_q[tap];
+      end
     end
   end
 
   // F2 and F3: I products, then Q products
-  always_comb begin
-    for (int tap = 0; tap < TAPS; tap++) begin
-      multiplicand[tap] = valid_f3_q ? taps_f2_q[tap].im : taps_f2_q[tap].re;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,7 +255,7 @@ module msh_ce_freq_interp
   always_ff @(posedge clk) begin
     if (valid_f2_q || valid_f3_q) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        product_q[tap] <= multiplicand[tap] * coefs_f2_q[tap];
+        product_q[tap] <= multiplicand_q[tap] * coefs_f2_q[tap];
       end
     end
     if (product_valid_q) begin
