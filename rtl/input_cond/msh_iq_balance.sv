@@ -49,6 +49,10 @@ module msh_iq_balance #(
   localparam int Q1_W = DATA_W + 1;
   localparam int GAIN_PRODUCT_W = COEF_W + Q1_W;
   localparam int Q2_W = GAIN_PRODUCT_W - COEF_FRAC;
+  localparam int GAIN_LOW_W = (COEF_FRAC + 1) / 2;
+  localparam int GAIN_HIGH_W = COEF_FRAC + 1 - GAIN_LOW_W;
+  localparam int GAIN_PART_LOW_W = Q1_W + GAIN_LOW_W + 1;
+  localparam int GAIN_PART_HIGH_W = Q1_W + GAIN_HIGH_W + 1;
   localparam int ERROR_W = 2 * (DATA_W + 1);
   localparam int TERM_W = DATA_W + 1;
   localparam int SPLIT = TERM_W / 2;
@@ -60,39 +64,41 @@ module msh_iq_balance #(
   localparam logic signed [Q2_W-1:0] DATA_MAX = Q2_W'((1 <<< (DATA_W - 1)) - 1);
   localparam logic signed [Q2_W-1:0] DATA_MIN = -Q2_W'(1 <<< (DATA_W - 1));
 
-  logic                             valid_a_q;
-  logic                             valid_b_q;
-  logic                             valid_c_q;
-  logic                             valid_d_q;
-  logic                             valid_e_q;
-  logic                             valid_f_q;
-  logic signed [         ACC_W-1:0] eps_acc_q;
-  logic signed [         ACC_W-1:0] gain_acc_q;
-  logic signed [        COEF_W-1:0] eps_q;
-  logic        [       COEF_FRAC:0] gain_q;
-  logic signed [ EPS_PRODUCT_W-1:0] eps_product_a_q;
-  logic signed [        DATA_W-1:0] i_a_q;
-  logic signed [        DATA_W-1:0] q_a_q;
-  logic signed [          Q1_W-1:0] q1_b_q;
-  logic signed [        DATA_W-1:0] i_b_q;
-  logic signed [GAIN_PRODUCT_W-1:0] gain_product_c_q;
-  logic signed [        DATA_W-1:0] i_c_q;
-  logic signed [          Q2_W-1:0] q2_c;
-  logic signed [        TERM_W-1:0] i_d_q;
-  logic signed [        TERM_W-1:0] q_d_q;
-  logic signed [        TERM_W-1:0] sum_d_q;
-  logic signed [        TERM_W-1:0] difference_d_q;
-  logic signed [     PARTIAL_W-1:0] phase_low_e_q;
-  logic signed [     PARTIAL_W-1:0] phase_high_e_q;
-  logic signed [     PARTIAL_W-1:0] gain_low_e_q;
-  logic signed [     PARTIAL_W-1:0] gain_high_e_q;
-  logic signed [       ERROR_W-1:0] phase_error_f_q;
-  logic signed [       ERROR_W-1:0] gain_error_f_q;
-  logic signed [         ACC_W-1:0] eps_next;
-  logic signed [         ACC_W-1:0] gain_next;
-  logic                             load;
-  logic signed [        COEF_W-1:0] restore_eps;
-  logic signed [        COEF_W-1:0] restore_gain_clamped;
+  logic                               valid_a_q;
+  logic                               valid_b_q;
+  logic                               valid_c_q;
+  logic                               valid_d_q;
+  logic                               valid_e_q;
+  logic                               valid_f_q;
+  logic signed [           ACC_W-1:0] eps_acc_q;
+  logic signed [           ACC_W-1:0] gain_acc_q;
+  logic signed [          COEF_W-1:0] eps_q;
+  logic        [         COEF_FRAC:0] gain_q;
+  logic signed [   EPS_PRODUCT_W-1:0] eps_product_a_q;
+  logic signed [          DATA_W-1:0] i_a_q;
+  logic signed [          DATA_W-1:0] q_a_q;
+  logic signed [            Q1_W-1:0] q1_b_q;
+  logic signed [          DATA_W-1:0] i_b_q;
+  logic signed [ GAIN_PART_LOW_W-1:0] gain_low_c_q;
+  logic signed [GAIN_PART_HIGH_W-1:0] gain_high_c_q;
+  logic signed [  GAIN_PRODUCT_W-1:0] gain_product_c;
+  logic signed [          DATA_W-1:0] i_c_q;
+  logic signed [            Q2_W-1:0] q2_c;
+  logic signed [          TERM_W-1:0] i_d_q;
+  logic signed [          TERM_W-1:0] q_d_q;
+  logic signed [          TERM_W-1:0] sum_d_q;
+  logic signed [          TERM_W-1:0] difference_d_q;
+  logic signed [       PARTIAL_W-1:0] phase_low_e_q;
+  logic signed [       PARTIAL_W-1:0] phase_high_e_q;
+  logic signed [       PARTIAL_W-1:0] gain_low_e_q;
+  logic signed [       PARTIAL_W-1:0] gain_high_e_q;
+  logic signed [         ERROR_W-1:0] phase_error_f_q;
+  logic signed [         ERROR_W-1:0] gain_error_f_q;
+  logic signed [           ACC_W-1:0] eps_next;
+  logic signed [           ACC_W-1:0] gain_next;
+  logic                               load;
+  logic signed [          COEF_W-1:0] restore_eps;
+  logic signed [          COEF_W-1:0] restore_gain_clamped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,15 +163,20 @@ module msh_iq_balance #(
     end
   end
 
-  // Gain on Q; the gain lies in [1/2, 2), so its sign and top bits are zero
+  // Gain on Q as two partial products on the gain's bits, summed with the rounding in the next
+  // clock, because one full product per clock missed 64 MHz. The gain lies in [1/2, 2), so it is
+  // taken unsigned.
   always_ff @(posedge clk) begin
     if (valid_b_q) begin
-      gain_product_c_q <= $signed({1'b0, gain_q}) * q1_b_q;
-      i_c_q            <= i_b_q;
+      gain_low_c_q  <= $signed({1'b0, gain_q[GAIN_LOW_W-1:0]}) * q1_b_q;
+      gain_high_c_q <= $signed({1'b0, gain_q[COEF_FRAC:GAIN_LOW_W]}) * q1_b_q;
+      i_c_q         <= i_b_q;
     end
   end
 
-  assign q2_c = Q2_W'((gain_product_c_q + GAIN_ROUND) >>> COEF_FRAC);
+  assign gain_product_c = (GAIN_PRODUCT_W'(gain_high_c_q) <<< GAIN_LOW_W)
+      + GAIN_PRODUCT_W'(gain_low_c_q);
+  assign q2_c = Q2_W'((gain_product_c + GAIN_ROUND) >>> COEF_FRAC);
 
   always_ff @(posedge clk) begin
     if (valid_c_q) begin
