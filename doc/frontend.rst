@@ -31,18 +31,18 @@ steps and leaves on ``cond_rsmp_sample`` exactly 10 clocks after its ``adc_valid
    next to the ADC's DC differ from a run with the removal disabled by 6 to 12 dB below the mean
    carrier power in the first compared symbols. Disabled, nothing is subtracted and the estimate
    is cleared by the samples.
-3. Blind I/Q correction (``cfg.iq_enable``) keeps I and corrects Q as
-   ``Qout = g * (Q - eps * I)``. Two loop integrators with a step of 2^-12 take ``I * Qout`` into
-   ``eps`` and ``I^2 - Qout^2`` into ``g``, so the corrected pair settles at ``E[I Qout] = 0`` and
-   ``E[I^2] = E[Qout^2]``. ``eps`` is clamped to plus or minus 1/2 and ``g`` to 1/2 up to 2.
-   Disabled, the multipliers take ``eps = 0`` and ``g = 1`` and the path is exact. The step is
-   small because the loops' jitter lands on every carrier as noise. A step of 2^-8 cost about
-   0.55 dB of MER at 25 dB SNR in the 2K rural runs at 5 and 8 MHz (``t2k_bw5_ra`` against
-   ``t2k_bw5_ra_nocond``). The price is a slow loop. Its
-   time constant is ``1 / (2^-12 P)`` samples for the phase and half that for the gain, where
-   ``P`` is ``E[I^2]`` over full scale squared. That is about 210,000 samples (13 ms) in the test
-   below, at a rail RMS of about -17 dBFS, and about 820,000 samples (51 ms) at the AGC's usual
-   -20 dBFS target.
+3. Blind I/Q correction (``cfg.iq_enable``) keeps I and corrects Q as ``Qout = g * (Q - eps * I)``.
+   Two loop integrators with a step of 2^-12 take ``I * Qout`` into ``eps`` and ``I^2 - Qout^2``
+   into ``g``, so the corrected pair settles at ``E[I Qout] = 0`` and ``E[I^2] = E[Qout^2]``.
+   ``eps`` is clamped to plus or minus 1/2 and ``g`` to 1/2 up to 2. Disabled, the multipliers take
+   ``eps = 0`` and ``g = 1`` and the path is exact. The gain multiply splits ``g`` at bit 8 into two
+   partial products, which are summed with the rounding in the next clock. The step is small because
+   the loops' jitter lands on every carrier as noise. A step of 2^-8 cost about 0.55 dB of MER at 25
+   dB SNR in the 2K rural runs at 5 and 8 MHz (``t2k_bw5_ra`` against ``t2k_bw5_ra_nocond``). The
+   price is a slow loop. Its time constant is ``1 / (2^-12 P)`` samples for the phase and half that
+   for the gain, where ``P`` is ``E[I^2]`` over full scale squared. That is about 210,000 samples
+   (13 ms) in the test below, at a rail RMS of about -17 dBFS, and about 820,000 samples (51 ms) at
+   the AGC's usual -20 dBFS target.
 4. The NCO derotates by ``e^{-j 2 pi phi}``. The 24-bit phase word of a sample is taken when it is
    accepted, and the accumulator then steps by ``cfg.nco_offset + word``, where ``word`` is the
    last ``track_cond_nco_freq`` taken by ``track_cond_nco_load``. A load in clock ``t`` is used from
