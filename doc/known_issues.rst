@@ -43,6 +43,14 @@ Failing tests and missed targets
        the same stimulus (one run each, outside the suite). So no single change causes it, and
        the seed sits at the bound either way. It is a regression of this release, keyed as a known
        issue so that the long list still reports it.
+   * - regression: ``acc_2k_g4_ra_move`` (``test-top-long``)
+     - The accuracy case of 2K GI 1/4 on the rural channel with a window move mid-run gives a
+       pooled MER of 12.90 dB against the model's 13.60 dB, beyond the 0.5 dB bound. At the start
+       of this release it read 13.54 dB. The run places the window 55 samples later 7.1
+       symbols after acquisition and takes the move of the timing step (+7) at 19.0 symbols. The
+       change that causes the loss has not been found; the candidates are the carrier loop's new
+       error and seed, the held pilots' slope turn and the window's restart rule (one long-list
+       run each on the design before the last two merges).
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
