@@ -78,27 +78,20 @@ Failing tests and missed targets
        with ``-46 100``). The stage figures are from one run's output against float variants of the
        model in a comparison that is not kept in the repository.
    * - equivalence of the routed netlist (``make eqcheck``)
-     - No routed netlist has yet been proven equal to its RTL as a whole. ``make eqcheck`` works
-       in two steps. The synthesis step passed: the hierarchical 2K netlist of ``make pnr``'s
-       synthesis was proven equal to the RTL in 635 s on two threads (9.2 GB), with the inner
-       stages as hints and the control rule off, and so was the one before the resampler and
-       acquisition pipelining was merged (1,231 s). The layout step, routed units against
-       synthesized units, has not passed on a routed netlist. The first layout run with the
-       units kept gave them 2,468 new port connections. The next, with module ports kept, left
-       unit outputs that the top leaves unread without a driver, because the stock floorplan
-       step removes the logic behind them (``pwr_track_cold_start``, ``win_all_tag[9]``,
-       ``cfg[497]``): four units passed (``msh_input_cond``, ``msh_resampler``,
-       ``msh_acquisition``, ``msh_equalizer``) and nine units and the top were refused. With module ports kept and that removal
-       skipped, the floorplan's netlist passed the jobs of all thirteen units (1 to 9 s each on
-       one thread), but the top's job was refused. A ``cfg`` bit fed the units through
-       two inverters in the top. The floorplan's repair removed the pair and moved the units'
-       loads onto the inverters' input net (``_4010_``) in the layout database, but the
-       hierarchical netlist it writes still connects the units' ports to the old net
-       (``_3348_``), which has no driver there. That flow was not run to a routed netlist.
-       Earlier, a flat job on the whole synthesized netlist compared no point in 900 s, and
-       unit jobs against the RTL without stages did not finish on the arithmetic units. This was
-       the second attempt at the target, so it stands as a miss. ``make gate-reset`` passed on
-       the flat 2K netlist earlier in this release and was not rerun on the hierarchical one.
+     - The routed 2K netlist is not yet proven equal to its RTL as a whole. ``make eqcheck`` works
+       in two steps, with the units kept as modules through synthesis and layout. On the layout of
+       ``make pnr`` at commit 7b4fe7e the synthesis step passed (the synthesized netlist against
+       the RTL, 474 s, with the inner stages as hints and the control rule off), and so did the
+       job of every one of the thirteen routed units against its synthesized unit (0 to 7 s
+       each). The top's job was refused: ``candidate-undriven-net``, a net of the top with no
+       source. A ``cfg`` bit fed the units through two inverters in the top, the floorplan's
+       repair removed the pair and moved the units' loads onto the inverters' input net in the
+       layout database, but the hierarchical netlist the router writes still connects the units'
+       ports to the old net, which has no driver. The wiring of the top is therefore the one
+       part of the routed netlist not proven. This was the second attempt at the target. Earlier
+       in the release a flat job compared no point in 900 s, and unit jobs against the RTL
+       without stages did not finish on the arithmetic units. ``make gate-reset`` passed on the
+       flat 2K netlist at the start of the release and was not rerun on the hierarchical one.
    * - coverage of the long list, and CI time
      - CI runs the suites and the quick top-level list once with coverage counters, beside the
        proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
