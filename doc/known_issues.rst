@@ -46,11 +46,17 @@ Failing tests and missed targets
    * - regression: ``acc_2k_g4_ra_move`` (``test-top-long``)
      - The accuracy case of 2K GI 1/4 on the rural channel with a window move mid-run gives a
        pooled MER of 12.90 dB against the model's 13.60 dB, beyond the 0.5 dB bound. At the start
-       of this release it read 13.54 dB. The run places the window 55 samples later 7.1
-       symbols after acquisition and takes the move of the timing step (+7) at 19.0 symbols. The
-       change that causes the loss has not been found; the candidates are the carrier loop's new
-       error and seed, the held pilots' slope turn and the window's restart rule (one long-list
-       run each on the design before the last two merges).
+       of this release it read 13.54 dB. The whole loss is one equalized value: symbol 28, carrier
+       1703 (the last data carrier), where the model's CSI is 0 and both the model and the design
+       clip at the output limit. The design gives 16-16j, the model 0.52-16j, for a sent
+       -0.32-0.95j, and the clipped real part adds about 265 of the symbol's 546 units of error
+       power. With that one value left out the design reads 14.18 dB against the model's 14.24
+       dB. The value flips with this release's seed of the carrier loop's integrator, which moves
+       the NCO word by 3 LSB (0.003 carrier spacing) around symbol 10: a copy without the seed
+       gives 2-16j there and passes at 13.52 dB, and on three other stimulus seeds the design
+       with and without the seed read the same to 0.01 dB. So no rule of the design is wrong, but
+       the pooled figure of this stimulus turns on one zero-CSI value. The copies were run
+       outside the suite, one run each.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
