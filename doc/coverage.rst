@@ -168,7 +168,7 @@ points.
    * - ``TPS_SYNDROME``
      - ``t2k_tps_syndrome``
    * - ``TPS_CHANGE``
-     - ``t2k_tps_change`` (long list)
+     - ``t2k_tps_change`` (quick list, so that CI reaches it)
 
 Four tests aim at one event each and read every event counter and ``IRQ_STATUS`` at the end of
 the run. Each lists the counts the specification gives for its stimulus in ``expect_events``, and
