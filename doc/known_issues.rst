@@ -15,8 +15,8 @@ Failing tests and missed targets
      - reason
    * - regression: ``t2k_sleep_agc`` (``test-top``)
      - The test passed before fine timing's placement after acquisition was added. The pooled MER
-       over its 11 compared symbols is 10.04 dB against the model's 10.59 dB, and the 6 symbols
-       after the wake give 12.09 dB against 11.82 dB. The 5 symbols before the sleep request were
+       over its 11 compared symbols is 9.94 dB against the model's 10.59 dB in this release's CI run
+       (10.04 dB before), and the 6 symbols after the wake give 11.88 dB against 11.82 dB. The 5 symbols before the sleep request were
        compared one by one with the reference, from the beats of one ``test-top`` run of the test.
        The first of them (A+6) was sampled with the window before the placement, which had the first
        path 59 samples into it, inside the ISI-free room, so nothing was dropped and the estimator
@@ -58,7 +58,8 @@ Failing tests and missed targets
        the pooled figure of this stimulus turns on one zero-CSI value. The copies were run
        outside the suite, one run each.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
-     - The pooled MER of the 2K GI 1/32 urban run is 12.63 dB against the model's 13.63 dB, beyond
+     - The pooled MER of the 2K GI 1/32 urban run is 12.58 dB against the model's 13.63 dB (12.63 dB
+       at the start of this release), beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
        carrier sets it. In the last symbol the estimate at ``k`` = 82 is about 10 LSB of the 14-bit
        format, 40 dB below the unit magnitude, and that carrier holds 280 of the symbol's 314 units
@@ -98,12 +99,13 @@ Failing tests and missed targets
        in the release a flat job compared no point in 900 s, and unit jobs against the RTL
        without stages did not finish on the arithmetic units. ``make gate-reset`` passed on the
        flat 2K netlist at the start of the release and was not rerun on the hierarchical one.
-   * - coverage of the long list, and CI time
-     - CI runs the suites and the quick top-level list once with coverage counters, beside the
-       proofs, and then the coverage report. The long list does not fit in CI time, so its coverage
-       is only in ``make coverage``, which has not finished a run on this release. The 40-minute CI
-       time on eight cores has not been shown: the one timed ``.ci/run`` shared the machine with
-       other jobs and took 77 minutes before the mutants (README).
+   * - CI time
+     - CI runs the suites and the quick top-level list once with coverage counters, the proofs
+       beside them, the coverage report and the mutants. The long list and the other builds'
+       zero-count coverage points are left to ``make coverage``, which has not run end to end on
+       this release. The 40-minute CI time on eight cores has not been shown: the one whole
+       ``.ci/run`` of this release took 59 minutes on a machine shared with a second CI run and
+       other jobs, 27 minutes of it in the suites and 30 in the mutants (``dv/coverage``).
 
 
 Features not yet built
