@@ -231,7 +231,6 @@ module msh_ce_freq_interp
   end
 
   // F2 and F3: I products, then Q products
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_valid_q <= 1'b0;
