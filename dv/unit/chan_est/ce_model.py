@@ -163,13 +163,14 @@ class Stream:
 
     def __init__(self, mode, profile, windows, seed, offset=0, pilot_phase=1, snr_db=35.0,
                  first_count=0, boost=BOOST, search_walks=0, skips=None, phase_step=0,
-                 phase_pulses=True, phase_slope=0):
+                 phase_pulses=True, phase_slope=0, first_path=0.0):
         """skips: symbol index -> symbols never sent before it (the count and the channel move
         on by that many). phase_step: common phase step per symbol in 2^-16 turns, as a carrier
         loop leaves it while it settles. phase_pulses: the tracking unit's step is sent before
         every symbol; without it the estimator must measure the step itself. phase_slope: the
         phase difference per symbol between bins K/4 and -K/4 in 2^-16 turns, the timing drift a
-        sampling loop leaves while it pulls in."""
+        sampling loop leaves while it pulls in. first_path: samples added to every path's delay,
+        which puts the first path that far into the window without telling the estimator."""
         window_phase_check()
         self.boost = boost
         self.search_walks = search_walks
@@ -207,7 +208,7 @@ class Stream:
             channel = np.zeros(self.k, dtype=complex) + 0j
             for path, (delay, _, doppler) in enumerate(paths):
                 channel += gains[path] * np.exp(1j * (phases[path] + 2 * np.pi * doppler * time)) \
-                    * np.exp(-2j * np.pi * self.bins * delay / self.n_fft)
+                    * np.exp(-2j * np.pi * self.bins * (delay + first_path) / self.n_fft)
             channel *= np.exp(2j * np.pi * (phase_step + phase_slope * self.bins / (self.k / 2.0))
                               * time / 65536.0)
             noise = (rng.standard_normal(self.k) + 1j * rng.standard_normal(self.k)) \
