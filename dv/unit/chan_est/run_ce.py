@@ -32,7 +32,14 @@ MSE_BOUND_DB = 0.1
 # interpolation where a case asks for it
 WAKE_DRAINS = 3
 WAKE_SYMBOLS = 8
-WAKE_MER_BOUND_DB = 0.5
+MER_BOUND_DB = 0.5
+
+# Equalized I/Q in the output format, Z * 2^11 in 16 bits. A data carrier at the limit in the
+# design or in the model leaves both MER pools, and the design may reach it where the model does
+# not on one compared data carrier in SATURATION_RATIO (at least one)
+OUT_FRAC = 11
+OUT_MAX = 2 ** 15 - 1
+SATURATION_RATIO = 5000
 
 # A deep-fade case must hold estimates this far below the format's unit magnitude 2^(CE_W-4)
 NULL_DEPTH = 2.0 ** -5
@@ -256,6 +263,68 @@ def expected_valid(stream, accepted, count):
             for k in range(stream.k)]
 
 
+def equalize(received, estimate):
+    """Y / H, zero where the estimate is zero, as the equalizer sends such a carrier."""
+    z = np.zeros(len(received), dtype=complex)
+    usable = estimate != 0
+    z[usable] = received[usable] / estimate[usable]
+    return z
+
+
+def output_format(z):
+    """Equalized values rounded to the output format, and where they sit at its limit."""
+    re = np.clip(np.round(z.real * 2 ** OUT_FRAC), -OUT_MAX - 1, OUT_MAX)
+    im = np.clip(np.round(z.imag * 2 ** OUT_FRAC), -OUT_MAX - 1, OUT_MAX)
+    limit = (re >= OUT_MAX) | (re <= -OUT_MAX - 1) | (im >= OUT_MAX) | (im <= -OUT_MAX - 1)
+    return (re + 1j * im) / 2 ** OUT_FRAC, limit
+
+
+class MerPools:
+    """Pooled MER of equalized data carriers, design against model, without the carriers that
+    either one puts at the output format's limit."""
+
+    def __init__(self):
+        self.error = {"design": 0.0, "model": 0.0}
+        self.power = 0.0
+        self.compared = 0
+        self.saturated = {"both": 0, "design": 0, "model": 0}
+        self.last = (float("nan"), float("nan"))
+
+    def add(self, z_design, z_model, sent, mask):
+        design, design_limit = output_format(z_design[mask])
+        model, model_limit = output_format(z_model[mask])
+        sent = sent[mask]
+        kept = ~(design_limit | model_limit)
+        self.compared += int(np.sum(mask))
+        self.saturated["both"] += int(np.sum(design_limit & model_limit))
+        self.saturated["design"] += int(np.sum(design_limit & ~model_limit))
+        self.saturated["model"] += int(np.sum(model_limit & ~design_limit))
+        power = np.sum(np.abs(sent[kept]) ** 2)
+        errors = [np.sum(np.abs(z[kept] - sent[kept]) ** 2) for z in (design, model)]
+        self.error["design"] += errors[0]
+        self.error["model"] += errors[1]
+        self.power += power
+        self.last = tuple(10 * np.log10(power / e) for e in errors)
+
+    def mer(self, key):
+        return 10 * np.log10(self.power / self.error[key])
+
+    def allowed(self):
+        return max(1, self.compared // SATURATION_RATIO)
+
+    def saturation_text(self, model_name="model"):
+        return ("%d data carriers compared, left out at the output limit: %d in both, %d in the "
+                "design alone (%d allowed), %d in the %s alone" % (
+                    self.compared, self.saturated["both"], self.saturated["design"],
+                    self.allowed(), self.saturated["model"], model_name))
+
+    def check(self, failures, where):
+        if self.saturated["design"] > self.allowed():
+            failures.append("%s: %d data carriers at the output limit in the design alone, %d "
+                            "allowed in %d" % (where, self.saturated["design"], self.allowed(),
+                                               self.compared))
+
+
 def wake_report(case, stream, est, symbols, segments, failures):
     """First valid output after every start, and the MER of the first outputs after each
     invalidate against the reference receiver's two-sided time interpolation (dv/model)."""
@@ -287,7 +356,7 @@ def wake_report(case, stream, est, symbols, segments, failures):
     index_of = {s["count"]: i for i, s in enumerate(stream.symbols)}
     true_of = {exp["count"]: np.array([row[5] for row in exp["rows"]]) for exp in est.outputs}
     for start in case["invalidate"]:
-        design_err = ref_err = power = 0.0
+        pools = MerPools()
         per_symbol = []
         estimate_error = []
         for got in symbols:
@@ -300,19 +369,10 @@ def wake_report(case, stream, est, symbols, segments, failures):
             sym = stream.symbols[i]
             data = ~(sym["scattered"] | stream.continual | stream.tps)
             rows = np.array(got["rows"])
-            # the equalizer sends a carrier whose estimate is zero as zero
             chan = rows[:, 3] + 1j * rows[:, 4]
-            z = np.zeros(len(rows), dtype=complex)
-            usable = chan != 0
-            z[usable] = (rows[usable, 1] + 1j * rows[usable, 2]) / chan[usable]
-            z_ref = carriers[i] / h_ref[i]
-            tx = sym["tx"]
-            e_design = np.sum(np.abs(z[data] - tx[data]) ** 2)
-            e_ref = np.sum(np.abs(z_ref[data] - tx[data]) ** 2)
-            p = np.sum(np.abs(tx[data]) ** 2)
-            per_symbol.append("%.2f/%.2f" % (10 * np.log10(p / e_design),
-                                             10 * np.log10(p / e_ref)))
-            design_err, ref_err, power = design_err + e_design, ref_err + e_ref, power + p
+            pools.add(equalize(rows[:, 1] + 1j * rows[:, 2], chan),
+                      equalize(carriers[i], h_ref[i]), sym["tx"], data)
+            per_symbol.append("%.2f/%.2f" % pools.last)
             # estimate error against the true channel, each in its own window reference
             true_design = true_of[got["tag"][0]]
             true_ref = sym["channel"] * m.CARRIER_SCALE * np.exp(
@@ -325,17 +385,18 @@ def wake_report(case, stream, est, symbols, segments, failures):
             failures.append("%d outputs compared after the invalidate, %d needed" % (
                 len(per_symbol), WAKE_SYMBOLS))
             continue
-        design = 10 * np.log10(power / design_err)
-        reference_mer = 10 * np.log10(power / ref_err)
+        design, reference_mer = pools.mer("design"), pools.mer("model")
+        lines.append(pools.saturation_text("reference"))
+        pools.check(failures, "after the invalidate")
         lines.append("MER of the first %d outputs after the invalidate %.2f dB, reference %.2f "
                      "dB, loss %.2f dB (per symbol, design/reference: %s)" % (
                          WAKE_SYMBOLS, design, reference_mer, reference_mer - design,
                          " ".join(per_symbol)))
         lines.append("estimate error against the true channel, dB, design/reference: %s" % (
             " ".join(estimate_error)))
-        if case.get("wake_mer_check") and design < reference_mer - WAKE_MER_BOUND_DB:
+        if case.get("wake_mer_check") and design < reference_mer - MER_BOUND_DB:
             failures.append("MER after the invalidate %.2f dB, reference %.2f dB, more than "
-                            "%.1f dB below" % (design, reference_mer, WAKE_MER_BOUND_DB))
+                            "%.1f dB below" % (design, reference_mer, MER_BOUND_DB))
     return lines
 
 
