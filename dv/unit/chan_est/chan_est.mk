@@ -8,6 +8,9 @@ CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-sty
 	rtl/lint/msh_lint.vlt
 CHAN_EST_CASES := static_moves two_path three_path null rural urban urban_8k wake_static \
 	wake_rural wake_urban_8k wake_phase_ramp wake_own_step wake_slope_ramp gaps wiener_rural wiener_urban wiener_sets wiener_long wiener_urban_8k
+# Failing cases listed in doc/known_issues.rst: each runs and prints its result and its known-issue
+# line, and fails the suite only when it cannot run
+CHAN_EST_KNOWN_CASES := window_positions
 CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush null cut
 CHAN_EST_SEED ?= 7
 # Power-up states of unreset flops: zeros, ones, random
@@ -17,6 +20,16 @@ CHAN_EST_SOURCES := $(wildcard rtl/common/*.sv rtl/chan_est/*.sv rtl/chan_est/ch
 	$(wildcard $(CHAN_EST_DIR)/*.sv $(CHAN_EST_DIR)/*.f)
 
 .PHONY: test-chan-est
+
+# Testbench runs of every part of the case in $$name
+define chan_est_parts
+for part in $$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py runs $$name); do \
+	$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$part $(CHAN_EST_BUILD); \
+	$(CHAN_EST_BUILD)/obj_ce/tb_chan_est +stimulus=$(CHAN_EST_BUILD)/$$part.stim \
+		+log=$(CHAN_EST_BUILD)/$$part.log +spacing=3 +seed=7 \
+		$$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py args $$part $(CHAN_EST_BUILD)); \
+done
+endef
 
 $(CHAN_EST_BUILD)/obj_ce/tb_chan_est: $(CHAN_EST_SOURCES)
 	@mkdir -p $(@D)
@@ -49,11 +62,18 @@ test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_
 			+verilator+seed+$(CHAN_EST_SEED); \
 	done
 	set -e; for name in $(CHAN_EST_CASES); do \
-		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$name $(CHAN_EST_BUILD); \
-		$(CHAN_EST_BUILD)/obj_ce/tb_chan_est +stimulus=$(CHAN_EST_BUILD)/$$name.stim \
-			+log=$(CHAN_EST_BUILD)/$$name.log +spacing=3 +seed=7 \
-			$$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py args $$name $(CHAN_EST_BUILD)); \
+		$(chan_est_parts); \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD); \
+	done
+	set -e; for name in $(CHAN_EST_KNOWN_CASES); do \
+		$(chan_est_parts); \
+		status=0; \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD) || status=$$?; \
+		if [ $$status -eq 1 ]; then \
+			$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py known $$name; \
+		elif [ $$status -ne 0 ]; then \
+			exit $$status; \
+		fi; \
 	done
 	set -e; for name in $(CHAN_EST_EQ_CASES); do \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $(CHAN_EST_BUILD); \

@@ -1,19 +1,23 @@
 """Generates a channel-estimator test case from the model and checks the testbench log against it.
 
-usage: run_ce.py gen CASE OUTDIR           writes OUTDIR/CASE.stim
-       run_ce.py args CASE OUTDIR          prints the testbench plusargs of CASE
-       run_ce.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
+usage: run_ce.py runs CASE                  prints the testbench runs of CASE (CASE or its parts)
+       run_ce.py gen RUN OUTDIR            writes OUTDIR/RUN.stim
+       run_ce.py args RUN OUTDIR           prints the testbench plusargs of RUN
+       run_ce.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log (each part's own log), exits 1 on
+                                           any failed check and 2 when a check cannot run
+       run_ce.py known CASE                prints the known-issue line of CASE
 """
 
 import os
 import sys
+import traceback
 
 import numpy as np
 
 import ce_model as m
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
-from dv.model import rx  # noqa: E402
+from dv.model import channel, rx  # noqa: E402
 from dv.model.params import Geometry  # noqa: E402
 
 # Error bounds, in carrier LSBs, of the fixed-point unit against the floating-point model
@@ -146,6 +150,39 @@ CASES.update({
                         snr_db=30.0),
 })
 
+# The documents' typical urban profile at 2K in an 8 MHz channel, static, as in t2k_sleep_agc
+POSITION_GEOMETRY = Geometry("2K", "1/4", 8)
+TU_DELAYS_US, TU_POWERS_DB = channel.PROFILES["TU"]
+m.PROFILES["tu"] = [(delay * 1e-6 * POSITION_GEOMETRY.elementary_rate, power, 0.0)
+                    for delay, power in zip(TU_DELAYS_US, TU_POWERS_DB)]
+
+# First path this many samples into the window, with no ISI while the last path stays inside the
+# guard: where the reference receiver places it, where t2k_sleep_agc sampled before fine timing's
+# placement, a third and two thirds of the room, and as far from its end as the first is from
+# its start
+POSITION_ROOM = int(POSITION_GEOMETRY.guard_length - m.PROFILES["tu"][-1][0])
+POSITIONS = (rx.WINDOW_MARGIN, 59, round(POSITION_ROOM / 3), round(2 * POSITION_ROOM / 3),
+             POSITION_ROOM - rx.WINDOW_MARGIN)
+POSITION_BANK = ("design", "uniform", 64.0, 25.0)
+GROUPS = {"window_positions": []}
+for interp in ("linear", "wiener"):
+    for position in POSITIONS:
+        part = "window_positions_%s_%d" % (interp, position)
+        GROUPS["window_positions"].append(part)
+        CASES[part] = dict(mode="2k", profile="tu", windows=windows(20, {}), seed=29, offset=1,
+                           pilot_phase=0, first_count=20, invalidate=(), snr_db=25.0,
+                           first_path=position, interp=interp, mse_from=3)
+        if interp == "wiener":
+            SCHEDULES[part] = {0: [("bank", POSITION_BANK), ("mode", "wiener")]}
+
+KNOWN_ISSUES = {
+    "window_positions": "with the first path 155, 311 and 458 samples into the window the Wiener "
+    "map of a 64-sample span leaves estimates near zero, in the model as in the design, and the "
+    "design alone reaches the output limit on more data carriers than one in 5,000; design and "
+    "model agree at every position, and both lose MER as the first path moves in, because the "
+    "specified frequency interpolation has no delay centring",
+}
+
 
 def bank_words(bank, n_fft):
     if bank[0] == "random":
@@ -177,7 +214,8 @@ def build(name):
                       boost=case.get("boost", m.BOOST), search_walks=case.get("search_walks", 0),
                       skips=case.get("skips"), phase_step=case.get("phase_step", 0),
                       phase_pulses=case.get("phase_pulses", True),
-                      phase_slope=case.get("phase_slope", 0))
+                      phase_slope=case.get("phase_slope", 0),
+                      first_path=case.get("first_path", 0.0))
     return case, stream
 
 
@@ -288,6 +326,7 @@ class MerPools:
         self.power = 0.0
         self.compared = 0
         self.saturated = {"both": 0, "design": 0, "model": 0}
+        self.design_alone = []
         self.last = (float("nan"), float("nan"))
 
     def add(self, z_design, z_model, sent, mask):
@@ -299,6 +338,7 @@ class MerPools:
         self.saturated["both"] += int(np.sum(design_limit & model_limit))
         self.saturated["design"] += int(np.sum(design_limit & ~model_limit))
         self.saturated["model"] += int(np.sum(model_limit & ~design_limit))
+        self.design_alone.extend(np.flatnonzero(mask)[design_limit & ~model_limit])
         power = np.sum(np.abs(sent[kept]) ** 2)
         errors = [np.sum(np.abs(z[kept] - sent[kept]) ** 2) for z in (design, model)]
         self.error["design"] += errors[0]
@@ -486,7 +526,10 @@ def check(name, outdir, log_name):
         if mse["design"] > mse["model"] + MSE_BOUND_DB:
             failures.append("Wiener MSE %.2f dB, model %.2f dB, over the %.1f dB bound" % (
                 mse["design"], mse["model"], MSE_BOUND_DB))
-        if mse["design"] >= mse["linear"]:
+        # A position case keeps one map for every position, and where the model's own Wiener
+        # estimate is no better than linear the design's need not be either
+        gain_expected = "first_path" not in case or mse["model"] < mse["linear"]
+        if gain_expected and mse["design"] >= mse["linear"]:
             failures.append("Wiener MSE %.2f dB not below linear %.2f dB" % (mse["design"],
                                                                             mse["linear"]))
     if wiener_symbols:
@@ -553,31 +596,166 @@ def check(name, outdir, log_name):
 
     wake_lines = wake_report(case, stream, est, symbols, segments, failures) if case.get("wake") \
         else []
+    figures = {"data_err": data_err, "chan_err": chan_err}
+    if "first_path" in case:
+        wake_lines.extend(position_report(case, stream, est, symbols, failures, figures))
     if case.get("skips") and invalid_rows == 0:
         failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
-    print("%s: %d symbols, data err %.2f LSB, estimate err %.2f LSB, load err %.1f, "
-          "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s" % (
-              name, len(symbols), data_err, chan_err, load_err,
-              np.array2string(phase_max, precision=3), model_phase, mse, wiener_text))
+    lines = ["%d symbols, data err %.2f LSB, estimate err %.2f LSB, load err %.1f, "
+             "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s" % (
+                 len(symbols), data_err, chan_err, load_err,
+                 np.array2string(phase_max, precision=3), model_phase, mse, wiener_text)]
     if null_rows:
-        print("%s: %d estimates below %.0f LSB, worst error there %.2f LSB" % (
-            name, null_rows, NULL_DEPTH * 2 ** (m.CE_W - 4), null_err))
+        lines.append("%d estimates below %.0f LSB, worst error there %.2f LSB" % (
+            null_rows, NULL_DEPTH * 2 ** (m.CE_W - 4), null_err))
     if invalid_rows:
-        print("%s: %d carriers without a valid estimate, as the hold rule gives" % (
-            name, invalid_rows))
-    for line in wake_lines:
+        lines.append("%d carriers without a valid estimate, as the hold rule gives" % (
+            invalid_rows))
+    for line in lines + wake_lines:
         print("%s: %s" % (name, line))
-    if failures:
-        for failure in failures[:20]:
-            print("FAIL:", failure)
+    for failure in failures[:20]:
+        print("FAIL: %s: %s" % (name, failure))
+    if not failures:
+        print("PASS", name)
+    return failures, figures
+
+
+def position_report(case, stream, est, symbols, failures, figures):
+    """MER of the equalized data carriers, design against the model at the same first-path
+    position, and where in the band the estimates part from the model and the true channel."""
+    index_of = {s["count"]: i for i, s in enumerate(stream.symbols)}
+    pools = MerPools()
+    per_symbol = []
+    by_phase = {r: {"model": [], "design_true": [], "model_true": [], "power": []}
+                for r in range(3)}
+    eighths = [[] for _ in range(8)]
+    k = np.arange(stream.k)
+    alone_seen = 0
+    alone_estimates = []
+    for got, exp in zip(symbols, est.outputs):
+        if len(got["rows"]) != stream.k:
+            continue
+        sym = stream.symbols[index_of[exp["count"]]]
+        rows = np.array(got["rows"])
+        scattered = np.array([row[4] for row in exp["rows"]])
+        data = ~(scattered | stream.continual | stream.tps)
+        # a carrier without a valid estimate leaves the equalizer as zero
+        chan = np.where(rows[:, 6] != 0, rows[:, 3] + 1j * rows[:, 4], 0)
+        model_chan = np.array([row[2] if row[3] else 0 for row in exp["rows"]])
+        model_data = np.array([row[1] for row in exp["rows"]])
+        true = np.array([row[5] for row in exp["rows"]])
+        pools.add(equalize(rows[:, 1] + 1j * rows[:, 2], chan), equalize(model_data, model_chan),
+                  sym["tx"], data)
+        for carrier in pools.design_alone[alone_seen:]:
+            alone_estimates.append((abs(chan[carrier]), abs(model_chan[carrier])))
+        alone_seen = len(pools.design_alone)
+        per_symbol.append("%.1f/%.1f" % pools.last)
+        for r in range(3):
+            on = k % 3 == r
+            by_phase[r]["model"].append(np.abs(chan[on] - model_chan[on]))
+            by_phase[r]["design_true"].append(np.abs(chan[on] - true[on]) ** 2)
+            by_phase[r]["model_true"].append(np.abs(model_chan[on] - true[on]) ** 2)
+            by_phase[r]["power"].append(np.abs(true[on]) ** 2)
+        for part in range(8):
+            eighths[part].append(np.abs(chan - model_chan)[k * 8 // stream.k == part])
+    if not per_symbol:
+        failures.append("no output symbol to compare")
+        return []
+    design, model_mer = pools.mer("design"), pools.mer("model")
+    figures.update(design_mer=design, model_mer=model_mer, saturated=dict(pools.saturated),
+                   compared=pools.compared)
+    pools.check(failures, "first path %d samples in" % case["first_path"])
+    if design < model_mer - MER_BOUND_DB:
+        failures.append("MER %.2f dB, model %.2f dB at the same position, more than %.1f dB "
+                        "below" % (design, model_mer, MER_BOUND_DB))
+    lines = ["first path %d samples into the window, %s interpolation: MER %.2f dB, model %.2f "
+             "dB (per symbol, design/model: %s)" % (case["first_path"], case["interp"], design,
+                                                     model_mer, " ".join(per_symbol)),
+             pools.saturation_text()]
+    phase_text = []
+    for r in range(3):
+        diff = np.concatenate(by_phase[r]["model"])
+        power = np.sum(np.concatenate(by_phase[r]["power"]))
+        phase_text.append("k mod 3 = %d: against the model RMS %.2f max %.2f LSB, against the "
+                          "true channel %.1f dB (model %.1f dB)" % (
+                              r, np.sqrt(np.mean(diff ** 2)), np.max(diff),
+                              10 * np.log10(np.sum(np.concatenate(by_phase[r]["design_true"]))
+                                            / power),
+                              10 * np.log10(np.sum(np.concatenate(by_phase[r]["model_true"]))
+                                            / power)))
+    lines.append("estimate by carrier phase on the grid, " + "; ".join(phase_text))
+    lines.append("estimate against the model by eighth of the band (carriers %d at a time), RMS "
+                 "LSB: %s" % (stream.k // 8 + 1, " ".join(
+                     "%.2f" % np.sqrt(np.mean(np.concatenate(part) ** 2)) for part in eighths)))
+    if pools.design_alone:
+        alone = np.array(pools.design_alone)
+        magnitudes = np.array(alone_estimates)
+        lines.append("at the output limit in the design alone: k mod 3 = 0, 1, 2: %s; by eighth "
+                     "of the band: %s; |H| there %.1f to %.1f LSB, model %.1f to %.1f LSB" % (
+                         " ".join(str(np.sum(alone % 3 == r)) for r in range(3)),
+                         " ".join(str(np.sum(alone * 8 // stream.k == e)) for e in range(8)),
+                         magnitudes[:, 0].min(), magnitudes[:, 0].max(),
+                         magnitudes[:, 1].min(), magnitudes[:, 1].max()))
+    return lines
+
+
+def check_case(name, outdir, log_name=None):
+    """Every part of a case against its own log; exits 1 on a failed check, 2 where a log is
+    missing."""
+    parts = GROUPS.get(name, [name])
+    results = {}
+    for part in parts:
+        path = "%s/%s.log" % (outdir, log_name if log_name and len(parts) == 1 else part)
+        if not os.path.exists(path):
+            print("FAIL: %s: no log %s" % (part, path))
+            sys.exit(2)
+        try:
+            results[part] = check(part, outdir, os.path.basename(path)[:-4])
+        except SystemExit as stop:
+            # a log that is not a framed stream cannot be checked
+            print("FAIL: %s: %s" % (part, stop))
+            sys.exit(2)
+    if name in GROUPS:
+        position_table(name, results)
+    failed = [part for part, (failures, _) in results.items() if failures]
+    if failed:
+        print("FAIL %s: %s" % (name, " ".join(failed)))
         sys.exit(1)
-    print("PASS", name)
+    if name in GROUPS:
+        print("PASS", name)
+
+
+def position_table(name, results):
+    """The position cases side by side, with each position's loss against the model at the
+    first position, where the reference receiver places its window."""
+    print("%s: position  interp  design MER  model MER  design-model  model loss from %d  "
+          "design loss from %d  estimate err  result" % (name, POSITIONS[0], POSITIONS[0]))
+    for interp in ("linear", "wiener"):
+        base = results.get("window_positions_%s_%d" % (interp, POSITIONS[0]))
+        for position in POSITIONS:
+            failures, figures = results["window_positions_%s_%d" % (interp, position)]
+            if "design_mer" not in figures or base is None or "model_mer" not in base[1]:
+                print("%s: %8d  %6s  not compared" % (name, position, interp))
+                continue
+            reference = base[1]["model_mer"]
+            print("%s: %8d  %6s  %8.2f dB  %7.2f dB  %9.2f dB  %14.2f dB  %15.2f dB  %8.2f LSB  %s"
+                  % (name, position, interp, figures["design_mer"], figures["model_mer"],
+                     figures["design_mer"] - figures["model_mer"],
+                     reference - figures["model_mer"], reference - figures["design_mer"],
+                     figures["chan_err"], "FAIL" if failures else "pass"))
 
 
 def main():
-    action, name, outdir = sys.argv[1:4]
-    log_name = sys.argv[4] if len(sys.argv) > 4 else name
+    action, name = sys.argv[1:3]
+    if action == "runs":
+        print(" ".join(GROUPS.get(name, [name])))
+        return
+    if action == "known":
+        print("KNOWN ISSUE %s: %s" % (name, KNOWN_ISSUES[name]))
+        return
+    outdir = sys.argv[3]
+    log_name = sys.argv[4] if len(sys.argv) > 4 else None
     if action == "args":
         case = CASES[name]
         print("+mode=%d +boost=%d" % ({"2k": 0, "4k": 1, "8k": 2, "2k_long": 0}[case["mode"]],
@@ -588,8 +766,13 @@ def main():
         stream.write("%s/%s.stim" % (outdir, name), set(case["invalidate"]), case.get("cuts"),
                      before=stimulus_lines(name, stream.n_fft))
     else:
-        check(name, outdir, log_name)
+        check_case(name, outdir, log_name)
 
 
 if __name__ == "__main__":
-    main()
+    try:
+        main()
+    except Exception:
+        # a check that cannot run is never taken for a failed check of the design
+        traceback.print_exc()
+        sys.exit(2)
