@@ -323,6 +323,11 @@ the same ramp with no step sent, so the      0.5 dB below    0.86 dB    ``wake_o
 estimator's own step turns the held pilots   the reference   above      (static, 25 dB)
 the sent ramp with a phase slope of 2,662    0.5 dB below    0.77 dB    ``wake_slope_ramp``
 (a timing drift of 0.1 sample a symbol)      the reference   above      (static, 25 dB)
+MER at every first-path position against     0.5 dB below    0.02 dB    ``window_positions``
+the model at the same position               the model       below      (urban, 25 dB)
+data carriers of an MER comparison at the    1 in 5,000      1 of       ``window_positions``,
+equalized output limit in the design alone   compared, at    25,490     linear at 311 samples (the
+                                             least 1                    Wiener runs from 155 fail)
 valid flag of every carrier against the      exact           exact      every linear-mode symbol;
 hold rule                                                               ``gaps`` has 4,261 carriers
                                                                         without an estimate
@@ -382,8 +387,10 @@ between the eighth and the ninth, with a window move among the first outputs. Th
 estimate error against the true channel, relative to the channel power, of the first four outputs
 after the invalidate, against the reference receiver's two-sided interpolation of the same
 carriers, and the MER of the first eight outputs. Zero-forcing MER is set by the deepest fades, so
-it is well below the SNR and varies from symbol to symbol. In ``wake_urban_8k`` the reference is
-the worse one because one of its estimates is near zero. Only ``wake_static`` is held to the bound.
+it is well below the SNR and varies from symbol to symbol. An MER comparison leaves out every data
+carrier whose equalized I or Q, ``round(Z * 2^11)`` in 16 bits as the equalizer forms it, is at
+the limit in the design or in the reference. In ``wake_urban_8k`` two of the reference's carriers
+are left out, where one of its estimates is near zero. Only ``wake_static`` is held to the bound.
 These three cases send no step from the tracking unit, so their held pilots are turned back by the
 estimator's own step, which the model computes by the same rule from the same carriers.
 
@@ -392,8 +399,51 @@ case              channel        first   second  third   fourth  reference MER d
 ================= ============== ======= ======= ======= ======= ========= =====================
 ``wake_static``   static, 2K     -28.1   -29.0   -29.8   -30.4   -30.5     14.45 / 14.55 dB
 ``wake_rural``    rural, 2K      -24.6   -27.3   -29.5   -30.4   -30.8     16.30 / 16.68 dB
-``wake_urban_8k`` urban, 8K      -21.1   -24.7   -28.5   -30.4   -30.5     11.99 / 11.16 dB
+``wake_urban_8k`` urban, 8K      -21.1   -24.7   -28.5   -30.4   -30.5     12.20 / 13.32 dB
 ================= ============== ======= ======= ======= ======= ========= =====================
+
+``window_positions`` runs the documents' typical urban profile, static, in 2K at GI 1/4 as in
+``t2k_sleep_agc``, at 25 dB, with every path delayed so that the first path lies 8, 59, 155, 311 or
+458 samples into the window. The last path comes 46 samples after the first, so the window is free
+of ISI up to 466 samples. The reference receiver places its window 8 samples before the first
+path, and ``t2k_sleep_agc`` sampled with the first path 59 samples in before fine timing's
+placement. The estimator is not told the position, and the window word stays the same. Each
+position runs once with linear interpolation and once with the Wiener map of ``wiener_urban_8k``
+(uniform over 64 samples, 25 dB), and each run is checked against the model fed the same
+carriers, with the bounds of the table above. The MER is pooled over the 17 outputs of a run, the
+first three of which hold pilots.
+
+===== ====== ========= ========= =============== ======== =============================
+first interp design    model     model loss from estimate result
+path         MER       MER       8 samples       error
+===== ====== ========= ========= =============== ======== =============================
+8     linear 19.36 dB  19.36 dB  0               1.59 LSB pass
+59    linear 18.31 dB  18.32 dB  1.04 dB         1.59 LSB pass
+155   linear 10.06 dB  10.07 dB  9.29 dB         1.59 LSB pass
+311   linear -6.15 dB  -6.15 dB  25.51 dB        1.55 LSB pass
+458   linear -5.65 dB  -5.65 dB  25.01 dB        1.50 LSB pass
+8     Wiener 19.82 dB  19.82 dB  0               1.48 LSB pass
+59    Wiener 16.92 dB  16.94 dB  2.88 dB         1.52 LSB pass
+155   Wiener -16.92 dB -16.92 dB 36.75 dB        1.52 LSB fails, 46 at the limit alone
+311   Wiener -19.38 dB -19.38 dB 39.20 dB        1.55 LSB fails, 115 at the limit alone
+458   Wiener -15.78 dB -15.78 dB 35.60 dB        1.50 LSB fails, 12 at the limit alone
+===== ====== ========= ========= =============== ======== =============================
+
+The design follows the model at every position, and the model itself loses MER as the first path
+moves in. The frequency interpolation weights the grid values with real coefficients and takes no
+delay out first, and a delay of ``d`` samples turns the channel by ``2 pi 3 d / N`` from one grid
+position to the next. The carriers on the grid keep -28.5 dB of estimate error against the true
+channel at every position in linear mode, while those between grid positions (``k mod 3`` of 1
+and 2) read -30.9, -25.4, -12.2, -2.0 and +2.6 dB at the five positions. The Wiener map is the
+best real filter for its profile mirrored about zero delay, so it is matched to delays of up to
+64 samples. It loses 2.9 dB at 59 samples, and from 155 on its estimates have about as much error
+as the channel has power (-1.2, -0.9 and +0.2 dB), with 890, 1,713 and 453 of them below 8 LSB.
+There the design and the model both put 1,316, 1,737 and 86 data carriers at the output limit.
+The design alone reaches it on 46, 115 and 12 of 25,490 and the model alone on 54, 98 and 8, from
+estimates of 1.4 to 27 LSB that differ by rounding, which is more than the one in 5,000
+allowed. The difference from the model is spread
+evenly over the band (0.55 to 0.59 LSB RMS in every eighth and every carrier phase). The case
+therefore fails and runs as a known issue (``CHAN_EST_KNOWN_CASES``).
 
 ``gaps`` leaves out four symbols twice in a row, so that one symbol has no neighbour within three
 symbols on either side and three of its classes have no pilot.

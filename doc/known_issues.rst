@@ -28,6 +28,20 @@ Failing tests and missed targets
        symbols. The reference's own pooled MER over the 5 symbols moves from 9.30 to 9.79 dB with
        its window margin (4 to 12 samples), so a pool this small and this faded is a fragile
        comparison. Nothing was changed for it.
+   * - ``window_positions`` (``test-chan-est``, run from ``CHAN_EST_KNOWN_CASES``)
+     - With the first path 155, 311 or 458 samples into the window, the Wiener map of a 64-sample
+       span gives estimates with about as much error as the channel has power, in the model as in
+       the design, and the design alone puts 46, 115 and 12 of 25,490 data carriers at the
+       equalized output limit where one in 5,000 is allowed (the model alone 54, 98 and 8). At
+       every position the design agrees with the model within 0.02 dB of MER and 1.59 LSB. Both
+       lose MER as the first path moves into the window, because the specified frequency
+       interpolation takes no delay out before it weights the grid values. Against the first path
+       at 8 samples, linear interpolation loses 1.04 dB at 59 samples and 9.29 dB at 155, and the
+       Wiener map 2.88 dB at 59. The reference receiver on the stimulus of ``t2k_sleep_agc`` reads
+       10.67 dB over its 48 symbols with its window 59 samples before the first path, against
+       11.36 dB at 8 samples (``dv/unit/chan_est/mer_spread.py quick t2k_sleep_agc 0 47 --margins
+       59 59``, and the same with 8), so part of that test's shortfall before fine timing's
+       placement comes from the specified interpolation and not from the RTL.
    * - regression: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed with its first output 2.97 dB below the model (3.0 allowed) and now fails
        at 3.20 dB: its first two outputs (symbols 11 and 12) give -2.31 and -3.03 dB against the
