@@ -177,10 +177,11 @@ for interp in ("linear", "wiener"):
 
 KNOWN_ISSUES = {
     "window_positions": "with the first path 155, 311 and 458 samples into the window the Wiener "
-    "map of a 64-sample span leaves estimates near zero, in the model as in the design, and the "
-    "design alone reaches the output limit on more data carriers than one in 5,000; design and "
-    "model agree at every position, and both lose MER as the first path moves in, because the "
-    "specified frequency interpolation has no delay centring",
+    "map of a 64-sample span gives estimates with about as much error as the channel has power, "
+    "in the model as in the design, and the design alone reaches the output limit on more data "
+    "carriers than one in 5,000; design and model agree at every position, and both lose MER as "
+    "the first path moves in, because the specified frequency interpolation takes no delay out "
+    "before it weights the grid values",
 }
 
 
