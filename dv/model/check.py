@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, check_tracking
+from . import channel, check_tracking, mer as mer_pool
 from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS,
                      SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME, Geometry)
 
@@ -37,6 +37,7 @@ class Outcome:
     failures: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     figures: dict = field(default_factory=dict)
+    mer_pools: dict = field(default_factory=dict)  # symbols of the MER comparisons, by clock
 
     def fail(self, text):
         self.failures.append(text)
@@ -80,11 +81,6 @@ def decode(data: np.ndarray):
     tps_flag = ((data >> np.uint64(55)) & np.uint64(1)).astype(bool)
     tag_valid = bool((int(data[0]) >> 57) & 1)
     return z, csi, scattered, continual, tps_flag, tag_valid
-
-
-def mer_db(z, a, mask):
-    error = np.sum(np.abs(z[mask] - a[mask]) ** 2)
-    return float(10 * np.log10(np.sum(np.abs(a[mask]) ** 2) / max(error, 1e-30)))
 
 
 def identify(z, ref):
@@ -175,17 +171,8 @@ def check_after_wake(symbols, used, ref, config, status, out):
         out.fail(f"only {len(after)} symbols compared after the wake, "
                  f"{config['min_compared_after_wake']} needed")
         return
-    # each symbol's error power follows from its MER and its transmitted power
-    design_err, ref_err, power = 0.0, 0.0, 0.0
-    for j, mer, _, _, _ in after:
-        mask = ref["data_mask"][j]
-        a = ref["carriers"][j][mask]
-        symbol_power = np.sum(np.abs(a) ** 2)
-        power += symbol_power
-        design_err += symbol_power * 10 ** (-mer / 10)
-        ref_err += np.sum(np.abs(ref["ref_eq"][j][mask] - a) ** 2)
-    design = 10 * np.log10(power / max(design_err, 1e-30))
-    reference = 10 * np.log10(power / max(ref_err, 1e-30))
+    design, reference = mer_pool.pooled(c[5] for c in after)
+    mer_pool.record(out, "mer_after_wake", (c[5] for c in after))
     out.figures["mer_after_wake_db"] = round(float(design), 2)
     out.figures["reference_mer_after_wake_db"] = round(float(reference), 2)
     if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
@@ -276,7 +263,6 @@ def check_run(outdir: str, config: dict) -> Outcome:
     positions = ref["positions"]
     count_offset = {}
     seen_in_segment = {}
-    design_err, design_pow, ref_err, ref_pow = 0.0, 0.0, 0.0, 0.0
     compared, decisions = [], {}
     # name each symbol by its data; the count then names symbols whose data is too poor, which
     # is expected only where the channel's timing step spoils the estimates
@@ -321,21 +307,17 @@ def check_run(outdir: str, config: dict) -> Outcome:
             out.fail(f"symbol {j}: count {count} breaks the count-to-symbol relation of its run")
         index = seen_in_segment.setdefault(s.segment, 0)
         seen_in_segment[s.segment] = index + 1
-        mer = mer_db(z, ref["carriers"][j], ref["data_mask"][j])
-        ref_mer = float(ref["ref_mer"][j])
-        compared.append((j, mer, ref_mer, index, s.segment))
-        decisions[j] = check_tracking.symbol_errors(z, ref, j, config)
+        pool = mer_pool.symbol_pool(z, ref["ref_eq"][j], ref["carriers"][j], ref["data_mask"][j],
+                                    j, s.cycle)
+        mer = pool.design_db
+        ref_mer = float("nan") if np.isnan(ref["ref_mer"][j]) else pool.model_db
+        compared.append((j, mer, ref_mer, index, s.segment, pool))
+        decisions[j] = check_tracking.symbol_errors(z, ref, j, config, pool.usable)
         if index < config["settle_symbols"] or np.isnan(ref_mer):
             continue
         if config["delay_step"] and step_region(position, config):
             out.figures.setdefault("step_region", []).append((j, round(mer, 2), round(ref_mer, 2)))
             continue
-        mask = ref["data_mask"][j]
-        a = ref["carriers"][j][mask]
-        design_err += np.sum(np.abs(z[mask] - a) ** 2)
-        ref_err += np.sum(np.abs(ref["ref_eq"][j][mask] - a) ** 2)
-        design_pow += np.sum(np.abs(a) ** 2)
-        ref_pow += np.sum(np.abs(a) ** 2)
         # CSI is |H|^2 on a scale set by CSI_SCALE and the carrier format, so one scale factor
         # per symbol is fitted and the shape is compared where the 8-bit field has resolution
         csi_ref = ref["ref_csi"][j]
@@ -355,8 +337,8 @@ def check_run(outdir: str, config: dict) -> Outcome:
         out.fail(f"only {len(used)} symbols compared with the reference, "
                  f"{config['min_compared']} needed")
     else:
-        design = 10 * np.log10(design_pow / max(design_err, 1e-30))
-        reference = 10 * np.log10(ref_pow / max(ref_err, 1e-30))
+        design, reference = mer_pool.pooled(c[5] for c in used)
+        mer_pool.record(out, "mer", (c[5] for c in used))
         out.figures["mer_db"] = round(float(design), 2)
         out.figures["reference_mer_db"] = round(float(reference), 2)
         # the 0.5 dB target is set at 25 dB SNR, so runs at other SNR only report the figure

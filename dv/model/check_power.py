@@ -7,7 +7,7 @@ import re
 
 import numpy as np
 
-from . import channel, check
+from . import channel, check, mer
 from .bursts import Timeline
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, SYMBOL_COUNT_MODULO, Geometry
 
@@ -122,21 +122,15 @@ def received_symbols(outdir, ref):
 
 
 def mer_over(symbols, ref):
-    """Design and reference MER over the data carriers of the given symbols, in dB."""
-    power, design_err, ref_err, used = 0.0, 0.0, 0.0, 0
-    for _, j, _, decoded, _ in symbols:
-        if j < 0 or np.isnan(ref["ref_mer"][j]):
-            continue
-        mask = ref["data_mask"][j]
-        a = ref["carriers"][j][mask]
-        power += np.sum(np.abs(a) ** 2)
-        design_err += np.sum(np.abs(decoded[0][mask] - a) ** 2)
-        ref_err += np.sum(np.abs(ref["ref_eq"][j][mask] - a) ** 2)
-        used += 1
-    if not used:
-        return None, None, 0
-    return (10 * np.log10(power / max(design_err, 1e-30)),
-            10 * np.log10(power / max(ref_err, 1e-30)), used)
+    """Design and reference MER over the kept data carriers of the given symbols, in dB, with
+    the pools of the symbols that have a reference."""
+    pools = [mer.symbol_pool(decoded[0], ref["ref_eq"][j], ref["carriers"][j],
+                             ref["data_mask"][j], j, cycle)
+             for cycle, j, _, decoded, _ in symbols if j >= 0 and not np.isnan(ref["ref_mer"][j])]
+    if not pools:
+        return None, None, pools
+    design, reference = mer.pooled(pools)
+    return design, reference, pools
 
 
 def count_offset(symbol, ref):
@@ -385,10 +379,11 @@ def check_bursts(outdir, config, out):
             shortfall.append(round(float(design - reference), 2) if used else None)
         out.figures.setdefault("mer_shortfall_per_symbol_db", []).append(shortfall)
         design, reference, used = mer_over(after[settle:], ref)
-        if used < config["min_compared_after_wake"]:
-            out.fail(f"{name}: {used} symbols after the wake compared, "
+        if len(used) < config["min_compared_after_wake"]:
+            out.fail(f"{name}: {len(used)} symbols after the wake compared, "
                      f"{config['min_compared_after_wake']} needed")
             continue
+        mer.record(out, f"burst_{n}_after_wake", used)
         mer_figures.append((round(float(design), 2), round(float(reference), 2)))
         if design < reference - config["mer_margin_db"]:
             out.fail(f"{name}: MER after the wake {design:.2f} dB against reference "

@@ -3,7 +3,7 @@ loop settling, every output symbol against its reference, and the MER pool aroun
 
 import numpy as np
 
-from . import channel
+from . import channel, mer
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, Geometry
 
 REVERSAL_SYMBOLS = 8  # no move back within this many symbols of a move the other way
@@ -252,12 +252,13 @@ def check_lock_held(status, config, out):
         out.fail(f"STATUS {value:08x} at clock {cycle}: out of TRACK or TPS lock after lock")
 
 
-def symbol_errors(z, ref, j, config):
-    """Hard-decision symbol error rates over the data carriers of transmitted symbol j: of the
-    output z, and of the reference's equalized carriers (NaN without a reference)."""
+def symbol_errors(z, ref, j, config, usable=None):
+    """Hard-decision symbol error rates over the data carriers of transmitted symbol j, or over
+    the usable ones that the MER rule keeps: of the output z, and of the reference's equalized
+    carriers (NaN without a reference)."""
     from .tx import qam_points
     points = qam_points(config.get("constellation", "16QAM"))
-    mask = ref["data_mask"][j]
+    mask = ref["data_mask"][j] if usable is None else usable
     sent = ref["carriers"][j][mask]
 
     def rate(values):
@@ -306,13 +307,14 @@ def check_symbols(compared, decisions, config, out):
         return
     from .tx import QAM_LEVELS
     unrelated = 1.0 - 1.0 / QAM_LEVELS[config.get("constellation", "16QAM")] ** 2
-    checked, worst, worst_errors = 0, None, None
-    for j, mer, ref_mer, index, _ in compared:
+    checked, worst, worst_errors, pools = 0, None, None, []
+    for j, symbol_mer, ref_mer, index, _, pool in compared:
         errors, ref_errors = decisions[j]
         if np.isnan(ref_mer) or np.isnan(ref_errors):
             continue
         checked += 1
-        shortfall = ref_mer - mer
+        pools.append(pool)
+        shortfall = ref_mer - symbol_mer
         worst = shortfall if worst is None else max(worst, shortfall)
         excess = errors - ref_errors
         worst_errors = excess if worst_errors is None else max(worst_errors, excess)
@@ -320,26 +322,16 @@ def check_symbols(compared, decisions, config, out):
             out.fail(f"symbol {j} (output {index}): {100 * errors:.0f}% symbol errors against "
                      f"{100 * ref_errors:.0f}% for the reference, nearer an unrelated symbol")
         if shortfall > SYMBOL_MER_MARGIN_DB:
-            out.fail(f"symbol {j} (output {index}): MER {mer:.2f} dB against the reference "
+            out.fail(f"symbol {j} (output {index}): MER {symbol_mer:.2f} dB against the reference "
                      f"{ref_mer:.2f} dB, more than {SYMBOL_MER_MARGIN_DB} dB below")
     out.figures["symbols_checked"] = f"{checked} of {len(compared)}"
+    mer.record(out, "symbols_checked", pools)
     if worst is not None:
         out.figures["worst_symbol_shortfall_db"] = round(float(worst), 2)
         out.figures["worst_symbol_error_excess"] = round(float(worst_errors), 3)
     if checked < len(compared):
         out.notes.append(f"{len(compared) - checked} symbols have no reference and were not "
                          "checked one by one")
-
-
-def _pooled_mer(entries, ref):
-    power = design = reference = 0.0
-    for j, mer, ref_mer, _, _ in entries:
-        a = ref["carriers"][j][ref["data_mask"][j]]
-        symbol_power = float(np.sum(np.abs(a) ** 2))
-        power += symbol_power
-        design += symbol_power * 10 ** (-mer / 10)
-        reference += symbol_power * 10 ** (-ref_mer / 10)
-    return 10 * np.log10(power / design), 10 * np.log10(power / reference)
 
 
 def check_move_pool(compared, status, ref, config, out):
@@ -381,7 +373,8 @@ def check_move_pool(compared, status, ref, config, out):
     if not pool:
         out.fail("no symbol in the pool around the move")
         return
-    design, reference = _pooled_mer(pool, ref)
+    design, reference = mer.pooled(c[5] for c in pool)
+    mer.record(out, "move_pool", (c[5] for c in pool))
     out.figures["move_pool_mer_db"] = round(float(design), 2)
     out.figures["move_pool_reference_mer_db"] = round(float(reference), 2)
     if design < reference - config["mer_margin_db"]:
@@ -447,9 +440,17 @@ def self_checks(record):
            and not verdict(check_lock_held, locked + [["lock_loss_count", "31", "1"]], config),
            "STATUS and LOCK_LOSS")
 
+    def entry(j, design_db, model_db, index):
+        """A compared symbol of eight unit carriers with the given MER."""
+        pool = mer.SymbolPool(key=j, symbol=j, carriers=8, usable=np.ones(8, bool), power=8.0,
+                              design_error=8.0 * 10 ** (-design_db / 10),
+                              model_error=8.0 * 10 ** (-model_db / 10), left_out=[],
+                              design_only=0)
+        return (j, design_db, model_db, index, 0, pool)
+
     def symbols(shortfall, errors=0.1):
-        return verdict(check_symbols, [(5, 14.0, 14.2, 0, 0), (6, 14.0 - shortfall, 14.0, 1, 0)],
-                       {5: (0.1, 0.1), 6: (errors, 0.1)}, config)
+        compared = [entry(5, 14.0, 14.2, 0), entry(6, 14.0 - shortfall, 14.0, 1)]
+        return verdict(check_symbols, compared, {5: (0.1, 0.1), 6: (errors, 0.1)}, config)
     from .tx import qam_points
     rng = np.random.default_rng(5)
     points = qam_points("16QAM")
@@ -477,7 +478,7 @@ def self_checks(record):
     moved = [["run", "0"], ["window", "1", "0"], ["window", str(int(25.5 * clocks)), "c"]]
 
     def pool(worse_at, after=12):
-        compared = [(j, 20.0 - (9.0 if j == worse_at else 0.0), 20.0, j, 0)
+        compared = [entry(j, 20.0 - (9.0 if j == worse_at else 0.0), 20.0, j)
                     for j in range(14, 26 + after)]
         return verdict(check_move_pool, compared, moved, ref, config)
     record("move pool check passes equal MER, fails a bad symbol after the move or too few "

@@ -6,7 +6,8 @@ import time
 
 import numpy as np
 
-from . import bursts, channel, check, check_duty, check_tracking, maps, rx, tps, tx
+from . import (bursts, channel, check, check_duty, check_tracking, maps, mer, rx, stimulus, tps,
+               tx)
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -101,6 +102,7 @@ def run():
            f"{len(found.words)} frames")
 
     _check_checks(record)
+    _check_saturation(record)
     _check_guard_change(record)
     _check_event_keys(record)
     check_tracking.self_checks(record)
@@ -216,3 +218,65 @@ def _check_guard_change(record):
     before = _verdicts(check.check_tps_words, read_at(500), ref, {})
     record("guard change keeps symbol indices; a new guard's TPS word passes only after it",
            kept and after and not before, f"index kept {kept}, after {after}, before {before}")
+
+
+def _saturated_run(scratch, design_only, model_only=(), both=()):
+    """check_run on a synthetic 2K stream whose beats are the model's carriers rounded to the
+    output format, with saturated I or Q put in at (symbol, carrier) positions of the design,
+    of the model or of both. Returns the outcome and the data carriers compared."""
+    g = Geometry("2K", "1/4")
+    symbols = 10
+    sent = tx.transmit(tx.TxConfig(g, symbols=symbols, first_symbol=30, seed=7))
+    rng = np.random.default_rng(11)
+    shape = sent.carriers.shape
+    model = sent.carriers + 0.05 * (rng.normal(size=shape) + 1j * rng.normal(size=shape))
+    csi = rng.uniform(0.5, 1.5, shape)
+    ref_mer = np.array([rx.mer_db(model[j], sent.carriers[j], sent.data_mask[j])
+                        for j in range(symbols)])
+    config = stimulus.full_config({"mode": "2K", "guard": "1/4", "settle_symbols": 0,
+                                   "min_compared": symbols, "symbol_check": 1})
+    stimulus.save_reference(config, scratch, g, sent, 0.0, model, csi, ref_mer)
+    beats = stimulus.expected_beats(scratch, "2K")
+    limit = 2 ** 15 - 1
+    for j, k in list(design_only) + list(both):
+        data, user, last = beats[j * g.carriers + k]
+        # the negative end of the format on odd symbols
+        beats[j * g.carriers + k] = ((data & ~0xFFFF) | (0x8000 if j % 2 else limit), user, last)
+    far = 10 * 2 ** 11
+    for j, k in model_only:
+        # far off, inside the format, so that keeping it in the design's pool would show
+        data, user, last = beats[j * g.carriers + k]
+        beats[j * g.carriers + k] = ((data & ~0xFFFFFFFF) | far | (far << 16), user, last)
+    for j, k in list(model_only) + list(both):
+        model[j, k] = limit / 2.0 ** 11 + 0.3j
+    stimulus.save_reference(config, scratch, g, sent, 0.0, model, csi, ref_mer)
+    rows = [(4 * n, data, (last << 32) | user) for n, (data, user, last) in enumerate(beats)]
+    np.array(rows, dtype=np.uint64).tofile(os.path.join(scratch, "beats.bin"))
+    with open(os.path.join(scratch, "status.txt"), "w") as f:
+        f.write("window 10 0\n")
+    out = check.check_run(scratch, config)
+    mer.judge(out)
+    return out, int(np.count_nonzero(sent.data_mask))
+
+
+def _check_saturation(record):
+    """The MER rule: design-only saturations above one in 5,000 compared data carriers fail the
+    run, as many as the limit pass, and a carrier saturated in the model alone leaves both pools.
+    The design's value there is 10+10j, so the pools could not agree if either kept it."""
+    with tempfile.TemporaryDirectory() as scratch:
+        _, compared = _saturated_run(scratch, [])
+        allowed = int(max(mer.SATURATION_LEAST, mer.SATURATION_SHARE * compared))
+        positions = [(n % 10, 100 + 37 * n) for n in range(allowed + 1)]
+        at_limit, _ = _saturated_run(scratch, positions[:allowed], [(3, 500)], [(5, 900)])
+        above, _ = _saturated_run(scratch, positions)
+    figures = at_limit.figures
+    equal = abs(figures.get("mer_db", 0) - figures.get("reference_mer_db", 99)) < 0.02
+    counted = figures.get("saturated", {}).get("design_only") == allowed
+    listed = len(figures.get("saturated", {}).get("carriers", [])) == allowed + 2
+    rule_only = (len(above.failures) == 1
+                 and above.failures[0].startswith(mer.FAILURE + ":"))
+    record(f"MER rule: {allowed} design-only saturations of {compared} data carriers pass, "
+           f"{allowed + 1} fail; a model-only and a shared one leave both pools",
+           at_limit.passed and equal and counted and listed and rule_only,
+           f"pooled {figures.get('mer_db')} against {figures.get('reference_mer_db')} dB, "
+           f"{figures.get('mer_left_out')}; above the limit: {above.failures[:2]}")

@@ -15,7 +15,8 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "frontend"))
 
-from model import bursts, check, check_duty, check_power, params, selfcheck, stimulus  # noqa: E402
+from model import (bursts, check, check_duty, check_power, mer, params, selfcheck,  # noqa: E402
+                   stimulus)
 import prefilter_design  # noqa: E402
 
 HARNESS = ["msh_tb_top.cpp"]
@@ -123,6 +124,7 @@ def run_test(test, executable, args):
     outcome = check.check_run(outdir, config)
     check_power.check_sleep(outdir, config, log, outcome)
     check_duty.check_fft_duty(log, config, outcome)
+    mer.judge(outcome)
     if code != 0:
         failures = [line for line in log.splitlines() if "FAIL" in line or "Error" in line
                     or "Assertion" in line]
