@@ -332,3 +332,20 @@ file list in ``rtl/``        largest FFT  ADC bits  CE_W  MER bound below the mo
 The top-level runner takes ``CE_W`` from the build's file list and applies the build's bound to
 every MER comparison of its runs, the pooled MER, the MER after a wake and the pool around a window
 move.
+
+Saturated carriers
+~~~~~~~~~~~~~~~~~~
+
+The MER of zero-forced carriers is decided by the deepest null in its pool. On a Rayleigh-faded
+carrier ``1/|H|^2`` has no finite mean, and the output format clips the quotient at plus or minus
+16. In ``acc_2k_g4_ra_move`` one such value (symbol 28, carrier 1703, 16-16j from the design and
+0.52-16j from the model) moves the pooled figure by 0.7 dB.
+
+A data carrier whose equalized I or Q is at the format's limit in the design or in the model
+therefore has no usable value. The limit is a magnitude of ``2^15 - 1`` LSB or more, which the
+model's clip and the design's ``-2^15`` both reach. Such a carrier is left out of both the design's
+and the model's pool of every MER comparison, in every build: the pooled MER, the MER after a
+wake, the pool around a window move and the per-symbol check with its hard decisions. Every such
+carrier is counted and listed with the run's figures. A run fails when the design saturates where
+the model does not on more than one in 5,000 of the data carriers of its comparisons (at least one
+is allowed). The MER bounds above are unchanged.

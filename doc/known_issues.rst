@@ -43,28 +43,27 @@ Failing tests and missed targets
        the same stimulus (one run each, outside the suite). So no single change causes it, and
        the seed sits at the bound either way. It is a regression of this release, keyed as a known
        issue so that the long list still reports it.
-   * - regression: ``acc_2k_g4_ra_move`` (``test-top-long``)
-     - The accuracy case of 2K GI 1/4 on the rural channel with a window move mid-run gives a
-       pooled MER of 12.90 dB against the model's 13.60 dB, beyond the 0.5 dB bound. At the start
-       of this release it read 13.54 dB. The whole loss is one equalized value: symbol 28, carrier
-       1703 (the last data carrier), where the model's CSI is 0 and both the model and the design
-       clip at the output limit. The design gives 16-16j, the model 0.52-16j, for a sent
-       -0.32-0.95j, and the clipped real part adds about 265 of the symbol's 546 units of error
-       power. With that one value left out the design reads 14.18 dB against the model's 14.24
-       dB. The value flips with this release's seed of the carrier loop's integrator, which moves
-       the NCO word by 3 LSB (0.003 carrier spacing) around symbol 10: a copy without the seed
-       gives 2-16j there and passes at 13.52 dB, and on three other stimulus seeds the design
-       with and without the seed read the same to 0.01 dB. So no rule of the design is wrong, but
-       the pooled figure of this stimulus turns on one zero-CSI value. The copies were run
-       outside the suite, one run each.
    * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
      - The pooled MER of the 2K GI 1/32 urban run is 12.58 dB against the model's 13.63 dB (12.63 dB
        at the start of this release), beyond
        the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
-       carrier sets it. In the last symbol the estimate at ``k`` = 82 is about 10 LSB of the 14-bit
-       format, 40 dB below the unit magnitude, and that carrier holds 280 of the symbol's 314 units
-       of error power (127 of 163 in the model), so any difference of the design from the model
-       moves the figure. Over symbols 12 to 21 the design's carriers differ from the model's by a
+       carrier sets it. In the last symbol (21) the estimate at ``k`` = 82 is about 10 LSB of the
+       14-bit format, and the model's ``|H|^2`` there is 41.4 dB below its mean. That carrier holds
+       295 of the symbol's 330 units of error power (127 of 163 in the model), and 168 of the 179
+       units by which the design's ten pooled symbols exceed the model's. With that one value left
+       out the design reads 14.48 dB against the model's 14.56 dB. Its I/Q is -8.65-15.05j from
+       the design and -4.22-10.48j from the model for a sent -0.95+0.32j. No data carrier of the run
+       reaches the output limit (the largest I or Q is 15.05), so the saturation rule of
+       ``interface.rst`` leaves nothing out. Seen through the model's received carrier, the
+       design's estimate at that carrier differs from the model's by 50.1 dB below the mean
+       ``|H|^2``, no more than the median of 44.5 to 47.3 dB over the data carriers of symbols 12 to
+       21. At a null 41 dB deep that difference is a ratio of 0.65+0.09j, so the design's quotient
+       is 1.5 times the model's. Symbol 17 has the same null (``|H|^2`` 43.7 dB below the mean,
+       error 196 against 192 units). Symbols 12 to 20 lie within 0.35 dB of the model one by one,
+       and symbol 21 reads 6.62 dB against 9.69 dB. Any difference of the design from the model
+       therefore moves the figure. These figures are from the beats of one run of the test, set
+       against the model's receiver run again on its stimulus, in a comparison that is not kept in
+       the repository. Over symbols 12 to 21 the design's carriers differ from the model's by a
        median of 46.7 dB below the carrier power in the 14-bit build and 45.6 dB in the 12-bit
        build. Compared stage by stage with float runs of the model, that floor comes from the
        window and the resampler, not from a width. Fine timing leaves the window where its band
