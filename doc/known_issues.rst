@@ -83,6 +83,20 @@ Failing tests and missed targets
        below the carriers, 20 of 100 draws fall more than 0.5 dB below 13.63 dB (the same script
        with ``-46 100``). The stage figures are from one run's output against float variants of the
        model in a comparison that is not kept in the repository.
+   * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
+     - The test passed before the saturation rule of ``interface.rst`` and fails under it. At
+       15 dB on the rural channel the design alone saturates 86 of the 270,809 data carriers that
+       its per-symbol check compares (one in 3,149), and one in 5,000 allows 54. The model alone
+       saturates 99 (one in 2,735), and both saturate 330. The design's own saturations are spread
+       over the whole run, 0 to 5 in each of the 90 symbols and 18 in the first ten (21 for the
+       model). They lie where the model's ``|H|^2`` is a median of 32.8 dB below its symbol's mean,
+       and there the model's larger of I and Q has a median of 14.37, so the two values sit either
+       side of the limit of 16. The pooled MER is -3.44 dB for both, and the worst symbol is
+       0.59 dB short of the model. On this stimulus the model saturates alone more often than the
+       rule allows the design to, so the run shows no fault of the design. Other cold starts come
+       near the limit (``t2k_cold_m20_m50_s5`` with 26 of 30 allowed, ``t8k_cold_m20_m50_s3``
+       with 74 of 108). The figures are from one ``make test-top-all`` run and a count over its
+       beats that is not kept in the repository.
    * - equivalence of the routed netlist (``make eqcheck``)
      - The routed 2K netlist is not yet proven equal to its RTL as a whole. ``make eqcheck`` works
        in two steps, with the units kept as modules through synthesis and layout. On the layout of
