@@ -22,6 +22,9 @@ module msh_chan_est
     input  logic                              track_ce_phase_valid,
     input  logic signed   [      PHASE_W-1:0] track_ce_phase_step,
     input  logic signed   [      PHASE_W-1:0] track_ce_phase_slope,
+    // fine timing's target window position
+    input  logic                              ft_ce_target_valid,
+    input  logic          [    WIN_POS_W-1:0] ft_ce_target_pos,
     // carrier stream
     input  msh_carrier_t                      seq_all_carrier,
     input  logic                              seq_all_valid,
@@ -126,6 +129,7 @@ module msh_chan_est
   msh_eq_in_t                         interp_data;
   logic             [  SYM_CNT_W-1:0] count_minus3;
   msh_freq_interp_e                   interp_mode_q;
+  logic signed      [  WIN_POS_W-1:0] turn_offset_q;
   logic                               last_seen_q;
   logic             [ GRID_IDX_W-1:0] last_grid_q;
   logic             [      SET_W-1:0] wiener_set;
@@ -258,8 +262,10 @@ module msh_chan_est
       fft_log2_q      <= 4'd13;
       epoch_q         <= 1'b0;
       interp_mode_q   <= INTERP_LINEAR;
+      turn_offset_q   <= '0;
     end else if (accept_start) begin
       current_tag_q   <= seq_all_tag;
+      turn_offset_q   <= ft_ce_target_valid ? $signed(ft_ce_target_pos - seq_all_tag.win_pos) : '0;
       delayed_valid_q <= slot_valid;
       measure_q       <= !slot_valid && previous_valid && (previous_count == count_minus1);
       target_count_q  <= slot_valid ? slot_tag.count : count_minus3;
@@ -454,6 +460,9 @@ module msh_chan_est
       .clk                (clk),
       .rst_n              (rst_n),
       .mode               (interp_mode_q),
+      .turn_load          (load_q),
+      .turn_offset        (turn_offset_q),
+      .turn_fft_log2      (fft_log2_q),
       .epoch              (epoch_q),
       .delayed_class      (slot_class),
       .delayed_class_valid(slot_class_valid),

@@ -39,27 +39,36 @@ module msh_fine_timing
     output msh_place_t                       ft_win_place_move,
     input  logic                             win_ft_move_ack,
     output logic                             ft_ce_invalidate,
+    output logic                             ft_ce_target_valid,
+    output logic            [ WIN_POS_W-1:0] ft_ce_target_pos,
     output logic signed     [ WIN_POS_W-1:0] ft_reg_first_path,
     output msh_ft_status_t                   ft_reg_status,
     output msh_ft_profile_t                  ft_pwr_profile,
     output logic                             ft_busy
 );
 
-  logic                      scan_valid;
-  msh_ft_scan_t              scan_result;
-  logic                      scan_busy;
-  logic                      decide_busy;
-  logic                      scanned_q;
-  logic                      in_band;
-  logic                      spread_over_guard;
-  logic                      clamped;
-  logic                      clamp_event;
-  logic                      withdraw_event;
-  logic         [FILL_W-1:0] fill_q;
-  logic         [FILL_W-1:0] loaded_fill_q;
-  logic         [FILL_W-1:0] cir_fill_q;
-  logic                      placing;
-  logic         [      15:0] scan_threshold;
+  logic                         scan_valid;
+  msh_ft_scan_t                 scan_result;
+  logic                         scan_busy;
+  logic                         decide_busy;
+  logic                         scanned_q;
+  logic                         in_band;
+  logic                         spread_over_guard;
+  logic                         clamped;
+  logic                         clamp_event;
+  logic                         withdraw_event;
+  logic         [   FILL_W-1:0] fill_q;
+  logic         [   FILL_W-1:0] loaded_fill_q;
+  logic         [   FILL_W-1:0] cir_fill_q;
+  logic                         placing;
+  logic         [         15:0] scan_threshold;
+
+  // Target window for the channel estimator
+  logic                         loaded_fresh_q;
+  logic                         cir_fresh_q;
+  logic                         target_take_q;
+  logic                         target_valid;
+  logic         [WIN_POS_W-1:0] target_pos;
 
   // Grid fill: pilot classes behind each CIR, one per load since the estimator last dropped its
   // store. The count of a load travels with its CIR, so a drop during the inverse transform does
@@ -80,6 +89,42 @@ module msh_fine_timing
       end
       if (fft_ft_ready && !scan_busy) begin
         cir_fill_q <= loaded_fill_q;
+      end
+    end
+  end
+
+  // Target window for the channel estimator, the window position that puts the first path on
+  // fine timing's target. It comes from a placement or a complete grid, as a move would, and only
+  // from a CIR loaded after the estimator's last drop, because every window reload (after a lock
+  // loss or a wake) comes after a drop and may start a new position scale.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_fresh_q     <= 1'b0;
+      cir_fresh_q        <= 1'b0;
+      target_take_q      <= 1'b0;
+      ft_ce_target_valid <= 1'b0;
+      ft_ce_target_pos   <= '0;
+    end else begin
+      if (ce_invalidate) begin
+        loaded_fresh_q <= 1'b0;
+      end else if (ce_fft_done) begin
+        loaded_fresh_q <= 1'b1;
+      end
+      if (ce_invalidate) begin
+        cir_fresh_q <= 1'b0;
+      end else if (fft_ft_ready && !scan_busy) begin
+        cir_fresh_q <= loaded_fresh_q;
+      end
+      if (ce_invalidate) begin
+        target_take_q <= 1'b0;
+      end else if (scan_valid) begin
+        target_take_q <= cir_fresh_q;
+      end
+      if (ce_invalidate) begin
+        ft_ce_target_valid <= 1'b0;
+      end else if (target_valid && target_take_q) begin
+        ft_ce_target_valid <= 1'b1;
+        ft_ce_target_pos   <= target_pos;
       end
     end
   end
@@ -136,7 +181,9 @@ module msh_fine_timing
       .clamped          (clamped),
       .clamp_event      (clamp_event),
       .withdraw_event   (withdraw_event),
-      .ft_pwr_profile   (ft_pwr_profile)
+      .ft_pwr_profile   (ft_pwr_profile),
+      .target_valid     (target_valid),
+      .target_pos       (target_pos)
   );
 
   // Register file view

@@ -42,7 +42,11 @@ module msh_ft_decide
     output logic                               clamped,
     output logic                               clamp_event,
     output logic                               withdraw_event,
-    output msh_ft_profile_t                    ft_pwr_profile
+    output msh_ft_profile_t                    ft_pwr_profile,
+    // window position that would put the first path on the target, from a placement or a
+    // complete grid
+    output logic                               target_valid,
+    output logic            [   WIN_POS_W-1:0] target_pos
 );
 
   localparam int STAGES = 6;
@@ -144,6 +148,7 @@ module msh_ft_decide
   third_t                                   lower_d5;
 
   logic                                     found_d6_q;
+  logic        [             WIN_POS_W-1:0] cir_pos_q;
   logic                                     complete_d6_q;
   logic                                     place_d6_q;
   logic                                     spread_d6_q;
@@ -197,6 +202,7 @@ module msh_ft_decide
 
   always_ff @(posedge clk) begin
     if (scan_valid) begin
+      cir_pos_q <= scan_result.win_pos;
       found_d1_q <= scan_result.found;
       complete_d1_q <= (cir_fill == FILL_W'(GRID_CLASSES));
       place_d1_q <= placing && (cir_fill >= FILL_W'(GRID_CLASSES - 1));
@@ -329,6 +335,7 @@ module msh_ft_decide
       spread_d6_q   <= spread_d5_q;
       free_d6_q     <= free_d5_q;
       in_band_d6_q  <= in_band_d5_q;
+      target_pos    <= cir_pos_q + WIN_POS_W'(THIRD_W'(quotient_d5_q) - THIRD_W'(THIRD_OFFSET));
       if (request_d5 > upper_d5) begin
         move_d6_q    <= PLACE_W'(upper_d5);
         clamped_d6_q <= 1'b1;
@@ -345,6 +352,8 @@ module msh_ft_decide
   // Issue, at most one request outstanding, from outside the band only. A placement may move
   // by up to a guard length, later decisions by the bound and on a complete grid only, because a
   // partial grid aliases the CIR by N/8 or N/4 bins. A placement inside the band moves nothing.
+  assign target_valid = stage_valid_q[STAGES-1] && found_d6_q && (place_d6_q || complete_d6_q);
+
   assign allowed = stage_valid_q[STAGES-1] && found_d6_q && ft_enable && position_known_q &&
       !stale_q && !request_valid_q;
   assign issue = allowed && (move_d6_q != '0) && !in_band_d6_q && (place_d6_q || complete_d6_q);

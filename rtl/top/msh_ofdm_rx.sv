@@ -215,6 +215,8 @@ module msh_ofdm_rx
   logic ft_win_place;
   msh_ft_pkg::msh_place_t ft_win_place_move;
   logic ft_ce_invalidate;
+  logic ft_ce_target_valid;
+  logic [WIN_POS_W-1:0] ft_ce_target_pos;
   logic ft_fft_rd;
   logic [FFT_ADDR_W-2:0] ft_fft_addr;
   logic ft_fft_done;
@@ -755,6 +757,8 @@ module msh_ofdm_rx
       .track_ce_phase_valid(track_ce_phase_valid),
       .track_ce_phase_step (track_ce_phase_step),
       .track_ce_phase_slope(track_ce_phase_slope),
+      .ft_ce_target_valid  (ft_ce_target_valid),
+      .ft_ce_target_pos    (ft_ce_target_pos),
       .seq_all_carrier     (seq_all_carrier),
       .seq_all_valid       (seq_all_valid),
       .seq_all_search      (seq_all_search),
@@ -833,35 +837,37 @@ module msh_ofdm_rx
   );
 
   msh_fine_timing u_fine_timing (
-      .clk              (clk_ft),
-      .rst_n            (core_rst_n),
-      .cfg              (cfg),
-      .track_all_mode   (track_all_mode),
-      .track_all_guard  (track_all_guard),
-      .ft_enable        (track_ft_enable),
-      .track_ft_warm    (track_ft_warm),
-      .ce_fft_done      (ce_fft_done),
-      .ce_invalidate    (ce_invalidate),
-      .fft_ft_ready     (fft_ft_ready),
-      .fft_ft_win_pos   (fft_ft_win_pos),
-      .fft_ft_exponent  (fft_ft_exponent),
-      .ft_fft_rd        (ft_fft_rd),
-      .ft_fft_addr      (ft_fft_addr),
-      .fft_ft_data      (fft_ft_data),
-      .fft_ft_valid     (fft_ft_valid),
-      .ft_fft_done      (ft_fft_done),
-      .win_all_boundary (win_all_boundary),
-      .win_all_tag      (win_all_tag),
-      .ft_win_move      (ft_win_move),
-      .ft_win_move_valid(ft_win_move_valid),
-      .ft_win_place     (ft_win_place),
-      .ft_win_place_move(ft_win_place_move),
-      .win_ft_move_ack  (win_ft_move_ack),
-      .ft_ce_invalidate (ft_ce_invalidate),
-      .ft_reg_first_path(ft_reg_first_path),
-      .ft_reg_status    (ft_reg_status),
-      .ft_pwr_profile   (ft_pwr_profile),
-      .ft_busy          (ft_busy)
+      .clk               (clk_ft),
+      .rst_n             (core_rst_n),
+      .cfg               (cfg),
+      .track_all_mode    (track_all_mode),
+      .track_all_guard   (track_all_guard),
+      .ft_enable         (track_ft_enable),
+      .track_ft_warm     (track_ft_warm),
+      .ce_fft_done       (ce_fft_done),
+      .ce_invalidate     (ce_invalidate),
+      .fft_ft_ready      (fft_ft_ready),
+      .fft_ft_win_pos    (fft_ft_win_pos),
+      .fft_ft_exponent   (fft_ft_exponent),
+      .ft_fft_rd         (ft_fft_rd),
+      .ft_fft_addr       (ft_fft_addr),
+      .fft_ft_data       (fft_ft_data),
+      .fft_ft_valid      (fft_ft_valid),
+      .ft_fft_done       (ft_fft_done),
+      .win_all_boundary  (win_all_boundary),
+      .win_all_tag       (win_all_tag),
+      .ft_win_move       (ft_win_move),
+      .ft_win_move_valid (ft_win_move_valid),
+      .ft_win_place      (ft_win_place),
+      .ft_win_place_move (ft_win_place_move),
+      .win_ft_move_ack   (win_ft_move_ack),
+      .ft_ce_invalidate  (ft_ce_invalidate),
+      .ft_ce_target_valid(ft_ce_target_valid),
+      .ft_ce_target_pos  (ft_ce_target_pos),
+      .ft_reg_first_path (ft_reg_first_path),
+      .ft_reg_status     (ft_reg_status),
+      .ft_pwr_profile    (ft_pwr_profile),
+      .ft_busy           (ft_busy)
   );
 
 endmodule

@@ -340,10 +340,14 @@ class Estimator:
             return value * np.exp(-2j * np.pi * rel * turn / 65536.0), True
         return 0j, False
 
-    def drain(self, index, cut=None, interp="linear", words=None):
-        """interp and words (the Wiener map in force) are those of this symbol's drain."""
+    def drain(self, index, cut=None, interp="linear", words=None, target_pos=None):
+        """interp and words (the Wiener map in force) are those of this symbol's drain. target_pos
+        is fine timing's target window position, or None when it is not valid."""
         sym = self.s.symbols[index]
         count, w_l = sym["count"], sym["win"]
+        # linear and hold weights are referred to the target window, tau samples after this one
+        tau = 0 if target_pos is None else ((target_pos - w_l + 32768) % 65536) - 32768
+        phi = 2 * np.pi * tau / self.s.n_fft
         y = (sym["re"] + 1j * sym["im"]).astype(complex)
         delayed = self.ring[self.pointer]
         target = delayed["count"] if delayed else (count - 3) % SYM_MOD
@@ -381,10 +385,14 @@ class Estimator:
                 left = grid_values[g0]
                 right = grid_values[g0 + 1] if g0 + 1 < self.grid else left
                 valid = grid_valid[g0] and (grid_valid[g0 + 1] if g0 + 1 < self.grid else True)
-                chan = left + (right - left) * r / 3.0
+                held = left * np.exp(-1j * phi * r)
+                if g0 + 1 < self.grid:
+                    chan = held * (3 - r) / 3.0 + right * np.exp(1j * phi * (3 - r)) * r / 3.0
+                else:
+                    chan = held
                 linear.append(chan)
                 if interp == "hold":
-                    chan = left
+                    chan = held
                 if interp == "wiener":
                     chan, valid = wiener[k], wiener_ok[k]
                 data = self.rotate(delayed["y"][k], k, delayed["win"], w_l)
@@ -392,7 +400,8 @@ class Estimator:
                     * np.exp(2j * np.pi * self.s.bins[k] * sym["window"] / self.s.n_fft)
                 rows.append((k, data, chan, valid, bool(delayed["scattered"][k]), true))
             self.outputs.append({"count": delayed["count"], "rows": rows, "tag": delayed,
-                                 "cut": cut, "interp": interp, "linear": linear})
+                                 "cut": cut, "interp": interp, "linear": linear,
+                                 "turned": target_pos is not None})
         if cut:
             self.loads.pop()
             self.invalidate(reset=(cut == "R"))

@@ -119,6 +119,11 @@ SCHEDULES = {
                     20: [("mode", "hold")]},
     "wiener_urban_8k": {0: [("bank", ("design", "uniform", 64.0, 25.0)), ("mode", "wiener")]},
     "wiener_long": {0: [("bank", ("random", 33)), ("mode", "wiener")]},
+    # The urban paths (0 to 46 samples) 55 to 65 samples into the window, with fine timing's
+    # target window 8 samples before the first path, then no target, then the target again in
+    # the hold mode
+    "target_window": {0: [("target", -8)], 9: [("target", None)], 15: [("target", -8)],
+                      21: [("mode", "hold")], 24: [("mode", "linear")]},
 }
 
 CASES.update({
@@ -137,6 +142,9 @@ CASES.update({
     "wiener_long": dict(mode="2k_long", profile="two_path", windows=windows(12, {7: 2}),
                         seed=25, offset=0, pilot_phase=0, first_count=50, invalidate=(),
                         snr_db=30.0),
+    "target_window": dict(mode="2k", profile="urban", windows=windows(28, MOVES_B, 65536 - 59),
+                          seed=29, offset=1, pilot_phase=1, first_count=60, invalidate=(),
+                          snr_db=25.0, target_check=True),
 })
 
 
@@ -157,6 +165,9 @@ def stimulus_lines(name, n_fft):
                 words = bank_words(value, n_fft)
                 lines.setdefault(index, []).append("L " + " ".join(str(w) for w in words.ravel()))
                 lines[index].append("W")
+            elif action == "target":
+                lines.setdefault(index, []).append(
+                    "T 0 0" if value is None else "T 1 %d" % (value % 65536))
             else:
                 lines.setdefault(index, []).append("M %d" % INTERP_CODES[value])
     return lines
@@ -176,18 +187,20 @@ def build(name):
 
 def model(name, case, stream):
     est = m.Estimator(stream)
-    interp, words = "linear", None
+    interp, words, target = "linear", None, None
     for index in range(len(stream.symbols)):
         if index in case["invalidate"]:
             est.invalidate()
         for action, value in SCHEDULES.get(name, {}).get(index, ()):
             if action == "bank":
                 words = bank_words(value, stream.n_fft)
+            elif action == "target":
+                target = value
             else:
                 interp = value
         cut = case.get("cuts", {}).get(index)
         before = len(est.outputs)
-        est.drain(index, cut[0] if cut else None, interp, words)
+        est.drain(index, cut[0] if cut else None, interp, words, target)
         if len(est.outputs) > before:
             est.outputs[-1]["drain"] = index
     return est
@@ -356,6 +369,8 @@ def check(name, outdir, log_name):
     # Wiener symbols from mse_from on: design, model and the model's linear interpolation
     wiener_err = {"design": 0.0, "model": 0.0, "linear": 0.0}
     wiener_signal = 0.0
+    # linear-mode estimate error against the true channel, with and without a target window
+    turn_err = {True: [0.0, 0.0], False: [0.0, 0.0]}
     for got, exp in zip(symbols, est.outputs):
         tag = exp["tag"]
         if got["tag"] != [tag["count"], tag["sym_in_frame"], tag["frame"], tag["frame_known"]]:
@@ -399,6 +414,9 @@ def check(name, outdir, log_name):
                     null_rows += 1
                 true_err.append(abs(complex(cre, cim) - true) ** 2)
                 signal.append(abs(true) ** 2)
+                if exp["interp"] == "linear":
+                    turn_err[exp["turned"]][0] += abs(complex(cre, cim) - true) ** 2
+                    turn_err[exp["turned"]][1] += abs(true) ** 2
                 if exp["interp"] == "wiener" and (k <= 8 or k >= stream.k - 9):
                     edge_err = max(edge_err, abs(complex(cre, cim) - chan))
                     edge_rows += 1
@@ -490,8 +508,19 @@ def check(name, outdir, log_name):
                 and count not in skip_counts:
             model_phase = max(model_phase, abs(np.angle(rotated * np.conj(pilot))))
 
-    wake_lines = wake_report(case, stream, est, symbols, segments, failures) if case.get("wake") \
-        else []
+    turn_lines = []
+    if case.get("target_check"):
+        if min(turn_err[True][1], turn_err[False][1]) == 0:
+            failures.append("no linear output with and without a target window")
+        else:
+            mse = {key: 10 * np.log10(e / p) for key, (e, p) in turn_err.items()}
+            turn_lines.append("linear estimate vs true channel %.1f dB with the target window, "
+                              "%.1f dB without" % (mse[True], mse[False]))
+            if mse[True] >= mse[False]:
+                failures.append("estimate with the target window %.1f dB not below %.1f dB "
+                                "without" % (mse[True], mse[False]))
+    wake_lines = turn_lines + (wake_report(case, stream, est, symbols, segments, failures)
+                                 if case.get("wake") else [])
     if case.get("skips") and invalid_rows == 0:
         failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")

@@ -15,6 +15,8 @@ module tb_chan_est;
   logic                              phase_valid;
   logic signed   [      PHASE_W-1:0] phase_step;
   logic signed   [      PHASE_W-1:0] phase_slope;
+  logic                              target_valid;
+  logic          [    WIN_POS_W-1:0] target;
   msh_mode_e                         track_mode;
   logic                              search_walk;
   logic          [WIENER_ADDR_W-1:0] wiener_addr;
@@ -58,6 +60,8 @@ module tb_chan_est;
       .track_ce_phase_valid(phase_valid),
       .track_ce_phase_step (phase_step),
       .track_ce_phase_slope(phase_slope),
+      .ft_ce_target_valid  (target_valid),
+      .ft_ce_target_pos    (target),
       .seq_all_carrier     (carrier),
       .seq_all_valid       (carrier_valid),
       .seq_all_search      (search_walk),
@@ -222,6 +226,8 @@ module tb_chan_est;
     phase_valid = 1'b0;
     phase_step = '0;
     phase_slope = '0;
+    target_valid = 1'b0;
+    target = '0;
     tag = '0;
     @(negedge clk);
     idle(5);
@@ -308,6 +314,11 @@ module tb_chan_est;
           phase_valid = 1'b1;
           idle(1);
           phase_valid = 1'b0;
+        end
+        "T": begin
+          code = $fscanf(stimulus, "%d %d", index, coefficient);
+          target_valid = index[0];
+          target = WIN_POS_W'(coefficient);
         end
         "M": begin
           code = $fscanf(stimulus, "%d", coefficient);

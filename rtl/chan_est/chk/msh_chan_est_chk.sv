@@ -30,7 +30,9 @@ module msh_chan_est_chk
     input logic                   store_write,
     input logic                   grid_mismatch,
     input logic                   wiener_use,
-    input logic                   wiener_filled
+    input logic                   wiener_filled,
+    input logic                   interp_carrier,
+    input logic                   turn_ready
 );
 
   logic [  CAR_IDX_W-1:0] last_index_q;
@@ -88,6 +90,11 @@ module msh_chan_est_chk
   a_wiener_cache_filled :
   assert property (@(posedge clk) disable iff (!rst_n) wiener_use |-> wiener_filled);
 
+  // The centring weights of a symbol are formed before its first delayed carrier. Carriers of a
+  // symbol cut by an invalidate may still be in the pipeline at the next start, unsent.
+  a_turn_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_carrier |-> turn_ready);
+
   // A symbol may only start once the previous one has left the flush and the pipelines
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sym_start && !search |-> idle);
@@ -132,5 +139,7 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .store_write       (u_pilot.store_write),
     .grid_mismatch     (interp_grid_mismatch && output_open_q),
     .wiener_use        (wiener_use && output_open_q),
-    .wiener_filled     (wiener_filled)
+    .wiener_filled     (wiener_filled),
+    .interp_carrier    (delay_valid && !measure_q && output_open_q),
+    .turn_ready        (u_freq.turn_ready_q)
 );

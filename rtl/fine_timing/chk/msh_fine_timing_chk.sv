@@ -26,7 +26,9 @@ module msh_fine_timing_chk
     input msh_ft_scan_t              scan_result,
     input logic                      clamp_event,
     input logic                      withdraw_event,
-    input logic                      place_in_band
+    input logic                      place_in_band,
+    input logic                      ce_invalidate,
+    input logic                      ft_ce_target_valid
 );
 
   localparam int COUNT_W = FFT_ADDR_W + 1;
@@ -199,6 +201,14 @@ module msh_fine_timing_chk
   assert property (p_ack_with_request)
   else $error("move acknowledged without a request");
 
+  // A delay centre from before an estimator drop is never offered after it
+  property p_centre_dropped;
+    @(posedge clk) disable iff (!rst_n) ce_invalidate |=> !ft_ce_target_valid;
+  endproperty
+  a_centre_dropped :
+  assert property (p_centre_dropped)
+  else $error("delay centre still valid after an estimator drop");
+
   // Cover points: decided moves of both signs, clamped to the bound, withdrawn, and a placement
   // that finds the window already in its band
   c_request_later :
@@ -217,27 +227,29 @@ module msh_fine_timing_chk
 endmodule
 
 bind msh_fine_timing msh_fine_timing_chk u_msh_fine_timing_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .track_all_mode   (track_all_mode),
-    .track_all_guard  (track_all_guard),
-    .move_bound       (cfg.move_bound),
-    .ft_enable        (ft_enable),
-    .track_ft_warm    (track_ft_warm),
-    .fft_ft_ready     (fft_ft_ready),
-    .ft_fft_rd        (ft_fft_rd),
-    .fft_ft_valid     (fft_ft_valid),
-    .ft_fft_done      (ft_fft_done),
-    .win_all_boundary (win_all_boundary),
-    .ft_win_move      (ft_win_move),
-    .ft_win_move_valid(ft_win_move_valid),
-    .ft_win_place     (ft_win_place),
-    .ft_win_place_move(ft_win_place_move),
-    .win_ft_move_ack  (win_ft_move_ack),
-    .scan_busy        (scan_busy),
-    .scan_valid       (scan_valid),
-    .scan_result      (scan_result),
-    .clamp_event      (clamp_event),
-    .withdraw_event   (withdraw_event),
-    .place_in_band    (u_decide.place_done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .track_all_mode    (track_all_mode),
+    .track_all_guard   (track_all_guard),
+    .move_bound        (cfg.move_bound),
+    .ft_enable         (ft_enable),
+    .track_ft_warm     (track_ft_warm),
+    .fft_ft_ready      (fft_ft_ready),
+    .ft_fft_rd         (ft_fft_rd),
+    .fft_ft_valid      (fft_ft_valid),
+    .ft_fft_done       (ft_fft_done),
+    .win_all_boundary  (win_all_boundary),
+    .ft_win_move       (ft_win_move),
+    .ft_win_move_valid (ft_win_move_valid),
+    .ft_win_place      (ft_win_place),
+    .ft_win_place_move (ft_win_place_move),
+    .win_ft_move_ack   (win_ft_move_ack),
+    .scan_busy         (scan_busy),
+    .scan_valid        (scan_valid),
+    .scan_result       (scan_result),
+    .clamp_event       (clamp_event),
+    .withdraw_event    (withdraw_event),
+    .place_in_band     (u_decide.place_done),
+    .ce_invalidate     (ce_invalidate),
+    .ft_ce_target_valid(ft_ce_target_valid)
 );
