@@ -81,6 +81,34 @@ Frequency interpolation
   ``floor(sum c[t] T[x] + 1/2)`` in carrier units. The built-in weights are 16384 (one), 10923 and
   5461 (two thirds and one third).
 
+Target window turn
+  A path ``tau`` samples into the window turns carrier ``k`` by ``e^{-j 2 pi k tau / N}``, so
+  neighbouring grid values differ by ``2 pi 3 tau / N`` radians even on a flat channel, and the
+  linear and hold modes lose accuracy the deeper the paths lie in the window. The window may sit
+  anywhere in the ISI-free region (before the placement, after a warm wake, on a clamped move),
+  so these two modes interpolate as if the window were at fine timing's target instead. At the
+  accepted ``seq_all_sym_start`` the estimator takes ``tau = ft_ce_target_pos - w_l`` (signed,
+  modulo 2^16), or 0 while ``ft_ce_target_valid`` is low. Turning the grid by
+  ``e^{+j 2 pi k tau / N}`` before the interpolation and the estimate back after it gives, with
+  ``phi = 2 pi tau / N``:
+
+  * hold, and linear above the top grid position: ``e^{-j r phi} T[g]``
+  * linear: ``(3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1]``
+
+  The weights are formed once per symbol. One ``msh_sincos`` gives the Q15 sine and cosine ``x``
+  of ``phi`` and ``2 phi``, and each weight is ``floor((x c + 2^14) / 2^15)`` for ``c`` = 16384,
+  10923 or 5461, which is exactly the built-in weight for ``tau = 0``. Taps 3 and 4 take the real
+  parts of the two weights. Lanes 0 and 1, which these modes do not use, take the imaginary parts
+  ``w_i``: ``-w_i`` times the Q part of ``T[g]`` or ``T[g+1]`` in the I clock and ``+w_i`` times
+  the I part in the Q clock. The Wiener mode is not turned, because its eight real
+  coefficients already fill the sixteen products of a carrier (Known issues).
+
+  We refer the turn to the target and not to the middle of the delay profile. The middle leaves
+  the least interpolation error, but on the 0 dB echo of ``t2k_echo90_g32`` it gave a pooled MER
+  of 5.28 dB against the reference's 6.77 dB (6.82 dB without a turn), and the reference receiver
+  turned the same way reads 5.24 dB against 6.31 dB on symbols 12 to 30. With the target, a
+  window at the target gives ``tau = 0`` and exactly the estimate without the turn.
+
 Wiener coefficient sets
   A map word is a signed Q2.14 coefficient (range -2 to just under 2, 1.0 is 16384), and tap
   ``t`` of set ``s`` is entry ``8 s + t``. Carriers more than eight carriers from either band edge
@@ -335,6 +363,11 @@ Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener
 edges (9 carriers each side)
 Wiener estimate MSE against the true         model + 0.1 dB  +0.02 dB   ``wiener_rural``
 channel
+estimate with the target window turn         3 LSB           1.99 LSB   ``target_window``
+against the model
+linear estimate MSE against the true         below the same  -28.7 dB,  ``target_window``
+channel with the target window turn          case without    -26.2 dB
+                                                             without
 IFFT-load word against the model, FFT LSB    3 * 2^(15-CE_W) 13.6       ``two_path``
 stored against current pilot phase, every    0.05 rad        0.013 rad  ``static_moves`` (static
 class, after moves, ``|H|`` at least half                               channel, 50 dB SNR)
@@ -376,6 +409,11 @@ swaps to another random bank, then changes to linear and to hold, so any set, ta
 mistake shows as a large error. ``wiener_long`` uses 1,707 carriers, which puts two carriers above
 the top grid position. The new settings are written while the previous symbol is still in its
 flush and tail, which checks that a drain never sees them.
+
+``target_window`` puts the urban paths (0 to 46 samples) 55 to 65 samples into the window at
+25 dB, with the moves of ``three_path``. Fine timing's target is given 8 samples before the first
+path for the first nine symbols, then withdrawn for six, then given again, with three symbols in
+the hold mode. The turn brings the linear estimate 2.5 dB closer to the true channel.
 
 The wake cases stream 22 symbols (20 in 8K) at 25 dB from reset and invalidate the estimator
 between the eighth and the ninth, with a window move among the first outputs. The table gives the
@@ -480,6 +518,7 @@ Port additions
 --------------
 
 ``msh_chan_est`` also takes ``track_all_mode`` (``msh_mode_e``), the transform size that the rotators
-need, and ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` and
+need, ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` and
 ``track_ce_phase_slope`` (signed ``PHASE_W``, turns per symbol) from the tracking unit for the held
-pilots. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.
+pilots, and ``ft_ce_target_valid`` (level) with ``ft_ce_target_pos`` (``WIN_POS_W``) from fine
+timing for the target window turn. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.

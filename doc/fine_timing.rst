@@ -200,6 +200,27 @@ such decision. A decision that asks for a move reports the window before that mo
 For example, the single path of ``step2k`` at bin 12 gives a first path of 8 samples and a
 spread of 4 samples (bins 12 to 18).
 
+Target window
+-------------
+
+The channel estimator refers its linear frequency interpolation to the window that fine timing
+aims at (``carrier_path.rst``, Target window turn). Every decision that found a significant bin
+gives that window as a position, ``fft_ft_win_pos + floor((F - T + 1) / 3)`` modulo 2^16, the
+CIR's own window moved by the request before any bound, clamp or band applies. Positions do not
+depend on the moves taken since the CIR, so the estimator can compare it with the window of any
+later symbol. ``ft_ce_target_pos`` takes it from a placement decision or a decision on a complete
+grid, as a move would be taken, when the CIR was loaded after the last ``ce_invalidate``, and
+``ft_ce_target_valid`` rises then. A partial grid after a warm wake is never used, because its
+aliases can read as paths far from the first one. ``ce_invalidate``
+clears ``ft_ce_target_valid`` in the next clock, and a CIR loaded before it no longer counts,
+because every window load (a restart after a lock loss, a warm wake) comes after a drop and may
+start a new position scale. The bound checker asserts the clear.
+
+For example, the cold start of ``t2k_sleep_agc`` reads the first path 59 samples into the window
+on a grid of three classes. The target is then 51 samples later than that window, and the
+estimator turns the symbol it drains with that window by ``tau`` = 51 samples, until the
+placement's move makes ``tau`` about zero.
+
 Reset
 -----
 
@@ -249,6 +270,8 @@ ft_win_place                out   logic                      the request is the 
 ft_win_place_move           out   msh_place_t                placement move, up to Ng either way
 win_ft_move_ack             in    pulse                      move taken by the window
 ft_ce_invalidate            out   pulse                      drop the estimator's symbols after placement
+ft_ce_target_valid          out   logic                      ``ft_ce_target_pos`` holds a target window
+ft_ce_target_pos            out   [WIN_POS_W-1:0]            target window position
 ft_reg_first_path           out   signed [WIN_POS_W-1:0]     first path, signed CIR bin (2/3 sample)
 ft_reg_status               out   msh_ft_status_t            see below
 ft_pwr_profile              out   msh_ft_profile_t           channel profile, to the retention registers

@@ -91,7 +91,11 @@ timing places the window once from the channel impulse response. When the window
 free of intersymbol interference, the five symbols sampled with it (A+2 to A+6 for the search pair
 A, A+1) are dropped in the same way, so no symbol leaves from a window with intersymbol
 interference. The rule is given in ``fine_timing.rst`` (Grid fill and placement). These symbols are
-not counted, and the next symbol sent carries its own count.
+not counted, and the next symbol sent carries its own count. A symbol from a window that was free
+of intersymbol interference is sent wherever the first path lay in that window, and the window's
+place inside the ISI-free region must not cost accuracy. The channel estimator therefore refers
+its linear interpolation to fine timing's target window (``carrier_path.rst``, Target window
+turn).
 
 The first three symbols after the estimator starts again hold pilots from up to three symbols
 away. Each held pilot is turned back by its distance times the carrier loop's last common phase
