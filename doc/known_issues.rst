@@ -15,19 +15,28 @@ Failing tests and missed targets
      - reason
    * - regression: ``t2k_sleep_agc`` (``test-top``)
      - The test passed before fine timing's placement after acquisition was added. The pooled MER
-       over its 11 compared symbols is 9.94 dB against the model's 10.59 dB in this release's CI run
-       (10.04 dB before), and the 6 symbols after the wake give 11.88 dB against 11.82 dB. The 5 symbols before the sleep request were
-       compared one by one with the reference, from the beats of one ``test-top`` run of the test.
-       The first of them (A+6) was sampled with the window before the placement, which had the first
-       path 59 samples into it, inside the ISI-free room, so nothing was dropped and the estimator
-       did not restart. It is 2.4 dB short, like A+3 to A+5 before it (1.1 to 4.1 dB), because the
-       reference places its window before its first symbol. The other four come from the placed
-       window and are within 0.3 dB, except the last, which is 1.7 dB short on about 15 carriers in
-       the channel's deepest fade, where zero forcing scales up any error of the estimate. No AGC
-       step shows: the design's gain against the reference's moves by less than 0.06 dB over these
-       symbols. The reference's own pooled MER over the 5 symbols moves from 9.30 to 9.79 dB with
-       its window margin (4 to 12 samples), so a pool this small and this faded is a fragile
-       comparison. Nothing was changed for it.
+       over its 11 compared symbols is 9.94 dB against the model's 10.59 dB, with and without the
+       target window turn (``carrier_path.rst``), and the 6 symbols after the wake give 11.88 dB
+       against 11.82 dB. The window's place is not the cause. The estimator refers the symbols and
+       pilots it holds to the window of the symbol it loads, so every compared symbol is
+       interpolated as from the placed window (a turn of at most 2 samples). Only the first output
+       after the cold start, which is not compared, drains before the placement (a turn of 51
+       samples, 9.24 dB without the turn and 8.39 dB with it, 6.89 dB in the model). The loss lies
+       in the first and the last symbol before the sleep request, 9.75 against 11.57 dB and 4.58
+       against 6.61 dB, and 85 to 95% of each symbol's error sits on about 20 carriers in a deep
+       fade, where zero forcing scales any difference from the model by ``1/|H|^2``. The same
+       stimulus with the AGC off gives 11.08 dB against 10.59 dB at the manual gain of 512, and
+       9.34 dB against 10.61 dB at a manual gain of 690, the word the AGC settles at. In the
+       latter run the design's equalized carriers match the model's to 40 dB below the carriers
+       on the strong carriers from the fifth output on, and the first symbol before the sleep
+       request still gives 6.01 against 9.45 dB, all of it in the quarter of the band with the
+       fade. So the figure is the scatter of a zero-forcing MER pooled over a few deeply faded
+       symbols at the level of the design's finite precision, and it moves by more than the 0.5
+       dB bound with the ADC level alone. Two changes were tried and not kept: a drop of every
+       symbol sampled before the placement gives 8.90 dB against 10.95 dB, with 2 symbols
+       compared after the wake, and fails ``t4k_cold_g32_sp0`` (11.01 against 12.13 dB) and
+       ``t4k_cold_p20_m50_s1``, and an AGC that takes no step under 8 words gives 9.84 dB. Each
+       of these figures is from one run outside the suite.
    * - regression: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed with its first output 2.97 dB below the model (3.0 allowed) and now fails
        at 3.20 dB: its first two outputs (symbols 11 and 12) give -2.31 and -3.03 dB against the
@@ -184,6 +193,9 @@ Weaknesses
   power sums, which on the rural channel of ``t8k_cold_p20_p50_s0`` gave about 0.6 of the true
   slope. This touches only the first three outputs after the estimator starts again and the
   outputs around a missing symbol.
+* The target window turn covers the linear and hold modes only. The Wiener map keeps real
+  coefficients, so a map must be designed for the delay span the paths have in the window, which
+  before the placement or after a warm wake may lie tens of samples from the window start.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.
