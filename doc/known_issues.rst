@@ -13,30 +13,6 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - regression: ``t2k_sleep_agc`` (``test-top``)
-     - The test passed before fine timing's placement after acquisition was added. The pooled MER
-       over its 11 compared symbols is 9.94 dB against the model's 10.59 dB, with and without the
-       target window turn (``carrier_path.rst``), and the 6 symbols after the wake give 11.88 dB
-       against 11.82 dB. The window's place is not the cause. The estimator refers the symbols and
-       pilots it holds to the window of the symbol it loads, so every compared symbol is
-       interpolated as from the placed window (a turn of at most 2 samples). Only the first output
-       after the cold start, which is not compared, drains before the placement (a turn of 51
-       samples, 9.24 dB without the turn and 8.39 dB with it, 6.89 dB in the model). The loss lies
-       in the first and the last symbol before the sleep request, 9.75 against 11.57 dB and 4.58
-       against 6.61 dB, and 85 to 95% of each symbol's error sits on about 20 carriers in a deep
-       fade, where zero forcing scales any difference from the model by ``1/|H|^2``. The same
-       stimulus with the AGC off gives 11.08 dB against 10.59 dB at the manual gain of 512, and
-       9.34 dB against 10.61 dB at a manual gain of 690, the word the AGC settles at. In the
-       latter run the design's equalized carriers match the model's to 40 dB below the carriers
-       on the strong carriers from the fifth output on, and the first symbol before the sleep
-       request still gives 6.01 against 9.45 dB, all of it in the quarter of the band with the
-       fade. So the figure is the scatter of a zero-forcing MER pooled over a few deeply faded
-       symbols at the level of the design's finite precision, and it moves by more than the 0.5
-       dB bound with the ADC level alone. Two changes were tried and not kept: a drop of every
-       symbol sampled before the placement gives 8.90 dB against 10.95 dB, with 2 symbols
-       compared after the wake, and fails ``t4k_cold_g32_sp0`` (11.01 against 12.13 dB) and
-       ``t4k_cold_p20_m50_s1``, and an AGC that takes no step under 8 words gives 9.84 dB. Each
-       of these figures is from one run outside the suite.
    * - ``window_positions`` (``test-chan-est``, run from ``CHAN_EST_KNOWN_CASES``)
      - With the first path 155, 311 or 458 samples into the window, the Wiener map of a 64-sample
        span gives estimates with about as much error as the channel has power, in the model as in
