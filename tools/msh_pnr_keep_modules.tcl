@@ -6,3 +6,40 @@ set_opt_config -keep_module_ports 1
 proc eliminate_dead_logic {args} {
   puts "eliminate_dead_logic skipped: unit outputs keep their drivers"
 }
+
+# The cells of the top that drive a unit port are kept as they are (dont_touch). Setup repair
+# takes out pairs of inverters, and where the second one drove unit ports, laypnr moved those
+# loads onto the pair's input net in its database but wrote the units' ports on the old net, which
+# then had no driver in the written netlist. The nets themselves stay free, so buffers and hold
+# cells still go in on either side of the port. Tie cells, which have no input, are left to the
+# tie repair.
+proc msh_keep_unit_port_drivers {} {
+  set top [[ord::get_db_block] getTopModule]
+  set kept [dict create]
+  foreach unit [$top getModInsts] {
+    foreach port [$unit getModITerms] {
+      set net [$port getModNet]
+      if {$net eq "NULL"} {
+        continue
+      }
+      foreach pin [$net getITerms] {
+        set cell [$pin getInst]
+        if {![$pin isOutputSignal] || [dict exists $kept [$cell getName]]} {
+          continue
+        }
+        set has_input 0
+        foreach cell_pin [$cell getITerms] {
+          if {[$cell_pin isInputSignal]} {
+            set has_input 1
+          }
+        }
+        if {$has_input} {
+          $cell setDoNotTouch 1
+          dict set kept [$cell getName] 1
+        }
+      }
+    }
+  }
+  puts "dont_touch on [dict size $kept] cells of the top that drive unit ports"
+}
+msh_keep_unit_port_drivers
