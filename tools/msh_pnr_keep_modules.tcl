@@ -8,11 +8,11 @@ proc eliminate_dead_logic {args} {
 }
 
 # The cells of the top that drive a unit port are kept as they are (dont_touch). Setup repair
-# takes out pairs of inverters, and where the second one drove unit ports, laypnr moved those
-# loads onto the pair's input net in its database but wrote the units' ports on the old net, which
-# then had no driver in the written netlist. The nets themselves stay free, so buffers and hold
-# cells still go in on either side of the port. Tie cells, which have no input, are left to the
-# tie repair.
+# takes out pairs of inverters, and the tie repair gives each load a tie of its own. Where the
+# removed cell drove unit ports, laypnr moved those loads in its database but wrote the units'
+# ports on the old net, which then had no driver in the written netlist. The nets themselves stay
+# free, so buffers and hold cells still go in on either side of the port, and a kept tie keeps
+# all its loads.
 proc msh_keep_unit_port_drivers {} {
   set top [[ord::get_db_block] getTopModule]
   set kept [dict create]
@@ -27,16 +27,8 @@ proc msh_keep_unit_port_drivers {} {
         if {![$pin isOutputSignal] || [dict exists $kept [$cell getName]]} {
           continue
         }
-        set has_input 0
-        foreach cell_pin [$cell getITerms] {
-          if {[$cell_pin isInputSignal]} {
-            set has_input 1
-          }
-        }
-        if {$has_input} {
-          $cell setDoNotTouch 1
-          dict set kept [$cell getName] 1
-        }
+        $cell setDoNotTouch 1
+        dict set kept [$cell getName] 1
       }
     }
   }
