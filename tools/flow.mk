@@ -68,6 +68,7 @@ pnr:
 	@mkdir -p $(PNR_DIR)/flow
 	cd $(PNR_DIR)/flow && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PRE_FLOORPLAN_TCL=$(CURDIR)/tools/msh_pnr_keep_modules.tcl \
+	  PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/msh_pnr_restore_inputs.tcl \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/$(TOP).v \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) $(PNR_TARGET) > $(abspath $(PNR_DIR))/flow.log 2>&1 \
 	  || (tail -40 $(abspath $(PNR_DIR))/flow.log; exit 1)

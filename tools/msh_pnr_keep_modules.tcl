@@ -7,11 +7,11 @@ proc eliminate_dead_logic {args} {
   puts "eliminate_dead_logic skipped: unit outputs keep their drivers"
 }
 
-# The cells of the top that drive a unit port are kept as they are (dont_touch). Setup repair
-# takes out pairs of inverters, and the tie repair gives each load a tie of its own. Where the
-# removed cell drove unit ports, laypnr moved those loads in its database but wrote the units'
-# ports on the old net, which then had no driver in the written netlist. The nets themselves stay
-# free, so buffers and hold cells still go in on either side of the port, and a kept tie keeps
+# The cells of the top that drive a unit port are kept as they are (dont_touch), and the driver
+# of every unit input is recorded for msh_pnr_restore_inputs.tcl. Without dont_touch the
+# floorplan's setup repair took out inverter pairs in front of the units and its tie repair
+# replaced the top's tie cell, so that the recorded drivers of some inputs were gone. The nets
+# stay free, so buffers and hold cells still go in on either side of a port, and a kept tie keeps
 # all its loads.
 proc msh_keep_unit_port_drivers {} {
   set top [[ord::get_db_block] getTopModule]
@@ -35,3 +35,6 @@ proc msh_keep_unit_port_drivers {} {
   puts "dont_touch on [dict size $kept] cells of the top that drive unit ports"
 }
 msh_keep_unit_port_drivers
+
+source [file join [file dirname [info script]] msh_pnr_unit_inputs.tcl]
+msh_record_unit_inputs
