@@ -51,7 +51,9 @@ $(SYNTH_DIR)/summary.txt: $(SYNTH_DIR)/$(TOP).v $(SYNTH_SUMMARY)
 # the netlist of gatesyn. Everything lands in $(BUILD)/pnr, with summary.txt beside the flow folder.
 # The units stay whole modules with the ports of the text, through synthesis (MSH_KEEP_MODULES) and
 # layout (msh_pnr_keep_modules.tcl before the floorplan, beside OPENROAD_HIERARCHICAL in
-# syn/pnr/config.mk), so that the routed netlist can be proven unit by unit.
+# syn/pnr/config.mk), so that the routed netlist can be proven unit by unit. Unit inputs that
+# nothing inside reads go back onto their drivers' nets before the netlist is written
+# (msh_pnr_restore_inputs.tcl), since laypnr leaves them on a net without a driver.
 FLOW_HOME ?= /opt/orfs/flow
 LAYPNR ?= $(shell command -v laypnr)
 PNR_BUILD ?= $(TOP)_2k
