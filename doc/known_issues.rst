@@ -84,21 +84,6 @@ Failing tests and missed targets
        below the carriers, 20 of 100 draws fall more than 0.5 dB below 13.63 dB (the same script
        with ``-46 100``). The stage figures are from one run's output against float variants of the
        model in a comparison that is not kept in the repository.
-   * - equivalence of the routed netlist (``make eqcheck``)
-     - The routed 2K netlist is not yet proven equal to its RTL as a whole. ``make eqcheck`` works
-       in two steps, with the units kept as modules through synthesis and layout. On the layout of
-       ``make pnr`` at commit 7b4fe7e the synthesis step passed (the synthesized netlist against
-       the RTL, 474 s, with the inner stages as hints and the control rule off), and so did the
-       job of every one of the thirteen routed units against its synthesized unit (0 to 7 s
-       each). The top's job was refused: ``candidate-undriven-net``, a net of the top with no
-       source. A ``cfg`` bit fed the units through two inverters in the top, the floorplan's
-       repair removed the pair and moved the units' loads onto the inverters' input net in the
-       layout database, but the hierarchical netlist the router writes still connects the units'
-       ports to the old net, which has no driver. The wiring of the top is therefore the one
-       part of the routed netlist not proven. This was the second attempt at the target. Earlier
-       in the release a flat job compared no point in 900 s, and unit jobs against the RTL
-       without stages did not finish on the arithmetic units. ``make gate-reset`` passed on the
-       flat 2K netlist at the start of the release and was not rerun on the hierarchical one.
    * - CI time
      - CI runs the suites and the quick top-level list once with coverage counters, the proofs
        beside them, the coverage report and the mutants. The long list and the other builds'
@@ -125,6 +110,12 @@ Weaknesses
   the wake timer, the retention registers and the register file), which every sleeping top-level
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
   target, so no activity-based estimate was made.
+* The routed netlist that ``make eqcheck`` proves is written after a layout step has moved unit
+  inputs that nothing inside the unit reads (175 on the 2K build) back onto their drivers' nets.
+  The router leaves such inputs on a net with no driver when it buffers or rebuilds the net
+  ahead of them. They have no loads, so the layout itself is unchanged, and the top's job
+  compares every unit input, so a wrong move would be caught. An input with loads left on such
+  a net is not moved, and the top's job would then be refused (``tools/README.rst``).
 * ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred (dont_use),
   so synthesis stores its complement. It drives the clear of the core reset synchronizer, and the
   equivalence checker's control rule refuses such a register, so the synthesis step of ``make
