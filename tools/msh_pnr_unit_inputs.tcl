@@ -102,7 +102,7 @@ proc msh_driver_modnet {kind name pin_name} {
   return NULL
 }
 
-# Only inputs that nothing inside reads are moved; one with loads stays, and is counted, because
+# Only inputs that nothing inside reads are moved. One with loads stays and is counted, because
 # its loads sit on a net of the database that the move would not follow.
 proc msh_restore_unit_inputs {} {
   set top [[ord::get_db_block] getTopModule]
