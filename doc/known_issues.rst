@@ -42,46 +42,6 @@ Failing tests and missed targets
        the same stimulus (one run each, outside the suite). So no single change causes it, and
        the seed sits at the bound either way. It is a regression of this release, keyed as a known
        issue so that the long list still reports it.
-   * - MER in the 8K wide build: ``b_wide_2k_g32_tu`` (``test-top-builds``)
-     - The pooled MER of the 2K GI 1/32 urban run is 12.58 dB against the model's 13.63 dB (12.63 dB
-       at the start of this release), beyond
-       the 0.5 dB bound of that build, and the default build reads 13.51 dB. One zero-forced
-       carrier sets it. In the last symbol (21) the estimate at ``k`` = 82 is about 10 LSB of the
-       14-bit format, and the model's ``|H|^2`` there is 41.4 dB below its mean. That carrier holds
-       295 of the symbol's 330 units of error power (127 of 163 in the model), and 168 of the 179
-       units by which the design's ten pooled symbols exceed the model's. With that one value left
-       out the design reads 14.48 dB against the model's 14.56 dB. Its I/Q is -8.65-15.05j from
-       the design and -4.22-10.48j from the model for a sent -0.95+0.32j. No data carrier of the run
-       reaches the output limit (the largest I or Q is 15.05), so the saturation rule of
-       ``interface.rst`` leaves nothing out. Seen through the model's received carrier, the
-       design's estimate at that carrier differs from the model's by 50.1 dB below the mean
-       ``|H|^2``, no more than the median of 44.5 to 47.3 dB over the data carriers of symbols 12 to
-       21. At a null 41 dB deep that difference is a ratio of 0.65+0.09j, so the design's quotient
-       is 1.5 times the model's. Symbol 17 has the same null (``|H|^2`` 43.7 dB below the mean,
-       error 196 against 192 units). Symbols 12 to 20 lie within 0.35 dB of the model one by one,
-       and symbol 21 reads 6.62 dB against 9.69 dB. Any difference of the design from the model
-       therefore moves the figure. These figures are from the beats of one run of the test, set
-       against the model's receiver run again on its stimulus, in a comparison that is not kept in
-       the repository. Over symbols 12 to 21 the design's carriers differ from the model's by a
-       median of 46.7 dB below the carrier power in the 14-bit build and 45.6 dB in the 12-bit
-       build. Compared stage by stage with float runs of the model, that floor comes from the
-       window and the resampler, not from a width. Fine timing leaves the window where its band
-       allows (``FIRST_PATH`` 9 bins, 6 samples), and the model with its window 3 samples later
-       than its own 8 differs from itself by 48.7 dB. The cubic Farrow against the model's
-       band-limited interpolator on the same sample grid adds 53.2 dB. The FFT's block floating
-       point, emulated on windows of this stimulus, is 67 dB below the carriers, and the 14-bit rounding
-       of carriers and estimates 68 dB. The DC removal's start residue (Weaknesses) puts a
-       difference 6 to 12 dB below the mean carrier power on the carriers next to the ADC's DC
-       (``k`` = 859 to 864 at this offset), and a copy of the run with the removal off reads
-       12.25 dB. No stage of the
-       carrier path is coarser than the 14-bit build needs, and nothing was changed. The model's
-       own pooled MER on this stimulus spans 12.69 to 13.92 dB as its window goes from 3 to 12
-       samples before the first path, every one of them ISI-free and inside fine timing's band
-       (``dv/unit/chan_est/mer_spread.py builds_8k_wide b_wide_2k_g32_tu 12 21 --margins 3 12``).
-       At 3 and 4 samples it reads 12.69 and 12.77 dB, next to the design. With white noise 46 dB
-       below the carriers, 20 of 100 draws fall more than 0.5 dB below 13.63 dB (the same script
-       with ``-46 100``). The stage figures are from one run's output against float variants of the
-       model in a comparison that is not kept in the repository.
    * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed before the saturation rule of ``interface.rst`` and fails under it. At
        15 dB on the rural channel the design alone saturates 86 of the 270,809 data carriers that
@@ -96,21 +56,6 @@ Failing tests and missed targets
        near the limit (``t2k_cold_m20_m50_s5`` with 26 of 30 allowed, ``t8k_cold_m20_m50_s3``
        with 74 of 108). The figures are from one ``make test-top-all`` run and a count over its
        beats that is not kept in the repository.
-   * - equivalence of the routed netlist (``make eqcheck``)
-     - The routed 2K netlist is not yet proven equal to its RTL as a whole. ``make eqcheck`` works
-       in two steps, with the units kept as modules through synthesis and layout. On the layout of
-       ``make pnr`` at commit 7b4fe7e the synthesis step passed (the synthesized netlist against
-       the RTL, 474 s, with the inner stages as hints and the control rule off), and so did the
-       job of every one of the thirteen routed units against its synthesized unit (0 to 7 s
-       each). The top's job was refused: ``candidate-undriven-net``, a net of the top with no
-       source. A ``cfg`` bit fed the units through two inverters in the top, the floorplan's
-       repair removed the pair and moved the units' loads onto the inverters' input net in the
-       layout database, but the hierarchical netlist the router writes still connects the units'
-       ports to the old net, which has no driver. The wiring of the top is therefore the one
-       part of the routed netlist not proven. This was the second attempt at the target. Earlier
-       in the release a flat job compared no point in 900 s, and unit jobs against the RTL
-       without stages did not finish on the arithmetic units. ``make gate-reset`` passed on the
-       flat 2K netlist at the start of the release and was not rerun on the hierarchical one.
    * - CI time
      - CI runs the suites and the quick top-level list once with coverage counters, the proofs
        beside them, the coverage report and the mutants. The long list and the other builds'
@@ -137,6 +82,12 @@ Weaknesses
   the wake timer, the retention registers and the register file), which every sleeping top-level
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
   target, so no activity-based estimate was made.
+* The routed netlist that ``make eqcheck`` proves is written after a layout step has moved unit
+  inputs that nothing inside the unit reads (175 on the 2K build) back onto their drivers' nets.
+  The router leaves such inputs on a net with no driver when it buffers or rebuilds the net
+  ahead of them. They have no loads, so the layout itself is unchanged, and the top's job
+  compares every unit input, so a wrong move would be caught. An input with loads left on such
+  a net is not moved, and the top's job would then be refused (``tools/README.rst``).
 * ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred (dont_use),
   so synthesis stores its complement. It drives the clear of the core reset synchronizer, and the
   equivalence checker's control rule refuses such a register, so the synthesis step of ``make
