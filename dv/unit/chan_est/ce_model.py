@@ -138,8 +138,12 @@ def quantize_sets(sets):
     return np.clip(np.round(np.asarray(sets) * (1 << WIENER_FRAC)), -32768, 32767).astype(int)
 
 
-def wiener_interp(values, valid, k_total, words):
-    """Frequency interpolation by the Wiener map (integer words) in floating point."""
+def wiener_interp(values, valid, k_total, words, phi=0.0):
+    """Frequency interpolation by the Wiener map (integer words) in floating point.
+
+    phi is the target window turn 2 pi tau / N: grid value x is weighted as T[x] e^{+j 3x phi}
+    and the sum turned back by e^{-j k phi}, so tap x carries e^{-j (k - 3x) phi}.
+    """
     last = (k_total - 1) // 3
     coefs = np.asarray(words, dtype=float) / (1 << WIENER_FRAC)
     chan = np.zeros(k_total, dtype=complex)
@@ -148,10 +152,12 @@ def wiener_interp(values, valid, k_total, words):
     for k in range(k_total):
         found = wiener_taps(k, last)
         if found is None:
-            chan[k], ok[k] = values[k // 3], valid[k // 3]
+            chan[k] = values[k // 3] * np.exp(-1j * phi * (k % 3))
+            ok[k] = valid[k // 3]
             continue
         number, taps = found
-        total = sum(coefs[number, index] * values[x] for x, index in taps)
+        total = sum(coefs[number, index] * values[x] * np.exp(-1j * phi * (k - 3 * x))
+                    for x, index in taps)
         chan[k] = complex(np.clip(total.real, -limit - 1, limit), np.clip(total.imag, -limit - 1,
                                                                            limit))
         ok[k] = all(valid[x] for x, _ in taps)
@@ -346,7 +352,7 @@ class Estimator:
         is fine timing's target window position, or None when it is not valid."""
         sym = self.s.symbols[index]
         count, w_l = sym["count"], sym["win"]
-        # linear and hold weights are referred to the target window, tau samples after this one
+        # every mode interpolates as from the target window, tau samples after this one
         tau = 0 if target_pos is None else ((target_pos - w_l + 32768) % 65536) - 32768
         phi = 2 * np.pi * tau / self.s.n_fft
         y = (sym["re"] + 1j * sym["im"]).astype(complex)
@@ -380,7 +386,7 @@ class Estimator:
             rows = []
             linear = []
             if interp == "wiener":
-                wiener, wiener_ok = wiener_interp(grid_values, grid_valid, self.s.k, words)
+                wiener, wiener_ok = wiener_interp(grid_values, grid_valid, self.s.k, words, phi)
             for k in range(self.s.k):
                 g0, r = divmod(k, 3)
                 left = grid_values[g0]
