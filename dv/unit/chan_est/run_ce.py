@@ -172,24 +172,41 @@ POSITION_ROOM = int(POSITION_GEOMETRY.guard_length - m.PROFILES["tu"][-1][0])
 POSITIONS = (rx.WINDOW_MARGIN, 59, round(POSITION_ROOM / 3), round(2 * POSITION_ROOM / 3),
              POSITION_ROOM - rx.WINDOW_MARGIN)
 POSITION_BANK = ("design", "uniform", 64.0, 25.0)
-GROUPS = {"window_positions": []}
-for interp in ("linear", "wiener"):
-    for position in POSITIONS:
-        part = "window_positions_%s_%d" % (interp, position)
-        GROUPS["window_positions"].append(part)
-        CASES[part] = dict(mode="2k", profile="tu", windows=windows(20, {}), seed=29, offset=1,
-                           pilot_phase=0, first_count=20, invalidate=(), snr_db=25.0,
-                           first_path=position, interp=interp, mse_from=3)
-        if interp == "wiener":
-            SCHEDULES[part] = {0: [("bank", POSITION_BANK), ("mode", "wiener")]}
+# window_positions drives fine timing's target window as after its placement, the window that
+# puts the first path at the reference receiver's margin; window_positions_fixed drives none
+POSITION_GROUPS = {"window_positions": True, "window_positions_fixed": False}
+GROUPS = {group: [] for group in POSITION_GROUPS}
+for group, turned in POSITION_GROUPS.items():
+    for interp in ("linear", "wiener"):
+        for position in POSITIONS:
+            part = "%s_%s_%d" % (group, interp, position)
+            GROUPS[group].append(part)
+            CASES[part] = dict(mode="2k", profile="tu", windows=windows(20, {}), seed=29,
+                               offset=1, pilot_phase=0, first_count=20, invalidate=(),
+                               snr_db=25.0, first_path=position, interp=interp, mse_from=3,
+                               group=group)
+            actions = []
+            if interp == "wiener":
+                actions += [("bank", POSITION_BANK), ("mode", "wiener")]
+            if turned:
+                target = CASES[part]["windows"][0] + position - rx.WINDOW_MARGIN
+                actions.append(("target", target))
+                CASES[part]["reference_check"] = True
+            if actions:
+                SCHEDULES[part] = {0: actions}
 
 KNOWN_ISSUES = {
-    "window_positions": "with the first path 155, 311 and 458 samples into the window the Wiener "
-    "map of a 64-sample span gives estimates with about as much error as the channel has power, "
-    "in the model as in the design, and the design alone reaches the output limit on more data "
-    "carriers than one in 5,000; design and model agree at every position, and both lose MER as "
-    "the first path moves in, because the specified frequency interpolation takes no delay out "
-    "before it weights the grid values",
+    "window_positions": "the Wiener runs with the first path 59, 155, 311 and 458 samples into "
+    "the window fail; the design does not turn its Wiener interpolation to fine timing's target "
+    "window yet, so its estimates lie 34 to 591 LSB from the model's, which is turned, and its "
+    "MER is 2.9 to 39 dB below the model's at the same position and at 8 samples; the linear "
+    "runs and the Wiener run at 8 samples, where the turn is zero, pass",
+    "window_positions_fixed": "with no target window and the first path 155, 311 and 458 "
+    "samples into the window the Wiener map of a 64-sample span gives estimates with about as "
+    "much error as the channel has power, in the model as in the design, and the design alone "
+    "reaches the output limit on more data carriers than one in 5,000; design and model agree at "
+    "every position, and both lose MER as the first path moves in, because without the target "
+    "window the frequency interpolation takes no delay out before it weights the grid values",
 }
 
 
@@ -703,6 +720,14 @@ def position_report(case, stream, est, symbols, failures, figures):
              "dB (per symbol, design/model: %s)" % (case["first_path"], case["interp"], design,
                                                      model_mer, " ".join(per_symbol)),
              pools.saturation_text()]
+    if case.get("reference_check"):
+        reference = reference_mer(case)
+        figures["reference_mer"] = reference
+        lines.append("MER %.2f dB against the model's %.2f dB with the first path at the "
+                     "reference receiver's %d samples" % (design, reference, rx.WINDOW_MARGIN))
+        if design < reference - MER_BOUND_DB:
+            failures.append("MER %.2f dB, model %.2f dB at the reference position, more than "
+                            "%.1f dB below" % (design, reference, MER_BOUND_DB))
     phase_text = []
     for r in range(3):
         diff = np.concatenate(by_phase[r]["model"])
@@ -728,6 +753,29 @@ def position_report(case, stream, est, symbols, failures, figures):
                          magnitudes[:, 0].min(), magnitudes[:, 0].max(),
                          magnitudes[:, 1].min(), magnitudes[:, 1].max()))
     return lines
+
+
+REFERENCE_MERS = {}
+
+
+def reference_mer(case):
+    """The model's own MER with the first path at the reference receiver's margin, where its
+    window sits on fine timing's target, in the case's interpolation mode."""
+    part = "%s_%s_%d" % (case["group"], case["interp"], rx.WINDOW_MARGIN)
+    if part not in REFERENCE_MERS:
+        reference_case, stream = build(part)
+        est = model(part, reference_case, stream)
+        index_of = {s["count"]: i for i, s in enumerate(stream.symbols)}
+        pools = MerPools()
+        for exp in est.outputs:
+            sym = stream.symbols[index_of[exp["count"]]]
+            scattered = np.array([row[4] for row in exp["rows"]])
+            data = ~(scattered | stream.continual | stream.tps)
+            chan = np.array([row[2] if row[3] else 0 for row in exp["rows"]])
+            z = equalize(np.array([row[1] for row in exp["rows"]]), chan)
+            pools.add(z, z, sym["tx"], data)
+        REFERENCE_MERS[part] = pools.mer("model")
+    return REFERENCE_MERS[part]
 
 
 def check_case(name, outdir, log_name=None):
@@ -757,18 +805,18 @@ def check_case(name, outdir, log_name=None):
 
 
 def position_table(name, results):
-    """The position cases side by side, with each position's loss against the model at the
-    first position, where the reference receiver places its window."""
+    """The position runs side by side, with each one's loss against the model at the first
+    position, where the reference receiver places its window."""
     print("%s: position  interp  design MER  model MER  design-model  model loss from %d  "
           "design loss from %d  estimate err  result" % (name, POSITIONS[0], POSITIONS[0]))
     for interp in ("linear", "wiener"):
-        base = results.get("window_positions_%s_%d" % (interp, POSITIONS[0]))
+        base = results.get("%s_%s_%d" % (name, interp, POSITIONS[0]))
         for position in POSITIONS:
-            failures, figures = results["window_positions_%s_%d" % (interp, position)]
+            failures, figures = results["%s_%s_%d" % (name, interp, position)]
             if "design_mer" not in figures or base is None or "model_mer" not in base[1]:
                 print("%s: %8d  %6s  not compared" % (name, position, interp))
                 continue
-            reference = base[1]["model_mer"]
+            reference = figures.get("reference_mer", base[1]["model_mer"])
             print("%s: %8d  %6s  %8.2f dB  %7.2f dB  %9.2f dB  %14.2f dB  %15.2f dB  %8.2f LSB  %s"
                   % (name, position, interp, figures["design_mer"], figures["model_mer"],
                      figures["design_mer"] - figures["model_mer"],
