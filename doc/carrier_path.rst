@@ -194,7 +194,7 @@ Held pilots and the loops
   of the band, about K/2 bins apart, both in turns. The slope is applied in four bands of bins,
   split at 0 and at ``+-(N/4 - N/32 - N/64)`` (about K/4). Band ``j`` takes the phase at its
   centre, ``step + w_j slope`` with ``w_j`` = -3/4, -1/4, 1/4 and 3/4, so at most 1/8 of the slope
-  across the band is left per symbol of distance. The estimator keeps the gains
+  across the band is left per symbol of distance. ``msh_ce_held_gain`` keeps the gains
   ``e^{-j 2 pi d (step + w_j slope)} / p`` for d = 1, 2 and 3 and the four bands (one
   ``msh_sincos`` issued 12 times, refreshed within 17 clocks of the pulse). At ``sym_load`` it
   copies them and the held distance of every grid class, and each grid carrier takes the gain of

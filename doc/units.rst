@@ -310,6 +310,12 @@ track_ce_phase_step        in   [PHASE_W-1:0]        that step, signed, turns pe
 track_ce_phase_slope       in   [PHASE_W-1:0]        its phase slope, signed, turns per symbol
 =========================  ===  ===================  =====================================
 
+Inside the unit, ``msh_ce_pilot_path`` stores the scattered pilots and time-interpolates the pilot
+grid, and ``msh_ce_held_gain`` below it keeps the turned gains of held pilots. ``msh_ce_data_delay``
+holds the three-symbol ring, ``msh_ce_phase_meas`` measures the estimator's own phase step,
+``msh_ce_freq_interp`` and ``msh_ce_wiener_cache`` interpolate in frequency, and
+``msh_ce_boost_recip`` forms the reciprocal of the boost.
+
 The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next
 ``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
 After a reset or ``ce_invalidate`` the first symbol in leaves with a valid estimate in the drain of

@@ -3,9 +3,8 @@
 // symbol is formed from both stored slots and the bypassed current pilot and then multiplied by
 // the reciprocal of the boost, which gives H = Y / p. The eight slot-and-class entries each
 // remember the count and window of the symbol that wrote them, so every stored value is rotated by
-// its own window difference (never per slot). A held pilot d symbols from the target is also turned
-// back by d times the last common phase step and phase slope of the loops, because the phase still
-// moves by them every symbol while the loops settle. The slope is applied in four bands of bins.
+// its own window difference (never per slot). A held pilot d symbols from the target also takes
+// the turned gain of its band from msh_ce_held_gain in place of the plain reciprocal.
 
 module msh_ce_pilot_path
   import msh_pkg::*;
@@ -46,14 +45,8 @@ module msh_ce_pilot_path
     output msh_carrier_iq_t                  grid_iq
 );
 
-  localparam int COEF_GAIN_W = RECIP_W + 1;
   localparam int PRODUCT_W = CE_W + COEF_GAIN_W;
   localparam int CPRODUCT_W = PRODUCT_W + 1;
-  localparam int SINCOS_W = 16;
-  localparam int HOLD_STEPS = 3;
-  localparam int BANDS = 4;
-  localparam int BAND_W = 2;
-  localparam int TURN_TAG_W = BAND_W + 2;
   localparam int REL_W = SYM_CNT_W + 1;
   localparam int SUM_W = CE_W + 4;
   localparam int HOLD_LIMIT = 3;
@@ -63,12 +56,6 @@ module msh_ce_pilot_path
   localparam logic signed [REL_W-1:0] SYM_MOD_REL = REL_W'(SYM_MOD);
   localparam logic signed [REL_W-1:0] HALF_MOD_REL = REL_W'(SYM_MOD / 2);
 
-  // Reciprocal of the boost, turned by a phase where the pilot is held
-  typedef struct packed {
-    logic signed [COEF_GAIN_W-1:0] re;
-    logic signed [COEF_GAIN_W-1:0] im;
-  } ce_gain_t;
-
   typedef struct packed {
     logic                  epoch;
     logic [GRID_IDX_W-1:0] grid;
@@ -77,108 +64,83 @@ module msh_ce_pilot_path
     msh_carrier_iq_t       pilot;
   } rot_tag_t;
 
-  // Distance of a class's held source: none, or d = 1 to 3 after or before the target
-  typedef struct packed {
-    logic       held;
-    logic       early;
-    logic [1:0] distance;
-  } hold_code_t;
-
   // Source table, indexed by slot and grid class
-  logic source_valid_q[PILOT_SLOTS][GRID_CLASSES];
-  logic [SYM_CNT_W-1:0] source_count_q[PILOT_SLOTS][GRID_CLASSES];
-  logic [WIN_POS_W-1:0] source_win_q[PILOT_SLOTS][GRID_CLASSES];
+  logic                              source_valid_q       [ PILOT_SLOTS] [GRID_CLASSES];
+  logic            [  SYM_CNT_W-1:0] source_count_q       [ PILOT_SLOTS] [GRID_CLASSES];
+  logic            [  WIN_POS_W-1:0] source_win_q         [ PILOT_SLOTS] [GRID_CLASSES];
 
   // Per-symbol weights and rotations
-  ce_weights_t stored_weights_q[GRID_CLASSES];
-  ce_weights_t bypass_weights_q[GRID_CLASSES];
-  logic signed [WIN_POS_W-1:0] delta_q[PILOT_SLOTS][GRID_CLASSES];
-  logic pilot_slot_q;
-  logic [3:0] fft_log2_q;
-  ce_weights_t stored_weights[GRID_CLASSES];
-  ce_weights_t bypass_weights[GRID_CLASSES];
+  ce_weights_t                       stored_weights_q     [GRID_CLASSES];
+  ce_weights_t                       bypass_weights_q     [GRID_CLASSES];
+  logic signed     [  WIN_POS_W-1:0] delta_q              [ PILOT_SLOTS] [GRID_CLASSES];
+  logic                              pilot_slot_q;
+  logic            [            3:0] fft_log2_q;
+  ce_weights_t                       stored_weights       [GRID_CLASSES];
+  ce_weights_t                       bypass_weights       [GRID_CLASSES];
 
-  // Held-pilot phase correction
-  logic step_seen_q;
-  logic signed [PHASE_W-1:0] step_q;
-  logic signed [PHASE_W-1:0] slope_q;
-  logic turn_active_q;
-  logic [BAND_W-1:0] turn_band_q;
-  logic [1:0] turn_distance_q;
-  logic signed [PHASE_W-1:0] band_phase;
-  logic [PHASE_W-1:0] turn_phase;
-  logic turn_valid;
-  logic signed [SINCOS_W-1:0] turn_sin;
-  logic signed [SINCOS_W-1:0] turn_cos;
-  logic [TURN_TAG_W-1:0] turn_tag_q[msh_common_pkg::SINCOS_LATENCY];
-  ce_gain_t hold_gain_q[BANDS][HOLD_STEPS];
-  ce_gain_t symbol_gain_q[BANDS][HOLD_STEPS];
-  logic symbol_turned_q;
-  logic signed [COEF_GAIN_W-1:0] symbol_recip_q;
-  hold_code_t stored_code_q[GRID_CLASSES];
-  hold_code_t bypass_code_q[GRID_CLASSES];
-  logic signed [REL_W-1:0] stored_hold_rel[GRID_CLASSES];
-  logic signed [REL_W-1:0] bypass_hold_rel[GRID_CLASSES];
-  logic [BAND_W-1:0] band_s2;
-  logic signed [BIN_W:0] band_edge;
-  ce_gain_t gain_s12_q;
-  ce_gain_t gain_s13_q;
+  // Held sources
+  hold_code_t                        stored_code_q        [GRID_CLASSES];
+  hold_code_t                        bypass_code_q        [GRID_CLASSES];
+  logic signed     [      REL_W-1:0] stored_hold_rel      [GRID_CLASSES];
+  logic signed     [      REL_W-1:0] bypass_hold_rel      [GRID_CLASSES];
+  logic            [     BAND_W-1:0] band_s2;
+  logic signed     [        BIN_W:0] band_edge;
+  ce_gain_t                          gain_s12_q;
+  ce_gain_t                          gain_s13_q;
 
   // Pipeline
-  logic valid_s1_q;
-  logic epoch_s1_q;
-  logic epoch_s2_q;
-  logic epoch_s12_q;
-  logic [GRID_IDX_W-1:0] grid_s1_q;
-  logic scattered_s1_q;
-  logic prbs_s1_q;
-  logic signed [BIN_W:0] bin_s1_q;
-  msh_carrier_iq_t iq_s1_q;
-  logic valid_s2_q;
-  logic [GRID_IDX_W-1:0] grid_s2_q;
-  logic scattered_s2_q;
-  logic signed [BIN_W:0] bin_s2_q;
-  msh_carrier_iq_t stored0_s2_q;
-  msh_carrier_iq_t stored1_s2_q;
-  msh_carrier_iq_t pilot_s2_q;
-  logic [2*CE_W-1:0] store0_rdata;
-  logic [2*CE_W-1:0] store1_rdata;
-  logic store_write;
-  logic store0_en;
-  logic store1_en;
-  logic store0_we;
-  logic store1_we;
-  logic [GRID_ADDR_W-1:0] store_addr;
-  logic signed [RECIP_W:0] recip_signed;
-
-  assign recip_signed = {1'b0, boost_recip};
-  logic                             rot0_valid;
-  logic signed     [      CE_W-1:0] rot0_re;
-  logic signed     [      CE_W-1:0] rot0_im;
-  rot_tag_t                         rot0_tag;
-  logic signed     [      CE_W-1:0] rot1_re;
-  logic signed     [      CE_W-1:0] rot1_im;
-  rot_tag_t                         rot_in_tag;
-  ce_weights_t                      weights_s11;
-  ce_gain_t                         gain_s11;
-  logic                             valid_s12_q;
-  logic            [GRID_IDX_W-1:0] grid_s12_q;
-  logic                             estimate_valid_s12_q;
-  logic signed     [     SUM_W-1:0] sum_re_s12_q;
-  logic signed     [     SUM_W-1:0] sum_im_s12_q;
-  logic                             valid_s13_q;
-  logic                             epoch_s13_q;
-  logic            [GRID_IDX_W-1:0] grid_s13_q;
-  logic                             estimate_valid_s13_q;
-  msh_carrier_iq_t                  interp_s13_q;
-  logic                             valid_s14_q;
-  logic                             epoch_s14_q;
-  logic            [GRID_IDX_W-1:0] grid_s14_q;
-  logic                             estimate_valid_s14_q;
-  logic signed     [ PRODUCT_W-1:0] product_rr_s14_q;
-  logic signed     [ PRODUCT_W-1:0] product_ii_s14_q;
-  logic signed     [ PRODUCT_W-1:0] product_ri_s14_q;
-  logic signed     [ PRODUCT_W-1:0] product_ir_s14_q;
+  logic                              valid_s1_q;
+  logic                              epoch_s1_q;
+  logic                              epoch_s2_q;
+  logic                              epoch_s12_q;
+  logic            [ GRID_IDX_W-1:0] grid_s1_q;
+  logic                              scattered_s1_q;
+  logic                              prbs_s1_q;
+  logic signed     [        BIN_W:0] bin_s1_q;
+  msh_carrier_iq_t                   iq_s1_q;
+  logic                              valid_s2_q;
+  logic            [ GRID_IDX_W-1:0] grid_s2_q;
+  logic                              scattered_s2_q;
+  logic signed     [        BIN_W:0] bin_s2_q;
+  msh_carrier_iq_t                   stored0_s2_q;
+  msh_carrier_iq_t                   stored1_s2_q;
+  msh_carrier_iq_t                   pilot_s2_q;
+  logic            [     2*CE_W-1:0] store0_rdata;
+  logic            [     2*CE_W-1:0] store1_rdata;
+  logic                              store_write;
+  logic                              store0_en;
+  logic                              store1_en;
+  logic                              store0_we;
+  logic                              store1_we;
+  logic            [GRID_ADDR_W-1:0] store_addr;
+  logic                              rot0_valid;
+  logic signed     [       CE_W-1:0] rot0_re;
+  logic signed     [       CE_W-1:0] rot0_im;
+  rot_tag_t                          rot0_tag;
+  logic signed     [       CE_W-1:0] rot1_re;
+  logic signed     [       CE_W-1:0] rot1_im;
+  rot_tag_t                          rot_in_tag;
+  ce_weights_t                       weights_s11;
+  hold_code_t                        code_s11;
+  ce_gain_t                          gain_s11;
+  logic                              valid_s12_q;
+  logic            [ GRID_IDX_W-1:0] grid_s12_q;
+  logic                              estimate_valid_s12_q;
+  logic signed     [      SUM_W-1:0] sum_re_s12_q;
+  logic signed     [      SUM_W-1:0] sum_im_s12_q;
+  logic                              valid_s13_q;
+  logic                              epoch_s13_q;
+  logic            [ GRID_IDX_W-1:0] grid_s13_q;
+  logic                              estimate_valid_s13_q;
+  msh_carrier_iq_t                   interp_s13_q;
+  logic                              valid_s14_q;
+  logic                              epoch_s14_q;
+  logic            [ GRID_IDX_W-1:0] grid_s14_q;
+  logic                              estimate_valid_s14_q;
+  logic signed     [  PRODUCT_W-1:0] product_rr_s14_q;
+  logic signed     [  PRODUCT_W-1:0] product_ii_s14_q;
+  logic signed     [  PRODUCT_W-1:0] product_ri_s14_q;
+  logic signed     [  PRODUCT_W-1:0] product_ir_s14_q;
 
   function automatic logic signed [SUM_W-1:0] weighted(input logic signed [CE_W-1:0] value,
                                                        input logic [WEIGHT_W-1:0] weight);
@@ -222,17 +184,6 @@ module msh_ce_pilot_path
     return (value < 0) ? REL_W'(-value) : REL_W'(value);
   endfunction
 
-  // Reciprocal of the boost times a sine or cosine at full scale; the high bits repeat the sign
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [COEF_GAIN_W-1:0] turn_gain(
-      input logic signed [SINCOS_W-1:0] value);
-    logic signed [COEF_GAIN_W+SINCOS_W-1:0] product;
-    product = (recip_signed * value + (COEF_GAIN_W + SINCOS_W)'(1 << (SINCOS_W - 2)))
-        >>> (SINCOS_W - 1);
-    return product[COEF_GAIN_W-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Held source of a grid class, from its distance to the target
   function automatic hold_code_t hold_code(input logic signed [REL_W-1:0] rel);
     hold_code_t code;
@@ -245,21 +196,6 @@ module msh_ce_pilot_path
       end
     end
     return code;
-  endfunction
-
-  // Gain of a grid carrier: the plain reciprocal, or the turned one of its band for a pilot held
-  // d symbols away, conjugated for a source before the target
-  function automatic ce_gain_t hold_gain(input hold_code_t code, input logic [BAND_W-1:0] band);
-    ce_gain_t gain;
-    gain.re = symbol_recip_q;
-    gain.im = '0;
-    if (symbol_turned_q && code.held) begin
-      gain = symbol_gain_q[band][code.distance];
-      if (code.early) begin
-        gain.im = -gain.im;
-      end
-    end
-    return gain;
   endfunction
 
   // Linear interpolation between two pilots four symbols apart around the target, else the
@@ -327,107 +263,14 @@ module msh_ce_pilot_path
     end
   end
 
-  // Held-pilot gains e^(-j d (step + slope w)) / p for d = 1 to 3 and the four bands, refreshed at
-  // every trusted step. The slope is the phase difference between the centres of the upper and
-  // the lower half of the band, about K/2 bins apart, so the bands centred at -3K/8, -K/8, K/8 and
-  // 3K/8 take w = -3/4, -1/4, 1/4 and 3/4.
+  // Held sources of the symbol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_seen_q <= 1'b0;
-      step_q <= '0;
-      slope_q <= '0;
-      turn_active_q <= 1'b0;
-      turn_band_q <= '0;
-      turn_distance_q <= '0;
-    end else if (phase_valid) begin
-      step_seen_q <= 1'b1;
-      step_q <= phase_step;
-      slope_q <= phase_slope;
-      turn_active_q <= 1'b1;
-      turn_band_q <= '0;
-      turn_distance_q <= '0;
-    end else if (turn_active_q) begin
-      if (turn_distance_q == 2'(HOLD_STEPS - 1)) begin
-        turn_distance_q <= '0;
-        turn_band_q <= turn_band_q + 1'b1;
-        turn_active_q <= (turn_band_q != BAND_W'(BANDS - 1));
-      end else begin
-        turn_distance_q <= turn_distance_q + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    case (turn_band_q)
-      2'd0: band_phase = step_q - (slope_q >>> 1) - (slope_q >>> 2);
-      2'd1: band_phase = step_q - (slope_q >>> 2);
-      2'd2: band_phase = step_q + (slope_q >>> 2);
-      default: band_phase = step_q + (slope_q >>> 1) + (slope_q >>> 2);
-    endcase
-    case (turn_distance_q)
-      2'd0: turn_phase = -band_phase;
-      2'd1: turn_phase = -(band_phase <<< 1);
-      default: turn_phase = -((band_phase <<< 1) + band_phase);
-    endcase
-  end
-
-  msh_sincos #(
-      .PHASE_W(PHASE_W),
-      .OUT_W  (SINCOS_W)
-  ) u_turn (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (turn_active_q),
-      .in_phase (turn_phase),
-      .out_valid(turn_valid),
-      .out_sin  (turn_sin),
-      .out_cos  (turn_cos)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < msh_common_pkg::SINCOS_LATENCY; stage++) begin
-        turn_tag_q[stage] <= '0;
-      end
-      for (int band = 0; band < BANDS; band++) begin
-        for (int step = 0; step < HOLD_STEPS; step++) begin
-          hold_gain_q[band][step] <= '0;
-        end
-      end
-    end else begin
-      turn_tag_q[0] <= {turn_band_q, turn_distance_q};
-      for (int stage = 1; stage < msh_common_pkg::SINCOS_LATENCY; stage++) begin
-        turn_tag_q[stage] <= turn_tag_q[stage-1];
-      end
-      if (turn_valid) begin
-        hold_gain_q[turn_tag_q[msh_common_pkg::SINCOS_LATENCY-1][TURN_TAG_W-1-:BAND_W]]
-            [turn_tag_q[msh_common_pkg::SINCOS_LATENCY-1][1:0]] <= '{
-            re: turn_gain(turn_cos),
-            im: turn_gain(turn_sin)
-        };
-      end
-    end
-  end
-
-  // A symbol keeps the gains and held sources in force at its load, because a step may arrive
-  // while its last grid values are still formed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      symbol_turned_q <= 1'b0;
-      symbol_recip_q  <= '0;
-      for (int band = 0; band < BANDS; band++) begin
-        for (int step = 0; step < HOLD_STEPS; step++) begin
-          symbol_gain_q[band][step] <= '0;
-        end
-      end
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
         stored_code_q[grid_class] <= '0;
         bypass_code_q[grid_class] <= '0;
       end
     end else if (sym_load) begin
-      symbol_turned_q <= step_seen_q;
-      symbol_recip_q  <= recip_signed;
-      symbol_gain_q   <= hold_gain_q;
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
         stored_code_q[grid_class] <= hold_code(stored_hold_rel[grid_class]);
         bypass_code_q[grid_class] <= hold_code(bypass_hold_rel[grid_class]);
@@ -615,14 +458,26 @@ module msh_ce_pilot_path
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Weighted sum in quarters
+  // Weights and held source of the carrier's class
   assign weights_s11 = rot0_tag.scattered ? bypass_weights_q[rot0_tag.grid[1:0]]
                                           : stored_weights_q[rot0_tag.grid[1:0]];
-  assign gain_s11 = hold_gain(
-      rot0_tag.scattered ? bypass_code_q[rot0_tag.grid[1:0]] : stored_code_q[rot0_tag.grid[1:0]],
-      rot0_tag.band
+  assign code_s11 = rot0_tag.scattered ? bypass_code_q[rot0_tag.grid[1:0]]
+                                       : stored_code_q[rot0_tag.grid[1:0]];
+
+  msh_ce_held_gain u_held_gain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phase_valid (phase_valid),
+      .phase_step  (phase_step),
+      .phase_slope (phase_slope),
+      .boost_recip (boost_recip),
+      .sym_load    (sym_load),
+      .carrier_code(code_s11),
+      .carrier_band(rot0_tag.band),
+      .carrier_gain(gain_s11)
   );
 
+  // Weighted sum in quarters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s12_q <= 1'b0;

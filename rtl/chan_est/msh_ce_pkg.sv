@@ -73,4 +73,23 @@ package msh_ce_pkg;
 
   typedef logic signed [COEF_W-1:0] ce_coef_t;
 
+  // Held pilots: up to three symbols from the target, turned in four bands of bins
+  localparam int HOLD_STEPS = 3;
+  localparam int BANDS = 4;
+  localparam int BAND_W = 2;
+  localparam int COEF_GAIN_W = RECIP_W + 1;
+
+  // Reciprocal of the boost, turned by a phase where the pilot is held
+  typedef struct packed {
+    logic signed [COEF_GAIN_W-1:0] re;
+    logic signed [COEF_GAIN_W-1:0] im;
+  } ce_gain_t;
+
+  // Distance of a class's held source: none, or d = 1 to 3 after or before the target
+  typedef struct packed {
+    logic       held;
+    logic       early;
+    logic [1:0] distance;
+  } hold_code_t;
+
 endpackage

@@ -1,5 +1,6 @@
 rtl/chan_est/msh_ce_pkg.sv
 rtl/chan_est/msh_ce_boost_recip.sv
+rtl/chan_est/msh_ce_held_gain.sv
 rtl/chan_est/msh_ce_pilot_path.sv
 rtl/chan_est/msh_ce_data_delay.sv
 rtl/chan_est/msh_ce_phase_meas.sv
