@@ -133,16 +133,18 @@ Wiener map cache and settings
 Output
   ``ce_eq_data`` carries the delayed carrier rotated to the current window, its estimate, its index
   and flags. Scattered flags come from the delayed symbol's own class, and the other flags from the
-  current symbol's carrier of the same index. ``ce_eq_sym_start`` and ``ce_eq_tag`` (the ring slot's
-  tag) come one clock after the accepted ``seq_all_sym_start`` when the ring slot holds a symbol, and
-  ``ce_eq_sym_end`` at the end of the tail.
+  current symbol's carrier of the same index. ``ce_eq_tag`` (the ring slot's tag) changes one clock
+  after the accepted ``seq_all_sym_start``. ``ce_eq_sym_start`` comes three clocks after it when the
+  ring slot holds a symbol that is sent (see "Start and warm wake"), because the decision waits for
+  the pilot path's weights, and ``ce_eq_sym_end`` comes at the end of the tail. The bound checker
+  asserts that no delayed carrier leaves before the decision.
 
 Start and warm wake
   After a reset or ``ce_invalidate`` the ring and the source table are empty. The first symbol
   that comes in goes into the ring and leaves during the drain of the fourth, three drains later,
   like every other symbol. By then the store holds the pilots of the first three symbols and the
   fourth symbol's pilots are bypassed, so every grid class has one pilot no more than three
-  symbols from the target and the whole first symbol leaves with a valid estimate. It cannot be
+  symbols from the target and the whole first symbol has a valid estimate. It cannot be
   earlier. During the third drain one class has no pilot at all, and its positions would have to
   be invalid. In a warm wake the first transformed symbol is W+2 (W+1 is the acquisition unit's
   warm check), so W+2 leaves during the drain of W+5. With the schedule of ``architecture.rst``
@@ -175,6 +177,34 @@ Start and warm wake
   zero I/Q and CSI. Note that a pilot that takes its slot evicts the one there, so after a gap the
   evicted pilot may be nearer the target than the one kept (case ``gaps`` below).
 
+  Only a warm start sends the held outputs. After a cold start the loops are still pulling in, and
+  a pilot held three symbols away was seen up to 39 degrees off in the top band
+  (``t2k_cold_m20_m50_s5``), so the estimator sends no symbol until its time interpolation has
+  pilots on both sides. A start is cold after every reset and every ``ce_invalidate`` (a lock loss,
+  a failed warm path, a sleep entry, the sampling loop's pull-in and the window's placement). The
+  power controller's warm start, the pulse in the first clock out of reset at a warm wake that also
+  starts the tracking unit's warm path, makes it warm. The estimator sees it on
+  ``pwr_ce_warm_start``. In a cold start the decision is taken for every symbol that would leave.
+  At ``sym_load`` the pilot path marks each grid class clean when its estimate is an interpolated
+  pair or a pilot of the target symbol itself, taking the bypassed pilot for the class of the
+  current symbol (the delayed symbol's class plus the count difference) and both stored slots for
+  the others, and the symbol is sent only when all four classes are clean. The first symbol sent
+  ends the cold start, so a later missing symbol holds as above. A symbol that is not sent is
+  drained, stored and loaded into the IFFT-load port like any other, and only its output is
+  dropped. It is not counted, like the symbols dropped during the pull-in.
+
+  ============= ===================== ======================
+  output        after a warm start    after a cold start
+  ============= ===================== ======================
+  first         sent, three held      not sent
+  second        sent, two held        not sent
+  third         sent, one held        not sent
+  fourth on     sent                  sent (the first sent)
+  ============= ===================== ======================
+
+  After a cold start the first symbol sent is therefore the fourth that came in, during the drain
+  of the seventh, three symbols later than after a warm start.
+
 Held pilots and the loops
   A held pilot also carries the common phase and the timing of its own symbol. While the carrier
   loop settles after a cold start, the common phase still moves by the loop's residual every
@@ -184,7 +214,9 @@ Held pilots and the loops
   linearly from the band centre. In ``t8k_cold_p20_p50_s0`` the seed of the sampling loop read 35%
   low, and the first output, holding pilots one to three symbols away, had a phase error of -18 to
   +13 degrees across the band. An interpolated pair needs no phase correction because a steady
-  phase ramp interpolates to the target's own phase.
+  phase ramp interpolates to the target's own phase. A cold start sends none of these outputs (see
+  "Start and warm wake"), so the turn below serves the warm start and the outputs around a missing
+  symbol.
 
   We therefore turn every held pilot back by its distance from the target times the loops' last
   common phase step and phase slope. The tracking unit sends both with a pulse on
@@ -232,7 +264,8 @@ Own phase step while the ring fills
   give own steps, and both come before the drain of W+5, so W+2 leaves with its held pilots
   turned back. The NCO word is not changed between W+2 and W+5, because the loop does not steer
   before it measures W+5, so the step is the same over all the symbols held. After a cold start
-  the tracking unit's steps come before the first output, so they are the ones in force there.
+  only the outputs around a missing symbol hold pilots, and the tracking unit's steps are in force
+  by then.
   Until the first step of either kind every class uses ``1/p``. The own step carries no slope, so
   the bands all take the common step until the tracking unit's first pulse.
 
@@ -241,8 +274,9 @@ Sampling loop pull-in
   unit drops the ring and the pilot store through ``ce_invalidate`` at each large early correction
   and again after the last symbol sampled at the old rate (``tracking.rst``, Sampling loop
   pull-in). At 50 ppm A+2 to A+4 are dropped and the estimator starts again from A+5 as after a
-  reset, so the first output is A+5 during the drain of A+8. The dropped symbols are not counted.
-  Downstream sees their count tags missing ahead of the first symbol sent.
+  reset. That start is cold, so A+5 to A+7 are not sent either, and the first output is A+8 during
+  the drain of A+11. The dropped symbols are not counted. Downstream sees their count tags missing
+  ahead of the first symbol sent.
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
 and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_busy`` is high
@@ -309,9 +343,13 @@ computed on its own from the symbols the testbench saw the estimator accept.
 ============================================ =============== ========== ===========================
 quantity                                     bound           measured   case
 ============================================ =============== ========== ===========================
-first valid output after a reset or an       first symbol    as bound   ``wake_static``,
-invalidate                                   in, 3 drains               ``wake_rural``,
-                                             later                      ``wake_urban_8k``
+first output after a warm start, valid       first symbol    as bound   ``wake_static``,
+                                             in, 3 drains               ``wake_rural``,
+                                             later                      ``wake_urban_8k``,
+                                                                        ``cold_warm``
+first output after a cold start, valid and   fourth symbol   as bound   ``cold_warm`` (from reset
+holding no pilot                             in, 3 drains               and after an invalidate)
+                                             later
 MER of the first 8 outputs after an          0.5 dB below    0.10 dB    ``wake_static``
 invalidate, held estimates included,         the reference   below      (static, 25 dB)
 against the reference receiver's two-sided
@@ -328,7 +366,7 @@ hold rule                                                               ``gaps``
                                                                         without an estimate
 delayed carrier against the model            2 LSB           0.72 LSB   all estimator cases
 estimate against the model                   3 LSB           1.74 LSB   ``three_path``
-estimate against the model in a fade, model  3 LSB           1.33 LSB   ``null`` (268 estimates)
+estimate against the model in a fade, model  3 LSB           1.33 LSB   ``null`` (209 estimates)
 estimate below ``2^(CE_W-9)`` (8 LSB)
 Wiener estimate against the model            3 LSB           1.63 LSB   ``wiener_urban``
 Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener_urban``
@@ -362,13 +400,13 @@ case                channel      SNR     map in force                   design  
 =================== ============ ======= ============================== ======== ======== =========
 ``wiener_rural``    rural, 2K    20 dB   exponential, 8 samples, 20 dB  -30.64   -30.66   -26.03
 ``wiener_urban``    urban, 2K    15 dB   uniform, 64 samples, 15 dB     -24.54   -24.55   -21.15
-``wiener_urban_8k`` urban, 8K    25 dB   uniform, 64 samples, 25 dB     -29.51   -29.50   -26.41
+``wiener_urban_8k`` urban, 8K    25 dB   uniform, 64 samples, 25 dB     -35.68   -35.75   -30.26
 =================== ============ ======= ============================== ======== ======== =========
 
 MSE is the estimate error power against the true channel relative to the channel power, in dB,
 over every valid estimate of the symbols drained with the matched map (from the mode change at
 symbol 8 in ``wiener_rural`` and from the bank swap at symbol 10 in ``wiener_urban``). The Wiener
-map gains 4.6, 3.4 and 3.1 dB over linear interpolation in these cases. ``wiener_rural`` runs
+map gains 4.6, 3.4 and 5.4 dB over linear interpolation in these cases. ``wiener_rural`` runs
 linear for eight symbols and then changes ``cfg.freq_interp`` between symbols. ``wiener_urban``
 starts with a mismatched map (exponential, 1 sample, 30 dB) and swaps banks between two symbols.
 ``wiener_sets`` fills all 16 sets, spares included, with random coefficients from -0.25 to 0.25,
@@ -378,7 +416,10 @@ the top grid position. The new settings are written while the previous symbol is
 flush and tail, which checks that a drain never sees them.
 
 The wake cases stream 22 symbols (20 in 8K) at 25 dB from reset and invalidate the estimator
-between the eighth and the ninth, with a window move among the first outputs. The table gives the
+between the eighth and the ninth, with a window move among the first outputs, and give the warm
+start after the reset and after the invalidate. ``cold_warm`` streams 42 symbols on the rural
+channel and starts cold from reset, warm after an invalidate, cold after the next invalidate and
+warm after a reset in mid-symbol. Every other estimator case starts cold. The table gives the
 estimate error against the true channel, relative to the channel power, of the first four outputs
 after the invalidate, against the reference receiver's two-sided interpolation of the same
 carriers, and the MER of the first eight outputs. Zero-forcing MER is set by the deepest fades, so

@@ -85,7 +85,7 @@ symbol. The stream is valid from the first symbol equalized after acquisition co
 A symbol whose channel estimate cannot be trusted is never sent as valid data. Either it is sent
 with zero I/Q and CSI on every beat, or it is not sent at all and its count is skipped. After a cold
 start with a large sampling offset, the symbols sampled while the sampling loop pulls in are dropped
-in this way. A start at 50 ppm drops three or more, and a start at 0 ppm or a warm wake drops none.
+in this way. A start at 50 ppm drops three or more of them, and a start at 0 ppm none.
 The rule is given in ``tracking.rst`` (Sampling loop pull-in). After every cold start fine
 timing places the window once from the channel impulse response. When the window it moves was not
 free of intersymbol interference, the five symbols sampled with it (A+2 to A+6 for the search pair
@@ -93,14 +93,18 @@ A, A+1) are dropped in the same way, so no symbol leaves from a window with inte
 interference. The rule is given in ``fine_timing.rst`` (Grid fill and placement). These symbols are
 not counted, and the next symbol sent carries its own count.
 
-The first three symbols after the estimator starts again hold pilots from up to three symbols
-away. Each held pilot is turned back by its distance times the carrier loop's last common phase
-step and the sampling loop's last phase slope, the slope taken at the centre of one of four bands
-of bins, so these symbols are sent as valid data even while the loops still settle. The rule is
-given in ``carrier_path.rst`` (Held pilots and the loops). After a cold start the carrier loop
-seeds its frequency from its first two measurements (``tracking.rst``, Carrier and sampling
-loops), so the residual carrier offset that the first symbols sent see is a small part of the
-acquisition's error.
+The channel estimator starts empty after acquisition and again after each of the drops above, a
+failed warm path and each loss of lock, and the first three symbols it takes would hold pilots from
+up to three symbols away. After a cold start none of them is sent. The estimator sends no symbol
+until its time interpolation has pilots on both sides in every pilot class, so the first symbol sent
+is the fourth the estimator takes after acquisition or after the drop, and the three before it are
+not counted, like the drops above. After a warm wake the three are sent, and each held pilot is
+turned back by its distance times the carrier loop's last common phase step and the sampling loop's
+last phase slope (``carrier_path.rst``, Start and warm wake). A symbol missing in mid-stream, an FFT
+overrun, is no restart, and the symbols around it are sent with their nearest pilots held. After a
+cold start the carrier loop seeds its frequency from its first two measurements (``tracking.rst``,
+Carrier and sampling loops), so the residual carrier offset that the first symbols sent see is a
+small part of the acquisition's error.
 
 ``m_axis_tdata`` (``msh_axis_data_t``):
 

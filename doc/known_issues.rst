@@ -28,21 +28,6 @@ Failing tests and missed targets
        symbols. The reference's own pooled MER over the 5 symbols moves from 9.30 to 9.79 dB with
        its window margin (4 to 12 samples), so a pool this small and this faded is a fragile
        comparison. Nothing was changed for it.
-   * - regression: ``t2k_cold_m20_m50_s5`` (``test-top-long``)
-     - The test passed with its first output 2.97 dB below the model (3.0 allowed) and now fails
-       at 3.20 dB: its first two outputs (symbols 11 and 12) give -2.31 and -3.03 dB against the
-       model's 0.89 and 0.08 dB. With the carrier loop seeded from its first two errors it
-       failed at 3.27 dB (-2.38 and -3.17 dB). The carrier loop reports settled from the first
-       symbol on this seed. The model's MER is near 0 dB on this seed. In the 3.27 dB run both
-       symbols showed an error 11 to 12 dB above the signal in the top eighth of the band, where
-       the channel fades, while the rest of the band lay 9 to 15 dB below it. The first output holds
-       pilots up to three symbols away, and its top band is turned 39 degrees off. Three copies
-       of the design, each with one of this release's changes taken out (the slope turn of the
-       held pilots, the carrier loop's seed, or the mean of the half angles as its error), fail
-       as well, at 3.17, 3.28 and 3.19 dB, while the design before the changes gives 2.97 dB on
-       the same stimulus (one run each, outside the suite). So no single change causes it, and
-       the seed sits at the bound either way. It is a regression of this release, keyed as a known
-       issue so that the long list still reports it.
    * - regression: ``acc_2k_g4_ra_move`` (``test-top-long``)
      - The accuracy case of 2K GI 1/4 on the rural channel with a window move mid-run gives a
        pooled MER of 12.90 dB against the model's 13.60 dB, beyond the 0.5 dB bound. At the start

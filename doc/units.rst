@@ -305,6 +305,7 @@ ce_eq_tag                  out  msh_sym_tag_t        tag of the delayed symbol
 ce_eq_sym_start, _sym_end  out  pulse                framing of the delayed symbol
 ce_busy                    out  logic                data in the delay ring (idle flag)
 ce_invalidate              in   pulse                drop the ring and pilot store
+pwr_ce_warm_start          in   pulse                warm wake, first clock out of reset
 track_ce_phase_valid       in   pulse                common phase step of a trusted symbol
 track_ce_phase_step        in   [PHASE_W-1:0]        that step, signed, turns per symbol
 track_ce_phase_slope       in   [PHASE_W-1:0]        its phase slope, signed, turns per symbol
@@ -318,9 +319,16 @@ holds the three-symbol ring, ``msh_ce_phase_meas`` measures the estimator's own 
 
 The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next
 ``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
-After a reset or ``ce_invalidate`` the first symbol in leaves with a valid estimate in the drain of
-the fourth, three drains later, because time interpolation holds a pilot up to three symbols from
-its target while the store fills. A grid position with no pilot that near has no valid estimate.
+After a reset or ``ce_invalidate`` the store is empty, and time interpolation holds a pilot up to
+three symbols from its target while it fills. A grid position with no pilot that near has no valid
+estimate. The start is cold unless ``pwr_ce_warm_start`` follows the reset (the power controller's
+warm start, the pulse that also starts the tracking unit's warm path, wired to both). After a warm
+start the first symbol in leaves with a valid estimate in the drain of the fourth, three drains
+later, with some of its pilots held. After a cold start no symbol is sent while any grid class of
+its estimate holds a pilot or has none, so the first symbol sent is the fourth in, during the drain
+of the seventh. The first symbol sent ends the cold start, and a later missing symbol holds pilots
+as after a warm start. ``ce_eq_sym_start`` comes three clocks after the accepted
+``seq_all_sym_start``.
 
 Equalizer (``msh_equalizer``)
 -----------------------------

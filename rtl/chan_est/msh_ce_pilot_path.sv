@@ -18,6 +18,7 @@ module msh_ce_pilot_path
     input  logic            [ WIN_POS_W-1:0] sym_win_pos,
     input  logic            [ SYM_CNT_W-1:0] sym_target_count,
     input  logic            [           3:0] sym_fft_log2,
+    input  logic            [           1:0] sym_class,
     input  logic            [   RECIP_W-1:0] boost_recip,
     // common phase step per symbol from the carrier loop
     input  logic                             phase_valid,
@@ -42,7 +43,9 @@ module msh_ce_pilot_path
     output logic                             grid_epoch,
     output logic            [GRID_IDX_W-1:0] grid_index,
     output logic                             grid_estimate_valid,
-    output msh_carrier_iq_t                  grid_iq
+    output msh_carrier_iq_t                  grid_iq,
+    // every class of the delayed symbol interpolated, from the clock after sym_load
+    output logic                             sym_interpolated
 );
 
   localparam int PRODUCT_W = CE_W + COEF_GAIN_W;
@@ -65,82 +68,89 @@ module msh_ce_pilot_path
   } rot_tag_t;
 
   // Source table, indexed by slot and grid class
-  logic                              source_valid_q       [ PILOT_SLOTS] [GRID_CLASSES];
-  logic            [  SYM_CNT_W-1:0] source_count_q       [ PILOT_SLOTS] [GRID_CLASSES];
-  logic            [  WIN_POS_W-1:0] source_win_q         [ PILOT_SLOTS] [GRID_CLASSES];
+  logic                               source_valid_q       [ PILOT_SLOTS] [GRID_CLASSES];
+  logic            [   SYM_CNT_W-1:0] source_count_q       [ PILOT_SLOTS] [GRID_CLASSES];
+  logic            [   WIN_POS_W-1:0] source_win_q         [ PILOT_SLOTS] [GRID_CLASSES];
 
   // Per-symbol weights and rotations
-  ce_weights_t                       stored_weights_q     [GRID_CLASSES];
-  ce_weights_t                       bypass_weights_q     [GRID_CLASSES];
-  logic signed     [  WIN_POS_W-1:0] delta_q              [ PILOT_SLOTS] [GRID_CLASSES];
-  logic                              pilot_slot_q;
-  logic            [            3:0] fft_log2_q;
-  ce_weights_t                       stored_weights       [GRID_CLASSES];
-  ce_weights_t                       bypass_weights       [GRID_CLASSES];
+  ce_weights_t                        stored_weights_q     [GRID_CLASSES];
+  ce_weights_t                        bypass_weights_q     [GRID_CLASSES];
+  logic signed     [   WIN_POS_W-1:0] delta_q              [ PILOT_SLOTS] [GRID_CLASSES];
+  logic                               pilot_slot_q;
+  logic            [             3:0] fft_log2_q;
+  ce_weights_t                        stored_weights       [GRID_CLASSES];
+  ce_weights_t                        bypass_weights       [GRID_CLASSES];
 
   // Held sources
-  hold_code_t                        stored_code_q        [GRID_CLASSES];
-  hold_code_t                        bypass_code_q        [GRID_CLASSES];
-  logic signed     [      REL_W-1:0] stored_hold_rel      [GRID_CLASSES];
-  logic signed     [      REL_W-1:0] bypass_hold_rel      [GRID_CLASSES];
-  logic            [     BAND_W-1:0] band_s2;
-  logic signed     [        BIN_W:0] band_edge;
-  ce_gain_t                          gain_s12_q;
-  ce_gain_t                          gain_s13_q;
+  hold_code_t                         stored_code_q        [GRID_CLASSES];
+  hold_code_t                         bypass_code_q        [GRID_CLASSES];
+  hold_code_t                         stored_code          [GRID_CLASSES];
+  hold_code_t                         bypass_code          [GRID_CLASSES];
+  logic            [GRID_CLASSES-1:0] stored_clean;
+  logic            [GRID_CLASSES-1:0] bypass_clean;
+  logic            [GRID_CLASSES-1:0] stored_clean_q;
+  logic            [GRID_CLASSES-1:0] bypass_clean_q;
+  logic            [GRID_CLASSES-1:0] class_bypass_q;
+  logic signed     [       REL_W-1:0] stored_hold_rel      [GRID_CLASSES];
+  logic signed     [       REL_W-1:0] bypass_hold_rel      [GRID_CLASSES];
+  logic            [      BAND_W-1:0] band_s2;
+  logic signed     [         BIN_W:0] band_edge;
+  ce_gain_t                           gain_s12_q;
+  ce_gain_t                           gain_s13_q;
 
   // Pipeline
-  logic                              valid_s1_q;
-  logic                              epoch_s1_q;
-  logic                              epoch_s2_q;
-  logic                              epoch_s12_q;
-  logic            [ GRID_IDX_W-1:0] grid_s1_q;
-  logic                              scattered_s1_q;
-  logic                              prbs_s1_q;
-  logic signed     [        BIN_W:0] bin_s1_q;
-  msh_carrier_iq_t                   iq_s1_q;
-  logic                              valid_s2_q;
-  logic            [ GRID_IDX_W-1:0] grid_s2_q;
-  logic                              scattered_s2_q;
-  logic signed     [        BIN_W:0] bin_s2_q;
-  msh_carrier_iq_t                   stored0_s2_q;
-  msh_carrier_iq_t                   stored1_s2_q;
-  msh_carrier_iq_t                   pilot_s2_q;
-  logic            [     2*CE_W-1:0] store0_rdata;
-  logic            [     2*CE_W-1:0] store1_rdata;
-  logic                              store_write;
-  logic                              store0_en;
-  logic                              store1_en;
-  logic                              store0_we;
-  logic                              store1_we;
-  logic            [GRID_ADDR_W-1:0] store_addr;
-  logic                              rot0_valid;
-  logic signed     [       CE_W-1:0] rot0_re;
-  logic signed     [       CE_W-1:0] rot0_im;
-  rot_tag_t                          rot0_tag;
-  logic signed     [       CE_W-1:0] rot1_re;
-  logic signed     [       CE_W-1:0] rot1_im;
-  rot_tag_t                          rot_in_tag;
-  ce_weights_t                       weights_s11;
-  hold_code_t                        code_s11;
-  ce_gain_t                          gain_s11;
-  logic                              valid_s12_q;
-  logic            [ GRID_IDX_W-1:0] grid_s12_q;
-  logic                              estimate_valid_s12_q;
-  logic signed     [      SUM_W-1:0] sum_re_s12_q;
-  logic signed     [      SUM_W-1:0] sum_im_s12_q;
-  logic                              valid_s13_q;
-  logic                              epoch_s13_q;
-  logic            [ GRID_IDX_W-1:0] grid_s13_q;
-  logic                              estimate_valid_s13_q;
-  msh_carrier_iq_t                   interp_s13_q;
-  logic                              valid_s14_q;
-  logic                              epoch_s14_q;
-  logic            [ GRID_IDX_W-1:0] grid_s14_q;
-  logic                              estimate_valid_s14_q;
-  logic signed     [  PRODUCT_W-1:0] product_rr_s14_q;
-  logic signed     [  PRODUCT_W-1:0] product_ii_s14_q;
-  logic signed     [  PRODUCT_W-1:0] product_ri_s14_q;
-  logic signed     [  PRODUCT_W-1:0] product_ir_s14_q;
+  logic                               valid_s1_q;
+  logic                               epoch_s1_q;
+  logic                               epoch_s2_q;
+  logic                               epoch_s12_q;
+  logic            [  GRID_IDX_W-1:0] grid_s1_q;
+  logic                               scattered_s1_q;
+  logic                               prbs_s1_q;
+  logic signed     [         BIN_W:0] bin_s1_q;
+  msh_carrier_iq_t                    iq_s1_q;
+  logic                               valid_s2_q;
+  logic            [  GRID_IDX_W-1:0] grid_s2_q;
+  logic                               scattered_s2_q;
+  logic signed     [         BIN_W:0] bin_s2_q;
+  msh_carrier_iq_t                    stored0_s2_q;
+  msh_carrier_iq_t                    stored1_s2_q;
+  msh_carrier_iq_t                    pilot_s2_q;
+  logic            [      2*CE_W-1:0] store0_rdata;
+  logic            [      2*CE_W-1:0] store1_rdata;
+  logic                               store_write;
+  logic                               store0_en;
+  logic                               store1_en;
+  logic                               store0_we;
+  logic                               store1_we;
+  logic            [ GRID_ADDR_W-1:0] store_addr;
+  logic                               rot0_valid;
+  logic signed     [        CE_W-1:0] rot0_re;
+  logic signed     [        CE_W-1:0] rot0_im;
+  rot_tag_t                           rot0_tag;
+  logic signed     [        CE_W-1:0] rot1_re;
+  logic signed     [        CE_W-1:0] rot1_im;
+  rot_tag_t                           rot_in_tag;
+  ce_weights_t                        weights_s11;
+  hold_code_t                         code_s11;
+  ce_gain_t                           gain_s11;
+  logic                               valid_s12_q;
+  logic            [  GRID_IDX_W-1:0] grid_s12_q;
+  logic                               estimate_valid_s12_q;
+  logic signed     [       SUM_W-1:0] sum_re_s12_q;
+  logic signed     [       SUM_W-1:0] sum_im_s12_q;
+  logic                               valid_s13_q;
+  logic                               epoch_s13_q;
+  logic            [  GRID_IDX_W-1:0] grid_s13_q;
+  logic                               estimate_valid_s13_q;
+  msh_carrier_iq_t                    interp_s13_q;
+  logic                               valid_s14_q;
+  logic                               epoch_s14_q;
+  logic            [  GRID_IDX_W-1:0] grid_s14_q;
+  logic                               estimate_valid_s14_q;
+  logic signed     [   PRODUCT_W-1:0] product_rr_s14_q;
+  logic signed     [   PRODUCT_W-1:0] product_ii_s14_q;
+  logic signed     [   PRODUCT_W-1:0] product_ri_s14_q;
+  logic signed     [   PRODUCT_W-1:0] product_ir_s14_q;
 
   function automatic logic signed [SUM_W-1:0] weighted(input logic signed [CE_W-1:0] value,
                                                        input logic [WEIGHT_W-1:0] weight);
@@ -263,20 +273,40 @@ module msh_ce_pilot_path
     end
   end
 
-  // Held sources of the symbol
+  // Held sources of the symbol. A class is clean when its estimate holds no pilot: a pair around
+  // the target, or a pilot of the target symbol itself.
+  always_comb begin
+    for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
+      stored_code[grid_class]  = hold_code(stored_hold_rel[grid_class]);
+      bypass_code[grid_class]  = hold_code(bypass_hold_rel[grid_class]);
+      stored_clean[grid_class] = stored_weights[grid_class].valid && !stored_code[grid_class].held;
+      bypass_clean[grid_class] = bypass_weights[grid_class].valid && !bypass_code[grid_class].held;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
         stored_code_q[grid_class] <= '0;
         bypass_code_q[grid_class] <= '0;
       end
+      stored_clean_q <= '0;
+      bypass_clean_q <= '0;
+      class_bypass_q <= '0;
     end else if (sym_load) begin
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
-        stored_code_q[grid_class] <= hold_code(stored_hold_rel[grid_class]);
-        bypass_code_q[grid_class] <= hold_code(bypass_hold_rel[grid_class]);
+        stored_code_q[grid_class] <= stored_code[grid_class];
+        bypass_code_q[grid_class] <= bypass_code[grid_class];
       end
+      stored_clean_q <= stored_clean;
+      bypass_clean_q <= bypass_clean;
+      class_bypass_q <= GRID_CLASSES'(1) << sym_class;
     end
   end
+
+  // The current symbol's class takes the bypassed pilot, the others both stored slots
+  assign sym_interpolated = &((class_bypass_q & bypass_clean_q)
+      | (~class_bypass_q & stored_clean_q));
 
   // Band of a grid carrier by its bin, with the edges at about K/4 = 0.208 N from bin 0
   assign band_edge = (BIN_W + 1)'((1 << fft_log2_q) >> 2) - (BIN_W + 1)'((1 << fft_log2_q) >> 5)

@@ -6,7 +6,8 @@
 // interpolation setting is taken at the start of each symbol and the Wiener bank is copied into
 // flops while we are idle, so one symbol never mixes two settings. Until the tracking unit has sent
 // a common phase step after a reset, the held pilots use a step we measure ourselves while the
-// ring fills.
+// ring fills. After a cold start no symbol is sent until one's estimate holds no pilot, while a
+// warm start sends from the first symbol.
 
 module msh_chan_est
   import msh_pkg::*;
@@ -46,7 +47,8 @@ module msh_chan_est
     output logic                              ce_eq_sym_end,
     // power controller
     output logic                              ce_busy,
-    input  logic                              ce_invalidate
+    input  logic                              ce_invalidate,
+    input  logic                              pwr_ce_warm_start
 );
 
   localparam int FLUSH_W = $clog2(LOOKAHEAD + 1);
@@ -86,7 +88,12 @@ module msh_chan_est
   logic             [            1:0] slot_class;
   logic                               slot_class_valid;
   logic             [  SYM_CNT_W-1:0] target_count_q;
+  logic             [            1:0] sym_class_q;
   logic                               load_q;
+  logic                               decide_q;
+  logic                               cold_start_q;
+  logic                               sym_interpolated;
+  logic                               send_symbol;
   logic             [            3:0] fft_log2_q;
   logic                               epoch_q;
   logic             [ GRID_IDX_W-1:0] grid_count_q;
@@ -255,6 +262,7 @@ module msh_chan_est
       delayed_valid_q <= 1'b0;
       measure_q       <= 1'b0;
       target_count_q  <= '0;
+      sym_class_q     <= '0;
       fft_log2_q      <= 4'd13;
       epoch_q         <= 1'b0;
       interp_mode_q   <= INTERP_LINEAR;
@@ -263,6 +271,8 @@ module msh_chan_est
       delayed_valid_q <= slot_valid;
       measure_q       <= !slot_valid && previous_valid && (previous_count == count_minus1);
       target_count_q  <= slot_valid ? slot_tag.count : count_minus3;
+      // the pilot class moves on by one a symbol
+      sym_class_q     <= slot_class + (seq_all_tag.count[1:0] - slot_tag.count[1:0]);
       fft_log2_q      <= mode_log2;
       epoch_q         <= ~epoch_q;
       interp_mode_q   <= cfg.freq_interp;
@@ -368,6 +378,7 @@ module msh_chan_est
       .sym_win_pos        (current_tag_q.win_pos),
       .sym_target_count   (target_count_q),
       .sym_fft_log2       (fft_log2_q),
+      .sym_class          (sym_class_q),
       .boost_recip        (boost_recip),
       .phase_valid        (step_valid),
       .phase_step         (step),
@@ -388,7 +399,8 @@ module msh_chan_est
       .grid_epoch         (grid_epoch),
       .grid_index         (grid_index),
       .grid_estimate_valid(grid_estimate_valid),
-      .grid_iq            (grid_iq)
+      .grid_iq            (grid_iq),
+      .sym_interpolated   (sym_interpolated)
   );
 
   msh_ce_data_delay u_delay (
@@ -472,6 +484,30 @@ module msh_chan_est
       .out_wiener_use     (wiener_use)
   );
 
+  // Output decision, in the clock after the pilot path has taken the symbol's weights. Held pilots
+  // are still off by the loops' pull-in after a cold start, so we send nothing until a symbol's
+  // estimate holds none. The first symbol sent ends the cold start, and later gaps hold as usual.
+  assign send_symbol = decide_q && delayed_valid_q && (!cold_start_q || sym_interpolated)
+      && !ce_invalidate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_q <= 1'b0;
+    end else begin
+      decide_q <= load_q && !ce_invalidate;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cold_start_q <= 1'b1;
+    end else if (ce_invalidate) begin
+      cold_start_q <= 1'b1;
+    end else if (pwr_ce_warm_start || send_symbol) begin
+      cold_start_q <= 1'b0;
+    end
+  end
+
   // Equalizer side framing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,11 +516,13 @@ module msh_chan_est
       ce_eq_sym_end   <= 1'b0;
       ce_eq_tag       <= '0;
     end else begin
-      ce_eq_sym_start <= accept_start && slot_valid;
+      ce_eq_sym_start <= send_symbol;
       ce_eq_sym_end   <= output_open_q && (ce_invalidate || finalize);
       if (accept_start) begin
-        output_open_q <= slot_valid;
-        ce_eq_tag     <= slot_tag;
+        ce_eq_tag <= slot_tag;
+      end
+      if (send_symbol) begin
+        output_open_q <= 1'b1;
       end else if (ce_invalidate || finalize) begin
         output_open_q <= 1'b0;
       end

@@ -774,7 +774,8 @@ module msh_ofdm_rx
       .ce_eq_sym_start     (ce_eq_sym_start),
       .ce_eq_sym_end       (ce_eq_sym_end),
       .ce_busy             (ce_busy),
-      .ce_invalidate       (ce_invalidate)
+      .ce_invalidate       (ce_invalidate),
+      .pwr_ce_warm_start   (core_warm_start)
   );
 
   msh_equalizer u_equalizer (

@@ -223,8 +223,11 @@ class Stream:
                 "frame_known": 1 if index >= 2 else 0, "tx": tx,
             })
 
-    def write(self, path, invalidate_before=(), cuts=None, gap=300, before=None):
+    def write(self, path, invalidate_before=(), cuts=None, gap=300, before=None, warm_before=()):
         """cuts: symbol index -> ("X", carriers) for an invalidate, ("R", carriers) for a reset.
+
+        warm_before: symbol indices before which the power controller's warm start is given,
+        after the invalidate where there is one.
 
         before: symbol index -> stimulus lines (map loads, bank swaps, interpolation settings)
         played after the previous symbol's end, at least gap clocks ahead of the symbol start.
@@ -244,6 +247,8 @@ class Stream:
             for index, sym in enumerate(self.symbols):
                 if index in invalidate_before:
                     out.write("I\n")
+                if index in warm_before:
+                    out.write("V\n")
                 for line in before.get(index, ()):
                     out.write(line + "\n")
                 if self.phase_pulses and (self.phase_step or self.phase_slope):
@@ -282,12 +287,19 @@ class Estimator:
         self.phase_pairs = []
         # step measured on the continual pilots while the ring fills, in 2^-16 turns
         self.own_step = None
+        # after a reset or an invalidate that no warm start follows, nothing is sent until a
+        # symbol's time interpolation holds no pilot
+        self.cold = True
 
     def invalidate(self, reset=False):
         self.store = [[None] * self.grid for _ in range(2)]
         self.ring = [None] * 3
+        self.cold = True
         if reset:
             self.own_step = None
+
+    def warm_start(self):
+        self.cold = False
 
     def step(self):
         """The tracking unit's step where the stimulus sends one before every symbol, else the
@@ -324,21 +336,22 @@ class Estimator:
 
     def weights(self, candidates, target, k):
         """candidates: list of (source count, value); linear between two four apart, else the
-        nearest within HOLD_LIMIT symbols held, else no estimate."""
+        nearest within HOLD_LIMIT symbols held, else no estimate. Returns the value, its valid
+        flag and whether it holds no pilot (a pair, or a pilot of the target symbol)."""
         fresh = [(relative(src, target), v) for src, v in candidates
                  if abs(relative(src, target)) <= HOLD_LIMIT]
         for rel_a, va in fresh:
             for rel_b, vb in fresh:
                 if rel_a - rel_b == 4 and rel_b <= 0 <= rel_a:
-                    return (-rel_b * va + rel_a * vb) / 4.0, True
+                    return (-rel_b * va + rel_a * vb) / 4.0, True, True
         if fresh:
             # a held pilot is turned back by its distance times the loops' phase step and the
             # slope at the centre of its band
             fresh.sort(key=lambda item: abs(item[0]))
             rel, value = fresh[0]
             turn = self.step() + self.band_weight(k) * self.slope()
-            return value * np.exp(-2j * np.pi * rel * turn / 65536.0), True
-        return 0j, False
+            return value * np.exp(-2j * np.pi * rel * turn / 65536.0), True, rel == 0
+        return 0j, False, False
 
     def drain(self, index, cut=None, interp="linear", words=None):
         """interp and words (the Wiener map in force) are those of this symbol's drain."""
@@ -353,6 +366,7 @@ class Estimator:
         slot_now = (count >> 2) & 1
         grid_values = np.zeros(self.grid, dtype=complex)
         grid_valid = np.zeros(self.grid, dtype=bool)
+        grid_clean = np.zeros(self.grid, dtype=bool)
         for g in range(self.grid):
             k = 3 * g
             if sym["scattered"][k]:
@@ -369,9 +383,12 @@ class Estimator:
                     entry = self.store[slot][g]
                     if entry:
                         cands.append((entry[0], self.rotate(entry[1], k, entry[2], w_l)))
-            grid_values[g], grid_valid[g] = self.weights(cands, target, k)
+            grid_values[g], grid_valid[g], grid_clean[g] = self.weights(cands, target, k)
         self.loads.append({"win": w_l, "values": grid_values, "valid": grid_valid})
-        if delayed:
+        # the delayed symbol is not sent after a cold start while any estimate holds a pilot
+        send = delayed and (not self.cold or bool(np.all(grid_clean)))
+        if send:
+            self.cold = False
             rows = []
             linear = []
             if interp == "wiener":

@@ -7,7 +7,7 @@ CHAN_EST_PYTHON ?= $(or $(PYTHON),python3)
 CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	rtl/lint/msh_lint.vlt
 CHAN_EST_CASES := static_moves two_path three_path null rural urban urban_8k wake_static \
-	wake_rural wake_urban_8k wake_phase_ramp wake_own_step wake_slope_ramp gaps wiener_rural wiener_urban wiener_sets wiener_long wiener_urban_8k
+	wake_rural wake_urban_8k wake_phase_ramp wake_own_step wake_slope_ramp cold_warm gaps wiener_rural wiener_urban wiener_sets wiener_long wiener_urban_8k
 CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush null cut
 CHAN_EST_SEED ?= 7
 # Power-up states of unreset flops: zeros, ones, random

@@ -26,11 +26,13 @@ PHASE_BOUND = 0.05
 PHASE_MIN_MAGNITUDE = 2 ** (m.CE_W - 5)
 # Estimate MSE against the true channel, design over model, in dB, where the Wiener map is in force
 MSE_BOUND_DB = 0.1
-# After a start from reset or an invalidate: the first symbol in must leave, valid, in the drain
-# three symbols later (the ring's delay), and the MER of the first outputs, held estimates
-# included, must be within the specification's 0.5 dB of the reference receiver's two-sided
-# interpolation where a case asks for it
+# After a warm start: the first symbol in must leave, valid, in the drain three symbols later (the
+# ring's delay), and the MER of the first outputs, held estimates included, must be within the
+# specification's 0.5 dB of the reference receiver's two-sided interpolation where a case asks for
+# it. After a cold start the first symbol sent is the fourth in, three drains later, the first
+# whose time interpolation has pilots on both sides in every class.
 WAKE_DRAINS = 3
+COLD_FIRST_SENT = 3
 WAKE_SYMBOLS = 8
 WAKE_MER_BOUND_DB = 0.5
 
@@ -70,31 +72,38 @@ CASES = {
     # window move among the first outputs
     "wake_static": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
                         seed=16, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
-                        snr_db=25.0, wake=True, wake_mer_check=True),
+                        warm=(0, 8), snr_db=25.0, wake=True, wake_mer_check=True),
     "wake_rural": dict(mode="2k", profile="rural", windows=windows(22, {10: 2, 13: -1}),
                        seed=17, offset=0, pilot_phase=1, first_count=269, invalidate=(8,),
-                       snr_db=25.0, wake=True),
+                       warm=(0, 8), snr_db=25.0, wake=True),
     "wake_urban_8k": dict(mode="8k", profile="urban", windows=windows(20, {9: -2}), seed=18,
-                          offset=0, pilot_phase=3, first_count=41, invalidate=(8,), snr_db=25.0,
-                          wake=True),
+                          offset=0, pilot_phase=3, first_count=41, invalidate=(8,), warm=(0, 8),
+                          snr_db=25.0, wake=True),
     # A carrier loop still settling: the common phase moves 14.3 degrees a symbol, as in 8K
     # 0.035 carrier spacing from the frequency, and the first outputs hold pilots up to three
     # symbols from their target
     "wake_phase_ramp": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
                             seed=27, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
-                            snr_db=25.0, wake=True, wake_mer_check=True, phase_step=2600),
+                            warm=(0, 8), snr_db=25.0, wake=True, wake_mer_check=True,
+                            phase_step=2600),
     # The same ramp with no step from the tracking unit, as after a warm wake: the estimator
     # measures the step on the continual pilots while its ring fills
     "wake_own_step": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
                           seed=27, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
-                          snr_db=25.0, wake=True, wake_mer_check=True, phase_step=2600,
-                          phase_pulses=False),
+                          warm=(0, 8), snr_db=25.0, wake=True, wake_mer_check=True,
+                          phase_step=2600, phase_pulses=False),
     # A sampling loop still pulling in as well: the timing drifts by 0.1 sample a symbol, which
     # turns bins K/4 apart by 2,662 units of 2^-16 turn a symbol
     "wake_slope_ramp": dict(mode="2k", profile="static", windows=windows(22, {10: 2, 13: -1}),
                             seed=28, offset=0, pilot_phase=2, first_count=130, invalidate=(8,),
-                            snr_db=25.0, wake=True, wake_mer_check=True, phase_step=2600,
-                            phase_slope=2662),
+                            warm=(0, 8), snr_db=25.0, wake=True, wake_mer_check=True,
+                            phase_step=2600, phase_slope=2662),
+    # Cold and warm starts in turn: cold from reset, warm after an invalidate, cold after the next
+    # invalidate, and warm after a reset in mid-symbol. A cold start sends nothing before the
+    # fourth symbol in, a warm start sends from the first.
+    "cold_warm": dict(mode="2k", profile="rural", windows=windows(42, {5: 2, 14: -1, 35: 1}),
+                      seed=29, offset=0, pilot_phase=1, first_count=60, invalidate=(10, 21),
+                      warm=(10, 32), cuts={31: ("R", 900)}, snr_db=25.0, wake=True),
     # Symbols never sent: the one after the first gap has no pilot of three classes within three
     # symbols and must leave without a valid estimate there
     # Two equal static paths: fades to within a few LSB of zero, at 25 dB
@@ -180,6 +189,8 @@ def model(name, case, stream):
     for index in range(len(stream.symbols)):
         if index in case["invalidate"]:
             est.invalidate()
+        if index in case.get("warm", ()):
+            est.warm_start()
         for action, value in SCHEDULES.get(name, {}).get(index, ()):
             if action == "bank":
                 words = bank_words(value, stream.n_fft)
@@ -194,13 +205,15 @@ def model(name, case, stream):
 
 
 def parse_log(path):
-    """Output symbols, IFFT loads, pilot probes and the accepted starts.
+    """Output symbols, IFFT loads, pilot probes, the accepted starts and the warm segments.
 
     Every output symbol also gets its segment (the log is cut into segments at each invalidate
-    and reset) and the index of the drain it left in among that segment's accepted starts.
+    and reset) and the index of the drain it left in among that segment's accepted starts. A
+    segment is warm when the warm start was given in it.
     """
     symbols, loads, probes = [], [], []
     segments = [[]]
+    warm = set()
     current = None
     load = []
     with open(path) as log:
@@ -228,6 +241,8 @@ def parse_log(path):
                 if current is None or current["ended"]:
                     raise SystemExit("FAIL: symbol end without start")
                 current["ended"] = True
+            elif kind == "V":
+                warm.add(len(segments) - 1)
             elif kind == "F":
                 load.append(values)
             elif kind == "D":
@@ -235,7 +250,7 @@ def parse_log(path):
                 load = []
             elif kind == "P":
                 probes.append(values)
-    return symbols, loads, probes, segments
+    return symbols, loads, probes, segments, warm
 
 
 def expected_valid(stream, accepted, count):
@@ -256,27 +271,31 @@ def expected_valid(stream, accepted, count):
             for k in range(stream.k)]
 
 
-def wake_report(case, stream, est, symbols, segments, failures):
-    """First valid output after every start, and the MER of the first outputs after each
-    invalidate against the reference receiver's two-sided time interpolation (dv/model)."""
+def wake_report(case, stream, est, symbols, segments, warm, failures):
+    """First output after every start, and the MER of the first outputs after each warm start
+    that follows an invalidate, against the reference receiver's two-sided time interpolation
+    (dv/model)."""
     lines = []
     for number, accepted in enumerate(segments):
         if not accepted:
             continue
         outputs = [s for s in symbols if s["segment"] == number and s["rows"]]
-        valid = [s for s in outputs if all(row[6] for row in s["rows"])]
-        if not valid:
-            failures.append("segment %d: no valid output symbol" % number)
+        if not outputs:
+            failures.append("segment %d: no output symbol" % number)
             continue
-        first = valid[0]
+        first = outputs[0]
         entered = accepted.index(first["tag"][0])
         drains = first["drain"] - entered
-        lines.append("start %d: first valid output is input symbol %d, after %d drains" % (
-            number, entered + 1, drains))
-        if first["tag"][0] != accepted[0] or drains != WAKE_DRAINS:
-            failures.append("segment %d: first valid output is input %d after %d drains, "
-                            "expected input 1 after %d" % (number, entered + 1, drains,
-                                                           WAKE_DRAINS))
+        kind = "warm" if number in warm else "cold"
+        expected = 0 if number in warm else COLD_FIRST_SENT
+        lines.append("%s start %d: first output is input symbol %d, after %d drains" % (
+            kind, number, entered + 1, drains))
+        if entered != expected or drains != WAKE_DRAINS:
+            failures.append("segment %d (%s): first output is input %d after %d drains, expected "
+                            "input %d after %d" % (number, kind, entered + 1, drains,
+                                                   expected + 1, WAKE_DRAINS))
+        if not all(row[6] for row in first["rows"]):
+            failures.append("segment %d: first output has carriers without an estimate" % number)
 
     g = Geometry(case["mode"].upper(), "1/4")
     carriers = np.array([s["re"] + 1j * s["im"] for s in stream.symbols], dtype=complex)
@@ -287,6 +306,8 @@ def wake_report(case, stream, est, symbols, segments, failures):
     index_of = {s["count"]: i for i, s in enumerate(stream.symbols)}
     true_of = {exp["count"]: np.array([row[5] for row in exp["rows"]]) for exp in est.outputs}
     for start in case["invalidate"]:
+        if start not in case.get("warm", ()):
+            continue
         design_err = ref_err = power = 0.0
         per_symbol = []
         estimate_error = []
@@ -342,7 +363,7 @@ def wake_report(case, stream, est, symbols, segments, failures):
 def check(name, outdir, log_name):
     case, stream = build(name)
     est = model(name, case, stream)
-    symbols, loads, probes, segments = parse_log("%s/%s.log" % (outdir, log_name))
+    symbols, loads, probes, segments, warm = parse_log("%s/%s.log" % (outdir, log_name))
     failures = []
     skip_counts = set()
     if len(symbols) != len(est.outputs):
@@ -490,8 +511,8 @@ def check(name, outdir, log_name):
                 and count not in skip_counts:
             model_phase = max(model_phase, abs(np.angle(rotated * np.conj(pilot))))
 
-    wake_lines = wake_report(case, stream, est, symbols, segments, failures) if case.get("wake") \
-        else []
+    wake_lines = wake_report(case, stream, est, symbols, segments, warm, failures) \
+        if case.get("wake") else []
     if case.get("skips") and invalid_rows == 0:
         failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
@@ -525,7 +546,8 @@ def main():
     if action == "gen":
         case, stream = build(name)
         stream.write("%s/%s.stim" % (outdir, name), set(case["invalidate"]), case.get("cuts"),
-                     before=stimulus_lines(name, stream.n_fft))
+                     before=stimulus_lines(name, stream.n_fft),
+                     warm_before=set(case.get("warm", ())))
     else:
         check(name, outdir, log_name)
 

@@ -12,6 +12,7 @@ module tb_chan_est;
   logic                              sym_end;
   msh_sym_tag_t                      tag;
   logic                              invalidate;
+  logic                              warm_start;
   logic                              phase_valid;
   logic signed   [      PHASE_W-1:0] phase_step;
   logic signed   [      PHASE_W-1:0] phase_slope;
@@ -77,7 +78,8 @@ module tb_chan_est;
       .ce_eq_sym_start     (eq_sym_start),
       .ce_eq_sym_end       (eq_sym_end),
       .ce_busy             (busy),
-      .ce_invalidate       (invalidate)
+      .ce_invalidate       (invalidate),
+      .pwr_ce_warm_start   (warm_start)
   );
 
   // Double-buffered Wiener map, read with one clock of latency from the active bank
@@ -219,6 +221,7 @@ module tb_chan_est;
     sym_start = 1'b0;
     sym_end = 1'b0;
     invalidate = 1'b0;
+    warm_start = 1'b0;
     phase_valid = 1'b0;
     phase_step = '0;
     phase_slope = '0;
@@ -242,6 +245,13 @@ module tb_chan_est;
             $error("ce_busy still high after the invalidate");
             errors++;
           end
+        end
+        // A warm start, as the power controller gives it in the first clock out of reset
+        "V": begin
+          $fdisplay(log_file, "V");
+          warm_start = 1'b1;
+          idle(1);
+          warm_start = 1'b0;
         end
         "X": begin
           invalidate = 1'b1;

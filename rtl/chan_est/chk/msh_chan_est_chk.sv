@@ -4,38 +4,54 @@ module msh_chan_est_chk
   import msh_pkg::*;
   import msh_ce_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   sym_start,
-    input logic                   search,
-    input logic                   idle,
-    input logic                   accept_carrier,
-    input logic                   carrier_first,
-    input logic [  CAR_IDX_W-1:0] carrier_index,
-    input logic                   carrier_scattered,
-    input logic [            1:0] carrier_class,
-    input logic                   class_valid,
-    input logic [            1:0] class_value,
-    input logic                   boost_ready,
-    input logic                   recip_use,
-    input logic                   strobe,
-    input logic                   ring_read,
-    input logic                   ring_write,
-    input logic                   ring_read_enable,
-    input logic                   ring_side_enable,
-    input logic                   written_slot_valid,
-    input logic [RING_ADDR_W-1:0] ring_addr,
-    input logic [RING_ADDR_W-1:0] ring_write_addr,
-    input logic                   store_read,
-    input logic                   store_write,
-    input logic                   grid_mismatch,
-    input logic                   wiener_use,
-    input logic                   wiener_filled
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    sym_start,
+    input logic                    search,
+    input logic                    idle,
+    input logic                    accept_carrier,
+    input logic                    carrier_first,
+    input logic [   CAR_IDX_W-1:0] carrier_index,
+    input logic                    carrier_scattered,
+    input logic [             1:0] carrier_class,
+    input logic                    class_valid,
+    input logic [             1:0] class_value,
+    input logic                    boost_ready,
+    input logic                    recip_use,
+    input logic                    strobe,
+    input logic                    ring_read,
+    input logic                    ring_write,
+    input logic                    ring_read_enable,
+    input logic                    ring_side_enable,
+    input logic                    written_slot_valid,
+    input logic [ RING_ADDR_W-1:0] ring_addr,
+    input logic [ RING_ADDR_W-1:0] ring_write_addr,
+    input logic                    store_read,
+    input logic                    store_write,
+    input logic                    grid_mismatch,
+    input logic                    wiener_use,
+    input logic                    wiener_filled,
+    input logic                    accept_start,
+    input logic                    finalize,
+    input logic                    invalidate,
+    input logic                    warm_start,
+    input logic                    eq_sym_start,
+    input logic                    weights_pending,
+    input logic                    interp_valid,
+    input logic [GRID_CLASSES-1:0] stored_clean,
+    input logic [GRID_CLASSES-1:0] bypass_clean
 );
 
-  logic [  CAR_IDX_W-1:0] last_index_q;
-  logic                   previous_read_q;
-  logic [RING_ADDR_W-1:0] previous_addr_q;
+  localparam int START_DEPTH = 7;
+  localparam int START_COUNT_W = $clog2(START_DEPTH + 1);
+
+  logic [    CAR_IDX_W-1:0] last_index_q;
+  logic                     previous_read_q;
+  logic [  RING_ADDR_W-1:0] previous_addr_q;
+  logic                     cold_q;
+  logic                     cold_sent_q;
+  logic [START_COUNT_W-1:0] accepted_q;
+  logic [ GRID_CLASSES-1:0] class_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,6 +68,53 @@ module msh_chan_est_chk
       end
     end
   end
+
+  // Cold start as seen at the ports: a reset or an invalidate that no warm start follows, up to
+  // the first symbol sent. accepted_q counts the symbols accepted since, up to START_DEPTH.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cold_q      <= 1'b1;
+      cold_sent_q <= 1'b0;
+      accepted_q  <= '0;
+    end else begin
+      if (invalidate) begin
+        cold_q <= 1'b1;
+      end else if (warm_start || eq_sym_start) begin
+        cold_q <= 1'b0;
+      end
+      if (invalidate || finalize) begin
+        cold_sent_q <= 1'b0;
+      end else if (eq_sym_start) begin
+        cold_sent_q <= cold_q;
+      end
+      if (invalidate) begin
+        accepted_q <= '0;
+      end else if (accept_start && accepted_q != START_COUNT_W'(START_DEPTH)) begin
+        accepted_q <= accepted_q + 1'b1;
+      end
+    end
+  end
+
+  assign class_onehot = GRID_CLASSES'(1) << class_value;
+
+  // The first symbol after a cold start has three symbols in on either side of it, the fewest
+  // that give every class a pilot on both sides
+  a_cold_start_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_sym_start && cold_q |-> accepted_q == START_COUNT_W'(START_DEPTH));
+
+  // The first symbol sent after a cold start holds no pilot in any class: the class of the
+  // current symbol's pilots, as its carriers showed it, takes the bypassed pilot and every other
+  // class the stored pair
+  a_cold_start_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finalize && cold_sent_q |-> class_valid
+      && (&((class_onehot & bypass_clean) | (~class_onehot & stored_clean))));
+
+  // The decision comes before the first carrier of a drain that has a delayed symbol. Carriers
+  // of a symbol cut by an invalidate may still leave the pipelines then, unsent.
+  a_decided_before_data :
+  assert property (@(posedge clk) disable iff (!rst_n) weights_pending |-> !interp_valid);
 
   // Delay ring: no address is written before the symbol stored there has been read
   a_ring_read_before_write :
@@ -130,7 +193,16 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .ring_write_addr   (u_delay.write_addr_q),
     .store_read        (u_pilot.in_valid),
     .store_write       (u_pilot.store_write),
-    .grid_mismatch     (interp_grid_mismatch && output_open_q),
-    .wiener_use        (wiener_use && output_open_q),
-    .wiener_filled     (wiener_filled)
+    .grid_mismatch     (interp_grid_mismatch && delayed_valid_q && state_q != CE_IDLE),
+    .wiener_use        (wiener_use && delayed_valid_q && state_q != CE_IDLE),
+    .wiener_filled     (wiener_filled),
+    .accept_start      (accept_start),
+    .finalize          (finalize),
+    .invalidate        (ce_invalidate),
+    .warm_start        (pwr_ce_warm_start),
+    .eq_sym_start      (ce_eq_sym_start),
+    .weights_pending   ((load_q || decide_q) && delayed_valid_q),
+    .interp_valid      (interp_valid),
+    .stored_clean      (u_pilot.stored_clean_q),
+    .bypass_clean      (u_pilot.bypass_clean_q)
 );
