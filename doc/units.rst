@@ -321,14 +321,15 @@ The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and t
 ``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
 After a reset or ``ce_invalidate`` the store is empty, and time interpolation holds a pilot up to
 three symbols from its target while it fills. A grid position with no pilot that near has no valid
-estimate. The start is cold unless ``pwr_ce_warm_start`` follows the reset (the power controller's
-warm start, the pulse that also starts the tracking unit's warm path, wired to both). After a warm
+estimate. Every reset and every ``ce_invalidate`` make the next start cold, and only
+``pwr_ce_warm_start`` after it makes it warm (the power controller's warm start, the pulse that also
+starts the tracking unit's warm path, wired to both). After a warm
 start the first symbol in leaves with a valid estimate in the drain of the fourth, three drains
 later, with some of its pilots held. After a cold start no symbol is sent while any grid class of
 its estimate holds a pilot or has none, so the first symbol sent is the fourth in, during the drain
 of the seventh. The first symbol sent ends the cold start, and a later missing symbol holds pilots
-as after a warm start. ``ce_eq_sym_start`` comes three clocks after the accepted
-``seq_all_sym_start``.
+as after a warm start. For a symbol that is sent, ``ce_eq_sym_start`` comes three clocks after the
+accepted ``seq_all_sym_start``.
 
 Equalizer (``msh_equalizer``)
 -----------------------------
