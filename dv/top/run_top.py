@@ -5,7 +5,9 @@ import argparse
 import concurrent.futures
 import json
 import os
+import resource
 import shlex
+import stat
 import subprocess
 import sys
 import time
@@ -24,8 +26,9 @@ COVERAGE_WROTE = "coverage: wrote "
 RUN_TIMEOUT_S = 3600
 
 
-def build(args):
-    """Verilate and compile the harness once; returns the executable path."""
+def build(args, slots):
+    """Verilate and compile the harness once; returns the executable path. Under make -j the
+    compiler jobs come from make's job server, else from --jobs."""
     obj = os.path.join(args.build_dir, "obj")
     defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
     cflags = (f"-std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
@@ -43,14 +46,19 @@ def build(args):
     # start values count as edges, as in an event simulator: a reset net that starts low resets
     # its flops before the first clock
     command = shlex.split(args.verilate) + [
-        "--cc", "--exe", "--build", "-j", str(args.jobs), "--assert", "-O2",
+        "--cc", "--exe", "--build"] + ([] if slots.shared() else ["-j", str(args.jobs)]) + [
+        "--assert", "-O2",
         "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge", "-Wno-fatal",
         "--top-module", "msh_ofdm_rx", "-Mdir", obj, "-CFLAGS", cflags,
     ] + coverage + [item for f in args.filelist for item in ("-f", f)] + defines + sources
     print("build:", " ".join(shlex.quote(c) for c in command), flush=True)
     log = os.path.join(args.build_dir, "build.log")
+    t0, cpu0 = time.time(), child_cpu_seconds()
     with open(log, "w") as f:
-        result = subprocess.run(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
+                                pass_fds=slots.pipe)
+    print(f"build took {time.time() - t0:.0f} s, {child_cpu_seconds() - cpu0:.0f} s of CPU",
+          flush=True)
     if result.returncode != 0:
         with open(log) as f:
             tail = f.read()[-4000:]
@@ -58,6 +66,103 @@ def build(args):
         print(f"FAIL build (exit {result.returncode}), log {log}")
         return None
     return os.path.join(obj, "Vmsh_ofdm_rx")
+
+
+class JobSlots:
+    """Slots for runs side by side. Under make -j the runs take tokens from make's job server,
+    so that they share the job count with the other suites; run alone, at most a fixed count.
+    The first run takes the slot make gave this process."""
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.fd = None
+        self.pipe = ()
+        self.held = []
+        auth = [word.split("=", 1)[1] for word in os.environ.get("MAKEFLAGS", "").split()
+                if word.startswith("--jobserver-auth=")]
+        if auth and auth[-1].startswith("fifo:"):
+            self.fd = os.open(auth[-1][len("fifo:"):], os.O_RDWR | os.O_NONBLOCK)
+        elif auth:
+            pipe = tuple(int(fd) for fd in auth[-1].split(","))
+            try:
+                if not all(stat.S_ISFIFO(os.fstat(fd).st_mode) for fd in pipe):
+                    raise OSError("not make's pipe")
+                self.pipe = pipe
+                self.fd = os.open(f"/proc/self/fd/{pipe[0]}", os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                # make did not pass its pipe (a recipe line without +), so run on our own count
+                pass
+
+    def shared(self):
+        return self.fd is not None
+
+    def take(self, running):
+        """True when one more run may start now."""
+        if running >= self.limit:
+            return False
+        if running == 0 or self.fd is None:
+            return True
+        try:
+            token = os.read(self.fd, 1)
+        except BlockingIOError:
+            return False
+        if not token:
+            return False
+        self.held.append(token)
+        return True
+
+    def give(self, running):
+        """Hand back a token once a run has ended and the ones still running hold the rest."""
+        while self.held and len(self.held) > max(running - 1, 0):
+            os.write(self.fd, self.held.pop())
+
+
+def run_all(tests, executable, args, slots):
+    """Every test, the longest first so that no long one is left alone at the end; outcomes in
+    list order."""
+    queue = sorted(tests, key=signal_seconds, reverse=True)
+    runs = {}
+    pending = set()
+    started = time.time()
+    try:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.parallel) as pool:
+            while queue or pending:
+                while queue and slots.take(len(pending)):
+                    test = queue.pop(0)
+                    future = pool.submit(run_test, test, executable, args)
+                    runs[test["name"]] = future
+                    pending.add(future)
+                done, pending = concurrent.futures.wait(
+                    pending, timeout=0.2, return_when=concurrent.futures.FIRST_COMPLETED)
+                slots.give(len(pending))
+    finally:
+        slots.give(0)
+    source = "make's job server" if slots.shared() else "its own count"
+    print(f"{len(tests)} runs took {time.time() - started:.0f} s, at most {args.parallel} at a "
+          f"time from {source}", flush=True)
+    return [runs[test["name"]].result() for test in tests]
+
+
+def child_cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def available_cpus():
+    """CPUs this process may run on, which taskset and container limits lower."""
+    return len(os.sched_getaffinity(0))
+
+
+def signal_seconds(test):
+    """Length of a test's input signal, which sets its simulation time; the longest start first."""
+    c = stimulus.full_config(test)
+    g = params.Geometry(c["mode"], c["guard"], c["bandwidth"])
+    symbols = c["symbols"]
+    if c.get("bursts"):
+        symbols = max(symbols, bursts.needed_symbols(c, g))
+    if c["end_at_symbols"]:
+        symbols = min(symbols, c["end_at_symbols"])
+    return symbols * g.symbol_length / g.elementary_rate
 
 
 def build_define(filelists, name, default):
@@ -88,7 +193,7 @@ def run_test(test, executable, args):
     test.setdefault("mer_margin_db", params.mer_margin_db(args.ce_w))
     if is_cold_start(test):
         test = cold_start_checks(test)
-    t0 = time.time()
+    t0, cpu0 = time.time(), time.process_time()
     config = (bursts.generate if test.get("bursts") else stimulus.generate)(test, outdir)
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:
         f.write(f"modes_in_build {args.max_fft_log2 - 10}\n")
@@ -109,7 +214,7 @@ def run_test(test, executable, args):
     environment = dict(os.environ)
     if args.coverage:
         environment["MSH_COVERAGE_DIR"] = args.coverage
-    t1 = time.time()
+    t1, child0 = time.time(), child_cpu_seconds()
     try:
         with open(os.path.join(outdir, "harness.log"), "w") as f:
             result = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT, cwd=outdir,
@@ -118,6 +223,8 @@ def run_test(test, executable, args):
     except subprocess.TimeoutExpired:
         code = "timeout"
     simulated = time.time() - t1
+    simulated_cpu = child_cpu_seconds() - child0
+    t2 = time.time()
     with open(os.path.join(outdir, "harness.log")) as f:
         log = f.read()
     outcome = check.check_run(outdir, config)
@@ -133,6 +240,9 @@ def run_test(test, executable, args):
         outcome.fail(f"coverage: the run wrote no counts into {args.coverage}")
     outcome.figures["mer_bound_db"] = test["mer_margin_db"]
     outcome.figures["seconds"] = f"stimulus {generated:.1f}, simulation {simulated:.1f}"
+    cpu = time.process_time() - cpu0 + simulated_cpu
+    print(f"done {test['name']}: {time.time() - t0:.0f} s (stimulus {generated:.0f}, simulation "
+          f"{simulated:.0f}, checks {time.time() - t2:.0f}), {cpu:.0f} s of CPU", flush=True)
     return outcome
 
 
@@ -187,8 +297,8 @@ def main():
                         help="Verilator command, or a front end that takes its options")
     parser.add_argument("--adc-w", type=int, default=12)
     parser.add_argument("--max-fft-log2", type=int, default=13)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--parallel", type=int, default=min(4, os.cpu_count() or 1),
+    parser.add_argument("--jobs", type=int, default=available_cpus())
+    parser.add_argument("--parallel", type=int, default=available_cpus(),
                         help="tests run at once")
     parser.add_argument("--no-self-check", action="store_true")
     parser.add_argument("--coverage", metavar="DIR",
@@ -237,7 +347,8 @@ def main():
             print(f"{'PASS' if ok else 'FAIL'} model: {name} ({figure})", flush=True)
             passed, failed = passed + ok, failed + (not ok)
 
-    executable = build(args)
+    slots = JobSlots(args.parallel)
+    executable = build(args, slots)
     known = 0
     if executable is None:
         # a failed build fails the run, whatever the tests' known issues
@@ -248,9 +359,7 @@ def main():
             outcome.fail("harness did not build")
             outcomes.append(outcome)
     else:
-        with concurrent.futures.ProcessPoolExecutor(max_workers=args.parallel) as pool:
-            outcomes = list(pool.map(run_test, tests, [executable] * len(tests),
-                                     [args] * len(tests)))
+        outcomes = run_all(tests, executable, args, slots)
     # a check listed as a known issue for every test fails only the tests it alone fails
     waived = lists.get("known_checks", {})
     for test, outcome in zip(tests, outcomes):
