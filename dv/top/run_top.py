@@ -26,37 +26,34 @@ COVERAGE_WROTE = "coverage: wrote "
 RUN_TIMEOUT_S = 3600
 
 
-def build(args, slots):
-    """Verilate and compile the harness once; returns the executable path. Under make -j the
-    compiler jobs come from make's job server, else from --jobs."""
+def build(args):
+    """Verilate and compile the harness once; returns the executable path. The build heads the
+    longest chain of make test, so it takes its own --jobs compiler jobs rather than wait for
+    slots of make's job server."""
     obj = os.path.join(args.build_dir, "obj")
     defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
     cflags = (f"-std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
               f"-I{args.include}")
     sources = [os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
-    coverage = []
+    # The start-up code runs once, and with the counters' set-up it is huge, so only the
+    # per-clock code, the harness and the runtime are optimized
+    options = ["-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2"]
     if args.coverage:
-        # the counters' set-up code makes the start-up files huge, so only the per-clock code
-        # and the harness are optimized
         cflags += " -DVL_USER_FINISH"
-        coverage = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O2"]
+        options += ["--coverage-line", "--coverage-user"]
         sources.append(COVERAGE_HOOK)
-    else:
-        cflags = "-O2 " + cflags
     # start values count as edges, as in an event simulator: a reset net that starts low resets
     # its flops before the first clock
     command = shlex.split(args.verilate) + [
-        "--cc", "--exe", "--build"] + ([] if slots.shared() else ["-j", str(args.jobs)]) + [
-        "--assert", "-O2",
+        "--cc", "--exe", "--build", "-j", str(args.jobs), "--assert", "-O2",
         "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge", "-Wno-fatal",
         "--top-module", "msh_ofdm_rx", "-Mdir", obj, "-CFLAGS", cflags,
-    ] + coverage + [item for f in args.filelist for item in ("-f", f)] + defines + sources
+    ] + options + [item for f in args.filelist for item in ("-f", f)] + defines + sources
     print("build:", " ".join(shlex.quote(c) for c in command), flush=True)
     log = os.path.join(args.build_dir, "build.log")
     t0, cpu0 = time.time(), child_cpu_seconds()
     with open(log, "w") as f:
-        result = subprocess.run(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT,
-                                pass_fds=slots.pipe)
+        result = subprocess.run(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
     print(f"build took {time.time() - t0:.0f} s, {child_cpu_seconds() - cpu0:.0f} s of CPU",
           flush=True)
     if result.returncode != 0:
@@ -76,7 +73,6 @@ class JobSlots:
     def __init__(self, limit):
         self.limit = limit
         self.fd = None
-        self.pipe = ()
         self.held = []
         auth = [word.split("=", 1)[1] for word in os.environ.get("MAKEFLAGS", "").split()
                 if word.startswith("--jobserver-auth=")]
@@ -87,7 +83,6 @@ class JobSlots:
             try:
                 if not all(stat.S_ISFIFO(os.fstat(fd).st_mode) for fd in pipe):
                     raise OSError("not make's pipe")
-                self.pipe = pipe
                 self.fd = os.open(f"/proc/self/fd/{pipe[0]}", os.O_RDWR | os.O_NONBLOCK)
             except OSError:
                 # make did not pass its pipe (a recipe line without +), so run on our own count
@@ -347,8 +342,7 @@ def main():
             print(f"{'PASS' if ok else 'FAIL'} model: {name} ({figure})", flush=True)
             passed, failed = passed + ok, failed + (not ok)
 
-    slots = JobSlots(args.parallel)
-    executable = build(args, slots)
+    executable = build(args)
     known = 0
     if executable is None:
         # a failed build fails the run, whatever the tests' known issues
@@ -359,7 +353,7 @@ def main():
             outcome.fail("harness did not build")
             outcomes.append(outcome)
     else:
-        outcomes = run_all(tests, executable, args, slots)
+        outcomes = run_all(tests, executable, args, JobSlots(args.parallel))
     # a check listed as a known issue for every test fails only the tests it alone fails
     waived = lists.get("known_checks", {})
     for test, outcome in zip(tests, outcomes):
