@@ -12,6 +12,13 @@ LINT_WAIVERS := rtl/lint/msh_lint.vlt
 VERILATOR ?= verilator
 SLANG ?= slang
 
+# Every Verilator build compiles the same runtime files again; where ccache is installed, they
+# are compiled once and taken from its cache after that
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 .PHONY: all lint test elab synth formal mutants coverage clean
 
 all: lint test elab
@@ -45,17 +52,26 @@ TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-tr
 	test-tps test-fine-timing test-power-ctrl test-top
 
 # The suites run side by side, each into its own log; every suite runs even when one fails, and the
-# closing line counts them. With COVERAGE=1 they build with coverage counters in their own folder
-# and every run writes its counts for coverage-report.
-TEST_JOBS ?= 4
-# the top-level lists are the longest suites, so they start first
-TEST_ORDER = $(filter test-top%,$(TEST_TARGETS)) $(filter-out test-top%,$(TEST_TARGETS))
+# closing line counts them. They share one pool of TEST_JOBS jobs through make's job server: the
+# targets inside a suite, the compiler jobs of its Verilator builds and the top-level runs all
+# take their slots from it, so nothing runs beyond the machine's CPUs. With COVERAGE=1 they build
+# with coverage counters in their own folder and every run writes its counts for coverage-report.
+TEST_JOBS ?= $(JOBS)
+# The suites with the longest chains of steps start first, so that none is left to run alone at
+# the end: the top-level lists (a whole-design build, then the runs) and the channel estimator's
+# serial cases ahead of the suites made of many short targets
+TEST_LONGEST := test-top% test-chan-est test-track test-frontend test-acq test-regfile test-fft
+TEST_ORDER = $(foreach suite,$(TEST_LONGEST),$(filter $(suite),$(TEST_TARGETS))) \
+	$(filter-out $(TEST_LONGEST),$(TEST_TARGETS))
 SUITES_DIR = $(abspath $(BUILD))/suites$(if $(COVERAGE),-coverage)
 
 test:
 	@mkdir -p $(SUITES_DIR) && rm -f $(SUITES_DIR)/*.rc
-	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) \
-	  $(addprefix $(SUITES_DIR)/,$(addsuffix .rc,$(TEST_ORDER))) || true
+	@echo "suites on $(TEST_JOBS) jobs: $(TEST_ORDER)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(TEST_JOBS) \
+	  $(addprefix $(SUITES_DIR)/,$(addsuffix .rc,$(TEST_ORDER))) || true; \
+	echo "suites took $$(( $$(date +%s) - start )) s"
 	@pass=0; fail=0; \
 	for suite in $(TEST_TARGETS); do \
 	  log=$(SUITES_DIR)/$$suite.log; rc=$$(cat $(SUITES_DIR)/$$suite.rc 2>/dev/null || echo missing); \
@@ -67,9 +83,10 @@ test:
 
 $(SUITES_DIR)/%.rc: FORCE
 	@echo "start $* $$(date +%T)"
-	@$(if $(COVERAGE),$(call coverage_env,$*)) $(MAKE) --no-print-directory $* \
-	  $(if $(COVERAGE),$(call coverage_args,$*)) > $(SUITES_DIR)/$*.log 2>&1; echo $$? > $@
-	@echo "end $* $$(date +%T) exit $$(cat $@)"
+	@start=$$(date +%s); \
+	$(if $(COVERAGE),$(call coverage_env,$*)) $(MAKE) --no-print-directory $* \
+	  $(if $(COVERAGE),$(call coverage_args,$*)) > $(SUITES_DIR)/$*.log 2>&1; echo $$? > $@; \
+	echo "end $* $$(date +%T) exit $$(cat $@), $$(( $$(date +%s) - start )) s"
 
 .PHONY: FORCE
 FORCE:
