@@ -8,15 +8,19 @@ TOP_RUN = $(PYTHON) dv/top/run_top.py --build-dir $(TOP_BUILD) --verilate "$(VER
 	--filelist rtl/msh_ofdm_rx.f --filelist $(SRAM_MODELS) --filelist $(TOP_CHECKERS) \
 	--jobs $(JOBS) $(if $(TOP_COVERAGE),--coverage $(TOP_COVERAGE))
 
+# Runs at once at most; under make -j (make test) they also take their slots from make's job
+# server, shared with the other suites
 TOP_PARALLEL ?= $(JOBS)
 
 .PHONY: test-top test-top-long test-top-all test-top-builds
 
-# Short runs: 2K, and 8K at a few symbols
+# One run for each mode and guard pair, event, error path and reset case, and one for each
+# target (doc/coverage.rst)
 test-top:
 	$(TOP_RUN) --list quick --parallel $(TOP_PARALLEL)
 
-# Long runs: 8K on both profiles and guards, TPS lock
+# Long runs: the target sweeps, 8K on both profiles and guards, and second runs of the quick
+# list's paths
 test-top-long:
 	$(TOP_RUN) --list long --parallel $(TOP_PARALLEL)
 
