@@ -148,13 +148,15 @@ points.
      - reached by
    * - every mode at every guard
      - the ``t2k_cold_*``, ``t4k_cold_*`` and ``t8k_cold_g*`` cases, ``t2k_g4_ra``,
-       ``t2k_g32_tu``, ``t8k_g32_ra_short`` (quick list, so that CI reaches every pair)
+       ``t2k_g32_tu``, ``t8k_g32_ra_short`` (quick list, so that ``make test`` reaches every
+       pair)
    * - ``ACQ_DONE``, ``WINDOW_MOVE``, a rise of ``irq``
      - every cold start
    * - ``TPS_LOCK``
-     - ``t2k_tps_after_sync``, ``t2k_bursts_dvbh``, ``t2k_warm_p01_p2``
+     - ``t2k_cold_m20_m50_s3``, ``t2k_tps_syndrome``, ``t2k_tps_change``, and in the long list
+       ``t2k_tps_after_sync``, ``t2k_bursts_dvbh``, ``t2k_warm_p01_p2``
    * - ``WAKE``, ``SLEEP_DISCARD``
-     - ``t2k_sleep``, ``t2k_wake_late`` and the other sleep tests
+     - ``t2k_sleep``, ``t2k_wake_late_timer`` and the other sleep tests
    * - ``SEARCH_FAIL``, ``DRAIN_TIMEOUT``
      - ``t2k_sleep_stall``
    * - ``WARM_FAIL``
@@ -168,7 +170,7 @@ points.
    * - ``TPS_SYNDROME``
      - ``t2k_tps_syndrome``
    * - ``TPS_CHANGE``
-     - ``t2k_tps_change`` (quick list, so that CI reaches it)
+     - ``t2k_tps_change``
 
 Four tests aim at one event each and read every event counter and ``IRQ_STATUS`` at the end of
 the run. Each lists the counts the specification gives for its stimulus in ``expect_events``, and
@@ -193,3 +195,64 @@ the run fails on any other count or on a status bit that was never set.
 ``t2k_window_move_clamp`` delays every path by 40 samples in the middle of the run, more than the
 reset move bound of 16 samples, so a request is clamped to the bound and the window follows the
 step in more than one move.
+
+Quick and long lists
+--------------------
+
+``make test`` runs the quick top-level list and ``make test-top-long`` the long one. We chose the
+quick list so that every mode at every guard, every event and error path and every reset case is
+reached by one run at least, and each stated target is measured once. Every run passes through
+every unit. The long list holds the rest: the sweeps of the cold-start and warm-wake targets, the
+accuracy cases with a window move in 8K, runs of 100 symbols and more, and second runs of paths
+that the quick list already takes. No run is dropped, and a run keeps its known-issue key in
+either list. ``make coverage`` runs both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - quick runs
+   * - 2K at every guard, the first symbol at each scattered-pilot phase
+     - ``t2k_cold_g32_sp0``, ``t2k_cold_g16_sp1``, ``t2k_cold_g8_sp2``, ``t2k_cold_g4_sp3``
+   * - 4K at every guard
+     - ``t4k_cold_g32_sp0``, ``t4k_cold_g16_sp1``, ``t4k_cold_g8_sp2``, ``t4k_cold_g4_sp3``
+   * - 8K at every guard, the FFT duty at GI 1/32
+     - ``t8k_cold_g16_sp1``, ``t8k_cold_g8_sp2``, ``t8k_cold_g4_sp3``, ``t8k_g32_ra_short``
+   * - MER on the rural and the urban profile
+     - ``t2k_g4_ra``, ``t2k_g32_tu``
+   * - accuracy with a window move
+     - ``acc_2k_g4_tu_move``
+   * - cold-start target and TPS lock
+     - ``t2k_cold_m20_m50_s3``
+   * - integer search at both ends of its range
+     - ``t2k_off_plus64``, ``t2k_off_minus64``
+   * - sampling offset of +50 and -50 ppm, drift across a whole sample
+     - ``t2k_ppm_plus50``, ``t2k_ppm_minus50``, ``t2k_drift_whole_sample``
+   * - 5 MHz channel with its prefilter loaded
+     - ``t2k_bw5_ra``
+   * - window move, clamped move, move with three symbols in flight
+     - ``t2k_window_move``, ``t2k_window_move_clamp``, ``t2k_move_in_flight``
+   * - echo at 90% of the guard and an earlier placement
+     - ``t2k_echo90_g32``
+   * - ADC drop, output backpressure
+     - ``t2k_adc_drop``, ``t2k_backpressure``
+   * - hardware reset, soft reset, soft reset with the output stalled
+     - ``t2k_hw_reset``, ``t2k_soft_reset``, ``t2k_soft_reset_stalled``
+   * - acquisition failure, lock loss, TPS syndrome, TPS change
+     - ``t2k_acq_fail_noise``, ``t2k_lock_loss``, ``t2k_tps_syndrome``, ``t2k_tps_change``
+   * - sleep with the off-time power check, drain time-out and search failure
+     - ``t2k_sleep``, ``t2k_sleep_stall``
+   * - gain loop through the tuner model, kept over a sleep (a known issue)
+     - ``t2k_sleep_agc``
+   * - warm wake target, warm failure
+     - ``t2k_warm_p01_m2``, ``t2k_warm_stale_offset``
+   * - wake cancelled by the host, late wake from the timer
+     - ``t2k_wake_cancel``, ``t2k_wake_late_timer``
+
+The second runs in the long list are ``t2k_g4_tu`` and ``t2k_g32_ra`` (the other profile at each
+guard), ``t2k_off_plus63_5`` and ``t2k_off_minus63_5``, ``t2k_echo60_g32``, ``t2k_bw5_ra_nocond``,
+``t2k_tps_after_sync`` (180 symbols), ``t2k_drift_ramp_short`` (155 symbols), the warm wakes
+``t2k_warm_p01_p2``, ``t2k_warm_m01_m2``, ``t2k_warm_tu32_pm2``, ``t2k_warm_m01_p2`` and
+``t8k_warm_p01_p2``, the five-burst schedule ``t2k_bursts_dvbh``, and ``t2k_wake_late``,
+``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``.
