@@ -1,6 +1,7 @@
 # Line, branch and cover-point coverage of the RTL, in $(BUILD)/coverage
-#   make test COVERAGE=1 && make coverage-report    the suites and the quick top-level list (CI)
-#   make coverage                                   the same with the long top-level list as well
+#   make test COVERAGE=1 && make coverage-report    the suites and the quick top-level list
+#   make coverage                                   the same with the long top-level list as well,
+#                                                   for a release
 
 COVERAGE_BUILD = $(abspath $(BUILD))/coverage
 COVERAGE_DATA = $(COVERAGE_BUILD)/data
