@@ -33,8 +33,9 @@ coverage_args = BUILD=$(COVERAGE_BUILD) $(if $(filter test-top%,$(1)), \
 .PHONY: coverage coverage-report coverage-designs
 
 # The suites with both top-level lists on one harness build. Every suite runs even when one fails;
-# the report then fails too.
-COVERAGE_ALL := $(filter-out test-top,$(TEST_TARGETS)) test-top-all
+# the report then fails too. The list is expanded late, because the Makefile sets TEST_TARGETS
+# after it includes this file (an immediate list here held test-top-all alone).
+COVERAGE_ALL = $(filter-out test-top,$(TEST_TARGETS)) test-top-all
 
 coverage:
 	-$(MAKE) --no-print-directory test COVERAGE=1 TEST_TARGETS="$(COVERAGE_ALL)"
