@@ -67,7 +67,7 @@ SUITES_DIR = $(abspath $(BUILD))/suites$(if $(COVERAGE),-coverage)
 
 test:
 	@mkdir -p $(SUITES_DIR) && rm -f $(SUITES_DIR)/*.rc
-	@echo "suites on $(TEST_JOBS) jobs: $(TEST_ORDER)"
+	@echo "suites on $(TEST_JOBS) jobs: $(strip $(TEST_ORDER))"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(TEST_JOBS) \
 	  $(addprefix $(SUITES_DIR)/,$(addsuffix .rc,$(TEST_ORDER))) || true; \
