@@ -221,6 +221,9 @@ either list. ``make coverage`` runs both.
      - ``t8k_cold_g16_sp1``, ``t8k_cold_g8_sp2``, ``t8k_cold_g4_sp3``, ``t8k_g32_ra_short``
    * - MER on the rural and the urban profile
      - ``t2k_g4_ra``, ``t2k_g32_tu``
+   * - an inverse-transform load below the highest address loaded so far, the one branch of the
+       FFT controller that no other quick run takes
+     - ``t2k_g32_ra``
    * - accuracy with a window move
      - ``acc_2k_g4_tu_move``
    * - cold-start target and TPS lock
@@ -250,9 +253,17 @@ either list. ``make coverage`` runs both.
    * - wake cancelled by the host, late wake from the timer
      - ``t2k_wake_cancel``, ``t2k_wake_late_timer``
 
-The second runs in the long list are ``t2k_g4_tu`` and ``t2k_g32_ra`` (the other profile at each
-guard), ``t2k_off_plus63_5`` and ``t2k_off_minus63_5``, ``t2k_echo60_g32``, ``t2k_bw5_ra_nocond``,
+The second runs in the long list are ``t2k_g4_tu`` (the urban profile at GI 1/4),
+``t2k_off_plus63_5`` and ``t2k_off_minus63_5``, ``t2k_echo60_g32``, ``t2k_bw5_ra_nocond``,
 ``t2k_tps_after_sync`` (180 symbols), ``t2k_drift_ramp_short`` (155 symbols), the warm wakes
 ``t2k_warm_p01_p2``, ``t2k_warm_m01_m2``, ``t2k_warm_tu32_pm2``, ``t2k_warm_m01_p2`` and
 ``t8k_warm_p01_p2``, the five-burst schedule ``t2k_bursts_dvbh``, and ``t2k_wake_late``,
 ``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``.
+
+With the quick list, ``make test COVERAGE=1`` and then ``make coverage-report
+COVERAGE_DESIGN_BUILDS=`` hit all 191 cover points, and every unit stays above 90%. The lowest
+are ``carrier_seq`` at 93.7% of its lines and ``equalizer`` at 96.0% of its branches. Every
+unit's line and branch figures equal those of the 59 runs that the quick list held before the
+second runs moved to the long list. Of the runs that moved, only ``t2k_g32_ra`` and
+``t2k_sleep_before_lock`` reach a point that no quick run reaches (the FFT controller's branch in
+the table), so ``t2k_g32_ra`` stays in the quick list.
