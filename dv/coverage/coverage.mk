@@ -1,6 +1,7 @@
 # Line, branch and cover-point coverage of the RTL, in $(BUILD)/coverage
-#   make test COVERAGE=1 && make coverage-report    the suites and the quick top-level list (CI)
-#   make coverage                                   the same with the long top-level list as well
+#   make test COVERAGE=1 && make coverage-report    the suites and the quick top-level list
+#   make coverage                                   the same with the long top-level list as well,
+#                                                   for a release
 
 COVERAGE_BUILD = $(abspath $(BUILD))/coverage
 COVERAGE_DATA = $(COVERAGE_BUILD)/data
@@ -32,8 +33,9 @@ coverage_args = BUILD=$(COVERAGE_BUILD) $(if $(filter test-top%,$(1)), \
 .PHONY: coverage coverage-report coverage-designs
 
 # The suites with both top-level lists on one harness build. Every suite runs even when one fails;
-# the report then fails too.
-COVERAGE_ALL := $(filter-out test-top,$(TEST_TARGETS)) test-top-all
+# the report then fails too. The list is expanded late, because the Makefile sets TEST_TARGETS
+# after it includes this file (an immediate list here held test-top-all alone).
+COVERAGE_ALL = $(filter-out test-top,$(TEST_TARGETS)) test-top-all
 
 coverage:
 	-$(MAKE) --no-print-directory test COVERAGE=1 TEST_TARGETS="$(COVERAGE_ALL)"
