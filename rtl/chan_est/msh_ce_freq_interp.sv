@@ -4,7 +4,8 @@
 // clock and its Q parts in the next, which fits the two clocks per carrier of the stream. The
 // linear and hold sets are referred to fine timing's target window, tau samples after the
 // symbol's own: their two weights are complex, and lanes 0 and 1, idle in those modes, take the
-// cross products of I and Q.
+// cross products of I and Q. The Wiener mode gets the same reference from a turn of the grid
+// values before the buffer and of the estimates after the sum.
 
 module msh_ce_freq_interp
   import msh_pkg::*;
@@ -22,6 +23,10 @@ module msh_ce_freq_interp
     input  logic                               delayed_class_valid,
     input  logic                               last_seen,
     input  logic             [ GRID_IDX_W-1:0] last_grid,
+    // grid positions entering the pilot path
+    input  logic                               ahead_valid,
+    input  logic             [ GRID_IDX_W-1:0] ahead_grid,
+    input  logic                               ahead_epoch,
     // time-interpolated grid values
     input  logic                               grid_valid,
     input  ce_grid_value_t                     grid_value,
@@ -156,6 +161,17 @@ module msh_ce_freq_interp
   carrier_side_t                          side_b_q;
   carrier_side_t                          side_c_q;
   logic                                   scattered;
+  logic                                   estimate_valid_q;
+  msh_eq_in_t                             estimate_q;
+
+  // Wiener turn
+  logic                                   turned_grid_valid;
+  ce_grid_value_t                         turned_grid_value;
+  // checked in the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   turn_grid_miss;
+  logic                                   turn_misaligned;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The fraction bits drop out once the rounding constant is in
   /* verilator lint_off UNUSEDSIGNAL */
@@ -273,8 +289,8 @@ module msh_ce_freq_interp
       for (int entry = 0; entry < GRID_BUFFER; entry++) begin
         buffer_q[entry] <= '0;
       end
-    end else if (grid_valid) begin
-      buffer_q[grid_value.grid[GRID_BUFFER_W-1:0]] <= grid_value;
+    end else if (turned_grid_valid) begin
+      buffer_q[turned_grid_value.grid[GRID_BUFFER_W-1:0]] <= turned_grid_value;
     end
   end
 
@@ -429,21 +445,21 @@ module msh_ce_freq_interp
   // F2 and F3: I products, then Q products
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_valid_q <= 1'b0;
-      product_imag_q  <= 1'b0;
-      pair_valid_q    <= 1'b0;
-      pair_imag_q     <= 1'b0;
-      total_valid_q   <= 1'b0;
-      total_imag_q    <= 1'b0;
-      out_valid       <= 1'b0;
+      product_valid_q  <= 1'b0;
+      product_imag_q   <= 1'b0;
+      pair_valid_q     <= 1'b0;
+      pair_imag_q      <= 1'b0;
+      total_valid_q    <= 1'b0;
+      total_imag_q     <= 1'b0;
+      estimate_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= valid_f2_q || valid_f3_q;
-      product_imag_q  <= valid_f3_q;
-      pair_valid_q    <= product_valid_q;
-      pair_imag_q     <= product_imag_q;
-      total_valid_q   <= pair_valid_q;
-      total_imag_q    <= pair_imag_q;
-      out_valid       <= total_valid_q && total_imag_q;
+      product_valid_q  <= valid_f2_q || valid_f3_q;
+      product_imag_q   <= valid_f3_q;
+      pair_valid_q     <= product_valid_q;
+      pair_imag_q      <= product_imag_q;
+      total_valid_q    <= pair_valid_q;
+      total_imag_q     <= pair_imag_q;
+      estimate_valid_q <= total_valid_q && total_imag_q;
     end
   end
 
@@ -483,15 +499,40 @@ module msh_ce_freq_interp
 
   always_ff @(posedge clk) begin
     if (total_valid_q && total_imag_q) begin
-      out_data.index           <= side_c_q.meta.index;
-      out_data.iq              <= side_c_q.data;
-      out_data.chan.re         <= chan_re_q;
-      out_data.chan.im         <= round_saturate(total_q);
-      out_data.flags           <= side_c_q.meta.flags;
-      out_data.flags.scattered <= scattered;
-      out_data.valid_estimate  <= side_c_q.estimate_valid;
+      estimate_q.index           <= side_c_q.meta.index;
+      estimate_q.iq              <= side_c_q.data;
+      estimate_q.chan.re         <= chan_re_q;
+      estimate_q.chan.im         <= round_saturate(total_q);
+      estimate_q.flags           <= side_c_q.meta.flags;
+      estimate_q.flags.scattered <= scattered;
+      estimate_q.valid_estimate  <= side_c_q.estimate_valid;
     end
   end
+
+  // Grid values turn on their way in, estimates on their way out
+  msh_ce_wiener_turn u_turn (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phase_load       (issue_first_q),
+      .phase_enable     (mode == INTERP_WIENER),
+      .phase_step       (turn_phase_q),
+      .ahead_valid      (ahead_valid),
+      .ahead_grid       (ahead_grid),
+      .ahead_epoch      (ahead_epoch),
+      .grid_valid       (grid_valid),
+      .grid_value       (grid_value),
+      .grid_turned_valid(turned_grid_valid),
+      .grid_turned_value(turned_grid_value),
+      .grid_miss        (turn_grid_miss),
+      .carrier_valid    (data_valid),
+      .carrier_grid     (data_meta.grid),
+      .carrier_residue  (data_meta.residue),
+      .estimate_valid   (estimate_valid_q),
+      .estimate         (estimate_q),
+      .out_valid        (out_valid),
+      .out_data         (out_data),
+      .out_misaligned   (turn_misaligned)
+  );
 
   assign out_wiener_use = valid_f1_q && wiener_f1_q;
 

@@ -27,7 +27,7 @@ package msh_ce_pkg;
   localparam int WEIGHT_W = 3;
 
   // Clocks from the last flush strobe until every pipeline has emptied
-  localparam int TAIL_CLOCKS = 29;
+  localparam int TAIL_CLOCKS = 32;
 
   // Frequency interpolation window: grid positions g-3 to g+4 around carrier 3g+r, coefficients
   // signed Q2.14, and a grid buffer of 16 values by grid index

@@ -32,7 +32,9 @@ module msh_chan_est_chk
     input logic                   wiener_use,
     input logic                   wiener_filled,
     input logic                   interp_carrier,
-    input logic                   turn_ready
+    input logic                   turn_ready,
+    input logic                   grid_turn_miss,
+    input logic                   turn_misaligned
 );
 
   logic [  CAR_IDX_W-1:0] last_index_q;
@@ -95,6 +97,14 @@ module msh_chan_est_chk
   a_turn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) interp_carrier |-> turn_ready);
 
+  // In the Wiener turn every grid value finds its own phase waiting, formed for this symbol
+  a_grid_turn_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !grid_turn_miss);
+
+  // A carrier's turn-back phase leaves the sine table in the clock its estimate arrives
+  a_estimate_turn_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) !turn_misaligned);
+
   // A symbol may only start once the previous one has left the flush and the pipelines
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sym_start && !search |-> idle);
@@ -141,5 +151,7 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .wiener_use        (wiener_use && output_open_q),
     .wiener_filled     (wiener_filled),
     .interp_carrier    (delay_valid && !measure_q && output_open_q),
-    .turn_ready        (u_freq.turn_ready_q)
+    .turn_ready        (u_freq.turn_ready_q),
+    .grid_turn_miss    (u_freq.turn_grid_miss && output_open_q && grid_epoch == epoch_q),
+    .turn_misaligned   (u_freq.turn_misaligned)
 );

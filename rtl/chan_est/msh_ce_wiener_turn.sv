@@ -1,0 +1,313 @@
+// Target window turn of the Wiener mode. Grid value g is turned by e^{+j 3g phi} on its way into
+// the grid buffer and the estimate of carrier k by e^{-j k phi} on its way out. The grid phases are
+// formed when the grid carriers enter the pilot path and wait in a small table by grid index, and
+// a carrier's phase runs beside it through the interpolator. With the turn off every value passes
+// unchanged, at the same latency.
+
+module msh_ce_wiener_turn
+  import msh_pkg::*;
+  import msh_ce_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // per symbol
+    input  logic                            phase_load,
+    input  logic                            phase_enable,
+    input  logic           [   PHASE_W-1:0] phase_step,
+    // grid positions entering the pilot path
+    input  logic                            ahead_valid,
+    input  logic           [GRID_IDX_W-1:0] ahead_grid,
+    input  logic                            ahead_epoch,
+    // grid values into the buffer, one clock later
+    input  logic                            grid_valid,
+    input  ce_grid_value_t                  grid_value,
+    output logic                            grid_turned_valid,
+    output ce_grid_value_t                  grid_turned_value,
+    output logic                            grid_miss,
+    // carriers entering the interpolator, and their estimates seven clocks later
+    input  logic                            carrier_valid,
+    input  logic           [GRID_IDX_W-1:0] carrier_grid,
+    input  logic           [           1:0] carrier_residue,
+    input  logic                            estimate_valid,
+    input  msh_eq_in_t                      estimate,
+    output logic                            out_valid,
+    output msh_eq_in_t                      out_data,
+    output logic                            out_misaligned
+);
+
+  localparam int TRIG_W = 16;
+  localparam int SHIFT = TRIG_W - 1;
+  localparam int PRODUCT_W = CE_W + TRIG_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int SHIFTED_W = SUM_W - SHIFT;
+  localparam int TABLE = 4;
+  localparam int TABLE_W = $clog2(TABLE);
+  localparam int INDEX_W = GRID_IDX_W + 2;
+  localparam int TRIG_LATENCY = msh_common_pkg::SINCOS_LATENCY;
+  localparam int OUT_DELAY = msh_common_pkg::CMUL_LATENCY;
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (SHIFT - 1);
+  localparam logic signed [SHIFTED_W-1:0] CE_MAX = SHIFTED_W'((1 <<< (CE_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] CE_MIN = SHIFTED_W'(-(1 <<< (CE_W - 1)));
+
+  typedef struct packed {
+    logic                     valid;
+    logic [GRID_IDX_W-1:0]    grid;
+    logic                     epoch;
+    logic signed [TRIG_W-1:0] cos;
+    logic signed [TRIG_W-1:0] sin;
+  } turn_entry_t;
+
+  logic                              active_q;
+  logic           [     PHASE_W-1:0] step_negated_q;
+
+  // Grid phases
+  logic                              ahead_s1_q;
+  logic           [     INDEX_W-1:0] ahead_index_s1_q;
+  logic           [  GRID_IDX_W-1:0] ahead_grid_s1_q;
+  logic                              ahead_epoch_s1_q;
+  logic                              ahead_s2_q;
+  logic           [     PHASE_W-1:0] ahead_phase_s2_q;
+  logic                              ahead_trig_valid;
+  logic signed    [      TRIG_W-1:0] ahead_sin;
+  logic signed    [      TRIG_W-1:0] ahead_cos;
+  logic           [TRIG_LATENCY-1:0] ahead_stage_q;
+  logic           [  GRID_IDX_W-1:0] ahead_grid_q       [TRIG_LATENCY+1];
+  logic                              ahead_epoch_q      [TRIG_LATENCY+1];
+  turn_entry_t                       table_q            [         TABLE];
+  turn_entry_t                       entry;
+
+  // Grid values
+  logic                              grid_s1_q;
+  ce_grid_value_t                    grid_s1_value_q;
+  logic                              grid_turn_s1_q;
+  logic signed    [   PRODUCT_W-1:0] grid_rr_s1_q;
+  logic signed    [   PRODUCT_W-1:0] grid_ii_s1_q;
+  logic signed    [   PRODUCT_W-1:0] grid_ri_s1_q;
+  logic signed    [   PRODUCT_W-1:0] grid_ir_s1_q;
+  logic signed    [       SUM_W-1:0] grid_sum_re;
+  logic signed    [       SUM_W-1:0] grid_sum_im;
+
+  // Estimate phases and turn
+  logic                              carrier_s1_q;
+  logic           [     INDEX_W-1:0] carrier_index_s1_q;
+  logic                              carrier_s2_q;
+  logic           [     PHASE_W-1:0] carrier_phase_s2_q;
+  logic                              carrier_trig_valid;
+  logic signed    [      TRIG_W-1:0] carrier_sin;
+  logic signed    [      TRIG_W-1:0] carrier_cos;
+  logic                              turned_valid;
+  logic signed    [        CE_W-1:0] turned_re;
+  logic signed    [        CE_W-1:0] turned_im;
+  msh_eq_in_t                        estimate_q         [     OUT_DELAY];
+  logic                              estimate_turn_q    [     OUT_DELAY];
+  logic           [   OUT_DELAY-2:0] estimate_valid_q;
+
+  // The sum's fraction bits drop out in the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [CE_W-1:0] round_saturate(input logic signed [SUM_W-1:0] sum);
+    logic signed [SHIFTED_W-1:0] shifted;
+    shifted = SHIFTED_W'(sum >>> SHIFT);
+    if (shifted > CE_MAX) return CE_MAX[CE_W-1:0];
+    if (shifted < CE_MIN) return CE_MIN[CE_W-1:0];
+    return shifted[CE_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Per-symbol setting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q       <= 1'b0;
+      step_negated_q <= '0;
+    end else if (phase_load) begin
+      active_q       <= phase_enable && (phase_step != '0);
+      step_negated_q <= -phase_step;
+    end
+  end
+
+  // Grid phase 3g phi, then its sine and cosine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_s1_q    <= 1'b0;
+      ahead_s2_q    <= 1'b0;
+      ahead_stage_q <= '0;
+    end else begin
+      ahead_s1_q    <= ahead_valid;
+      ahead_s2_q    <= ahead_s1_q;
+      ahead_stage_q <= {ahead_stage_q[TRIG_LATENCY-2:0], ahead_s2_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead_valid) begin
+      ahead_index_s1_q <= (INDEX_W'(ahead_grid) << 1) + INDEX_W'(ahead_grid);
+      ahead_grid_s1_q  <= ahead_grid;
+      ahead_epoch_s1_q <= ahead_epoch;
+    end
+    if (ahead_s1_q) begin
+      ahead_phase_s2_q <= PHASE_W'(ahead_index_s1_q * phase_step);
+      ahead_grid_q[0]  <= ahead_grid_s1_q;
+      ahead_epoch_q[0] <= ahead_epoch_s1_q;
+    end
+    for (int stage = 1; stage <= TRIG_LATENCY; stage++) begin
+      if (stage == 1 ? ahead_s2_q : ahead_stage_q[stage-2]) begin
+        ahead_grid_q[stage]  <= ahead_grid_q[stage-1];
+        ahead_epoch_q[stage] <= ahead_epoch_q[stage-1];
+      end
+    end
+  end
+
+  msh_sincos #(
+      .PHASE_W(PHASE_W),
+      .OUT_W  (TRIG_W)
+  ) u_grid_trig (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ahead_s2_q),
+      .in_phase (ahead_phase_s2_q),
+      .out_valid(ahead_trig_valid),
+      .out_sin  (ahead_sin),
+      .out_cos  (ahead_cos)
+  );
+
+  // Phases by grid index modulo 4. Grid positions enter at least six clocks apart and leave the
+  // pilot path 16 clocks later, so an entry is read well before it is written again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < TABLE; slot++) begin
+        table_q[slot] <= '0;
+      end
+    end else if (ahead_trig_valid) begin
+      table_q[ahead_grid_q[TRIG_LATENCY][TABLE_W-1:0]] <= '{
+          valid: 1'b1,
+          grid: ahead_grid_q[TRIG_LATENCY],
+          epoch: ahead_epoch_q[TRIG_LATENCY],
+          cos: ahead_cos,
+          sin: ahead_sin
+      };
+    end
+  end
+
+  assign entry = table_q[grid_value.grid[TABLE_W-1:0]];
+  assign grid_miss = grid_valid && active_q
+      && !(entry.valid && entry.grid == grid_value.grid && entry.epoch == grid_value.epoch);
+
+  // Grid value turn: products, then the rounded sums straight into the buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_s1_q <= 1'b0;
+    end else begin
+      grid_s1_q <= grid_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grid_valid) begin
+      grid_s1_value_q <= grid_value;
+      grid_turn_s1_q  <= active_q;
+      grid_rr_s1_q    <= grid_value.iq.re * entry.cos;
+      grid_ii_s1_q    <= grid_value.iq.im * entry.sin;
+      grid_ri_s1_q    <= grid_value.iq.re * entry.sin;
+      grid_ir_s1_q    <= grid_value.iq.im * entry.cos;
+    end
+  end
+
+  assign grid_sum_re = SUM_W'(grid_rr_s1_q) - SUM_W'(grid_ii_s1_q) + ROUND_HALF;
+  assign grid_sum_im = SUM_W'(grid_ri_s1_q) + SUM_W'(grid_ir_s1_q) + ROUND_HALF;
+
+  always_comb begin
+    grid_turned_value = grid_s1_value_q;
+    if (grid_turn_s1_q) begin
+      grid_turned_value.iq.re = round_saturate(grid_sum_re);
+      grid_turned_value.iq.im = round_saturate(grid_sum_im);
+    end
+  end
+
+  assign grid_turned_valid = grid_s1_q;
+
+  // Carrier phase -k phi, then its sine and cosine, ready with the estimate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_s1_q <= 1'b0;
+      carrier_s2_q <= 1'b0;
+    end else begin
+      carrier_s1_q <= carrier_valid;
+      carrier_s2_q <= carrier_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (carrier_valid) begin
+      carrier_index_s1_q <= (INDEX_W'(carrier_grid) << 1) + INDEX_W'(carrier_grid)
+          + INDEX_W'(carrier_residue);
+    end
+    if (carrier_s1_q) begin
+      carrier_phase_s2_q <= PHASE_W'(carrier_index_s1_q * step_negated_q);
+    end
+  end
+
+  msh_sincos #(
+      .PHASE_W(PHASE_W),
+      .OUT_W  (TRIG_W)
+  ) u_carrier_trig (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (carrier_s2_q),
+      .in_phase (carrier_phase_s2_q),
+      .out_valid(carrier_trig_valid),
+      .out_sin  (carrier_sin),
+      .out_cos  (carrier_cos)
+  );
+
+  assign out_misaligned = estimate_valid != carrier_trig_valid;
+
+  msh_cmul #(
+      .A_W  (CE_W),
+      .B_W  (TRIG_W),
+      .OUT_W(CE_W),
+      .SHIFT(SHIFT)
+  ) u_estimate_turn (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (estimate_valid),
+      .in_a_re  (estimate.chan.re),
+      .in_a_im  (estimate.chan.im),
+      .in_b_re  (carrier_cos),
+      .in_b_im  (carrier_sin),
+      .out_valid(turned_valid),
+      .out_re   (turned_re),
+      .out_im   (turned_im)
+  );
+
+  // Estimate and its side data wait beside the multiplier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_valid_q <= '0;
+    end else begin
+      estimate_valid_q <= {estimate_valid_q[OUT_DELAY-3:0], estimate_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (estimate_valid) begin
+      estimate_q[0]      <= estimate;
+      estimate_turn_q[0] <= active_q;
+    end
+    for (int stage = 1; stage < OUT_DELAY; stage++) begin
+      if (estimate_valid_q[stage-1]) begin
+        estimate_q[stage]      <= estimate_q[stage-1];
+        estimate_turn_q[stage] <= estimate_turn_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    out_data = estimate_q[OUT_DELAY-1];
+    if (estimate_turn_q[OUT_DELAY-1]) begin
+      out_data.chan.re = turned_re;
+      out_data.chan.im = turned_im;
+    end
+  end
+
+  assign out_valid = turned_valid;
+
+endmodule
