@@ -45,16 +45,17 @@ Data delay
   address that was read one clock before for the delayed symbol. The ring is one ``msh_ram_sp`` of
   ``3 K_CAP`` words of ``2 CE_W`` bits, and every carrier slot costs exactly one read and one write.
   Each ring slot keeps its symbol's tag and pilot class. After the last carrier 14 flush strobes,
-  three clocks apart, empty the FIFO, and 29 more clocks let the pipelines drain before the slot
+  three clocks apart, empty the FIFO, and 32 more clocks let the pipelines drain before the slot
   and the pilot table take the new symbol and ``ce_fft_done`` pulses. The next
-  ``seq_all_sym_start`` must come 74 clocks or more after ``seq_all_sym_end``.
+  ``seq_all_sym_start`` must come 77 clocks or more after ``seq_all_sym_end``.
 
   The look-ahead is set by the frequency interpolation. The Wiener window of carrier ``3g + r``
   reaches grid position ``g + 4``, which is carrier ``3g + 12``, so at most 11 carriers above the
-  carrier being read out. A grid value is written 17 clocks after its carrier came in, and the
-  delayed carrier reaches the interpolator 12 clocks after the carrier ``LOOKAHEAD`` places behind
-  it. With carriers two clocks apart this needs ``LOOKAHEAD`` of 14, which leaves one clock to
-  spare. The assertion ``a_grid_in_time`` checks every tap that is used.
+  carrier being read out. A grid value leaves the pilot path 17 clocks after its carrier came in
+  and reaches the grid buffer one clock later, after the products of the Wiener turn. The delayed
+  carrier reaches the interpolator 12 clocks after the carrier ``LOOKAHEAD`` places behind it.
+  With carriers two clocks apart this needs ``LOOKAHEAD`` of 14, with no clock to spare. The
+  assertion ``a_grid_in_time`` checks every tap that is used.
 
 Frequency interpolation
   The last 16 grid values are kept in flops by grid index modulo 16. The estimate of carrier
@@ -83,14 +84,14 @@ Frequency interpolation
 
 Target window turn
   A path ``tau`` samples into the window turns carrier ``k`` by ``e^{-j 2 pi k tau / N}``, so
-  neighbouring grid values differ by ``2 pi 3 tau / N`` radians even on a flat channel, and the
-  linear and hold modes lose accuracy the deeper the paths lie in the window. The window may sit
-  anywhere in the ISI-free region (before the placement, after a warm wake, on a clamped move),
-  so these two modes interpolate as if the window were at fine timing's target instead. At the
+  neighbouring grid values differ by ``2 pi 3 tau / N`` radians even on a flat channel, and
+  every mode loses accuracy the deeper the paths lie in the window. The window may sit anywhere
+  in the ISI-free region (before the placement, after a warm wake, on a clamped move), so the
+  estimator interpolates as if the window were at fine timing's target instead. At the
   accepted ``seq_all_sym_start`` the estimator takes ``tau = ft_ce_target_pos - w_l`` (signed,
   modulo 2^16), or 0 while ``ft_ce_target_valid`` is low. Turning the grid by
   ``e^{+j 2 pi k tau / N}`` before the interpolation and the estimate back after it gives, with
-  ``phi = 2 pi tau / N``:
+  ``phi = 2 pi tau / N``, these weights in the linear and hold modes:
 
   * hold, and linear above the top grid position: ``e^{-j r phi} T[g]``
   * linear: ``(3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1]``
@@ -100,8 +101,25 @@ Target window turn
   10923 or 5461, which is exactly the built-in weight for ``tau = 0``. Taps 3 and 4 take the real
   parts of the two weights. Lanes 0 and 1, which these modes do not use, take the imaginary parts
   ``w_i``: ``-w_i`` times the Q part of ``T[g]`` or ``T[g+1]`` in the I clock and ``+w_i`` times
-  the I part in the Q clock. The Wiener mode is not turned, because its eight real
-  coefficients already fill the sixteen products of a carrier (Known issues).
+  the I part in the Q clock.
+
+  The Wiener mode takes the same reference another way, because its eight real coefficients
+  already fill the sixteen products of a carrier. The estimate of carrier ``k`` is
+  ``e^{-j k phi} sum c[t] T'[x]`` with ``T'[g] = e^{+j 3g phi} T[g]``, where ``k`` and ``3g``
+  count from the lowest carrier of the symbol (``msh_ce_wiener_turn``), and a carrier above the
+  top grid position holds ``T'[g]`` with weight one. Both turns take the Q15
+  sine and cosine of ``msh_sincos`` (the cosine of 0 is 32767) and a complex multiply rounded
+  half up at 2^-15 and saturated to ``CE_W`` bits. The phase ``3g phi`` is formed when carrier
+  ``3g`` enters the pilot path and waits in a table of four entries by grid index, tagged with
+  the grid index and epoch, until the grid value comes out 16 clocks later. The grid value's four
+  products are registered, and their rounded sums go straight into the grid buffer. The phase
+  ``-k phi`` runs beside the carrier through the interpolator, so its sine and cosine are ready
+  in the clock the sum is, and the estimate turn (``msh_cmul``) adds 3 clocks to the
+  estimator's latency in every mode, with the carrier and its side data delayed alongside. With
+  ``phi = 0`` or outside the Wiener mode both turns pass their values unchanged, so a window at
+  the target gives exactly the estimate without a turn. The bound checker asserts that every
+  grid value finds its own phase in the table (``a_grid_turn_ready``) and that each estimate
+  meets its phase (``a_estimate_turn_aligned``).
 
   We refer the turn to the target and not to the middle of the delay profile. The middle leaves
   the least interpolation error, but on the 0 dB echo of ``t2k_echo90_g32`` it gave a pooled MER

@@ -220,9 +220,9 @@ Weaknesses
   power sums, which on the rural channel of ``t8k_cold_p20_p50_s0`` gave about 0.6 of the true
   slope. This touches only the first three outputs after the estimator starts again and the
   outputs around a missing symbol.
-* The target window turn covers the linear and hold modes only. The Wiener map keeps real
-  coefficients, so a map must be designed for the delay span the paths have in the window, which
-  before the placement or after a warm wake may lie tens of samples from the window start.
+* The Wiener map is designed for the delay span of the paths as seen from fine timing's target
+  window. While ``ft_ce_target_valid`` is low (before the first placement) the estimator takes
+  ``tau = 0``, so a map for a span that starts at the window start meets paths wherever they lie.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.

@@ -310,7 +310,7 @@ track_ce_phase_step        in   [PHASE_W-1:0]        that step, signed, turns pe
 track_ce_phase_slope       in   [PHASE_W-1:0]        its phase slope, signed, turns per symbol
 =========================  ===  ===================  =====================================
 
-The channel estimator needs at least 74 clocks between ``seq_all_sym_end`` and the next
+The channel estimator needs at least 77 clocks between ``seq_all_sym_end`` and the next
 ``seq_all_sym_start`` (its checker asserts it); the sequencer's drains are a symbol apart.
 After a reset or ``ce_invalidate`` the first symbol in leaves with a valid estimate in the drain of
 the fourth, three drains later, because time interpolation holds a pilot up to three symbols from

@@ -109,6 +109,7 @@ module msh_ce_freq_interp
   logic            [                 1:0] phase_f1_q;
   logic                                   right_f1_q;
   logic                                   hold_f1_q;
+  logic                                   wiener_mode_f1_q;
   logic            [           SET_W-1:0] set_f1_q;
   ce_coef_t        [            TAPS-1:0] coefs;
   carrier_side_t                          side_a_q;
@@ -357,6 +358,7 @@ module msh_ce_freq_interp
       phase_f1_q <= data_meta.residue;
       right_f1_q <= below_top[WINDOW_LEFT+1];
       hold_f1_q <= mode == INTERP_HOLD;
+      wiener_mode_f1_q <= mode == INTERP_WIENER;
       set_f1_q                <= (lower_edge || upper_edge)
           ? SET_W'(EDGE_SET_BASE) + SET_W'(edge_distance) : SET_W'(data_meta.residue);
       side_a_q.data <= data_iq;
@@ -370,12 +372,14 @@ module msh_ce_freq_interp
 
   // Linear and hold weights of T[g] (left) and T[g+1] (right). A held T[g] is turned by
   // e^{-j r phi}, and the linear pair is (3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1].
+  // A carrier above the top grid position in the Wiener mode holds T[g] with a real weight,
+  // because the Wiener turn already refers it to the target.
   always_comb begin
     left_re  = COEF_ONE;
     left_im  = '0;
     right_re = '0;
     right_im = '0;
-    if (phase_f1_q == 2'd1) begin
+    if (!wiener_mode_f1_q && phase_f1_q == 2'd1) begin
       if (hold_f1_q || !right_f1_q) begin
         left_re = weights_q.cos_one;
         left_im = -weights_q.sin_one;
@@ -385,7 +389,7 @@ module msh_ce_freq_interp
         right_re = weights_q.cos_two_third;
         right_im = weights_q.sin_two_third;
       end
-    end else if (phase_f1_q == 2'd2) begin
+    end else if (!wiener_mode_f1_q && phase_f1_q == 2'd2) begin
       if (hold_f1_q || !right_f1_q) begin
         left_re = weights_q.cos_two;
         left_im = -weights_q.sin_two;
