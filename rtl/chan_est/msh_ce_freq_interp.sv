@@ -53,6 +53,15 @@ module msh_ce_freq_interp
   localparam int DISTANCE_W = GRID_IDX_W + 2;
   localparam ce_coef_t COEF_ONE = ce_coef_t'(1 << COEF_FRAC_W);
   localparam logic signed [TOTAL_W-1:0] ROUND = TOTAL_W'(1 << (COEF_FRAC_W - 1));
+  localparam int FINE_W = CE_W + TURN_FRAC_W;
+  localparam int FINE_SHIFT = COEF_FRAC_W - TURN_FRAC_W;
+  localparam int FINE_SCALED_W = TOTAL_W - FINE_SHIFT;
+  localparam logic signed [TOTAL_W-1:0] FINE_ROUND_STEP =
+      TOTAL_W'((1 << (FINE_SHIFT - 1)) - (1 << (COEF_FRAC_W - 1)));
+  localparam logic signed [FINE_SCALED_W-1:0] FINE_MAX =
+      FINE_SCALED_W'((64'sd1 <<< (CE_W - 1)) - 1) <<< TURN_FRAC_W;
+  localparam logic signed [FINE_SCALED_W-1:0] FINE_MIN =
+      FINE_SCALED_W'(-(64'sd1 <<< (CE_W - 1))) <<< TURN_FRAC_W;
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
   localparam int CROSS_LANES = 2;
@@ -87,8 +96,8 @@ module msh_ce_freq_interp
     logic            estimate_valid;
   } carrier_side_t;
 
-  ce_grid_value_t                         buffer_q          [GRID_BUFFER];
-  ce_grid_value_t                         window            [       TAPS];
+  ce_grid_value_t                         buffer_q           [GRID_BUFFER];
+  ce_grid_value_t                         window             [       TAPS];
   logic            [            TAPS-1:0] active;
   logic            [            TAPS-1:0] present;
   logic            [            TAPS-1:0] below_top;
@@ -130,7 +139,7 @@ module msh_ce_freq_interp
   logic signed     [          TRIG_W-1:0] sin_two_q;
   logic                                   scale_q;
   logic                                   round_q;
-  logic signed     [SCALED_PRODUCT_W-1:0] scaled_q          [          4];
+  logic signed     [SCALED_PRODUCT_W-1:0] scaled_q           [          4];
   turn_weights_t                          weights_q;
   // checked in the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -146,19 +155,22 @@ module msh_ce_freq_interp
   // F2 onwards: multiply I then Q, add pairs, add all, round
   logic                                   valid_f2_q;
   logic                                   valid_f3_q;
-  logic signed     [            CE_W-1:0] imag_f2_q         [       TAPS];
+  logic signed     [            CE_W-1:0] imag_f2_q          [       TAPS];
   ce_coef_t        [            TAPS-1:0] coefs_f2_q;
   logic                                   product_valid_q;
   logic                                   product_imag_q;
-  logic signed     [            CE_W-1:0] multiplicand_q    [       TAPS];
-  logic signed     [       PRODUCT_W-1:0] product_q         [       TAPS];
+  logic signed     [            CE_W-1:0] multiplicand_q     [       TAPS];
+  logic signed     [       PRODUCT_W-1:0] product_q          [       TAPS];
   logic                                   pair_valid_q;
   logic                                   pair_imag_q;
-  logic signed     [          PAIR_W-1:0] pair_q            [      PAIRS];
+  logic signed     [          PAIR_W-1:0] pair_q             [      PAIRS];
   logic                                   total_valid_q;
   logic                                   total_imag_q;
   logic signed     [         TOTAL_W-1:0] total_q;
   logic signed     [            CE_W-1:0] chan_re_q;
+  logic signed     [          FINE_W-1:0] fine_re_q;
+  logic signed     [          FINE_W-1:0] estimate_fine_re_q;
+  logic signed     [          FINE_W-1:0] estimate_fine_im_q;
   carrier_side_t                          side_b_q;
   carrier_side_t                          side_c_q;
   logic                                   scattered;
@@ -182,6 +194,19 @@ module msh_ce_freq_interp
     if (scaled > SCALED_W'(CE_MAX)) return CE_MAX;
     if (scaled < SCALED_W'(CE_MIN)) return CE_MIN;
     return scaled[CE_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The same sum with TURN_FRAC_W fraction bits left, for the Wiener turn. The rounding constant
+  // already in the sum is traded for the finer one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [FINE_W-1:0] round_saturate_fine(
+      input logic signed [TOTAL_W-1:0] value);
+    logic signed [FINE_SCALED_W-1:0] scaled;
+    scaled = FINE_SCALED_W'((value + FINE_ROUND_STEP) >>> FINE_SHIFT);
+    if (scaled > FINE_MAX) return FINE_MAX[FINE_W-1:0];
+    if (scaled < FINE_MIN) return FINE_MIN[FINE_W-1:0];
+    return scaled[FINE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -484,6 +509,7 @@ module msh_ce_freq_interp
     end
     if (total_valid_q && !total_imag_q) begin
       chan_re_q <= round_saturate(total_q);
+      fine_re_q <= round_saturate_fine(total_q);
     end
   end
 
@@ -510,6 +536,8 @@ module msh_ce_freq_interp
       estimate_q.flags           <= side_c_q.meta.flags;
       estimate_q.flags.scattered <= scattered;
       estimate_q.valid_estimate  <= side_c_q.estimate_valid;
+      estimate_fine_re_q         <= fine_re_q;
+      estimate_fine_im_q         <= round_saturate_fine(total_q);
     end
   end
 
@@ -533,6 +561,8 @@ module msh_ce_freq_interp
       .carrier_residue  (data_meta.residue),
       .estimate_valid   (estimate_valid_q),
       .estimate         (estimate_q),
+      .estimate_fine_re (estimate_fine_re_q),
+      .estimate_fine_im (estimate_fine_im_q),
       .out_valid        (out_valid),
       .out_data         (out_data),
       .out_misaligned   (turn_misaligned)

@@ -8,31 +8,33 @@ module msh_ce_wiener_turn
   import msh_pkg::*;
   import msh_ce_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // per symbol
-    input  logic                            phase_load,
-    input  logic                            phase_enable,
-    input  logic           [   PHASE_W-1:0] phase_step,
+    input  logic                                  phase_load,
+    input  logic                                  phase_enable,
+    input  logic           [         PHASE_W-1:0] phase_step,
     // grid positions entering the pilot path
-    input  logic                            ahead_valid,
-    input  logic           [GRID_IDX_W-1:0] ahead_grid,
-    input  logic                            ahead_epoch,
+    input  logic                                  ahead_valid,
+    input  logic           [      GRID_IDX_W-1:0] ahead_grid,
+    input  logic                                  ahead_epoch,
     // grid values into the buffer, one clock later
-    input  logic                            grid_valid,
-    input  ce_grid_value_t                  grid_value,
-    output logic                            grid_turned_valid,
-    output ce_grid_value_t                  grid_turned_value,
-    output logic                            grid_miss,
+    input  logic                                  grid_valid,
+    input  ce_grid_value_t                        grid_value,
+    output logic                                  grid_turned_valid,
+    output ce_grid_value_t                        grid_turned_value,
+    output logic                                  grid_miss,
     // carriers entering the interpolator, and their estimates seven clocks later
-    input  logic                            carrier_valid,
-    input  logic           [GRID_IDX_W-1:0] carrier_grid,
-    input  logic           [           1:0] carrier_residue,
-    input  logic                            estimate_valid,
-    input  msh_eq_in_t                      estimate,
-    output logic                            out_valid,
-    output msh_eq_in_t                      out_data,
-    output logic                            out_misaligned
+    input  logic                                  carrier_valid,
+    input  logic           [      GRID_IDX_W-1:0] carrier_grid,
+    input  logic           [                 1:0] carrier_residue,
+    input  logic                                  estimate_valid,
+    input  msh_eq_in_t                            estimate,
+    input  logic signed    [CE_W+TURN_FRAC_W-1:0] estimate_fine_re,
+    input  logic signed    [CE_W+TURN_FRAC_W-1:0] estimate_fine_im,
+    output logic                                  out_valid,
+    output msh_eq_in_t                            out_data,
+    output logic                                  out_misaligned
 );
 
   localparam int TRIG_W = 16;
@@ -260,17 +262,18 @@ module msh_ce_wiener_turn
 
   assign out_misaligned = estimate_valid != carrier_trig_valid;
 
+  // The estimate goes in with its fraction bits, so it is rounded once, after the turn
   msh_cmul #(
-      .A_W  (CE_W),
+      .A_W  (CE_W + TURN_FRAC_W),
       .B_W  (TRIG_W),
       .OUT_W(CE_W),
-      .SHIFT(SHIFT)
+      .SHIFT(SHIFT + TURN_FRAC_W)
   ) u_estimate_turn (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (estimate_valid),
-      .in_a_re  (estimate.chan.re),
-      .in_a_im  (estimate.chan.im),
+      .in_a_re  (estimate_fine_re),
+      .in_a_im  (estimate_fine_im),
       .in_b_re  (carrier_cos),
       .in_b_im  (carrier_sin),
       .out_valid(turned_valid),
