@@ -107,9 +107,11 @@ Target window turn
   already fill the sixteen products of a carrier. The estimate of carrier ``k`` is
   ``e^{-j k phi} sum c[t] T'[x]`` with ``T'[g] = e^{+j 3g phi} T[g]``, where ``k`` and ``3g``
   count from the lowest carrier of the symbol (``msh_ce_wiener_turn``), and a carrier above the
-  top grid position holds ``T'[g]`` with weight one. Both turns take the Q15
-  sine and cosine of ``msh_sincos`` (the cosine of 0 is 32767) and a complex multiply rounded
-  half up at 2^-15 and saturated to ``CE_W`` bits. The phase ``3g phi`` is formed when carrier
+  top grid position holds ``T'[g]`` with weight one. Both turns take the Q15 sine and cosine of
+  ``msh_sincos`` (the cosine of 0 is 32767) and a complex multiply whose result is rounded half
+  up and saturated to ``CE_W`` bits. The weighted sum enters the turn back
+  with ``TURN_FRAC_W`` = 2 fraction bits (rounded half up, saturated to the ``CE_W`` range), so
+  the estimate is rounded once, after the turn. The phase ``3g phi`` is formed when carrier
   ``3g`` enters the pilot path and waits in a table of four entries by grid index, tagged with
   the grid index and epoch, until the grid value comes out 16 clocks later. The grid value's four
   products are registered, and their rounded sums go straight into the grid buffer. The phase
