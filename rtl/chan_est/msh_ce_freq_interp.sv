@@ -4,7 +4,8 @@
 // clock and its Q parts in the next, which fits the two clocks per carrier of the stream. The
 // linear and hold sets are referred to fine timing's target window, tau samples after the
 // symbol's own: their two weights are complex, and lanes 0 and 1, idle in those modes, take the
-// cross products of I and Q.
+// cross products of I and Q. The Wiener mode gets the same reference from a turn of the grid
+// values before the buffer and of the estimates after the sum.
 
 module msh_ce_freq_interp
   import msh_pkg::*;
@@ -22,6 +23,10 @@ module msh_ce_freq_interp
     input  logic                               delayed_class_valid,
     input  logic                               last_seen,
     input  logic             [ GRID_IDX_W-1:0] last_grid,
+    // grid positions entering the pilot path
+    input  logic                               ahead_valid,
+    input  logic             [ GRID_IDX_W-1:0] ahead_grid,
+    input  logic                               ahead_epoch,
     // time-interpolated grid values
     input  logic                               grid_valid,
     input  ce_grid_value_t                     grid_value,
@@ -48,6 +53,15 @@ module msh_ce_freq_interp
   localparam int DISTANCE_W = GRID_IDX_W + 2;
   localparam ce_coef_t COEF_ONE = ce_coef_t'(1 << COEF_FRAC_W);
   localparam logic signed [TOTAL_W-1:0] ROUND = TOTAL_W'(1 << (COEF_FRAC_W - 1));
+  localparam int FINE_W = CE_W + TURN_FRAC_W;
+  localparam int FINE_SHIFT = COEF_FRAC_W - TURN_FRAC_W;
+  localparam int FINE_SCALED_W = TOTAL_W - FINE_SHIFT;
+  localparam logic signed [TOTAL_W-1:0] FINE_ROUND_STEP =
+      TOTAL_W'((1 << (FINE_SHIFT - 1)) - (1 << (COEF_FRAC_W - 1)));
+  localparam logic signed [FINE_SCALED_W-1:0] FINE_MAX =
+      FINE_SCALED_W'((64'sd1 <<< (CE_W - 1)) - 1) <<< TURN_FRAC_W;
+  localparam logic signed [FINE_SCALED_W-1:0] FINE_MIN =
+      FINE_SCALED_W'(-(64'sd1 <<< (CE_W - 1))) <<< TURN_FRAC_W;
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
   localparam int CROSS_LANES = 2;
@@ -82,8 +96,8 @@ module msh_ce_freq_interp
     logic            estimate_valid;
   } carrier_side_t;
 
-  ce_grid_value_t                         buffer_q          [GRID_BUFFER];
-  ce_grid_value_t                         window            [       TAPS];
+  ce_grid_value_t                         buffer_q           [GRID_BUFFER];
+  ce_grid_value_t                         window             [       TAPS];
   logic            [            TAPS-1:0] active;
   logic            [            TAPS-1:0] present;
   logic            [            TAPS-1:0] below_top;
@@ -104,6 +118,7 @@ module msh_ce_freq_interp
   logic            [                 1:0] phase_f1_q;
   logic                                   right_f1_q;
   logic                                   hold_f1_q;
+  logic                                   wiener_mode_f1_q;
   logic            [           SET_W-1:0] set_f1_q;
   ce_coef_t        [            TAPS-1:0] coefs;
   carrier_side_t                          side_a_q;
@@ -124,7 +139,7 @@ module msh_ce_freq_interp
   logic signed     [          TRIG_W-1:0] sin_two_q;
   logic                                   scale_q;
   logic                                   round_q;
-  logic signed     [SCALED_PRODUCT_W-1:0] scaled_q          [          4];
+  logic signed     [SCALED_PRODUCT_W-1:0] scaled_q           [          4];
   turn_weights_t                          weights_q;
   // checked in the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -140,22 +155,36 @@ module msh_ce_freq_interp
   // F2 onwards: multiply I then Q, add pairs, add all, round
   logic                                   valid_f2_q;
   logic                                   valid_f3_q;
-  logic signed     [            CE_W-1:0] imag_f2_q         [       TAPS];
+  logic signed     [            CE_W-1:0] imag_f2_q          [       TAPS];
   ce_coef_t        [            TAPS-1:0] coefs_f2_q;
   logic                                   product_valid_q;
   logic                                   product_imag_q;
-  logic signed     [            CE_W-1:0] multiplicand_q    [       TAPS];
-  logic signed     [       PRODUCT_W-1:0] product_q         [       TAPS];
+  logic signed     [            CE_W-1:0] multiplicand_q     [       TAPS];
+  logic signed     [       PRODUCT_W-1:0] product_q          [       TAPS];
   logic                                   pair_valid_q;
   logic                                   pair_imag_q;
-  logic signed     [          PAIR_W-1:0] pair_q            [      PAIRS];
+  logic signed     [          PAIR_W-1:0] pair_q             [      PAIRS];
   logic                                   total_valid_q;
   logic                                   total_imag_q;
   logic signed     [         TOTAL_W-1:0] total_q;
   logic signed     [            CE_W-1:0] chan_re_q;
+  logic signed     [          FINE_W-1:0] fine_re_q;
+  logic signed     [          FINE_W-1:0] estimate_fine_re_q;
+  logic signed     [          FINE_W-1:0] estimate_fine_im_q;
   carrier_side_t                          side_b_q;
   carrier_side_t                          side_c_q;
   logic                                   scattered;
+  logic                                   estimate_valid_q;
+  msh_eq_in_t                             estimate_q;
+
+  // Wiener turn
+  logic                                   turned_grid_valid;
+  ce_grid_value_t                         turned_grid_value;
+  // checked in the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   turn_grid_miss;
+  logic                                   turn_misaligned;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The fraction bits drop out once the rounding constant is in
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,6 +194,19 @@ module msh_ce_freq_interp
     if (scaled > SCALED_W'(CE_MAX)) return CE_MAX;
     if (scaled < SCALED_W'(CE_MIN)) return CE_MIN;
     return scaled[CE_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The same sum with TURN_FRAC_W fraction bits left, for the Wiener turn. The rounding constant
+  // already in the sum is traded for the finer one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [FINE_W-1:0] round_saturate_fine(
+      input logic signed [TOTAL_W-1:0] value);
+    logic signed [FINE_SCALED_W-1:0] scaled;
+    scaled = FINE_SCALED_W'((value + FINE_ROUND_STEP) >>> FINE_SHIFT);
+    if (scaled > FINE_MAX) return FINE_MAX[FINE_W-1:0];
+    if (scaled < FINE_MIN) return FINE_MIN[FINE_W-1:0];
+    return scaled[FINE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -273,8 +315,8 @@ module msh_ce_freq_interp
       for (int entry = 0; entry < GRID_BUFFER; entry++) begin
         buffer_q[entry] <= '0;
       end
-    end else if (grid_valid) begin
-      buffer_q[grid_value.grid[GRID_BUFFER_W-1:0]] <= grid_value;
+    end else if (turned_grid_valid) begin
+      buffer_q[turned_grid_value.grid[GRID_BUFFER_W-1:0]] <= turned_grid_value;
     end
   end
 
@@ -341,6 +383,7 @@ module msh_ce_freq_interp
       phase_f1_q <= data_meta.residue;
       right_f1_q <= below_top[WINDOW_LEFT+1];
       hold_f1_q <= mode == INTERP_HOLD;
+      wiener_mode_f1_q <= mode == INTERP_WIENER;
       set_f1_q                <= (lower_edge || upper_edge)
           ? SET_W'(EDGE_SET_BASE) + SET_W'(edge_distance) : SET_W'(data_meta.residue);
       side_a_q.data <= data_iq;
@@ -354,12 +397,14 @@ module msh_ce_freq_interp
 
   // Linear and hold weights of T[g] (left) and T[g+1] (right). A held T[g] is turned by
   // e^{-j r phi}, and the linear pair is (3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1].
+  // A carrier above the top grid position in the Wiener mode holds T[g] with a real weight,
+  // because the Wiener turn already refers it to the target.
   always_comb begin
     left_re  = COEF_ONE;
     left_im  = '0;
     right_re = '0;
     right_im = '0;
-    if (phase_f1_q == 2'd1) begin
+    if (!wiener_mode_f1_q && phase_f1_q == 2'd1) begin
       if (hold_f1_q || !right_f1_q) begin
         left_re = weights_q.cos_one;
         left_im = -weights_q.sin_one;
@@ -369,7 +414,7 @@ module msh_ce_freq_interp
         right_re = weights_q.cos_two_third;
         right_im = weights_q.sin_two_third;
       end
-    end else if (phase_f1_q == 2'd2) begin
+    end else if (!wiener_mode_f1_q && phase_f1_q == 2'd2) begin
       if (hold_f1_q || !right_f1_q) begin
         left_re = weights_q.cos_two;
         left_im = -weights_q.sin_two;
@@ -429,21 +474,21 @@ module msh_ce_freq_interp
   // F2 and F3: I products, then Q products
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_valid_q <= 1'b0;
-      product_imag_q  <= 1'b0;
-      pair_valid_q    <= 1'b0;
-      pair_imag_q     <= 1'b0;
-      total_valid_q   <= 1'b0;
-      total_imag_q    <= 1'b0;
-      out_valid       <= 1'b0;
+      product_valid_q  <= 1'b0;
+      product_imag_q   <= 1'b0;
+      pair_valid_q     <= 1'b0;
+      pair_imag_q      <= 1'b0;
+      total_valid_q    <= 1'b0;
+      total_imag_q     <= 1'b0;
+      estimate_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= valid_f2_q || valid_f3_q;
-      product_imag_q  <= valid_f3_q;
-      pair_valid_q    <= product_valid_q;
-      pair_imag_q     <= product_imag_q;
-      total_valid_q   <= pair_valid_q;
-      total_imag_q    <= pair_imag_q;
-      out_valid       <= total_valid_q && total_imag_q;
+      product_valid_q  <= valid_f2_q || valid_f3_q;
+      product_imag_q   <= valid_f3_q;
+      pair_valid_q     <= product_valid_q;
+      pair_imag_q      <= product_imag_q;
+      total_valid_q    <= pair_valid_q;
+      total_imag_q     <= pair_imag_q;
+      estimate_valid_q <= total_valid_q && total_imag_q;
     end
   end
 
@@ -464,6 +509,7 @@ module msh_ce_freq_interp
     end
     if (total_valid_q && !total_imag_q) begin
       chan_re_q <= round_saturate(total_q);
+      fine_re_q <= round_saturate_fine(total_q);
     end
   end
 
@@ -483,15 +529,44 @@ module msh_ce_freq_interp
 
   always_ff @(posedge clk) begin
     if (total_valid_q && total_imag_q) begin
-      out_data.index           <= side_c_q.meta.index;
-      out_data.iq              <= side_c_q.data;
-      out_data.chan.re         <= chan_re_q;
-      out_data.chan.im         <= round_saturate(total_q);
-      out_data.flags           <= side_c_q.meta.flags;
-      out_data.flags.scattered <= scattered;
-      out_data.valid_estimate  <= side_c_q.estimate_valid;
+      estimate_q.index           <= side_c_q.meta.index;
+      estimate_q.iq              <= side_c_q.data;
+      estimate_q.chan.re         <= chan_re_q;
+      estimate_q.chan.im         <= round_saturate(total_q);
+      estimate_q.flags           <= side_c_q.meta.flags;
+      estimate_q.flags.scattered <= scattered;
+      estimate_q.valid_estimate  <= side_c_q.estimate_valid;
+      estimate_fine_re_q         <= fine_re_q;
+      estimate_fine_im_q         <= round_saturate_fine(total_q);
     end
   end
+
+  // Grid values turn on their way in, estimates on their way out
+  msh_ce_wiener_turn u_turn (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phase_load       (issue_first_q),
+      .phase_enable     (mode == INTERP_WIENER),
+      .phase_step       (turn_phase_q),
+      .ahead_valid      (ahead_valid),
+      .ahead_grid       (ahead_grid),
+      .ahead_epoch      (ahead_epoch),
+      .grid_valid       (grid_valid),
+      .grid_value       (grid_value),
+      .grid_turned_valid(turned_grid_valid),
+      .grid_turned_value(turned_grid_value),
+      .grid_miss        (turn_grid_miss),
+      .carrier_valid    (data_valid),
+      .carrier_grid     (data_meta.grid),
+      .carrier_residue  (data_meta.residue),
+      .estimate_valid   (estimate_valid_q),
+      .estimate         (estimate_q),
+      .estimate_fine_re (estimate_fine_re_q),
+      .estimate_fine_im (estimate_fine_im_q),
+      .out_valid        (out_valid),
+      .out_data         (out_data),
+      .out_misaligned   (turn_misaligned)
+  );
 
   assign out_wiener_use = valid_f1_q && wiener_f1_q;
 

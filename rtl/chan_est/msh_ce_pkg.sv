@@ -27,7 +27,7 @@ package msh_ce_pkg;
   localparam int WEIGHT_W = 3;
 
   // Clocks from the last flush strobe until every pipeline has emptied
-  localparam int TAIL_CLOCKS = 29;
+  localparam int TAIL_CLOCKS = 32;
 
   // Frequency interpolation window: grid positions g-3 to g+4 around carrier 3g+r, coefficients
   // signed Q2.14, and a grid buffer of 16 values by grid index
@@ -35,6 +35,9 @@ package msh_ce_pkg;
   localparam int COEF_FRAC_W = 14;
   localparam int GRID_BUFFER = 16;
   localparam int GRID_BUFFER_W = $clog2(GRID_BUFFER);
+
+  // Fraction bits of a Wiener estimate kept into its turn back
+  localparam int TURN_FRAC_W = 2;
 
   // Wiener map layout: sets 0 to 2 by phase, then nine edge cases (3 to 11) by distance from the
   // edge

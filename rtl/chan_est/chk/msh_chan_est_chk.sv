@@ -41,7 +41,9 @@ module msh_chan_est_chk
     input logic [GRID_CLASSES-1:0] stored_clean,
     input logic [GRID_CLASSES-1:0] bypass_clean,
     input logic                    interp_carrier,
-    input logic                    turn_ready
+    input logic                    turn_ready,
+    input logic                    grid_turn_miss,
+    input logic                    turn_misaligned
 );
 
   localparam int START_DEPTH = 7;
@@ -158,6 +160,14 @@ module msh_chan_est_chk
   a_turn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) interp_carrier |-> turn_ready);
 
+  // In the Wiener turn every grid value finds its own phase waiting, formed for this symbol
+  a_grid_turn_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !grid_turn_miss);
+
+  // A carrier's turn-back phase leaves the sine table in the clock its estimate arrives
+  a_estimate_turn_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) !turn_misaligned);
+
   // A symbol may only start once the previous one has left the flush and the pipelines
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sym_start && !search |-> idle);
@@ -213,5 +223,7 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .stored_clean      (u_pilot.stored_clean_q),
     .bypass_clean      (u_pilot.bypass_clean_q),
     .interp_carrier    (delay_valid && !measure_q && output_open_q),
-    .turn_ready        (u_freq.turn_ready_q)
+    .turn_ready        (u_freq.turn_ready_q),
+    .grid_turn_miss    (u_freq.turn_grid_miss && output_open_q && grid_epoch == epoch_q),
+    .turn_misaligned   (u_freq.turn_misaligned)
 );
