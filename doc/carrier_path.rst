@@ -412,17 +412,16 @@ the same ramp with no step sent, so the      0.5 dB below    0.86 dB    ``wake_o
 estimator's own step turns the held pilots   the reference   above      (static, 25 dB)
 the sent ramp with a phase slope of 2,662    0.5 dB below    0.77 dB    ``wake_slope_ramp``
 (a timing drift of 0.1 sample a symbol)      the reference   above      (static, 25 dB)
-MER at every first-path position against     0.5 dB below    0.02 dB    ``window_positions``
-the model at the same position               the model       below      linear,
-                                                                        ``window_positions_fixed``
+MER at every first-path position against     0.5 dB below    0.02 dB    ``window_positions``,
+the model at the same position               the model       below      ``window_positions_fixed``
                                                                         (urban, 25 dB)
-MER at every first-path position, with the   0.5 dB below    0.17 dB    ``window_positions``
-target window at the reference margin,       the model       below      linear (the Wiener runs
-against the model with the first path at                                from 59 samples fail)
+MER at every first-path position, with the   0.5 dB below    0.13 dB    ``window_positions``
+target window at the reference margin,       the model       below      linear at 59 samples
+against the model with the first path at
 8 samples
-data carriers of an MER comparison at the    1 in 5,000      1 of       ``window_positions_fixed``,
-equalized output limit in the design alone   compared, at    25,490     linear at 311 samples (the
-                                             least 1                    Wiener runs from 155 fail)
+data carriers of an MER comparison at the    1 in 5,000      0 of       ``window_positions``;
+equalized output limit in the design alone   compared, at    20,992     ``window_positions_fixed``
+                                             least 1                    fails from 155 samples
 valid flag of every carrier against the      exact           exact      every linear-mode symbol;
 hold rule                                                               ``gaps`` has 4,261 carriers
                                                                         without an estimate
@@ -521,10 +520,10 @@ the first symbol on as the placement would set it, at the position less the refe
 Each position runs once with linear interpolation and once with the Wiener map of
 ``wiener_urban_8k`` (uniform over 64 samples, 25 dB). Every run is checked against the model fed
 the same carriers, with the bounds of the table above, and its MER must also lie within 0.5 dB of
-the model's MER with the first path at 8 samples (19.36 dB linear, 19.82 dB Wiener).
+the model's MER with the first path at 8 samples (19.38 dB linear, 19.83 dB Wiener).
 ``window_positions_fixed`` runs the same streams with no target window, which measures the
 untuned interpolation, and is held only to the model at the same position. The MER is pooled over
-the 17 outputs of a run, the first three of which hold pilots.
+the 14 outputs of a run, since the start from reset is cold and sends the fourth symbol first.
 
 ===== ====== ========= ========= ========= ======= ========= ========= ========= =======
 first        ``window_positions`` (target window)  ``window_positions_fixed`` (none)
@@ -532,44 +531,37 @@ first        ``window_positions`` (target window)  ``window_positions_fixed`` (n
 path  interp design    model     estimate  result  design    model     estimate  result
              MER       MER       error             MER       MER       error
 ===== ====== ========= ========= ========= ======= ========= ========= ========= =======
-8     linear 19.36 dB  19.36 dB  1.59 LSB  pass    19.36 dB  19.36 dB  1.59 LSB  pass
-59    linear 19.24 dB  19.25 dB  1.58 LSB  pass    18.31 dB  18.32 dB  1.59 LSB  pass
-155   linear 19.21 dB  19.22 dB  1.63 LSB  pass    10.06 dB  10.07 dB  1.59 LSB  pass
-311   linear 19.20 dB  19.20 dB  1.47 LSB  pass    -6.15 dB  -6.15 dB  1.55 LSB  pass
-458   linear 19.25 dB  19.26 dB  1.55 LSB  pass    -5.65 dB  -5.65 dB  1.50 LSB  pass
-8     Wiener 19.82 dB  19.82 dB  1.48 LSB  pass    19.82 dB  19.82 dB  1.48 LSB  pass
-59    Wiener 16.92 dB  19.77 dB  34.0 LSB  fails   16.92 dB  16.94 dB  1.52 LSB  pass
-155   Wiener -16.95 dB 19.62 dB  474 LSB   fails   -16.92 dB -16.92 dB 1.52 LSB  fails
-311   Wiener -19.42 dB 19.78 dB  472 LSB   fails   -19.38 dB -19.38 dB 1.55 LSB  fails
-458   Wiener -15.79 dB 19.85 dB  591 LSB   fails   -15.78 dB -15.78 dB 1.50 LSB  fails
+8     linear 19.38 dB  19.38 dB  1.59 LSB  pass    19.38 dB  19.38 dB  1.59 LSB  pass
+59    linear 19.26 dB  19.27 dB  1.58 LSB  pass    18.31 dB  18.32 dB  1.59 LSB  pass
+155   linear 19.25 dB  19.26 dB  1.63 LSB  pass    10.03 dB  10.04 dB  1.59 LSB  pass
+311   linear 19.25 dB  19.25 dB  1.47 LSB  pass    -6.14 dB  -6.13 dB  1.55 LSB  pass
+458   linear 19.29 dB  19.29 dB  1.55 LSB  pass    -5.64 dB  -5.65 dB  1.50 LSB  pass
+8     Wiener 19.83 dB  19.83 dB  1.48 LSB  pass    19.83 dB  19.83 dB  1.48 LSB  pass
+59    Wiener 19.78 dB  19.78 dB  1.85 LSB  pass    16.84 dB  16.86 dB  1.52 LSB  pass
+155   Wiener 19.72 dB  19.72 dB  1.63 LSB  pass    -16.93 dB -16.94 dB 1.52 LSB  fails
+311   Wiener 19.78 dB  19.78 dB  1.53 LSB  pass    -19.39 dB -19.39 dB 1.55 LSB  fails
+458   Wiener 19.78 dB  19.78 dB  1.62 LSB  pass    -15.77 dB -15.77 dB 1.50 LSB  fails
 ===== ====== ========= ========= ========= ======= ========= ========= ========= =======
 
-With the target window the model keeps its MER at every position, within 0.2 dB of the first
+With the target window the design keeps its MER at every position, within 0.13 dB of the first
 path at 8 samples in both modes, because the turn takes the delay out of the grid values before
-they are weighted. The design follows it in linear mode within 0.01 dB and 1.63 LSB, and stays
-0.17 dB or less below the model at 8 samples. The design measured here does not turn the Wiener
-mode yet, so its Wiener estimates are those of the untuned runs. From 59 samples on they lie 34
-to 591 LSB from the model's, their error against the true channel is -24.9, -1.2, -0.9 and +0.2 dB
-against the model's -33.1 to -33.2 dB, and from 155 samples on the design alone puts 1,362, 1,852
-and 98 of 25,490 data carriers at the output limit. These runs fail, and the case runs as a known
-issue (``CHAN_EST_KNOWN_CASES``).
+they are weighted. It follows the model within 0.01 dB and 1.85 LSB, and no carrier reaches the
+output limit.
 
-Without the target window the design follows the model at every position, and the model itself
-loses MER as the first path moves in. The frequency interpolation then weights the grid values
-with real coefficients and takes no delay out first, and a delay of ``d`` samples turns the
-channel by ``2 pi 3 d / N`` from one grid position to the next. The carriers on the grid keep
--28.5 dB of estimate error against the true channel at every position in linear mode, while those
-between grid positions (``k mod 3`` of 1 and 2) read -30.9, -25.4, -12.2, -2.0 and +2.6 dB at the
-five positions (with the target window they read -30.7 to -30.9 dB at every position). The Wiener
-map is the best real filter for its profile mirrored about zero delay, so it is matched to delays
-of up to 64 samples. It loses 2.9 dB at 59 samples, and from 155 on its estimates have about as
-much error as the channel has power (-1.2, -0.9 and +0.2 dB), with 890, 1,713 and 453 of them
-below 8 LSB. There the design and the model both put 1,316, 1,737 and 86 data carriers at the
-output limit. The design alone reaches it on 46, 115 and 12 of 25,490 and the model alone on 54,
-98 and 8, from estimates of 1.4 to 27 LSB that differ by rounding, which is more than the one in
-5,000 allowed. The difference from the model is spread evenly over the band (0.55 to 0.59 LSB RMS
-in every eighth and every carrier phase). ``window_positions_fixed`` therefore fails in its three
-deepest Wiener runs and also runs as a known issue.
+Without the target window the design follows the model at every position, and both lose MER as
+the first path moves in. The frequency interpolation then weights the grid values with real
+coefficients and takes no delay out first, and a delay of ``d`` samples turns the channel by
+``2 pi 3 d / N`` from one grid position to the next. In linear mode the estimate error against the
+true channel reads -30.2, -26.3, -14.0, -3.7 and +0.9 dB at the five positions. The Wiener map
+is the best real filter for its profile mirrored about zero delay, so it is matched to delays of
+up to 64 samples. It loses 3.0 dB at 59 samples, and from 155 on its estimates have about as much
+error as the channel has power (-1.2, -0.9 and +0.2 dB). There the design and the model both put
+1,065, 1,406 and 71 of 20,992 data carriers at the output limit, and the design alone reaches it
+on 40, 96 and 11 (the model alone on 47, 85 and 5), from estimates of 1.4 to 27 LSB that differ
+by rounding. That is more than the one in 5,000 allowed, so ``window_positions_fixed`` fails in
+its three deepest Wiener runs and runs as a known issue. At the top level the target window is
+valid from fine timing's first placement or complete-grid decision after a start
+(``fine_timing.rst``), so the untuned interpolation is used only before that decision.
 
 ``gaps`` leaves out four symbols twice in a row, so that one symbol has no neighbour within three
 symbols on either side and three of its classes have no pilot.

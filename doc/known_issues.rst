@@ -13,34 +13,18 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - ``window_positions`` and ``window_positions_fixed`` (``test-chan-est``, run from
-       ``CHAN_EST_KNOWN_CASES``)
-     - ``window_positions`` drives fine timing's target window at the reference margin, 8 samples
-       before the first path, and fails in its Wiener runs with the first path 59, 155, 311 and
-       458 samples into the window. The model turns the Wiener interpolation to the target window
-       as it does the linear and hold modes, and the design measured here does not yet. Its
-       Wiener estimates lie 34, 474, 472 and 591 LSB from the model's (3 allowed), its MER is
-       16.92, -16.95, -19.42 and -15.79 dB against the model's 19.77, 19.62, 19.78 and 19.85 dB
-       at the same position and 19.82 dB at 8 samples, and from 155 samples on it alone puts
-       1,362, 1,852 and 98 of 25,490 data carriers at the equalized output limit. Its linear runs
-       and its Wiener run at 8 samples, where the turn is zero, pass, with the design at most
-       0.17 dB below the model at 8 samples (``carrier_path.rst``, Bounds and results).
-
-       ``window_positions_fixed`` runs the same streams with no target window and fails in its
-       Wiener runs at 155, 311 and 458 samples. There the Wiener map of a 64-sample span gives
-       estimates with about as much error as the channel has power, in the model as in the
-       design, and the design alone puts 46, 115 and 12 of 25,490 data carriers at the output
-       limit where one in 5,000 is allowed (the model alone 54, 98 and 8). At every position the
-       design agrees with the model within 0.02 dB of MER and 1.59 LSB. Both lose MER as the
-       first path moves into the window, because without the target window the frequency
-       interpolation takes no delay out before it weights the grid values. Against the first
-       path at 8 samples, linear interpolation loses 1.04 dB at 59 samples and 9.29 dB at 155,
-       and the Wiener map 2.88 dB at 59. The reference receiver on the stimulus of
-       ``t2k_sleep_agc`` reads 10.67 dB over its 48 symbols with its window 59 samples before the
-       first path, against 11.36 dB at 8 samples (``dv/unit/chan_est/mer_spread.py quick
-       t2k_sleep_agc 0 47 --margins 59 59``, and the same with 8), so part of that test's
-       shortfall before fine timing's placement comes from the untuned interpolation and not
-       from the RTL.
+   * - ``window_positions_fixed`` (``test-chan-est``, run from ``CHAN_EST_KNOWN_CASES``)
+     - The case runs the streams of ``window_positions`` with no target window from fine timing,
+       so the estimator interpolates without taking the delay out, as it does at the top level
+       before fine timing's first decision after a start. With the first path 155, 311 and 458
+       samples into the window, the Wiener map of a 64-sample span then gives estimates with
+       about as much error as the channel has power, in the model as in the design (MER -16.9,
+       -19.4 and -15.8 dB for both), and the design alone puts 40, 96 and 11 of 20,992 data
+       carriers at the equalized output limit, where one in 5,000 (4) is allowed. The model alone
+       puts 47, 85 and 5 there. At every position the design agrees with the model within
+       0.02 dB of MER and 1.59 LSB, so the count compares the rounding of two equally poor
+       estimates. With the target window (``window_positions``, which passes) every position
+       keeps its MER within 0.13 dB of the first path at 8 samples.
    * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed before the saturation rule of ``interface.rst`` and fails under it. At
        15 dB on the rural channel the design alone saturates 86 of the 270,809 data carriers that

@@ -205,11 +205,6 @@ for group, turned in POSITION_GROUPS.items():
                 SCHEDULES[part] = {0: actions}
 
 KNOWN_ISSUES = {
-    "window_positions": "the Wiener runs with the first path 59, 155, 311 and 458 samples into "
-    "the window fail; the design does not turn its Wiener interpolation to fine timing's target "
-    "window yet, so its estimates lie 34 to 591 LSB from the model's, which is turned, and its "
-    "MER is 2.9 to 39 dB below the model's at the same position and at 8 samples; the linear "
-    "runs and the Wiener run at 8 samples, where the turn is zero, pass",
     "window_positions_fixed": "with no target window and the first path 155, 311 and 458 "
     "samples into the window the Wiener map of a 64-sample span gives estimates with about as "
     "much error as the channel has power, in the model as in the design, and the design alone "
