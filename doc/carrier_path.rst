@@ -128,9 +128,11 @@ Target window turn
   of 5.28 dB against the reference's 6.77 dB (6.82 dB without a turn), and the reference receiver
   turned the same way reads 5.24 dB against 6.31 dB on symbols 12 to 30. With the target, a
   window at the target gives ``tau = 0`` and exactly the estimate without the turn. The turn
-  matters most for the first outputs after a cold start, which drain before the placement. On the
-  twelve cold starts of ``make test-top-long`` in 2K and 4K and on ``t8k_cold_target``, the worst
-  symbol's shortfall against the model fell by up to 0.11 dB and rose on none (one run each).
+  matters most for symbols whose window lies away from the target, such as those sampled before
+  the placement. On the twelve cold starts of ``make test-top-long`` in 2K and 4K and on
+  ``t8k_cold_target``, the worst symbol's shortfall against the model fell by up to 0.11 dB and
+  rose on none (one run each, before the cold-start rule below held back the first three
+  outputs).
 
 Wiener coefficient sets
   A map word is a signed Q2.14 coefficient (range -2 to just under 2, 1.0 is 16384), and tap

@@ -157,13 +157,12 @@ dropped with ``ft_ce_invalidate``, which the top ORs into ``ce_invalidate``. One
 clock after the acknowledge, empties the ring and pilot store (A+2 to A+4 above). Then each CIR
 whose reference window is not the one now in force (A+5 and A+6) pulses it again when its scan
 starts, because its symbol has entered the ring by then, and the first CIR from the new window
-ends the drops. No symbol from a window with ISI leaves marked valid, and the first symbol out is
-A+7 (during the drain of A+10). A placement from a window that was free of ISI drops nothing. The
-estimator rotates its stored pilots and delayed data by the move as it does for any move, so those
-symbols stay valid. We drop only when we must, because a drop restarts the estimator, and its first
-output after a restart holds pilots up to three symbols away (``carrier_path.rst``), which at the
-15 dB of the cold-start runs cost more than the move did (``t4k_cold_p20_m50_s1``,
-``t4k_cold_g32_sp0``).
+ends the drops. No symbol from a window with ISI leaves marked valid. The estimator restarts cold
+with A+7, so the first symbol out is A+10, the fourth in, during the drain of A+13
+(``carrier_path.rst``, Start and warm wake). A placement from a window that was free of ISI drops
+nothing. The estimator rotates its stored pilots and delayed data by the move as it does for any
+move, so those symbols stay valid. We drop only when we must, because a drop restarts the
+estimator and delays the first output by three more symbols.
 
 A placement request that misses the end of the window two after its CIR would let A+2 leave
 before the drop. That does not happen in the schedule of ``architecture.rst``, where the decision

@@ -27,25 +27,20 @@ Failing tests and missed targets
        keeps its MER within 0.13 dB of the first path at 8 samples.
    * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed before the saturation rule of ``interface.rst`` and fails under it. At
-       15 dB on the rural channel the design alone saturates 86 of the 270,809 data carriers that
-       its per-symbol check compares (one in 3,149), and one in 5,000 allows 54. The model alone
-       saturates 99 (one in 2,735), and both saturate 330. The design's own saturations are spread
-       over the whole run, 0 to 5 in each of the 90 symbols and 18 in the first ten (21 for the
-       model). They lie where the model's ``|H|^2`` is a median of 32.8 dB below its symbol's mean,
-       and there the model's larger of I and Q has a median of 14.37, so the two values sit either
-       side of the limit of 16. The pooled MER is -3.44 dB for both, and the worst symbol is
-       0.59 dB short of the model. On this stimulus the model saturates alone more often than the
-       rule allows the design to, so the run shows no fault of the design. Other cold starts come
-       near the limit (``t2k_cold_m20_m50_s5`` with 26 of 30 allowed, ``t8k_cold_m20_m50_s3``
-       with 74 of 108). The figures are from one ``make test-top-all`` run and a count over its
-       beats that is not kept in the repository.
-   * - CI time
-     - CI runs the suites and the quick top-level list once with coverage counters, the proofs
-       beside them, the coverage report and the mutants. The long list and the other builds'
-       zero-count coverage points are left to ``make coverage``, which has not run end to end on
-       this release. The 40-minute CI time on eight cores has not been shown: the one whole
-       ``.ci/run`` of this release took 59 minutes on a machine shared with a second CI run and
-       other jobs, 27 minutes of it in the suites and 30 in the mutants (``dv/coverage``).
+       15 dB on the rural channel the design alone saturates 71 of the 258,775 data carriers that
+       its per-symbol check compares (one in 3,645), where one in 5,000 allows 51.8. The model
+       alone saturates 88 (one in 2,941), and both saturate 323. The pooled MER is -3.44 dB
+       against the model's -3.45 dB. The saturated carriers lie where the model's ``|H|^2`` is a
+       median of 32.8 dB below its symbol's mean, and there the model's larger of I and Q has a
+       median of 14.37, so the two values sit either side of the limit of 16. At that depth the
+       12-bit estimate is about 6 LSB of its unit magnitude of 256, so its rounding alone moves
+       the quotient by several percent (reasoning, not a measurement). On this stimulus the model
+       saturates alone more often than the rule allows the design to, and no fault of the design
+       was found. Other cold starts come near the limit (``t2k_cold_m20_m50_s5`` with 19 of 28.9
+       allowed, ``t8k_cold_m20_m50_s3`` with 74 of 108). The counts are from ``make
+       test-top-long`` on this release's final RTL; the medians are from a count over an earlier
+       run's beats that is not kept in the repository.
+
 
 
 Features not yet built
@@ -128,8 +123,8 @@ Weaknesses
   symbols are followed only to first order. The slope is applied at the centre of four bands, so
   up to 1/8 of the slope across the band is left per symbol of distance, and it is read from
   power sums, which on the rural channel of ``t8k_cold_p20_p50_s0`` gave about 0.6 of the true
-  slope. This touches only the first three outputs after the estimator starts again and the
-  outputs around a missing symbol.
+  slope. This touches only the first three outputs after a warm start and the outputs around a
+  missing symbol, because a cold start sends no symbol whose estimate holds a pilot.
 * The Wiener map is designed for the delay span of the paths as seen from fine timing's target
   window. While ``ft_ce_target_valid`` is low (before the first placement) the estimator takes
   ``tau = 0``, so a map for a span that starts at the window start meets paths wherever they lie.
@@ -213,11 +208,19 @@ Weaknesses
   symbol. Only the engine's own clock gate is off between transforms (on 33.9% to 34.7% of the
   tracking clocks), so the 50% target is met by the engine alone and gating the group saves
   nothing while tracking.
-* After a start from reset or ``ce_invalidate`` the channel estimator holds pilots up to three
-  symbols away for the first three outputs. On a moving channel these estimates are poorer than
-  the reference receiver's two-sided interpolation: in ``make test-chan-est`` with Doppler of up
-  to 0.01 cycles per symbol per path the first output's estimate error is 6 dB (rural, 2K) and
-  9 dB (urban, 8K) above the reference's, and the MER bound is only checked on a static channel.
+* After a warm start the channel estimator holds pilots up to three symbols away for the first
+  three outputs. On a moving channel these estimates are poorer than the reference receiver's
+  two-sided interpolation: in ``make test-chan-est`` with Doppler of up to 0.01 cycles per symbol
+  per path the first output's estimate error is 6 dB (rural, 2K) and 9 dB (urban, 8K) above the
+  reference's, and the MER bound is only checked on a static channel. A cold start sends none of
+  these outputs.
+* The first phase step after a reset marks the held-pilot gains ready at once, but refilling the
+  twelve gains takes up to 17 clocks, so a symbol loaded inside that time would give its held
+  classes a gain of zero. The top level never loads a symbol that soon after a step; a unit
+  stimulus that did was seen to, and the case was changed. No assertion guards it.
+* ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10 put the
+  Wiener estimate's error 0.5 to 0.6 dB above the model's, beyond the unit check's 0.1 dB, with
+  and without the target window turn, so the 10-bit rounding and not the turn causes it.
 * At 15 dB on a rural channel one or two deeply faded carriers set the MER of a symbol, for the
   model as for the design (model MER from -4.5 to 18 dB across the cold-start seeds), so the
   cold-start runs judge each symbol by its hard decisions against the model's as well as by its
