@@ -202,7 +202,7 @@ spread of 4 samples (bins 12 to 18).
 Target window
 -------------
 
-The channel estimator refers its linear frequency interpolation to the window that fine timing
+The channel estimator refers its frequency interpolation to the window that fine timing
 aims at (``carrier_path.rst``, Target window turn). Every decision that found a significant bin
 gives that window as a position, ``fft_ft_win_pos + floor((F - T + 1) / 3)`` modulo 2^16, the
 CIR's own window moved by the request before any bound, clamp or band applies. Positions do not
