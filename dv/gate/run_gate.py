@@ -42,6 +42,8 @@ def main():
     args.max_fft_log2 = run_top.build_define(filelists, "MSH_MAX_FFT_LOG2", 13)
     args.ce_w = run_top.build_define(filelists, "MSH_CE_W", run_top.params.DEFAULT_CE_W)
     run_top.RUN_TIMEOUT_S = args.timeout
+    # a netlist run writes no coverage counts
+    args.coverage = None
 
     # the harness runs each test as one executable, so the command goes into a launcher
     launcher = os.path.join(args.build_dir, "simulate.sh")
