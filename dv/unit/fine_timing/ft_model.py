@@ -60,6 +60,16 @@ def target_band(room, margin3, band):
     return target, max(target - band, DRIFT), min(target + band, room - DRIFT)
 
 
+def target_position(result, reference, size_log2, guard, margin):
+    """Window that the decision aims at: the CIR's own window moved by the unbounded request."""
+    _, _, guard_len = geometry(size_log2, guard)
+    first = 2 * result["first"]
+    margin3 = 3 * min(margin, MARGIN_MAX)
+    room = 3 * guard_len - (2 * result["last"] - first)
+    target, _, _ = target_band(room, margin3, (margin3 >> 1) + 3)
+    return (reference + (first - target + 1) // 3) & 0xFFFF
+
+
 def decide(result, reference, position, size_log2, guard, bound, margin, place=False):
     """Move decision in thirds of a sample. Returns (in_band, over_guard, move, clamped)."""
     _, _, guard_len = geometry(size_log2, guard)
@@ -128,15 +138,23 @@ class FineTimingModel:
         self.placed = False
         self.drop_pending = False
         self.profile = (0, 0, 0)
+        self.fresh = False
+        self.target = None
 
-    def drop(self):
-        """The channel estimator drops its store (any source of ce_invalidate)."""
+    def drop(self, log):
+        """The channel estimator drops its store (any source of ce_invalidate); the target
+        window falls in the next clock, and the CIR loaded last no longer counts."""
         self.fill = 0
+        self.fresh = False
+        if self.target is not None:
+            log.append("target_drop")
+        self.target = None
 
     def load(self, log):
         """One CIR loaded by the channel estimator; returns the classes behind it."""
         loaded = min(self.fill + 1, GRID_CLASSES)
         self.fill = loaded
+        self.fresh = True
         return loaded
 
     def boundary(self, log, take=True):
@@ -151,7 +169,7 @@ class FineTimingModel:
             if self.request_drop:
                 log.append("invalidate")
                 self.drop_pending = True
-                self.drop()
+                self.drop(log)
             self.request = None
         elif self.request is not None and not self.enable:
             log.append("withdraw")
@@ -169,7 +187,7 @@ class FineTimingModel:
         if self.drop_pending:
             if reference != self.position:
                 log.append("invalidate")
-                self.drop()
+                self.drop(log)
             else:
                 self.drop_pending = False
         result = scan(cir, self.size_log2, self.guard, self.scan_threshold(fill))
@@ -184,6 +202,9 @@ class FineTimingModel:
             self.placed = True
         if result["found"] and complete and self.known:
             self.profile = (1,) + profile(result, reference, self.position)
+        if result["found"] and (place or complete) and self.fresh:
+            self.target = target_position(result, reference, self.size_log2, self.guard,
+                                          self.margin)
         if issue:
             self.request = move
             self.request_place = place
@@ -191,7 +212,8 @@ class FineTimingModel:
         self.clamped = int(issue and clamped and not place)
         log.append("scan {found} {peak} {first} {last} {fraction}".format(**result) +
                    f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}"
-                   " profile {} {} {}".format(*self.profile))
+                   " profile {} {} {}".format(*self.profile) +
+                   (" target 0" if self.target is None else f" target 1 {self.target}"))
         return issue
 
 

@@ -226,7 +226,7 @@ def generate(name, folder, seed):
         reference = positions[source]
         if symbol in test.get("drops", []):
             stim.append("drop")
-            model.drop()
+            model.drop(log)
         if symbol in resets:
             fill = 0 if after_reset else model.load(log)
             _, lines = cir_lines(source, reference, resets[symbol], fill)
@@ -237,6 +237,10 @@ def generate(name, folder, seed):
         fill = 0 if after_reset else model.load(log)
         after_reset = False
         cir, lines = cir_lines(source, reference, fill=fill)
+        if symbol in test.get("late_drops", []):
+            # the drop falls between the estimator's load and the scan of its CIR
+            stim.append("droplate")
+            model.drop(log)
         stim += lines
         model.cir(log, cir, reference, fill)
         if symbol in test.get("withdraw", []) and model.request is not None:
@@ -262,7 +266,8 @@ def generate(name, folder, seed):
                 step=test.get("step", []), isi=test.get("isi", False), quiet=test.get("quiet", False),
                 one_way=test.get("one_way", False), profile=test.get("profile", False),
                 place=test.get("place"), margins=test.get("margins"), bound=bound,
-                quiet_after=test.get("quiet_after"), warm=test.get("warm", False))
+                quiet_after=test.get("quiet_after"), warm=test.get("warm", False),
+                targets=test.get("targets", False))
     (folder / "meta.json").write_text(json.dumps(meta, default=lambda c: [c.real, c.imag]))
 
 
@@ -350,7 +355,8 @@ def check(name, folder):
                        " inside the guard")
     if meta.get("profile"):
         fields = [line.split() for line in expected if line.startswith("scan")][-1]
-        valid, first, spread = (int(v) for v in fields[-3:])
+        at = fields.index("profile")
+        valid, first, spread = (int(v) for v in fields[at + 1:at + 4])
         delays = [d for d, _ in paths[-1]]
         true_first = min(delays) - positions[-1]
         true_spread = max(delays) - min(delays)
@@ -359,6 +365,19 @@ def check(name, folder):
             failures.append(f"profile {valid} {first} {spread}, paths from {true_first} over"
                             f" {true_spread} samples")
         figures.append(f"profile {first} {spread} for paths at {true_first} over {true_spread}")
+    scans = [line.split() for line in expected if line.startswith("scan")]
+    targets = [int(fields[-1]) for fields in scans if fields[-2:-1] == ["1"]]
+    target_drops = expected.count("target_drop")
+    figures.append(f"{len(set(targets))} target positions, {target_drops} target drops")
+    if meta.get("targets"):
+        # every drop clears a target, a complete grid loaded before a drop sets none, and the
+        # decisions after the last drop set it again
+        stale = [index for index, line in enumerate(expected) if line == "target_drop"
+                 and index + 1 < len(expected) and expected[index + 1].startswith("scan")
+                 and expected[index + 1].endswith("target 0")]
+        if target_drops < 3 or len(stale) < 2 or scans[-1][-2:-1] != ["1"]:
+            failures.append(f"{target_drops} target drops, {len(stale)} stale scans,"
+                            f" last scan {' '.join(scans[-1][-3:])}")
     if meta["quiet"] and moves:
         failures.append(f"moves {moves} on a window in place")
     if failures:

@@ -35,6 +35,8 @@ module tb_fine_timing;
   logic                             ft_win_place;
   msh_place_t                       ft_win_place_move;
   logic                             ft_ce_invalidate;
+  logic                             ft_ce_target_valid;
+  logic            [ WIN_POS_W-1:0] ft_ce_target_pos;
   logic                             win_ft_move_ack;
   logic signed     [ WIN_POS_W-1:0] ft_reg_first_path;
   msh_ft_status_t                   ft_reg_status;
@@ -42,35 +44,37 @@ module tb_fine_timing;
   logic                             ft_busy;
 
   msh_fine_timing u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .track_all_mode   (track_all_mode),
-      .track_all_guard  (track_all_guard),
-      .ft_enable        (ft_enable),
-      .track_ft_warm    (track_ft_warm),
-      .ce_fft_done      (ce_fft_done),
-      .ce_invalidate    (ce_invalidate),
-      .fft_ft_ready     (fft_ft_ready),
-      .fft_ft_win_pos   (fft_ft_win_pos),
-      .fft_ft_exponent  (fft_ft_exponent),
-      .ft_fft_rd        (ft_fft_rd),
-      .ft_fft_addr      (ft_fft_addr),
-      .fft_ft_data      (fft_ft_data),
-      .fft_ft_valid     (fft_ft_valid),
-      .ft_fft_done      (ft_fft_done),
-      .win_all_boundary (win_all_boundary),
-      .win_all_tag      (win_all_tag),
-      .ft_win_move      (ft_win_move),
-      .ft_win_move_valid(ft_win_move_valid),
-      .ft_win_place     (ft_win_place),
-      .ft_win_place_move(ft_win_place_move),
-      .win_ft_move_ack  (win_ft_move_ack),
-      .ft_ce_invalidate (ft_ce_invalidate),
-      .ft_reg_first_path(ft_reg_first_path),
-      .ft_reg_status    (ft_reg_status),
-      .ft_pwr_profile   (ft_pwr_profile),
-      .ft_busy          (ft_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .track_all_mode    (track_all_mode),
+      .track_all_guard   (track_all_guard),
+      .ft_enable         (ft_enable),
+      .track_ft_warm     (track_ft_warm),
+      .ce_fft_done       (ce_fft_done),
+      .ce_invalidate     (ce_invalidate),
+      .fft_ft_ready      (fft_ft_ready),
+      .fft_ft_win_pos    (fft_ft_win_pos),
+      .fft_ft_exponent   (fft_ft_exponent),
+      .ft_fft_rd         (ft_fft_rd),
+      .ft_fft_addr       (ft_fft_addr),
+      .fft_ft_data       (fft_ft_data),
+      .fft_ft_valid      (fft_ft_valid),
+      .ft_fft_done       (ft_fft_done),
+      .win_all_boundary  (win_all_boundary),
+      .win_all_tag       (win_all_tag),
+      .ft_win_move       (ft_win_move),
+      .ft_win_move_valid (ft_win_move_valid),
+      .ft_win_place      (ft_win_place),
+      .ft_win_place_move (ft_win_place_move),
+      .win_ft_move_ack   (win_ft_move_ack),
+      .ft_ce_invalidate  (ft_ce_invalidate),
+      .ft_ce_target_valid(ft_ce_target_valid),
+      .ft_ce_target_pos  (ft_ce_target_pos),
+      .ft_reg_first_path (ft_reg_first_path),
+      .ft_reg_status     (ft_reg_status),
+      .ft_pwr_profile    (ft_pwr_profile),
+      .ft_busy           (ft_busy)
   );
 
   // The unit's own drop reaches its grid count through the OR of the top
@@ -80,9 +84,9 @@ module tb_fine_timing;
   always #(CLOCK_HALF) clk = ~clk;
 
   // CIR store and the read pipeline of FFT_CIR_LATENCY clocks
-  msh_fft_word_t                       cir_memory  [         MAX_BINS];
+  msh_fft_word_t                       cir_memory     [         MAX_BINS];
   logic          [FFT_CIR_LATENCY-2:0] read_pipe;
-  msh_fft_word_t                       data_pipe   [FFT_CIR_LATENCY-1];
+  msh_fft_word_t                       data_pipe      [FFT_CIR_LATENCY-1];
   int                                  cir_bins;
   int                                  reads;
   int                                  dones;
@@ -91,6 +95,12 @@ module tb_fine_timing;
   logic          [      WIN_POS_W-1:0] window_pos;
   logic                                released_q;
   int                                  since_ready;
+  logic                                drop_late;
+  logic                                deciding;
+  logic                                target_valid_q;
+  logic          [      WIN_POS_W-1:0] target_pos_q;
+  logic                                invalidate_q;
+  logic                                running_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +153,32 @@ module tb_fine_timing;
       if (ft_fft_done) dones <= dones + 1;
       if (ft_reg_status.withdraw_event) $fdisplay(out_file, "withdraw");
       if (ft_ce_invalidate) $fdisplay(out_file, "invalidate");
+    end
+  end
+
+  // Target window: it falls exactly in the clock after a drop, and it changes only in a decision
+  always @(posedge clk) begin
+    target_valid_q <= ft_ce_target_valid;
+    target_pos_q   <= ft_ce_target_pos;
+    invalidate_q   <= ce_invalidate;
+    running_q      <= rst_n;
+    if (rst_n && running_q) begin
+      if (target_valid_q && !ft_ce_target_valid) begin
+        $fdisplay(out_file, "target_drop");
+        if (!invalidate_q) begin
+          $error("target window fell without a drop");
+          errors <= errors + 1;
+        end
+      end
+      if (invalidate_q && ft_ce_target_valid) begin
+        $error("target window valid in the clock after a drop");
+        errors <= errors + 1;
+      end
+      if (!deciding && ft_ce_target_valid &&
+          (!target_valid_q || ft_ce_target_pos != target_pos_q)) begin
+        $error("target window set outside a decision");
+        errors <= errors + 1;
+      end
     end
   end
 
@@ -210,8 +246,13 @@ module tb_fine_timing;
       ce_fft_done <= 1'b1;
       @(posedge clk);
       ce_fft_done <= 1'b0;
-      repeat (3) @(posedge clk);
+      drop_q <= drop_late;
+      @(posedge clk);
+      drop_q <= 1'b0;
+      repeat (2) @(posedge clk);
     end
+    drop_late = 1'b0;
+    deciding = 1'b1;
     reads = 0;
     dones = 0;
     fft_ft_ready <= 1'b1;
@@ -227,6 +268,7 @@ module tb_fine_timing;
         rst_n <= 1'b0;
         repeat (RESET_CLOCKS) @(posedge clk);
         rst_n <= 1'b1;
+        deciding = 1'b0;
         return;
       end
       if (clocks > WATCHDOG) begin
@@ -244,10 +286,12 @@ module tb_fine_timing;
     status   = ft_reg_status;
     peak_bin = status.peak_bin;
     last_bin = status.last_bin;
-    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d profile %0d %0d %0d",
+    $fdisplay(out_file, "scan %0d %0d %0d %0d %0d %0d %0d %0d %0d profile %0d %0d %0d %s",
               status.found, peak_bin, ft_reg_first_path, last_bin, status.energy_fraction,
               status.in_band, status.spread_over_guard, status.clamped, status.request_pending,
-              ft_pwr_profile.valid, ft_pwr_profile.first, ft_pwr_profile.spread);
+              ft_pwr_profile.valid, ft_pwr_profile.first, ft_pwr_profile.spread,
+              ft_ce_target_valid ? $sformatf("target 1 %0d", ft_ce_target_pos) : "target 0");
+    deciding = 1'b0;
   endtask
 
   initial begin
@@ -281,6 +325,8 @@ module tb_fine_timing;
     track_ft_warm = 1'b0;
     ce_fft_done = 1'b0;
     drop_q = 1'b0;
+    drop_late = 1'b0;
+    deciding = 1'b0;
     fft_ft_ready = 1'b0;
     fft_ft_win_pos = '0;
     fft_ft_exponent = '0;
@@ -312,6 +358,8 @@ module tb_fine_timing;
         drop_q <= 1'b1;
         @(posedge clk);
         drop_q <= 1'b0;
+      end else if (command == "droplate") begin
+        drop_late = 1'b1;
       end else if (command == "enable") begin
         void'($fscanf(fd, "%d", a));
         ft_enable <= a[0];
