@@ -305,10 +305,11 @@ Tests
 The testbench plays the FFT's CIR port and the symbol window. A Python model written from this page
 generates the CIRs from channels (each pilot ``e^{-j 2 pi bin d / N}`` per path, noise on the
 pilots, quantized to 16 bits) and runs the closed loop, the window following the model's moves.
-The testbench replays the CIRs and logs every scan, status and move, and the check requires the
-log to equal the model's line for line, so the model's trajectory is the design's. It then checks
-the closed-loop properties on that trajectory against the true path delays. Registers start from
-random values. ``make test-fine-timing`` runs every test below.
+The testbench replays the CIRs and logs every scan, status, move and target window, and the check
+requires the log to equal the model's line for line, so the model's trajectory is the design's. It
+also fails a run in which the target window falls other than in the clock after a drop, or changes
+outside a decision. It then checks the closed-loop properties on that trajectory against the true
+path delays. Registers start from random values. ``make test-fine-timing`` runs every test below.
 
 =============== ======================================================================================
 test            what it checks
@@ -347,6 +348,9 @@ profile2k       a late window at GI 1/8 whose first path reads before the window
                 first path reads 0 until the window has moved back, then the channel's
 profile8k       three paths over 90 samples at GI 1/8, placed from 100 samples early: the profile
                 matches the true first path within 3 samples and the spread within 6
+target2k        path stepping 14 samples later at GI 1/8, two drops between a load and its scan and
+                one before a load: the target window falls after each drop, a complete grid loaded
+                before a drop sets none, and the complete grids after it set it again
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================
