@@ -350,7 +350,8 @@ profile8k       three paths over 90 samples at GI 1/8, placed from 100 samples e
                 matches the true first path within 3 samples and the spread within 6
 target2k        path stepping 14 samples later at GI 1/8, two drops between a load and its scan and
                 one before a load: the target window falls after each drop, a complete grid loaded
-                before a drop sets none, and the complete grids after it set it again
+                before a drop moves the window but sets no target, and the complete grids after it set
+                it again
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================

@@ -99,10 +99,10 @@ TESTS = {
                       paths=lambda s: [(100, 1.0), (130, 0.6), (190, 0.4)]),
     "profile2k": dict(size=11, guard=2, bound=16, symbols=14, noise=0.02, profile=True,
                       paths=lambda s: [(-20, 1.0), (15, 0.5)]),
-    # Target window: a drop between a load and its scan (a complete grid that sets no target),
-    # a drop before a load, and decisions after both on a path that steps later
-    "target2k": dict(size=11, guard=2, bound=16, symbols=26, noise=0.02, late_drops=[8, 15],
-                     drops=[20], targets=True, paths=single(steps(24, [(12, 14)]))),
+    # Target window: drops between a load and its scan (the second on the step, so a complete
+    # grid moves the window and sets no target), a drop before a load, and decisions after them
+    "target2k": dict(size=11, guard=2, bound=16, symbols=28, noise=0.02, late_drops=[8, 16],
+                     drops=[22], targets=True, paths=single(steps(24, [(16, 14)]))),
     # Hand-made CIRs: threshold ties, empty and saturated CIRs, equal peaks, window edges
     "scan": dict(raw=True),
 }
