@@ -128,6 +128,13 @@ Weaknesses
 * The Wiener map is designed for the delay span of the paths as seen from fine timing's target
   window. While ``ft_ce_target_valid`` is low (before the first placement) the estimator takes
   ``tau = 0``, so a map for a span that starts at the window start meets paths wherever they lie.
+* The ``ce_invalidate`` branch of ``msh_fine_timing`` that the mutant table gives as the freshness
+  of a CIR against the last drop can be removed without any test noticing. In a copy with the
+  branch never taken, every test of ``make test-fine-timing`` passed, ``target2k`` included, whose
+  complete grid loaded before a drop still made its move and set no target window. The inverted
+  condition of the table is caught. Either the drop reaches the CIR another way as well, or the
+  branch matters only for a drop in the same clock as a load or a decision end, which no test
+  drives. The RTL body was not read to tell which.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.
