@@ -215,35 +215,37 @@ faded rural channel leaves the reference MER near 3 dB and the comparison meanin
 Results
 -------
 
-The figures below are from one run of these tests on this release, taken from the ``make
-test-top`` and ``make test-top-long`` lists. The wake time is counted from the wake clock to the
-first beat after it, in symbol periods, against the specification's 8. MER is over every symbol
-after the wake (after the first 4 for a cold start) against the reference over the same symbols,
-shown as design (reference). Failing tests are listed in ``known_issues.rst``.
+The figures below are from one run of these tests on this release's final RTL, taken from the
+``make test-top`` list of a ``.ci/run`` and from ``make test-top-long``. The wake time is counted
+from the wake clock to the first beat after it, in symbol periods, against the specification's 8.
+A cold wake sends its first beat three symbols later than before this release, because a cold
+start now holds back the outputs whose estimate holds a pilot. MER is over every symbol after the
+wake (after the first 4 for a cold start) against the reference over the same symbols, shown as
+design (reference). Failing tests are listed in ``known_issues.rst``.
 
 ===================== ================== ====================== ====================================
 test                  wake to first beat MER after wake, dB     outcome
 ===================== ================== ====================== ====================================
-t2k_warm_p01_p2       5.33               20.61 (20.69)          pass
-t2k_warm_m01_m2       5.91               17.93 (18.17)          pass
-t2k_warm_p01_m2       6.18               19.95 (20.01)          pass
+t2k_warm_p01_p2       5.33               20.63 (20.69)          pass
+t2k_warm_m01_m2       5.91               17.90 (18.17)          pass
+t2k_warm_p01_m2       6.18               19.94 (20.01)          pass
 t2k_warm_m01_p2       5.51               23.48 (23.56)          pass
-t8k_warm_p01_p2       5.35               20.27 (20.31)          pass
+t8k_warm_p01_p2       5.35               20.26 (20.31)          pass
 t2k_warm_tu32_pm2     5.42, 6.02         17.08 (17.15),         pass, both wakes warm
-                                         17.06 (17.15)
-t2k_warm_stale_offset 16.09 (cold)       20.71 (20.73)          pass, one ``WARM_FAIL`` as expected
-t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.82, 20.89, 20.84,   pass, every wake warm
-                      6.12, 5.32         20.75, 20.85 (20.84
+                                         17.10 (17.15)
+t2k_warm_stale_offset 19.10 (cold)       20.68 (20.71)          pass, one ``WARM_FAIL`` as expected
+t2k_bursts_dvbh       5.42, 5.92, 5.62,  20.80, 20.90, 20.84,   pass, every wake warm
+                      6.12, 5.32         20.71, 20.85 (20.84
                                          to 20.91)
 t2k_wake_cancel       no wake            21.78 (21.81)          pass
-t2k_wake_cancel_timer no wake            21.02 (21.09)          pass
-t2k_wake_late         6.05 from the      23.17 (23.33)          pass
+t2k_wake_cancel_timer no wake            21.03 (21.09)          pass
+t2k_wake_late         6.05 from the      23.13 (23.33)          pass
                       request
-t2k_wake_late_timer   6.09               22.05 (22.16)          pass
-t2k_sleep_before_lock 10.69 (cold)       20.10 (20.11)          pass
-t2k_sleep             10.99 (cold)       17.41 (17.45)          pass
-t2k_sleep_stall       13.99 (cold)       11.58 (10.80)          pass
-t2k_sleep_agc         10.98 (cold)       12.09 (11.82)          pooled MER 10.04 (10.59), known
+t2k_wake_late_timer   6.09               22.10 (22.16)          pass
+t2k_sleep_before_lock 13.70 (cold)       20.12 (20.14)          pass
+t2k_sleep             15.00 (cold)       17.53 (17.57)          pass
+t2k_sleep_stall       14.00 (cold)       10.37 (9.97)           pass
+t2k_sleep_agc         14.00 (cold)       13.09 (11.76)          pass, pooled MER 13.23 (12.43)
 t8k_warm_m01_m2       6.10               18.38 (18.39)          pass
 ===================== ================== ====================== ====================================
 
@@ -259,12 +261,12 @@ The warm-wake sweep of ``make test-top-long`` keeps every one of its 16 wakes wa
 test              wake to first  MER after wake, dB            WARM_FAIL outcome
                   beat
 ================= ============== ============================= ========= =========
-warm_2k_g4_ra     5.28, 5.48     28.05 (28.19), 27.99 (28.21)  0, 0      pass
-warm_2k_g32_ra    5.32, 5.52     26.47 (26.54), 26.39 (26.47)  0, 0      pass
-warm_2k_g4_tu     5.28, 5.48     19.93 (19.93), 20.28 (20.31)  0, 0      pass
-warm_2k_g32_tu    5.32, 5.52     16.56 (16.61), 16.21 (16.25)  0, 0      pass
-warm_8k_g4_ra     6.10, 5.30     23.16 (23.24), 23.06 (23.12)  0, 0      pass
-warm_8k_g32_ra    6.15, 5.34     23.58 (23.67), 23.52 (23.57)  0, 0      pass
+warm_2k_g4_ra     5.28, 5.48     28.04 (28.19), 27.97 (28.21)  0, 0      pass
+warm_2k_g32_ra    5.32, 5.52     26.46 (26.54), 26.39 (26.47)  0, 0      pass
+warm_2k_g4_tu     5.28, 5.48     19.91 (19.93), 20.25 (20.31)  0, 0      pass
+warm_2k_g32_tu    5.32, 5.52     16.56 (16.61), 16.19 (16.25)  0, 0      pass
+warm_8k_g4_ra     6.10, 5.30     23.15 (23.24), 23.06 (23.12)  0, 0      pass
+warm_8k_g32_ra    6.15, 5.35     23.58 (23.67), 23.52 (23.57)  0, 0      pass
 warm_8k_g4_tu     6.10, 5.30     20.18 (20.22), 20.41 (20.45)  0, 0      pass
 warm_8k_g32_tu    6.15, 5.35     16.76 (16.79), 16.34 (16.43)  0, 0      pass
 ================= ============== ============================= ========= =========
