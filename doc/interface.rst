@@ -94,8 +94,8 @@ interference. The rule is given in ``fine_timing.rst`` (Grid fill and placement)
 not counted, and the next symbol sent carries its own count. A symbol from a window that was free
 of intersymbol interference is sent wherever the first path lay in that window, and the window's
 place inside the ISI-free region must not cost accuracy. The channel estimator therefore refers
-its linear interpolation to fine timing's target window (``carrier_path.rst``, Target window
-turn).
+its frequency interpolation, in every mode, to fine timing's target window (``carrier_path.rst``,
+Target window turn).
 
 The channel estimator starts empty after acquisition and again after each of the drops above, a
 failed warm path and each loss of lock, and the first three symbols it takes would hold pilots from

@@ -209,7 +209,6 @@ Weaknesses
   beat and its closing beat, because a presented beat cannot be withdrawn.
 * Verilator 5.052 counts an ``if`` or ``case`` arm that returns from a function as never taken,
   so 33 branch points in saturating functions read as missed although they run.
-* The test plan defines no cover points beyond the seven in the register-file and TPS checkers.
 * The FFT and window group's clock gate (``fft_group_enable``) is on in every tracking clock of
   the 8K GI 1/32 runs, because the window fills a bank through the whole useful part of each
   symbol. Only the engine's own clock gate is off between transforms (on 33.9% to 34.7% of the
