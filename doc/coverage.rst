@@ -157,7 +157,9 @@ points.
        ``t2k_tps_after_sync``, ``t2k_bursts_dvbh``, ``t2k_warm_p01_p2``
    * - ``WAKE``, ``SLEEP_DISCARD``
      - ``t2k_sleep``, ``t2k_wake_late_timer`` and the other sleep tests
-   * - ``SEARCH_FAIL``, ``DRAIN_TIMEOUT``
+   * - ``SEARCH_FAIL``
+     - ``t2k_search_fail`` (an offset of 90.3 carriers, beyond the search range)
+   * - ``DRAIN_TIMEOUT``
      - ``t2k_sleep_stall``
    * - ``WARM_FAIL``
      - ``t2k_warm_stale_offset``, ``t2k_warm_guard_8_32``
@@ -244,8 +246,10 @@ either list. ``make coverage`` runs both.
      - ``t2k_hw_reset``, ``t2k_soft_reset``, ``t2k_soft_reset_stalled``
    * - acquisition failure, lock loss, TPS syndrome, TPS change
      - ``t2k_acq_fail_noise``, ``t2k_lock_loss``, ``t2k_tps_syndrome``, ``t2k_tps_change``
-   * - sleep with the off-time power check, drain time-out and search failure
+   * - sleep with the off-time power check and drain time-out
      - ``t2k_sleep``, ``t2k_sleep_stall``
+   * - integer search failure and restart of acquisition
+     - ``t2k_search_fail``
    * - gain loop through the tuner model, kept over a sleep (a known issue)
      - ``t2k_sleep_agc``
    * - warm wake target, warm failure
@@ -260,10 +264,20 @@ The second runs in the long list are ``t2k_g4_tu`` (the urban profile at GI 1/4)
 ``t8k_warm_p01_p2``, the five-burst schedule ``t2k_bursts_dvbh``, and ``t2k_wake_late``,
 ``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``.
 
-With the quick list, ``make test COVERAGE=1`` and then ``make coverage-report
-COVERAGE_DESIGN_BUILDS=`` hit all 191 cover points, and every unit stays above 90%. The lowest
-are ``carrier_seq`` at 93.7% of its lines and ``equalizer`` at 96.0% of its branches. Every
-unit's line and branch figures equal those of the 59 runs that the quick list held before the
-second runs moved to the long list. Of the runs that moved, only ``t2k_g32_ra`` and
-``t2k_sleep_before_lock`` reach a point that no quick run reaches (the FFT controller's branch in
-the table), so ``t2k_g32_ra`` stays in the quick list.
+When the quick list was chosen, ``make test COVERAGE=1`` and then ``make coverage-report
+COVERAGE_DESIGN_BUILDS=`` hit all 191 cover points with it, and every unit's line and branch
+figures equalled those of the 59 runs that the quick list held before the second runs moved to the
+long list. Of the runs that moved, only ``t2k_g32_ra`` and ``t2k_sleep_before_lock`` reach a point
+that no quick run reaches (the FFT controller's branch in the table), so ``t2k_g32_ra`` stays in
+the quick list.
+
+The release run of ``make coverage`` on the final RTL (the suites, both top-level lists and the
+other builds' points) gave every unit at least 93.7% of its lines (``carrier_seq``) and 95.9% of
+its branches (``chan_est``), 98.2% and 98.4% overall, and hit 190 of the 191 cover points. The
+one missed was ``c_event_search_fail``: the integer search had failed only by chance in
+``t2k_sleep_stall``, whose stimulus is now four symbols longer and draws its noise anew. The new
+quick run ``t2k_search_fail`` sets the offset beyond the search range, so the search fails on
+every pair and acquisition restarts. Its first run, made alone with counters into the data of the long
+lists and merged by ``make coverage-report``, counted 9 search failures and no TPS lock, and the
+report then hit all 191 cover points with the same unit figures. ``make coverage`` has not been
+run whole again with it.
