@@ -37,9 +37,9 @@ Failing tests and missed targets
        the quotient by several percent (reasoning, not a measurement). On this stimulus the model
        saturates alone more often than the rule allows the design to, and no fault of the design
        was found. Other cold starts come near the limit (``t2k_cold_m20_m50_s5`` with 19 of 28.9
-       allowed, ``t8k_cold_m20_m50_s3`` with 74 of 108). The counts are from ``make
-       test-top-long`` on this release's final RTL; the medians are from a count over an earlier
-       run's beats that is not kept in the repository.
+       allowed, ``t8k_cold_m20_m50_s3`` with 58 of 103.5). The counts are from ``make
+       test-top-long`` on this release's final RTL (commit 8cadd36). The medians are from a count
+       over an earlier run's beats that is not kept in the repository.
 
 
 
