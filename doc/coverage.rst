@@ -250,7 +250,7 @@ either list. ``make coverage`` runs both.
      - ``t2k_sleep``, ``t2k_sleep_stall``
    * - integer search failure and restart of acquisition
      - ``t2k_search_fail``
-   * - gain loop through the tuner model, kept over a sleep (a known issue)
+   * - gain loop through the tuner model, kept over a sleep
      - ``t2k_sleep_agc``
    * - warm wake target, warm failure
      - ``t2k_warm_p01_m2``, ``t2k_warm_stale_offset``
