@@ -17,8 +17,8 @@ import numpy as np
 import ce_model as m
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
-from dv.model import channel, rx  # noqa: E402
-from dv.model.params import Geometry  # noqa: E402
+from dv.model import channel, mer, rx  # noqa: E402
+from dv.model.params import OUT_FRAC_BITS, OUT_IQ_W, Geometry  # noqa: E402
 
 # Error bounds, in carrier LSBs, of the fixed-point unit against the floating-point model
 DATA_BOUND = 2.0
@@ -40,12 +40,10 @@ COLD_FIRST_SENT = 3
 WAKE_SYMBOLS = 8
 MER_BOUND_DB = 0.5
 
-# Equalized I/Q in the output format, Z * 2^11 in 16 bits. A data carrier at the limit in the
-# design or in the model leaves both MER pools, and the design may reach it where the model does
-# not on one compared data carrier in SATURATION_RATIO (at least one)
-OUT_FRAC = 11
-OUT_MAX = 2 ** 15 - 1
-SATURATION_RATIO = 5000
+# Equalized I/Q in the output format. The saturation rule is the top level's (dv/model/mer.py): a
+# data carrier at the limit in the design or in the model leaves both MER pools, and the design
+# may reach it alone on a share of the compared data carriers
+OUT_MAX = 2 ** (OUT_IQ_W - 1) - 1
 
 # A deep-fade case must hold estimates this far below the format's unit magnitude 2^(CE_W-4)
 NULL_DEPTH = 2.0 ** -5
@@ -352,10 +350,10 @@ def equalize(received, estimate):
 
 def output_format(z):
     """Equalized values rounded to the output format, and where they sit at its limit."""
-    re = np.clip(np.round(z.real * 2 ** OUT_FRAC), -OUT_MAX - 1, OUT_MAX)
-    im = np.clip(np.round(z.imag * 2 ** OUT_FRAC), -OUT_MAX - 1, OUT_MAX)
-    limit = (re >= OUT_MAX) | (re <= -OUT_MAX - 1) | (im >= OUT_MAX) | (im <= -OUT_MAX - 1)
-    return (re + 1j * im) / 2 ** OUT_FRAC, limit
+    re = np.clip(np.round(z.real * 2 ** OUT_FRAC_BITS), -OUT_MAX - 1, OUT_MAX)
+    im = np.clip(np.round(z.imag * 2 ** OUT_FRAC_BITS), -OUT_MAX - 1, OUT_MAX)
+    value = (re + 1j * im) / 2 ** OUT_FRAC_BITS
+    return value, mer.saturated(value)
 
 
 class MerPools:
@@ -391,7 +389,7 @@ class MerPools:
         return 10 * np.log10(self.power / self.error[key])
 
     def allowed(self):
-        return max(1, self.compared // SATURATION_RATIO)
+        return int(max(mer.SATURATION_LEAST, self.compared * mer.SATURATION_SHARE))
 
     def saturation_text(self, model_name="model"):
         return ("%d data carriers compared, left out at the output limit: %d in both, %d in the "
