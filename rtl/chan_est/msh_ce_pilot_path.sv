@@ -88,8 +88,6 @@ module msh_ce_pilot_path
   hold_code_t                         bypass_code          [GRID_CLASSES];
   logic            [GRID_CLASSES-1:0] stored_clean;
   logic            [GRID_CLASSES-1:0] bypass_clean;
-  logic            [GRID_CLASSES-1:0] stored_clean_q;
-  logic            [GRID_CLASSES-1:0] bypass_clean_q;
   logic            [GRID_CLASSES-1:0] class_bypass_q;
   logic signed     [       REL_W-1:0] stored_hold_rel      [GRID_CLASSES];
   logic signed     [       REL_W-1:0] bypass_hold_rel      [GRID_CLASSES];
@@ -273,14 +271,11 @@ module msh_ce_pilot_path
     end
   end
 
-  // Held sources of the symbol. A class is clean when its estimate holds no pilot: a pair around
-  // the target, or a pilot of the target symbol itself.
+  // Held sources of the symbol
   always_comb begin
     for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
-      stored_code[grid_class]  = hold_code(stored_hold_rel[grid_class]);
-      bypass_code[grid_class]  = hold_code(bypass_hold_rel[grid_class]);
-      stored_clean[grid_class] = stored_weights[grid_class].valid && !stored_code[grid_class].held;
-      bypass_clean[grid_class] = bypass_weights[grid_class].valid && !bypass_code[grid_class].held;
+      stored_code[grid_class] = hold_code(stored_hold_rel[grid_class]);
+      bypass_code[grid_class] = hold_code(bypass_hold_rel[grid_class]);
     end
   end
 
@@ -290,23 +285,29 @@ module msh_ce_pilot_path
         stored_code_q[grid_class] <= '0;
         bypass_code_q[grid_class] <= '0;
       end
-      stored_clean_q <= '0;
-      bypass_clean_q <= '0;
       class_bypass_q <= '0;
     end else if (sym_load) begin
       for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
         stored_code_q[grid_class] <= stored_code[grid_class];
         bypass_code_q[grid_class] <= bypass_code[grid_class];
       end
-      stored_clean_q <= stored_clean;
-      bypass_clean_q <= bypass_clean;
       class_bypass_q <= GRID_CLASSES'(1) << sym_class;
     end
   end
 
+  // A class is clean when its estimate holds no pilot: a pair around the target, or a pilot of the
+  // target symbol itself
+  always_comb begin
+    for (int grid_class = 0; grid_class < GRID_CLASSES; grid_class++) begin
+      stored_clean[grid_class] = stored_weights_q[grid_class].valid
+          && !stored_code_q[grid_class].held;
+      bypass_clean[grid_class] = bypass_weights_q[grid_class].valid
+          && !bypass_code_q[grid_class].held;
+    end
+  end
+
   // The current symbol's class takes the bypassed pilot, the others both stored slots
-  assign sym_interpolated = &((class_bypass_q & bypass_clean_q)
-      | (~class_bypass_q & stored_clean_q));
+  assign sym_interpolated = &((class_bypass_q & bypass_clean) | (~class_bypass_q & stored_clean));
 
   // Band of a grid carrier by its bin, with the edges at about K/4 = 0.208 N from bin 0
   assign band_edge = (BIN_W + 1)'((1 << fft_log2_q) >> 2) - (BIN_W + 1)'((1 << fft_log2_q) >> 5)
