@@ -2,6 +2,8 @@
 // symbol, so it is turned back by d times the loops' last common phase step and phase slope. One
 // sine and cosine unit refreshes the twelve gains e^(-j d (step + w slope)) / p, d = 1 to 3 over
 // four bands of bins, at every trusted step, and each symbol keeps the copy in force at its load.
+// A symbol loaded while a refill is under way goes on copying until the refill ends, so it takes
+// every gain of the step before its load.
 
 module msh_ce_held_gain
   import msh_pkg::*;
@@ -25,6 +27,7 @@ module msh_ce_held_gain
   localparam int SINCOS_W = 16;
   localparam int TURN_TAG_W = BAND_W + 2;
   localparam int TAG_LAST = msh_common_pkg::SINCOS_LATENCY - 1;
+  localparam logic [TURN_TAG_W-1:0] TAG_FINAL = {BAND_W'(BANDS - 1), 2'(HOLD_STEPS - 1)};
 
   logic signed [COEF_GAIN_W-1:0] recip_signed;
   logic step_seen_q;
@@ -39,6 +42,9 @@ module msh_ce_held_gain
   logic signed [SINCOS_W-1:0] turn_sin;
   logic signed [SINCOS_W-1:0] turn_cos;
   logic [TURN_TAG_W-1:0] turn_tag_q[msh_common_pkg::SINCOS_LATENCY];
+  logic refill_final;
+  logic refill_active_q;
+  logic symbol_follow_q;
   ce_gain_t hold_gain_q[BANDS][HOLD_STEPS];
   ce_gain_t symbol_gain_q[BANDS][HOLD_STEPS];
   logic symbol_turned_q;
@@ -158,21 +164,54 @@ module msh_ce_held_gain
     end
   end
 
+  // Refill under way, from the clock after the step to its last write. A write of a refill cut
+  // short by a new step may still leave the sine unit while the new one is issued, so only the
+  // final write after the last issue ends it.
+  assign refill_final = turn_valid && !turn_active_q && (turn_tag_q[TAG_LAST] == TAG_FINAL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_active_q <= 1'b0;
+    end else if (phase_valid) begin
+      refill_active_q <= 1'b1;
+    end else if (refill_final) begin
+      refill_active_q <= 1'b0;
+    end
+  end
+
+  // A symbol loaded during a refill copies the gains again in every clock up to the one after the
+  // final write. The first band's gains reach the copy 10 clocks after the step, and the first
+  // carrier takes its gain 12 clocks after the load. A new step ends the copying, so no gain of a
+  // step after the load reaches the symbol.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbol_follow_q <= 1'b0;
+    end else begin
+      symbol_follow_q <= (sym_load || symbol_follow_q) && refill_active_q && !phase_valid;
+    end
+  end
+
   // A symbol keeps the gains in force at its load, because a step may arrive while its last grid
   // values are still formed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       symbol_turned_q <= 1'b0;
       symbol_recip_q  <= '0;
+    end else if (sym_load) begin
+      symbol_turned_q <= step_seen_q;
+      symbol_recip_q  <= recip_signed;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int band = 0; band < BANDS; band++) begin
         for (int step = 0; step < HOLD_STEPS; step++) begin
           symbol_gain_q[band][step] <= '0;
         end
       end
-    end else if (sym_load) begin
-      symbol_turned_q <= step_seen_q;
-      symbol_recip_q  <= recip_signed;
-      symbol_gain_q   <= hold_gain_q;
+    end else if (sym_load || symbol_follow_q) begin
+      symbol_gain_q <= hold_gain_q;
     end
   end
 
