@@ -4,58 +4,86 @@ module msh_chan_est_chk
   import msh_pkg::*;
   import msh_ce_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    sym_start,
-    input logic                    search,
-    input logic                    idle,
-    input logic                    accept_carrier,
-    input logic                    carrier_first,
-    input logic [   CAR_IDX_W-1:0] carrier_index,
-    input logic                    carrier_scattered,
-    input logic [             1:0] carrier_class,
-    input logic                    class_valid,
-    input logic [             1:0] class_value,
-    input logic                    boost_ready,
-    input logic                    recip_use,
-    input logic                    strobe,
-    input logic                    ring_read,
-    input logic                    ring_write,
-    input logic                    ring_read_enable,
-    input logic                    ring_side_enable,
-    input logic                    written_slot_valid,
-    input logic [ RING_ADDR_W-1:0] ring_addr,
-    input logic [ RING_ADDR_W-1:0] ring_write_addr,
-    input logic                    store_read,
-    input logic                    store_write,
-    input logic                    grid_mismatch,
-    input logic                    wiener_use,
-    input logic                    wiener_filled,
-    input logic                    accept_start,
-    input logic                    finalize,
-    input logic                    invalidate,
-    input logic                    warm_start,
-    input logic                    eq_sym_start,
-    input logic                    weights_pending,
-    input logic                    interp_valid,
-    input logic [GRID_CLASSES-1:0] stored_clean,
-    input logic [GRID_CLASSES-1:0] bypass_clean,
-    input logic                    interp_carrier,
-    input logic                    turn_ready,
-    input logic                    grid_turn_miss,
-    input logic                    turn_misaligned
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        sym_start,
+    input logic                        search,
+    input logic                        idle,
+    input logic                        accept_carrier,
+    input logic                        carrier_first,
+    input logic     [   CAR_IDX_W-1:0] carrier_index,
+    input logic                        carrier_scattered,
+    input logic     [             1:0] carrier_class,
+    input logic                        class_valid,
+    input logic     [             1:0] class_value,
+    input logic                        boost_ready,
+    input logic                        recip_use,
+    input logic                        strobe,
+    input logic                        ring_read,
+    input logic                        ring_write,
+    input logic                        ring_read_enable,
+    input logic                        ring_side_enable,
+    input logic                        written_slot_valid,
+    input logic     [ RING_ADDR_W-1:0] ring_addr,
+    input logic     [ RING_ADDR_W-1:0] ring_write_addr,
+    input logic                        store_read,
+    input logic                        store_write,
+    input logic                        grid_mismatch,
+    input logic                        wiener_use,
+    input logic                        wiener_filled,
+    input logic                        accept_start,
+    input logic                        finalize,
+    input logic                        invalidate,
+    input logic                        warm_start,
+    input logic                        eq_sym_start,
+    input logic                        weights_pending,
+    input logic                        interp_valid,
+    input logic     [GRID_CLASSES-1:0] stored_clean,
+    input logic     [GRID_CLASSES-1:0] bypass_clean,
+    input logic                        interp_carrier,
+    input logic                        turn_ready,
+    input logic                        grid_turn_miss,
+    input logic                        turn_misaligned,
+    input logic                        held_step,
+    input logic                        held_load,
+    input logic                        held_write,
+    input logic     [      BAND_W+1:0] held_write_tag,
+    input ce_gain_t                    held_gains        [BANDS][HOLD_STEPS],
+    input ce_gain_t                    symbol_gains      [BANDS][HOLD_STEPS],
+    input logic                        symbol_turned,
+    input logic                        held_use,
+    input logic                        held_use_source,
+    input logic     [             1:0] held_use_distance,
+    input logic     [      BAND_W-1:0] held_use_band
 );
 
   localparam int START_DEPTH = 7;
   localparam int START_COUNT_W = $clog2(START_DEPTH + 1);
+  localparam int STEP_COUNT_W = 32;
+  localparam int TURN_STAGES = msh_common_pkg::SINCOS_LATENCY;
 
-  logic [    CAR_IDX_W-1:0] last_index_q;
-  logic                     previous_read_q;
-  logic [  RING_ADDR_W-1:0] previous_addr_q;
-  logic                     cold_q;
-  logic                     cold_sent_q;
-  logic [START_COUNT_W-1:0] accepted_q;
-  logic [ GRID_CLASSES-1:0] class_onehot;
+  logic     [    CAR_IDX_W-1:0] last_index_q;
+  logic                         previous_read_q;
+  logic     [  RING_ADDR_W-1:0] previous_addr_q;
+  logic                         cold_q;
+  logic                         cold_sent_q;
+  logic     [START_COUNT_W-1:0] accepted_q;
+  logic     [ GRID_CLASSES-1:0] class_onehot;
+
+  // Held gains: the step whose refill wrote each gain, and what the loaded symbol must use
+  logic     [ STEP_COUNT_W-1:0] step_count_q;
+  logic     [ STEP_COUNT_W-1:0] issue_step_q     [TURN_STAGES];
+  logic                         written_q;
+  logic     [       BAND_W+1:0] written_tag_q;
+  logic     [ STEP_COUNT_W-1:0] written_step_q;
+  logic     [ STEP_COUNT_W-1:0] gain_step_q      [      BANDS] [HOLD_STEPS];
+  logic     [ STEP_COUNT_W-1:0] gain_step        [      BANDS] [HOLD_STEPS];
+  logic     [ STEP_COUNT_W-1:0] symbol_step_q;
+  logic                         symbol_refilled_q[      BANDS] [HOLD_STEPS];
+  ce_gain_t                     symbol_expect_q  [      BANDS] [HOLD_STEPS];
+  logic     [              1:0] use_distance;
+  logic                         use_refilled;
+  logic                         use_gain_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,6 +128,67 @@ module msh_chan_est_chk
   end
 
   assign class_onehot = GRID_CLASSES'(1) << class_value;
+
+  // Steps counted from the reset, carried beside each gain through the sine unit. A write is seen
+  // in the clock after it, when the gain register holds it.
+  always_comb begin
+    gain_step = gain_step_q;
+    if (written_q) begin
+      gain_step[written_tag_q[BAND_W+1:2]][written_tag_q[1:0]] = written_step_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_count_q   <= '0;
+      written_q      <= 1'b0;
+      written_tag_q  <= '0;
+      written_step_q <= '0;
+      symbol_step_q  <= '0;
+      for (int stage = 0; stage < TURN_STAGES; stage++) begin
+        issue_step_q[stage] <= '0;
+      end
+      for (int band = 0; band < BANDS; band++) begin
+        for (int step = 0; step < HOLD_STEPS; step++) begin
+          gain_step_q[band][step]       <= '0;
+          symbol_refilled_q[band][step] <= 1'b1;
+          symbol_expect_q[band][step]   <= '0;
+        end
+      end
+    end else begin
+      if (held_step) begin
+        step_count_q <= step_count_q + 1'b1;
+      end
+      issue_step_q[0] <= step_count_q;
+      for (int stage = 1; stage < TURN_STAGES; stage++) begin
+        issue_step_q[stage] <= issue_step_q[stage-1];
+      end
+      written_q      <= held_write;
+      written_tag_q  <= held_write_tag;
+      written_step_q <= issue_step_q[TURN_STAGES-1];
+      gain_step_q    <= gain_step;
+      // A symbol takes the gains of the last step before its load, refilled before or after it
+      if (held_load) begin
+        symbol_step_q <= step_count_q;
+        for (int band = 0; band < BANDS; band++) begin
+          for (int step = 0; step < HOLD_STEPS; step++) begin
+            symbol_refilled_q[band][step] <= gain_step[band][step] == step_count_q;
+            symbol_expect_q[band][step]   <= held_gains[band][step];
+          end
+        end
+      end else if (written_q && written_step_q == symbol_step_q) begin
+        symbol_refilled_q[written_tag_q[BAND_W+1:2]][written_tag_q[1:0]] <= 1'b1;
+        symbol_expect_q[written_tag_q[BAND_W+1:2]][written_tag_q[1:0]] <=
+            held_gains[written_tag_q[BAND_W+1:2]][written_tag_q[1:0]];
+      end
+    end
+  end
+
+  // Distance code 3 is unused and takes the last gain
+  assign use_distance = (held_use_distance > 2'd2) ? 2'd2 : held_use_distance;
+  assign use_refilled = symbol_refilled_q[held_use_band][use_distance]
+      && symbol_gains[held_use_band][use_distance] == symbol_expect_q[held_use_band][use_distance];
+  assign use_gain_ok = (symbol_step_q == '0) ? !symbol_turned : (symbol_turned && use_refilled);
 
   // The first symbol after a cold start has three symbols in on either side of it, the fewest
   // that give every class a pilot on both sides
@@ -183,6 +272,12 @@ module msh_chan_est_chk
   a_boost_ready :
   assert property (@(posedge clk) disable iff (!rst_n) recip_use |-> boost_ready);
 
+  // No symbol uses a held gain that is being refilled: a carrier with a held source takes the
+  // plain reciprocal when no step came before its symbol's load, and else the gain refilled for
+  // the last step before that load
+  a_held_gain_refilled :
+  assert property (@(posedge clk) disable iff (!rst_n) held_use && held_use_source |-> use_gain_ok);
+
 endmodule
 
 bind msh_chan_est msh_chan_est_chk u_chk (
@@ -225,5 +320,16 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .interp_carrier    (delay_valid && !measure_q && output_open_q),
     .turn_ready        (u_freq.turn_ready_q),
     .grid_turn_miss    (u_freq.turn_grid_miss && output_open_q && grid_epoch == epoch_q),
-    .turn_misaligned   (u_freq.turn_misaligned)
+    .turn_misaligned   (u_freq.turn_misaligned),
+    .held_step         (u_pilot.u_held_gain.phase_valid),
+    .held_load         (u_pilot.u_held_gain.sym_load),
+    .held_write        (u_pilot.u_held_gain.turn_valid),
+    .held_write_tag    (u_pilot.u_held_gain.turn_tag_q[msh_common_pkg::SINCOS_LATENCY-1]),
+    .held_gains        (u_pilot.u_held_gain.hold_gain_q),
+    .symbol_gains      (u_pilot.u_held_gain.symbol_gain_q),
+    .symbol_turned     (u_pilot.u_held_gain.symbol_turned_q),
+    .held_use          (u_pilot.rot0_valid),
+    .held_use_source   (u_pilot.code_s11.held),
+    .held_use_distance (u_pilot.code_s11.distance),
+    .held_use_band     (u_pilot.rot0_tag.band)
 );
