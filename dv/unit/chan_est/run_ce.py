@@ -120,6 +120,16 @@ CASES = {
                  pilot_phase=1, first_count=20, invalidate=(), snr_db=25.0, null_check=True),
     "gaps": dict(mode="2k", profile="two_path", windows=windows(18, {12: 1}), seed=19, offset=-1,
                  pilot_phase=0, first_count=200, invalidate=(), skips={10: 4, 11: 4}),
+    # Loads while the held gains are refilled: the first step after each reset comes 2, 7, 12 and
+    # 17 clocks before the load of the next symbol (start_gaps), while the twelve gains take up to
+    # 17 clocks to refill. That symbol's bypassed pilots are three symbols from its target, so its
+    # IFFT load takes them with the turned gains of every band, and each warm start sends the held
+    # outputs after it.
+    "refill_window": dict(mode="2k", profile="static", windows=windows(24, {9: 1, 15: -2}),
+                          seed=30, offset=0, pilot_phase=1, first_count=40, invalidate=(),
+                          warm=(0, 6, 12, 18), snr_db=35.0, phase_step=2600, phase_slope=2662,
+                          cuts={5: ("R", 900), 11: ("R", 900), 17: ("R", 900)},
+                          start_gaps={0: 0, 6: 5, 12: 10, 18: 15}),
 }
 
 
@@ -235,6 +245,30 @@ def stimulus_lines(name, n_fft):
             else:
                 lines.setdefault(index, []).append("M %d" % INTERP_CODES[value])
     return lines
+
+
+def set_start_gaps(path, gaps):
+    """Sets the clocks between a phase step pulse and the start of the symbol that follows it, for
+    the symbols (by index) in gaps. The start comes gap + 1 clocks after the pulse and the load one
+    clock later."""
+    with open(path) as stimulus:
+        lines = stimulus.read().split("\n")
+    index, placed = 0, set()
+    for number, line in enumerate(lines):
+        fields = line.split()
+        if not fields or fields[0] != "S" or fields[6] != "0":
+            continue
+        if index in gaps:
+            if not lines[number - 1].startswith("P "):
+                raise ValueError("symbol %d does not follow a phase step" % index)
+            fields[7] = str(gaps[index])
+            lines[number] = " ".join(fields)
+            placed.add(index)
+        index += 1
+    if placed != set(gaps):
+        raise ValueError("no symbol start for %s" % sorted(set(gaps) - placed))
+    with open(path, "w") as stimulus:
+        stimulus.write("\n".join(lines))
 
 
 def build(name):
@@ -855,9 +889,12 @@ def main():
         return
     if action == "gen":
         case, stream = build(name)
-        stream.write("%s/%s.stim" % (outdir, name), set(case["invalidate"]), case.get("cuts"),
+        path = "%s/%s.stim" % (outdir, name)
+        stream.write(path, set(case["invalidate"]), case.get("cuts"),
                      before=stimulus_lines(name, stream.n_fft),
                      warm_before=set(case.get("warm", ())))
+        if case.get("start_gaps"):
+            set_start_gaps(path, case["start_gaps"])
     else:
         check_case(name, outdir, log_name)
 
