@@ -289,6 +289,22 @@ Held pilots and the loops
   reset every class uses ``1/p``. A change of ``cfg.pilot_boost`` reaches the held gains at the
   next step and the others at the next ``sym_load``.
 
+  A symbol loaded while the gains are refilled goes on copying them in every clock up to the clock
+  after the last write, so it takes every gain of the step before its load, as a later symbol does.
+  The gains are refilled band by band from the lowest bins. The first band's reach the copy 10
+  clocks after the pulse (three issues, the five stages of ``msh_sincos``, the gain register and the
+  copy), while the symbol's first grid carrier takes its gain 12 clocks after the load (the carrier
+  register, two pilot-path stages and the rotator's nine), and the other bands come hundreds of
+  carriers later. A step in the same clock as the load counts from the next load. A new step ends
+  the copying, so no gain of a later step reaches the symbol, but a symbol loaded between two steps
+  less than 17 clocks apart would then keep earlier values for the gains that the first refill had
+  not written. At the top level that takes three events inside 17 clocks, which do not meet there
+  (reasoning, not a test): the tracking unit's steps come a symbol apart, and an own step comes
+  about 35 clocks after a tail, thousands of clocks before the next load. The bound checker's
+  ``a_held_gain_refilled`` holds every carrier with a held source to the gain refilled for the last
+  step before its symbol's load, or to ``1/p`` when no step came before it. ``refill_window`` in
+  ``make test-chan-est`` loads a symbol 2, 7, 12 and 17 clocks after the first step after a reset.
+
   The slope is measured from power sums, so on a frequency-selective channel it reads what the
   halves' power centres see, which was 0.6 of the true slope in ``t8k_cold_p20_p50_s0``. The turn
   then removes most of the error but not all.

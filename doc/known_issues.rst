@@ -220,10 +220,6 @@ Weaknesses
   per path the first output's estimate error is 6 dB (rural, 2K) and 9 dB (urban, 8K) above the
   reference's, and the MER bound is only checked on a static channel. A cold start sends none of
   these outputs.
-* The first phase step after a reset marks the held-pilot gains ready at once, but refilling the
-  twelve gains takes up to 17 clocks, so a symbol loaded inside that time would give its held
-  classes a gain of zero. The top level never loads a symbol that soon after a step; a unit
-  stimulus that did was seen to, and the case was changed. No assertion guards it.
 * ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10 put the
   Wiener estimate's error 0.5 to 0.6 dB above the model's, beyond the unit check's 0.1 dB, with
   and without the target window turn, so the 10-bit rounding and not the turn causes it.
