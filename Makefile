@@ -19,7 +19,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint test elab synth formal mutants coverage clean
+.PHONY: all lint format format-check test elab synth formal mutants coverage clean
 
 all: lint test elab
 
@@ -38,8 +38,22 @@ include dv/top/top.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-# Lint every shipped build with both open front ends
-lint: $(addprefix lint-,$(BUILDS))
+# Lint every shipped build with both open front ends, after the format check of every
+# SystemVerilog file
+lint: format-check $(addprefix lint-,$(BUILDS))
+
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS := rtl/lint/verible_format.flags
+SV_FILES = $(sort $(shell find rtl dv -name '*.sv'))
+
+format-check:
+	@status=0; for file in $(SV_FILES); do \
+		$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 \
+			|| { echo "not in Verible format: $$file"; status=1; }; \
+	done; exit $$status
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --inplace $(SV_FILES)
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/$*.f -f $(SRAM_MODELS)

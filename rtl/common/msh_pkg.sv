@@ -175,11 +175,11 @@ package msh_pkg;
 
   // Acquisition result
   typedef struct packed {
-    msh_mode_e                     mode;
-    msh_guard_e                    guard;
-    logic [SAMPLE_CNT_W-1:0]       symbol_start;
-    logic signed [PHASE_W-1:0]     frac_cfo;
-    logic [15:0]                   quality;
+    msh_mode_e                 mode;
+    msh_guard_e                guard;
+    logic [SAMPLE_CNT_W-1:0]   symbol_start;
+    logic signed [PHASE_W-1:0] frac_cfo;
+    logic [15:0]               quality;
   } msh_acq_result_t;
 
   // Window move request, in samples; positive moves the window later
@@ -187,158 +187,158 @@ package msh_pkg;
 
   // AXI4-Stream beat
   typedef struct packed {
-    logic [5:0]                  reserved;
-    logic                        tag_valid;
-    logic                        truncated;
-    logic                        tps;
-    logic                        continual;
-    logic                        scattered;
-    logic [AXIS_INDEX_W-1:0]     index;
-    logic [CSI_W-1:0]            csi;
-    logic signed [OUT_IQ_W-1:0]  im;
-    logic signed [OUT_IQ_W-1:0]  re;
+    logic [5:0]                 reserved;
+    logic                       tag_valid;
+    logic                       truncated;
+    logic                       tps;
+    logic                       continual;
+    logic                       scattered;
+    logic [AXIS_INDEX_W-1:0]    index;
+    logic [CSI_W-1:0]           csi;
+    logic signed [OUT_IQ_W-1:0] im;
+    logic signed [OUT_IQ_W-1:0] re;
   } msh_axis_data_t;
 
   typedef struct packed {
     logic [AXIS_USER_W-SYM_CNT_W-SYM_IN_FRAME_W-FRAME_W-1:0] reserved;
-    logic [SYM_CNT_W-1:0]      count;
-    logic [FRAME_W-1:0]        frame;
-    logic [SYM_IN_FRAME_W-1:0] sym_in_frame;
+    logic [SYM_CNT_W-1:0]                                    count;
+    logic [FRAME_W-1:0]                                      frame;
+    logic [SYM_IN_FRAME_W-1:0]                               sym_in_frame;
   } msh_axis_user_t;
 
   // Channel profile of fine timing's last decision, in samples of the window in force
   typedef struct packed {
-    logic                            valid;
-    logic [FT_PATH_W-1:0]            first;
-    logic [FT_PATH_W-1:0]            spread;
+    logic                 valid;
+    logic [FT_PATH_W-1:0] first;
+    logic [FT_PATH_W-1:0] spread;
   } msh_ft_profile_t;
 
   // Input conditioning loop state: DC estimates in 2^-7 of the Q1.15 LSB with their time-constant
   // stage, and the I/Q gain and phase correction in Q.16
   typedef struct packed {
-    logic signed [COND_DC_W-1:0]     dc_i;
-    logic signed [COND_DC_W-1:0]     dc_q;
-    logic [COND_DC_STAGE_W-1:0]      dc_stage;
-    logic signed [COND_IQ_W-1:0]     iq_gain;
-    logic signed [COND_IQ_W-1:0]     iq_phase;
+    logic signed [COND_DC_W-1:0] dc_i;
+    logic signed [COND_DC_W-1:0] dc_q;
+    logic [COND_DC_STAGE_W-1:0]  dc_stage;
+    logic signed [COND_IQ_W-1:0] iq_gain;
+    logic signed [COND_IQ_W-1:0] iq_phase;
   } msh_cond_retain_t;
 
   // State kept by the power controller through sleep
   typedef struct packed {
-    logic                            valid;
-    logic signed [NCO_FREQ_W-1:0]    nco_freq;
-    logic signed [RATE_W-1:0]        rate_corr;
-    logic [GAIN_W-1:0]               tuner_gain;
-    msh_mode_e                       mode;
-    msh_guard_e                      guard;
-    logic signed [INT_OFFSET_W-1:0]  int_offset;
-    logic [1:0]                      pilot_phase;
-    logic [WIN_POS_W-1:0]            win_pos;
-    logic [TPS_BITS-1:0]             tps_word;
-    logic                            tps_lock;
-    logic [SYM_CNT_W-1:0]            frame_offset;
-    msh_ft_profile_t                 ft_profile;
-    msh_cond_retain_t                cond;
+    logic                           valid;
+    logic signed [NCO_FREQ_W-1:0]   nco_freq;
+    logic signed [RATE_W-1:0]       rate_corr;
+    logic [GAIN_W-1:0]              tuner_gain;
+    msh_mode_e                      mode;
+    msh_guard_e                     guard;
+    logic signed [INT_OFFSET_W-1:0] int_offset;
+    logic [1:0]                     pilot_phase;
+    logic [WIN_POS_W-1:0]           win_pos;
+    logic [TPS_BITS-1:0]            tps_word;
+    logic                           tps_lock;
+    logic [SYM_CNT_W-1:0]           frame_offset;
+    msh_ft_profile_t                ft_profile;
+    msh_cond_retain_t               cond;
   } msh_retain_t;
 
   // Symbol timing kept through sleep, handed to the tracking unit at wake
   typedef struct packed {
-    logic [SYM_CNT_W-1:0]            sym_count;
-    logic [SAMPLE_CNT_W-1:0]         samples_to_boundary;
+    logic [SYM_CNT_W-1:0]    sym_count;
+    logic [SAMPLE_CNT_W-1:0] samples_to_boundary;
   } msh_keeper_t;
 
   // Configuration, as applied at a symbol boundary or at once while stopped
   typedef struct packed {
     // control
-    logic                            run;
-    logic                            warm_start;
-    msh_bandwidth_e                  bandwidth;
-    logic                            mode_auto;
-    msh_mode_e                       mode;
-    logic                            guard_auto;
-    msh_guard_e                      guard;
+    logic                         run;
+    logic                         warm_start;
+    msh_bandwidth_e               bandwidth;
+    logic                         mode_auto;
+    msh_mode_e                    mode;
+    logic                         guard_auto;
+    msh_guard_e                   guard;
     // carrier layout
-    logic [CAR_IDX_W-1:0]            carriers_2k;
-    logic [CAR_IDX_W-1:0]            carriers_4k;
-    logic [CAR_IDX_W-1:0]            carriers_8k;
-    logic [CP_MAP_ADDR_W-1:0]        cp_base_2k;
-    logic [CP_MAP_ADDR_W:0]          cp_len_2k;
-    logic [CP_MAP_ADDR_W-1:0]        cp_base_4k;
-    logic [CP_MAP_ADDR_W:0]          cp_len_4k;
-    logic [CP_MAP_ADDR_W-1:0]        cp_base_8k;
-    logic [CP_MAP_ADDR_W:0]          cp_len_8k;
-    logic [TPS_MAP_ADDR_W-1:0]       tps_base_2k;
-    logic [TPS_MAP_ADDR_W:0]         tps_len_2k;
-    logic [TPS_MAP_ADDR_W-1:0]       tps_base_4k;
-    logic [TPS_MAP_ADDR_W:0]         tps_len_4k;
-    logic [TPS_MAP_ADDR_W-1:0]       tps_base_8k;
-    logic [TPS_MAP_ADDR_W:0]         tps_len_8k;
-    logic [15:0]                     prbs_poly;
-    logic [15:0]                     prbs_seed;
-    logic [15:0]                     pilot_boost;
+    logic [CAR_IDX_W-1:0]         carriers_2k;
+    logic [CAR_IDX_W-1:0]         carriers_4k;
+    logic [CAR_IDX_W-1:0]         carriers_8k;
+    logic [CP_MAP_ADDR_W-1:0]     cp_base_2k;
+    logic [CP_MAP_ADDR_W:0]       cp_len_2k;
+    logic [CP_MAP_ADDR_W-1:0]     cp_base_4k;
+    logic [CP_MAP_ADDR_W:0]       cp_len_4k;
+    logic [CP_MAP_ADDR_W-1:0]     cp_base_8k;
+    logic [CP_MAP_ADDR_W:0]       cp_len_8k;
+    logic [TPS_MAP_ADDR_W-1:0]    tps_base_2k;
+    logic [TPS_MAP_ADDR_W:0]      tps_len_2k;
+    logic [TPS_MAP_ADDR_W-1:0]    tps_base_4k;
+    logic [TPS_MAP_ADDR_W:0]      tps_len_4k;
+    logic [TPS_MAP_ADDR_W-1:0]    tps_base_8k;
+    logic [TPS_MAP_ADDR_W:0]      tps_len_8k;
+    logic [15:0]                  prbs_poly;
+    logic [15:0]                  prbs_seed;
+    logic [15:0]                  pilot_boost;
     // input conditioning and AGC
-    logic                            dc_enable;
-    logic                            iq_enable;
-    logic                            agc_enable;
-    logic [GAIN_W-1:0]               agc_manual_gain;
-    logic [15:0]                     agc_target;
-    logic [3:0]                      agc_shift;
-    logic signed [NCO_FREQ_W-1:0]    nco_offset;
+    logic                         dc_enable;
+    logic                         iq_enable;
+    logic                         agc_enable;
+    logic [GAIN_W-1:0]            agc_manual_gain;
+    logic [15:0]                  agc_target;
+    logic [3:0]                   agc_shift;
+    logic signed [NCO_FREQ_W-1:0] nco_offset;
     // resampler
-    logic [RATE_W-1:0]               rate_nominal;
+    logic [RATE_W-1:0]            rate_nominal;
     // acquisition
-    logic [15:0]                     acq_mode_threshold;
-    logic [15:0]                     acq_guard_threshold;
-    logic [7:0]                      acq_timeout;
+    logic [15:0]                  acq_mode_threshold;
+    logic [15:0]                  acq_guard_threshold;
+    logic [7:0]                   acq_timeout;
     // integer search
-    logic [6:0]                      search_span;
-    logic [7:0]                      search_ratio;
-    logic [3:0]                      search_retries;
+    logic [6:0]                   search_span;
+    logic [7:0]                   search_ratio;
+    logic [3:0]                   search_retries;
     // loops
-    logic [3:0]                      carrier_kp_shift;
-    logic [3:0]                      carrier_ki_shift;
-    logic [3:0]                      sampling_kp_shift;
-    logic [3:0]                      sampling_ki_shift;
-    logic [7:0]                      lock_loss_count;
+    logic [3:0]                   carrier_kp_shift;
+    logic [3:0]                   carrier_ki_shift;
+    logic [3:0]                   sampling_kp_shift;
+    logic [3:0]                   sampling_ki_shift;
+    logic [7:0]                   lock_loss_count;
     // fine timing
-    logic [MOVE_W-2:0]               move_bound;
-    logic [15:0]                     ft_threshold;
-    logic [SAMPLE_CNT_W-1:0]         ft_margin;
+    logic [MOVE_W-2:0]            move_bound;
+    logic [15:0]                  ft_threshold;
+    logic [SAMPLE_CNT_W-1:0]      ft_margin;
     // channel estimator and equalizer
-    msh_freq_interp_e                freq_interp;
-    logic [15:0]                     csi_scale;
+    msh_freq_interp_e             freq_interp;
+    logic [15:0]                  csi_scale;
     // TPS
-    logic [14:0]                     tps_parity_poly;
-    logic [7:0]                      tps_loss_count;
+    logic [14:0]                  tps_parity_poly;
+    logic [7:0]                   tps_loss_count;
     // power
-    logic [31:0]                     wake_time;
-    logic [23:0]                     tuner_lead;
-    logic [23:0]                     drain_timeout;
+    logic [31:0]                  wake_time;
+    logic [23:0]                  tuner_lead;
+    logic [23:0]                  drain_timeout;
   } msh_cfg_t;
 
   // Status reported to the register file
   typedef struct packed {
-    msh_rx_state_e                   rx_state;
-    logic                            acq_done;
-    logic                            search_done;
-    logic                            track_lock;
-    logic                            tps_lock;
-    logic                            asleep;
-    msh_acq_result_t                 acq;
-    logic signed [INT_OFFSET_W-1:0]  int_offset;
-    logic [1:0]                      pilot_phase;
-    logic signed [NCO_FREQ_W-1:0]    nco_freq;
-    logic signed [RATE_W-1:0]        rate_corr;
-    logic [GAIN_W-1:0]               tuner_gain;
-    logic [WIN_POS_W-1:0]            win_pos;
-    logic [TPS_BITS-1:0]             tps_word;
-    logic [SYM_IN_FRAME_W-1:0]       sym_in_frame;
-    logic [FRAME_W-1:0]              frame;
-    logic [BFP_EXP_W-1:0]            fft_exponent;
-    logic [15:0]                     search_metric;
-    logic signed [15:0]              ft_first_path;
-    msh_move_t                       ft_last_move;
-    logic [7:0]                      ft_energy;
+    msh_rx_state_e                  rx_state;
+    logic                           acq_done;
+    logic                           search_done;
+    logic                           track_lock;
+    logic                           tps_lock;
+    logic                           asleep;
+    msh_acq_result_t                acq;
+    logic signed [INT_OFFSET_W-1:0] int_offset;
+    logic [1:0]                     pilot_phase;
+    logic signed [NCO_FREQ_W-1:0]   nco_freq;
+    logic signed [RATE_W-1:0]       rate_corr;
+    logic [GAIN_W-1:0]              tuner_gain;
+    logic [WIN_POS_W-1:0]           win_pos;
+    logic [TPS_BITS-1:0]            tps_word;
+    logic [SYM_IN_FRAME_W-1:0]      sym_in_frame;
+    logic [FRAME_W-1:0]             frame;
+    logic [BFP_EXP_W-1:0]           fft_exponent;
+    logic [15:0]                    search_metric;
+    logic signed [15:0]             ft_first_path;
+    msh_move_t                      ft_last_move;
+    logic [7:0]                     ft_energy;
   } msh_status_t;
 
   // Event pulses, each one clock wide; they feed counters and interrupt status
@@ -364,58 +364,58 @@ package msh_pkg;
   localparam int EVENT_COUNT = $bits(msh_event_t);
 
   // Register map, byte offsets
-  localparam logic [APB_ADDR_W-1:0] REG_ID            = 14'h0000;
-  localparam logic [APB_ADDR_W-1:0] REG_BUILD         = 14'h0004;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL          = 14'h0008;
-  localparam logic [APB_ADDR_W-1:0] REG_MODE          = 14'h000C;
-  localparam logic [APB_ADDR_W-1:0] REG_CARRIERS_2K   = 14'h0010;
-  localparam logic [APB_ADDR_W-1:0] REG_CARRIERS_4K   = 14'h0014;
-  localparam logic [APB_ADDR_W-1:0] REG_CARRIERS_8K   = 14'h0018;
-  localparam logic [APB_ADDR_W-1:0] REG_CP_LIST_2K    = 14'h0020;
-  localparam logic [APB_ADDR_W-1:0] REG_CP_LIST_4K    = 14'h0024;
-  localparam logic [APB_ADDR_W-1:0] REG_CP_LIST_8K    = 14'h0028;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_LIST_2K   = 14'h0030;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_LIST_4K   = 14'h0034;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_LIST_8K   = 14'h0038;
-  localparam logic [APB_ADDR_W-1:0] REG_PRBS          = 14'h0040;
-  localparam logic [APB_ADDR_W-1:0] REG_PILOT_BOOST   = 14'h0044;
-  localparam logic [APB_ADDR_W-1:0] REG_COND          = 14'h0050;
-  localparam logic [APB_ADDR_W-1:0] REG_AGC_TARGET    = 14'h0054;
-  localparam logic [APB_ADDR_W-1:0] REG_NCO_OFFSET    = 14'h0058;
-  localparam logic [APB_ADDR_W-1:0] REG_RATE_NOMINAL  = 14'h005C;
-  localparam logic [APB_ADDR_W-1:0] REG_ACQ           = 14'h0060;
-  localparam logic [APB_ADDR_W-1:0] REG_ACQ_TIMEOUT   = 14'h0064;
-  localparam logic [APB_ADDR_W-1:0] REG_SEARCH        = 14'h0068;
-  localparam logic [APB_ADDR_W-1:0] REG_LOOPS         = 14'h006C;
-  localparam logic [APB_ADDR_W-1:0] REG_FINE_TIMING   = 14'h0070;
-  localparam logic [APB_ADDR_W-1:0] REG_FT_MARGIN     = 14'h0074;
-  localparam logic [APB_ADDR_W-1:0] REG_EQUALIZER     = 14'h0078;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS           = 14'h007C;
-  localparam logic [APB_ADDR_W-1:0] REG_WAKE_TIME     = 14'h0080;
-  localparam logic [APB_ADDR_W-1:0] REG_TUNER_LEAD    = 14'h0084;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 14'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 14'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 14'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_MODE = 14'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_CARRIERS_2K = 14'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_CARRIERS_4K = 14'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_CARRIERS_8K = 14'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_CP_LIST_2K = 14'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_CP_LIST_4K = 14'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_CP_LIST_8K = 14'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_LIST_2K = 14'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_LIST_4K = 14'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_LIST_8K = 14'h0038;
+  localparam logic [APB_ADDR_W-1:0] REG_PRBS = 14'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_BOOST = 14'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_COND = 14'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_AGC_TARGET = 14'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_NCO_OFFSET = 14'h0058;
+  localparam logic [APB_ADDR_W-1:0] REG_RATE_NOMINAL = 14'h005C;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ = 14'h0060;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_TIMEOUT = 14'h0064;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH = 14'h0068;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOPS = 14'h006C;
+  localparam logic [APB_ADDR_W-1:0] REG_FINE_TIMING = 14'h0070;
+  localparam logic [APB_ADDR_W-1:0] REG_FT_MARGIN = 14'h0074;
+  localparam logic [APB_ADDR_W-1:0] REG_EQUALIZER = 14'h0078;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS = 14'h007C;
+  localparam logic [APB_ADDR_W-1:0] REG_WAKE_TIME = 14'h0080;
+  localparam logic [APB_ADDR_W-1:0] REG_TUNER_LEAD = 14'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_DRAIN_TIMEOUT = 14'h0088;
-  localparam logic [APB_ADDR_W-1:0] REG_SLEEP         = 14'h008C;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS        = 14'h0100;
-  localparam logic [APB_ADDR_W-1:0] REG_ACQ_RESULT    = 14'h0104;
-  localparam logic [APB_ADDR_W-1:0] REG_ACQ_TIMING    = 14'h0108;
-  localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFO       = 14'h010C;
-  localparam logic [APB_ADDR_W-1:0] REG_OFFSET        = 14'h0110;
-  localparam logic [APB_ADDR_W-1:0] REG_NCO_FREQ      = 14'h0114;
-  localparam logic [APB_ADDR_W-1:0] REG_RATE_CORR     = 14'h0118;
-  localparam logic [APB_ADDR_W-1:0] REG_GAIN          = 14'h011C;
-  localparam logic [APB_ADDR_W-1:0] REG_WINDOW        = 14'h0120;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD0     = 14'h0124;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD1     = 14'h0128;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD2     = 14'h012C;
-  localparam logic [APB_ADDR_W-1:0] REG_TPS_POSITION  = 14'h0130;
+  localparam logic [APB_ADDR_W-1:0] REG_SLEEP = 14'h008C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 14'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_RESULT = 14'h0104;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_TIMING = 14'h0108;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFO = 14'h010C;
+  localparam logic [APB_ADDR_W-1:0] REG_OFFSET = 14'h0110;
+  localparam logic [APB_ADDR_W-1:0] REG_NCO_FREQ = 14'h0114;
+  localparam logic [APB_ADDR_W-1:0] REG_RATE_CORR = 14'h0118;
+  localparam logic [APB_ADDR_W-1:0] REG_GAIN = 14'h011C;
+  localparam logic [APB_ADDR_W-1:0] REG_WINDOW = 14'h0120;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD0 = 14'h0124;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD1 = 14'h0128;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_WORD2 = 14'h012C;
+  localparam logic [APB_ADDR_W-1:0] REG_TPS_POSITION = 14'h0130;
   localparam logic [APB_ADDR_W-1:0] REG_FINE_TIMING_STATUS = 14'h0134;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS    = 14'h0140;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE    = 14'h0144;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE  = 14'h0180;
-  localparam logic [APB_ADDR_W-1:0] MAP_CP_BASE       = 14'h1000;
-  localparam logic [APB_ADDR_W-1:0] MAP_TPS_BASE      = 14'h1800;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 14'h0140;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 14'h0144;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 14'h0180;
+  localparam logic [APB_ADDR_W-1:0] MAP_CP_BASE = 14'h1000;
+  localparam logic [APB_ADDR_W-1:0] MAP_TPS_BASE = 14'h1800;
   localparam logic [APB_ADDR_W-1:0] MAP_PREFILTER_BASE = 14'h1C00;
-  localparam logic [APB_ADDR_W-1:0] MAP_WIENER_BASE   = 14'h2000;
+  localparam logic [APB_ADDR_W-1:0] MAP_WIENER_BASE = 14'h2000;
 
   localparam logic [31:0] ID_VALUE = 32'h4D53_4801;
 

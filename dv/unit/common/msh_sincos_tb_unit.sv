@@ -79,8 +79,8 @@ module msh_sincos_tb_unit #(
     int reset_at;
     bit reset_done;
     // Power-on reset: a falling edge, so the asynchronous reset acts before the first clock
-    done     = 1'b0;
-    rst_n    = 1'b1;
+    done  = 1'b0;
+    rst_n = 1'b1;
     #1 rst_n = 1'b0;
     in_valid = 1'b0;
     in_phase = PHASE_W'($urandom);

@@ -224,7 +224,22 @@ module tb_msh_regfile;
   bit [COEF_W-1:0] m_prefilter[PREFILTER_TAPS];
   // 8 MHz set of doc/frontend.rst, the reset value of the prefilter map (doc/registers.rst)
   localparam int PREFILTER_RESET_SET[PREFILTER_TAPS] = '{
-      18711, 10074, -2184, -2510, 1769, 724, -1224, 0, 701, -233, -308, 220, 84, -124, 0, 40
+      18711,
+      10074,
+      -2184,
+      -2510,
+      1769,
+      724,
+      -1224,
+      0,
+      701,
+      -233,
+      -308,
+      220,
+      84,
+      -124,
+      0,
+      40
   };
   bit m_prefilter_known[PREFILTER_TAPS];
   bit [COEF_W-1:0] m_wiener[2][WIENER_DEPTH];
@@ -384,8 +399,9 @@ module tb_msh_regfile;
       A_TPS_WORD2: value = 32'(m_tps_hold[35:32]);
       A_TPS_POSITION: value = 32'(status.sym_in_frame) | (32'(status.frame) << 8);
       A_FINE_TIMING_STATUS:
-      value = {status.ft_energy, 8'(unsigned'(status.ft_last_move)),
-               16'(unsigned'(status.ft_first_path))};
+      value = {
+        status.ft_energy, 8'(unsigned'(status.ft_last_move)), 16'(unsigned'(status.ft_first_path))
+      };
       default: value = '0;
     endcase
     return value;

@@ -717,7 +717,7 @@ module tb_sync_track;
           real rate_used;
           real nco_previous;
           real rate_previous;
-          int early_symbol;
+          int  early_symbol;
           real early_tolerance;
           real eps;
           real spacing_word;
@@ -772,10 +772,10 @@ module tb_sync_track;
           for (int l = 0; l < nsym; l++) begin
             pulse_boundary();
             // residual offsets under the NCO word and resampler correction in force
-            nco_used = real'(nco_word_now);
+            nco_used  = real'(nco_word_now);
             rate_used = real'(rate_corr_now);
             if (command == "loop_fade") begin
-              nco_used = nco_previous;
+              nco_used  = nco_previous;
               rate_used = rate_previous;
             end
             nco_previous = real'(nco_word_now);
@@ -793,8 +793,8 @@ module tb_sync_track;
               $display("loop symbol %0d: carrier residual %f spacings, bound %f", l, residual,
                        early_tolerance);
               if (residual > early_tolerance || residual < -early_tolerance) begin
-                fail($sformatf("carrier residual %f at symbol %0d, bound %f", residual, l,
-                               early_tolerance));
+                fail($sformatf(
+                     "carrier residual %f at symbol %0d, bound %f", residual, l, early_tolerance));
               end
             end
             if (l % 10 == 0 || l == nsym - 1) begin

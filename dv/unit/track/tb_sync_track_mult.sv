@@ -7,7 +7,7 @@ module tb_sync_track_mult;
 
   logic clk = 1'b0;
   logic rst_n;
-  int errors = 0;
+  int   errors = 0;
 
   always #5 clk = ~clk;
 
@@ -90,8 +90,7 @@ module tb_sync_track_mult;
     end
     if (!word_valid || word_product !== expected) begin
       errors++;
-      $display("FAIL 32x24: %0d x %0d gave %0d, want %0d", word_a, word_b, word_product,
-               expected);
+      $display("FAIL 32x24: %0d x %0d gave %0d, want %0d", word_a, word_b, word_product, expected);
     end
   endtask
 
@@ -131,7 +130,7 @@ module tb_sync_track_mult;
 
   initial begin
     int latency;
-    word_start  = 1'b0;
+    word_start = 1'b0;
     ratio_start = 1'b0;
     word_a = '0;
     word_b = '0;

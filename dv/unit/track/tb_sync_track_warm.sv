@@ -320,24 +320,23 @@ module tb_sync_track_warm;
     return (a < b) ? a : b;
   endfunction
 
-  function automatic prediction_t predict(input msh_mode_e mode, input msh_guard_e guard,
-                                          input msh_bandwidth_e bandwidth,
-                                          input msh_ft_profile_t profile, input int sym_count,
-                                          input int samples_to_boundary);
+  function automatic prediction_t predict(
+      input msh_mode_e mode, input msh_guard_e guard, input msh_bandwidth_e bandwidth,
+      input msh_ft_profile_t profile, input int sym_count, input int samples_to_boundary);
     prediction_t p;
     int guard_start;
     int n;
     int ng;
-    n = 1 << fft_log2(mode);
+    n  = 1 << fft_log2(mode);
     ng = guard_length(mode, guard);
     // gate: the profile plus 3 samples of drift, one of noise, clipped at a first path on the
     // window start and ending 32 samples before the guard's end; without a profile the guard
     if (profile.valid) begin
       p.gate_first = max_int(int'(profile.first) - 3, 0) - 1;
-      p.gate_last = min_int(int'(profile.first) + int'(profile.spread) + 4, ng - 32);
+      p.gate_last  = min_int(int'(profile.first) + int'(profile.spread) + 4, ng - 32);
     end else begin
       p.gate_first = -1;
-      p.gate_last = ng - 32;
+      p.gate_last  = ng - 32;
     end
     // first sample after the keeper's boundary
     guard_start = samples_to_boundary - lag_samples(bandwidth) + 1;
@@ -545,8 +544,8 @@ module tb_sync_track_warm;
   function automatic msh_ft_profile_t profile_of(input bit valid, input int first,
                                                  input int spread);
     msh_ft_profile_t profile;
-    profile.valid = valid;
-    profile.first = FT_PATH_W'(first);
+    profile.valid  = valid;
+    profile.first  = FT_PATH_W'(first);
     profile.spread = FT_PATH_W'(spread);
     return profile;
   endfunction
@@ -556,8 +555,8 @@ module tb_sync_track_warm;
   task automatic warm_case(input string name, input msh_mode_e mode, input msh_guard_e guard,
                            input msh_bandwidth_e bandwidth, input msh_ft_profile_t profile,
                            input int sym_count, input int samples_to_boundary, input int offset,
-                           input int win_pos, input int answer, input int peak,
-                           input real residual, output prediction_t p);
+                           input int win_pos, input int answer, input int peak, input real residual,
+                           output prediction_t p);
     msh_retain_t retain;
     msh_keeper_t keeper;
     msh_acq_result_t result;
@@ -684,15 +683,17 @@ module tb_sync_track_warm;
         win_load_count = 0;
         answer_done(result);
         expected_word = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
-        check(win_load_count == 0 && track_win_enable && track_all_state == RX_VERIFY
-              && !track_seq_search, $sformatf(
-              "%s: %0d window loads, enable %b state %0d search walks %b after the check",
-              name,
-              win_load_count,
-              track_win_enable,
-              track_all_state,
-              track_seq_search
-              ));
+        check(
+            win_load_count == 0 && track_win_enable && track_all_state == RX_VERIFY
+              && !track_seq_search,
+            $sformatf(
+            "%s: %0d window loads, enable %b state %0d search walks %b after the check",
+            name,
+            win_load_count,
+            track_win_enable,
+            track_all_state,
+            track_seq_search
+            ));
         check(
             nco_load_count == 1 && real'(nco_word_now) - expected_word <= 1.0
               && expected_word - real'(nco_word_now) <= 1.0,
@@ -894,7 +895,7 @@ module tb_sync_track_warm;
     // fine timing's reading of the urban and rural channels in 2K at 8 MHz
     urban = profile_of(1'b1, 6, 50);
     rural = profile_of(1'b1, 6, 9);
-    none = profile_of(1'b0, 0, 0);
+    none  = profile_of(1'b0, 0, 0);
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     cfg = '0;
@@ -974,8 +975,8 @@ module tb_sync_track_warm;
     // the window start, a spread beyond the guard and none
     warm_case("convert_8mhz", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 100, 1200, 5, 17, 1, 0, 0.0, p);
     warm_case("convert_7mhz", MODE_2K, GUARD_1_4, BW_7MHZ, rural, 271, 2000, -3, 0, 1, 0, 0.0, p);
-    warm_case("convert_6mhz", MODE_8K, GUARD_1_8, BW_6MHZ, profile_of(1'b1, 40, 300), 3, 9000, 0,
-              9, 1, 0, 0.0, p);
+    warm_case("convert_6mhz", MODE_8K, GUARD_1_8, BW_6MHZ, profile_of(1'b1, 40, 300), 3, 9000, 0, 9,
+              1, 0, 0.0, p);
     warm_case("convert_5mhz", MODE_4K, GUARD_1_16, BW_5MHZ, none, 40, 4000, 1, 3, 1, 0, 0.0, p);
     warm_case("convert_late", MODE_2K, GUARD_1_32, BW_8MHZ, profile_of(1'b1, 2, 10), 270, 7, 2, 5,
               1, 0, 0.0, p);
