@@ -1,8 +1,9 @@
 // Target window turn of the Wiener mode. Grid value g is turned by e^{+j 3g phi} on its way into
-// the grid buffer and the estimate of carrier k by e^{-j k phi} on its way out. The grid phases are
-// formed when the grid carriers enter the pilot path and wait in a small table by grid index, and
-// a carrier's phase runs beside it through the interpolator. With the turn off every value passes
-// unchanged, at the same latency.
+// the grid buffer and the estimate of carrier k by e^{-j k phi} on its way out. Both phases are
+// accumulated over their ascending streams, restarting at index 0. The grid phases are formed when
+// the grid carriers enter the pilot path and wait in a small table by grid index, and a carrier's
+// phase runs beside it through the interpolator. With the turn off every value passes unchanged,
+// at the same latency.
 
 module msh_ce_wiener_turn
   import msh_pkg::*;
@@ -44,7 +45,6 @@ module msh_ce_wiener_turn
   localparam int SHIFTED_W = SUM_W - SHIFT;
   localparam int TABLE = 4;
   localparam int TABLE_W = $clog2(TABLE);
-  localparam int INDEX_W = GRID_IDX_W + 2;
   localparam int TRIG_LATENCY = msh_common_pkg::SINCOS_LATENCY;
   localparam int OUT_DELAY = msh_common_pkg::CMUL_LATENCY;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (SHIFT - 1);
@@ -61,10 +61,11 @@ module msh_ce_wiener_turn
 
   logic                              active_q;
   logic           [     PHASE_W-1:0] step_negated_q;
+  logic           [     PHASE_W-1:0] grid_step_q;
 
   // Grid phases
   logic                              ahead_s1_q;
-  logic           [     INDEX_W-1:0] ahead_index_s1_q;
+  logic                              ahead_first_s1_q;
   logic           [  GRID_IDX_W-1:0] ahead_grid_s1_q;
   logic                              ahead_epoch_s1_q;
   logic                              ahead_s2_q;
@@ -91,7 +92,7 @@ module msh_ce_wiener_turn
 
   // Estimate phases and turn
   logic                              carrier_s1_q;
-  logic           [     INDEX_W-1:0] carrier_index_s1_q;
+  logic                              carrier_first_s1_q;
   logic                              carrier_s2_q;
   logic           [     PHASE_W-1:0] carrier_phase_s2_q;
   logic                              carrier_trig_valid;
@@ -120,13 +121,17 @@ module msh_ce_wiener_turn
     if (!rst_n) begin
       active_q       <= 1'b0;
       step_negated_q <= '0;
+      grid_step_q    <= '0;
     end else if (phase_load) begin
       active_q       <= phase_enable && (phase_step != '0);
       step_negated_q <= -phase_step;
+      grid_step_q    <= (phase_step << 1) + phase_step;
     end
   end
 
-  // Grid phase 3g phi, then its sine and cosine
+  // Grid phase 3g phi, accumulated from grid position 0, then its sine and cosine. Grid positions
+  // enter in ascending order from 0 with none skipped, so the sum is exactly 3g phi modulo one
+  // turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_s1_q    <= 1'b0;
@@ -141,12 +146,12 @@ module msh_ce_wiener_turn
 
   always_ff @(posedge clk) begin
     if (ahead_valid) begin
-      ahead_index_s1_q <= (INDEX_W'(ahead_grid) << 1) + INDEX_W'(ahead_grid);
+      ahead_first_s1_q <= ahead_grid == '0;
       ahead_grid_s1_q  <= ahead_grid;
       ahead_epoch_s1_q <= ahead_epoch;
     end
     if (ahead_s1_q) begin
-      ahead_phase_s2_q <= PHASE_W'(ahead_index_s1_q * phase_step);
+      ahead_phase_s2_q <= ahead_first_s1_q ? '0 : ahead_phase_s2_q + grid_step_q;
       ahead_grid_q[0]  <= ahead_grid_s1_q;
       ahead_epoch_q[0] <= ahead_epoch_s1_q;
     end
@@ -226,7 +231,8 @@ module msh_ce_wiener_turn
 
   assign grid_turned_valid = grid_s1_q;
 
-  // Carrier phase -k phi, then its sine and cosine, ready with the estimate
+  // Carrier phase -k phi, accumulated from carrier 0 as the grid phase is, then its sine and
+  // cosine, ready with the estimate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carrier_s1_q <= 1'b0;
@@ -239,11 +245,10 @@ module msh_ce_wiener_turn
 
   always_ff @(posedge clk) begin
     if (carrier_valid) begin
-      carrier_index_s1_q <= (INDEX_W'(carrier_grid) << 1) + INDEX_W'(carrier_grid)
-          + INDEX_W'(carrier_residue);
+      carrier_first_s1_q <= (carrier_grid == '0) && (carrier_residue == 2'd0);
     end
     if (carrier_s1_q) begin
-      carrier_phase_s2_q <= PHASE_W'(carrier_index_s1_q * step_negated_q);
+      carrier_phase_s2_q <= carrier_first_s1_q ? '0 : carrier_phase_s2_q + step_negated_q;
     end
   end
 

@@ -29,6 +29,11 @@ module msh_chan_est_chk
     input logic                    store_read,
     input logic                    store_write,
     input logic                    grid_mismatch,
+    input logic                    turn_grid_valid,
+    input logic [  GRID_IDX_W-1:0] turn_grid,
+    input logic                    turn_data_valid,
+    input logic [  GRID_IDX_W-1:0] turn_data_grid,
+    input logic [             1:0] turn_data_residue,
     input logic                    wiener_use,
     input logic                    wiener_filled,
     input logic                    accept_start,
@@ -56,6 +61,14 @@ module msh_chan_est_chk
   logic                     cold_sent_q;
   logic [START_COUNT_W-1:0] accepted_q;
   logic [ GRID_CLASSES-1:0] class_onehot;
+
+  typedef struct packed {
+    logic [GRID_IDX_W-1:0] grid;
+    logic [1:0]            residue;
+  } turn_position_t;
+
+  logic           [GRID_IDX_W-1:0] turn_grid_next_q;
+  turn_position_t                  turn_data_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,6 +181,33 @@ module msh_chan_est_chk
   a_estimate_turn_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) !turn_misaligned);
 
+  // The turn accumulates its phases, so grid positions and carriers reach it in ascending order,
+  // each stream starting again at 0 and skipping none
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_grid_next_q <= '0;
+      turn_data_next_q <= '0;
+    end else begin
+      if (turn_grid_valid) begin
+        turn_grid_next_q <= turn_grid + 1'b1;
+      end
+      if (turn_data_valid) begin
+        turn_data_next_q.grid <= turn_data_grid + GRID_IDX_W'(turn_data_residue == 2'd2);
+        turn_data_next_q.residue <= (turn_data_residue == 2'd2) ? 2'd0 : turn_data_residue + 1'b1;
+      end
+    end
+  end
+
+  a_turn_grid_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_grid_valid && turn_grid != '0 |-> turn_grid == turn_grid_next_q);
+
+  a_turn_carrier_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_data_valid && (turn_data_grid != '0 || turn_data_residue != 2'd0)
+      |-> turn_data_grid == turn_data_next_q.grid
+      && turn_data_residue == turn_data_next_q.residue);
+
   // A symbol may only start once the previous one has left the flush and the pipelines
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sym_start && !search |-> idle);
@@ -211,6 +251,11 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .store_read        (u_pilot.in_valid),
     .store_write       (u_pilot.store_write),
     .grid_mismatch     (interp_grid_mismatch && delayed_valid_q && state_q != CE_IDLE),
+    .turn_grid_valid   (u_freq.ahead_valid),
+    .turn_grid         (u_freq.ahead_grid),
+    .turn_data_valid   (u_freq.data_valid),
+    .turn_data_grid    (u_freq.data_meta.grid),
+    .turn_data_residue (u_freq.data_meta.residue),
     .wiener_use        (wiener_use && delayed_valid_q && state_q != CE_IDLE),
     .wiener_filled     (wiener_filled),
     .accept_start      (accept_start),
