@@ -26,7 +26,8 @@ FINE_TIMING_SCRIPTS := $(wildcard $(FINE_TIMING_DIR)/*.py)
 FINE_TIMING_TESTS := paths2k paths4k paths8k step2k step2k_lag2 step8k echo2k echo8k preecho2k \
   noise2k clamp2k clampguard2k reset2k enable2k fill2k fill8k profile2k profile8k target2k \
   place2k_q_early place2k_q_late place2k_g_early place2k_g_late place8k_q_early place8k_q_late \
-  place8k_g_early place8k_g_late place8k_g4_early room2k_roomy room2k_tight room2k_mid warm2k scan
+  place8k_g_early place8k_g_late place8k_g4_early room2k_roomy room2k_tight room2k_mid warm2k scan \
+  drop2k_load drop2k_scan drop2k_decide drop8k_decide drop2k_boundary drop2k_place
 
 FINE_TIMING_RESULTS := $(foreach t,$(FINE_TIMING_TESTS),$(FINE_TIMING_BUILD)/$(t)/result.txt)
 

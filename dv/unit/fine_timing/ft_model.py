@@ -109,6 +109,8 @@ class FineTimingModel:
         self._enable = 0
         self.warm = 0
         self.window_pos = 0
+        # with log_targets, every rise or change of the target window is logged as it happens
+        self.log_targets = False
         self.reset_unit()
 
     @property
@@ -182,7 +184,13 @@ class FineTimingModel:
             return PLACE_THRESHOLD
         return self.threshold
 
-    def cir(self, log, cir, reference, fill):
+    def target_suffix(self):
+        return " target 0" if self.target is None else f" target 1 {self.target}"
+
+    def cir(self, log, cir, reference, fill, defer=False):
+        """Scan and decide one CIR of `fill` classes. With defer, the scan line is returned
+        without its target field instead of being logged, for a drop that falls after the
+        decision but before the testbench logs the line."""
         # after a placement, the CIR of every symbol sampled before it drops that symbol
         if self.drop_pending:
             if reference != self.position:
@@ -203,17 +211,21 @@ class FineTimingModel:
         if result["found"] and complete and self.known:
             self.profile = (1,) + profile(result, reference, self.position)
         if result["found"] and (place or complete) and self.fresh:
-            self.target = target_position(result, reference, self.size_log2, self.guard,
-                                          self.margin)
+            target = target_position(result, reference, self.size_log2, self.guard, self.margin)
+            if self.log_targets and target != self.target:
+                log.append(f"target_set {target}")
+            self.target = target
         if issue:
             self.request = move
             self.request_place = place
             self.request_drop = place and not free
         self.clamped = int(issue and clamped and not place)
-        log.append("scan {found} {peak} {first} {last} {fraction}".format(**result) +
-                   f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}"
-                   " profile {} {} {}".format(*self.profile) +
-                   (" target 0" if self.target is None else f" target 1 {self.target}"))
+        line = ("scan {found} {peak} {first} {last} {fraction}".format(**result) +
+                f" {int(in_band)} {int(over)} {self.clamped} {int(self.request is not None)}"
+                " profile {} {} {}".format(*self.profile))
+        if defer:
+            return line
+        log.append(line + self.target_suffix())
         return issue
 
 

@@ -108,6 +108,151 @@ TESTS = {
 }
 
 
+# Drops placed at exact clocks. Offsets count from the edge that takes fft_ft_ready: the load
+# (ce_fft_done) is taken at LOAD_EDGE, ft_fft_done comes at N + 5 and the decision is done, its
+# request and target valid, at N + 31 (Latency), so it takes them at the edge N + 30. A drop at
+# the load's own edge is left out, because the specification does not say whether such a load
+# counts before or after the drop. Points are ("cir", offset) for a drop around a CIR whose load
+# completes the grid, or ("boundary", offset, same_clock) for a drop around the pulse of the
+# boundary that takes that CIR's move. With `at` 3 every point is a placement, after a fall and
+# rise of the enable.
+LOAD_EDGE = -4
+DECIDE_EDGE = 30
+
+
+def decision_edge(size_log2):
+    return (1 << size_log2) + DECIDE_EDGE
+
+
+SWEEPS = {
+    # (a) around the load, the edge of the load itself left out
+    "drop2k_load": dict(size=11, guard=2, points=[("cir", k) for k in range(-9, 3) if k != -4]),
+    # (b) through the scan: first reads, mid pass, between the passes, around ft_fft_done
+    "drop2k_scan": dict(size=11, guard=2, points=[("cir", k) for k in
+                                                  [0, 1, 2, 3, 4, 5, 512, 1026, 1027, 1028, 1029,
+                                                   1030, 2050, 2051, 2052, 2053, 2054, 2055]]),
+    # (c) around the end of the decision, a clock at a time
+    "drop2k_decide": dict(size=11, guard=2,
+                          points=[("cir", 2048 + k) for k in range(22, 40)]),
+    "drop8k_decide": dict(size=13, guard=1,
+                          points=[("cir", 8192 + k) for k in range(26, 35)]),
+    # (d) after the decision, and around the boundary that takes its move
+    "drop2k_boundary": dict(size=11, guard=2,
+                            points=[("cir", 2048 + 31 + k) for k in [10, 40, 200]] +
+                            [("boundary", k, 0) for k in range(-2, 3)] +
+                            [("boundary", k, 1) for k in range(-1, 3)]),
+    # The placement's CIR: before and after its load, in its scan, around its decision and its
+    # boundary
+    "drop2k_place": dict(size=11, guard=2, at=3,
+                         points=[("cir", k) for k in [-6, -5, -3, -2, 600, 2052, 2077, 2078, 2079,
+                                                      2080]] +
+                         [("boundary", k, 0) for k in range(-2, 3)]),
+}
+
+
+def generate_sweep(name, folder, seed):
+    """A sequence of CIRs on a path that steps between two delays. Each point refills the grid,
+    and without `at` a fresh complete grid sets the target window before the path steps, so the
+    point's own complete grid asks for a move. The point's drop falls at its clock, and the model
+    takes it before or after the load and the decision as the clock says."""
+    test = SWEEPS[name]
+    size, guard = test["size"], test["guard"]
+    at = test.get("at", ft_model.GRID_CLASSES)
+    cold = at < ft_model.GRID_CLASSES
+    rng = np.random.default_rng(seed)
+    model = ft_model.FineTimingModel()
+    model.size_log2, model.guard, model.bound, model.threshold, model.margin = \
+        size, guard, 16, 1024, 8
+    model.log_targets = True
+    stim = [f"cfg {size - 11} {guard} 16 1024 8", "targetlog"]
+    if not cold:
+        stim.append("warm 1")
+        model.warm = 1
+    stim.append("enable 1")
+    model.enable = 1
+    log = []
+    positions = []
+    paths = []
+    decide = decision_edge(size)
+    delay = [20]
+
+    def symbol_step(cir_drop=None, bound_drop=None):
+        symbol = len(positions)
+        positions.append(model.window_pos)
+        paths.append([(delay[0], 1.0)])
+        gap = int(rng.integers(5, 40))
+        same = 0
+        if bound_drop is not None:
+            offset, same = bound_drop
+            stim.append(f"bounddrop {offset}")
+        stim.append(f"boundary {gap} {same}")
+        model.boundary(log)
+        if bound_drop is not None:
+            model.drop(log)
+        reference = positions[symbol]
+        if cir_drop is not None:
+            if cir_drop == LOAD_EDGE:
+                raise ValueError("a drop at the load's own edge is not decided")
+            stim.append(f"cirdrop {cir_drop}")
+            if cir_drop < LOAD_EDGE:
+                model.drop(log)
+        fill = model.load(log)
+        classes = None
+        if fill < ft_model.GRID_CLASSES:
+            classes = {(symbol - k) % 4 for k in range(fill)}
+        cir = ft_model.channel_cir(size, [(d - reference, a) for d, a in paths[symbol]], 0.02,
+                                   rng, classes=classes)
+        stim.append(f"cir {reference} {symbol % 32} -1")
+        stim.extend(f"{re} {im}" for re, im in cir)
+        if cir_drop is not None and LOAD_EDGE < cir_drop <= decide:
+            model.drop(log)
+        line = model.cir(log, cir, reference, fill, defer=True)
+        if cir_drop is not None and cir_drop > decide:
+            model.drop(log)
+        log.append(line + model.target_suffix())
+
+    def bare_boundary():
+        stim.append(f"boundary {int(rng.integers(5, 40))} 0")
+        model.boundary(log)
+
+    for index, point in enumerate(test["points"]):
+        if cold:
+            # the path only moves later, so every placement is from a window free of ISI
+            delay[0] = 20 + 14 * index
+            if model.request is not None:
+                bare_boundary()
+            stim.append("enable 0")
+            model.enable = 0
+            bare_boundary()
+            stim.append("enable 1")
+            model.enable = 1
+        else:
+            delay[0] = 20 + 14 * (index % 2)
+        while model.fill < at - 1:
+            symbol_step()
+        if not cold:
+            # a fresh complete grid sets the target window, and the path then steps, so the
+            # point's own CIR asks for a move
+            symbol_step()
+            delay[0] = 34 - 14 * (index % 2)
+        if point[0] == "cir":
+            symbol_step(cir_drop=point[1])
+        else:
+            symbol_step()
+            symbol_step(bound_drop=point[1:])
+    for _ in range(ft_model.GRID_CLASSES + 1):
+        symbol_step()
+    stim.append("end")
+
+    folder = pathlib.Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "stim.txt").write_text("\n".join(stim) + "\n")
+    (folder / "expected.txt").write_text("\n".join(log) + "\n")
+    meta = dict(positions=positions, paths=paths, guard_len=(1 << size) // 32 << guard,
+                step=[], isi=False, quiet=False, bound=16)
+    (folder / "meta.json").write_text(json.dumps(meta))
+
+
 def raw_cirs(rng):
     """(size_log2, guard, threshold, CIR by address) for the scan test."""
     cirs = []
@@ -179,6 +324,9 @@ def isi_free(paths, position, guard_len):
 
 
 def generate(name, folder, seed):
+    if name in SWEEPS:
+        generate_sweep(name, folder, seed)
+        return
     test = TESTS[name]
     if test.get("raw"):
         generate_raw(folder, seed)
@@ -398,7 +546,7 @@ def check(name, folder):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["gen", "check"])
-    parser.add_argument("name", choices=sorted(TESTS))
+    parser.add_argument("name", choices=sorted(TESTS) + sorted(SWEEPS))
     parser.add_argument("folder")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()

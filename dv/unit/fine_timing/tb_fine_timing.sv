@@ -20,6 +20,7 @@ module tb_fine_timing;
   logic                             ce_fft_done;
   logic                             ce_invalidate;
   logic                             drop_q;
+  logic                             drop_sweep_q;
   logic                             fft_ft_ready;
   logic            [ WIN_POS_W-1:0] fft_ft_win_pos;
   logic            [ BFP_EXP_W-1:0] fft_ft_exponent;
@@ -78,15 +79,15 @@ module tb_fine_timing;
   );
 
   // The unit's own drop reaches its grid count through the OR of the top
-  assign ce_invalidate = drop_q || ft_ce_invalidate;
+  assign ce_invalidate = drop_q || drop_sweep_q || ft_ce_invalidate;
 
   initial clk = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
 
   // CIR store and the read pipeline of FFT_CIR_LATENCY clocks
-  msh_fft_word_t                       cir_memory     [         MAX_BINS];
+  msh_fft_word_t                       cir_memory        [         MAX_BINS];
   logic          [FFT_CIR_LATENCY-2:0] read_pipe;
-  msh_fft_word_t                       data_pipe      [FFT_CIR_LATENCY-1];
+  msh_fft_word_t                       data_pipe         [FFT_CIR_LATENCY-1];
   int                                  cir_bins;
   int                                  reads;
   int                                  dones;
@@ -101,6 +102,35 @@ module tb_fine_timing;
   logic          [      WIN_POS_W-1:0] target_pos_q;
   logic                                invalidate_q;
   logic                                running_q;
+  int                                  cycle;
+  int                                  drop_at_edge;
+  bit                                  log_targets;
+  bit                                  cir_drop_armed;
+  int                                  cir_drop_offset;
+  bit                                  bound_drop_armed;
+  int                                  bound_drop_offset;
+  int                                  drop_edge;
+  int                                  ready_edge;
+  int                                  boundary_edge;
+
+  // Clock count: read after an edge, it is the number of that edge
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Drop placed at an exact clock: ce_invalidate is high at the edge numbered drop_at_edge
+  always @(posedge clk) drop_sweep_q <= (cycle + 1 == drop_at_edge);
+
+  // Edges of the placed drops, loads, CIRs and boundaries, into sim.log
+  always @(posedge clk) begin
+    if (drop_sweep_q) drop_edge <= cycle;
+    if (fft_ft_ready) ready_edge <= cycle;
+    if (win_all_boundary) boundary_edge <= cycle;
+    if (log_targets) begin
+      if (drop_sweep_q) $display("edge %0d: drop", cycle);
+      if (ce_fft_done) $display("edge %0d: load", cycle);
+      if (fft_ft_ready) $display("edge %0d: ready", cycle);
+      if (win_all_boundary) $display("edge %0d: boundary", cycle);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,6 +200,10 @@ module tb_fine_timing;
           errors <= errors + 1;
         end
       end
+      if (log_targets && ft_ce_target_valid &&
+          (!target_valid_q || ft_ce_target_pos != target_pos_q)) begin
+        $fdisplay(out_file, "target_set %0d", ft_ce_target_pos);
+      end
       if (invalidate_q && ft_ce_target_valid) begin
         $error("target window valid in the clock after a drop");
         errors <= errors + 1;
@@ -187,6 +221,15 @@ module tb_fine_timing;
   task automatic boundary(input int gap, input bit take_allowed, input bit same_clock);
     bit         take;
     msh_place_t taken;
+    int         pulse_edge;
+    if (bound_drop_armed) begin
+      pulse_edge   = cycle + gap + (same_clock ? 1 : 2);
+      drop_at_edge = pulse_edge + bound_drop_offset;
+      if (drop_at_edge < cycle + 2) begin
+        $error("drop %0d clocks from the boundary pulse comes too early", bound_drop_offset);
+        errors++;
+      end
+    end
     repeat (gap) @(posedge clk);
     take  = take_allowed && ft_win_move_valid;
     taken = ft_win_place ? ft_win_place_move : PLACE_W'(ft_win_move);
@@ -210,6 +253,17 @@ module tb_fine_timing;
     @(posedge clk);
     win_ft_move_ack  <= 1'b0;
     win_all_boundary <= 1'b0;
+    if (bound_drop_armed) begin
+      while (cycle <= drop_at_edge + 1) @(posedge clk);
+      @(posedge clk);
+      if (drop_edge - boundary_edge != bound_drop_offset) begin
+        $error("drop at %0d clocks from the boundary pulse, placed for %0d",
+               drop_edge - boundary_edge, bound_drop_offset);
+        errors++;
+      end
+      drop_at_edge     = -1;
+      bound_drop_armed = 0;
+    end
   endtask
 
   task automatic wait_clocks_until_idle();
@@ -240,6 +294,16 @@ module tb_fine_timing;
       end
       cir_memory[index].re = FFT_W'(re);
       cir_memory[index].im = FFT_W'(im);
+    end
+    // An armed drop counts from the edge that takes fft_ft_ready, 11 edges from here; the load
+    // is taken at ready - 4
+    if (cir_drop_armed) begin
+      drop_at_edge = cycle + 11 + cir_drop_offset;
+      if (no_wait || drop_at_edge < cycle + 2) begin
+        $error("drop %0d clocks from the CIR ready cannot be placed", cir_drop_offset);
+        errors++;
+      end
+      repeat (4) @(posedge clk);
     end
     if (!no_wait) begin
       repeat (2) @(posedge clk);
@@ -278,6 +342,19 @@ module tb_fine_timing;
     end
     wait_clocks_until_idle();
     @(posedge clk);
+
+    // Log the scan after the armed drop and its effect on the target window
+    if (cir_drop_armed) begin
+      while (cycle <= drop_at_edge + 2) @(posedge clk);
+      repeat (4) @(posedge clk);
+      if (drop_edge - ready_edge != cir_drop_offset) begin
+        $error("drop at %0d clocks from the CIR ready, placed for %0d", drop_edge - ready_edge,
+               cir_drop_offset);
+        errors++;
+      end
+      drop_at_edge   = -1;
+      cir_drop_armed = 0;
+    end
     if (reads != 2 * cir_bins || dones != 1) begin
       $error("CIR took %0d reads and %0d done pulses, expected %0d and 1", reads, dones,
              2 * cir_bins);
@@ -325,7 +402,18 @@ module tb_fine_timing;
     track_ft_warm = 1'b0;
     ce_fft_done = 1'b0;
     drop_q = 1'b0;
+    drop_sweep_q = 1'b0;
     drop_late = 1'b0;
+    cycle = 0;
+    drop_at_edge = -1;
+    drop_edge = -1;
+    ready_edge = -1;
+    boundary_edge = -1;
+    log_targets = 0;
+    cir_drop_armed = 0;
+    cir_drop_offset = 0;
+    bound_drop_armed = 0;
+    bound_drop_offset = 0;
     deciding = 1'b0;
     fft_ft_ready = 1'b0;
     fft_ft_win_pos = '0;
@@ -358,6 +446,16 @@ module tb_fine_timing;
         drop_q <= 1'b1;
         @(posedge clk);
         drop_q <= 1'b0;
+      end else if (command == "cirdrop") begin
+        void'($fscanf(fd, "%d", a));
+        cir_drop_offset = a;
+        cir_drop_armed  = 1;
+      end else if (command == "bounddrop") begin
+        void'($fscanf(fd, "%d", a));
+        bound_drop_offset = a;
+        bound_drop_armed  = 1;
+      end else if (command == "targetlog") begin
+        log_targets = 1;
       end else if (command == "droplate") begin
         drop_late = 1'b1;
       end else if (command == "enable") begin
