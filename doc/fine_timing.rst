@@ -213,7 +213,11 @@ grid, as a move would be taken, when the CIR was loaded after the last ``ce_inva
 aliases can read as paths far from the first one. ``ce_invalidate``
 clears ``ft_ce_target_valid`` in the next clock, and a CIR loaded before it no longer counts,
 because every window load (a restart after a lock loss, a warm wake) comes after a drop and may
-start a new position scale. The bound checker asserts the clear.
+start a new position scale. The bound checker asserts the clear. A load (``ce_fft_done``) in the
+same clock as ``ce_invalidate`` counts before the drop, so its CIR keeps the count of the grid it
+completes and may move the window, but it sets no target, and the next load is the first of a new
+grid. A drop in the clock before the decision's request becomes valid (N + 31 clocks after
+``fft_ft_ready``) leaves the target low.
 
 For example, the cold start of ``t2k_sleep_agc`` reads the first path 59 samples into the window
 on a grid of three classes. The target is then 51 samples later than that window, and the
@@ -352,6 +356,11 @@ target2k        path stepping 14 samples later at GI 1/8, two drops between a lo
                 one before a load: the target window falls after each drop, a complete grid loaded
                 before a drop moves the window but sets no target, and the complete grids after it set
                 it again
+drop*           the estimator's drop a clock at a time around the load, its own clock included
+                (``drop2k_load``), through the scan (``drop2k_scan``), around the decision's end
+                (``drop2k_decide``, ``drop8k_decide``), around the boundary that takes the move
+                (``drop2k_boundary``) and around a placement (``drop2k_place``): the grid count, the
+                move and the target window as the drop's clock decides
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
 =============== ======================================================================================

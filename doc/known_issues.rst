@@ -128,18 +128,6 @@ Weaknesses
 * The Wiener map is designed for the delay span of the paths as seen from fine timing's target
   window. While ``ft_ce_target_valid`` is low (before the first placement) the estimator takes
   ``tau = 0``, so a map for a span that starts at the window start meets paths wherever they lie.
-* The fine timing page does not say whether a load (``ce_fft_done``) in the same clock as a
-  drop (``ce_invalidate``) counts before or after the drop, so the drop tests of
-  ``make test-fine-timing`` leave that clock out. In a probe of that clock the unit counted the
-  load before the drop: its CIR kept the count of a complete grid, moved the window and set no
-  target window, and the next load was the first class. The ``ce_invalidate`` branch that the
-  mutant table gives as the freshness of a CIR against the last drop is now caught. With the
-  branch never taken, a complete grid loaded before a drop sets a target window when the drop
-  falls from the clock its CIR is taken (``fft_ft_ready``) to N + 23 clocks after it, and
-  ``drop2k_load``, ``drop2k_scan``, ``drop2k_decide`` and ``drop2k_place`` fail. A drop between
-  the load and ``fft_ft_ready``, or from N + 24 clocks on (swept to N + 39 in 2K and N + 26 to
-  N + 34 in 8K), keeps the target away without the branch. The drops of ``target2k`` fall in the
-  clock after the load, which is why it never saw the branch.
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.

@@ -110,9 +110,8 @@ TESTS = {
 
 # Drops placed at exact clocks. Offsets count from the edge that takes fft_ft_ready: the load
 # (ce_fft_done) is taken at LOAD_EDGE, ft_fft_done comes at N + 5 and the decision is done, its
-# request and target valid, at N + 31 (Latency), so it takes them at the edge N + 30. A drop at
-# the load's own edge is left out, because the specification does not say whether such a load
-# counts before or after the drop. Points are ("cir", offset) for a drop around a CIR whose load
+# request and target valid, at N + 31 (Latency), so it takes them at the edge N + 30. A load in
+# the same clock as the drop counts before it (Target window). Points are ("cir", offset) for a drop around a CIR whose load
 # completes the grid, or ("boundary", offset, same_clock) for a drop around the pulse of the
 # boundary that takes that CIR's move. With `at` 3 every point is a placement, after a fall and
 # rise of the enable.
@@ -125,8 +124,8 @@ def decision_edge(size_log2):
 
 
 SWEEPS = {
-    # (a) around the load, the edge of the load itself left out
-    "drop2k_load": dict(size=11, guard=2, points=[("cir", k) for k in range(-9, 3) if k != -4]),
+    # (a) around the load, the edge of the load itself included
+    "drop2k_load": dict(size=11, guard=2, points=[("cir", k) for k in range(-9, 3)]),
     # (b) through the scan: first reads, mid pass, between the passes, around ft_fft_done
     "drop2k_scan": dict(size=11, guard=2, points=[("cir", k) for k in
                                                   [0, 1, 2, 3, 4, 5, 512, 1026, 1027, 1028, 1029,
@@ -191,8 +190,6 @@ def generate_sweep(name, folder, seed):
             model.drop(log)
         reference = positions[symbol]
         if cir_drop is not None:
-            if cir_drop == LOAD_EDGE:
-                raise ValueError("a drop at the load's own edge is not decided")
             stim.append(f"cirdrop {cir_drop}")
             if cir_drop < LOAD_EDGE:
                 model.drop(log)
@@ -204,7 +201,7 @@ def generate_sweep(name, folder, seed):
                                    rng, classes=classes)
         stim.append(f"cir {reference} {symbol % 32} -1")
         stim.extend(f"{re} {im}" for re, im in cir)
-        if cir_drop is not None and LOAD_EDGE < cir_drop <= decide:
+        if cir_drop is not None and LOAD_EDGE <= cir_drop <= decide:
             model.drop(log)
         line = model.cir(log, cir, reference, fill, defer=True)
         if cir_drop is not None and cir_drop > decide:
