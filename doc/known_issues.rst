@@ -213,6 +213,12 @@ Weaknesses
   per path the first output's estimate error is 6 dB (rural, 2K) and 9 dB (urban, 8K) above the
   reference's, and the MER bound is only checked on a static channel. A cold start sends none of
   these outputs.
+* A symbol loaded while the held gains are refilled keeps copying them until the refill ends
+  (``carrier_path.rst``). If a second phase step came less than 17 clocks after the first, with a
+  load between them, the refill of the first would be cut short and that symbol would keep older
+  values for the gains not yet written, which the checker's ``a_held_gain_refilled`` would report.
+  The tracking unit sends one step a symbol, thousands of clocks before the next load, so the top
+  level cannot do this (reasoning), and no test drives it.
 * ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10 put the
   Wiener estimate's error 0.5 to 0.6 dB above the model's, beyond the unit check's 0.1 dB, with
   and without the target window turn, so the 10-bit rounding and not the turn causes it.
