@@ -184,7 +184,9 @@ gate-reset:
 # A top-level test on the netlist of make synth (the default build unless SYNTH_BUILD names
 # another) in Poppy, from unknown state, with the kit's cell models, the SRAM simulation models and
 # no timing. The C++ harness of the RTL runs drives the ports through DPI-C, built with the build's
-# ADC width, and run_gate.py checks the output with the RTL runs' model checks.
+# ADC width, and run_gate.py checks the output with the RTL runs' model checks. Each test also runs
+# on the build's RTL in the verilated harness of the top-level tests, built in $(GLS_DIR)/rtl, and
+# the netlist run's beats, status lines and harness notes must match that run's exactly.
 GLS_DIR = $(abspath $(BUILD))/gls
 GLS_NETLIST = $(abspath $(SYNTH_DIR))/$(TOP).v
 GLS_TESTS ?= t2k_g4_ra t8k_g32_ra_short
@@ -202,7 +204,9 @@ gls: $(SYNTH_DIR)/$(TOP).v
 	$(CXX) -O2 -std=c++17 -fPIC -shared -DMSH_ADC_W=$(GLS_ADC_W) -Idv/gate/shim -Idv/harness \
 	  -Iinclude dv/gate/msh_gate_dpi.cpp -o $(GLS_DIR)/msh_gate_dpi.so
 	$(PYTHON) dv/gate/run_gate.py --build-dir $(GLS_DIR) --filelist rtl/$(SYNTH_BUILD).f \
-	  --tests $(GLS_TESTS) --timeout $(GLS_TIMEOUT) --simulate "$(GLS_SIM)"
+	  --tests $(GLS_TESTS) --timeout $(GLS_TIMEOUT) --simulate "$(GLS_SIM)" \
+	  --rtl-filelist rtl/$(SYNTH_BUILD).f --rtl-filelist $(SRAM_MODELS) \
+	  --verilate "$(VERILATOR)" --jobs $(JOBS)
 
 # The team's tools that CI needs on the machine
 .PHONY: check-tools
