@@ -79,15 +79,20 @@ def compare_beats(rtl_path, net_path):
     for name in dict.fromkeys(list(a) + list(b)):
         if a.get(name) != b.get(name):
             lines.append(f"beats: first difference at record {first} (beat {beat}), clock "
-                         f"{a['clock']}: {name} RTL {fmt(a.get(name))} netlist {fmt(b.get(name))}")
+                         f"{a['clock']}: {name} RTL {fmt(name, a)} netlist {fmt(name, b)}")
             break
-    lines.append(f"beats: RTL    {rtl[first][1]:016x} {rtl[first][2]:016x} at clock {rtl[first][0]}")
-    lines.append(f"beats: netlist {net[first][1]:016x} {net[first][2]:016x} at clock {net[first][0]}")
+    for name, records in (("RTL    ", rtl), ("netlist", net)):
+        clock, data, word = (int(value) for value in records[first])
+        lines.append(f"beats: {name} {data:016x} {word:016x} at clock {clock}")
     return lines
 
 
-def fmt(value):
-    return "none" if value is None else (f"{value:#x}" if isinstance(value, int) else value)
+def fmt(name, fields):
+    """A field's value: clocks in decimal, the other numbers in hexadecimal."""
+    value = fields.get(name)
+    if value is None:
+        return "none"
+    return f"{value:#x}" if isinstance(value, int) and name != "clock" else str(value)
 
 
 def compare_lines(rtl_lines, net_lines, what):
@@ -155,6 +160,13 @@ def alter(src, dst, kind):
         records[middle][2] ^= np.uint64(1 << 32)
     elif kind == "dropped beat":
         records = np.delete(records, middle, axis=0)
+    elif kind == "harness note":
+        path = os.path.join(dst, "harness.log")
+        lines = read_lines(path)
+        note = next(i for i, line in enumerate(lines) if HARNESS_LINE.match(line))
+        lines[note] = lines[note].replace("@", "@1", 1)
+        with open(path, "w") as f:
+            f.write("\n".join(lines) + "\n")
     elif kind == "status line":
         path = os.path.join(dst, "status.txt")
         lines = read_lines(path)
@@ -172,7 +184,8 @@ def self_test(run_dir):
           f"{len(problems)} differences")
     failed += bool(problems)
     expected = {"tdata bit": "tdata.csi", "clock stamp": "clock", "tlast": "tlast",
-                "dropped beat": "records differ", "status line": "status.txt"}
+                "dropped beat": "records differ", "status line": "status.txt",
+                "harness note": "harness.log"}
     with tempfile.TemporaryDirectory() as scratch:
         for kind, sign in expected.items():
             copy = os.path.join(scratch, kind.replace(" ", "_"))
