@@ -185,8 +185,9 @@ gate-reset:
 # another) in Poppy, from unknown state, with the kit's cell models, the SRAM simulation models and
 # no timing. The C++ harness of the RTL runs drives the ports through DPI-C, built with the build's
 # ADC width, and run_gate.py checks the output with the RTL runs' model checks. Each test also runs
-# on the build's RTL in the verilated harness of the top-level tests, built in $(GLS_DIR)/rtl, and
-# the netlist run's beats, status lines and harness notes must match that run's exactly.
+# on the build's RTL with the top's checkers in the verilated harness of the top-level tests, built
+# in $(GLS_DIR)/rtl, and the netlist run's beats, status lines and harness notes must match that
+# run's exactly.
 GLS_DIR = $(abspath $(BUILD))/gls
 GLS_NETLIST = $(abspath $(SYNTH_DIR))/$(TOP).v
 GLS_TESTS ?= t2k_g4_ra t8k_g32_ra_short
@@ -206,6 +207,7 @@ gls: $(SYNTH_DIR)/$(TOP).v
 	$(PYTHON) dv/gate/run_gate.py --build-dir $(GLS_DIR) --filelist rtl/$(SYNTH_BUILD).f \
 	  --tests $(GLS_TESTS) --timeout $(GLS_TIMEOUT) --simulate "$(GLS_SIM)" \
 	  --rtl-filelist rtl/$(SYNTH_BUILD).f --rtl-filelist $(SRAM_MODELS) \
+	  --rtl-filelist $(TOP_CHECKERS) \
 	  --verilate "$(VERILATOR)" --jobs $(JOBS)
 
 # The team's tools that CI needs on the machine
