@@ -72,11 +72,16 @@ Weaknesses
   eqcheck`` runs with the rule off (glitches on clocks and clears are not looked for). A register
   that resets to 0 with the opposite sense would keep the rule.
 * ``make gls`` runs ``t2k_g4_ra`` and ``t8k_g32_ra_short`` on the default build's netlist from
-  unknown state, outside CI because the two take about an hour. Only the harness's and the
-  model's checks judge them, because the assertion checkers are bound into the RTL and the
-  netlist has none. For the same reason the FFT duty line of 8K GI 1/32 runs and the off-time
-  power line of sleeping runs are reported as not checked. No other top-level test has been run
-  on a netlist, and no routed netlist has been simulated.
+  unknown state, outside CI because the two take about an hour. The harness's and the model's
+  checks judge them, and each netlist run must match the same test's RTL run, with the top's
+  checkers, in the verilated harness record for record: every accepted beat's clock, tdata, tuser
+  and tlast, every status line (APB reads and interrupt samples, with their clocks) and the
+  harness's notes. Port values on clocks the harness does not record, such as tdata before its
+  handshake or prdata outside a read, meet only the harness's own checks and the check that they
+  are known. The assertion checkers are bound into the RTL and the netlist has none, so the FFT
+  duty line of 8K GI 1/32 runs and the off-time power line of sleeping runs are reported as not
+  checked. No other top-level test has been run on a netlist, and no routed netlist has been
+  simulated.
 * The warm check takes the matched sum's peak of one symbol, which on a dispersive channel lies
   anywhere between the first and the last path: 2 to 8 samples after the first path in the
   urban drift cases of ``make test-acq`` (2K at GI 1/32 and 8K at GI 1/8). Its gate must hold the
