@@ -170,12 +170,23 @@ module msh_cordic_vec #(
     end
   end
 
-  // Micro-rotations
+  // Micro-rotations. Both directions are added and the sign of y selects after the adds, so that
+  // its fanout does not sit in front of the carry chains.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    logic [XY_W-1:0] x_sum;
+    logic [XY_W-1:0] x_difference;
+    logic [XY_W-1:0] y_sum;
+    logic [XY_W-1:0] y_difference;
+
+    assign x_sum        = add_select(x_q[stage], y_q[stage] >>> stage, 1'b0);
+    assign x_difference = add_select(x_q[stage], y_q[stage] >>> stage, 1'b1);
+    assign y_sum        = add_select(y_q[stage], x_q[stage] >>> stage, 1'b0);
+    assign y_difference = add_select(y_q[stage], x_q[stage] >>> stage, 1'b1);
+
     always_ff @(posedge clk) begin
       if (valid_q[stage]) begin
-        x_q[stage+1] <= add_select(x_q[stage], y_q[stage] >>> stage, y_q[stage][XY_W-1]);
-        y_q[stage+1] <= add_select(y_q[stage], x_q[stage] >>> stage, !y_q[stage][XY_W-1]);
+        x_q[stage+1] <= y_q[stage][XY_W-1] ? x_difference : x_sum;
+        y_q[stage+1] <= y_q[stage][XY_W-1] ? y_sum : y_difference;
         if (!y_q[stage][XY_W-1]) begin
           z_q[stage+1] <= z_q[stage] + atan_step(stage);
         end else begin
