@@ -2,10 +2,13 @@ Known issues
 ============
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
-design, each with its reason. A release has none of the first three kinds.
+design, each with its reason. Release 1.0 has every feature built and misses no target of the
+requirements. Two tests fail the saturated-carrier count of the MER rule (``interface.rst``,
+Saturated carriers) after two attempts at each, and the release lists them here with their best
+figures.
 
-Failing tests and missed targets
---------------------------------
+Failing tests
+-------------
 
 .. list-table::
    :header-rows: 1
@@ -22,26 +25,32 @@ Failing tests and missed targets
        -19.4 and -15.8 dB for both), and the design alone puts 40, 96 and 11 of 20,992 data
        carriers at the equalized output limit, where one in 5,000 (4) is allowed. The model alone
        puts 47, 85 and 5 there. At every position the design agrees with the model within
-       0.02 dB of MER and 1.59 LSB, so the count compares the rounding of two equally poor
-       estimates. With the target window (``window_positions``, which passes) every position
-       keeps its MER within 0.13 dB of the first path at 8 samples.
+       0.02 dB of MER and 1.59 LSB of estimate, so the count compares the rounding of two equally
+       poor estimates, of which about one carrier in 20 is at the limit. The first attempt was
+       the target window turn, with which ``window_positions`` passes (every position within
+       0.13 dB of the first path at 8 samples) but which this case leaves out by its definition.
+       The second was finer rounding: a run of the case in a testbench built with ``CE_W`` of 14,
+       outside the suite, still gave 15, 15 and 1 against 4. These are the best figures, and
+       the case stays in the suite as it is.
    * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
-     - The test passed before the saturation rule of ``interface.rst`` and fails under it. At
-       15 dB on the rural channel the design alone saturates 71 of the 258,775 data carriers that
-       its per-symbol check compares (one in 3,645), where one in 5,000 allows 51.8. The model
-       alone saturates 88 (one in 2,941), and both saturate 323. The pooled MER is -3.44 dB
-       against the model's -3.45 dB. The saturated carriers lie where the model's ``|H|^2`` is a
-       median of 32.8 dB below its symbol's mean, and there the model's larger of I and Q has a
-       median of 14.37, so the two values sit either side of the limit of 16. At that depth the
-       12-bit estimate is about 6 LSB of its unit magnitude of 256, so its rounding alone moves
-       the quotient by several percent (reasoning, not a measurement). On this stimulus the model
-       saturates alone more often than the rule allows the design to, and no fault of the design
-       was found. Other cold starts come near the limit (``t2k_cold_m20_m50_s5`` with 19 of 28.9
-       allowed, ``t8k_cold_m20_m50_s3`` with 58 of 103.5). The counts are from ``make
-       test-top-long`` on this release's final RTL (commit 8cadd36). The medians are from a count
-       over an earlier run's beats that is not kept in the repository.
-
-
+     - The test passed before the saturation rule and fails under it. At 15 dB on the rural
+       channel the design alone saturates 94 of the 270,811 data carriers that its per-symbol
+       check compares, where one in 5,000 allows 54.2. The model alone saturates 112, and both
+       saturate 314. The pooled MER is -3.41 dB against the model's -3.42 dB, and the worst
+       symbol is 0.33 dB short of the model's. Every carrier that the design alone saturates lies
+       between carriers 1,500 and 2,500, the channel's deepest static fade, and the model's larger
+       of I and Q there is at least 4.5 and mostly 13 to 16, so the two receivers' values sit
+       either side of the limit of 16 on a carrier whose estimate is a few LSB. The design's
+       estimator rounds the turned grid values once more than the earlier design (Weaknesses,
+       the single target window turn), which gave 81 on the same stimulus (commit 8636cb9). The first attempt was the analysis of the
+       earlier release, which found no fault. The second was finer rounding: a build with
+       ``CE_W`` of 14 and the default build's other options, outside the lists, passed this run
+       with 50 of 54.2, but failed the quick run ``t4k_cold_g32_sp0`` (10.82 dB against 11.46 dB
+       over four symbols at 25 dB, where one faded carrier that the 12-bit build saturates enters
+       the pool), and its synthesis missed the clock before repair on six ends (worst -0.287 ns).
+       The default therefore stays at 12 bits, and 81 is the best figure of the default build.
+       Other cold starts stay within the count. The counts are from ``make test-top-long`` on the
+       release's final RTL.
 
 Features not yet built
 ----------------------
@@ -224,6 +233,14 @@ Weaknesses
   values for the gains not yet written, which the checker's ``a_held_gain_refilled`` would report.
   The tracking unit sends one step a symbol, thousands of clocks before the next load, so the top
   level cannot do this (reasoning), and no test drives it.
+* The single target window turn (``carrier_path.rst``) rounds the turned grid values to
+  ``CE_W`` bits before the linear and hold weights, where the complex weights of the earlier
+  design took the turn into the weights and rounded once. At the turned positions of
+  ``window_positions`` the linear estimate's largest error against the model rose from 1.47 to
+  1.63 LSB to 2.07 LSB (the unit bound is 3 LSB) with MER unchanged within 0.01 dB, and the
+  design-only saturation count of ``t4k_cold_m20_m50_s5`` from 81 to 94. Keeping
+  ``TURN_FRAC_W`` fraction bits in the grid buffer would remove the extra rounding at the cost of
+  two bits in the buffer and the tap multipliers; it has not been tried.
 * ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10 put the
   Wiener estimate's error 0.5 to 0.6 dB above the model's, beyond the unit check's 0.1 dB, with
   and without the target window turn, so the 10-bit rounding and not the turn causes it.

@@ -17,7 +17,9 @@ export OPENROAD_HIERARCHICAL = 1
 
 # Corners
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+# Hold is repaired to 0.25 ns of margin, because 0.2 ns left one path 2 ps short at the slow
+# corner after routing
+export HOLD_SLACK_MARGIN = 0.25
 
 # Memory macros
 SRAM_NAMES = $(notdir $(basename $(wildcard $(SRAM_DIR)/lef/RM_IHPSG13_1P_*.lef)))
