@@ -52,10 +52,10 @@ Data delay
   The look-ahead is set by the frequency interpolation. The Wiener window of carrier ``3g + r``
   reaches grid position ``g + 4``, which is carrier ``3g + 12``, so at most 11 carriers above the
   carrier being read out. A grid value leaves the pilot path 17 clocks after its carrier came in
-  and reaches the grid buffer one clock later, after the products of the target window turn. The
-  delayed carrier reaches the interpolator 12 clocks after the carrier ``LOOKAHEAD`` places
-  behind it. With carriers two clocks apart this needs ``LOOKAHEAD`` of 14, with no clock to
-  spare. The assertion ``a_grid_in_time`` checks every tap that is used.
+  and reaches the grid buffer one clock later, after the products of the Wiener turn. The delayed
+  carrier reaches the interpolator 12 clocks after the carrier ``LOOKAHEAD`` places behind it.
+  With carriers two clocks apart this needs ``LOOKAHEAD`` of 14, with no clock to spare. The
+  assertion ``a_grid_in_time`` checks every tap that is used.
 
 Frequency interpolation
   The last 16 grid values are kept in flops by grid index modulo 16. The estimate of carrier
@@ -63,8 +63,7 @@ Frequency interpolation
   from 0 to 7, with real coefficients. A carrier on the grid (``r = 0``) uses taps 0 to 6, so its
   window is symmetric, and a carrier between grid positions uses all eight. Taps that fall outside
   the band (below grid position 0 or above the top grid position of the symbol) are left out.
-  Every mode runs through the same datapath and the same target window turn, and only the
-  coefficients differ:
+  Every mode runs through the same datapath, and only the coefficients differ:
 
   * ``INTERP_LINEAR`` uses ``T[g]`` with weight ``(3 - r) / 3`` and ``T[g+1]`` with weight
     ``r / 3``, so it gives ``T[g] + (T[g+1] - T[g]) r / 3``. Above the top grid position
@@ -79,8 +78,8 @@ Frequency interpolation
 
   The eight multipliers take the I parts of the window in one clock and the Q parts in the next.
   Products are registered, summed in pairs, summed in one register with a rounding constant, and
-  shifted right by 14 with saturation to ``CE_W`` bits, so with the window at fine timing's
-  target (below) the estimate is ``floor(sum c[t] T[x] + 1/2)`` in carrier units. The built-in weights are 16384 (one), 10923 and
+  shifted right by 14 with saturation to ``CE_W`` bits, so the estimate is
+  ``floor(sum c[t] T[x] + 1/2)`` in carrier units. The built-in weights are 16384 (one), 10923 and
   5461 (two thirds and one third).
 
 Target window turn
@@ -90,48 +89,39 @@ Target window turn
   in the ISI-free region (before the placement, after a warm wake, on a clamped move), so the
   estimator interpolates as if the window were at fine timing's target instead. At the
   accepted ``seq_all_sym_start`` the estimator takes ``tau = ft_ce_target_pos - w_l`` (signed,
-  modulo 2^16), or 0 while ``ft_ce_target_valid`` is low.
+  modulo 2^16), or 0 while ``ft_ce_target_valid`` is low. Turning the grid by
+  ``e^{+j 2 pi k tau / N}`` before the interpolation and the estimate back after it gives, with
+  ``phi = 2 pi tau / N``, these weights in the linear and hold modes:
 
-  Every mode takes the same turn (``msh_ce_wiener_turn``). With ``phi = 2 pi tau / N``, grid
-  value ``g`` is turned by ``e^{+j 3g phi}`` before the interpolation and the estimate of
-  carrier ``k`` by ``e^{-j k phi}`` after it, so the estimate is
-  ``e^{-j k phi} sum c[t] T'[x]`` with ``T'[g] = e^{+j 3g phi} T[g]`` and the real coefficients
-  above. ``k`` and ``3g`` count from the lowest carrier of the symbol. The built-in sets then
-  give:
-
-  * hold, and every carrier above the top grid position: ``e^{-j r phi} T[g]``
+  * hold, and linear above the top grid position: ``e^{-j r phi} T[g]``
   * linear: ``(3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1]``
 
-  Turning the values rather than the weights keeps every coefficient real, so eight
-  coefficients fill the sixteen products of a carrier in every mode, and no mode needs weights
-  formed per symbol.
+  The weights are formed once per symbol. One ``msh_sincos`` gives the Q15 sine and cosine ``x``
+  of ``phi`` and ``2 phi``, and each weight is ``floor((x c + 2^14) / 2^15)`` for ``c`` = 16384,
+  10923 or 5461, which is exactly the built-in weight for ``tau = 0``. Taps 3 and 4 take the real
+  parts of the two weights. Lanes 0 and 1, which these modes do not use, take the imaginary parts
+  ``w_i``: ``-w_i`` times the Q part of ``T[g]`` or ``T[g+1]`` in the I clock and ``+w_i`` times
+  the I part in the Q clock.
 
-  Both turns take the Q15 sine and cosine of ``msh_sincos`` (the cosine of 0 is 32767) and a
-  complex multiply whose result is rounded half up and saturated to ``CE_W`` bits. The grid
-  value's four products are registered, and their rounded sums go straight into the grid
-  buffer. The weighted sum enters the turn back with ``TURN_FRAC_W`` = 2 fraction bits (rounded
-  half up, saturated to the ``CE_W`` range), so the estimate is rounded to whole LSBs once,
-  after the turn back. With ``phi`` other than 0 it also carries the rounding of the turned grid
-  values. In the linear mode of ``window_positions`` the estimate error against the model is
-  0.65 to 0.69 LSB RMS and at most 2.07 LSB at the four turned positions, against 0.59 LSB and
-  1.59 LSB unturned at 8 samples, and the MER follows the model within 0.01 dB.
-
-  The phases are accumulated. ``3g phi`` starts at 0 for grid position 0 and gains ``3 phi`` at
-  each grid carrier as it enters the pilot path, and it waits in a table of four entries by
-  grid index, tagged with the grid index and epoch, until the grid value comes out 16 clocks
-  later. ``-k phi`` starts at 0 for carrier 0 and loses ``phi`` at each delayed carrier as it
-  enters the interpolator, and runs beside the carrier, so its sine and cosine are ready in the
-  clock the sum is. The sums are exact modulo one turn because both streams ascend by one from
-  0 in every symbol. Grid positions count from the symbol's first carrier, and a drain passes
-  every carrier of the delayed symbol or, in a drain without one, none. After an invalidate the
-  carriers still in the pipeline are a run that ends early, and the next symbol starts again
-  from 0. The bound checker asserts the order of both streams (``a_turn_grid_ascending``,
-  ``a_turn_carrier_ascending``), that every grid value finds its own phase in the table
-  (``a_grid_turn_ready``) and that each estimate meets its phase (``a_estimate_turn_aligned``).
-
-  The estimate turn (``msh_cmul``) adds 3 clocks to the estimator's latency, with the carrier
-  and its side data delayed alongside. With ``phi = 0`` both turns pass their values unchanged,
-  so a window at the target gives exactly the estimate without a turn.
+  The Wiener mode takes the same reference another way, because its eight real coefficients
+  already fill the sixteen products of a carrier. The estimate of carrier ``k`` is
+  ``e^{-j k phi} sum c[t] T'[x]`` with ``T'[g] = e^{+j 3g phi} T[g]``, where ``k`` and ``3g``
+  count from the lowest carrier of the symbol (``msh_ce_wiener_turn``), and a carrier above the
+  top grid position holds ``T'[g]`` with weight one. Both turns take the Q15 sine and cosine of
+  ``msh_sincos`` (the cosine of 0 is 32767) and a complex multiply whose result is rounded half
+  up and saturated to ``CE_W`` bits. The weighted sum enters the turn back
+  with ``TURN_FRAC_W`` = 2 fraction bits (rounded half up, saturated to the ``CE_W`` range), so
+  the estimate is rounded once, after the turn. The phase ``3g phi`` is formed when carrier
+  ``3g`` enters the pilot path and waits in a table of four entries by grid index, tagged with
+  the grid index and epoch, until the grid value comes out 16 clocks later. The grid value's four
+  products are registered, and their rounded sums go straight into the grid buffer. The phase
+  ``-k phi`` runs beside the carrier through the interpolator, so its sine and cosine are ready
+  in the clock the sum is, and the estimate turn (``msh_cmul``) adds 3 clocks to the
+  estimator's latency in every mode, with the carrier and its side data delayed alongside. With
+  ``phi = 0`` or outside the Wiener mode both turns pass their values unchanged, so a window at
+  the target gives exactly the estimate without a turn. The bound checker asserts that every
+  grid value finds its own phase in the table (``a_grid_turn_ready``) and that each estimate
+  meets its phase (``a_estimate_turn_aligned``).
 
   We refer the turn to the target and not to the middle of the delay profile. The middle leaves
   the least interpolation error, but on the 0 dB echo of ``t2k_echo90_g32`` it gave a pooled MER
@@ -444,7 +434,7 @@ MER at every first-path position against     0.5 dB below    0.02 dB    ``window
 the model at the same position               the model       below      ``window_positions_fixed``
                                                                         (urban, 25 dB)
 MER at every first-path position, with the   0.5 dB below    0.13 dB    ``window_positions``
-target window at the reference margin,       the model       below      linear at 311 samples
+target window at the reference margin,       the model       below      linear at 59 samples
 against the model with the first path at
 8 samples
 data carriers of an MER comparison at the    1 in 5,000      0 of       ``window_positions``;
@@ -462,7 +452,7 @@ Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener
 edges (9 carriers each side)
 Wiener estimate MSE against the true         model + 0.1 dB  +0.02 dB   ``wiener_rural``
 channel
-estimate with the target window turn         3 LSB           2.23 LSB   ``target_window``
+estimate with the target window turn         3 LSB           1.99 LSB   ``target_window``
 against the model
 linear estimate MSE against the true         below the same  -28.7 dB,  ``target_window``
 channel with the target window turn          case without    -26.2 dB
@@ -560,10 +550,10 @@ path  interp design    model     estimate  result  design    model     estimate 
              MER       MER       error             MER       MER       error
 ===== ====== ========= ========= ========= ======= ========= ========= ========= =======
 8     linear 19.38 dB  19.38 dB  1.59 LSB  pass    19.38 dB  19.38 dB  1.59 LSB  pass
-59    linear 19.26 dB  19.27 dB  2.07 LSB  pass    18.31 dB  18.32 dB  1.59 LSB  pass
-155   linear 19.26 dB  19.26 dB  2.07 LSB  pass    10.03 dB  10.04 dB  1.59 LSB  pass
-311   linear 19.25 dB  19.25 dB  2.07 LSB  pass    -6.14 dB  -6.13 dB  1.55 LSB  pass
-458   linear 19.29 dB  19.29 dB  2.07 LSB  pass    -5.64 dB  -5.65 dB  1.50 LSB  pass
+59    linear 19.26 dB  19.27 dB  1.58 LSB  pass    18.31 dB  18.32 dB  1.59 LSB  pass
+155   linear 19.25 dB  19.26 dB  1.63 LSB  pass    10.03 dB  10.04 dB  1.59 LSB  pass
+311   linear 19.25 dB  19.25 dB  1.47 LSB  pass    -6.14 dB  -6.13 dB  1.55 LSB  pass
+458   linear 19.29 dB  19.29 dB  1.55 LSB  pass    -5.64 dB  -5.65 dB  1.50 LSB  pass
 8     Wiener 19.83 dB  19.83 dB  1.48 LSB  pass    19.83 dB  19.83 dB  1.48 LSB  pass
 59    Wiener 19.78 dB  19.78 dB  1.85 LSB  pass    16.84 dB  16.86 dB  1.52 LSB  pass
 155   Wiener 19.72 dB  19.72 dB  1.63 LSB  pass    -16.93 dB -16.94 dB 1.52 LSB  fails
@@ -573,7 +563,7 @@ path  interp design    model     estimate  result  design    model     estimate 
 
 With the target window the design keeps its MER at every position, within 0.13 dB of the first
 path at 8 samples in both modes, because the turn takes the delay out of the grid values before
-they are weighted. It follows the model within 0.01 dB and 2.07 LSB, and no carrier reaches the
+they are weighted. It follows the model within 0.01 dB and 1.85 LSB, and no carrier reaches the
 output limit.
 
 Without the target window the design follows the model at every position, and both lose MER as

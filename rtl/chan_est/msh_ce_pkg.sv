@@ -36,7 +36,7 @@ package msh_ce_pkg;
   localparam int GRID_BUFFER = 16;
   localparam int GRID_BUFFER_W = $clog2(GRID_BUFFER);
 
-  // Fraction bits of an estimate kept into its turn back
+  // Fraction bits of a Wiener estimate kept into its turn back
   localparam int TURN_FRAC_W = 2;
 
   // Wiener map layout: sets 0 to 2 by phase, then nine edge cases (3 to 11) by distance from the

@@ -1,9 +1,9 @@
-// Target window turn of the frequency interpolation, in every mode. Grid value g is turned by
-// e^{+j 3g phi} on its way into the grid buffer and the estimate of carrier k by e^{-j k phi} on
-// its way out. Both phases are accumulated over their ascending streams, restarting at index 0.
-// The grid phases are formed when the grid carriers enter the pilot path and wait in a small table
-// by grid index, and a carrier's phase runs beside it through the interpolator. With phi = 0 every
-// value passes unchanged, at the same latency.
+// Target window turn of the Wiener mode. Grid value g is turned by e^{+j 3g phi} on its way into
+// the grid buffer and the estimate of carrier k by e^{-j k phi} on its way out. Both phases are
+// accumulated over their ascending streams, restarting at index 0. The grid phases are formed when
+// the grid carriers enter the pilot path and wait in a small table by grid index, and a carrier's
+// phase runs beside it through the interpolator. With the turn off every value passes unchanged,
+// at the same latency.
 
 module msh_ce_wiener_turn
   import msh_pkg::*;
@@ -13,6 +13,7 @@ module msh_ce_wiener_turn
     input  logic                                  rst_n,
     // per symbol
     input  logic                                  phase_load,
+    input  logic                                  phase_enable,
     input  logic           [         PHASE_W-1:0] phase_step,
     // grid positions entering the pilot path
     input  logic                                  ahead_valid,
@@ -122,7 +123,7 @@ module msh_ce_wiener_turn
       step_negated_q <= '0;
       grid_step_q    <= '0;
     end else if (phase_load) begin
-      active_q       <= phase_step != '0;
+      active_q       <= phase_enable && (phase_step != '0);
       step_negated_q <= -phase_step;
       grid_step_q    <= (phase_step << 1) + phase_step;
     end

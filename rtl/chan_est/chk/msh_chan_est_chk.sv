@@ -257,8 +257,8 @@ module msh_chan_est_chk
   a_wiener_cache_filled :
   assert property (@(posedge clk) disable iff (!rst_n) wiener_use |-> wiener_filled);
 
-  // The turn phase of a symbol is loaded before its first delayed carrier. Carriers of a symbol
-  // cut by an invalidate may still be in the pipeline at the next start, unsent.
+  // The centring weights of a symbol are formed before its first delayed carrier. Carriers of a
+  // symbol cut by an invalidate may still be in the pipeline at the next start, unsent.
   a_turn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) interp_carrier |-> turn_ready);
 
