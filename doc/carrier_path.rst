@@ -111,9 +111,13 @@ Target window turn
   ``msh_sincos`` (the cosine of 0 is 32767) and a complex multiply whose result is rounded half
   up and saturated to ``CE_W`` bits. The weighted sum enters the turn back
   with ``TURN_FRAC_W`` = 2 fraction bits (rounded half up, saturated to the ``CE_W`` range), so
-  the estimate is rounded once, after the turn. The phase ``3g phi`` is formed when carrier
-  ``3g`` enters the pilot path and waits in a table of four entries by grid index, tagged with
-  the grid index and epoch, until the grid value comes out 16 clocks later. The grid value's four
+  the estimate is rounded once, after the turn. The phases are accumulated. ``3g phi`` starts at
+  0 for grid position 0 and gains ``3 phi`` at each grid carrier as it enters the pilot path, and
+  it waits in a table of four entries by grid index, tagged with the grid index and epoch, until
+  the grid value comes out 16 clocks later. ``-k phi`` starts at 0 for carrier 0 and loses
+  ``phi`` at each delayed carrier as it enters the interpolator. The sums are exact modulo one
+  turn because both streams ascend by one from 0 in every symbol, which the bound checker
+  asserts (``a_turn_grid_ascending``, ``a_turn_carrier_ascending``). The grid value's four
   products are registered, and their rounded sums go straight into the grid buffer. The phase
   ``-k phi`` runs beside the carrier through the interpolator, so its sine and cosine are ready
   in the clock the sum is, and the estimate turn (``msh_cmul``) adds 3 clocks to the
