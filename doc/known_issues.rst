@@ -233,14 +233,6 @@ Weaknesses
   values for the gains not yet written, which the checker's ``a_held_gain_refilled`` would report.
   The tracking unit sends one step a symbol, thousands of clocks before the next load, so the top
   level cannot do this (reasoning), and no test drives it.
-* The single target window turn (``carrier_path.rst``) rounds the turned grid values to
-  ``CE_W`` bits before the linear and hold weights, where the complex weights of the earlier
-  design took the turn into the weights and rounded once. At the turned positions of
-  ``window_positions`` the linear estimate's largest error against the model rose from 1.47 to
-  1.63 LSB to 2.07 LSB (the unit bound is 3 LSB) with MER unchanged within 0.01 dB, and the
-  design-only saturation count of ``t4k_cold_m20_m50_s5`` from 81 to 94. Keeping
-  ``TURN_FRAC_W`` fraction bits in the grid buffer would remove the extra rounding at the cost of
-  two bits in the buffer and the tap multipliers; it has not been tried.
 * ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10 put the
   Wiener estimate's error 0.5 to 0.6 dB above the model's, beyond the unit check's 0.1 dB, with
   and without the target window turn, so the 10-bit rounding and not the turn causes it.
