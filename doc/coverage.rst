@@ -271,7 +271,7 @@ long list. Of the runs that moved, only ``t2k_g32_ra`` and ``t2k_sleep_before_lo
 that no quick run reaches (the FFT controller's branch in the table), so ``t2k_g32_ra`` stays in
 the quick list.
 
-The release run of ``make coverage`` on the final RTL (the suites, both top-level lists and the
+The last whole run of ``make coverage`` (the suites, both top-level lists and the
 other builds' points) gave every unit at least 93.7% of its lines (``carrier_seq``) and 95.9% of
 its branches (``chan_est``), 98.2% and 98.4% overall, and hit 190 of the 191 cover points. The
 one missed was ``c_event_search_fail``: the integer search had failed only by chance in
@@ -280,4 +280,7 @@ quick run ``t2k_search_fail`` sets the offset beyond the search range, so the se
 every pair and acquisition restarts. Its first run, made alone with counters into the data of the long
 lists and merged by ``make coverage-report``, counted 9 search failures and no TPS lock, and the
 report then hit all 191 cover points with the same unit figures. ``make coverage`` has not been
-run whole again with it.
+run whole again with it. Those figures are of an earlier RTL (commit 1dde032). The current RTL
+(commit 1e7fc56) changes the estimator's held-gain refill and clean flags, the
+Wiener turn's accumulated phases and the CORDIC's micro-rotation, and ``make coverage`` has not
+been run whole on it.

@@ -2,10 +2,9 @@ Known issues
 ============
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
-design, each with its reason. Release 1.0 has every feature built and misses no target of the
-requirements. Two tests fail the saturated-carrier count of the MER rule (``interface.rst``,
-Saturated carriers) after two attempts at each, and the release lists them here with their best
-figures.
+design, each with its reason. Every feature is built and no target of the requirements is
+missed. Two tests fail the saturated-carrier count of the MER rule (``interface.rst``, Saturated
+carriers) after two attempts at each, and they are listed here with their best figures.
 
 Failing tests
 -------------
@@ -34,23 +33,21 @@ Failing tests
        the case stays in the suite as it is.
    * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
      - The test passed before the saturation rule and fails under it. At 15 dB on the rural
-       channel the design alone saturates 94 of the 270,811 data carriers that its per-symbol
-       check compares, where one in 5,000 allows 54.2. The model alone saturates 112, and both
-       saturate 314. The pooled MER is -3.41 dB against the model's -3.42 dB, and the worst
-       symbol is 0.33 dB short of the model's. Every carrier that the design alone saturates lies
+       channel the design alone saturates 81 of the 270,811 data carriers that its per-symbol
+       check compares, where one in 5,000 allows 54.2. The model alone saturates 96, and both
+       saturate 330. The pooled MER is -3.44 dB against the model's -3.45 dB, and the worst
+       symbol is 0.28 dB short of the model's. Every carrier that the design alone saturates lies
        between carriers 1,500 and 2,500, the channel's deepest static fade, and the model's larger
        of I and Q there is at least 4.5 and mostly 13 to 16, so the two receivers' values sit
-       either side of the limit of 16 on a carrier whose estimate is a few LSB. The design's
-       estimator rounds the turned grid values once more than the earlier design (Weaknesses,
-       the single target window turn), which gave 81 on the same stimulus (commit 8636cb9). The first attempt was the analysis of the
-       earlier release, which found no fault. The second was finer rounding: a build with
-       ``CE_W`` of 14 and the default build's other options, outside the lists, passed this run
-       with 50 of 54.2, but failed the quick run ``t4k_cold_g32_sp0`` (10.82 dB against 11.46 dB
-       over four symbols at 25 dB, where one faded carrier that the 12-bit build saturates enters
-       the pool), and its synthesis missed the clock before repair on six ends (worst -0.287 ns).
-       The default therefore stays at 12 bits, and 81 is the best figure of the default build.
-       Other cold starts stay within the count. The counts are from ``make test-top-long`` on the
-       release's final RTL.
+       either side of the limit of 16 on carriers whose estimates are a few LSB. The first
+       attempt was the analysis of the earlier release, which found no fault. The second was
+       finer rounding: a build with ``CE_W`` of 14 and the default build's other options,
+       outside the lists, passed this run with 50 of 54.2, but failed the quick run
+       ``t4k_cold_g32_sp0`` (10.82 dB against 11.46 dB over four symbols at 25 dB, where one
+       faded carrier that the 12-bit build saturates enters the pool), and its synthesis missed
+       the clock before repair on six ends (worst -0.287 ns). The default therefore stays at
+       12 bits, and 81 is the best figure of the default build. Every other cold start stays
+       within the count. The counts are from ``make test-top-long`` on commit 1e7fc56.
 
 Features not yet built
 ----------------------
@@ -60,6 +57,11 @@ Every feature of the requirements is built.
 Weaknesses
 ----------
 
+* ``make coverage`` has not been run whole on the current RTL (commit 1e7fc56). Its last whole
+  run is on commit 1dde032 (``coverage.rst``), and the RTL has changed since in the estimator's
+  held-gain refill and clean flags, the Wiener turn's accumulated phases and the CORDIC's
+  micro-rotation. A run started with this candidate's other release runs was stopped unfinished
+  for time.
 * Two mutants of ``dv/mutants/mutants.csv`` survive and are waived, each with its reason in the
   table. Row 2 changes only the area estimate that picks a macro tiling in ``msh_ram_sp``, and
   every tiling is the same single-port RAM, so no test can tell them apart. Row 52 narrows a cast
