@@ -17,12 +17,8 @@ import tempfile
 
 import numpy as np
 
-# Subfields of msh_axis_data_t and msh_axis_user_t (low bit, width), as doc/interface.rst lays them
-DATA_FIELDS = (("re", 0, 16), ("im", 16, 16), ("csi", 32, 8), ("index", 40, 13),
-               ("scattered", 53, 1), ("continual", 54, 1), ("tps", 55, 1), ("truncated", 56, 1),
-               ("tag_valid", 57, 1), ("reserved", 58, 6))
-USER_FIELDS = (("sym_in_frame", 0, 7), ("frame", 7, 2), ("count", 9, 9), ("reserved", 18, 6))
-SEGMENT_FLAG = 0x100
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from model import beat  # noqa: E402
 
 # Harness lines with a clock stamp, and its closing line; the rest of a log is the simulator's
 HARNESS_LINE = re.compile(r"^(FAIL )?@\d+: |^harness: ")
@@ -37,18 +33,19 @@ def read_records(path):
 def record_fields(record):
     """Named fields of one record, in the order a difference is reported."""
     clock, data, word = (int(value) for value in record)
-    flags = word >> 32
-    user = word & 0xFFFFFFFF
-    fields = {"record": "segment marker" if flags & SEGMENT_FLAG else "beat", "clock": clock}
-    if flags & SEGMENT_FLAG:
+    flags = word >> beat.RECORD_FLAGS_LOW
+    user = word & beat.RECORD_USER_MASK
+    segment = flags & beat.SEGMENT_FLAG
+    fields = {"record": "segment marker" if segment else "beat", "clock": clock}
+    if segment:
         fields["segment kind"] = flags & 0xFF
         return fields
-    fields["tlast"] = flags & 1
-    fields["other flags"] = flags & ~1
-    for name, low, width in DATA_FIELDS:
-        fields["tdata." + name] = (data >> low) & ((1 << width) - 1)
-    for name, low, width in USER_FIELDS:
-        fields["tuser." + name] = (user >> low) & ((1 << width) - 1)
+    fields["tlast"] = flags & beat.LAST_FLAG
+    fields["other flags"] = flags & ~beat.LAST_FLAG
+    for name, low, width in beat.DATA_FIELDS:
+        fields["tdata." + name] = beat.extract(data, low, width)
+    for name, low, width in beat.USER_FIELDS:
+        fields["tuser." + name] = beat.extract(user, low, width)
     return fields
 
 
@@ -68,17 +65,18 @@ def compare_beats(rtl_path, net_path):
     lines = [f"beats: {count} of {max(len(rtl), len(net))} records differ (RTL {len(rtl)}, "
              f"netlist {len(net)})"]
     first = int(differing[0]) if len(differing) else common
-    beat = sum(1 for r in rtl[:first] if not (int(r[2]) >> 32) & SEGMENT_FLAG)
+    ordinal = sum(1 for r in rtl[:first]
+                  if not (int(r[2]) >> beat.RECORD_FLAGS_LOW) & beat.SEGMENT_FLAG)
     if first >= common:
         longer, name = (rtl, "RTL") if len(rtl) > len(net) else (net, "netlist")
         extra = record_fields(longer[first])
-        lines.append(f"beats: first difference at record {first} (beat {beat}): only the {name} "
+        lines.append(f"beats: first difference at record {first} (beat {ordinal}): only the {name} "
                      f"run has it, a {extra['record']} at clock {extra['clock']}")
         return lines
     a, b = record_fields(rtl[first]), record_fields(net[first])
     for name in dict.fromkeys(list(a) + list(b)):
         if a.get(name) != b.get(name):
-            lines.append(f"beats: first difference at record {first} (beat {beat}), clock "
+            lines.append(f"beats: first difference at record {first} (beat {ordinal}), clock "
                          f"{a['clock']}: {name} RTL {fmt(name, a)} netlist {fmt(name, b)}")
             break
     for name, records in (("RTL    ", rtl), ("netlist", net)):
@@ -150,14 +148,16 @@ def alter(src, dst, kind):
         f.write(text)
     beats = os.path.join(dst, "beats.bin")
     records = read_records(beats).copy()
-    beat_records = np.flatnonzero((records[:, 2] >> np.uint64(32)) & np.uint64(SEGMENT_FLAG) == 0)
+    flags = records[:, 2] >> np.uint64(beat.RECORD_FLAGS_LOW)
+    beat_records = np.flatnonzero(flags & np.uint64(beat.SEGMENT_FLAG) == 0)
     middle = int(beat_records[len(beat_records) // 2])
     if kind == "tdata bit":
-        records[middle][1] ^= np.uint64(1 << 33)
+        # bit 1 of csi
+        records[middle][1] ^= np.uint64(1 << (beat.DATA["csi"][0] + 1))
     elif kind == "clock stamp":
         records[middle][0] += np.uint64(1)
     elif kind == "tlast":
-        records[middle][2] ^= np.uint64(1 << 32)
+        records[middle][2] ^= np.uint64(beat.LAST_FLAG << beat.RECORD_FLAGS_LOW)
     elif kind == "dropped beat":
         records = np.delete(records, middle, axis=0)
     elif kind == "harness note":

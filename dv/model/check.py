@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, check_tracking, mer as mer_pool
+from . import beat, channel, check_tracking, mer as mer_pool
 from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS,
                      SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME, Geometry)
 
@@ -52,34 +52,32 @@ def read_beats(path):
     symbols, current, segment = [], [], 0
     start_cycle = 0
     for cycle, data, word in raw:
-        flags = int(word >> np.uint64(32))
-        user = int(word & np.uint64(0xFFFFFFFF))
-        if flags & 0x100:
+        flags = int(word >> np.uint64(beat.RECORD_FLAGS_LOW))
+        user = int(word & np.uint64(beat.RECORD_USER_MASK))
+        if flags & beat.SEGMENT_FLAG:
             segment += 1
             current = []
             continue
         if not current:
             start_cycle = int(cycle)
         current.append(int(data))
-        if flags & 1:
+        if flags & beat.LAST_FLAG:
             array = np.array(current, dtype=np.uint64)
-            truncated = bool((int(current[-1]) >> 56) & 1)
+            truncated = bool(beat.data_field(current[-1], "truncated"))
             symbols.append(Received(segment, start_cycle, array, user, truncated))
             current = []
     return symbols
 
 
 def decode(data: np.ndarray):
-    re = (data & np.uint64(0xFFFF)).astype(np.int64)
-    im = ((data >> np.uint64(16)) & np.uint64(0xFFFF)).astype(np.int64)
-    re = np.where(re >= 32768, re - 65536, re)
-    im = np.where(im >= 32768, im - 65536, im)
+    re = beat.data_field(data, "re", signed=True)
+    im = beat.data_field(data, "im", signed=True)
     z = (re + 1j * im) / 2.0 ** OUT_FRAC_BITS
-    csi = ((data >> np.uint64(32)) & np.uint64(0xFF)).astype(np.int64)
-    scattered = ((data >> np.uint64(53)) & np.uint64(1)).astype(bool)
-    continual = ((data >> np.uint64(54)) & np.uint64(1)).astype(bool)
-    tps_flag = ((data >> np.uint64(55)) & np.uint64(1)).astype(bool)
-    tag_valid = bool((int(data[0]) >> 57) & 1)
+    csi = beat.data_field(data, "csi")
+    scattered = beat.data_field(data, "scattered").astype(bool)
+    continual = beat.data_field(data, "continual").astype(bool)
+    tps_flag = beat.data_field(data, "tps").astype(bool)
+    tag_valid = bool(beat.data_field(data[0], "tag_valid"))
     return z, csi, scattered, continual, tps_flag, tag_valid
 
 
@@ -270,13 +268,14 @@ def check_run(outdir: str, config: dict) -> Outcome:
     named = [identify(d[0], ref) for d in decoded]
     for s, (j, _) in zip(complete, named):
         if j >= 0:
-            offset = ((s.user >> 9) - int(positions[j])) % SYMBOL_COUNT_MODULO
-            count_offset.setdefault(s.segment, offset)
+            count = beat.user_field(s.user, "count")
+            count_offset.setdefault(s.segment, (count - int(positions[j])) % SYMBOL_COUNT_MODULO)
     for s, d, (j, score) in zip(complete, decoded, named):
         z, csi, scattered, continual, tps_flag, tag_valid = d
+        count = beat.user_field(s.user, "count")
         if j < 0:
             if s.segment in count_offset:
-                position = ((s.user >> 9) - count_offset[s.segment]) % SYMBOL_COUNT_MODULO
+                position = (count - count_offset[s.segment]) % SYMBOL_COUNT_MODULO
                 matches = np.flatnonzero(positions == position)
                 if matches.size:
                     j = int(matches[0])
@@ -295,13 +294,13 @@ def check_run(outdir: str, config: dict) -> Outcome:
         if not np.array_equal(tps_flag, ref["tps_carrier"]):
             out.fail(f"symbol {j}: TPS flags differ")
         if tag_valid:
-            sym_in_frame, frame = s.user & 0x7F, (s.user >> 7) & 3
+            sym_in_frame = beat.user_field(s.user, "sym_in_frame")
+            frame = beat.user_field(s.user, "frame")
             sent_frame, sent_symbol = divmod(position, SYMBOLS_PER_FRAME)
             if sym_in_frame != sent_symbol or frame != sent_frame:
                 out.fail(f"symbol {j}: tag frame {frame} symbol {sym_in_frame}, transmitted "
                          f"frame {position // SYMBOLS_PER_FRAME} symbol "
                          f"{position % SYMBOLS_PER_FRAME}")
-        count = (s.user >> 9) & 0x1FF
         offset = (count - position) % SYMBOL_COUNT_MODULO
         if count_offset.setdefault(s.segment, offset) != offset:
             out.fail(f"symbol {j}: count {count} breaks the count-to-symbol relation of its run")

@@ -7,7 +7,7 @@ import re
 
 import numpy as np
 
-from . import channel, check, mer
+from . import beat, channel, check, mer
 from .bursts import Timeline
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, SYMBOL_COUNT_MODULO, Geometry
 
@@ -135,7 +135,7 @@ def mer_over(symbols, ref):
 
 def count_offset(symbol, ref):
     _, j, user, _, _ = symbol
-    return ((user >> 9) - int(ref["positions"][j])) % SYMBOL_COUNT_MODULO
+    return (beat.user_field(user, "count") - int(ref["positions"][j])) % SYMBOL_COUNT_MODULO
 
 
 def check_bursts(outdir, config, out):

@@ -3,7 +3,7 @@ loop settling, every output symbol against its reference, and the MER pool aroun
 
 import numpy as np
 
-from . import channel, mer
+from . import beat, channel, mer
 from .params import ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, Geometry
 
 REVERSAL_SYMBOLS = 8  # no move back within this many symbols of a move the other way
@@ -270,7 +270,7 @@ def symbol_errors(z, ref, j, config, usable=None):
 
 def all_invalid(data):
     """An output symbol sent with its estimate marked invalid: zero I/Q and CSI on every beat."""
-    return data.size > 0 and not np.any(data & np.uint64(0xFF_FFFF_FFFF))
+    return data.size > 0 and not np.any(data & np.uint64(beat.data_mask("re", "im", "csi")))
 
 
 def missing_counts(counts, modulo):
@@ -287,7 +287,7 @@ def report_invalid_and_dropped(symbols, out):
     from .params import SYMBOL_COUNT_MODULO
     invalid, dropped, segments = [], [], {}
     for s in symbols:
-        count = (s.user >> 9) & 0x1FF
+        count = beat.user_field(s.user, "count")
         segments.setdefault(s.segment, []).append(count)
         if not s.truncated and all_invalid(s.data):
             invalid.append(count)
