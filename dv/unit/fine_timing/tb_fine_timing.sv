@@ -10,6 +10,14 @@ module tb_fine_timing;
   localparam int WATCHDOG = 100000;
   localparam int RESET_CLOCKS = 3;
 
+  // Edge a drop command counts from
+  typedef enum {
+    DROP_NONE,
+    DROP_LOAD,
+    DROP_READY,
+    DROP_BOUNDARY
+  } drop_anchor_e;
+
   logic                             clk;
   logic                             rst_n;
   msh_cfg_t                         cfg;
@@ -20,7 +28,6 @@ module tb_fine_timing;
   logic                             ce_fft_done;
   logic                             ce_invalidate;
   logic                             drop_q;
-  logic                             drop_sweep_q;
   logic                             fft_ft_ready;
   logic            [ WIN_POS_W-1:0] fft_ft_win_pos;
   logic            [ BFP_EXP_W-1:0] fft_ft_exponent;
@@ -79,15 +86,15 @@ module tb_fine_timing;
   );
 
   // The unit's own drop reaches its grid count through the OR of the top
-  assign ce_invalidate = drop_q || drop_sweep_q || ft_ce_invalidate;
+  assign ce_invalidate = drop_q || ft_ce_invalidate;
 
   initial clk = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
 
   // CIR store and the read pipeline of FFT_CIR_LATENCY clocks
-  msh_fft_word_t                       cir_memory        [         MAX_BINS];
+  msh_fft_word_t                       cir_memory     [         MAX_BINS];
   logic          [FFT_CIR_LATENCY-2:0] read_pipe;
-  msh_fft_word_t                       data_pipe         [FFT_CIR_LATENCY-1];
+  msh_fft_word_t                       data_pipe      [FFT_CIR_LATENCY-1];
   int                                  cir_bins;
   int                                  reads;
   int                                  dones;
@@ -96,7 +103,6 @@ module tb_fine_timing;
   logic          [      WIN_POS_W-1:0] window_pos;
   logic                                released_q;
   int                                  since_ready;
-  logic                                drop_late;
   logic                                deciding;
   logic                                target_valid_q;
   logic          [      WIN_POS_W-1:0] target_pos_q;
@@ -105,10 +111,8 @@ module tb_fine_timing;
   int                                  cycle;
   int                                  drop_at_edge;
   bit                                  log_targets;
-  bit                                  cir_drop_armed;
-  int                                  cir_drop_offset;
-  bit                                  bound_drop_armed;
-  int                                  bound_drop_offset;
+  drop_anchor_e                        drop_anchor;
+  int                                  drop_offset;
   int                                  drop_edge;
   int                                  ready_edge;
   int                                  boundary_edge;
@@ -116,16 +120,35 @@ module tb_fine_timing;
   // Clock count: read after an edge, it is the number of that edge
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Drop placed at an exact clock: ce_invalidate is high at the edge numbered drop_at_edge
-  always @(posedge clk) drop_sweep_q <= (cycle + 1 == drop_at_edge);
+  // Every drop of the testbench: drop_q rises at the edge numbered drop_at_edge, for one clock.
+  // It is updated at the falling edge, so that a command read at a rising edge can still place
+  // a drop at the next one without racing the clocked blocks.
+  always @(negedge clk) drop_q <= (cycle == drop_at_edge);
+
+  // Place the drop at an edge; false when that edge has passed or another drop is still to come
+  function automatic bit place_drop(input int at_edge);
+    if (at_edge <= cycle || drop_at_edge > cycle) return 1'b0;
+    drop_at_edge = at_edge;
+    return 1'b1;
+  endfunction
+
+  // Arm a drop that the next load, CIR or boundary places at an offset from its own edge
+  task automatic arm_drop(input drop_anchor_e anchor, input int offset);
+    if (drop_anchor != DROP_NONE) begin
+      $error("drop armed while another is armed");
+      errors++;
+    end
+    drop_anchor = anchor;
+    drop_offset = offset;
+  endtask
 
   // Edges of the placed drops, loads, CIRs and boundaries, into sim.log
   always @(posedge clk) begin
-    if (drop_sweep_q) drop_edge <= cycle;
+    if (drop_q) drop_edge <= cycle;
     if (fft_ft_ready) ready_edge <= cycle;
     if (win_all_boundary) boundary_edge <= cycle;
     if (log_targets) begin
-      if (drop_sweep_q) $display("edge %0d: drop", cycle);
+      if (drop_q) $display("edge %0d: drop", cycle);
       if (ce_fft_done) $display("edge %0d: load", cycle);
       if (fft_ft_ready) $display("edge %0d: ready", cycle);
       if (win_all_boundary) $display("edge %0d: boundary", cycle);
@@ -222,11 +245,10 @@ module tb_fine_timing;
     bit         take;
     msh_place_t taken;
     int         pulse_edge;
-    if (bound_drop_armed) begin
-      pulse_edge   = cycle + gap + (same_clock ? 1 : 2);
-      drop_at_edge = pulse_edge + bound_drop_offset;
-      if (drop_at_edge < cycle + 2) begin
-        $error("drop %0d clocks from the boundary pulse comes too early", bound_drop_offset);
+    if (drop_anchor == DROP_BOUNDARY) begin
+      pulse_edge = cycle + gap + (same_clock ? 1 : 2);
+      if (!place_drop(pulse_edge + drop_offset)) begin
+        $error("drop %0d clocks from the boundary pulse comes too early", drop_offset);
         errors++;
       end
     end
@@ -253,16 +275,15 @@ module tb_fine_timing;
     @(posedge clk);
     win_ft_move_ack  <= 1'b0;
     win_all_boundary <= 1'b0;
-    if (bound_drop_armed) begin
+    if (drop_anchor == DROP_BOUNDARY) begin
       while (cycle <= drop_at_edge + 1) @(posedge clk);
       @(posedge clk);
-      if (drop_edge - boundary_edge != bound_drop_offset) begin
+      if (drop_edge - boundary_edge != drop_offset) begin
         $error("drop at %0d clocks from the boundary pulse, placed for %0d",
-               drop_edge - boundary_edge, bound_drop_offset);
+               drop_edge - boundary_edge, drop_offset);
         errors++;
       end
-      drop_at_edge     = -1;
-      bound_drop_armed = 0;
+      drop_anchor = DROP_NONE;
     end
   endtask
 
@@ -295,27 +316,28 @@ module tb_fine_timing;
       cir_memory[index].re = FFT_W'(re);
       cir_memory[index].im = FFT_W'(im);
     end
-    // An armed drop counts from the edge that takes fft_ft_ready, 11 edges from here; the load
-    // is taken at ready - 4
-    if (cir_drop_armed) begin
-      drop_at_edge = cycle + 11 + cir_drop_offset;
-      if (no_wait || drop_at_edge < cycle + 2) begin
-        $error("drop %0d clocks from the CIR ready cannot be placed", cir_drop_offset);
+    // A drop armed on the CIR counts from the edge that takes fft_ft_ready, 11 edges from here,
+    // and one armed on the load from the load, 3 edges from here. The four clocks ahead of the
+    // load make room for the earliest offsets from the CIR ready, whose load is taken at ready - 4.
+    if (drop_anchor == DROP_READY) begin
+      if (no_wait || !place_drop(cycle + 11 + drop_offset)) begin
+        $error("drop %0d clocks from the CIR ready cannot be placed", drop_offset);
         errors++;
       end
       repeat (4) @(posedge clk);
+    end
+    if (drop_anchor == DROP_LOAD && (no_wait || !place_drop(cycle + 3 + drop_offset))) begin
+      $error("drop %0d clocks from the load cannot be placed", drop_offset);
+      errors++;
     end
     if (!no_wait) begin
       repeat (2) @(posedge clk);
       ce_fft_done <= 1'b1;
       @(posedge clk);
       ce_fft_done <= 1'b0;
-      drop_q <= drop_late;
-      @(posedge clk);
-      drop_q <= 1'b0;
-      repeat (2) @(posedge clk);
+      repeat (3) @(posedge clk);
     end
-    drop_late = 1'b0;
+    if (drop_anchor == DROP_LOAD) drop_anchor = DROP_NONE;
     deciding = 1'b1;
     reads = 0;
     dones = 0;
@@ -344,16 +366,15 @@ module tb_fine_timing;
     @(posedge clk);
 
     // Log the scan after the armed drop and its effect on the target window
-    if (cir_drop_armed) begin
+    if (drop_anchor == DROP_READY) begin
       while (cycle <= drop_at_edge + 2) @(posedge clk);
       repeat (4) @(posedge clk);
-      if (drop_edge - ready_edge != cir_drop_offset) begin
+      if (drop_edge - ready_edge != drop_offset) begin
         $error("drop at %0d clocks from the CIR ready, placed for %0d", drop_edge - ready_edge,
-               cir_drop_offset);
+               drop_offset);
         errors++;
       end
-      drop_at_edge   = -1;
-      cir_drop_armed = 0;
+      drop_anchor = DROP_NONE;
     end
     if (reads != 2 * cir_bins || dones != 1) begin
       $error("CIR took %0d reads and %0d done pulses, expected %0d and 1", reads, dones,
@@ -402,18 +423,14 @@ module tb_fine_timing;
     track_ft_warm = 1'b0;
     ce_fft_done = 1'b0;
     drop_q = 1'b0;
-    drop_sweep_q = 1'b0;
-    drop_late = 1'b0;
     cycle = 0;
     drop_at_edge = -1;
     drop_edge = -1;
     ready_edge = -1;
     boundary_edge = -1;
     log_targets = 0;
-    cir_drop_armed = 0;
-    cir_drop_offset = 0;
-    bound_drop_armed = 0;
-    bound_drop_offset = 0;
+    drop_anchor = DROP_NONE;
+    drop_offset = 0;
     deciding = 1'b0;
     fft_ft_ready = 1'b0;
     fft_ft_win_pos = '0;
@@ -443,21 +460,21 @@ module tb_fine_timing;
         void'($fscanf(fd, "%d", a));
         track_ft_warm <= a[0];
       end else if (command == "drop") begin
-        drop_q <= 1'b1;
+        if (!place_drop(cycle + 1)) begin
+          $error("drop at the next edge cannot be placed");
+          errors++;
+        end
         @(posedge clk);
-        drop_q <= 1'b0;
       end else if (command == "cirdrop") begin
         void'($fscanf(fd, "%d", a));
-        cir_drop_offset = a;
-        cir_drop_armed  = 1;
+        arm_drop(DROP_READY, a);
       end else if (command == "bounddrop") begin
         void'($fscanf(fd, "%d", a));
-        bound_drop_offset = a;
-        bound_drop_armed  = 1;
+        arm_drop(DROP_BOUNDARY, a);
       end else if (command == "targetlog") begin
         log_targets = 1;
       end else if (command == "droplate") begin
-        drop_late = 1'b1;
+        arm_drop(DROP_LOAD, 1);
       end else if (command == "enable") begin
         void'($fscanf(fd, "%d", a));
         ft_enable <= a[0];
