@@ -1542,6 +1542,115 @@ module tb_msh_regfile;
     quiet_stimulus();
   endtask
 
+
+  // An access whose setup or access phase falls in the first clock after a hardware reset
+  task automatic reset_then_access(bit access_first, bit write, int addr, bit [31:0] data);
+    @(negedge clk);
+    rst_n   <= 1'b0;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(negedge clk);
+    if (access_first) begin
+      psel   <= 1'b1;
+      pwrite <= write;
+      paddr  <= APB_ADDR_W'(addr);
+      pwdata <= data;
+      pstrb  <= write ? 4'hF : 4'h0;
+      @(negedge clk);
+      rst_n   <= 1'b1;
+      penable <= 1'b1;
+    end else begin
+      @(negedge clk);
+      rst_n  <= 1'b1;
+      psel   <= 1'b1;
+      pwrite <= write;
+      paddr  <= APB_ADDR_W'(addr);
+      pwdata <= data;
+      pstrb  <= write ? 4'hF : 4'h0;
+      @(negedge clk);
+      penable <= 1'b1;
+    end
+    do @(posedge clk); while (!pready);
+    last_rdata = prdata;
+    last_error = pslverr;
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Requests that meet on one clock: a swap in the boundary clock, a swap written again while
+  // pending in the boundary clock, an enable written over a set status bit, a map write right
+  // after the stop, and map accesses in the first clock after a reset
+  task automatic test_corners();
+    bit bank_before;
+    int index;
+    quiet_stimulus();
+    manual_boundary = 1'b1;
+    port_move_percent[PORT_WIENER] = 100;
+    @(negedge clk);
+    rx_stopped <= 1'b0;
+
+    write_register(A_CTRL, 32'h1);
+    read_register(A_CTRL);
+    bank_before = last_rdata[9];
+    write_boundary_same_clock(A_CTRL, 32'h101);
+    read_register(A_CTRL);
+    if (last_rdata[8] !== 1'b0) fail("swap written in the boundary clock seen pending");
+    if (last_rdata[9] === bank_before) fail("swap written in the boundary clock not taken");
+
+    bank_before = last_rdata[9];
+    write_register(A_CTRL, 32'h101);
+    write_boundary_same_clock(A_CTRL, 32'h101);
+    read_register(A_CTRL);
+    if (last_rdata[8] !== 1'b0) fail("second swap request left pending");
+    if (last_rdata[9] === bank_before) fail("pending swap not taken at the boundary");
+    idle(2);
+    read_register(A_CTRL);
+    if (last_rdata[9] === bank_before) fail("second swap request toggled the bank again");
+
+    write_register(A_IRQ_ENABLE, 32'h0);
+    write_register(A_IRQ_STATUS, 32'hFFFF);
+    @(negedge clk);
+    event_force = 16'h0008;
+    @(negedge clk);
+    event_force = '0;
+    idle(4);
+    if (irq !== 1'b0) fail("irq raised by a disabled bit");
+    write_register(A_IRQ_ENABLE, 32'h0008);
+    idle(2);
+    if (irq !== 1'b1) fail("irq not raised by the enable of a set bit");
+    write_register(A_IRQ_ENABLE, 32'h0);
+    write_register(A_IRQ_STATUS, 32'hFFFF);
+
+    back_to_back_percent = 100;
+    traffic_write(A_CTRL, 32'h0);
+    traffic_write(A_MAP_CP + 8, 32'h0155);
+    write_register(A_MAP_TPS + 8, 32'h0066);
+    expect_error(1'b0, "map write right after the stop");
+    back_to_back_percent = 35;
+
+    port_move_percent[PORT_WIENER] = 0;
+    for (int i = 0; i < 4; i++) begin
+      write_register(A_MAP_WIENER + 4 * i, random32());
+      write_register(A_MAP_CP + 4 * i, random32());
+    end
+    write_register(A_CTRL, 32'h100);
+    for (int round = 0; round < 8; round++) begin
+      index = round % 4;
+      case (round / 2)
+        0: reset_then_access(round % 2 == 1, 1'b0, A_MAP_CP + 4 * index, 32'h0);
+        1: reset_then_access(round % 2 == 1, 1'b0, A_MAP_WIENER_ACTIVE + 4 * index, 32'h0);
+        2: reset_then_access(round % 2 == 1, 1'b1, A_MAP_CP + 4 * index, random32());
+        default: reset_then_access(round % 2 == 1, 1'b1, A_MAP_WIENER + 4 * index, random32());
+      endcase
+      expect_error(1'b0, "map access in the first clock after reset");
+      read_register(A_MAP_CP + 4 * index);
+      read_register(A_MAP_WIENER + 4 * index);
+    end
+    manual_boundary = 1'b0;
+    quiet_stimulus();
+  endtask
+
   string test_name;
   int unsigned seed;
 
@@ -1599,6 +1708,10 @@ module tb_msh_regfile;
     if (test_name == "all" || test_name == "reset_traffic") begin
       $display("test reset_traffic at clock %0d", cycle);
       test_reset_in_traffic(12);
+    end
+    if (test_name == "all" || test_name == "corners") begin
+      $display("test corners at clock %0d", cycle);
+      test_corners();
     end
     if (test_name == "all" || test_name == "counters") begin
       $display("test counters at clock %0d", cycle);
