@@ -8,5 +8,3 @@ lint_off -rule TICKCOUNT -file "*/chk/*"
 // The core reset is the system reset gated by the stop flop, so the system reset also feeds
 // a synchronizer's data path
 lint_off -rule SYNCASYNCNET -file "*/msh_reset_sync.sv"
-// The tracking status also carries the loop integrators for retention, which no register shows
-lint_off -rule UNUSEDSIGNAL -file "*/msh_regfile_status.sv" -match "*'status'*"

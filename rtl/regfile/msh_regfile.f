@@ -1,3 +1,4 @@
+rtl/regfile/msh_regfile_pkg.sv
 rtl/regfile/msh_regfile_map.sv
 rtl/regfile/msh_regfile_cfg.sv
 rtl/regfile/msh_regfile_events.sv

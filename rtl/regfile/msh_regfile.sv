@@ -1,10 +1,7 @@
-// APB4 register file of the receiver.
-// We decode each transfer into the settings, events, status and map blocks. Registers complete in
-// the first access cycle and maps after a short fixed wait, and a refused transfer completes at
-// once with PSLVERR and changes nothing. PREADY stays low until the clock after reset ends. The
-// address, direction, data and strobes are registered in the setup cycle, so the access cycle
-// decodes from flops. An access phase that had no setup cycle out of reset is registered in its
-// first clock and completes one clock later.
+// APB4 register file of the receiver, with its settings, status, event counters and map memories.
+// Each transfer is registered in its setup cycle and decoded from those flops in the access cycle.
+// Registers answer in the first access cycle and maps after a short wait for their memory, and a
+// refused transfer answers at once with PSLVERR and changes nothing.
 module msh_regfile
   import msh_pkg::*;
 (
@@ -47,8 +44,8 @@ module msh_regfile
     // TPS carrier map
     input  logic        [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr,
     output logic        [     CAR_IDX_W-1:0]             map_seq_tps_data,
-    input  logic        [TPS_MAP_ADDR_W-1:0]             tps_map_tps_addr,
-    output logic        [     CAR_IDX_W-1:0]             map_tps_tps_data,
+    input  logic        [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr,
+    output logic        [     CAR_IDX_W-1:0]             map_track_tps_data,
     // Wiener coefficients
     input  logic        [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr,
     output logic        [        COEF_W-1:0]             map_ce_wiener_data,
@@ -188,8 +185,8 @@ module msh_regfile
       .map_track_cp_data  (map_track_cp_data),
       .seq_map_tps_addr   (seq_map_tps_addr),
       .map_seq_tps_data   (map_seq_tps_data),
-      .tps_map_tps_addr   (tps_map_tps_addr),
-      .map_tps_tps_data   (map_tps_tps_data),
+      .track_map_tps_addr (track_map_tps_addr),
+      .map_track_tps_data (map_track_tps_data),
       .ce_map_wiener_addr (ce_map_wiener_addr),
       .map_ce_wiener_data (map_ce_wiener_data),
       .map_rsmp_coef      (map_rsmp_coef)

@@ -4,6 +4,7 @@
 // forwarded into that apply. Settings beyond the build are refused before they reach either copy.
 module msh_regfile_cfg
   import msh_pkg::*;
+  import msh_regfile_pkg::*;
 (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -28,15 +29,6 @@ module msh_regfile_cfg
   localparam int CARRIERS_2K = 1705;
   localparam int CARRIERS_4K = 3409;
   localparam int CARRIERS_8K = 6817;
-
-  // CTRL and SLEEP bits
-  localparam int CTRL_RUN = 0;
-  localparam int CTRL_SOFT_RESET = 1;
-  localparam int CTRL_WIENER_SWAP = 8;
-  localparam int CTRL_WIENER_BANK = 9;
-  localparam int SLEEP_REQUEST = 0;
-  localparam int SLEEP_WAKE_REQUEST = 1;
-  localparam int SLEEP_WARM_START = 8;
 
   function automatic logic [CAR_IDX_W-1:0] carriers_reset(int count);
     return (count <= K_CAP) ? CAR_IDX_W'(count) : '0;
@@ -83,8 +75,18 @@ module msh_regfile_cfg
     return value;
   endfunction
 
-  function automatic logic list_beyond(logic [15:0] base, logic [15:0] length, int depth);
+  function automatic logic list_beyond(logic [APB_DATA_W-1:0] word, int depth);
+    logic [LIST_FIELD_W-1:0] base;
+    logic [LIST_FIELD_W-1:0] length;
+    base   = word[LIST_BASE_LSB+:LIST_FIELD_W];
+    length = word[LIST_LENGTH_LSB+:LIST_FIELD_W];
     return (32'(base) >= depth) || ((32'(base) + 32'(length)) > depth);
+  endfunction
+
+  // A mode beyond the build is never selected, and its count keeps the limit K_CAP with 0 allowed
+  function automatic logic carriers_refused(logic [CARRIERS_COUNT_W-1:0] count, msh_mode_e mode);
+    if (int'(mode) > MAX_MODE) return 32'(count) > K_CAP;
+    return count == '0 || 32'(count) > carriers_limit(int'(mode));
   endfunction
 
   localparam msh_cfg_t CFG_RESET = cfg_reset();
@@ -116,89 +118,103 @@ module msh_regfile_cfg
     decode_hit = 1'b1;
     case (apb_addr)
       REG_CTRL: begin
-        read_data[CTRL_RUN] = stage_q.run;
-        read_data[CTRL_SOFT_RESET] = soft_reset_q;
-        read_data[CTRL_WIENER_SWAP] = swap_pending_q;
-        read_data[CTRL_WIENER_BANK] = bank_q;
+        read_data[CTRL_RUN_LSB] = stage_q.run;
+        read_data[CTRL_SOFT_RESET_LSB] = soft_reset_q;
+        read_data[CTRL_WIENER_SWAP_LSB] = swap_pending_q;
+        read_data[CTRL_WIENER_BANK_LSB] = bank_q;
       end
       REG_MODE: begin
-        read_data[1:0] = stage_q.bandwidth;
-        read_data[4] = stage_q.mode_auto;
-        read_data[9:8] = stage_q.mode;
-        read_data[12] = stage_q.guard_auto;
-        read_data[17:16] = stage_q.guard;
+        read_data[MODE_BANDWIDTH_LSB+:$bits(msh_bandwidth_e)] = stage_q.bandwidth;
+        read_data[MODE_MODE_AUTO_LSB] = stage_q.mode_auto;
+        read_data[MODE_MODE_LSB+:$bits(msh_mode_e)] = stage_q.mode;
+        read_data[MODE_GUARD_AUTO_LSB] = stage_q.guard_auto;
+        read_data[MODE_GUARD_LSB+:$bits(msh_guard_e)] = stage_q.guard;
       end
-      REG_CARRIERS_2K: read_data[CAR_IDX_W-1:0] = stage_q.carriers_2k;
-      REG_CARRIERS_4K: read_data[CAR_IDX_W-1:0] = stage_q.carriers_4k;
-      REG_CARRIERS_8K: read_data[CAR_IDX_W-1:0] = stage_q.carriers_8k;
+      REG_CARRIERS_2K:   read_data[CARRIERS_COUNT_LSB+:CAR_IDX_W] = stage_q.carriers_2k;
+      REG_CARRIERS_4K:   read_data[CARRIERS_COUNT_LSB+:CAR_IDX_W] = stage_q.carriers_4k;
+      REG_CARRIERS_8K:   read_data[CARRIERS_COUNT_LSB+:CAR_IDX_W] = stage_q.carriers_8k;
       REG_CP_LIST_2K: begin
-        read_data[CP_MAP_ADDR_W-1:0]   = stage_q.cp_base_2k;
-        read_data[16+:CP_MAP_ADDR_W+1] = stage_q.cp_len_2k;
+        read_data[LIST_BASE_LSB+:CP_MAP_ADDR_W]     = stage_q.cp_base_2k;
+        read_data[LIST_LENGTH_LSB+:CP_MAP_ADDR_W+1] = stage_q.cp_len_2k;
       end
       REG_CP_LIST_4K: begin
-        read_data[CP_MAP_ADDR_W-1:0]   = stage_q.cp_base_4k;
-        read_data[16+:CP_MAP_ADDR_W+1] = stage_q.cp_len_4k;
+        read_data[LIST_BASE_LSB+:CP_MAP_ADDR_W]     = stage_q.cp_base_4k;
+        read_data[LIST_LENGTH_LSB+:CP_MAP_ADDR_W+1] = stage_q.cp_len_4k;
       end
       REG_CP_LIST_8K: begin
-        read_data[CP_MAP_ADDR_W-1:0]   = stage_q.cp_base_8k;
-        read_data[16+:CP_MAP_ADDR_W+1] = stage_q.cp_len_8k;
+        read_data[LIST_BASE_LSB+:CP_MAP_ADDR_W]     = stage_q.cp_base_8k;
+        read_data[LIST_LENGTH_LSB+:CP_MAP_ADDR_W+1] = stage_q.cp_len_8k;
       end
       REG_TPS_LIST_2K: begin
-        read_data[TPS_MAP_ADDR_W-1:0]   = stage_q.tps_base_2k;
-        read_data[16+:TPS_MAP_ADDR_W+1] = stage_q.tps_len_2k;
+        read_data[LIST_BASE_LSB+:TPS_MAP_ADDR_W]     = stage_q.tps_base_2k;
+        read_data[LIST_LENGTH_LSB+:TPS_MAP_ADDR_W+1] = stage_q.tps_len_2k;
       end
       REG_TPS_LIST_4K: begin
-        read_data[TPS_MAP_ADDR_W-1:0]   = stage_q.tps_base_4k;
-        read_data[16+:TPS_MAP_ADDR_W+1] = stage_q.tps_len_4k;
+        read_data[LIST_BASE_LSB+:TPS_MAP_ADDR_W]     = stage_q.tps_base_4k;
+        read_data[LIST_LENGTH_LSB+:TPS_MAP_ADDR_W+1] = stage_q.tps_len_4k;
       end
       REG_TPS_LIST_8K: begin
-        read_data[TPS_MAP_ADDR_W-1:0]   = stage_q.tps_base_8k;
-        read_data[16+:TPS_MAP_ADDR_W+1] = stage_q.tps_len_8k;
+        read_data[LIST_BASE_LSB+:TPS_MAP_ADDR_W]     = stage_q.tps_base_8k;
+        read_data[LIST_LENGTH_LSB+:TPS_MAP_ADDR_W+1] = stage_q.tps_len_8k;
       end
-      REG_PRBS: read_data = {stage_q.prbs_seed, stage_q.prbs_poly};
-      REG_PILOT_BOOST: read_data[15:0] = stage_q.pilot_boost;
+      REG_PRBS: begin
+        read_data[PRBS_POLY_LSB+:$bits(stage_q.prbs_poly)] = stage_q.prbs_poly;
+        read_data[PRBS_SEED_LSB+:$bits(stage_q.prbs_seed)] = stage_q.prbs_seed;
+      end
+      REG_PILOT_BOOST:   read_data = APB_DATA_W'(stage_q.pilot_boost);
       REG_COND: begin
-        read_data[0] = stage_q.dc_enable;
-        read_data[1] = stage_q.iq_enable;
-        read_data[2] = stage_q.agc_enable;
-        read_data[7:4] = stage_q.agc_shift;
-        read_data[16+:GAIN_W] = stage_q.agc_manual_gain;
+        read_data[COND_DC_ENABLE_LSB] = stage_q.dc_enable;
+        read_data[COND_IQ_ENABLE_LSB] = stage_q.iq_enable;
+        read_data[COND_AGC_ENABLE_LSB] = stage_q.agc_enable;
+        read_data[COND_AGC_SHIFT_LSB+:$bits(stage_q.agc_shift)] = stage_q.agc_shift;
+        read_data[COND_AGC_MANUAL_GAIN_LSB+:GAIN_W] = stage_q.agc_manual_gain;
       end
-      REG_AGC_TARGET: read_data[15:0] = stage_q.agc_target;
-      REG_NCO_OFFSET: read_data[NCO_FREQ_W-1:0] = stage_q.nco_offset;
-      REG_RATE_NOMINAL: read_data = stage_q.rate_nominal;
-      REG_ACQ: read_data = {stage_q.acq_guard_threshold, stage_q.acq_mode_threshold};
-      REG_ACQ_TIMEOUT: read_data[7:0] = stage_q.acq_timeout;
+      REG_AGC_TARGET:    read_data = APB_DATA_W'(stage_q.agc_target);
+      REG_NCO_OFFSET:    read_data[NCO_FREQ_W-1:0] = stage_q.nco_offset;
+      REG_RATE_NOMINAL:  read_data = stage_q.rate_nominal;
+      REG_ACQ: begin
+        read_data[ACQ_MODE_THRESHOLD_LSB+:$bits(stage_q.acq_mode_threshold)] =
+            stage_q.acq_mode_threshold;
+        read_data[ACQ_GUARD_THRESHOLD_LSB+:$bits(stage_q.acq_guard_threshold)] =
+            stage_q.acq_guard_threshold;
+      end
+      REG_ACQ_TIMEOUT:   read_data = APB_DATA_W'(stage_q.acq_timeout);
       REG_SEARCH: begin
-        read_data[6:0]   = stage_q.search_span;
-        read_data[15:8]  = stage_q.search_ratio;
-        read_data[19:16] = stage_q.search_retries;
+        read_data[SEARCH_SPAN_LSB+:$bits(stage_q.search_span)] = stage_q.search_span;
+        read_data[SEARCH_RATIO_LSB+:$bits(stage_q.search_ratio)] = stage_q.search_ratio;
+        read_data[SEARCH_RETRIES_LSB+:$bits(stage_q.search_retries)] = stage_q.search_retries;
       end
       REG_LOOPS: begin
-        read_data[3:0]   = stage_q.carrier_kp_shift;
-        read_data[7:4]   = stage_q.carrier_ki_shift;
-        read_data[11:8]  = stage_q.sampling_kp_shift;
-        read_data[15:12] = stage_q.sampling_ki_shift;
-        read_data[23:16] = stage_q.lock_loss_count;
+        read_data[LOOPS_CARRIER_KP_SHIFT_LSB+:$bits(stage_q.carrier_kp_shift)] =
+            stage_q.carrier_kp_shift;
+        read_data[LOOPS_CARRIER_KI_SHIFT_LSB+:$bits(stage_q.carrier_ki_shift)] =
+            stage_q.carrier_ki_shift;
+        read_data[LOOPS_SAMPLING_KP_SHIFT_LSB+:$bits(stage_q.sampling_kp_shift)] =
+            stage_q.sampling_kp_shift;
+        read_data[LOOPS_SAMPLING_KI_SHIFT_LSB+:$bits(stage_q.sampling_ki_shift)] =
+            stage_q.sampling_ki_shift;
+        read_data[LOOPS_LOCK_LOSS_COUNT_LSB+:$bits(stage_q.lock_loss_count)] =
+            stage_q.lock_loss_count;
       end
       REG_FINE_TIMING: begin
-        read_data[MOVE_W-2:0] = stage_q.move_bound;
-        read_data[31:16] = stage_q.ft_threshold;
+        read_data[FINE_TIMING_MOVE_BOUND_LSB+:MOVE_W-1] = stage_q.move_bound;
+        read_data[FINE_TIMING_THRESHOLD_LSB+:$bits(stage_q.ft_threshold)] = stage_q.ft_threshold;
       end
-      REG_FT_MARGIN: read_data[SAMPLE_CNT_W-1:0] = stage_q.ft_margin;
+      REG_FT_MARGIN:     read_data = APB_DATA_W'(stage_q.ft_margin);
       REG_EQUALIZER: begin
-        read_data[1:0]   = stage_q.freq_interp;
-        read_data[31:16] = stage_q.csi_scale;
+        read_data[EQUALIZER_FREQ_INTERP_LSB+:$bits(msh_freq_interp_e)] = stage_q.freq_interp;
+        read_data[EQUALIZER_CSI_SCALE_LSB+:$bits(stage_q.csi_scale)]   = stage_q.csi_scale;
       end
       REG_TPS: begin
-        read_data[13:0]  = stage_q.tps_parity_poly[13:0];
-        read_data[23:16] = stage_q.tps_loss_count;
+        read_data[TPS_PARITY_POLY_LSB+:TPS_PARITY_POLY_W] =
+            stage_q.tps_parity_poly[TPS_PARITY_POLY_W-1:0];
+        read_data[TPS_LOSS_COUNT_LSB+:$bits(stage_q.tps_loss_count)] = stage_q.tps_loss_count;
       end
-      REG_WAKE_TIME: read_data = stage_q.wake_time;
-      REG_TUNER_LEAD: read_data[23:0] = stage_q.tuner_lead;
-      REG_DRAIN_TIMEOUT: read_data[23:0] = stage_q.drain_timeout;
-      REG_SLEEP: read_data[SLEEP_WARM_START] = stage_q.warm_start;
-      default: decode_hit = 1'b0;
+      REG_WAKE_TIME:     read_data = stage_q.wake_time;
+      REG_TUNER_LEAD:    read_data = APB_DATA_W'(stage_q.tuner_lead);
+      REG_DRAIN_TIMEOUT: read_data = APB_DATA_W'(stage_q.drain_timeout);
+      REG_SLEEP:         read_data[SLEEP_WARM_START_LSB] = stage_q.warm_start;
+      default:           decode_hit = 1'b0;
     endcase
   end
 
@@ -209,108 +225,117 @@ module msh_regfile_cfg
     stage_d = stage_q;
     write_refused = 1'b0;
     case (apb_addr)
-      REG_CTRL: stage_d.run = write_word[CTRL_RUN];
+      REG_CTRL: stage_d.run = write_word[CTRL_RUN_LSB];
       REG_MODE: begin
-        stage_d.bandwidth = msh_bandwidth_e'(write_word[1:0]);
-        stage_d.mode_auto = write_word[4];
-        stage_d.mode = msh_mode_e'(write_word[9:8]);
-        stage_d.guard_auto = write_word[12];
-        stage_d.guard = msh_guard_e'(write_word[17:16]);
-        write_refused = 32'(write_word[9:8]) > MAX_MODE;
+        stage_d.bandwidth =
+            msh_bandwidth_e'(write_word[MODE_BANDWIDTH_LSB+:$bits(msh_bandwidth_e)]);
+        stage_d.mode_auto = write_word[MODE_MODE_AUTO_LSB];
+        stage_d.mode = msh_mode_e'(write_word[MODE_MODE_LSB+:$bits(msh_mode_e)]);
+        stage_d.guard_auto = write_word[MODE_GUARD_AUTO_LSB];
+        stage_d.guard = msh_guard_e'(write_word[MODE_GUARD_LSB+:$bits(msh_guard_e)]);
+        write_refused = 32'(write_word[MODE_MODE_LSB+:$bits(msh_mode_e)]) > MAX_MODE;
       end
       REG_CARRIERS_2K: begin
-        stage_d.carriers_2k = write_word[CAR_IDX_W-1:0];
-        write_refused = 32'(write_word[15:0]) > K_CAP;
+        stage_d.carriers_2k = write_word[CARRIERS_COUNT_LSB+:CAR_IDX_W];
+        write_refused = carriers_refused(write_word[CARRIERS_COUNT_LSB+:CARRIERS_COUNT_W], MODE_2K);
       end
       REG_CARRIERS_4K: begin
-        stage_d.carriers_4k = write_word[CAR_IDX_W-1:0];
-        write_refused = 32'(write_word[15:0]) > K_CAP;
+        stage_d.carriers_4k = write_word[CARRIERS_COUNT_LSB+:CAR_IDX_W];
+        write_refused = carriers_refused(write_word[CARRIERS_COUNT_LSB+:CARRIERS_COUNT_W], MODE_4K);
       end
       REG_CARRIERS_8K: begin
-        stage_d.carriers_8k = write_word[CAR_IDX_W-1:0];
-        write_refused = 32'(write_word[15:0]) > K_CAP;
+        stage_d.carriers_8k = write_word[CARRIERS_COUNT_LSB+:CAR_IDX_W];
+        write_refused = carriers_refused(write_word[CARRIERS_COUNT_LSB+:CARRIERS_COUNT_W], MODE_8K);
       end
       REG_CP_LIST_2K: begin
-        stage_d.cp_base_2k = write_word[CP_MAP_ADDR_W-1:0];
-        stage_d.cp_len_2k = write_word[16+:CP_MAP_ADDR_W+1];
-        write_refused = list_beyond(write_word[15:0], write_word[31:16], CP_MAP_DEPTH);
+        stage_d.cp_base_2k = write_word[LIST_BASE_LSB+:CP_MAP_ADDR_W];
+        stage_d.cp_len_2k = write_word[LIST_LENGTH_LSB+:CP_MAP_ADDR_W+1];
+        write_refused = list_beyond(write_word, CP_MAP_DEPTH);
       end
       REG_CP_LIST_4K: begin
-        stage_d.cp_base_4k = write_word[CP_MAP_ADDR_W-1:0];
-        stage_d.cp_len_4k = write_word[16+:CP_MAP_ADDR_W+1];
-        write_refused = list_beyond(write_word[15:0], write_word[31:16], CP_MAP_DEPTH);
+        stage_d.cp_base_4k = write_word[LIST_BASE_LSB+:CP_MAP_ADDR_W];
+        stage_d.cp_len_4k = write_word[LIST_LENGTH_LSB+:CP_MAP_ADDR_W+1];
+        write_refused = list_beyond(write_word, CP_MAP_DEPTH);
       end
       REG_CP_LIST_8K: begin
-        stage_d.cp_base_8k = write_word[CP_MAP_ADDR_W-1:0];
-        stage_d.cp_len_8k = write_word[16+:CP_MAP_ADDR_W+1];
-        write_refused = list_beyond(write_word[15:0], write_word[31:16], CP_MAP_DEPTH);
+        stage_d.cp_base_8k = write_word[LIST_BASE_LSB+:CP_MAP_ADDR_W];
+        stage_d.cp_len_8k = write_word[LIST_LENGTH_LSB+:CP_MAP_ADDR_W+1];
+        write_refused = list_beyond(write_word, CP_MAP_DEPTH);
       end
       REG_TPS_LIST_2K: begin
-        stage_d.tps_base_2k = write_word[TPS_MAP_ADDR_W-1:0];
-        stage_d.tps_len_2k = write_word[16+:TPS_MAP_ADDR_W+1];
-        write_refused = list_beyond(write_word[15:0], write_word[31:16], TPS_MAP_DEPTH);
+        stage_d.tps_base_2k = write_word[LIST_BASE_LSB+:TPS_MAP_ADDR_W];
+        stage_d.tps_len_2k = write_word[LIST_LENGTH_LSB+:TPS_MAP_ADDR_W+1];
+        write_refused = list_beyond(write_word, TPS_MAP_DEPTH);
       end
       REG_TPS_LIST_4K: begin
-        stage_d.tps_base_4k = write_word[TPS_MAP_ADDR_W-1:0];
-        stage_d.tps_len_4k = write_word[16+:TPS_MAP_ADDR_W+1];
-        write_refused = list_beyond(write_word[15:0], write_word[31:16], TPS_MAP_DEPTH);
+        stage_d.tps_base_4k = write_word[LIST_BASE_LSB+:TPS_MAP_ADDR_W];
+        stage_d.tps_len_4k = write_word[LIST_LENGTH_LSB+:TPS_MAP_ADDR_W+1];
+        write_refused = list_beyond(write_word, TPS_MAP_DEPTH);
       end
       REG_TPS_LIST_8K: begin
-        stage_d.tps_base_8k = write_word[TPS_MAP_ADDR_W-1:0];
-        stage_d.tps_len_8k = write_word[16+:TPS_MAP_ADDR_W+1];
-        write_refused = list_beyond(write_word[15:0], write_word[31:16], TPS_MAP_DEPTH);
+        stage_d.tps_base_8k = write_word[LIST_BASE_LSB+:TPS_MAP_ADDR_W];
+        stage_d.tps_len_8k = write_word[LIST_LENGTH_LSB+:TPS_MAP_ADDR_W+1];
+        write_refused = list_beyond(write_word, TPS_MAP_DEPTH);
       end
       REG_PRBS: begin
-        stage_d.prbs_poly = write_word[15:0];
-        stage_d.prbs_seed = write_word[31:16];
+        stage_d.prbs_poly = write_word[PRBS_POLY_LSB+:$bits(stage_q.prbs_poly)];
+        stage_d.prbs_seed = write_word[PRBS_SEED_LSB+:$bits(stage_q.prbs_seed)];
       end
-      REG_PILOT_BOOST: stage_d.pilot_boost = write_word[15:0];
+      REG_PILOT_BOOST: stage_d.pilot_boost = write_word[$bits(stage_q.pilot_boost)-1:0];
       REG_COND: begin
-        stage_d.dc_enable = write_word[0];
-        stage_d.iq_enable = write_word[1];
-        stage_d.agc_enable = write_word[2];
-        stage_d.agc_shift = write_word[7:4];
-        stage_d.agc_manual_gain = write_word[16+:GAIN_W];
+        stage_d.dc_enable = write_word[COND_DC_ENABLE_LSB];
+        stage_d.iq_enable = write_word[COND_IQ_ENABLE_LSB];
+        stage_d.agc_enable = write_word[COND_AGC_ENABLE_LSB];
+        stage_d.agc_shift = write_word[COND_AGC_SHIFT_LSB+:$bits(stage_q.agc_shift)];
+        stage_d.agc_manual_gain = write_word[COND_AGC_MANUAL_GAIN_LSB+:GAIN_W];
       end
-      REG_AGC_TARGET: stage_d.agc_target = write_word[15:0];
+      REG_AGC_TARGET: stage_d.agc_target = write_word[$bits(stage_q.agc_target)-1:0];
       REG_NCO_OFFSET: stage_d.nco_offset = write_word[NCO_FREQ_W-1:0];
       REG_RATE_NOMINAL: stage_d.rate_nominal = write_word;
       REG_ACQ: begin
-        stage_d.acq_mode_threshold  = write_word[15:0];
-        stage_d.acq_guard_threshold = write_word[31:16];
+        stage_d.acq_mode_threshold =
+            write_word[ACQ_MODE_THRESHOLD_LSB+:$bits(stage_q.acq_mode_threshold)];
+        stage_d.acq_guard_threshold =
+            write_word[ACQ_GUARD_THRESHOLD_LSB+:$bits(stage_q.acq_guard_threshold)];
       end
-      REG_ACQ_TIMEOUT: stage_d.acq_timeout = write_word[7:0];
+      REG_ACQ_TIMEOUT: stage_d.acq_timeout = write_word[$bits(stage_q.acq_timeout)-1:0];
       REG_SEARCH: begin
-        stage_d.search_span = write_word[6:0];
-        stage_d.search_ratio = write_word[15:8];
-        stage_d.search_retries = write_word[19:16];
-        write_refused = 32'(write_word[6:0]) > SEARCH_SPAN;
+        stage_d.search_span = write_word[SEARCH_SPAN_LSB+:$bits(stage_q.search_span)];
+        stage_d.search_ratio = write_word[SEARCH_RATIO_LSB+:$bits(stage_q.search_ratio)];
+        stage_d.search_retries = write_word[SEARCH_RETRIES_LSB+:$bits(stage_q.search_retries)];
+        write_refused = 32'(write_word[SEARCH_SPAN_LSB+:$bits(stage_q.search_span)]) > SEARCH_SPAN;
       end
       REG_LOOPS: begin
-        stage_d.carrier_kp_shift  = write_word[3:0];
-        stage_d.carrier_ki_shift  = write_word[7:4];
-        stage_d.sampling_kp_shift = write_word[11:8];
-        stage_d.sampling_ki_shift = write_word[15:12];
-        stage_d.lock_loss_count   = write_word[23:16];
+        stage_d.carrier_kp_shift =
+            write_word[LOOPS_CARRIER_KP_SHIFT_LSB+:$bits(stage_q.carrier_kp_shift)];
+        stage_d.carrier_ki_shift =
+            write_word[LOOPS_CARRIER_KI_SHIFT_LSB+:$bits(stage_q.carrier_ki_shift)];
+        stage_d.sampling_kp_shift =
+            write_word[LOOPS_SAMPLING_KP_SHIFT_LSB+:$bits(stage_q.sampling_kp_shift)];
+        stage_d.sampling_ki_shift =
+            write_word[LOOPS_SAMPLING_KI_SHIFT_LSB+:$bits(stage_q.sampling_ki_shift)];
+        stage_d.lock_loss_count =
+            write_word[LOOPS_LOCK_LOSS_COUNT_LSB+:$bits(stage_q.lock_loss_count)];
       end
       REG_FINE_TIMING: begin
-        stage_d.move_bound   = write_word[MOVE_W-2:0];
-        stage_d.ft_threshold = write_word[31:16];
+        stage_d.move_bound   = write_word[FINE_TIMING_MOVE_BOUND_LSB+:MOVE_W-1];
+        stage_d.ft_threshold = write_word[FINE_TIMING_THRESHOLD_LSB+:$bits(stage_q.ft_threshold)];
       end
       REG_FT_MARGIN: stage_d.ft_margin = write_word[SAMPLE_CNT_W-1:0];
       REG_EQUALIZER: begin
-        stage_d.freq_interp = msh_freq_interp_e'(write_word[1:0]);
-        stage_d.csi_scale = write_word[31:16];
-        write_refused = &write_word[1:0];
+        stage_d.freq_interp =
+            msh_freq_interp_e'(write_word[EQUALIZER_FREQ_INTERP_LSB+:$bits(msh_freq_interp_e)]);
+        stage_d.csi_scale = write_word[EQUALIZER_CSI_SCALE_LSB+:$bits(stage_q.csi_scale)];
+        write_refused = &write_word[EQUALIZER_FREQ_INTERP_LSB+:$bits(msh_freq_interp_e)];
       end
       REG_TPS: begin
-        stage_d.tps_parity_poly = {1'b0, write_word[13:0]};
-        stage_d.tps_loss_count  = write_word[23:16];
+        stage_d.tps_parity_poly = {1'b0, write_word[TPS_PARITY_POLY_LSB+:TPS_PARITY_POLY_W]};
+        stage_d.tps_loss_count  = write_word[TPS_LOSS_COUNT_LSB+:$bits(stage_q.tps_loss_count)];
       end
       REG_WAKE_TIME: stage_d.wake_time = write_word;
-      REG_TUNER_LEAD: stage_d.tuner_lead = write_word[23:0];
-      REG_DRAIN_TIMEOUT: stage_d.drain_timeout = write_word[23:0];
-      REG_SLEEP: stage_d.warm_start = write_word[SLEEP_WARM_START];
+      REG_TUNER_LEAD: stage_d.tuner_lead = write_word[$bits(stage_q.tuner_lead)-1:0];
+      REG_DRAIN_TIMEOUT: stage_d.drain_timeout = write_word[$bits(stage_q.drain_timeout)-1:0];
+      REG_SLEEP: stage_d.warm_start = write_word[SLEEP_WARM_START_LSB];
       default: ;
     endcase
   end
@@ -359,13 +384,13 @@ module msh_regfile_cfg
     if (!rst_n) begin
       soft_reset_q <= 1'b0;
     end else if (stage_write && apb_addr == REG_CTRL) begin
-      soft_reset_q <= write_word[CTRL_SOFT_RESET];
+      soft_reset_q <= write_word[CTRL_SOFT_RESET_LSB];
     end
   end
 
   // Wiener bank swap
-  assign swap_request = stage_write && apb_addr == REG_CTRL && apb_strb[CTRL_WIENER_SWAP/8]
-      && apb_wdata[CTRL_WIENER_SWAP];
+  assign swap_request = stage_write && apb_addr == REG_CTRL && apb_strb[CTRL_WIENER_SWAP_LSB/8]
+      && apb_wdata[CTRL_WIENER_SWAP_LSB];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,15 +405,16 @@ module msh_regfile_cfg
   end
 
   // sleep and wake pulses
-  assign sleep_write = stage_write && apb_addr == REG_SLEEP && apb_strb[0];
+  assign sleep_write = stage_write && apb_addr == REG_SLEEP && apb_strb[SLEEP_SLEEP_REQUEST_LSB/8];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sleep_request_q <= 1'b0;
       wake_request_q  <= 1'b0;
     end else if (sleep_write || sleep_request_q || wake_request_q) begin
-      sleep_request_q <= sleep_write && apb_wdata[SLEEP_REQUEST] && !apb_wdata[SLEEP_WAKE_REQUEST];
-      wake_request_q  <= sleep_write && apb_wdata[SLEEP_WAKE_REQUEST];
+      sleep_request_q <= sleep_write && apb_wdata[SLEEP_SLEEP_REQUEST_LSB]
+          && !apb_wdata[SLEEP_WAKE_REQUEST_LSB];
+      wake_request_q <= sleep_write && apb_wdata[SLEEP_WAKE_REQUEST_LSB];
     end
   end
 

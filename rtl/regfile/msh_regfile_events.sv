@@ -18,7 +18,6 @@ module msh_regfile_events
   localparam int COUNTER_INDEX_W = $clog2(EVENT_COUNT);
   localparam int COUNTER_SPAN_LOG2 = COUNTER_INDEX_W + 2;
 
-  logic [    EVENT_COUNT-1:0]              event_bits;
   logic [    EVENT_COUNT-1:0][COUNT_W-1:0] count_q;
   logic [    EVENT_COUNT-1:0]              irq_status_q;
   logic [    EVENT_COUNT-1:0]              irq_enable_q;
@@ -32,15 +31,13 @@ module msh_regfile_events
   logic                                    enable_write;
   logic                                    irq_q;
 
-  assign event_bits = events;
-
   for (genvar b = 0; b < EVENT_COUNT / 8; b++) begin : g_strobe
     assign strobe_mask[8*b+:8] = {8{apb_strb[b]}};
   end
 
   // address decode
-  assign counter_hit = (apb_addr[APB_ADDR_W-1:COUNTER_SPAN_LOG2]
-      == REG_COUNTER_BASE[APB_ADDR_W-1:COUNTER_SPAN_LOG2]) && (apb_addr[1:0] == 2'b00);
+  assign counter_hit = apb_addr[APB_ADDR_W-1:COUNTER_SPAN_LOG2]
+      == REG_COUNTER_BASE[APB_ADDR_W-1:COUNTER_SPAN_LOG2];
   assign counter_index = apb_addr[2+:COUNTER_INDEX_W];
   assign decode_hit = counter_hit || apb_addr == REG_IRQ_STATUS || apb_addr == REG_IRQ_ENABLE;
 
@@ -65,8 +62,8 @@ module msh_regfile_events
       if (!rst_n) begin
         count_q[i] <= '0;
       end else if (clear) begin
-        count_q[i] <= COUNT_W'(event_bits[i]);
-      end else if (event_bits[i] && !(&count_q[i])) begin
+        count_q[i] <= COUNT_W'(events[i]);
+      end else if (events[i] && !(&count_q[i])) begin
         count_q[i] <= count_q[i] + 1'b1;
       end
     end
@@ -76,13 +73,13 @@ module msh_regfile_events
   assign status_write = apb_write_commit && apb_addr == REG_IRQ_STATUS;
   assign enable_write = apb_write_commit && apb_addr == REG_IRQ_ENABLE;
   assign irq_clear = status_write ? (apb_wdata & strobe_mask) : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | event_bits;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | events;
   assign irq_enable_d = (irq_enable_q & ~strobe_mask) | (apb_wdata & strobe_mask);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
-    end else if (status_write || (|event_bits)) begin
+    end else if (status_write || (|events)) begin
       irq_status_q <= irq_status_d;
     end
   end

@@ -1,9 +1,8 @@
 // Map memory with consumer read ports and an APB port.
-// Each consumer port reads the entry at its address every clock, one clock later. A small map is
-// a flop array. A map over RAM_FLOP_MAX_BITS is one single-port SRAM per consumer port, all written
-// together; a copy is read only when its port's address changes, and its last entry is held, so
-// the clocks with a steady address are free for APB. An APB read takes any free copy and an APB
-// write waits until every copy is free.
+// A small map is a flop array. A larger one is one single-port SRAM per consumer port, all written
+// together, where a copy is read only when its port's address changes and its last entry is held.
+// An APB read takes a copy that is free in that clock, a write waits until every copy is free, and
+// the read data is registered in the clock after the grant.
 module msh_regfile_map #(
     parameter  int DEPTH      = 128,
     parameter  int WIDTH      = 13,
@@ -21,6 +20,20 @@ module msh_regfile_map #(
     output logic                              apb_grant,
     output logic [     WIDTH-1:0]             apb_rdata
 );
+
+  logic             apb_read_q;
+  logic [WIDTH-1:0] apb_rdata_q;
+
+  // read granted in the clock before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_read_q <= 1'b0;
+    end else if (apb_read_q || (apb_grant && !apb_write)) begin
+      apb_read_q <= apb_grant && !apb_write;
+    end
+  end
+
+  assign apb_rdata = apb_rdata_q;
 
   localparam bit USE_RAM = (DEPTH * WIDTH) > msh_common_pkg::RAM_FLOP_MAX_BITS;
 
@@ -106,11 +119,21 @@ module msh_regfile_map #(
       assign port_data[p] = port_read_q ? ram_rdata[p] : held_data_q;
     end
 
-    // read copy select
+    // The copy select is the only logic between an SRAM output and the APB read register.
+    logic [WIDTH-1:0] apb_copy_rdata;
+
     always_comb begin
-      apb_rdata = '0;
+      apb_copy_rdata = '0;
       for (int p = 0; p < READ_PORTS; p++) begin
-        if (apb_read_select_q[p]) apb_rdata = ram_rdata[p];
+        if (apb_read_select_q[p]) apb_copy_rdata = ram_rdata[p];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        apb_rdata_q <= '0;
+      end else if (apb_read_q) begin
+        apb_rdata_q <= apb_copy_rdata;
       end
     end
 
@@ -139,7 +162,14 @@ module msh_regfile_map #(
       assign port_data[p] = data_q;
     end
 
-    assign apb_rdata = entry_q[apb_addr];
+    // the APB address holds through the access
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        apb_rdata_q <= '0;
+      end else if (apb_read_q) begin
+        apb_rdata_q <= entry_q[apb_addr];
+      end
+    end
   end
 
 endmodule

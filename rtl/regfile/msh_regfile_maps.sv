@@ -25,8 +25,8 @@ module msh_regfile_maps
     output logic [     CAR_IDX_W-1:0]             map_track_cp_data,
     input  logic [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr,
     output logic [     CAR_IDX_W-1:0]             map_seq_tps_data,
-    input  logic [TPS_MAP_ADDR_W-1:0]             tps_map_tps_addr,
-    output logic [     CAR_IDX_W-1:0]             map_tps_tps_data,
+    input  logic [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr,
+    output logic [     CAR_IDX_W-1:0]             map_track_tps_data,
     input  logic [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr,
     output logic [        COEF_W-1:0]             map_ce_wiener_data,
     output logic [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef
@@ -87,8 +87,8 @@ module msh_regfile_maps
   logic       [          COEF_W-1:0] wiener_port_q;
   logic       [PREFILTER_ADDR_W-1:0] prefilter_index;
   logic       [   WIENER_ADDR_W-1:0] wiener_index;
-  logic       [      APB_DATA_W-1:0] entry_data;
-  logic       [      APB_DATA_W-1:0] map_rdata_q;
+  logic       [          COEF_W-1:0] entry_data;
+  logic       [          COEF_W-1:0] map_rdata_q;
 
   // address windows
   assign cp_hit = in_window(apb_addr, MAP_CP_BASE, CP_MAP_DEPTH);
@@ -149,8 +149,8 @@ module msh_regfile_maps
   ) u_tps_map (
       .clk        (clk),
       .rst_n      (rst_n),
-      .port_addr  ({tps_map_tps_addr, seq_map_tps_addr}),
-      .port_data  ({map_tps_tps_data, map_seq_tps_data}),
+      .port_addr  ({track_map_tps_addr, seq_map_tps_addr}),
+      .port_data  ({map_track_tps_data, map_seq_tps_data}),
       .apb_request(start && tps_hit),
       .apb_write  (apb_write),
       .apb_addr   (apb_addr[2+:TPS_MAP_ADDR_W]),
@@ -202,14 +202,12 @@ module msh_regfile_maps
   assign wiener_inactive_entry = wiener_bank ? wiener_bank0_q[wiener_index]
       : wiener_bank1_q[wiener_index];
 
-  // APB read data
+  // APB read data; the list maps register their own
   always_comb begin
     entry_data = '0;
-    if (cp_hit) entry_data[CAR_IDX_W-1:0] = cp_apb_rdata;
-    else if (tps_hit) entry_data[CAR_IDX_W-1:0] = tps_apb_rdata;
-    else if (prefilter_hit) entry_data[COEF_W-1:0] = prefilter_q[prefilter_index];
-    else if (wiener_hit) entry_data[COEF_W-1:0] = wiener_inactive_entry;
-    else if (wiener_active_hit) entry_data[COEF_W-1:0] = wiener_active_entry;
+    if (prefilter_hit) entry_data = prefilter_q[prefilter_index];
+    else if (wiener_hit) entry_data = wiener_inactive_entry;
+    else if (wiener_active_hit) entry_data = wiener_active_entry;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,6 +218,10 @@ module msh_regfile_maps
     end
   end
 
-  assign map_rdata = map_rdata_q;
+  always_comb begin
+    map_rdata = APB_DATA_W'(map_rdata_q);
+    if (cp_hit) map_rdata = APB_DATA_W'(cp_apb_rdata);
+    else if (tps_hit) map_rdata = APB_DATA_W'(tps_apb_rdata);
+  end
 
 endmodule

@@ -1,6 +1,7 @@
 // Read-only registers: identity, build and receiver status
 module msh_regfile_status
   import msh_pkg::*;
+  import msh_regfile_pkg::*;
 (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -11,7 +12,7 @@ module msh_regfile_status
     input  msh_status_t                  status
 );
 
-  localparam int TPS_HOLD_W = TPS_BITS - 32;
+  localparam int TPS_HOLD_W = TPS_BITS - APB_DATA_W;
 
   logic [TPS_HOLD_W-1:0] tps_hold_q;
 
@@ -21,53 +22,55 @@ module msh_regfile_status
     case (apb_addr)
       REG_ID: read_data = ID_VALUE;
       REG_BUILD: begin
-        read_data[3:0]   = 4'(MAX_FFT_LOG2);
-        read_data[7:4]   = 4'(ADC_W);
-        read_data[11:8]  = 4'(CE_W);
-        read_data[31:16] = 16'(K_CAP);
+        read_data[BUILD_MAX_FFT_LOG2_LSB+:BUILD_FIELD_W] = BUILD_FIELD_W'(MAX_FFT_LOG2);
+        read_data[BUILD_ADC_W_LSB+:BUILD_FIELD_W] = BUILD_FIELD_W'(ADC_W);
+        read_data[BUILD_CE_W_LSB+:BUILD_FIELD_W] = BUILD_FIELD_W'(CE_W);
+        read_data[BUILD_K_CAP_LSB+:BUILD_K_CAP_W] = BUILD_K_CAP_W'(K_CAP);
       end
       REG_STATUS: begin
-        read_data[3:0] = status.rx_state;
-        read_data[4] = status.acq_done;
-        read_data[5] = status.search_done;
-        read_data[6] = status.track_lock;
-        read_data[7] = status.tps_lock;
-        read_data[8] = status.asleep;
-        read_data[13:12] = status.pilot_phase;
+        read_data[STATUS_RX_STATE_LSB+:$bits(msh_rx_state_e)] = status.rx_state;
+        read_data[STATUS_ACQ_DONE_LSB] = status.acq_done;
+        read_data[STATUS_SEARCH_DONE_LSB] = status.search_done;
+        read_data[STATUS_TRACK_LOCK_LSB] = status.track_lock;
+        read_data[STATUS_TPS_LOCK_LSB] = status.tps_lock;
+        read_data[STATUS_ASLEEP_LSB] = status.asleep;
+        read_data[STATUS_PILOT_PHASE_LSB+:$bits(status.pilot_phase)] = status.pilot_phase;
       end
       REG_ACQ_RESULT: begin
-        read_data[1:0]   = status.acq.mode;
-        read_data[5:4]   = status.acq.guard;
-        read_data[31:16] = status.acq.quality;
+        read_data[ACQ_RESULT_MODE_LSB+:$bits(status.acq.mode)] = status.acq.mode;
+        read_data[ACQ_RESULT_GUARD_LSB+:$bits(status.acq.guard)] = status.acq.guard;
+        read_data[ACQ_RESULT_QUALITY_LSB+:$bits(status.acq.quality)] = status.acq.quality;
       end
       REG_ACQ_TIMING: read_data[SAMPLE_CNT_W-1:0] = status.acq.symbol_start;
       REG_ACQ_CFO:
-      read_data = {{(32 - PHASE_W) {status.acq.frac_cfo[PHASE_W-1]}}, status.acq.frac_cfo};
+      read_data = {{(APB_DATA_W - PHASE_W) {status.acq.frac_cfo[PHASE_W-1]}}, status.acq.frac_cfo};
       REG_OFFSET: begin
-        read_data[15:0] = {
-          {(16 - INT_OFFSET_W) {status.int_offset[INT_OFFSET_W-1]}}, status.int_offset
+        read_data[OFFSET_INT_OFFSET_LSB+:OFFSET_INT_OFFSET_W] = {
+          {(OFFSET_INT_OFFSET_W - INT_OFFSET_W) {status.int_offset[INT_OFFSET_W-1]}},
+          status.int_offset
         };
-        read_data[31:16] = status.search_metric;
+        read_data[OFFSET_SEARCH_METRIC_LSB+:$bits(status.search_metric)] = status.search_metric;
       end
       REG_NCO_FREQ:
-      read_data = {{(32 - NCO_FREQ_W) {status.nco_freq[NCO_FREQ_W-1]}}, status.nco_freq};
+      read_data = {{(APB_DATA_W - NCO_FREQ_W) {status.nco_freq[NCO_FREQ_W-1]}}, status.nco_freq};
       REG_RATE_CORR: read_data = status.rate_corr;
       REG_GAIN: read_data[GAIN_W-1:0] = status.tuner_gain;
       REG_WINDOW: begin
-        read_data[WIN_POS_W-1:0] = status.win_pos;
-        read_data[16+:BFP_EXP_W] = status.fft_exponent;
+        read_data[WINDOW_WIN_POS_LSB+:WIN_POS_W] = status.win_pos;
+        read_data[WINDOW_FFT_EXPONENT_LSB+:BFP_EXP_W] = status.fft_exponent;
       end
-      REG_TPS_WORD0: read_data = status.tps_word[31:0];
-      REG_TPS_WORD1: read_data = tps_hold_q[31:0];
-      REG_TPS_WORD2: read_data[TPS_HOLD_W-33:0] = tps_hold_q[TPS_HOLD_W-1:32];
+      REG_TPS_WORD0: read_data = status.tps_word[APB_DATA_W-1:0];
+      REG_TPS_WORD1: read_data = tps_hold_q[APB_DATA_W-1:0];
+      REG_TPS_WORD2: read_data[TPS_HOLD_W-APB_DATA_W-1:0] = tps_hold_q[TPS_HOLD_W-1:APB_DATA_W];
       REG_TPS_POSITION: begin
-        read_data[SYM_IN_FRAME_W-1:0] = status.sym_in_frame;
-        read_data[8+:FRAME_W] = status.frame;
+        read_data[TPS_POSITION_SYM_IN_FRAME_LSB+:SYM_IN_FRAME_W] = status.sym_in_frame;
+        read_data[TPS_POSITION_FRAME_LSB+:FRAME_W] = status.frame;
       end
       REG_FINE_TIMING_STATUS: begin
-        read_data[15:0]  = status.ft_first_path;
-        read_data[23:16] = status.ft_last_move;
-        read_data[31:24] = status.ft_energy;
+        read_data[FINE_TIMING_STATUS_FIRST_PATH_LSB+:$bits(status.ft_first_path)] =
+            status.ft_first_path;
+        read_data[FINE_TIMING_STATUS_LAST_MOVE_LSB+:MOVE_W] = status.ft_last_move;
+        read_data[FINE_TIMING_STATUS_ENERGY_LSB+:$bits(status.ft_energy)] = status.ft_energy;
       end
       default: decode_hit = 1'b0;
     endcase
@@ -78,7 +81,7 @@ module msh_regfile_status
     if (!rst_n) begin
       tps_hold_q <= '0;
     end else if (apb_read_commit && apb_addr == REG_TPS_WORD0) begin
-      tps_hold_q <= status.tps_word[TPS_BITS-1:32];
+      tps_hold_q <= status.tps_word[TPS_BITS-1:APB_DATA_W];
     end
   end
 

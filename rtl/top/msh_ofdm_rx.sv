@@ -191,9 +191,6 @@ module msh_ofdm_rx
   // TPS decoder
   // The TPS decoder finds its carriers by flag, so the list's second read port serves the
   // tracking unit's TPS seed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TPS_MAP_ADDR_W-1:0] tps_map_tps_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [TPS_MAP_ADDR_W-1:0] track_map_tps_addr;
   logic [CAR_IDX_W-1:0] map_track_tps_data;
   logic tps_track_lock;
@@ -365,8 +362,8 @@ module msh_ofdm_rx
       .map_track_cp_data (map_track_cp_data),
       .seq_map_tps_addr  (seq_map_tps_addr),
       .map_seq_tps_data  (map_seq_tps_data),
-      .tps_map_tps_addr  (track_map_tps_addr),
-      .map_tps_tps_data  (map_track_tps_data),
+      .track_map_tps_addr(track_map_tps_addr),
+      .map_track_tps_data(map_track_tps_data),
       .ce_map_wiener_addr(ce_map_wiener_addr),
       .map_ce_wiener_data(map_ce_wiener_data),
       .map_rsmp_coef     (map_rsmp_coef)
@@ -814,8 +811,6 @@ module msh_ofdm_rx
       .seq_all_tag           (seq_all_tag),
       .seq_all_sym_start     (seq_all_sym_start),
       .seq_all_sym_end       (seq_all_sym_end),
-      .tps_map_tps_addr      (tps_map_tps_addr),
-      .map_tps_tps_data      ('0),
       .track_tps_start       (track_tps_start),
       .track_tps_seed_valid  (track_tps_seed_valid),
       .track_tps_seed_carrier(track_tps_seed_carrier),

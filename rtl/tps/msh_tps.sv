@@ -20,11 +20,6 @@ module msh_tps
     input  msh_sym_tag_t                      seq_all_tag,
     input  logic                              seq_all_sym_start,
     input  logic                              seq_all_sym_end,
-    // TPS list, not needed since the stream flags TPS carriers
-    output logic         [TPS_MAP_ADDR_W-1:0] tps_map_tps_addr,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [     CAR_IDX_W-1:0] map_tps_tps_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     // tracking
     input  logic                              track_tps_start,
     input  logic                              track_tps_seed_valid,
@@ -119,8 +114,7 @@ module msh_tps
       .out_change      (tps_reg_change)
   );
 
-  assign tps_map_tps_addr = '0;
-  assign tps_track_lock   = lock;
-  assign tps_reg_lock     = lock;
+  assign tps_track_lock = lock;
+  assign tps_reg_lock   = lock;
 
 endmodule

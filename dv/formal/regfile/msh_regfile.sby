@@ -9,7 +9,7 @@ prove: mode prove
 prove: abc pdr
 
 [script]
-read_slang msh_pkg.sv msh_common_pkg.sv msh_ram_macro_free.sv msh_ram_sp.sv msh_regfile_map.sv msh_regfile_cfg.sv msh_regfile_events.sv msh_regfile_status.sv msh_regfile_maps.sv msh_regfile.sv msh_regfile_formal.sv --top msh_regfile_formal
+read_slang msh_pkg.sv msh_common_pkg.sv msh_ram_macro_free.sv msh_ram_sp.sv msh_regfile_pkg.sv msh_regfile_map.sv msh_regfile_cfg.sv msh_regfile_events.sv msh_regfile_status.sv msh_regfile_maps.sv msh_regfile.sv msh_regfile_formal.sv --top msh_regfile_formal
 prep -top msh_regfile_formal
 async2sync
 
@@ -18,6 +18,7 @@ async2sync
 ../../../rtl/common/msh_common_pkg.sv
 ../common/msh_ram_macro_free.sv
 ../../../rtl/common/msh_ram_sp.sv
+../../../rtl/regfile/msh_regfile_pkg.sv
 ../../../rtl/regfile/msh_regfile_map.sv
 ../../../rtl/regfile/msh_regfile_cfg.sv
 ../../../rtl/regfile/msh_regfile_events.sv

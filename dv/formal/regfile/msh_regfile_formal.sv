@@ -21,7 +21,7 @@ module msh_regfile_formal
     input logic        [ CP_MAP_ADDR_W-1:0] seq_map_cp_addr,
     input logic        [ CP_MAP_ADDR_W-1:0] track_map_cp_addr,
     input logic        [TPS_MAP_ADDR_W-1:0] seq_map_tps_addr,
-    input logic        [TPS_MAP_ADDR_W-1:0] tps_map_tps_addr,
+    input logic        [TPS_MAP_ADDR_W-1:0] track_map_tps_addr,
     input logic        [ WIENER_ADDR_W-1:0] ce_map_wiener_addr
 );
 
@@ -36,11 +36,44 @@ module msh_regfile_formal
   logic     [     CAR_IDX_W-1:0]             map_seq_cp_data;
   logic     [     CAR_IDX_W-1:0]             map_track_cp_data;
   logic     [     CAR_IDX_W-1:0]             map_seq_tps_data;
-  logic     [     CAR_IDX_W-1:0]             map_tps_tps_data;
+  logic     [     CAR_IDX_W-1:0]             map_track_tps_data;
   logic     [        COEF_W-1:0]             map_ce_wiener_data;
   logic     [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
 
-  msh_regfile u_regfile (.*);
+  msh_regfile u_regfile (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (pready),
+      .prdata            (prdata),
+      .pslverr           (pslverr),
+      .sym_boundary      (sym_boundary),
+      .rx_stopped        (rx_stopped),
+      .cfg               (cfg),
+      .soft_reset        (soft_reset),
+      .sleep_request     (sleep_request),
+      .wake_request      (wake_request),
+      .irq               (irq),
+      .status            (status),
+      .events            (events),
+      .seq_map_cp_addr   (seq_map_cp_addr),
+      .map_seq_cp_data   (map_seq_cp_data),
+      .track_map_cp_addr (track_map_cp_addr),
+      .map_track_cp_data (map_track_cp_data),
+      .seq_map_tps_addr  (seq_map_tps_addr),
+      .map_seq_tps_data  (map_seq_tps_data),
+      .track_map_tps_addr(track_map_tps_addr),
+      .map_track_tps_data(map_track_tps_data),
+      .ce_map_wiener_addr(ce_map_wiener_addr),
+      .map_ce_wiener_data(map_ce_wiener_data),
+      .map_rsmp_coef     (map_rsmp_coef)
+  );
 
   // Reset in the first clock
   logic started_q = 1'b0;

@@ -20,8 +20,6 @@ module tb_tps;
   msh_sym_tag_t                      seq_all_tag;
   logic                              seq_all_sym_start;
   logic                              seq_all_sym_end;
-  logic         [TPS_MAP_ADDR_W-1:0] tps_map_tps_addr;
-  logic         [     CAR_IDX_W-1:0] map_tps_tps_data;
   logic                              track_tps_start;
   logic                              track_tps_seed_valid;
   msh_carrier_t                      track_tps_seed_carrier;
@@ -53,8 +51,6 @@ module tb_tps;
       .seq_all_tag           (seq_all_tag),
       .seq_all_sym_start     (seq_all_sym_start),
       .seq_all_sym_end       (seq_all_sym_end),
-      .tps_map_tps_addr      (tps_map_tps_addr),
-      .map_tps_tps_data      (map_tps_tps_data),
       .track_tps_start       (track_tps_start),
       .track_tps_seed_valid  (track_tps_seed_valid),
       .track_tps_seed_carrier(track_tps_seed_carrier),
@@ -311,7 +307,6 @@ module tb_tps;
     pwr_tps_word = '0;
     pwr_tps_lock = 1'b0;
     pwr_tps_frame_offset = '0;
-    map_tps_tps_data = '0;
     idle_inputs();
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases file");
     fd = $fopen(path, "r");

@@ -165,6 +165,35 @@ module msh_regfile_chk
 endmodule
 
 bind msh_regfile msh_regfile_chk u_msh_regfile_chk (
-    .*,
-    .map_wait(u_maps.start && !u_maps.granted)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .paddr              (paddr),
+    .pwdata             (pwdata),
+    .pstrb              (pstrb),
+    .pprot              (pprot),
+    .pready             (pready),
+    .prdata             (prdata),
+    .pslverr            (pslverr),
+    .sym_boundary       (sym_boundary),
+    .rx_stopped         (rx_stopped),
+    .cfg                (cfg),
+    .sleep_request      (sleep_request),
+    .wake_request       (wake_request),
+    .irq                (irq),
+    .apb_access         (apb_access),
+    .maps_hit           (maps_hit),
+    .access_error       (access_error),
+    .wiener_bank        (wiener_bank),
+    .wiener_swap_pending(wiener_swap_pending),
+    .word_addr_q        (word_addr_q),
+    .write_q            (write_q),
+    .wdata_q            (wdata_q),
+    .strb_q             (strb_q),
+    .decode_hit         (decode_hit),
+    .cfg_hit            (cfg_hit),
+    .status_hit         (status_hit),
+    .map_wait           (u_maps.start && !u_maps.granted)
 );
