@@ -62,6 +62,11 @@
 #define MSH_CARRIERS_8K_RESET             6817u
 #define MSH_CARRIERS_COUNT_SHIFT          0u
 #define MSH_CARRIERS_COUNT_MASK           0x0000FFFFu
+/* Count range of a mode the build has; a mode above the build takes 0 to K_CAP */
+#define MSH_CARRIERS_MIN                  1u
+#define MSH_CARRIERS_2K_MAX               1728u
+#define MSH_CARRIERS_4K_MAX               3456u
+#define MSH_CARRIERS_8K_MAX               6912u
 
 #define MSH_REG_CP_LIST_2K                0x020u
 #define MSH_REG_CP_LIST_4K                0x024u

@@ -95,6 +95,17 @@ _Static_assert((MSH_PILOT_BOOST_RESET * 3u + 2u) / 4u == 16384u, "4/3 as u2.14")
 _Static_assert(MSH_TPS_RESET == ((4u << MSH_TPS_LOSS_COUNT_SHIFT) |
                (1u << 9) | (1u << 8) | (1u << 6) | (1u << 5) | (1u << 4) | (1u << 2) |
                (1u << 1) | 1u), "BCH generator below x^14");
+_Static_assert(MSH_CARRIERS_2K_MAX == 2048u * 27u / 32u, "2K carrier limit");
+_Static_assert(MSH_CARRIERS_4K_MAX == 4096u * 27u / 32u, "4K carrier limit");
+_Static_assert(MSH_CARRIERS_8K_MAX == 8192u * 27u / 32u, "8K carrier limit");
+_Static_assert(MSH_CARRIERS_8K_MAX == (MSH_BUILD_RESET & MSH_BUILD_K_CAP_MASK) >>
+               MSH_BUILD_K_CAP_SHIFT, "K_CAP of the default build");
+_Static_assert(MSH_CARRIERS_2K_RESET >= MSH_CARRIERS_MIN &&
+               MSH_CARRIERS_2K_RESET <= MSH_CARRIERS_2K_MAX, "2K reset count in range");
+_Static_assert(MSH_CARRIERS_4K_RESET >= MSH_CARRIERS_MIN &&
+               MSH_CARRIERS_4K_RESET <= MSH_CARRIERS_4K_MAX, "4K reset count in range");
+_Static_assert(MSH_CARRIERS_8K_RESET >= MSH_CARRIERS_MIN &&
+               MSH_CARRIERS_8K_RESET <= MSH_CARRIERS_8K_MAX, "8K reset count in range");
 _Static_assert(MSH_REG_COUNTER(15) == 0x1BCu, "last counter");
 _Static_assert(MSH_MAP_ENTRY(MSH_MAP_CP_BASE, MSH_MAP_CP_DEPTH) == MSH_MAP_TPS_BASE,
                "CP map fills its window");
