@@ -13,7 +13,7 @@ module tb_msh_regfile;
   localparam int PORT_SEQ_CP = 0;
   localparam int PORT_TRACK_CP = 1;
   localparam int PORT_SEQ_TPS = 2;
-  localparam int PORT_TPS_TPS = 3;
+  localparam int PORT_TRACK_TPS = 3;
   localparam int PORT_WIENER = 4;
 
   // Register offsets and fields, as the register chapter gives them
@@ -118,8 +118,8 @@ module tb_msh_regfile;
   logic        [     CAR_IDX_W-1:0]             map_track_cp_data;
   logic        [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr;
   logic        [     CAR_IDX_W-1:0]             map_seq_tps_data;
-  logic        [TPS_MAP_ADDR_W-1:0]             tps_map_tps_addr;
-  logic        [     CAR_IDX_W-1:0]             map_tps_tps_data;
+  logic        [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr;
+  logic        [     CAR_IDX_W-1:0]             map_track_tps_data;
   logic        [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr;
   logic        [        COEF_W-1:0]             map_ce_wiener_data;
   logic        [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
@@ -152,8 +152,8 @@ module tb_msh_regfile;
       .map_track_cp_data (map_track_cp_data),
       .seq_map_tps_addr  (seq_map_tps_addr),
       .map_seq_tps_data  (map_seq_tps_data),
-      .tps_map_tps_addr  (tps_map_tps_addr),
-      .map_tps_tps_data  (map_tps_tps_data),
+      .track_map_tps_addr(track_map_tps_addr),
+      .map_track_tps_data(map_track_tps_data),
       .ce_map_wiener_addr(ce_map_wiener_addr),
       .map_ce_wiener_data(map_ce_wiener_data),
       .map_rsmp_coef     (map_rsmp_coef)
@@ -335,6 +335,14 @@ module tb_msh_regfile;
     endcase
   endfunction
 
+  // 1 to 27/32 of the mode's FFT size, and 0 to K_CAP for a mode beyond the build
+  localparam int CARRIERS_LIMIT[3] = '{1728, 3456, 6912};
+
+  function automatic bit carriers_refused(int mode, int count);
+    if (mode > MAX_MODE) return count > K_CAP;
+    return count == 0 || count > CARRIERS_LIMIT[mode];
+  endfunction
+
   function automatic bit list_beyond(bit [31:0] value, int depth);
     int base;
     int length;
@@ -347,7 +355,8 @@ module tb_msh_regfile;
   function automatic bit setting_refused(int word, bit [31:0] value);
     case (word)
       A_MODE: return int'(value[9:8]) > MAX_MODE;
-      A_CARRIERS_2K, A_CARRIERS_4K, A_CARRIERS_8K: return int'(value[15:0]) > K_CAP;
+      A_CARRIERS_2K, A_CARRIERS_4K, A_CARRIERS_8K:
+      return carriers_refused((word - A_CARRIERS_2K) / 4, int'(value[15:0]));
       A_CP_LIST_2K, A_CP_LIST_4K, A_CP_LIST_8K: return list_beyond(value, CP_MAP_DEPTH);
       A_TPS_LIST_2K, A_TPS_LIST_4K, A_TPS_LIST_8K: return list_beyond(value, TPS_MAP_DEPTH);
       A_SEARCH: return int'(value[6:0]) > 64;
@@ -635,11 +644,11 @@ module tb_msh_regfile;
 
   task automatic check_ports();
     bit [31:0] actual[PORTS];
-    actual[PORT_SEQ_CP]   = 32'(map_seq_cp_data);
+    actual[PORT_SEQ_CP] = 32'(map_seq_cp_data);
     actual[PORT_TRACK_CP] = 32'(map_track_cp_data);
-    actual[PORT_SEQ_TPS]  = 32'(map_seq_tps_data);
-    actual[PORT_TPS_TPS]  = 32'(map_tps_tps_data);
-    actual[PORT_WIENER]   = 32'(map_ce_wiener_data);
+    actual[PORT_SEQ_TPS] = 32'(map_seq_tps_data);
+    actual[PORT_TRACK_TPS] = 32'(map_track_tps_data);
+    actual[PORT_WIENER] = 32'(map_ce_wiener_data);
     for (int p = 0; p < PORTS; p++) begin
       if (m_port_expect_valid[p]) begin
         checks_port++;
@@ -666,8 +675,8 @@ module tb_msh_regfile;
     m_port_expect_valid[PORT_TRACK_CP] = m_cp_known[track_map_cp_addr];
     m_port_expect[PORT_SEQ_TPS] = 32'(m_tps[seq_map_tps_addr]);
     m_port_expect_valid[PORT_SEQ_TPS] = m_tps_known[seq_map_tps_addr];
-    m_port_expect[PORT_TPS_TPS] = 32'(m_tps[tps_map_tps_addr]);
-    m_port_expect_valid[PORT_TPS_TPS] = m_tps_known[tps_map_tps_addr];
+    m_port_expect[PORT_TRACK_TPS] = 32'(m_tps[track_map_tps_addr]);
+    m_port_expect_valid[PORT_TRACK_TPS] = m_tps_known[track_map_tps_addr];
     m_port_expect[PORT_WIENER] = 32'(m_wiener[m_bank][ce_map_wiener_addr]);
     m_port_expect_valid[PORT_WIENER] = m_wiener_known[m_bank][ce_map_wiener_addr];
   endtask
@@ -826,7 +835,7 @@ module tb_msh_regfile;
     seq_map_cp_addr = '0;
     track_map_cp_addr = '0;
     seq_map_tps_addr = '0;
-    tps_map_tps_addr = '0;
+    track_map_tps_addr = '0;
     ce_map_wiener_addr = '0;
   end
 
@@ -842,7 +851,8 @@ module tb_msh_regfile;
     if (chance(port_move_percent[PORT_SEQ_CP])) seq_map_cp_addr <= CP_MAP_ADDR_W'(random32());
     if (chance(port_move_percent[PORT_TRACK_CP])) track_map_cp_addr <= CP_MAP_ADDR_W'(random32());
     if (chance(port_move_percent[PORT_SEQ_TPS])) seq_map_tps_addr <= TPS_MAP_ADDR_W'(random32());
-    if (chance(port_move_percent[PORT_TPS_TPS])) tps_map_tps_addr <= TPS_MAP_ADDR_W'(random32());
+    if (chance(port_move_percent[PORT_TRACK_TPS]))
+      track_map_tps_addr <= TPS_MAP_ADDR_W'(random32());
     if (chance(port_move_percent[PORT_WIENER])) ce_map_wiener_addr <= WIENER_ADDR_W'(random32());
   end
 
@@ -1233,6 +1243,40 @@ module tb_msh_regfile;
     manual_boundary = 1'b0;
   endtask
 
+  // per-mode carrier counts at and beyond their limits, in every build
+  task automatic test_carriers();
+    int addr;
+    int limit;
+    quiet_stimulus();
+    for (int mode = 0; mode < 3; mode++) begin
+      addr = A_CARRIERS_2K + 4 * mode;
+      if (mode <= MAX_MODE) begin
+        limit = CARRIERS_LIMIT[mode];
+        write_register(addr, 32'(limit));
+        expect_error(1'b0, $sformatf("carriers of mode %0d at its limit", mode));
+        write_register(addr, 32'(limit + 1));
+        expect_error(1'b1, $sformatf("carriers of mode %0d above its limit", mode));
+        read_register(addr);
+        if (last_rdata !== 32'(limit)) fail("refused carrier count changed the register");
+        write_register(addr, 32'h0);
+        expect_error(1'b1, $sformatf("no carriers in mode %0d", mode));
+        write_register(addr, 32'h1);
+        expect_error(1'b0, $sformatf("one carrier in mode %0d", mode));
+        write_register(addr, 32'h0001_0000 | 32'(limit));
+        expect_error(1'b0, $sformatf("carriers of mode %0d with reserved bits", mode));
+      end else begin
+        write_register(addr, 32'(K_CAP));
+        expect_error(1'b0, $sformatf("carriers of mode %0d beyond the build at K_CAP", mode));
+        write_register(addr, 32'(K_CAP + 1));
+        expect_error(1'b1, $sformatf("carriers of mode %0d beyond the build above K_CAP", mode));
+        write_register(addr, 32'h0);
+        expect_error(1'b0, $sformatf("no carriers in mode %0d beyond the build", mode));
+      end
+      read_register(addr);
+      write_register(addr, reset_value(addr));
+    end
+  endtask
+
   // saturation at 0xFFFF, clear on write, a clear in the clock of an event
   task automatic test_counters();
     quiet_stimulus();
@@ -1578,9 +1622,33 @@ module tb_msh_regfile;
     penable <= 1'b0;
   endtask
 
+  // A register read whose access cycle is the clock of an event pulse. The force is set a little
+  // after the negedge, so the stimulus takes it at the next negedge, not at this one.
+  task automatic read_in_event_clock(int addr, bit [15:0] bits);
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= APB_ADDR_W'(addr);
+    pstrb <= 4'h0;
+    #1 event_force = bits;
+    @(negedge clk);
+    penable <= 1'b1;
+    #1 event_force = '0;
+    @(posedge clk);
+    if (!pready) fail("register read waited");
+    if (events !== msh_event_t'(bits)) fail("event not in the access clock");
+    last_rdata = prdata;
+    last_error = pslverr;
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
   // Requests that meet on one clock: a swap in the boundary clock, a swap written again while
-  // pending in the boundary clock, an enable written over a set status bit, a map write right
-  // after the stop, and map accesses in the first clock after a reset
+  // pending in the boundary clock, an enable written over a set status bit, counter and status
+  // reads in the clock of an event, a map write right after the stop, and map accesses in the
+  // first clock after a reset
   task automatic test_corners();
     bit bank_before;
     int index;
@@ -1617,9 +1685,23 @@ module tb_msh_regfile;
     idle(4);
     if (irq !== 1'b0) fail("irq raised by a disabled bit");
     write_register(A_IRQ_ENABLE, 32'h0008);
-    idle(2);
+    if (irq !== 1'b0) fail("irq raised in the clock after the enable write");
+    idle(1);
     if (irq !== 1'b1) fail("irq not raised by the enable of a set bit");
     write_register(A_IRQ_ENABLE, 32'h0);
+    write_register(A_IRQ_STATUS, 32'hFFFF);
+
+    // reads in the clock of an event return the state before it
+    write_register(A_COUNTER + 4 * 5, 32'h0);
+    read_in_event_clock(A_COUNTER + 4 * 5, 16'h0020);
+    if (last_rdata !== 32'h0) fail("counter read in the event clock saw the event");
+    read_register(A_COUNTER + 4 * 5);
+    if (last_rdata !== 32'h1) fail("counter missed the event of a read clock");
+    write_register(A_IRQ_STATUS, 32'hFFFF);
+    read_in_event_clock(A_IRQ_STATUS, 16'h0400);
+    if (last_rdata !== 32'h0) fail("IRQ_STATUS read in the event clock saw the event");
+    read_register(A_IRQ_STATUS);
+    if (last_rdata !== 32'h0400) fail("IRQ_STATUS missed the event of a read clock");
     write_register(A_IRQ_STATUS, 32'hFFFF);
 
     back_to_back_percent = 100;
@@ -1680,6 +1762,10 @@ module tb_msh_regfile;
     if (test_name == "all" || test_name == "errors") begin
       $display("test errors at clock %0d", cycle);
       test_errors();
+    end
+    if (test_name == "all" || test_name == "carriers") begin
+      $display("test carriers at clock %0d", cycle);
+      test_carriers();
     end
     if (test_name == "all" || test_name == "interrupts") begin
       $display("test interrupts at clock %0d", cycle);
