@@ -2,9 +2,9 @@ Interface specification
 =======================
 
 This page is what the receiver shows at its ports, written so that the block can be verified from
-it. The register map has its own page (``registers.rst``), and the ports between units are in
-``units.rst``. Widths and offsets are named after their constants in ``rtl/common/msh_pkg.sv`` and
-the C header ``include/msh_regs.h``.
+it. The register map is in the Registers chapter, and the ports between units are in the Unit
+interfaces chapter. Widths and offsets are named after their constants in ``rtl/common/msh_pkg.sv``
+and the C header ``include/msh_regs.h``.
 
 The receiver runs in one clock domain at 64 MHz. The ADC side runs at 16 MS/s, one sample every
 four clocks, and the output side delivers equalized carriers on AXI4-Stream at up to one beat
@@ -33,12 +33,12 @@ penable               in    1
 pwrite                in    1
 paddr                 in    14                   byte address, bits 1:0 ignored
 pwdata                in    32
-pstrb                 in    4                    byte strobes; a register write with any strobe low writes only the strobed bytes
+pstrb                 in    4                    byte strobes (a register write changes only its strobed bytes)
 pprot                 in    3                    ignored
 pready                out   1
 prdata                out   32
 pslverr               out   1
-irq                   out   1                    level interrupt, OR of enabled interrupt status bits
+irq                   out   1                    level interrupt, registered OR of the enabled interrupt status bits
 ===================== ===== ==================== ==========================================================
 
 Build options
@@ -156,11 +156,11 @@ Sleep and wake
 
 Software requests sleep with ``SLEEP.SLEEP_REQUEST`` after writing ``WAKE_TIME`` (clocks from the
 request to the wake) and ``TUNER_LEAD``, and can wake the receiver early with
-``SLEEP.WAKE_REQUEST``. The entry, the wake time and the tuner lead are specified in
-``power.rst``. This section gives what is seen at the ports after the wake. The wake clock is the
-clock in which ``STATUS.ASLEEP`` falls (``q + WAKE_TIME`` for a request in clock ``q``, or the
-clock after a wake request). Times after the wake are counted in symbols of the retained mode and
-guard at the nominal sample rate.
+``SLEEP.WAKE_REQUEST``. The entry, the wake time and the tuner lead are specified in the Power
+controller chapter (Sleep entry and Wake). This section gives what is seen at the ports after the
+wake. The wake clock is the clock in which ``STATUS.ASLEEP`` falls (``q + WAKE_TIME`` for a request
+in clock ``q``, or the clock after a wake request). Times after the wake are counted in symbols of
+the retained mode and guard at the nominal sample rate.
 
 A wake is warm when the entry was locked (RX_TRACK at the request and through the three symbols
 that follow it) and ``SLEEP.WARM_START`` is set at the wake. Every other wake is cold: the
@@ -177,18 +177,18 @@ position, loop state, tuner gain, TPS word, lock and frame position and fine tim
 profile, and continues the symbol count modulo 272 from the symbol keeper. The window continues
 the grid it had before the sleep. Let W+1 be the first symbol after the wake that the warm check
 can still take (the symbol in progress at the wake, or the next one when the wake comes too close
-to its guard, see ``tracking.rst``). The warm check runs on W+1, confirms the signal, mode, guard
-and timing, and corrects up to 0.1 carrier spacing of drift. The FFT restarts with W+2, the
-integer offset is verified on W+2 and W+3, the first equalized symbol is W+2, and fine timing
-takes up to 2 samples of timing drift with its first window move after the wake. Seen at the
-ports:
+to its guard, see the Warm path section of the Carrier sequencer and tracking chapter). The warm
+check runs on W+1, confirms the signal, mode, guard and timing, and corrects up to 0.1 carrier
+spacing of drift. The FFT restarts with W+2, the integer offset is verified on W+2 and W+3, the
+first equalized symbol is W+2, and fine timing takes up to 2 samples of timing drift with its
+first window move after the wake. Seen at the ports:
 
 * The first beat after the wake belongs to symbol W+2, and it leaves within **8 symbols** of the
   wake clock when the offsets have drifted at most 0.1 carrier spacing and 2 samples during the
   off-time (the specification's warm-wake target). The design budget is about W+6.5.
 * The channel estimator starts empty with W+2, because the core is held in reset through sleep,
   so the first three symbols after the wake leave with some of their pilots held rather than
-  interpolated (``carrier_path.rst``, Start and warm wake). The reference model's estimator
+  interpolated (Carrier path chapter, Start and warm wake). The reference model's estimator
   restarts with W+2 in the same way wherever the MER after a wake is compared.
 * The symbol count in ``m_axis_tuser`` continues the count before the sleep as if the receiver had
   kept running, so the first count after the wake is the count before the sleep plus the number
@@ -204,9 +204,9 @@ Fallback
 ~~~~~~~~
 
 The warm path falls back to a cold start when the warm check fails (a correlation peak below the
-threshold, or outside the gate that the retained channel profile leaves, see ``tracking.rst``), or
-when the integer verification on
-W+2 and W+3 finds any winner but the retained offset, or no clear winner. The verification catches
+threshold, or outside the gate that the retained channel profile leaves, see the Warm path section
+of the Carrier sequencer and tracking chapter), or when the integer verification on W+2 and W+3
+finds any winner but the retained offset, or no clear winner. The verification catches
 a stale retained offset, for example a tuner that drifted by 0.8 carrier spacing, which the warm
 check alone would read as -0.2. On a fallback:
 
@@ -246,10 +246,11 @@ ACQ_DONE       at the end of each acquisition from scratch, so after a cold wake
 Interrupts
 ----------
 
-``irq`` is high while any bit of ``IRQ_STATUS`` is set together with its bit of ``IRQ_ENABLE``.
-Status bits are set by the events below, stay set until software writes one to them, and a set
-event in the same clock as the clearing write wins. The event list and counters are in
-``registers.rst``.
+``irq`` is a register loaded on every clock with the OR of the ``IRQ_STATUS`` bits whose
+``IRQ_ENABLE`` bit is set, so it follows the status one clock behind. Each event sets its
+``IRQ_STATUS`` bit, which stays set until software writes one to it. The events, their bits and
+counters, and the outcome of an event that meets a register access in the same clock, are given in
+the Registers chapter (Counters and interrupts). The sleep and wake events are described above.
 
 Resets
 ------
@@ -258,9 +259,14 @@ Resets
 reset                       effect
 =========================== ======================================================================
 hardware, ``rst_n`` low     everything is reset. ``m_axis_tvalid`` is low, ADC samples are ignored,
-                            and the APB slave completes no transfer (``pready`` low). The release is
-                            synchronized, and an APB access in the first clock after the release
-                            completes normally.
+                            and the APB slave completes no transfer (``pready`` low). The release
+                            passes a two-stage synchronizer, and the APB slave then holds ``pready``
+                            low for one clock of its own, so ``pready`` is low at the first three
+                            rising edges of ``clk`` at which ``rst_n`` is high. A transfer whose
+                            setup phase is at the first of these edges completes at the fourth, in
+                            its third access clock (two wait states). One whose setup is at the
+                            second edge gets one wait state, and one whose setup is at the third
+                            edge or later completes as it would at any other time.
 soft, ``CTRL.SOFT_RESET``   every unit but the register file and the output stage is reset while the
                             bit is set. The output stage finishes the beat it is presenting, closes an
                             open symbol with a truncated closing beat, and then holds ``m_axis_tvalid``
@@ -284,7 +290,8 @@ integer search failure                           retry on the next pair of symbo
 loss of lock                                     back to acquisition, symbols in flight marked invalid,
                                                  an output symbol left open closed with a truncated
                                                  beat (``FIFO_TRUNCATE``), status, counter, interrupt
-move request beyond the bound                    clamped to the bound, counter
+move request beyond the bound                    clamped to the bound, counter, interrupt
+                                                 (``MOVE_CLAMP``, ``IRQ_STATUS`` bit 9)
 warm check or offset verification failure        cold start, counter, interrupt (``WARM_FAIL``)
 FFT overrun (no free bank)                       symbol dropped, counter, interrupt
 output FIFO full                                 symbol truncated with a closing beat, counter, sticky

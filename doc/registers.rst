@@ -29,13 +29,21 @@ A refused transfer changes nothing and returns ``pslverr`` high in these cases:
 
 * an address that is not in the tables below, including a map address at or beyond the depth of its
   map in this build
-* a write to a read-only register (ID, BUILD, the status block from 0x100 to 0x130, and the
+* a write to a read-only register (ID, BUILD, the status block from 0x100 to 0x134, and the
   active Wiener bank)
 * a write to the continual-pilot, TPS or prefilter map while ``CTRL.RUN`` is 1
 * a write to the inactive Wiener bank while a bank swap is pending
 * a setting beyond the build or a reserved code: ``MODE.MODE`` above the largest mode of the build
-  or 3, ``CARRIERS_*K`` above ``K_CAP``, a list whose base is not below its map depth or whose base
-  plus length exceeds the map depth, ``SEARCH.SPAN`` above 64, ``EQUALIZER.FREQ_INTERP`` of 3
+  or 3, a ``CARRIERS_*K`` count outside its range (below), a list whose base is not below its map
+  depth or whose base plus length exceeds the map depth, ``SEARCH.SPAN`` above 64,
+  ``EQUALIZER.FREQ_INTERP`` of 3
+
+The carrier count of a mode that the build has must be at least 1 and at most 27/32 of that mode's
+FFT size: 1 to 1728 for ``CARRIERS_2K``, 1 to 3456 for ``CARRIERS_4K`` and 1 to 6912 for
+``CARRIERS_8K``. A larger count would make the carrier sequencer wrap its walk. The count of a mode
+larger than the build is never used, because ``MODE.MODE`` cannot select that mode, and it accepts 0
+to ``K_CAP``. In the 2K build, for example, ``CARRIERS_2K`` takes 1 to 1728 and ``CARRIERS_8K``
+takes 0 to 1728.
 
 The checks are made on the register value after the byte strobes are merged. A write of a register
 that holds both writable and read-only bits is not refused, and its read-only bits are left alone.
@@ -49,9 +57,11 @@ pulse, so ``cfg`` changes on the clock edge that ends the pulse. The staging cop
 at the end of every clock in which ``CTRL.RUN`` is 0 or the ``rx_stopped`` input is high, so a write
 to a stopped receiver shows on ``cfg`` in the clock after it completes. A write that clears
 ``CTRL.RUN`` stops the receiver from the next clock on. A write that completes in the same clock as a
-``sym_boundary`` pulse is part of that apply. Software that changes several staged registers
-together should write them within one symbol, or stop the receiver first, because a boundary
-between two writes applies them to different symbols.
+``sym_boundary`` pulse is part of that apply. While the receiver sleeps with ``CTRL.RUN`` set, no
+boundary pulse arrives and ``rx_stopped`` stays low, so settings written during the sleep wait in
+the staging copy and apply at the first boundary after the wake. Software that changes several
+staged registers together should write them within one symbol, or stop the receiver first, because
+a boundary between two writes applies them to different symbols.
 
 These registers act at once and have no staging copy: CTRL, SLEEP, WAKE_TIME, TUNER_LEAD,
 DRAIN_TIMEOUT and IRQ_ENABLE. The ``cfg`` fields ``run``, ``warm_start``, ``wake_time``,
@@ -297,8 +307,8 @@ Counters and interrupts
 
 Each bit of the ``events`` input is a one-clock pulse. Event i (bit i of ``msh_event_t``) counts in
 a 16-bit counter at ``0x180 + 4·i``, bits [15:0], which stops at 0xFFFF and is cleared by any write
-to it. A write in the clock of an event leaves the counter at 1. The same pulse sets bit i of
-IRQ_STATUS.
+to it. A write in the clock of an event leaves the counter at 1, and a read in the clock of an event
+returns the count before the event. The same pulse sets bit i of IRQ_STATUS.
 
 .. list-table:: Event bits
    :header-rows: 1
@@ -372,10 +382,12 @@ IRQ_STATUS.
      - 0x00000000
      - [15:0] event count, saturating
 
-An event in the same clock as a W1C write of its bit leaves the bit set. The ``irq`` output is a
-register loaded with the OR of the bitwise AND of IRQ_STATUS and IRQ_ENABLE. It is high from the
-second clock after an enabled event pulse, and low from the second clock after the write that
-clears the last enabled bit or its enable.
+An event in the same clock as a W1C write of its bit leaves the bit set. A read of IRQ_STATUS in
+the clock of an event returns the bit as it was before the event. The ``irq`` output is a register
+loaded on every clock with the OR of the bitwise AND of IRQ_STATUS and IRQ_ENABLE, so it follows
+them one clock behind. It is high from the second clock after an enabled event pulse, and from the
+second clock after an IRQ_ENABLE write that enables a bit already set. It is low from the second
+clock after the write that clears the last enabled bit or its enable.
 
 Map memories
 ------------
@@ -399,7 +411,8 @@ Map memories
      - TPS
      - 128
      - 13
-     - TPS carrier indices, ascending per list, read by the carrier sequencer and the TPS decoder
+     - TPS carrier indices, ascending per list, read by the carrier sequencer and by the tracking
+       unit for the TPS seed
    * - 0x1C00
      - PREFILTER
      - 16
@@ -420,9 +433,9 @@ Map memories
 Entry i of a map is at base + 4·i and holds bits [entry bits - 1:0] of the word. The CP map has
 ``CP_MAP_DEPTH`` entries (512 in 8K, 256 in 4K, 64 in 2K) of ``CAR_IDX_W`` bits, and the TPS map
 ``TPS_MAP_DEPTH`` entries (128, 64, 32). Prefilter entry 0 is the centre tap of the symmetric
-filter. The prefilter map resets to the 8 MHz set of ``frontend.rst``, which matches the reset
-bandwidth and nominal rate. The other maps are not reset by either reset, so they read as unknown
-until loaded.
+filter. The prefilter map resets to the 8 MHz set of the Front end chapter (Prefilter
+coefficients), which matches the reset bandwidth and nominal rate. The other maps are not reset by
+either reset, so they read as unknown until loaded.
 
 Each consumer read port takes an address on every clock and gives the entry at that address one
 clock later (``MAP_READ_LATENCY``). The Wiener port reads the active bank, and a read in the clock in
@@ -546,10 +559,10 @@ Ports
      - in, out
      - [TPS_MAP_ADDR_W-1:0], [CAR_IDX_W-1:0]
      - TPS map, carrier sequencer port
-   * - tps_map_tps_addr, map_tps_tps_data
+   * - track_map_tps_addr, map_track_tps_data
      - in, out
      - [TPS_MAP_ADDR_W-1:0], [CAR_IDX_W-1:0]
-     - TPS map, TPS decoder port
+     - TPS map, tracking unit port (TPS seed)
    * - ce_map_wiener_addr, map_ce_wiener_data
      - in, out
      - [WIENER_ADDR_W-1:0], [COEF_W-1:0]
@@ -566,17 +579,26 @@ Verification
 4K and 2K builds and runs it from random initial register values with a fixed seed. The testbench
 holds its own register model, written from this chapter, and checks every clock: ``cfg``,
 ``irq``, ``soft_reset``, the sleep and wake pulses, every consumer read port, the prefilter array,
-and ``pready``, ``pslverr`` and ``prdata`` of every transfer. Its tests cover the reset value of
-every register, all-ones, all-zeros and random writes with random strobes to every settings
-register, the apply at a boundary and not before, at once while stopped, and in the boundary
-clock, each refusal listed above, counter saturation and clearing, W1C status with the interrupt
-line, Wiener swaps while running, map reads from every port with APB reads and writes competing for
-the SRAM copies, 4,000 random transfers over the whole address space, back-to-back transfers (``psel`` held
-high from one completion into the next setup phase, about a third of the random traffic and a
-burst of 1,000, with at least 2,000 counted per run), and twelve hardware resets
-in the middle of traffic, each followed by an access in the first clock after reset. The bound
-checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as concurrent
-assertions in every run. The same testbench runs in the simulator as well.
+and ``pready``, ``pslverr`` and ``prdata`` of every transfer. Its tests cover:
+
+* the reset value of every register, and all-ones, all-zeros and random writes with random strobes
+  to every settings register
+* the apply at a boundary and not before, at once while stopped, and in the boundary clock
+* each refusal listed above, and the carrier count of every mode at its limit, one above it and at 0
+* counter saturation and clearing, W1C status with the interrupt line, and Wiener swaps while
+  running
+* requests that meet in one clock: bank swaps in the boundary clock, an IRQ_ENABLE write over a set
+  status bit, reads of a counter and of IRQ_STATUS in the clock of an event, and a map write right
+  after the stop
+* map reads from every port with APB reads and writes competing for the SRAM copies
+* 4,000 random transfers over the whole address space, and back-to-back transfers (``psel`` held
+  high from one completion into the next setup phase, about a third of the random traffic and a
+  burst of 1,000, with at least 2,000 counted per run)
+* twelve hardware resets in the middle of traffic, each followed by an access in the first clock
+  after reset, and map accesses in the first clock after a reset
+
+The bound checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as
+concurrent assertions in every run. The same testbench runs in the simulator as well.
 
 ``make formal-regfile`` proves the slave's handshake by PDR, without a depth limit, on
 ``msh_regfile`` of the default build. The map SRAM copies of the 8K build are replaced by memories

@@ -24,8 +24,6 @@ seq_all_valid               in    pulse                  at most one per two clo
 seq_all_search              in    logic                  search walk, ignored
 seq_all_tag                 in    msh_sym_tag_t          ``count`` and ``win_pos`` of the symbol
 seq_all_sym_start, _sym_end in    pulse                  symbol framing
-tps_map_tps_addr            out   [TPS_MAP_ADDR_W-1:0]   TPS list read, unused and driven 0
-map_tps_tps_data            in    [CAR_IDX_W-1:0]        unused
 track_tps_start             in    pulse                  acquisition complete, the decoder restarts
 track_tps_seed_valid        in    pulse                  one TPS carrier of the last search symbol
 track_tps_seed_carrier      in    msh_carrier_t          its value, ``bin``, ``flags.prbs``,
