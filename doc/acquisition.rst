@@ -251,13 +251,13 @@ three-path one, a single path, a strong echo or, for the warm cases, the urban p
 channel model at 8 MHz (12 paths over 46 samples, fixed amplitudes and random phases), a carrier
 offset drawn from -0.45 to 0.45 carrier (plus or minus 0.1 for the warm drift cases), and white
 noise at 15 dB SNR over the sampled band.
-The resampler timing is that of an 8 MHz channel at 50 ppm or of a 5 MHz channel. One 8K GI 1/8
-case (``ppm_8k_1_8``) is also sampled by a clock 50 ppm slow, by band-limited interpolation, on a
-channel of two paths one sample apart, the second at -0.7 times the first, which puts the power
-at the band edges. Its N/4 sum peaks at 0.32 to 0.37, and without the relative GI 1/8 level test
-the unit reads it as GI 1/16. Its timing limit is widened by 6 samples, the drift of the stream
-against the nominal symbol grid over its 13 symbols. Expected values come from the stream model
-in ``dv/unit/acq/acq_model.py``.
+The resampler timing is that of an 8 MHz channel at 50 ppm or of a 5 MHz channel. One 8K GI 1/8 case
+(``ppm_8k_1_8``) is also sampled by a clock 50 ppm slow, by band-limited interpolation, on a channel
+of two paths one sample apart, the second at -0.7 times the first, which puts the power at the band
+edges. Its N/4 sum peaked at 0.32 to 0.37 (read outside the suite on an earlier build), and without
+the relative GI 1/8 level test the unit reads it as GI 1/16. Its timing limit is widened by 6
+samples, the drift of the stream against the nominal symbol grid over its 13 symbols. Expected
+values come from the stream model in ``dv/unit/acq/acq_model.py``.
 
 ==================================================== ============================== ==============
 figure                                               limit in the tests             measured
@@ -286,10 +286,13 @@ timeout after 3 (8K build) or 4 (2K) periods         within one sample          
 ==================================================== ============================== ==============
 
 The figures are the worst of the summary lines of ``test-acq``, ``test-acq-sweep`` and
-``test-acq-limits`` (70 results without a strong echo, 13 with one). Four of the cases have one
-path only, and their mean timing error must stay within 0.5 samples and their mean offset error
-within 0.005 carrier, so that a constant offset of one sample cannot hide in the tolerance. The
-measured means are 0.00 samples and -0.0004 carrier.
+``test-acq-limits`` (70 results without a strong echo, 13 with one). ``test-acq-sweep`` and
+``test-acq-limits`` were not run on the release RTL, so their share of these figures, and every
+figure below that names them, is from an earlier build, before the acquisition was pipelined for
+the 64 MHz clock. ``test-acq`` was run on the release RTL. Four of the cases have one path only,
+and their mean timing error must stay within 0.5 samples and their mean offset error within
+0.005 carrier, so that a constant offset of one sample cannot hide in the tolerance. The measured
+means are 0.00 samples and -0.0004 carrier.
 
 The strong-echo cases, with the timing error ``e`` and the delay ``d`` of the echo:
 
@@ -310,7 +313,8 @@ case                         d     ``e``    target
 8K GI 1/32, 90%              230   19       ``test-acq`` (8K build)
 ============================ ===== ======== ========================================
 
-Every strong-echo case gives the right mode and guard within 5.69 symbols. The offset of such a
+Every strong-echo case gives the right mode and guard, within 5.25 symbols in ``test-acq`` and
+5.69 in ``test-acq-limits``. The offset of such a
 channel scatters more, because less of the prefix is correlated, so each echo case allows three
 standard deviations of a three-symbol mean, measured by the generator on the case's own stream,
 and never less than 0.02 carrier. That came to 0.026 carrier for 2K GI 1/32 at half the guard and

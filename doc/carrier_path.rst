@@ -128,15 +128,16 @@ Target window turn
   meets its phase (``a_estimate_turn_aligned``).
 
   We refer the turn to the target and not to the middle of the delay profile. The middle leaves
-  the least interpolation error, but on the 0 dB echo of ``t2k_echo90_g32`` it gave a pooled MER
-  of 5.28 dB against the reference's 6.77 dB (6.82 dB without a turn), and the reference receiver
-  turned the same way reads 5.24 dB against 6.31 dB on symbols 12 to 30. With the target, a
+  the least interpolation error, but a copy turned to the middle, run outside the suite on an
+  earlier build, gave a pooled MER of 5.28 dB on the 0 dB echo of ``t2k_echo90_g32`` against the
+  reference's 6.77 dB (6.82 dB without a turn), and the reference receiver turned the same way
+  reads 5.24 dB against 6.31 dB on symbols 12 to 30. With the target, a
   window at the target gives ``tau = 0`` and exactly the estimate without the turn. The turn
   matters most for symbols whose window lies away from the target, such as those sampled before
   the placement. On the twelve cold starts of ``make test-top-long`` in 2K and 4K and on
   ``t8k_cold_target``, the worst symbol's shortfall against the model fell by up to 0.11 dB and
-  rose on none (one run each, before the cold-start rule below held back the first three
-  outputs).
+  rose on none (one run each on an earlier build, before the cold-start rule below held back the
+  first three outputs).
 
 Wiener coefficient sets
   A map word is a signed Q2.14 coefficient (range -2 to just under 2, 1.0 is 16384), and tap
@@ -398,7 +399,7 @@ Latencies
 ================================================= ========= =======================================
 path                                              clocks    measured by
 ================================================= ========= =======================================
-input carrier ``j+14`` to output carrier ``j``    19        ``make test-chan-est`` (tb_chan_est)
+input carrier ``j+14`` to output carrier ``j``    22        ``make test-chan-est`` (tb_chan_est)
 grid carrier in to its ``ce_fft_we``              17        ``make test-chan-est`` (tb_chan_est)
 ``ce_eq_valid`` to ``m_axis_tvalid``, FIFO empty  18        ``make test-chan-est`` (tb_equalizer)
 ================================================= ========= =======================================
@@ -438,8 +439,8 @@ MER at every first-path position against     0.5 dB below    0.02 dB    ``window
 the model at the same position               the model       below      ``window_positions_fixed``
                                                                         (urban, 25 dB)
 MER at every first-path position, with the   0.5 dB below    0.13 dB    ``window_positions``
-target window at the reference margin,       the model       below      linear at 59 samples
-against the model with the first path at
+target window at the reference margin,       the model       below      linear at 155 and 311
+against the model with the first path at                                samples
 8 samples
 data carriers of an MER comparison at the    1 in 5,000      0 of       ``window_positions``;
 equalized output limit in the design alone   compared, at    20,992     ``window_positions_fixed``
@@ -458,7 +459,7 @@ Wiener estimate MSE against the true         model + 0.1 dB  +0.02 dB   ``wiener
 channel
 estimate with the target window turn         3 LSB           1.99 LSB   ``target_window``
 against the model
-linear estimate MSE against the true         below the same  -28.7 dB,  ``target_window``
+linear estimate MSE against the true         below the same  -30.3 dB,  ``target_window``
 channel with the target window turn          case without    -26.2 dB
                                                              without
 IFFT-load word against the model, FFT LSB    3 * 2^(15-CE_W) 13.6       ``two_path``
@@ -506,7 +507,7 @@ flush and tail, which checks that a drain never sees them.
 ``target_window`` puts the urban paths (0 to 46 samples) 55 to 65 samples into the window at
 25 dB, with the moves of ``three_path``. Fine timing's target is given 8 samples before the first
 path for the first nine symbols, then withdrawn for six, then given again, with three symbols in
-the hold mode. The turn brings the linear estimate 2.5 dB closer to the true channel.
+the hold mode. The turn brings the linear estimate 4.1 dB closer to the true channel.
 
 The wake cases stream 22 symbols (20 in 8K) at 25 dB from reset and invalidate the estimator
 between the eighth and the ninth, with a window move among the first outputs, and give the warm
@@ -635,36 +636,39 @@ a_hold_closed       the output stage holds ``tvalid`` low only after the last be
 =================== ===========================================================================
 
 The same four properties are concurrent assertions in ``msh_equalizer_chk``, so they run in every
-equalizer and top-level simulation. The six equalizer cases passed with them in Verilator
-(``make test-chan-est``) and in the simulator, and so did ``t2k_backpressure``,
-``t2k_soft_reset_stalled``, ``t2k_sleep_stall`` and ``t2k_hw_reset`` in ``test-top``. The proof fails, with the assertion named here, on a copy of
-the RTL with any one of these planted faults: the framer's room test taking the reserved entry
-(``a_reserve_kept``), the framer ignoring the write it issued in the clock before
-(``a_reserve_kept``), an open symbol left unclosed at the next start marker
-(``a_symbol_closed``), and the output stage holding without its closing beat (``a_hold_closed``).
+equalizer and top-level simulation. The seven equalizer cases pass with them in Verilator (``make
+test-chan-est``), and ``t2k_backpressure``, ``t2k_soft_reset_stalled``, ``t2k_sleep_stall`` and
+``t2k_hw_reset`` of ``make test-top`` passed with them too. These tests and the equalizer cases but
+``cut`` also passed in the simulator, in a run outside the make targets on an earlier build. The proof fails, with the assertion named here,
+on a copy of the RTL with any one of these planted faults: the framer's room test taking the
+reserved entry (``a_reserve_kept``), the framer ignoring the write it issued in the clock before
+(``a_reserve_kept``), an open symbol left unclosed at the next start marker (``a_symbol_closed``),
+and the output stage holding without its closing beat (``a_hold_closed``).
 
 In ``wake_phase_ramp`` every symbol turns by 2,600/65,536 of a turn more than the one before. Its
 first output after the invalidate holds pilots one, two and three symbols away and reaches 10.37 dB
 against the reference's 9.77 dB. ``wake_own_step`` sends the same stimulus without the step
-pulses, as after a warm wake, and the estimator's own step gives 10.29 dB for that output. Without
-the own step the first output reached 5.83 dB, and the case failed its estimate, load and MER
-bounds.
+pulses, as after a warm wake, and the estimator's own step gives 10.29 dB for that output. In a
+copy without the own step, run outside the suite on an earlier build, the first output reached
+5.83 dB, and the case failed its estimate, load and MER bounds.
 
 ``wake_slope_ramp`` adds a timing drift, so the phase difference between bins K/4 and -K/4 grows
 by 2,662/65,536 of a turn every symbol, and the slope goes with every step. Its first output
 reaches 13.14 dB against the reference's 9.13 dB (whose two-sided interpolation loses magnitude on
 the drift), with an estimate error of -21.8 dB against the true channel. The same stimulus with
-the slope sent as zero, which is the estimator without the slope turn, gives 9.21 dB and -12.6 dB
-for that output and fails the estimate and load bounds.
+the slope sent as zero, which is the estimator without the slope turn, gave 9.21 dB and -12.6 dB
+for that output and failed the estimate and load bounds, in a run outside the suite on an earlier
+build.
 
 ``make test-chan-est-widths`` runs ``static_moves``, ``null``, ``urban``, ``wiener_urban``,
-``wiener_sets`` and the equalizer cases again at ``CE_W`` of 10 and 14, where the same bounds hold
-(phase 0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and
-equal at 14, and in ``null`` 255 estimates below 2 LSB within 1.24 LSB of the model at 10 bits and
-267 below 32 LSB within 1.31 LSB at 14). Both units were synthesized alone at the slow corner and
-meet 64 MHz by the synthesis estimate (1.24 ns to spare for the estimator with the Wiener datapath,
-73,638 cells of which 8,395 are registers in the default build, and 0 for the equalizer, which
-trades spare time for area).
+``wiener_sets`` and the equalizer cases again at ``CE_W`` of 10 and 14. It was not run on the
+release RTL. On the first build of the Wiener datapath the same bounds held there (phase
+0.031 rad at 10 bits and 0.012 rad at 14, Wiener MSE 0.09 dB above the model at 10 bits and equal
+at 14, and in ``null`` 255 estimates below 2 LSB within 1.24 LSB of the model at 10 bits and 267
+below 32 LSB within 1.31 LSB at 14). On the same build both units were synthesized alone at the
+slow corner, outside the make targets, and met 64 MHz by the synthesis estimate (1.24 ns to spare
+for the estimator with the Wiener datapath, 73,638 cells of which 8,395 are registers in the
+default build, and 0 for the equalizer, which trades spare time for area).
 
 Port additions
 --------------

@@ -28,10 +28,11 @@ First review
        sleep in the wake timer.
      - ``test-track``: pilot phase found for all four phases; ``test-top``: cold starts at each of
        the four phases with pilot flags checked beat by beat. Warm wake: ``test-power-ctrl``
-       (keeper count and boundary after 13 to 290 symbols off, across the 272 wrap) and, in
-       ``test-top``, ``t2k_warm_p01_p2``, ``t2k_warm_m01_m2``, ``t2k_warm_p01_m2``,
-       ``t2k_warm_m01_p2``, ``t8k_warm_p01_p2`` and ``t2k_bursts_dvbh`` (off-times of 9.4 to
-       25.1 symbols, pilot flags and tags checked, count continued across the sleep).
+       (keeper count and boundary after 13 to 290 symbols off, across the 272 wrap),
+       ``t2k_warm_p01_m2`` in ``test-top``, and ``t2k_warm_p01_p2``, ``t2k_warm_m01_m2``,
+       ``t2k_warm_m01_p2``, ``t8k_warm_p01_p2`` and ``t2k_bursts_dvbh`` in ``test-top-long``
+       (off-times of 9.4 to 25.1 symbols, pilot flags and tags checked, count continued across
+       the sleep).
    * - R2
      - One pilot-store slot holds pilots of four different symbols. Rotating a whole slot by one
        window difference after a move rotates half of them wrongly, by up to 2.6 rad in 8K.
@@ -40,7 +41,7 @@ First review
        window positions of the last eight symbols.
      - ``test-chan-est``: moves of both signs, three in a row with the ring full; stored against
        current pilot phase within 0.013 rad for every grid class. A per-slot rotation planted in
-       a copy failed by up to 3.14 rad.
+       a copy of an earlier build failed by up to 3.14 rad, in a run outside the suite.
    * - R3
      - Fine timing acted twice on every error, because the CIR of the next symbol still saw the
        old window. The window cycled and left a 16-sample ISI-free region with an echo at 240 of
@@ -49,9 +50,9 @@ First review
      - The CIR carries its reference window position, and a request subtracts every move taken
        or pending since then.
      - ``test-fine-timing``: a timing step gives exactly one move of its size; an echo at 60 of
-       64 (2K) and 240 of 256 (8K) samples at GI 1/32 stays ISI-free. ``test-top``:
-       ``t2k_move_in_flight`` and ``t2k_echo60_g32`` (the window never leaves the ISI-free
-       region once inside it).
+       64 (2K) and 240 of 256 (8K) samples at GI 1/32 stays ISI-free. ``t2k_move_in_flight``
+       in ``test-top`` and ``t2k_echo60_g32`` in ``test-top-long`` (the window never leaves the
+       ISI-free region once inside it).
    * - R4
      - At sleep entry the delay ring held three symbols whose interpolation needed pilots that
        would never come, so the carrier group either never went idle or was gated with data in
@@ -91,10 +92,10 @@ First review
      - One-frame assembly with the parity recomputed, the boundary bit discarded, and the decode
        starting from the search store at A+1.
      - ``test-tps``: all 68 start positions bit-exact, latest lock 81.98 symbols with the seed
-       (83.64 without it); start one symbol after the sync word. ``test-top``:
+       (83.64 without it); start one symbol after the sync word. ``test-top-long``:
        ``t2k_tps_after_sync`` (acquisition in the symbol after the sync word, lock 69.3 symbols
-       after acquisition, with the tracking unit's seed from the search store);
-       ``test-top-long``: the cold-start sweep over six or seven seeds per mode.
+       after acquisition, with the tracking unit's seed from the search store) and the
+       cold-start sweep over six or seven seeds per mode.
    * - R8
      - Guard detection from peak spacing misread GI 1/4 in 8K in a quarter of cases, because the
        flat top of a short-window correlator is 1,793 positions wide.
@@ -170,7 +171,8 @@ Second review
        the warm path starts at once, with symbol phase and count kept running and the window
        placed on the keeper's grid.
      - ``test-power-ctrl`` (``wake_after_stop``, and late wakes in ``random``); the late case
-       and its edge (``convert_late``, ``convert_edge``) in ``test-track``; ``test-top``:
-       ``t2k_wake_late`` and ``t2k_wake_late_timer`` (wake request or wake time just after the
+       and its edge (``convert_late``, ``convert_edge``) in ``test-track``;
+       ``t2k_wake_late_timer`` and ``t2k_wake_late`` (wake time or wake request just after the
        window stops: the entry finishes, warm wake with the count kept running), and
-       ``t2k_wake_cancel`` and ``t2k_wake_cancel_timer`` (wake before the stop cancels).
+       ``t2k_wake_cancel`` and ``t2k_wake_cancel_timer`` (wake before the stop cancels), the
+       first of each pair in ``test-top`` and the second in ``test-top-long``.

@@ -138,17 +138,22 @@ of ``2^E`` (a dash where the run has no such input):
 run                               forward   inverse   forward,     inverse,
                                                       below 2^11   below 2^11
 ================================= ========= ========= ============ ============
-accuracy, 2K build (2K, 1K)       3.3       4.6       4.5          8.6
-accuracy, 4K build (2K to 4K)     4.5       4.6       4.8          14.3
-accuracy, 8K build (2K to 8K)     6.0       5.4       6.6          14.3
+accuracy, 2K build (2K, 1K)       3.3       4.6       28.8         17.8
+accuracy, 4K build (2K to 4K)     4.5       4.6       43.3         24.1
+accuracy, 8K build (2K to 8K)     6.0       5.4       62.6         37.7
 8K at GI 1/32, six symbols        3.8       \-        7.4          18.6
 2K at GI 1/32, eight symbols      \-        \-        5.5          22.2
 ================================= ========= ========= ============ ============
 
-The RMS error of the accuracy runs is 0.7 to 0.8 LSB forward and 1.1 to 1.3 LSB inverse.
+The channel estimator's pilots (``CE_W`` bits) are inputs below 2^11, so the CIR has the larger
+bound.
+
+The RMS error and the long sweep were measured on the engine's first build only, before the extra
+pipeline stage per pass and before the exponent-end cases joined the accuracy set. On that build
+the RMS error of the accuracy runs was 0.7 to 0.8 LSB forward and 1.1 to 1.3 LSB inverse, and
 ``make test-fft-long`` (ten more seeds, 24 symbols at the 8K rate) measured at most 8.1 LSB
-forward and 6.0 LSB inverse, and 24.8 LSB for inputs below 2^11. The channel estimator's pilots
-(``CE_W`` bits) are such small inputs, so the CIR has the larger bound.
+forward and 6.0 LSB inverse, and 24.8 LSB for inputs below 2^11. Neither has been measured on
+the release RTL.
 
 Bank roles and jobs
 -------------------

@@ -113,13 +113,14 @@ power controller restores them after every locked entry, also when the wake is c
 by the loops at their restored speed.
 
 Restarting from scratch after every wake cost 0.8 to 0.9 dB of MER in the symbols after the wake
-in the top-level tests ``t2k_wake_late`` and ``t2k_warm_m01_p2``. Copies of both tests with the DC
-removal disabled met the 0.5 dB margin, while copies with only the I/Q correction disabled lost as
+in the top-level tests ``t2k_wake_late`` and ``t2k_warm_m01_p2``, on the build before the state was
+retained. Copies of both tests with the DC removal disabled, run outside the suite, met the 0.5 dB
+margin, while copies with only the I/Q correction disabled lost as
 much as before, so the loss came from the DC removal's start stages, which span the first five
 symbols after the wake. The model's channel has no DC or imbalance, so the I/Q loop stayed at its
 identity start and cost nothing there. With the state restored, the MER after the wake is
-23.14 dB against the model's 23.44 dB in ``t2k_wake_late`` (22.56 dB before) and 23.49 dB against
-23.69 dB in ``t2k_warm_m01_p2`` (22.88 dB before), measured with ``make test-top``.
+23.13 dB against the model's 23.33 dB in ``t2k_wake_late`` (22.56 dB before) and 23.48 dB against
+23.56 dB in ``t2k_warm_m01_p2`` (22.88 dB before), measured with ``make test-top-long``.
 
 =========================== ===== ================== =================================================
 port                        dir   type               meaning
@@ -325,7 +326,7 @@ retained I/Q correction, model      2e-3         7.1e-5     cond12_restore
 outputs after a restore, model      60 dB        71.9 dB    cond12_restore (73.3 dB, settled)
 image rejection after a restore     40 dB        41.7 dB    cond12_restore (first window)
 output with drops, against input    1 LSB        0 LSB      cond12_drop, cond8_drop (994 drops)
-mid-stream resets, against model    1.5 LSB      1.10 LSB   cond12_reset, cond8_reset
+mid-stream resets, against model    1.5 LSB      1.09 LSB   cond12_reset, cond8_reset
 resampler against the model         60 dB        70.0 dB    rsmp_bw8, rsmp_bw7, rsmp_bw6, rsmp_bw5
 folded noise rejection, 8 MHz       30 dB        62.7 dB    rsmp_alias8 (model 62.9 dB)
 folded noise rejection, 7 MHz       30 dB        56.2 dB    rsmp_alias7 (model 56.3 dB)
@@ -334,10 +335,10 @@ folded noise rejection, 5 MHz       30 dB        41.4 dB    rsmp_alias5 (model 4
 folded noise against the model      0.5 dB       0.2 dB     every rsmp_alias test
 alias tests against the model       60 dB        68.3 dB    rsmp_alias8 to rsmp_alias5
 resampler largest error             3 LSB        0.88 LSB   every rsmp test
-plus and minus 50 ppm, 7 MHz        60 dB        70.3 dB    rsmp_ppm_up, rsmp_ppm_down
-error within 20 outputs of a wrap   3 LSB        0.76 LSB   rsmp_ppm_up (2 wraps), _down (3 wraps)
-rate loads, input two clocks apart  60 dB        70.3 dB    rsmp_load (12 loads up to 1,000 ppm)
-mid-stream resets                   60 dB        70.3 dB    rsmp_reset
+plus and minus 50 ppm, 7 MHz        60 dB        70.5 dB    rsmp_ppm_up, rsmp_ppm_down
+error within 20 outputs of a wrap   3 LSB        0.78 LSB   rsmp_ppm_up (2 wraps), _down (3 wraps)
+rate loads, input two clocks apart  60 dB        70.5 dB    rsmp_load (12 loads up to 1,000 ppm)
+mid-stream resets                   60 dB        70.5 dB    rsmp_reset
 =================================== ============ ========== =====================================
 
 The DC step tests apply a constant from reset, with no noise, through the six start stages and
@@ -383,7 +384,7 @@ settling, the other 30 dB steps    3,696 samples     1,449, 1,339   agc_rise, ag
 settling, laws 0.7 and 1.6 times   3,696 samples     1,919, 869     agc_shallow, agc_steep
 steady-state word against ideal    8 words (0.5 dB)  2.5 words      agc_rise, _fall, _steep, _shallow
 word movement on a settled tone    1 word            0 words        agc_steady (-26 dB)
-word spread on noise, peak to peak not specified     5 to 9 words   same tests (standard dev. 2.3)
+word spread on noise, peak to peak not specified     5 to 9 words   same tests
 first step of a clipped block      96 words          352 words      agc_clip (+10 dB, shift 4)
 clipped samples after that step    4                 0              agc_clip
 4 clipped samples, 3 clipped       -96, above -96    -96, 0 words   agc_clip (pulses in a block)
@@ -399,4 +400,5 @@ which the loop must settle. The restore test covers the first clock after reset,
 progress, the clock of an update, a clock between a block's end and its update, and two restores
 in manual mode, one of them in the first clock after a reset. The reset test releases every reset
 into a clock with a sample. The clamp of the word is tested with steps far past either end and
-with a sum of exactly -1.
+with a sum of exactly -1. On noise the word's standard deviation was 2.3 words, a figure computed
+outside the suite on the loop's first build.

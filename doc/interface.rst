@@ -346,8 +346,9 @@ Saturated carriers
 
 The MER of zero-forced carriers is decided by the deepest null in its pool. On a Rayleigh-faded
 carrier ``1/|H|^2`` has no finite mean, and the output format clips the quotient at plus or minus
-16. In ``acc_2k_g4_ra_move`` one such value (symbol 28, carrier 1703, 16-16j from the design and
-0.52-16j from the model) moves the pooled figure by 0.7 dB.
+16. ``acc_2k_g4_ra_move`` of ``make test-top-long`` has one such value (symbol 28, carrier 1703,
+16-16j from the design and 0.52-16j from the model). Kept in the pool, it moved the pooled figure
+by 0.7 dB, in a computation outside the suite on an earlier build.
 
 A data carrier whose equalized I or Q is at the format's limit in the design or in the model
 therefore has no usable value. The limit is a magnitude of ``2^15 - 1`` LSB or more, which the

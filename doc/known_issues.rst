@@ -29,25 +29,25 @@ Failing tests
        the target window turn, with which ``window_positions`` passes (every position within
        0.13 dB of the first path at 8 samples) but which this case leaves out by its definition.
        The second was finer rounding: a run of the case in a testbench built with ``CE_W`` of 14,
-       outside the suite, still gave 15, 15 and 1 against 4. These are the best figures, and
-       the case stays in the suite as it is.
+       outside the suite on an earlier build of the estimator, still gave 15, 15 and 1 against 4.
+       These are the best figures, and the case stays in the suite as it is.
    * - saturation count: ``t4k_cold_m20_m50_s5`` (``test-top-long``)
-     - The test passed before the saturation rule and fails under it. At 15 dB on the rural
-       channel the design alone saturates 81 of the 270,811 data carriers that its per-symbol
-       check compares, where one in 5,000 allows 54.2. The model alone saturates 96, and both
-       saturate 330. The pooled MER is -3.44 dB against the model's -3.45 dB, and the worst
-       symbol is 0.28 dB short of the model's. Every carrier that the design alone saturates lies
-       between carriers 1,500 and 2,500, the channel's deepest static fade, and the model's larger
-       of I and Q there is at least 4.5 and mostly 13 to 16, so the two receivers' values sit
-       either side of the limit of 16 on carriers whose estimates are a few LSB. The first
-       attempt was the analysis of the earlier release, which found no fault. The second was
-       finer rounding: a build with ``CE_W`` of 14 and the default build's other options,
-       outside the lists, passed this run with 50 of 54.2, but failed the quick run
-       ``t4k_cold_g32_sp0`` (10.82 dB against 11.46 dB over four symbols at 25 dB, where one
-       faded carrier that the 12-bit build saturates enters the pool), and its synthesis missed
-       the clock before repair on six ends (worst -0.287 ns). The default therefore stays at
-       12 bits, and 81 is the best figure of the default build. Every other cold start stays
-       within the count. The counts are from ``make test-top-long`` on commit 1e7fc56.
+     - The test passed before the saturation rule and fails under it. At 15 dB on the rural channel
+       the design alone saturates 81 of the 270,811 data carriers that its per-symbol check
+       compares, where one in 5,000 allows 54.2. The model alone saturates 96, and both saturate
+       330. The pooled MER is -3.44 dB against the model's -3.45 dB, and the worst symbol is 0.28 dB
+       short of the model's. Every carrier that the design alone saturates lies between carriers
+       1,500 and 2,500, the channel's deepest static fade, and the model's larger of I and Q there
+       is at least 4.5 and mostly 13 to 16, so the two receivers' values sit either side of the
+       limit of 16 on carriers whose estimates are a few LSB. The first attempt was the analysis of
+       the earlier release, which found no fault. The second was finer rounding: a build of an
+       earlier RTL with ``CE_W`` of 14 and the default build's other options, run outside the lists,
+       passed this run with 50 of 54.2, but failed the quick run ``t4k_cold_g32_sp0`` (10.82 dB
+       against 11.46 dB over four symbols at 25 dB, where one faded carrier that the 12-bit build
+       saturates enters the pool), and its synthesis missed the clock before repair on six ends
+       (worst -0.287 ns). The default therefore stays at 12 bits, and 81 is the best figure of the
+       default build. Every other cold start stays within the count. The counts are from ``make
+       test-top-long`` on commit 1e7fc56.
 
 Features not yet built
 ----------------------
@@ -72,7 +72,8 @@ Weaknesses
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
   target, so no activity-based estimate was made.
 * The routed netlist that ``make eqcheck`` proves is written after a layout step has moved unit
-  inputs that nothing inside the unit reads (175 on the 2K build) back onto their drivers' nets.
+  inputs that nothing inside the unit reads back onto their drivers' nets (175 on the 2K build
+  in a layout of an earlier RTL, a count that the release run's summary does not print).
   The router leaves such inputs on a net with no driver when it buffers or rebuilds the net
   ahead of them. They have no loads, so the layout itself is unchanged, and the top's job
   compares every unit input, so a wrong move would be caught. An input with loads left on such
@@ -98,9 +99,10 @@ Weaknesses
   urban drift cases of ``make test-acq`` (2K at GI 1/32 and 8K at GI 1/8). Its gate must hold the
   whole retained spread, so a drift past the window's ISI-free room by up to the spread plus
   5 samples can pass, and the window then takes intersymbol interference until fine timing's first
-  CIR after the wake moves it back (``tracking.rst``, Gate). A probe on the urban channel in 2K at
-  GI 1/32 with a drift of -20 samples (12 samples past the room) passed with its peak 15 samples
-  after the first path, which is why the failing urban case of ``test-acq`` drifts by -58.
+  CIR after the wake moves it back (``tracking.rst``, Gate). A probe outside the suite on an
+  earlier build, on the urban channel in 2K at GI 1/32 with a drift of -20 samples (12 samples
+  past the room), passed with its peak 15 samples after the first path, which is why the failing
+  urban case of ``test-acq`` drifts by -58.
 * The warm gate ends 32 samples before the end of the guard, so that the check's offset is in
   force for W+2. A peak in the last 32 samples of the guard fails even where the window would be
   free of interference, which needs a first path further into the guard than fine timing places
@@ -117,11 +119,12 @@ Weaknesses
 * The DC removal's start stages after a reset (time constant 2^10 rising to 2^16 samples over
   1.5 ms) each last 4,096 samples, so the later ones average for less than their own time
   constant. The estimate leaves them holding the signal's own content near DC at about 35 dB
-  below the signal (a float run of the stage rules on the ADC stream of ``t2k_wake_late``), and
-  this decays only with the final time constant of 4.1 ms, about 15 symbols in 2K. In copies of
-  ``t2k_wake_late`` and ``t2k_warm_m01_p2`` with the removal disabled, single symbols after the
-  cold acquisition gained up to 0.9 dB. A wake restores the retained estimate and stage, so it
-  runs no start stage but keeps what is left of that residue.
+  below the signal (a float run of the stage rules on the ADC stream of ``t2k_wake_late``, outside
+  the suite), and this decays only with the final time constant of 4.1 ms, about 15 symbols in
+  2K. In copies of ``t2k_wake_late`` and ``t2k_warm_m01_p2`` with the removal disabled, run
+  outside the suite on an earlier build, single symbols after the cold acquisition gained up to
+  0.9 dB. A wake restores the retained estimate and stage, so it runs no start stage but keeps
+  what is left of that residue.
 * The FFT's block exponent cannot go below zero, so a transform of a small input (largest
   component under 2^11, as for the channel estimator's pilot grid) has the looser error bound of
   ``2P + sqrt(N)`` LSB given in ``fft.rst``.
@@ -156,16 +159,18 @@ Weaknesses
 * The integer-search ratio test at 3.0 is marginal in 2K with 45 continual pilots at 20 dB on a
   two-path channel; the unit tests use 2.5.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
-  its gain, and the halves' power centres move with the channel, so its seed reads 13% low in
+  its gain, and the halves' power centres move with the channel, so its seed was seen 13% low in
   ``t8k_cold_target`` (43.5 ppm for 50 ppm), 35% low in ``t8k_cold_p20_p50_s0`` and 13% high in
-  ``t8k_cold_m20_p50_s7``. The PI loop then needs 6 to 8 symbols to come within 5%, and the
-  first outputs are estimated while the timing still drifts (see the held-pilot slope above).
+  ``t8k_cold_m20_p50_s7`` (read outside the suite on an earlier build). The PI loop then needs 6
+  to 8 symbols to come within 5%, and the first outputs are estimated while the timing still
+  drifts (see the held-pilot slope above).
 * The carrier loop's first errors are taken while the sampling loop has not yet pulled in. The
   mean of the half angles removes most of the lean that the slope gives the whole sum, but not
-  all: in ``t8k_cold_m20_p50_s7`` the first error read 75% of the residual, so the seed removed
-  about three quarters of the acquisition's error of 0.095 carrier spacing, and the loop settled
-  9.9 symbols after the run start (15.9 with the older seed from two errors, 34.9 without a seed
-  and the mean, as the top-level check reports it).
+  all: in ``t8k_cold_m20_p50_s7`` the first error read 75% of the residual (read outside the
+  suite on an earlier build), so the seed removed about three quarters of the acquisition's error
+  of 0.095 carrier spacing. The loop settles 9.9 symbols after the run start in ``make
+  test-top-long``. The top-level check reported 15.9 with the older seed from two errors and 34.9
+  without a seed and the mean, on the earlier builds that had them.
 * On a noise-free input the carrier loop can hold a two-symbol limit cycle of one rounding step of
   the 8+8-bit pilots (+-336 units of 2^-16 turn, 15 NCO words apart in 2K). It was seen in the
   2K restart case of ``tb_sync_track`` with the older seed from two errors, and the case now
@@ -194,12 +199,12 @@ Weaknesses
   failed on every pair and TPS locked 96.4 symbols after the first acquisition. The model finds
   offset 20 with a best-to-runner-up ratio of 3.5 to 5.5 on every pair of the stream at the
   nominal clock and GI 1/8 (same computation), so the search was never at fault. With the
-  relative test the run acquires at 4.6 symbols and locks TPS 69.4 symbols later. The relative
-  test's margin on the echo side is small: the 4K GI 1/16 echo at 90% of the guard in
-  ``test-acq-limits`` leaves the N/4 sum at 0.38 of the best peak, against the limit of 7/16
-  (0.44), and is decided after a second span. At GI 1/16 the level test stays absolute, so an
-  8K GI 1/16 stream on such a channel at 50 ppm can still be read as GI 1/32. No test covers
-  that case.
+  relative test the run acquires at 4.6 symbols and locks TPS 69.4 symbols later (``make
+  test-top-long``). The relative test's margin on the echo side is small. The 4K GI 1/16 echo at
+  90% of the guard in ``test-acq-limits`` left the N/4 sum at 0.38 of the best peak on an earlier
+  build (the target was not run on the release RTL), against the limit of 7/16 (0.44), and was
+  decided after a second span. At GI 1/16 the level test stays absolute, so an 8K GI 1/16 stream
+  on such a channel at 50 ppm can still be read as GI 1/32. No test covers that case.
 * At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
   near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
   read as GI 1/8, and the attempt then retries until its timeout. No test covers it.
@@ -235,11 +240,13 @@ Weaknesses
   values for the gains not yet written, which the checker's ``a_held_gain_refilled`` would report.
   The tracking unit sends one step a symbol, thousands of clocks before the next load, so the top
   level cannot do this (reasoning), and no test drives it.
-* ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10 put the
-  Wiener estimate's error 0.5 to 0.6 dB above the model's, beyond the unit check's 0.1 dB, with
-  and without the target window turn, so the 10-bit rounding and not the turn causes it.
+* ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10, run
+  outside the suite on an earlier build, put the Wiener estimate's error 0.5 to 0.6 dB above the
+  model's, beyond the unit check's 0.1 dB, with and without the target window turn, so the 10-bit
+  rounding and not the turn causes it.
 * At 15 dB on a rural channel one or two deeply faded carriers set the MER of a symbol, for the
-  model as for the design (model MER from -4.5 to 18 dB across the cold-start seeds), so the
+  model as for the design (the model's pooled MER runs from -3.45 to 18.1 dB across the
+  cold-start seeds of ``make test-top-long``), so the
   cold-start runs judge each symbol by its hard decisions against the model's as well as by its
   MER. The ISI-free check reads ``FINE_TIMING_STATUS`` from six symbols after ``TRACK_LOCK``,
   because a CIR describes a window a few symbols old.

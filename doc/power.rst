@@ -262,7 +262,9 @@ random              40 sleep cycles on a fixed seed: random request phase, mode,
 
 Keeper accuracy (``make test-power-ctrl``, test keeper): the count and the samples to the boundary
 match the reference in every case, and the phase is behind the ideal position by 0 to 1 sample
-(the floor), for example -0.38 samples after 290 symbols in 2K at -50 ppm. Rounding the rate to 30 fraction bits adds about 0.0001 samples over that time.
+(the floor). On the controller's first build it read -0.38 samples after 290 symbols in 2K at
+-50 ppm, a figure the testbench does not print. Rounding the rate to 30 fraction bits adds about
+0.0001 samples over that time.
 
 The proof ``dv/formal/power_ctrl/msh_power_ctrl.sby`` runs the controller with ``TIMER_W`` 5,
 ``DRAIN_W`` 3 and ``SETTLE_CLOCKS`` 2 under free inputs, with these bounds on the receiver around
@@ -303,10 +305,10 @@ Commands, from the repository root::
     make test-power-ctrl
     make formal-power-ctrl
 
-The same testbench also runs in the simulator (every test passed with seed 1, and random with
-seed 3), and the checker's assertions fire there as in Verilator. That run predates the core hold
-output, the ``WARM_START`` rule and the warm_off test, which were run in Verilator only. Coverage
-was not measured.
+The same testbench was also run in the simulator, outside the make targets (every test passed
+with seed 1, and random with seed 3), and the checker's assertions fired there as in Verilator.
+That run predates the core hold output, the ``WARM_START`` rule and the warm_off test, which were
+run in Verilator only. Coverage was not measured.
 
 In the receiver
 ---------------

@@ -141,14 +141,15 @@ t2k_wake_late       2K, 1/16, RA          wake time 2.62 symbols, after the wind
 _timer
 t2k_sleep_before    2K, 1/8, RA           sleep at symbol 1, before acquisition completes: cold
 _lock
-t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2 (``test-top-long``)
+t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2
 t2k_warm_tu32_pm2   2K, 1/32, TU          sleep at 22, 10.3 symbols, -0.1, -2, then 15 symbols
                                           later 9.7 symbols, +0.1, +2
 =================== ===================== ========================================================
 
-All but ``t8k_warm_m01_m2`` run in ``make test-top``. ``t2k_warm_tu32_pm2`` is the urban case at
-GI 1/32 in 2K whose single-symbol peak scattered by 8 samples, with the drift of 2 samples taken
-both ways on a second seed.
+``t2k_warm_p01_m2``, ``t2k_warm_stale_offset``, ``t2k_wake_cancel`` and ``t2k_wake_late_timer``
+run in ``make test-top``, and the others in ``make test-top-long``. ``t2k_warm_tu32_pm2`` is the
+urban case at GI 1/32 in 2K whose single-symbol peak scattered by 8 samples, with the drift of 2
+samples taken both ways on a second seed.
 
 Warm-wake sweep
 ~~~~~~~~~~~~~~~
@@ -173,9 +174,9 @@ warm_8k_g32_tu 8K    1/32    TU           +0.1, +2              -0.1, -2
 
 The 2K runs sleep at symbol 22 and again 15 symbols after the first wake, with off-times of 9.4
 and 11.2 symbols. The 8K runs sleep at symbol 18 and 12 symbols after the first wake, with
-off-times of 10.6 and 9.4 symbols. The seeds were picked from the model's channel alone: their
-static channels have no deep fade (zero-forcing MER at 25 dB SNR of 23.7 dB and above on the rural
-channel, 19.9 dB and above on the urban one).
+off-times of 10.6 and 9.4 symbols. The seeds were picked with the model's channel alone, outside
+the suite, so that their static channels have no deep fade (zero-forcing MER at 25 dB SNR of
+23.7 dB and above on the rural channel and 19.9 dB and above on the urban one).
 
 Cases that must fall back
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -279,16 +280,16 @@ Every case that must fall back does, with one ``WARM_FAIL``, a cold lock and the
 test                 wake to first  MER after      note
                      beat           wake, dB
 ==================== ============== ============== =========================
-t2k_warm_early_tu32  13.11          20.43 (20.45)
-t2k_warm_late_tu32   11.33          20.07 (20.14)
-t2k_warm_stale_minus 15.59          28.19 (28.27)
-t2k_warm_guard_8_32  12.08          23.27 (23.32)  TPS words of GI 1/32
+t2k_warm_early_tu32  16.11          20.39 (20.43)
+t2k_warm_late_tu32   14.33          20.04 (20.10)
+t2k_warm_stale_minus 18.60          28.16 (28.25)
+t2k_warm_guard_8_32  14.83          23.28 (23.33)  TPS words of GI 1/32
                                                    read after the change
-t2k_warm_guard_32_8  14.65          26.47 (26.60)  TPS words of GI 1/8
+t2k_warm_guard_32_8  17.94          26.46 (26.60)  TPS words of GI 1/8
                                                    read after the change
 ==================== ============== ============== =========================
 
-In every run that sleeps the power checker counted its off-time clocks (for example 1,260,610 in
+In every run that sleeps the power checker counted its off-time clocks (for example 1,260,574 in
 ``t2k_bursts_dvbh``, 1 in each late wake and 0 in each cancel) with no violation. The quick list
 (``make test-top``, with the model's self-checks and the harness build) took about 10 min
 with two tests at a time on a shared machine, before the sweep's quick case was added. A 2K run

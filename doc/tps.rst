@@ -231,7 +231,7 @@ wake_cold           warm wake while locked, then a cold start three symbols late
 ================================================================= ==========================
 result (``make test-tps``, seed 1)                                value
 ================================================================= ==========================
-symbol checks, warm wakes, errors                                 23,453, 4, 0
+symbol checks, warm wakes, errors                                 23,860, 4, 0
 latest lock over the 68 start positions, with the seed            81.98 symbol periods
 latest lock over the 68 start positions, without the seed         83.64 symbol periods
 latest seeded lock over all 71 seeded starts                      81.98 symbol periods
@@ -246,6 +246,7 @@ complete the first sync word, and lock comes a whole frame (31 symbols) earlier.
 complete information bits of the first frame (A at s15 to s39, for example) it gains up to two
 symbols. Where the first sync word is incomplete either way and every bit the word needs arrives
 later (A at s1 to s14, for example), it gains nothing, and the testbench's short symbols show the
-seed's own transfer time of 34 clocks in 2K and 136 in 8K instead. The latest lock thus moves from
+seed's own transfer time instead. The testbench sends one seed carrier every two clocks, so that
+time is 34 clocks in 2K and 136 in 8K. The latest lock thus moves from
 A at s67 without the seed to A at s1 with it. The testbench fails if the seed brings the latest
 lock less than one symbol earlier.

@@ -380,10 +380,11 @@ on the processing latency against the symbol length. Where it was, a mean ``(I +
 takes the residual for the offset and halves the seed. In ``make test-track`` this left the 2K
 restart case (offset -0.33, acquisition 0.02 out) pulling in from half its error, and the loop
 ended in a two-symbol limit cycle 7 NCO words from the expected word. The seed matters because the
-acquisition's fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel,
-and with the PI filter alone the loop settled 34.9 symbols after the run start, 9.9 with the seed
-(``t8k_cold_m20_p50_s7`` in ``test-top-long``). Meanwhile the estimator interpolates pilots whose common phase differs
-by four steps (0.4 turn), and such a pair loses a third of its magnitude.
+acquisition's fractional offset was seen 0.09 carrier spacing out at 15 dB on the rural channel.
+In ``t8k_cold_m20_p50_s7`` of ``make test-top-long`` the loop settles 9.9 symbols after the run
+start with the seed, and it settled at 34.9 with the PI filter alone, on an earlier build without
+the seed. Meanwhile the estimator interpolates pilots whose common phase differs by four steps
+(0.4 turn), and such a pair loses a third of its magnitude.
 
 On a noise-free input the loop can hold a limit cycle. The store keeps the pilots as 8+8 bits, so
 when the slope between pilots is small they all cross a rounding step together and the measured
@@ -487,11 +488,12 @@ change of drift of ``BW / 56 MHz`` of a sample (1/7 at 8 MHz) over the four usef
 between the two pilots of an interpolation, or 17.4, 8.7 and 4.4 ppm at 8 MHz.
 
 At the first correction in the example above A+2 to A+4 are dropped and never leave, and the
-estimator starts again from A+5 as after a reset. In 8K the seed reads 13 to 35% low and the first
-PI update moves the rate by another 8 ppm or so, so a second drop follows two symbols later.
-Nothing is dropped at 0 ppm (the pull-in steps reach 3,080 in ``t2k_g4_ra`` and 1,666 in
-``t8k_cold_g32_sp0``, against limits of 32,768 and 8,192), after a restart that keeps the
-correction, or at a warm wake, whose restored rate is loaded outside TRACK and which raises no
+estimator starts again from A+5 as after a reset. In 8K the seed was seen 13 to 35% low (read
+outside the suite on an earlier build), and the first PI update moves the rate by another 8 ppm or
+so, so a second drop follows two symbols later. Nothing is dropped at 0 ppm (the pull-in steps
+reached 3,080 in ``t2k_g4_ra`` and 1,666 in ``t8k_cold_g32_sp0`` against limits of 32,768 and
+8,192, read outside the suite on an earlier build), after a restart that keeps the correction, or
+at a warm wake, whose restored rate is loaded outside TRACK and which raises no
 ``acq_done``. The top ORs ``track_ce_invalidate`` with the other invalidate sources into the
 estimator's ``ce_invalidate``.
 
@@ -506,18 +508,19 @@ quantity                                        measured
 8K search, end of A+1 walk to result            5,875 clocks (177 pilots, span 64)
 8K search, A window start to result             A + 2.58 symbols at GI 1/32, adding two
                                                 symbols of 59,136 clocks, the forward transform
-                                                (14,336) and the A+1 walk (13,890) to the scan
+                                                (14,414) and the A+1 walk (13,898) to the scan
 2K search, end of A+1 walk to result            about 1,515 clocks (45 pilots, span 64)
 carrier loop, 2K, 0.02 carrier start error      within 0.0005 carrier after 30 symbols
-sampling loop, 2K, 50 ppm, a move of 5 at 30    0.03 to 0.53 ppm residual after 60 symbols
-                                                (CE_W 12, 10 and 14)
-carrier loop, 8K, acquisition 0.09 spacing      -0.0052 spacing residual at symbol 6 (bound
-                                                0.01), with the reset gains, the upper
+sampling loop, 2K, 50 ppm, a move of 5 at 30    0.14, 0.16 and -0.45 ppm residual after 60
+                                                symbols (CE_W 12, 10 and 14)
+carrier loop, 8K, acquisition 0.09 spacing      -0.0009 spacing residual at symbol 6 (CE_W 12
+                                                and 10, -0.00007 at 14, bound 0.01), with the
+                                                reset gains, the upper
                                                 pilots 10 dB down, a 50 ppm pull-in and the
                                                 loads applied one symbol late as in the
                                                 receiver
-both loops, 8K, moves of 16 on symbols 3 to 10  carrier within 0.0003 spacing and rate within
-                                                0.82 ppm after 40 symbols, every symbol after
+both loops, 8K, moves of 16 on symbols 3 to 10  carrier within 0.0006 spacing and rate within
+                                                0.80 ppm after 40 symbols, every symbol after
                                                 the first measured
 8K tracked drain, ready to symbol end           13,647 clocks for 6,817 carriers
 pull-in, 2K, 50 ppm from scratch                2 drops, 4 invalidates
@@ -529,7 +532,7 @@ after a restart that keeps the correction
 The testbench checks every ``track_ce_invalidate`` pulse, and its absence in every other clock,
 against a scoreboard of the pull-in rule, and checks ``track_fft_enable``, ``track_ft_enable``,
 ``track_pwr_locked`` and ``track_pwr_rate`` in every clock. It also checks ``track_ce_phase_valid`` and
-``track_ce_phase_step`` in every clock against the loop's measurements (176 steps sent and 3 low
+``track_ce_phase_step`` in every clock against the loop's measurements (215 steps sent and 3 low
 symbols held back in ``test-track-sync-12``).
 
 The warm path and the seed are checked by ``dv/unit/track/tb_sync_track_warm.sv`` in the same
