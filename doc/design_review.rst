@@ -102,9 +102,10 @@ First review
      - serious
      - Four moving sums matched to N/32, N/16, N/8 and N/4 from one product delay; the best
        normalized peak decides.
-     - ``test-acq`` and ``test-acq-sweep``: every mode and guard detected, acquisition within
-       4.98 symbols. ``test-top`` and ``test-top-long``: cold starts at every mode and guard,
-       acquisition in 4.1 to 4.9 symbols.
+     - ``test-acq``: acquisition within 5.88 symbols. ``test-acq-sweep``: every mode and guard
+       detected (not run on the release RTL). ``test-top`` and ``test-top-long``: cold starts at
+       every mode and guard, acquisition in 4.2 to 5.8 symbols in the ``test-top-long`` run of
+       the release RTL.
    * - R9
      - The equalizer tagged each symbol with the tags of the symbol three later.
      - minor

@@ -230,7 +230,8 @@ At the top the figure is measured with the real schedule in every 8K run at GI 1
 and fine timing's inverse transforms alike) and the clocks with the FFT and window group's gate
 enable (``fft_group_enable``) high, and it prints both at the end of the simulation. The runner
 fails a run whose engine figure is above 50% or whose line is missing. Over tracking the engine
-reads 33.9% to 34.7% in nine runs. The group's gate reads 100%, because the window fills a bank
+reads 34.2% to 34.8% in the ten such runs of ``make test-top-long`` and the one of ``make
+test-top-builds`` on the release RTL. The group's gate reads 100%, because the window fills a bank
 through the whole useful part of every symbol and ``fft_busy`` holds the gate on.
 
 Ports and timing

@@ -225,8 +225,8 @@ Weaknesses
   so 33 branch points in saturating functions read as missed although they run.
 * The FFT and window group's clock gate (``fft_group_enable``) is on in every tracking clock of
   the 8K GI 1/32 runs, because the window fills a bank through the whole useful part of each
-  symbol. Only the engine's own clock gate is off between transforms (on 33.9% to 34.7% of the
-  tracking clocks), so the 50% target is met by the engine alone and gating the group saves
+  symbol. Only the engine's own clock gate is off between transforms (on 34.2% to 34.8% of the
+  tracking clocks in ``make test-top-long`` and ``make test-top-builds``), so the 50% target is met by the engine alone and gating the group saves
   nothing while tracking.
 * After a warm start the channel estimator holds pilots up to three symbols away for the first
   three outputs. On a moving channel these estimates are poorer than the reference receiver's
