@@ -13,6 +13,8 @@ CHAN_EST_CASES := static_moves two_path three_path null rural urban urban_8k wak
 # line, and fails the suite only when it cannot run
 CHAN_EST_KNOWN_CASES := window_positions_fixed
 CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush null cut
+# Failing equalizer cases, run the same way as CHAN_EST_KNOWN_CASES
+CHAN_EST_EQ_KNOWN_CASES := flush_tail soft_release busy_hold
 CHAN_EST_SEED ?= 7
 # Power-up states of unreset flops: zeros, ones, random
 CHAN_EST_POWER_UP := 0 1 2
@@ -81,6 +83,18 @@ test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_
 		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer +stimulus=$(CHAN_EST_BUILD)/$$name.stim \
 			+log=$(CHAN_EST_BUILD)/$$name.log; \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py check $$name $(CHAN_EST_BUILD); \
+	done
+	set -e; for name in $(CHAN_EST_EQ_KNOWN_CASES); do \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $(CHAN_EST_BUILD); \
+		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer +stimulus=$(CHAN_EST_BUILD)/$$name.stim \
+			+log=$(CHAN_EST_BUILD)/$$name.log; \
+		status=0; \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py check $$name $(CHAN_EST_BUILD) || status=$$?; \
+		if [ $$status -eq 1 ]; then \
+			$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py known $$name; \
+		elif [ $$status -ne 0 ]; then \
+			exit $$status; \
+		fi; \
 	done
 
 # The same cases at the narrowest and widest channel-estimate widths of the build range

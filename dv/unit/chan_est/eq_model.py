@@ -2,6 +2,7 @@
 
 usage: eq_model.py gen CASE OUTDIR     writes OUTDIR/CASE.stim
        eq_model.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
+       eq_model.py known CASE            prints the known-issue line of CASE
 """
 
 import sys
@@ -80,14 +81,28 @@ def saturate(value):
     return max(-OUT_MAX - 1, min(OUT_MAX, int(np.floor(value + 0.5))))
 
 
+# Failing cases, each with its reason
+KNOWN_ISSUES = {
+    "flush_tail": "the framer is not told of a flush, so the beats of the open symbol still in "
+                  "the datapath are written once the output runs again and follow its closing "
+                  "beat (second tlast)",
+    "soft_release": "writes that meet the output stage before it runs again are dropped without "
+                    "the framer knowing, so a soft reset that ends before the presented beat is "
+                    "taken lets a symbol out from its middle, untruncated and uncounted",
+    "busy_hold": "eq_busy includes the output's hold state, so it stays high with the FIFO empty "
+                 "while the soft reset or a stop holds the output",
+}
+
+
 # Scenarios: (name, list of steps)
 def scenario(name):
     rng = np.random.default_rng({"flow": 1, "backpressure": 2, "soft_reset": 3,
-                                 "hard_reset": 4, "flush": 5, "null": 6, "cut": 7}[name])
+                                 "hard_reset": 4, "flush": 5, "null": 6, "cut": 7,
+                                 "flush_tail": 8, "soft_release": 9, "busy_hold": 10}[name])
     steps, symbols = [], {}
     count = [0]
 
-    def symbol(length, gap=20, cut=None, fade=False):
+    def symbol(length, gap=20, cut=None, fade=False, flush_after_last=False, ready_at=None):
         c = count[0]
         count[0] += 1
         rows = null_carriers(rng, length) if fade else carriers(rng, length)
@@ -96,7 +111,11 @@ def scenario(name):
         for i, row in enumerate(rows):
             if cut is not None and i == cut:
                 return
+            if ready_at is not None and i == ready_at[0]:
+                steps.append("T %d" % ready_at[1])
             steps.append("C %d %d %d %d %d %d %d" % row)
+        if flush_after_last:
+            steps.append("P")
         steps.append("E")
         steps.append("G %d" % gap)
 
@@ -155,6 +174,27 @@ def scenario(name):
         steps.append("G 20")
         symbol(80, cut=30)
         symbol(90)
+    elif name == "flush_tail":
+        # Flush in the clock after the last carrier went in, as after a drain timeout of 0 with
+        # the delayed symbol's tail still in the datapath: only the presented beat and a closing
+        # beat of symbol 0 may leave, and symbol 1 comes whole
+        steps.append("T 0")
+        symbol(60, flush_after_last=True, gap=200)
+        symbol(40)
+    elif name == "soft_release":
+        # Soft reset that ends before the presented beat is taken; symbol 1 comes while tready is
+        # still low and the downstream starts taking beats in its middle
+        steps.append("T 3")
+        symbol(40)
+        steps.append("R 10")
+        symbol(60, ready_at=(30, 1))
+        symbol(30)
+    elif name == "busy_hold":
+        # Soft reset held on an empty output: eq_busy is the FIFO-not-empty flag
+        steps.append("T 0")
+        symbol(20, gap=100)
+        steps.append("Z 200")
+        symbol(20)
     elif name == "hard_reset":
         steps.append("T 1")
         symbol(200, cut=120)
@@ -178,6 +218,7 @@ def check(name, outdir, log_name):
     truncates = 0
     resets = 0
     flushes = []
+    busy_samples = []
     with open("%s/%s.log" % (outdir, log_name)) as log:
         for line in log:
             parts = line.split()
@@ -190,7 +231,10 @@ def check(name, outdir, log_name):
                     current["reset_cut"] = True
                 current = None
                 continue
-            if parts[0] == "K":
+            if parts[0] in ("K", "P"):
+                continue
+            if parts[0] == "B":
+                busy_samples.append(int(parts[1]))
                 continue
             if parts[0] == "F":
                 flushes.append({"before": len(received), "open": current is not None})
@@ -293,6 +337,21 @@ def check(name, outdir, log_name):
                             "[(0, 51, 1), (1, 31, 1), (2, 90, 0)]" % lengths)
         if truncates != 2:
             failures.append("truncate pulses %d for 2 closed symbols" % truncates)
+    if name == "flush_tail":
+        counts = [sym["count"] for sym in received]
+        if counts != [0, 1]:
+            failures.append("symbols received %s, expected [0, 1]" % counts)
+        if not received or received[0]["beats"][-1][7] != 1:
+            failures.append("symbol 0 not closed by a truncated beat after the flush")
+    if name == "soft_release":
+        tlasts = {}
+        for sym in received:
+            tlasts[sym["count"]] = tlasts.get(sym["count"], 0) + 1
+        if any(n != 1 for n in tlasts.values()):
+            failures.append("tlast count per symbol %s" % tlasts)
+    if name == "busy_hold" and busy_samples != [0]:
+        failures.append("eq_busy %s with the FIFO empty under soft reset, expected [0]"
+                        % busy_samples)
     if name == "flush":
         # Symbols 0 and 3 are cut to their presented beat, 1 and 4 dropped, 2 and 5 whole
         counts = [sym["count"] for sym in received]
@@ -319,7 +378,11 @@ def check(name, outdir, log_name):
 
 
 def main():
-    action, name, outdir = sys.argv[1:4]
+    action, name = sys.argv[1:3]
+    if action == "known":
+        print("KNOWN ISSUE %s: %s" % (name, KNOWN_ISSUES[name]))
+        return
+    outdir = sys.argv[3]
     log_name = sys.argv[4] if len(sys.argv) > 4 else name
     if action == "gen":
         steps, _ = scenario(name)

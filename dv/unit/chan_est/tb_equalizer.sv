@@ -199,6 +199,32 @@ module tb_equalizer;
           repeat (20) @(negedge clk);
           if (tvalid) $error("beat from behind the flush presented");
         end
+        "P": begin
+          // Flush pulse in the stream, whatever is presented
+          $fdisplay(log_file, "P");
+          flush = 1'b1;
+          @(negedge clk);
+          flush = 1'b0;
+        end
+        "R": begin
+          // Soft reset that ends while the presented beat still waits for tready
+          code = $fscanf(stimulus, "%d", a);
+          ready_mode = 3;
+          while (!tvalid) @(negedge clk);
+          @(negedge clk);
+          $fdisplay(log_file, "K");
+          soft_reset = 1'b1;
+          repeat (a) @(negedge clk);
+          soft_reset = 1'b0;
+        end
+        "Z": begin
+          // Soft reset held with nothing left to send
+          code = $fscanf(stimulus, "%d", a);
+          soft_reset = 1'b1;
+          repeat (a) @(negedge clk);
+          $fdisplay(log_file, "B %0d %0d", busy, tvalid);
+          soft_reset = 1'b0;
+        end
         "H": begin
           code = $fscanf(stimulus, "%d", a);
           hard_rst_n = 1'b0;
