@@ -1,31 +1,30 @@
 // One-tap equalizer datapath. We form Y H* and |H|^2, take the reciprocal of |H|^2, and scale
 // Z = Y H* / |H|^2 to 11 fraction bits with rounding and saturation, next to the CSI. Symbol
-// start and end markers and the tag ride in the same pipeline, so beats and markers leave in order.
-// The wide products are built from four partial products over three stages, and the rounding
-// shift is split into the shift with its saturation test and the final half-up add.
+// markers and tags ride in the same pipeline, so beats and markers leave in order, and every wide
+// product is split into partial products summed a clock later.
 
 module msh_eq_datapath
   import msh_pkg::*;
   import msh_eq_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic           [15:0] csi_scale,
-    input  msh_eq_in_t            in_data,
-    input  logic                  in_valid,
-    input  eq_tag_t               in_tag,
-    input  logic                  in_start,
-    input  logic                  in_end,
-    output logic                  out_valid,
-    output logic                  out_start,
-    output logic                  out_end,
-    output eq_tag_t               out_tag,
-    output msh_axis_data_t        out_data,
-    output logic                  out_last,
-    output logic                  busy
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic           [CSI_SCALE_W-1:0] csi_scale,
+    input  msh_eq_in_t                       in_data,
+    input  logic                             in_valid,
+    input  eq_tag_t                          in_tag,
+    input  logic                             in_start,
+    input  logic                             in_end,
+    output logic                             out_valid,
+    output logic                             out_start,
+    output logic                             out_end,
+    output eq_tag_t                          out_tag,
+    output msh_axis_data_t                   out_data,
+    output logic                             out_last,
+    output logic                             busy
 );
 
-  // Stage of each step, counted as the meta_q index that holds its result
+  // Stage of each step, counted as the marker_q index that holds its result
   localparam int RECIP_STAGE = 2 + RECIP_LATENCY;
   localparam int PART_STAGE = RECIP_STAGE + 1;
   localparam int HALF_STAGE = RECIP_STAGE + 2;
@@ -61,15 +60,18 @@ module msh_eq_datapath
   // CSI product from power = p_high 2^P_LOW_W + p_low
   localparam int P_LOW_W = POWER_W / 2;
   localparam int P_HIGH_W = POWER_W - P_LOW_W;
-  localparam int CSI_PART_LOW_W = P_LOW_W + 16;
-  localparam int CSI_PART_HIGH_W = P_HIGH_W + 16;
-  localparam int CSI_PRODUCT_W = POWER_W + 16;
+  localparam int CSI_PART_LOW_W = P_LOW_W + CSI_SCALE_W;
+  localparam int CSI_PART_HIGH_W = P_HIGH_W + CSI_SCALE_W;
+  localparam int CSI_PRODUCT_W = POWER_W + CSI_SCALE_W;
   localparam logic [CSI_PRODUCT_W-1:0] CSI_MAX = CSI_PRODUCT_W'((1 << CSI_W) - 1);
 
   typedef struct packed {
-    logic                 valid;
-    logic                 start;
-    logic                 finish;
+    logic valid;
+    logic start;
+    logic finish;
+  } marker_t;
+
+  typedef struct packed {
     logic [CAR_IDX_W-1:0] index;
     msh_carrier_flags_t   flags;
     eq_tag_t              tag;
@@ -93,6 +95,9 @@ module msh_eq_datapath
     logic signed [PRE_W-1:0] value;
   } shifted_t;
 
+  marker_t                           marker_q         [                1:STAGES];
+  marker_t                           marker_in;
+  logic                              marker_enable    [                1:STAGES];
   meta_t                             meta_q           [                1:STAGES];
   meta_t                             meta_in;
   logic signed [         2*CE_W-1:0] h_rr_s1_q;
@@ -105,7 +110,8 @@ module msh_eq_datapath
   logic        [        POWER_W-1:0] power_s2_q;
   logic signed [            Z_W-1:0] z_re_q           [           2:RECIP_STAGE];
   logic signed [            Z_W-1:0] z_im_q           [           2:RECIP_STAGE];
-  logic        [               15:0] csi_scale_q;
+  logic        [    CSI_SCALE_W-1:0] csi_scale_q;
+  logic                              csi_scale_enable;
   logic        [ CSI_PART_LOW_W-1:0] csi_low_s3_q;
   logic        [CSI_PART_HIGH_W-1:0] csi_high_s3_q;
   logic        [  CSI_PRODUCT_W-1:0] csi_product_s4_q;
@@ -116,15 +122,15 @@ module msh_eq_datapath
   logic        [        RECIP_W-1:0] recip_value;
   logic                              zero_q           [PART_STAGE:SHIFTED_STAGE];
   logic        [          EXP_W-1:0] exponent_q       [ PART_STAGE:SCALED_STAGE];
-  partial_t                          part_re_q;
-  partial_t                          part_im_q;
-  half_t                             half_re_q;
-  half_t                             half_im_q;
-  logic signed [           ZR_W-1:0] scaled_re_q;
-  logic signed [           ZR_W-1:0] scaled_im_q;
+  partial_t                          part_re_s10_q;
+  partial_t                          part_im_s10_q;
+  half_t                             half_re_s11_q;
+  half_t                             half_im_s11_q;
+  logic signed [           ZR_W-1:0] scaled_re_s12_q;
+  logic signed [           ZR_W-1:0] scaled_im_s12_q;
   logic        [        SHIFT_W-1:0] pre_shift;
-  shifted_t                          shifted_re_q;
-  shifted_t                          shifted_im_q;
+  shifted_t                          shifted_re_s13_q;
+  shifted_t                          shifted_im_s13_q;
 
   function automatic partial_t partial_products(input logic signed [Z_W-1:0] z,
                                                 input logic [RECIP_W-1:0] recip);
@@ -180,22 +186,45 @@ module msh_eq_datapath
     return OUT_IQ_W'((shifted.value + $signed(PRE_W'(1))) >>> 1);
   endfunction
 
-  assign meta_in.valid  = in_valid;
-  assign meta_in.start  = in_start;
-  assign meta_in.finish = in_end;
-  assign meta_in.index  = in_data.index;
-  assign meta_in.flags  = in_data.flags;
-  assign meta_in.tag    = in_tag;
+  assign marker_in.valid  = in_valid;
+  assign marker_in.start  = in_start;
+  assign marker_in.finish = in_end;
+  assign meta_in.index    = in_data.index;
+  assign meta_in.flags    = in_data.flags;
+  assign meta_in.tag      = in_tag;
 
-  // Marker and metadata pipeline
+  // Marker pipeline, clocked while a marker is in or behind a stage
+  always_comb begin
+    marker_enable[1] = (marker_in != '0) || (marker_q[1] != '0);
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      marker_enable[stage] = (marker_q[stage-1] != '0) || (marker_q[stage] != '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 1; stage <= STAGES; stage++) begin
-        meta_q[stage] <= '0;
+        marker_q[stage] <= '0;
       end
     end else begin
-      meta_q[1] <= meta_in;
+      if (marker_enable[1]) begin
+        marker_q[1] <= marker_in;
+      end
       for (int stage = 2; stage <= STAGES; stage++) begin
+        if (marker_enable[stage]) begin
+          marker_q[stage] <= marker_q[stage-1];
+        end
+      end
+    end
+  end
+
+  // Carrier index, flags and tag, taken with a carrier or a start marker
+  always_ff @(posedge clk) begin
+    if (in_valid || in_start) begin
+      meta_q[1] <= meta_in;
+    end
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      if (marker_q[stage-1].valid || marker_q[stage-1].start) begin
         meta_q[stage] <= meta_q[stage-1];
       end
     end
@@ -216,13 +245,13 @@ module msh_eq_datapath
 
   // A carrier without a valid estimate is sent with zero I/Q and CSI
   always_ff @(posedge clk) begin
-    if (meta_q[1].valid) begin
+    if (marker_q[1].valid) begin
       power_s2_q <= estimate_s1_q ? POWER_W'(h_rr_s1_q) + POWER_W'(h_ii_s1_q) : '0;
       z_re_q[2]  <= Z_W'(yh_rr_s1_q) + Z_W'(yh_ii_s1_q);
       z_im_q[2]  <= Z_W'(yh_ir_s1_q) - Z_W'(yh_ri_s1_q);
     end
     for (int stage = 3; stage <= RECIP_STAGE; stage++) begin
-      if (meta_q[stage-1].valid) begin
+      if (marker_q[stage-1].valid) begin
         z_re_q[stage] <= z_re_q[stage-1];
         z_im_q[stage] <= z_im_q[stage-1];
       end
@@ -232,7 +261,7 @@ module msh_eq_datapath
   msh_eq_recip u_recip (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (meta_q[2].valid),
+      .in_valid    (marker_q[2].valid),
       .in_power    (power_s2_q),
       .out_valid   (recip_valid),
       .out_zero    (recip_zero),
@@ -241,31 +270,33 @@ module msh_eq_datapath
   );
 
   // CSI; the scale is a static setting, so a local copy costs nothing
+  assign csi_scale_enable = csi_scale_q != csi_scale;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csi_scale_q <= '0;
-    end else begin
+    end else if (csi_scale_enable) begin
       csi_scale_q <= csi_scale;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (meta_q[2].valid) begin
+    if (marker_q[2].valid) begin
       csi_low_s3_q  <= power_s2_q[P_LOW_W-1:0] * csi_scale_q;
       csi_high_s3_q <= power_s2_q[POWER_W-1:P_LOW_W] * csi_scale_q;
     end
-    if (meta_q[3].valid) begin
+    if (marker_q[3].valid) begin
       csi_product_s4_q <= {
         (CSI_PRODUCT_W - P_LOW_W)'(csi_high_s3_q + CSI_PART_HIGH_W'(csi_low_s3_q >> P_LOW_W)),
         csi_low_s3_q[P_LOW_W-1:0]
       };
     end
-    if (meta_q[4].valid) begin
+    if (marker_q[4].valid) begin
       csi_q[CSI_STAGE] <= ((csi_product_s4_q >> CSI_SHIFT) > CSI_MAX) ? CSI_MAX[CSI_W-1:0]
           : CSI_W'(csi_product_s4_q >> CSI_SHIFT);
     end
     for (int stage = CSI_STAGE + 1; stage <= SHIFTED_STAGE; stage++) begin
-      if (meta_q[stage-1].valid) begin
+      if (marker_q[stage-1].valid) begin
         csi_q[stage] <= csi_q[stage-1];
       end
     end
@@ -274,26 +305,26 @@ module msh_eq_datapath
   // Z * 2^11 = Y H* recip 2^-(16 + p - 11)
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      part_re_q              <= partial_products(z_re_q[RECIP_STAGE], recip_value);
-      part_im_q              <= partial_products(z_im_q[RECIP_STAGE], recip_value);
+      part_re_s10_q          <= partial_products(z_re_q[RECIP_STAGE], recip_value);
+      part_im_s10_q          <= partial_products(z_im_q[RECIP_STAGE], recip_value);
       zero_q[PART_STAGE]     <= recip_zero;
       exponent_q[PART_STAGE] <= recip_exponent;
     end
-    if (meta_q[PART_STAGE].valid) begin
-      half_re_q              <= half_sums(part_re_q);
-      half_im_q              <= half_sums(part_im_q);
+    if (marker_q[PART_STAGE].valid) begin
+      half_re_s11_q          <= half_sums(part_re_s10_q);
+      half_im_s11_q          <= half_sums(part_im_s10_q);
       zero_q[HALF_STAGE]     <= zero_q[PART_STAGE];
       exponent_q[HALF_STAGE] <= exponent_q[PART_STAGE];
     end
-    if (meta_q[HALF_STAGE].valid) begin
-      scaled_re_q              <= whole_product(half_re_q);
-      scaled_im_q              <= whole_product(half_im_q);
+    if (marker_q[HALF_STAGE].valid) begin
+      scaled_re_s12_q          <= whole_product(half_re_s11_q);
+      scaled_im_s12_q          <= whole_product(half_im_s11_q);
       zero_q[SCALED_STAGE]     <= zero_q[HALF_STAGE];
       exponent_q[SCALED_STAGE] <= exponent_q[HALF_STAGE];
     end
-    if (meta_q[SCALED_STAGE].valid) begin
-      shifted_re_q <= shift_and_test(scaled_re_q, pre_shift);
-      shifted_im_q <= shift_and_test(scaled_im_q, pre_shift);
+    if (marker_q[SCALED_STAGE].valid) begin
+      shifted_re_s13_q <= shift_and_test(scaled_re_s12_q, pre_shift);
+      shifted_im_s13_q <= shift_and_test(scaled_im_s12_q, pre_shift);
       zero_q[SHIFTED_STAGE] <= zero_q[SCALED_STAGE];
     end
   end
@@ -301,7 +332,7 @@ module msh_eq_datapath
   assign pre_shift = SHIFT_W'(SHIFT_BASE - 1) + SHIFT_W'(exponent_q[SCALED_STAGE]);
 
   always_ff @(posedge clk) begin
-    if (meta_q[SHIFTED_STAGE].valid) begin
+    if (marker_q[SHIFTED_STAGE].valid) begin
       out_data.reserved  <= '0;
       out_data.tag_valid <= meta_q[SHIFTED_STAGE].tag.frame_known;
       out_data.truncated <= 1'b0;
@@ -310,21 +341,21 @@ module msh_eq_datapath
       out_data.scattered <= meta_q[SHIFTED_STAGE].flags.scattered;
       out_data.index     <= AXIS_INDEX_W'(meta_q[SHIFTED_STAGE].index);
       out_data.csi       <= csi_q[SHIFTED_STAGE];
-      out_data.re        <= zero_q[SHIFTED_STAGE] ? '0 : round_saturate(shifted_re_q);
-      out_data.im        <= zero_q[SHIFTED_STAGE] ? '0 : round_saturate(shifted_im_q);
+      out_data.re        <= zero_q[SHIFTED_STAGE] ? '0 : round_saturate(shifted_re_s13_q);
+      out_data.im        <= zero_q[SHIFTED_STAGE] ? '0 : round_saturate(shifted_im_s13_q);
       out_last           <= meta_q[SHIFTED_STAGE].flags.last;
     end
   end
 
-  assign out_valid = meta_q[STAGES].valid;
-  assign out_start = meta_q[STAGES].start;
-  assign out_end   = meta_q[STAGES].finish;
+  assign out_valid = marker_q[STAGES].valid;
+  assign out_start = marker_q[STAGES].start;
+  assign out_end   = marker_q[STAGES].finish;
   assign out_tag   = meta_q[STAGES].tag;
 
   always_comb begin
     busy = 1'b0;
     for (int stage = 1; stage <= STAGES; stage++) begin
-      busy = busy || meta_q[stage].valid || meta_q[stage].start || meta_q[stage].finish;
+      busy = busy || (marker_q[stage] != '0);
     end
   end
 

@@ -1,11 +1,7 @@
 // Output FIFO and AXI4-Stream master, reset by the hardware reset only. Beats wait in a single-port
-// RAM; writes take the port first and reads fill a four-entry flop queue whose head is the presented
-// beat, so tdata never changes without a handshake. Writes come every other clock during a drain,
-// which leaves reads only the other clocks, so the queue must be deep enough that a stall of the
-// sink rarely costs a read slot. A soft reset empties the RAM, lets the
-// presented beat finish, closes an open symbol with a truncated tlast beat and then holds tvalid
-// low until the soft reset ends. A flush pulse does the same without the soft reset, so the
-// stream runs again once the closing beat has gone.
+// RAM that gives writes priority, and reads fill a four-entry flop queue whose head is the presented
+// beat. A soft reset or flush empties the RAM, lets the presented beat finish, closes an open symbol
+// with a truncated beat and tells the framer, which drops the rest of the symbol it is writing.
 
 module msh_eq_output
   import msh_pkg::*;
@@ -17,12 +13,16 @@ module msh_eq_output
     input  logic                        flush,
     input  logic                        write,
     input  eq_beat_t                    write_beat,
+    input  logic                        framer_truncate,
     output logic     [FIFO_COUNT_W-1:0] count,
+    output logic                        write_refused,
+    output logic                        cut,
     output logic                        m_axis_tvalid,
     input  logic                        m_axis_tready,
     output logic     [ AXIS_DATA_W-1:0] m_axis_tdata,
     output logic     [ AXIS_USER_W-1:0] m_axis_tuser,
     output logic                        m_axis_tlast,
+    output logic                        truncate,
     output logic                        busy
 );
 
@@ -38,7 +38,7 @@ module msh_eq_output
   logic       [  FIFO_ADDR_W-1:0] read_ptr_q;
   logic       [ FIFO_COUNT_W-1:0] count_q;
   logic                           read_pending_q;
-  eq_beat_t                       queue_q         [QUEUE_DEPTH];
+  eq_beat_t                       queue_q                 [QUEUE_DEPTH];
   logic       [QUEUE_COUNT_W-1:0] queue_count_q;
   logic                           open_q;
   // only the tags of the last beat sent are reused, for a closing beat
@@ -56,6 +56,12 @@ module msh_eq_output
   logic                           stop;
   logic                           open_next;
   logic       [QUEUE_COUNT_W-1:0] queue_after_pop;
+  logic                           count_enable;
+  logic                           read_pending_enable;
+  logic                           close_issue;
+  logic                           close_event;
+  logic                           truncate_pending_q;
+  logic                           truncate_pending_enable;
 
   // Writes that meet a flush or its closing steps are dropped with the FIFO
   assign stop = soft_reset || flush;
@@ -68,6 +74,10 @@ module msh_eq_output
   assign open_next = pop ? !queue_q[0].last : open_q;
   assign queue_after_pop = queue_count_q - QUEUE_COUNT_W'(pop);
   assign read_beat = ram_rdata;
+  assign count_enable = write_accept != read_issue;
+  assign read_pending_enable = read_pending_q != read_issue;
+  assign write_refused = write && !write_accept;
+  assign cut = soft_entry;
 
   always_comb begin
     closing_beat                = '0;
@@ -104,18 +114,22 @@ module msh_eq_output
       count_q        <= '0;
       read_pending_q <= 1'b0;
     end else begin
-      read_pending_q <= read_issue;
+      if (read_pending_enable) begin
+        read_pending_q <= read_issue;
+      end
       if (write_accept) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (read_issue) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q <= count_q + FIFO_COUNT_W'(write_accept) - FIFO_COUNT_W'(read_issue);
+      if (count_enable) begin
+        count_q <= write_accept ? count_q + 1'b1 : count_q - 1'b1;
+      end
     end
   end
 
-  // Presented beat and the one behind it
+  // Queue and stream state
   always_ff @(posedge clk or negedge out_rst_n) begin
     if (!out_rst_n) begin
       queue_count_q <= '0;
@@ -153,7 +167,7 @@ module msh_eq_output
         end
         OUT_FINISH: begin
           if (queue_after_pop == '0) begin
-            if (open_next) begin
+            if (close_issue) begin
               queue_q[0]    <= closing_beat;
               queue_count_q <= QUEUE_COUNT_W'(1);
               state_q       <= OUT_CLOSE;
@@ -169,7 +183,7 @@ module msh_eq_output
             state_q       <= OUT_HOLD;
           end
         end
-        default: begin
+        OUT_HOLD: begin
           if (!soft_reset) begin
             state_q <= OUT_RUN;
           end
@@ -183,6 +197,24 @@ module msh_eq_output
   assign m_axis_tuser = queue_q[0].user;
   assign m_axis_tlast = queue_q[0].last;
   assign count = count_q;
-  assign busy = (count_q != '0) || (queue_count_q != '0) || read_pending_q || (state_q != OUT_RUN);
+
+  // A closing beat counts as a truncation. The framer's event wins a shared clock, and ours waits
+  // in truncate_pending_q for a free one, which always comes before our next closing beat.
+  assign close_issue = (state_q == OUT_FINISH) && (queue_after_pop == '0) && open_next;
+  assign close_event = close_issue || truncate_pending_q;
+  assign truncate = framer_truncate || close_event;
+  assign truncate_pending_enable = truncate_pending_q != (close_event && framer_truncate);
+
+  always_ff @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      truncate_pending_q <= 1'b0;
+    end else if (truncate_pending_enable) begin
+      truncate_pending_q <= close_event && framer_truncate;
+    end
+  end
+
+  // Idle once nothing is held, presented or owed; the hold state itself is idle
+  assign busy = (count_q != '0) || (queue_count_q != '0) || read_pending_q || open_q
+      || (state_q == OUT_FINISH) || (state_q == OUT_CLOSE);
 
 endmodule

@@ -17,6 +17,8 @@ package msh_eq_pkg;
   // the carrier format's unit magnitude 2^(CE_W-4) gives a CSI of csi_scale in every build
   localparam int OUT_FRAC_W = 11;
   localparam int CSI_SHIFT = 2 * CE_W - 8;
+  // Width of the CSI_SCALE register field
+  localparam int CSI_SCALE_W = 16;
 
   localparam int FIFO_DEPTH = 64;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);

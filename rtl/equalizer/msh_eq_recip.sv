@@ -44,6 +44,7 @@ module msh_eq_recip
   logic [       EXP_W-1:0] leading;
   logic [      MANT_W-1:0] mantissa;
   logic                    valid_q           [RECIP_LATENCY];
+  logic                    valid_enable      [RECIP_LATENCY];
   logic                    zero_q            [RECIP_LATENCY];
   logic [       EXP_W-1:0] exponent_q        [RECIP_LATENCY];
   logic [      MANT_W-1:0] mantissa_s1_q;
@@ -68,15 +69,26 @@ module msh_eq_recip
     mantissa = MANT_W'((MANT_W + POWER_W)'(in_power) << (MANT_W - 1) >> leading);
   end
 
+  always_comb begin
+    valid_enable[0] = valid_q[0] != in_valid;
+    for (int stage = 1; stage < RECIP_LATENCY; stage++) begin
+      valid_enable[stage] = valid_q[stage] != valid_q[stage-1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < RECIP_LATENCY; stage++) begin
         valid_q[stage] <= 1'b0;
       end
     end else begin
-      valid_q[0] <= in_valid;
+      if (valid_enable[0]) begin
+        valid_q[0] <= in_valid;
+      end
       for (int stage = 1; stage < RECIP_LATENCY; stage++) begin
-        valid_q[stage] <= valid_q[stage-1];
+        if (valid_enable[stage]) begin
+          valid_q[stage] <= valid_q[stage-1];
+        end
       end
     end
   end

@@ -1,7 +1,7 @@
 // Equalizer: the one-tap datapath and the write-side framer run on the core reset, and the output
 // FIFO with its AXI4-Stream master runs on the hardware reset alone, so a soft reset can close the
-// stream cleanly. The power controller's flush keeps the presented beat, drops the FIFO behind it
-// and closes an open symbol the same way.
+// stream cleanly. A flush closes it the same way without the reset, and in both cases the framer
+// drops the rest of the symbol it was writing.
 
 module msh_equalizer
   import msh_pkg::*;
@@ -39,6 +39,9 @@ module msh_equalizer
   logic                              beat_last;
   logic           [FIFO_COUNT_W-1:0] fifo_count;
   logic                              fifo_write;
+  logic                              fifo_refused;
+  logic                              fifo_cut;
+  logic                              framer_truncate;
   eq_beat_t                          fifo_beat;
   logic                              output_busy;
   logic                              datapath_busy;
@@ -67,34 +70,40 @@ module msh_equalizer
   );
 
   msh_eq_framer u_framer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (beat_valid),
-      .in_start  (beat_start),
-      .in_end    (beat_end),
-      .in_tag    (beat_tag),
-      .in_data   (beat_data),
-      .in_last   (beat_last),
-      .fifo_count(fifo_count),
-      .fifo_write(fifo_write),
-      .fifo_beat (fifo_beat),
-      .truncate  (eq_reg_truncate)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (beat_valid),
+      .in_start    (beat_start),
+      .in_end      (beat_end),
+      .in_tag      (beat_tag),
+      .in_data     (beat_data),
+      .in_last     (beat_last),
+      .fifo_count  (fifo_count),
+      .fifo_refused(fifo_refused),
+      .fifo_cut    (fifo_cut),
+      .fifo_write  (fifo_write),
+      .fifo_beat   (fifo_beat),
+      .truncate    (framer_truncate)
   );
 
   msh_eq_output u_output (
-      .clk          (clk),
-      .out_rst_n    (out_rst_n),
-      .soft_reset   (soft_reset),
-      .flush        (pwr_eq_flush),
-      .write        (fifo_write),
-      .write_beat   (fifo_beat),
-      .count        (fifo_count),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .m_axis_tlast (m_axis_tlast),
-      .busy         (output_busy)
+      .clk            (clk),
+      .out_rst_n      (out_rst_n),
+      .soft_reset     (soft_reset),
+      .flush          (pwr_eq_flush),
+      .write          (fifo_write),
+      .write_beat     (fifo_beat),
+      .framer_truncate(framer_truncate),
+      .count          (fifo_count),
+      .write_refused  (fifo_refused),
+      .cut            (fifo_cut),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tlast   (m_axis_tlast),
+      .truncate       (eq_reg_truncate),
+      .busy           (output_busy)
   );
 
   assign eq_busy = output_busy || fifo_write || datapath_busy;
