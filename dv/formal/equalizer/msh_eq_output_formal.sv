@@ -21,6 +21,9 @@ module msh_eq_output_formal
 );
 
   logic     [FIFO_COUNT_W-1:0] fifo_count;
+  logic                        fifo_refused;
+  logic                        fifo_cut;
+  logic                        framer_truncate;
   logic                        fifo_write;
   eq_beat_t                    fifo_beat;
   logic                        truncate;
@@ -31,34 +34,40 @@ module msh_eq_output_formal
   logic                        busy;
 
   msh_eq_framer u_framer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (in_valid),
-      .in_start  (in_start),
-      .in_end    (in_end),
-      .in_tag    (in_tag),
-      .in_data   (in_data),
-      .in_last   (in_last),
-      .fifo_count(fifo_count),
-      .fifo_write(fifo_write),
-      .fifo_beat (fifo_beat),
-      .truncate  (truncate)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (in_valid),
+      .in_start    (in_start),
+      .in_end      (in_end),
+      .in_tag      (in_tag),
+      .in_data     (in_data),
+      .in_last     (in_last),
+      .fifo_count  (fifo_count),
+      .fifo_refused(fifo_refused),
+      .fifo_cut    (fifo_cut),
+      .fifo_write  (fifo_write),
+      .fifo_beat   (fifo_beat),
+      .truncate    (framer_truncate)
   );
 
   msh_eq_output u_output (
-      .clk          (clk),
-      .out_rst_n    (out_rst_n),
-      .soft_reset   (soft_reset),
-      .flush        (flush),
-      .write        (fifo_write),
-      .write_beat   (fifo_beat),
-      .count        (fifo_count),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .m_axis_tlast (m_axis_tlast),
-      .busy         (busy)
+      .clk            (clk),
+      .out_rst_n      (out_rst_n),
+      .soft_reset     (soft_reset),
+      .flush          (flush),
+      .write          (fifo_write),
+      .write_beat     (fifo_beat),
+      .framer_truncate(framer_truncate),
+      .count          (fifo_count),
+      .write_refused  (fifo_refused),
+      .cut            (fifo_cut),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tlast   (m_axis_tlast),
+      .truncate       (truncate),
+      .busy           (busy)
   );
 
   // Hold state of the output, whose enum the frontend cannot reach through the hierarchy
@@ -92,9 +101,34 @@ module msh_eq_output_formal
     end
   end
 
-  // Write stream seen by the FIFO: open from a beat without tlast to the next beat with it
+  // Write stream seen by the FIFO: open from a beat without tlast to the next beat with it. A
+  // cut closes it at the output, and from the cut, or from a refused write, to the next symbol
+  // start nothing may be written, so the open symbol's rest never follows its closing beat.
   logic                 write_open_q;
   logic [SYM_CNT_W-1:0] open_count_q;
+  logic                 discard_q;
+
+  // Truncation events made and not yet sent
+  logic [          1:0] truncate_owed_q;
+
+  always @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      truncate_owed_q <= '0;
+    end else begin
+      truncate_owed_q <= truncate_owed_q + 2'(u_output.close_issue) + 2'(framer_truncate)
+          - 2'(truncate);
+    end
+  end
+
+  always @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      discard_q <= 1'b0;
+    end else if (in_start) begin
+      discard_q <= 1'b0;
+    end else if (fifo_cut || fifo_refused) begin
+      discard_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge out_rst_n) begin
     if (!out_rst_n) begin
@@ -121,6 +155,14 @@ module msh_eq_output_formal
       // An open symbol's beats are never followed by another symbol's
       a_symbol_closed :
       assert (!(u_output.write_accept && write_open_q && fifo_beat.user.count != open_count_q));
+
+      // The rest of a cut symbol, and a symbol that met a refused write, are dropped
+      a_cut_rest_dropped : assert (!(discard_q && u_output.write_accept));
+
+      // The output's truncation event is never lost behind a pending one, and every event of
+      // the framer and the output is sent exactly once
+      a_truncate_kept : assert (!(u_output.close_issue && u_output.truncate_pending_q));
+      a_truncate_counted : assert (truncate_owed_q == {1'b0, u_output.truncate_pending_q});
 
       // The output holds only after the stream is closed
       a_hold_closed : assert (!(u_output.state_q == OUT_HOLD && u_output.open_q));

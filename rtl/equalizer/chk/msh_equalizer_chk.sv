@@ -23,7 +23,14 @@ module msh_equalizer_chk
     input logic                     output_open,
     input logic                     truncate,
     input logic                     truncate_closed,
-    input logic                     framer_write
+    input logic                     framer_write,
+    // cuts and refused writes
+    input logic                     framer_start,
+    input logic                     fifo_cut,
+    input logic                     fifo_refused,
+    input logic                     close_issue,
+    input logic                     truncate_pending,
+    input logic                     framer_truncate
 );
 
   // Beat left waiting at the last clock. The clock may be gated while out_rst_n is low, so the
@@ -91,8 +98,87 @@ module msh_equalizer_chk
   assert property (@(posedge clk) disable iff (!out_rst_n)
       tvalid && beat.truncated |-> tlast && (beat == beat_flag_only));
 
+  // Output symbols are framed: a symbol starts at carrier 0, its carriers ascend by one under one
+  // set of tags, and it ends with exactly one tlast, on its last carrier or on a closing beat
+  logic                              out_open_q;
+  logic                              out_closed_q;
+  logic           [AXIS_INDEX_W-1:0] out_index_q;
+  logic           [   SYM_CNT_W-1:0] out_count_q;
+  logic                              handshake;
+  msh_axis_user_t                    beat_user;
+
+  assign handshake = tvalid && tready;
+  assign beat_user = tuser;
+
+  always_ff @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      out_open_q   <= 1'b0;
+      out_closed_q <= 1'b0;
+      out_index_q  <= '0;
+      out_count_q  <= '0;
+    end else if (handshake) begin
+      out_open_q   <= !tlast;
+      out_closed_q <= tlast;
+      out_index_q  <= beat.index;
+      out_count_q  <= beat_user.count;
+    end
+  end
+
+  a_symbol_first_carrier :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      handshake && !out_open_q && !beat.truncated |-> beat.index == '0);
+
+  a_symbol_carrier_step :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      handshake && out_open_q && !beat.truncated |-> beat.index == out_index_q + 1'b1);
+
+  a_symbol_tags_held :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      handshake && out_open_q |-> beat_user.count == out_count_q);
+
+  // A closing beat after a tlast would be a second tlast of that symbol
+  a_symbol_one_tlast :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      handshake && out_closed_q && beat.truncated |-> beat_user.count != out_count_q);
+
+  // After a cut, or a write refused by the output stage, nothing is written until the framer
+  // starts the next symbol, so the rest of the cut symbol never follows its closing beat
+  logic discard_q;
+
+  always_ff @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      discard_q <= 1'b0;
+    end else if (framer_start) begin
+      discard_q <= 1'b0;
+    end else if (fifo_cut || fifo_refused) begin
+      discard_q <= 1'b1;
+    end
+  end
+
+  a_cut_rest_dropped :
+  assert property (@(posedge clk) disable iff (!out_rst_n) discard_q |-> !fifo_write);
+
+  // The output's truncation event never waits behind another of its own, and every event of the
+  // framer and the output is sent exactly once
+  a_truncate_kept :
+  assert property (@(posedge clk) disable iff (!out_rst_n) !(close_issue && truncate_pending));
+
+  logic [1:0] truncate_owed_q;
+
+  always_ff @(posedge clk or negedge out_rst_n) begin
+    if (!out_rst_n) begin
+      truncate_owed_q <= '0;
+    end else begin
+      truncate_owed_q <= truncate_owed_q + 2'(close_issue) + 2'(framer_truncate) - 2'(truncate);
+    end
+  end
+
+  a_truncate_counted :
+  assert property (@(posedge clk) disable iff (!out_rst_n)
+      truncate_owed_q == {1'b0, truncate_pending});
+
   // Symbol framing of the FIFO, also proven by formal-equalizer. The write stream is open from a
-  // beat without tlast to the next beat with it, or until the FIFO is emptied.
+  // beat without tlast to the next beat with it, or until a cut empties the FIFO.
   logic                 write_open_q;
   logic [SYM_CNT_W-1:0] open_count_q;
 
@@ -119,7 +205,7 @@ module msh_equalizer_chk
   a_hold_closed :
   assert property (@(posedge clk) disable iff (!out_rst_n) holding |-> !output_open);
 
-  // Cover points: output stalls, the FIFO filled, and each kind of truncation
+  // Cover points: output stalls, the FIFO filled, each kind of truncation, and cuts
   c_stall :
   cover property (@(posedge clk) disable iff (!out_rst_n) tvalid && !tready);
   c_fifo_full :
@@ -135,27 +221,35 @@ module msh_equalizer_chk
   cover property (@(posedge clk) disable iff (!out_rst_n) truncate && !framer_write);
   c_truncated_beat_out :
   cover property (@(posedge clk) disable iff (!out_rst_n) tvalid && tready && beat.truncated);
+  c_refused_outside_cut :
+  cover property (@(posedge clk) disable iff (!out_rst_n) fifo_refused && !fifo_cut);
 
 endmodule
 
 bind msh_equalizer msh_equalizer_chk u_chk (
-    .clk            (clk),
-    .out_rst_n      (out_rst_n),
-    .tvalid         (m_axis_tvalid),
-    .tready         (m_axis_tready),
-    .tdata          (m_axis_tdata),
-    .tuser          (m_axis_tuser),
-    .tlast          (m_axis_tlast),
-    .fifo_write     (u_output.write_accept),
-    .fifo_write_last(fifo_beat.last),
-    .fifo_read      (u_output.read_issue),
-    .fifo_count     (u_output.count_q),
-    .queue_count    (u_output.queue_count_q),
-    .holding        (u_output.state_q == u_output.OUT_HOLD),
-    .write_count    (fifo_beat.user.count),
-    .fifo_emptied   (u_output.soft_entry),
-    .output_open    (u_output.open_q),
-    .truncate       (eq_reg_truncate),
-    .truncate_closed(u_framer.close_open),
-    .framer_write   (u_framer.fifo_write)
+    .clk             (clk),
+    .out_rst_n       (out_rst_n),
+    .tvalid          (m_axis_tvalid),
+    .tready          (m_axis_tready),
+    .tdata           (m_axis_tdata),
+    .tuser           (m_axis_tuser),
+    .tlast           (m_axis_tlast),
+    .fifo_write      (u_output.write_accept),
+    .fifo_write_last (fifo_beat.last),
+    .fifo_read       (u_output.read_issue),
+    .fifo_count      (u_output.count_q),
+    .queue_count     (u_output.queue_count_q),
+    .holding         (u_output.state_q == u_output.OUT_HOLD),
+    .write_count     (fifo_beat.user.count),
+    .fifo_emptied    (u_output.soft_entry),
+    .output_open     (u_output.open_q),
+    .truncate        (eq_reg_truncate),
+    .truncate_closed (u_framer.close_open),
+    .framer_write    (u_framer.fifo_write),
+    .framer_start    (beat_start),
+    .fifo_cut        (fifo_cut),
+    .fifo_refused    (fifo_refused),
+    .close_issue     (u_output.close_issue),
+    .truncate_pending(u_output.truncate_pending_q),
+    .framer_truncate (framer_truncate)
 );
