@@ -12,9 +12,10 @@ CHAN_EST_CASES := static_moves two_path three_path null rural urban urban_8k wak
 # Failing cases listed in doc/known_issues.rst: each runs and prints its result and its known-issue
 # line, and fails the suite only when it cannot run
 CHAN_EST_KNOWN_CASES := window_positions_fixed
-CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush null cut
+CHAN_EST_EQ_CASES := flow backpressure soft_reset hard_reset flush null cut flush_tail soft_release \
+	busy_hold random
 # Failing equalizer cases, run the same way as CHAN_EST_KNOWN_CASES
-CHAN_EST_EQ_KNOWN_CASES := flush_tail soft_release busy_hold
+CHAN_EST_EQ_KNOWN_CASES :=
 CHAN_EST_SEED ?= 7
 # Power-up states of unreset flops: zeros, ones, random
 CHAN_EST_POWER_UP := 0 1 2

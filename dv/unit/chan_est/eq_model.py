@@ -3,6 +3,8 @@
 usage: eq_model.py gen CASE OUTDIR     writes OUTDIR/CASE.stim
        eq_model.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
        eq_model.py known CASE            prints the known-issue line of CASE
+
+The random case takes its seed from EQ_RANDOM_SEED when that is set (default 11).
 """
 
 import sys
@@ -82,38 +84,34 @@ def saturate(value):
 
 
 # Failing cases, each with its reason
-KNOWN_ISSUES = {
-    "flush_tail": "the framer is not told of a flush, so the beats of the open symbol still in "
-                  "the datapath are written once the output runs again and follow its closing "
-                  "beat (second tlast)",
-    "soft_release": "writes that meet the output stage before it runs again are dropped without "
-                    "the framer knowing, so a soft reset that ends before the presented beat is "
-                    "taken lets a symbol out from its middle, untruncated and uncounted",
-    "busy_hold": "eq_busy includes the output's hold state, so it stays high with the FIFO empty "
-                 "while the soft reset or a stop holds the output",
-}
+KNOWN_ISSUES = {}
 
 
 # Scenarios: (name, list of steps)
 def scenario(name):
-    rng = np.random.default_rng({"flow": 1, "backpressure": 2, "soft_reset": 3,
-                                 "hard_reset": 4, "flush": 5, "null": 6, "cut": 7,
-                                 "flush_tail": 8, "soft_release": 9, "busy_hold": 10}[name])
+    seeds = {"flow": 1, "backpressure": 2, "soft_reset": 3, "hard_reset": 4, "flush": 5,
+             "null": 6, "cut": 7, "flush_tail": 8, "soft_release": 9, "busy_hold": 10,
+             "random": int(os.environ.get("EQ_RANDOM_SEED", "11"))}
+    rng = np.random.default_rng(seeds[name])
     steps, symbols = [], {}
     count = [0]
 
-    def symbol(length, gap=20, cut=None, fade=False, flush_after_last=False, ready_at=None):
+    def symbol(length, gap=20, cut=None, fade=False, flush_after_last=False, ready_at=None,
+               events=None):
         c = count[0]
         count[0] += 1
         rows = null_carriers(rng, length) if fade else carriers(rng, length)
         symbols[c] = rows
+        events = events or {}
         steps.append("S %d %d %d %d" % (c, c % 68, (c // 68) % 4, int(c % 3 != 0)))
         for i, row in enumerate(rows):
             if cut is not None and i == cut:
                 return
             if ready_at is not None and i == ready_at[0]:
                 steps.append("T %d" % ready_at[1])
+            steps.extend(events.get(i, []))
             steps.append("C %d %d %d %d %d %d %d" % row)
+        steps.extend(events.get(length, []))
         if flush_after_last:
             steps.append("P")
         steps.append("E")
@@ -195,6 +193,29 @@ def scenario(name):
         symbol(20, gap=100)
         steps.append("Z 200")
         symbol(20)
+    elif name == "random":
+        # Flushes, soft resets, hardware resets and tready changes at random carriers of random
+        # symbols; two symbols after the last event must come whole
+        def event():
+            kind = rng.choice(["P", "Y", "H", "T"], p=[0.3, 0.3, 0.1, 0.3])
+            if kind == "Y":
+                return "Y %d" % rng.integers(1, 40)
+            if kind == "H":
+                return "H %d" % rng.integers(1, 6)
+            if kind == "T":
+                return "T %d" % rng.choice([0, 1, 2, 3, 4])
+            return "P"
+        steps.append("T 1")
+        for _ in range(60):
+            length = int(rng.integers(1, 160))
+            events = {}
+            for _ in range(int(rng.integers(0, 3))):
+                events.setdefault(int(rng.integers(0, length + 1)), []).append(event())
+            symbol(length, gap=int(rng.integers(1, 40)), events=events)
+        steps.append("G 400")
+        steps.append("T 1")
+        symbol(100)
+        symbol(80)
     elif name == "hard_reset":
         steps.append("T 1")
         symbol(200, cut=120)
@@ -217,6 +238,8 @@ def check(name, outdir, log_name):
     current = None
     truncates = 0
     resets = 0
+    soft_resets = 0
+    pulses = 0
     flushes = []
     busy_samples = []
     with open("%s/%s.log" % (outdir, log_name)) as log:
@@ -231,7 +254,11 @@ def check(name, outdir, log_name):
                     current["reset_cut"] = True
                 current = None
                 continue
-            if parts[0] in ("K", "P"):
+            if parts[0] == "K":
+                soft_resets += 1
+                continue
+            if parts[0] == "P":
+                pulses += 1
                 continue
             if parts[0] == "B":
                 busy_samples.append(int(parts[1]))
@@ -327,9 +354,32 @@ def check(name, outdir, log_name):
         failures.append("stream did not resume whole after the hardware resets")
     if name == "soft_reset" and truncated_symbols == 0:
         failures.append("soft reset closed no symbol")
-    if name in ("flow", "backpressure") and truncates < truncated_symbols:
-        failures.append("truncate pulses %d for %d truncated symbols" % (truncates,
-                                                                         truncated_symbols))
+    missing = len(symbols) - len(received)
+    # Without a flush or reset every truncation is counted: closed symbols and those dropped whole
+    if name in ("flow", "backpressure", "null") and truncates != truncated_symbols + missing:
+        failures.append("truncate pulses %d for %d truncated and %d dropped symbols"
+                        % (truncates, truncated_symbols, missing))
+    # A soft reset that finds the output closed by the time it ends refuses no write, so only its
+    # closing beats count
+    if name == "soft_reset" and truncates != truncated_symbols:
+        failures.append("truncate pulses %d for %d closing beats" % (truncates,
+                                                                     truncated_symbols))
+    # Every closing beat seen was counted, and no symbol is counted more than twice (a closing
+    # beat for a full FIFO dropped by a flush that then closes the same symbol)
+    if name == "random":
+        cut_symbols = sum(1 for sym in received if sym.get("reset_cut"))
+        not_whole = truncated_symbols + missing + cut_symbols
+        if truncates < truncated_symbols or truncates > 2 * not_whole:
+            failures.append("truncate pulses %d for %d closing beats and %d symbols not whole"
+                            % (truncates, truncated_symbols, not_whole))
+        last_two = [(sym["count"], len(sym["beats"]), sym["beats"][-1][7]) for sym in received[-2:]]
+        tail = sorted(symbols)[-2:]
+        if last_two != [(tail[0], 100, 0), (tail[1], 80, 0)]:
+            failures.append("symbols after the last event %s, expected %s whole"
+                            % (last_two, tail))
+        if not (resets and soft_resets and pulses):
+            failures.append("random case without every event kind: %d hardware resets, %d soft "
+                            "resets, %d flushes" % (resets, soft_resets, pulses))
     if name == "cut":
         lengths = [(sym["count"], len(sym["beats"]), sym["beats"][-1][7]) for sym in received]
         if lengths != [(0, 51, 1), (1, 31, 1), (2, 90, 0)]:
@@ -338,20 +388,29 @@ def check(name, outdir, log_name):
         if truncates != 2:
             failures.append("truncate pulses %d for 2 closed symbols" % truncates)
     if name == "flush_tail":
-        counts = [sym["count"] for sym in received]
-        if counts != [0, 1]:
-            failures.append("symbols received %s, expected [0, 1]" % counts)
-        if not received or received[0]["beats"][-1][7] != 1:
-            failures.append("symbol 0 not closed by a truncated beat after the flush")
+        # Symbol 0 keeps its presented beat and gets a closing beat, the tail still in the
+        # datapath is dropped, and symbol 1 comes whole; the closing beat counts once
+        shape = [(sym["count"], sym["beats"][-1][7]) for sym in received]
+        if shape != [(0, 1), (1, 0)]:
+            failures.append("symbols and closing flags %s, expected [(0, 1), (1, 0)]" % shape)
+        if truncates != 1:
+            failures.append("truncate pulses %d, expected 1" % truncates)
     if name == "soft_release":
-        tlasts = {}
-        for sym in received:
-            tlasts[sym["count"]] = tlasts.get(sym["count"], 0) + 1
-        if any(n != 1 for n in tlasts.values()):
-            failures.append("tlast count per symbol %s" % tlasts)
-    if name == "busy_hold" and busy_samples != [0]:
-        failures.append("eq_busy %s with the FIFO empty under soft reset, expected [0]"
-                        % busy_samples)
+        # Symbol 0 keeps its presented beat and is closed, symbol 1 meets the output while it
+        # still closes the stream and is dropped whole, symbol 2 comes whole; two truncations
+        shape = [(sym["count"], len(sym["beats"]), sym["beats"][-1][7]) for sym in received]
+        if shape != [(0, 2, 1), (2, 30, 0)]:
+            failures.append("symbols, beats and closing flags %s, expected [(0, 2, 1), (2, 30, 0)]"
+                            % shape)
+        if truncates != 2:
+            failures.append("truncate pulses %d, expected 2" % truncates)
+    if name == "busy_hold":
+        # eq_busy is low on an empty output held by the soft reset, and the stream runs after it
+        if busy_samples != [0]:
+            failures.append("eq_busy %s with the FIFO empty under soft reset, expected [0]"
+                            % busy_samples)
+        if [sym["count"] for sym in received] != [0, 1] or truncated_symbols or truncates:
+            failures.append("stream around the held soft reset not whole")
     if name == "flush":
         # Symbols 0 and 3 are cut to their presented beat, 1 and 4 dropped, 2 and 5 whole
         counts = [sym["count"] for sym in received]
@@ -366,6 +425,9 @@ def check(name, outdir, log_name):
         if [f.get("beats") for f in flushes] != [2, 1]:
             failures.append("beats accepted before busy fell %s, expected [2, 1]"
                             % [f.get("beats") for f in flushes])
+        # Only the first flush adds a closing beat, and the symbols behind are not counted
+        if truncates != 1:
+            failures.append("truncate pulses %d, expected 1" % truncates)
     print("%s: %d symbols received, %d truncated, %d truncate pulses, I/Q error beyond rounding "
           "%.3f LSB, %d of %d parts saturated" % (name, len(received), truncated_symbols,
                                                   truncates, worst, saturated,

@@ -217,6 +217,14 @@ module tb_equalizer;
           repeat (a) @(negedge clk);
           soft_reset = 1'b0;
         end
+        "Y": begin
+          // Soft reset in the stream, whatever is presented
+          code = $fscanf(stimulus, "%d", a);
+          $fdisplay(log_file, "K");
+          soft_reset = 1'b1;
+          repeat (a) @(negedge clk);
+          soft_reset = 1'b0;
+        end
         "Z": begin
           // Soft reset held with nothing left to send
           code = $fscanf(stimulus, "%d", a);
