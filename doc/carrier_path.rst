@@ -382,15 +382,31 @@ other clock. The queue is deep enough that a sink with random stalls at 70% read
 tests' pace) seldom costs one of those read slots, while a two-beat queue fills the FIFO within one
 2K symbol. While a symbol is open one FIFO entry is kept free. A carrier that would take it is
 replaced by a closing beat whose ``tdata`` holds only ``truncated`` (index and ``tag_valid`` are
-zero too), with ``tlast`` and the symbol's tags in ``tuser``, the rest of the symbol is dropped and ``eq_reg_truncate`` pulses. A symbol that finds
-the FIFO full at its first carrier is dropped whole and also pulses ``eq_reg_truncate``. A symbol
-that ends without a last carrier is closed the same way. ``tuser`` carries the symbol index in
-frame, the frame and the count of the delayed symbol, and ``tag_valid`` its ``frame_known``.
+zero too), with ``tlast`` and the symbol's tags in ``tuser``. The rest of the symbol is dropped
+and ``eq_reg_truncate`` pulses. A symbol that finds the FIFO full at its first carrier is dropped
+whole and also pulses ``eq_reg_truncate``. A symbol that ends without a last carrier is closed the
+same way. ``tuser`` carries the symbol index in frame, the frame and the count of the delayed
+symbol, and ``tag_valid`` its ``frame_known``.
 
-The output stage runs on ``out_rst_n`` alone. When ``soft_reset`` rises the RAM is emptied, the
-presented beat stays until its handshake, an open symbol (last beat sent without ``tlast``) is
-closed with a truncated closing beat, and ``tvalid`` then stays low until ``soft_reset`` falls.
-During ``out_rst_n`` ``tvalid`` is low.
+The output stage runs on ``out_rst_n`` alone. When ``soft_reset`` rises, or ``pwr_eq_flush``
+pulses, it cuts the stream. The RAM is emptied, the presented beat stays until its handshake, an
+open symbol (last beat sent without ``tlast``) is closed with a truncated closing beat, and
+``tvalid`` then stays low until the closing beat is taken and ``soft_reset`` has fallen. The
+framer keeps writing on the core clock, so the output stage tells it of the cut and of each write
+it refuses while cutting. The framer then drops the rest of its open symbol up to the next start
+marker. Without this the tail of a flushed symbol that was still in the datapath would follow its
+closing beat once the stream runs again, and a symbol that began during a long cut would be sent
+from its middle. A refused write outside the cut clock can only be the first of a symbol that
+began during the cut, so that symbol is dropped whole and counted. The closing beat of a cut also
+pulses ``eq_reg_truncate``. When it falls in a clock where the framer pulses too, it is held in a
+flop and sent in the next free clock. During ``out_rst_n`` ``tvalid`` is low.
+
+The RAM's read data goes into the queue through the queue's entry select, without a register of
+its own, although the RAM wrapper asks for one. The FIFO (64 beats of 89 bits) is above the
+flop-array limit, so that path starts at a macro output. A register there would add a clock to
+every read, so the queue would need a fifth entry to keep its slack at the drain's one-in-two read
+slots, and the first beat would leave a clock later (the latency below). We keep the direct path
+for that reason.
 
 Latencies
 ---------
@@ -594,11 +610,20 @@ its equalized value scales any error of the estimate by ``|Y| / |H|^2``. The est
 as close to the model as elsewhere.
 
 The equalizer cases are ``flow`` (no truncation allowed), ``backpressure`` (sustained and random
-``tready``, 11 symbols truncated and 3 dropped whole, every one framed), ``soft_reset`` (soft reset
-with ``tvalid`` high and ``tready`` low, then a new symbol in the first clock after it) and
-``hard_reset`` (reset in mid-stream, then a new symbol in the first clock after it), ``flush`` and
-``null`` (eight symbols in a deep fade, ``|H|`` at most 8.5 LSB against 40 LSB of noise in each
-part of ``Y``, so the quotients are large and some saturate). The estimator's
+``tready``, 10 symbols truncated and 3 dropped whole, every one framed and each counted once),
+``soft_reset`` (soft reset with ``tvalid`` high and ``tready`` low, then a new symbol in the first
+clock after it), ``hard_reset`` (reset in mid-stream, then a new symbol in the first clock after
+it), ``flush``, ``cut`` and ``null`` (eight symbols in a deep fade, ``|H|`` at most 8.5 LSB against
+40 LSB of noise in each part of ``Y``, so the quotients are large and some saturate). Three cases
+cut the stream in awkward places. ``flush_tail`` flushes in the clock after a symbol's last carrier
+went in, with its tail still in the datapath, and expects the presented beat, one closing beat, one
+truncation and the next symbol whole. ``soft_release`` ends a soft reset while the presented beat
+still waits, so the next symbol comes in during the cut and must be dropped whole and counted.
+``busy_hold`` holds a soft reset on an empty output and expects ``eq_busy`` low. ``random`` runs 62
+symbols of 1 to 159 carriers on a fixed seed with flushes, soft resets, hardware resets and
+``tready`` changes at random carriers, checks the framing, the data and the truncation count of
+every symbol, and expects the last two symbols whole. The same case passed on 60 other seeds
+(``EQ_RANDOM_SEED`` 100 to 159, run by hand). The estimator's
 ``urban`` case invalidates in mid-symbol and resets in mid-symbol with the next symbol in the first
 clock after the reset, and ``rural`` starts with two search walks and invalidates between symbols.
 The AXI4-Stream, FIFO and estimator assertions of the bound checkers run in every case.
@@ -621,7 +646,8 @@ core reset falls only together with the soft reset or the hardware reset, or aft
 drained the output, as in the receiver. The FIFO's SRAM is replaced by a memory whose read data is
 free on every clock, so the framing holds whatever the beats contain. The "write stream" below is
 the sequence of beats that the FIFO accepts. It is open from a beat without ``tlast`` to the next
-beat with it, or until a soft reset or flush empties the FIFO.
+beat with it, or until a cut (a soft reset or flush) empties the FIFO. A cut closes the open symbol
+at the output, and ``a_cut_rest_dropped`` makes sure that nothing of it is written afterwards.
 
 =================== ===========================================================================
 property            statement
@@ -630,18 +656,36 @@ a_open_room         while the write stream is open, at least one FIFO entry is f
 a_reserve_kept      a beat without ``tlast`` is never written into the last free entry
 a_symbol_closed     while the write stream is open, every beat written carries the open
                     symbol's count, so no symbol is followed by another without ``tlast``
+a_cut_rest_dropped  from a cut, or a write refused by the output stage, to the next start
+                    marker no beat is written
+a_truncate_kept     the output's closing-beat event never meets one still held from before
+a_truncate_counted  every truncation event of the framer and the output stage leaves on
+                    ``eq_reg_truncate`` exactly once
 a_hold_closed       the output stage holds ``tvalid`` low only after the last beat sent had
                     ``tlast``
 =================== ===========================================================================
 
-The same four properties are concurrent assertions in ``msh_equalizer_chk``, so they run in every
-equalizer and top-level simulation. The six equalizer cases passed with them in Verilator
-(``make test-chan-est``) and in the simulator, and so did ``t2k_backpressure``,
-``t2k_soft_reset_stalled``, ``t2k_sleep_stall`` and ``t2k_hw_reset`` in ``test-top``. The proof fails, with the assertion named here, on a copy of
-the RTL with any one of these planted faults: the framer's room test taking the reserved entry
-(``a_reserve_kept``), the framer ignoring the write it issued in the clock before
-(``a_reserve_kept``), an open symbol left unclosed at the next start marker
-(``a_symbol_closed``), and the output stage holding without its closing beat (``a_hold_closed``).
+The same seven properties are concurrent assertions in ``msh_equalizer_chk``, so they run in every
+equalizer and top-level simulation. The checker also asserts the framing of the output stream
+itself, which the proof cannot see because its read data is free: a symbol's first beat is carrier
+0 unless it is a closing beat, its carriers ascend by one under one count tag, and a closing beat
+never follows the ``tlast`` of its own symbol. An earlier harness let the write stream forget the
+open symbol at a cut and had no ``a_cut_rest_dropped``, so it proved the framing while the tail
+of a flushed symbol could still follow its closing beat. On that RTL the present harness fails
+``a_cut_rest_dropped`` at step 6, and ``flush_tail`` and ``soft_release`` stop on it in
+simulation, or on ``a_symbol_first_carrier`` with it removed.
+
+The eleven equalizer cases pass with every one of these assertions in Verilator (``make
+test-chan-est``), and so do ``t2k_backpressure``, ``t2k_soft_reset``, ``t2k_soft_reset_stalled``,
+``t2k_sleep``, ``t2k_sleep_stall`` and ``t2k_hw_reset`` in ``test-top``. The four earlier
+properties also passed the first six cases in the simulator, which has not been run on the new
+ones. The proof fails, with the assertion named here, on a copy of the RTL with any one of these
+planted faults: the framer's room test taking the reserved entry (``a_reserve_kept``), the framer
+ignoring the write it issued in the clock before (``a_reserve_kept``), an open symbol left unclosed
+at the next start marker (``a_symbol_closed``), the output stage holding without its closing beat
+(``a_hold_closed``), the framer ignoring the cut or the refused writes (``a_cut_rest_dropped``),
+and the held closing-beat event never sent (``a_truncate_counted``). No simulation case reaches a
+closing beat in the same clock as a framer event, so the held event is covered by the proof alone.
 
 In ``wake_phase_ramp`` every symbol turns by 2,600/65,536 of a turn more than the one before. Its
 first output after the invalidate holds pilots one, two and three symbols away and reaches 10.37 dB

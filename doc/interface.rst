@@ -117,7 +117,7 @@ bits      field       meaning
 ========= =========== =================================================================
 15:0      re          equalized in-phase value, ``round(Z * 2^11)`` saturated
 31:16     im          equalized quadrature value, same scale
-39:32     csi         channel-state information, ``min(255, |H|^2 * CSI_SCALE >> 16)``
+39:32     csi         channel-state information, ``min(255, |H|^2 * CSI_SCALE >> (2 CE_W - 8))``
 52:40     index       active carrier index k, 0 is the lowest active carrier
 53        scattered   carrier is a scattered pilot in this symbol
 54        continual   carrier is a continual pilot
@@ -128,7 +128,9 @@ bits      field       meaning
 ========= =========== =================================================================
 
 ``Z`` is the received carrier divided by its channel estimate, so a pilot of boost ``b`` arrives at
-``±b * 2^11`` and a data carrier at its transmitted constellation point on the same scale. The
+``±b * 2^11`` and a data carrier at its transmitted constellation point on the same scale. The CSI
+shift is 16 in the default build (``CE_W`` 12), so a channel of the carrier format's unit magnitude
+``2^(CE_W-4)`` gives a CSI of ``CSI_SCALE`` in every build. The
 carrier index needs 13 bits in every build; ``index`` is zero-extended where CAR_IDX_W is smaller.
 
 ``m_axis_tuser`` (``msh_axis_user_t``):
@@ -143,13 +145,41 @@ bits      field         meaning
 ========= ============= ================================================================
 
 The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high, it and every other output stay
-unchanged until a clock with ``m_axis_tready`` high. A FIFO absorbs backpressure. When it is full,
-the rest of the current symbol is dropped, and one reserved entry carries a closing beat with
-``m_axis_tlast`` and ``truncated`` set, so every symbol the downstream sees is closed by ``tlast``.
-The truncation raises the ``FIFO_TRUNCATE`` counter, a sticky status bit and an interrupt. The
-next symbol starts complete if the FIFO has room by then. A symbol that ends before its last
-carrier for another reason, such as a loss of lock that empties the symbols in flight, is closed
-and counted the same way.
+unchanged until a clock with ``m_axis_tready`` high. Every symbol the downstream sees starts at
+carrier 0 and carries exactly one ``tlast``. It is either whole, or its first carriers are followed
+by a closing beat with ``m_axis_tlast`` and ``truncated`` set and the symbol's tags in
+``m_axis_tuser``. A symbol that cannot be sent either way is dropped whole, and its count is
+missing from the stream.
+
+A FIFO absorbs backpressure. When it is full, the rest of the current symbol is dropped and one
+reserved entry carries its closing beat. A symbol that finds no room at its first carrier is
+dropped whole. The next symbol starts complete if the FIFO has room by then. A symbol that ends
+before its last carrier for another reason, such as a loss of lock that empties the symbols in
+flight, is closed the same way.
+
+A soft reset (see Resets) or a flush of the power controller (``power.rst``, Drain timeout) cuts
+the stream at the presented beat. That beat stays until its handshake, every beat behind it is
+dropped, and a closing beat follows if the presented beat, or the last beat sent when none is
+presented, does not end its symbol. The rest of the symbol that was coming in at the cut is dropped
+up to the next symbol's start, so none of its carriers follow the closing beat. A symbol whose
+first carrier reaches the output stage before it runs again is dropped whole. The output stage
+takes writes again two clocks after the handshake of its last beat (the closing beat, or the
+presented beat when it ended its symbol), three clocks after the cut at the earliest, and for a
+soft reset not before the first clock after the bit is cleared.
+
+Each of these events raises the ``FIFO_TRUNCATE`` counter, a sticky status bit and an interrupt
+once:
+
+* a closing beat, for a full FIFO, an early end or a cut,
+* a symbol dropped whole at a full FIFO,
+* a symbol dropped whole because it came in during a cut.
+
+Symbols dropped by the cut itself are not counted. These are the symbols behind the presented beat
+and the symbol coming in at the cut when none of its beats had been presented. A symbol whose
+closing beat for a full FIFO was still in the FIFO at a cut is closed again by the cut and so is
+counted twice. For example, with ``tready`` high, a flush while carrier 51 of a 60-carrier symbol
+is presented and carriers 52 to 59 are still in the FIFO or the datapath sends carrier 51 and a
+closing beat, counts one truncation, and sends the next symbol whole from carrier 0.
 
 Sleep and wake
 --------------
@@ -262,9 +292,10 @@ hardware, ``rst_n`` low     everything is reset. ``m_axis_tvalid`` is low, ADC s
                             synchronized, and an APB access in the first clock after the release
                             completes normally.
 soft, ``CTRL.SOFT_RESET``   every unit but the register file and the output stage is reset while the
-                            bit is set. The output stage finishes the beat it is presenting, closes an
-                            open symbol with a truncated closing beat, and then holds ``m_axis_tvalid``
-                            low until the bit is cleared. Registers, counters and map memories keep
+                            bit is set. The output stage cuts the stream as in Output stream (it
+                            finishes the presented beat and closes an open symbol with a counted
+                            closing beat) and then holds ``m_axis_tvalid`` low until the bit is
+                            cleared. Registers, counters and map memories keep
                             their contents. After the bit is cleared the receiver starts again from
                             acquisition if ``CTRL.RUN`` is set.
 =========================== ======================================================================

@@ -129,11 +129,13 @@ Late wake
 
 Drain timeout
   If ``eq_busy`` is high in every clock from ``i`` to ``i + drain_timeout``, ``pwr_eq_flush`` and
-  ``pwr_reg_drain_timeout`` pulse in clock ``i + drain_timeout + 1``. The equalizer keeps the beat
-  it is presenting, drops the FIFO entries behind it, and adds a closing beat with ``tlast`` and the
-  truncated flag if that beat does not end its symbol. ``eq_busy`` stays high until both beats are
-  accepted, and only then is the carrier group gated. There is no second timeout, because a beat
-  once presented must not be withdrawn, so a downstream that never accepts holds the entry.
+  ``pwr_reg_drain_timeout`` pulse in clock ``i + drain_timeout + 1``. The equalizer cuts its
+  output stream as ``interface.rst`` (Output stream) gives it: it keeps the beat it is presenting,
+  drops everything behind it, including any carriers of that symbol still in its datapath, and adds
+  a closing beat if the presented beat does not end its symbol. ``eq_busy`` stays high until both
+  beats are accepted, and only then is the carrier group gated. There is no second timeout,
+  because a beat once presented must not be withdrawn, so a downstream that never accepts holds
+  the entry. Any ``drain_timeout``, 0 included, gives a framed stream.
 
 Sleep before lock
   A request while ``track_pwr_locked`` is low raises ``pwr_win_stop`` at once. The window stops at
@@ -505,7 +507,7 @@ t2k_sleep_agc    the same as t2k_sleep with the AGC on: the gain word 64 clocks 
                  equals the word when the tuner went off (the AGC took the retained word)
 ================ ==============================================================================
 
-All three pass with the checker bound (``make test-top``), with 57,618, 54,586 and 46,641
+All three pass with the checker bound (``make test-top``), with 57,616, 54,585 and 46,864
 off-time clocks and no violation. With the front end's clock gate enable made independent of the
 power controller in a copy of the design, t2k_sleep stops on ``a_off_time_quiet``, which reports
 the front end's gate enable.

@@ -344,15 +344,21 @@ pwr_eq_flush                                    in      pulse      drop the FIFO
 cfg                                             in      msh_cfg_t  ``csi_scale``
 ce_eq_*                                         in                 from the channel estimator
 m_axis_tvalid, _tready, _tdata, _tuser, _tlast  out/in             AXI4-Stream master
-eq_reg_truncate                                 out     pulse      event: symbol truncated
-eq_busy                                         out     logic      FIFO not empty (idle flag)
+eq_reg_truncate                                 out     pulse      event: closing beat or symbol dropped
+eq_busy                                         out     logic      a beat held, presented or owed
 ==============================================  ======  =========  ==================================
 
 On ``pwr_eq_flush`` the output stage does what it does on a soft reset, but for one pulse: it keeps
-the beat it presents, empties the FIFO and the queue behind it, drops writes until it is done, and
-adds a truncated closing beat if the presented beat does not end its symbol. ``eq_busy`` stays high
-until both beats are accepted. The write side is not told, so the core is reset before the next
-symbol (the top holds it in reset through sleep).
+the beat it presents, empties the FIFO and the queue behind it, and adds a truncated closing beat
+if the presented beat does not end its symbol. The framer is told of the cut and of every write
+the output stage refuses until it runs again, and drops the rest of the symbol concerned up to the
+next symbol start (``interface.rst``, Output stream).
+
+``eq_busy`` is high while a carrier or marker is in the datapath, a beat is in the FIFO or the
+queue, a closing beat is still to be sent, or the last beat sent did not end its symbol. It is low
+in the hold state after a soft reset or stop, so a sleep entry while the receiver is stopped or in
+soft reset drains as soon as the cut has finished. After a flush it stays high until the kept beat
+and its closing beat are accepted.
 
 Power controller (``msh_power_ctrl``)
 -------------------------------------
