@@ -34,8 +34,9 @@ class Case:
     """One stream: symbol A (t = 0) and A+1 are search walks, A+2 is the first tracked symbol."""
 
     def __init__(self, name, mode="2K", start=0, symbols=120, seed=1, info=None, seeded=True,
-                 poly=tm.DVBT_POLY, loss=4, bound=False, run_after_lock=None):
+                 poly=tm.DVBT_POLY, loss=4, bound=False, run_after_lock=None, sent_check=True):
         self.name = name
+        self.sent_check = sent_check
         self.mode = mode
         self.start = start
         self.symbols = symbols
@@ -55,6 +56,8 @@ class Case:
         # sleep and t starts with the retained word, lock and frame offset
         self.sleeps = {}
         self.slips = {}  # t -> symbols the keeper's count is off from t on
+        self.restart_inside = False  # the start pulse comes inside symbol t-1, after a TPS carrier
+        self.boost = set()  # (t, i): TPS carrier i of symbol t at full scale, same phase
         self.lines = []
 
     def word(self, instance):
@@ -103,6 +106,9 @@ class Case:
                 * np.exp(2j * np.pi * bins * window[t] / n_fft)
             count = len(tps)
             y += NOISE * (self.rng.standard_normal(count) + 1j * self.rng.standard_normal(count))
+            for u, i in self.boost:
+                if u == t:
+                    y[i] = y[i] / abs(y[i]) * CE_MAX * np.sqrt(2)
             q = np.clip(np.round(y.real), -CE_MAX, CE_MAX) + 1j * np.clip(np.round(y.imag), -CE_MAX,
                                                                         CE_MAX)
             received.append(q)
@@ -127,7 +133,7 @@ class Case:
         slip = [sum(v for u, v in self.slips.items() if u <= t) for t in range(total)]
         counts = [(count0 + t + slip[t]) % tm.SUPERFRAME for t in range(total)]
 
-        def symbol(t, search, reset_mid=False):
+        def symbol(t, search, reset_mid=False, start_inside=False):
             out.append(f"Y {counts[t]} {window[t] % 65536} {int(search)}")
             others = sorted(self.rng.choice(carriers, OTHER_CARRIERS, replace=False))
             rows = [(k, True, i) for i, k in enumerate(tps)] + [(int(k), False, 0) for k in others
@@ -144,6 +150,9 @@ class Case:
                     # a search walk flags nothing, but TPS flags there must be ignored too
                     flag = int(search and self.rng.random() < 0.3)
                 out.append(f"K {int(re)} {int(im)} {k - centre + offset} {flag} {w[k]}")
+                if start_inside and is_tps:
+                    out.append("S")
+                    start_inside = False
             out.append("Z")
 
         def expect(t, events):
@@ -160,7 +169,8 @@ class Case:
                        f"{events['loss']} {lock} {word:017x} {offset_value} {sym} {frame} {bound}")
 
         def start(t):
-            out.append("S")
+            if not (self.restart_inside and t in self.restarts):
+                out.append("S")
             self.locked_since_start = False
             if self.seeded:
                 for i in range(len(tps)):
@@ -216,7 +226,7 @@ class Case:
                 events = decoder.step(counts[t], None)
                 assert not any(events.values()), f"{self.name}: event on a dropped symbol"
                 continue
-            symbol(t, False)
+            symbol(t, False, start_inside=self.restart_inside and t + 1 in self.restarts)
             if first is None:
                 expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
                 continue
@@ -234,12 +244,21 @@ class Case:
                 self.check_word(decoder, words)
         if self.bound and self.lock_symbol is None:
             raise RuntimeError(f"{self.name}: the model never locked")
+        if not self.sent_check:
+            sent = sorted({tm.word_value(bits) for bits in words.values()})
+            out.insert(out.index(f"C {self.name}") + 1,
+                       "V " + " ".join([str(len(sent))] + [f"{v:017x}" for v in sent]))
         out.append("E")
         return out
 
     def check_word(self, decoder, words):
         """The model's word must be one of the transmitted words (a check of the model itself)."""
-        if decoder.word not in words.values():
+        if decoder.word not in words.values() and not self.sent_check:
+            if not getattr(self, "unsent_reported", False):
+                print(f"{self.name}: model word {tm.word_value(decoder.word):017x} matches no "
+                      f"transmitted word")
+            self.unsent_reported = True
+        elif decoder.word not in words.values():
             raise RuntimeError(f"{self.name}: model word matches no transmitted word")
 
 
@@ -345,14 +364,37 @@ def cases(seed):
     return result
 
 
+def review_cases(seed):
+    result = []
+
+    # 8K, 64-QAM, rate 2/3, GI 1/4, cell identifier 0x1603: s52 to s67 of frame 2 equal the
+    # even sync word, and the search starts at s20 of frame 2
+    def false_sync(i):
+        return {"cell_id": 0x1603, "constellation": 2, "hierarchy": 0, "rate_hp": 1,
+                "rate_lp": 0, "guard": 3, "mode": 1, "length": 0b011111, "dvbh": 0}
+    result.append(Case("false_sync", "8K", 2 * 68 + 19, symbols=7 * 68, seed=seed + 102,
+                       info=false_sync, sent_check=False))
+
+    # a start pulse inside a tracked symbol, one clock after its first TPS carrier, which is at
+    # full scale in that symbol and the one before; s34 = 1 and s35 = 0
+    c = Case("restart_inside", "2K", 5, symbols=2 * 68, seed=seed + 103)
+    c.restarts = {30}
+    c.restart_inside = True
+    c.boost = {(28, 0), (29, 0)}
+    c.sent_check = False
+    result.append(c)
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", default="")
+    parser.add_argument("--set", default="suite", choices=["suite", "review"])
     args = parser.parse_args()
     lines = []
-    for case in cases(args.seed):
+    for case in (cases(args.seed) if args.set == "suite" else review_cases(args.seed)):
         if args.only and not case.name.startswith(args.only):
             continue
         lines += case.build()

@@ -129,25 +129,29 @@ module tb_tps;
   end
 
   // Test state
-  int     fd;
-  int     errors;
-  int     checks;
-  int     cases;
-  string  case_name;
-  longint start_cycle;
-  longint symbol_cycle;
-  real    lock_periods;
-  real    worst_bounded;
-  real    worst_unbounded;
-  int     bounded_locks;
+  int                    fd;
+  int                    errors;
+  int                    checks;
+  int                    cases;
+  string                 case_name;
+  longint                start_cycle;
+  longint                symbol_cycle;
+  real                   lock_periods;
+  real                   worst_bounded;
+  real                   worst_unbounded;
+  int                    bounded_locks;
   // Lock of each start position of the sweep, with and without the seed
-  real    sweep_lock      [2] [SYMBOLS_PER_FRAME];
-  bit     sweep_seen      [2] [SYMBOLS_PER_FRAME];
-  real    sweep_worst     [2];
-  int     wakes = 0;
+  real                   sweep_lock      [2] [SYMBOLS_PER_FRAME];
+  bit                    sweep_seen      [2] [SYMBOLS_PER_FRAME];
+  real                   sweep_worst     [2];
+  int                    wakes = 0;
+  // Words the transmitter sent in this case, when the command file lists them
+  logic   [TPS_BITS-1:0] sent_words      [$];
+  bit                    sweep_skip;
+  initial sweep_skip = $test$plusargs("no_sweep");
 
   // Differential bits, printed with +trace
-  bit     trace;
+  bit trace;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && rst_n && u_dut.bit_valid) begin
@@ -169,6 +173,16 @@ module tb_tps;
         $display("%s: word of frame %0d, cell identifier byte %02h", case_name,
                  {tps_reg_word[23], tps_reg_word[24]} + 1, cell_byte);
       end
+    end
+  end
+
+  // A locked word must be one the transmitter sent
+  logic [TPS_BITS-1:0] word_judged = '0;
+  always @(posedge clk) begin
+    if (rst_n && tps_reg_lock && sent_words.size() > 0 && tps_reg_word != word_judged) begin
+      word_judged <= tps_reg_word;
+      if (!(tps_reg_word inside {sent_words}))
+        fail($sformatf("locked word %017h was never transmitted", tps_reg_word));
     end
   end
 
@@ -328,6 +342,17 @@ module tb_tps;
         "C": begin
           void'($fscanf(fd, "%s", case_name));
           cases++;
+          sent_words.delete();
+          word_judged = '0;
+        end
+        "V": begin
+          int sent_count;
+          logic [TPS_BITS-1:0] sent_word;
+          void'($fscanf(fd, "%d", sent_count));
+          for (int n = 0; n < sent_count; n++) begin
+            void'($fscanf(fd, "%h", sent_word));
+            sent_words.push_back(sent_word);
+          end
         end
         "P": begin
           void'($fscanf(fd, "%d %d %d %d", mode, poly, loss, dummy));
@@ -411,7 +436,7 @@ module tb_tps;
     // Latest lock of the sweep, with and without the seed
     sweep_worst[0] = 0.0;
     sweep_worst[1] = 0.0;
-    for (int position = 0; position < SYMBOLS_PER_FRAME; position++) begin
+    for (int position = 0; position < SYMBOLS_PER_FRAME && !sweep_skip; position++) begin
       if (!sweep_seen[0][position] || !sweep_seen[1][position])
         fail($sformatf("sweep start %0d did not lock with and without the seed", position));
       for (int unseeded = 0; unseeded < 2; unseeded++)
@@ -422,7 +447,8 @@ module tb_tps;
              SYMBOLS_PER_FRAME, sweep_worst[0], "with the seed");
     $display("sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
              SYMBOLS_PER_FRAME, sweep_worst[1], "without the seed");
-    if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
+    if (sweep_skip) $display("sweep: not run (+no_sweep)");
+    else if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
       fail($sformatf("the seed brings the latest lock less than %0.1f symbol earlier", SEED_GAIN));
     $display("TPS decoder: %0d cases, %0d symbol checks, %0d warm wakes, %0d errors", cases,
              checks, wakes, errors);
