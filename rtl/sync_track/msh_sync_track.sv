@@ -277,8 +277,9 @@ module msh_sync_track
     end
   end
 
-  // TPS start: a cold decode begins with the search result, and a failed warm path drops the
-  // resumed word at once. A verified warm path keeps the decoder running.
+  // TPS start: a cold decode begins with the search result, a failed warm path drops the resumed
+  // word at once, and a lost lock drops the TPS lock as the receiver goes back to acquisition. A
+  // verified warm path keeps the decoder running.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tps_start_q <= 1'b0;
@@ -287,7 +288,7 @@ module msh_sync_track
     end
   end
 
-  assign track_tps_start = tps_start_q || warm_fail_q;
+  assign track_tps_start = tps_start_q || warm_fail_q || lock_lost;
 
   // TPS seed of a cold decode, from A+1 in the search store, before the first tracked walk
   assign seed_abort = !run || restart_q || (seq_all_sym_start && !seq_all_search);
