@@ -51,72 +51,76 @@ module msh_tps
 );
 
   localparam int PARITY_BITS = 14;
+  localparam int FFT_LOG2_W = $clog2(MAX_FFT_LOG2 + 1);
 
-  logic [          3:0] fft_log2_q;
-  logic                 bit_valid;
-  logic                 bit_ok;
-  logic                 bit_value;
-  logic [SYM_CNT_W-1:0] bit_count;
-  logic                 lock;
-  logic                 diff_restart;
+  logic [FFT_LOG2_W-1:0] fft_log2_q;
+  logic                  diff_decode_valid;
+  logic                  diff_decode_ok;
+  logic                  diff_decode_bit;
+  logic [ SYM_CNT_W-1:0] diff_decode_count;
+  logic                  lock;
+  logic                  diff_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fft_log2_q <= 4'(MAX_FFT_LOG2);
-    end else begin
-      fft_log2_q <= 4'(fft_log2(track_all_mode));
+      fft_log2_q <= FFT_LOG2_W'(MAX_FFT_LOG2);
+    end else if (seq_all_sym_start) begin
+      fft_log2_q <= FFT_LOG2_W'(fft_log2(track_all_mode));
     end
   end
 
   // Neither start nor wake has a previous symbol
   assign diff_restart = track_tps_start || pwr_tps_resume;
 
-  msh_tps_diff u_diff (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .in_restart       (diff_restart),
-      .in_fft_log2      (fft_log2_q),
-      .seq_all_carrier  (seq_all_carrier),
-      .seq_all_valid    (seq_all_valid),
-      .seq_all_search   (seq_all_search),
-      .seq_all_tag      (seq_all_tag),
-      .seq_all_sym_start(seq_all_sym_start),
-      .seq_all_sym_end  (seq_all_sym_end),
-      .in_seed_valid    (track_tps_seed_valid),
-      .in_seed_carrier  (track_tps_seed_carrier),
-      .in_seed_bit      (track_tps_seed_bit),
-      .out_valid        (bit_valid),
-      .out_ok           (bit_ok),
-      .out_bit          (bit_value),
-      .out_count        (bit_count)
+  msh_tps_diff #(
+      .FFT_LOG2_W(FFT_LOG2_W)
+  ) u_diff (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tps_diff_restart      (diff_restart),
+      .tps_diff_fft_log2     (fft_log2_q),
+      .seq_all_carrier       (seq_all_carrier),
+      .seq_all_valid         (seq_all_valid),
+      .seq_all_search        (seq_all_search),
+      .seq_all_tag           (seq_all_tag),
+      .seq_all_sym_start     (seq_all_sym_start),
+      .seq_all_sym_end       (seq_all_sym_end),
+      .track_tps_seed_valid  (track_tps_seed_valid),
+      .track_tps_seed_carrier(track_tps_seed_carrier),
+      .track_tps_seed_bit    (track_tps_seed_bit),
+      .diff_decode_valid     (diff_decode_valid),
+      .diff_decode_ok        (diff_decode_ok),
+      .diff_decode_bit       (diff_decode_bit),
+      .diff_decode_count     (diff_decode_count)
   );
 
   msh_tps_decode #(
-      .PARITY_BITS(PARITY_BITS)
+      .PARITY_BITS(PARITY_BITS),
+      .LOSS_W     ($bits(cfg.tps_loss_count))
   ) u_decode (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_restart      (track_tps_start),
-      .in_resume       (pwr_tps_resume),
-      .in_resume_word  (pwr_tps_word),
-      .in_resume_lock  (pwr_tps_lock),
-      .in_resume_offset(pwr_tps_frame_offset),
-      .in_poly         (cfg.tps_parity_poly[PARITY_BITS-1:0]),
-      .in_loss_count   (cfg.tps_loss_count),
-      .in_valid        (bit_valid),
-      .in_ok           (bit_ok),
-      .in_bit          (bit_value),
-      .in_count        (bit_count),
-      .out_lock        (lock),
-      .out_sync_loss   (tps_track_sync_loss),
-      .out_frame_valid (tps_seq_frame_valid),
-      .out_frame_offset(tps_seq_frame_offset),
-      .out_word        (tps_reg_word),
-      .out_sym_in_frame(tps_reg_sym_in_frame),
-      .out_frame       (tps_reg_frame),
-      .out_lock_event  (tps_reg_lock_event),
-      .out_syndrome    (tps_reg_syndrome),
-      .out_change      (tps_reg_change)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tps_decode_restart     (track_tps_start),
+      .pwr_tps_resume         (pwr_tps_resume),
+      .pwr_tps_word           (pwr_tps_word),
+      .pwr_tps_lock           (pwr_tps_lock),
+      .pwr_tps_frame_offset   (pwr_tps_frame_offset),
+      .cfg_tps_parity_poly    (cfg.tps_parity_poly[PARITY_BITS-1:0]),
+      .cfg_tps_loss_count     (cfg.tps_loss_count),
+      .diff_decode_valid      (diff_decode_valid),
+      .diff_decode_ok         (diff_decode_ok),
+      .diff_decode_bit        (diff_decode_bit),
+      .diff_decode_count      (diff_decode_count),
+      .decode_tps_lock        (lock),
+      .decode_tps_sync_loss   (tps_track_sync_loss),
+      .decode_tps_frame_valid (tps_seq_frame_valid),
+      .decode_tps_frame_offset(tps_seq_frame_offset),
+      .decode_tps_word        (tps_reg_word),
+      .decode_tps_sym_in_frame(tps_reg_sym_in_frame),
+      .decode_tps_frame       (tps_reg_frame),
+      .decode_tps_lock_event  (tps_reg_lock_event),
+      .decode_tps_syndrome    (tps_reg_syndrome),
+      .decode_tps_change      (tps_reg_change)
   );
 
   assign tps_map_tps_addr = '0;

@@ -10,11 +10,11 @@ module msh_tps_bch
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
-    input  logic                   in_start,
-    input  logic [  CODE_BITS-1:0] in_bits,
-    input  logic [PARITY_BITS-1:0] in_poly,
-    output logic                   out_done,
-    output logic [PARITY_BITS-1:0] out_remainder
+    input  logic                   decode_bch_start,
+    input  logic [  CODE_BITS-1:0] decode_bch_bits,
+    input  logic [PARITY_BITS-1:0] decode_bch_poly,
+    output logic                   bch_decode_done,
+    output logic [PARITY_BITS-1:0] bch_decode_remainder
 );
 
   localparam int COUNT_W = $clog2(CODE_BITS + 1);
@@ -35,7 +35,7 @@ module msh_tps_bch
       done_q <= 1'b0;
     end else begin
       done_q <= busy && left_q == COUNT_W'(1);
-      if (in_start) begin
+      if (decode_bch_start) begin
         left_q <= COUNT_W'(CODE_BITS);
       end else if (busy) begin
         left_q <= left_q - COUNT_W'(1);
@@ -45,9 +45,9 @@ module msh_tps_bch
 
   // Division, bit 0 first
   always_ff @(posedge clk) begin
-    if (in_start) begin
-      shift_q     <= in_bits;
-      poly_q      <= in_poly;
+    if (decode_bch_start) begin
+      shift_q     <= decode_bch_bits;
+      poly_q      <= decode_bch_poly;
       remainder_q <= '0;
     end else if (busy) begin
       shift_q <= shift_q >> 1;
@@ -56,7 +56,7 @@ module msh_tps_bch
     end
   end
 
-  assign out_done      = done_q;
-  assign out_remainder = remainder_q;
+  assign bch_decode_done      = done_q;
+  assign bch_decode_remainder = remainder_q;
 
 endmodule

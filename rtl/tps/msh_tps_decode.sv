@@ -1,42 +1,39 @@
-// Fast TPS decode. We keep the last 68 differential bits and watch for either sync word. When one
-// appears we know where every stored bit sits in its frame, so we assemble the word of one frame
-// (its own sync word, frame number and cell identifier byte, the information bits that do not
-// change between frames from wherever they were received) and recompute its parity. Once locked
-// we check the sync word of every frame, the syndrome of every received codeword, and publish
-// each codeword with a zero syndrome as the new word. A warm wake gives back the word, lock and
-// frame offset of before sleep with an empty history, and the lock then stands or falls by the
-// sync words that follow.
+// Fast TPS decode. We keep the last 68 differential bits, and when either sync word appears we
+// assemble the word of one frame from the bits held and those still to come, and recompute its
+// parity. A lock stands once a codeword in its framing has a zero syndrome, checked at detection
+// when the frame before is held whole, and a false sync word is dropped at its first codeword.
 
 module msh_tps_decode
   import msh_pkg::*;
 #(
-    parameter int PARITY_BITS = 14
+    parameter int PARITY_BITS = 14,
+    parameter int LOSS_W      = 8
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      in_restart,
-    input  logic                      in_resume,
-    input  logic [      TPS_BITS-1:0] in_resume_word,
-    input  logic                      in_resume_lock,
-    input  logic [     SYM_CNT_W-1:0] in_resume_offset,
-    input  logic [   PARITY_BITS-1:0] in_poly,
-    input  logic [               7:0] in_loss_count,
+    input  logic                      tps_decode_restart,
+    input  logic                      pwr_tps_resume,
+    input  logic [      TPS_BITS-1:0] pwr_tps_word,
+    input  logic                      pwr_tps_lock,
+    input  logic [     SYM_CNT_W-1:0] pwr_tps_frame_offset,
+    input  logic [   PARITY_BITS-1:0] cfg_tps_parity_poly,
+    input  logic [        LOSS_W-1:0] cfg_tps_loss_count,
     // differential bits
-    input  logic                      in_valid,
-    input  logic                      in_ok,
-    input  logic                      in_bit,
-    input  logic [     SYM_CNT_W-1:0] in_count,
+    input  logic                      diff_decode_valid,
+    input  logic                      diff_decode_ok,
+    input  logic                      diff_decode_bit,
+    input  logic [     SYM_CNT_W-1:0] diff_decode_count,
     // results
-    output logic                      out_lock,
-    output logic                      out_sync_loss,
-    output logic                      out_frame_valid,
-    output logic [     SYM_CNT_W-1:0] out_frame_offset,
-    output logic [      TPS_BITS-1:0] out_word,
-    output logic [SYM_IN_FRAME_W-1:0] out_sym_in_frame,
-    output logic [       FRAME_W-1:0] out_frame,
-    output logic                      out_lock_event,
-    output logic                      out_syndrome,
-    output logic                      out_change
+    output logic                      decode_tps_lock,
+    output logic                      decode_tps_sync_loss,
+    output logic                      decode_tps_frame_valid,
+    output logic [     SYM_CNT_W-1:0] decode_tps_frame_offset,
+    output logic [      TPS_BITS-1:0] decode_tps_word,
+    output logic [SYM_IN_FRAME_W-1:0] decode_tps_sym_in_frame,
+    output logic [       FRAME_W-1:0] decode_tps_frame,
+    output logic                      decode_tps_lock_event,
+    output logic                      decode_tps_syndrome,
+    output logic                      decode_tps_change
 );
 
   localparam logic [15:0] SYNC_EVEN = 16'b0011_0101_1110_1110;
@@ -48,6 +45,7 @@ module msh_tps_decode
   localparam int FRAME_LSB = 24;
   localparam int CELL_FIRST = 40;
   localparam int CELL_LAST = 47;
+  localparam int CELL_BITS = CELL_LAST - CELL_FIRST + 1;
   localparam int PARITY_FIRST = INFO_LAST + 1;
   localparam int LAST_BIT = TPS_BITS - 1;
   // A bit s_i of the frame before the detected sync word is this many bits older than s16
@@ -64,90 +62,105 @@ module msh_tps_decode
     STATE_LOCKED   = 2'd3
   } state_e;
 
-  state_e                        state_q;
-  logic                          flush;
-  logic                          resume;
-  logic                          resume_known;
-  logic                          resume_odd;
-  logic   [        TPS_BITS-2:0] history_q;
-  logic   [          FILL_W-1:0] fill_q;
-  logic   [        TPS_BITS-1:0] history_next;
-  logic   [          FILL_W-1:0] fill_next;
+  state_e                         state_q;
+  logic                           flush;
+  logic                           resume;
+  logic                           resume_known;
+  logic                           resume_odd;
+  logic   [         TPS_BITS-2:0] history_q;
+  logic   [           FILL_W-1:0] fill_q;
+  logic   [         TPS_BITS-1:0] history_next;
+  logic   [           FILL_W-1:0] fill_next;
 
-  logic                          valid_s1_q;
-  logic                          ok_s1_q;
-  logic                          bit_s1_q;
-  logic   [       SYM_CNT_W-1:0] count_s1_q;
-  logic   [       SYM_CNT_W-1:0] position_s1_q;
-  logic   [       SYM_CNT_W-1:0] count_negated_s1_q;
-  logic                          valid_s2_q;
-  logic                          ok_s2_q;
-  logic                          bit_s2_q;
-  logic   [       SYM_CNT_W-1:0] count_s2_q;
-  logic   [       SYM_CNT_W-1:0] count_negated_s2_q;
-  logic   [  SYM_IN_FRAME_W-1:0] sym_s2_q;
-  logic                          odd_s2_q;
+  logic                           valid_s1_q;
+  logic                           ok_s1_q;
+  logic                           bit_s1_q;
+  logic   [        SYM_CNT_W-1:0] count_s1_q;
+  logic   [        SYM_CNT_W-1:0] position_s1_q;
+  logic   [        SYM_CNT_W-1:0] count_negated_s1_q;
+  logic                           valid_s2_q;
+  logic                           ok_s2_q;
+  logic                           bit_s2_q;
+  logic   [        SYM_CNT_W-1:0] count_s2_q;
+  logic   [        SYM_CNT_W-1:0] count_negated_s2_q;
+  logic   [   SYM_IN_FRAME_W-1:0] sym_s2_q;
+  logic                           odd_s2_q;
 
-  logic   [       SYM_CNT_W-1:0] offset_q;
-  logic                          frame_odd_q;
-  logic                          cell_previous_q;
-  logic                          msb_q;
-  logic                          msb_known_q;
-  logic   [INFO_LAST:INFO_FIRST] assembled_q;
-  logic   [INFO_LAST:INFO_FIRST] known_q;
-  logic                          complete;
-  logic                          match_even;
-  logic                          match_odd;
-  logic                          detect;
-  logic   [         FRAME_W-1:0] frame_found;
-  logic   [         FRAME_W-1:0] frame_word;
-  logic                          word_odd;
-  logic   [        TPS_BITS-1:0] built;
-  logic   [        TPS_BITS-1:0] built_q;
-  logic                          built_odd_q;
+  logic   [        SYM_CNT_W-1:0] offset_q;
+  logic                           frame_odd_q;
+  logic                           cell_previous_q;
+  logic                           msb_q;
+  logic                           msb_known_q;
+  logic   [ INFO_LAST:INFO_FIRST] assembled_q;
+  logic   [ INFO_LAST:INFO_FIRST] known_q;
+  logic                           complete;
+  logic                           assemble_bit;
+  logic                           match_even;
+  logic                           match_odd;
+  logic                           detect;
+  logic   [          FRAME_W-1:0] frame_found;
+  logic   [          FRAME_W-1:0] frame_word;
+  logic                           word_odd;
+  logic   [         TPS_BITS-1:0] built;
+  logic   [         TPS_BITS-1:0] built_q;
+  logic                           built_odd_q;
+  logic                           previous_check_q;
+  logic   [LAST_BIT:PARITY_FIRST] previous_parity_q;
+  logic                           previous_lsb_q;
+  logic   [LAST_BIT:PARITY_FIRST] parity_bits;
+  logic                           previous_mismatch;
+  logic                           lock_take;
+  logic                           lock_refuse;
+  logic                           provisional_q;
+  logic                           codeword_bad;
+  logic                           provisional_drop;
 
-  logic   [                 7:0] miss_q;
-  logic   [                 7:0] miss_next;
-  logic   [                 7:0] loss_limit;
-  logic                          sync_check;
-  logic                          sync_full;
-  logic                          sync_decide;
-  logic                          resumed_q;
-  logic                          sync_hit;
-  logic                          codeword_check;
-  logic   [        TPS_BITS-1:0] received;
-  logic   [        TPS_BITS-1:0] received_q;
-  logic                          received_odd_q;
-  logic                          syndrome_pending_q;
+  logic   [           LOSS_W-1:0] miss_q;
+  logic   [           LOSS_W-1:0] miss_next;
+  logic   [           LOSS_W-1:0] loss_limit;
+  logic                           sync_check;
+  logic                           sync_full;
+  logic                           sync_decide;
+  logic                           resumed_q;
+  logic                           sync_hit;
+  logic                           codeword_check;
+  logic   [         TPS_BITS-1:0] received;
+  logic   [         TPS_BITS-1:0] received_q;
+  logic                           received_odd_q;
+  logic                           syndrome_pending_q;
 
-  logic                          parity_start;
-  logic                          parity_done;
-  logic   [     PARITY_BITS-1:0] parity_remainder;
-  logic                          syndrome_done;
-  logic   [     PARITY_BITS-1:0] syndrome_remainder;
+  logic                           parity_start;
+  logic                           parity_done;
+  logic   [      PARITY_BITS-1:0] parity_remainder;
+  logic                           syndrome_done;
+  logic   [      PARITY_BITS-1:0] syndrome_remainder;
 
-  logic                          publish;
-  logic   [        TPS_BITS-1:0] publish_word;
-  logic                          publish_odd;
-  logic   [     COMMON_BITS-1:0] publish_common;
-  logic   [                 7:0] publish_cell;
-  logic                          change;
-  logic   [        TPS_BITS-1:0] word_q;
-  logic   [     COMMON_BITS-1:0] common_q;
-  logic                          common_valid_q;
-  logic   [                 7:0] cell_q             [2];
-  logic                          cell_valid_q       [2];
+  logic                           publish;
+  logic   [         TPS_BITS-1:0] publish_word;
+  logic                           publish_odd;
+  logic   [      COMMON_BITS-1:0] publish_common;
+  logic   [        CELL_BITS-1:0] publish_cell;
+  logic                           change;
+  logic   [         TPS_BITS-1:0] word_q;
+  logic   [      COMMON_BITS-1:0] common_q;
+  logic                           common_valid_q;
+  logic   [        CELL_BITS-1:0] cell_q             [2];
+  logic                           cell_valid_q       [2];
 
-  logic                          lock_q;
-  logic                          lock_event_q;
-  logic                          sync_loss_q;
-  logic                          syndrome_q;
-  logic                          change_q;
-  logic                          latest_known_q;
-  logic   [       SYM_CNT_W-1:0] latest_count_q;
-  logic   [       SYM_CNT_W-1:0] latest_position_q;
-  logic   [  SYM_IN_FRAME_W-1:0] sym_in_frame_q;
-  logic   [         FRAME_W-1:0] frame_q;
+  logic                           lock_q;
+  logic                           lock_event_q;
+  logic                           sync_loss_q;
+  logic                           syndrome_q;
+  logic                           change_q;
+  logic                           position_refresh;
+  logic                           refresh_s1_q;
+  logic                           refresh_s2_q;
+  logic                           position_lock_q;
+  logic                           latest_known_q;
+  logic   [        SYM_CNT_W-1:0] latest_count_q;
+  logic   [        SYM_CNT_W-1:0] latest_position_q;
+  logic   [   SYM_IN_FRAME_W-1:0] sym_in_frame_q;
+  logic   [          FRAME_W-1:0] frame_q;
 
   // Position arithmetic on values below the superframe length, without a modulo operator
   function automatic logic [SYM_CNT_W-1:0] position_add(input logic [SYM_CNT_W-1:0] a,
@@ -179,12 +192,12 @@ module msh_tps_decode
 
   // A start wins over a wake in the same clock; both empty the history. The wake comes in the
   // first clock after reset, so no bit is in flight then.
-  assign flush = in_restart || in_resume;
-  assign resume = in_resume && !in_restart;
+  assign flush = tps_decode_restart || pwr_tps_resume;
+  assign resume = pwr_tps_resume && !tps_decode_restart;
 
   // A decoded word always holds a sync word, so a zero one means nothing was retained
-  assign resume_known = |in_resume_word[SYNC_LAST:1];
-  assign resume_odd = in_resume_word[FRAME_LSB];
+  assign resume_known = |pwr_tps_word[SYNC_LAST:1];
+  assign resume_odd = pwr_tps_word[FRAME_LSB];
 
   // Bit position in the superframe, from the count and the frame offset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,18 +205,18 @@ module msh_tps_decode
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
     end else begin
-      valid_s1_q <= in_valid && !in_restart;
-      valid_s2_q <= valid_s1_q && !in_restart;
+      valid_s1_q <= diff_decode_valid && !tps_decode_restart;
+      valid_s2_q <= valid_s1_q && !tps_decode_restart;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      ok_s1_q            <= in_ok;
-      bit_s1_q           <= in_bit;
-      count_s1_q         <= in_count;
-      position_s1_q      <= position_add(in_count, offset_q);
-      count_negated_s1_q <= SYM_CNT_W'(SYM_MOD) - in_count;
+    if (diff_decode_valid) begin
+      ok_s1_q            <= diff_decode_ok;
+      bit_s1_q           <= diff_decode_bit;
+      count_s1_q         <= diff_decode_count;
+      position_s1_q      <= position_add(diff_decode_count, offset_q);
+      count_negated_s1_q <= SYM_CNT_W'(SYM_MOD) - diff_decode_count;
     end
     if (valid_s1_q) begin
       ok_s2_q              <= ok_s1_q;
@@ -257,29 +270,58 @@ module msh_tps_decode
 
   assign parity_start = complete;
 
-  always_ff @(posedge clk) begin
-    if (detect) begin
-      frame_odd_q     <= match_odd;
-      cell_previous_q <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - CELL_FIRST);
-      msb_known_q     <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - FRAME_MSB);
-      msb_q           <= history_next[PREVIOUS_FRAME_AGE-FRAME_MSB] ^ !match_odd;
+  // Which bits of the word are known, and of which frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_odd_q      <= 1'b0;
+      cell_previous_q  <= 1'b0;
+      msb_known_q      <= 1'b0;
+      known_q          <= '0;
+      previous_check_q <= 1'b0;
+    end else if (detect) begin
+      frame_odd_q      <= match_odd;
+      cell_previous_q  <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - CELL_FIRST);
+      msb_known_q      <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - FRAME_MSB);
+      previous_check_q <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - INFO_FIRST);
       for (int i = INFO_FIRST; i <= INFO_LAST; i++) begin
-        assembled_q[i] <= history_next[PREVIOUS_FRAME_AGE-i];
-        known_q[i]     <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - i);
+        known_q[i] <= fill_next > FILL_W'(PREVIOUS_FRAME_AGE - i);
       end
       if (fill_next <= FILL_W'(PREVIOUS_FRAME_AGE - CELL_FIRST)) begin
         known_q[CELL_LAST:CELL_FIRST] <= '0;
       end
-    end else if (valid_s2_q && state_q == STATE_ASSEMBLE && ok_s2_q) begin
+    end else if (assemble_bit) begin
+      for (int i = INFO_FIRST; i <= INFO_LAST; i++) begin
+        if (sym_s2_q == SYM_IN_FRAME_W'(i)) begin
+          known_q[i] <= 1'b1;
+        end
+      end
+      if (sym_s2_q == SYM_IN_FRAME_W'(FRAME_MSB)) begin
+        msb_known_q <= 1'b1;
+      end
+    end
+  end
+
+  // The bits themselves, and s24 and the parity of the frame before for the check at detection
+  assign assemble_bit = valid_s2_q && state_q == STATE_ASSEMBLE && ok_s2_q;
+
+  always_ff @(posedge clk) begin
+    if (detect) begin
+      msb_q          <= history_next[PREVIOUS_FRAME_AGE-FRAME_MSB] ^ !match_odd;
+      previous_lsb_q <= history_next[PREVIOUS_FRAME_AGE-FRAME_LSB];
+      for (int i = INFO_FIRST; i <= INFO_LAST; i++) begin
+        assembled_q[i] <= history_next[PREVIOUS_FRAME_AGE-i];
+      end
+      for (int i = PARITY_FIRST; i <= LAST_BIT; i++) begin
+        previous_parity_q[i] <= history_next[PREVIOUS_FRAME_AGE-i];
+      end
+    end else if (assemble_bit) begin
       for (int i = INFO_FIRST; i <= INFO_LAST; i++) begin
         if (sym_s2_q == SYM_IN_FRAME_W'(i) && !known_q[i]) begin
           assembled_q[i] <= bit_s2_q;
-          known_q[i]     <= 1'b1;
         end
       end
       if (sym_s2_q == SYM_IN_FRAME_W'(FRAME_MSB) && !msb_known_q) begin
-        msb_q       <= bit_s2_q;
-        msb_known_q <= 1'b1;
+        msb_q <= bit_s2_q;
       end
     end
     if (complete) begin
@@ -293,7 +335,7 @@ module msh_tps_decode
     if (!rst_n) begin
       offset_q <= '0;
     end else if (resume) begin
-      offset_q <= in_resume_offset;
+      offset_q <= pwr_tps_frame_offset;
     end else if (detect) begin
       offset_q <= position_add(
           count_negated_s2_q,
@@ -316,17 +358,17 @@ module msh_tps_decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resumed_q <= 1'b0;
-    end else if (in_restart) begin
+    end else if (tps_decode_restart) begin
       resumed_q <= 1'b0;
     end else if (resume) begin
-      resumed_q <= in_resume_lock;
+      resumed_q <= pwr_tps_lock;
     end else if (sync_decide) begin
       resumed_q <= 1'b0;
     end
   end
 
-  assign loss_limit = (in_loss_count == '0) ? 8'd1 : in_loss_count;
-  assign miss_next = miss_q + 8'd1;
+  assign loss_limit = (cfg_tps_loss_count == '0) ? LOSS_W'(1) : cfg_tps_loss_count;
+  assign miss_next = miss_q + LOSS_W'(1);
   assign codeword_check = valid_s2_q && state_q == STATE_LOCKED
       && sym_s2_q == SYM_IN_FRAME_W'(LAST_BIT) && fill_next >= FILL_W'(LAST_BIT);
 
@@ -348,27 +390,45 @@ module msh_tps_decode
       .CODE_BITS  (TPS_BITS - 1),
       .PARITY_BITS(PARITY_BITS)
   ) u_parity (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_start     (parity_start),
-      .in_bits      (built[TPS_BITS-1:1]),
-      .in_poly      (in_poly),
-      .out_done     (parity_done),
-      .out_remainder(parity_remainder)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .decode_bch_start    (parity_start),
+      .decode_bch_bits     (built[TPS_BITS-1:1]),
+      .decode_bch_poly     (cfg_tps_parity_poly),
+      .bch_decode_done     (parity_done),
+      .bch_decode_remainder(parity_remainder)
   );
 
   msh_tps_bch #(
       .CODE_BITS  (TPS_BITS - 1),
       .PARITY_BITS(PARITY_BITS)
   ) u_syndrome (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_start     (codeword_check),
-      .in_bits      (received[TPS_BITS-1:1]),
-      .in_poly      (in_poly),
-      .out_done     (syndrome_done),
-      .out_remainder(syndrome_remainder)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .decode_bch_start    (codeword_check),
+      .decode_bch_bits     (received[TPS_BITS-1:1]),
+      .decode_bch_poly     (cfg_tps_parity_poly),
+      .bch_decode_done     (syndrome_done),
+      .bch_decode_remainder(syndrome_remainder)
   );
+
+  // With the frame before held whole, the assembled word is that frame's, and the held s24 and
+  // parity must equal the derived ones. Otherwise the sync word was false and no lock is taken.
+  always_comb begin
+    for (int i = 0; i < PARITY_BITS; i++) begin
+      parity_bits[PARITY_FIRST+i] = parity_remainder[PARITY_BITS-1-i];
+    end
+  end
+
+  assign previous_mismatch = previous_check_q
+      && (parity_bits != previous_parity_q || built_q[FRAME_LSB] != previous_lsb_q);
+  assign lock_take = state_q == STATE_PARITY && parity_done && !previous_mismatch;
+  assign lock_refuse = state_q == STATE_PARITY && parity_done && previous_mismatch;
+
+  // A lock without that check stands once a codeword in its framing has a zero syndrome, and the
+  // first one with a nonzero syndrome drops it
+  assign codeword_bad = syndrome_pending_q && syndrome_done && syndrome_remainder != '0;
+  assign provisional_drop = codeword_bad && provisional_q;
 
   // Decoder state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,20 +436,23 @@ module msh_tps_decode
       state_q            <= STATE_SEARCH;
       miss_q             <= '0;
       lock_q             <= 1'b0;
+      provisional_q      <= 1'b0;
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
-    end else if (in_restart) begin
+    end else if (tps_decode_restart) begin
       state_q            <= STATE_SEARCH;
       miss_q             <= '0;
       lock_q             <= 1'b0;
+      provisional_q      <= 1'b0;
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
     end else if (resume) begin
-      state_q            <= in_resume_lock ? STATE_LOCKED : STATE_SEARCH;
+      state_q            <= pwr_tps_lock ? STATE_LOCKED : STATE_SEARCH;
       miss_q             <= '0;
-      lock_q             <= in_resume_lock;
+      lock_q             <= pwr_tps_lock;
+      provisional_q      <= 1'b0;
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
@@ -400,6 +463,9 @@ module msh_tps_decode
         syndrome_pending_q <= 1'b1;
       end else if (syndrome_done) begin
         syndrome_pending_q <= 1'b0;
+      end
+      if (syndrome_pending_q && syndrome_done) begin
+        provisional_q <= 1'b0;
       end
       case (state_q)
         STATE_SEARCH: begin
@@ -415,15 +481,22 @@ module msh_tps_decode
           end
         end
         STATE_PARITY: begin
-          if (parity_done) begin
-            state_q      <= STATE_LOCKED;
-            lock_q       <= 1'b1;
-            lock_event_q <= 1'b1;
-            miss_q       <= '0;
+          if (lock_refuse) begin
+            state_q <= STATE_SEARCH;
+          end else if (lock_take) begin
+            state_q       <= STATE_LOCKED;
+            lock_q        <= 1'b1;
+            provisional_q <= !previous_check_q;
+            lock_event_q  <= 1'b1;
+            miss_q        <= '0;
           end
         end
         default: begin
-          if (sync_decide) begin
+          if (provisional_drop) begin
+            state_q <= STATE_SEARCH;
+            lock_q  <= 1'b0;
+            miss_q  <= '0;
+          end else if (sync_decide) begin
             if (sync_hit) begin
               miss_q <= '0;
             end else if (miss_next >= loss_limit) begin
@@ -442,18 +515,15 @@ module msh_tps_decode
   end
 
   // Published word and field-change compare; the cell byte is compared within its frame parity
-  assign publish = (state_q == STATE_PARITY && parity_done)
-      || (syndrome_pending_q && syndrome_done && syndrome_remainder == '0);
+  assign publish = lock_take || (syndrome_pending_q && syndrome_done && syndrome_remainder == '0);
 
   always_comb begin
     publish_word = received_q;
     publish_odd  = received_odd_q;
     if (state_q == STATE_PARITY) begin
       publish_word = built_q;
-      publish_odd  = built_odd_q;
-      for (int i = 0; i < PARITY_BITS; i++) begin
-        publish_word[PARITY_FIRST+i] = parity_remainder[PARITY_BITS-1-i];
-      end
+      publish_odd = built_odd_q;
+      publish_word[LAST_BIT:PARITY_FIRST] = parity_bits;
     end
     publish_common = {
       publish_word[FRAME_MSB-1:INFO_FIRST],
@@ -466,6 +536,7 @@ module msh_tps_decode
   assign change = (common_valid_q && publish_common != common_q)
       || (cell_valid_q[publish_odd] && publish_cell != cell_q[publish_odd]);
 
+  // A dropped provisional lock published a false word, so the next word is compared with none
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_q          <= '0;
@@ -479,61 +550,78 @@ module msh_tps_decode
       syndrome_q      <= 1'b0;
     end else begin
       change_q   <= publish && change && !flush;
-      syndrome_q <= syndrome_pending_q && syndrome_done && syndrome_remainder != '0 && !flush;
-      if (in_resume) begin
-        word_q <= in_resume_word;
+      syndrome_q <= (codeword_bad || lock_refuse) && !flush;
+      if (pwr_tps_resume) begin
+        word_q <= pwr_tps_word;
         common_q <= {
-          in_resume_word[FRAME_MSB-1:INFO_FIRST],
-          in_resume_word[CELL_FIRST-1:FRAME_LSB+1],
-          in_resume_word[INFO_LAST:CELL_LAST+1]
+          pwr_tps_word[FRAME_MSB-1:INFO_FIRST],
+          pwr_tps_word[CELL_FIRST-1:FRAME_LSB+1],
+          pwr_tps_word[INFO_LAST:CELL_LAST+1]
         };
         common_valid_q <= resume_known;
-        cell_q[resume_odd] <= in_resume_word[CELL_LAST:CELL_FIRST];
+        cell_q[resume_odd] <= pwr_tps_word[CELL_LAST:CELL_FIRST];
         cell_valid_q[resume_odd] <= resume_known;
         cell_valid_q[!resume_odd] <= 1'b0;
-      end else if (publish && !in_restart) begin
+      end else if (publish && !tps_decode_restart) begin
         word_q                    <= publish_word;
         common_q                  <= publish_common;
         common_valid_q            <= 1'b1;
         cell_q[publish_odd]       <= publish_cell;
         cell_valid_q[publish_odd] <= 1'b1;
+      end else if (provisional_drop && !tps_decode_restart) begin
+        common_valid_q  <= 1'b0;
+        cell_valid_q[0] <= 1'b0;
+        cell_valid_q[1] <= 1'b0;
       end
     end
   end
 
-  // Position of the latest symbol for the registers
+  // Position of the latest symbol for the registers, refreshed when the count, offset or lock
+  // change
+  assign position_refresh = valid_s2_q || flush || detect || complete;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latest_known_q    <= 1'b0;
       latest_count_q    <= '0;
+      refresh_s1_q      <= 1'b0;
+      refresh_s2_q      <= 1'b0;
+      position_lock_q   <= 1'b0;
       latest_position_q <= '0;
       sym_in_frame_q    <= '0;
       frame_q           <= '0;
     end else begin
-      if (in_resume) begin
+      if (pwr_tps_resume) begin
         latest_known_q <= 1'b0;
       end else if (valid_s2_q) begin
         latest_known_q <= 1'b1;
         latest_count_q <= count_s2_q;
       end
-      latest_position_q <= position_add(latest_count_q, offset_q);
-      if (lock_q && latest_known_q) begin
-        {frame_q, sym_in_frame_q} <= position_split(latest_position_q);
-      end else begin
-        {frame_q, sym_in_frame_q} <= '0;
+      refresh_s1_q <= position_refresh;
+      refresh_s2_q <= refresh_s1_q;
+      if (refresh_s1_q) begin
+        latest_position_q <= position_add(latest_count_q, offset_q);
+      end
+      if (refresh_s1_q || refresh_s2_q || position_lock_q != lock_q) begin
+        position_lock_q <= lock_q;
+        if (lock_q && latest_known_q) begin
+          {frame_q, sym_in_frame_q} <= position_split(latest_position_q);
+        end else begin
+          {frame_q, sym_in_frame_q} <= '0;
+        end
       end
     end
   end
 
-  assign out_lock         = lock_q;
-  assign out_sync_loss    = sync_loss_q;
-  assign out_frame_valid  = lock_q;
-  assign out_frame_offset = offset_q;
-  assign out_word         = word_q;
-  assign out_sym_in_frame = sym_in_frame_q;
-  assign out_frame        = frame_q;
-  assign out_lock_event   = lock_event_q;
-  assign out_syndrome     = syndrome_q;
-  assign out_change       = change_q;
+  assign decode_tps_lock         = lock_q;
+  assign decode_tps_sync_loss    = sync_loss_q;
+  assign decode_tps_frame_valid  = lock_q;
+  assign decode_tps_frame_offset = offset_q;
+  assign decode_tps_word         = word_q;
+  assign decode_tps_sym_in_frame = sym_in_frame_q;
+  assign decode_tps_frame        = frame_q;
+  assign decode_tps_lock_event   = lock_event_q;
+  assign decode_tps_syndrome     = syndrome_q;
+  assign decode_tps_change       = change_q;
 
 endmodule

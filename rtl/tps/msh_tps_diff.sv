@@ -5,29 +5,31 @@
 
 module msh_tps_diff
   import msh_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_restart,
-    input  logic         [          3:0] in_fft_log2,
+#(
+    parameter int FFT_LOG2_W = $clog2(MAX_FFT_LOG2 + 1)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          tps_diff_restart,
+    input  logic         [FFT_LOG2_W-1:0] tps_diff_fft_log2,
     // carrier stream
-    input  msh_carrier_t                 seq_all_carrier,
-    input  logic                         seq_all_valid,
-    input  logic                         seq_all_search,
+    input  msh_carrier_t                  seq_all_carrier,
+    input  logic                          seq_all_valid,
+    input  logic                          seq_all_search,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t                 seq_all_tag,
+    input  msh_sym_tag_t                  seq_all_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         seq_all_sym_start,
-    input  logic                         seq_all_sym_end,
+    input  logic                          seq_all_sym_start,
+    input  logic                          seq_all_sym_end,
     // seed from the integer search store
-    input  logic                         in_seed_valid,
-    input  msh_carrier_t                 in_seed_carrier,
-    input  logic                         in_seed_bit,
+    input  logic                          track_tps_seed_valid,
+    input  msh_carrier_t                  track_tps_seed_carrier,
+    input  logic                          track_tps_seed_bit,
     // one result per tracked symbol
-    output logic                         out_valid,
-    output logic                         out_ok,
-    output logic                         out_bit,
-    output logic         [SYM_CNT_W-1:0] out_count
+    output logic                          diff_decode_valid,
+    output logic                          diff_decode_ok,
+    output logic                          diff_decode_bit,
+    output logic         [ SYM_CNT_W-1:0] diff_decode_count
 );
 
   import msh_common_pkg::ROTATOR_LATENCY;
@@ -45,62 +47,63 @@ module msh_tps_diff
     logic [SYM_CNT_W-1:0] count;
   } end_meta_t;
 
-  logic                         running_q;
-  logic                         sym_open_q;
-  logic                         current_ok_q;
-  logic         [SYM_CNT_W-1:0] current_count_q;
-  logic         [WIN_POS_W-1:0] current_win_q;
-  logic signed  [WIN_POS_W-1:0] delta_q;
-  logic                         previous_valid_q;
-  logic                         previous_seed_q;
-  logic         [SYM_CNT_W-1:0] previous_count_q;
-  logic         [WIN_POS_W-1:0] previous_win_q;
-  logic         [     ADDR_W:0] previous_carriers_q;
-  logic         [     ADDR_W:0] ordinal_q;
+  logic                               running_q;
+  logic                               sym_open_q;
+  logic                               current_ok_q;
+  logic         [      SYM_CNT_W-1:0] current_count_q;
+  logic         [      WIN_POS_W-1:0] current_win_q;
+  logic signed  [      WIN_POS_W-1:0] delta_q;
+  logic                               previous_valid_q;
+  logic                               previous_seed_q;
+  logic         [      SYM_CNT_W-1:0] previous_count_q;
+  logic         [      WIN_POS_W-1:0] previous_win_q;
+  logic         [           ADDR_W:0] previous_carriers_q;
+  logic         [           ADDR_W:0] ordinal_q;
 
-  logic                         stream_take;
-  logic                         seed_take;
-  logic                         take;
-  logic                         seed_last;
-  logic                         feed;
-  logic                         symbol_start;
-  logic                         symbol_end;
-  logic         [SYM_CNT_W-1:0] previous_count_next;
+  logic                               stream_take;
+  logic                               seed_take;
+  logic                               take;
+  logic                               seed_last;
+  logic                               feed;
+  logic                               symbol_start;
+  logic                               symbol_end;
+  logic         [      SYM_CNT_W-1:0] previous_count_next;
   /* verilator lint_off UNUSEDSIGNAL */
-  msh_carrier_t                 carrier;
+  msh_carrier_t                       carrier;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed  [     CE_W-1:0] corrected_re;
-  logic signed  [     CE_W-1:0] corrected_im;
+  logic signed  [           CE_W-1:0] corrected_re;
+  logic signed  [           CE_W-1:0] corrected_im;
 
-  logic                         write_s1_q;
-  logic                         feed_s1_q;
-  logic         [  VALUE_W-1:0] value_s1_q;
-  logic signed  [      BIN_W:0] bin_s1_q;
-  logic         [   ADDR_W-1:0] address_s1_q;
-  logic                         ram_enable;
-  logic         [   ADDR_W-1:0] ram_address;
-  logic         [  VALUE_W-1:0] ram_rdata;
+  logic                               write_s1_q;
+  logic                               feed_s1_q;
+  logic         [        VALUE_W-1:0] value_s1_q;
+  logic signed  [            BIN_W:0] bin_s1_q;
+  logic         [         ADDR_W-1:0] address_s1_q;
+  logic                               ram_enable;
+  logic         [         ADDR_W-1:0] ram_address;
+  logic         [        VALUE_W-1:0] ram_rdata;
 
-  logic                         rotated_valid;
-  logic signed  [     CE_W-1:0] rotated_re;
-  logic signed  [     CE_W-1:0] rotated_im;
-  logic         [  VALUE_W-1:0] rotated_current;
-  logic signed  [     CE_W-1:0] current_re;
-  logic signed  [     CE_W-1:0] current_im;
-  logic                         product_valid_q;
-  logic signed  [PRODUCT_W-1:0] product_re_q;
-  logic signed  [PRODUCT_W-1:0] product_im_q;
-  logic                         sum_valid_q;
-  logic signed  [    SUM_W-1:0] sum_q;
-  logic signed  [    ACC_W-1:0] accumulator_q;
-  logic signed  [    ACC_W-1:0] metric;
+  logic                               rotated_valid;
+  logic         [ROTATOR_LATENCY-1:0] flight_q;
+  logic signed  [           CE_W-1:0] rotated_re;
+  logic signed  [           CE_W-1:0] rotated_im;
+  logic         [        VALUE_W-1:0] rotated_current;
+  logic signed  [           CE_W-1:0] current_re;
+  logic signed  [           CE_W-1:0] current_im;
+  logic                               product_valid_s2_q;
+  logic signed  [      PRODUCT_W-1:0] product_re_s2_q;
+  logic signed  [      PRODUCT_W-1:0] product_im_s2_q;
+  logic                               sum_valid_s3_q;
+  logic signed  [          SUM_W-1:0] sum_s3_q;
+  logic signed  [          ACC_W-1:0] accumulator_q;
+  logic signed  [          ACC_W-1:0] metric;
 
-  logic                         end_valid_q         [END_DELAY];
-  end_meta_t                    end_meta_q          [END_DELAY];
-  logic                         out_valid_q;
-  logic                         out_ok_q;
-  logic                         out_bit_q;
-  logic         [SYM_CNT_W-1:0] out_count_q;
+  logic                               end_valid_q         [END_DELAY];
+  end_meta_t                          end_meta_q          [END_DELAY];
+  logic                               result_valid_q;
+  logic                               result_ok_q;
+  logic                               result_bit_q;
+  logic         [      SYM_CNT_W-1:0] result_count_q;
 
   function automatic logic signed [CE_W-1:0] negate_saturated(input logic signed [CE_W-1:0] value);
     if (value == {1'b1, {(CE_W - 1) {1'b0}}}) begin
@@ -128,7 +131,7 @@ module msh_tps_diff
       previous_count_q    <= '0;
       previous_win_q      <= '0;
       previous_carriers_q <= '0;
-    end else if (in_restart) begin
+    end else if (tps_diff_restart) begin
       running_q        <= 1'b1;
       sym_open_q       <= 1'b0;
       previous_valid_q <= 1'b0;
@@ -159,10 +162,10 @@ module msh_tps_diff
 
   // Carrier intake, PRBS sign removed
   assign stream_take = sym_open_q && seq_all_valid && seq_all_carrier.flags.tps;
-  assign seed_take = running_q && in_seed_valid && !sym_open_q;
+  assign seed_take = running_q && track_tps_seed_valid && !sym_open_q;
   assign take = stream_take || seed_take;
-  assign seed_last = seed_take && in_seed_carrier.flags.last;
-  assign carrier = seed_take ? in_seed_carrier : seq_all_carrier;
+  assign seed_last = seed_take && track_tps_seed_carrier.flags.last;
+  assign carrier = seed_take ? track_tps_seed_carrier : seq_all_carrier;
   assign feed = stream_take && current_ok_q && ordinal_q < previous_carriers_q;
 
   always_comb begin
@@ -180,9 +183,9 @@ module msh_tps_diff
       write_s1_q <= 1'b0;
       feed_s1_q  <= 1'b0;
     end else begin
-      write_s1_q <= take && !in_restart;
-      feed_s1_q  <= feed && !in_restart;
-      if (in_restart || symbol_start || seed_last) begin
+      write_s1_q <= take && !tps_diff_restart;
+      feed_s1_q  <= feed && !tps_diff_restart;
+      if (tps_diff_restart || symbol_start || seed_last) begin
         ordinal_q <= '0;
       end else if (take && ordinal_q[ADDR_W] == 1'b0) begin
         ordinal_q <= ordinal_q + (ADDR_W + 1)'(1);
@@ -226,7 +229,7 @@ module msh_tps_diff
       .in_im      (ram_rdata[CE_W-1:0]),
       .in_bin     (bin_s1_q),
       .in_delta   (delta_q),
-      .in_fft_log2(in_fft_log2),
+      .in_fft_log2(tps_diff_fft_log2),
       .in_tag     (value_s1_q),
       .out_valid  (rotated_valid),
       .out_re     (rotated_re),
@@ -237,24 +240,36 @@ module msh_tps_diff
   assign current_re = rotated_current[VALUE_W-1-:CE_W];
   assign current_im = rotated_current[CE_W-1:0];
 
-  // Real part of current times conjugate previous
+  // The rotator's own valids run on through a restart, so a copy beside it is cleared and gates
+  // its output. A carrier taken before the restart then never reaches the new sum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_valid_q <= 1'b0;
-      sum_valid_q     <= 1'b0;
+      flight_q <= '0;
+    end else if (tps_diff_restart) begin
+      flight_q <= '0;
     end else begin
-      product_valid_q <= rotated_valid;
-      sum_valid_q     <= product_valid_q;
+      flight_q <= {flight_q[ROTATOR_LATENCY-2:0], feed_s1_q};
+    end
+  end
+
+  // Real part of current times conjugate previous; s2 and s3 follow the rotator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid_s2_q <= 1'b0;
+      sum_valid_s3_q     <= 1'b0;
+    end else begin
+      product_valid_s2_q <= rotated_valid && flight_q[ROTATOR_LATENCY-1] && !tps_diff_restart;
+      sum_valid_s3_q     <= product_valid_s2_q && !tps_diff_restart;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rotated_valid) begin
-      product_re_q <= current_re * rotated_re;
-      product_im_q <= current_im * rotated_im;
+    if (rotated_valid && flight_q[ROTATOR_LATENCY-1]) begin
+      product_re_s2_q <= current_re * rotated_re;
+      product_im_s2_q <= current_im * rotated_im;
     end
-    if (product_valid_q) begin
-      sum_q <= SUM_W'(product_re_q) + SUM_W'(product_im_q);
+    if (product_valid_s2_q) begin
+      sum_s3_q <= SUM_W'(product_re_s2_q) + SUM_W'(product_im_s2_q);
     end
   end
 
@@ -265,9 +280,9 @@ module msh_tps_diff
         end_valid_q[stage] <= 1'b0;
       end
     end else begin
-      end_valid_q[0] <= symbol_end && !in_restart;
+      end_valid_q[0] <= symbol_end && !tps_diff_restart;
       for (int stage = 1; stage < END_DELAY; stage++) begin
-        end_valid_q[stage] <= end_valid_q[stage-1] && !in_restart;
+        end_valid_q[stage] <= end_valid_q[stage-1] && !tps_diff_restart;
       end
     end
   end
@@ -284,14 +299,14 @@ module msh_tps_diff
   end
 
   // Sum over the symbol
-  assign metric = accumulator_q + (sum_valid_q ? ACC_W'(sum_q) : '0);
+  assign metric = accumulator_q + (sum_valid_s3_q ? ACC_W'(sum_s3_q) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accumulator_q <= '0;
-    end else if (in_restart || end_valid_q[END_DELAY-1]) begin
+    end else if (tps_diff_restart || end_valid_q[END_DELAY-1]) begin
       accumulator_q <= '0;
-    end else if (sum_valid_q) begin
+    end else if (sum_valid_s3_q) begin
       accumulator_q <= metric;
     end
   end
@@ -299,26 +314,26 @@ module msh_tps_diff
   // Result per symbol, or the seed's bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_ok_q    <= 1'b0;
-      out_bit_q   <= 1'b0;
-      out_count_q <= '0;
+      result_valid_q <= 1'b0;
+      result_ok_q    <= 1'b0;
+      result_bit_q   <= 1'b0;
+      result_count_q <= '0;
     end else begin
-      out_valid_q <= !in_restart && (end_valid_q[END_DELAY-1] || seed_last);
+      result_valid_q <= !tps_diff_restart && (end_valid_q[END_DELAY-1] || seed_last);
       if (end_valid_q[END_DELAY-1]) begin
-        out_ok_q    <= end_meta_q[END_DELAY-1].ok;
-        out_bit_q   <= metric < 0;
-        out_count_q <= end_meta_q[END_DELAY-1].count;
+        result_ok_q    <= end_meta_q[END_DELAY-1].ok;
+        result_bit_q   <= metric < 0;
+        result_count_q <= end_meta_q[END_DELAY-1].count;
       end else if (seed_last) begin
-        out_ok_q  <= 1'b1;
-        out_bit_q <= in_seed_bit;
+        result_ok_q  <= 1'b1;
+        result_bit_q <= track_tps_seed_bit;
       end
     end
   end
 
-  assign out_valid = out_valid_q;
-  assign out_ok    = out_ok_q;
-  assign out_bit   = out_bit_q;
-  assign out_count = out_count_q;
+  assign diff_decode_valid = result_valid_q;
+  assign diff_decode_ok    = result_ok_q;
+  assign diff_decode_bit   = result_bit_q;
+  assign diff_decode_count = result_count_q;
 
 endmodule

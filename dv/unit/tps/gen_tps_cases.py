@@ -17,6 +17,8 @@ MODES = {"2K": (0, 2048, 1705, 17), "8K": (2, 8192, 6817, 68)}
 AMPLITUDE = 420.0
 NOISE = 45.0
 OTHER_CARRIERS = 12
+# Symbols a provisional lock on a false sync word can last (doc/tps.rst, Fast decode)
+FALSE_LOCK_LIMIT = 50
 
 
 def tps_list(mode):
@@ -34,9 +36,10 @@ class Case:
     """One stream: symbol A (t = 0) and A+1 are search walks, A+2 is the first tracked symbol."""
 
     def __init__(self, name, mode="2K", start=0, symbols=120, seed=1, info=None, seeded=True,
-                 poly=tm.DVBT_POLY, loss=4, bound=False, run_after_lock=None, sent_check=True):
+                 poly=tm.DVBT_POLY, loss=4, bound=False, run_after_lock=None, false_lock=False):
         self.name = name
-        self.sent_check = sent_check
+        # the stream holds a false sync word that the search must meet before a true one
+        self.false_lock = false_lock
         self.mode = mode
         self.start = start
         self.symbols = symbols
@@ -51,6 +54,9 @@ class Case:
         self.bad_sync = set()  # frame instances sent with a wrong sync word
         self.resets = {}  # tracked symbol t -> "mid" (inside the symbol) or "start"
         self.restarts = set()  # t: start pulse and seed before symbol t
+        # t -> symbols of acquisition: a lock loss before symbol t restarts the decoder, the search
+        # walks of the new acquisition follow, and the start with its seed comes after them
+        self.lock_losses = {}
         self.drops = set()  # tracked symbols the sequencer never sends (FFT overrun)
         # warm wakes: tracked symbol t -> symbols asleep before it. The core is reset through
         # sleep and t starts with the retained word, lock and frame offset
@@ -82,10 +88,12 @@ class Case:
         total = self.symbols + 2
         words = {}
         asleep = {t - n for t, length in self.sleeps.items() for n in range(1, length + 1)}
+        acquiring = {t + n for t, length in self.lock_losses.items() for n in range(length)}
 
         # transmitted TPS values and window positions
         window = np.zeros(total, dtype=int)
-        frozen = {0, 1, 2} | {t for r in self.restarts for t in (r - 2, r - 1, r)}
+        frozen = {0, 1, 2} | {t for r in self.restarts for t in (r - 2, r - 1, r)} | {
+            t for r, length in self.lock_losses.items() for t in range(r, r + length + 1)}
         for t in range(1, total):
             move = 0
             if t not in frozen and self.rng.random() < 0.15:
@@ -188,11 +196,29 @@ class Case:
         start(2)
         first = 2
         self.lock_symbol = None
+        self.false_symbols = 0
+        self.false_run = 0
         stop = total
         for t in range(2, total):
             if t >= stop:
                 break
             if t in asleep:
+                continue
+            if t in self.lock_losses:
+                # the receiver goes back to acquisition: the decoder restarts without a seed
+                out.append("S")
+                decoder.index = max(decoder.index, t - 1)
+                decoder.restart()
+                self.locked_since_start = True
+            if t in acquiring:
+                symbol(t, True)
+                expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
+                if t + 1 not in acquiring:
+                    # acquisition complete: the new start and its seed before the next symbol
+                    decoder.index = t - 1
+                    decoder.restart()
+                    start(t + 1)
+                    first = t + 1
                 continue
             if t in self.sleeps:
                 # the power controller hands back what the decoder showed at sleep entry
@@ -223,7 +249,7 @@ class Case:
             if t in self.drops:
                 # the count moves on, so the next symbol has no consecutive previous one
                 out.append("W")
-                events = decoder.step(counts[t], None)
+                events = decoder.step(counts[t], None, present=False)
                 assert not any(events.values()), f"{self.name}: event on a dropped symbol"
                 continue
             symbol(t, False, start_inside=self.restart_inside and t + 1 in self.restarts)
@@ -234,32 +260,35 @@ class Case:
             bit = decide(t) if (not fresh and t - 1 not in self.drops) else None
             events = decoder.step(counts[t], bit)
             expect(t, events)
-            if events["lock"]:
+            self.check_word(decoder, words)
+            if events["lock"] and decoder.word in words.values():
                 if self.lock_symbol is None:
                     self.lock_symbol = t
-                    self.check_word(decoder, words)
                 if self.run_after_lock is not None:
                     stop = min(stop, t + self.run_after_lock)
-            elif events["change"] == 0 and decoder.word_valid and decoder.locked:
-                self.check_word(decoder, words)
         if self.bound and self.lock_symbol is None:
             raise RuntimeError(f"{self.name}: the model never locked")
-        if not self.sent_check:
-            sent = sorted({tm.word_value(bits) for bits in words.values()})
-            out.insert(out.index(f"C {self.name}") + 1,
-                       "V " + " ".join([str(len(sent))] + [f"{v:017x}" for v in sent]))
+        if self.false_lock and (decoder.refused + decoder.dropped == 0 or self.lock_symbol is None):
+            raise RuntimeError(f"{self.name}: no false sync word followed by a true lock")
+        # the testbench judges every locked word against the transmitted ones
+        sent = sorted({tm.word_value(bits) for bits in words.values()})
+        out.insert(out.index(f"C {self.name}") + 1,
+                   "V " + " ".join([str(len(sent))] + [f"{v:017x}" for v in sent]))
         out.append("E")
         return out
 
     def check_word(self, decoder, words):
-        """The model's word must be one of the transmitted words (a check of the model itself)."""
-        if decoder.word not in words.values() and not self.sent_check:
-            if not getattr(self, "unsent_reported", False):
-                print(f"{self.name}: model word {tm.word_value(decoder.word):017x} matches no "
-                      f"transmitted word")
-            self.unsent_reported = True
-        elif decoder.word not in words.values():
+        """A locked word of the model is a transmitted one, or a false word on a provisional lock
+        that the first codeword drops (a check of the model itself)."""
+        if not decoder.locked or decoder.word in words.values():
+            self.false_run = 0
+            return
+        if not decoder.provisional:
             raise RuntimeError(f"{self.name}: model word matches no transmitted word")
+        self.false_symbols += 1
+        self.false_run += 1
+        if self.false_run > FALSE_LOCK_LIMIT:
+            raise RuntimeError(f"{self.name}: false lock longer than {FALSE_LOCK_LIMIT} symbols")
 
 
 
@@ -361,19 +390,21 @@ def cases(seed):
 
     # another generator polynomial, programmed and used by the transmitter
     result.append(Case("other_poly", "2K", 200, symbols=3 * 68, seed=seed + 71, poly=0x2B1D))
-    return result
-
-
-def review_cases(seed):
-    result = []
 
     # 8K, 64-QAM, rate 2/3, GI 1/4, cell identifier 0x1603: s52 to s67 of frame 2 equal the
-    # even sync word, and the search starts at s20 of frame 2
-    def false_sync(i):
+    # even sync word. Started at s19 of frame 2 the search meets it first and locks
+    # provisionally, the first codeword drops the lock, and the next sync word gives the true one
+    def false_info(i):
         return {"cell_id": 0x1603, "constellation": 2, "hierarchy": 0, "rate_hp": 1,
                 "rate_lp": 0, "guard": 3, "mode": 1, "length": 0b011111, "dvbh": 0}
     result.append(Case("false_sync", "8K", 2 * 68 + 19, symbols=7 * 68, seed=seed + 102,
-                       info=false_sync, sent_check=False))
+                       info=false_info, false_lock=True))
+    # the same setting locked first, then a sync loss in frame 2 with loss count 1: the search
+    # meets the false sync word with the frame before held whole and refuses it at once
+    c = Case("false_sync_held", "2K", 60, symbols=7 * 68, seed=seed + 104, info=false_info, loss=1,
+             false_lock=True)
+    c.bad_sync = {2}
+    result.append(c)
 
     # a start pulse inside a tracked symbol, one clock after its first TPS carrier, which is at
     # full scale in that symbol and the one before; s34 = 1 and s35 = 0
@@ -381,8 +412,73 @@ def review_cases(seed):
     c.restarts = {30}
     c.restart_inside = True
     c.boost = {(28, 0), (29, 0)}
-    c.sent_check = False
     result.append(c)
+
+    # lock lost by the tracking unit: the decoder restarts, 9 symbols of acquisition pass with
+    # search walks only, and the new start locks again
+    c = Case("lock_loss", "8K", 40, symbols=4 * 68, seed=seed + 105)
+    c.lock_losses = {120: 9}
+    result.append(c)
+
+    result += false_sweep(seed)
+    return result
+
+
+def superframe_bits(info, poly=tm.DVBT_POLY):
+    """Differential bits of one superframe as the decoder sees them, s0 of frame 0 first. The bit
+    of s0 compares the frame's reference with the last symbol of the frame before."""
+    words = [tm.make_word(f, info, poly) for f in range(4)]
+    bits = []
+    for f in range(4):
+        bits += [sum(words[f - 1][1:]) % 2] + words[f][1:]
+    return bits
+
+
+def false_syncs(info):
+    """Superframe positions of the last bit of every sync word that is not at s1 to s16."""
+    bits = superframe_bits(info)
+    n = len(bits)
+    return [p for p in range(n) if p % tm.FRAME_SYMBOLS != 16
+            and [bits[(p - 15 + i) % n] for i in range(16)] in (tm.SYNC_EVEN, tm.SYNC_ODD)]
+
+
+def random_info(rng):
+    return {"cell_id": int(rng.integers(0, 65536)), "constellation": int(rng.integers(0, 3)),
+            "hierarchy": int(rng.integers(0, 4)), "rate_hp": int(rng.integers(0, 5)),
+            "rate_lp": int(rng.integers(0, 5)), "guard": int(rng.integers(0, 4)),
+            "mode": int(rng.integers(0, 3)), "length": int(rng.choice([0b010111, 0b011111])),
+            "dvbh": int(rng.integers(0, 4))}
+
+
+def false_starts(p):
+    """Symbols A whose first bit (A+1) leads the search to the false sync word ending at p before
+    any true one: no true s1 to s16 lies whole between A+1 and p."""
+    p += tm.SUPERFRAME
+    true_last = max(t for t in range(16, p + 1, tm.FRAME_SYMBOLS))
+    return list(range(true_last - 15, p - 15))
+
+
+def false_sweep(seed, settings=8, starts=3):
+    """TPS settings drawn until they hold a false sync word, each started where the search meets
+    it first; the model checks that the false lock ends and a true one follows."""
+    rng = np.random.default_rng(seed + 400)
+    result = []
+    while len(result) < settings * starts:
+        info = random_info(rng)
+        found = false_syncs(info)
+        if not found:
+            continue
+        p = int(rng.choice(found))
+        candidates = false_starts(p)
+        if not candidates:
+            continue
+        n = len(result) // starts
+        for a in rng.choice(candidates, min(starts, len(candidates)), replace=False):
+            mode = "2K" if len(result) % 2 == 0 else "8K"
+            result.append(Case(f"false_sweep_{n:02d}_{int(a) % tm.SUPERFRAME:03d}", mode,
+                               int(a) % tm.SUPERFRAME + tm.SUPERFRAME, symbols=240,
+                               seed=seed * 2000 + len(result), info=lambda i, info=info: info,
+                               run_after_lock=40, false_lock=True))
     return result
 
 
@@ -391,10 +487,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", default="")
-    parser.add_argument("--set", default="suite", choices=["suite", "review"])
     args = parser.parse_args()
     lines = []
-    for case in (cases(args.seed) if args.set == "suite" else review_cases(args.seed)):
+    for case in cases(args.seed):
         if args.only and not case.name.startswith(args.only):
             continue
         lines += case.build()

@@ -9,6 +9,8 @@ module tb_tps;
   localparam real LOCK_LIMIT = 84.0;
   // The seed adds the bits of A+1 and A+2, so the latest lock must come at least a symbol earlier
   localparam real SEED_GAIN = 1.0;
+  // Symbol periods a provisional lock on a false sync word can last (doc/tps.rst, Fast decode)
+  localparam real FALSE_LOCK_LIMIT = 50.0;
 
   logic                              clk;
   logic                              rst_n;
@@ -141,22 +143,30 @@ module tb_tps;
   real                   worst_unbounded;
   int                    bounded_locks;
   // Lock of each start position of the sweep, with and without the seed
-  real                   sweep_lock      [2] [SYMBOLS_PER_FRAME];
-  bit                    sweep_seen      [2] [SYMBOLS_PER_FRAME];
-  real                   sweep_worst     [2];
+  real                   sweep_lock             [2] [SYMBOLS_PER_FRAME];
+  bit                    sweep_seen             [2] [SYMBOLS_PER_FRAME];
+  real                   sweep_worst            [2];
   int                    wakes = 0;
   // Words the transmitter sent in this case, when the command file lists them
-  logic   [TPS_BITS-1:0] sent_words      [$];
-  bit                    sweep_skip;
-  initial sweep_skip = $test$plusargs("no_sweep");
+  logic   [TPS_BITS-1:0] sent_words             [$];
+  // Locks on a word never sent: count, longest, and the latest true lock after one
+  int                    false_locks = 0;
+  int                    false_cases = 0;
+  bit                    false_open = 1'b0;
+  bit                    false_in_case = 1'b0;
+  bit                    false_overdue = 1'b0;
+  longint                false_cycle;
+  real                   false_longest = 0.0;
+  real                   true_after_false = 0.0;
 
   // Differential bits, printed with +trace
-  bit trace;
+  bit                    trace;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
-    if (trace && rst_n && u_dut.bit_valid) begin
-      $display("bit ok %0b value %0b count %0d state %0d fill %0d", u_dut.bit_ok, u_dut.bit_value,
-               u_dut.bit_count, u_dut.u_decode.state_q, u_dut.u_decode.fill_q);
+    if (trace && rst_n && u_dut.diff_decode_valid) begin
+      $display("bit ok %0b value %0b count %0d state %0d fill %0d", u_dut.diff_decode_ok,
+               u_dut.diff_decode_bit, u_dut.diff_decode_count, u_dut.u_decode.state_q,
+               u_dut.u_decode.fill_q);
     end
   end
 
@@ -176,13 +186,32 @@ module tb_tps;
     end
   end
 
-  // A locked word must be one the transmitter sent
-  logic [TPS_BITS-1:0] word_judged = '0;
+  // A locked word must be one the transmitter sent, except on a provisional lock, which must end
+  // within the limit
+  real false_periods;
   always @(posedge clk) begin
-    if (rst_n && tps_reg_lock && sent_words.size() > 0 && tps_reg_word != word_judged) begin
-      word_judged <= tps_reg_word;
-      if (!(tps_reg_word inside {sent_words}))
-        fail($sformatf("locked word %017h was never transmitted", tps_reg_word));
+    if (sent_words.size() > 0 && rst_n && tps_reg_lock && !(tps_reg_word inside {sent_words})) begin
+      if (!false_open) begin
+        false_open  = 1'b1;
+        false_cycle = cycle;
+        false_locks++;
+        if (!false_in_case) false_cases++;
+        false_in_case = 1'b1;
+        $display("%s: false lock with word %017h", case_name, tps_reg_word);
+      end else if (!false_overdue && real'(cycle - false_cycle) > FALSE_LOCK_LIMIT * PERIOD) begin
+        false_overdue = 1'b1;
+        fail($sformatf(
+             "locked word %017h was never transmitted, held over %0.0f symbols",
+             tps_reg_word,
+             FALSE_LOCK_LIMIT
+             ));
+      end
+    end else if (false_open) begin
+      false_open = 1'b0;
+      false_overdue = 1'b0;
+      false_periods = real'(cycle - false_cycle) / real'(PERIOD);
+      $display("%s: false lock ended after %0.2f symbol periods", case_name, false_periods);
+      if (false_periods > false_longest) false_longest = false_periods;
     end
   end
 
@@ -286,6 +315,11 @@ module tb_tps;
         sweep_lock[unseeded][position] = lock_periods;
         sweep_seen[unseeded][position] = 1'b1;
       end
+      if (false_in_case && tps_reg_word inside {sent_words}) begin
+        $display("%s: true lock %0.2f symbol periods after start, after a false one", case_name,
+                 lock_periods);
+        if (lock_periods > true_after_false) true_after_false = lock_periods;
+      end
       if (bound == 1) begin
         bounded_locks++;
         if (lock_periods > worst_bounded) worst_bounded = lock_periods;
@@ -343,7 +377,7 @@ module tb_tps;
           void'($fscanf(fd, "%s", case_name));
           cases++;
           sent_words.delete();
-          word_judged = '0;
+          false_in_case = 1'b0;
         end
         "V": begin
           int sent_count;
@@ -436,7 +470,7 @@ module tb_tps;
     // Latest lock of the sweep, with and without the seed
     sweep_worst[0] = 0.0;
     sweep_worst[1] = 0.0;
-    for (int position = 0; position < SYMBOLS_PER_FRAME && !sweep_skip; position++) begin
+    for (int position = 0; position < SYMBOLS_PER_FRAME; position++) begin
       if (!sweep_seen[0][position] || !sweep_seen[1][position])
         fail($sformatf("sweep start %0d did not lock with and without the seed", position));
       for (int unseeded = 0; unseeded < 2; unseeded++)
@@ -447,14 +481,17 @@ module tb_tps;
              SYMBOLS_PER_FRAME, sweep_worst[0], "with the seed");
     $display("sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
              SYMBOLS_PER_FRAME, sweep_worst[1], "without the seed");
-    if (sweep_skip) $display("sweep: not run (+no_sweep)");
-    else if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
+    if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
       fail($sformatf("the seed brings the latest lock less than %0.1f symbol earlier", SEED_GAIN));
     $display("TPS decoder: %0d cases, %0d symbol checks, %0d warm wakes, %0d errors", cases,
              checks, wakes, errors);
     $display("lock: worst %0.2f symbol periods after start over %0d seeded starts (limit %0.0f)",
              worst_bounded, bounded_locks, LOCK_LIMIT);
     $display("lock: worst %0.2f symbol periods after start without the seed", worst_unbounded);
+    $display("false: %0d locks on an unsent word in %0d cases, longest %0.2f symbol periods %s",
+             false_locks, false_cases, false_longest, $sformatf("(limit %0.0f)", FALSE_LOCK_LIMIT));
+    $display("false: latest true lock after a false one %0.2f symbol periods after start",
+             true_after_false);
     $display("latency: clocks from the symbol end to lock %0d, syndrome %0d, change %0d, loss %0d",
              latency_lock, latency_syndrome, latency_change, latency_loss);
     if (errors == 0 && checks > 0) $display("PASS tb_tps");

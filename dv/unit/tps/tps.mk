@@ -10,30 +10,19 @@ VERILATOR ?= verilator
 
 # Registers start from random values; testbench warnings do not stop the build, lint holds the
 # RTL to -Wall
-TPS_SIM_FLAGS := --binary --assert --timing -j 4 --timescale 1ns/1ps --x-assign unique \
+TPS_SIM_FLAGS := --binary --assert --timing -j 2 --timescale 1ns/1ps --x-assign unique \
 	--x-initial unique -Wno-fatal -Wno-lint -Wno-style
 TPS_RUN_FLAGS := +verilator+seed+$(TPS_SEED) +verilator+rand+reset+2
 TPS_SOURCES := $(wildcard $(TPS_ROOT)/rtl/common/*.sv $(TPS_ROOT)/rtl/common/chk/*.sv \
 	$(TPS_ROOT)/rtl/tps/*.sv $(TPS_ROOT)/rtl/tps/chk/*.sv $(TPS_DIR)/tb_tps.sv)
 
-.PHONY: test-tps test-tps-review lint-tps
+.PHONY: test-tps lint-tps
 
 test-tps: $(TPS_BUILD)/obj/tb_tps $(TPS_BUILD)/cases.txt
 	cd $(TPS_BUILD) && ./obj/tb_tps +cases=$(TPS_BUILD)/cases.txt $(TPS_RUN_FLAGS) \
 		> tb_tps.log 2>&1 || (tail -40 tb_tps.log; exit 1)
 	grep -q "^PASS tb_tps" $(TPS_BUILD)/tb_tps.log || (tail -40 $(TPS_BUILD)/tb_tps.log; exit 1)
-	grep -E "^(TPS decoder|sweep:|lock:|latency:|cell_id|wake|PASS)" $(TPS_BUILD)/tb_tps.log
-
-# Cases from the design review that show faults of the current design; not part of test
-test-tps-review: $(TPS_BUILD)/obj/tb_tps $(TPS_BUILD)/review_cases.txt
-	cd $(TPS_BUILD) && ./obj/tb_tps +cases=$(TPS_BUILD)/review_cases.txt +no_sweep $(TPS_RUN_FLAGS) \
-		> tb_tps_review.log 2>&1 || (tail -40 tb_tps_review.log; exit 1)
-	grep -E "^(ERROR|TPS decoder|lock:|PASS|FAIL)" $(TPS_BUILD)/tb_tps_review.log | head -20
-	grep -q "^PASS tb_tps" $(TPS_BUILD)/tb_tps_review.log
-
-$(TPS_BUILD)/review_cases.txt: $(TPS_DIR)/gen_tps_cases.py $(TPS_DIR)/tps_model.py
-	mkdir -p $(@D)
-	cd $(TPS_DIR) && $(PYTHON) gen_tps_cases.py --seed $(TPS_SEED) --set review --out $@
+	grep -E "^(TPS decoder|sweep:|lock:|false:|latency:|cell_id|wake|PASS)" $(TPS_BUILD)/tb_tps.log
 
 $(TPS_BUILD)/cases.txt: $(TPS_DIR)/gen_tps_cases.py $(TPS_DIR)/tps_model.py
 	mkdir -p $(@D)

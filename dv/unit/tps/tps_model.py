@@ -74,8 +74,10 @@ class Decoder:
     """Fast decode on the stream of per-symbol differential bits.
 
     step() takes one tracked symbol: its count and its bit, or None when the symbol gives no bit
-    (no consecutive previous symbol). It returns the events of that symbol. resume() is a warm
-    wake: the word, lock and frame offset of before sleep come back and the history is empty.
+    (no consecutive previous symbol), with present=False for a symbol that never arrived. It
+    returns the events of that symbol. resume() is a warm wake: the word, lock and frame offset of
+    before sleep come back and the history is empty. A lock from a sync word is provisional until
+    a codeword in its framing has a zero syndrome.
     """
 
     def __init__(self, poly=DVBT_POLY, loss_count=4):
@@ -93,6 +95,10 @@ class Decoder:
         self.offset = 0
         self.latest_count = 0
         self.resumed = False
+        self.provisional = False
+        # false sync words met: refused at detection, and provisional locks dropped
+        self.refused = 0
+        self.dropped = 0
 
     def restart(self):
         self.bits = {}
@@ -100,6 +106,7 @@ class Decoder:
         self.state = "search"
         self.misses = 0
         self.resumed = False
+        self.provisional = False
 
     def resume(self, word, locked, offset, count):
         """count: the count of the first symbol after the wake, which continues the keeper's."""
@@ -118,6 +125,7 @@ class Decoder:
         self.state = "locked" if locked else "search"
         # until a whole sync word has been received after the wake, a sync check decides nothing
         self.resumed = locked
+        self.provisional = False
         position = (count + offset) % SUPERFRAME
         self.frame_start = self.index + 1 - position % FRAME_SYMBOLS
         self.frame_number = position // FRAME_SYMBOLS
@@ -138,7 +146,7 @@ class Decoder:
         self.word = list(word)
         self.word_valid = True
 
-    def step(self, count, bit):
+    def step(self, count, bit, present=True):
         self.index += 1
         j = self.index
         self.latest_count = count
@@ -161,7 +169,7 @@ class Decoder:
                     self.assembled[position] = bit
             if position == 23 and self.frame_high is None:
                 self.frame_high = bit
-        elif self.state == "locked":
+        elif self.state == "locked" and present:
             position = (j - self.frame_start) % FRAME_SYMBOLS
             frame = (self.frame_number + (j - self.frame_start) // FRAME_SYMBOLS) % 4
             complete = all(self.received(i) for i in range(j - 15, j + 1))
@@ -182,8 +190,16 @@ class Decoder:
                 codeword = [self.bits[i] for i in range(j - 66, j + 1)]
                 if remainder(codeword, self.poly):
                     events["syndrome"] = 1
+                    if self.provisional:
+                        # a false sync word: back to search, and compare the next word with none
+                        self.state = "search"
+                        self.provisional = False
+                        self.dropped += 1
+                        self.last_common = None
+                        self.last_cell = {0: None, 1: None}
                 else:
                     self._publish([0] + codeword, events)
+                    self.provisional = False
 
         if self.state == "assemble" and self._complete():
             self._finish(events)
@@ -204,6 +220,12 @@ class Decoder:
             before = (self.bits[j - 84 + 23] << 1) | (0 if odd else 1)
             self.frame_high = ((before + 1) % 4) >> 1
         self.detect_count = count
+        # with s17 to s67 of the frame before held, its codeword is checked at once
+        self.previous_checked = self.received(j - 84 + 17)
+        self.previous_codeword = None
+        if self.previous_checked:
+            self.previous_codeword = (SYNC_EVEN if odd else SYNC_ODD) + [
+                self.bits[j - 84 + i] for i in range(17, 68)]
         self.state = "assemble"
 
     def _complete(self):
@@ -211,6 +233,11 @@ class Decoder:
         return self.frame_high is not None and all(i in self.assembled for i in needed)
 
     def _finish(self, events):
+        if self.previous_checked and remainder(self.previous_codeword, self.poly):
+            events["syndrome"] = 1
+            self.state = "search"
+            self.refused += 1
+            return
         frame_f = (self.frame_high << 1) | int(self.odd)
         frame_g = (frame_f - 1) % 4 if self.cell_previous else frame_f
         word = [0] * WORD_BITS
@@ -224,6 +251,7 @@ class Decoder:
         self.frame_number = frame_f
         self.state = "locked"
         self.misses = 0
+        self.provisional = not self.previous_checked
         events["lock"] = 1
         self._publish(word, events)
         self.frame_g = frame_g

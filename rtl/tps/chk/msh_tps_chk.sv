@@ -2,7 +2,9 @@
 
 module msh_tps_chk
   import msh_pkg::*;
-(
+#(
+    parameter int FILL_W = $clog2(TPS_BITS + 1)
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      seq_all_valid,
@@ -25,6 +27,10 @@ module msh_tps_chk
     input logic                      tps_reg_syndrome,
     input logic                      tps_reg_change,
     input logic                      diff_sym_open,
+    input logic                      diff_symbol_start,
+    input logic                      diff_in_flight,
+    input logic                      diff_flight_last,
+    input logic                      diff_rotated_valid,
     input logic                      diff_take,
     input logic                      diff_stream_take,
     input logic                      diff_seed_last,
@@ -36,7 +42,10 @@ module msh_tps_chk
     input logic                      decode_assemble_state,
     input logic                      decode_parity_state,
     input logic                      decode_locked_state,
-    input logic [               6:0] decode_fill,
+    input logic [        FILL_W-1:0] decode_fill,
+    input logic                      decode_lock_refuse,
+    input logic                      decode_provisional,
+    input logic                      decode_provisional_drop,
     input logic                      parity_start,
     input logic                      parity_busy,
     input logic                      syndrome_start,
@@ -53,9 +62,11 @@ module msh_tps_chk
       !(seq_all_valid && (seq_all_sym_start || seq_all_sym_end)))
   else $error("carrier in the clock of a symbol start or end");
 
+  // A seed in the clock of the symbol start would be written but lose its last-carrier mark
   a_seed_before_symbol :
-  assert property (@(posedge clk) disable iff (!rst_n) track_tps_seed_valid |-> !diff_sym_open)
-  else $error("seed carrier inside a tracked symbol");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_tps_seed_valid |-> !diff_sym_open && !diff_symbol_start)
+  else $error("seed carrier inside a tracked symbol or at its start");
 
   a_seed_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -70,6 +81,15 @@ module msh_tps_chk
   a_store_depth :
   assert property (@(posedge clk) disable iff (!rst_n) diff_take |-> !diff_ordinal_overflow)
   else $error("more TPS carriers in a symbol than the store holds");
+
+  // A restart empties the pipeline, so no product taken before it reaches the new sum
+  a_restart_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n) track_tps_start |=> !diff_in_flight)
+  else $error("carrier product in flight after a restart");
+
+  a_rotator_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) diff_flight_last |-> diff_rotated_valid)
+  else $error("valid copy out of step with the rotator");
 
   a_end_alone :
   assert property (@(posedge clk) disable iff (!rst_n) diff_end |-> !diff_seed_last)
@@ -86,8 +106,29 @@ module msh_tps_chk
   else $error("differential bit while the parity is computed");
 
   a_fill_range :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_fill <= 7'(TPS_BITS))
+  assert property (@(posedge clk) disable iff (!rst_n) decode_fill <= FILL_W'(TPS_BITS))
   else $error("history fill out of range");
+
+  // A false sync word: refused with a syndrome event, or a provisional lock dropped with one
+  a_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_lock_refuse && !track_tps_start |=> !tps_reg_lock && tps_reg_syndrome
+      && !tps_reg_lock_event)
+  else $error("lock taken on a refused sync word");
+
+  a_provisional_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_provisional_drop && !track_tps_start && !pwr_tps_resume |=> !tps_reg_lock
+      && tps_reg_syndrome && !tps_track_sync_loss)
+  else $error("provisional lock kept past a nonzero syndrome");
+
+  a_provisional_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_provisional |-> tps_reg_lock)
+  else $error("provisional without a lock");
+
+  a_wake_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_tps_resume |=> !decode_provisional)
+  else $error("retained lock taken as provisional");
 
   a_parity_idle :
   assert property (@(posedge clk) disable iff (!rst_n) parity_start |-> !parity_busy)
@@ -212,46 +253,61 @@ module msh_tps_chk
   cover property (@(posedge clk) disable iff (!rst_n) track_tps_start && decode_assemble_state);
   c_wake_unlocked :
   cover property (@(posedge clk) disable iff (!rst_n) pwr_tps_resume && !pwr_tps_lock);
+  c_refuse :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_lock_refuse);
+  c_provisional_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_provisional_drop);
+  c_provisional_confirmed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_provisional ##1 !decode_provisional && tps_reg_lock);
 
 endmodule
 
 bind msh_tps msh_tps_chk u_msh_tps_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .seq_all_valid        (seq_all_valid),
-    .seq_all_sym_start    (seq_all_sym_start),
-    .seq_all_sym_end      (seq_all_sym_end),
-    .track_tps_start      (track_tps_start),
-    .track_tps_seed_valid (track_tps_seed_valid),
-    .pwr_tps_resume       (pwr_tps_resume),
-    .pwr_tps_lock         (pwr_tps_lock),
-    .pwr_tps_frame_offset (pwr_tps_frame_offset),
-    .tps_track_lock       (tps_track_lock),
-    .tps_track_sync_loss  (tps_track_sync_loss),
-    .tps_seq_frame_valid  (tps_seq_frame_valid),
-    .tps_seq_frame_offset (tps_seq_frame_offset),
-    .tps_reg_word         (tps_reg_word),
-    .tps_reg_sym_in_frame (tps_reg_sym_in_frame),
-    .tps_reg_frame        (tps_reg_frame),
-    .tps_reg_lock         (tps_reg_lock),
-    .tps_reg_lock_event   (tps_reg_lock_event),
-    .tps_reg_syndrome     (tps_reg_syndrome),
-    .tps_reg_change       (tps_reg_change),
-    .diff_sym_open        (u_diff.sym_open_q),
-    .diff_take            (u_diff.take),
-    .diff_stream_take     (u_diff.stream_take),
-    .diff_seed_last       (u_diff.seed_last),
-    .diff_write           (u_diff.write_s1_q),
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_all_valid(seq_all_valid),
+    .seq_all_sym_start(seq_all_sym_start),
+    .seq_all_sym_end(seq_all_sym_end),
+    .track_tps_start(track_tps_start),
+    .track_tps_seed_valid(track_tps_seed_valid),
+    .pwr_tps_resume(pwr_tps_resume),
+    .pwr_tps_lock(pwr_tps_lock),
+    .pwr_tps_frame_offset(pwr_tps_frame_offset),
+    .tps_track_lock(tps_track_lock),
+    .tps_track_sync_loss(tps_track_sync_loss),
+    .tps_seq_frame_valid(tps_seq_frame_valid),
+    .tps_seq_frame_offset(tps_seq_frame_offset),
+    .tps_reg_word(tps_reg_word),
+    .tps_reg_sym_in_frame(tps_reg_sym_in_frame),
+    .tps_reg_frame(tps_reg_frame),
+    .tps_reg_lock(tps_reg_lock),
+    .tps_reg_lock_event(tps_reg_lock_event),
+    .tps_reg_syndrome(tps_reg_syndrome),
+    .tps_reg_change(tps_reg_change),
+    .diff_sym_open(u_diff.sym_open_q),
+    .diff_symbol_start(u_diff.symbol_start),
+    .diff_in_flight       (u_diff.feed_s1_q || (|u_diff.flight_q) || u_diff.product_valid_s2_q
+        || u_diff.sum_valid_s3_q),
+    .diff_flight_last(u_diff.flight_q[msh_common_pkg::ROTATOR_LATENCY-1]),
+    .diff_rotated_valid(u_diff.rotated_valid),
+    .diff_take(u_diff.take),
+    .diff_stream_take(u_diff.stream_take),
+    .diff_seed_last(u_diff.seed_last),
+    .diff_write(u_diff.write_s1_q),
     .diff_ordinal_overflow(u_diff.ordinal_q[TPS_MAP_ADDR_W]),
-    .diff_end             (u_diff.end_valid_q[msh_common_pkg::ROTATOR_LATENCY+1]),
-    .decode_bit           (u_decode.valid_s2_q),
-    .decode_search_state  (u_decode.state_q == u_decode.STATE_SEARCH),
+    .diff_end(u_diff.end_valid_q[msh_common_pkg::ROTATOR_LATENCY+1]),
+    .decode_bit(u_decode.valid_s2_q),
+    .decode_search_state(u_decode.state_q == u_decode.STATE_SEARCH),
     .decode_assemble_state(u_decode.state_q == u_decode.STATE_ASSEMBLE),
-    .decode_parity_state  (u_decode.state_q == 2'd2),
-    .decode_locked_state  (u_decode.state_q == 2'd3),
-    .decode_fill          (u_decode.fill_q),
-    .parity_start         (u_decode.parity_start),
-    .parity_busy          (u_decode.u_parity.busy),
-    .syndrome_start       (u_decode.codeword_check),
-    .syndrome_busy        (u_decode.u_syndrome.busy)
+    .decode_parity_state(u_decode.state_q == u_decode.STATE_PARITY),
+    .decode_locked_state(u_decode.state_q == u_decode.STATE_LOCKED),
+    .decode_fill(u_decode.fill_q),
+    .decode_lock_refuse(u_decode.lock_refuse),
+    .decode_provisional(u_decode.provisional_q),
+    .decode_provisional_drop(u_decode.provisional_drop),
+    .parity_start(u_decode.parity_start),
+    .parity_busy(u_decode.u_parity.busy),
+    .syndrome_start(u_decode.codeword_check),
+    .syndrome_busy(u_decode.u_syndrome.busy)
 );
