@@ -353,6 +353,14 @@ def cases(seed):
     c.drops = {30, 140}
     result.append(c)
 
+    # constellation (s25, s26) and guard (s36, s37) change from frame instance 4, the first of a
+    # superframe. Started at s30 of instance 3, the word takes s17 to s30 from the new parameters
+    # and the rest from the old, a word never sent, until the first codeword replaces it
+    def boundary(i):
+        return {"cell_id": 0x2C4D, "constellation": 1 if i < 4 else 2, "guard": 0 if i < 4 else 3}
+    result.append(Case("mixed_boundary", "2K", 3 * 68 + 29, symbols=3 * 68, seed=seed + 84,
+                       info=boundary))
+
     # a symbol dropped, and separately a restart, while the word after the sync is assembled
     c = Case("dropped_assembling", "2K", 68, symbols=3 * 68, seed=seed + 82)
     c.drops = {40}
