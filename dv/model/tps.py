@@ -107,7 +107,9 @@ def decode(bits: np.ndarray) -> TpsDecode:
     """Find a sync word in the differential bit stream and cut complete frames.
 
     bits[j] is s_{l} of the symbol j. A frame starts at the symbol whose next 16 bits are a sync
-    word; s0 of each frame is taken as 0 since it carries nothing.
+    word; s0 of each frame is taken as 0 since it carries nothing. As in the decoder's
+    specification, a sync word whose first codeword has a nonzero syndrome is a false one, and the
+    search goes on after it.
     """
     stream = [int(b) for b in bits]
     start = None
@@ -115,9 +117,13 @@ def decode(bits: np.ndarray) -> TpsDecode:
         value = 0
         for b in stream[j + 1:j + 17]:
             value = (value << 1) | b
-        if value in (SYNC_EVEN, SYNC_ODD):
-            start = j
-            break
+        if value not in (SYNC_EVEN, SYNC_ODD):
+            continue
+        first = stream[j + 1:j + SYMBOLS_PER_FRAME]
+        if len(first) == SYMBOLS_PER_FRAME - 1 and syndrome(first) != 0:
+            continue
+        start = j
+        break
     if start is None:
         return TpsDecode(-1, [], [])
     words, syndromes = [], []
