@@ -283,7 +283,11 @@ integer search failure                           retry on the next pair of symbo
                                                  restarts acquisition, counter, interrupt
 loss of lock                                     back to acquisition, symbols in flight marked invalid,
                                                  an output symbol left open closed with a truncated
-                                                 beat (``FIFO_TRUNCATE``), status, counter, interrupt
+                                                 beat (``FIFO_TRUNCATE``), status, counter, interrupt.
+                                                 ``TPS_LOCK`` and the frame tags drop at once
+false TPS sync word                              lock refused, or dropped at the first codeword at
+                                                 most 50 symbols after it was taken (``tps.rst``),
+                                                 ``TPS_SYNDROME`` counter and interrupt
 move request beyond the bound                    clamped to the bound, counter
 warm check or offset verification failure        cold start, counter, interrupt (``WARM_FAIL``)
 FFT overrun (no free bank)                       symbol dropped, counter, interrupt

@@ -200,6 +200,17 @@ Weaknesses
   (0.44), and is decided after a second span. At GI 1/16 the level test stays absolute, so an
   8K GI 1/16 stream on such a channel at 50 ppm can still be read as GI 1/32. No test covers
   that case.
+* The TPS word shown at a fresh lock can mix two parameter sets. When fields of s17 to s39 or s48
+  to s53 change at a superframe boundary while the decoder assembles its first word from the last
+  frame before the boundary and the first frame after it, the word has a valid parity but was
+  never transmitted. Such a lock is always provisional (``tps.rst``, False sync words), so the
+  first codeword of its framing replaces the word with the transmitted one, with a
+  ``TPS_CHANGE`` event, at most 50 symbol periods after the lock (``mixed_boundary`` in
+  ``test-tps``, 38 symbols). No cheap rule removes it, because any start after s17 of a frame must
+  take bits from two frames to lock within the 84-symbol target.
+* A false TPS sync word still holds the lock if the 67 bits of its framing happen to form a
+  codeword too, with about one chance in 2^14 for each false sync word met without the frame
+  before it held. None of the settings of ``test-tps`` does, and no test covers the case.
 * At GI 1/4 there is no sum longer than the guard, and an echo of nearly the main path's power
   near the guard length leaves the N/4 sum at about 0.5, as GI 1/8 does. Such a channel can be
   read as GI 1/8, and the attempt then retries until its timeout. No test covers it.

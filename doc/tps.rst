@@ -26,7 +26,8 @@ seq_all_tag                 in    msh_sym_tag_t          ``count`` and ``win_pos
 seq_all_sym_start, _sym_end in    pulse                  symbol framing
 tps_map_tps_addr            out   [TPS_MAP_ADDR_W-1:0]   TPS list read, unused and driven 0
 map_tps_tps_data            in    [CAR_IDX_W-1:0]        unused
-track_tps_start             in    pulse                  acquisition complete, the decoder restarts
+track_tps_start             in    pulse                  acquisition complete or lock lost, the
+                                                         decoder restarts
 track_tps_seed_valid        in    pulse                  one TPS carrier of the last search symbol
 track_tps_seed_carrier      in    msh_carrier_t          its value, ``bin``, ``flags.prbs``,
                                                          ``flags.last`` on the last one
@@ -45,7 +46,8 @@ tps_reg_sym_in_frame        out   [SYM_IN_FRAME_W-1:0]   position of the latest 
 tps_reg_frame               out   [FRAME_W-1:0]          frame of the latest symbol, 0 to 3
 tps_reg_lock                out   logic                  equal to ``tps_track_lock``
 tps_reg_lock_event          out   pulse                  lock gained
-tps_reg_syndrome            out   pulse                  a received codeword had a nonzero syndrome
+tps_reg_syndrome            out   pulse                  a received codeword had a nonzero syndrome,
+                                                         or a sync word was found false
 tps_reg_change              out   pulse                  an information field changed
 =========================== ===== ====================== ============================================
 
@@ -70,6 +72,11 @@ gives the bit 1. The magnitude of the sum is the bit's reliability. The fast dec
 decisions, so it is not used further. A symbol gives a bit only when the symbol before it was
 tracked and its count is exactly one less. A dropped symbol therefore restarts the history.
 
+A restart (``track_tps_start`` or a wake) empties the pipeline, so a carrier taken before it never
+reaches the sum of a symbol after it. The rotator's own valid stages run on through a restart, so
+the decoder keeps a copy of them beside the rotator, clears it and gates the rotator's output with
+it. The bound checker asserts that no product is in flight in the clock after a restart.
+
 The architecture starts the decoder from the integer search store. After ``track_tps_start`` the
 tracking unit may send the TPS carriers of the last search symbol (A+1) in list order on the seed
 port, at most one per two clocks and before the first tracked symbol starts, with the bit of A+1
@@ -91,9 +98,11 @@ hand over exactly what the sequencer would have sent for A+1 in a tracked walk:
 
 The search runs with the window frozen and fine timing has no pilot grid before A+2 drains, so no
 move can fall between A+1 and A+2 and the seed is taken to share A+2's window (no rotation for a
-window difference). A seed carrier that arrives while a symbol is open is dropped, and the bound
-checker asserts that none does. The seed's bit carries no count. That does not matter because the
-decoder is searching when it arrives and only counts after a lock. The seed path was checked
+window difference). A seed carrier that arrives while a symbol is open, or in the clock of the
+symbol start, loses its place, and the bound checker asserts that none does. The seed's bit
+carries no count (the count output keeps its last value). A detect takes the count of its newest
+bit, and the seed is always the first bit after a restart has emptied the history, too few for a
+detect, so its count is never used. The seed path was checked
 against these rules and against the architecture's start from the search store, and the sweep
 below measures what it gains.
 
@@ -110,8 +119,9 @@ of one frame G:
   (s40 to s47) differs between odd and even frames, so it is taken whole from G and never mixed;
 * s1 to s16 is the sync word of G, and s23 s24 its frame number. The low bit follows from the
   detected sync word. The high bit is s23 of F-1 if stored, otherwise s23 of F when it arrives;
-* s17 to s22, s25 to s39 and s48 to s53 are the same in every frame, so each is taken from F-1 if
-  stored, otherwise from F as it arrives;
+* s17 to s22, s25 to s39 and s48 to s53 are the same in every frame of a superframe, so each is
+  taken from F-1 if stored, otherwise from F as it arrives. A parameter change at a superframe
+  boundary can therefore give a word that mixes two parameter sets (``known_issues.rst``);
 * s54 to s67 are recomputed from s1 to s53 with the programmed generator.
 
 The worst start is a first bit at s2 of a frame. The decoder then needs 83 bits, those of A+1 to
@@ -124,6 +134,42 @@ sync word included, as the standard defines it (53 information bits s1 to s53 an
 The syndrome is the remainder of s1 to s67 (s1 the highest power) divided by the generator, and the
 parity is the remainder of s1 to s53 followed by 14 zeros. Only s0 is left out.
 
+False sync words
+----------------
+
+Sixteen bits equal to a sync word can also appear elsewhere in the stream, across information and
+parity bits. In 8K, 64-QAM, rate 2/3, GI 1/4 with cell identifier 0x1603, for example, s52 to s67 of
+frame 2 read 0011010111101110. Such false sync words are rare (73 of 20,000 random TPS settings
+hold one, counted with the unit test's model outside the suite), but a search that meets one before
+a true one would take s67 for s16. Two rules keep it from holding the lock.
+
+* When all 68 stored bits are received at the detect, s17 to s67 of F-1 are held, and the
+  assembled word is that of F-1. Its held s24 and parity s54 to s67 must then equal the derived
+  s24 and the recomputed parity, which is the syndrome check of F-1's codeword with F-1's own sync
+  word. If they differ, the decoder pulses ``tps_reg_syndrome``, takes no lock and searches on.
+* Otherwise the lock is provisional. It is taken and shown as any lock (lock event, word, frame
+  offset and position), and the first complete codeword received in its framing decides it. A zero
+  syndrome makes the lock stand and publishes the codeword as usual. A nonzero syndrome pulses
+  ``tps_reg_syndrome``, drops the lock without ``tps_track_sync_loss`` and resumes the search with
+  the bits held. The field-change comparison then starts afresh, as after reset, so the false word
+  gives no change event against the next one.
+
+That first codeword is s1 to s67 of F, complete at s67 of F, 51 symbols after the detect. Because
+s17 of F-1 is missing, a provisional lock is taken at the earliest after s17 of F. A provisional lock
+on a false sync word therefore lasts at most 50 symbol periods. For that time ``tps_reg_word`` may
+hold a word that was never transmitted and the frame position tags are wrong. The drop does not
+send the receiver back to acquisition, because the carrier tracking is unaffected. The next true
+sync word is found with the frame before held whole, and its lock follows at once, at most 68
+symbols after the drop. A start that meets no false sync word locks as before, so the 84-symbol
+target holds for it. A start that meets one locks later, about 150 symbol periods after the start
+in the worst case of the sweep below. A false sync word can still hold the lock if the 67 bits of its
+framing happen to form a codeword too, which ``known_issues.rst`` lists.
+
+The rules cost a true lock something only when a bit is received wrong. An error in the first
+codeword after a provisional lock drops a true lock as well, and an error in the frame before a
+detect refuses it. The lock then comes back at the first sync word whose frame before checks, one
+or two frames later.
+
 Tracking
 --------
 
@@ -132,8 +178,21 @@ Once locked the decoder derives the position of each symbol from its count,
 compares the last 16 bits with the sync word the frame should carry. After ``tps_loss_count``
 consecutive misses (a count of 0 acts as 1) it pulses ``tps_track_sync_loss``, drops the lock and
 searches again with the bits it holds. At s67 of every frame whose 67 bits were all received it
-computes the syndrome. A nonzero syndrome pulses ``tps_reg_syndrome`` and the word is kept. A zero
-syndrome makes that codeword the new word.
+computes the syndrome. A nonzero syndrome pulses ``tps_reg_syndrome`` and the word is kept, unless
+the lock is still provisional (False sync words). A zero syndrome makes that codeword the new word.
+
+Only a symbol that arrives decides. When the symbol at s16 is dropped before the decoder (an FFT
+overrun, for example), no sync word was received and nothing is decided, neither a hit nor a miss,
+and the next frame's s16 decides. A symbol at s16 that arrives with its sync word only partly
+received, after a drop among s1 to s15, counts as a miss (after a wake it decides nothing, see Warm
+wake). A dropped symbol thus costs no miss by itself, while a stream that keeps losing symbols
+still loses the lock.
+
+In the receiver a loss of lock, whether a TPS sync loss or one of the tracking loops, sends the
+receiver back to acquisition, where no tracked symbol reaches the decoder and no more misses could
+be counted. The tracking unit therefore pulses ``track_tps_start`` in the clock of the loss. The
+lock, ``tps_seq_frame_valid`` and the position outputs drop at once and stay low until the decoder
+locks again after the next acquisition, and the word and the compared fields are kept.
 
 Each new word is compared with the previous one for the field-change event. Fields s17 to s22, s25
 to s39 and s48 to s53 are compared with the previous word, and s40 to s47 with the last word of the
@@ -193,11 +252,15 @@ carrier, a random common phase of up to 0.5 rad per symbol, window moves of up t
 integer offset and noise. Other carriers and search walks with TPS flags set are mixed in, and must
 be ignored. The reference decoder in ``dv/unit/tps/tps_model.py`` gives the events, word, frame
 offset and position expected after every symbol, and the generator checks that each word it expects
-is one that was sent. The testbench gives each symbol 400 clocks and times the lock from
-``track_tps_start``. A warm wake is played as a reset with the retained values in the first clock
-after it, as the power controller gives them, and the symbols asleep are left out while the count
-runs on. The retained values are the model's word, lock and frame offset at sleep entry, which the
+is one that was sent or a false word on a provisional lock. The testbench gives each symbol 400
+clocks and times the lock from ``track_tps_start``. A warm wake is played as a reset with the
+retained values in the first clock after it, as the power controller gives them, and the symbols
+asleep are left out while the count runs on. The retained values are the model's word, lock and frame offset at sleep entry, which the
 design's outputs were checked against.
+
+Besides the model's expected values, the testbench holds the words each case transmitted, and a
+locked word that is none of them fails the test unless its lock ends, or the word is replaced by a
+transmitted one, within 50 symbol periods.
 
 =================== =======================================================================
 case                what it shows
@@ -217,6 +280,11 @@ sync_loss           four frames with a wrong sync word, loss count 3, then a new
 reset               reset inside a symbol with a carrier in the first clock after it, and a
                     start in the first clock after a second reset
 dropped             a missing symbol count before and after the lock
+dropped_assembling  a symbol dropped while the word after the sync word is assembled
+restart_assembling  a restart while the word is assembled
+mixed_boundary      constellation and guard changed at a superframe boundary while a fresh
+                    lock takes bits from both sides: the mixed word is replaced within 50
+                    symbols by the first codeword, with a change event
 other_poly          another generator programmed and used by the transmitter
 wake_locked         warm wake at s8 after 37 symbols asleep, loss count 1: the incomplete
                     first sync word decides nothing, the next keeps the lock, and a
@@ -226,18 +294,34 @@ wake_slip           keeper count one symbol off: syndrome event, sync loss after
 wake_unlocked       restart, sleep before the new lock: the wake keeps the word, searches
                     and locks without a change event
 wake_cold           warm wake while locked, then a cold start three symbols later
+false_sync          8K, 64-QAM, rate 2/3, GI 1/4, cell identifier 0x1603, started at s19 of
+                    frame 2: provisional lock on the false sync word at s52 to s67, dropped
+                    at its first codeword with a syndrome event, then the true lock
+false_sync_held     the same setting locked, then a sync loss in frame 2 (loss count 1): the
+                    false sync word is met with the frame before held and refused at once
+false_sweep_*       eight random TPS settings drawn to hold a false sync word, three starts
+                    each where the search meets it first, 2K and 8K: the false lock ends
+                    within 50 symbols and a true lock follows
+restart_inside      a start one clock after a full-scale TPS carrier of a tracked symbol:
+                    the old product never reaches the new sum
+lock_loss           the tracking unit's lock loss restarts the decoder, 9 symbols of
+                    acquisition follow with search walks only, and the new start locks
 =================== =======================================================================
 
 ================================================================= ==========================
 result (``make test-tps``, seed 1)                                value
 ================================================================= ==========================
-symbol checks, warm wakes, errors                                 23,453, 4, 0
+cases, symbol checks, warm wakes, errors                          182, 29,644, 4, 0
 latest lock over the 68 start positions, with the seed            81.98 symbol periods
 latest lock over the 68 start positions, without the seed         83.64 symbol periods
 latest seeded lock over all 71 seeded starts                      81.98 symbol periods
+locked words never sent (26 cases), longest held                  26, 38.00 symbol periods
+latest true lock after a false one                                149.99 symbol periods
 ================================================================= ==========================
 
-Lock is timed from ``track_tps_start``, which stands for acquisition complete, and the testbench
+The locked words never sent are the 25 false sync words of ``false_sync`` and the false sweep,
+dropped after at most 34 symbol periods, and the mixed word of ``mixed_boundary``, replaced after
+38. Lock is timed from ``track_tps_start``, which stands for acquisition complete, and the testbench
 drains the first tracked symbol right after it. The seed brings the latest lock 1.66 symbol
 periods earlier, to 2 symbols inside the specification's 84. In the receiver's schedule each drain
 falls later in its symbol period, and an unseeded worst start locks about 84 symbol periods after
