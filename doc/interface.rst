@@ -320,7 +320,12 @@ integer search failure                           retry on the next pair of symbo
                                                  restarts acquisition, counter, interrupt
 loss of lock                                     back to acquisition, symbols in flight marked invalid,
                                                  an output symbol left open closed with a truncated
-                                                 beat (``FIFO_TRUNCATE``), status, counter, interrupt
+                                                 beat (``FIFO_TRUNCATE``), status, counter, interrupt.
+                                                 ``TPS_LOCK`` and the frame tags drop at once
+false TPS sync word                              lock refused, or dropped at the first codeword at
+                                                 most 50 symbols after it was taken (TPS decoder,
+                                                 False sync words), ``TPS_SYNDROME`` counter and
+                                                 interrupt
 move request beyond the bound                    clamped to the bound, counter, interrupt
                                                  (``MOVE_CLAMP``, ``IRQ_STATUS`` bit 9)
 warm check or offset verification failure        cold start, counter, interrupt (``WARM_FAIL``)

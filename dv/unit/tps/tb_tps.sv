@@ -9,6 +9,8 @@ module tb_tps;
   localparam real LOCK_LIMIT = 84.0;
   // The seed adds the bits of A+1 and A+2, so the latest lock must come at least a symbol earlier
   localparam real SEED_GAIN = 1.0;
+  // Symbol periods a provisional lock on a false sync word can last (doc/tps.rst, Fast decode)
+  localparam real FALSE_LOCK_LIMIT = 50.0;
 
   logic                              clk;
   logic                              rst_n;
@@ -125,30 +127,42 @@ module tb_tps;
   end
 
   // Test state
-  int     fd;
-  int     errors;
-  int     checks;
-  int     cases;
-  string  case_name;
-  longint start_cycle;
-  longint symbol_cycle;
-  real    lock_periods;
-  real    worst_bounded;
-  real    worst_unbounded;
-  int     bounded_locks;
+  int                    fd;
+  int                    errors;
+  int                    checks;
+  int                    cases;
+  string                 case_name;
+  longint                start_cycle;
+  longint                symbol_cycle;
+  real                   lock_periods;
+  real                   worst_bounded;
+  real                   worst_unbounded;
+  int                    bounded_locks;
   // Lock of each start position of the sweep, with and without the seed
-  real    sweep_lock      [2] [SYMBOLS_PER_FRAME];
-  bit     sweep_seen      [2] [SYMBOLS_PER_FRAME];
-  real    sweep_worst     [2];
-  int     wakes = 0;
+  real                   sweep_lock             [2] [SYMBOLS_PER_FRAME];
+  bit                    sweep_seen             [2] [SYMBOLS_PER_FRAME];
+  real                   sweep_worst            [2];
+  int                    wakes = 0;
+  // Words the transmitter sent in this case, when the command file lists them
+  logic   [TPS_BITS-1:0] sent_words             [$];
+  // Locks on a word never sent: count, longest, and the latest true lock after one
+  int                    false_locks = 0;
+  int                    false_cases = 0;
+  bit                    false_open = 1'b0;
+  bit                    false_in_case = 1'b0;
+  bit                    false_overdue = 1'b0;
+  longint                false_cycle;
+  real                   false_longest = 0.0;
+  real                   true_after_false = 0.0;
 
   // Differential bits, printed with +trace
-  bit     trace;
+  bit                    trace;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
-    if (trace && rst_n && u_dut.bit_valid) begin
-      $display("bit ok %0b value %0b count %0d state %0d fill %0d", u_dut.bit_ok, u_dut.bit_value,
-               u_dut.bit_count, u_dut.u_decode.state_q, u_dut.u_decode.fill_q);
+    if (trace && rst_n && u_dut.diff_decode_valid) begin
+      $display("bit ok %0b value %0b count %0d state %0d fill %0d", u_dut.diff_decode_ok,
+               u_dut.diff_decode_bit, u_dut.diff_decode_count, u_dut.u_decode.state_q,
+               u_dut.u_decode.fill_q);
     end
   end
 
@@ -165,6 +179,35 @@ module tb_tps;
         $display("%s: word of frame %0d, cell identifier byte %02h", case_name,
                  {tps_reg_word[23], tps_reg_word[24]} + 1, cell_byte);
       end
+    end
+  end
+
+  // A locked word must be one the transmitter sent, except on a provisional lock, which must end
+  // within the limit
+  real false_periods;
+  always @(posedge clk) begin
+    if (sent_words.size() > 0 && rst_n && tps_reg_lock && !(tps_reg_word inside {sent_words})) begin
+      if (!false_open) begin
+        false_open  = 1'b1;
+        false_cycle = cycle;
+        false_locks++;
+        if (!false_in_case) false_cases++;
+        false_in_case = 1'b1;
+        $display("%s: false lock with word %017h", case_name, tps_reg_word);
+      end else if (!false_overdue && real'(cycle - false_cycle) > FALSE_LOCK_LIMIT * PERIOD) begin
+        false_overdue = 1'b1;
+        fail($sformatf(
+             "locked word %017h was never transmitted, held over %0.0f symbols",
+             tps_reg_word,
+             FALSE_LOCK_LIMIT
+             ));
+      end
+    end else if (false_open) begin
+      false_open = 1'b0;
+      false_overdue = 1'b0;
+      false_periods = real'(cycle - false_cycle) / real'(PERIOD);
+      $display("%s: false lock ended after %0.2f symbol periods", case_name, false_periods);
+      if (false_periods > false_longest) false_longest = false_periods;
     end
   end
 
@@ -268,6 +311,11 @@ module tb_tps;
         sweep_lock[unseeded][position] = lock_periods;
         sweep_seen[unseeded][position] = 1'b1;
       end
+      if (false_in_case && tps_reg_word inside {sent_words}) begin
+        $display("%s: true lock %0.2f symbol periods after start, after a false one", case_name,
+                 lock_periods);
+        if (lock_periods > true_after_false) true_after_false = lock_periods;
+      end
       if (bound == 1) begin
         bounded_locks++;
         if (lock_periods > worst_bounded) worst_bounded = lock_periods;
@@ -323,6 +371,17 @@ module tb_tps;
         "C": begin
           void'($fscanf(fd, "%s", case_name));
           cases++;
+          sent_words.delete();
+          false_in_case = 1'b0;
+        end
+        "V": begin
+          int sent_count;
+          logic [TPS_BITS-1:0] sent_word;
+          void'($fscanf(fd, "%d", sent_count));
+          for (int n = 0; n < sent_count; n++) begin
+            void'($fscanf(fd, "%h", sent_word));
+            sent_words.push_back(sent_word);
+          end
         end
         "P": begin
           void'($fscanf(fd, "%d %d %d %d", mode, poly, loss, dummy));
@@ -424,6 +483,10 @@ module tb_tps;
     $display("lock: worst %0.2f symbol periods after start over %0d seeded starts (limit %0.0f)",
              worst_bounded, bounded_locks, LOCK_LIMIT);
     $display("lock: worst %0.2f symbol periods after start without the seed", worst_unbounded);
+    $display("false: %0d locks on an unsent word in %0d cases, longest %0.2f symbol periods %s",
+             false_locks, false_cases, false_longest, $sformatf("(limit %0.0f)", FALSE_LOCK_LIMIT));
+    $display("false: latest true lock after a false one %0.2f symbol periods after start",
+             true_after_false);
     $display("latency: clocks from the symbol end to lock %0d, syndrome %0d, change %0d, loss %0d",
              latency_lock, latency_syndrome, latency_change, latency_loss);
     if (errors == 0 && checks > 0) $display("PASS tb_tps");

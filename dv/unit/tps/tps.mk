@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 
 # Registers start from random values; testbench warnings do not stop the build, lint holds the
 # RTL to -Wall
-TPS_SIM_FLAGS := --binary --assert --timing -j 4 --timescale 1ns/1ps --x-assign unique \
+TPS_SIM_FLAGS := --binary --assert --timing -j 2 --timescale 1ns/1ps --x-assign unique \
 	--x-initial unique -Wno-fatal -Wno-lint -Wno-style
 TPS_RUN_FLAGS := +verilator+seed+$(TPS_SEED) +verilator+rand+reset+2
 TPS_SOURCES := $(wildcard $(TPS_ROOT)/rtl/common/*.sv $(TPS_ROOT)/rtl/common/chk/*.sv \
@@ -22,7 +22,7 @@ test-tps: $(TPS_BUILD)/obj/tb_tps $(TPS_BUILD)/cases.txt
 	cd $(TPS_BUILD) && ./obj/tb_tps +cases=$(TPS_BUILD)/cases.txt $(TPS_RUN_FLAGS) \
 		> tb_tps.log 2>&1 || (tail -40 tb_tps.log; exit 1)
 	grep -q "^PASS tb_tps" $(TPS_BUILD)/tb_tps.log || (tail -40 $(TPS_BUILD)/tb_tps.log; exit 1)
-	grep -E "^(TPS decoder|sweep:|lock:|latency:|cell_id|wake|PASS)" $(TPS_BUILD)/tb_tps.log
+	grep -E "^(TPS decoder|sweep:|lock:|false:|latency:|cell_id|wake|PASS)" $(TPS_BUILD)/tb_tps.log
 
 $(TPS_BUILD)/cases.txt: $(TPS_DIR)/gen_tps_cases.py $(TPS_DIR)/tps_model.py
 	mkdir -p $(@D)
