@@ -857,6 +857,37 @@ module tb_sync_track;
           end
           wait_state(RX_ACQUIRE, 50);
         end
+        // Review probes: a staged lock-loss count written in mid-fade, and a carrier stream of
+        // zeros in tracking
+        "set_lock_loss_count": begin
+          @(negedge clk);
+          cfg.lock_loss_count = 8'(read_int());
+        end
+        "low_symbols": begin
+          n = read_int();
+          for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
+            pulse_boundary();
+            tracked_symbol(0.0, 0.0, 0, 1'b1);
+          end
+          $display("probe: state %0d low count %0d after low symbols", track_all_state,
+                   dut.u_loop.low_count_q);
+        end
+        "zero_symbols": begin
+          n = read_int();
+          for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
+            pulse_boundary();
+            for (int k = 0; k < k_active; k++) begin
+              carrier_re[k] = 0;
+              carrier_im[k] = 0;
+              carrier_flags[k] = cp_flag[k] ? 6'b010000 : 0;
+            end
+            play_symbol(next_count, current_win_pos, 1'b0, k_active, -1);
+            next_count = (next_count + 1) % SYM_MOD;
+            repeat (80) @(negedge clk);
+          end
+          $display("probe: state %0d track_lock %b low count %0d after zero symbols",
+                   track_all_state, track_reg_status.track_lock, dut.u_loop.low_count_q);
+        end
         default: $fatal(1, "unknown command %s", command);
       endcase
     end
