@@ -752,6 +752,40 @@ module tb_sync_track_warm;
     end
   endtask
 
+  // Review probe: a verification that passes in the clock of the eighth boundary since the
+  // check passed. Seven boundaries come first, then W+2 and W+3 back to back, and the eighth
+  // boundary is driven in the clock in which the state machine takes the result.
+  task automatic verify_race(input string name, input prediction_t p, input int win_pos);
+    int count;
+    int waited;
+    int enable_low;
+    count = (p.check_count + 1) % SYM_MOD;
+    tps_start_count = 0;
+    repeat (7) pulse_boundary();
+    play_walk(count, win_pos, 0, 0.3, 1'b0);
+    play_walk((count + 1) % SYM_MOD, win_pos, 0, 0.3 + 2.0 * PI * 0.17, 1'b0);
+    waited = 0;
+    while (!dut.search_done_q && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("%s: result %0d clocks after W+3, search symbols %0d, pass %b", name, waited,
+             dut.u_state.search_symbols_q, dut.u_state.verify_pass);
+    win_all_boundary = 1'b1;
+    @(negedge clk);
+    win_all_boundary = 1'b0;
+    enable_low = 0;
+    repeat (20) begin
+      if (!track_win_enable) enable_low++;
+      @(negedge clk);
+    end
+    $display("%s: state %0d, %0d warm_fail, %0d TPS starts, window enable low %0d clocks", name,
+             track_all_state, warm_fail_count, tps_start_count, enable_low);
+    check(track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
+          && enable_low == 0, $sformatf("%s: verified offset taken with a stall in one clock",
+                                        name));
+  endtask
+
   // Store value: rounded half up after the right shift to 8 bits, saturated
   function automatic int store_value(input int value);
     int rounded;
@@ -1014,6 +1048,9 @@ module tb_sync_track_warm;
     reset_in_verify("reset_verify", p, 6);
     warm_case("after_reset", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 201, 900, 3, 6, 0, 7, 0.0, p);
     verify_walks("after_reset", p, 6, 0, 1'b0, 1'b1);
+
+    warm_case("verify_race", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 120, 1500, 3, 6, 0, 9, 0.0, p);
+    verify_race("verify_race", p, 6);
 
     // TPS seed of cold decodes, with the offset's phase step at 21/32 and 1/4 turn
     seed_case("seed_m21", GUARD_1_32, 21, 1'b1);
