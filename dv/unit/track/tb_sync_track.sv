@@ -872,6 +872,21 @@ module tb_sync_track;
           $display("probe: state %0d low count %0d after low symbols", track_all_state,
                    dut.u_loop.low_count_q);
         end
+        "race_boundary": begin
+          waited = 0;
+          while (!dut.search_done_q && waited < 50000) begin
+            @(negedge clk);
+            waited++;
+          end
+          $display("probe: result %0d clocks after the walk, search symbols %0d, success %b",
+                   waited, dut.u_state.search_symbols_q, dut.search_success);
+          win_all_boundary = 1'b1;
+          @(negedge clk);
+          win_all_boundary = 1'b0;
+          repeat (20) @(negedge clk);
+          $display("probe: state %0d, search_fail events %0d, search engine state %0d busy %b",
+                   track_all_state, event_search_fail, dut.u_search.state_q, dut.search_busy);
+        end
         "zero_symbols": begin
           n = read_int();
           for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
