@@ -144,6 +144,7 @@ module msh_sync_track_loop
   logic signed [FREQ_W-1:0] frequency_q;
   logic filter_done_q;
   logic [7:0] low_count_q;
+  logic [8:0] low_count_next;
 
   // NCO word
   logic init_start_q;
@@ -365,8 +366,9 @@ module msh_sync_track_loop
   assign half_difference = high_angle_q - cordic_angle;
   assign centre_angle = cordic_angle + (half_difference >>> 1);
 
-  // A symbol is low when twice the magnitude of the sum is below the pilot power
-  assign low = ({1'b0, cordic_magnitude} << 1) < {1'b0, power_q};
+  // A symbol is low when twice the magnitude of the sum is at most the pilot power. Pilots
+  // that all round to zero in the store give a sum and a power of zero, so they read as low.
+  assign low = ({1'b0, cordic_magnitude} << 1) <= {1'b0, power_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,7 +424,7 @@ module msh_sync_track_loop
           if (common_low_q) begin
             low_count_q <= (low_count_q == 8'hFF) ? low_count_q : low_count_q + 1'b1;
             loop_lock_loss <= (cfg_lock_loss_count != '0)
-                && (low_count_q + 1'b1 == cfg_lock_loss_count);
+                && (low_count_next >= {1'b0, cfg_lock_loss_count});
           end else begin
             low_count_q <= '0;
           end
@@ -453,6 +455,9 @@ module msh_sync_track_loop
     end
   end
 
+  assign low_count_next = {1'b0, low_count_q} + 9'd1;
+
+  // The search or verification that led to TRACK stands for the first measurement
   assign loop_locked = loop_enable && (low_count_q == '0);
 
   // NCO word = frequency x BW / (14 N), rounded half up and saturated
