@@ -283,7 +283,7 @@ module msh_sync_track
     if (!rst_n) begin
       tps_start_q <= 1'b0;
     end else begin
-      tps_start_q <= (state_q == RX_SEARCH) && search_done_q && search_success;
+      tps_start_q <= run && (state_q == RX_SEARCH) && search_done_q && search_success;
     end
   end
 

@@ -59,7 +59,10 @@ module msh_sync_track_state
   assign acquire_fail = (state_q == RX_ACQUIRE) && !restart_q && !acq_track_done
       && (acq_track_fail || watchdog_expired);
   assign search_state = (state_q == RX_SEARCH) || (state_q == RX_VERIFY);
-  assign search_stalled = search_state && win_all_boundary
+
+  // A result taken in the clock of the last boundary wins over the stall, and a stall drops the
+  // result that the search gives in its own clock, so either way one branch alone is taken
+  assign search_stalled = search_state && win_all_boundary && !search_done_q
       && (search_symbols_q == 4'(SEARCH_SYMBOL_LIMIT - 1));
   assign search_exhausted = (search_failures_q >= cfg_search_retries);
   assign set_timeout = (state_q == RX_SET) && !win_all_boundary && watchdog_expired;
@@ -183,7 +186,7 @@ module msh_sync_track_state
     if (!rst_n) begin
       search_done_q <= 1'b0;
     end else begin
-      search_done_q <= search_done && search_state;
+      search_done_q <= search_done && search_state && !search_clear;
     end
   end
 
@@ -193,11 +196,11 @@ module msh_sync_track_state
       track_reg_events <= '0;
     end else begin
       track_reg_events <= '0;
-      track_reg_events.acq_done <= acquire_done;
-      track_reg_events.acq_fail <= acquire_fail || set_timeout;
-      track_reg_events.search_fail <= (state_q == RX_SEARCH)
+      track_reg_events.acq_done <= run && acquire_done;
+      track_reg_events.acq_fail <= run && (acquire_fail || set_timeout);
+      track_reg_events.search_fail <= run && (state_q == RX_SEARCH)
           && ((search_done_q && !search_success) || search_stalled);
-      track_reg_events.lock_loss <= lock_lost;
+      track_reg_events.lock_loss <= run && lock_lost;
       track_reg_events.warm_fail <= warm_fail;
     end
   end
