@@ -135,10 +135,9 @@ module msh_sync_track_loop
   logic signed [FREQ_W-1:0] error_wide;
   logic signed [FREQ_W-1:0] ki_term_f1_q;
   logic signed [FREQ_W-1:0] kp_term_f1_q;
-  logic signed [FREQ_W-1:0] kp_term_f2_q;
+  logic signed [FREQ_W-1:0] base_f2_q;
   logic signed [FREQ_W-1:0] seed_term_f1_q;
   logic seeded_q;
-  logic seeding_f2_q;
   logic filter_f1_q;
   logic filter_f2_q;
   logic signed [FREQ_W-1:0] frequency_q;
@@ -385,10 +384,9 @@ module msh_sync_track_loop
     if (!rst_n) begin
       ki_term_f1_q <= '0;
       kp_term_f1_q <= '0;
-      kp_term_f2_q <= '0;
+      base_f2_q <= '0;
       seed_term_f1_q <= '0;
       seeded_q <= 1'b0;
-      seeding_f2_q <= 1'b0;
       filter_f1_q <= 1'b0;
       filter_f2_q <= 1'b0;
       filter_done_q <= 1'b0;
@@ -430,18 +428,17 @@ module msh_sync_track_loop
           end
         end
 
-        // The acquisition's fractional offset can be 0.1 carrier spacing out, which the PI loop
-        // takes 20 symbols to remove, and the channel estimate loses magnitude meanwhile
-        // because it interpolates pilots whose phases differ by four steps. So the first error,
-        // measured with the initial word in force on both symbols, is loaded whole. The error in
-        // turns per symbol is the offset times 1 + Ng/N, and the seed takes 7/8 of it, within 10%
-        // for every guard. The second error is left to the PI loop because whether the seed was
-        // already in force for it depends on the processing latency, and averaging it in as a
-        // fresh estimate halves the seed whenever it was.
+        // The acquisition's fractional offset can be well out, which the PI loop takes many
+        // symbols to remove, and the channel estimate loses magnitude meanwhile because it
+        // interpolates pilots whose phases differ. So the first error, measured with the initial
+        // word in force on both symbols, is loaded whole. The error in turns per symbol is the
+        // offset times 1 + Ng/N, and the seed takes 7/8 of it, within 10% for every guard. The
+        // second error is left to the PI loop because whether the seed was already in force for
+        // it depends on the processing latency, and averaging it in as a fresh estimate halves
+        // the seed whenever it was.
         if (filter_f1_q) begin
-          kp_term_f2_q <= kp_term_f1_q;
-          seeded_q <= 1'b1;
-          seeding_f2_q <= !seeded_q;
+          base_f2_q <= seeded_q ? cfo_q + kp_term_f1_q : cfo_q;
+          seeded_q  <= 1'b1;
           if (!seeded_q) begin
             integrator_q <= seed_term_f1_q;
           end else begin
@@ -449,7 +446,7 @@ module msh_sync_track_loop
           end
         end
         if (filter_f2_q) begin
-          frequency_q <= seeding_f2_q ? cfo_q + integrator_q : cfo_q + integrator_q + kp_term_f2_q;
+          frequency_q <= base_f2_q + integrator_q;
         end
       end
     end

@@ -100,8 +100,7 @@ module msh_sync_track_rate
   // wrapped to anything up to half a turn, so each measurement is limited to 2^-14 (61 ppm). That
   // is above the 50 ppm the loop must pull in, and such a symbol only nudges the loop. A limited
   // measurement still seeds the loop, because the pilot power on a frequency-selective channel
-  // moves the centres of the halves: on the rural channel the first 2K slopes at 50 ppm read up
-  // to 75 ppm.
+  // moves the centres of the halves, and a true offset near the limit can read beyond it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_valid_e2_q <= 1'b0;
