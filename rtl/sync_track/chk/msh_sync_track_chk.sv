@@ -122,6 +122,15 @@ module msh_sync_track_chk
   assert property (@(posedge clk) disable iff (!rst_n) search_done |-> !search_busy)
   else $error("search done while still busy");
 
+  // A result and a stall at the last search boundary: one outcome only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == RX_SEARCH || state_q == RX_VERIFY) ##1 state_q == RX_TRACK
+      |-> !event_search_fail && !event_warm_fail && track_win_enable)
+  else $error("search or verification taken into TRACK with a failure's outputs");
+
+  assert property (@(posedge clk) disable iff (!rst_n) search_stalled |=> state_q != RX_TRACK)
+  else $error("stalled search taken into TRACK");
+
   // Events are single pulses
   assert property (@(posedge clk) disable iff (!rst_n) event_lock_loss |=> !event_lock_loss)
   else $error("lock loss event longer than a pulse");
@@ -239,8 +248,8 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .event_warm_fail     (track_reg_events.warm_fail),
     .restart             (restart_q),
     .search_result_fail  (search_done_q && !search_success),
-    .search_exhausted    (search_exhausted),
-    .search_stalled      (search_stalled),
+    .search_exhausted    (u_state.search_exhausted),
+    .search_stalled      (u_state.search_stalled),
     .loop_lock_loss      (loop_lock_loss),
     .tps_sync_loss       (tps_track_sync_loss)
 );
