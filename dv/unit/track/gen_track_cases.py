@@ -267,6 +267,80 @@ def main():
     s.add("expect_state", STATE["set"])
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
+
+    # LOCK_LOSS_COUNT 8, four measured low symbols (the first tracked walk is not measured), then
+    # the count is lowered to 3: the next low symbol has a run of five and gives the loss.
+    # TRACK_LOCK is high from the search on and falls with the first measured low symbol.
+    case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2, lock_loss=8)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 123456, 0.02)
+    case.pair(20, 9, 40, 17)
+    s.add("expect_state", STATE["track"])
+    s.add("expect_track_lock", 1)
+    s.add("low_symbols", 5, 0)
+    s.add("expect_track_lock", 0)
+    s.add("set_lock_loss_count", 3)
+    s.add("low_symbols", 20, 1)
+    s.add("expect_state", STATE["acquire"])
+    s.add("expect_events", 1, 0, 0, 1)
+
+    # LOCK_LOSS_COUNT 0 turns the loss by pilots off; a TPS sync loss still ends tracking
+    s.add("set_lock_loss_count", 0)
+    s.add("expect_acq_start")
+    case.acq_done(0, 5000, 0.02)
+    case.pair(-9, 30, 80, 4)
+    s.add("expect_state", STATE["track"])
+    s.add("low_symbols", 12, 0)
+    s.add("lock_loss_tps")
+    s.add("expect_events", 2, 0, 0, 2)
+
+    # Carriers all zero after two clean measured symbols, LOCK_LOSS_COUNT 3: every zero symbol is
+    # low (sum and power both zero), TRACK_LOCK falls with the first, the third gives the loss
+    case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2, lock_loss=3)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 123456, 0.0)
+    case.pair(20, 13, 44, 17)
+    s.add("expect_state", STATE["track"])
+    s.add("clean_symbols", 3, 0)
+    s.add("expect_track_lock", 1)
+    s.add("zero_symbols", 12, 3)
+    s.add("expect_state", STATE["acquire"])
+    s.add("expect_events", 1, 0, 0, 1)
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # A search result that meets the eighth boundary of the search: seven boundaries after SEARCH
+    # starts, the pair back to back, then the last boundary. In the clock in which the result is
+    # taken the result wins (TRACK, one TPS start, no failure); in the clock before, in which
+    # the search answers, the stall wins (one failure, a new search, the answer dropped).
+    n = tm.fft_size(0)
+    for early in (0, 1):
+        case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2)
+        s.add("run", 1)
+        s.add("expect_acq_start")
+        case.acq_done(0, 123456, 0.02)
+        channel = tm.two_path_channel(rng, 1705 + 2 * tm.SEARCH_SPAN, n)
+        walk_a = case.search_walk(8, 20, channel)
+        walk_b = case.search_walk(9, 20, channel)
+        ok, found, _, _, _ = tm.offset_search(walk_a, walk_b, cp_2k, 64, 0x28, 41, args.ce_w)
+        assert ok and found == 20, (ok, found)
+        s.add("boundary")
+        s.add("boundaries", 7)
+        case.symbol(40, 17, walk_a)
+        case.symbol(41, 17, walk_b)
+        s.add("race_boundary", early)
+        if early:
+            s.add("expect_state", STATE["search"])
+            s.add("expect_events", 1, 0, 1, 0)
+            case.pair(20, 13, 44, 17)
+            s.add("expect_state", STATE["track"])
+        else:
+            s.add("expect_state", STATE["track"])
+            s.add("expect_events", 1, 0, 0, 0)
+        s.add("run", 0)
+        s.add("expect_state", STATE["idle"])
     s.add("end")
 
     with open(args.out, "w") as handle:

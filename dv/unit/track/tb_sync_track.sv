@@ -161,6 +161,9 @@ module tb_sync_track;
   int event_search_fail = 0;
   int event_lock_loss = 0;
   int measured_count = 0;
+  int tps_start_count = 0;
+  int slope_count = 0;
+  int filter_count = 0;
   logic signed [NCO_FREQ_W-1:0] nco_word_now = '0;
   logic signed [RATE_W-1:0] rate_corr_now = '0;
   int errors = 0;
@@ -184,6 +187,9 @@ module tb_sync_track;
       if (track_reg_events.search_fail) event_search_fail <= event_search_fail + 1;
       if (track_reg_events.lock_loss) event_lock_loss <= event_lock_loss + 1;
       if (dut.loop_measured) measured_count <= measured_count + 1;
+      if (track_tps_start) tps_start_count <= tps_start_count + 1;
+      if (dut.loop_slope_valid) slope_count <= slope_count + 1;
+      if (dut.u_loop.filter_f1_q) filter_count <= filter_count + 1;
       if (track_rsmp_rate_load) rate_corr_now <= track_rsmp_rate_corr;
     end
   end
@@ -857,51 +863,108 @@ module tb_sync_track;
           end
           wait_state(RX_ACQUIRE, 50);
         end
-        // Review probes: a staged lock-loss count written in mid-fade, and a carrier stream of
-        // zeros in tracking
+        "expect_track_lock": begin
+          v = read_int();
+          if (track_reg_status.track_lock != 1'(v)) begin
+            fail($sformatf("TRACK_LOCK %b, want %0d", track_reg_status.track_lock, v));
+          end
+        end
         "set_lock_loss_count": begin
           @(negedge clk);
           cfg.lock_loss_count = 8'(read_int());
         end
-        "low_symbols": begin
+        // Tracked walks with pilots at random angles, or with every carrier zero, or with clean
+        // pilots at rest; the state must leave TRACK after exactly the given number of them (0
+        // for never). Low and zero symbols send no phase step and steer neither loop.
+        "low_symbols", "zero_symbols", "clean_symbols": begin
+          int want;
+          int played;
+          int sent_before;
+          int slopes_before;
+          int filters_before;
           n = read_int();
+          want = read_int();
+          played = 0;
+          sent_before = phase_sent_count;
+          slopes_before = slope_count;
+          filters_before = filter_count;
           for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
             pulse_boundary();
-            tracked_symbol(0.0, 0.0, 0, 1'b1);
+            if (command == "zero_symbols") begin
+              for (int k = 0; k < k_active; k++) begin
+                carrier_re[k] = 0;
+                carrier_im[k] = 0;
+                carrier_flags[k] = cp_flag[k] ? 6'b010000 : 0;
+              end
+              play_symbol(next_count, current_win_pos, 1'b0, k_active, -1);
+              next_count = (next_count + 1) % SYM_MOD;
+              repeat (80) @(negedge clk);
+            end else begin
+              tracked_symbol(0.0, 0.0, 0, command == "low_symbols");
+            end
+            played++;
           end
-          $display("probe: state %0d low count %0d after low symbols", track_all_state,
-                   dut.u_loop.low_count_q);
+          $display("tracking %s: state %0d after %0d, TRACK_LOCK %b, low count %0d", command,
+                   track_all_state, played, track_reg_status.track_lock, dut.u_loop.low_count_q);
+          if (want == 0 ? track_all_state != RX_TRACK : (track_all_state == RX_TRACK
+                                                         || played != want)) begin
+            fail($sformatf(
+                 "%s: state %0d after %0d symbols, want a loss after %0d",
+                 command,
+                 track_all_state,
+                 played,
+                 want
+                 ));
+          end
+          if (command != "clean_symbols" && (phase_sent_count != sent_before
+              || slope_count != slopes_before || filter_count != filters_before)) begin
+            fail($sformatf(
+                 "%s: %0d phase steps, %0d slopes, %0d filter steps from low symbols",
+                 command,
+                 phase_sent_count - sent_before,
+                 slope_count - slopes_before,
+                 filter_count - filters_before
+                 ));
+          end
         end
+        // The last search boundary in the clock in which the state machine takes the result
+        // (early 0: the result wins), or in the clock before it, in which the search answers
+        // (early 1: the stall wins and the answer is dropped)
         "race_boundary": begin
+          int early;
+          int tps_before;
+          early = read_int();
+          tps_before = tps_start_count;
           waited = 0;
-          while (!dut.search_done_q && waited < 50000) begin
+          while (!(early != 0 ? dut.search_done : dut.search_done_q) && waited < 50000) begin
             @(negedge clk);
             waited++;
           end
-          $display("probe: result %0d clocks after the walk, search symbols %0d, success %b",
-                   waited, dut.u_state.search_symbols_q, dut.search_success);
+          if (waited == 50000) fail("no search result");
+          $display("search race: boundary %0d clocks after the walk, search symbols %0d", waited,
+                   dut.u_state.search_symbols_q);
           win_all_boundary = 1'b1;
           @(negedge clk);
           win_all_boundary = 1'b0;
           repeat (20) @(negedge clk);
-          $display("probe: state %0d, search_fail events %0d, search engine state %0d busy %b",
-                   track_all_state, event_search_fail, dut.u_search.state_q, dut.search_busy);
-        end
-        "zero_symbols": begin
-          n = read_int();
-          for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
-            pulse_boundary();
-            for (int k = 0; k < k_active; k++) begin
-              carrier_re[k] = 0;
-              carrier_im[k] = 0;
-              carrier_flags[k] = cp_flag[k] ? 6'b010000 : 0;
-            end
-            play_symbol(next_count, current_win_pos, 1'b0, k_active, -1);
-            next_count = (next_count + 1) % SYM_MOD;
-            repeat (80) @(negedge clk);
+          if (early == 0 && (track_all_state != RX_TRACK || dut.search_busy
+              || tps_start_count != tps_before + 1 || track_seq_search)) begin
+            fail($sformatf(
+                 "race: state %0d, search busy %b, %0d TPS starts, want TRACK, idle, 1",
+                 track_all_state,
+                 dut.search_busy,
+                 tps_start_count - tps_before
+                 ));
           end
-          $display("probe: state %0d track_lock %b low count %0d after zero symbols",
-                   track_all_state, track_reg_status.track_lock, dut.u_loop.low_count_q);
+          if (early != 0 && (track_all_state != RX_SEARCH || !dut.search_busy
+              || tps_start_count != tps_before || !track_seq_search)) begin
+            fail($sformatf(
+                 "race: state %0d, search busy %b, %0d TPS starts, want SEARCH, busy, 0",
+                 track_all_state,
+                 dut.search_busy,
+                 tps_start_count - tps_before
+                 ));
+          end
         end
         default: $fatal(1, "unknown command %s", command);
       endcase

@@ -424,7 +424,9 @@ module tb_sync_track_warm;
   endtask
 
   // Search walk of K + 128 bins at true offset m: raw symbols grow by the offset's phase step
-  // 2 pi m Ng / N per symbol, TPS carriers flip with their differential bit
+  // 2 pi m Ng / N per symbol, TPS carriers flip with their differential bit. The level follows
+  // the carrier width, so the 8-bit store sees the same values at every width; at a fixed level
+  // the store of CE_W 14 keeps 4 or 5 LSB and the ratio test passes or fails with the draw.
   task automatic play_search_walk(input int count, input int offset, input int symbol,
                                   input real step, input bit tps_bit);
     @(negedge clk);
@@ -440,10 +442,10 @@ module tb_sync_track_warm;
       real angle;
       real amplitude;
       k = j - 64 - offset;
-      amplitude = 256.0;
+      amplitude = 256.0 * real'(1 << CE_W) / 4096.0;
       angle = 2.0 * PI * (real'($urandom_range(0, 3)) + 0.5) / 4.0;
       if (k >= 0 && k < K_2K && cp_flag[k]) begin
-        amplitude = 256.0 * 4.0 / 3.0;
+        amplitude = amplitude * 4.0 / 3.0;
         angle = 2.0 * PI * real'(pilot_phase_deg[k]) / 360.0 + step * real'(symbol);
       end else if (k >= 0 && k < K_2K && tps_flag[k]) begin
         angle = 2.0 * PI * real'(pilot_phase_deg[k]) / 360.0 + step * real'(symbol)
@@ -752,10 +754,13 @@ module tb_sync_track_warm;
     end
   endtask
 
-  // Review probe: a verification that passes in the clock of the eighth boundary since the
-  // check passed. Seven boundaries come first, then W+2 and W+3 back to back, and the eighth
-  // boundary is driven in the clock in which the state machine takes the result.
-  task automatic verify_race(input string name, input prediction_t p, input int win_pos);
+  // Verification whose result meets the eighth boundary since the check passed. Seven
+  // boundaries come first, then W+2 and W+3 back to back. With early clear, the eighth boundary
+  // comes in the clock in which the state machine takes the passing result, and the result wins:
+  // TRACK, no warm_fail, no TPS start, the window enable never low. With early set, it comes one
+  // clock before, in the clock the search answers, and the stall wins: a clean fallback.
+  task automatic verify_race(input string name, input prediction_t p, input int win_pos,
+                             input bit early);
     int count;
     int waited;
     int enable_low;
@@ -765,25 +770,32 @@ module tb_sync_track_warm;
     play_walk(count, win_pos, 0, 0.3, 1'b0);
     play_walk((count + 1) % SYM_MOD, win_pos, 0, 0.3 + 2.0 * PI * 0.17, 1'b0);
     waited = 0;
-    while (!dut.search_done_q && waited < 20000) begin
+    while (!(early ? dut.search_done : dut.search_done_q) && waited < 20000) begin
       @(negedge clk);
       waited++;
     end
-    $display("%s: result %0d clocks after W+3, search symbols %0d, pass %b", name, waited,
-             dut.u_state.search_symbols_q, dut.u_state.verify_pass);
+    check(waited < 20000, $sformatf("%s: no verification result", name));
+    $display("%s: result %0d clocks after W+3, search symbols %0d", name, waited,
+             dut.u_state.search_symbols_q);
     win_all_boundary = 1'b1;
     @(negedge clk);
     win_all_boundary = 1'b0;
-    enable_low = 0;
-    repeat (20) begin
-      if (!track_win_enable) enable_low++;
-      @(negedge clk);
+    if (early) begin
+      expect_cold_fallback(name);
+      check(!dut.search_busy, $sformatf("%s: search engine still busy after the fallback", name));
+    end else begin
+      enable_low = 0;
+      repeat (20) begin
+        if (!track_win_enable) enable_low++;
+        @(negedge clk);
+      end
+      $display("%s: state %0d, %0d warm_fail, %0d TPS starts, window enable low %0d clocks", name,
+               track_all_state, warm_fail_count, tps_start_count, enable_low);
+      check(
+          track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
+            && enable_low == 0 && !dut.search_busy && !track_seq_search,
+          $sformatf("%s: verified offset not taken alone at the last boundary", name));
     end
-    $display("%s: state %0d, %0d warm_fail, %0d TPS starts, window enable low %0d clocks", name,
-             track_all_state, warm_fail_count, tps_start_count, enable_low);
-    check(track_all_state == RX_TRACK && warm_fail_count == 0 && tps_start_count == 0
-          && enable_low == 0, $sformatf("%s: verified offset taken with a stall in one clock",
-                                        name));
   endtask
 
   // Store value: rounded half up after the right shift to 8 bits, saturated
@@ -1050,7 +1062,10 @@ module tb_sync_track_warm;
     verify_walks("after_reset", p, 6, 0, 1'b0, 1'b1);
 
     warm_case("verify_race", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 120, 1500, 3, 6, 0, 9, 0.0, p);
-    verify_race("verify_race", p, 6);
+    verify_race("verify_race", p, 6, 1'b0);
+    warm_case("verify_race_early", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 120, 1500, 3, 6, 0, 9, 0.0,
+              p);
+    verify_race("verify_race_early", p, 6, 1'b1);
 
     // TPS seed of cold decodes, with the offset's phase step at 21/32 and 1/4 turn
     seed_case("seed_m21", GUARD_1_32, 21, 1'b1);

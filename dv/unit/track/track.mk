@@ -76,7 +76,7 @@ $(TRACK_BUILD)/warm_$(1)/Vtb_sync_track_warm: $(TRACK_WARM_SOURCES)
 test-track-warm-$(1): $(TRACK_BUILD)/warm_$(1)/Vtb_sync_track_warm
 	@echo "== tb_sync_track_warm, CE_W $(1)"
 	@$$< $(TRACK_RUN_FLAGS) > $(TRACK_BUILD)/warm_$(1).log 2>&1; status=$$$$?; \
-	grep -E "^(convert|check|warm|stale|ambiguous|seed|reset|after)" $(TRACK_BUILD)/warm_$(1).log; \
+	grep -E "^(convert|check|warm|stale|ambiguous|seed|reset|after|verify)" $(TRACK_BUILD)/warm_$(1).log; \
 	if [ $$$$status -eq 0 ] && grep -q "test PASSED" $(TRACK_BUILD)/warm_$(1).log; then true; \
 	else echo "FAIL: see $(TRACK_BUILD)/warm_$(1).log"; tail -5 $(TRACK_BUILD)/warm_$(1).log; false; fi
 endef
