@@ -287,8 +287,8 @@ ADC valid closer than 2 clocks apart             sample dropped, counter, interr
 acquisition timeout                              retry, status, counter, interrupt
 integer search failure                           retry on the next pair of symbols; repeated failure
                                                  restarts acquisition, counter, interrupt
-loss of lock                                     back to acquisition, symbols in flight marked invalid,
-                                                 an output symbol left open closed with a truncated
+loss of lock (``LOCK_LOSS_COUNT`` low symbols in  back to acquisition, symbols in flight marked invalid,
+a row, or the TPS sync loss)                     an output symbol left open closed with a truncated
                                                  beat (``FIFO_TRUNCATE``), status, counter, interrupt
 move request beyond the bound                    clamped to the bound, counter, interrupt
                                                  (``MOVE_CLAMP``, ``IRQ_STATUS`` bit 9)

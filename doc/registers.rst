@@ -182,7 +182,8 @@ staged or acts at once.
      - staged
      - 0x00082344
      - [3:0] CARRIER_KP_SHIFT, [7:4] CARRIER_KI_SHIFT, [11:8] SAMPLING_KP_SHIFT,
-       [15:12] SAMPLING_KI_SHIFT, [23:16] LOCK_LOSS_COUNT
+       [15:12] SAMPLING_KI_SHIFT, [23:16] LOCK_LOSS_COUNT, low symbols in a row that lose the
+       lock (0 turns the loss by pilots off)
    * - 0x070
      - FINE_TIMING
      - staged

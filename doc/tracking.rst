@@ -103,10 +103,25 @@ in 8K), the unit pulses ``track_acq_abort`` and starts again. The same watchdog 
 ACQUIRE when no boundary comes. Both count as ``acq_fail`` events. A failed search retries on the
 next pair of search walks. After ``cfg.search_retries`` retries the next failure restarts
 acquisition. A search that sees ``SEARCH_SYMBOL_LIMIT`` (8) boundaries without a result counts as a
-failure. Every failure is a ``search_fail`` event. In TRACK, ``cfg.lock_loss_count`` consecutive
-measured symbols with a low pilot correlation, or a ``tps_track_sync_loss`` pulse, give a
-``lock_loss`` event and a restart of acquisition. ``cfg.run`` low returns to IDLE from any state
+failure. Every failure is a ``search_fail`` event. In TRACK, a run of ``cfg.lock_loss_count``
+consecutive measured symbols with a low pilot correlation, or a ``tps_track_sync_loss`` pulse, gives
+a ``lock_loss`` event and a restart of acquisition. ``cfg.run`` low returns to IDLE from any state
 and aborts a running acquisition.
+
+The search datapath answers in one clock and the state machine takes the answer in the next. When
+the eighth boundary comes in the clock in which an answer is taken, the answer decides alone: a
+success goes to TRACK (or, in VERIFY, a pass) with no ``search_fail`` or ``warm_fail`` event, no
+restart of the search, no extra ``track_tps_start`` and no change of the window enable, and a
+failed answer counts once. When the eighth boundary comes before the answer is taken, including
+in the clock in which the search answers, the stall decides alone. The search is cleared, the
+answer is dropped, and the stall is handled as a failure (a ``search_fail`` and a new search, or
+the warm path's fallback). Every output of the state machine (events, search start and clear, TPS
+start, window enable) follows the branch that the state takes.
+
+The run of low symbols is compared with ``cfg.lock_loss_count`` as "reached or passed", so a count
+lowered during a fade takes effect at the next low symbol. The run saturates at 255. A count of 0
+turns the loss by pilots off, and then only a TPS sync loss or ``cfg.run`` ends tracking. No event
+and no ``track_tps_start`` pulses in the clock in which ``cfg.run`` falls.
 
 Common phase step to the estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -401,10 +416,13 @@ about ``r 2^ki`` spacings, so ``cfg.carrier_ki_shift`` sets how fast a drift can
 reset value is 4, where a drift of 0.3 spacing over 600 symbols lags by 0.008 spacing; at 10 the
 same drift would lag by half a spacing.
 
-A symbol is low when twice the CORDIC magnitude of the sum is below the sum of ``|Y(l)|^2`` over
-the pilots, that is a normalized correlation below one half. A low symbol's angles mean nothing (a
-deep fade, or a timing step of the channel, which turns distant pilots by many turns), so its
-estimate leaves the loop marked invalid. It counts towards loss of lock but steers neither loop.
+A symbol is low when twice the CORDIC magnitude of the sum is at most the sum of ``|Y(l)|^2`` over
+the pilots, that is a normalized correlation of one half or less. A symbol whose pilots all round
+to zero in the 8+8-bit store (a dead input, or pilots below half a step of the store) has a sum and
+a power of zero, so it is low too. A low symbol's angles mean nothing (a deep fade, or a timing
+step of the channel, which turns distant pilots by many turns), so its measurement is skipped. It
+counts towards loss of lock, but it steers neither loop, sends no phase step or slope to the
+estimator and clears ``track_lock``.
 
 The sampling loop takes the phase slope ``s``, the angle of the positive half minus the angle of the
 negative half. With the pilots spread over the band the halves are about ``N/2`` bins apart, so the
@@ -439,7 +457,8 @@ chains, about half a nanosecond per bit at the slow corner, so digits of 16 bits
 add) missed the clock and digits of 12 bits (28 bits) met it by only 0.3 ns. A product of ``a``
 and ``b`` digits is ready ``a b + 3`` clocks after its start pulse. Rounding and saturation then
 take three more registered stages, and every loop filter step is split so that each stage holds
-one shifter and one add.
+one shifter and one add. For the frequency, the sum of ``f_acq`` and the proportional term is
+formed beside the integrator's step, and the next stage adds it to the integrator.
 
 =============================== ======== =================================================
 step                            clocks   from, to
@@ -460,8 +479,16 @@ latency never delays a load.
 
 Status carries the state, the acquisition result, ``int_offset``, ``pilot_phase``, the NCO word,
 the rate correction, ``search_metric`` (bits 31 to 16 of the best squared magnitude, saturated)
-and ``track_lock`` (TRACK and the last measured symbol not low). ``acq_done`` is also set by a
-passed warm check. The events are
+and ``track_lock`` (TRACK and the last measured symbol not low). The search or verification that
+leads to TRACK stands for the first measurement, so ``track_lock`` rises with TRACK, about two
+symbols before the loops measure, and the first measured low symbol clears it until the next symbol
+that is not low. This early lock is intended. The ratio test has just found the continual pilots of
+two symbols correlated at the offset in force, and ``track_lock`` goes to the status alone (the
+estimator's phase step waits for a measurement, and the power controller takes TRACK). The
+sleep tests time a cold acquisition after a wake to the first ``TRACK_LOCK`` read, and with the
+lock held back to the first measurement ``t2k_warm_stale_offset`` read 9.9 symbols there against
+the limit of 10, and 8.1 with the lock at TRACK (quick runs outside the suite). ``acq_done`` is
+also set by a passed warm check. The events are
 ``acq_done``, ``acq_fail``, ``search_fail``, ``lock_loss`` and ``warm_fail``, and the other status
 fields and events are driven as zero by this unit. The power controller gets ``track_pwr_locked``,
 high in TRACK, and ``track_pwr_rate``, the resampler step in force (``cfg.rate_nominal`` plus
@@ -532,13 +559,27 @@ after a restart that keeps the correction
 The testbench checks every ``track_ce_invalidate`` pulse, and its absence in every other clock,
 against a scoreboard of the pull-in rule, and checks ``track_fft_enable``, ``track_ft_enable``,
 ``track_pwr_locked`` and ``track_pwr_rate`` in every clock. It also checks ``track_ce_phase_valid`` and
-``track_ce_phase_step`` in every clock against the loop's measurements (215 steps sent and 3 low
+``track_ce_phase_step`` in every clock against the loop's measurements (217 steps sent and 22 low
 symbols held back in ``test-track-sync-12``).
+
+The cold-path script also runs the lock and stall corners. A lock-loss count of 8 lowered to 3
+after four measured low symbols gives the loss at the next low symbol, a count of 0 keeps TRACK
+through 12 low symbols, and a stream of zero carriers after two clean symbols with a count of 3
+gives the loss at the third zero symbol. The first case checks that ``track_lock`` is high from
+the search on and low after the first measured low symbol, the last that it is high after the
+clean symbols, and all three that no low or zero symbol sends a phase step or a slope or steps the
+carrier filter. Two
+searches meet the eighth boundary. With the boundary in the clock in which the result is taken,
+the state goes to TRACK with one TPS start and no ``search_fail``, and the search is idle. With
+the boundary one clock earlier, the search counts one failure, waits for a new pair with no TPS
+start, and the next pair goes to TRACK.
 
 The warm path and the seed are checked by ``dv/unit/track/tb_sync_track_warm.sv`` in the same
 target, with every expected value computed in the testbench from the rules above and the
 acquisition's answer modelled from its warm-check contract. Its cases pass at the three carrier
-widths.
+widths. The seed cases' search walks are scaled with the carrier width, so the 8-bit store holds
+the same values at every width. At one fixed level the store of ``CE_W`` 14 kept only 4 or 5 LSB
+of a carrier, and whether the ratio test passed then depended on the random draw.
 
 =================== ==========================================================================
 case                what is checked
@@ -561,6 +602,9 @@ ambiguous           no pilot correlation on W+2 and W+3: the ratio test fails, f
 reset_verify        reset in the middle of the W+2 walk: outputs at rest in reset, a stray
                     carrier in the first clock after it, a cold start without ``warm_fail``;
                     the next warm wake (after_reset) passes
+verify_race         W+2 and W+3 pass in the clock of the eighth boundary: TRACK, no ``warm_fail``,
+                    no TPS start, window enable never low, search idle
+verify_race_early   the same with the boundary in the clock the search answers: fallback
 seed_m21, seed_m-9  cold decode at offsets 21 (GI 1/32, step 21/32 turn) and -9 (GI 1/8): the
                     TPS start before the first seed carrier, 17 carriers in list order at least
                     two clocks apart, index, bin, PRBS bit, last flag, value within 1.5 LSB, and
