@@ -318,8 +318,8 @@ ADC valid closer than 2 clocks apart             sample dropped, counter, interr
 acquisition timeout                              retry, status, counter, interrupt
 integer search failure                           retry on the next pair of symbols; repeated failure
                                                  restarts acquisition, counter, interrupt
-loss of lock                                     back to acquisition, symbols in flight marked invalid,
-                                                 an output symbol left open closed with a truncated
+loss of lock (``LOCK_LOSS_COUNT`` low symbols in  back to acquisition, symbols in flight marked invalid,
+a row, or the TPS sync loss)                     an output symbol left open closed with a truncated
                                                  beat (``FIFO_TRUNCATE``), status, counter, interrupt.
                                                  ``TPS_LOCK`` and the frame tags drop at once
 false TPS sync word                              lock refused, or dropped at the first codeword at
