@@ -99,7 +99,8 @@ leaves, so fine timing requests moves only while the loops track.
 
 An acquisition failure (``acq_track_fail``) restarts acquisition at once. If acquisition answers
 neither done nor fail within ``2^WATCHDOG_LOG2`` clocks (parameter, default 22, about 71 symbols
-in 8K), the unit pulses ``track_acq_abort`` and starts again. The same watchdog returns SET to
+in 8K), the unit pulses ``track_acq_abort`` and starts again. An answer in the clock in which the
+watchdog expires is taken, in acquisition as in the warm check. The same watchdog returns SET to
 ACQUIRE when no boundary comes. Both count as ``acq_fail`` events. A failed search retries on the
 next pair of search walks. After ``cfg.search_retries`` retries the next failure restarts
 acquisition. A search that sees ``SEARCH_SYMBOL_LIMIT`` (8) boundaries without a result counts as a
@@ -605,6 +606,8 @@ reset_verify        reset in the middle of the W+2 walk: outputs at rest in rese
 verify_race         W+2 and W+3 pass in the clock of the eighth boundary: TRACK, no ``warm_fail``,
                     no TPS start, window enable never low, search idle
 verify_race_early   the same with the boundary in the clock the search answers: fallback
+warm_at_watchdog    the check passes in the clock in which its watchdog expires: no
+                    ``warm_fail``, verification and TRACK
 seed_m21, seed_m-9  cold decode at offsets 21 (GI 1/32, step 21/32 turn) and -9 (GI 1/8): the
                     TPS start before the first seed carrier, 17 carriers in list order at least
                     two clocks apart, index, bin, PRBS bit, last flag, value within 1.5 LSB, and

@@ -72,8 +72,9 @@ module msh_sync_track_state
   // offset again
   assign warm_accept = (state_q == RX_WARM_CHECK) && warm_answer;
   assign verify_pass = search_success && (search_offset == verify_offset);
+  // An answer in the clock the watchdog expires is taken, as in acquisition
   assign warm_fail = run && (((state_q == RX_WARM_CHECK) && !warm_answer
-      && (acq_track_fail || watchdog_expired))
+      && (acq_track_fail || (watchdog_expired && !acq_track_done)))
       || ((state_q == RX_VERIFY) && ((search_done_q && !verify_pass) || search_stalled)));
 
   // Receiver state

@@ -504,8 +504,12 @@ module tb_sync_track_warm;
     end
   endtask
 
-  task automatic answer_done(input msh_acq_result_t result);
-    repeat (200) @(negedge clk);
+  task automatic answer_done(input msh_acq_result_t result, input bit at_expiry);
+    if (at_expiry) begin
+      while (!dut.u_state.watchdog_expired) @(negedge clk);
+    end else begin
+      repeat (200) @(negedge clk);
+    end
     acq_track_result = result;
     acq_track_done = 1'b1;
     done_cycle = cycle - t0;
@@ -553,7 +557,8 @@ module tb_sync_track_warm;
   endfunction
 
   // One warm wake: restore, prediction, gate and window of W+2, and the check's answer (0 a pass
-  // with the peak that many samples after the predicted symbol end, 1 a failure, 2 none)
+  // with the peak that many samples after the predicted symbol end, 1 a failure, 2 none, 3 a pass
+  // given in the clock in which the watchdog expires)
   task automatic warm_case(input string name, input msh_mode_e mode, input msh_guard_e guard,
                            input msh_bandwidth_e bandwidth, input msh_ft_profile_t profile,
                            input int sym_count, input int samples_to_boundary, input int offset,
@@ -674,7 +679,7 @@ module tb_sync_track_warm;
 
     // answer per the acquisition's contract
     case (answer)
-      0: begin
+      0, 3: begin
         result = '0;
         result.mode = mode;
         result.guard = guard;
@@ -683,7 +688,9 @@ module tb_sync_track_warm;
         result.quality = 16'h4000;
         nco_load_count = 0;
         win_load_count = 0;
-        answer_done(result);
+        answer_done(result, answer == 3);
+        check(warm_fail_count == 0, $sformatf("%s: %0d warm_fail events, want none", name,
+                                              warm_fail_count));
         expected_word = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
         check(
             win_load_count == 0 && track_win_enable && track_all_state == RX_VERIFY
@@ -832,7 +839,7 @@ module tb_sync_track_warm;
     result.mode = MODE_2K;
     result.guard = guard;
     result.symbol_start = SAMPLE_CNT_W'(5000);
-    answer_done(result);
+    answer_done(result, 1'b0);
     pulse_boundary();
     // one offset step per symbol, m Ng / N turns
     ng_turns = 1 << int'(guard);
@@ -1066,6 +1073,11 @@ module tb_sync_track_warm;
     warm_case("verify_race_early", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 120, 1500, 3, 6, 0, 9, 0.0,
               p);
     verify_race("verify_race_early", p, 6, 1'b1);
+
+    // a passing answer in the clock in which the check's watchdog expires
+    warm_case("warm_at_watchdog", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 95, 1500, 3, 6, 3, 9, 0.0,
+              p);
+    verify_walks("warm_at_watchdog", p, 6, 0, 1'b0, 1'b1);
 
     // TPS seed of cold decodes, with the offset's phase step at 21/32 and 1/4 turn
     seed_case("seed_m21", GUARD_1_32, 21, 1'b1);
