@@ -81,6 +81,7 @@ module msh_power_ctrl
   logic                            discard_event_q;
   logic                            wake_event_q;
   msh_keeper_t                     keeper_out_q;
+  msh_retain_t                     retain_out_q;
 
   logic             [ TIMER_W-1:0] timer_q;
   logic             [ TIMER_W-1:0] timer_d;
@@ -114,7 +115,7 @@ module msh_power_ctrl
   assign in_entry = (state_q != PWR_AWAKE) && (state_q != PWR_ASLEEP);
   assign entry_start = (state_q == PWR_AWAKE) && reg_pwr_sleep && !reg_pwr_wake;
 
-  // The window runs from the set state on; before that no boundary will come
+  // Window running, from RX_SET on
   assign window_running = (track_all_state != RX_IDLE) && (track_all_state != RX_ACQUIRE) &&
       (track_all_state != RX_SLEEP);
 
@@ -126,14 +127,17 @@ module msh_power_ctrl
       !acq_allow_q;
   assign window_stopped = stop_by_boundary || stop_by_state;
 
-  // Wake sources; a wake that comes after the window stopped waits for the entry to finish
+  // Wake sources
   assign wake_due = (state_q != PWR_AWAKE) && (timer_q == '0);
   assign wake_request = (state_q != PWR_AWAKE) && reg_pwr_wake;
+
+  // A wake after the window stopped cannot cancel. It waits for the entry to finish instead.
   assign may_cancel = ((state_q == PWR_COUNT) || (state_q == PWR_STOP)) && !window_stopped;
   assign cancel = may_cancel && (wake_due || wake_request);
   assign wake_now = (state_q == PWR_ASLEEP) && (wake_pending_q || wake_due || wake_request);
 
   assign all_idle = !acq_busy && !fft_busy && !ce_busy && !eq_busy && !ft_busy;
+  // The gate also waits for the last discard event, because the event flop holds while asleep
   assign gate_now = (state_q == PWR_IDLE_WAIT) && all_idle && (discard_left_q == '0);
   assign retain_valid = retain_in.valid && track_pwr_locked && keeper_valid_q;
   assign retain_capture = gate_now;
@@ -269,7 +273,7 @@ module msh_power_ctrl
     end
   end
 
-  // Group enables; acquisition is held off once it is idle and the window is past use
+  // Group enables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       groups_on_q <= 1'b1;
@@ -281,6 +285,7 @@ module msh_power_ctrl
         groups_on_q <= 1'b1;
       end
 
+      // Acquisition is held off once it is idle and the window no longer needs it
       if (wake_now || cancel) begin
         acq_allow_q <= 1'b1;
       end else if (in_entry && !acq_busy &&
@@ -290,8 +295,8 @@ module msh_power_ctrl
     end
   end
 
-  // Core reset hold, from the first gated clock to the wake pulses; a flop of its own because it
-  // feeds a reset synchronizer
+  // Core reset hold, from the first gated clock to the wake pulses. It has a flop of its own
+  // because it feeds a reset synchronizer.
   assign core_hold_enable = gate_now || (core_hold_q && (state_q == PWR_AWAKE));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,13 +316,14 @@ module msh_power_ctrl
       wake_event_q <= 1'b0;
       keeper_out_q <= '0;
     end else if (sequencer_enable) begin
-      // With WARM_START clear only the gain is restored, and the wake acquires from scratch
-      restore_q    <= wake_now && retain_out.valid;
-      warm_start_q <= wake_now && retain_out.valid && cfg.warm_start;
-      cold_start_q <= wake_now && !(retain_out.valid && cfg.warm_start);
+      // With WARM_START clear the restore still pulses, so the gain and the conditioning loops
+      // are restored, and the core acquires from scratch
+      restore_q    <= wake_now && retain_out_q.valid;
+      warm_start_q <= wake_now && retain_out_q.valid && cfg.warm_start;
+      cold_start_q <= wake_now && !(retain_out_q.valid && cfg.warm_start);
       wake_event_q <= wake_now || cancel;
       if (wake_now) begin
-        keeper_out_q <= retain_out.valid ? keeper_position : '0;
+        keeper_out_q <= retain_out_q.valid ? keeper_position : '0;
       end
     end
   end
@@ -325,18 +331,20 @@ module msh_power_ctrl
   // Retention registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retain_out <= '0;
+      retain_out_q <= '0;
     end else if (retain_capture) begin
-      retain_out       <= retain_in;
-      retain_out.valid <= retain_valid;
+      retain_out_q       <= retain_in;
+      retain_out_q.valid <= retain_valid;
     end
   end
 
-  // Wake timer: zero wake_time - 1 clocks after the request, so the wake lands on wake_time
+  // Wake timer
   always_comb begin
     timer_d = timer_q;
     timer_enable = 1'b0;
     if (entry_start) begin
+      // Loaded with wake_time - 2, so it reaches zero in q + wake_time - 1 and the wake lands
+      // on q + wake_time. Values below 3 all reach zero in q + 1.
       timer_enable = 1'b1;
       timer_d = (cfg.wake_time[TIMER_W-1:0] > TIMER_W'(2)) ?
           cfg.wake_time[TIMER_W-1:0] - TIMER_W'(2) : '0;
@@ -357,11 +365,13 @@ module msh_power_ctrl
     end
   end
 
-  // Tuner: off while asleep until the lead time before the wake
+  // Tuner enable
   assign tuner_before_lead = (timer_q > TIMER_W'(cfg.tuner_lead));
 
   always_comb begin
     tuner_d = tuner_q;
+    // Off from the gate until the lead time before the wake. A lead that already covers the
+    // time left at the gate, or a pending wake, keeps the tuner on through the sleep.
     if (gate_now) begin
       tuner_d = !tuner_before_lead || wake_pending_q || wake_request;
     end else if (wake_now || ((state_q == PWR_ASLEEP) && !tuner_before_lead)) begin
@@ -399,6 +409,7 @@ module msh_power_ctrl
   assign pwr_win_stop = win_stop_q;
   assign pwr_ce_invalidate = invalidate_q;
   assign pwr_eq_flush = flush_q;
+  assign retain_out = retain_out_q;
   assign pwr_restore = restore_q;
   assign pwr_keeper = keeper_out_q;
   assign pwr_track_warm_start = warm_start_q;

@@ -17,7 +17,8 @@ module msh_power_keeper
     output msh_keeper_t                 keeper_position
 );
 
-  // Accumulator in clocks with RATE_FRAC_W fraction bits; 4*rate needs two more integer bits
+  // Accumulator in clocks with RATE_FRAC_W fraction bits. It carries two integer bits more than
+  // the rate, because it must hold 4*rate.
   localparam int ACC_W = RATE_W + 3;
   localparam logic [ACC_W-1:0] ONE_CLOCK = ACC_W'(1) << RATE_FRAC_W;
 

@@ -16,6 +16,6 @@ package msh_power_pkg;
 
   // Boundaries after the request that complete the symbols in flight
   localparam int EXTRA_SYMBOLS = 3;
-  localparam int EXTRA_W = 2;
+  localparam int EXTRA_W = $clog2(EXTRA_SYMBOLS + 1);
 
 endpackage
