@@ -60,7 +60,41 @@ module msh_power_ctrl_formal
       .DRAIN_W      (DRAIN_W),
       .SETTLE_CLOCKS(SETTLE_CLOCKS)
   ) u_dut (
-      .*
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .reg_pwr_sleep        (reg_pwr_sleep),
+      .reg_pwr_wake         (reg_pwr_wake),
+      .win_all_boundary     (win_all_boundary),
+      .win_all_tag          (win_all_tag),
+      .track_all_state      (track_all_state),
+      .track_pwr_locked     (track_pwr_locked),
+      .track_pwr_rate       (track_pwr_rate),
+      .acq_busy             (acq_busy),
+      .fft_busy             (fft_busy),
+      .ce_busy              (ce_busy),
+      .eq_busy              (eq_busy),
+      .ft_busy              (ft_busy),
+      .retain_in            (retain_in),
+      .pwr_win_stop         (pwr_win_stop),
+      .pwr_ce_invalidate    (pwr_ce_invalidate),
+      .pwr_eq_flush         (pwr_eq_flush),
+      .retain_out           (retain_out),
+      .pwr_restore          (pwr_restore),
+      .pwr_keeper           (pwr_keeper),
+      .pwr_track_warm_start (pwr_track_warm_start),
+      .pwr_track_cold_start (pwr_track_cold_start),
+      .pwr_front_enable     (pwr_front_enable),
+      .pwr_acq_enable_allow (pwr_acq_enable_allow),
+      .pwr_fft_enable       (pwr_fft_enable),
+      .pwr_carrier_enable   (pwr_carrier_enable),
+      .pwr_ft_enable        (pwr_ft_enable),
+      .pwr_core_hold        (pwr_core_hold),
+      .tuner_enable         (tuner_enable),
+      .pwr_reg_asleep       (pwr_reg_asleep),
+      .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
+      .pwr_reg_drain_timeout(pwr_reg_drain_timeout),
+      .pwr_reg_wake         (pwr_reg_wake)
   );
 
   // Reset in the first clock
