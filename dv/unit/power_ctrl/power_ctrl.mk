@@ -17,7 +17,7 @@ POWER_CTRL_SOURCES := $(wildcard $(addprefix $(POWER_CTRL_ROOT)/,rtl/common/*.sv
   rtl/power_ctrl/*.sv rtl/power_ctrl/chk/*.sv) $(POWER_CTRL_DIR)/*.sv)
 
 POWER_CTRL_TESTS := burst drain_slow drain_timeout cancel wake_after_stop wake_time keeper cold \
-  reset warm_off lock_lost random
+  reset warm_off lock_lost short_wake tuner_lead random
 
 POWER_CTRL_RESULTS := $(foreach t,$(POWER_CTRL_TESTS),$(POWER_CTRL_BUILD)/$(t)/result.txt)
 

@@ -294,7 +294,6 @@ module tb_msh_power_ctrl;
   longint      gate_cycle = -1;
   int          sink_at_gate = -1;
   msh_retain_t retain_at_gate;
-  msh_retain_t retain_last;
   msh_retain_t retain_at_restore;
   msh_keeper_t keeper_at_restore;
   logic        tuner_prev = 1'b1;
@@ -303,6 +302,28 @@ module tb_msh_power_ctrl;
   logic        hold_prev = 1'b0;
   longint      hold_rise_cycle = -1;
   longint      hold_fall_cycle = -1;
+  longint      wake_event_cycle = -1;
+  longint      stop_rise_cycle = -1;
+  longint      stop_fall_cycle = -1;
+  logic        stop_prev = 1'b0;
+  logic        asleep_prev = 1'b0;
+
+  // Gate expected from the entry rule, independent of the design's state. The drain ends in the
+  // clock after the first clock from the invalidate i on with eq_busy low. The gate g is then the
+  // first clock, from that one and no earlier than the last discard event (i + n for n symbols
+  // completed after the request, at least i + 1), in which every busy flag is low.
+  typedef enum int {
+    GATE_NONE,
+    GATE_DRAIN,
+    GATE_IDLE
+  } gate_phase_e;
+
+  gate_phase_e gate_phase = GATE_NONE;
+  longint      entry_boundaries = 0;
+  longint      expected_discards = 0;
+  longint      discards_seen = 0;
+  longint      gate_earliest = -1;
+  longint      expected_gate = -1;
 
   task automatic log_clear();
     discard_count = 0;
@@ -323,13 +344,20 @@ module tb_msh_power_ctrl;
     gate_cycle = -1;
     boundaries_after_request = 0;
     sink_at_gate = -1;
+    wake_event_cycle = -1;
+    stop_rise_cycle = -1;
+    stop_fall_cycle = -1;
+    expected_gate = -1;
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (pwr_reg_sleep_discard) discard_count++;
       if (pwr_reg_drain_timeout) drain_events++;
-      if (pwr_reg_wake) wake_events++;
+      if (pwr_reg_wake) begin
+        wake_events++;
+        wake_event_cycle = cyc;
+      end
       if (pwr_ce_invalidate) begin
         invalidate_count++;
         invalidate_cycle = cyc;
@@ -360,13 +388,60 @@ module tb_msh_power_ctrl;
           errors++;
         end
       end
-      // The gate g is the clock before the first asleep clock, and retain_out takes retain_in
-      // as it was in g
-      if (pwr_reg_asleep && asleep_cycle == cyc) retain_at_gate = retain_last;
-      retain_last  = retain_in;
+      if (pwr_win_stop && !stop_prev) stop_rise_cycle = cyc;
+      if (!pwr_win_stop && stop_prev) stop_fall_cycle = cyc;
+
+      // Symbols completed after the request, each one discard event from i + 1 on
+      if (reg_pwr_sleep) begin
+        entry_boundaries = 0;
+      end else if (win_all_boundary) begin
+        entry_boundaries++;
+      end
+      if (pwr_ce_invalidate) begin
+        expected_discards = entry_boundaries;
+        discards_seen = 0;
+        gate_phase = GATE_DRAIN;
+      end
+      if (pwr_reg_sleep_discard) begin
+        discards_seen++;
+        check(
+            invalidate_cycle >= 0 && discards_seen <= expected_discards &&
+                cyc == invalidate_cycle + discards_seen,
+            $sformatf(
+            "discard event %0d at i + %0d, want one in each clock from i + 1 to i + %0d",
+            discards_seen,
+            cyc - invalidate_cycle,
+            expected_discards
+            ));
+      end
+
+      // Expected gate, and retain_in as it is in that clock
+      if (gate_phase == GATE_DRAIN && !eq_busy) begin
+        gate_earliest = invalidate_cycle + ((expected_discards > 1) ? expected_discards : 1);
+        if (gate_earliest < cyc + 1) gate_earliest = cyc + 1;
+        gate_phase = GATE_IDLE;
+      end else if (gate_phase == GATE_IDLE && cyc >= gate_earliest && !acq_busy && !fft_busy &&
+                   !ce_busy && !eq_busy && !ft_busy) begin
+        expected_gate = cyc;
+        retain_at_gate = retain_in;
+        gate_phase = GATE_NONE;
+      end
+      if (pwr_reg_asleep && !asleep_prev) begin
+        check(expected_gate >= 0 && cyc == expected_gate + 1, $sformatf(
+              "asleep from i + %0d, the rule gives the gate at i + %0d",
+              cyc - invalidate_cycle,
+              expected_gate - invalidate_cycle
+              ));
+      end
+
+      asleep_prev  = pwr_reg_asleep;
+      stop_prev    = pwr_win_stop;
       tuner_prev   = tuner_enable;
       carrier_prev = pwr_carrier_enable;
     end else begin
+      gate_phase   = GATE_NONE;
+      asleep_prev  = 1'b0;
+      stop_prev    = 1'b0;
       tuner_prev   = 1'b1;
       carrier_prev = 1'b1;
     end
@@ -751,7 +826,7 @@ module tb_msh_power_ctrl;
     wake_cycle = cyc;
     wait_until_awake(5000);
     check(invalidate_count == 1 && discard_count == 3, "entry finished after a late wake");
-    check(asleep_cycle >= 0 && restore_cycle == asleep_cycle + 1,
+    check(expected_gate >= 0 && restore_cycle == expected_gate + 2,
           "warm path did not start in the clock after the entry finished");
     check(warm_cycle == restore_cycle, "warm start with the restore");
     check_retained(1'b1, "late wake");
@@ -778,7 +853,7 @@ module tb_msh_power_ctrl;
     wait_cycles(sym_clocks * 4 + 5);
     pulse_sleep();
     wait_asleep(20 * sym_clocks);
-    check(tuner_fall_cycle == asleep_cycle, "tuner drops with the sleep");
+    check(tuner_fall_cycle == expected_gate + 1, "tuner drops with the sleep");
     wait_until_awake(int'(wake_time) + 10);
     check(tuner_rise_cycle == request_cycle + wake_time - lead, $sformatf(
           "tuner rose %0d clocks before the wake, want %0d",
@@ -904,6 +979,112 @@ module tb_msh_power_ctrl;
     check(warm_cycle == request_cycle + 20000 && restore_cycle == warm_cycle && cold_cycle < 0,
           "warm start with WARM_START set in the wake clock");
     check_retained(1'b1, "second entry");
+  endtask
+
+  // WAKE_TIME 0 to 3: the wake time is reached in q + max(WAKE_TIME - 1, 1), so a locked entry is
+  // cancelled there and the WAKE event follows in the next clock
+  task automatic test_short_wake();
+    longint due;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    cfg.tuner_lead = 24'd64000;
+    cfg.drain_timeout = 24'd3000;
+    wait_cycles(sym_clocks * 5 + 29);
+    for (longint wake_time = 0; wake_time <= 3; wake_time++) begin
+      cfg.wake_time = 32'(wake_time);
+      log_clear();
+      pulse_sleep();
+      due = request_cycle + ((wake_time > 2) ? wake_time - 1 : 1);
+      wait_cycles(8);
+      check(wake_events == 1 && wake_event_cycle == due + 1, $sformatf(
+            "WAKE_TIME %0d: %0d wake events, the last at q + %0d, want one at q + %0d",
+            wake_time,
+            wake_events,
+            wake_event_cycle - request_cycle,
+            due + 1 - request_cycle
+            ));
+      check(stop_rise_cycle < 0 && invalidate_count == 0 && asleep_cycle < 0 && !win_stopped,
+            $sformatf("WAKE_TIME %0d: entry not cancelled", wake_time));
+      check(tuner_fall_cycle < 0 && pwr_acq_enable_allow && pwr_fft_enable, $sformatf(
+            "WAKE_TIME %0d: enables not kept through the cancel", wake_time));
+      wait_cycles(sym_clocks + 17);
+    end
+
+    // Before lock the stop rises in q + 1 and the cancel in the same clock drops it again
+    start_run(1'b0);
+    cfg.wake_time = 32'd0;
+    wait_cycles(40);
+    pulse_sleep();
+    wait_cycles(8);
+    check(stop_rise_cycle == request_cycle + 1 && stop_fall_cycle == request_cycle + 2,
+          "stop before lock not raised in q + 1 and dropped in q + 2");
+    check(
+        wake_events == 1 && wake_event_cycle == request_cycle + 2 && invalidate_count == 0 &&
+            asleep_cycle < 0,
+        "entry before lock not cancelled with WAKE_TIME 0");
+    check(pwr_acq_enable_allow, "acquisition not allowed after the cancel");
+  endtask
+
+  // Tuner lead against the time left at the gate g. The tuner rises in q + WAKE_TIME - TUNER_LEAD,
+  // and when that clock is g + 1 or earlier it stays on through the sleep.
+  task automatic tuner_case(input longint wake_time, input longint lead, input longint gate_offset);
+    longint rise;
+    start_run(1'b1);
+    retain_in = random_retain(MODE_2K, GUARD_1_32);
+    track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
+    cfg.wake_time = 32'(wake_time);
+    cfg.tuner_lead = 24'(lead);
+    cfg.drain_timeout = 24'd5000;
+    wait_cycles(sym_clocks * 4 + 5);
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    wait_until_awake(int'(wake_time) + 10);
+    if (gate_offset >= 0) begin
+      check(expected_gate - request_cycle == gate_offset, $sformatf(
+            "gate at q + %0d, the case was set up for q + %0d",
+            expected_gate - request_cycle,
+            gate_offset
+            ));
+    end
+    check(restore_cycle == request_cycle + wake_time, "restore at the wake time");
+    rise = request_cycle + wake_time - lead;
+    if (rise <= expected_gate + 1) begin
+      check(tuner_fall_cycle < 0 && tuner_enable, $sformatf(
+            "lead %0d, %0d clocks left at the gate: tuner not kept on",
+            lead,
+            request_cycle + wake_time - expected_gate
+            ));
+    end else begin
+      check(tuner_fall_cycle == expected_gate + 1 && tuner_rise_cycle == rise, $sformatf(
+            "lead %0d: tuner off at g + %0d and on at q + %0d, want g + 1 and q + %0d",
+            lead,
+            tuner_fall_cycle - expected_gate,
+            tuner_rise_cycle - request_cycle,
+            rise - request_cycle
+            ));
+    end
+    if (tuner_fall_cycle < 0) begin
+      $display("tuner: wake time %0d, lead %0d, gate at q + %0d, tuner on throughout", wake_time,
+               lead, expected_gate - request_cycle);
+    end else begin
+      $display("tuner: wake time %0d, lead %0d, gate at q + %0d, tuner off q + %0d to q + %0d",
+               wake_time, lead, expected_gate - request_cycle, tuner_fall_cycle - request_cycle,
+               tuner_rise_cycle - request_cycle - 1);
+    end
+  endtask
+
+  task automatic test_tuner_lead();
+    longint gate_offset;
+    // A lead shorter than the sleep locates the gate for the cases at its edge
+    tuner_case(20000, 1000, -1);
+    gate_offset = expected_gate - request_cycle;
+    check(tuner_fall_cycle == expected_gate + 1, "tuner not off from the first gated clock");
+    tuner_case(20000, 20000 - gate_offset - 2, gate_offset);
+    tuner_case(20000, 20000 - gate_offset - 1, gate_offset);
+    tuner_case(20000, 20000, gate_offset);
+    tuner_case(20000, 64000, gate_offset);
+    tuner_case(20000, 0, gate_offset);
   endtask
 
   // Reset in the middle of an entry, then a request in the first clock after reset
@@ -1056,8 +1237,8 @@ module tb_msh_power_ctrl;
         check(wake_events == 1, "cancel gives one wake event");
       end else begin
         warm_wakes++;
-        if (wake_clock < asleep_cycle) late_wakes++;
-        expected_restore = ((wake_clock > asleep_cycle) ? wake_clock : asleep_cycle) + 1;
+        if (wake_clock <= expected_gate) late_wakes++;
+        expected_restore = ((wake_clock > expected_gate) ? wake_clock : expected_gate + 1) + 1;
         check(restore_cycle == expected_restore, $sformatf(
               "cycle %0d: restore at %0d, want %0d", cycle, restore_cycle, expected_restore));
         check(warm_cycle == restore_cycle && cold_cycle < 0 && wake_events == 1,
@@ -1108,6 +1289,8 @@ module tb_msh_power_ctrl;
       "reset": test_reset();
       "warm_off": test_warm_off();
       "lock_lost": test_lock_lost();
+      "short_wake": test_short_wake();
+      "tuner_lead": test_tuner_lead();
       "random": test_random();
       default: begin
         $display("ERROR unknown test %s", test_name);
