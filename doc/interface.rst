@@ -69,7 +69,10 @@ is stopped. While it runs with ``AGC_ENABLE`` set, the AGC loop changes the word
 288 accepted ADC samples (a measurement block of 256 samples after 32 settling samples), so that a
 30 dB step settles within the first 2K symbol. The loop assumes a tuner whose gain rises by about
 1/16 dB per step. ``tuner_enable`` is high whenever the receiver is awake, drops when the block is
-asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time.
+asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time. When that rise
+would fall in the first asleep clock or earlier, ``tuner_enable`` stays high through the whole
+sleep, as it does for a short sleep with the reset lead of 64,000 clocks (Power controller
+chapter, Wake).
 
 While asleep (``STATUS.ASLEEP``, ``RX_STATE`` SLEEP) the receiver's core is held in reset with its
 clocks gated, ``m_axis_tvalid`` is low and every symbol that had begun on the stream before the
@@ -193,11 +196,18 @@ in clock ``q``, or the clock after a wake request). Times after the wake are cou
 the retained mode and guard at the nominal sample rate.
 
 A wake is warm when the entry was locked (RX_TRACK at the request and through the three symbols
-that follow it) and ``SLEEP.WARM_START`` is set at the wake. Every other wake is cold: the
-receiver acquires from the first samples after the wake, as after a soft reset, with the tuner
-gain restored if the entry was locked. A sleep request before acquisition completes therefore
-always gives a cold wake. Note that ``SLEEP`` is one register, so software that writes
-``SLEEP_REQUEST`` or ``WAKE_REQUEST`` writes ``WARM_START`` in the same word.
+that follow it) and ``SLEEP.WARM_START`` is set at the wake. Every other wake is cold, and the
+receiver acquires from the first samples after the wake. A cold wake after a locked entry (with
+``WARM_START`` clear) still restores the tuner gain and the input conditioning's DC and I/Q loop
+state, so acquisition starts with the AGC, DC removal and I/Q correction where they were before the
+sleep. A cold wake after an entry that was not locked restores nothing and starts as after a soft
+reset. A sleep request before acquisition completes therefore always gives a cold wake. Note that
+``SLEEP`` is one register, so software that writes ``SLEEP_REQUEST`` or ``WAKE_REQUEST`` writes
+``WARM_START`` in the same word.
+
+``WAKE_TIME`` is taken with the request, so it is written first. It resets to 0, and every value
+below 3 reaches the wake time in the clock after the request, so a request made without writing
+``WAKE_TIME`` is cancelled at once (see Cancel and late wake below) and raises one ``WAKE`` event.
 
 Warm wake
 ~~~~~~~~~

@@ -30,14 +30,23 @@ controller is awake. The entry runs these steps.
    ``SETTLE_CLOCKS + 1`` clocks (65) so that the carriers of the delayed symbol leave the channel
    estimator.
 3. Invalidate. ``pwr_ce_invalidate`` pulses for one clock (clock ``i``). The ring and pilot store
-   hold only symbols later than the request, and each symbol completed after ``q`` is counted as
-   discarded, so ``pwr_reg_sleep_discard`` pulses once per symbol (three times in a locked entry)
-   in clocks ``i+1`` onwards.
-4. Drain. The controller waits for ``eq_busy`` low, at most ``cfg.drain_timeout`` clocks (see
-   the drain timeout below).
-5. Gate. In the first clock ``g`` in which ``acq_busy``, ``fft_busy``, ``ce_busy``, ``eq_busy`` and
-   ``ft_busy`` are all low, ``retain_out`` takes ``retain_in``. From ``g+1`` every group enable is
-   low and ``pwr_reg_asleep`` is high.
+   hold only symbols later than the request, and each symbol completed after ``q`` (each
+   ``win_all_boundary`` pulse after ``q``) is counted as discarded. For ``n`` such symbols
+   ``pwr_reg_sleep_discard`` pulses in every clock from ``i+1`` to ``i+n``, so three times in a
+   locked entry.
+4. Drain. From ``i`` on the controller waits for ``eq_busy`` low, at most ``cfg.drain_timeout``
+   clocks (see the drain timeout below). The drain is over in clock ``d``, the clock after the
+   first clock from ``i`` on in which ``eq_busy`` is low, so ``d`` is ``i+1`` at the earliest.
+5. Gate. The gate clock ``g`` is the first clock from ``d`` on, and no earlier than the last
+   discard pulse (``i+n``), in which ``acq_busy``, ``fft_busy``, ``ce_busy``, ``eq_busy`` and
+   ``ft_busy`` are all low. In ``g`` ``retain_out`` takes ``retain_in``. From ``g+1`` every group
+   enable is low and ``pwr_reg_asleep`` is high.
+
+The gate waits for the last discard pulse because the event flop holds while asleep, and an event
+still to come would be lost. So a locked entry is never gated before ``i+3``. For example, when
+the output FIFO is already empty at the invalidate and the channel estimator lowers ``ce_busy`` in
+``i+1``, every unit is idle from ``i+1`` but the gate is ``i+3``. Seen from the gate, ``ce_busy``
+is last high in ``g-3``, the invalidate clock.
 
 The acquisition enable ``pwr_acq_enable_allow`` drops earlier, in the clock after the first clock
 with ``acq_busy`` low once the window has stopped (or at once, for an entry that is not locked).
@@ -70,6 +79,12 @@ synchronizer, and it is high from ``g+1`` to the clock of the wake pulses, one c
 ``q + wake_time - cfg.tuner_lead``, or with the wake if that comes first. For example, with
 ``wake_time`` 31,234 and ``tuner_lead`` 4,321 the tuner is enabled 26,913 clocks after the request
 and the units are restored at 31,234.
+
+When ``q + wake_time - cfg.tuner_lead`` is ``g+1`` or earlier, which means a lead of at least
+``q + wake_time - g - 1`` clocks, ``tuner_enable`` never drops and stays high through the sleep.
+When it is ``g+2``, the tuner is off in ``g+1`` only. The reset value of ``TUNER_LEAD``, 64,000
+clocks, keeps the tuner on through every sleep that ends within 64,001 clocks of its gate, so
+software that wants the tuner off in a short sleep writes a shorter lead.
 
 Symbol keeper
 -------------
@@ -116,10 +131,16 @@ Special cases
 -------------
 
 Cancel
-  A wake request, or the wake time (reached in clock ``q + wake_time - 1``), before the window has
-  stopped cancels the entry. In the next clock the controller is awake, ``pwr_win_stop`` and
-  ``pwr_acq_enable_allow`` are back and ``pwr_reg_wake`` pulses. No symbol is lost because the
-  window never stopped.
+  A wake request, or the wake time, before the window has stopped cancels the entry. In the next
+  clock the controller is awake, ``pwr_win_stop`` and ``pwr_acq_enable_allow`` are back and
+  ``pwr_reg_wake`` pulses. No symbol is lost because the window never stopped. The wake time is
+  reached in clock ``q + wake_time - 1`` when ``wake_time`` is 3 or more, and in ``q+1`` when it is
+  0, 1 or 2, because the timer is loaded with ``wake_time - 2`` and stops at zero. So
+  ``wake_time`` 0, 1 and 2 all cancel a locked entry in ``q+1`` with ``pwr_reg_wake`` in ``q+2``,
+  and 3 cancels in ``q+2`` with the event in ``q+3``. Since 0 is the reset value of
+  ``WAKE_TIME``, a sleep request made without writing ``WAKE_TIME`` is cancelled at once and
+  raises a ``WAKE`` event. An entry before lock raises ``pwr_win_stop`` in ``q+1``, and with
+  ``wake_time`` below 3 it falls again in ``q+2``.
 
 Late wake
   A wake request or the wake time after the window has stopped (in the clock of the third
@@ -226,25 +247,28 @@ in flight hangs or corrupts the model. Expected cycles and keeper values are com
 testbench from the rules above (exact integer arithmetic for the keeper), never read from the
 design. The input conditioning's retained state (``cond``) and fine timing's profile
 (``ft_profile``) in ``retain_in`` take new random values in every clock, awake or asleep, as the
-live loops would, and the other fields are random per entry. The testbench takes the gate ``g`` as
-the clock before ``pwr_reg_asleep`` first reads high, and at every restore it requires
-``retain_out`` to equal ``retain_in`` as it was in ``g``, with ``valid`` as the entry gives it. A
-capture one clock early or late, or a field left out, fails the comparison.
+live loops would, and the other fields are random per entry. The testbench finds the gate ``g``
+of every entry from the rule of Sleep entry step 5, using only its own count of boundaries after
+the request, the invalidate clock and the busy flags of its models. It requires
+``pwr_reg_asleep`` to rise in ``g+1``, each discard pulse in its clock from ``i+1`` to ``i+n``,
+and at every restore ``retain_out`` to equal ``retain_in`` as it was in ``g``, with ``valid`` as
+the entry gives it. A gate or a capture one clock early or late, or a field left out, fails.
 
 =================== ===========================================================================
 test                what is checked
 =================== ===========================================================================
-burst               request mid-symbol while locked: three boundaries to the stop, three ring symbols invalidated and counted, every
-                    earlier symbol output whole, restore and warm start at ``q + wake_time``,
-                    retained state at the restore and after it, keeper
+burst               request mid-symbol while locked: three boundaries to the stop, three ring
+                    symbols invalidated and counted, every earlier symbol output whole, restore
+                    and warm start at ``q + wake_time``, retained state at the restore and after
+                    it, keeper
 drain_slow          ``tready`` low through the invalidate, drained within the timeout, no flush
 drain_timeout       ``tready`` low mid-symbol: flush at ``i + drain_timeout + 1``, presented beat
                     kept, closing beat added, gate only after both are accepted, one event
 cancel              wake request after the second boundary and wake time before the stop: the
                     entry is cancelled and the window keeps running
-wake_after_stop     wake request during the drain: the entry finishes, restore in the clock after
-                    the gate, retained state, keeper from the last boundary
-wake_time           tuner rises ``tuner_lead`` clocks before the restore
+wake_after_stop     wake request during the drain: the entry finishes, restore in ``g+2``,
+                    retained state, keeper from the last boundary
+wake_time           tuner off from ``g+1``, rises ``tuner_lead`` clocks before the restore
 keeper              8K and 2K at plus and minus 50 ppm over 13 to 290 symbols (off-times not a
                     multiple of 4, across the 272 wrap), and 16 consecutive wake clocks
 cold                request during acquisition: the attempt finishes, cold start, nothing
@@ -253,8 +277,19 @@ reset               reset during the drain, outputs and ``retain_out`` at reset 
                     in the first clock after the reset
 warm_off            ``WARM_START`` clear in the wake clock: a locked entry wakes cold with the
                     restore, the retained state (the gain and conditioning loops use it) and its
-                    keeper; set during the next sleep, that wake is warm with the state of the
-                    second gate
+                    keeper. With the bit set during the next sleep, that wake is warm with the
+                    state of the second gate
+lock_lost           lock lost after the first boundary of a locked entry: the count ends once
+                    acquisition can no longer place a window, nothing valid is retained, cold
+                    start at the wake time
+short_wake          ``wake_time`` 0, 1, 2 and 3 on a locked entry: one wake event in ``q+2``,
+                    ``q+2``, ``q+2`` and ``q+3``, no stop, invalidate or sleep, the enables and
+                    the tuner kept, and each next request taken. Before lock with ``wake_time``
+                    0, the stop high in ``q+1`` only and the event in ``q+2``
+tuner_lead          leads that put the tuner's rise at ``g+2``, at ``g+1``, before the request
+                    (a lead equal to the wake time, and the reset value 64,000) and at the
+                    restore (lead 0): off in ``g+1`` only, on through the sleep, and off from
+                    ``g+1`` to the restore
 random              40 sleep cycles on a fixed seed: random request phase, mode, guard, rate,
                     backpressure, drain timeout and tuner lead, wake by time or by request
                     before, during or after the entry. Cancel or warm wake is predicted from the
@@ -293,14 +328,15 @@ a_entry_bound                  every entry ends asleep or cancelled within 40 cl
 
 ``make formal-power-ctrl`` proves all of them by PDR without a depth limit, and runs in ``make
 formal``. It runs two tasks side by side, because ``a_entry_bound`` is proven only at about 47
-frames and took most of the run time when it shared the search with the others: the entry task
-holds that property alone, and the prove task the other ten. ``make formal-bmc`` runs the bmc task
-outside CI, which checks all eleven to depth 44 with ``abc bmc3``. A bound of 39 fails in BMC, so 40 is tight at this size. It is the sum of the steps: up to
-three boundary gaps, the FFT latency after the stop, ``SETTLE_CLOCKS + 1``, ``drain_timeout + 1``
-(at most 8 here), the flush latency and the last idle wait. At full size the same sum gives three
-symbol periods, plus the FFT and fine-timing latency after the last boundary (about 42,500 clocks
-in 8K), plus 65, plus ``drain_timeout + 1``, plus the time the downstream takes for the two last
-beats after a flush, plus one acquisition attempt for an entry that was not locked.
+frames and took most of the run time when it shared the search with the others: the entry task holds
+that property alone, and the prove task the other ten. ``make formal-bmc`` runs the bmc task outside
+CI, which checks all eleven to depth 44 with ``abc bmc3``. A bound of 39 fails in BMC, so 40 is
+tight at this size. It is the sum of the steps: up to three boundary gaps, the FFT latency after the
+stop, ``SETTLE_CLOCKS + 1``, ``drain_timeout + 1`` (at most 8 here), the flush latency and the last
+idle wait. At full size the same sum gives three symbol periods, plus the FFT and fine-timing
+latency after the last boundary (about 42,500 clocks in 8K), plus 65, plus ``drain_timeout + 1``,
+plus the time the downstream takes for the two last beats after a flush, plus one acquisition
+attempt for an entry that was not locked.
 
 Commands, from the repository root::
 
@@ -309,8 +345,9 @@ Commands, from the repository root::
 
 The same testbench was also run in the simulator, outside the make targets (every test passed
 with seed 1, and random with seed 3), and the checker's assertions fired there as in Verilator.
-That run predates the core hold output, the ``WARM_START`` rule and the warm_off test, which were
-run in Verilator only. Coverage was not measured.
+That run predates the core hold output, the ``WARM_START`` rule, the testbench's own gate rule and
+the tests warm_off, lock_lost, short_wake and tuner_lead, which were run in Verilator only.
+Coverage was not measured.
 
 In the receiver
 ---------------
@@ -383,20 +420,20 @@ from ``core_warm_start``, the boundary of symbol ``sym_count`` is expected ``4rn
 later and its window's last sample ``4rn - p - 6`` clocks later, with ``p`` between 0 and ``4r``
 as above. The resampler restarts its sample count with the core reset.
 
-``core_warm_start`` (``warm_start_q``, set by ``pwr_track_warm_start``, ANDed with
-``core_rst_n``) drives the tracking unit's warm start (with ``retain_out`` and ``pwr_keeper``) and
-the TPS decoder's resume (with ``retain_out.tps_word``, ``tps_lock`` and ``frame_offset``). The
-front-end restore runs beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` and
-``cond_loop_restore`` (``gain_restore_q``) with ``retain_out.tuner_gain`` and
-``retain_out.cond`` from ``R+1`` to ``R+3``, so the AGC loads the retained word and the DC and
-I/Q loops their retained state in the core's first clock. With the AGC off the manual gain is
-used as always, and a disabled DC removal or I/Q correction ignores its part. The gain and the
-loop state belong to the tuner and the ADC rather than to the signal's timing, so they are
-restored after every locked entry, also when ``WARM_START`` is clear. The DC removal then goes on
-at the retained stage, normally the last, and does not run its start stages again. A receiver that is stopped
-at ``R`` drops both, so its next start is a cold one. At a cold wake (``pwr_track_cold_start``)
-the core leaves reset at ``R+3`` in the same way and acquires from scratch. The output stage of
-the equalizer is on the hardware reset and is empty by then.
+``core_warm_start`` (``warm_start_q``, set by ``pwr_track_warm_start``, ANDed with ``core_rst_n``)
+drives the tracking unit's warm start (with ``retain_out`` and ``pwr_keeper``) and the TPS decoder's
+resume (with ``retain_out.tps_word``, ``tps_lock`` and ``frame_offset``). The front-end restore runs
+beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` and ``cond_loop_restore``
+(``gain_restore_q``) with ``retain_out.tuner_gain`` and ``retain_out.cond`` from ``R+1`` to ``R+3``,
+so the AGC loads the retained word and the DC and I/Q loops their retained state in the core's first
+clock. With the AGC off the manual gain is used as always, and a disabled DC removal or I/Q
+correction ignores its part. The gain and the loop state belong to the tuner and the ADC rather than
+to the signal's timing, so they are restored after every locked entry, also when ``WARM_START`` is
+clear. The DC removal then goes on at the retained stage, normally the last, and does not run its
+start stages again. A receiver that is stopped at ``R`` drops both, so its next start is a cold one.
+At a cold wake (``pwr_track_cold_start``) the core leaves reset at ``R+3`` in the same way and
+acquires from scratch. The output stage of the equalizer is on the hardware reset and is empty by
+then.
 
 A late wake (see Special cases) passes through one asleep clock, so the core is reset for that
 clock and the warm path starts from the keeper like any other warm wake.
@@ -426,9 +463,9 @@ Off-time power
 ~~~~~~~~~~~~~~
 
 The off-time is every clock with ``pwr_reg_asleep`` high, from the first gated clock ``g+1`` to the
-clock in which the controller wakes (``R-1``). Through it every clock gate enable is low, so no flop of the
-front end, acquisition, FFT and window, carrier side or fine timing is clocked, and the core is
-held in reset as well. The always-on flops of the top each have a named enable, which is low
+clock in which the controller wakes (``R-1``). Through it every clock gate enable is low, so no flop
+of the front end, acquisition, FFT and window, carrier side or fine timing is clocked, and the core
+is held in reset as well. The always-on flops of the top each have a named enable, which is low
 through the off-time:
 
 ==================== ========================= ==============================================
@@ -470,10 +507,10 @@ The checker
 ~~~~~~~~~~~
 
 ``rtl/top/chk/msh_ofdm_rx_power_chk.sv`` is bound into the top in every top-level simulation
-(``dv/top/msh_ofdm_rx_chk.f``). In each off-time clock it requires the five clock gate enables
-low, the five enables above low, the controller's sequencer enable low except in the wake clock,
-its core hold and retention capture enables low, and the core reset asserted, and it counts the clocks and the clocks
-with any violation. At the end of the simulation it prints one line::
+(``dv/top/msh_ofdm_rx_chk.f``). In each off-time clock it requires the five clock gate enables low,
+the five enables above low, the controller's sequencer enable low except in the wake clock, its core
+hold and retention capture enables low, and the core reset asserted, and it counts the clocks and
+the clocks with any violation. At the end of the simulation it prints one line::
 
     power check: off-time clocks <N>, violations <V>
 
@@ -488,7 +525,7 @@ Top-level tests
 
 ``make test-top`` runs three sleep cases in 2K (``dv/top/top_tests.json``). Their request writes
 ``SLEEP`` with only ``SLEEP_REQUEST`` set, which clears ``WARM_START``, so each wake acquires from
-scratch with the gain restored:
+scratch with the gain and the conditioning loops restored:
 
 ================ ==============================================================================
 test             what is checked

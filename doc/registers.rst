@@ -237,10 +237,21 @@ Notes on the settings:
   The 15th bit of the ``tps_parity_poly`` field of ``cfg`` is driven 0.
 * Fields narrower in the build than in the register (carrier counts, list bases and lengths) keep
   their full value, since every accepted value fits the build.
+* ``WAKE_TIME`` counts clocks from the sleep request to the wake and is taken with the request.
+  Values 0, 1 and 2 act alike. The wake time is then reached in the clock after the request,
+  which cancels the entry, and the ``WAKE`` event follows one clock later. Because 0 is the
+  reset value, a sleep requested without writing ``WAKE_TIME`` is cancelled at once. From 3 on
+  the wake time is reached in the clock before ``q + WAKE_TIME`` for a request in clock ``q``
+  (Power controller chapter, Cancel).
+* ``TUNER_LEAD`` is the time by which ``tuner_enable`` rises before the wake. A lead of at least
+  ``q + WAKE_TIME - g - 1`` clocks, for the gate clock ``g`` of the entry, keeps ``tuner_enable``
+  high through the sleep, so the reset value of 64,000 clocks does so for every sleep that ends
+  within 64,001 clocks of its gate (Power controller chapter, Wake).
 * ``SLEEP.WARM_START`` set (the reset value) lets a locked sleep end in a warm wake. Cleared, every
-  wake acquires from scratch, and only the tuner gain of a locked entry is restored. The power
-  controller reads it in the clock in which it wakes. A write of ``SLEEP_REQUEST`` or
-  ``WAKE_REQUEST`` also writes this bit, so software sets bit 8 in the same word to keep it.
+  wake acquires from scratch, but a locked entry still restores the tuner gain and the input
+  conditioning's DC and I/Q loop state. The power controller reads it in the clock in which it
+  wakes. A write of ``SLEEP_REQUEST`` or ``WAKE_REQUEST`` also writes this bit, so software sets
+  bit 8 in the same word to keep it.
 
 .. list-table:: Status, read only
    :header-rows: 1
