@@ -110,8 +110,8 @@ computed with ``c = position - fft_ft_win_pos`` (modulo 2^16), so a move already
 since the CIR's window is never asked for again.
 
 Only one request is outstanding. It is held, unchanged, until ``win_ft_move_ack``. A decision that
-starts while a request is outstanding, or during which an acknowledge or a boundary arrives, makes
-no request, and the next CIR decides afresh. After a reset the position is unknown until the first
+starts while a request is outstanding, or during which an acknowledge or a boundary arrives (the
+clock of ``scan_valid`` included), makes no request, and the next CIR decides afresh. After a reset the position is unknown until the first
 boundary, and no request is made before it.
 
 The symbol window must acknowledge a move no later than the boundary pulse of the window at whose
@@ -120,8 +120,10 @@ end it took it (the window of ``doc/units.rst`` acknowledges one clock before th
 Grid fill and placement
 -----------------------
 
-Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only while
-``ft_enable`` is high at the end of the decision.
+Every CIR is scanned and reported, whatever ``ft_enable``. A request is made only when
+``ft_enable`` was high in every clock of the decision, from the clock of ``scan_valid`` to its end.
+A decision during which the enable rises therefore makes no request, and the next one is the
+placement.
 
 The channel estimator's grid starts empty after a reset or ``ce_invalidate`` and gains one
 scattered-pilot class with every symbol it loads (``ce_fft_done``). A grid with one, two or three of
@@ -188,8 +190,11 @@ Channel profile
 
 The power controller retains the channel as fine timing last saw it, so the warm check can judge
 how much room the window has after a wake. ``ft_pwr_profile`` (``msh_ft_profile_t``) is updated by
-every decision on a complete grid that found a significant bin, once the window position is
-known. ``first`` is the first path in the window
+every decision on a complete grid that found a significant bin, when the window position was known
+as the decision started and did not change before the profile is written (four clocks after
+``scan_valid``). A decision during which a move is acknowledged, or the first boundary after a reset
+arrives, leaves the profile as it was, because its ``c`` no longer describes the window in force.
+``first`` is the first path in the window
 now in force, ``F - 3c`` in whole samples, rounded down (towards the window start) and clipped to
 0 .. 4095. A first path before the window start therefore reads 0. ``spread`` is ``L - F`` in
 samples, rounded up and clipped to 4095. Both include the leakage of the first and the last path,
@@ -291,7 +296,7 @@ found                   the last CIR had a significant bin
 spread_over_guard       ``room`` was negative, no window position is free of ISI
 in_band                 the first path was inside the band
 request_pending         ``ft_win_move_valid``
-clamped                 the last request was clamped to the bound
+clamped                 the last request was clamped to the bound, held until the next request
 clamp_event             pulse when a clamped request is made
 withdraw_event          pulse when a request is withdrawn
 last_move               the last request

@@ -68,6 +68,8 @@ module msh_ft_decide
   logic        [             WIN_POS_W-1:0] position_q;
   logic                                     position_known_q;
   msh_place_t                               taken_q;
+  logic        [             WIN_POS_W-1:0] boundary_position;
+  logic                                     position_change;
 
   // Request and placement
   logic                                     request_valid_q;
@@ -80,6 +82,7 @@ module msh_ft_decide
   // Decision pipeline
   logic        [                STAGES-1:0] stage_valid_q;
   logic                                     stale_q;
+  logic                                     shifted_q;
   logic        [               GUARD_W-1:0] guard_length;
   logic signed [             WIN_POS_W-1:0] moved_since;
 
@@ -168,34 +171,47 @@ module msh_ft_decide
   end
 
   // Window position in force for the next move
+  assign boundary_position = boundary_win_pos +
+      WIN_POS_W'(win_ft_move_ack ? request_move_q : taken_q);
+  assign position_change = win_ft_move_ack ||
+      (win_all_boundary && (boundary_position != position_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q       <= '0;
       position_known_q <= 1'b0;
       taken_q          <= '0;
     end else if (win_all_boundary) begin
-      position_q <= boundary_win_pos + WIN_POS_W'(win_ft_move_ack ? request_move_q : taken_q);
+      position_q       <= boundary_position;
       position_known_q <= 1'b1;
-      taken_q <= '0;
+      taken_q          <= '0;
     end else if (win_ft_move_ack) begin
       position_q <= position_q + WIN_POS_W'(request_move_q);
       taken_q    <= request_move_q;
     end
   end
 
-  // Decision, stage 1: thirds of a sample and the moves since the reference
+  // Decision, stage 1: thirds of a sample and the moves since the reference. The enable must stay
+  // high from the first clock of a request's decision on, because the placement flag is taken
+  // there, and the profile is dropped when the position it read changed before it was written.
   assign moved_since = $signed(position_q - scan_result.win_pos);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
       stale_q       <= 1'b0;
+      shifted_q     <= 1'b0;
     end else begin
       stage_valid_q <= {stage_valid_q[STAGES-2:0], scan_valid};
       if (scan_valid) begin
-        stale_q <= request_valid_q || win_ft_move_ack;
-      end else if (win_ft_move_ack || win_all_boundary) begin
+        stale_q <= request_valid_q || win_ft_move_ack || win_all_boundary || !ft_enable;
+      end else if (win_ft_move_ack || win_all_boundary || !ft_enable) begin
         stale_q <= 1'b1;
+      end
+      if (scan_valid) begin
+        shifted_q <= position_change || !position_known_q;
+      end else if (position_change) begin
+        shifted_q <= 1'b1;
       end
     end
   end
@@ -414,7 +430,7 @@ module msh_ft_decide
     end
   end
 
-  // Status of the last decision
+  // Status of the last decision, and of the last request for the clamp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_band           <= 1'b0;
@@ -423,15 +439,16 @@ module msh_ft_decide
     end else if (stage_valid_q[STAGES-1]) begin
       in_band           <= found_d6_q && in_band_d6_q;
       spread_over_guard <= found_d6_q && spread_d6_q;
-      clamped           <= issue && clamped_d6_q && !place_d6_q;
+      if (issue) clamped <= clamped_d6_q && !place_d6_q;
     end
   end
 
-  // Channel profile, from decisions on a complete grid only
+  // Channel profile, from decisions on a complete grid whose position held
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ft_pwr_profile <= '0;
-    end else if (stage_valid_q[STAGES-2] && found_d5_q && complete_d5_q && position_known_q) begin
+    end else if (stage_valid_q[STAGES-2] && found_d5_q && complete_d5_q && !shifted_q
+                 && !position_change) begin
       ft_pwr_profile <= '{valid: 1'b1, first: profile_first_d5_q, spread: profile_spread_d5_q};
     end
   end
