@@ -368,4 +368,12 @@ drop*           the estimator's drop a clock at a time around the load, its own 
                 move and the target window as the drop's clock decides
 scan            threshold ties, empty and saturated CIRs (2K and 8K), equal peaks, the window edge,
                 threshold 0, random CIRs and thresholds
+race_*          the move decision alone, 2K GI 1/32, bound 16, margin 8: an enable rise two clocks
+                into the decision gives no request and the next decision places
+                (``race_enable_mid_decision``, against ``race_enable_before``); the first boundary
+                after reset in the clock of ``scan_valid`` gives no request
+                (``race_boundary_in_start_clock``); the clamp flag kept through an in-band decision
+                after a clamped move (``race_clamp_last_request``); an acknowledge during a decision
+                leaves the profile unchanged, and the next decision reads the moved window
+                (``race_profile_ack_mid``)
 =============== ======================================================================================

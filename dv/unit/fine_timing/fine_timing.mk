@@ -29,7 +29,14 @@ FINE_TIMING_TESTS := paths2k paths4k paths8k step2k step2k_lag2 step8k echo2k ec
   place8k_g_early place8k_g_late place8k_g4_early room2k_roomy room2k_tight room2k_mid warm2k scan \
   drop2k_load drop2k_scan drop2k_decide drop8k_decide drop2k_boundary drop2k_place
 
-FINE_TIMING_RESULTS := $(foreach t,$(FINE_TIMING_TESTS),$(FINE_TIMING_BUILD)/$(t)/result.txt)
+# Directed cases of the move decision alone
+FINE_TIMING_RACE_TESTS := enable_before enable_mid_decision boundary_in_start_clock \
+  clamp_last_request profile_ack_mid
+FINE_TIMING_RACE_FILES := rtl/common/msh_pkg.sv rtl/fine_timing/msh_ft_pkg.sv \
+  rtl/fine_timing/msh_ft_decide.sv $(FINE_TIMING_DIR)/tb_ft_decide_race.sv
+
+FINE_TIMING_RESULTS := $(foreach t,$(FINE_TIMING_TESTS),$(FINE_TIMING_BUILD)/$(t)/result.txt) \
+  $(foreach t,$(FINE_TIMING_RACE_TESTS),$(FINE_TIMING_BUILD)/race_$(t)/result.txt)
 
 .PHONY: test-fine-timing lint-fine-timing
 
@@ -52,3 +59,15 @@ $(FINE_TIMING_BUILD)/%/result.txt: $(FINE_TIMING_BUILD)/tb/Vtb $(FINE_TIMING_SCR
 	$< +stim=$(@D)/stim.txt +out=$(@D)/out.txt $(FINE_TIMING_RUN_FLAGS) \
 	  > $(@D)/sim.log 2>&1 || (tail -20 $(@D)/sim.log; false)
 	$(PYTHON) $(FINE_TIMING_TESTS_PY) check $* $(@D)
+
+$(FINE_TIMING_BUILD)/race/Vtb: $(addprefix $(FINE_TIMING_ROOT)/,$(filter rtl/%,$(FINE_TIMING_RACE_FILES))) \
+  $(FINE_TIMING_DIR)/tb_ft_decide_race.sv
+	mkdir -p $(@D)
+	$(FINE_TIMING_VERILATOR) $(FINE_TIMING_RACE_FILES) --top-module tb_ft_decide_race \
+	  --Mdir $(FINE_TIMING_BUILD)/race -o Vtb
+
+$(FINE_TIMING_BUILD)/race_%/result.txt: $(FINE_TIMING_BUILD)/race/Vtb
+	@rm -f $@
+	@mkdir -p $(@D)
+	$< +case=$* $(FINE_TIMING_RUN_FLAGS) > $(@D)/sim.log 2>&1 || (tail -20 $(@D)/sim.log; false)
+	@grep "^PASS $*$$" $(@D)/sim.log > $@
