@@ -88,7 +88,10 @@ A warm check (``track_acq_warm_start``) is described in its own section below.
 
 ``acq_timeout`` counts periods of 5N/4 samples, with N the largest mode of the build during the
 mode step and the chosen mode after it. When it reaches the programmed count without a result,
-``acq_track_fail`` pulses and the unit goes idle. A value of 0 never times out.
+``acq_track_fail`` pulses and the unit goes idle. A value of 0 never times out. The result is final
+from the clock in which the last gate passes its test, and a period that ends in the few clocks
+left to deliver it (about 40, most of them the quality divide) does not fail the attempt, so
+``acq_track_done`` still follows.
 ``track_acq_abort`` returns the unit to idle at once. A start while busy begins a new attempt, and
 a start drops any sample that arrives in the same clock.
 

@@ -39,7 +39,9 @@ module msh_acq_peak
   localparam int ITERATIONS = 14;
   localparam int LATENCY = msh_common_pkg::cordic_vec_latency(ITERATIONS);
   localparam int THRESHOLD_W = 16;
-  localparam int SCALED_W = CORR_W + THRESHOLD_W + 1;
+  // 2|c|/E against a u0.16 threshold compares |c| scaled by 2^17 with threshold times E
+  localparam int MAGNITUDE_SHIFT = THRESHOLD_W + 1;
+  localparam int SCALED_W = CORR_W + MAGNITUDE_SHIFT;
   localparam int CROSS_W = 2 * CORR_W;
   localparam int CORR_LOW_W = CORR_W / 2;
   localparam int THRESHOLD_LOW_W = THRESHOLD_W / 2;
@@ -215,7 +217,7 @@ module msh_acq_peak
   logic above_m3;
 
   assign above_m3 = side_m3_q.ready && (side_m3_q.energy != '0)
-      && ({magnitude_m3_q, 17'b0} >= {{(CORR_W + 17 - SCALED_W) {1'b0}}, threshold_m3_q});
+      && ({magnitude_m3_q, MAGNITUDE_SHIFT'(0)} >= threshold_m3_q);
   assign update_m3 = valid_m3_q && side_m3_q.ready && in_gate_m3_q
       && ctrl_track[side_m3_q.index]
       && (!best_valid_q[side_m3_q.index] || (candidate_m3_q > incumbent_m3_q));

@@ -1,11 +1,8 @@
-// Acquisition: mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
-// A cold attempt runs the short correlators until one of them crosses the mode threshold twice, one
-// symbol of its mode apart. The four guard-matched sums then run over a span of 5N/4 samples, and
-// their peaks give the guard, with a second span averaged in when a test came out close. A gate one
-// symbol later refines the timing and the offset, and there a sharpened sum that marks the end of
-// the first path overrules the matched sum when an echo has spread its peak. A warm check runs the
-// matched sum over the gate it is given around the predicted symbol end and passes when its peak
-// reaches the threshold inside the gate.
+// Acquisition of mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
+// A cold attempt finds the mode from threshold crossings one symbol apart, then the guard from the
+// peaks of four guard-matched sums over 5N/4 samples. A gate one symbol later refines timing and
+// offset, with a sharpened sum taking over when an echo has spread the matched peak. A warm check
+// only tests the matched peak inside the gate it is given.
 
 module msh_acquisition
   import msh_pkg::*;
@@ -45,6 +42,9 @@ module msh_acquisition
   localparam int TOP_GUARD_SHARE = 9;
   localparam int LEVEL_SHARE = 7;
   localparam int GUARD_SHARE_SHIFT = 4;
+  localparam int GUARD_SUMS = 4;
+  localparam int THRESHOLD_W = $bits(cfg.acq_guard_threshold);
+  localparam int TIMEOUT_W = $bits(cfg.acq_timeout);
   localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
   localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
   localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
@@ -110,10 +110,10 @@ module msh_acquisition
   logic        [SAMPLE_CNT_W-1:0] lane_pos;
 
   logic                           peak_clear_q;
-  logic        [             3:0] peak_track_q;
+  logic        [  GUARD_SUMS-1:0] peak_track_q;
   logic        [SAMPLE_CNT_W-1:0] gate_first_q;
   logic        [SAMPLE_CNT_W-1:0] gate_last_q;
-  logic        [            15:0] threshold;
+  logic        [ THRESHOLD_W-1:0] threshold;
   logic                           entry_valid;
   logic        [             1:0] entry_index;
   logic                           entry_ready;
@@ -408,8 +408,9 @@ module msh_acquisition
   logic signed [     PHASE_W-1:0] final_angle_q;
   logic        [SAMPLE_CNT_W-1:0] symbol_start_q;
   logic        [      TICK_W-1:0] tick_q;
-  logic        [             7:0] symbols_q;
+  logic        [   TIMEOUT_W-1:0] symbols_q;
   logic                           timeout;
+  logic                           result_final;
 
   logic signed [SAMPLE_CNT_W-1:0] align_lead;
   logic signed [SAMPLE_CNT_W-1:0] align_late_lead;
@@ -489,6 +490,12 @@ module msh_acquisition
       && (delta <= DELTA_W'(warm_last_q));
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
+
+  // A result is final once the last gate has passed its test, and a timeout tick in the clocks
+  // left to deliver it (the quality divide takes about 37) must not turn it into a failure
+  assign result_final = (state_q == ST_FINISH) || (state_q == ST_FUTURE)
+      || (state_q == ST_QUALITY)
+      || ((state_q == ST_MEASURE) && (warm_q ? warm_pass : peak_pass[guard_q]));
 
   // Timeout in symbols of 5N/4 samples, counted over the whole attempt
   always_ff @(posedge clk or negedge rst_n) begin
@@ -585,7 +592,7 @@ module msh_acquisition
         guard_q <= track_acq_predicted.guard;
         peak_track_q <= '0;
         predicted_q <= track_acq_predicted.symbol_start + fft_size(track_acq_predicted.mode) - 1'b1;
-      end else if (timeout && (state_q != ST_IDLE)) begin
+      end else if (timeout && (state_q != ST_IDLE) && !result_final) begin
         state_q        <= ST_IDLE;
         acq_track_fail <= 1'b1;
       end else begin
@@ -605,7 +612,7 @@ module msh_acquisition
               state_q       <= ST_SPAN;
               second_span_q <= 1'b0;
               peak_clear_q  <= 1'b1;
-              peak_track_q  <= 4'b1111;
+              peak_track_q  <= '1;
               gate_first_q  <= corr_latest_count + 1'b1;
               gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
             end
@@ -675,7 +682,7 @@ module msh_acquisition
               end else begin
                 state_q      <= ST_GATE;
                 peak_clear_q <= 1'b1;
-                peak_track_q <= 4'b0001 << guard_q;
+                peak_track_q <= GUARD_SUMS'(1) << guard_q;
                 gate_first_q <= warm_gate_first;
                 gate_last_q  <= warm_gate_last;
               end
@@ -684,7 +691,7 @@ module msh_acquisition
             end else begin
               state_q      <= ST_GATE;
               peak_clear_q <= 1'b1;
-              peak_track_q <= (sharpened ? 4'b0011 : 4'b0001) << guard_q;
+              peak_track_q <= GUARD_SUMS'(sharpened ? 3 : 1) << guard_q;
               gate_first_q <= align_first;
               gate_last_q  <= predicted_q + gate_half;
             end

@@ -92,6 +92,16 @@ module msh_acquisition_chk
   assert property (p_start_ahead)
   else $error("window start not ahead of the stream");
 
+  // Once the last gate has passed, the attempt ends in its result, whatever the timeout
+  property p_final_no_fail;
+    @(posedge clk) disable iff (!rst_n)
+      (state_finish || state_future || state_quality) && !track_acq_start && !track_acq_warm_start
+      && !track_acq_abort |=> !acq_track_fail;
+  endproperty
+  a_final_no_fail :
+  assert property (p_final_no_fail)
+  else $error("failure after a final result");
+
   // A warm check leaves its alignment step at once, to its gate or to a failure, and never steps
   // on to a later symbol, because the window of the next one is placed
   property p_warm_fixed;
@@ -216,6 +226,8 @@ module msh_acquisition_chk
   cover property (@(posedge clk) disable iff (!rst_n) acq_track_fail && warm);
   c_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) timeout);
+  c_timeout_quality :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout && state_quality);
   c_abort_busy :
   cover property (@(posedge clk) disable iff (!rst_n) track_acq_abort && acq_busy);
   c_second_span :
