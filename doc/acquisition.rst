@@ -246,7 +246,10 @@ Results
 
 ``make test-acq`` runs the default set: the acquisition in the 8K build (every guard in 2K and
 4K, 8K at GI 1/32, overrides, echoes near the guard length, warm checks, timeout) and in the 2K
-build, and the window case in both builds. ``make test-acq-sweep`` runs every mode and guard with
+build, and the window case in both builds. In ``quality_tick_2k`` (both builds) the testbench loads
+the period counter with its last count once the attempt reaches the quality divide and lowers
+``acq_timeout`` to one period, so a timeout tick falls there, and the result must still be
+delivered with no failure. ``make test-acq-sweep`` runs every mode and guard with
 three channels each in the 8K build, and ``make test-acq-limits`` runs an echo of 0.9 times the
 main path at half and at 90% of the guard in 2K at GI 1/32 and 1/8 and in 4K at GI 1/16. The
 signal is random 16-QAM OFDM with a two-path channel (second path at 4 samples, amplitude 0.5), a
@@ -289,7 +292,7 @@ timeout after 3 (8K build) or 4 (2K) periods         within one sample          
 ==================================================== ============================== ==============
 
 The figures are the worst of the summary lines of ``test-acq``, ``test-acq-sweep`` and
-``test-acq-limits`` (70 results without a strong echo, 13 with one). ``test-acq-sweep`` and
+``test-acq-limits`` (72 results without a strong echo, 13 with one). ``test-acq-sweep`` and
 ``test-acq-limits`` were not run on the release RTL, so their share of these figures, and every
 figure below that names them, is from an earlier build, before the acquisition was pipelined for
 the 64 MHz clock. ``test-acq`` was run on the release RTL. Four of the cases have one path only,

@@ -50,7 +50,7 @@ def base_args(seed):
         "true_start": 0, "symbol": 1, "tol_time": 0, "tol_early": 0, "cfo": 0, "tol_cfo": 0,
         "budget": 0,
         "fail_at": 0, "reset_at": -1, "abort_at": -1, "restart_at": -1, "ratio": RATIO_8MHZ_FAST,
-        "gate_first": 0, "gate_last": 0,
+        "gate_first": 0, "gate_last": 0, "tick_quality": 0,
         "seed": seed, "count0": 0,
     }
 
@@ -263,6 +263,8 @@ def main():
             extra={"restart_at": 7000, "late_symbols": 4})
         add("cfo_high_2k", cold_case, 53, "2K", "1/32", two_path, cfo=0.45)
         add("cfo_low_2k", cold_case, 54, "2K", "1/16", two_path, cfo=-0.45)
+        # a timeout tick while the quality divide runs: the result is final and is delivered
+        add("quality_tick_2k", cold_case, 56, "2K", "1/8", two_path, extra={"tick_quality": 1})
     if options.set == "default":
         for index, guard in enumerate(guards):
             extra = {"ratio": RATIO_5MHZ} if index == 2 else None

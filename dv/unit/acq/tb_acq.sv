@@ -54,6 +54,7 @@ module tb_acq;
   int action, start_at, predicted, expect_fail, gate_first, gate_last;
   int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
   int fail_at, reset_at, abort_at, restart_at, ratio, seed;
+  int tick_quality;
 
   function automatic int arg(input string key);
     int value;
@@ -164,6 +165,27 @@ module tb_acq;
     if (rst_n) check(!(acq_track_done && acq_track_fail), "done and fail together");
   end
 
+  // Timeout tick in the quality divide. The tick phase against the end of an attempt depends on
+  // the stream, so we load the period counter with its last count once the attempt is there and
+  // lower the timeout to one period, which makes the next accepted sample a timeout tick.
+  int quality_ticks;
+  initial quality_ticks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_msh_acquisition_chk.timeout && u_dut.u_msh_acquisition_chk.state_quality)
+      quality_ticks++;
+  end
+
+  task automatic place_quality_tick();
+    @(posedge clk iff u_dut.u_msh_acquisition_chk.state_quality);
+    @(negedge clk);
+    cfg.acq_timeout = 8'd1;
+    force u_dut.tick_q = u_dut.tick_length - 1'b1;
+    @(posedge clk iff u_dut.corr_accept);
+    @(negedge clk);
+    release u_dut.tick_q;
+  endtask
+
   task automatic pulse_start();
     if (action == 0) track_acq_start = 1'b1;
     else track_acq_warm_start = 1'b1;
@@ -209,6 +231,7 @@ module tb_acq;
     restart_at = arg("restart_at");
     ratio = arg("ratio");
     seed = arg("seed");
+    tick_quality = arg("tick_quality");
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
     gate_first = arg("gate_first");
@@ -243,6 +266,11 @@ module tb_acq;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+    if (tick_quality != 0) begin
+      fork
+        place_quality_tick();
+      join_none
+    end
 
     fd = $fopen(samples_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", samples_path);
@@ -294,6 +322,10 @@ module tb_acq;
     $fclose(fd);
     repeat (200) @(negedge clk);
     check(results == 1, $sformatf("expected one result, saw %0d", results));
+    if (tick_quality != 0) begin
+      $display("QUALITY_TICK %s ticks=%0d", name, quality_ticks);
+      check(quality_ticks > 0, "no timeout tick in the quality divide");
+    end
     if (errors != 0) $fatal(1, "%s: %0d errors", name, errors);
     $display("PASS %s", name);
     $finish;
