@@ -191,7 +191,7 @@ Channel profile
 The power controller retains the channel as fine timing last saw it, so the warm check can judge
 how much room the window has after a wake. ``ft_pwr_profile`` (``msh_ft_profile_t``) is updated by
 every decision on a complete grid that found a significant bin, when the window position was known
-as the decision started and did not change before the profile is written (four clocks after
+as the decision started and did not change before the profile is written (in the fifth clock after
 ``scan_valid``). A decision during which a move is acknowledged, or the first boundary after a reset
 arrives, leaves the profile as it was, because its ``c`` no longer describes the window in force.
 ``first`` is the first path in the window
