@@ -268,3 +268,16 @@ Weaknesses
   ``FIFO_TRUNCATE`` event (interface, Errors). ``t2k_lock_loss`` accepts 0 or 1 such events,
   because the reference does not tell whether a symbol was open when the lock was lost; the run
   counts one.
+* Acquisition delivers a symbol start at least five samples ahead of the newest sample, and the
+  tracking unit loads the window ``Ng/8`` samples before it. When the start is less than about
+  ``Ng/8 + 6`` samples ahead, the load finds its start already passed and the window moves it on
+  by a whole symbol, so the first clean symbol and everything after it come one symbol later.
+  By reasoning this happens in about ``(Ng/8 + 2) / (N + Ng)`` of cold starts (0.5% in 2K at
+  GI 1/32, 2.5% in 8K at GI 1/4). It costs latency only, and the acquisition target still holds.
+  No test places a result there.
+* Some house-style points are left as they are. ``msh_acquisition.sv`` holds about 650 lines of
+  logic, past the usual split at about 600, because its one clean seam (the guard choice) would
+  move lines that the mutant table names. ``msh_carrier_seq.sv`` puts the stage first in its
+  pipeline names (``s1_valid_q``), where the other units put it last, has a few bare widths and
+  constants, and keeps a right-shift clamp that no build's exponent range reaches. Port names of
+  the power controller's busy and retention inputs do not follow the source_destination form.

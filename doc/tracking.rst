@@ -24,7 +24,7 @@ been read. No group outside the walk is read.
 Each carrier then goes through these steps.
 
 1. The block exponent ``e`` is removed: the value is ``D * 2^(e - s)`` with
-   ``s = floor(log2(N) / 2) + 2``. A right shift rounds half up (add half an LSB, shift
+   ``s = floor(log2(N) / 2) + 14 - CE_W``. A right shift rounds half up (add half an LSB, shift
    arithmetically), and the result saturates to ``CE_W`` bits.
 2. In a tracked walk the carrier is multiplied by ``e^{-j 2 pi p / 32}``, a coefficient in Q1.14
    from a 32-entry table (1.0 is exact), with ``msh_cmul`` rounding half up and saturating to

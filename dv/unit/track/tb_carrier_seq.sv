@@ -151,11 +151,13 @@ module tb_carrier_seq;
       if (seq_all_sym_start) begin
         symbol_ready_cycle <= ready_cycle;
         first_seen <= 1'b0;
-        read_seen <= 1'b0;
       end
-      if (seq_fft_rd && !read_seen) begin
+      // the first read may come in the clock of the symbol start
+      if (seq_fft_rd && (!read_seen || seq_all_sym_start)) begin
         first_read_cycle <= cycle;
         read_seen <= 1'b1;
+      end else if (seq_all_sym_start) begin
+        read_seen <= 1'b0;
       end
       if (seq_all_valid && !first_seen) begin
         first_cycle <= cycle;

@@ -689,8 +689,8 @@ module tb_sync_track_warm;
         nco_load_count = 0;
         win_load_count = 0;
         answer_done(result, answer == 3);
-        check(warm_fail_count == 0, $sformatf("%s: %0d warm_fail events, want none", name,
-                                              warm_fail_count));
+        check(warm_fail_count == 0, $sformatf(
+              "%s: %0d warm_fail events, want none", name, warm_fail_count));
         expected_word = real'(retain.nco_freq) + nco_word_of(residual, bandwidth, mode);
         check(
             win_load_count == 0 && track_win_enable && track_all_state == RX_VERIFY

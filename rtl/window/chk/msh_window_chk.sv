@@ -35,11 +35,14 @@ module msh_window_chk
       previous_addr_q <= '0;
       complete_q      <= 1'b0;
     end else begin
-      if (win_fft_we) begin
-        writing_q       <= (win_fft_addr != last_index_q);
-        previous_addr_q <= win_fft_addr;
-      end else if (!track_win_enable || track_win_load) begin
+      // A load drops the window in progress, including a write in its own clock
+      if (!track_win_enable || track_win_load) begin
         writing_q <= 1'b0;
+      end else if (win_fft_we) begin
+        writing_q <= (win_fft_addr != last_index_q);
+      end
+      if (win_fft_we) begin
+        previous_addr_q <= win_fft_addr;
       end
       complete_q <= win_fft_we && (win_fft_addr == last_index_q);
     end
