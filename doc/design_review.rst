@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan and who worked concrete cases through it by hand. A second review later added four
-cases. Each finding below changed the plan, and the last column names the test or run that covers
-it now.
+cases. Each finding of these two changed the plan, and the last column names the test or run that
+covers it now. A third review read the RTL of nine units against the specification before the
+release, and its findings changed the RTL and the specification.
 
 First review
 ------------
@@ -177,3 +178,98 @@ Second review
        window stops: the entry finishes, warm wake with the count kept running), and
        ``t2k_wake_cancel`` and ``t2k_wake_cancel_timer`` (wake before the stop cancels), the
        first of each pair in ``test-top`` and the second in ``test-top-long``.
+
+Review of the RTL
+-----------------
+
+The reviewers read the RTL and the unit's chapter, worked each case cycle by cycle and showed most
+of them in a unit simulation. Faults of wording, style and single figures were fixed in place and
+are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run that covers it
+   * - C1
+     - A flush in the clock after a symbol's last carrier went in: the closing beat leaves, then
+       the symbol's tail with a second ``tlast``. The output stage dropped writes outside its run
+       state without telling the framer.
+     - serious
+     - The output stage reports a cut and every refused write, and the framer drops the rest of
+       the open symbol up to the next start, counted once.
+     - ``flush_tail`` and ``random`` in ``test-chan-est``; ``a_cut_rest_dropped`` in
+       ``formal-equalizer``.
+   * - C2
+     - A soft reset that ends while the presented beat waits for ``tready``: the next symbol
+       leaves from its middle with ``tlast`` and no truncated flag.
+     - serious
+     - As C1.
+     - ``soft_release`` in ``test-chan-est``; the checker's framing assertions.
+   * - C3
+     - ``eq_busy`` high while the output stage holds, so a sleep request while the receiver is
+       stopped never finishes its drain.
+     - serious
+     - ``eq_busy`` means FIFO, queue or open symbol, not the hold.
+     - ``busy_hold`` in ``test-chan-est``.
+   * - C4
+     - A TPS setting whose bits form a sync word elsewhere in the frame (0.36% of random
+       settings): a false lock that the false word renews every fourth frame, so it never
+       ends.
+     - serious
+     - A lock is checked on the frame before it when that frame is held, and is otherwise
+       provisional until the first codeword of its framing (TPS decoder, False sync words).
+     - ``false_sync``, ``false_sync_held`` and ``false_sweep_*`` in ``test-tps``.
+   * - C5
+     - A TPS restart inside a tracked symbol left an old product in the first sum.
+     - minor
+     - The restart clears the rotator's valids.
+     - ``restart_inside`` in ``test-tps``; ``a_restart_flushes``.
+   * - C6
+     - TPS lock outlived a tracking lock loss.
+     - minor
+     - A lost lock restarts the decoder.
+     - ``lock_loss`` in ``test-tps``.
+   * - C7
+     - ``LOCK_LOSS_COUNT`` lowered below the run of low symbols already counted: no lock loss
+       ever, so a lost signal hangs in TRACK without TPS lock.
+     - serious
+     - The loss fires when the run reaches or passes the count.
+     - count case of ``test-track``.
+   * - C8
+     - A carrier stream of zeros read as locked (the low test ``2|S| < P`` is false at 0).
+     - serious
+     - A symbol is low when ``2|S| <= P``.
+     - zero case of ``test-track``.
+   * - C9
+     - A search or verification result taken in the clock of the eighth boundary: TRACK with a
+       failure event, a TPS start and the window stopped.
+     - serious
+     - One branch is taken and every output follows it (Tracking, Search).
+     - race cases of ``test-track``, ``verify_race`` and ``verify_race_early``.
+   * - C10
+     - A warm check that passes in the clock in which its watchdog expires falls back to a cold
+       start.
+     - minor
+     - The answer is taken, as in acquisition.
+     - ``warm_at_watchdog`` in ``test-track``.
+   * - C11
+     - An acquisition timeout tick while a final result is being formed reports a failure.
+     - minor
+     - A final result wins over the timeout.
+     - ``quality_tick_2k`` in ``test-acq``; ``a_final_no_fail``.
+   * - C12
+     - Fine timing's enable rising during a decision, or the first boundary in the clock of
+       ``scan_valid``, gave a move from a stale reference.
+     - minor
+     - Either makes the decision stale.
+     - ``race_*`` cases in ``test-fine-timing``.
+   * - C13
+     - A per-mode carrier count above 27/32 of that mode's FFT size (or 0) was accepted.
+     - minor
+     - The write is refused with ``PSLVERR``.
+     - ``carriers`` in ``test-regfile``.
