@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan and who worked concrete cases through it by hand. A second review later added four
 cases. Each finding of these two changed the plan, and the last column names the test or run that
-covers it now. A third review read the RTL of nine units against the specification before the
-release, and its findings changed the RTL and the specification.
+covers it now. A third review read the control RTL of nine units against the specification before
+the release (not every datapath file, and not the FFT, front end or channel estimator), and its
+findings changed the RTL and the specification.
 
 First review
 ------------
