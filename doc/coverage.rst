@@ -40,7 +40,8 @@ Acquisition
 
 The points are in ``msh_acquisition_chk``: all 12 states of the sequencer, its 21 transitions, a
 cold and a warm result, a warm failure, the timeout, an abort of a running attempt and a second
-guard span. ``make test-acq`` reaches every point. The top-level tests reach every state and the
+guard span, and a timeout tick during the quality division of a final result
+(``c_timeout_quality``). ``make test-acq`` reaches every point, the last in ``quality_tick_2k``. The top-level tests reach every state and the
 paths of a cold start and of a warm check, but not the timeout, the abort or a start with the mode
 fixed. The transitions back to the mode step, back to the fill after a
 failed guard step and from the measurement back to the fill need a signal that fails after its
@@ -90,7 +91,9 @@ TPS decoder
 
 ``msh_tps_chk`` counts the four decoder states and their transitions, a lock, a syndrome, a field
 change, a sync loss, a restart while locked and while assembling, and a warm wake locked and
-unlocked. ``make test-tps`` reaches every point. A symbol dropped while the word is assembled
+unlocked, and the three outcomes of a false sync word (``c_refuse`` at detection,
+``c_provisional_drop`` and ``c_provisional_confirmed``). ``make test-tps`` reaches every point,
+the last three in the false sync cases. A symbol dropped while the word is assembled
 (``dropped_assembling``) returns the decoder to its search, and ``restart_assembling`` restarts it
 in the same state.
 
@@ -120,8 +123,10 @@ Equalizer output
 
 ``msh_equalizer_chk`` counts a stalled output beat, a full FIFO, each kind of truncation (a symbol
 closed by the next start or end marker, a symbol cut with a truncated ``tlast`` beat, and beats
-dropped with no room for a marker) and a truncated beat taken by the sink. ``make test-chan-est``
-reaches them in its ``backpressure`` case and, for the symbols closed by a marker, in ``cut``.
+dropped with no room for a marker), a truncated beat taken by the sink and a write refused
+outside a cut (``c_refused_outside_cut``). ``make test-chan-est`` reaches them in its
+``backpressure`` case, in ``cut`` for the symbols closed by a marker, and in ``soft_release`` and
+``random`` for the refused write.
 
 Register file
 -------------
@@ -271,16 +276,8 @@ long list. Of the runs that moved, only ``t2k_g32_ra`` and ``t2k_sleep_before_lo
 that no quick run reaches (the FFT controller's branch in the table), so ``t2k_g32_ra`` stays in
 the quick list.
 
-The last whole run of ``make coverage`` (the suites, both top-level lists and the
-other builds' points) gave every unit at least 93.7% of its lines (``carrier_seq``) and 95.9% of
-its branches (``chan_est``), 98.2% and 98.4% overall, and hit 190 of the 191 cover points. The
-one missed was ``c_event_search_fail``: the integer search had failed only by chance in
-``t2k_sleep_stall``, whose stimulus is now four symbols longer and draws its noise anew. The new
-quick run ``t2k_search_fail`` sets the offset beyond the search range, so the search fails on
-every pair and acquisition restarts. Its first run, made alone with counters into the data of the long
-lists and merged by ``make coverage-report``, counted 9 search failures and no TPS lock, and the
-report then hit all 191 cover points with the same unit figures. ``make coverage`` has not been
-run whole again with it. Those figures are of an earlier RTL (commit 1dde032). The current RTL
-(commit 1e7fc56) changes the estimator's held-gain refill and clean flags, the
-Wiener turn's accumulated phases and the CORDIC's micro-rotation, and ``make coverage`` has not
-been run whole on it.
+The whole run of ``make coverage`` on the release RTL (commit 797ea46), with the suites, both
+top-level lists and the other builds' points, gave every unit at least 93.7% of its lines
+(``carrier_seq``) and 96.0% of its branches (``chan_est``), 98.2% and 98.5% overall, and hit all
+196 cover points. It took 2,827 s on four jobs while the synthesis and netlist runs shared the
+machine.

@@ -57,11 +57,6 @@ Every feature of the requirements is built.
 Weaknesses
 ----------
 
-* ``make coverage`` has not been run whole on the current RTL (commit 1e7fc56). Its last whole
-  run is on commit 1dde032 (``coverage.rst``), and the RTL has changed since in the estimator's
-  held-gain refill and clean flags, the Wiener turn's accumulated phases and the CORDIC's
-  micro-rotation. A run started with this candidate's other release runs was stopped unfinished
-  for time.
 * Two mutants of ``dv/mutants/mutants.csv`` survive and are waived, each with its reason in the
   table. Row 2 changes only the area estimate that picks a macro tiling in ``msh_ram_sp``, and
   every tiling is the same single-port RAM, so no test can tell them apart. Row 52 narrows a cast
