@@ -260,7 +260,7 @@ decimates to the elementary rate. The 8 MHz set passes up to about 4.6 MHz and s
 so in a 5 MHz channel most of the noise between 3.3 and 5.3 MHz folds into the band. The
 top-level test ``t2k_bw5_ra`` ran that way before its testbench loaded the set and lost 2.7 dB of
 MER against the model (25.15 against 27.84 dB). With the set loaded it gives 27.63 against
-27.78 dB (``make test-top``), and 27.72 dB with the DC removal and I/Q correction off
+27.76 dB (``make test-top``), and 27.72 dB with the DC removal and I/Q correction off
 (``t2k_bw5_ra_nocond`` in ``make test-top-long``). With the earlier DC time constant of 2^13 and I/Q step of 2^-8 it gave
 26.68 dB, because the DC notch took carriers 851 and 852 down to 6.1 and 12.4 dB and the I/Q
 loops' jitter cost most of the rest.

@@ -3,7 +3,7 @@ Known issues
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
 design, each with its reason. Every feature is built and no target of the requirements is
-missed. Two tests fail the saturated-carrier count of the MER rule (``interface.rst``, Saturated
+missed. Two tests fail the saturated-carrier count of the MER rule (interface, Saturated
 carriers) after two attempts at each, and they are listed here with their best figures.
 
 Failing tests
@@ -47,7 +47,7 @@ Failing tests
        saturates enters the pool), and its synthesis missed the clock before repair on six ends
        (worst -0.287 ns). The default therefore stays at 12 bits, and 81 is the best figure of the
        default build. Every other cold start stays within the count. The counts are from ``make
-       test-top-long`` on commit 1e7fc56.
+       test-top-long`` on commit 797ea46.
 
 Features not yet built
 ----------------------
