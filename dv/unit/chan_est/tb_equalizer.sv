@@ -75,6 +75,21 @@ module tb_equalizer;
     return int'(value);
   endfunction
 
+  // Stall the sink and wait until a beat is presented
+  task automatic stall_presented();
+    ready_mode = 3;
+    while (!tvalid) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // Soft reset for a number of clocks, logged as such
+  task automatic soft_reset_for(input int clocks);
+    $fdisplay(log_file, "K");
+    soft_reset = 1'b1;
+    repeat (clocks) @(negedge clk);
+    soft_reset = 1'b0;
+  endtask
+
   // Downstream
   always @(negedge clk) begin
     case (ready_mode)
@@ -163,9 +178,7 @@ module tb_equalizer;
         "K": begin
           // Soft reset while a beat is presented and tready is low
           code = $fscanf(stimulus, "%d", a);
-          ready_mode = 3;
-          while (!tvalid) @(negedge clk);
-          @(negedge clk);
+          stall_presented();
           $fdisplay(log_file, "K");
           soft_reset = 1'b1;
           repeat (12) @(negedge clk);
@@ -178,9 +191,7 @@ module tb_equalizer;
         "F": begin
           // Flush while a beat is presented and tready is low
           code = $fscanf(stimulus, "%d", a);
-          ready_mode = 3;
-          while (!tvalid) @(negedge clk);
-          @(negedge clk);
+          stall_presented();
           $fdisplay(log_file, "F");
           flush = 1'b1;
           flush_watch = 1'b1;
@@ -209,21 +220,13 @@ module tb_equalizer;
         "R": begin
           // Soft reset that ends while the presented beat still waits for tready
           code = $fscanf(stimulus, "%d", a);
-          ready_mode = 3;
-          while (!tvalid) @(negedge clk);
-          @(negedge clk);
-          $fdisplay(log_file, "K");
-          soft_reset = 1'b1;
-          repeat (a) @(negedge clk);
-          soft_reset = 1'b0;
+          stall_presented();
+          soft_reset_for(a);
         end
         "Y": begin
           // Soft reset in the stream, whatever is presented
           code = $fscanf(stimulus, "%d", a);
-          $fdisplay(log_file, "K");
-          soft_reset = 1'b1;
-          repeat (a) @(negedge clk);
-          soft_reset = 1'b0;
+          soft_reset_for(a);
         end
         "Z": begin
           // Soft reset held with nothing left to send
