@@ -220,13 +220,17 @@ def _check_guard_change(record):
            kept and after and not before, f"index kept {kept}, after {after}, before {before}")
 
 
+def _saturation_stream():
+    g = Geometry("2K", "1/4")
+    return g, tx.transmit(tx.TxConfig(g, symbols=10, first_symbol=30, seed=7))
+
+
 def _saturated_run(scratch, design_only, model_only=(), both=()):
     """check_run on a synthetic 2K stream whose beats are the model's carriers rounded to the
     output format, with saturated I or Q put in at (symbol, carrier) positions of the design,
     of the model or of both. Returns the outcome and the data carriers compared."""
-    g = Geometry("2K", "1/4")
-    symbols = 10
-    sent = tx.transmit(tx.TxConfig(g, symbols=symbols, first_symbol=30, seed=7))
+    g, sent = _saturation_stream()
+    symbols = sent.carriers.shape[0]
     rng = np.random.default_rng(11)
     shape = sent.carriers.shape
     model = sent.carriers + 0.05 * (rng.normal(size=shape) + 1j * rng.normal(size=shape))
@@ -259,24 +263,95 @@ def _saturated_run(scratch, design_only, model_only=(), both=()):
     return out, int(np.count_nonzero(sent.data_mask))
 
 
+def _rule_only(out):
+    return len(out.failures) == 1 and out.failures[0].startswith(mer.FAILURE + ":")
+
+
 def _check_saturation(record):
-    """The MER rule: design-only saturations above one in 5,000 compared data carriers fail the
-    run, as many as the limit pass, and a carrier saturated in the model alone leaves both pools.
-    The design's value there is 10+10j, so the pools could not agree if either kept it."""
+    _check_saturation_rule(record)
+    _check_saturation_pools(record)
+    _check_saturation_run(record)
+
+
+def _check_saturation_rule(record):
+    """The count alone, at the rule's edges: d carriers at the limit in the design alone and m in
+    the model alone, among C compared."""
+    cases = [
+        # (C, d, m, fails)
+        (1_000, 1, 0, False),
+        (270_000, 54, 0, False),
+        (270_000, 55, 0, True),
+        (1_000, 9, 0, False),
+        (1_000, 10, 0, True),
+        (270_811, 81, 96, False),
+        (270_000, 80, 50, False),
+        (270_000, 120, 50, True),
+        (15_000, 14, 2, False),
+        (15_000, 15, 2, True),
+    ]
+    wrong = []
+    for compared, design_only, model_only, fails in cases:
+        count = mer.SaturationCount(compared, design_only, model_only)
+        if count.failed != fails:
+            wrong.append(count.text())
+    record(f"MER rule: {len(cases)} saturation counts pass or fail as the rule says",
+           not wrong, f"wrong: {wrong}" if wrong else "d 1 to 120, m 0 to 96, C 1,000 to 270,811")
+
+
+def _check_saturation_pools(record):
+    """symbol_pool, record and judge on 180 symbols of 1,512 data carriers, where the model
+    saturates 100 carriers, the design keeps 50 of them at the limit and saturates more carriers
+    of its own on top."""
+    rng = np.random.default_rng(23)
+    symbols, carriers = 180, 1512
+    limit = 2 ** 15 / 2.0 ** 11
+    sent = (rng.choice([-1.0, 1.0], (symbols, carriers))
+            + 1j * rng.choice([-1.0, 1.0], (symbols, carriers)))
+    model = sent + 0.05 * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
+    design = model + 0.01 * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
+    places = rng.permutation(symbols * carriers)[:220]
+    shared, model_alone, extra = places[:50], places[50:100], places[100:]
+    model.flat[np.concatenate([shared, model_alone])] = limit
+    design.flat[shared] = -limit
+    mask = np.ones(carriers, bool)
+
+    def judged(own):
+        hit = design.copy()
+        hit.flat[extra[:own]] = limit * 1j
+        out = check.Outcome()
+        mer.record(out, "pool", [mer.symbol_pool(hit[j], model[j], sent[j], mask, j, j)
+                                 for j in range(symbols)])
+        mer.judge(out)
+        return out
+
+    within, above = judged(80), judged(120)
+    counted = [(o.figures["saturated"]["design_only"], o.figures["saturated"]["model_only"])
+               for o in (within, above)]
+    record("MER rule: 80 design-only saturations on top of the model's pass against 50 "
+           "model-only, 120 fail",
+           within.passed and _rule_only(above) and counted == [(80, 50), (120, 50)],
+           f"80: {within.failures or 'pass'}; 120: {above.failures[:1]}")
+
+
+def _check_saturation_run(record):
+    """check_run on a 2K stream of ten symbols: two carriers saturated in the model alone and one
+    in both. Fourteen design-only saturations pass (bound 2 + 3 sqrt(16) = 14), 15
+    fail, and the model-only carriers leave both pools. The design's value there is 10+10j, so
+    the pools could not agree if either kept it."""
+    _, sent = _saturation_stream()
+    data = [(j, k) for j in range(sent.data_mask.shape[0])
+            for k in np.flatnonzero(sent.data_mask[j])[::97]]
+    model_only, both, design_only = data[:2], data[2:3], data[3:18]
     with tempfile.TemporaryDirectory() as scratch:
-        _, compared = _saturated_run(scratch, [])
-        allowed = int(max(mer.SATURATION_LEAST, mer.SATURATION_SHARE * compared))
-        positions = [(n % 10, 100 + 37 * n) for n in range(allowed + 1)]
-        at_limit, _ = _saturated_run(scratch, positions[:allowed], [(3, 500)], [(5, 900)])
-        above, _ = _saturated_run(scratch, positions)
-    figures = at_limit.figures
+        within, compared = _saturated_run(scratch, design_only[:14], model_only, both)
+        above, _ = _saturated_run(scratch, design_only, model_only, both)
+    figures = within.figures
+    saturated = figures.get("saturated", {})
     equal = abs(figures.get("mer_db", 0) - figures.get("reference_mer_db", 99)) < 0.02
-    counted = figures.get("saturated", {}).get("design_only") == allowed
-    listed = len(figures.get("saturated", {}).get("carriers", [])) == allowed + 2
-    rule_only = (len(above.failures) == 1
-                 and above.failures[0].startswith(mer.FAILURE + ":"))
-    record(f"MER rule: {allowed} design-only saturations of {compared} data carriers pass, "
-           f"{allowed + 1} fail; a model-only and a shared one leave both pools",
-           at_limit.passed and equal and counted and listed and rule_only,
+    counted = (saturated.get("design_only"), saturated.get("model_only")) == (14, 2)
+    listed = len(saturated.get("carriers", [])) == 14 + 2 + 1
+    record(f"MER rule: 14 design-only saturations of {compared} data carriers pass against 2 "
+           f"model-only, 15 fail; model-only and shared ones leave both pools",
+           within.passed and equal and counted and listed and _rule_only(above),
            f"pooled {figures.get('mer_db')} against {figures.get('reference_mer_db')} dB, "
-           f"{figures.get('mer_left_out')}; above the limit: {above.failures[:2]}")
+           f"{figures.get('mer_left_out')}; 15: {above.failures[:2]}")

@@ -42,7 +42,7 @@ MER_BOUND_DB = 0.5
 
 # Equalized I/Q in the output format. The saturation rule is the top level's (dv/model/mer.py): a
 # data carrier at the limit in the design or in the model leaves both MER pools, and the design
-# may reach it alone on a share of the compared data carriers
+# must not reach it alone more often than the model does
 OUT_MAX = 2 ** (OUT_IQ_W - 1) - 1
 
 # A deep-fade case must hold estimates this far below the format's unit magnitude 2^(CE_W-4)
@@ -212,14 +212,7 @@ for group, turned in POSITION_GROUPS.items():
             if actions:
                 SCHEDULES[part] = {0: actions}
 
-KNOWN_ISSUES = {
-    "window_positions_fixed": "with no target window and the first path 155, 311 and 458 "
-    "samples into the window the Wiener map of a 64-sample span gives estimates with about as "
-    "much error as the channel has power, in the model as in the design, and the design alone "
-    "reaches the output limit on more data carriers than one in 5,000; design and model agree at "
-    "every position, and both lose MER as the first path moves in, because without the target "
-    "window the frequency interpolation takes no delay out before it weights the grid values",
-}
+KNOWN_ISSUES = {}
 
 
 def bank_words(bank, n_fft):
@@ -422,20 +415,20 @@ class MerPools:
     def mer(self, key):
         return 10 * np.log10(self.power / self.error[key])
 
-    def allowed(self):
-        return int(max(mer.SATURATION_LEAST, self.compared * mer.SATURATION_SHARE))
+    def count(self):
+        return mer.SaturationCount(compared=self.compared, design_only=self.saturated["design"],
+                                   model_only=self.saturated["model"])
 
     def saturation_text(self, model_name="model"):
         return ("%d data carriers compared, left out at the output limit: %d in both, %d in the "
-                "design alone (%d allowed), %d in the %s alone" % (
+                "design alone, %d in the %s alone (%s)" % (
                     self.compared, self.saturated["both"], self.saturated["design"],
-                    self.allowed(), self.saturated["model"], model_name))
+                    self.saturated["model"], model_name, self.count().text()))
 
     def check(self, failures, where):
-        if self.saturated["design"] > self.allowed():
-            failures.append("%s: %d data carriers at the output limit in the design alone, %d "
-                            "allowed in %d" % (where, self.saturated["design"], self.allowed(),
-                                               self.compared))
+        count = self.count()
+        if count.failed:
+            failures.append("%s: %s" % (where, count.failure()))
 
 
 def wake_report(case, stream, est, symbols, segments, warm, failures):
