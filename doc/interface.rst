@@ -408,6 +408,21 @@ therefore has no usable value. The limit is a magnitude of ``2^15 - 1`` LSB or m
 model's clip and the design's ``-2^15`` both reach. Such a carrier is left out of both the design's
 and the model's pool of every MER comparison, in every build: the pooled MER, the MER after a
 wake, the pool around a window move and the per-symbol check with its hard decisions. Every such
-carrier is counted and listed with the run's figures. A run fails when the design saturates where
-the model does not on more than one in 5,000 of the data carriers of its comparisons (at least one
-is allowed). The MER bounds above are unchanged.
+carrier is counted and listed with the run's figures.
+
+The count then tests whether the design saturates more often than the model. Of the ``C`` data
+carriers of a run's comparisons, ``d`` are at the limit in the design alone and ``m`` in the model
+alone (a carrier at the limit in both counts in neither). A run fails when both of these hold::
+
+    d > max(1, C / 5000)
+    d > m + 3 sqrt(d + m)
+
+The first lets a few design-only carriers pass in every run. The second is a test at three
+standard deviations. If the two receivers saturate equally often, each of the ``d + m`` carriers
+at the limit in one of them alone is the design's or the model's with equal odds, so ``d - m``
+has a spread of ``sqrt(d + m)``. For example, with ``C`` = 270,000 and ``m`` = 50 the allowance
+is 54. A design with ``d`` = 120 fails, because 120 is above both 54 and ``50 + 3 sqrt(170)`` =
+89.1. With ``d`` = 80 the second bound is ``50 + 3 sqrt(130)`` = 84.2, so the run passes although
+80 is above the allowance. A failing run prints ``d``, ``m``, ``C`` and both bounds. The
+channel estimator's testbench applies the same count to each MER comparison of its cases. The MER
+bounds above are unchanged.
