@@ -426,3 +426,258 @@ is 54. A design with ``d`` = 120 fails, because 120 is above both 54 and ``50 + 
 80 is above the allowance. A failing run prints ``d``, ``m``, ``C`` and both bounds. The
 channel estimator's testbench applies the same count to each MER comparison of its cases. The MER
 bounds above are unchanged.
+
+Two-branch build
+----------------
+
+The two-branch build is specified in this section and the sections it names, but it is not built
+yet. No RTL, port or register of it exists, and nothing below has been run.
+
+The build define ``MSH_ANTENNAS`` selects one branch (1, the default) or two (2), and the package
+constant ``ANTENNAS`` follows it. Both tuners share the crystal and the LO reference, and the two
+antennas are centimetres apart, so both branches see one carrier offset, one sampling offset and
+one symbol timing. They differ in their channel, their level and their noise. We therefore keep
+one NCO, one resampler timing, one symbol window and one set of loops, give each branch its own
+front end, FFT lane and channel estimator, and combine the branches by maximum ratio in the
+equalizer. Each unit's chapter has a section "Two-branch build" that says what is per branch and
+what is shared. The rules below are the ones seen at the ports and in the status, and every unit
+follows them.
+
+One-branch build
+~~~~~~~~~~~~~~~~
+
+The one-branch build keeps every port, register, event, output value and target of release 1.0.
+Two things are added. ``BRANCH_ENABLE`` is mapped and reads 1 (Registers chapter, Branch
+registers), and the equalizer carries the combiner's two weight stages with its one weight fixed
+at one (Carrier path chapter), so every beat leaves two clocks later than in release 1.0 and is
+otherwise the same. The clock gate groups are the release 1.0 set.
+
+Ports
+~~~~~
+
+Branch 0 uses the release 1.0 ports. The two-branch build adds branch 1's ports with the same
+types. Both branches' samples are taken on the one ``adc_valid``, so a sample pair is accepted or
+dropped together (one ``ADC_DROP`` event per dropped pair).
+
+===================== ===== ==================== ==========================================================
+port                  dir   width                description
+===================== ===== ==================== ==========================================================
+adc_i, adc_q          in    ADC_W                branch 0 ADC sample, two's complement
+adc1_i, adc1_q        in    ADC_W                branch 1 ADC sample, two's complement, two-branch build only
+adc_valid             in    1                    both branches' samples are valid this clock
+tuner_gain            out   GAIN_W               branch 0 tuner gain word
+tuner1_gain           out   GAIN_W               branch 1 tuner gain word, two-branch build only
+tuner_enable          out   1                    branch 0 tuner power enable
+tuner1_enable         out   1                    branch 1 tuner power enable, two-branch build only
+===================== ===== ==================== ==========================================================
+
+Each gain word follows its own AGC loop exactly as ``tuner_gain`` does in release 1.0. A branch's
+tuner enable is high while the branch is enabled (including a pending disable) and the receiver is
+awake, and follows the release 1.0 rule through sleep for a branch that was enabled at the gate.
+It rises in the first clock in which the branch is enabled and falls in the clock in which the
+branch's groups are gated after it leaves. While a branch's tuner enable is low its ADC samples
+are ignored. Every other port is the release 1.0 port.
+
+Output stream
+~~~~~~~~~~~~~
+
+The beat format, the framing, the truncation and the flush are those of release 1.0. Each
+equalized carrier is the maximum-ratio combination of the branches whose term is valid for it
+(Carrier path chapter, Two-branch build), and the CSI is taken from the combined channel power
+with the release scale, so a branch of weight one alone gives exactly the release 1.0 values.
+
+With one branch enabled, the two-branch build gives the same stream as the one-branch build, beat
+for beat and clock for clock, under the same stimulus on that branch and the same ``tready``
+pattern, whatever the other branch's ADC ports carry. That holds for truncations, flushes and the
+drain, because the datapath has the same depth in both builds, and for every status and counter
+of release 1.0. Which branch is enabled does not matter, except that branch 1's stimulus then
+comes on ``adc1_i`` and ``adc1_q`` and its gain on ``tuner1_gain``.
+
+Branch states
+~~~~~~~~~~~~~
+
+Every symbol boundary (the ``win_all_boundary`` of the window that ends symbol ``n``, called
+boundary ``n`` below) and every start of a cold acquisition attempt update the branches' states.
+A change made at boundary ``n`` holds from the drain of symbol ``n`` on. Since symbol ``n - 3``
+leaves the equalizer during that drain, a change at boundary ``n`` reaches the output from symbol
+``n - 3`` on.
+
+=============== ==================================================================================
+state           meaning
+=============== ==================================================================================
+off             not enabled. The tuner enable is low, the branch's groups are gated and held in
+                reset, its ADC samples are ignored.
+settling        enabled, within the settle time. The front end runs, but its carriers are neither
+                stored nor measured.
+capturing       enabled and settled. Its channel estimator stores its carriers and its noise is
+                measured, but it takes no part in the synchronization measurements.
+in service      capturing and in the synchronization measurements. Its products are summed into
+                the integer search, the pilot-phase accumulators, the loops' phase and slope and
+                the TPS bits, and its weight may be above zero.
+=============== ==================================================================================
+
+A branch's term is valid in symbol ``l`` when its weight in the symbol's tag is above zero and
+its channel estimator sends symbol ``l`` (its cold start is over). The term of one carrier also
+needs a valid estimate of that carrier.
+
+Noise average and weights
+  Each capturing branch gets a noise sum and a pilot sum from every measured symbol, and the sums
+  are averaged in blocks of ``2^NOISE_AVG`` measured symbols (Carrier sequencer and tracking
+  chapter, Two-branch build). A branch is qualified when its last full average has a pilot power
+  above ``SNR_FLOOR`` times its noise power, which also fails a branch whose noise and pilot
+  power are both zero. At every boundary the weights of the symbol that drains next are formed:
+  ``w_a = sigma2_min / sigma2_a`` for every qualified branch in service, with ``sigma2_min`` the
+  least noise of those branches, so that branch's weight is exactly one, and 0 for every other
+  branch. The format is u1.15 (one is 32,768), rounded half up. A branch whose noise equals
+  ``sigma2_min`` gets exactly one, also when it is zero. When no branch in service is qualified,
+  the weights of the previous symbol are kept. A symbol's weights travel with its tag through the
+  data delay, so it is combined with the weights of its own drain.
+
+Joining the measurements
+  At every boundary a capturing branch is in service when it is qualified, and a branch in service
+  leaves the measurements when its new full average is not qualified. When that would leave no
+  branch in service, the set of the previous boundary is kept. Before the first full average
+  after a start, the start decides (below).
+
+Cold start
+  At every start of a cold acquisition attempt (after ``CTRL.RUN`` rises, a soft reset, a lock
+  loss, a failed warm path or a cold wake) every pending disable takes effect, every settle time
+  ends and every enabled branch takes part in acquisition, which qualifies each branch by its own
+  mode correlator (Acquisition chapter, Two-branch build). The branches that take part in the
+  guard step are in service with weight one until their first full average. The others are
+  capturing with weight zero and join by the rule above. Every branch's average starts empty.
+
+Enabling a branch
+  A branch enabled at boundary ``n`` settles for ``SETTLE`` symbols (``n + 1`` to ``n + SETTLE``),
+  so the first symbol it captures is ``c = n + SETTLE + 1``. At the enable its pilot store, its
+  data-delay slots and its noise average are emptied. Its first measured symbol is ``c + 1``, its
+  first full average is complete after symbol ``c + 2^NOISE_AVG``, and when that average is
+  qualified the branch is in service from boundary ``c + 1 + 2^NOISE_AVG``. Its estimator starts
+  cold with ``c``, so its first two-sided estimate is for symbol ``c + 3``. Its term is therefore
+  first valid in symbol ``n + SETTLE + max(4, 2 + 2^NOISE_AVG)``, and no symbol before that carries
+  any of its data.
+
+Disabling a branch
+  A disabled branch that is settling or capturing leaves at the boundary at which the change is
+  applied. A disabled branch in service leaves at the first boundary, from that one on, at which
+  another branch is in service and that branch's term is valid in each of the three symbols held
+  in the data delay. Until then the disable is pending (``DISABLE_PENDING``) and the branch keeps
+  its place in everything. When it leaves at boundary ``n``, it drops out of the measurements
+  from symbol ``n`` and out of the combiner for every symbol not yet output, so symbols ``n - 3``
+  to ``n - 1`` are combined from the remaining branches with the weights of their tags and no
+  symbol is lost. Its estimator drops its ring and pilot store, its groups are gated once its
+  lane and estimator are idle, and its tuner enable falls with them. Its averages are kept for
+  reading and marked not valid. Enabling a branch whose disable is pending cancels the disable,
+  and the branch goes on as before, with no settle time.
+
+Acquisition and sleep
+  During acquisition (before the window is placed) no boundary comes, and a change of
+  ``BRANCH_ENABLE`` is applied at the next attempt start or at the first boundary, whichever comes
+  first. Neither a join nor a leave restarts acquisition or drops the lock. A change written
+  between the sleep request and the wake waits in the staging copy, as every staged setting does,
+  and is applied at the first boundary after the warm check (boundary ``W+2``), or at the attempt
+  start of a cold wake. Retention keeps the applied mask, each branch's state, pending disable
+  and weight, and each branch's gain and input-conditioning loop state. The warm check correlates
+  the branches that were in service at the gate and qualifies each by its own peak. Those that
+  pass stay in service with their retained weights until their first full average after the wake,
+  and the check fails to a cold start when none passes. Every other enabled branch is capturing
+  from ``W+2`` and joins by the rule above. Every branch's average starts empty at the wake.
+
+Examples
+~~~~~~~~
+
+Join in 8K at GI 1/32, with the reset settings (``SETTLE`` 8, ``NOISE_AVG`` 3). Branch 0 runs alone
+and software writes ``BRANCH_ENABLE`` = 3 during symbol 100, so the mask is applied at boundary
+100. ``tuner1_enable`` rises in the clock after that boundary pulse. Branch 1 settles through
+symbols 101 to 108 and captures from 109. Symbols 110 to 117 are its first eight measured
+symbols, and their average is complete before boundary 118. With branch 1 qualified, it is in
+service from boundary 118, symbol 118 is the first whose tag carries a weight above zero for it,
+and its estimator has two-sided estimates from symbol 112 on. Symbol 118 is therefore the first
+output combined from both branches, and it leaves during the drain of symbol 121, about 21.5
+symbols (1.27 million clocks, 19.9 ms) after the write. Every output before it is branch 0's
+alone. If branch 0's noise is 0.8 times branch 1's, symbol 118 carries ``w0`` = 32,768 and
+``w1`` = 26,214.
+
+Swap while branch 1 settles. Branch 0 runs alone with the same settings. ``BRANCH_ENABLE`` = 3 is
+applied at boundary 200, and ``BRANCH_ENABLE`` = 2 (the swap 11 to 10) at boundary 203. Branch 0
+is the only branch in service, so its disable is pending from boundary 203 and
+``BRANCH0_STATUS.DISABLE_PENDING`` reads 1. Branch 1 captures from 209, is measured over 210 to
+217 and, qualified, is in service from boundary 218, with its term valid from symbol 218. At
+boundaries 218, 219 and 220 the data delay still holds symbols without branch 1's term (215 to
+217, then 216 to 218, then 217 to 219). At boundary 221 it holds 218 to 220, all with branch 1's
+term, so branch 0 leaves there. Symbols 218 to 220 leave combined from branch 1 alone with the
+weights of their tags, symbol 221 carries ``w1`` = 32,768 and ``w0`` = 0, ``tuner_enable`` falls
+once branch 0's lane and estimator are idle, and the pending flag clears. Every symbol is sent
+and the lock holds throughout. Had the mask gone straight to 2 without the pending rule, no branch
+would have been in service from boundary 203 to 218.
+
+Targets of the two-branch build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the specification's figures for the two-branch build, taken from the release targets.
+None has been measured.
+
+============================================================ ============================================
+case                                                         bound
+============================================================ ============================================
+MER against the reference model's combiner, both branches    within 0.5 dB (the build's bound below), at
+on independent channels of one profile                       25 dB on each branch, rural and urban, 2K
+                                                             and 8K, GI 1/4 and 1/32, with a window move
+cold start, rural, 15 dB on each branch, 20.3 carriers,      acquisition within 10 symbols, TPS lock at
+50 ppm                                                       most 84 symbols later
+warm wake, drift at most 0.1 carrier and 2 samples           first beat within 8 symbols of the wake
+off-time and FFT duty, 8K at GI 1/32                         as release 1.0
+one branch noise only at the AGC's level                     cold-start target, and MER within 0.5 dB of
+                                                             the model
+one branch enabled                                           stream equal to the one-branch build's,
+                                                             beat for beat and clock for clock
+a branch joining or leaving mid-run                          no lost symbol, no lock loss, and no valid
+                                                             symbol with a branch's data from before
+                                                             the end of its settle time
+============================================================ ============================================
+
+Reference model for two branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model (``dv/model``) keeps its transmitter and extends its channel and its
+floating-point receiver. The channel gives each branch:
+
+* the transmitted signal through its own multipath channel of the run's profile, with the same
+  path delays and path powers but path gains drawn independently (a seed per branch), and its own
+  Doppler process where the run has Doppler,
+* the run's one carrier offset, one sampling offset, one timing step and one ADC clock, so both
+  branches are sampled at the same instants,
+* its own level, its own SNR and its own AWGN, drawn independently,
+* its own tuner, with the gain law of release 1.0 driven by its own gain word, and zeros while its
+  tuner enable is low.
+
+A branch can be set to noise only (the signal left out, the noise at the level the branch's AGC
+then brings to its target), to one constant ADC code, or to zeros.
+
+The receiver follows the rules of this section and of the units' sections, symbol for symbol.
+
+* Acquisition sums the cyclic-prefix correlation and energy over the branches whose own
+  normalized correlation at the found mode reaches ``ACQ.MODE_THRESHOLD``, and every branch is
+  transformed at the one window with the one fractional and integer offset.
+* The integer search and the pilot phase use the products and powers summed over the branches in
+  service, and so do the TPS bits.
+* Each branch has its own channel estimate by the release rules, started empty where the branch's
+  estimator starts empty (an enable, a leave, and every restart of release 1.0).
+* The noise and pilot sums of each capturing branch are the formulas of the tracking chapter in
+  floating point on the model's own carriers, with the common phase step and the slope measured
+  from the summed continual-pilot products of the branches in service, and the same block average,
+  qualification, weight rule and u1.15 rounding.
+* The branch states, the settle time, the joins, the leaves and the pending disables follow the
+  rules above exactly, from the boundaries at which the harness applied ``BRANCH_ENABLE``, so the
+  set of branches combined in each symbol is the design's, bit for bit.
+* Fine timing's profile is ``sum w_a |h_a(n)|^2`` with the weights of the loaded symbol's tag.
+* The combiner is ``Z = sum w_a H_a* Y_a / sum w_a |H_a|^2`` over the branches whose term is
+  valid, and the CSI is ``sum w_a |H_a|^2`` with the release scale.
+
+The model's weights come from its own carriers, so they follow the design's to within the noise of
+the averages, not bit for bit. A run compares them with a tolerance of 0.5 dB on the ratio
+``w1 / w0`` and places its qualification cases at least 3 dB from the floor. Where a unit test
+gives both the design and the model the same quantized inputs (the weight division, the combiner,
+the weighted profile), the model follows the integer rules and the comparison is exact. The rest
+of the model, the MER rules and the saturated-carrier count are those of release 1.0, with each
+branch's stream from its own ADC ports.
