@@ -594,7 +594,7 @@ symbols, and their average is complete before boundary 118. With branch 1 qualif
 service from boundary 118, symbol 118 is the first whose tag carries a weight above zero for it,
 and its estimator has two-sided estimates from symbol 112 on. Symbol 118 is therefore the first
 output combined from both branches, and it leaves during the drain of symbol 121, about 21.5
-symbols (1.27 million clocks, 19.9 ms) after the write. Every output before it is branch 0's
+symbols (1.27 million clocks, 19.9 ms) after boundary 100. Every output before it is branch 0's
 alone. If branch 0's noise is 0.8 times branch 1's, symbol 118 carries ``w0`` = 32,768 and
 ``w1`` = 26,214.
 
@@ -617,24 +617,29 @@ Targets of the two-branch build
 These are the specification's figures for the two-branch build, taken from the release targets.
 None has been measured.
 
-============================================================ ============================================
-case                                                         bound
-============================================================ ============================================
-MER against the reference model's combiner, both branches    within 0.5 dB (the build's bound below), at
-on independent channels of one profile                       25 dB on each branch, rural and urban, 2K
-                                                             and 8K, GI 1/4 and 1/32, with a window move
-cold start, rural, 15 dB on each branch, 20.3 carriers,      acquisition within 10 symbols, TPS lock at
-50 ppm                                                       most 84 symbols later
-warm wake, drift at most 0.1 carrier and 2 samples           first beat within 8 symbols of the wake
-off-time and FFT duty, 8K at GI 1/32                         as release 1.0
-one branch noise only at the AGC's level                     cold-start target, and MER within 0.5 dB of
-                                                             the model
-one branch enabled                                           stream equal to the one-branch build's,
-                                                             beat for beat and clock for clock
-a branch joining or leaving mid-run                          no lost symbol, no lock loss, and no valid
-                                                             symbol with a branch's data from before
-                                                             the end of its settle time
-============================================================ ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - case
+     - bound
+   * - MER against the reference model's combiner, both branches on independent channels of one
+       profile
+     - within the build's bound of MER bounds per build (0.5 dB by default), at 25 dB on each
+       branch, rural and urban, 2K and 8K, GI 1/4 and 1/32, with a window move
+   * - cold start, rural, 15 dB on each branch, 20.3 carriers, 50 ppm
+     - acquisition within 10 symbols, TPS lock at most 84 symbols later
+   * - warm wake, drift at most 0.1 carrier and 2 samples
+     - first beat within 8 symbols of the wake
+   * - off-time and FFT duty, 8K at GI 1/32
+     - as release 1.0
+   * - one branch noise only at the AGC's level
+     - the cold-start target, and MER within the build's bound of the model
+   * - one branch enabled
+     - stream equal to the one-branch build's, beat for beat and clock for clock
+   * - a branch joining or leaving mid-run
+     - no lost symbol, no lock loss, and no valid symbol with a branch's data from before the end
+       of its settle time
 
 Reference model for two branches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

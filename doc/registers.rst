@@ -504,6 +504,91 @@ file is not reset by it and keeps its settings, maps, counters and interrupt sta
 reset ``rst_n`` returns every register to its reset value, clears counters, interrupt state and the
 pending swap, selects Wiener bank 0, and leaves the map contents as they were.
 
+Branch registers
+----------------
+
+These registers belong to the two-branch build (Interface chapter, Two-branch build), which is
+specified but not built yet. None of them exists in the RTL. They sit in free space of the map and
+move no release 1.0 register. ``BUILD`` bit 12 (``TWO_BRANCH``) reads 1 in the two-branch build
+and 0 in the one-branch build, so ``BUILD`` keeps its release 1.0 value there.
+
+.. list-table:: Branch settings
+   :header-rows: 1
+   :widths: 8 16 8 12 56
+
+   * - offset
+     - name
+     - update
+     - reset
+     - fields
+   * - 0x090
+     - BRANCH_ENABLE
+     - staged, see below
+     - 0x00000001
+     - [1:0] ENABLE, bit ``a`` enables branch ``a``
+   * - 0x094
+     - DIVERSITY
+     - staged
+     - 0x04000308
+     - [7:0] SETTLE, settle time of an enabled branch in symbols, 1 to 255, [10:8] NOISE_AVG,
+       a noise average covers ``2^NOISE_AVG`` measured symbols (1 to 128), [31:16] SNR_FLOOR,
+       the ratio of pilot power to noise power that qualifies a branch, u8.8 (4.0)
+
+.. list-table:: Branch status, read only, ``a`` = 0 or 1
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - offset
+     - name
+     - fields
+   * - 0x1C0 + 16a
+     - BRANCHa_STATUS
+     - [9:0] GAIN, the branch's tuner gain word, [10] ENABLED, [11] SETTLING, [12] IN_SERVICE,
+       [13] DISABLE_PENDING, [14] AVERAGED (a full noise average is valid), [15] QUALIFIED,
+       [31:16] WEIGHT, u1.15, the weight formed at the last boundary
+   * - 0x1C4 + 16a
+     - BRANCHa_LEVEL
+     - [15:0] LEVEL, signed, the AGC's last block power in 1/256 octave, ``L(sum) - 256 (2 ADC_W -
+       10)`` in the terms of the Front end chapter (AGC loop), so a loop at its target reads
+       ``L(AGC_TARGET)``
+   * - 0x1C8 + 16a
+     - BRANCHa_NOISE
+     - [31:0] the last full noise average, the mean per measured symbol of the noise sum over the
+       continual-pilot list, in squared LSB of the search store, rounded down
+   * - 0x1CC + 16a
+     - BRANCHa_PILOT
+     - [31:0] the last full pilot average, the mean per measured symbol of the pilot sum over the
+       same list and in the same unit
+
+The states, the settle time, the averages, the qualification and the weights are defined in the
+Interface chapter (Two-branch build) and the Carrier sequencer and tracking chapter (Two-branch
+build). The status shows the applied state, not the staging copy, so after a write ``ENABLED``
+changes at the boundary that applies it, and a pending disable shows ``ENABLED`` and
+``DISABLE_PENDING`` both set until the branch leaves. A branch that is off reads ``ENABLED``,
+``SETTLING``, ``IN_SERVICE`` and ``WEIGHT`` as 0, ``GAIN`` as the word it held when it left (0
+after reset), and ``LEVEL``, ``NOISE`` and ``PILOT`` as they were when it left. An enable clears
+``LEVEL``, ``NOISE``, ``PILOT``, ``AVERAGED`` and ``QUALIFIED``. ``SNR`` in dB, for software, is
+``10 log10(PILOT / NOISE - 1)``, and dividing ``NOISE`` by the list length gives the noise power of
+one pilot. No event or interrupt is added.
+
+``BRANCH_ENABLE`` follows the staging rules of Shadowing and reads its staging copy, with two
+additions. Its staging copy is also applied at every start of a cold acquisition attempt, so a
+change written while acquisition runs without a boundary applies to the next attempt. Its effect
+at a boundary follows the join and leave rules of the Interface chapter, so a disable can stay
+pending. While the receiver sleeps no boundary and no attempt start comes, so a write waits for
+the first boundary after the warm check, or the attempt start of a cold wake.
+
+A write is refused with ``pslverr`` in these cases, which join the list of APB transfers above:
+
+* ``BRANCH_ENABLE.ENABLE`` of 0, and in the one-branch build any value but 1 (a bit for branch 1,
+  which the build lacks),
+* ``DIVERSITY.SETTLE`` of 0,
+* a write to a branch status register, as to any read-only register.
+
+In the one-branch build ``BRANCH_ENABLE`` reads 0x00000001 and a write of 1 is accepted and changes
+nothing. ``DIVERSITY`` and the branch status registers are not mapped there, so an access to
+0x094 or 0x1C0 to 0x1DC is refused like any address outside the map, as in release 1.0.
+
 Ports
 -----
 
