@@ -553,12 +553,13 @@ and 0 in the one-branch build, so ``BUILD`` keeps its release 1.0 value there.
        ``L(AGC_TARGET)``
    * - 0x1C8 + 16a
      - BRANCHa_NOISE
-     - [31:0] the last full noise average, the mean per measured symbol of the noise sum over the
-       continual-pilot list, in squared LSB of the search store, rounded down
+     - [31:0] the last full noise average, the noise power summed over the continual-pilot list
+       (half the noise sum), mean per counted symbol, in squared LSB of the search store, rounded
+       down
    * - 0x1CC + 16a
      - BRANCHa_PILOT
-     - [31:0] the last full pilot average, the mean per measured symbol of the pilot sum over the
-       same list and in the same unit
+     - [31:0] the last full pilot average, the pilot sum over the same list, mean per counted
+       symbol, in the same unit
 
 The states, the settle time, the averages, the qualification and the weights are defined in the
 Interface chapter (Two-branch build) and the Carrier sequencer and tracking chapter (Two-branch

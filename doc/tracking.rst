@@ -616,3 +616,126 @@ seed_m21, seed_m-9  cold decode at offsets 21 (GI 1/32, step 21/32 turn) and -9 
 
 Each case resets the unit and gives the warm start in the first clock out of reset, as the top
 does. The seed's abort by an early tracked walk is not run.
+
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. The branch states, the join and leave
+rules and the targets are those of the Interface chapter (Two-branch build), and this section
+gives what the sequencer and the tracking unit do for them. With one branch in service every sum
+below has one term and every result is the release 1.0 result.
+
+============================ ======================================== ========================================
+part                         per branch                               shared
+============================ ======================================== ========================================
+carrier sequencer            exponent removal with the lane's own     bin walk, group reads, index shift,
+                             exponent, the integer offset's phase     phase ``p``, flags, PRBS, tag, timing
+                             multiply
+search store                 value array ``Y_a``                      product array, scan, ratio test, the
+                                                                      twelve pilot-phase accumulators
+loops                        continual-pilot store (the value         window-move rotation of the summed
+                             array), pilot product buffer, noise      products, the three sums, angles,
+                             and pilot sums, average                  both loops, low test, lock
+branch control               state, settle count, block count         weights, the join and leave decisions
+============================ ======================================== ========================================
+
+Carrier stream
+~~~~~~~~~~~~~~
+
+The sequencer reads both lanes' result groups at the same address in the same clock, since the
+lanes run in lockstep (FFT chapter, Two-branch build). Each branch's value goes through steps 1 and
+2 of the sequencer with its own lane's exponent and the common phase ``p``. Index, bin, flags,
+PRBS bit and tag go out once. The stream keeps one carrier every two clocks and the release
+timing, and adds per branch the value and a valid bit. The valid bit of branch ``a`` is the
+tracking unit's capture flag for that branch, taken with the other settings at ``fft_seq_ready``,
+and a branch whose bit is low carries zero. The tag also carries the symbol's two weights, taken
+at ``fft_seq_ready`` from the tracking unit. Search walks carry both branches in the same way.
+
+Search and TPS seed
+~~~~~~~~~~~~~~~~~~~
+
+Walk A is written into each branch's value array. During walk A+1 each branch reads its
+``Y_a(A)`` and writes ``Y_a(A+1)``, and the product array takes
+``d = sum_a Y_a(A+1) Y_a*(A)`` over the branches in service, the exact products summed, then
+rounded and saturated as in release 1.0. The twelve accumulators sum ``|Y_a(A+1)|^2`` over the
+same branches. The scan, the ratio test and the pilot phase are unchanged. The TPS seed sends each
+branch's ``Y_a(A+1)`` of every TPS carrier, in list order, with one seed port value per branch
+beside the shared index, bin and flags, and the bit from the summed ``d``. The verification of a
+warm wake uses the same sums over the branches that passed the warm check.
+
+Loops
+~~~~~
+
+In TRACK each branch's value array holds its continual pilots at their carrier index, as the one
+array does in release 1.0. The products of the branches in service are summed for each pilot,
+the sum is rotated by the window move and added into the three sums, and the angles, both loops,
+the phase step to the estimator and the lock follow from them unchanged. The low test compares
+twice the magnitude of the whole sum with the pilot power summed over the pilots and the branches
+in service, so a branch outside the measurements adds neither signal nor noise to it. A branch
+that joins the measurements at boundary ``n`` adds its products from the measurement of symbol
+``n`` on, and a branch that leaves adds none from that measurement on.
+
+Noise and pilot sums
+~~~~~~~~~~~~~~~~~~~~
+
+Each capturing branch gets a noise sum and a pilot sum from every measured symbol ``l`` that is not
+low and that the branch captured together with ``l - 1``. For continual pilot ``j`` of the list,
+with signed bin ``b_j``, store values ``y_j`` of symbol ``l`` and ``y'_j`` of ``l - 1`` (8+8 bits)
+and the product ``d_j = y_j y'_j*`` rotated by the window move as the loop rotates it:
+
+* the phase of the pilot is ``psi_j = e + floor(2 s b_j / N)`` in turns with ``PHASE_W``
+  fraction bits, from the loop's common phase step ``e`` and slope ``s`` of the same symbol, so
+  ``2 s / N`` is the slope per bin that the sampling loop assumes,
+* ``t_j = floor((Re(d_j) C + Im(d_j) S + 2^14) / 2^15)``, with ``C`` and ``S`` the Q15 cosine and
+  sine of ``psi_j`` from ``msh_sincos``, is ``Re(d_j e^{-j 2 pi psi_j})``,
+* the noise sum is ``n = max(0, sum_j (|y_j|^2 + |y'_j|^2) - 2 sum_j t_j)``, twice the summed
+  noise power of the pilots,
+* the pilot sum is ``p = sum_j |y_j|^2``.
+
+The two sums are ``sum_j |y_j - y'_j e^{j 2 pi psi_j}|^2``, whose terms hold twice a pilot's noise
+power, so ``n / 2`` is the noise power summed over the list. Removing the slope as well as the
+common phase keeps a sampling drift before the loop settles out of it. Such a symbol is a counted
+symbol of the branch. Each branch keeps its
+products by list position in a buffer of ``CP_MAP_DEPTH`` words of 2 x 17 bits (one single-port
+RAM per branch), written during the walk and read, one pilot a clock, once ``e`` and ``s`` are
+known, about 40 clocks after the walk. The pass ends about ``len + 20`` clocks later, thousands of
+clocks before the next boundary.
+
+Averages, qualification and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each branch sums ``n`` and ``p`` over blocks of ``2^NOISE_AVG`` counted symbols in two 34-bit
+accumulators. When a block is full its sums become the branch's average (``N_a``, ``P_a``),
+``AVERAGED`` is set and the next block starts empty. A branch's block starts with its first
+counted symbol after an enable, a start or a wake. A change of ``NOISE_AVG`` restarts every block
+and keeps the averages already complete. The status shows ``N_a / 2^(NOISE_AVG + 1)`` and
+``P_a / 2^NOISE_AVG``, rounded down.
+
+A branch is qualified when ``512 P_a > SNR_FLOOR N_a``, that is when its pilot power is above
+``SNR_FLOOR / 256`` times its noise power. A noise-only branch reads a ratio near 1, and the
+reset floor of 4.0 (about 4.8 dB of pilot SNR) leaves room for the spread of an average of eight
+symbols. A branch with ``N_a = P_a = 0`` fails, and one with ``N_a = 0`` and ``P_a > 0`` passes.
+
+At every boundary the unit decides the branch states for the next drain and then forms the
+weights from the averages complete by then. Among the qualified branches in service
+``N_min`` is the least ``N_a``. Each of them gets ``w_a = 32,768`` when ``N_a = N_min``, and
+otherwise ``w_a = floor(32,768 N_min / N_a + 1/2)``, found by a restoring division of 17 quotient
+bits, one bit a clock. Every other branch gets 0. With no qualified branch in service the weights
+of the previous drain stay, and before the first full averages after a start the start's weights
+stay (one for each acquisition participant, or the retained weights after a warm wake). The
+weights are ready about 40 clocks after the boundary, far ahead of the drain, and go to the
+sequencer with the drain's other settings.
+
+Because a symbol's weights are formed at the boundary that starts its drain, a measurement of
+symbol ``l`` first counts in the weights of symbol ``l + 1``.
+
+Known limits
+~~~~~~~~~~~~
+
+Doppler turns the pilots between two symbols and raises the noise sum in proportion to the
+branch's own pilot power, so on a moving channel a strong branch reads noisier than it is. The
+model has the same rule, so the comparison with it is not affected. The slope per bin
+``2 s / N`` is the sampling loop's own approximation, and the halves' power centres lie closer
+together than ``N/2`` bins, so a part of the slope stays in the noise sum while the sampling loop
+pulls in (about a sixth of the slope across the band). The weights of those first symbols are
+therefore a little pessimistic for every branch alike.
