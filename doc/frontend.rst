@@ -402,3 +402,41 @@ in manual mode, one of them in the first clock after a reset. The reset test rel
 into a clock with a sample. The clamp of the word is tested with steps far past either end and
 with a sum of exactly -1. On noise the word's standard deviation was 2.3 words, a figure computed
 outside the suite on the loop's first build.
+
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. Both branches' samples come on the one
+``adc_valid`` (Interface chapter, Two-branch build), so one acceptance decision covers both, and a
+dropped sample drops both.
+
+============================== ============================================ =====================================
+part                           per branch                                   shared
+============================== ============================================ =====================================
+input conditioning             left alignment, DC removal, I/Q correction,  acceptance of the sample pair, NCO
+                               AGC loop and gain word, derotation multiply  phase accumulator and frequency
+                                                                            word, sine and cosine
+resampler                      prefilter and Farrow datapath                rate accumulator, decision, ``mu``,
+                                                                            output count and valid, coefficients
+retention                      gain word, DC and I/Q loop state             none
+============================== ============================================ =====================================
+
+The NCO takes one phase word per accepted sample pair and both derotation multiplies use its sine
+and cosine, so both branches are turned by the same phase. The resampler makes one decision per
+input sample and hands the same ``mu`` to both Farrow datapaths, so both branches are sampled at
+the same instants, and ``rsmp_out_valid`` and ``rsmp_out_count`` go out once with one sample per
+branch. Every latency of this chapter holds for both branches (10 clocks through the input
+conditioning, 19 through the resampler).
+
+Each branch's AGC loop runs the rules of the AGC loop section on its own samples and drives its
+own gain word, with the one ``AGC_TARGET``, ``AGC_SHIFT`` and manual gain. ``BRANCHa_LEVEL`` shows
+``L(sum) - 256 (2 ADC_W - 10)`` of the branch's last complete block, taken in the clock the word
+would change, and holds while the loop counts nothing.
+
+The shared parts are in the shared front-end clock gate group, which only sleep turns off. Each
+branch's parts are in that branch's front-end group, which is gated and held in reset while the
+branch is off. An enable releases them as the core reset does: the DC removal starts its stages,
+the I/Q correction starts from identity and the AGC from ``AGC_MANUAL_GAIN``, because the branch's
+tuner was off. The settle time (``DIVERSITY.SETTLE``) is there to cover this start. At a wake each
+branch that was enabled at the gate gets its retained gain word and loop state, as branch 0 does
+in release 1.0.
