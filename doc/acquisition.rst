@@ -354,3 +354,59 @@ itself. A warm check whose predicted guard is shorter than the true one can pass
 warm check whose window has drifted past its room by less than the channel's spread
 (``tracking.rst``).
 ``known_issues.rst`` lists these.
+
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. Both branches see one timing and one
+carrier offset, so the result is one result, but a branch with no signal must not spoil it.
+Acquisition runs before any weight exists, so each branch qualifies itself by its own correlation.
+
+================================ ============================================ ===============================
+part                             per branch                                   shared
+================================ ============================================ ===============================
+samples                          8-bit rounding, sample delay (MAX_FFT x 16)  queue, schedule, slots
+mode step                        the three mode correlators and their         the choice of the mode
+                                 product delays, the crossing pairs
+guard step                       its products in the guard ring (one RAM      the four moving sums, the
+                                 per branch, same addresses)                  guard choice, timing, offset
+warm check                       matched sum and energy of the known guard    the pass test and the result
+symbol window                    the fill data of its lane                    counter, placement, moves, tags
+================================ ============================================ ===============================
+
+Cold attempt
+  The attempt takes every enabled branch (Interface chapter, Two-branch build). Each branch's
+  correlators run the crossing rule of the mode step on that branch's samples. A mode is taken
+  when any branch completes its pair of crossings for it. With one branch in the attempt the
+  guard step then starts at once, as in release 1.0. With two, it starts N/16 samples later, and
+  the branches that take part (the participants) are those whose own correlator of that mode has
+  completed its pair by then, so a second branch whose prefix reads a little later on its own
+  channel still takes part, and a branch with noise only does not. With ``mode_auto`` low and one
+  branch the mode step is skipped as in release 1.0. With two branches only the correlators of
+  the programmed mode run, to find the participants by the same rule.
+
+  The guard ring keeps each branch's products and energies in its own RAM. The four moving sums
+  take the sum of the participants' words, so every sum, peak, angle and quality of steps 2 and 3
+  is that of the participants together, and the rules of those steps are unchanged. The result
+  adds the participant mask, which the tracking unit uses to put the participants in service
+  with weight one. A participant mask cannot be empty, because a mode is taken only from a
+  branch's own pair.
+
+Warm check
+  The tracking unit names the branches to check, those in service at the gate. For each of them
+  the check keeps its own matched sum and energy of the known guard over the gate, and the sum
+  over every nonempty set of them. A branch is qualified when its own normalized peak in the gate
+  reaches ``acq_guard_threshold``. The pass test, the peak position ``p``, ``frac_cfo`` and
+  ``quality`` are then those of release 1.0 taken on the sum over the qualified branches, and the
+  result carries the qualified mask. With no qualified branch the check fails, and the tracking
+  unit falls back to a cold start, which picks its branches afresh. A branch that died during the
+  off-time therefore neither halves the normalized peak nor sends the wake cold.
+
+Every per-branch RAM has its own wrapper and takes its accesses in the release slots, so no RAM
+gets a second access in a clock. In the 8K build the branch's sample delay is two 4096 x 16
+macros, its 4K-lag and 8K-lag product delays a 256 x 48 macro each, and its guard ring a
+2048 x 64 macro.
+
+The symbol window is shared. It writes each branch's window sample to that branch's FFT lane at
+the same address in the same clock, and its counter, placement, moves and tags are those of
+release 1.0.
