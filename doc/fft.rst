@@ -271,3 +271,42 @@ and 8K maximum builds, with random initial register values, and runs:
 rate. ``make formal-fft`` proves with SymbiYosys, unbounded (PDR), that the 2K build's role table
 never gives one role to two banks and that the engine's two roles exist exactly while a transform
 job runs, with every input free. ``make formal-bmc`` also checks both to depth 24, outside CI.
+
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. It keeps one engine and gives it a lane
+per branch. The lanes run in lockstep: one job sequencer, one address generator, one twiddle
+source and one bank role table drive both, and each lane has its own butterfly datapath and its
+own three banks of four sub-banks, which hold the roles of the release role table. Each lane
+chooses its own block-floating-point shift in every pass from its own largest input, and keeps
+its own exponent.
+
+========================== ========================================== ==================================
+part                       per branch                                 shared
+========================== ========================================== ==================================
+datapath                   butterfly lane, rounding, saturation       addresses, twiddles, pass count,
+                                                                      pipeline timing
+banks                      three banks of MAX_FFT words               role table, overrun rule
+block floating point       ``b`` and shift of every pass, exponent    none
+ports                      fill data, result data and exponent,       every address, strobe, ready,
+                           IFFT-load data, CIR data and exponent      done, tag and window position
+========================== ========================================== ==================================
+
+Both forward transforms and both inverse transforms of a symbol therefore take the time of one.
+The schedule of this chapter holds unchanged, and the engine's enable (``fft_engine_active``, one
+for both lanes) stays at the release figure, about 35% of the clocks in 8K at GI 1/32, against the
+specification's 50%. The error bound of Error bound holds for each lane on its own, against
+NumPy's transform of that lane's own input, with that lane's exponent. Because the shifts are per
+lane, a weak branch keeps its precision next to a strong one.
+
+The ports carry one data word (fill, IFFT load) or one data group (result, CIR) per lane, with one
+exponent per lane on ``fft_seq_exponent`` and ``fft_ft_exponent``. Addresses, strobes and the
+done pulses are shared. The channel estimator instances of both branches see the same carrier
+stream, so their IFFT-load writes and ``ce_fft_done`` come in the same clocks, and the top takes
+the strobes of any instance that runs. A lane whose branch is off keeps its roles in the table,
+but its datapath and banks are gated with its branch's FFT-lane group and its results are not
+used.
+
+In the 8K build the lanes hold six banks of 8,192 x 32 bits. The bank-exclusivity proof covers the
+one role table and the sub-bank check each lane's addresses, which are the same addresses.
