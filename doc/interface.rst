@@ -446,11 +446,14 @@ follows them.
 One-branch build
 ~~~~~~~~~~~~~~~~
 
-The one-branch build keeps every port, register, event, output value and target of release 1.0.
-Two things are added. ``BRANCH_ENABLE`` is mapped and reads 1 (Registers chapter, Branch
-registers), and the equalizer carries the combiner's two weight stages with its one weight fixed
-at one (Carrier path chapter), so every beat leaves two clocks later than in release 1.0 and is
-otherwise the same. The clock gate groups are the release 1.0 set.
+The one-branch build keeps every port, register, event, output value and target of release 1.0,
+and its clock gate groups are the release 1.0 set. Three things change. ``BRANCH_ENABLE`` is
+mapped and reads 1 (Registers chapter, Branch registers). The equalizer carries the combiner's two
+weight stages with its one weight fixed at one (Carrier path chapter, Two-branch build), so every
+beat leaves two clocks later than in release 1.0 and is otherwise the same. Fine timing carries
+its two weighting stages likewise (Fine timing chapter, Two-branch build), so each decision comes
+two clocks later, still thousands of clocks before the boundary that takes its move. The stages
+are there so that the two builds keep the same depth.
 
 Ports
 ~~~~~
