@@ -714,6 +714,72 @@ slow corner, outside the make targets, and met 64 MHz by the synthesis estimate 
 for the estimator with the Wiener datapath, 73,638 cells of which 8,395 are registers in the
 default build, and 0 for the equalizer, which trades spare time for area).
 
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. Each branch has a whole channel
+estimator of its own, and the equalizer combines the branches by maximum ratio.
+
+=================== ============================================== =================================
+unit                per branch                                     shared
+=================== ============================================== =================================
+channel estimator   one instance: pilot store and source table,    configuration, Wiener map and its
+                    data delay ring, held gains, own phase step,   sweep, target window, moves and
+                    frequency interpolation, IFFT-load data        tags, the phase step and slope of
+                                                                   the tracking unit
+equalizer           products ``Y_a H_a*`` and ``|H_a|^2``, their   sums, reciprocal, CSI, framer,
+                    weighting                                      FIFO, AXI4-Stream
+=================== ============================================== =================================
+
+Channel estimator instances
+  Both instances take the one carrier stream, each with its own branch's value and valid bit, so
+  they run in lockstep and their outputs and IFFT-load writes come in the same clocks. Each one
+  follows this chapter as it stands, with its own start, its own send decision and its own
+  ``valid_estimate`` per carrier. A symbol whose valid bit is low for the branch is ignored by
+  that branch's instance, as a search walk is. On top of the shared restarts (reset and
+  ``ce_invalidate``), a branch's instance drops its ring, its pilot store and its source table
+  when the branch is enabled and again when it leaves, so after an enable it starts cold with the
+  first symbol it captures. At a warm wake the instances of the branches that passed the warm
+  check start warm, and every other instance starts cold. The Wiener map keeps its one read port,
+  and the instances sweep it in lockstep, so the top drives the address of any instance that runs
+  and gives the data to both. Each ring slot's tag carries the symbol's two weights with its
+  other tags. In the 8K build each branch has its own data delay of 3 x 6,912 words and pilot
+  store of 2 x 2,304 words of ``2 CE_W`` bits.
+
+Combining
+  Branch ``a``'s term of a carrier is valid when the weight ``w_a`` in the symbol's tag is above
+  zero, the branch's instance sends the symbol, and its estimate of the carrier is valid. With
+  ``P_a = |H_a|^2`` and ``M_a = Y_a H_a*``, both exact as in release 1.0, the equalizer forms over
+  the valid terms
+
+  * ``D = sum_a floor((w_a P_a + 2^14) / 2^15)``,
+  * ``M = sum_a floor((w_a M_a + 2^14) / 2^15)``, for the real and the imaginary part,
+
+  and then takes ``Z = M / D`` and ``csi = min(255, (D * cfg.csi_scale) >> (2 CE_W - 8))`` by the
+  release 1.0 rules of this chapter, with ``D`` in place of ``|H|^2`` and ``M`` in place of
+  ``Y H*``. With ``w_a = 32,768`` the rounding returns ``P_a`` and ``M_a`` exactly, so a single
+  term of weight one gives the release values bit for bit. A carrier with no valid term, or with
+  ``D = 0``, is sent with zero I/Q and CSI. A symbol is sent when at least one branch's instance
+  sends it and has a weight above zero in it; otherwise it is dropped and not counted, as a
+  symbol of a cold start is. The weights are relative to the least noisy branch, so the CSI is
+  the combined channel power in units of that branch, which is the release meaning of the CSI
+  when one branch is in service.
+
+  When a branch leaves at boundary ``n``, its instance drops its ring, so symbols ``n - 3`` to
+  ``n - 1`` have no term of that branch and leave combined from the others with the weights of
+  their tags. The join and leave rules (Interface chapter, Two-branch build) make sure the
+  remaining branch's terms are valid in them.
+
+Pipeline depth
+  The weighting takes two registered stages after the products of clock 2: the partial products
+  of the weight split into two bytes with ``P_a`` and ``M_a``, then their sums with the rounding
+  constant and the sum over the branches. The reciprocal, the scaling and the CSI follow as in
+  release 1.0, so the datapath is 16 clocks long. The one-branch build carries the same two
+  stages with its weight fixed at one, so both builds have the same depth, the latency from
+  ``ce_eq_valid`` to ``m_axis_tvalid`` is 20 clocks in both (18 in the Latencies table of release
+  1.0), and truncations, flushes and the drain land on the same beats in both. ``D`` and ``M``
+  are one bit wider than ``|H|^2`` and ``Y H*`` in the two-branch build.
+
 Port additions
 --------------
 
