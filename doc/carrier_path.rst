@@ -771,7 +771,8 @@ Combining
   remaining branch's terms are valid in them.
 
 Pipeline depth
-  The weighting takes two registered stages after the products of clock 2: the partial products
+  The weighting takes two registered stages after clock 2, where ``P_a`` and ``M_a`` are formed:
+  the partial products
   of the weight split into two bytes with ``P_a`` and ``M_a``, then their sums with the rounding
   constant and the sum over the branches. The reciprocal, the scaling and the CSI follow as in
   release 1.0, so the datapath is 16 clocks long. The one-branch build carries the same two

@@ -240,6 +240,20 @@ symbol end to sync loss (test-tps)                        at most 15
 The word is assembled and checked serially, one bit per clock, so two differential bits must be at
 least 70 clocks apart. Every mode gives thousands of clocks per symbol.
 
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. Each branch keeps its own
+previous-symbol store of TPS carriers, written whenever the branch captures, and its own rotator,
+so each branch's previous value is turned to the current window exactly as in Differential bits.
+The real parts of the products are summed over the branches in service and then over the TPS
+carriers, and a negative sum gives the bit 1. A branch counts in a symbol when the tracking unit
+has it in service for that symbol's measurement and it captured the symbol before as well.
+Everything after the bit, from the history to the events, is shared and unchanged. The seed after
+a search gives each branch's TPS carriers of A+1 to its own store and one bit from the summed
+search products (Carrier sequencer and tracking chapter, Two-branch build). With one branch in
+service the sum has one term and every bit, word and event is that of release 1.0.
+
 Verification
 ------------
 
