@@ -771,10 +771,9 @@ Combining
   remaining branch's terms are valid in them.
 
 Pipeline depth
-  The weighting takes two registered stages after clock 2, where ``P_a`` and ``M_a`` are formed:
-  the partial products
-  of the weight split into two bytes with ``P_a`` and ``M_a``, then their sums with the rounding
-  constant and the sum over the branches. The reciprocal, the scaling and the CSI follow as in
+  The weighting takes two registered stages after clock 2, where ``P_a`` and ``M_a`` are formed.
+  The first holds the partial products of the weight, split into two bytes, with ``P_a`` and
+  ``M_a``, and the second their sums with the rounding constant and the sum over the branches. The reciprocal, the scaling and the CSI follow as in
   release 1.0, so the datapath is 16 clocks long. The one-branch build carries the same two
   stages with its weight fixed at one, so both builds have the same depth, the latency from
   ``ce_eq_valid`` to ``m_axis_tvalid`` is 20 clocks in both (18 in the Latencies table of release
