@@ -554,3 +554,51 @@ the front end's gate enable.
 The warm-wake tests (warm wake after off-times that are not a multiple of 4 symbols with 0.1
 carrier and 2 samples of drift, a stale offset, bursts, wakes that cancel or come late, a sleep
 before lock) belong to the top-level suite and are named in the design review.
+
+Two-branch build
+----------------
+
+The two-branch build is specified here but not built yet. Each branch, branch 0 included, has
+three clock gate groups of its own:
+
+============================ ==============================================================
+group                        contents
+============================ ==============================================================
+branch front end             the branch's input conditioning (DC, I/Q, AGC, derotation
+                             multiply) and its prefilter and Farrow datapath
+branch FFT lane              the branch's butterfly lane and its three banks
+branch channel estimator     the branch's channel estimator instance
+============================ ==============================================================
+
+The shared logic keeps the release 1.0 groups, now without any branch's parts: the front end
+(NCO, rate accumulator and resampler timing), acquisition, the FFT engine control with the symbol
+window, the carrier side (sequencer, tracking, TPS decoder and equalizer) and fine timing. Only
+sleep turns these off, so gating a branch, branch 0 included, never stops the window or the
+boundaries. The one-branch build merges each branch group back into its release 1.0 group.
+
+A branch group's enable is the awake enable ANDed with the branch being enabled (a pending
+disable counts as enabled), ORed with the branch estimator's ``ce_busy`` for the estimator group.
+While a branch is off its groups are also held in reset, and an enable releases them in the
+clock the mask is applied. When a branch leaves, its estimator drops its ring, and the branch's
+three groups and its tuner enable fall in the clock after that estimator's ``ce_busy`` falls. A
+drain never spans a boundary in the schedule, so that is a few clocks after the leave. Data that
+the leave discards is no data in flight for the gating proof, in the same way as an invalidate.
+
+Sleep entry, the keeper, the wake and the off-time rule are unchanged. Every group is off through
+the off-time, and the always-on flops gain the second branch's tuner enable flop, with the same
+rule as the first. A branch's tuner enable follows the release rule through sleep when the branch
+was enabled at the gate, and stays low otherwise.
+
+Retention adds, per branch, the gain word and the input conditioning's loop state, and once for
+the receiver the applied mask, each branch's state (in service or not, pending disable) and the
+two weights, all captured at the gate. At the wake the front-end restore loads each enabled
+branch's gain and loops as branch 0's are loaded in release 1.0, and ``core_warm_start`` reaches
+every estimator instance. The warm check then decides per branch (Acquisition chapter,
+Two-branch build), and the tracking unit drops the ring of every instance whose branch did not
+pass before W+2 drains, so that instance starts cold.
+
+In 8K with two branches the memory is about 3.6 Mbit: FFT banks 6 x 8,192 x 32, data delays
+2 x 3 x 6,912 x 2 ``CE_W``, pilot stores 2 x 2 x 2,304 x 2 ``CE_W``, search store value arrays
+2 x 7,040 x 16 and one product array, acquisition sample delays 2 x 8,192 x 16 and guard rings
+2 x 2,048 x 64, and pilot product buffers 2 x 512 x 34. Every per-branch RAM has its own wrapper,
+so none takes a second access in a clock.
