@@ -375,3 +375,40 @@ and fine timing pages. Both take the carrier stream or the CIR port above and fo
 conventions. On ``pwr_tps_resume`` the TPS decoder takes back the retained word, lock and frame
 offset, and since the symbol counts continue the keeper's count through sleep, the frame position
 is known from the first symbol after a warm wake.
+
+Two-branch build
+----------------
+
+The two-branch build is specified here and in the units' chapters but not built yet. Every port
+above that carries one branch's data becomes an array of ``ANTENNAS`` entries indexed by branch,
+and every other port stays single. The arrays are the ADC sample and the gain word and its restore
+of the input conditioning, ``cond_rsmp_sample``, ``rsmp_out_sample``, ``win_fft_data``,
+``fft_seq_data`` and ``fft_seq_exponent``, ``ce_fft_data``, ``fft_ft_data`` and
+``fft_ft_exponent``, the carrier value of ``seq_all_carrier`` and the seed carrier's value, and
+``ce_eq_data`` with its estimator's framing and ``ce_busy``. These are added:
+
+===============================  ===  ===========================  ================================================
+signal                           dir  type                         meaning
+===============================  ===  ===========================  ================================================
+track_all_branch                 out  msh_branch_state_t [A]       each branch's state (off, settling, capturing,
+                                                                   in service) and pending disable
+track_seq_capture                out  [A]                          capture flag per branch, taken at
+                                                                   ``fft_seq_ready``
+track_seq_weights                out  [A][16]                      weights of the next drain, u1.15
+seq_all_branch_valid             out  [A]                          the branch's value is captured in this symbol
+track_acq_branches               out  [A]                          branches that take part in an attempt or a
+                                                                   warm check
+acq_track_result.branches        out  [A]                          participants, or the qualified mask of a warm
+                                                                   check
+track_ce_drop                    out  pulse [A]                    drop one instance's ring and pilot store
+                                                                   (enable, leave, failed warm check)
+reg_track_branch_enable          in   [A]                          applied ``BRANCH_ENABLE``
+track_reg_attempt                out  pulse                        cold attempt start, applies ``BRANCH_ENABLE``
+pwr_branch_front_enable          out  [A]                          branch front-end group
+pwr_branch_fft_enable            out  [A]                          branch FFT-lane group
+pwr_branch_ce_enable             out  [A]                          branch estimator group
+===============================  ===  ===========================  ================================================
+
+``A`` is ``ANTENNAS``. The weights ride in ``msh_sym_tag_t`` from the sequencer on, so the
+estimator's ring slots, ``ce_eq_tag`` and the IFFT load carry them. The tracking unit drives the
+branch status fields of ``msh_status_t`` and the input conditioning the gain and level fields.
