@@ -6,7 +6,9 @@ the plan and who worked concrete cases through it by hand. A second review later
 cases. Each finding of these two changed the plan, and the last column names the test or run that
 covers it now. A third review read the control RTL of nine units against the specification before
 the release (not every datapath file, and not the FFT, front end or channel estimator), and its
-findings changed the RTL and the specification.
+findings changed the RTL and the specification. The two-antenna diversity added after release
+1.0 had a review of its own before any design work, and its findings changed the plan and the
+specification. That build is not built yet, so none of its tests has run.
 
 First review
 ------------
@@ -274,3 +276,124 @@ are not listed.
      - minor
      - The write is refused with ``PSLVERR``.
      - ``carriers`` in ``test-regfile``.
+
+Review of the two-antenna diversity
+-----------------------------------
+
+One reviewer who had no part in the plan read the requirements and the whole plan and worked cases
+through its diversity section by hand. Each finding changed the plan, and the Interface chapter's
+Two-branch build and the units' sections hold the fixes. Rows D9 and D10 were found by reasoning
+while this specification was written, and were fixed in it. The two-branch build is not built, so
+every test in the last column is still to be written and none has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test that must cover it (not yet run)
+   * - D1
+     - Branch 1 enabled at a boundary in 8K at GI 1/32 with a settle of 4 symbols: its first
+       two-sided delayed symbol is estimated from pilots taken while its AGC still moved, and
+       with no noise average it becomes the weight reference, so branch 0's weight is near zero
+       and the symbol leaves valid from branch 1's unsettled data. Disabled and enabled again one
+       symbol later, its stale pilot store reads as two-sided at once and a delayed symbol is
+       combined with carriers three symbols older.
+     - serious
+     - On enable the branch's pilot store, data-delay slots and noise average are emptied and
+       nothing is stored until the settle time ends. Its term is valid only in symbols captured
+       after that, with a two-sided estimate from pilots captured after it and a weight from a
+       full noise average, and its weight is zero until then.
+     - A branch joining mid-run in 2K and 8K, and disabled then enabled one symbol later: every
+       symbol after the change within the MER bound of the model, none valid with data from
+       before the end of the settle time, and the first combined symbol where the join rule puts
+       it.
+   * - D2
+     - Mask 10: branch 0's logic sat in the release groups with the NCO, the resampler timing,
+       the window and the carrier side, so gating branch 0 stopped the window, no boundary came
+       again, no later write could take effect and the status stayed locked.
+     - serious
+     - Each branch, branch 0 included, has its own front-end, FFT-lane and estimator groups.
+       Shared logic sits in groups that only sleep turns off.
+     - Branch 0 alone disabled (mask 10) mid-run: lock held, the output continues from branch
+       1, branch 0's three groups gated and ``tuner_enable`` low.
+   * - D3
+     - A swap from 01 to 10, or from 11 to 10 while branch 1 still settles: at the boundary no
+       branch is in service, the combiner's denominator is zero, the symbols in flight are
+       garbage or lost and the loops get no products for the settle time, which can lose the
+       lock.
+     - serious
+     - A branch in service leaves only at a boundary where another branch is in service and its
+       term is valid in the three symbols held in the data delay. Until then its disable is
+       pending and shown in the status.
+     - Swaps 01 to 10 and 11 to 10 during the settle time: no lost symbol, no lock loss,
+       ``DISABLE_PENDING`` read while pending, and the leave at the boundary of the worked
+       example.
+   * - D4
+     - Tuner 1 unpowered or its ADC stuck: its noise of zero (or of about one LSB) becomes the
+       least noise, branch 0's weight rounds to zero, and every carrier is 0/0 with a CSI of 0
+       while the lock holds, so garbage leaves marked valid.
+     - serious
+     - Each branch's pilot power over its noise power is compared with a programmed floor. A
+       branch below it gets weight zero and is never the reference, which also fails a noise and
+       a pilot power of zero. With no branch qualified the previous weights are kept.
+     - Branch 1 stuck at one ADC code, and branch 1 at one LSB of noise, while branch 0 runs at
+       25 dB: MER within the bound of the model, branch 1 not qualified.
+   * - D5
+     - ``BRANCH_ENABLE`` written during sleep took effect at once: 11 clocked branch 1's groups
+       through the off-time, and 10 kept tuner 0 off at the wake, so the warm check correlated a
+       silent branch and the wake went cold, past 8 symbols.
+     - serious
+     - A mask written between the sleep request and the wake waits in the staging copy and is
+       applied at the first boundary after the warm check, under the join and leave rules.
+     - Mask written during sleep, 11 and 10: off-time rule holds, the wake is warm within 8
+       symbols, the change applies at boundary W+2.
+   * - D6
+     - The noise estimate removed only the common phase, so at 50 ppm before the sampling loop
+       settles (0.42 samples a symbol in 8K at GI 1/32) it read about 0.37 of the signal power
+       as noise.
+     - minor
+     - The measured phase slope is removed as well. Doppler still raises the estimate, equally in
+       the design and the model.
+     - Cold start at 50 ppm with branch 1 10 dB weaker: the weights of the first averages within
+       the tolerance of the model's.
+   * - D7
+     - The warm check summed every branch in service at the sleep entry, so a branch that died
+       during the off-time halved the normalized peak and sent the wake cold.
+     - minor
+     - Each branch is qualified by its own peak in the warm check's gate, and only the qualified
+       branches are summed.
+     - Warm wake with branch 1 dead after the sleep: the wake stays warm on branch 0, branch 1
+       rejoins only by a qualified average.
+   * - D8
+     - The combiner's extra stages delayed every beat by a clock in the two-branch build, so under
+       the same ``tready`` pattern truncations and the drain time-out fell on other beats than in
+       the one-branch build.
+     - minor
+     - The combiner, and fine timing's weighting, have the same depth in both builds.
+     - Both builds beat for beat and clock for clock with one branch enabled, under backpressure
+       that truncates and a sleep whose drain times out.
+   * - D9
+     - Branch 1 noise only at the AGC's level and in the measurements: its noise doubles the pilot
+       power of the low test while it adds nothing to the correlation, so twice the sum's
+       magnitude meets the power and every symbol reads low. The lock is lost after
+       ``LOCK_LOSS_COUNT`` symbols and every restart with branch 1 enabled loses it again.
+     - serious
+     - A branch is in the measurements only while its last full average is qualified, or, before
+       its first average, when it took part in acquisition. A branch without a signal takes no
+       part in acquisition.
+     - Cold start and mid-run join with branch 1 noise only at the AGC's level: acquisition and
+       TPS lock within the cold-start target, no lock loss over 200 symbols, branch 1 never in
+       service.
+   * - D10
+     - The same dead branch at a cold start had weight one before the first estimate, so the
+       outputs before the first full average were combined with channel estimates made from
+       noise, at about 0 dB of MER, and left valid.
+     - serious
+     - Before the first average only the branches that took part in acquisition have weight
+       one, and the others have weight zero.
+     - The cold start of D9: every output symbol within the MER bound of the model, the first
+       ones from branch 0 alone.
