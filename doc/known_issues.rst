@@ -13,10 +13,21 @@ No test fails.
 Features not yet built
 ----------------------
 
-Every feature of the requirements is built.
+Every feature of the requirements is built. The two-antenna maximum-ratio diversity, which the
+requirements list as later work, is specified in the documents (Interface chapter, Two-branch
+build, the Registers chapter's Branch registers and a Two-branch build section in each unit's
+chapter) and is not built yet. No build define, port or register of it exists in the RTL yet, and
+none of its tests has been written or run (Design review, Review of the two-antenna diversity).
 
 Weaknesses
 ----------
+
+* In the specified two-branch build the noise estimate takes the sampling loop's slope per bin,
+  ``2 s / N``, which leaves a part of the slope in the noise sum while the loop pulls in, and
+  Doppler raises every branch's estimate in proportion to its own pilot power (Carrier sequencer
+  and tracking chapter, Two-branch build). The model has the same rules, so the comparison with
+  it is not affected, but the weights of a moving channel lean towards the weaker branch. Found
+  by reasoning, not measured.
 
 * The saturated-carrier count of the MER rule (interface, Saturated carriers) compares rates, so
   a run in which the model saturates many carriers hides a fault that adds saturations of the
