@@ -760,7 +760,7 @@ Combining
   ``Y H*``. With ``w_a = 32,768`` the rounding returns ``P_a`` and ``M_a`` exactly, so a single
   term of weight one gives the release values bit for bit. A carrier with no valid term, or with
   ``D = 0``, is sent with zero I/Q and CSI. A symbol is sent when at least one branch's instance
-  sends it and has a weight above zero in it; otherwise it is dropped and not counted, as a
+  sends it and has a weight above zero in it. Otherwise it is dropped and not counted, as a
   symbol of a cold start is. The weights are relative to the least noisy branch, so the CSI is
   the combined channel power in units of that branch, which is the release meaning of the CSI
   when one branch is in service.

@@ -568,8 +568,8 @@ Disabling a branch
   its place in everything. When it leaves at boundary ``n``, it drops out of the measurements
   from symbol ``n`` and out of the combiner for every symbol not yet output, so symbols ``n - 3``
   to ``n - 1`` are combined from the remaining branches with the weights of their tags and no
-  symbol is lost. Its estimator drops its ring and pilot store, its groups are gated once its
-  lane and estimator are idle, and its tuner enable falls with them. Its averages are kept for
+  symbol is lost. Its estimator drops its ring and pilot store, and its groups are gated and its
+  tuner enable falls once that estimator is idle (Power controller chapter, Two-branch build). Its averages are kept for
   reading and marked not valid. Enabling a branch whose disable is pending cancels the disable,
   and the branch goes on as before, with no settle time.
 
@@ -610,7 +610,7 @@ boundaries 218, 219 and 220 the data delay still holds symbols without branch 1'
 217, then 216 to 218, then 217 to 219). At boundary 221 it holds 218 to 220, all with branch 1's
 term, so branch 0 leaves there. Symbols 218 to 220 leave combined from branch 1 alone with the
 weights of their tags, symbol 221 carries ``w1`` = 32,768 and ``w0`` = 0, ``tuner_enable`` falls
-once branch 0's lane and estimator are idle, and the pending flag clears. Every symbol is sent
+a few clocks later, and the pending flag clears. Every symbol is sent
 and the lock holds throughout. Had the mask gone straight to 2 without the pending rule, no branch
 would have been in service from boundary 203 to 218.
 
