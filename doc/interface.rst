@@ -557,8 +557,9 @@ Enabling a branch
   first full average is complete after symbol ``c + 2^NOISE_AVG``, and when that average is
   qualified the branch is in service from boundary ``c + 1 + 2^NOISE_AVG``. Its estimator starts
   cold with ``c``, so its first two-sided estimate is for symbol ``c + 3``. Its term is therefore
-  first valid in symbol ``n + SETTLE + max(4, 2 + 2^NOISE_AVG)``, and no symbol before that carries
-  any of its data.
+  first valid in symbol ``n + SETTLE + max(4, 2 + 2^NOISE_AVG)`` when no symbol in between is low
+  or missing (each such symbol delays the average by one), and no symbol before that carries any
+  of its data.
 
 Disabling a branch
   A disabled branch that is settling or capturing leaves at the boundary at which the change is
