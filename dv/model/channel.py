@@ -90,9 +90,16 @@ class ChannelConfig:
     ppm_ramp: float = 0.0  # sampling offset change over the run, ppm
 
 
-def path_gains(config: ChannelConfig, times_s: np.ndarray, elementary_rate: float = 64e6 / 7):
-    """Delays in seconds and complex gains (paths, samples); total mean power 1."""
-    rng = np.random.default_rng(config.seed)
+def _branch_rng(seed: int, branch: int):
+    # branch 0 keeps the one-branch draws; the others take their own streams of the same seed
+    return np.random.default_rng(seed if branch == 0 else [seed, branch])
+
+
+def path_gains(config: ChannelConfig, times_s: np.ndarray, elementary_rate: float = 64e6 / 7,
+               branch: int = 0):
+    """Delays in seconds and complex gains (paths, samples); total mean power 1. Every branch has
+    the same delays and path powers and its own draw of the gains."""
+    rng = _branch_rng(config.seed, branch)
     if config.profile == "ECHO":
         # two fixed paths, the echo at a random phase, total power 1
         delay_s = config.echo_delay / elementary_rate
@@ -143,37 +150,110 @@ def ramp_phase(config: ChannelConfig, geometry: Geometry, t: np.ndarray, t_run: 
     return 0.5 * rate * (t - t_run[0]) ** 2
 
 
+@dataclass
+class Branch:
+    """One receive antenna. Branch 0 takes the run's level and SNR where these are None.
+
+    fault: "dead" leaves the signal out and gives noise at the branch's level, which is what its
+    AGC brings it to; "stuck" makes the ADC deliver code whatever its input; "zeros" is a stuck
+    code of zero; "lsb" makes the ADC deliver its own noise of about one LSB per rail, as with the
+    tuner unpowered. signal_until: TX time in elementary samples from which the signal is left out
+    and the branch's noise stays."""
+
+    snr_db: float = None
+    level: float = None
+    fault: str = ""
+    code: tuple = (0, 0)
+    signal_until: float = None
+
+
+ADC_FAULTS = ("stuck", "zeros", "lsb")
+
+
 def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_samples: int):
     """Analog samples at the tuner input, one per ADC sample, and the ideal noiseless part.
 
     Each path evaluates the transmitted signal at the ADC's sampling instants minus its delay by
     band-limited interpolation, so fractional delays, the rate change and a clock offset are one
     step."""
+    return apply_branches(tx_signal, geometry, config, [Branch()], adc_samples)[0]
+
+
+def apply_branches(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, branches,
+                   adc_samples: int):
+    """apply for several antennas: (analog, clean) per branch. The branches share the path delays,
+    the carrier and sampling offsets, the timing step and the ADC clock, and have their own path
+    gains, level, SNR and noise. An ADC fault's analog stream is its ADC noise in LSB, which
+    adc_words takes."""
     fs = geometry.elementary_rate
     adc_rate = ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6)
     t_tx = sample_times(config, fs, adc_samples)  # TX seconds of each ADC sample
-    delays, gains = path_gains(config, t_tx, fs)
+    delays, _ = path_gains(config, t_tx[:1], fs)
+    gains = [path_gains(config, t_tx, fs, a)[1] for a in range(len(branches))]
     step = np.where(t_tx * fs >= config.delay_step_at, config.delay_step, 0.0) if \
         config.delay_step else 0.0
-    received = np.zeros(adc_samples, dtype=complex)
+    received = [np.zeros(adc_samples, dtype=complex) for _ in branches]
     for p, delay in enumerate(delays):
-        received += gains[p] * interpolate(tx_signal, (t_tx - delay) * fs - step)
-    received *= np.exp(2j * np.pi * config.offset_carriers * geometry.carrier_spacing * t_tx)
-    received *= np.exp(2j * np.pi * ramp_phase(config, geometry, t_tx, t_tx))
-    clean = received * config.level
+        path = interpolate(tx_signal, (t_tx - delay) * fs - step)
+        for a in range(len(branches)):
+            # numpy reuses a temporary operand and may swap the operands, which can change the
+            # last bit, so each branch multiplies a fresh copy as the one-branch channel did
+            received[a] += gains[a][p] * path.copy()
+    offset = np.exp(2j * np.pi * config.offset_carriers * geometry.carrier_spacing * t_tx)
+    ramp = np.exp(2j * np.pi * ramp_phase(config, geometry, t_tx, t_tx))
 
     # noise over the full ADC band, set so that the occupied band K/N * fs sees the given SNR
     occupied = geometry.carriers * geometry.carrier_spacing
-    noise_power = config.level ** 2 * 10.0 ** (-config.snr_db / 10.0) * adc_rate / occupied
-    rng = np.random.default_rng(config.seed + 1000003)
-    noise = (rng.normal(size=adc_samples) + 1j * rng.normal(size=adc_samples)) * np.sqrt(
-        noise_power / 2.0)
-    return clean + noise, clean
+    streams = []
+    for a, branch in enumerate(branches):
+        level = config.level if branch.level is None else branch.level
+        snr_db = config.snr_db if branch.snr_db is None else branch.snr_db
+        received[a] *= offset
+        received[a] *= ramp
+        clean = received[a] * level
+        noise_power = level ** 2 * 10.0 ** (-snr_db / 10.0) * adc_rate / occupied
+        if branch.fault == "dead" or branch.fault in ADC_FAULTS:
+            clean = np.zeros(adc_samples, dtype=complex)
+            noise_power = level ** 2
+        if branch.signal_until is not None:
+            clean = np.where(t_tx * fs >= branch.signal_until, 0.0, clean)
+        if branch.fault in ADC_FAULTS:
+            noise_power = 2.0
+        rng = _branch_rng(config.seed + 1000003, a)
+        noise = (rng.normal(size=adc_samples) + 1j * rng.normal(size=adc_samples)) * np.sqrt(
+            noise_power / 2.0)
+        streams.append((clean + noise, clean))
+    return streams
 
 
-def frequency_response(geometry: Geometry, config: ChannelConfig, time_s: float = 0.0):
+def adc_words(analog: np.ndarray, gain_word: int, adc_w: int, branch: Branch) -> np.ndarray:
+    """ADC words of one branch (two columns): adc_quantize, or the branch's ADC fault."""
+    if branch.fault == "lsb":
+        full = 2 ** (adc_w - 1) - 1
+        out = np.stack([np.round(analog.real), np.round(analog.imag)], axis=-1)
+        return np.clip(out, -full - 1, full).astype(np.int32)
+    if branch.fault in ("stuck", "zeros"):
+        code = branch.code if branch.fault == "stuck" else (0, 0)
+        return np.tile(np.array(code, dtype=np.int32), (analog.size, 1))
+    return adc_quantize(analog, gain_word, adc_w)
+
+
+def receiver_input(words: np.ndarray, adc_w: int, branch: Branch) -> np.ndarray:
+    """The reference receiver's complex samples of one branch's ADC words.
+
+    The design's input conditioning removes DC, and the channel puts none into a branch except a
+    stuck code, so that code is taken out exactly and a stuck branch reaches the receiver as
+    zeros."""
+    full = 2 ** (adc_w - 1) - 1
+    if branch.fault == "stuck":
+        words = words - np.array(branch.code, dtype=np.int32)
+    return (words[:, 0] + 1j * words[:, 1]) / full
+
+
+def frequency_response(geometry: Geometry, config: ChannelConfig, time_s: float = 0.0,
+                       branch: int = 0):
     """True channel per active carrier (static channels), for checks."""
-    delays, gains = path_gains(config, np.array([time_s]), geometry.elementary_rate)
+    delays, gains = path_gains(config, np.array([time_s]), geometry.elementary_rate, branch)
     k = np.arange(geometry.carriers) - geometry.centre
     f = (k + config.offset_carriers) * geometry.carrier_spacing
     return np.sum(gains[:, 0][:, None] * np.exp(-2j * np.pi * f[None, :] * delays[:, None]), axis=0)
