@@ -25,7 +25,12 @@ DEFAULTS = {
     "offset_ramp": 0.0, "ppm_ramp": 0.0,
     "blank": [], "tps_change_symbol": -1, "tps_change": {}, "tps_flip_symbol": -1,
     "reference": 1, "acq_timeout": -1, "end_at_symbols": 0, "reacquire_segment": 0,
+    "branches": [],
 }
+
+# Settings of each branch after the first; branch 0 is the run's own channel
+BRANCH_DEFAULTS = {"snr_db": None, "level": None, "fault": "", "code": [0, 0],
+                   "signal_until_symbol": None, "gain": None}
 
 
 def full_config(test: dict) -> dict:
@@ -37,6 +42,36 @@ def full_config(test: dict) -> dict:
 def signal_chain(c: dict):
     """Transmitter and channel of one full test config: geometry, sent signal, stream start,
     channel settings, ADC sample count and the analog stream at the ADC rate."""
+    g, tx_result, start, chan, adc_count = transmission(c)
+    analog, _ = channel.apply(tx_result.signal, g, chan, adc_count)
+    return g, tx_result, start, chan, adc_count, analog
+
+
+def branch_chain(c: dict):
+    """signal_chain for every branch of the config: the same values and the branches' analog
+    streams, branch 0 first and equal to signal_chain's stream."""
+    g, tx_result, start, chan, adc_count = transmission(c)
+    branches = [channel.Branch()]
+    for settings in c["branches"]:
+        b = dict(BRANCH_DEFAULTS, **settings)
+        until = b["signal_until_symbol"]
+        branches.append(channel.Branch(
+            snr_db=b["snr_db"], level=b["level"], fault=b["fault"], code=tuple(b["code"]),
+            signal_until=None if until is None else until * g.symbol_length))
+    streams = channel.apply_branches(tx_result.signal, g, chan, branches, adc_count)
+    return g, tx_result, start, chan, adc_count, branches, [analog for analog, _ in streams]
+
+
+def branch_inputs(c: dict, branches, streams):
+    """The reference receiver's samples of each branch, at the manual gain or the branch's own
+    gain word."""
+    gains = [c["manual_gain"]] + [dict(BRANCH_DEFAULTS, **b)["gain"] for b in c["branches"]]
+    return [channel.receiver_input(channel.adc_words(
+        analog, c["manual_gain"] if gain is None else gain, c["adc_w"], b), c["adc_w"], b)
+        for b, analog, gain in zip(branches, streams, gains)]
+
+
+def transmission(c: dict):
     g = Geometry(c["mode"], c["guard"], c["bandwidth"])
     info = tps.TpsInfo(mode=g.mode, guard=g.guard, constellation=c["constellation"])
     changed = dataclasses.replace(info, **c["tps_change"])
@@ -58,8 +93,7 @@ def signal_chain(c: dict):
                                  delay_step_at=c["delay_step_symbol"] * g.symbol_length,
                                  echo_delay=c["echo_delay"], echo_gain=c["echo_gain"],
                                  offset_ramp=c["offset_ramp"], ppm_ramp=c["ppm_ramp"])
-    analog, _ = channel.apply(tx_result.signal, g, chan, adc_count)
-    return g, tx_result, start, chan, adc_count, analog
+    return g, tx_result, start, chan, adc_count
 
 
 def generate(test: dict, outdir: str) -> dict:
