@@ -107,6 +107,7 @@ def run():
     _check_event_keys(record)
     check_tracking.self_checks(record)
     check_duty.self_checks(record)
+    _check_two_branches(record)
     return results
 
 
@@ -355,3 +356,179 @@ def _check_saturation_run(record):
            within.passed and equal and counted and listed and _rule_only(above),
            f"pooled {figures.get('mer_db')} against {figures.get('reference_mer_db')} dB, "
            f"{figures.get('mer_left_out')}; 15: {above.failures[:2]}")
+
+
+BRANCH_LINK = {"mode": "2K", "guard": "1/8", "profile": "RA", "snr_db": 25.0, "offset": 3.3,
+               "symbols": 30, "seed": 4}
+WEIGHT_TOLERANCE_DB = 0.5  # on w1 / w0, the specification's comparison of the weights
+DIVERSITY_GAIN_DB = 3.0
+INDEPENDENT_CORRELATION = 0.5  # of the two branches' channels over the band
+DEAD_MER_BOUND_DB = 0.1
+
+
+def _branch_link(seed=4, profile="RA", blank=(), **branch):
+    """A two-branch run of BRANCH_LINK with branch 1's settings: the config, transmission and
+    each branch's receiver input."""
+    c = stimulus.full_config(dict(BRANCH_LINK, seed=seed, profile=profile, blank=list(blank),
+                                  branches=[branch]))
+    g, sent, start, chan, _, branches, streams = stimulus.branch_chain(c)
+    return c, g, sent, start, chan, stimulus.branch_inputs(c, branches, streams)
+
+
+def _pooled_mer(g, sent, start, got, symbols=None):
+    """MER in dB over the data carriers of every sent symbol (of those given)."""
+    index = np.floor((start + got.window_times) / g.symbol_length).astype(int)
+    power = error = 0.0
+    for i in np.flatnonzero(got.estimated):
+        j = index[i]
+        if (symbols is None or i in symbols) and 0 <= j < sent.carriers.shape[0]:
+            mask = sent.data_mask[j]
+            power += np.sum(np.abs(sent.carriers[j][mask]) ** 2)
+            error += np.sum(np.abs(got.equalized[i][mask] - sent.carriers[j][mask]) ** 2)
+    return float(10 * np.log10(power / error))
+
+
+def _same_result(one, two):
+    sent = one.estimated
+    return (np.array_equal(sent, two.estimated) and one.window_start == two.window_start
+            and one.integer_offset == two.integer_offset
+            and np.array_equal(one.equalized[sent], two.equalized[sent])
+            and np.array_equal(one.csi[sent], two.csi[sent]))
+
+
+def _check_two_branches(record):
+    """The two-branch channel and receiver against the one-branch model and the weight rules."""
+    c = stimulus.full_config(dict(BRANCH_LINK, branches=[{"fault": "dead"}]))
+    alone = stimulus.signal_chain(c)[-1]
+    streams = stimulus.branch_chain(c)[-1]
+    record("two-branch channel: branch 0 equals the one-branch channel to the bit",
+           np.array_equal(alone, streams[0]), f"{alone.size} ADC samples")
+
+    c, g, sent, start, _, inputs = _branch_link(fault="dead")
+    one = rx.receive(inputs[0], 8)
+    dead = rx.receive_branches(inputs, 8)
+    off = rx.receive_branches(inputs, 8, enable_at=[0, None])
+    single = rx.receive_branches(inputs[:1], 8)
+    same = [_same_result(one, got) for got in (dead, off, single)]
+    tps_same = np.array_equal(rx.tps_bits(one), rx.tps_bits_branches(dead))
+    record("two-branch receiver with one branch in service equals the one-branch receiver to the "
+           "bit: branch 1 dead, off, absent", all(same) and tps_same,
+           f"{np.count_nonzero(one.estimated)} symbols, equal {same}, TPS bits {tps_same}")
+
+    states = dead.states
+    averaged = ~np.isnan(states.noise[:, 1])
+    difference = _pooled_mer(g, sent, start, dead) - _pooled_mer(g, sent, start, one)
+    record("dead branch: not in acquisition, weight 0 and never qualified once averaged, "
+           "combined MER equal to the live branch's",
+           not dead.participants[1] and averaged.any() and not states.qualified[:, 1].any()
+           and not states.weights[:, 1].any() and abs(difference) <= DEAD_MER_BOUND_DB,
+           f"first average at symbol {np.argmax(averaged)}, MER difference {difference:+.3f} dB")
+    _check_lost_branch(record)
+    _check_faulty_branches(record)
+    _check_combining_gain(record)
+    _check_weaker_branch(record)
+    _check_held_weights(record)
+
+
+def _check_lost_branch(record):
+    """Branch 1 takes part in acquisition and loses its signal before its first average."""
+    c, g, sent, start, _, inputs = _branch_link(signal_until_symbol=4)
+    got = rx.receive_branches(inputs, 8)
+    one = rx.receive(inputs[0], 8)
+    states = got.states
+    first = int(np.argmax(~np.isnan(states.noise[:, 1])))
+    weights = states.weights[:, 1]
+    after = set(range(first, weights.size))
+    difference = (_pooled_mer(g, sent, start, got, after)
+                  - _pooled_mer(g, sent, start, one, after))
+    record("lost branch: weight one until its first average, 0 from then on, combined MER then "
+           "equal to the live branch's",
+           got.participants.all() and first > 0 and (weights[:first] == rx.WEIGHT_ONE).all()
+           and not weights[first:].any() and abs(difference) <= DEAD_MER_BOUND_DB,
+           f"weight 0 from symbol {first}, MER difference {difference:+.3f} dB over "
+           f"{np.count_nonzero(got.estimated[first:])} symbols")
+
+
+def _check_faulty_branches(record):
+    """A stuck ADC and an ADC with one LSB of noise never qualify, so never set the weights."""
+    figures = []
+    good = True
+    for fault in ({"fault": "stuck", "code": [517, -203]}, {"fault": "lsb"}):
+        _, _, _, _, _, inputs = _branch_link(**fault)
+        states = rx.receive_branches(inputs, 8).states
+        averaged = ~np.isnan(states.noise[:, 1])
+        good &= (averaged.any() and not states.qualified[:, 1].any()
+                 and not states.in_service[:, 1].any() and not states.weights[:, 1].any()
+                 and (states.weights[:, 0] == rx.WEIGHT_ONE).all())
+        figures.append(f"{fault['fault']}: N {states.noise[-1, 1]:.2g}, "
+                       f"P {states.pilot[-1, 1]:.2g}")
+    record("stuck and one-LSB branches are never qualified and never the weight reference", good,
+           ", ".join(figures))
+
+
+def _check_combining_gain(record):
+    """Two branches at 25 dB on independent urban channels: the combination beats either by
+    more than the array gain of two branches of equal noise would give alone."""
+    c, g, sent, start, chan, inputs = _branch_link(seed=3, profile="TU")
+    got = rx.receive_branches(inputs, 8)
+    singles = [_pooled_mer(g, sent, start, rx.receive(x, 8)) for x in inputs]
+    combined = _pooled_mer(g, sent, start, got)
+    h = [channel.frequency_response(g, chan, branch=a) for a in range(2)]
+    correlation = abs(np.vdot(h[0], h[1])) / (np.linalg.norm(h[0]) * np.linalg.norm(h[1]))
+    gain = combined - max(singles)
+    record(f"two branches on independent channels: combined MER more than {DIVERSITY_GAIN_DB} dB "
+           f"above the better branch", gain > DIVERSITY_GAIN_DB and got.participants.all()
+           and correlation < INDEPENDENT_CORRELATION,
+           f"combined {combined:.2f} dB, branches {singles[0]:.2f} and {singles[1]:.2f} dB, "
+           f"gain {gain:.2f} dB, channel correlation {correlation:.2f}")
+
+
+def _check_weaker_branch(record):
+    """Branch 1 at 15 dB beside branch 0 at 25 dB, both at the same level: every weight from
+    a full average of both is 0.1 within the tolerance."""
+    _, _, _, _, _, inputs = _branch_link(snr_db=15.0)
+    states = rx.receive_branches(inputs, 8).states
+    formed = ~np.isnan(states.noise).any(axis=1)
+    ratio_db = 10 * np.log10(states.weights[formed, 1] / states.weights[formed, 0] / 0.1)
+    record("branch 10 dB weaker: weight within 0.5 dB of 0.1",
+           formed.any() and (np.abs(ratio_db) <= WEIGHT_TOLERANCE_DB).all()
+           and (states.weights[formed, 0] == rx.WEIGHT_ONE).all(),
+           f"{np.count_nonzero(formed)} symbols, w1 / w0 from "
+           f"{np.min(states.weights[formed, 1]) / rx.WEIGHT_ONE:.3f} to "
+           f"{np.max(states.weights[formed, 1]) / rx.WEIGHT_ONE:.3f}")
+
+
+def _check_held_weights(record):
+    """branch_states on continual pilots of one with noise of power 0.01 (branch 0) and 0.02
+    (branch 1) until symbol 20 and 0.6 on both from then on, where the pilots still correlate but
+    no average qualifies: the weights 1 and 0.5 and both branches in service are held."""
+    g = Geometry("2K", "1/4")
+    cp, _ = maps.carrier_maps("2K")
+    rng = np.random.default_rng(31)
+    symbols = 40
+    carriers = []
+    for quiet in (0.01, 0.02):
+        power = np.where(np.arange(symbols) < 20, quiet, 0.6)[:, None]
+        values = np.zeros((symbols, g.carriers), dtype=complex)
+        values[:, cp] = 1.0 + np.sqrt(power / 2) * (rng.normal(size=(symbols, len(cp)))
+                                                     + 1j * rng.normal(size=(symbols, len(cp))))
+        carriers.append(values)
+    states = rx.branch_states(carriers, g, np.zeros(symbols), cp, [True, True], [0, 0])
+    failing = ~states.qualified.any(axis=1) & ~np.isnan(states.noise[:, 0])
+    first = int(np.argmax(failing))
+    before = states.weights[first - 1]
+    held = failing.any() and all(
+        np.array_equal(states.weights[i], before) and states.in_service[i].all()
+        for i in np.flatnonzero(failing))
+    near = abs(before[1] / rx.WEIGHT_ONE - 0.5) < 0.1 and before[0] == rx.WEIGHT_ONE
+    record("no branch qualified: the branches in service and their weights are held",
+           held and near and not states.low[first:].any(),
+           f"{np.count_nonzero(failing)} symbols held from symbol {first} at weights "
+           f"{before.tolist()}")
+
+
+if __name__ == "__main__":
+    outcome = run()
+    for name, passed, figure in outcome:
+        print(f"{'PASS' if passed else 'FAIL'} model: {name} ({figure})")
+    print(f"{sum(p for _, p, _ in outcome)} passed, {sum(not p for _, p, _ in outcome)} failed")
