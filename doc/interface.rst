@@ -661,13 +661,19 @@ floating-point receiver. The channel gives each branch:
   tuner enable is low.
 
 A branch can be set to noise only (the signal left out, the noise at the level the branch's AGC
-then brings to its target), to one constant ADC code, or to zeros.
+then brings to its target), to one constant ADC code, to zeros, or to about one LSB of the ADC's
+own noise whatever the gain, as with its tuner unpowered. The noise-only branch gets full-band
+noise with the power that the branch's signal would have had. The receiver takes each branch after
+an ideal DC removal, so a constant code reaches it as zeros, as it leaves the design's DC removal
+once its start stages are over.
 
 The receiver follows the rules of this section and of the units' sections, symbol for symbol.
 
 * Acquisition sums the cyclic-prefix correlation and energy over the branches whose own
   normalized correlation at the found mode reaches ``ACQ.MODE_THRESHOLD``, and every branch is
-  transformed at the one window with the one fractional and integer offset.
+  transformed at the one window with the one fractional and integer offset. The found mode is the
+  one of the branch with the highest correlation, and a branch's own correlation is its best over
+  the guards of that mode, folded over six symbols as in the one-branch model.
 * The integer search and the pilot phase use the products and powers summed over the branches in
   service, and so do the TPS bits.
 * Each branch has its own channel estimate by the release rules, started empty where the branch's
