@@ -364,12 +364,15 @@ WEIGHT_TOLERANCE_DB = 0.5  # on w1 / w0, the specification's comparison of the w
 DIVERSITY_GAIN_DB = 3.0
 INDEPENDENT_CORRELATION = 0.5  # of the two branches' channels over the band
 DEAD_MER_BOUND_DB = 0.1
+# The slope per bin is the sampling loop's approximation, which leaves about a sixth of the
+# slope in the noise sum; without the slope removal 50 ppm in 2K raises it by about 7 dB.
+DRIFT_NOISE_DB = 2.0
 
 
-def _branch_link(seed=4, profile="RA", blank=(), **branch):
+def _branch_link(seed=4, profile="RA", ppm=0.0, **branch):
     """A two-branch run of BRANCH_LINK with branch 1's settings: the config, transmission and
     each branch's receiver input."""
-    c = stimulus.full_config(dict(BRANCH_LINK, seed=seed, profile=profile, blank=list(blank),
+    c = stimulus.full_config(dict(BRANCH_LINK, seed=seed, profile=profile, ppm=ppm,
                                   branches=[branch]))
     g, sent, start, chan, _, branches, streams = stimulus.branch_chain(c)
     return c, g, sent, start, chan, stimulus.branch_inputs(c, branches, streams)
@@ -485,9 +488,15 @@ def _check_combining_gain(record):
 
 def _check_weaker_branch(record):
     """Branch 1 at 15 dB beside branch 0 at 25 dB, both at the same level: every weight from
-    a full average of both is 0.1 within the tolerance."""
+    a full average of both is 0.1 within the tolerance. The same run with a sampling offset left
+    uncorrected reads nearly the same noise, because the slope is removed with the common phase."""
     _, _, _, _, _, inputs = _branch_link(snr_db=15.0)
     states = rx.receive_branches(inputs, 8).states
+    _, _, _, _, _, inputs = _branch_link(snr_db=15.0, ppm=50.0)
+    drifting = rx.receive_branches(inputs, 8).states
+    rise_db = 10 * np.log10(drifting.noise[-1, 0] / states.noise[-1, 0])
+    record(f"50 ppm left uncorrected raises the noise average by less than {DRIFT_NOISE_DB} dB",
+           rise_db < DRIFT_NOISE_DB, f"{rise_db:.2f} dB on branch 0")
     formed = ~np.isnan(states.noise).any(axis=1)
     ratio_db = 10 * np.log10(states.weights[formed, 1] / states.weights[formed, 0] / 0.1)
     record("branch 10 dB weaker: weight within 0.5 dB of 0.1",
