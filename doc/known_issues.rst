@@ -27,7 +27,15 @@ Weaknesses
   Doppler raises every branch's estimate in proportion to its own pilot power (Carrier sequencer
   and tracking chapter, Two-branch build). The model has the same rules, so the comparison with
   it is not affected, but the weights of a moving channel lean towards the weaker branch. Found
-  by reasoning, not measured.
+  by reasoning. The model's self-check (run before the top-level lists of ``make test-top``)
+  measures the slope's share in 2K on the rural channel with 50 ppm left uncorrected: branch 0's
+  noise average reads 1.30 dB above the same run without the offset.
+
+* In the specified two-branch build an ADC stuck at one code reaches the acquisition as a
+  decaying DC while the DC removal runs its start stages (1.5 ms). A constant correlates with
+  itself at every lag, so the branch can pass the mode threshold, take part in a cold attempt,
+  add a flat correlation to the guard step's sums and get weight one until its first average.
+  The model removes the code exactly and cannot show this. Found by reasoning, not measured.
 
 * The saturated-carrier count of the MER rule (interface, Saturated carriers) compares rates, so
   a run in which the model saturates many carriers hides a fault that adds saturations of the
