@@ -158,7 +158,7 @@ class Branch:
     AGC brings it to; "stuck" makes the ADC deliver code whatever its input; "zeros" is a stuck
     code of zero; "lsb" makes the ADC deliver its own noise of about one LSB per rail, as with the
     tuner unpowered. signal_until: TX time in elementary samples from which the signal is left out
-    and the branch's noise stays."""
+    and the noise rises to the branch's level, as its AGC would bring it."""
 
     snr_db: float = None
     level: float = None
@@ -176,15 +176,34 @@ def apply(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, adc_
     Each path evaluates the transmitted signal at the ADC's sampling instants minus its delay by
     band-limited interpolation, so fractional delays, the rate change and a clock offset are one
     step."""
-    return apply_branches(tx_signal, geometry, config, [Branch()], adc_samples)[0]
+    fs = geometry.elementary_rate
+    adc_rate = ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6)
+    t_tx = sample_times(config, fs, adc_samples)  # TX seconds of each ADC sample
+    delays, gains = path_gains(config, t_tx, fs)
+    step = np.where(t_tx * fs >= config.delay_step_at, config.delay_step, 0.0) if \
+        config.delay_step else 0.0
+    received = np.zeros(adc_samples, dtype=complex)
+    for p, delay in enumerate(delays):
+        received += gains[p] * interpolate(tx_signal, (t_tx - delay) * fs - step)
+    received *= np.exp(2j * np.pi * config.offset_carriers * geometry.carrier_spacing * t_tx)
+    received *= np.exp(2j * np.pi * ramp_phase(config, geometry, t_tx, t_tx))
+    clean = received * config.level
+
+    # noise over the full ADC band, set so that the occupied band K/N * fs sees the given SNR
+    occupied = geometry.carriers * geometry.carrier_spacing
+    noise_power = config.level ** 2 * 10.0 ** (-config.snr_db / 10.0) * adc_rate / occupied
+    rng = np.random.default_rng(config.seed + 1000003)
+    noise = (rng.normal(size=adc_samples) + 1j * rng.normal(size=adc_samples)) * np.sqrt(
+        noise_power / 2.0)
+    return clean + noise, clean
 
 
 def apply_branches(tx_signal: np.ndarray, geometry: Geometry, config: ChannelConfig, branches,
                    adc_samples: int):
     """apply for several antennas: (analog, clean) per branch. The branches share the path delays,
     the carrier and sampling offsets, the timing step and the ADC clock, and have their own path
-    gains, level, SNR and noise. An ADC fault's analog stream is its ADC noise in LSB, which
-    adc_words takes."""
+    gains, level, SNR and noise. Branch 0 with the run's settings gives apply's streams to the
+    bit. An ADC fault's analog stream is its ADC noise in LSB, which adc_words takes."""
     fs = geometry.elementary_rate
     adc_rate = ADC_RATE_HZ * (1.0 + config.sampling_ppm * 1e-6)
     t_tx = sample_times(config, fs, adc_samples)  # TX seconds of each ADC sample
@@ -215,13 +234,15 @@ def apply_branches(tx_signal: np.ndarray, geometry: Geometry, config: ChannelCon
         if branch.fault == "dead" or branch.fault in ADC_FAULTS:
             clean = np.zeros(adc_samples, dtype=complex)
             noise_power = level ** 2
-        if branch.signal_until is not None:
-            clean = np.where(t_tx * fs >= branch.signal_until, 0.0, clean)
         if branch.fault in ADC_FAULTS:
             noise_power = 2.0
         rng = _branch_rng(config.seed + 1000003, a)
         noise = (rng.normal(size=adc_samples) + 1j * rng.normal(size=adc_samples)) * np.sqrt(
             noise_power / 2.0)
+        if branch.signal_until is not None:
+            lost = t_tx * fs >= branch.signal_until
+            clean = np.where(lost, 0.0, clean)
+            noise = np.where(lost, noise * level / np.sqrt(noise_power), noise)
         streams.append((clean + noise, clean))
     return streams
 
