@@ -364,6 +364,7 @@ WEIGHT_TOLERANCE_DB = 0.5  # on w1 / w0, the specification's comparison of the w
 DIVERSITY_GAIN_DB = 3.0
 INDEPENDENT_CORRELATION = 0.5  # of the two branches' channels over the band
 DEAD_MER_BOUND_DB = 0.1
+TAG_LOSS_DB = 3.0
 # The slope per bin is the sampling loop's approximation, which leaves about a sixth of the
 # slope in the noise sum; without the slope removal 50 ppm in 2K raises it by about 7 dB.
 DRIFT_NOISE_DB = 2.0
@@ -434,8 +435,10 @@ def _check_two_branches(record):
 
 
 def _check_lost_branch(record):
-    """Branch 1 takes part in acquisition and loses its signal before its first average."""
-    c, g, sent, start, _, inputs = _branch_link(signal_until_symbol=4)
+    """Branch 1 takes part in acquisition and loses its signal before its first average. The
+    three symbols before that average's boundary drain after it, and still combine the noise of
+    branch 1 with the weight one of their tags."""
+    c, g, sent, start, _, inputs = _branch_link(signal_until_symbol=7)
     got = rx.receive_branches(inputs, 8)
     one = rx.receive(inputs[0], 8)
     states = got.states
@@ -444,12 +447,16 @@ def _check_lost_branch(record):
     after = set(range(first, weights.size))
     difference = (_pooled_mer(g, sent, start, got, after)
                   - _pooled_mer(g, sent, start, one, after))
+    tagged = set(range(first - 3, first))
+    loss = _pooled_mer(g, sent, start, one, tagged) - _pooled_mer(g, sent, start, got, tagged)
     record("lost branch: weight one until its first average, 0 from then on, combined MER then "
            "equal to the live branch's",
            got.participants.all() and first > 0 and (weights[:first] == rx.WEIGHT_ONE).all()
            and not weights[first:].any() and abs(difference) <= DEAD_MER_BOUND_DB,
            f"weight 0 from symbol {first}, MER difference {difference:+.3f} dB over "
            f"{np.count_nonzero(got.estimated[first:])} symbols")
+    record("lost branch: the three symbols before the first average keep their tags' weights",
+           loss > TAG_LOSS_DB, f"{loss:.2f} dB below the live branch alone")
 
 
 def _check_faulty_branches(record):
