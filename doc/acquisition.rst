@@ -206,6 +206,22 @@ Every RAM output goes straight into a register. The four sums leave as one lane 
 threshold test and the peak comparison (4 clocks). The result pulses about 78 clocks after the
 sample at the end of the last gate arrives, most of it the 38-clock division of the quality figure.
 
+Modules
+~~~~~~~
+
+The unit has five modules. The checker ``chk/msh_acquisition_chk.sv`` is bound into
+``msh_acquisition``, and ``chk/msh_acq_corr_chk.sv`` into ``msh_acq_corr``.
+
+======================  ===========================================================================
+module                  contents
+======================  ===========================================================================
+``msh_acquisition``     attempt sequence, mode step, gates, timing and offset estimates, result
+``msh_acq_corr``        sample delay, mode correlators, guard product ring and sums, lane schedule
+``msh_acq_peak``        magnitude and angle of each lane entry, threshold test, peak tracking
+``msh_acq_ratio``       one-bit-per-clock division of a peak by its energy
+``msh_acq_guard``       guard choice from the four span peaks, and the call for a second span
+======================  ===========================================================================
+
 Symbol window
 -------------
 

@@ -1,4 +1,5 @@
 rtl/acquisition/msh_acq_corr.sv
 rtl/acquisition/msh_acq_peak.sv
 rtl/acquisition/msh_acq_ratio.sv
+rtl/acquisition/msh_acq_guard.sv
 rtl/acquisition/msh_acquisition.sv

@@ -38,16 +38,9 @@ module msh_acquisition
   localparam int TICK_W = MAX_FFT_LOG2 + 1;
   localparam int RATIO_W = 17;
   localparam int QUALITY_W = 16;
-  localparam int GUARD_SHARE = 11;
-  localparam int TOP_GUARD_SHARE = 9;
-  localparam int LEVEL_SHARE = 7;
-  localparam int GUARD_SHARE_SHIFT = 4;
   localparam int GUARD_SUMS = 4;
   localparam int THRESHOLD_W = $bits(cfg.acq_guard_threshold);
   localparam int TIMEOUT_W = $bits(cfg.acq_timeout);
-  localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
-  localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
-  localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
   localparam int AGREE_SHIFT = 4;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
@@ -259,125 +252,30 @@ module msh_acquisition
       .ratio    (ratio)
   );
 
-  // Guard choice. A sum no longer than the guard reaches the full normalized peak, and a longer one
-  // holds all the correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when
-  // sum j reaches 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a
-  // strong echo near the guard length from reading as the next guard up: it pulls the matched sum
-  // down to about 0.6 and the sum twice as long to 0.5, but leaves the sum four times as long at
-  // 0.25. For GI 1/8 the level test also passes at 7/16 of the best peak. A sampling offset
-  // slips the prefix against its copy (0.4 sample at 50 ppm in 8K) and takes up to a third off
-  // every peak, so the N/4 sum of a clean GI 1/8 channel can fall below 3/8 while staying near
-  // half the best. The echo leaves it near 0.39 of the best, because the two shorter sums keep
-  // the best up. GI 1/16 has one shorter sum only, which the echo pulls down as well, so its
-  // level test stays absolute. GI 1/4 has no longer sum and needs 9/16, absolute and of the best
-  // peak. A test within 1/16 of its limit, with its partner passing or close too, could flip the
-  // decision, so the first span then waits for a second one to average in.
+  // Guard choice. Its two registers hold the result after two decide clocks.
   localparam int DECIDE_WAIT = 2;
 
-  logic       [     RATIO_W-1:0] best_low;
-  logic       [     RATIO_W-1:0] best_high;
-  logic       [     RATIO_W-1:0] best_ratio;
-  logic       [     RATIO_W-1:0] best_ratio_q;
-  logic       [     RATIO_W+3:0] best_ratio_scaled;
-  logic       [     RATIO_W+3:0] best_ratio_top;
-  logic       [     RATIO_W+3:0] best_ratio_near;
-  logic       [     RATIO_W+3:0] best_ratio_level;
-  logic       [     RATIO_W+3:0] share_scaled      [4];
-  msh_guard_e                    decided_guard;
-  logic                          decided_pass;
-  logic                          decided_close;
-  logic                          share_pass;
-  logic                          share_close;
-  logic                          level_pass;
-  logic                          level_close;
-  logic                          absolute_pass;
-  logic                          absolute_close;
-  logic                          relative_pass;
-  logic                          relative_close;
   msh_guard_e                    decided_guard_q;
   logic                          decided_pass_q;
   logic                          decided_close_q;
   logic       [SAMPLE_CNT_W-1:0] decided_symbol;
   logic       [             1:0] decide_wait_q;
-  logic       [             3:0] guard_pass_q;
 
-  always_comb begin
-    best_low = (peak_ratio_q[1] > peak_ratio_q[0]) ? peak_ratio_q[1] : peak_ratio_q[0];
-    best_high = (peak_ratio_q[3] > peak_ratio_q[2]) ? peak_ratio_q[3] : peak_ratio_q[2];
-    best_ratio = (best_high > best_low) ? best_high : best_low;
-    best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
-    best_ratio_top = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(TOP_GUARD_SHARE);
-    best_ratio_near = (RATIO_W + 4)'(best_ratio_q);
-    best_ratio_level = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(LEVEL_SHARE);
-    for (int index = 0; index < 4; index++) begin
-      share_scaled[index] = (RATIO_W + 4)'(peak_ratio_q[index]) << GUARD_SHARE_SHIFT;
-    end
-    decided_guard = GUARD_1_32;
-    decided_close = 1'b0;
-    for (int index = 1; index < 3; index++) begin
-      share_pass = share_scaled[index] >= best_ratio_scaled;
-      share_close = (share_scaled[index] + best_ratio_near > best_ratio_scaled)
-          && (share_scaled[index] < best_ratio_scaled + best_ratio_near);
-      absolute_pass = peak_ratio_q[index+1] >= SATURATED_LEVEL;
-      absolute_close = (peak_ratio_q[index+1] + CLOSE_MARGIN > SATURATED_LEVEL)
-          && (peak_ratio_q[index+1] < SATURATED_LEVEL + CLOSE_MARGIN);
-      relative_pass = (index == int'(GUARD_1_8)) && (share_scaled[index+1] >= best_ratio_level);
-      relative_close = (index == int'(GUARD_1_8))
-          && (share_scaled[index+1] + best_ratio_near > best_ratio_level)
-          && (share_scaled[index+1] < best_ratio_level + best_ratio_near);
-
-      // close only when no test passes clear of its limit
-      level_pass = absolute_pass || relative_pass;
-      level_close = (absolute_close || relative_close)
-          && !(absolute_pass && !absolute_close) && !(relative_pass && !relative_close);
-      if (share_pass && level_pass) decided_guard = msh_guard_e'(index);
-      if ((share_close && (level_pass || level_close))
-          || (level_close && (share_pass || share_close))) begin
-        decided_close = 1'b1;
-      end
-    end
-    if (decided_guard == GUARD_1_8) begin
-      share_pass = share_scaled[3] >= best_ratio_top;
-      share_close = (share_scaled[3] + best_ratio_near > best_ratio_top)
-          && (share_scaled[3] < best_ratio_top + best_ratio_near);
-      level_pass = peak_ratio_q[3] >= TOP_GUARD_LEVEL;
-      level_close = (peak_ratio_q[3] + CLOSE_MARGIN > TOP_GUARD_LEVEL)
-          && (peak_ratio_q[3] < TOP_GUARD_LEVEL + CLOSE_MARGIN);
-      if (share_pass && level_pass) decided_guard = GUARD_1_4;
-      if ((share_close && (level_pass || level_close))
-          || (level_close && (share_pass || share_close))) begin
-        decided_close = 1'b1;
-      end
-    end
-    if (!cfg.guard_auto) decided_guard = cfg.guard;
-    decided_pass = guard_pass_q[decided_guard];
-  end
-
-  // The threshold test of each guard is registered ahead of the choice, which is too long a path
-  // to be followed by a 17-bit compare. The ratios are final from the first decide clock on.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      guard_pass_q <= '0;
-    end else if (state_q == ST_DECIDE) begin
-      for (int index = 0; index < 4; index++) begin
-        guard_pass_q[index] <= peak_ratio_q[index] >= RATIO_W'(cfg.acq_guard_threshold);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      best_ratio_q    <= '0;
-      decided_guard_q <= GUARD_1_32;
-      decided_pass_q  <= 1'b0;
-      decided_close_q <= 1'b0;
-    end else if (state_q == ST_DECIDE) begin
-      best_ratio_q    <= best_ratio;
-      decided_guard_q <= decided_guard;
-      decided_pass_q  <= decided_pass;
-      decided_close_q <= decided_close && cfg.guard_auto;
-    end
-  end
+  msh_acq_guard #(
+      .RATIO_W    (RATIO_W),
+      .THRESHOLD_W(THRESHOLD_W)
+  ) u_guard (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_decide    (state_q == ST_DECIDE),
+      .ctrl_guard_auto(cfg.guard_auto),
+      .ctrl_guard     (cfg.guard),
+      .ctrl_threshold (cfg.acq_guard_threshold),
+      .peak_ratio     (peak_ratio_q),
+      .guard_decided  (decided_guard_q),
+      .guard_pass     (decided_pass_q),
+      .guard_close    (decided_close_q)
+  );
 
   assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard_q);
 

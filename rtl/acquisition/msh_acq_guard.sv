@@ -1,0 +1,146 @@
+// Guard choice of a cold attempt from the four normalized span peaks.
+// While the sequencer decides, the threshold test of every sum and the best peak are registered
+// in the first clock, and the share and level tests pick the guard in the second. The choice, its
+// threshold test and the flag that asks for a second span are held when the decision ends.
+
+module msh_acq_guard
+  import msh_pkg::*;
+#(
+    parameter int RATIO_W = 17,
+    parameter int THRESHOLD_W = 16
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         ctrl_decide,
+    input  logic                         ctrl_guard_auto,
+    input  msh_guard_e                   ctrl_guard,
+    input  logic       [THRESHOLD_W-1:0] ctrl_threshold,
+    input  logic       [    RATIO_W-1:0] peak_ratio     [4],
+    output msh_guard_e                   guard_decided,
+    output logic                         guard_pass,
+    output logic                         guard_close
+);
+
+  localparam int GUARD_SHARE = 11;
+  localparam int TOP_GUARD_SHARE = 9;
+  localparam int LEVEL_SHARE = 7;
+  localparam int GUARD_SHARE_SHIFT = 4;
+  localparam int GUARD_SUMS = 4;
+  localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
+  localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
+  localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
+
+  // A sum no longer than the guard reaches the full normalized peak, and a longer one holds all
+  // the correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when sum j
+  // reaches 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a strong
+  // echo near the guard length from reading as the next guard up: it pulls the matched sum down
+  // to about 0.6 and the sum twice as long to 0.5, but leaves the sum four times as long at 0.25.
+  // For GI 1/8 the level test also passes at 7/16 of the best peak. A sampling offset slips the
+  // prefix against its copy (0.4 sample at 50 ppm in 8K) and takes up to a third off every peak,
+  // so the N/4 sum of a clean GI 1/8 channel can fall below 3/8 while staying near half the best.
+  // The echo leaves it near 0.39 of the best, because the two shorter sums keep the best up.
+  // GI 1/16 has one shorter sum only, which the echo pulls down as well, so its level test stays
+  // absolute. GI 1/4 has no longer sum and needs 9/16, absolute and of the best peak. A test
+  // within 1/16 of its limit, with its partner passing or close too, could flip the decision, so
+  // the first span then waits for a second one to average in.
+  logic       [   RATIO_W-1:0] best_low;
+  logic       [   RATIO_W-1:0] best_high;
+  logic       [   RATIO_W-1:0] best_ratio;
+  logic       [   RATIO_W-1:0] best_ratio_q;
+  logic       [   RATIO_W+3:0] best_ratio_scaled;
+  logic       [   RATIO_W+3:0] best_ratio_top;
+  logic       [   RATIO_W+3:0] best_ratio_near;
+  logic       [   RATIO_W+3:0] best_ratio_level;
+  logic       [   RATIO_W+3:0] share_scaled      [GUARD_SUMS];
+  msh_guard_e                  decided_guard;
+  logic                        decided_pass;
+  logic                        decided_close;
+  logic                        share_pass;
+  logic                        share_close;
+  logic                        level_pass;
+  logic                        level_close;
+  logic                        absolute_pass;
+  logic                        absolute_close;
+  logic                        relative_pass;
+  logic                        relative_close;
+  logic       [GUARD_SUMS-1:0] guard_pass_q;
+
+  always_comb begin
+    best_low = (peak_ratio[1] > peak_ratio[0]) ? peak_ratio[1] : peak_ratio[0];
+    best_high = (peak_ratio[3] > peak_ratio[2]) ? peak_ratio[3] : peak_ratio[2];
+    best_ratio = (best_high > best_low) ? best_high : best_low;
+    best_ratio_scaled = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(GUARD_SHARE);
+    best_ratio_top = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(TOP_GUARD_SHARE);
+    best_ratio_near = (RATIO_W + 4)'(best_ratio_q);
+    best_ratio_level = (RATIO_W + 4)'(best_ratio_q) * (RATIO_W + 4)'(LEVEL_SHARE);
+    for (int index = 0; index < GUARD_SUMS; index++) begin
+      share_scaled[index] = (RATIO_W + 4)'(peak_ratio[index]) << GUARD_SHARE_SHIFT;
+    end
+    decided_guard = GUARD_1_32;
+    decided_close = 1'b0;
+    for (int index = 1; index < 3; index++) begin
+      share_pass = share_scaled[index] >= best_ratio_scaled;
+      share_close = (share_scaled[index] + best_ratio_near > best_ratio_scaled)
+          && (share_scaled[index] < best_ratio_scaled + best_ratio_near);
+      absolute_pass = peak_ratio[index+1] >= SATURATED_LEVEL;
+      absolute_close = (peak_ratio[index+1] + CLOSE_MARGIN > SATURATED_LEVEL)
+          && (peak_ratio[index+1] < SATURATED_LEVEL + CLOSE_MARGIN);
+      relative_pass = (index == int'(GUARD_1_8)) && (share_scaled[index+1] >= best_ratio_level);
+      relative_close = (index == int'(GUARD_1_8))
+          && (share_scaled[index+1] + best_ratio_near > best_ratio_level)
+          && (share_scaled[index+1] < best_ratio_level + best_ratio_near);
+
+      // close only when no test passes clear of its limit
+      level_pass = absolute_pass || relative_pass;
+      level_close = (absolute_close || relative_close)
+          && !(absolute_pass && !absolute_close) && !(relative_pass && !relative_close);
+      if (share_pass && level_pass) decided_guard = msh_guard_e'(index);
+      if ((share_close && (level_pass || level_close))
+          || (level_close && (share_pass || share_close))) begin
+        decided_close = 1'b1;
+      end
+    end
+    if (decided_guard == GUARD_1_8) begin
+      share_pass = share_scaled[3] >= best_ratio_top;
+      share_close = (share_scaled[3] + best_ratio_near > best_ratio_top)
+          && (share_scaled[3] < best_ratio_top + best_ratio_near);
+      level_pass = peak_ratio[3] >= TOP_GUARD_LEVEL;
+      level_close = (peak_ratio[3] + CLOSE_MARGIN > TOP_GUARD_LEVEL)
+          && (peak_ratio[3] < TOP_GUARD_LEVEL + CLOSE_MARGIN);
+      if (share_pass && level_pass) decided_guard = GUARD_1_4;
+      if ((share_close && (level_pass || level_close))
+          || (level_close && (share_pass || share_close))) begin
+        decided_close = 1'b1;
+      end
+    end
+    if (!ctrl_guard_auto) decided_guard = ctrl_guard;
+    decided_pass = guard_pass_q[decided_guard];
+  end
+
+  // The threshold test of each guard is registered ahead of the choice, which is too long a path
+  // to be followed by a 17-bit compare. The ratios are final from the first decide clock on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_pass_q <= '0;
+    end else if (ctrl_decide) begin
+      for (int index = 0; index < GUARD_SUMS; index++) begin
+        guard_pass_q[index] <= peak_ratio[index] >= RATIO_W'(ctrl_threshold);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_ratio_q  <= '0;
+      guard_decided <= GUARD_1_32;
+      guard_pass    <= 1'b0;
+      guard_close   <= 1'b0;
+    end else if (ctrl_decide) begin
+      best_ratio_q  <= best_ratio;
+      guard_decided <= decided_guard;
+      guard_pass    <= decided_pass;
+      guard_close   <= decided_close && ctrl_guard_auto;
+    end
+  end
+
+endmodule
