@@ -270,7 +270,5 @@ Weaknesses
   By reasoning this happens in about ``(Ng/8 + 2) / (N + Ng)`` of cold starts (0.5% in 2K at
   GI 1/32, 2.5% in 8K at GI 1/4). It costs latency only, and the acquisition target still holds.
   No test places a result there.
-* Some house-style points are left as they are. ``msh_carrier_seq.sv`` puts the stage first in its
-  pipeline names (``s1_valid_q``), where the other units put it last, has a few bare widths and
-  constants, and keeps a right-shift clamp that no build's exponent range reaches. Port names of
-  the power controller's busy and retention inputs do not follow the source_destination form.
+* One house-style point is left as it is. Port names of the power controller's busy and
+  retention inputs do not follow the source_destination form.

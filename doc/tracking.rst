@@ -25,7 +25,11 @@ Each carrier then goes through these steps.
 
 1. The block exponent ``e`` is removed: the value is ``D * 2^(e - s)`` with
    ``s = floor(log2(N) / 2) + 14 - CE_W``. A right shift rounds half up (add half an LSB, shift
-   arithmetically), and the result saturates to ``CE_W`` bits.
+   arithmetically), and the result saturates to ``CE_W`` bits. Because ``e`` is never negative,
+   the right shift is at most ``s`` of 8K, which is 10 at ``CE_W`` 10, 8 at 12 and 6 at 14. That
+   is short of a shift of 17, past which every value would round to zero, so no build needs a
+   clamp there, and the checker asserts the range. A left shift stops at ``CE_W`` bits, past which
+   every nonzero value saturates, because the 5-bit exponent can exceed the 19 that the FFT gives.
 2. In a tracked walk the carrier is multiplied by ``e^{-j 2 pi p / 32}``, a coefficient in Q1.14
    from a 32-entry table (1.0 is exact), with ``msh_cmul`` rounding half up and saturating to
    ``CE_W``. A search walk passes the same multiplier with ``p = 0``.

@@ -57,18 +57,28 @@ module msh_carrier_seq
   localparam int PHASE_STEPS_W = msh_common_pkg::TURN32_STEPS_W;
   localparam int SHIFT_W = 6;
   localparam int LEFT_MAX = CE_W;
-  localparam int RIGHT_MAX = FFT_W + 1;
-  localparam int AMOUNT_W = $clog2(RIGHT_MAX + 1);
+  localparam int CARRIER_SCALE = SAMPLE_W - CE_W;
+  localparam int RIGHT_MAX = (fft_log2(MODE_8K) >> 1) + CARRIER_SCALE;
+  localparam int AMOUNT_W = $clog2(((LEFT_MAX > RIGHT_MAX) ? LEFT_MAX : RIGHT_MAX) + 1);
   localparam int ROUNDED_W = FFT_W + 2;
   localparam int WIDE_W = FFT_W + LEFT_MAX;
   localparam logic signed [SHIFT_W-1:0] LEFT_LIMIT = SHIFT_W'(LEFT_MAX);
-  localparam logic signed [SHIFT_W-1:0] RIGHT_LIMIT = -SHIFT_W'(RIGHT_MAX);
-  localparam int GROUP_W = FFT_ADDR_W - 2;
+  localparam int LANES = $size(fft_seq_data);
+  localparam int LANE_W = $clog2(LANES);
+  localparam int GROUP_W = FFT_ADDR_W - LANE_W;
   localparam int SLOTS = 2;
+  localparam int CREDIT_W = $clog2(SLOTS + 1);
+  localparam int PILOT_PHASE_W = $bits(track_seq_pilot_phase);
+  localparam int SCATTERED_STEP = 3;
+  localparam int SCATTERED_PERIOD = 12;
+  localparam int SCATTERED_W = $clog2(SCATTERED_PERIOD);
+  localparam logic [SCATTERED_W-1:0] SCATTERED_LAST = SCATTERED_W'(SCATTERED_PERIOD - 1);
+  localparam int PRBS_W = $bits(cfg.prbs_seed);
   localparam logic [SYM_CNT_W-1:0] SYM_MOD_VALUE = SYM_CNT_W'(SYM_MOD);
   localparam logic [SYM_CNT_W-1:0] FRAME_LEN = SYM_CNT_W'(SYMBOLS_PER_FRAME);
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
+  localparam logic signed [ROTATION_W-1:0] ROTATION_ONE = ROTATION_W'(1 << ROTATION_FRAC_W);
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -103,7 +113,7 @@ module msh_carrier_seq
   msh_guard_e guard_q;
   logic search_q;
   logic signed [INT_OFFSET_W-1:0] offset_q;
-  logic [1:0] pilot_phase_q;
+  logic [PILOT_PHASE_W-1:0] pilot_phase_q;
   logic [BFP_EXP_W-1:0] exponent_q;
   msh_sym_tag_t tag_q;
 
@@ -122,7 +132,7 @@ module msh_carrier_seq
   logic shift_left_q;
   logic [AMOUNT_W-1:0] shift_amount_q;
   logic signed [ROUNDED_W-1:0] shift_round_q;
-  logic [3:0] scattered_start_q;
+  logic [SCATTERED_W-1:0] scattered_start_q;
 
   // offset phase
   logic [PHASE_STEPS_W-1:0] offset_phase_q;
@@ -147,11 +157,11 @@ module msh_carrier_seq
   logic [GROUP_W-1:0] read_group_q;
   logic [CAR_IDX_W-1:0] read_left_q;
   logic read_slot_q;
-  logic [1:0] read_credit_q;
+  logic [CREDIT_W-1:0] read_credit_q;
   logic read_issue;
   logic [FFT_RESULT_LATENCY-1:0] read_pending_q;
   logic [FFT_RESULT_LATENCY-1:0] read_pending_slot_q;
-  msh_fft_word_t [3:0] slot_data_q[SLOTS];
+  msh_fft_word_t [LANES-1:0] slot_data_q[SLOTS];
   logic [SLOTS-1:0] slot_full_q;
   logic return_valid;
   logic return_slot;
@@ -160,11 +170,11 @@ module msh_carrier_seq
   logic [CAR_IDX_W-1:0] emit_index_q;
   logic [CAR_IDX_W-1:0] emit_left_q;
   logic signed [BIN_W:0] emit_bin_q;
-  logic [1:0] emit_lane_q;
+  logic [LANE_W-1:0] emit_lane_q;
   logic emit_slot_q;
   logic emit_gap_q;
-  logic [3:0] emit_mod12_q;
-  logic [15:0] prbs_q;
+  logic [SCATTERED_W-1:0] emit_mod12_q;
+  logic [PRBS_W-1:0] prbs_q;
   logic emit;
   logic emit_group_end;
   logic emit_last;
@@ -178,16 +188,16 @@ module msh_carrier_seq
   carrier_meta_t emit_meta;
 
   // pipeline
-  logic s1_valid_q;
-  msh_fft_word_t s1_data_q;
-  carrier_meta_t s1_meta_q;
-  logic s2_valid_q;
-  msh_carrier_iq_t s2_iq_q;
-  carrier_meta_t s2_meta_q;
-  logic signed [WIDE_W-1:0] s1_wide_re;
-  logic signed [WIDE_W-1:0] s1_wide_im;
-  logic signed [ROUNDED_W-1:0] s1_rounded_re;
-  logic signed [ROUNDED_W-1:0] s1_rounded_im;
+  logic valid_s1_q;
+  msh_fft_word_t data_s1_q;
+  carrier_meta_t meta_s1_q;
+  logic valid_s2_q;
+  msh_carrier_iq_t iq_s2_q;
+  carrier_meta_t meta_s2_q;
+  logic signed [WIDE_W-1:0] wide_re_s1;
+  logic signed [WIDE_W-1:0] wide_im_s1;
+  logic signed [ROUNDED_W-1:0] rounded_re_s1;
+  logic signed [ROUNDED_W-1:0] rounded_im_s1;
   logic [CMUL_LATENCY-1:0] meta_valid_q;
   carrier_meta_t meta_pipe_q[CMUL_LATENCY];
   logic signed [CE_W-1:0] rotated_re;
@@ -199,7 +209,7 @@ module msh_carrier_seq
     case (mode_q)
       MODE_2K: begin
         carriers = cfg.carriers_2k;
-        fft_mask = FFT_ADDR_W'((1 << 11) - 1);
+        fft_mask = FFT_ADDR_W'((1 << fft_log2(MODE_2K)) - 1);
         cp_base  = cfg.cp_base_2k;
         cp_len   = cfg.cp_len_2k;
         tps_base = cfg.tps_base_2k;
@@ -207,7 +217,7 @@ module msh_carrier_seq
       end
       MODE_4K: begin
         carriers = cfg.carriers_4k;
-        fft_mask = FFT_ADDR_W'((1 << 12) - 1);
+        fft_mask = FFT_ADDR_W'((1 << fft_log2(MODE_4K)) - 1);
         cp_base  = cfg.cp_base_4k;
         cp_len   = cfg.cp_len_4k;
         tps_base = cfg.tps_base_4k;
@@ -215,7 +225,7 @@ module msh_carrier_seq
       end
       default: begin
         carriers = cfg.carriers_8k;
-        fft_mask = FFT_ADDR_W'((1 << 13) - 1);
+        fft_mask = FFT_ADDR_W'((1 << fft_log2(MODE_8K)) - 1);
         cp_base  = cfg.cp_base_8k;
         cp_len   = cfg.cp_len_8k;
         tps_base = cfg.tps_base_8k;
@@ -239,8 +249,9 @@ module msh_carrier_seq
       walk_start_bin = -half_band + (BIN_W + 1)'(offset_q);
     end
     walk_start_addr = FFT_ADDR_W'(walk_start_bin) & fft_mask;
-    group_span = (CAR_IDX_W + 2)'(walk_start_addr[1:0]) + (CAR_IDX_W + 2)'(walk_length) - 1'b1;
-    walk_groups = CAR_IDX_W'(group_span >> 2) + 1'b1;
+    group_span = (CAR_IDX_W + 2)'(walk_start_addr[LANE_W-1:0]) + (CAR_IDX_W + 2)'(walk_length)
+        - 1'b1;
+    walk_groups = CAR_IDX_W'(group_span >> LANE_W) + 1'b1;
   end
 
   // Offset phase step: m times the count difference, in turns of 1/32 scaled by the guard
@@ -263,16 +274,16 @@ module msh_carrier_seq
       position = SYM_CNT_W'(position_sum);
     end
     if (position >= 3 * FRAME_LEN) begin
-      frame_number = 2'd3;
+      frame_number = FRAME_W'(3);
       frame_start  = 3 * FRAME_LEN;
     end else if (position >= 2 * FRAME_LEN) begin
-      frame_number = 2'd2;
+      frame_number = FRAME_W'(2);
       frame_start  = 2 * FRAME_LEN;
     end else if (position >= FRAME_LEN) begin
-      frame_number = 2'd1;
+      frame_number = FRAME_W'(1);
       frame_start  = FRAME_LEN;
     end else begin
-      frame_number = 2'd0;
+      frame_number = FRAME_W'(0);
       frame_start  = '0;
     end
   end
@@ -336,11 +347,13 @@ module msh_carrier_seq
     end
   end
 
-  // Exponent shift and first scattered pilot, 3 ((count + pilot_phase) mod 4). The shift is
-  // clamped where the result no longer changes (a left shift past CE_W saturates every nonzero
-  // value, a right shift past FFT_W + 1 rounds every value to zero), and the rounding constant is
-  // kept per symbol, so the carrier path only sees narrow operands.
-  assign exponent_shift = SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + 14 - CE_W);
+  // Exponent shift and first scattered pilot, 3 ((count + pilot_phase) mod 4). A left shift is
+  // clamped at CE_W, past which every nonzero value saturates, because the exponent port can
+  // carry more than the FFT gives. A right shift needs no clamp. The exponent is never negative,
+  // so the right shift is at most RIGHT_MAX (10 at CE_W 10), short of the FFT_W + 1 at which every
+  // value rounds to zero. The rounding constant is kept per symbol, so the carrier path only sees
+  // narrow operands.
+  assign exponent_shift = SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + CARRIER_SCALE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,15 +362,13 @@ module msh_carrier_seq
       shift_round_q     <= '0;
       scattered_start_q <= '0;
     end else if (state_q == SEQ_SETUP) begin
-      shift_left_q      <= (exponent_shift >= 0);
-      scattered_start_q <= 4'(3 * (2'(tag_q.count[1:0] + pilot_phase_q)));
+      shift_left_q <= (exponent_shift >= 0);
+      scattered_start_q <= SCATTERED_W'(SCATTERED_STEP
+          * (PILOT_PHASE_W'(tag_q.count[PILOT_PHASE_W-1:0] + pilot_phase_q)));
       if (exponent_shift >= 0) begin
         shift_amount_q <= (exponent_shift > LEFT_LIMIT) ? AMOUNT_W'(LEFT_MAX)
             : AMOUNT_W'(exponent_shift);
         shift_round_q <= '0;
-      end else if (exponent_shift < RIGHT_LIMIT) begin
-        shift_amount_q <= AMOUNT_W'(RIGHT_MAX);
-        shift_round_q  <= ROUNDED_W'(1) <<< (RIGHT_MAX - 1);
       end else begin
         shift_amount_q <= AMOUNT_W'(-exponent_shift);
         shift_round_q  <= ROUNDED_W'(1) <<< (AMOUNT_W'(-exponent_shift) - 1'b1);
@@ -386,7 +397,7 @@ module msh_carrier_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rotation_q <= '{re: 16'sd16384, im: 16'sd0};
+      rotation_q <= '{re: ROTATION_ONE, im: '0};
     end else if (state_q == SEQ_START) begin
       rotation_q <= turn32_rotation(offset_phase_q);
     end
@@ -412,14 +423,14 @@ module msh_carrier_seq
       read_pending_q <= FFT_RESULT_LATENCY'({read_pending_q, read_issue});
       read_pending_slot_q <= FFT_RESULT_LATENCY'({read_pending_slot_q, read_slot_q});
       if (state_q == SEQ_START) begin
-        read_group_q  <= walk_start_addr[FFT_ADDR_W-1:2];
+        read_group_q  <= walk_start_addr[FFT_ADDR_W-1:LANE_W];
         read_left_q   <= walk_groups;
         read_slot_q   <= 1'b0;
-        read_credit_q <= 2'd2;
+        read_credit_q <= CREDIT_W'(SLOTS);
         slot_full_q   <= '0;
       end else begin
         if (read_issue) begin
-          read_group_q <= (read_group_q + 1'b1) & fft_mask[FFT_ADDR_W-1:2];
+          read_group_q <= (read_group_q + 1'b1) & fft_mask[FFT_ADDR_W-1:LANE_W];
           read_left_q  <= read_left_q - 1'b1;
           read_slot_q  <= !read_slot_q;
         end
@@ -482,7 +493,7 @@ module msh_carrier_seq
   assign emit = (state_q == SEQ_WALK) && (emit_left_q != '0) && slot_full_q[emit_slot_q]
       && !emit_gap_q;
   assign emit_last = (emit_left_q == CAR_IDX_W'(1));
-  assign emit_group_end = (emit_lane_q == 2'd3) || emit_last;
+  assign emit_group_end = (emit_lane_q == LANE_W'(LANES - 1)) || emit_last;
   assign cp_match = emit && cp_head_valid && (cp_head == emit_index_q);
   assign tps_match = emit && tps_head_valid && (tps_head == emit_index_q);
   assign seq_fft_done = emit && emit_last;
@@ -516,7 +527,7 @@ module msh_carrier_seq
       emit_index_q <= '0;
       emit_left_q <= walk_length;
       emit_bin_q <= walk_start_bin;
-      emit_lane_q <= walk_start_addr[1:0];
+      emit_lane_q <= walk_start_addr[LANE_W-1:0];
       emit_slot_q <= 1'b0;
       emit_gap_q <= 1'b0;
       emit_mod12_q <= '0;
@@ -527,8 +538,8 @@ module msh_carrier_seq
       emit_bin_q <= emit_bin_q + 1'b1;
       emit_lane_q <= emit_lane_q + 1'b1;
       emit_gap_q <= 1'b1;
-      emit_mod12_q <= (emit_mod12_q == 4'd11) ? 4'd0 : emit_mod12_q + 1'b1;
-      prbs_q <= {^(prbs_q & cfg.prbs_poly), prbs_q[15:1]};
+      emit_mod12_q <= (emit_mod12_q == SCATTERED_LAST) ? '0 : emit_mod12_q + 1'b1;
+      prbs_q <= {^(prbs_q & cfg.prbs_poly), prbs_q[PRBS_W-1:1]};
       if (emit_group_end) begin
         emit_slot_q <= !emit_slot_q;
       end
@@ -540,45 +551,45 @@ module msh_carrier_seq
   // Stage 1: lane select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      valid_s1_q <= 1'b0;
     end else begin
-      s1_valid_q <= emit;
+      valid_s1_q <= emit;
     end
   end
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      s1_data_q <= slot_data_q[emit_slot_q][emit_lane_q];
-      s1_meta_q <= emit_meta;
+      data_s1_q <= slot_data_q[emit_slot_q][emit_lane_q];
+      meta_s1_q <= emit_meta;
     end
   end
 
   // Stage 2: block exponent out, rounded and saturated
-  assign s1_rounded_re = ROUNDED_W'(s1_data_q.re) + shift_round_q;
-  assign s1_rounded_im = ROUNDED_W'(s1_data_q.im) + shift_round_q;
+  assign rounded_re_s1 = ROUNDED_W'(data_s1_q.re) + shift_round_q;
+  assign rounded_im_s1 = ROUNDED_W'(data_s1_q.im) + shift_round_q;
 
   always_comb begin
     if (shift_left_q) begin
-      s1_wide_re = WIDE_W'(s1_data_q.re) <<< shift_amount_q;
-      s1_wide_im = WIDE_W'(s1_data_q.im) <<< shift_amount_q;
+      wide_re_s1 = WIDE_W'(data_s1_q.re) <<< shift_amount_q;
+      wide_im_s1 = WIDE_W'(data_s1_q.im) <<< shift_amount_q;
     end else begin
-      s1_wide_re = WIDE_W'(s1_rounded_re >>> shift_amount_q);
-      s1_wide_im = WIDE_W'(s1_rounded_im >>> shift_amount_q);
+      wide_re_s1 = WIDE_W'(rounded_re_s1 >>> shift_amount_q);
+      wide_im_s1 = WIDE_W'(rounded_im_s1 >>> shift_amount_q);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      valid_s2_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      valid_s2_q <= valid_s1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_iq_q   <= '{re: saturate(s1_wide_re), im: saturate(s1_wide_im)};
-      s2_meta_q <= s1_meta_q;
+    if (valid_s1_q) begin
+      iq_s2_q   <= '{re: saturate(wide_re_s1), im: saturate(wide_im_s1)};
+      meta_s2_q <= meta_s1_q;
     end
   end
 
@@ -591,9 +602,9 @@ module msh_carrier_seq
   ) u_rotate (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s2_valid_q),
-      .in_a_re  (s2_iq_q.re),
-      .in_a_im  (s2_iq_q.im),
+      .in_valid (valid_s2_q),
+      .in_a_re  (iq_s2_q.re),
+      .in_a_im  (iq_s2_q.im),
       .in_b_re  (rotation_q.re),
       .in_b_im  (rotation_q.im),
       .out_valid(seq_all_valid),
@@ -602,8 +613,8 @@ module msh_carrier_seq
   );
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      meta_pipe_q[0] <= s2_meta_q;
+    if (valid_s2_q) begin
+      meta_pipe_q[0] <= meta_s2_q;
     end
     for (int stage = 1; stage < CMUL_LATENCY; stage++) begin
       if (meta_valid_q[stage-1]) begin
@@ -617,7 +628,7 @@ module msh_carrier_seq
       meta_valid_q <= '0;
       out_last_q   <= 1'b0;
     end else begin
-      meta_valid_q <= {meta_valid_q[CMUL_LATENCY-2:0], s2_valid_q};
+      meta_valid_q <= {meta_valid_q[CMUL_LATENCY-2:0], valid_s2_q};
       out_last_q   <= seq_all_valid && meta_pipe_q[CMUL_LATENCY-1].last;
     end
   end

@@ -2,34 +2,40 @@
 
 module msh_carrier_seq_chk
   import msh_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    fft_seq_ready,
-    input logic                    fft_seq_valid,
-    input logic                    seq_fft_rd,
-    input logic                    seq_fft_done,
-    input logic                    seq_all_valid,
-    input logic                    seq_all_sym_start,
-    input logic                    seq_all_sym_end,
-    input logic                    ready_pending_q,
-    input logic                    return_valid,
-    input logic                    return_slot,
-    input logic [             1:0] slot_full_q,
-    input logic [             1:0] read_credit_q,
-    input logic                    emit,
-    input logic                    emit_last,
-    input logic                    search_q,
-    input logic                    cp_head_valid,
-    input logic                    tps_head_valid,
-    input logic [ CP_MAP_ADDR_W:0] cp_fetch_left,
-    input logic [TPS_MAP_ADDR_W:0] tps_fetch_left,
-    input logic                    cp_fetch_pending,
-    input logic                    tps_fetch_pending,
-    input logic [             1:0] state_q
+#(
+    parameter int SHIFT_W = 6
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           fft_seq_ready,
+    input logic                           fft_seq_valid,
+    input logic                           seq_fft_rd,
+    input logic                           seq_fft_done,
+    input logic                           seq_all_valid,
+    input logic                           seq_all_sym_start,
+    input logic                           seq_all_sym_end,
+    input logic                           ready_pending_q,
+    input logic                           return_valid,
+    input logic                           return_slot,
+    input logic        [             1:0] slot_full_q,
+    input logic        [             1:0] read_credit_q,
+    input logic                           emit,
+    input logic                           emit_last,
+    input logic                           search_q,
+    input logic                           cp_head_valid,
+    input logic                           tps_head_valid,
+    input logic        [ CP_MAP_ADDR_W:0] cp_fetch_left,
+    input logic        [TPS_MAP_ADDR_W:0] tps_fetch_left,
+    input logic                           cp_fetch_pending,
+    input logic                           tps_fetch_pending,
+    input logic signed [     SHIFT_W-1:0] exponent_shift,
+    input logic        [             1:0] state_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_SETUP = 2'd1;
+  // Past this right shift every value rounds to zero, and the sequencer has no clamp for it
+  localparam int RIGHT_SHIFT_LIMIT = FFT_W + 1;
 
   // Fixed result latency
   assert property (@(posedge clk) disable iff (!rst_n) fft_seq_valid == return_valid)
@@ -58,6 +64,11 @@ module msh_carrier_seq_chk
       emit && !search_q && (tps_fetch_left != '0 || tps_fetch_pending) |-> tps_head_valid)
   else $error("TPS list not ready");
 
+  // Exponent shift within the unclamped right-shift range
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == STATE_SETUP |-> exponent_shift >= -RIGHT_SHIFT_LIMIT)
+  else $error("right shift past the range without a clamp");
+
   // Drain handshake
   assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_IDLE |-> !seq_fft_rd)
   else $error("group read outside a drain");
@@ -74,7 +85,9 @@ module msh_carrier_seq_chk
 
 endmodule
 
-bind msh_carrier_seq msh_carrier_seq_chk u_msh_carrier_seq_chk (
+bind msh_carrier_seq msh_carrier_seq_chk #(
+    .SHIFT_W(SHIFT_W)
+) u_msh_carrier_seq_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .fft_seq_ready    (fft_seq_ready),
@@ -98,5 +111,6 @@ bind msh_carrier_seq msh_carrier_seq_chk u_msh_carrier_seq_chk (
     .tps_fetch_left   (u_tps_list.fetch_left_q),
     .cp_fetch_pending (|u_cp_list.fetch_pending_q),
     .tps_fetch_pending(|u_tps_list.fetch_pending_q),
+    .exponent_shift   (exponent_shift),
     .state_q          (state_q)
 );
