@@ -35,7 +35,7 @@ module msh_carrier_seq_chk
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_SETUP = 2'd1;
   // Past this right shift every value rounds to zero, and the sequencer has no clamp for it
-  localparam int RIGHT_SHIFT_LIMIT = FFT_W + 1;
+  localparam logic signed [SHIFT_W-1:0] RIGHT_SHIFT_FLOOR = -SHIFT_W'(FFT_W + 1);
 
   // Fixed result latency
   assert property (@(posedge clk) disable iff (!rst_n) fft_seq_valid == return_valid)
@@ -66,7 +66,7 @@ module msh_carrier_seq_chk
 
   // Exponent shift within the unclamped right-shift range
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == STATE_SETUP |-> exponent_shift >= -RIGHT_SHIFT_LIMIT)
+      state_q == STATE_SETUP |-> exponent_shift >= RIGHT_SHIFT_FLOOR)
   else $error("right shift past the range without a clamp");
 
   // Drain handshake
