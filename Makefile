@@ -38,9 +38,32 @@ include dv/top/top.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
+# Runs every target of a check into its own log under one job server, each one even when another
+# fails, and closes with their count: $(1) the check, $(2) its targets
+CHECKS_DIR = $(abspath $(BUILD))/checks
+
+define counted_targets
+	@mkdir -p $(CHECKS_DIR)/$(1) && rm -f $(CHECKS_DIR)/$(1)/*.rc
+	@$(MAKE) --no-print-directory -k $(addprefix $(CHECKS_DIR)/$(1)/,$(addsuffix .rc,$(2))) || true
+	@pass=0; fail=0; for target in $(2); do \
+	  rc=$$(cat $(CHECKS_DIR)/$(1)/$$target.rc 2>/dev/null || echo missing); \
+	  if [ "$$rc" = 0 ]; then pass=$$((pass + 1)); echo "== $$target passed"; \
+	  else fail=$$((fail + 1)); echo "== FAILED: $$target (exit $$rc)"; \
+	    tail -n 40 $(CHECKS_DIR)/$(1)/$$target.log 2>/dev/null; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+endef
+
+$(CHECKS_DIR)/%.rc: FORCE
+	@$(MAKE) --no-print-directory $(notdir $*) > $(CHECKS_DIR)/$*.log 2>&1; echo $$? > $@
+
 # Lint every shipped build with both open front ends, after the format check of every
 # SystemVerilog file
-lint: format-check $(addprefix lint-,$(BUILDS))
+LINT_TARGETS := format-check $(addprefix lint-,$(BUILDS))
+
+lint:
+	$(call counted_targets,lint,$(LINT_TARGETS))
 
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS := rtl/lint/verible_format.flags
@@ -60,7 +83,8 @@ lint-%:
 	$(SLANG) --top $(TOP) --error-limit 20 -Werror -f rtl/$*.f -f $(SRAM_MODELS) -q
 
 # Synthesis reads every build and refuses latches, loops and undriven or multiply driven nets
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	$(call counted_targets,elab,$(addprefix elab-,$(BUILDS)))
 
 TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-track test-chan-est \
 	test-tps test-fine-timing test-power-ctrl test-top
@@ -105,8 +129,19 @@ $(SUITES_DIR)/%.rc: FORCE
 .PHONY: FORCE
 FORCE:
 
-# Unbounded proofs at small sizes, side by side under make -j, the longest first
-formal: formal-power-ctrl formal-fft formal-chan-est formal-equalizer formal-regfile
+# Unbounded proofs at small sizes, side by side under make -j, the longest first. Every proof
+# runs even when another fails, and one counts as passed only with its pass file written.
+FORMAL_TARGETS := formal-power-ctrl formal-fft formal-chan-est formal-equalizer formal-regfile
+
+formal:
+	@rm -f $(FORMAL_PASSES)
+	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS) || true
+	@pass=0; fail=0; for proof in $(FORMAL_PASSES); do \
+	  if [ -s $$proof ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "== FAILED: $$proof missing"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 # Deliberate one-line faults, each applied to a copy of the project and run against its own test
 MUTANT_JOBS ?= $(JOBS)

@@ -11,6 +11,10 @@ SBY ?= sby
 FORMAL_PROOFS := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl \
 	equalizer/msh_eq_output regfile/msh_regfile
 
+# Pass files of make formal: every unbounded proof and the entry bound
+FORMAL_PASSES = $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(dir $(proof))prove.pass) \
+	$(FORMAL_BUILD)/power_ctrl/entry.pass
+
 # Bounded checks of the same properties, run outside CI
 FORMAL_BOUNDED := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
 
