@@ -1,10 +1,10 @@
 Coverage plan
 =============
 
-Coverage is measured with Verilator on the same testbenches that ``make test`` runs. Every suite
-is built again with ``--coverage-line --coverage-user``, and each simulation run writes its own
-counts when it reaches ``$finish``. ``make coverage`` merges the files and reports three kinds of
-point:
+Coverage is measured with Verilator on the same testbenches that ``make test`` runs. With
+``COVERAGE=1`` every suite is built again with ``--coverage-line --coverage-user``, and each
+simulation run writes its own counts when it reaches ``$finish``. ``make coverage-report`` merges
+the files and reports three kinds of point:
 
 * line points, one per block of statements,
 * branch points, one per arm of an ``if``, ``case`` or conditional operator,
@@ -13,7 +13,9 @@ point:
 Points are merged by source position, so a point counts as hit when any run of any testbench or
 build reached it. Line and branch points are counted only in the design RTL (``rtl/``, the
 checkers under ``chk/`` and the simulation models apart), and each unit (a folder of ``rtl/``)
-must reach 90% of its lines and 90% of its branches. Every cover point must be hit. Lines that no
+must reach 90% of its lines and 90% of its branches. Every cover point must be hit. CI checks
+this against its own runs, the unit suites and the quick top-level list of ``make test``, so every
+point of this plan names a unit case or a quick run that reaches it. Lines that no
 simulation can reach are listed in ``dv/coverage/exclusions.txt`` with their reason. A cover point
 that no test can reach is listed under Weaknesses in ``known_issues.rst`` with its reason instead,
 so that the report still shows it as missed.
@@ -152,24 +154,25 @@ points.
    * - points
      - reached by
    * - every mode at every guard
-     - the ``t2k_cold_*``, ``t4k_cold_*`` and ``t8k_cold_g*`` cases, ``t2k_g4_ra``,
-       ``t2k_g32_tu``, ``t8k_g32_ra_short`` (quick list, so that ``make test`` reaches every
-       pair)
+     - 2K in ``t2k_cold_g32_sp0``, ``t2k_cold_g16_sp1``, ``t2k_cold_g8_sp2``,
+       ``t2k_cold_g4_sp3`` and other 2K runs, 4K in ``t4k_cold_g32_sp0``,
+       ``t4k_cold_g16_sp1``, ``t4k_cold_g8_sp2``, ``t4k_cold_g4_sp3``, 8K in
+       ``t8k_g32_ra_short``, ``t8k_cold_g16_sp1``, ``t8k_cold_g8_sp2``, ``t8k_cold_g4_sp3``
    * - ``ACQ_DONE``, ``WINDOW_MOVE``, a rise of ``irq``
      - every cold start
    * - ``TPS_LOCK``
-     - ``t2k_cold_m20_m50_s3``, ``t2k_tps_syndrome``, ``t2k_tps_change``, and in the long list
-       ``t2k_tps_after_sync``, ``t2k_bursts_dvbh``, ``t2k_warm_p01_p2``
+     - ``t2k_cold_m20_m50_s3``, ``t2k_tps_syndrome``, ``t2k_tps_change``
    * - ``WAKE``, ``SLEEP_DISCARD``
-     - ``t2k_sleep``, ``t2k_wake_late_timer`` and the other sleep tests
+     - ``t2k_sleep``, ``t2k_wake_late_timer`` and the other sleep and warm-wake runs
    * - ``SEARCH_FAIL``
      - ``t2k_search_fail`` (an offset of 90.3 carriers, beyond the search range)
    * - ``DRAIN_TIMEOUT``
      - ``t2k_sleep_stall``
    * - ``WARM_FAIL``
-     - ``t2k_warm_stale_offset``, ``t2k_warm_guard_8_32``
+     - ``t2k_warm_stale_offset``
    * - ``FIFO_TRUNCATE``, ``ADC_DROP``, ``MOVE_CLAMP``
      - ``t2k_backpressure``, ``t2k_adc_drop``, ``t2k_window_move_clamp``
+       (``t2k_lock_loss`` reaches the first and the last as well)
    * - ``ACQ_FAIL``
      - ``t2k_acq_fail_noise``
    * - ``LOCK_LOSS``
@@ -269,15 +272,17 @@ The second runs in the long list are ``t2k_g4_tu`` (the urban profile at GI 1/4)
 ``t8k_warm_p01_p2``, the five-burst schedule ``t2k_bursts_dvbh``, and ``t2k_wake_late``,
 ``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``.
 
-When the quick list was chosen, ``make test COVERAGE=1`` and then ``make coverage-report
-COVERAGE_DESIGN_BUILDS=`` hit all 191 cover points with it, and every unit's line and branch
-figures equalled those of the 59 runs that the quick list held before the second runs moved to the
-long list. Of the runs that moved, only ``t2k_g32_ra`` and ``t2k_sleep_before_lock`` reach a point
-that no quick run reaches (the FFT controller's branch in the table), so ``t2k_g32_ra`` stays in
-the quick list.
+CI runs ``make test COVERAGE=1`` and then ``make coverage-report``, which adds the other builds'
+points. On commit b6fe8f2, whose RTL is the release RTL, the suites
+and the quick list gave every unit at least 93.7% of its lines (``carrier_seq``) and 96.0% of its
+branches (``chan_est``), 98.1% and 98.4% overall, and hit all 196 cover points. Each unit's cover
+points were hit by its own suite (the window's placements by the quick runs of their row), and
+each top-level point by the quick runs that its row names. The other builds' points
+changed no figure. The same report without them (``COVERAGE_DESIGN_BUILDS=``) gave the same
+figures.
 
 The whole run of ``make coverage`` on the release RTL (commit 797ea46), with the suites, both
-top-level lists and the other builds' points, gave every unit at least 93.7% of its lines
-(``carrier_seq``) and 96.0% of its branches (``chan_est``), 98.2% and 98.5% overall, and hit all
-196 cover points. It took 2,827 s on four jobs while the synthesis and netlist runs shared the
-machine.
+top-level lists and the other builds' points, gave the same lowest units, 98.2% and 98.5%
+overall, and hit all 196 cover points. It took 2,827 s on four jobs while the synthesis and
+netlist runs shared the machine. Its higher overall figures come from a few line and branch points
+that only the long list reaches, and no unit needs them for its 90%.
