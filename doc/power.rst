@@ -471,7 +471,7 @@ through the off-time:
 ==================== ========================= ==============================================
 flop                 enable                    asserted when
 ==================== ========================= ==============================================
-``core_stop_q``      ``core_stop_enable``      ``CTRL.RUN`` or the soft reset changes
+``core_run_q``       ``core_run_enable``       ``CTRL.RUN`` or the soft reset changes
 ``win_stopped_q``    ``win_stop_enable``       the window stops, or the stop falls at a wake
                                                or cancel
 ``tuner_gain_q``     ``tuner_gain_enable``     a new gain word from the running front end, or

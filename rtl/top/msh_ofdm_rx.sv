@@ -48,8 +48,9 @@ module msh_ofdm_rx
   logic reg_soft_reset;
   logic reg_sleep_request;
   logic reg_wake_request;
-  logic core_stop_q;
-  logic core_stop_enable;
+  logic core_run_q;
+  logic core_run_enable;
+  logic core_stopped;
 
   // Group clocks
   logic clk_front;
@@ -268,19 +269,22 @@ module msh_ofdm_rx
       .rst_n_out(sys_rst_n)
   );
 
-  // A stopped or soft-reset receiver holds its core in reset
-  assign core_stop_enable = core_stop_q != (reg_soft_reset | ~cfg.run);
+  // A stopped or soft-reset receiver holds its core in reset. We keep the run sense, which resets
+  // to 0, so synthesis needs no flip-flop with a set pin.
+  assign core_run_enable = core_run_q != (cfg.run & ~reg_soft_reset);
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
-      core_stop_q <= 1'b1;
-    end else if (core_stop_enable) begin
-      core_stop_q <= reg_soft_reset | ~cfg.run;
+      core_run_q <= 1'b0;
+    end else if (core_run_enable) begin
+      core_run_q <= cfg.run & ~reg_soft_reset;
     end
   end
 
+  assign core_stopped   = ~core_run_q;
+
   // So does an asleep one, from the first gated clock to the wake pulses
-  assign core_rst_n_raw = sys_rst_n & ~core_stop_q & ~pwr_core_hold;
+  assign core_rst_n_raw = sys_rst_n & core_run_q & ~pwr_core_hold;
 
   msh_reset_sync u_core_reset_sync (
       .clk      (clk),
@@ -289,14 +293,14 @@ module msh_ofdm_rx
   );
 
   // Clock gate groups; a busy flag keeps its group on, whatever the power controller says
-  assign front_enable = ~core_stop_q & pwr_front_enable;
+  assign front_enable = core_run_q & pwr_front_enable;
   // The acquisition unit drops acq_busy in the clock of its done or fail pulse, so the gate stays
   // on for that clock to end the pulse
-  assign acq_enable = ~core_stop_q & ((pwr_acq_enable_allow & (track_acq_start
+  assign acq_enable = core_run_q & ((pwr_acq_enable_allow & (track_acq_start
       | track_acq_warm_start)) | acq_busy | acq_track_done | acq_track_fail);
-  assign fft_group_enable = (~core_stop_q & pwr_fft_enable) | fft_busy;
-  assign carrier_enable = (~core_stop_q & pwr_carrier_enable) | eq_busy | ce_busy;
-  assign ft_group_enable = (~core_stop_q & pwr_ft_enable) | ft_busy;
+  assign fft_group_enable = (core_run_q & pwr_fft_enable) | fft_busy;
+  assign carrier_enable = (core_run_q & pwr_carrier_enable) | eq_busy | ce_busy;
+  assign ft_group_enable = (core_run_q & pwr_ft_enable) | ft_busy;
 
   msh_clock_gate u_front_clock_gate (
       .clk        (clk),
@@ -348,7 +352,7 @@ module msh_ofdm_rx
       .prdata            (prdata),
       .pslverr           (pslverr),
       .sym_boundary      (win_all_boundary),
-      .rx_stopped        (core_stop_q),
+      .rx_stopped        (core_stopped),
       .cfg               (cfg),
       .soft_reset        (reg_soft_reset),
       .sleep_request     (reg_sleep_request),
@@ -448,14 +452,14 @@ module msh_ofdm_rx
   // Gain and conditioning restore and warm start wait for the core's first clock out of reset,
   // three clocks after pwr_restore. A receiver stopped at the wake drops them, so a later start
   // is a cold one.
-  assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stop_q));
-  assign warm_start_enable = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stop_q));
+  assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stopped));
+  assign warm_start_enable = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stopped));
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       gain_restore_q <= 1'b0;
     end else if (gain_restore_enable) begin
-      gain_restore_q <= pwr_restore & ~core_stop_q;
+      gain_restore_q <= pwr_restore & core_run_q;
     end
   end
 
@@ -463,7 +467,7 @@ module msh_ofdm_rx
     if (!sys_rst_n) begin
       warm_start_q <= 1'b0;
     end else if (warm_start_enable) begin
-      warm_start_q <= pwr_track_warm_start & ~core_stop_q;
+      warm_start_q <= pwr_track_warm_start & core_run_q;
     end
   end
 
@@ -528,14 +532,14 @@ module msh_ofdm_rx
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
   // the front end's word once it runs. The front end's clock is gated while stopped, so its
   // outputs mean nothing until its reset has been released.
-  assign tuner_gain_enable = core_stop_q ? (tuner_gain_q != cfg.agc_manual_gain)
+  assign tuner_gain_enable = core_stopped ? (tuner_gain_q != cfg.agc_manual_gain)
                                         : (core_rst_n & cond_tuner_gain_valid);
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       tuner_gain_q <= '0;
     end else if (tuner_gain_enable) begin
-      tuner_gain_q <= core_stop_q ? cfg.agc_manual_gain : cond_tuner_gain;
+      tuner_gain_q <= core_stopped ? cfg.agc_manual_gain : cond_tuner_gain;
     end
   end
 
@@ -783,7 +787,7 @@ module msh_ofdm_rx
       .clk            (clk_carrier),
       .rst_n          (core_rst_n),
       .out_rst_n      (sys_rst_n),
-      .soft_reset     (core_stop_q),
+      .soft_reset     (core_stopped),
       .pwr_eq_flush   (pwr_eq_flush),
       .cfg            (cfg),
       .ce_eq_tag      (ce_eq_tag),

@@ -20,7 +20,7 @@ module msh_ofdm_rx_power_chk
     input logic                           carrier_enable,
     input logic                           ft_group_enable,
     // always-on flops of the top
-    input logic                           core_stop_enable,
+    input logic                           core_run_enable,
     input logic                           win_stop_enable,
     input logic                           tuner_gain_enable,
     input logic                           gain_restore_enable,
@@ -31,7 +31,7 @@ module msh_ofdm_rx_power_chk
     input logic                           retain_capture,
     input logic                           wake_now,
     // warm start
-    input logic                           core_stop_q,
+    input logic                           core_run_q,
     input logic                           pwr_restore,
     input logic                           pwr_track_warm_start,
     input logic                           pwr_track_cold_start,
@@ -66,7 +66,7 @@ module msh_ofdm_rx_power_chk
 
   assign gates_on = front_enable || acq_enable || fft_group_enable || carrier_enable ||
       ft_group_enable;
-  assign flops_on = core_stop_enable || win_stop_enable || tuner_gain_enable ||
+  assign flops_on = core_run_enable || win_stop_enable || tuner_gain_enable ||
       gain_restore_enable || warm_start_enable;
 
   // The sequencer may act only in the wake clock, which ends the off-time
@@ -96,7 +96,7 @@ module msh_ofdm_rx_power_chk
     $error(
         "off-time: gates %b, stop/window/gain/restore/warm flops %b%b%b%b%b, controller %b, core reset %b",
         gates_on,
-        core_stop_enable,
+        core_run_enable,
         win_stop_enable,
         tuner_gain_enable,
         gain_restore_enable,
@@ -108,7 +108,7 @@ module msh_ofdm_rx_power_chk
   // Warm start: one clock, a fixed delay after the restore, and never on a cold wake
   a_warm_start_delay :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      pwr_track_warm_start && !core_stop_q |-> ##WARM_START_CLOCKS core_warm_start || core_stop_q)
+      pwr_track_warm_start && core_run_q |-> ##WARM_START_CLOCKS core_warm_start || !core_run_q)
   else $error("warm start not %0d clocks after the restore", WARM_START_CLOCKS);
 
   a_warm_start_after_restore :
@@ -182,7 +182,7 @@ bind msh_ofdm_rx msh_ofdm_rx_power_chk u_msh_ofdm_rx_power_chk (
     .fft_group_enable     (fft_group_enable),
     .carrier_enable       (carrier_enable),
     .ft_group_enable      (ft_group_enable),
-    .core_stop_enable     (core_stop_enable),
+    .core_run_enable      (core_run_enable),
     .win_stop_enable      (win_stop_enable),
     .tuner_gain_enable    (tuner_gain_enable),
     .gain_restore_enable  (gain_restore_enable),
@@ -191,7 +191,7 @@ bind msh_ofdm_rx msh_ofdm_rx_power_chk u_msh_ofdm_rx_power_chk (
     .core_hold_enable     (u_power_ctrl.core_hold_enable),
     .retain_capture       (u_power_ctrl.retain_capture),
     .wake_now             (u_power_ctrl.wake_now),
-    .core_stop_q          (core_stop_q),
+    .core_run_q           (core_run_q),
     .pwr_restore          (pwr_restore),
     .pwr_track_warm_start (pwr_track_warm_start),
     .pwr_track_cold_start (pwr_track_cold_start),
