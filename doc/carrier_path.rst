@@ -353,9 +353,9 @@ Sampling loop pull-in
   ahead of the first symbol sent.
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
-and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_busy`` is high
-while the ring holds a symbol or a symbol is in progress. The number of carriers must not change
-between two invalidates.
+and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_pwr_busy`` is
+high while the ring holds a symbol or a symbol is in progress. The number of carriers must not
+change between two invalidates.
 
 Equalizer
 ---------
@@ -620,9 +620,9 @@ cut the stream in awkward places. ``flush_tail`` flushes in the clock after a sy
 went in, with its tail still in the datapath, and expects the presented beat, one closing beat, one
 truncation and the next symbol whole. ``soft_release`` ends a soft reset while the presented beat
 still waits, so the next symbol comes in during the cut and must be dropped whole and counted.
-``busy_hold`` holds a soft reset on an empty output and expects ``eq_busy`` low. ``random`` runs 62
-symbols of 1 to 159 carriers on a fixed seed with flushes, soft resets, hardware resets and
-``tready`` changes at random carriers, checks the framing, the data and the truncation count of
+``busy_hold`` holds a soft reset on an empty output and expects ``eq_pwr_busy`` low. ``random``
+runs 62 symbols of 1 to 159 carriers on a fixed seed with flushes, soft resets, hardware resets
+and ``tready`` changes at random carriers, checks the framing, the data and the truncation count of
 every symbol, and expects the last two symbols whole. The same case passed on 60 other seeds
 (``EQ_RANDOM_SEED`` 100 to 159, run by hand). The estimator's
 ``urban`` case invalidates in mid-symbol and resets in mid-symbol with the next symbol in the first

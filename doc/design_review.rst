@@ -212,10 +212,10 @@ are not listed.
      - As C1.
      - ``soft_release`` in ``test-chan-est``; the checker's framing assertions.
    * - C3
-     - ``eq_busy`` high while the output stage holds, so a sleep request while the receiver is
+     - ``eq_pwr_busy`` high while the output stage holds, so a sleep request while the receiver is
        stopped never finishes its drain.
      - serious
-     - ``eq_busy`` means FIFO, queue or open symbol, not the hold.
+     - ``eq_pwr_busy`` means FIFO, queue or open symbol, not the hold.
      - ``busy_hold`` in ``test-chan-est``.
    * - C4
      - A TPS setting whose bits form a sync word elsewhere in the frame (0.36% of random

@@ -198,8 +198,8 @@ a result read outside the drain, a CIR read outside the scan, an IFFT-load write
 drain, and ``seq_fft_done``, ``ft_fft_done`` or ``ce_fft_done`` out of turn.
 
 ``fft_enable`` low frees every bank, drops every job and stops the engine in the next clock. The
-reset does the same. ``fft_busy`` is high while a window is being filled, a window is queued, a job
-holds banks or the engine runs.
+reset does the same. ``fft_pwr_busy`` is high while a window is being filled, a window is queued, a
+job holds banks or the engine runs.
 
 Schedule
 --------
@@ -232,7 +232,7 @@ enable (``fft_group_enable``) high, and it prints both at the end of the simulat
 fails a run whose engine figure is above 50% or whose line is missing. Over tracking the engine
 reads 34.2% to 34.8% in the ten such runs of ``make test-top-long`` and the one of ``make
 test-top-builds`` on the release RTL. The group's gate reads 100%, because the window fills a bank
-through the whole useful part of every symbol and ``fft_busy`` holds the gate on.
+through the whole useful part of every symbol and ``fft_pwr_busy`` holds the gate on.
 
 Ports and timing
 ----------------

@@ -283,7 +283,7 @@ ft_ce_target_pos            out   [WIN_POS_W-1:0]            target window posit
 ft_reg_first_path           out   signed [WIN_POS_W-1:0]     first path, signed CIR bin (2/3 sample)
 ft_reg_status               out   msh_ft_status_t            see below
 ft_pwr_profile              out   msh_ft_profile_t           channel profile, to the retention registers
-ft_busy                     out   logic                      scan or decision in progress
+ft_pwr_busy                 out   logic                      scan or decision in progress
 =========================== ===== ========================== =========================================
 
 ``msh_ft_status_t`` (package ``msh_ft_pkg``) holds the result of the last scan and decision:

@@ -26,7 +26,7 @@ controller is awake. The entry runs these steps.
    which is the third, and that last window takes no move. The symbol that was being received at
    ``q`` and the two after it are in the FFT and the delay ring then, and every symbol completed
    before ``q`` leaves the equalizer during the drain of the third.
-2. Empty. The controller waits until ``fft_busy`` and ``ft_busy`` are low, then another
+2. Empty. The controller waits until ``fft_pwr_busy`` and ``ft_pwr_busy`` are low, then another
    ``SETTLE_CLOCKS + 1`` clocks (65) so that the carriers of the delayed symbol leave the channel
    estimator.
 3. Invalidate. ``pwr_ce_invalidate`` pulses for one clock (clock ``i``). The ring and pilot store
@@ -34,28 +34,28 @@ controller is awake. The entry runs these steps.
    ``win_all_boundary`` pulse after ``q``) is counted as discarded. For ``n`` such symbols
    ``pwr_reg_sleep_discard`` pulses in every clock from ``i+1`` to ``i+n``, so three times in a
    locked entry.
-4. Drain. From ``i`` on the controller waits for ``eq_busy`` low, at most ``cfg.drain_timeout``
+4. Drain. From ``i`` on the controller waits for ``eq_pwr_busy`` low, at most ``cfg.drain_timeout``
    clocks (see the drain timeout below). The drain is over in clock ``d``, the clock after the
-   first clock from ``i`` on in which ``eq_busy`` is low, so ``d`` is ``i+1`` at the earliest.
-5. Gate. The gate clock ``g`` is the first clock from ``d`` on, and no earlier than the last
-   discard pulse (``i+n``), in which ``acq_busy``, ``fft_busy``, ``ce_busy``, ``eq_busy`` and
-   ``ft_busy`` are all low. In ``g`` ``retain_out`` takes ``retain_in``. From ``g+1`` every group
-   enable is low and ``pwr_reg_asleep`` is high.
+   first clock from ``i`` on in which ``eq_pwr_busy`` is low, so ``d`` is ``i+1`` at the earliest.
+5. Gate. The gate clock ``g`` is the first clock from ``d`` on, and no earlier than the last discard
+   pulse (``i+n``), in which ``acq_pwr_busy``, ``fft_pwr_busy``, ``ce_pwr_busy``, ``eq_pwr_busy``
+   and ``ft_pwr_busy`` are all low. In ``g`` ``pwr_all_retain`` takes ``all_pwr_retain``. From
+   ``g+1`` every group enable is low and ``pwr_reg_asleep`` is high.
 
 The gate waits for the last discard pulse because the event flop holds while asleep, and an event
-still to come would be lost. So a locked entry is never gated before ``i+3``. For example, when
-the output FIFO is already empty at the invalidate and the channel estimator lowers ``ce_busy`` in
-``i+1``, every unit is idle from ``i+1`` but the gate is ``i+3``. Seen from the gate, ``ce_busy``
-is last high in ``g-3``, the invalidate clock.
+still to come would be lost. So a locked entry is never gated before ``i+3``. For example, when the
+output FIFO is already empty at the invalidate and the channel estimator lowers ``ce_pwr_busy`` in
+``i+1``, every unit is idle from ``i+1`` but the gate is ``i+3``. Seen from the gate,
+``ce_pwr_busy`` is last high in ``g-3``, the invalidate clock.
 
 The acquisition enable ``pwr_acq_enable_allow`` drops earlier, in the clock after the first clock
-with ``acq_busy`` low once the window has stopped (or at once, for an entry that is not locked).
-The top keeps a group's clock on while its busy flag is high (enable OR busy), as it does for the
-FFT and the carrier side, so a flag that rises in the clock where the controller decides is still
-covered.
+with ``acq_pwr_busy`` low once the window has stopped (or at once, for an entry that is not
+locked). The top keeps a group's clock on while its busy flag is high (enable OR busy), as it does
+for the FFT and the carrier side, so a flag that rises in the clock where the controller decides is
+still covered.
 
-``retain_out.valid`` is set only when ``retain_in.valid`` and ``track_pwr_locked`` are high at
-``g`` and the entry was locked at ``q`` with the window stopped on its third boundary. Otherwise
+``pwr_all_retain.valid`` is set only when ``all_pwr_retain.valid`` and ``track_pwr_locked`` are high
+at ``g`` and the entry was locked at ``q`` with the window stopped on its third boundary. Otherwise
 the wake is a cold start.
 
 Wake
@@ -98,10 +98,11 @@ move, so without drift the next symbol's window would end on the resampler sampl
 
 The keeper starts at ``b`` with the boundary's symbol count ``c``, the resampler step
 ``r = track_pwr_rate`` (ADC samples per elementary sample, 30 fraction bits) and the symbol length
-``L = N + Ng`` from ``retain_in.mode`` and ``retain_in.guard``. One elementary sample lasts ``4r``
-clocks. The keeper adds one clock per clock to an accumulator and subtracts ``4r`` whenever the
-sum reaches it, so after ``E`` clocks exactly ``S = floor(E / 4r)`` samples have been counted,
-with no divide. A sample counter wraps at ``L`` and carries into a symbol count modulo 272.
+``L = N + Ng`` from ``all_pwr_retain.mode`` and ``all_pwr_retain.guard``. One elementary sample
+lasts ``4r`` clocks. The keeper adds one clock per clock to an accumulator and subtracts ``4r``
+whenever the sum reaches it, so after ``E`` clocks exactly ``S = floor(E / 4r)`` samples have been
+counted, with no divide. A sample counter wraps at ``L`` and carries into a symbol count modulo
+272.
 
 At the wake, ``E`` is the number of clocks from ``b`` to the ``pwr_restore`` clock ``R``, and
 
@@ -149,12 +150,12 @@ Late wake
   ``g+2``) with the keeper's position, which has run since the stop. The tuner stays on.
 
 Drain timeout
-  If ``eq_busy`` is high in every clock from ``i`` to ``i + drain_timeout``, ``pwr_eq_flush`` and
-  ``pwr_reg_drain_timeout`` pulse in clock ``i + drain_timeout + 1``. The equalizer cuts its
+  If ``eq_pwr_busy`` is high in every clock from ``i`` to ``i + drain_timeout``, ``pwr_eq_flush``
+  and ``pwr_reg_drain_timeout`` pulse in clock ``i + drain_timeout + 1``. The equalizer cuts its
   output stream as ``interface.rst`` (Output stream) gives it: it keeps the beat it is presenting,
   drops everything behind it, including any carriers of that symbol still in its datapath, and adds
-  a closing beat if the presented beat does not end its symbol. ``eq_busy`` stays high until both
-  beats are accepted, and only then is the carrier group gated. There is no second timeout,
+  a closing beat if the presented beat does not end its symbol. ``eq_pwr_busy`` stays high until
+  both beats are accepted, and only then is the carrier group gated. There is no second timeout,
   because a beat once presented must not be withdrawn, so a downstream that never accepts holds
   the entry. Any ``drain_timeout``, 0 included, gives a framed stream.
 
@@ -167,8 +168,8 @@ Sleep before lock
 
 Reset
   ``rst_n`` returns the controller to awake with every group enable and ``tuner_enable`` high,
-  ``pwr_win_stop`` low and ``retain_out`` cleared. A request in the first clock after the reset is
-  taken.
+  ``pwr_win_stop`` low and ``pwr_all_retain`` cleared. A request in the first clock after the reset
+  is taken.
 
 Sleep and wake requests while an entry or a sleep is in progress are ignored, apart from the wake
 cases above.
@@ -182,14 +183,14 @@ The sequence relies on these behaviours of the units around the controller.
   move on that last window, and keeps running if the stop drops before that boundary (glue in
   the top, see Other wiring).
 * The channel estimator sends the last carrier of its delayed symbol within ``SETTLE_CLOCKS``
-  (64) clocks of ``fft_busy`` falling. On ``pwr_ce_invalidate`` it drops the ring and pilot store
-  and lowers ``ce_busy``.
+  (64) clocks of ``fft_pwr_busy`` falling. On ``pwr_ce_invalidate`` it drops the ring and pilot
+  store and lowers ``ce_pwr_busy``.
 * The equalizer takes ``pwr_eq_flush`` as described under the drain timeout.
 * The top ORs each busy flag into its group's clock gate enable, and ANDs
   ``pwr_acq_enable_allow`` with the acquisition's own run condition.
-* The tracking unit and the TPS decoder take ``retain_out`` and ``pwr_keeper`` with the top's
+* The tracking unit and the TPS decoder take ``pwr_all_retain`` and ``pwr_keeper`` with the top's
   ``core_warm_start``, and the core starts from acquisition after a cold wake.
-* Fine timing's channel profile in ``retain_in`` describes the window in force, which the last
+* Fine timing's channel profile in ``all_pwr_retain`` describes the window in force, which the last
   window before the stop no longer moves, so the profile taken at the gate matches the keeper's
   grid.
 
@@ -210,14 +211,15 @@ win_all_tag                   in    msh_sym_tag_t          its tag (``count`` is
 track_all_state               in    msh_rx_state_e         receiver state
 track_pwr_locked              in    logic                  acquisition complete and tracking
 track_pwr_rate                in    [RATE_W-1:0]           resampler step, nominal plus correction
-acq_busy, fft_busy, ce_busy,  in    logic                  idle flags, low when idle
-eq_busy, ft_busy
-retain_in                     in    msh_retain_t           live state to retain
+acq_pwr_busy, fft_pwr_busy,   in    logic                  idle flags, low when idle
+ce_pwr_busy, eq_pwr_busy,
+ft_pwr_busy
+all_pwr_retain                in    msh_retain_t           live state to retain
 pwr_win_stop                  out   logic                  stop the window at its next boundary
 pwr_ce_invalidate             out   pulse                  drop the delay ring and pilot store
 pwr_eq_flush                  out   pulse                  drop the FIFO behind the presented beat
-retain_out                    out   msh_retain_t           retained state, held
-pwr_restore                   out   pulse                  units load ``retain_out``
+pwr_all_retain                out   msh_retain_t           retained state, held
+pwr_restore                   out   pulse                  units load ``pwr_all_retain``
 pwr_keeper                    out   msh_keeper_t           next symbol count and samples to it
 pwr_track_warm_start          out   pulse                  start the warm path
 pwr_track_cold_start          out   pulse                  nothing valid retained, start cold
@@ -246,13 +248,14 @@ handshake, and acquisition, and freezes every model unit whose group is gated, s
 in flight hangs or corrupts the model. Expected cycles and keeper values are computed in the
 testbench from the rules above (exact integer arithmetic for the keeper), never read from the
 design. The input conditioning's retained state (``cond``) and fine timing's profile
-(``ft_profile``) in ``retain_in`` take new random values in every clock, awake or asleep, as the
-live loops would, and the other fields are random per entry. The testbench finds the gate ``g``
+(``ft_profile``) in ``all_pwr_retain`` take new random values in every clock, awake or asleep, as
+the live loops would, and the other fields are random per entry. The testbench finds the gate ``g``
 of every entry from the rule of Sleep entry step 5, using only its own count of boundaries after
 the request, the invalidate clock and the busy flags of its models. It requires
 ``pwr_reg_asleep`` to rise in ``g+1``, each discard pulse in its clock from ``i+1`` to ``i+n``,
-and at every restore ``retain_out`` to equal ``retain_in`` as it was in ``g``, with ``valid`` as
-the entry gives it. A gate or a capture one clock early or late, or a field left out, fails.
+and at every restore ``pwr_all_retain`` to equal ``all_pwr_retain`` as it was in ``g``, with
+``valid`` as the entry gives it. A gate or a capture one clock early or late, or a field left out,
+fails.
 
 =================== ===========================================================================
 test                what is checked
@@ -273,8 +276,8 @@ keeper              8K and 2K at plus and minus 50 ppm over 13 to 290 symbols (o
                     multiple of 4, across the 272 wrap), and 16 consecutive wake clocks
 cold                request during acquisition: the attempt finishes, cold start, nothing
                     valid, the state of ``g`` held with ``valid`` low
-reset               reset during the drain, outputs and ``retain_out`` at reset values, request
-                    in the first clock after the reset
+reset               reset during the drain, outputs and ``pwr_all_retain`` at reset values,
+                    request in the first clock after the reset
 warm_off            ``WARM_START`` clear in the wake clock: a locked entry wakes cold with the
                     restore, the retained state (the gain and conditioning loops use it) and its
                     keeper. With the bit set during the next sleep, that wake is warm with the
@@ -361,8 +364,8 @@ correction.
 Retained state
 ~~~~~~~~~~~~~~
 
-``retain_in`` is taken from the units as below and captured at the gate ``g``. Its ``valid`` is
-``track_pwr_locked``. A bound checker of the top compares the fields marked "checked" at ``g``
+``all_pwr_retain`` is taken from the units as below and captured at the gate ``g``. Its ``valid``
+is ``track_pwr_locked``. A bound checker of the top compares the fields marked "checked" at ``g``
 against what the units run with (see The checker below).
 
 =============================== ========================================= ====================
@@ -421,19 +424,19 @@ later and its window's last sample ``4rn - p - 6`` clocks later, with ``p`` betw
 as above. The resampler restarts its sample count with the core reset.
 
 ``core_warm_start`` (``warm_start_q``, set by ``pwr_track_warm_start``, ANDed with ``core_rst_n``)
-drives the tracking unit's warm start (with ``retain_out`` and ``pwr_keeper``) and the TPS decoder's
-resume (with ``retain_out.tps_word``, ``tps_lock`` and ``frame_offset``). The front-end restore runs
-beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` and ``cond_loop_restore``
-(``gain_restore_q``) with ``retain_out.tuner_gain`` and ``retain_out.cond`` from ``R+1`` to ``R+3``,
-so the AGC loads the retained word and the DC and I/Q loops their retained state in the core's first
-clock. With the AGC off the manual gain is used as always, and a disabled DC removal or I/Q
-correction ignores its part. The gain and the loop state belong to the tuner and the ADC rather than
-to the signal's timing, so they are restored after every locked entry, also when ``WARM_START`` is
-clear. The DC removal then goes on at the retained stage, normally the last, and does not run its
-start stages again. A receiver that is stopped at ``R`` drops both, so its next start is a cold one.
-At a cold wake (``pwr_track_cold_start``) the core leaves reset at ``R+3`` in the same way and
-acquires from scratch. The output stage of the equalizer is on the hardware reset and is empty by
-then.
+drives the tracking unit's warm start (with ``pwr_all_retain`` and ``pwr_keeper``) and the TPS
+decoder's resume (with ``pwr_all_retain.tps_word``, ``tps_lock`` and ``frame_offset``). The
+front-end restore runs beside it on ``pwr_restore``: the top holds ``cond_gain_restore`` and
+``cond_loop_restore`` (``gain_restore_q``) with ``pwr_all_retain.tuner_gain`` and
+``pwr_all_retain.cond`` from ``R+1`` to ``R+3``, so the AGC loads the retained word and the DC and
+I/Q loops their retained state in the core's first clock. With the AGC off the manual gain is used
+as always, and a disabled DC removal or I/Q correction ignores its part. The gain and the loop state
+belong to the tuner and the ADC rather than to the signal's timing, so they are restored after every
+locked entry, also when ``WARM_START`` is clear. The DC removal then goes on at the retained stage,
+normally the last, and does not run its start stages again. A receiver that is stopped at ``R``
+drops both, so its next start is a cold one. At a cold wake (``pwr_track_cold_start``) the core
+leaves reset at ``R+3`` in the same way and acquires from scratch. The output stage of the equalizer
+is on the hardware reset and is empty by then.
 
 A late wake (see Special cases) passes through one asleep clock, so the core is reset for that
 clock and the warm path starts from the keeper like any other warm wake.
@@ -442,9 +445,10 @@ Other wiring
 ~~~~~~~~~~~~
 
 * Each clock gate enable is the group's run condition ANDed with the group enable, ORed with the
-  group's busy flag (FFT and window: ``fft_busy``, carrier side: ``ce_busy`` and ``eq_busy``, fine
-  timing: ``ft_busy``, acquisition: ``acq_busy`` and its done and fail pulses). The front end has
-  no flag. ``pwr_acq_enable_allow`` gates only the acquisition's start pulses.
+  group's busy flag (FFT and window: ``fft_pwr_busy``, carrier side: ``ce_pwr_busy`` and
+  ``eq_pwr_busy``, fine timing: ``ft_pwr_busy``, acquisition: ``acq_pwr_busy`` and its done and fail
+  pulses). The front end has no flag. ``pwr_acq_enable_allow`` gates only the acquisition's start
+  pulses.
 * ``pwr_win_stop`` is glue in the top: the window's enable drops in the clock of the first
   boundary it gives while the stop is high, and stays low until the stop falls (``win_stopped_q``).
   The next window would begin a guard interval after that boundary, so nothing of the last symbol
@@ -491,8 +495,8 @@ register file                       APB access while asleep, and the wake reques
 wake timer (``timer_q``)            counts down to the wake time
 tuner enable flop (``tuner_q``)     raises ``tuner_enable`` the lead time before the wake
 symbol keeper                       carries the symbol grid through sleep
-retention registers                 hold ``retain_out`` (their enable is the gate clock only,
-                                    which is before the off-time)
+retention registers                 hold ``pwr_all_retain`` (their enable is the gate clock
+                                    only, which is before the off-time)
 power controller sequencer          only in the wake clock, which ends the off-time (the core
                                     hold flop changes only at ``g`` and ``R``)
 reset synchronizers (system, core)  a synchronizer has no enable by design. Through the

@@ -103,7 +103,7 @@ track_acq_abort                  in   pulse             stop and return to idle
 acq_track_done                   out  pulse             result valid
 acq_track_fail                   out  pulse             timeout or warm check failure
 acq_track_result                 out  msh_acq_result_t  mode, guard, window start of a later symbol, fractional CFO, quality
-acq_busy                         out  logic             attempt in progress (idle flag for power)
+acq_pwr_busy                     out  logic             attempt in progress (idle flag for power)
 ===============================  ===  ================  ====================================================================
 
 ``symbol_start`` in the result is the sample count of the first sample of the FFT window (the first
@@ -121,9 +121,9 @@ before the window of W+2 starts. On a pass ``symbol_start`` is the corrected win
 (``S + N + Ng`` plus the measured drift) and ``frac_cfo`` the residual fractional offset of the
 stream, as in a cold result. ``acquisition.rst`` gives the details.
 
-``acq_busy`` falls in the clock of ``acq_track_done`` or ``acq_track_fail``, whose registers still
-need one clock edge to end the pulse. A clock gate in front of the unit must therefore stay on while
-``acq_busy``, ``acq_track_done``, ``acq_track_fail`` or a start is high.
+``acq_pwr_busy`` falls in the clock of ``acq_track_done`` or ``acq_track_fail``, whose registers
+still need one clock edge to end the pulse. A clock gate in front of the unit must therefore stay on
+while ``acq_pwr_busy``, ``acq_track_done``, ``acq_track_fail`` or a start is high.
 
 Symbol window (``msh_window``)
 ------------------------------
@@ -194,7 +194,7 @@ fft_ft_exponent                out  [BFP_EXP_W-1:0]     its block exponent
 ft_fft_rd, ft_fft_addr         in                       CIR read, address 0..N/2-1
 fft_ft_data, fft_ft_valid      out                      FFT_CIR_LATENCY clocks after the read
 ft_fft_done                    in   pulse               scan finished, banks released
-fft_busy                       out  logic               any job or bank in use (idle flag)
+fft_pwr_busy                   out  logic               any job or bank in use (idle flag)
 fft_engine_active              out  logic               engine clock enabled this cycle
 fft_reg_overrun                out  pulse               event: symbol dropped, no free bank
 =============================  ===  ==================  ==========================================
@@ -303,7 +303,7 @@ ce_eq_data                 out  msh_eq_in_t          delayed carrier and its est
 ce_eq_valid                out  pulse                at most one per two clocks
 ce_eq_tag                  out  msh_sym_tag_t        tag of the delayed symbol
 ce_eq_sym_start, _sym_end  out  pulse                framing of the delayed symbol
-ce_busy                    out  logic                data in the delay ring (idle flag)
+ce_pwr_busy                out  logic                data in the delay ring (idle flag)
 ce_invalidate              in   pulse                drop the ring and pilot store
 pwr_ce_warm_start          in   pulse                warm wake, first clock out of reset
 track_ce_phase_valid       in   pulse                common phase step of a trusted symbol
@@ -345,7 +345,7 @@ cfg                                             in      msh_cfg_t  ``csi_scale``
 ce_eq_*                                         in                 from the channel estimator
 m_axis_tvalid, _tready, _tdata, _tuser, _tlast  out/in             AXI4-Stream master
 eq_reg_truncate                                 out     pulse      event: closing beat or symbol dropped
-eq_busy                                         out     logic      a beat held, presented or owed
+eq_pwr_busy                                     out     logic      a beat held, presented or owed
 ==============================================  ======  =========  ==================================
 
 On ``pwr_eq_flush`` the output stage does what it does on a soft reset, but for one pulse: it keeps
@@ -354,7 +354,7 @@ if the presented beat does not end its symbol. The framer is told of the cut and
 the output stage refuses until it runs again, and drops the rest of the symbol concerned up to the
 next symbol start (``interface.rst``, Output stream).
 
-``eq_busy`` is high while a carrier or marker is in the datapath, a beat is in the FIFO or the
+``eq_pwr_busy`` is high while a carrier or marker is in the datapath, a beat is in the FIFO or the
 queue, a closing beat is still to be sent, or the last beat sent did not end its symbol. It is low
 in the hold state after a soft reset or stop, so a sleep entry while the receiver is stopped or in
 soft reset drains as soon as the cut has finished. After a flush it stays high until the kept beat

@@ -27,7 +27,7 @@ module msh_acquisition
     output logic                               acq_track_done,
     output logic                               acq_track_fail,
     output msh_acq_result_t                    acq_track_result,
-    output logic                               acq_busy
+    output logic                               acq_pwr_busy
 );
 
   localparam int CORR_W = 20;
@@ -755,6 +755,6 @@ module msh_acquisition
     end
   end
 
-  assign acq_busy = (state_q != ST_IDLE);
+  assign acq_pwr_busy = (state_q != ST_IDLE);
 
 endmodule

@@ -49,7 +49,7 @@ module msh_chan_est
     output logic                              ce_eq_sym_start,
     output logic                              ce_eq_sym_end,
     // power controller
-    output logic                              ce_busy,
+    output logic                              ce_pwr_busy,
     input  logic                              ce_invalidate,
     input  logic                              pwr_ce_warm_start
 );
@@ -568,6 +568,6 @@ module msh_chan_est
   end
 
   assign ce_fft_win_pos = current_tag_q.win_pos;
-  assign ce_busy        = (|ring_valid_q) || (state_q != CE_IDLE);
+  assign ce_pwr_busy    = (|ring_valid_q) || (state_q != CE_IDLE);
 
 endmodule

@@ -27,7 +27,7 @@ module msh_equalizer
     output logic         [AXIS_USER_W-1:0] m_axis_tuser,
     output logic                           m_axis_tlast,
     output logic                           eq_reg_truncate,
-    output logic                           eq_busy
+    output logic                           eq_pwr_busy
 );
 
   eq_tag_t                           in_tag;
@@ -106,6 +106,6 @@ module msh_equalizer
       .busy           (output_busy)
   );
 
-  assign eq_busy = output_busy || fifo_write || datapath_busy;
+  assign eq_pwr_busy = output_busy || fifo_write || datapath_busy;
 
 endmodule

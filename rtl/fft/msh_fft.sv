@@ -38,7 +38,7 @@ module msh_fft
     output msh_fft_word_t                  fft_ft_data,
     output logic                           fft_ft_valid,
     input  logic                           ft_fft_done,
-    output logic                           fft_busy,
+    output logic                           fft_pwr_busy,
     output logic                           fft_engine_active,
     output logic                           fft_reg_overrun
 );
@@ -212,7 +212,7 @@ module msh_fft
       .overrun           (fft_reg_overrun)
   );
 
-  assign fft_busy = (job != JOB_IDLE) || queue_valid || fill_active_q || fft_engine_active;
+  assign fft_pwr_busy = (job != JOB_IDLE) || queue_valid || fill_active_q || fft_engine_active;
 
   // Engine on its own clock
   assign fft_engine_active = engine_clock_on || engine_abort;

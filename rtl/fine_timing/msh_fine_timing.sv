@@ -44,7 +44,7 @@ module msh_fine_timing
     output logic signed     [ WIN_POS_W-1:0] ft_reg_first_path,
     output msh_ft_status_t                   ft_reg_status,
     output msh_ft_profile_t                  ft_pwr_profile,
-    output logic                             ft_busy
+    output logic                             ft_pwr_busy
 );
 
   logic                         scan_valid;
@@ -215,6 +215,6 @@ module msh_fine_timing
     };
   end
 
-  assign ft_busy = scan_busy || decide_busy;
+  assign ft_pwr_busy = scan_busy || decide_busy;
 
 endmodule

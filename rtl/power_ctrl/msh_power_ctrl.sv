@@ -28,16 +28,16 @@ module msh_power_ctrl
     input  msh_rx_state_e              track_all_state,
     input  logic                       track_pwr_locked,
     input  logic          [RATE_W-1:0] track_pwr_rate,
-    input  logic                       acq_busy,
-    input  logic                       fft_busy,
-    input  logic                       ce_busy,
-    input  logic                       eq_busy,
-    input  logic                       ft_busy,
-    input  msh_retain_t                retain_in,
+    input  logic                       acq_pwr_busy,
+    input  logic                       fft_pwr_busy,
+    input  logic                       ce_pwr_busy,
+    input  logic                       eq_pwr_busy,
+    input  logic                       ft_pwr_busy,
+    input  msh_retain_t                all_pwr_retain,
     output logic                       pwr_win_stop,
     output logic                       pwr_ce_invalidate,
     output logic                       pwr_eq_flush,
-    output msh_retain_t                retain_out,
+    output msh_retain_t                pwr_all_retain,
     output logic                       pwr_restore,
     output msh_keeper_t                pwr_keeper,
     output logic                       pwr_track_warm_start,
@@ -136,10 +136,10 @@ module msh_power_ctrl
   assign cancel = may_cancel && (wake_due || wake_request);
   assign wake_now = (state_q == PWR_ASLEEP) && (wake_pending_q || wake_due || wake_request);
 
-  assign all_idle = !acq_busy && !fft_busy && !ce_busy && !eq_busy && !ft_busy;
+  assign all_idle = !acq_pwr_busy && !fft_pwr_busy && !ce_pwr_busy && !eq_pwr_busy && !ft_pwr_busy;
   // The gate also waits for the last discard event, because the event flop holds while asleep
   assign gate_now = (state_q == PWR_IDLE_WAIT) && all_idle && (discard_left_q == '0);
-  assign retain_valid = retain_in.valid && track_pwr_locked && keeper_valid_q;
+  assign retain_valid = all_pwr_retain.valid && track_pwr_locked && keeper_valid_q;
   assign retain_capture = gate_now;
 
   // While asleep every sequencer flop holds until the wake
@@ -170,7 +170,7 @@ module msh_power_ctrl
         end
       end
       PWR_EMPTY: begin
-        if (!fft_busy && !ft_busy) begin
+        if (!fft_pwr_busy && !ft_pwr_busy) begin
           state_d = PWR_SETTLE;
         end
       end
@@ -180,14 +180,14 @@ module msh_power_ctrl
         end
       end
       PWR_DRAIN: begin
-        if (!eq_busy) begin
+        if (!eq_pwr_busy) begin
           state_d = PWR_IDLE_WAIT;
         end else if (drain_left_q == '0) begin
           state_d = PWR_FLUSH;
         end
       end
       PWR_FLUSH: begin
-        if (!eq_busy) begin
+        if (!eq_pwr_busy) begin
           state_d = PWR_IDLE_WAIT;
         end
       end
@@ -268,7 +268,7 @@ module msh_power_ctrl
     end else if (sequencer_enable) begin
       win_stop_q      <= (state_d != PWR_AWAKE) && (state_d != PWR_COUNT);
       invalidate_q    <= (state_q == PWR_SETTLE) && (settle_q == '0);
-      flush_q         <= (state_q == PWR_DRAIN) && eq_busy && (drain_left_q == '0);
+      flush_q         <= (state_q == PWR_DRAIN) && eq_pwr_busy && (drain_left_q == '0);
       discard_event_q <= (discard_left_q != '0);
     end
   end
@@ -288,7 +288,7 @@ module msh_power_ctrl
       // Acquisition is held off once it is idle and the window no longer needs it
       if (wake_now || cancel) begin
         acq_allow_q <= 1'b1;
-      end else if (in_entry && !acq_busy &&
+      end else if (in_entry && !acq_pwr_busy &&
                    (!locked_entry_q || !window_running || !may_cancel)) begin
         acq_allow_q <= 1'b0;
       end
@@ -333,7 +333,7 @@ module msh_power_ctrl
     if (!rst_n) begin
       retain_out_q <= '0;
     end else if (retain_capture) begin
-      retain_out_q       <= retain_in;
+      retain_out_q       <= all_pwr_retain;
       retain_out_q.valid <= retain_valid;
     end
   end
@@ -400,8 +400,8 @@ module msh_power_ctrl
       .keeper_stop    (keeper_stop),
       .start_count    (win_all_tag.count),
       .start_rate     (track_pwr_rate),
-      .start_mode     (retain_in.mode),
-      .start_guard    (retain_in.guard),
+      .start_mode     (all_pwr_retain.mode),
+      .start_guard    (all_pwr_retain.guard),
       .keeper_position(keeper_position)
   );
 
@@ -409,7 +409,7 @@ module msh_power_ctrl
   assign pwr_win_stop = win_stop_q;
   assign pwr_ce_invalidate = invalidate_q;
   assign pwr_eq_flush = flush_q;
-  assign retain_out = retain_out_q;
+  assign pwr_all_retain = retain_out_q;
   assign pwr_restore = restore_q;
   assign pwr_keeper = keeper_out_q;
   assign pwr_track_warm_start = warm_start_q;

@@ -82,7 +82,7 @@ module msh_ofdm_rx
   logic acq_track_done;
   logic acq_track_fail;
   msh_acq_result_t acq_track_result;
-  logic acq_busy;
+  logic acq_pwr_busy;
 
   // Window
   logic win_ft_move_ack;
@@ -112,7 +112,7 @@ module msh_ofdm_rx
   /* verilator lint_off UNUSEDSIGNAL */
   logic fft_engine_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic fft_busy;
+  logic fft_pwr_busy;
   logic fft_reg_overrun;
 
   // Carrier sequencer
@@ -185,9 +185,9 @@ module msh_ofdm_rx
   msh_sym_tag_t ce_eq_tag;
   logic ce_eq_sym_start;
   logic ce_eq_sym_end;
-  logic ce_busy;
+  logic ce_pwr_busy;
   logic eq_reg_truncate;
-  logic eq_busy;
+  logic eq_pwr_busy;
 
   // TPS decoder
   // The TPS decoder finds its carriers by flag, so the list's second read port serves the
@@ -218,7 +218,7 @@ module msh_ofdm_rx
   logic ft_fft_rd;
   logic [FFT_ADDR_W-2:0] ft_fft_addr;
   logic ft_fft_done;
-  logic ft_busy;
+  logic ft_pwr_busy;
   logic track_ft_warm;
   msh_ft_profile_t ft_pwr_profile;
   // Only some fine timing status fields are mapped to registers
@@ -230,7 +230,7 @@ module msh_ofdm_rx
   logic ce_invalidate;
 
   // Power controller
-  msh_retain_t retain_in;
+  msh_retain_t all_pwr_retain;
   logic pwr_win_stop;
   logic pwr_ce_invalidate;
   logic pwr_eq_flush;
@@ -245,7 +245,7 @@ module msh_ofdm_rx
   logic pwr_reg_sleep_discard;
   logic pwr_reg_drain_timeout;
   logic pwr_reg_wake;
-  msh_retain_t retain_out;
+  msh_retain_t pwr_all_retain;
   msh_keeper_t pwr_keeper;
   logic pwr_track_warm_start;
   // The core reset at the wake starts acquisition, so only the bound checker reads it
@@ -294,13 +294,13 @@ module msh_ofdm_rx
 
   // Clock gate groups; a busy flag keeps its group on, whatever the power controller says
   assign front_enable = core_run_q & pwr_front_enable;
-  // The acquisition unit drops acq_busy in the clock of its done or fail pulse, so the gate stays
+  // The acquisition unit drops acq_pwr_busy in the clock of its done or fail pulse, so the gate stays
   // on for that clock to end the pulse
   assign acq_enable = core_run_q & ((pwr_acq_enable_allow & (track_acq_start
-      | track_acq_warm_start)) | acq_busy | acq_track_done | acq_track_fail);
-  assign fft_group_enable = (core_run_q & pwr_fft_enable) | fft_busy;
-  assign carrier_enable = (core_run_q & pwr_carrier_enable) | eq_busy | ce_busy;
-  assign ft_group_enable = (core_run_q & pwr_ft_enable) | ft_busy;
+      | track_acq_warm_start)) | acq_pwr_busy | acq_track_done | acq_track_fail);
+  assign fft_group_enable = (core_run_q & pwr_fft_enable) | fft_pwr_busy;
+  assign carrier_enable = (core_run_q & pwr_carrier_enable) | eq_pwr_busy | ce_pwr_busy;
+  assign ft_group_enable = (core_run_q & pwr_ft_enable) | ft_pwr_busy;
 
   msh_clock_gate u_front_clock_gate (
       .clk        (clk),
@@ -375,21 +375,21 @@ module msh_ofdm_rx
 
   // Power controller
   always_comb begin
-    retain_in              = '0;
-    retain_in.valid        = track_pwr_locked;
-    retain_in.nco_freq     = track_reg_status.nco_freq;
-    retain_in.rate_corr    = track_reg_status.rate_corr;
-    retain_in.tuner_gain   = tuner_gain_q;
-    retain_in.mode         = track_all_mode;
-    retain_in.guard        = track_all_guard;
-    retain_in.int_offset   = track_reg_status.int_offset;
-    retain_in.pilot_phase  = track_reg_status.pilot_phase;
-    retain_in.win_pos      = win_all_tag.win_pos;
-    retain_in.tps_word     = tps_reg_word;
-    retain_in.tps_lock     = tps_reg_lock;
-    retain_in.frame_offset = tps_seq_frame_offset;
-    retain_in.cond         = cond_loop_state;
-    retain_in.ft_profile   = ft_pwr_profile;
+    all_pwr_retain              = '0;
+    all_pwr_retain.valid        = track_pwr_locked;
+    all_pwr_retain.nco_freq     = track_reg_status.nco_freq;
+    all_pwr_retain.rate_corr    = track_reg_status.rate_corr;
+    all_pwr_retain.tuner_gain   = tuner_gain_q;
+    all_pwr_retain.mode         = track_all_mode;
+    all_pwr_retain.guard        = track_all_guard;
+    all_pwr_retain.int_offset   = track_reg_status.int_offset;
+    all_pwr_retain.pilot_phase  = track_reg_status.pilot_phase;
+    all_pwr_retain.win_pos      = win_all_tag.win_pos;
+    all_pwr_retain.tps_word     = tps_reg_word;
+    all_pwr_retain.tps_lock     = tps_reg_lock;
+    all_pwr_retain.frame_offset = tps_seq_frame_offset;
+    all_pwr_retain.cond         = cond_loop_state;
+    all_pwr_retain.ft_profile   = ft_pwr_profile;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -403,16 +403,16 @@ module msh_ofdm_rx
       .track_all_state      (track_all_state),
       .track_pwr_locked     (track_pwr_locked),
       .track_pwr_rate       (track_pwr_rate),
-      .acq_busy             (acq_busy),
-      .fft_busy             (fft_busy),
-      .ce_busy              (ce_busy),
-      .eq_busy              (eq_busy),
-      .ft_busy              (ft_busy),
-      .retain_in            (retain_in),
+      .acq_pwr_busy         (acq_pwr_busy),
+      .fft_pwr_busy         (fft_pwr_busy),
+      .ce_pwr_busy          (ce_pwr_busy),
+      .eq_pwr_busy          (eq_pwr_busy),
+      .ft_pwr_busy          (ft_pwr_busy),
+      .all_pwr_retain       (all_pwr_retain),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
-      .retain_out           (retain_out),
+      .pwr_all_retain       (pwr_all_retain),
       .pwr_restore          (pwr_restore),
       .pwr_keeper           (pwr_keeper),
       .pwr_track_warm_start (pwr_track_warm_start),
@@ -522,9 +522,9 @@ module msh_ofdm_rx
       .cond_tuner_gain        (cond_tuner_gain),
       .cond_tuner_gain_valid  (cond_tuner_gain_valid),
       .cond_gain_restore      (gain_restore_q),
-      .cond_gain_restore_value(retain_out.tuner_gain),
+      .cond_gain_restore_value(pwr_all_retain.tuner_gain),
       .cond_loop_restore      (gain_restore_q),
-      .cond_loop_restore_value(retain_out.cond),
+      .cond_loop_restore_value(pwr_all_retain.cond),
       .cond_loop_state        (cond_loop_state),
       .cond_reg_adc_drop      (cond_reg_adc_drop)
   );
@@ -576,7 +576,7 @@ module msh_ofdm_rx
       .acq_track_done      (acq_track_done),
       .acq_track_fail      (acq_track_fail),
       .acq_track_result    (acq_track_result),
-      .acq_busy            (acq_busy)
+      .acq_pwr_busy        (acq_pwr_busy)
   );
 
   // Symbol window and FFT
@@ -640,7 +640,7 @@ module msh_ofdm_rx
       .fft_ft_data      (fft_ft_data),
       .fft_ft_valid     (fft_ft_valid),
       .ft_fft_done      (ft_fft_done),
-      .fft_busy         (fft_busy),
+      .fft_pwr_busy     (fft_pwr_busy),
       .fft_engine_active(fft_engine_active),
       .fft_reg_overrun  (fft_reg_overrun)
   );
@@ -681,7 +681,7 @@ module msh_ofdm_rx
       .clk                   (clk_carrier),
       .rst_n                 (core_rst_n),
       .pwr_track_warm_start  (core_warm_start),
-      .pwr_track_retain      (retain_out),
+      .pwr_track_retain      (pwr_all_retain),
       .pwr_track_keeper      (pwr_keeper),
       .cfg                   (cfg),
       .acq_track_done        (acq_track_done),
@@ -778,7 +778,7 @@ module msh_ofdm_rx
       .ce_eq_tag           (ce_eq_tag),
       .ce_eq_sym_start     (ce_eq_sym_start),
       .ce_eq_sym_end       (ce_eq_sym_end),
-      .ce_busy             (ce_busy),
+      .ce_pwr_busy         (ce_pwr_busy),
       .ce_invalidate       (ce_invalidate),
       .pwr_ce_warm_start   (core_warm_start)
   );
@@ -801,7 +801,7 @@ module msh_ofdm_rx
       .m_axis_tuser   (m_axis_tuser),
       .m_axis_tlast   (m_axis_tlast),
       .eq_reg_truncate(eq_reg_truncate),
-      .eq_busy        (eq_busy)
+      .eq_pwr_busy    (eq_pwr_busy)
   );
 
   msh_tps u_tps (
@@ -820,9 +820,9 @@ module msh_ofdm_rx
       .track_tps_seed_carrier(track_tps_seed_carrier),
       .track_tps_seed_bit    (track_tps_seed_bit),
       .pwr_tps_resume        (core_warm_start),
-      .pwr_tps_word          (retain_out.tps_word),
-      .pwr_tps_lock          (retain_out.tps_lock),
-      .pwr_tps_frame_offset  (retain_out.frame_offset),
+      .pwr_tps_word          (pwr_all_retain.tps_word),
+      .pwr_tps_lock          (pwr_all_retain.tps_lock),
+      .pwr_tps_frame_offset  (pwr_all_retain.frame_offset),
       .tps_track_lock        (tps_track_lock),
       .tps_track_sync_loss   (tps_track_sync_loss),
       .tps_seq_frame_valid   (tps_seq_frame_valid),
@@ -867,7 +867,7 @@ module msh_ofdm_rx
       .ft_reg_first_path (ft_reg_first_path),
       .ft_reg_status     (ft_reg_status),
       .ft_pwr_profile    (ft_pwr_profile),
-      .ft_busy           (ft_busy)
+      .ft_pwr_busy       (ft_pwr_busy)
   );
 
 endmodule

@@ -25,12 +25,12 @@ module msh_power_ctrl_formal
     input msh_rx_state_e              track_all_state,
     input logic                       track_pwr_locked,
     input logic          [RATE_W-1:0] track_pwr_rate,
-    input logic                       acq_busy,
-    input logic                       fft_busy,
-    input logic                       ce_busy,
-    input logic                       eq_busy,
-    input logic                       ft_busy,
-    input msh_retain_t                retain_in
+    input logic                       acq_pwr_busy,
+    input logic                       fft_pwr_busy,
+    input logic                       ce_pwr_busy,
+    input logic                       eq_pwr_busy,
+    input logic                       ft_pwr_busy,
+    input msh_retain_t                all_pwr_retain
 );
 
   localparam int COUNT_W = 8;
@@ -38,7 +38,7 @@ module msh_power_ctrl_formal
   logic        pwr_win_stop;
   logic        pwr_ce_invalidate;
   logic        pwr_eq_flush;
-  msh_retain_t retain_out;
+  msh_retain_t pwr_all_retain;
   logic        pwr_restore;
   msh_keeper_t pwr_keeper;
   logic        pwr_track_warm_start;
@@ -70,16 +70,16 @@ module msh_power_ctrl_formal
       .track_all_state      (track_all_state),
       .track_pwr_locked     (track_pwr_locked),
       .track_pwr_rate       (track_pwr_rate),
-      .acq_busy             (acq_busy),
-      .fft_busy             (fft_busy),
-      .ce_busy              (ce_busy),
-      .eq_busy              (eq_busy),
-      .ft_busy              (ft_busy),
-      .retain_in            (retain_in),
+      .acq_pwr_busy         (acq_pwr_busy),
+      .fft_pwr_busy         (fft_pwr_busy),
+      .ce_pwr_busy          (ce_pwr_busy),
+      .eq_pwr_busy          (eq_pwr_busy),
+      .ft_pwr_busy          (ft_pwr_busy),
+      .all_pwr_retain       (all_pwr_retain),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
-      .retain_out           (retain_out),
+      .pwr_all_retain       (pwr_all_retain),
       .pwr_restore          (pwr_restore),
       .pwr_keeper           (pwr_keeper),
       .pwr_track_warm_start (pwr_track_warm_start),
@@ -120,7 +120,7 @@ module msh_power_ctrl_formal
 
   always @(posedge clk) begin
     gap_q <= win_all_boundary ? '0 : (gap_q == COUNT_W'(BOUNDARY_GAP) ? gap_q : gap_q + 1'b1);
-    acq_clocks_q <= !acq_busy ? '0 : (acq_clocks_q == COUNT_W'(ACQ_ATTEMPT) ? acq_clocks_q :
+    acq_clocks_q <= !acq_pwr_busy ? '0 : (acq_clocks_q == COUNT_W'(ACQ_ATTEMPT) ? acq_clocks_q :
         acq_clocks_q + 1'b1);
     if (!pwr_win_stop) begin
       stop_clocks_q       <= '0;
@@ -141,7 +141,7 @@ module msh_power_ctrl_formal
       end else if (flush_clocks_q != '0 && flush_clocks_q != COUNT_W'(FLAG_LATENCY)) begin
         flush_clocks_q <= flush_clocks_q + 1'b1;
       end
-      if ((pwr_ce_invalidate || invalidate_clocks_q != '0) && !eq_busy) begin
+      if ((pwr_ce_invalidate || invalidate_clocks_q != '0) && !eq_pwr_busy) begin
         eq_drained_q <= 1'b1;
       end
     end
@@ -154,26 +154,26 @@ module msh_power_ctrl_formal
 
   // FFT and fine timing empty once the stop has been up that long
   always_comb begin
-    assume (stop_clocks_q != COUNT_W'(BOUNDARY_GAP + EMPTY_LATENCY) || (!fft_busy && !ft_busy));
+    assume (stop_clocks_q != COUNT_W'(BOUNDARY_GAP + EMPTY_LATENCY) || (!fft_pwr_busy && !ft_pwr_busy));
   end
 
   // The ring empties after the invalidate, the output after the flush, and a drained output stays
   // empty
   always_comb begin
-    assume (invalidate_clocks_q != COUNT_W'(FLAG_LATENCY) || !ce_busy);
+    assume (invalidate_clocks_q != COUNT_W'(FLAG_LATENCY) || !ce_pwr_busy);
   end
 
   always_comb begin
-    assume (flush_clocks_q != COUNT_W'(FLAG_LATENCY) || !eq_busy);
+    assume (flush_clocks_q != COUNT_W'(FLAG_LATENCY) || !eq_pwr_busy);
   end
 
   always_comb begin
-    assume (!eq_drained_q || !eq_busy);
+    assume (!eq_drained_q || !eq_pwr_busy);
   end
 
   // An acquisition attempt ends within ACQ_ATTEMPT clocks
   always_comb begin
-    assume (acq_clocks_q != COUNT_W'(ACQ_ATTEMPT) || !acq_busy);
+    assume (acq_clocks_q != COUNT_W'(ACQ_ATTEMPT) || !acq_pwr_busy);
   end
 
   always_comb begin
@@ -215,15 +215,15 @@ module msh_power_ctrl_formal
     fft_q          <= pwr_fft_enable;
     carrier_q      <= pwr_carrier_enable;
     ft_q           <= pwr_ft_enable;
-    acq_busy_q     <= acq_busy;
-    fft_busy_q     <= fft_busy;
-    carrier_busy_q <= ce_busy || eq_busy;
-    ft_busy_q      <= ft_busy;
+    acq_busy_q     <= acq_pwr_busy;
+    fft_busy_q     <= fft_pwr_busy;
+    carrier_busy_q <= ce_pwr_busy || eq_pwr_busy;
+    ft_busy_q      <= ft_pwr_busy;
     asleep_quiet_q <= pwr_reg_asleep && !u_dut.wake_now;
     window_done_q  <= window_done;
     idle_wait_q    <= (u_dut.state_q == PWR_IDLE_WAIT) && pwr_win_stop;
     state_q        <= u_dut.state_q;
-    retain_q       <= retain_out;
+    retain_q       <= pwr_all_retain;
     keeper_q       <= pwr_keeper;
     win_stop_q     <= pwr_win_stop;
     if (!in_entry || !rst_n) begin
@@ -266,7 +266,7 @@ module msh_power_ctrl_formal
 
   a_asleep_holds :
   assert property (@(posedge clk) !(rst_n && past_valid_q && asleep_quiet_q &&
-      (u_dut.state_q != state_q || retain_out != retain_q || pwr_keeper != keeper_q ||
+      (u_dut.state_q != state_q || pwr_all_retain != retain_q || pwr_keeper != keeper_q ||
       pwr_win_stop != win_stop_q)));
 
   // Cancellation only until the window stops

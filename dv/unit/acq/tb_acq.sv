@@ -20,7 +20,7 @@ module tb_acq;
   logic                               acq_track_done;
   logic                               acq_track_fail;
   msh_acq_result_t                    acq_track_result;
-  logic                               acq_busy;
+  logic                               acq_pwr_busy;
 
   msh_acquisition u_dut (
       .clk                 (clk),
@@ -38,7 +38,7 @@ module tb_acq;
       .acq_track_done      (acq_track_done),
       .acq_track_fail      (acq_track_fail),
       .acq_track_result    (acq_track_result),
-      .acq_busy            (acq_busy)
+      .acq_pwr_busy        (acq_pwr_busy)
   );
 
   initial clk = 1'b0;
@@ -286,7 +286,7 @@ module tb_acq;
         track_acq_abort = 1'b1;
         @(negedge clk);
         track_acq_abort = 1'b0;
-        check(!acq_busy, "busy after abort");
+        check(!acq_pwr_busy, "busy after abort");
         restart_at = abort_at + 50;
         gap--;
       end

@@ -188,7 +188,7 @@ def scenario(name):
         symbol(60, ready_at=(30, 1))
         symbol(30)
     elif name == "busy_hold":
-        # Soft reset held on an empty output: eq_busy is the FIFO-not-empty flag
+        # Soft reset held on an empty output: eq_pwr_busy is the FIFO-not-empty flag
         steps.append("T 0")
         symbol(20, gap=100)
         steps.append("Z 200")
@@ -405,9 +405,9 @@ def check(name, outdir, log_name):
         if truncates != 2:
             failures.append("truncate pulses %d, expected 2" % truncates)
     if name == "busy_hold":
-        # eq_busy is low on an empty output held by the soft reset, and the stream runs after it
+        # eq_pwr_busy is low on an empty output held by the soft reset, and the stream runs after it
         if busy_samples != [0]:
-            failures.append("eq_busy %s with the FIFO empty under soft reset, expected [0]"
+            failures.append("eq_pwr_busy %s with the FIFO empty under soft reset, expected [0]"
                             % busy_samples)
         if [sym["count"] for sym in received] != [0, 1] or truncated_symbols or truncates:
             failures.append("stream around the held soft reset not whole")

@@ -81,7 +81,7 @@ module tb_chan_est;
       .ce_eq_tag           (eq_tag),
       .ce_eq_sym_start     (eq_sym_start),
       .ce_eq_sym_end       (eq_sym_end),
-      .ce_busy             (busy),
+      .ce_pwr_busy         (busy),
       .ce_invalidate       (invalidate),
       .pwr_ce_warm_start   (warm_start)
   );
@@ -248,7 +248,7 @@ module tb_chan_est;
           invalidate = 1'b0;
           idle(1);
           if (busy) begin
-            $error("ce_busy still high after the invalidate");
+            $error("ce_pwr_busy still high after the invalidate");
             errors++;
           end
         end
@@ -345,7 +345,7 @@ module tb_chan_est;
     idle(200);
     while (u_dut.state_q != u_dut.CE_IDLE) idle(1);
     idle(50);
-    if (busy != (u_dut.ring_valid_q != '0)) $error("ce_busy does not follow the ring");
+    if (busy != (u_dut.ring_valid_q != '0)) $error("ce_pwr_busy does not follow the ring");
     $display("ring writes %0d reads %0d, latency carrier in to out %0d, grid carrier to load %0d",
              ring_writes, ring_reads, latency_out, latency_load);
     $fclose(log_file);

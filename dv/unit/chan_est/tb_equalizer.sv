@@ -65,7 +65,7 @@ module tb_equalizer;
       .m_axis_tuser   (tuser),
       .m_axis_tlast   (tlast),
       .eq_reg_truncate(truncate),
-      .eq_busy        (busy)
+      .eq_pwr_busy    (busy)
   );
 
   assign beat = tdata[$bits(msh_axis_data_t)-1:0];

@@ -44,7 +44,7 @@ module msh_fft_tb;
   msh_fft_word_t                  fft_ft_data;
   logic                           fft_ft_valid;
   logic                           ft_fft_done = 1'b0;
-  logic                           fft_busy;
+  logic                           fft_pwr_busy;
   logic                           fft_engine_active;
   logic                           fft_reg_overrun;
 
@@ -657,7 +657,7 @@ module msh_fft_tb;
         @(posedge clk iff fft_engine_active);
         clocks(3 * (1 << case_log2n[0]) / 8);
         reset_pulse();
-        if (fft_busy || fft_engine_active) begin
+        if (fft_pwr_busy || fft_engine_active) begin
           errors++;
           $error("busy after reset");
         end

@@ -49,7 +49,7 @@ module tb_fine_timing;
   logic signed     [ WIN_POS_W-1:0] ft_reg_first_path;
   msh_ft_status_t                   ft_reg_status;
   msh_ft_profile_t                  ft_pwr_profile;
-  logic                             ft_busy;
+  logic                             ft_pwr_busy;
 
   msh_fine_timing u_dut (
       .clk               (clk),
@@ -82,7 +82,7 @@ module tb_fine_timing;
       .ft_reg_first_path (ft_reg_first_path),
       .ft_reg_status     (ft_reg_status),
       .ft_pwr_profile    (ft_pwr_profile),
-      .ft_busy           (ft_busy)
+      .ft_pwr_busy       (ft_pwr_busy)
   );
 
   // The unit's own drop reaches its grid count through the OR of the top
@@ -186,7 +186,7 @@ module tb_fine_timing;
     end else if (since_ready != 0) begin
       since_ready <= since_ready + 1;
       if (ft_fft_done) $display("latency: ready to done %0d clocks", since_ready);
-      if (!ft_busy) begin
+      if (!ft_pwr_busy) begin
         $display("latency: ready to decision %0d clocks", since_ready);
         since_ready <= 0;
       end
@@ -289,7 +289,7 @@ module tb_fine_timing;
 
   task automatic wait_clocks_until_idle();
     int clocks = 0;
-    while (ft_busy) begin
+    while (ft_pwr_busy) begin
       @(posedge clk);
       clocks++;
       if (clocks > WATCHDOG) begin

@@ -20,16 +20,16 @@ module tb_msh_power_ctrl;
   msh_rx_state_e              track_all_state;
   logic                       track_pwr_locked;
   logic          [RATE_W-1:0] track_pwr_rate;
-  logic                       acq_busy;
-  logic                       fft_busy;
-  logic                       ce_busy;
-  logic                       eq_busy;
-  logic                       ft_busy;
-  msh_retain_t                retain_in;
+  logic                       acq_pwr_busy;
+  logic                       fft_pwr_busy;
+  logic                       ce_pwr_busy;
+  logic                       eq_pwr_busy;
+  logic                       ft_pwr_busy;
+  msh_retain_t                all_pwr_retain;
   logic                       pwr_win_stop;
   logic                       pwr_ce_invalidate;
   logic                       pwr_eq_flush;
-  msh_retain_t                retain_out;
+  msh_retain_t                pwr_all_retain;
   logic                       pwr_restore;
   msh_keeper_t                pwr_keeper;
   logic                       pwr_track_warm_start;
@@ -61,16 +61,16 @@ module tb_msh_power_ctrl;
       .track_all_state      (track_all_state),
       .track_pwr_locked     (track_pwr_locked),
       .track_pwr_rate       (track_pwr_rate),
-      .acq_busy             (acq_busy),
-      .fft_busy             (fft_busy),
-      .ce_busy              (ce_busy),
-      .eq_busy              (eq_busy),
-      .ft_busy              (ft_busy),
-      .retain_in            (retain_in),
+      .acq_pwr_busy         (acq_pwr_busy),
+      .fft_pwr_busy         (fft_pwr_busy),
+      .ce_pwr_busy          (ce_pwr_busy),
+      .eq_pwr_busy          (eq_pwr_busy),
+      .ft_pwr_busy          (ft_pwr_busy),
+      .all_pwr_retain       (all_pwr_retain),
       .pwr_win_stop         (pwr_win_stop),
       .pwr_ce_invalidate    (pwr_ce_invalidate),
       .pwr_eq_flush         (pwr_eq_flush),
-      .retain_out           (retain_out),
+      .pwr_all_retain       (pwr_all_retain),
       .pwr_restore          (pwr_restore),
       .pwr_keeper           (pwr_keeper),
       .pwr_track_warm_start (pwr_track_warm_start),
@@ -155,11 +155,11 @@ module tb_msh_power_ctrl;
 
   assign track_all_state = env_locked ? RX_TRACK : (env_window ? RX_SEARCH : RX_ACQUIRE);
   assign track_pwr_locked = env_locked;
-  assign fft_busy = (fft_left != 0);
-  assign ce_busy = (ring.size() != 0) || (lag_left != 0);
-  assign eq_busy = (fifo.size() != 0);
-  assign ft_busy = (ft_left != 0);
-  assign acq_busy = (acq_left != 0);
+  assign fft_pwr_busy = (fft_left != 0);
+  assign ce_pwr_busy = (ring.size() != 0) || (lag_left != 0);
+  assign eq_pwr_busy = (fifo.size() != 0);
+  assign ft_pwr_busy = (ft_left != 0);
+  assign acq_pwr_busy = (acq_left != 0);
   assign ready_now = !tready_low && ((cyc % longint'(ready_period)) == 0);
 
   task automatic env_clear();
@@ -309,7 +309,7 @@ module tb_msh_power_ctrl;
   logic        asleep_prev = 1'b0;
 
   // Gate expected from the entry rule, independent of the design's state. The drain ends in the
-  // clock after the first clock from the invalidate i on with eq_busy low. The gate g is then the
+  // clock after the first clock from the invalidate i on with eq_pwr_busy low. The gate g is then the
   // first clock, from that one and no earlier than the last discard event (i + n for n symbols
   // completed after the request, at least i + 1), in which every busy flag is low.
   typedef enum int {
@@ -368,7 +368,7 @@ module tb_msh_power_ctrl;
       end
       if (pwr_restore) begin
         restore_cycle = cyc;
-        retain_at_restore = retain_out;
+        retain_at_restore = pwr_all_retain;
         keeper_at_restore = pwr_keeper;
         asleep_low_at_restore = !pwr_reg_asleep;
       end
@@ -383,7 +383,7 @@ module tb_msh_power_ctrl;
       if (!pwr_carrier_enable && carrier_prev) begin
         gate_cycle   = cyc;
         sink_at_gate = sink.size();
-        if (eq_busy || ce_busy) begin
+        if (eq_pwr_busy || ce_pwr_busy) begin
           $display("ERROR %0t: carrier group gated with data in flight", $time);
           errors++;
         end
@@ -415,15 +415,15 @@ module tb_msh_power_ctrl;
             ));
       end
 
-      // Expected gate, and retain_in as it is in that clock
-      if (gate_phase == GATE_DRAIN && !eq_busy) begin
+      // Expected gate, and all_pwr_retain as it is in that clock
+      if (gate_phase == GATE_DRAIN && !eq_pwr_busy) begin
         gate_earliest = invalidate_cycle + ((expected_discards > 1) ? expected_discards : 1);
         if (gate_earliest < cyc + 1) gate_earliest = cyc + 1;
         gate_phase = GATE_IDLE;
-      end else if (gate_phase == GATE_IDLE && cyc >= gate_earliest && !acq_busy && !fft_busy &&
-                   !ce_busy && !eq_busy && !ft_busy) begin
+      end else if (gate_phase == GATE_IDLE && cyc >= gate_earliest && !acq_pwr_busy && !fft_pwr_busy &&
+                   !ce_pwr_busy && !eq_pwr_busy && !ft_pwr_busy) begin
         expected_gate = cyc;
-        retain_at_gate = retain_in;
+        retain_at_gate = all_pwr_retain;
         gate_phase = GATE_NONE;
       end
       if (pwr_reg_asleep && !asleep_prev) begin
@@ -550,8 +550,8 @@ module tb_msh_power_ctrl;
       @(posedge clk);
       #1;
       if (retain_live) begin
-        retain_in.ft_profile = random_profile();
-        retain_in.cond = random_cond();
+        all_pwr_retain.ft_profile = random_profile();
+        all_pwr_retain.cond = random_cond();
       end
     end
   end
@@ -661,7 +661,7 @@ module tb_msh_power_ctrl;
     int last_before;
     longint wake_time;
     start_run(1'b1);
-    retain_in = random_retain(MODE_8K, GUARD_1_32);
+    all_pwr_retain = random_retain(MODE_8K, GUARD_1_32);
     track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
     wake_time = 20000;
     cfg.wake_time = 32'(wake_time);
@@ -679,7 +679,7 @@ module tb_msh_power_ctrl;
     check(invalidate_count == 1, "one invalidate per entry");
     check(flush_count == 0 && drain_events == 0, "no flush without a timeout");
     check_symbols_out(last_before);
-    retain_in = random_retain(MODE_2K, GUARD_1_4);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_4);
     wait_until_awake(int'(wake_time) + 100);
     check(discard_count == 3, $sformatf("%0d discard events, want 3", discard_count));
     check(restore_cycle == request_cycle + wake_time, $sformatf(
@@ -689,7 +689,7 @@ module tb_msh_power_ctrl;
           ));
     check(warm_cycle == restore_cycle && cold_cycle < 0, "warm start with the restore");
     check_retained(1'b1, "burst");
-    check(retain_out == retain_at_restore, "retained state changed after the restore");
+    check(pwr_all_retain == retain_at_restore, "retained state changed after the restore");
     check(wake_events == 1, "one wake event");
     check(asleep_cycle == gate_cycle, "asleep flag rises with the gated groups");
     check(asleep_low_at_restore, "asleep flag still high in the restore clock");
@@ -709,7 +709,7 @@ module tb_msh_power_ctrl;
   task automatic test_drain_slow();
     int last_before;
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_8);
     track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd40000;
     cfg.tuner_lead = 24'd100;
@@ -721,7 +721,7 @@ module tb_msh_power_ctrl;
     last_before = sym_id - 1;
     while (!pwr_ce_invalidate) step();
     wait_cycles(1000);
-    check(eq_busy && !pwr_reg_asleep, "entry waits for the FIFO");
+    check(eq_pwr_busy && !pwr_reg_asleep, "entry waits for the FIFO");
     tready_low = 1'b0;
     wait_asleep(4000);
     check(flush_count == 0 && drain_events == 0, "no flush when drained within the timeout");
@@ -735,7 +735,7 @@ module tb_msh_power_ctrl;
     int sink_before;
     longint timeout;
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_8);
     track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
     timeout = 700;
     cfg.wake_time = 32'd60000;
@@ -777,7 +777,7 @@ module tb_msh_power_ctrl;
   task automatic test_cancel_before_stop();
     int ids_before;
     start_run(1'b1);
-    retain_in = random_retain(MODE_8K, GUARD_1_4);
+    all_pwr_retain = random_retain(MODE_8K, GUARD_1_4);
     track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd100000;
     cfg.tuner_lead = 24'd10;
@@ -812,7 +812,7 @@ module tb_msh_power_ctrl;
   task automatic test_wake_after_stop();
     longint wake_cycle;
     start_run(1'b1);
-    retain_in = random_retain(MODE_4K, GUARD_1_16);
+    all_pwr_retain = random_retain(MODE_4K, GUARD_1_16);
     track_pwr_rate = RATE_W'(longint'(1.75 * (1.0 + 31e-6) * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd900000;
     cfg.tuner_lead = 24'd1000;
@@ -843,7 +843,7 @@ module tb_msh_power_ctrl;
     longint wake_time;
     longint lead;
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_32);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_32);
     track_pwr_rate = RATE_W'(longint'(2.8 * (2.0 ** RATE_FRAC_W)));
     wake_time = 31234;
     lead = 4321;
@@ -872,7 +872,7 @@ module tb_msh_power_ctrl;
     longint clocks_per_symbol;
     start_run(1'b1);
     rate = 1.75 * (1.0 + ppm * 1e-6);
-    retain_in = random_retain(mode, guard);
+    all_pwr_retain = random_retain(mode, guard);
     track_pwr_rate = RATE_W'(longint'(rate * (2.0 ** RATE_FRAC_W) + 0.5));
     clocks_per_symbol = longint'(real'(symbol_samples(mode, guard)) * 4.0 * rate);
     wake_time = longint'(symbols_off * real'(clocks_per_symbol));
@@ -906,21 +906,21 @@ module tb_msh_power_ctrl;
   // Sleep before lock: acquisition is let finish its attempt, nothing valid is kept
   task automatic test_cold();
     start_run(1'b0);
-    retain_in = random_retain(MODE_8K, GUARD_1_32);
+    all_pwr_retain = random_retain(MODE_8K, GUARD_1_32);
     track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd5000;
     cfg.tuner_lead = 24'd100;
     cfg.drain_timeout = 24'd1000;
     wait_cycles(45);
-    check(acq_busy, "acquisition attempt in progress");
+    check(acq_pwr_busy, "acquisition attempt in progress");
     pulse_sleep();
     wait_asleep(2000);
-    check(!acq_busy, "acquisition gated while busy");
+    check(!acq_pwr_busy, "acquisition gated while busy");
     wait_until_awake(6000);
     check(cold_cycle == request_cycle + 5000 && restore_cycle < 0 && warm_cycle < 0,
           "cold start at the wake time without a restore");
-    check(!retain_out.valid, "retained state marked valid before lock");
-    check(retain_out == {1'b0, retain_at_gate[$bits(msh_retain_t)-2:0]},
+    check(!pwr_all_retain.valid, "retained state marked valid before lock");
+    check(pwr_all_retain == {1'b0, retain_at_gate[$bits(msh_retain_t)-2:0]},
           "state before lock not taken in the gate clock");
     check(discard_count == 0, "no discard before lock");
     check(pwr_keeper == '0, "keeper given without a lock");
@@ -930,7 +930,7 @@ module tb_msh_power_ctrl;
   // longer place a window, nothing valid is retained and the wake is a cold start
   task automatic test_lock_lost();
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_8);
     track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd20000;
     cfg.tuner_lead = 24'd100;
@@ -944,7 +944,7 @@ module tb_msh_power_ctrl;
     env_window  = 1'b0;
     env_acquire = 1'b1;
     wait_asleep(20 * sym_clocks);
-    check(!retain_out.valid, "retained state valid after the lock was lost");
+    check(!pwr_all_retain.valid, "retained state valid after the lock was lost");
     wait_until_awake(25000);
     check(cold_cycle == request_cycle + 20000 && warm_cycle < 0, "cold start at the wake time");
   endtask
@@ -953,7 +953,7 @@ module tb_msh_power_ctrl;
   // the bit is read in the wake clock, so setting it during the next sleep makes that wake warm
   task automatic test_warm_off();
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_8);
     track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd20000;
     cfg.tuner_lead = 24'd100;
@@ -963,7 +963,7 @@ module tb_msh_power_ctrl;
     pulse_sleep();
     wait_asleep(20 * sym_clocks);
     check(discard_count == 3 && invalidate_count == 1, "locked entry runs whole");
-    check(retain_out.valid, "locked entry retained nothing");
+    check(pwr_all_retain.valid, "locked entry retained nothing");
     wait_until_awake(25000);
     check(cold_cycle == request_cycle + 20000 && restore_cycle == cold_cycle && warm_cycle < 0,
           "cold start with the restore at the wake time");
@@ -986,7 +986,7 @@ module tb_msh_power_ctrl;
   task automatic test_short_wake();
     longint due;
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_8);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_8);
     track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
     cfg.tuner_lead = 24'd64000;
     cfg.drain_timeout = 24'd3000;
@@ -1031,7 +1031,7 @@ module tb_msh_power_ctrl;
   task automatic tuner_case(input longint wake_time, input longint lead, input longint gate_offset);
     longint rise;
     start_run(1'b1);
-    retain_in = random_retain(MODE_2K, GUARD_1_32);
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_32);
     track_pwr_rate = RATE_W'(longint'(2.0 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'(wake_time);
     cfg.tuner_lead = 24'(lead);
@@ -1090,7 +1090,7 @@ module tb_msh_power_ctrl;
   // Reset in the middle of an entry, then a request in the first clock after reset
   task automatic test_reset();
     start_run(1'b1);
-    retain_in = random_retain(MODE_8K, GUARD_1_32);
+    all_pwr_retain = random_retain(MODE_8K, GUARD_1_32);
     track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
     cfg.wake_time = 32'd30000;
     cfg.tuner_lead = 24'd100;
@@ -1111,7 +1111,7 @@ module tb_msh_power_ctrl;
           pwr_acq_enable_allow && tuner_enable && !pwr_win_stop && !pwr_reg_asleep &&
           !pwr_ce_invalidate && !pwr_eq_flush && !pwr_restore && !pwr_reg_wake,
         "outputs at their reset values during reset");
-    check(retain_out == '0, "retained state not cleared by the reset");
+    check(pwr_all_retain == '0, "retained state not cleared by the reset");
     wait_cycles(3);
     rst_n = 1'b1;
     log_clear();
@@ -1193,7 +1193,7 @@ module tb_msh_power_ctrl;
       guard = msh_guard_e'($urandom_range(0, 3));
       rate = (1.75 + 0.35 * real'($urandom_range(0, 3))) *
           (1.0 + real'($urandom_range(0, 100)) * 1e-6 - 50e-6);
-      retain_in = random_retain(mode, guard);
+      all_pwr_retain = random_retain(mode, guard);
       track_pwr_rate = RATE_W'(longint'(rate * (2.0 ** RATE_FRAC_W)));
       cfg.drain_timeout = 24'($urandom_range(40, 1500));
       cfg.tuner_lead = 24'($urandom_range(0, 3000));
@@ -1273,7 +1273,7 @@ module tb_msh_power_ctrl;
   initial begin
     cfg = '0;
     cfg.warm_start = 1'b1;
-    retain_in = '0;
+    all_pwr_retain = '0;
     track_pwr_rate = '0;
     win_all_tag = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "burst";

@@ -13,7 +13,7 @@ module msh_acquisition_chk
     input logic                               acq_track_done,
     input logic                               acq_track_fail,
     input msh_acq_result_t                    acq_track_result,
-    input logic                               acq_busy,
+    input logic                               acq_pwr_busy,
     input logic            [SAMPLE_CNT_W-1:0] corr_latest_count,
     input logic                               warm_align,
     input logic                               guard_auto,
@@ -68,7 +68,7 @@ module msh_acquisition_chk
 
   property p_result_from_attempt;
     @(posedge clk) disable iff (!rst_n) acq_track_done || acq_track_fail |-> $past(
-        acq_busy
+        acq_pwr_busy
     );
   endproperty
   a_result_from_attempt :
@@ -76,7 +76,7 @@ module msh_acquisition_chk
   else $error("result without an attempt");
 
   property p_idle_after_result;
-    @(posedge clk) disable iff (!rst_n) acq_track_done || acq_track_fail |-> !acq_busy;
+    @(posedge clk) disable iff (!rst_n) acq_track_done || acq_track_fail |-> !acq_pwr_busy;
   endproperty
   a_idle_after_result :
   assert property (p_idle_after_result)
@@ -114,7 +114,7 @@ module msh_acquisition_chk
 
   property p_abort_idle;
     @(posedge clk) disable iff (!rst_n)
-      track_acq_abort && !track_acq_start && !track_acq_warm_start |=> !acq_busy;
+      track_acq_abort && !track_acq_start && !track_acq_warm_start |=> !acq_pwr_busy;
   endproperty
   a_abort_idle :
   assert property (p_abort_idle)
@@ -229,7 +229,7 @@ module msh_acquisition_chk
   c_timeout_quality :
   cover property (@(posedge clk) disable iff (!rst_n) timeout && state_quality);
   c_abort_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) track_acq_abort && acq_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) track_acq_abort && acq_pwr_busy);
   c_second_span :
   cover property (@(posedge clk) disable iff (!rst_n) decide_last && second_span);
 
@@ -246,7 +246,7 @@ bind msh_acquisition msh_acquisition_chk #(
     .acq_track_done      (acq_track_done),
     .acq_track_fail      (acq_track_fail),
     .acq_track_result    (acq_track_result),
-    .acq_busy            (acq_busy),
+    .acq_pwr_busy        (acq_pwr_busy),
     .corr_latest_count   (corr_latest_count),
     .warm_align          (warm_q && (state_q == ST_ALIGN) && have_first_q),
     .guard_auto          (cfg.guard_auto),

@@ -13,11 +13,11 @@ module msh_power_ctrl_chk
     input logic             core_hold_enable,
     input logic             retain_capture,
     input logic             wake_now,
-    input logic             acq_busy,
-    input logic             fft_busy,
-    input logic             ce_busy,
-    input logic             eq_busy,
-    input logic             ft_busy,
+    input logic             acq_pwr_busy,
+    input logic             fft_pwr_busy,
+    input logic             ce_pwr_busy,
+    input logic             eq_pwr_busy,
+    input logic             ft_pwr_busy,
     input logic             pwr_front_enable,
     input logic             pwr_acq_enable_allow,
     input logic             pwr_fft_enable,
@@ -32,7 +32,7 @@ module msh_power_ctrl_chk
     input logic             pwr_reg_wake,
     input logic             pwr_reg_asleep,
     input logic             pwr_core_hold,
-    input msh_retain_t      retain_out,
+    input msh_retain_t      pwr_all_retain,
     input msh_keeper_t      pwr_keeper,
     input logic             drain_zero,
     input logic             tuner_enable,
@@ -57,19 +57,19 @@ module msh_power_ctrl_chk
   endproperty
 
   a_gate_idle_acq :
-  assert property (p_gate_idle(pwr_acq_enable_allow, acq_busy))
+  assert property (p_gate_idle(pwr_acq_enable_allow, acq_pwr_busy))
   else $error("acquisition gated while busy");
 
   a_gate_idle_fft :
-  assert property (p_gate_idle(pwr_fft_enable, fft_busy))
+  assert property (p_gate_idle(pwr_fft_enable, fft_pwr_busy))
   else $error("FFT gated while busy");
 
   a_gate_idle_carrier :
-  assert property (p_gate_idle(pwr_carrier_enable, ce_busy || eq_busy))
+  assert property (p_gate_idle(pwr_carrier_enable, ce_pwr_busy || eq_pwr_busy))
   else $error("carrier side gated while busy");
 
   a_gate_idle_ft :
-  assert property (p_gate_idle(pwr_ft_enable, ft_busy))
+  assert property (p_gate_idle(pwr_ft_enable, ft_pwr_busy))
   else $error("fine timing gated while busy");
 
   a_gate_front_after_stop :
@@ -106,7 +106,7 @@ module msh_power_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n) pwr_reg_asleep && !wake_now |=> $stable(
       state_q
   ) && $stable(
-      retain_out
+      pwr_all_retain
   ) && $stable(
       pwr_keeper
   ) && $stable(
@@ -134,12 +134,12 @@ module msh_power_ctrl_chk
   // Warm start only with valid retained state, cold start otherwise
   a_warm_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_track_warm_start |-> pwr_restore && retain_out.valid && !pwr_track_cold_start)
+      pwr_track_warm_start |-> pwr_restore && pwr_all_retain.valid && !pwr_track_cold_start)
   else $error("warm start without valid retained state");
 
   a_cold_not_warm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_track_cold_start |-> !pwr_track_warm_start && (pwr_restore == retain_out.valid))
+      pwr_track_cold_start |-> !pwr_track_warm_start && (pwr_restore == pwr_all_retain.valid))
   else $error("cold start with a warm start, or restore without valid retained state");
 
   // Order of the entry steps
@@ -152,7 +152,7 @@ module msh_power_ctrl_chk
   a_flush_after_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwr_eq_flush |-> state_q == PWR_FLUSH && $past(
-      state_q == PWR_DRAIN && eq_busy && drain_zero
+      state_q == PWR_DRAIN && eq_pwr_busy && drain_zero
   ))
   else $error("flush without a drain timeout");
 
@@ -269,11 +269,11 @@ bind msh_power_ctrl msh_power_ctrl_chk #(
     .core_hold_enable    (core_hold_enable),
     .retain_capture      (retain_capture),
     .wake_now            (wake_now),
-    .acq_busy            (acq_busy),
-    .fft_busy            (fft_busy),
-    .ce_busy             (ce_busy),
-    .eq_busy             (eq_busy),
-    .ft_busy             (ft_busy),
+    .acq_pwr_busy        (acq_pwr_busy),
+    .fft_pwr_busy        (fft_pwr_busy),
+    .ce_pwr_busy         (ce_pwr_busy),
+    .eq_pwr_busy         (eq_pwr_busy),
+    .ft_pwr_busy         (ft_pwr_busy),
     .pwr_front_enable    (pwr_front_enable),
     .pwr_acq_enable_allow(pwr_acq_enable_allow),
     .pwr_fft_enable      (pwr_fft_enable),
@@ -288,7 +288,7 @@ bind msh_power_ctrl msh_power_ctrl_chk #(
     .pwr_reg_wake        (pwr_reg_wake),
     .pwr_reg_asleep      (pwr_reg_asleep),
     .pwr_core_hold       (pwr_core_hold),
-    .retain_out          (retain_out),
+    .pwr_all_retain      (pwr_all_retain),
     .pwr_keeper          (pwr_keeper),
     .drain_zero          (drain_left_q == '0),
     .tuner_enable        (tuner_enable),

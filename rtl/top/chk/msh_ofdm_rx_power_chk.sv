@@ -37,7 +37,7 @@ module msh_ofdm_rx_power_chk
     input logic                           pwr_track_cold_start,
     input logic                           core_warm_start,
     // retained state against the units that run with it
-    input msh_retain_t                    retain_in,
+    input msh_retain_t                    all_pwr_retain,
     input logic                           track_cond_nco_load,
     input logic signed [  NCO_FREQ_W-1:0] track_cond_nco_freq,
     input logic                           track_rsmp_rate_load,
@@ -150,24 +150,24 @@ module msh_ofdm_rx_power_chk
   // Retention at the gate takes what the units run with
   a_retain_nco :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      retain_capture && retain_in.valid |-> retain_in.nco_freq == nco_loaded_q)
+      retain_capture && all_pwr_retain.valid |-> all_pwr_retain.nco_freq == nco_loaded_q)
   else $error("retained NCO word differs from the NCO's");
 
   a_retain_rate :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      retain_capture && retain_in.valid |-> retain_in.rate_corr == rate_loaded_q)
+      retain_capture && all_pwr_retain.valid |-> all_pwr_retain.rate_corr == rate_loaded_q)
   else $error("retained rate differs from the resampler's");
 
   a_retain_geometry :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      retain_capture && retain_in.valid |-> retain_in.mode == track_win_mode &&
-      retain_in.guard == track_win_guard && retain_in.win_pos == window_win_pos)
+      retain_capture && all_pwr_retain.valid |-> all_pwr_retain.mode == track_win_mode &&
+      all_pwr_retain.guard == track_win_guard && all_pwr_retain.win_pos == window_win_pos)
   else $error("retained mode, guard or window position differs from the window's");
 
   a_retain_carriers :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      retain_capture && retain_in.valid |-> retain_in.int_offset == track_seq_offset &&
-      retain_in.pilot_phase == track_seq_pilot_phase)
+      retain_capture && all_pwr_retain.valid |-> all_pwr_retain.int_offset == track_seq_offset &&
+      all_pwr_retain.pilot_phase == track_seq_pilot_phase)
   else $error("retained offset or pilot phase differs from the carrier sequencer's");
 
 endmodule
@@ -196,7 +196,7 @@ bind msh_ofdm_rx msh_ofdm_rx_power_chk u_msh_ofdm_rx_power_chk (
     .pwr_track_warm_start (pwr_track_warm_start),
     .pwr_track_cold_start (pwr_track_cold_start),
     .core_warm_start      (core_warm_start),
-    .retain_in            (retain_in),
+    .all_pwr_retain       (all_pwr_retain),
     .track_cond_nco_load  (track_cond_nco_load),
     .track_cond_nco_freq  (track_cond_nco_freq),
     .track_rsmp_rate_load (track_rsmp_rate_load),
