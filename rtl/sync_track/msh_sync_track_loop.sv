@@ -420,7 +420,7 @@ module msh_sync_track_loop
           loop_phase_error <= centre_angle;
           loop_measured <= 1'b1;
           if (common_low_q) begin
-            low_count_q <= (low_count_q == 8'hFF) ? low_count_q : low_count_q + 1'b1;
+            low_count_q <= low_count_next[8] ? low_count_q : low_count_next[7:0];
             loop_lock_loss <= (cfg_lock_loss_count != '0)
                 && (low_count_next >= {1'b0, cfg_lock_loss_count});
           end else begin
@@ -452,6 +452,7 @@ module msh_sync_track_loop
     end
   end
 
+  // Run of low symbols plus one; the carry holds the count at its top
   assign low_count_next = {1'b0, low_count_q} + 9'd1;
 
   // The search or verification that led to TRACK stands for the first measurement
