@@ -167,7 +167,7 @@ module msh_eq_output
         end
         OUT_FINISH: begin
           if (queue_after_pop == '0) begin
-            if (close_issue) begin
+            if (open_next) begin
               queue_q[0]    <= closing_beat;
               queue_count_q <= QUEUE_COUNT_W'(1);
               state_q       <= OUT_CLOSE;
