@@ -152,13 +152,14 @@ module msh_tps_decode
   logic                           sync_loss_q;
   logic                           syndrome_q;
   logic                           change_q;
-  logic                           position_refresh;
-  logic                           refresh_s1_q;
-  logic                           refresh_s2_q;
-  logic                           position_lock_q;
   logic                           latest_known_q;
   logic   [        SYM_CNT_W-1:0] latest_count_q;
+  logic   [        SYM_CNT_W-1:0] position_next;
+  logic                           position_enable;
   logic   [        SYM_CNT_W-1:0] latest_position_q;
+  logic   [   SYM_IN_FRAME_W-1:0] sym_in_frame_next;
+  logic   [          FRAME_W-1:0] frame_next;
+  logic                           frame_enable;
   logic   [   SYM_IN_FRAME_W-1:0] sym_in_frame_q;
   logic   [          FRAME_W-1:0] frame_q;
 
@@ -576,17 +577,24 @@ module msh_tps_decode
     end
   end
 
-  // Position of the latest symbol for the registers, refreshed when the count, offset or lock
-  // change
-  assign position_refresh = valid_s2_q || flush || detect || complete;
+  // Position of the latest symbol for the registers, in two stages. Each stage loads only when
+  // its value changes, which keeps the timing of a free-running pipeline.
+  assign position_next   = position_add(latest_count_q, offset_q);
+  assign position_enable = position_next != latest_position_q;
+
+  always_comb begin
+    {frame_next, sym_in_frame_next} = '0;
+    if (lock_q && latest_known_q) begin
+      {frame_next, sym_in_frame_next} = position_split(latest_position_q);
+    end
+  end
+
+  assign frame_enable = {frame_next, sym_in_frame_next} != {frame_q, sym_in_frame_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latest_known_q    <= 1'b0;
       latest_count_q    <= '0;
-      refresh_s1_q      <= 1'b0;
-      refresh_s2_q      <= 1'b0;
-      position_lock_q   <= 1'b0;
       latest_position_q <= '0;
       sym_in_frame_q    <= '0;
       frame_q           <= '0;
@@ -597,18 +605,12 @@ module msh_tps_decode
         latest_known_q <= 1'b1;
         latest_count_q <= count_s2_q;
       end
-      refresh_s1_q <= position_refresh;
-      refresh_s2_q <= refresh_s1_q;
-      if (refresh_s1_q) begin
-        latest_position_q <= position_add(latest_count_q, offset_q);
+      if (position_enable) begin
+        latest_position_q <= position_next;
       end
-      if (refresh_s1_q || refresh_s2_q || position_lock_q != lock_q) begin
-        position_lock_q <= lock_q;
-        if (lock_q && latest_known_q) begin
-          {frame_q, sym_in_frame_q} <= position_split(latest_position_q);
-        end else begin
-          {frame_q, sym_in_frame_q} <= '0;
-        end
+      if (frame_enable) begin
+        frame_q        <= frame_next;
+        sym_in_frame_q <= sym_in_frame_next;
       end
     end
   end
