@@ -115,13 +115,7 @@ EQCHECK_IS_SYNTH = $(filter synthesis,$(EQCHECK_TOP))
 EQCHECK_IS_TOP = $(filter $(TOP),$(EQCHECK_TOP))
 EQCHECK_MODULE = $(if $(EQCHECK_IS_SYNTH),$(TOP),$(EQCHECK_TOP))
 
-# The synthesis job runs without the control rule, which looks for pulses on clocks and clears
-# that the RTL lacks. The rule refuses core_stop_q: it resets to 1, the kit's only flip-flop with
-# a set pin is barred (dont_use), so synthesis stores its complement, and it drives the clear of
-# the core reset synchronizer and the clock gate enables, where the rule wants a register of the
-# same polarity. The proof of values is unchanged, and the layout jobs keep the rule.
-EQCHECK_SETTINGS = $(if $(EQCHECK_IS_SYNTH),"coarse_cells: true" "hints: ['in/stages']" \
-  "control_rule: off")
+EQCHECK_SETTINGS = $(if $(EQCHECK_IS_SYNTH),"coarse_cells: true" "hints: ['in/stages']")
 
 .PHONY: eqcheck-job
 eqcheck-job:
