@@ -110,9 +110,9 @@ phase of the continual pilots to the NCO at each boundary.
 Resets and clocks
 -----------------
 
-The hardware reset enters through a synchronizer. The core reset is the hardware reset or the
-stop flop, which is set while ``CTRL.RUN`` is low or ``CTRL.SOFT_RESET`` is high, and leaves
-through its own synchronizer. The register file and the equalizer's output stage see only the
+The hardware reset enters through a synchronizer. The core is held in reset by the hardware reset
+and by the run flop, which is low while ``CTRL.RUN`` is low or ``CTRL.SOFT_RESET`` is high, and
+the core reset leaves through its own synchronizer. The register file and the equalizer's output stage see only the
 hardware reset, so the output stage can close an open symbol before it holds ``tvalid`` low.
 Each unit group has a clock gate: the front end, the acquisition unit (clocked only while an
 attempt runs), the FFT with the symbol window, and the carrier side. The FFT gates its own

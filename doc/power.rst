@@ -505,7 +505,7 @@ reset synchronizers (system, core)  a synchronizer has no enable by design. Thro
 =================================== ===========================================================
 
 The rule assumes that software leaves ``CTRL.RUN`` and the soft reset alone while the receiver
-is asleep. A change of either would clock the stop flop, and the checker reports it.
+is asleep. A change of either would clock the run flop, and the checker reports it.
 
 The checker
 ~~~~~~~~~~~
