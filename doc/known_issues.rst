@@ -73,11 +73,6 @@ Weaknesses
   ahead of them. They have no loads, so the layout itself is unchanged, and the top's job
   compares every unit input, so a wrong move would be caught. An input with loads left on such
   a net is not moved, and the top's job would then be refused (``tools/README.rst``).
-* ``core_stop_q`` resets to 1, and the kit's only flip-flop with a set pin is barred (dont_use),
-  so synthesis stores its complement. It drives the clear of the core reset synchronizer, and the
-  equivalence checker's control rule refuses such a register, so the synthesis step of ``make
-  eqcheck`` runs with the rule off (glitches on clocks and clears are not looked for). A register
-  that resets to 0 with the opposite sense would keep the rule.
 * ``make gls`` runs ``t2k_g4_ra`` and ``t8k_g32_ra_short`` on the default build's netlist from
   unknown state, outside CI because the two take about an hour. The harness's and the model's
   checks judge them, and each netlist run must match the same test's RTL run, with the top's
