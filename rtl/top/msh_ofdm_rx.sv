@@ -294,8 +294,8 @@ module msh_ofdm_rx
 
   // Clock gate groups; a busy flag keeps its group on, whatever the power controller says
   assign front_enable = core_run_q & pwr_front_enable;
-  // The acquisition unit drops acq_pwr_busy in the clock of its done or fail pulse, so the gate stays
-  // on for that clock to end the pulse
+  // The acquisition unit drops acq_pwr_busy in the clock of its done or fail pulse, so the gate
+  // stays on for that clock to end the pulse
   assign acq_enable = core_run_q & ((pwr_acq_enable_allow & (track_acq_start
       | track_acq_warm_start)) | acq_pwr_busy | acq_track_done | acq_track_fail);
   assign fft_group_enable = (core_run_q & pwr_fft_enable) | fft_pwr_busy;

@@ -309,8 +309,8 @@ module tb_msh_power_ctrl;
   logic        asleep_prev = 1'b0;
 
   // Gate expected from the entry rule, independent of the design's state. The drain ends in the
-  // clock after the first clock from the invalidate i on with eq_pwr_busy low. The gate g is then the
-  // first clock, from that one and no earlier than the last discard event (i + n for n symbols
+  // clock after the first clock from the invalidate i on with eq_pwr_busy low. The gate g is then
+  // the first clock, from that one and no earlier than the last discard event (i + n for n symbols
   // completed after the request, at least i + 1), in which every busy flag is low.
   typedef enum int {
     GATE_NONE,
