@@ -1,11 +1,9 @@
 // Frequency interpolation between pilot-grid values. Carrier 3g+r is a weighted sum of the grid
-// values g-3 to g+4 (g-3 to g+3 on the grid itself), with weights from a Wiener set or from the
-// built-in linear and hold sets. The eight real multipliers take the I parts of a carrier in one
-// clock and its Q parts in the next, which fits the two clocks per carrier of the stream. The
-// linear and hold sets are referred to fine timing's target window, tau samples after the
-// symbol's own: their two weights are complex, and lanes 0 and 1, idle in those modes, take the
-// cross products of I and Q. The Wiener mode gets the same reference from a turn of the grid
-// values before the buffer and of the estimates after the sum.
+// values g-3 to g+4 (g-3 to g+3 on the grid itself), with real weights from a Wiener set or from
+// the built-in linear and hold sets. The eight multipliers take the I parts of a carrier in one
+// clock and its Q parts in the next, which fits the two clocks per carrier of the stream. Every
+// mode is referred to fine timing's target window, tau samples after the symbol's own, by a turn
+// of the grid values before the buffer and of the estimates after the sum.
 
 module msh_ce_freq_interp
   import msh_pkg::*;
@@ -46,48 +44,30 @@ module msh_ce_freq_interp
 
   localparam int TAPS = WIENER_TAPS;
   localparam int PAIRS = TAPS / 2;
-  localparam int PRODUCT_W = CE_W + COEF_W;
+  localparam int PRODUCT_W = CE_FINE_W + COEF_W;
   localparam int PAIR_W = PRODUCT_W + 1;
   localparam int TOTAL_W = PRODUCT_W + 3;
-  localparam int SCALED_W = TOTAL_W - COEF_FRAC_W;
+  localparam int WHOLE_SHIFT = COEF_FRAC_W + TURN_FRAC_W;
+  localparam int SCALED_W = TOTAL_W - WHOLE_SHIFT;
   localparam int DISTANCE_W = GRID_IDX_W + 2;
-  localparam ce_coef_t COEF_ONE = ce_coef_t'(1 << COEF_FRAC_W);
-  localparam logic signed [TOTAL_W-1:0] ROUND = TOTAL_W'(1 << (COEF_FRAC_W - 1));
-  localparam int FINE_W = CE_W + TURN_FRAC_W;
-  localparam int FINE_SHIFT = COEF_FRAC_W - TURN_FRAC_W;
+  localparam logic signed [TOTAL_W-1:0] ROUND = TOTAL_W'(1 << (WHOLE_SHIFT - 1));
+  localparam int FINE_SHIFT = COEF_FRAC_W;
   localparam int FINE_SCALED_W = TOTAL_W - FINE_SHIFT;
   localparam logic signed [TOTAL_W-1:0] FINE_ROUND_STEP =
-      TOTAL_W'((1 << (FINE_SHIFT - 1)) - (1 << (COEF_FRAC_W - 1)));
+      TOTAL_W'((1 << (FINE_SHIFT - 1)) - (1 << (WHOLE_SHIFT - 1)));
   localparam logic signed [FINE_SCALED_W-1:0] FINE_MAX =
       FINE_SCALED_W'((64'sd1 <<< (CE_W - 1)) - 1) <<< TURN_FRAC_W;
   localparam logic signed [FINE_SCALED_W-1:0] FINE_MIN =
       FINE_SCALED_W'(-(64'sd1 <<< (CE_W - 1))) <<< TURN_FRAC_W;
   localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
   localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
-  localparam int CROSS_LANES = 2;
-
-  // Turn weights: Q15 sine and cosine times a Q14 constant, rounded back to Q14
-  localparam int TRIG_W = 16;
-  localparam int SCALE_W = COEF_FRAC_W + 1;
-  localparam int SCALED_PRODUCT_W = TRIG_W + SCALE_W;
-  localparam logic [SCALE_W-1:0] SCALE_TWO_THIRDS = SCALE_W'(10923);
-  localparam logic [SCALE_W-1:0] SCALE_THIRD = SCALE_W'(5461);
-  localparam logic signed [SCALED_PRODUCT_W-1:0] SCALE_ROUND = SCALED_PRODUCT_W'(1 << (TRIG_W - 2));
   localparam int MIN_FFT_LOG2 = 11;
   localparam int PHASE_SHIFT_W = $clog2(PHASE_W + 1);
 
-  // Weights of a carrier between grid positions, for phi = 2 pi tau / N: unit, two thirds and
-  // one third of the cosine and sine of phi (one) and of 2 phi (two)
-  typedef struct packed {
-    ce_coef_t cos_one;
-    ce_coef_t sin_one;
-    ce_coef_t cos_two;
-    ce_coef_t sin_two;
-    ce_coef_t cos_one_two_thirds;
-    ce_coef_t sin_one_two_thirds;
-    ce_coef_t cos_two_third;
-    ce_coef_t sin_two_third;
-  } turn_weights_t;
+  // Built-in weights: one, two thirds and one third, rounded to Q14
+  localparam ce_coef_t COEF_ONE = ce_coef_t'(1 << COEF_FRAC_W);
+  localparam ce_coef_t COEF_TWO_THIRDS = ce_coef_t'(10923);
+  localparam ce_coef_t COEF_THIRD = ce_coef_t'(5461);
 
   // What travels beside a carrier while its estimate is formed
   typedef struct packed {
@@ -96,133 +76,101 @@ module msh_ce_freq_interp
     logic            estimate_valid;
   } carrier_side_t;
 
-  ce_grid_value_t                         buffer_q           [GRID_BUFFER];
-  ce_grid_value_t                         window             [       TAPS];
-  logic            [            TAPS-1:0] active;
-  logic            [            TAPS-1:0] present;
-  logic            [            TAPS-1:0] below_top;
-  logic            [            TAPS-1:0] above_bottom;
-  logic signed     [      DISTANCE_W-1:0] to_top;
-  logic                                   lower_edge;
-  logic                                   upper_edge;
-  logic                                   above_top;
-  logic                                   use_wiener;
-  logic            [                 3:0] edge_distance;
-  logic            [            TAPS-1:0] estimate_ok;
+  ce_turned_grid_t                     buffer_q           [GRID_BUFFER];
+  ce_turned_grid_t                     window             [       TAPS];
+  logic            [         TAPS-1:0] active;
+  logic            [         TAPS-1:0] present;
+  logic            [         TAPS-1:0] below_top;
+  logic            [         TAPS-1:0] above_bottom;
+  logic signed     [   DISTANCE_W-1:0] to_top;
+  logic                                lower_edge;
+  logic                                upper_edge;
+  logic                                above_top;
+  logic                                use_wiener;
+  logic            [              3:0] edge_distance;
+  logic            [         TAPS-1:0] estimate_ok;
 
   // F1: window, set choice
-  logic                                   valid_f1_q;
-  msh_carrier_iq_t [            TAPS-1:0] taps_f1_q;
-  logic                                   wiener_f1_q;
-  logic                                   mirror_f1_q;
-  logic            [                 1:0] phase_f1_q;
-  logic                                   right_f1_q;
-  logic                                   hold_f1_q;
-  logic                                   wiener_mode_f1_q;
-  logic            [           SET_W-1:0] set_f1_q;
-  ce_coef_t        [            TAPS-1:0] coefs;
-  carrier_side_t                          side_a_q;
+  logic                                valid_f1_q;
+  ce_fine_iq_t     [         TAPS-1:0] taps_f1_q;
+  logic                                wiener_f1_q;
+  logic                                mirror_f1_q;
+  logic            [              1:0] phase_f1_q;
+  logic                                pair_f1_q;
+  logic            [        SET_W-1:0] set_f1_q;
+  ce_coef_t        [         TAPS-1:0] coefs;
+  ce_coef_t                            left_coef;
+  ce_coef_t                            right_coef;
+  carrier_side_t                       side_a_q;
 
-  // Turn weights, formed once per symbol
-  logic            [   PHASE_SHIFT_W-1:0] phase_shift;
-  logic            [         PHASE_W-1:0] turn_phase_q;
-  logic                                   issue_first_q;
-  logic                                   issue_second_q;
-  logic            [         PHASE_W-1:0] trig_phase;
-  logic                                   trig_valid;
-  logic signed     [          TRIG_W-1:0] trig_sin;
-  logic signed     [          TRIG_W-1:0] trig_cos;
-  logic                                   trig_second_q;
-  logic signed     [          TRIG_W-1:0] cos_one_q;
-  logic signed     [          TRIG_W-1:0] sin_one_q;
-  logic signed     [          TRIG_W-1:0] cos_two_q;
-  logic signed     [          TRIG_W-1:0] sin_two_q;
-  logic                                   scale_q;
-  logic                                   round_q;
-  logic signed     [SCALED_PRODUCT_W-1:0] scaled_q           [          4];
-  turn_weights_t                          weights_q;
+  // Turn phase of the symbol
+  logic            [PHASE_SHIFT_W-1:0] phase_shift;
+  logic            [      PHASE_W-1:0] turn_phase_q;
+  logic                                phase_load_q;
   // checked in the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   turn_ready_q;
+  logic                                turn_ready_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  ce_coef_t                               left_re;
-  ce_coef_t                               left_im;
-  ce_coef_t                               right_re;
-  ce_coef_t                               right_im;
-  ce_coef_t        [     CROSS_LANES-1:0] cross_second;
-  ce_coef_t        [     CROSS_LANES-1:0] cross_second_f2_q;
 
   // F2 onwards: multiply I then Q, add pairs, add all, round
-  logic                                   valid_f2_q;
-  logic                                   valid_f3_q;
-  logic signed     [            CE_W-1:0] imag_f2_q          [       TAPS];
-  ce_coef_t        [            TAPS-1:0] coefs_f2_q;
-  logic                                   product_valid_q;
-  logic                                   product_imag_q;
-  logic signed     [            CE_W-1:0] multiplicand_q     [       TAPS];
-  logic signed     [       PRODUCT_W-1:0] product_q          [       TAPS];
-  logic                                   pair_valid_q;
-  logic                                   pair_imag_q;
-  logic signed     [          PAIR_W-1:0] pair_q             [      PAIRS];
-  logic                                   total_valid_q;
-  logic                                   total_imag_q;
-  logic signed     [         TOTAL_W-1:0] total_q;
-  logic signed     [            CE_W-1:0] chan_re_q;
-  logic signed     [          FINE_W-1:0] fine_re_q;
-  logic signed     [          FINE_W-1:0] estimate_fine_re_q;
-  logic signed     [          FINE_W-1:0] estimate_fine_im_q;
-  carrier_side_t                          side_b_q;
-  carrier_side_t                          side_c_q;
-  logic                                   scattered;
-  logic                                   estimate_valid_q;
-  msh_eq_in_t                             estimate_q;
+  logic                                valid_f2_q;
+  logic                                valid_f3_q;
+  logic signed     [    CE_FINE_W-1:0] imag_f2_q          [       TAPS];
+  ce_coef_t        [         TAPS-1:0] coefs_f2_q;
+  logic                                product_valid_q;
+  logic                                product_imag_q;
+  logic signed     [    CE_FINE_W-1:0] multiplicand_q     [       TAPS];
+  logic signed     [    PRODUCT_W-1:0] product_q          [       TAPS];
+  logic                                pair_valid_q;
+  logic                                pair_imag_q;
+  logic signed     [       PAIR_W-1:0] pair_q             [      PAIRS];
+  logic                                total_valid_q;
+  logic                                total_imag_q;
+  logic signed     [      TOTAL_W-1:0] total_q;
+  logic signed     [         CE_W-1:0] chan_re_q;
+  logic signed     [    CE_FINE_W-1:0] fine_re_q;
+  logic signed     [    CE_FINE_W-1:0] estimate_fine_re_q;
+  logic signed     [    CE_FINE_W-1:0] estimate_fine_im_q;
+  carrier_side_t                       side_b_q;
+  carrier_side_t                       side_c_q;
+  logic                                scattered;
+  logic                                estimate_valid_q;
+  msh_eq_in_t                          estimate_q;
 
-  // Wiener turn
-  logic                                   turned_grid_valid;
-  ce_grid_value_t                         turned_grid_value;
+  // Target window turn
+  logic                                turned_grid_valid;
+  ce_turned_grid_t                     turned_grid_value;
   // checked in the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   turn_grid_miss;
-  logic                                   turn_misaligned;
+  logic                                turn_grid_miss;
+  logic                                turn_misaligned;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The fraction bits drop out once the rounding constant is in
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic signed [CE_W-1:0] round_saturate(input logic signed [TOTAL_W-1:0] value);
     logic signed [SCALED_W-1:0] scaled;
-    scaled = SCALED_W'(value >>> COEF_FRAC_W);
+    scaled = SCALED_W'(value >>> WHOLE_SHIFT);
     if (scaled > SCALED_W'(CE_MAX)) return CE_MAX;
     if (scaled < SCALED_W'(CE_MIN)) return CE_MIN;
     return scaled[CE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The same sum with TURN_FRAC_W fraction bits left, for the Wiener turn. The rounding constant
+  // The same sum with TURN_FRAC_W fraction bits left, for the turn back. The rounding constant
   // already in the sum is traded for the finer one.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [FINE_W-1:0] round_saturate_fine(
+  function automatic logic signed [CE_FINE_W-1:0] round_saturate_fine(
       input logic signed [TOTAL_W-1:0] value);
     logic signed [FINE_SCALED_W-1:0] scaled;
     scaled = FINE_SCALED_W'((value + FINE_ROUND_STEP) >>> FINE_SHIFT);
-    if (scaled > FINE_MAX) return FINE_MAX[FINE_W-1:0];
-    if (scaled < FINE_MIN) return FINE_MIN[FINE_W-1:0];
-    return scaled[FINE_W-1:0];
+    if (scaled > FINE_MAX) return FINE_MAX[CE_FINE_W-1:0];
+    if (scaled < FINE_MIN) return FINE_MIN[CE_FINE_W-1:0];
+    return scaled[CE_FINE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic msh_carrier_iq_t swap_parts(input msh_carrier_iq_t value);
-    return '{re: value.im, im: value.re};
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic ce_coef_t to_weight(input logic signed [SCALED_PRODUCT_W-1:0] product);
-    logic signed [SCALED_PRODUCT_W-1:0] rounded;
-    rounded = (product + SCALE_ROUND) >>> (TRIG_W - 1);
-    return rounded[COEF_W-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Phase of tau, then sine and cosine of phi and 2 phi
+  // Phase of tau
   always_comb begin
     if (turn_fft_log2 >= 4'(MIN_FFT_LOG2) && turn_fft_log2 <= 4'(MAX_FFT_LOG2)) begin
       phase_shift = PHASE_SHIFT_W'(PHASE_W) - PHASE_SHIFT_W'(turn_fft_log2);
@@ -233,25 +181,13 @@ module msh_ce_freq_interp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_first_q  <= 1'b0;
-      issue_second_q <= 1'b0;
-      trig_second_q  <= 1'b0;
-      scale_q        <= 1'b0;
-      round_q        <= 1'b0;
-      turn_ready_q   <= 1'b0;
+      phase_load_q <= 1'b0;
+      turn_ready_q <= 1'b0;
     end else begin
-      issue_first_q  <= turn_load;
-      issue_second_q <= issue_first_q;
-      if (turn_load) begin
-        trig_second_q <= 1'b0;
-      end else if (trig_valid) begin
-        trig_second_q <= 1'b1;
-      end
-      scale_q <= trig_valid && trig_second_q;
-      round_q <= scale_q;
+      phase_load_q <= turn_load;
       if (turn_load) begin
         turn_ready_q <= 1'b0;
-      end else if (round_q) begin
+      end else if (phase_load_q) begin
         turn_ready_q <= 1'b1;
       end
     end
@@ -260,52 +196,6 @@ module msh_ce_freq_interp
   always_ff @(posedge clk) begin
     if (turn_load) begin
       turn_phase_q <= PHASE_W'(turn_offset) << phase_shift;
-    end
-  end
-
-  assign trig_phase = issue_second_q ? turn_phase_q << 1 : turn_phase_q;
-
-  msh_sincos #(
-      .PHASE_W(PHASE_W),
-      .OUT_W  (TRIG_W)
-  ) u_turn_trig (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_first_q || issue_second_q),
-      .in_phase (trig_phase),
-      .out_valid(trig_valid),
-      .out_sin  (trig_sin),
-      .out_cos  (trig_cos)
-  );
-
-  always_ff @(posedge clk) begin
-    if (trig_valid && !trig_second_q) begin
-      cos_one_q <= trig_cos;
-      sin_one_q <= trig_sin;
-    end
-    if (trig_valid && trig_second_q) begin
-      cos_two_q <= trig_cos;
-      sin_two_q <= trig_sin;
-    end
-  end
-
-  // Thirds of the weights, then rounding to Q14
-  always_ff @(posedge clk) begin
-    if (scale_q) begin
-      scaled_q[0] <= cos_one_q * $signed({1'b0, SCALE_TWO_THIRDS});
-      scaled_q[1] <= sin_one_q * $signed({1'b0, SCALE_TWO_THIRDS});
-      scaled_q[2] <= cos_two_q * $signed({1'b0, SCALE_THIRD});
-      scaled_q[3] <= sin_two_q * $signed({1'b0, SCALE_THIRD});
-    end
-    if (round_q) begin
-      weights_q.cos_one            <= to_weight(SCALED_PRODUCT_W'(cos_one_q) <<< COEF_FRAC_W);
-      weights_q.sin_one            <= to_weight(SCALED_PRODUCT_W'(sin_one_q) <<< COEF_FRAC_W);
-      weights_q.cos_two            <= to_weight(SCALED_PRODUCT_W'(cos_two_q) <<< COEF_FRAC_W);
-      weights_q.sin_two            <= to_weight(SCALED_PRODUCT_W'(sin_two_q) <<< COEF_FRAC_W);
-      weights_q.cos_one_two_thirds <= to_weight(scaled_q[0]);
-      weights_q.sin_one_two_thirds <= to_weight(scaled_q[1]);
-      weights_q.cos_two_third      <= to_weight(scaled_q[2]);
-      weights_q.sin_two_third      <= to_weight(scaled_q[3]);
     end
   end
 
@@ -374,16 +264,10 @@ module msh_ce_freq_interp
       for (int tap = 0; tap < TAPS; tap++) begin
         taps_f1_q[tap] <= active[tap] ? window[tap].iq : '0;
       end
-      if (!use_wiener) begin
-        taps_f1_q[0] <= swap_parts(window[WINDOW_LEFT].iq);
-        taps_f1_q[1] <= active[WINDOW_LEFT+1] ? swap_parts(window[WINDOW_LEFT+1].iq) : '0;
-      end
       wiener_f1_q <= use_wiener;
       mirror_f1_q <= upper_edge;
       phase_f1_q <= data_meta.residue;
-      right_f1_q <= below_top[WINDOW_LEFT+1];
-      hold_f1_q <= mode == INTERP_HOLD;
-      wiener_mode_f1_q <= mode == INTERP_WIENER;
+      pair_f1_q <= (mode == INTERP_LINEAR) && below_top[WINDOW_LEFT+1];
       set_f1_q                <= (lower_edge || upper_edge)
           ? SET_W'(EDGE_SET_BASE) + SET_W'(edge_distance) : SET_W'(data_meta.residue);
       side_a_q.data <= data_iq;
@@ -395,39 +279,21 @@ module msh_ce_freq_interp
   // F1: coefficients, an upper-edge set read backwards
   assign set_index = set_f1_q;
 
-  // Linear and hold weights of T[g] (left) and T[g+1] (right). A held T[g] is turned by
-  // e^{-j r phi}, and the linear pair is (3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1].
-  // A carrier above the top grid position in the Wiener mode holds T[g] with a real weight,
-  // because the Wiener turn already refers it to the target.
+  // Linear and hold weights of T'[g] (left) and T'[g+1] (right). The hold mode, and every carrier
+  // above the top grid position, take T'[g] alone.
   always_comb begin
-    left_re  = COEF_ONE;
-    left_im  = '0;
-    right_re = '0;
-    right_im = '0;
-    if (!wiener_mode_f1_q && phase_f1_q == 2'd1) begin
-      if (hold_f1_q || !right_f1_q) begin
-        left_re = weights_q.cos_one;
-        left_im = -weights_q.sin_one;
-      end else begin
-        left_re  = weights_q.cos_one_two_thirds;
-        left_im  = -weights_q.sin_one_two_thirds;
-        right_re = weights_q.cos_two_third;
-        right_im = weights_q.sin_two_third;
-      end
-    end else if (!wiener_mode_f1_q && phase_f1_q == 2'd2) begin
-      if (hold_f1_q || !right_f1_q) begin
-        left_re = weights_q.cos_two;
-        left_im = -weights_q.sin_two;
-      end else begin
-        left_re  = weights_q.cos_two_third;
-        left_im  = -weights_q.sin_two_third;
-        right_re = weights_q.cos_one_two_thirds;
-        right_im = weights_q.sin_one_two_thirds;
-      end
+    left_coef  = COEF_ONE;
+    right_coef = '0;
+    if (pair_f1_q && phase_f1_q == 2'd1) begin
+      left_coef  = COEF_TWO_THIRDS;
+      right_coef = COEF_THIRD;
+    end else if (pair_f1_q && phase_f1_q == 2'd2) begin
+      left_coef  = COEF_THIRD;
+      right_coef = COEF_TWO_THIRDS;
     end
   end
 
-  // Cross lanes: -Im(w) times the Q part in the I clock, +Im(w) times the I part in the Q clock
+  // Tap coefficients
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
       coefs[tap] = '0;
@@ -442,13 +308,9 @@ module msh_ce_freq_interp
       end
     end
     if (!wiener_f1_q) begin
-      coefs[0]             = -left_im;
-      coefs[1]             = -right_im;
-      coefs[WINDOW_LEFT]   = left_re;
-      coefs[WINDOW_LEFT+1] = right_re;
+      coefs[WINDOW_LEFT]   = left_coef;
+      coefs[WINDOW_LEFT+1] = right_coef;
     end
-    cross_second[0] = wiener_f1_q ? coefs[0] : left_im;
-    cross_second[1] = wiener_f1_q ? coefs[1] : right_im;
   end
 
   // The multiplicand is chosen a clock ahead and registered, because a select in front of the
@@ -459,14 +321,10 @@ module msh_ce_freq_interp
         multiplicand_q[tap] <= taps_f1_q[tap].re;
         imag_f2_q[tap]      <= taps_f1_q[tap].im;
       end
-      coefs_f2_q        <= coefs;
-      cross_second_f2_q <= cross_second;
+      coefs_f2_q <= coefs;
     end else if (valid_f2_q) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         multiplicand_q[tap] <= imag_f2_q[tap];
-      end
-      for (int lane = 0; lane < CROSS_LANES; lane++) begin
-        coefs_f2_q[lane] <= cross_second_f2_q[lane];
       end
     end
   end
@@ -542,11 +400,10 @@ module msh_ce_freq_interp
   end
 
   // Grid values turn on their way in, estimates on their way out
-  msh_ce_wiener_turn u_turn (
+  msh_ce_target_turn u_turn (
       .clk              (clk),
       .rst_n            (rst_n),
-      .phase_load       (issue_first_q),
-      .phase_enable     (mode == INTERP_WIENER),
+      .phase_load       (phase_load_q),
       .phase_step       (turn_phase_q),
       .ahead_valid      (ahead_valid),
       .ahead_grid       (ahead_grid),

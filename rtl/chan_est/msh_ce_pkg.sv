@@ -36,8 +36,10 @@ package msh_ce_pkg;
   localparam int GRID_BUFFER = 16;
   localparam int GRID_BUFFER_W = $clog2(GRID_BUFFER);
 
-  // Fraction bits of a Wiener estimate kept into its turn back
+  // Fraction bits that a grid value keeps from its target window turn until its estimate is
+  // turned back
   localparam int TURN_FRAC_W = 2;
+  localparam int CE_FINE_W = CE_W + TURN_FRAC_W;
 
   // Wiener map layout: sets 0 to 2 by phase, then nine edge cases (3 to 11) by distance from the
   // edge
@@ -65,6 +67,19 @@ package msh_ce_pkg;
     logic                  estimate_valid;
     msh_carrier_iq_t       iq;
   } ce_grid_value_t;
+
+  // A grid value turned to the target window, with TURN_FRAC_W fraction bits
+  typedef struct packed {
+    logic signed [CE_FINE_W-1:0] re;
+    logic signed [CE_FINE_W-1:0] im;
+  } ce_fine_iq_t;
+
+  typedef struct packed {
+    logic [GRID_IDX_W-1:0] grid;
+    logic                  epoch;
+    logic                  estimate_valid;
+    ce_fine_iq_t           iq;
+  } ce_turned_grid_t;
 
   // Weights of one grid class: stored slots 0 and 1 and the bypassed current pilot
   typedef struct packed {

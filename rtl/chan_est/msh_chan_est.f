@@ -5,6 +5,6 @@ rtl/chan_est/msh_ce_pilot_path.sv
 rtl/chan_est/msh_ce_data_delay.sv
 rtl/chan_est/msh_ce_phase_meas.sv
 rtl/chan_est/msh_ce_wiener_cache.sv
-rtl/chan_est/msh_ce_wiener_turn.sv
+rtl/chan_est/msh_ce_target_turn.sv
 rtl/chan_est/msh_ce_freq_interp.sv
 rtl/chan_est/msh_chan_est.sv

@@ -257,12 +257,12 @@ module msh_chan_est_chk
   a_wiener_cache_filled :
   assert property (@(posedge clk) disable iff (!rst_n) wiener_use |-> wiener_filled);
 
-  // The centring weights of a symbol are formed before its first delayed carrier. Carriers of a
-  // symbol cut by an invalidate may still be in the pipeline at the next start, unsent.
+  // The turn phase of a symbol is loaded before its first delayed carrier. Carriers of a symbol
+  // cut by an invalidate may still be in the pipeline at the next start, unsent.
   a_turn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) interp_carrier |-> turn_ready);
 
-  // In the Wiener turn every grid value finds its own phase waiting, formed for this symbol
+  // Every grid value finds its own turn phase waiting, formed for this symbol
   a_grid_turn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !grid_turn_miss);
 

@@ -1,55 +1,56 @@
-// Target window turn of the Wiener mode. Grid value g is turned by e^{+j 3g phi} on its way into
-// the grid buffer and the estimate of carrier k by e^{-j k phi} on its way out. Both phases are
-// accumulated over their ascending streams, restarting at index 0. The grid phases are formed when
-// the grid carriers enter the pilot path and wait in a small table by grid index, and a carrier's
-// phase runs beside it through the interpolator. With the turn off every value passes unchanged,
-// at the same latency.
+// Target window turn of the frequency interpolation, in every mode. Grid value g is turned by
+// e^{+j 3g phi} on its way into the grid buffer, keeping TURN_FRAC_W fraction bits, and the
+// estimate of carrier k by e^{-j k phi} on its way out, where it is rounded. Both phases are
+// accumulated over their ascending streams, restarting at index 0. With phi = 0 every value
+// passes unchanged, at the same latency.
 
-module msh_ce_wiener_turn
+module msh_ce_target_turn
   import msh_pkg::*;
   import msh_ce_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // per symbol
-    input  logic                                  phase_load,
-    input  logic                                  phase_enable,
-    input  logic           [         PHASE_W-1:0] phase_step,
+    input  logic                             phase_load,
+    input  logic            [   PHASE_W-1:0] phase_step,
     // grid positions entering the pilot path
-    input  logic                                  ahead_valid,
-    input  logic           [      GRID_IDX_W-1:0] ahead_grid,
-    input  logic                                  ahead_epoch,
+    input  logic                             ahead_valid,
+    input  logic            [GRID_IDX_W-1:0] ahead_grid,
+    input  logic                             ahead_epoch,
     // grid values into the buffer, one clock later
-    input  logic                                  grid_valid,
-    input  ce_grid_value_t                        grid_value,
-    output logic                                  grid_turned_valid,
-    output ce_grid_value_t                        grid_turned_value,
-    output logic                                  grid_miss,
+    input  logic                             grid_valid,
+    input  ce_grid_value_t                   grid_value,
+    output logic                             grid_turned_valid,
+    output ce_turned_grid_t                  grid_turned_value,
+    output logic                             grid_miss,
     // carriers entering the interpolator, and their estimates seven clocks later
-    input  logic                                  carrier_valid,
-    input  logic           [      GRID_IDX_W-1:0] carrier_grid,
-    input  logic           [                 1:0] carrier_residue,
-    input  logic                                  estimate_valid,
-    input  msh_eq_in_t                            estimate,
-    input  logic signed    [CE_W+TURN_FRAC_W-1:0] estimate_fine_re,
-    input  logic signed    [CE_W+TURN_FRAC_W-1:0] estimate_fine_im,
-    output logic                                  out_valid,
-    output msh_eq_in_t                            out_data,
-    output logic                                  out_misaligned
+    input  logic                             carrier_valid,
+    input  logic            [GRID_IDX_W-1:0] carrier_grid,
+    input  logic            [           1:0] carrier_residue,
+    input  logic                             estimate_valid,
+    input  msh_eq_in_t                       estimate,
+    input  logic signed     [ CE_FINE_W-1:0] estimate_fine_re,
+    input  logic signed     [ CE_FINE_W-1:0] estimate_fine_im,
+    output logic                             out_valid,
+    output msh_eq_in_t                       out_data,
+    output logic                             out_misaligned
 );
 
   localparam int TRIG_W = 16;
   localparam int SHIFT = TRIG_W - 1;
   localparam int PRODUCT_W = CE_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
-  localparam int SHIFTED_W = SUM_W - SHIFT;
+  localparam int GRID_SHIFT = SHIFT - TURN_FRAC_W;
+  localparam int SHIFTED_W = SUM_W - GRID_SHIFT;
   localparam int TABLE = 4;
   localparam int TABLE_W = $clog2(TABLE);
   localparam int TRIG_LATENCY = msh_common_pkg::SINCOS_LATENCY;
   localparam int OUT_DELAY = msh_common_pkg::CMUL_LATENCY;
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (SHIFT - 1);
-  localparam logic signed [SHIFTED_W-1:0] CE_MAX = SHIFTED_W'((1 <<< (CE_W - 1)) - 1);
-  localparam logic signed [SHIFTED_W-1:0] CE_MIN = SHIFTED_W'(-(1 <<< (CE_W - 1)));
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (GRID_SHIFT - 1);
+  localparam logic signed [SHIFTED_W-1:0] FINE_MAX =
+      SHIFTED_W'((64'sd1 <<< (CE_W - 1)) - 1) <<< TURN_FRAC_W;
+  localparam logic signed [SHIFTED_W-1:0] FINE_MIN =
+      SHIFTED_W'(-(64'sd1 <<< (CE_W - 1))) <<< TURN_FRAC_W;
 
   typedef struct packed {
     logic                     valid;
@@ -105,14 +106,15 @@ module msh_ce_wiener_turn
   logic                              estimate_turn_q    [     OUT_DELAY];
   logic           [   OUT_DELAY-2:0] estimate_valid_q;
 
-  // The sum's fraction bits drop out in the shift
+  // The sum's lower fraction bits drop out in the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [CE_W-1:0] round_saturate(input logic signed [SUM_W-1:0] sum);
+  function automatic logic signed [CE_FINE_W-1:0] round_saturate(
+      input logic signed [SUM_W-1:0] sum);
     logic signed [SHIFTED_W-1:0] shifted;
-    shifted = SHIFTED_W'(sum >>> SHIFT);
-    if (shifted > CE_MAX) return CE_MAX[CE_W-1:0];
-    if (shifted < CE_MIN) return CE_MIN[CE_W-1:0];
-    return shifted[CE_W-1:0];
+    shifted = SHIFTED_W'(sum >>> GRID_SHIFT);
+    if (shifted > FINE_MAX) return FINE_MAX[CE_FINE_W-1:0];
+    if (shifted < FINE_MIN) return FINE_MIN[CE_FINE_W-1:0];
+    return shifted[CE_FINE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -123,7 +125,7 @@ module msh_ce_wiener_turn
       step_negated_q <= '0;
       grid_step_q    <= '0;
     end else if (phase_load) begin
-      active_q       <= phase_enable && (phase_step != '0);
+      active_q       <= phase_step != '0;
       step_negated_q <= -phase_step;
       grid_step_q    <= (phase_step << 1) + phase_step;
     end
@@ -198,7 +200,8 @@ module msh_ce_wiener_turn
   assign grid_miss = grid_valid && active_q
       && !(entry.valid && entry.grid == grid_value.grid && entry.epoch == grid_value.epoch);
 
-  // Grid value turn: products, then the rounded sums straight into the buffer
+  // Grid value turn: products, then the rounded sums straight into the buffer. An unturned value
+  // takes zero fraction bits, so the interpolation then rounds exactly as without the turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grid_s1_q <= 1'b0;
@@ -222,10 +225,15 @@ module msh_ce_wiener_turn
   assign grid_sum_im = SUM_W'(grid_ri_s1_q) + SUM_W'(grid_ir_s1_q) + ROUND_HALF;
 
   always_comb begin
-    grid_turned_value = grid_s1_value_q;
+    grid_turned_value.grid           = grid_s1_value_q.grid;
+    grid_turned_value.epoch          = grid_s1_value_q.epoch;
+    grid_turned_value.estimate_valid = grid_s1_value_q.estimate_valid;
     if (grid_turn_s1_q) begin
       grid_turned_value.iq.re = round_saturate(grid_sum_re);
       grid_turned_value.iq.im = round_saturate(grid_sum_im);
+    end else begin
+      grid_turned_value.iq.re = CE_FINE_W'(grid_s1_value_q.iq.re) <<< TURN_FRAC_W;
+      grid_turned_value.iq.im = CE_FINE_W'(grid_s1_value_q.iq.im) <<< TURN_FRAC_W;
     end
   end
 
@@ -269,7 +277,7 @@ module msh_ce_wiener_turn
 
   // The estimate goes in with its fraction bits, so it is rounded once, after the turn
   msh_cmul #(
-      .A_W  (CE_W + TURN_FRAC_W),
+      .A_W  (CE_FINE_W),
       .B_W  (TRIG_W),
       .OUT_W(CE_W),
       .SHIFT(SHIFT + TURN_FRAC_W)
