@@ -38,7 +38,7 @@ package msh_ce_pkg;
 
   // Fraction bits that a grid value keeps from its target window turn until its estimate is
   // turned back
-  localparam int TURN_FRAC_W = 2;
+  localparam int TURN_FRAC_W = 4;
   localparam int CE_FINE_W = CE_W + TURN_FRAC_W;
 
   // Wiener map layout: sets 0 to 2 by phase, then nine edge cases (3 to 11) by distance from the
