@@ -52,7 +52,7 @@ Data delay
   The look-ahead is set by the frequency interpolation. The Wiener window of carrier ``3g + r``
   reaches grid position ``g + 4``, which is carrier ``3g + 12``, so at most 11 carriers above the
   carrier being read out. A grid value leaves the pilot path 17 clocks after its carrier came in
-  and reaches the grid buffer one clock later, after the products of the Wiener turn. The delayed
+  and reaches the grid buffer one clock later, after the products of the target window turn. The delayed
   carrier reaches the interpolator 12 clocks after the carrier ``LOOKAHEAD`` places behind it.
   With carriers two clocks apart this needs ``LOOKAHEAD`` of 14, with no clock to spare. The
   assertion ``a_grid_in_time`` checks every tap that is used.
@@ -77,10 +77,11 @@ Frequency interpolation
   modes this means ``T[g]`` and, below the top grid position, ``T[g+1]``.
 
   The eight multipliers take the I parts of the window in one clock and the Q parts in the next.
-  Products are registered, summed in pairs, summed in one register with a rounding constant, and
-  shifted right by 14 with saturation to ``CE_W`` bits, so the estimate is
-  ``floor(sum c[t] T[x] + 1/2)`` in carrier units. The built-in weights are 16384 (one), 10923 and
-  5461 (two thirds and one third).
+  The grid values in the buffer carry ``TURN_FRAC_W`` = 4 fraction bits from the target window
+  turn below. Products are registered, summed in pairs and summed in one register with a rounding
+  constant. Without a turn the sum is shifted right by 18 with saturation to ``CE_W`` bits, so the
+  estimate is ``floor(sum c[t] T[x] + 1/2)`` in carrier units. The built-in weights are 16384
+  (one), 10923 and 5461 (two thirds and one third).
 
 Target window turn
   A path ``tau`` samples into the window turns carrier ``k`` by ``e^{-j 2 pi k tau / N}``, so
@@ -89,43 +90,48 @@ Target window turn
   in the ISI-free region (before the placement, after a warm wake, on a clamped move), so the
   estimator interpolates as if the window were at fine timing's target instead. At the
   accepted ``seq_all_sym_start`` the estimator takes ``tau = ft_ce_target_pos - w_l`` (signed,
-  modulo 2^16), or 0 while ``ft_ce_target_valid`` is low. Turning the grid by
-  ``e^{+j 2 pi k tau / N}`` before the interpolation and the estimate back after it gives, with
-  ``phi = 2 pi tau / N``, these weights in the linear and hold modes:
+  modulo 2^16), or 0 while ``ft_ce_target_valid`` is low. With ``phi = 2 pi tau / N``, every
+  mode turns grid value ``g`` by ``e^{+j 3g phi}`` on its way into the grid buffer and the estimate
+  of carrier ``k`` back by ``e^{-j k phi}`` after the weighted sum (``msh_ce_target_turn``), where
+  ``k`` and ``3g`` count from the lowest carrier of the symbol. The estimate is therefore
+  ``e^{-j k phi} sum c[t] T'[x]`` with ``T'[g] = e^{+j 3g phi} T[g]``, and the real built-in
+  weights of the linear and hold modes become, for carrier ``3g + r``:
 
   * hold, and linear above the top grid position: ``e^{-j r phi} T[g]``
   * linear: ``(3-r)/3 e^{-j r phi} T[g] + r/3 e^{+j (3-r) phi} T[g+1]``
 
-  The weights are formed once per symbol. One ``msh_sincos`` gives the Q15 sine and cosine ``x``
-  of ``phi`` and ``2 phi``, and each weight is ``floor((x c + 2^14) / 2^15)`` for ``c`` = 16384,
-  10923 or 5461, which is exactly the built-in weight for ``tau = 0``. Taps 3 and 4 take the real
-  parts of the two weights. Lanes 0 and 1, which these modes do not use, take the imaginary parts
-  ``w_i``: ``-w_i`` times the Q part of ``T[g]`` or ``T[g+1]`` in the I clock and ``+w_i`` times
-  the I part in the Q clock.
+  A Wiener-mode carrier above the top grid position holds ``T'[g]`` with weight one.
 
-  The Wiener mode takes the same reference another way, because its eight real coefficients
-  already fill the sixteen products of a carrier. The estimate of carrier ``k`` is
-  ``e^{-j k phi} sum c[t] T'[x]`` with ``T'[g] = e^{+j 3g phi} T[g]``, where ``k`` and ``3g``
-  count from the lowest carrier of the symbol (``msh_ce_wiener_turn``), and a carrier above the
-  top grid position holds ``T'[g]`` with weight one. Both turns take the Q15 sine and cosine of
-  ``msh_sincos`` (the cosine of 0 is 32767) and a complex multiply whose result is rounded half
-  up and saturated to ``CE_W`` bits. The weighted sum enters the turn back
-  with ``TURN_FRAC_W`` = 2 fraction bits (rounded half up, saturated to the ``CE_W`` range), so
-  the estimate is rounded once, after the turn. The phases are accumulated. ``3g phi`` starts at
-  0 for grid position 0 and gains ``3 phi`` at each grid carrier as it enters the pilot path, and
-  it waits in a table of four entries by grid index, tagged with the grid index and epoch, until
-  the grid value comes out 16 clocks later. ``-k phi`` starts at 0 for carrier 0 and loses
-  ``phi`` at each delayed carrier as it enters the interpolator. The sums are exact modulo one
-  turn because both streams ascend by one from 0 in every symbol, which the bound checker
-  asserts (``a_turn_grid_ascending``, ``a_turn_carrier_ascending``). The grid value's four
-  products are registered, and their rounded sums go straight into the grid buffer. The phase
-  ``-k phi`` runs beside the carrier through the interpolator, so its sine and cosine are ready
-  in the clock the sum is, and the estimate turn (``msh_cmul``) adds 3 clocks to the
-  estimator's latency in every mode, with the carrier and its side data delayed alongside. With
-  ``phi = 0`` or outside the Wiener mode both turns pass their values unchanged, so a window at
-  the target gives exactly the estimate without a turn. The bound checker asserts that every
-  grid value finds its own phase in the table (``a_grid_turn_ready``) and that each estimate
-  meets its phase (``a_estimate_turn_aligned``).
+  Both turns take the Q15 sine and cosine of ``msh_sincos`` (the cosine of 0 is 32767) and a
+  complex multiply. The turned grid value is rounded half up to ``TURN_FRAC_W`` = 4 fraction bits
+  and saturated to the ``CE_W``-bit range, and the weighted sum enters the turn back with the same
+  4 fraction bits (rounded half up, saturated the same way). The turn back rounds half up to whole
+  LSBs and saturates to ``CE_W`` bits, so the estimate is rounded to whole LSBs once, at the
+  output.
+
+  The fraction bits matter where an estimate is only a few LSBs, as in a deep fade, and four is
+  the fewest we found that cost nothing measurable. In the 8K wide build, ``b_wide_2k_g32_tu``
+  run alone outside the suite (the command of ``make test-top-builds``) gave 12.942, 12.945 and
+  12.951 dB with two, three and four fraction bits, against 12.950 dB with the complex linear
+  weights that this turn replaced and 13.317 dB for the model. An earlier build that rounded the
+  turned grid values to whole LSBs gave 12.68 dB there.
+
+  The phases are accumulated. ``3g phi`` starts at 0 for grid position 0 and gains ``3 phi`` at
+  each grid carrier as it enters the pilot path, and it waits in a table of four entries by grid
+  index, tagged with the grid index and epoch, until the grid value comes out 16 clocks later.
+  ``-k phi`` starts at 0 for carrier 0 and loses ``phi`` at each delayed carrier as it enters the
+  interpolator. The sums are exact modulo one turn because both streams ascend by one from 0 in
+  every symbol, which the bound checker asserts (``a_turn_grid_ascending``,
+  ``a_turn_carrier_ascending``). The grid value's four products are registered, and their rounded
+  sums go straight into the grid buffer. The phase ``-k phi`` runs beside the carrier through the
+  interpolator, so its sine and cosine are ready in the clock the sum is, and the estimate turn
+  (``msh_cmul``) adds 3 clocks to the estimator's latency, with the carrier and its side data
+  delayed alongside. With ``phi = 0`` both turns pass their values unchanged (a grid value with
+  zero fraction bits, and the estimate rounded straight from the sum), so a window at the target
+  gives exactly the estimate without a turn. The bound checker asserts that the phase of a symbol
+  is loaded before its first delayed carrier (``a_turn_ready``), that every grid value finds its
+  own phase in the table (``a_grid_turn_ready``) and that each estimate meets its phase
+  (``a_estimate_turn_aligned``).
 
   We refer the turn to the target and not to the middle of the delay profile. The middle leaves
   the least interpolation error, but a copy turned to the middle, run outside the suite on an

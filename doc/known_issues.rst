@@ -246,6 +246,11 @@ Weaknesses
   values for the gains not yet written, which the checker's ``a_held_gain_refilled`` would report.
   The tracking unit sends one step a symbol, thousands of clocks before the next load, so the top
   level cannot do this (reasoning), and no test drives it.
+* The target window turn saturates a turned grid value to the ``CE_W`` range, in every mode.
+  The complex linear weights that it replaced saturated only the estimate, so a grid value of
+  more than ``2^(CE_W-1)`` in magnitude (eight times the nominal unit ``2^(CE_W-4)``) can now be
+  clipped before the interpolation, depending on its phase and the turn. This follows from the
+  design and was not measured, and no test is aimed at it.
 * ``window_positions`` runs at the default estimate width only. A probe at ``CE_W`` of 10, run
   outside the suite on an earlier build, put the Wiener estimate's error 0.5 to 0.6 dB above the
   model's, beyond the unit check's 0.1 dB, with and without the target window turn, so the 10-bit

@@ -315,7 +315,7 @@ Inside the unit, ``msh_ce_pilot_path`` stores the scattered pilots and time-inte
 grid, and ``msh_ce_held_gain`` below it keeps the turned gains of held pilots. ``msh_ce_data_delay``
 holds the three-symbol ring, ``msh_ce_phase_meas`` measures the estimator's own phase step,
 ``msh_ce_freq_interp`` and ``msh_ce_wiener_cache`` interpolate in frequency, with
-``msh_ce_wiener_turn`` turning the Wiener mode to fine timing's target window, and
+``msh_ce_target_turn`` turning every mode to fine timing's target window, and
 ``msh_ce_boost_recip`` forms the reciprocal of the boost.
 
 The channel estimator needs at least 77 clocks between ``seq_all_sym_end`` and the next
