@@ -30,6 +30,13 @@ PHASE_BOUND = 0.05
 PHASE_MIN_MAGNITUDE = 2 ** (m.CE_W - 5)
 # Estimate MSE against the true channel, design over model, in dB, where the Wiener map is in force
 MSE_BOUND_DB = 0.1
+# Mean estimate error against the model over the carriers of symbols with a target window turn, in
+# LSB, each error turned by e^{+j k phi} into the frame of the weighted sum. The sum and the turn
+# back both round half up, which leaves a mean well below the bound, while a rounding constant that
+# is off by a few fraction LSBs of the sum moves this mean long before any other figure. The mean
+# is judged over enough carriers that its noise is a few hundredths of an LSB.
+TURN_BIAS_BOUND = 0.04
+TURN_BIAS_MIN_CARRIERS = 5000
 # After a warm start: the first symbol in must leave, valid, in the drain three symbols later (the
 # ring's delay), and the MER of the first outputs, held estimates included, must be within the
 # specification's 0.5 dB of the reference receiver's two-sided interpolation where a case asks for
@@ -304,7 +311,16 @@ def model(name, case, stream):
         est.drain(index, cut[0] if cut else None, interp, words, target)
         if len(est.outputs) > before:
             est.outputs[-1]["drain"] = index
+            est.outputs[-1]["tau"] = turn_offset(target, stream.symbols[index]["win"])
     return est
+
+
+def turn_offset(target, window):
+    """tau of the target window turn: the target less the symbol's window, signed modulo 2^16, or
+    0 with no target."""
+    if target is None:
+        return 0
+    return ((target - window + 32768) % 65536) - 32768
 
 
 def parse_log(path):
@@ -538,6 +554,8 @@ def check(name, outdir, log_name):
     wiener_signal = 0.0
     # linear-mode estimate error against the true channel, with and without a target window
     turn_err = {True: [0.0, 0.0], False: [0.0, 0.0]}
+    # summed error in the frame of the weighted sum, and its carrier count
+    turn_bias = [0j, 0]
     for got, exp in zip(symbols, est.outputs):
         tag = exp["tag"]
         if got["tag"] != [tag["count"], tag["sym_in_frame"], tag["frame"], tag["frame_known"]]:
@@ -551,6 +569,7 @@ def check(name, outdir, log_name):
                 tag["count"], len(got["rows"]), len(exp["rows"])))
             continue
         measured = exp["interp"] == "wiener" and exp["drain"] >= case.get("mse_from", 1 << 20)
+        phi = 2 * np.pi * exp["tau"] / stream.n_fft
         if exp["interp"] != "wiener" and got["rows"]:
             accepted = segments[got["segment"]][:got["drain"] + 1]
             rule = expected_valid(stream, accepted, got["tag"][0])
@@ -581,6 +600,9 @@ def check(name, outdir, log_name):
                     null_rows += 1
                 true_err.append(abs(complex(cre, cim) - true) ** 2)
                 signal.append(abs(true) ** 2)
+                if exp["tau"]:
+                    turn_bias[0] += (complex(cre, cim) - chan) * np.exp(1j * k * phi)
+                    turn_bias[1] += 1
                 if exp["interp"] == "linear":
                     turn_err[exp["turned"]][0] += abs(complex(cre, cim) - true) ** 2
                     turn_err[exp["turned"]][1] += abs(true) ** 2
@@ -596,6 +618,13 @@ def check(name, outdir, log_name):
         failures.append("data error %.2f LSB over %.1f" % (data_err, DATA_BOUND))
     if chan_err > CHAN_BOUND:
         failures.append("estimate error %.2f LSB over %.1f" % (chan_err, CHAN_BOUND))
+    turn_text = ""
+    if turn_bias[1] >= TURN_BIAS_MIN_CARRIERS:
+        bias = abs(turn_bias[0]) / turn_bias[1]
+        turn_text = ", turn bias %.3f LSB over %d carriers" % (bias, turn_bias[1])
+        if bias > TURN_BIAS_BOUND:
+            failures.append("mean estimate error %.3f LSB in the frame of the sum, over %.2f" % (
+                bias, TURN_BIAS_BOUND))
     if case.get("null_check") and null_rows == 0:
         failures.append("no estimate in a deep fade")
     wiener_symbols = sum(1 for exp in est.outputs if exp["interp"] == "wiener")
@@ -698,9 +727,10 @@ def check(name, outdir, log_name):
         failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
     lines = ["%d symbols, data err %.2f LSB, estimate err %.2f LSB, load err %.1f, "
-             "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s" % (
+             "phase per class %s rad (model %.3f), estimate vs true channel %.1f dB%s%s" % (
                  len(symbols), data_err, chan_err, load_err,
-                 np.array2string(phase_max, precision=3), model_phase, mse, wiener_text)]
+                 np.array2string(phase_max, precision=3), model_phase, mse, wiener_text,
+                 turn_text)]
     if null_rows:
         lines.append("%d estimates below %.0f LSB, worst error there %.2f LSB" % (
             null_rows, NULL_DEPTH * 2 ** (m.CE_W - 4), null_err))
