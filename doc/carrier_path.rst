@@ -479,8 +479,11 @@ Wiener estimate against the model, band      3 LSB           1.28 LSB   ``wiener
 edges (9 carriers each side)
 Wiener estimate MSE against the true         model + 0.1 dB  +0.02 dB   ``wiener_rural``
 channel
-estimate with the target window turn         3 LSB           1.99 LSB   ``target_window``
+estimate with the target window turn         3 LSB           1.84 LSB   ``target_window``
 against the model
+mean estimate error against the model over   0.04 LSB        0.008 LSB  ``window_positions``
+symbols with a turn, each error turned by                               linear at 311 samples
+``e^{+j k phi}`` into the frame of the sum                              (at least 5,000 carriers)
 linear estimate MSE against the true         below the same  -30.3 dB,  ``target_window``
 channel with the target window turn          case without    -26.2 dB
                                                              without
