@@ -37,6 +37,7 @@ include dv/unit/power_ctrl/power_ctrl.mk
 include dv/top/top.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 # Lint every shipped build with both open front ends, after the format check of every
 # SystemVerilog file

@@ -17,7 +17,7 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver", "proof"]
 
 # Fixed operator list, tried in order; the first that matches the line is applied once
 CONTROL_OPERATORS = [
@@ -141,7 +141,7 @@ def main():
             continue
         rows.append({"id": next_id, "unit": args.unit, "file": relative, "line": number,
                      "class": kind, "old": text.strip(), "new": new.strip(), "test": args.test,
-                     "waiver": ""})
+                     "waiver": "", "proof": ""})
         next_id += 1
         wanted[kind] -= 1
 

@@ -1,21 +1,40 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the project and run the test that must catch it.
 
-A mutant is killed when its test fails, the testbench's cycle watchdog included. A mutant that
-does not build, whose line is gone, or whose run exceeds the wall-clock limit is reported as such
-and is no kill. A row that survives passes only when the table gives its waiver.
+A mutant is killed when its test fails, the testbench's cycle watchdog included. Each row's test
+runs without -k, so its first failing sub-target ends it. A mutant that does not build, whose line
+is gone, or whose run exceeds the wall-clock limit is reported as such and is no kill. A row that
+survives passes only when a proof named in the table shows it equivalent, or when the table gives
+its waiver.
+
+Before the rows run, every test named in the selected rows runs once on an unchanged copy (its
+baseline), which must pass: a test that fails without a mutant kills nothing. The Verilator
+builds of that copy are then the starting point of each of its rows, which copy them into their
+own folder, so that make rebuilds only the testbenches whose sources the mutant touches. No row
+writes into another's folder; only the compiler cache is shared.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+
+# Suites with the longest runs first, so that none is left to run alone at the end
+LONGEST_FIRST = ["test-chan-est", "test-track", "test-acq", "test-fine-timing", "test-frontend",
+                 "test-tps", "test-fft", "test-regfile", "test-power-ctrl", "test-common"]
+
+OUTCOMES = ["killed", "survived", "waived", "proved", "no build", "line gone", "timeout",
+            "no baseline"]
 
 
 def make_copy(destination):
@@ -39,46 +58,144 @@ def locate(lines, row):
     return min(matches, key=lambda number: abs(number - index))
 
 
+def mutated_text(text, row):
+    """The file's text with the row's fault applied, or None when its line is gone."""
+    lines = text.splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return "".join(lines)
+
+
 def apply(copy, row):
     path = copy / row["file"]
     if not path.exists():
         return False
-    lines = path.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
+    text = mutated_text(path.read_text(), row)
+    if text is None:
         return False
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
+    path.write_text(text)
     return True
 
 
-def run(row, work, limit):
-    copy = work / f"mutant_{row['id']}"
-    make_copy(copy)
-    if not apply(copy, row):
-        return "line gone"
-    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "msh_ofdm_rx",
-                            "-f", "rtl/msh_ofdm_rx.f", "-f", "dv/models/msh_sram_models.f"],
-                           cwd=copy, capture_output=True, text=True)
-    if build.returncode != 0:
-        return "no build"
-    try:
-        test = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD=build",
-                               "JOBS=2", "TOP_PARALLEL=2"],
-                              cwd=copy, capture_output=True, text=True, timeout=limit)
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    outcome = "killed" if test.returncode != 0 else "survived"
-    # a copy that passed or failed has done its work; keep only failures to build or run
-    shutil.rmtree(copy, ignore_errors=True)
-    return outcome
+def strip(folder, keep):
+    """Remove everything in a folder but the folders in keep and what leads to them."""
+    for path in folder.iterdir():
+        if path in keep:
+            continue
+        if path.is_dir() and not path.is_symlink() and any(path in kept.parents for kept in keep):
+            strip(path, keep)
+        elif path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path)
+        else:
+            path.unlink()
+
+
+class Runner:
+    def __init__(self, work, limit, environment):
+        self.work = work
+        self.limit = limit
+        self.environment = environment
+        self.processes = set()
+        self.lock = threading.Lock()
+        self.cpu_seconds = 0.0
+
+    def command(self, arguments, cwd, log, limit=None):
+        """Run a command in its own process group with its output in a log; returns its exit
+        status, or None when it ran past the limit (the whole group is then stopped). The
+        processor time of the command and its children is added to the runner's total."""
+        with open(log, "w") as handle:
+            process = subprocess.Popen(arguments, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                       env=self.environment, start_new_session=True)
+        with self.lock:
+            self.processes.add(process)
+        deadline = None if limit is None else time.monotonic() + limit
+        status, pid, usage = None, 0, None
+        try:
+            while True:
+                pid, code, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    status = os.waitstatus_to_exitcode(code)
+                    break
+                if deadline is not None and time.monotonic() > deadline:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    pid, code, usage = os.wait4(process.pid, 0)
+                    break
+                time.sleep(0.2)
+        finally:
+            with self.lock:
+                self.processes.discard(process)
+                if pid and usage is not None:
+                    self.cpu_seconds += usage.ru_utime + usage.ru_stime
+            process.returncode = 0
+        return status
+
+    def stop_all(self):
+        with self.lock:
+            for process in self.processes:
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+    def make(self, copy, test, log, limit=None):
+        # One job: without -k, the first failing sub-target ends the run
+        return self.command(["make", "--no-print-directory", "-j1", test, "BUILD=build",
+                             "JOBS=1", "TOP_PARALLEL=1"], copy, log, limit)
+
+    def baseline(self, test):
+        """Run a test on an unchanged copy; keep only its Verilator builds for the rows."""
+        copy = self.work / f"baseline_{test}"
+        make_copy(copy)
+        start = time.monotonic()
+        status = self.make(copy, test, self.work / f"baseline_{test}.log", self.limit)
+        seconds = time.monotonic() - start
+        if status != 0:
+            return False, seconds
+        build = copy / "build"
+        keep = {path.parent for path in build.rglob("*__verFiles.dat")}
+        strip(build, keep)
+        return True, seconds
+
+    def row(self, row, seed):
+        copy = self.work / f"mutant_{row['id']}"
+        if copy.exists():
+            shutil.rmtree(copy)
+        shutil.copytree(seed, copy, symlinks=True)
+        if not apply(copy, row):
+            return "line gone"
+        lint = self.command(["verilator", "--lint-only", "-Wno-fatal", "--top-module",
+                             "msh_ofdm_rx", "-f", "rtl/msh_ofdm_rx.f", "-f",
+                             "dv/models/msh_sram_models.f"], copy,
+                            self.work / f"mutant_{row['id']}.lint.log", self.limit)
+        if lint != 0:
+            return "no build"
+        status = self.make(copy, row["test"], self.work / f"mutant_{row['id']}.log", self.limit)
+        if status is None:
+            return "timeout"
+        if status != 0:
+            outcome = "killed"
+        elif row.get("proof"):
+            # the proof applies the fault itself, to an unchanged copy
+            proof_copy = self.work / f"proof_{row['id']}"
+            make_copy(proof_copy)
+            proof = self.make(proof_copy, row["proof"],
+                              self.work / f"mutant_{row['id']}.proof.log", self.limit)
+            shutil.rmtree(proof_copy, ignore_errors=True)
+            outcome = "proved" if proof == 0 else ("timeout" if proof is None else "survived")
+        else:
+            outcome = "waived" if row.get("waiver") else "survived"
+        # a copy that was killed or survived has done its work; keep only its log
+        shutil.rmtree(copy, ignore_errors=True)
+        return outcome
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--limit", type=int, default=1800, help="wall-clock seconds per mutant")
+    parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("ids", nargs="*", help="rows to run; all if none")
     args = parser.parse_args()
@@ -87,30 +204,80 @@ def main():
         rows = list(csv.DictReader(handle))
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    work = pathlib.Path(args.build)
+    work = pathlib.Path(args.build).resolve()
+    if work.exists():
+        for path in work.iterdir():
+            if path.name != "ccache":
+                shutil.rmtree(path) if path.is_dir() else path.unlink()
     work.mkdir(parents=True, exist_ok=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run, row, work, args.limit): row for row in rows}
-        outcomes = {}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            outcome = future.result()
-            outcomes[row["id"]] = outcome
-            print(f"mutant {row['id']:>3} {row['unit']:<12} {outcome:<9} {row['test']:<18} "
-                  f"{row['file']}:{row['line']}", flush=True)
+    environment = dict(os.environ)
+    # Every row compiles mostly the same C++; the compiler cache is the one thing they share
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment["CCACHE_DIR"] = str(work / "ccache")
+    environment.pop("MAKEFLAGS", None)
+    environment.pop("MFLAGS", None)
+    environment.pop("MAKELEVEL", None)
+    runner = Runner(work, args.limit, environment)
 
+    def order(test):
+        return LONGEST_FIRST.index(test) if test in LONGEST_FIRST else len(LONGEST_FIRST)
+
+    tests = sorted({row["test"] for row in rows}, key=order)
+    rows.sort(key=lambda row: (order(row["test"]), int(row["id"])))
+    start = time.monotonic()
+    outcomes = {}
+    print(f"mutants: {len(rows)} rows against {len(tests)} tests, {args.jobs} at once, "
+          f"limit {args.limit} s a run", flush=True)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            baselines = {test: pool.submit(runner.baseline, test) for test in tests}
+
+            def run_row(row):
+                passed, _ = baselines[row["test"]].result()
+                began = time.monotonic()
+                if not passed:
+                    return began, "no baseline"
+                return began, runner.row(row, work / f"baseline_{row['test']}")
+
+            for test, future in baselines.items():
+                future.add_done_callback(lambda done, test=test: print(
+                    f"baseline {test:<18} {'passed' if done.result()[0] else 'FAILED'} "
+                    f"{done.result()[1]:6.0f} s", flush=True))
+            futures = {}
+            for row in rows:
+                futures[pool.submit(run_row, row)] = row
+            for future in concurrent.futures.as_completed(futures):
+                row = futures[future]
+                began, outcome = future.result()
+                outcomes[row["id"]] = outcome
+                print(f"mutant {row['id']:>3} {row['unit']:<12} {outcome:<11} {row['test']:<18} "
+                      f"{time.monotonic() - began:6.0f} s  {row['file']}:{row['line']}",
+                      flush=True)
+    except KeyboardInterrupt:
+        runner.stop_all()
+        raise
+
+    counts = {outcome: 0 for outcome in OUTCOMES}
     passed, failed = 0, 0
-    for row in rows:
+    for row in sorted(rows, key=lambda row: int(row["id"])):
         outcome = outcomes[row["id"]]
-        if outcome == "killed":
+        counts[outcome] += 1
+        if outcome in ("killed", "proved"):
             passed += 1
-        elif outcome == "survived" and row.get("waiver"):
+        elif outcome == "waived":
             print(f"mutant {row['id']} survives, waived: {row['waiver']}")
             passed += 1
         else:
-            print(f"FAILED: mutant {row['id']} {outcome}")
+            print(f"FAILED: mutant {row['id']} {outcome}; log {work}/mutant_{row['id']}.log")
             failed += 1
+    print(f"mutants: {len(rows)} rows, {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['waived']} waived, {counts['proved']} proved equivalent, "
+          f"{counts['no build']} did not build, {counts['line gone']} line gone, "
+          f"{counts['timeout']} timed out, {counts['no baseline']} without a passing baseline")
+    print(f"mutants took {time.monotonic() - start:.0f} s on {args.jobs} jobs, "
+          f"{runner.cpu_seconds:.0f} s of processor time")
     print(f"{passed} passed, {failed} failed")
     sys.exit(0 if failed == 0 else 1)
 

@@ -101,6 +101,69 @@ def rotator_vectors(out_dir, rng, name, data_w, bin_w, delta_w, count):
     write_lines(out_dir / f"{name}.txt", rows)
 
 
+# Single-port SRAM macros of the kit, in the order of the specification's table (Architecture,
+# "RAM macro tiling"): words, bits, and the outline's width and height in um from the kit's LEF
+SRAM_MACROS = [
+    (64, 64, "784.48", "64.36"),
+    (256, 8, "236.8", "74.1"),
+    (256, 16, "236.8", "118.78"),
+    (256, 32, "416.64", "118.78"),
+    (256, 48, "596.48", "118.78"),
+    (256, 64, "784.48", "118.78"),
+    (512, 8, "236.8", "110.38"),
+    (512, 16, "236.8", "191.34"),
+    (512, 32, "416.64", "191.34"),
+    (512, 64, "784.48", "191.34"),
+    (1024, 8, "146.88", "336.46"),
+    (1024, 16, "236.8", "336.46"),
+    (1024, 32, "416.64", "336.46"),
+    (1024, 64, "784.48", "336.46"),
+    (2048, 64, "784.48", "626.7"),
+    (4096, 8, "236.8", "618.3"),
+    (4096, 16, "416.64", "618.3"),
+    (8192, 32, "1520.16", "618.3"),
+]
+RAM_FLOP_MAX_BITS = 4096
+HALO_UM = 10
+
+
+def hundredths(text):
+    """A figure in um as an exact count of 10 nm."""
+    whole, _, fraction = text.partition(".")
+    return int(whole) * 100 + int((fraction + "00")[:2])
+
+
+def ram_tiling(depth, width, macro_depth=0, macro_width=0):
+    """The specification's tiling: flops up to RAM_FLOP_MAX_BITS (0 x 0), a named macro, or the
+    macro type whose tiling covers the least area with a HALO_UM halo on every side of every
+    macro, the first in the table on equal area."""
+    if depth * width <= RAM_FLOP_MAX_BITS:
+        return 0, 0
+    if macro_depth and macro_width:
+        return macro_depth, macro_width
+    best = None
+    for words, bits, outline_width, outline_height in SRAM_MACROS:
+        count = -(-depth // words) * -(-width // bits)
+        area = count * (hundredths(outline_width) + 2 * 100 * HALO_UM) \
+            * (hundredths(outline_height) + 2 * 100 * HALO_UM)
+        if best is None or area < best[0]:
+            best = (area, words, bits)
+    return best[1], best[2]
+
+
+def ram_tiling_vectors(out_dir):
+    """Expected tiling of every configuration of the RAM wrapper's testbench: depth, width, the
+    macro it names (0 0 for the rule's choice), and the macro depth and width it must use."""
+    configurations = [(8192, 32, 0, 0), (8192, 32, 1024, 32), (6912, 24, 0, 0),
+                      (6912, 24, 4096, 8), (2304, 24, 0, 0), (7040, 16, 0, 0), (100, 16, 0, 0),
+                      (128, 32, 0, 0), (2048, 48, 0, 0)]
+    rows = []
+    for depth, width, macro_depth, macro_width in configurations:
+        tile = ram_tiling(depth, width, macro_depth, macro_width)
+        rows.append([str(v) for v in (depth, width, macro_depth, macro_width) + tile])
+    write_lines(out_dir / "ram_tiling.txt", rows)
+
+
 def main():
     out_dir = Path(sys.argv[1])
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
@@ -119,6 +182,7 @@ def main():
     # drawn last, so the vectors above stay as they were
     cmul_vectors(out_dir, rng, "cmul_16x17_s17_split8", 16, 17, 14, 17, 4000)
     cmul_vectors(out_dir, rng, "cmul_14x10_s4_split4", 14, 10, 20, 4, 4000)
+    ram_tiling_vectors(out_dir)
 
 
 if __name__ == "__main__":

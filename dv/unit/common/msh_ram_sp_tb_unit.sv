@@ -11,7 +11,9 @@ module msh_ram_sp_tb_unit #(
     input  logic clk,
     output logic done,
     output int   errors,
-    output int   checked
+    output int   checked,
+    output bit   tiling_checked,
+    output int   tiling_errors
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -119,6 +121,46 @@ module msh_ram_sp_tb_unit #(
     $display("%s: %0d reads checked, %0d errors", NAME, checked, errors);
     done = 1'b1;
   end
+
+  // The macro tiling the wrapper chose, against the one the specification's rule gives for this
+  // depth and width (read from the model's list; a configuration missing from it fails)
+  initial begin
+    string directory;
+    int fd;
+    int depth, width, macro_depth, macro_width, tile_depth, tile_width;
+    int chosen_depth, chosen_width;
+    tiling_checked = 1'b0;
+    tiling_errors  = 0;
+    if (!$value$plusargs("vectors=%s", directory)) directory = ".";
+    fd = $fopen({directory, "/ram_tiling.txt"}, "r");
+    if (fd == 0) $fatal(1, "%s: cannot open the expected tilings in %s", NAME, directory);
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d", depth, width, macro_depth, macro_width, tile_depth, tile_width
+    ) == 6) begin
+      if (depth == DEPTH && width == WIDTH && macro_depth == MACRO_DEPTH
+          && macro_width == MACRO_WIDTH) begin
+        // Flop arrays have no tiling: 0 x 0
+        chosen_depth = u_dut.USE_FLOPS ? 0 : u_dut.TILE_DEPTH;
+        chosen_width = u_dut.USE_FLOPS ? 0 : u_dut.TILE_WIDTH;
+        $display("%s: tiling %0d x (%0d x %0d), expected %0d x (%0d x %0d)", NAME, tiling_count(
+                 chosen_depth, chosen_width), chosen_depth, chosen_width, tiling_count(
+                 tile_depth, tile_width), tile_depth, tile_width);
+        if (chosen_depth != tile_depth || chosen_width != tile_width) begin
+          $error("%s: tiled with %0d x %0d macros, the rule gives %0d x %0d", NAME, chosen_depth,
+                 chosen_width, tile_depth, tile_width);
+          tiling_errors++;
+        end
+        tiling_checked = 1'b1;
+      end
+    end
+    $fclose(fd);
+    if (!tiling_checked) $fatal(1, "%s: no expected tiling for this configuration", NAME);
+  end
+
+  function automatic int tiling_count(input int tile_depth, input int tile_width);
+    if (tile_depth == 0) return 0;
+    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
+  endfunction
 
   initial begin
     errors       = 0;

@@ -1,0 +1,16 @@
+# Proofs that mutants of the table are equivalent to the RTL, named in the table's proof column.
+# Each proves the row's fault at one build of every maximum transform size and then checks that a
+# control fault on the same line is not proved, so the proof is seen to be able to fail.
+
+MUTANT_PROOF_BUILDS := msh_ofdm_rx_2k msh_ofdm_rx_4k msh_ofdm_rx
+MUTANT_PROOF_WORK = $(abspath $(BUILD))/mutant_proofs
+
+.PHONY: mutant-proofs mutant-proof-52
+
+mutant-proofs: mutant-proof-52
+
+# Row 52: the band edge's N/64 term cast to BIN_W - 1 bits instead of BIN_W + 1; the control
+# casts it to BIN_W - 6 bits, too few for N/64 of the smallest transform
+mutant-proof-52:
+	$(PYTHON) dv/mutants/prove.py 52 --top msh_ce_pilot_path --builds $(MUTANT_PROOF_BUILDS) \
+	  --control "- (BIN_W - 6)'((1 << fft_log2_q) >> 6);" --work $(MUTANT_PROOF_WORK)
