@@ -101,15 +101,19 @@ class Runner:
         self.processes = set()
         self.lock = threading.Lock()
         self.cpu_seconds = 0.0
+        self.stopping = False
 
     def command(self, arguments, cwd, log, limit=None):
         """Run a command in its own process group with its output in a log; returns its exit
         status, or None when it ran past the limit (the whole group is then stopped). The
         processor time of the command and its children is added to the runner's total."""
-        with open(log, "w") as handle:
-            process = subprocess.Popen(arguments, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                       env=self.environment, start_new_session=True)
         with self.lock:
+            if self.stopping:
+                return None
+            with open(log, "w") as handle:
+                process = subprocess.Popen(arguments, cwd=cwd, stdout=handle,
+                                           stderr=subprocess.STDOUT, env=self.environment,
+                                           start_new_session=True)
             self.processes.add(process)
         deadline = None if limit is None else time.monotonic() + limit
         status, pid, usage = None, 0, None
@@ -132,8 +136,10 @@ class Runner:
             process.returncode = 0
         return status
 
-    def stop_all(self):
+    def stop_all(self, *_):
+        """Stop every running command and start no more (on an interrupt or a termination)."""
         with self.lock:
+            self.stopping = True
             for process in self.processes:
                 try:
                     os.killpg(process.pid, signal.SIGKILL)
@@ -220,6 +226,8 @@ def main():
     environment.pop("MFLAGS", None)
     environment.pop("MAKELEVEL", None)
     runner = Runner(work, args.limit, environment)
+    signal.signal(signal.SIGINT, runner.stop_all)
+    signal.signal(signal.SIGTERM, runner.stop_all)
 
     def order(test):
         return LONGEST_FIRST.index(test) if test in LONGEST_FIRST else len(LONGEST_FIRST)
@@ -230,34 +238,32 @@ def main():
     outcomes = {}
     print(f"mutants: {len(rows)} rows against {len(tests)} tests, {args.jobs} at once, "
           f"limit {args.limit} s a run", flush=True)
-    try:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            baselines = {test: pool.submit(runner.baseline, test) for test in tests}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = {test: pool.submit(runner.baseline, test) for test in tests}
 
-            def run_row(row):
-                passed, _ = baselines[row["test"]].result()
-                began = time.monotonic()
-                if not passed:
-                    return began, "no baseline"
-                return began, runner.row(row, work / f"baseline_{row['test']}")
+        def run_row(row):
+            passed, _ = baselines[row["test"]].result()
+            began = time.monotonic()
+            if not passed:
+                return began, "no baseline"
+            return began, runner.row(row, work / f"baseline_{row['test']}")
 
-            for test, future in baselines.items():
-                future.add_done_callback(lambda done, test=test: print(
-                    f"baseline {test:<18} {'passed' if done.result()[0] else 'FAILED'} "
-                    f"{done.result()[1]:6.0f} s", flush=True))
-            futures = {}
-            for row in rows:
-                futures[pool.submit(run_row, row)] = row
-            for future in concurrent.futures.as_completed(futures):
-                row = futures[future]
-                began, outcome = future.result()
-                outcomes[row["id"]] = outcome
-                print(f"mutant {row['id']:>3} {row['unit']:<12} {outcome:<11} {row['test']:<18} "
-                      f"{time.monotonic() - began:6.0f} s  {row['file']}:{row['line']}",
-                      flush=True)
-    except KeyboardInterrupt:
-        runner.stop_all()
-        raise
+        for test, future in baselines.items():
+            future.add_done_callback(lambda done, test=test: print(
+                f"baseline {test:<18} {'passed' if done.result()[0] else 'FAILED'} "
+                f"{done.result()[1]:6.0f} s", flush=True))
+        futures = {}
+        for row in rows:
+            futures[pool.submit(run_row, row)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            began, outcome = future.result()
+            outcomes[row["id"]] = outcome
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {outcome:<11} {row['test']:<18} "
+                  f"{time.monotonic() - began:6.0f} s  {row['file']}:{row['line']}",
+                  flush=True)
+    if runner.stopping:
+        sys.exit("mutants: interrupted")
 
     counts = {outcome: 0 for outcome in OUTCOMES}
     passed, failed = 0, 0
