@@ -63,6 +63,47 @@ wrappers, and arithmetic used by several units (complex multiplier, sine and cos
 vectoring, and the rotator that applies ``e^{-j2 pi k delta/N}``). The ports between units are in
 ``units.rst``.
 
+RAM macro tiling
+----------------
+
+The single-port RAM wrapper keeps an array of at most 4,096 bits in flops. A larger array of
+``DEPTH`` words of ``WIDTH`` bits is tiled from one single-port SRAM macro type of the kit, in
+``ceil(DEPTH / d)`` rows of ``ceil(WIDTH / w)`` macros of ``d`` words of ``w`` bits. The type is
+the one whose tiling covers the least area, each macro counted with a 10 um halo on every side,
+that is ``rows x columns x (outline width + 20 um) x (outline height + 20 um)``; on equal area the
+type first in the table below is taken. A caller may name the macro type instead. The tiling sets
+the macro count and area of each build, so it is part of the design, and the wrapper's unit test
+checks the type it chooses against this rule.
+
+The single-port macros of the kit, with their outlines from the kit's LEF views:
+
+=====  ====  ==============  ===============
+words  bits  outline width   outline height
+=====  ====  ==============  ===============
+64     64    784.48 um       64.36 um
+256    8     236.8 um        74.1 um
+256    16    236.8 um        118.78 um
+256    32    416.64 um       118.78 um
+256    48    596.48 um       118.78 um
+256    64    784.48 um       118.78 um
+512    8     236.8 um        110.38 um
+512    16    236.8 um        191.34 um
+512    32    416.64 um       191.34 um
+512    64    784.48 um       191.34 um
+1024   8     146.88 um       336.46 um
+1024   16    236.8 um        336.46 um
+1024   32    416.64 um       336.46 um
+1024   64    784.48 um       336.46 um
+2048   64    784.48 um       626.7 um
+4096   8     236.8 um        618.3 um
+4096   16    416.64 um       618.3 um
+8192   32    1520.16 um      618.3 um
+=====  ====  ==============  ===============
+
+For example, a 6,912 x 24 array is one 8192 x 32 macro (six 4096 x 8 macros would be smaller
+without the halo), a 2,304 x 24 array five 512 x 32 macros, and the acquisition's 2,048 x 48 guard
+product ring of the 8K build one 2048 x 64 macro.
+
 FFT banks
 ---------
 
