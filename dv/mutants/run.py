@@ -31,6 +31,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 
 # Suites with the longest runs first, so that none is left to run alone at the end
 LONGEST_FIRST = ["test-chan-est", "test-track", "test-acq", "test-fine-timing", "test-frontend",
+                 "test-frontend-rsmp",
                  "test-tps", "test-fft", "test-regfile", "test-power-ctrl", "test-common"]
 
 OUTCOMES = ["killed", "survived", "waived", "proved", "no build", "line gone", "timeout",

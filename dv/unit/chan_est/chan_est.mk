@@ -58,13 +58,24 @@ $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_SOURCES)
 		--top-module tb_ce_boost_recip \
 		-Mdir $(CHAN_EST_BUILD)/obj_boost -o tb_ce_boost_recip
 
-test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_equalizer \
-		$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip
+# The suite's parts run one after another, each after the one before it (the estimator's and the
+# equalizer's cases share file names in the build folder), while make -j builds the testbenches
+# side by side. Under make -j1 each testbench is built just before its part, so the first failing
+# part ends the suite before the next testbench is built.
+.PHONY: test-chan-est-recip test-chan-est-boost test-chan-est-cases test-chan-est-eq
+
+test-chan-est: test-chan-est-recip test-chan-est-boost test-chan-est-cases test-chan-est-eq
+
+test-chan-est-recip: $(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
 	$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
+
+test-chan-est-boost: $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip | test-chan-est-recip
 	set -e; for state in $(CHAN_EST_POWER_UP); do \
 		$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip +verilator+rand+reset+$$state \
 			+verilator+seed+$(CHAN_EST_SEED); \
 	done
+
+test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-boost
 	set -e; for name in $(CHAN_EST_CASES); do \
 		$(chan_est_parts); \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD); \
@@ -79,6 +90,8 @@ test-chan-est: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est $(CHAN_EST_BUILD)/obj_eq/tb_
 			exit $$status; \
 		fi; \
 	done
+
+test-chan-est-eq: $(CHAN_EST_BUILD)/obj_eq/tb_equalizer | test-chan-est-cases
 	set -e; for name in $(CHAN_EST_EQ_CASES); do \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $(CHAN_EST_BUILD); \
 		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer +stimulus=$(CHAN_EST_BUILD)/$$name.stim \

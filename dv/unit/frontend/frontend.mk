@@ -39,10 +39,18 @@ FRONTEND_RESULTS := \
   $(foreach t,$(FRONTEND_COND8_TESTS),$(FRONTEND_BUILD)/cond8_$(t)/result.txt) \
   $(foreach t,$(FRONTEND_RSMP_TESTS),$(FRONTEND_BUILD)/rsmp_$(t)/result.txt)
 
-.PHONY: test-frontend lint-frontend
+.PHONY: test-frontend lint-frontend test-frontend-cond12 test-frontend-cond8 test-frontend-rsmp
 
 test-frontend: $(FRONTEND_RESULTS)
 	@cat $(FRONTEND_RESULTS)
+
+# Each testbench's tests alone (the mutant table names the resampler's, which catch its faults)
+test-frontend-cond12: $(filter $(FRONTEND_BUILD)/cond12_%,$(FRONTEND_RESULTS))
+	@cat $^
+test-frontend-cond8: $(filter $(FRONTEND_BUILD)/cond8_%,$(FRONTEND_RESULTS))
+	@cat $^
+test-frontend-rsmp: $(filter $(FRONTEND_BUILD)/rsmp_%,$(FRONTEND_RESULTS))
+	@cat $^
 
 lint-frontend:
 	cd $(FRONTEND_ROOT) && for top in msh_input_cond msh_resampler; do \
