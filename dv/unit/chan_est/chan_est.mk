@@ -19,9 +19,13 @@ CHAN_EST_EQ_KNOWN_CASES :=
 CHAN_EST_SEED ?= 7
 # Power-up states of unreset flops: zeros, ones, random
 CHAN_EST_POWER_UP := 0 1 2
-CHAN_EST_SOURCES := $(wildcard rtl/common/*.sv rtl/chan_est/*.sv rtl/chan_est/chk/*.sv \
-	rtl/equalizer/*.sv rtl/equalizer/chk/*.sv dv/models/*.sv) \
-	$(wildcard $(CHAN_EST_DIR)/*.sv $(CHAN_EST_DIR)/*.f)
+# What each testbench reads, so that a change to one unit rebuilds only the testbenches that read it
+CHAN_EST_COMMON_SOURCES := $(wildcard rtl/common/*.sv rtl/common/*.f rtl/common/chk/*.sv \
+	rtl/common/chk/*.f dv/models/*.sv dv/models/*.f)
+CHAN_EST_CE_SOURCES := $(CHAN_EST_COMMON_SOURCES) $(wildcard rtl/chan_est/*.sv rtl/chan_est/*.f \
+	rtl/chan_est/chk/*.sv rtl/chan_est/chk/*.f)
+CHAN_EST_EQ_SOURCES := $(CHAN_EST_COMMON_SOURCES) $(wildcard rtl/equalizer/*.sv rtl/equalizer/*.f \
+	rtl/equalizer/chk/*.sv rtl/equalizer/chk/*.f)
 
 .PHONY: test-chan-est
 
@@ -35,23 +39,23 @@ for part in $$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py runs $$name); do \
 done
 endef
 
-$(CHAN_EST_BUILD)/obj_ce/tb_chan_est: $(CHAN_EST_SOURCES)
+$(CHAN_EST_BUILD)/obj_ce/tb_chan_est: $(CHAN_EST_CE_SOURCES) $(addprefix $(CHAN_EST_DIR)/,tb_chan_est.sv tb_chan_est.f)
 	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f $(CHAN_EST_DIR)/tb_chan_est.f \
 		--top-module tb_chan_est -Mdir $(CHAN_EST_BUILD)/obj_ce -o tb_chan_est
 
-$(CHAN_EST_BUILD)/obj_eq/tb_equalizer: $(CHAN_EST_SOURCES)
+$(CHAN_EST_BUILD)/obj_eq/tb_equalizer: $(CHAN_EST_EQ_SOURCES) $(addprefix $(CHAN_EST_DIR)/,tb_equalizer.sv tb_equalizer.f)
 	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f $(CHAN_EST_DIR)/tb_equalizer.f \
 		--top-module tb_equalizer -Mdir $(CHAN_EST_BUILD)/obj_eq -o tb_equalizer
 
-$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip: $(CHAN_EST_SOURCES)
+$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip: $(CHAN_EST_EQ_SOURCES) $(addprefix $(CHAN_EST_DIR)/,tb_eq_recip.sv tb_eq_recip.f)
 	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) -f dv/models/msh_sram_models.f \
 		-f $(CHAN_EST_DIR)/tb_eq_recip.f --top-module tb_eq_recip \
 		-Mdir $(CHAN_EST_BUILD)/obj_recip -o tb_eq_recip
 
-$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_SOURCES)
+$(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_CE_SOURCES) $(addprefix $(CHAN_EST_DIR)/,tb_ce_boost_recip.sv tb_ce_boost_recip.f)
 	@mkdir -p $(@D)
 	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) --x-assign unique --x-initial unique \
 		-f dv/models/msh_sram_models.f -f $(CHAN_EST_DIR)/tb_ce_boost_recip.f \
@@ -59,12 +63,12 @@ $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_SOURCES)
 		-Mdir $(CHAN_EST_BUILD)/obj_boost -o tb_ce_boost_recip
 
 # The suite's parts run one after another, each after the one before it (the estimator's and the
-# equalizer's cases share file names in the build folder), while make -j builds the testbenches
-# side by side. Under make -j1 each testbench is built just before its part, so the first failing
-# part ends the suite before the next testbench is built.
+# equalizer's cases share file names in the build folder), the short ones first, while make -j
+# builds the testbenches side by side. Under make -j1 each testbench is built just before its
+# part, so the first failing part ends the suite before the next testbench is built.
 .PHONY: test-chan-est-recip test-chan-est-boost test-chan-est-cases test-chan-est-eq
 
-test-chan-est: test-chan-est-recip test-chan-est-boost test-chan-est-cases test-chan-est-eq
+test-chan-est: test-chan-est-recip test-chan-est-boost test-chan-est-eq test-chan-est-cases
 
 test-chan-est-recip: $(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
 	$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
@@ -75,7 +79,7 @@ test-chan-est-boost: $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip | test-chan-e
 			+verilator+seed+$(CHAN_EST_SEED); \
 	done
 
-test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-boost
+test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-eq
 	set -e; for name in $(CHAN_EST_CASES); do \
 		$(chan_est_parts); \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD); \
@@ -91,7 +95,7 @@ test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-boost
 		fi; \
 	done
 
-test-chan-est-eq: $(CHAN_EST_BUILD)/obj_eq/tb_equalizer | test-chan-est-cases
+test-chan-est-eq: $(CHAN_EST_BUILD)/obj_eq/tb_equalizer | test-chan-est-boost
 	set -e; for name in $(CHAN_EST_EQ_CASES); do \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $(CHAN_EST_BUILD); \
 		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer +stimulus=$(CHAN_EST_BUILD)/$$name.stim \
