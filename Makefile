@@ -110,10 +110,13 @@ FORCE:
 formal: formal-power-ctrl formal-fft formal-chan-est formal-equalizer formal-regfile
 
 # Deliberate one-line faults, each applied to a copy of the project and run against its own test
+# until its first failure, several rows at once; dv/mutants/README.rst gives the rules
 MUTANT_JOBS ?= $(JOBS)
+MUTANT_LIMIT ?= 900
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+	  --limit $(MUTANT_LIMIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -82,14 +82,21 @@ def apply(copy, row):
 
 
 def strip(folder, keep):
-    """Remove everything in a folder but the folders in keep and what leads to them."""
+    """Remove everything in a folder but the executables of the folders in keep. A rebuilt
+    testbench takes its unchanged objects from the compiler cache, so only the programs are kept,
+    which keeps each row's copy small."""
     for path in folder.iterdir():
-        if path in keep:
-            continue
-        if path.is_dir() and not path.is_symlink() and any(path in kept.parents for kept in keep):
-            strip(path, keep)
-        elif path.is_dir() and not path.is_symlink():
-            shutil.rmtree(path)
+        if path.is_dir() and not path.is_symlink():
+            if path in keep:
+                for item in path.iterdir():
+                    if item.is_dir() and not item.is_symlink():
+                        shutil.rmtree(item)
+                    elif not (item.is_file() and os.access(item, os.X_OK)):
+                        item.unlink()
+            elif any(path in kept.parents for kept in keep):
+                strip(path, keep)
+            else:
+                shutil.rmtree(path)
         else:
             path.unlink()
 
@@ -103,6 +110,7 @@ class Runner:
         self.lock = threading.Lock()
         self.cpu_seconds = 0.0
         self.stopping = False
+        self.local = threading.local()
 
     def command(self, arguments, cwd, log, limit=None):
         """Run a command in its own process group with its output in a log; returns its exit
@@ -134,6 +142,8 @@ class Runner:
                 self.processes.discard(process)
                 if pid and usage is not None:
                     self.cpu_seconds += usage.ru_utime + usage.ru_stime
+                    self.local.cpu = getattr(self.local, "cpu", 0.0) + usage.ru_utime \
+                        + usage.ru_stime
             process.returncode = 0
         return status
 
@@ -154,11 +164,13 @@ class Runner:
 
     def baseline(self, test):
         """Run a test on an unchanged copy; keep only its Verilator builds for the rows."""
+        self.local.cpu = 0.0
         copy = self.work / f"baseline_{test}"
         make_copy(copy)
         start = time.monotonic()
         status = self.make(copy, test, self.work / f"baseline_{test}.log", self.limit)
         seconds = time.monotonic() - start
+        seconds = (seconds, self.local.cpu)
         if status != 0:
             return False, seconds
         build = copy / "build"
@@ -245,23 +257,25 @@ def main():
         def run_row(row):
             passed, _ = baselines[row["test"]].result()
             began = time.monotonic()
+            runner.local.cpu = 0.0
             if not passed:
-                return began, "no baseline"
-            return began, runner.row(row, work / f"baseline_{row['test']}")
+                return began, "no baseline", 0.0
+            outcome = runner.row(row, work / f"baseline_{row['test']}")
+            return began, outcome, runner.local.cpu
 
         for test, future in baselines.items():
             future.add_done_callback(lambda done, test=test: print(
                 f"baseline {test:<18} {'passed' if done.result()[0] else 'FAILED'} "
-                f"{done.result()[1]:6.0f} s", flush=True))
+                f"{done.result()[1][0]:5.0f} s {done.result()[1][1]:5.0f} s cpu", flush=True))
         futures = {}
         for row in rows:
             futures[pool.submit(run_row, row)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            began, outcome = future.result()
+            began, outcome, cpu = future.result()
             outcomes[row["id"]] = outcome
             print(f"mutant {row['id']:>3} {row['unit']:<12} {outcome:<11} {row['test']:<18} "
-                  f"{time.monotonic() - began:6.0f} s  {row['file']}:{row['line']}",
+                  f"{time.monotonic() - began:5.0f} s {cpu:5.0f} s cpu  {row['file']}:{row['line']}",
                   flush=True)
     if runner.stopping:
         sys.exit("mutants: interrupted")
