@@ -57,11 +57,16 @@ Every feature of the requirements is built.
 Weaknesses
 ----------
 
-* Two mutants of ``dv/mutants/mutants.csv`` survive and are waived, each with its reason in the
-  table. Row 2 changes only the area estimate that picks a macro tiling in ``msh_ram_sp``, and
-  every tiling is the same single-port RAM, so no test can tell them apart. Row 52 narrows a cast
-  in the estimator's band edge, and the value cast (N/64, at most 512 for any FFT size code)
-  fits either width, so the mutant is equivalent.
+* One mutant of ``dv/mutants/mutants.csv`` survives its test and is waived, the table's only
+  waiver. Row 83 puts the fault of row 27, which had left the table with its rewritten line, on
+  the line that now does its job: the carrier loop subtracts the imaginary parts of its whole
+  pilot sum instead of adding them. That sum's only use is its magnitude, for the rule that a
+  symbol is low when twice the magnitude is at most the pilot power, and a conjugate has the same
+  magnitude. The vectoring CORDIC's floor rounding makes the two differ by 1 LSB for a few sums
+  (``make mutant-evidence-83``), which the rule does not fix, so no test can hold the design to
+  either and no proof of equivalence exists. Row 52 also survives its test and is proved
+  equivalent (``make mutant-proof-52``); row 2, waived before, is now killed by the RAM wrapper's
+  tiling check.
 * No power figure is estimated. The requirements set a rule for the off-time (no enable outside
   the wake timer, the retention registers and the register file), which every sleeping top-level
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power

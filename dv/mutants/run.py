@@ -30,9 +30,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 
 # Suites with the longest runs first, so that none is left to run alone at the end
-LONGEST_FIRST = ["test-chan-est", "test-track", "test-acq", "test-fine-timing", "test-frontend",
-                 "test-frontend-rsmp",
-                 "test-tps", "test-fft", "test-regfile", "test-power-ctrl", "test-common"]
+LONGEST_FIRST = ["test-chan-est", "test-chan-est-case-window_positions", "test-track", "test-acq",
+                 "test-fine-timing", "test-frontend", "test-frontend-rsmp", "test-tps", "test-fft",
+                 "test-regfile", "test-power-ctrl", "test-common"]
 
 OUTCOMES = ["killed", "survived", "waived", "proved", "no build", "line gone", "timeout",
             "no baseline"]
@@ -178,7 +178,16 @@ class Runner:
         strip(build, keep)
         return True, seconds
 
-    def row(self, row, seed):
+    def proof(self, row):
+        """Run a row's proof target on an unchanged copy (the proof applies the fault itself)."""
+        copy = self.work / f"proof_{row['id']}"
+        make_copy(copy)
+        status = self.make(copy, row["proof"], self.work / f"mutant_{row['id']}.proof.log",
+                           self.limit)
+        shutil.rmtree(copy, ignore_errors=True)
+        return status
+
+    def row(self, row, seed, proof=None):
         copy = self.work / f"mutant_{row['id']}"
         if copy.exists():
             shutil.rmtree(copy)
@@ -196,14 +205,9 @@ class Runner:
             return "timeout"
         if status != 0:
             outcome = "killed"
-        elif row.get("proof"):
-            # the proof applies the fault itself, to an unchanged copy
-            proof_copy = self.work / f"proof_{row['id']}"
-            make_copy(proof_copy)
-            proof = self.make(proof_copy, row["proof"],
-                              self.work / f"mutant_{row['id']}.proof.log", self.limit)
-            shutil.rmtree(proof_copy, ignore_errors=True)
-            outcome = "proved" if proof == 0 else ("timeout" if proof is None else "survived")
+        elif proof is not None:
+            proved = proof.result()
+            outcome = "proved" if proved == 0 else ("timeout" if proved is None else "survived")
         else:
             outcome = "waived" if row.get("waiver") else "survived"
         # a copy that was killed or survived has done its work; keep only its log
@@ -252,6 +256,8 @@ def main():
     print(f"mutants: {len(rows)} rows against {len(tests)} tests, {args.jobs} at once, "
           f"limit {args.limit} s a run", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # proofs first, since they need no baseline and are among the longest runs
+        proofs = {row["id"]: pool.submit(runner.proof, row) for row in rows if row.get("proof")}
         baselines = {test: pool.submit(runner.baseline, test) for test in tests}
 
         def run_row(row):
@@ -260,7 +266,7 @@ def main():
             runner.local.cpu = 0.0
             if not passed:
                 return began, "no baseline", 0.0
-            outcome = runner.row(row, work / f"baseline_{row['test']}")
+            outcome = runner.row(row, work / f"baseline_{row['test']}", proofs.get(row["id"]))
             return began, outcome, runner.local.cpu
 
         for test, future in baselines.items():
@@ -275,7 +281,8 @@ def main():
             began, outcome, cpu = future.result()
             outcomes[row["id"]] = outcome
             print(f"mutant {row['id']:>3} {row['unit']:<12} {outcome:<11} {row['test']:<18} "
-                  f"{time.monotonic() - began:5.0f} s {cpu:5.0f} s cpu  {row['file']}:{row['line']}",
+                  f"{time.monotonic() - began:5.0f} s {cpu:5.0f} s cpu  "
+                  f"{row['file']}:{row['line']}",
                   flush=True)
     if runner.stopping:
         sys.exit("mutants: interrupted")

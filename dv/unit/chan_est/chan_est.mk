@@ -95,6 +95,12 @@ test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-eq
 		fi; \
 	done
 
+# One case of the estimator alone (the mutant table names those that catch its faults)
+test-chan-est-case-%: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est
+	set -e; name=$*; \
+	$(chan_est_parts); \
+	$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD)
+
 test-chan-est-eq: $(CHAN_EST_BUILD)/obj_eq/tb_equalizer | test-chan-est-boost
 	set -e; for name in $(CHAN_EST_EQ_CASES); do \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $(CHAN_EST_BUILD); \
