@@ -19,6 +19,7 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -79,6 +80,19 @@ def apply(copy, row):
         return False
     path.write_text(text)
     return True
+
+
+def lint_top(copy, row):
+    """The module whose elaboration shows that a row's mutant builds: the top of the unit that
+    holds the line (named after the unit's file list), with the design's files; the whole
+    receiver for the shared blocks, which every unit uses."""
+    folder = (copy / row["file"]).parent
+    for listing in folder.glob("*.f"):
+        source = folder / f"{listing.stem}.sv"
+        if source.exists() and re.search(rf"^\s*module\s+{listing.stem}\b", source.read_text(),
+                                         re.MULTILINE):
+            return listing.stem
+    return "msh_ofdm_rx"
 
 
 def strip(folder, keep):
@@ -195,7 +209,7 @@ class Runner:
         if not apply(copy, row):
             return "line gone"
         lint = self.command(["verilator", "--lint-only", "-Wno-fatal", "--top-module",
-                             "msh_ofdm_rx", "-f", "rtl/msh_ofdm_rx.f", "-f",
+                             lint_top(copy, row), "-f", "rtl/msh_ofdm_rx.f", "-f",
                              "dv/models/msh_sram_models.f"], copy,
                             self.work / f"mutant_{row['id']}.lint.log", self.limit)
         if lint != 0:
