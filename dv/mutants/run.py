@@ -9,9 +9,10 @@ its waiver.
 
 Before the rows run, every test named in the selected rows runs once on an unchanged copy (its
 baseline), which must pass: a test that fails without a mutant kills nothing. The Verilator
-builds of that copy are then the starting point of each of its rows, which copy them into their
+programs of that copy are then the starting point of each of its rows, which copy them into their
 own folder, so that make rebuilds only the testbenches whose sources the mutant touches. No row
-writes into another's folder; only the compiler cache is shared.
+writes into another's folder; only the compiler cache is shared. Proofs run from the start, each
+on its own unchanged copy.
 """
 
 import argparse
