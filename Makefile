@@ -37,6 +37,7 @@ include dv/unit/power_ctrl/power_ctrl.mk
 include dv/top/top.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 # Runs every target of a check into its own log under one job server, each one even when another
 # fails, and closes with their count: $(1) the check, $(2) its targets
@@ -144,10 +145,13 @@ formal:
 	[ $$fail -eq 0 ]
 
 # Deliberate one-line faults, each applied to a copy of the project and run against its own test
+# until its first failure, several rows at once; dv/mutants/README.rst gives the rules
 MUTANT_JOBS ?= $(JOBS)
+MUTANT_LIMIT ?= 900
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+	  --limit $(MUTANT_LIMIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -40,16 +40,21 @@ Weaknesses
 * The saturated-carrier count of the MER rule (interface, Saturated carriers) compares rates, so
   a run in which the model saturates many carriers hides a fault that adds saturations of the
   design's own until it passes ``m + 3 sqrt(d + m)``, and such carriers leave the MER pools. In
-  ``t4k_cold_m20_m50_s5`` of ``make test-top-long`` (run alone) the design alone saturates 81
+  ``t4k_cold_m20_m50_s5`` of ``make test-top-long`` (run alone) the design alone saturates 80
   of 270,811 compared data carriers and the model alone 96, so the run would fail only with 143
   or more, where the share of one in 5,000 alone allowed 54.16. In ``window_positions_fixed`` of
   ``make test-chan-est`` the three deepest Wiener runs give 40 against 47, 96 against 85 and 11
   against 5 of 20,992, which would fail with 81, 129 and 21 or more.
-* Two mutants of ``dv/mutants/mutants.csv`` survive and are waived, each with its reason in the
-  table. Row 2 changes only the area estimate that picks a macro tiling in ``msh_ram_sp``, and
-  every tiling is the same single-port RAM, so no test can tell them apart. Row 52 narrows a cast
-  in the estimator's band edge, and the value cast (N/64, at most 512 for any FFT size code)
-  fits either width, so the mutant is equivalent.
+* One mutant of ``dv/mutants/mutants.csv`` survives its test and is waived, the table's only
+  waiver. Row 83 puts the fault of row 27, which had left the table with its rewritten line, on
+  the line that now does its job: the carrier loop subtracts the imaginary parts of its whole
+  pilot sum instead of adding them. That sum's only use is its magnitude, for the rule that a
+  symbol is low when twice the magnitude is at most the pilot power, and a conjugate has the same
+  magnitude. The vectoring CORDIC's floor rounding makes the two differ by 1 LSB for a few sums
+  (``make mutant-evidence-83``), which the rule does not fix, so no test can hold the design to
+  either and no proof of equivalence exists. Row 52 also survives its test and is proved
+  equivalent (``make mutant-proof-52``); row 2, waived before, is now killed by the RAM wrapper's
+  tiling check.
 * No power figure is estimated. The requirements set a rule for the off-time (no enable outside
   the wake timer, the retention registers and the register file), which every sleeping top-level
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
