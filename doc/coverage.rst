@@ -273,16 +273,17 @@ The second runs in the long list are ``t2k_g4_tu`` (the urban profile at GI 1/4)
 ``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``.
 
 CI runs ``make test COVERAGE=1`` and then ``make coverage-report``, which adds the other builds'
-points. On commit b6fe8f2, whose RTL is the release RTL, the suites
-and the quick list gave every unit at least 93.7% of its lines (``carrier_seq``) and 96.0% of its
-branches (``chan_est``), 98.1% and 98.4% overall, and hit all 196 cover points. Each unit's cover
-points were hit by its own suite (the window's placements by the quick runs of their row), and
-each top-level point by the quick runs that its row names. The other builds' points
-changed no figure. The same report without them (``COVERAGE_DESIGN_BUILDS=``) gave the same
-figures.
+points. In the ``.ci/run`` of commit 8e1b419 that the README times, the suites and the quick list
+gave every unit at least 94.1% of its lines (``sync_track``) and 95.7% of its branches
+(``chan_est``), 98.1% and 98.3% overall, and hit all 196 cover points. On commit b6fe8f2, whose
+RTL is the release RTL, the same report gave 93.7% of the lines of ``carrier_seq`` and 96.0% of
+the branches of ``chan_est`` as the lowest, and its per-run data showed each unit's cover points
+hit by its own suite (the window's placements by the quick runs of their row) and each top-level
+point by the quick runs that its row names. The other builds' points changed no figure there, and
+the same report without them (``COVERAGE_DESIGN_BUILDS=``) gave the same figures.
 
 The whole run of ``make coverage`` on the release RTL (commit 797ea46), with the suites, both
 top-level lists and the other builds' points, gave the same lowest units, 98.2% and 98.5%
 overall, and hit all 196 cover points. It took 2,827 s on four jobs while the synthesis and
-netlist runs shared the machine. Its higher overall figures come from a few line and branch points
+netlist runs shared the machine, and it has not been run on later RTL. Its higher overall figures come from a few line and branch points
 that only the long list reaches, and no unit needs them for its 90%.
