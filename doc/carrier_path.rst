@@ -734,10 +734,10 @@ unit                per branch                                     shared
 =================== ============================================== =================================
 channel estimator   one instance: pilot store and source table,    configuration, Wiener map and its
                     data delay ring, held gains, own phase step,   sweep, target window, moves and
-                    frequency interpolation, IFFT-load data        tags, the phase step and slope of
-                                                                   the tracking unit
-equalizer           products ``Y_a H_a*`` and ``|H_a|^2``, their   sums, reciprocal, CSI, framer,
-                    weighting                                      FIFO, AXI4-Stream
+                    frequency interpolation, weighted estimate,    tags, the phase step and slope of
+                    IFFT-load data                                 the tracking unit
+equalizer           products ``Y_a G_a*`` and ``G_a H_a*``         sums, reciprocal, CSI, framer,
+                                                                   FIFO, AXI4-Stream
 =================== ============================================== =================================
 
 Channel estimator instances
@@ -755,22 +755,36 @@ Channel estimator instances
   other tags. In the 8K build each branch has its own data delay of 3 x 6,912 words and pilot
   store of 2 x 2,304 words of ``2 CE_W`` bits.
 
+Weighted estimate
+  We weight a branch before the equalizer, in the multiply that the estimate already passes
+  through. Each instance turns its estimate sum twice, once with the sine and cosine of ``-k phi``
+  as in release 1.0, which gives ``H_a``, and once with both scaled by the weight ``w_a`` of the
+  delayed symbol's tag, which gives ``G_a``. The scaled pair is ``floor((w_a c + 2^14) / 2^15)``
+  for ``c`` the sine and the cosine, and ``(w_a, 0)`` where the turn is not active. ``G_a`` is
+  rounded and saturated like ``H_a``, and ``G_a = H_a`` when ``w_a`` is one (32,768). The scaling
+  is one more registered multiply on the sine and cosine, so the two-branch build accumulates the
+  carrier phase one clock earlier, with the carrier's own strobe, and ``G_a`` leaves in the clock
+  that ``H_a`` does. ``ce_eq_data`` carries both. The one-branch build has no second turn, and its
+  ``G`` is ``H``.
+
 Combining
   Branch ``a``'s term of a carrier is valid when the weight ``w_a`` in the symbol's tag is above
-  zero, the branch's instance sends the symbol, and its estimate of the carrier is valid. With
-  ``P_a = |H_a|^2`` and ``M_a = Y_a H_a*``, both exact as in release 1.0, the equalizer forms over
-  the valid terms
+  zero, the branch's instance sends the symbol, and its estimate of the carrier is valid. The
+  equalizer forms over the valid terms
 
-  * ``D = sum_a floor((w_a P_a + 2^14) / 2^15)``,
-  * ``M = sum_a floor((w_a M_a + 2^14) / 2^15)``, for the real and the imaginary part,
+  * ``D = sum_a (G_a.re H_a.re + G_a.im H_a.im)``,
+  * ``M = sum_a Y_a G_a*``, for the real and the imaginary part,
 
   and then takes ``Z = M / D`` and ``csi = min(255, (D * cfg.csi_scale) >> (2 CE_W - 8))`` by the
   release 1.0 rules of this chapter, with ``D`` in place of ``|H|^2`` and ``M`` in place of
-  ``Y H*``. With ``w_a = 32,768`` the rounding returns ``P_a`` and ``M_a`` exactly, so a single
-  term of weight one gives the release values bit for bit. A carrier with no valid term, or with
-  ``D = 0``, is sent with zero I/Q and CSI. A symbol is sent when at least one branch's instance
-  sends it and has a weight above zero in it. Otherwise it is dropped and not counted, as a
-  symbol of a cold start is. The weights are relative to the least noisy branch, so the CSI is
+  ``Y H*``. A term is ``w_a |H_a|^2`` and ``w_a Y_a H_a*`` to within the rounding of ``G_a``. No
+  component of ``G_a`` has the sign opposite to the same component of ``H_a``, because the scaled
+  coefficients are within a quarter of an estimate LSB of ``w_a`` times the unscaled ones, so ``D``
+  is never negative, which the bound checker asserts. With one valid term of weight one,
+  ``G_a = H_a`` and the release values come out bit for bit. A carrier with no valid term, or
+  with ``D = 0``, is sent with zero I/Q and CSI. A symbol is sent when at least one branch's
+  instance sends it and has a weight above zero in it. Otherwise it is dropped and not counted, as
+  a symbol of a cold start is. The weights are relative to the least noisy branch, so the CSI is
   the combined channel power in units of that branch, which is the release meaning of the CSI
   when one branch is in service.
 
@@ -780,14 +794,14 @@ Combining
   remaining branch's terms are valid in them.
 
 Pipeline depth
-  The weighting takes two registered stages after clock 2, where ``P_a`` and ``M_a`` are formed.
-  The first holds the partial products of the weight, split into two bytes, with ``P_a`` and
-  ``M_a``, and the second their sums with the rounding constant and the sum over the branches. The reciprocal, the scaling and the CSI follow as in
-  release 1.0, so the datapath is 16 clocks long. The one-branch build carries the same two
-  stages with its weight fixed at one, so both builds have the same depth, the latency from
-  ``ce_eq_valid`` to ``m_axis_tvalid`` is 20 clocks in both (18 in the Latencies table of release
-  1.0), and truncations, flushes and the drain land on the same beats in both. ``D`` and ``M``
-  are one bit wider than ``|H|^2`` and ``Y H*`` in the two-branch build.
+  The equalizer's first stage forms ``Y_a G_a*`` and ``G_a H_a*`` for each branch, the products
+  that release 1.0 forms with ``H`` in place of ``G``, and its second stage adds both branches'
+  products in the release sums, four terms where release 1.0 has two. No stage is added, so the
+  datapath stays 14 clocks long in both builds, the latency from ``ce_eq_valid`` to
+  ``m_axis_tvalid`` stays at the 18 clocks of the Latencies table, and truncations, flushes and
+  the drain land on the same beats in both builds and as in release 1.0. The estimator's latency
+  is unchanged too. ``D`` and ``M`` are one bit wider than ``|H|^2`` and ``Y H*`` in the
+  two-branch build. Neither build has been synthesized with this datapath.
 
 Port additions
 --------------

@@ -283,8 +283,9 @@ Review of the two-antenna diversity
 One reviewer who had no part in the plan read the requirements and the whole plan and worked cases
 through its diversity section by hand. Each finding changed the plan, and the Interface chapter's
 Two-branch build and the units' sections hold the fixes. Rows D9 and D10 were found by reasoning
-while this specification was written, and were fixed in it. The two-branch build is not built, so
-every test in the last column is still to be written and none has run.
+while this specification was written, and were fixed in it. Rows D11 and D12 come from a later
+reading of the whole two-branch specification, worked by hand. The two-branch build is not built,
+so every test in the last column is still to be written and none has run.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +374,8 @@ every test in the last column is still to be written and none has run.
        the same ``tready`` pattern truncations and the drain time-out fell on other beats than in
        the one-branch build.
      - minor
-     - The combiner, and fine timing's weighting, have the same depth in both builds.
+     - The combiner, and fine timing's weighting, have the same depth in both builds (no stage
+       added in either, rows D11 and D12).
      - Both builds beat for beat and clock for clock with one branch enabled, under backpressure
        that truncates and a sleep whose drain times out.
    * - D9
@@ -397,3 +399,30 @@ every test in the last column is still to be written and none has run.
        one, and the others have weight zero.
      - The cold start of D9: every output symbol within the MER bound of the model, the first
        ones from branch 0 alone.
+   * - D11
+     - The fix of D8 gave both builds two weight stages after the equalizer's products. In the
+       one-branch build the latency from ``ce_eq_valid`` to ``m_axis_tvalid`` is then 20 clocks
+       against the 18 of the release Latencies table, and under one stimulus and ``tready``
+       pattern every beat leaves two clocks later than in release 1.0, so the default build
+       no longer keeps the release figures.
+     - serious
+     - The weight is applied in the estimator's estimate turn, which gives ``G_a = w_a H_a`` beside
+       ``H_a``, and the equalizer's existing stages form ``Y_a G_a*`` and ``G_a H_a*`` and add
+       both branches. No stage is added in either build, and the one-branch build is the release
+       datapath.
+     - ``tb_equalizer`` latency of 18 clocks in both builds. The one-branch build's top-level
+       stream clock for clock against the release 1.0 figures, and both builds against each other
+       with one branch enabled under backpressure. Unit test of ``G_a`` against ``H_a`` at weights
+       of one, 0.5 and 1/32,768, ``D`` never negative.
+   * - D12
+     - Fine timing's two weighting stages put the request at ``N + 33`` clocks after
+       ``fft_ft_ready`` in both builds, against ``N + 31`` in the release Latency table. The
+       section also put ``ft_fft_done`` at ``N + 7``, but the scan takes ``ft_fft_done`` from the
+       last read as it arrives, so stages behind the squarers leave it at ``N + 5`` and a test of
+       the stated figure fails.
+     - minor
+     - Each lane's IFFT-load words are scaled by the root of its weight at the FFT's load port, so
+       the CIR carries the weight and the scan adds the aligned squares in its existing adder
+       stage. Both builds keep ``N + 5`` and ``N + 31``.
+     - ``latency:`` lines of ``make test-fine-timing`` in both builds. Weighted-profile unit test
+       with roots of one, 0.5 and 0.1 against the model's integer rule.

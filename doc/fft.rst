@@ -308,5 +308,14 @@ the strobes of any instance that runs. A lane whose branch is off keeps its role
 but its datapath and banks are gated with its branch's FFT-lane group and its results are not
 used.
 
+The IFFT-load port scales each lane's word by the root ``s_a`` of its branch's weight in the
+load's tag (Interface chapter, Two-branch build), both parts rounded half up as
+``floor((s_a x + 2^14) / 2^15)``, between the port and its input register. The write still lands
+in its bank at the end of the clock after the port, and ``ce_fft_we`` keeps its 17 clocks, so
+the load and the inverse transform keep their timing. A root of one passes the word unchanged.
+This is how fine timing's profile is weighted (Fine timing chapter, Two-branch build). The
+path from the estimator's load register through the multiply to the port's input register has
+not been synthesized.
+
 In the 8K build the lanes hold six banks of 8,192 x 32 bits. The bank-exclusivity proof covers the
 one role table and the sub-bank check each lane's addresses, which are the same addresses.

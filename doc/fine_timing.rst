@@ -386,25 +386,30 @@ fine timing stays one unit with one decision and one move. It scans both lanes' 
 looks at their weighted sum, the profile ``sum_a w_a |h_a(n)|^2``, so a weak branch counts for as
 little in the timing as it does in the equalizer.
 
+The weights reach the profile through the load. Each lane's IFFT-load words are scaled by the
+root ``s_a`` of its branch's weight (FFT chapter, Two-branch build), so lane ``a``'s CIR is
+``s_a h_a`` and its magnitude is ``s_a^2 |h_a|^2``, and the scan needs no multiply of its own.
 Both lanes are read at the same address in the same clock. For lane ``a`` with CIR exponent
 ``E_a``, its magnitude ``m_a = |re|^2 + |im|^2`` is formed as in The scan, and the profile bin is
 
-``m = sum_a floor((w_a floor(m_a / 2^(2 (E_max - E_a))) + 2^14) / 2^15)``
+``m = sum_a floor(m_a / 2^(2 (E_max - E_a)))``
 
 over the contributing lanes, with ``E_max`` the largest exponent among them, kept in 33 bits.
-A lane contributes when its branch's weight is above zero in the tag of the symbol whose grid was
-loaded, and the weights travel with the load as ``ce_fft_win_pos`` does. Peak, total and window
-energy, threshold, first and last path, energy fraction, decisions, moves, the channel profile and
-the target window then follow this chapter unchanged on ``m``. A CIR with no contributing lane is
-scanned as an all-zero CIR and makes no decision.
+The register after the squarers takes this sum in place of the release adder, four squares with
+two of them shifted, so the scan keeps its depth. A lane contributes when its branch's weight is
+above zero in the tag of the symbol whose grid was loaded, and the weights travel with the load
+as ``ce_fft_win_pos`` does. Peak, total and window energy, threshold, first and last path, energy
+fraction, decisions, moves, the channel profile and the target window then follow this chapter
+unchanged on ``m``. A CIR with no contributing lane is scanned as an all-zero CIR and makes no
+decision.
 
 A branch's own estimator restarts when the branch is enabled or leaves, but fine timing's count
 of the grid's pilot classes follows only the shared restarts of release 1.0 (reset and
 ``ce_invalidate``). A joining branch needs no count of its own, because its weight stays zero until
 its estimate is two-sided, and by then its grid is complete.
 
-With one contributing lane of weight one the shift is zero, the product is exact and ``m`` is the
-release 1.0 magnitude. The alignment and the weighting take two more registered stages, which the
-one-branch build carries too, so that both builds decide in the same clock. ``ft_fft_done``
-then comes at ``N + 7`` and the request at ``N + 33`` clocks after ``fft_ft_ready`` in both builds,
-two clocks later than in the Latency table.
+With one contributing lane of weight one the load is not scaled, the shift is zero and ``m`` is
+the release 1.0 magnitude. ``ft_fft_done`` stays at ``N + 5`` and the request at ``N + 31``
+clocks after ``fft_ft_ready`` in both builds, as in the Latency table. Note that ``ft_fft_done``
+is taken from the last read of the second pass as it arrives, so no stage behind the squarers
+could move it.

@@ -446,14 +446,13 @@ follows them.
 One-branch build
 ~~~~~~~~~~~~~~~~
 
-The one-branch build keeps every port, register, event, output value and target of release 1.0,
-and its clock gate groups are the release 1.0 set. Three things change. ``BRANCH_ENABLE`` is
-mapped and reads 1 (Registers chapter, Branch registers). The equalizer carries the combiner's two
-weight stages with its one weight fixed at one (Carrier path chapter, Two-branch build), so every
-beat leaves two clocks later than in release 1.0 and is otherwise the same. Fine timing carries
-its two weighting stages likewise (Fine timing chapter, Two-branch build), so each decision comes
-two clocks later, still thousands of clocks before the boundary that takes its move. The stages
-are there so that the two builds keep the same depth.
+The one-branch build keeps every port, register, event, output value, latency and target of
+release 1.0, and its clock gate groups are the release 1.0 set. One thing changes.
+``BRANCH_ENABLE`` is mapped and reads 1 (Registers chapter, Branch registers). The weights are
+applied inside stages that both builds have anyway, in the channel estimator's estimate turn
+(Carrier path chapter, Two-branch build) and on the IFFT-load words (FFT chapter, Two-branch
+build), so neither the equalizer nor fine timing's scan gains a stage. Every beat leaves in the
+clock it leaves in release 1.0, and the two builds have the same depth.
 
 Ports
 ~~~~~
@@ -532,7 +531,10 @@ Noise average and weights
   ``w_a = sigma2_min / sigma2_a`` for every qualified branch in service, with ``sigma2_min`` the
   least noise of those branches, so that branch's weight is exactly one, and 0 for every other
   branch. The format is u1.15 (one is 32,768), rounded half up. A branch whose noise equals
-  ``sigma2_min`` gets exactly one, also when it is zero. When no branch in service is qualified,
+  ``sigma2_min`` gets exactly one, also when it is zero. Beside each weight the tag carries its
+  root ``s_a = floor(sqrt(32,768 w_a) + 1/2)``, also u1.15, so a weight of one has a root of
+  one. A 16-step shift-and-subtract root forms it in the clocks after the boundary, three symbols
+  before the load that uses it (FFT chapter, Two-branch build). When no branch in service is qualified,
   the weights of the previous symbol are kept. A symbol's weights travel with its tag through the
   data delay, so it is combined with the weights of its own drain.
 
@@ -685,7 +687,8 @@ The receiver follows the rules of this section and of the units' sections, symbo
 * The branch states, the settle time, the joins, the leaves and the pending disables follow the
   rules above exactly, from the boundaries at which the harness applied ``BRANCH_ENABLE``, so the
   set of branches combined in each symbol is the design's, bit for bit.
-* Fine timing's profile is ``sum w_a |h_a(n)|^2`` with the weights of the loaded symbol's tag.
+* Fine timing's profile is ``sum s_a^2 |h_a(n)|^2`` with the root weights of the loaded symbol's
+  tag.
 * The combiner is ``Z = sum w_a H_a* Y_a / sum w_a |H_a|^2`` over the branches whose term is
   valid, and the CSI is ``sum w_a |H_a|^2`` with the release scale.
 

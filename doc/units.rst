@@ -409,6 +409,7 @@ pwr_branch_fft_enable            out  [A]                          branch FFT-la
 pwr_branch_ce_enable             out  [A]                          branch estimator group
 ===============================  ===  ===========================  ================================================
 
-``A`` is ``ANTENNAS``. The weights ride in ``msh_sym_tag_t`` from the sequencer on, so the
-estimator's ring slots, ``ce_eq_tag`` and the IFFT load carry them. The tracking unit drives the
+``A`` is ``ANTENNAS``. The weights and their roots ride in ``msh_sym_tag_t`` from the sequencer
+on, so the estimator's ring slots, ``ce_eq_tag`` and the IFFT load carry them. ``ce_eq_data``
+carries each branch's weighted estimate ``G_a`` beside ``H_a``. The tracking unit drives the
 branch status fields of ``msh_status_t`` and the input conditioning the gain and level fields.
