@@ -342,7 +342,9 @@ module msh_carrier_seq
           win_pos: fft_seq_tag.win_pos,
           frame_known: tps_seq_frame_valid,
           sym_in_frame: tps_seq_frame_valid ? SYM_IN_FRAME_W'(position - frame_start) : '0,
-          frame: tps_seq_frame_valid ? frame_number : '0
+          frame: tps_seq_frame_valid ? frame_number : '0,
+          weight: fft_seq_tag.weight,
+          root: fft_seq_tag.root
       };
     end
   end

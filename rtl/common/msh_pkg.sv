@@ -9,6 +9,9 @@
 `ifndef MSH_CE_W
 `define MSH_CE_W 12
 `endif
+`ifndef MSH_ANTENNAS
+`define MSH_ANTENNAS 1
+`endif
 
 package msh_pkg;
 
@@ -16,6 +19,7 @@ package msh_pkg;
   localparam int MAX_FFT_LOG2 = `MSH_MAX_FFT_LOG2;
   localparam int ADC_W = `MSH_ADC_W;
   localparam int CE_W = `MSH_CE_W;
+  localparam int ANTENNAS = `MSH_ANTENNAS;
 
   localparam int MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam int K_CAP = (MAX_FFT * 27) / 32;
@@ -46,6 +50,16 @@ package msh_pkg;
   localparam int COND_IQ_W = 19;
   localparam int CSI_W = 8;
   localparam int COEF_W = 16;
+
+  // Diversity: branch weights and their roots are u1.15, so one is 2^15
+  localparam int BRANCH_WEIGHT_W = 16;
+  localparam int BRANCH_WEIGHT_FRAC_W = 15;
+  localparam logic [BRANCH_WEIGHT_W-1:0] BRANCH_WEIGHT_ONE = 16'h8000;
+  localparam int BRANCH_SETTLE_W = 8;
+  localparam int BRANCH_NOISE_AVG_W = 3;
+  localparam int BRANCH_SNR_FLOOR_W = 16;
+  localparam int BRANCH_LEVEL_W = 16;
+  localparam int BRANCH_POWER_W = 32;
 
   // Fixed read latencies of the FFT's result and CIR ports, in clocks from request to data
   localparam int FFT_RESULT_LATENCY = 3;
@@ -137,14 +151,32 @@ package msh_pkg;
     logic signed [CE_W-1:0] im;
   } msh_carrier_iq_t;
 
+  // Diversity branches
+  typedef logic [ANTENNAS-1:0] msh_branch_mask_t;
+  typedef logic [BRANCH_WEIGHT_W-1:0] msh_weight_t;
+
+  typedef enum logic [1:0] {
+    BRANCH_OFF        = 2'd0,
+    BRANCH_SETTLING   = 2'd1,
+    BRANCH_CAPTURING  = 2'd2,
+    BRANCH_IN_SERVICE = 2'd3
+  } msh_branch_e;
+
+  typedef struct packed {
+    msh_branch_e state;
+    logic        disable_pending;
+  } msh_branch_state_t;
+
   // Per-symbol tag. The symbol count runs modulo SYM_MOD and is never relabelled, so it stays
   // continuous modulo 8 across its wrap and across sleep.
   typedef struct packed {
-    logic [SYM_CNT_W-1:0]      count;
-    logic [WIN_POS_W-1:0]      win_pos;
-    logic                      frame_known;
-    logic [SYM_IN_FRAME_W-1:0] sym_in_frame;
-    logic [FRAME_W-1:0]        frame;
+    logic [SYM_CNT_W-1:0]       count;
+    logic [WIN_POS_W-1:0]       win_pos;
+    logic                       frame_known;
+    logic [SYM_IN_FRAME_W-1:0]  sym_in_frame;
+    logic [FRAME_W-1:0]         frame;
+    msh_weight_t [ANTENNAS-1:0] weight;
+    msh_weight_t [ANTENNAS-1:0] root;
   } msh_sym_tag_t;
 
   typedef struct packed {
@@ -180,6 +212,7 @@ package msh_pkg;
     logic [SAMPLE_CNT_W-1:0]   symbol_start;
     logic signed [PHASE_W-1:0] frac_cfo;
     logic [15:0]               quality;
+    msh_branch_mask_t          branches;
   } msh_acq_result_t;
 
   // Window move request, in samples; positive moves the window later
@@ -223,22 +256,31 @@ package msh_pkg;
     logic signed [COND_IQ_W-1:0] iq_phase;
   } msh_cond_retain_t;
 
+  // Branch state kept through sleep
+  typedef struct packed {
+    msh_branch_mask_t                 enable;
+    msh_branch_state_t [ANTENNAS-1:0] state;
+    msh_weight_t [ANTENNAS-1:0]       weight;
+    msh_weight_t [ANTENNAS-1:0]       root;
+  } msh_branch_retain_t;
+
   // State kept by the power controller through sleep
   typedef struct packed {
-    logic                           valid;
-    logic signed [NCO_FREQ_W-1:0]   nco_freq;
-    logic signed [RATE_W-1:0]       rate_corr;
-    logic [GAIN_W-1:0]              tuner_gain;
-    msh_mode_e                      mode;
-    msh_guard_e                     guard;
-    logic signed [INT_OFFSET_W-1:0] int_offset;
-    logic [1:0]                     pilot_phase;
-    logic [WIN_POS_W-1:0]           win_pos;
-    logic [TPS_BITS-1:0]            tps_word;
-    logic                           tps_lock;
-    logic [SYM_CNT_W-1:0]           frame_offset;
-    msh_ft_profile_t                ft_profile;
-    msh_cond_retain_t               cond;
+    logic                            valid;
+    logic signed [NCO_FREQ_W-1:0]    nco_freq;
+    logic signed [RATE_W-1:0]        rate_corr;
+    logic [ANTENNAS-1:0][GAIN_W-1:0] tuner_gain;
+    msh_mode_e                       mode;
+    msh_guard_e                      guard;
+    logic signed [INT_OFFSET_W-1:0]  int_offset;
+    logic [1:0]                      pilot_phase;
+    logic [WIN_POS_W-1:0]            win_pos;
+    logic [TPS_BITS-1:0]             tps_word;
+    logic                            tps_lock;
+    logic [SYM_CNT_W-1:0]            frame_offset;
+    msh_ft_profile_t                 ft_profile;
+    msh_cond_retain_t [ANTENNAS-1:0] cond;
+    msh_branch_retain_t              branch;
   } msh_retain_t;
 
   // Symbol timing kept through sleep, handed to the tracking unit at wake
@@ -250,95 +292,113 @@ package msh_pkg;
   // Configuration, as applied at a symbol boundary or at once while stopped
   typedef struct packed {
     // control
-    logic                         run;
-    logic                         warm_start;
-    msh_bandwidth_e               bandwidth;
-    logic                         mode_auto;
-    msh_mode_e                    mode;
-    logic                         guard_auto;
-    msh_guard_e                   guard;
+    logic                          run;
+    logic                          warm_start;
+    msh_bandwidth_e                bandwidth;
+    logic                          mode_auto;
+    msh_mode_e                     mode;
+    logic                          guard_auto;
+    msh_guard_e                    guard;
     // carrier layout
-    logic [CAR_IDX_W-1:0]         carriers_2k;
-    logic [CAR_IDX_W-1:0]         carriers_4k;
-    logic [CAR_IDX_W-1:0]         carriers_8k;
-    logic [CP_MAP_ADDR_W-1:0]     cp_base_2k;
-    logic [CP_MAP_ADDR_W:0]       cp_len_2k;
-    logic [CP_MAP_ADDR_W-1:0]     cp_base_4k;
-    logic [CP_MAP_ADDR_W:0]       cp_len_4k;
-    logic [CP_MAP_ADDR_W-1:0]     cp_base_8k;
-    logic [CP_MAP_ADDR_W:0]       cp_len_8k;
-    logic [TPS_MAP_ADDR_W-1:0]    tps_base_2k;
-    logic [TPS_MAP_ADDR_W:0]      tps_len_2k;
-    logic [TPS_MAP_ADDR_W-1:0]    tps_base_4k;
-    logic [TPS_MAP_ADDR_W:0]      tps_len_4k;
-    logic [TPS_MAP_ADDR_W-1:0]    tps_base_8k;
-    logic [TPS_MAP_ADDR_W:0]      tps_len_8k;
-    logic [15:0]                  prbs_poly;
-    logic [15:0]                  prbs_seed;
-    logic [15:0]                  pilot_boost;
+    logic [CAR_IDX_W-1:0]          carriers_2k;
+    logic [CAR_IDX_W-1:0]          carriers_4k;
+    logic [CAR_IDX_W-1:0]          carriers_8k;
+    logic [CP_MAP_ADDR_W-1:0]      cp_base_2k;
+    logic [CP_MAP_ADDR_W:0]        cp_len_2k;
+    logic [CP_MAP_ADDR_W-1:0]      cp_base_4k;
+    logic [CP_MAP_ADDR_W:0]        cp_len_4k;
+    logic [CP_MAP_ADDR_W-1:0]      cp_base_8k;
+    logic [CP_MAP_ADDR_W:0]        cp_len_8k;
+    logic [TPS_MAP_ADDR_W-1:0]     tps_base_2k;
+    logic [TPS_MAP_ADDR_W:0]       tps_len_2k;
+    logic [TPS_MAP_ADDR_W-1:0]     tps_base_4k;
+    logic [TPS_MAP_ADDR_W:0]       tps_len_4k;
+    logic [TPS_MAP_ADDR_W-1:0]     tps_base_8k;
+    logic [TPS_MAP_ADDR_W:0]       tps_len_8k;
+    logic [15:0]                   prbs_poly;
+    logic [15:0]                   prbs_seed;
+    logic [15:0]                   pilot_boost;
     // input conditioning and AGC
-    logic                         dc_enable;
-    logic                         iq_enable;
-    logic                         agc_enable;
-    logic [GAIN_W-1:0]            agc_manual_gain;
-    logic [15:0]                  agc_target;
-    logic [3:0]                   agc_shift;
-    logic signed [NCO_FREQ_W-1:0] nco_offset;
+    logic                          dc_enable;
+    logic                          iq_enable;
+    logic                          agc_enable;
+    logic [GAIN_W-1:0]             agc_manual_gain;
+    logic [15:0]                   agc_target;
+    logic [3:0]                    agc_shift;
+    logic signed [NCO_FREQ_W-1:0]  nco_offset;
     // resampler
-    logic [RATE_W-1:0]            rate_nominal;
+    logic [RATE_W-1:0]             rate_nominal;
     // acquisition
-    logic [15:0]                  acq_mode_threshold;
-    logic [15:0]                  acq_guard_threshold;
-    logic [7:0]                   acq_timeout;
+    logic [15:0]                   acq_mode_threshold;
+    logic [15:0]                   acq_guard_threshold;
+    logic [7:0]                    acq_timeout;
     // integer search
-    logic [6:0]                   search_span;
-    logic [7:0]                   search_ratio;
-    logic [3:0]                   search_retries;
+    logic [6:0]                    search_span;
+    logic [7:0]                    search_ratio;
+    logic [3:0]                    search_retries;
     // loops
-    logic [3:0]                   carrier_kp_shift;
-    logic [3:0]                   carrier_ki_shift;
-    logic [3:0]                   sampling_kp_shift;
-    logic [3:0]                   sampling_ki_shift;
-    logic [7:0]                   lock_loss_count;
+    logic [3:0]                    carrier_kp_shift;
+    logic [3:0]                    carrier_ki_shift;
+    logic [3:0]                    sampling_kp_shift;
+    logic [3:0]                    sampling_ki_shift;
+    logic [7:0]                    lock_loss_count;
     // fine timing
-    logic [MOVE_W-2:0]            move_bound;
-    logic [15:0]                  ft_threshold;
-    logic [SAMPLE_CNT_W-1:0]      ft_margin;
+    logic [MOVE_W-2:0]             move_bound;
+    logic [15:0]                   ft_threshold;
+    logic [SAMPLE_CNT_W-1:0]       ft_margin;
     // channel estimator and equalizer
-    msh_freq_interp_e             freq_interp;
-    logic [15:0]                  csi_scale;
+    msh_freq_interp_e              freq_interp;
+    logic [15:0]                   csi_scale;
     // TPS
-    logic [14:0]                  tps_parity_poly;
-    logic [7:0]                   tps_loss_count;
+    logic [14:0]                   tps_parity_poly;
+    logic [7:0]                    tps_loss_count;
     // power
-    logic [31:0]                  wake_time;
-    logic [23:0]                  tuner_lead;
-    logic [23:0]                  drain_timeout;
+    logic [31:0]                   wake_time;
+    logic [23:0]                   tuner_lead;
+    logic [23:0]                   drain_timeout;
+    // diversity
+    msh_branch_mask_t              branch_enable;
+    logic [BRANCH_SETTLE_W-1:0]    settle;
+    logic [BRANCH_NOISE_AVG_W-1:0] noise_avg;
+    logic [BRANCH_SNR_FLOOR_W-1:0] snr_floor;
   } msh_cfg_t;
+
+  // Status of one diversity branch
+  typedef struct packed {
+    logic [GAIN_W-1:0]                gain;
+    msh_branch_state_t                state;
+    logic                             averaged;
+    logic                             qualified;
+    msh_weight_t                      weight;
+    logic signed [BRANCH_LEVEL_W-1:0] level;
+    logic [BRANCH_POWER_W-1:0]        noise;
+    logic [BRANCH_POWER_W-1:0]        pilot;
+  } msh_branch_status_t;
 
   // Status reported to the register file
   typedef struct packed {
-    msh_rx_state_e                  rx_state;
-    logic                           acq_done;
-    logic                           search_done;
-    logic                           track_lock;
-    logic                           tps_lock;
-    logic                           asleep;
-    msh_acq_result_t                acq;
-    logic signed [INT_OFFSET_W-1:0] int_offset;
-    logic [1:0]                     pilot_phase;
-    logic signed [NCO_FREQ_W-1:0]   nco_freq;
-    logic signed [RATE_W-1:0]       rate_corr;
-    logic [GAIN_W-1:0]              tuner_gain;
-    logic [WIN_POS_W-1:0]           win_pos;
-    logic [TPS_BITS-1:0]            tps_word;
-    logic [SYM_IN_FRAME_W-1:0]      sym_in_frame;
-    logic [FRAME_W-1:0]             frame;
-    logic [BFP_EXP_W-1:0]           fft_exponent;
-    logic [15:0]                    search_metric;
-    logic signed [15:0]             ft_first_path;
-    msh_move_t                      ft_last_move;
-    logic [7:0]                     ft_energy;
+    msh_rx_state_e                     rx_state;
+    logic                              acq_done;
+    logic                              search_done;
+    logic                              track_lock;
+    logic                              tps_lock;
+    logic                              asleep;
+    msh_acq_result_t                   acq;
+    logic signed [INT_OFFSET_W-1:0]    int_offset;
+    logic [1:0]                        pilot_phase;
+    logic signed [NCO_FREQ_W-1:0]      nco_freq;
+    logic signed [RATE_W-1:0]          rate_corr;
+    logic [GAIN_W-1:0]                 tuner_gain;
+    logic [WIN_POS_W-1:0]              win_pos;
+    logic [TPS_BITS-1:0]               tps_word;
+    logic [SYM_IN_FRAME_W-1:0]         sym_in_frame;
+    logic [FRAME_W-1:0]                frame;
+    logic [BFP_EXP_W-1:0]              fft_exponent;
+    logic [15:0]                       search_metric;
+    logic signed [15:0]                ft_first_path;
+    msh_move_t                         ft_last_move;
+    logic [7:0]                        ft_energy;
+    msh_branch_status_t [ANTENNAS-1:0] branch;
   } msh_status_t;
 
   // Event pulses, each one clock wide; they feed counters and interrupt status
@@ -395,6 +455,8 @@ package msh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TUNER_LEAD = 14'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_DRAIN_TIMEOUT = 14'h0088;
   localparam logic [APB_ADDR_W-1:0] REG_SLEEP = 14'h008C;
+  localparam logic [APB_ADDR_W-1:0] REG_BRANCH_ENABLE = 14'h0090;
+  localparam logic [APB_ADDR_W-1:0] REG_DIVERSITY = 14'h0094;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 14'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_RESULT = 14'h0104;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_TIMING = 14'h0108;
@@ -412,6 +474,13 @@ package msh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 14'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 14'h0144;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 14'h0180;
+  localparam logic [APB_ADDR_W-1:0] REG_BRANCH_BASE = 14'h01C0;
+  localparam int REG_BRANCH_STRIDE = 16;
+  localparam logic [APB_ADDR_W-1:0] REG_BRANCH_STATUS = 14'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_BRANCH_LEVEL = 14'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_BRANCH_NOISE = 14'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_BRANCH_PILOT = 14'h000C;
+  localparam int BUILD_TWO_BRANCH_BIT = 12;
   localparam logic [APB_ADDR_W-1:0] MAP_CP_BASE = 14'h1000;
   localparam logic [APB_ADDR_W-1:0] MAP_TPS_BASE = 14'h1800;
   localparam logic [APB_ADDR_W-1:0] MAP_PREFILTER_BASE = 14'h1C00;

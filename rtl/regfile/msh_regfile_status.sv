@@ -9,7 +9,10 @@ module msh_regfile_status
     input  logic                         apb_read_commit,
     output logic                         decode_hit,
     output logic        [APB_DATA_W-1:0] read_data,
+    // The branch fields are read in the two-branch build only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  msh_status_t                  status
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int TPS_HOLD_W = TPS_BITS - APB_DATA_W;

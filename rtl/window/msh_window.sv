@@ -259,7 +259,9 @@ module msh_window
           win_pos: win_pos_q,
           frame_known: 1'b0,
           sym_in_frame: '0,
-          frame: '0
+          frame: '0,
+          weight: '{default: BRANCH_WEIGHT_ONE},
+          root: '{default: BRANCH_WEIGHT_ONE}
       };
     end
   end
