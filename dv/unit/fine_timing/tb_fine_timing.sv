@@ -269,7 +269,9 @@ module tb_fine_timing;
         win_pos: window_pos,
         frame_known: 1'b0,
         sym_in_frame: '0,
-        frame: '0
+        frame: '0,
+        weight: '{default: BRANCH_WEIGHT_ONE},
+        root: '{default: BRANCH_WEIGHT_ONE}
     };
     if (take) window_pos = window_pos + WIN_POS_W'(taken);
     @(posedge clk);
