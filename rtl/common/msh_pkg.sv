@@ -9,8 +9,11 @@
 `ifndef MSH_CE_W
 `define MSH_CE_W 12
 `endif
-`ifndef MSH_ANTENNAS
-`define MSH_ANTENNAS 1
+// MSH_ANTENNAS is given only by the two-branch build (as 2), so the top can test it for its ports
+`ifdef MSH_ANTENNAS
+`define MSH_BRANCH_COUNT `MSH_ANTENNAS
+`else
+`define MSH_BRANCH_COUNT 1
 `endif
 
 package msh_pkg;
@@ -19,7 +22,7 @@ package msh_pkg;
   localparam int MAX_FFT_LOG2 = `MSH_MAX_FFT_LOG2;
   localparam int ADC_W = `MSH_ADC_W;
   localparam int CE_W = `MSH_CE_W;
-  localparam int ANTENNAS = `MSH_ANTENNAS;
+  localparam int ANTENNAS = `MSH_BRANCH_COUNT;
 
   localparam int MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam int K_CAP = (MAX_FFT * 27) / 32;
