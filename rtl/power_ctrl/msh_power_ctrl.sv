@@ -3,56 +3,66 @@
 // empty, invalidate the channel estimator, drain the output FIFO, and gate every group once all
 // report idle, keeping the loop and timing state. Through sleep only the wake timer and the
 // symbol keeper run; at the wake time or a wake request we restore and start the warm path.
+// In the two-branch build each branch also has its own front-end, FFT-lane and estimator groups
+// and tuner enable, on while the branch is enabled and off once a branch that left is idle.
 
 module msh_power_ctrl
   import msh_pkg::*;
   import msh_power_pkg::*;
 #(
-    parameter int TIMER_W       = 32,
-    parameter int DRAIN_W       = 24,
-    parameter int SETTLE_CLOCKS = 64
+    parameter int TIMER_W        = 32,
+    parameter int DRAIN_W        = 24,
+    parameter int SETTLE_CLOCKS  = 64,
+    parameter int RESTORE_CLOCKS = 4
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    // Only the power fields of the shared configuration are read
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Only the power fields and the branch mask of the shared configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                   cfg,
+    input  msh_cfg_t                         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       reg_pwr_sleep,
-    input  logic                       reg_pwr_wake,
-    input  logic                       win_all_boundary,
+    // The branch states are read in the two-branch build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_branch_state_t [ANTENNAS-1:0] track_all_branch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             reg_pwr_sleep,
+    input  logic                             reg_pwr_wake,
+    input  logic                             win_all_boundary,
     // Only the symbol count of the tag is kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t               win_all_tag,
+    input  msh_sym_tag_t                     win_all_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  msh_rx_state_e              track_all_state,
-    input  logic                       track_pwr_locked,
-    input  logic          [RATE_W-1:0] track_pwr_rate,
-    input  logic                       acq_pwr_busy,
-    input  logic                       fft_pwr_busy,
-    input  logic                       ce_pwr_busy,
-    input  logic                       eq_pwr_busy,
-    input  logic                       ft_pwr_busy,
-    input  msh_retain_t                all_pwr_retain,
-    output logic                       pwr_win_stop,
-    output logic                       pwr_ce_invalidate,
-    output logic                       pwr_eq_flush,
-    output msh_retain_t                pwr_all_retain,
-    output logic                       pwr_restore,
-    output msh_keeper_t                pwr_keeper,
-    output logic                       pwr_track_warm_start,
-    output logic                       pwr_track_cold_start,
-    output logic                       pwr_front_enable,
-    output logic                       pwr_acq_enable_allow,
-    output logic                       pwr_fft_enable,
-    output logic                       pwr_carrier_enable,
-    output logic                       pwr_ft_enable,
-    output logic                       pwr_core_hold,
-    output logic                       tuner_enable,
-    output logic                       pwr_reg_asleep,
-    output logic                       pwr_reg_sleep_discard,
-    output logic                       pwr_reg_drain_timeout,
-    output logic                       pwr_reg_wake
+    input  msh_rx_state_e                    track_all_state,
+    input  logic                             track_pwr_locked,
+    input  logic              [  RATE_W-1:0] track_pwr_rate,
+    input  logic                             acq_pwr_busy,
+    input  logic                             fft_pwr_busy,
+    input  msh_branch_mask_t                 ce_pwr_busy,
+    input  logic                             eq_pwr_busy,
+    input  logic                             ft_pwr_busy,
+    input  msh_retain_t                      all_pwr_retain,
+    output logic                             pwr_win_stop,
+    output logic                             pwr_ce_invalidate,
+    output logic                             pwr_eq_flush,
+    output msh_retain_t                      pwr_all_retain,
+    output logic                             pwr_restore,
+    output msh_keeper_t                      pwr_keeper,
+    output logic                             pwr_track_warm_start,
+    output logic                             pwr_track_cold_start,
+    output logic                             pwr_front_enable,
+    output logic                             pwr_acq_enable_allow,
+    output logic                             pwr_fft_enable,
+    output logic                             pwr_carrier_enable,
+    output logic                             pwr_ft_enable,
+    output msh_branch_mask_t                 pwr_branch_front_enable,
+    output msh_branch_mask_t                 pwr_branch_fft_enable,
+    output msh_branch_mask_t                 pwr_branch_ce_enable,
+    output logic                             pwr_core_hold,
+    output msh_branch_mask_t                 tuner_enable,
+    output logic                             pwr_reg_asleep,
+    output logic                             pwr_reg_sleep_discard,
+    output logic                             pwr_reg_drain_timeout,
+    output logic                             pwr_reg_wake
 );
 
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
@@ -136,7 +146,8 @@ module msh_power_ctrl
   assign cancel = may_cancel && (wake_due || wake_request);
   assign wake_now = (state_q == PWR_ASLEEP) && (wake_pending_q || wake_due || wake_request);
 
-  assign all_idle = !acq_pwr_busy && !fft_pwr_busy && !ce_pwr_busy && !eq_pwr_busy && !ft_pwr_busy;
+  assign all_idle = !acq_pwr_busy && !fft_pwr_busy && !(|ce_pwr_busy) && !eq_pwr_busy &&
+      !ft_pwr_busy;
   // The gate also waits for the last discard event, because the event flop holds while asleep
   assign gate_now = (state_q == PWR_IDLE_WAIT) && all_idle && (discard_left_q == '0);
   assign retain_valid = all_pwr_retain.valid && track_pwr_locked && keeper_valid_q;
@@ -405,6 +416,32 @@ module msh_power_ctrl
       .keeper_position(keeper_position)
   );
 
+  // Branch groups and tuner enables
+  if (ANTENNAS == 1) begin : g_one_branch
+    assign pwr_branch_front_enable = groups_on_q;
+    assign pwr_branch_fft_enable = groups_on_q;
+    assign pwr_branch_ce_enable = groups_on_q;
+    assign tuner_enable = tuner_q;
+  end else begin : g_branches
+    msh_power_branches #(
+        .RESTORE_CLOCKS(RESTORE_CLOCKS)
+    ) u_branches (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .branch_enable          (cfg.branch_enable),
+        .track_all_branch       (track_all_branch),
+        .ce_pwr_busy            (ce_pwr_busy),
+        .sequencer_enable       (sequencer_enable),
+        .wake_now               (wake_now),
+        .groups_on              (groups_on_q),
+        .tuner_on               (tuner_q),
+        .pwr_branch_front_enable(pwr_branch_front_enable),
+        .pwr_branch_fft_enable  (pwr_branch_fft_enable),
+        .pwr_branch_ce_enable   (pwr_branch_ce_enable),
+        .tuner_enable           (tuner_enable)
+    );
+  end
+
   // Outputs
   assign pwr_win_stop = win_stop_q;
   assign pwr_ce_invalidate = invalidate_q;
@@ -419,7 +456,6 @@ module msh_power_ctrl
   assign pwr_fft_enable = groups_on_q;
   assign pwr_carrier_enable = groups_on_q;
   assign pwr_ft_enable = groups_on_q;
-  assign tuner_enable = tuner_q;
   assign pwr_core_hold = core_hold_q;
   assign pwr_reg_asleep = (state_q == PWR_ASLEEP);
   assign pwr_reg_sleep_discard = discard_event_q;

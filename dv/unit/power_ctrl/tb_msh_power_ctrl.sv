@@ -10,82 +10,91 @@ module tb_msh_power_ctrl;
   localparam int RING_SYMBOLS = 3;
   localparam int ONE_Q30 = 1 << RATE_FRAC_W;
 
-  logic                       clk = 1'b0;
-  logic                       rst_n = 1'b0;
-  msh_cfg_t                   cfg;
-  logic                       reg_pwr_sleep = 1'b0;
-  logic                       reg_pwr_wake = 1'b0;
-  logic                       win_all_boundary;
-  msh_sym_tag_t               win_all_tag;
-  msh_rx_state_e              track_all_state;
-  logic                       track_pwr_locked;
-  logic          [RATE_W-1:0] track_pwr_rate;
-  logic                       acq_pwr_busy;
-  logic                       fft_pwr_busy;
-  logic                       ce_pwr_busy;
-  logic                       eq_pwr_busy;
-  logic                       ft_pwr_busy;
-  msh_retain_t                all_pwr_retain;
-  logic                       pwr_win_stop;
-  logic                       pwr_ce_invalidate;
-  logic                       pwr_eq_flush;
-  msh_retain_t                pwr_all_retain;
-  logic                       pwr_restore;
-  msh_keeper_t                pwr_keeper;
-  logic                       pwr_track_warm_start;
-  logic                       pwr_track_cold_start;
-  logic                       pwr_front_enable;
-  logic                       pwr_acq_enable_allow;
-  logic                       pwr_fft_enable;
-  logic                       pwr_carrier_enable;
-  logic                       pwr_ft_enable;
-  logic                       pwr_core_hold;
-  logic                       tuner_enable;
-  logic                       pwr_reg_asleep;
-  logic                       pwr_reg_sleep_discard;
-  logic                       pwr_reg_drain_timeout;
-  logic                       pwr_reg_wake;
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b0;
+  msh_cfg_t                         cfg;
+  logic                             reg_pwr_sleep = 1'b0;
+  logic                             reg_pwr_wake = 1'b0;
+  logic                             win_all_boundary;
+  msh_sym_tag_t                     win_all_tag;
+  msh_rx_state_e                    track_all_state;
+  logic                             track_pwr_locked;
+  logic              [  RATE_W-1:0] track_pwr_rate;
+  logic                             acq_pwr_busy;
+  logic                             fft_pwr_busy;
+  msh_branch_mask_t                 ce_pwr_busy;
+  msh_branch_state_t [ANTENNAS-1:0] track_all_branch;
+  msh_branch_mask_t                 pwr_branch_front_enable;
+  msh_branch_mask_t                 pwr_branch_fft_enable;
+  msh_branch_mask_t                 pwr_branch_ce_enable;
+  msh_branch_mask_t                 tuner_enables;
+  logic                             eq_pwr_busy;
+  logic                             ft_pwr_busy;
+  msh_retain_t                      all_pwr_retain;
+  logic                             pwr_win_stop;
+  logic                             pwr_ce_invalidate;
+  logic                             pwr_eq_flush;
+  msh_retain_t                      pwr_all_retain;
+  logic                             pwr_restore;
+  msh_keeper_t                      pwr_keeper;
+  logic                             pwr_track_warm_start;
+  logic                             pwr_track_cold_start;
+  logic                             pwr_front_enable;
+  logic                             pwr_acq_enable_allow;
+  logic                             pwr_fft_enable;
+  logic                             pwr_carrier_enable;
+  logic                             pwr_ft_enable;
+  logic                             pwr_core_hold;
+  logic                             tuner_enable;
+  logic                             pwr_reg_asleep;
+  logic                             pwr_reg_sleep_discard;
+  logic                             pwr_reg_drain_timeout;
+  logic                             pwr_reg_wake;
 
   always #5 clk = ~clk;
 
   msh_power_ctrl #(
       .SETTLE_CLOCKS(SETTLE_CLOCKS)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cfg                  (cfg),
-      .reg_pwr_sleep        (reg_pwr_sleep),
-      .reg_pwr_wake         (reg_pwr_wake),
-      .win_all_boundary     (win_all_boundary),
-      .win_all_tag          (win_all_tag),
-      .track_all_state      (track_all_state),
-      .track_pwr_locked     (track_pwr_locked),
-      .track_pwr_rate       (track_pwr_rate),
-      .acq_pwr_busy         (acq_pwr_busy),
-      .fft_pwr_busy         (fft_pwr_busy),
-      .ce_pwr_busy          (ce_pwr_busy),
-      .eq_pwr_busy          (eq_pwr_busy),
-      .ft_pwr_busy          (ft_pwr_busy),
-      .all_pwr_retain       (all_pwr_retain),
-      .pwr_win_stop         (pwr_win_stop),
-      .pwr_ce_invalidate    (pwr_ce_invalidate),
-      .pwr_eq_flush         (pwr_eq_flush),
-      .pwr_all_retain       (pwr_all_retain),
-      .pwr_restore          (pwr_restore),
-      .pwr_keeper           (pwr_keeper),
-      .pwr_track_warm_start (pwr_track_warm_start),
-      .pwr_track_cold_start (pwr_track_cold_start),
-      .pwr_front_enable     (pwr_front_enable),
-      .pwr_acq_enable_allow (pwr_acq_enable_allow),
-      .pwr_fft_enable       (pwr_fft_enable),
-      .pwr_carrier_enable   (pwr_carrier_enable),
-      .pwr_ft_enable        (pwr_ft_enable),
-      .pwr_core_hold        (pwr_core_hold),
-      .tuner_enable         (tuner_enable),
-      .pwr_reg_asleep       (pwr_reg_asleep),
-      .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
-      .pwr_reg_drain_timeout(pwr_reg_drain_timeout),
-      .pwr_reg_wake         (pwr_reg_wake)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .reg_pwr_sleep          (reg_pwr_sleep),
+      .reg_pwr_wake           (reg_pwr_wake),
+      .win_all_boundary       (win_all_boundary),
+      .win_all_tag            (win_all_tag),
+      .track_all_state        (track_all_state),
+      .track_all_branch       (track_all_branch),
+      .track_pwr_locked       (track_pwr_locked),
+      .track_pwr_rate         (track_pwr_rate),
+      .acq_pwr_busy           (acq_pwr_busy),
+      .fft_pwr_busy           (fft_pwr_busy),
+      .ce_pwr_busy            (ce_pwr_busy),
+      .eq_pwr_busy            (eq_pwr_busy),
+      .ft_pwr_busy            (ft_pwr_busy),
+      .all_pwr_retain         (all_pwr_retain),
+      .pwr_win_stop           (pwr_win_stop),
+      .pwr_ce_invalidate      (pwr_ce_invalidate),
+      .pwr_eq_flush           (pwr_eq_flush),
+      .pwr_all_retain         (pwr_all_retain),
+      .pwr_restore            (pwr_restore),
+      .pwr_keeper             (pwr_keeper),
+      .pwr_track_warm_start   (pwr_track_warm_start),
+      .pwr_track_cold_start   (pwr_track_cold_start),
+      .pwr_front_enable       (pwr_front_enable),
+      .pwr_acq_enable_allow   (pwr_acq_enable_allow),
+      .pwr_fft_enable         (pwr_fft_enable),
+      .pwr_carrier_enable     (pwr_carrier_enable),
+      .pwr_ft_enable          (pwr_ft_enable),
+      .pwr_branch_front_enable(pwr_branch_front_enable),
+      .pwr_branch_fft_enable  (pwr_branch_fft_enable),
+      .pwr_branch_ce_enable   (pwr_branch_ce_enable),
+      .pwr_core_hold          (pwr_core_hold),
+      .tuner_enable           (tuner_enables),
+      .pwr_reg_asleep         (pwr_reg_asleep),
+      .pwr_reg_sleep_discard  (pwr_reg_sleep_discard),
+      .pwr_reg_drain_timeout  (pwr_reg_drain_timeout),
+      .pwr_reg_wake           (pwr_reg_wake)
   );
 
   // Checks
@@ -142,21 +151,37 @@ module tb_msh_power_ctrl;
     bit truncated;
   } beat_t;
 
-  int    ring                    [$];
-  beat_t fifo                    [$];
-  beat_t sink                    [$];
-  int    ring_at_invalidate = -1;
+  int                               ring                    [$];
+  beat_t                            fifo                    [$];
+  beat_t                            sink                    [$];
+  int                               ring_at_invalidate = -1;
 
   // Acquisition attempts
-  int    acq_left = 0;
-  int    acq_gap = 0;
+  int                               acq_left = 0;
+  int                               acq_gap = 0;
 
-  bit    ready_now;
+  bit                               ready_now;
+
+  // Branches: the tracking unit's states, which read off while the model core is in reset
+  // (from the gate to R+3, the core's first clock loading the retained states)
+  msh_branch_state_t [ANTENNAS-1:0] branch_states;
+  msh_branch_mask_t                 branch_busy = '0;
+  int                               ring_branch = 0;
+  logic              [         2:0] hold_delay = '0;
+  logic                             core_reset_model;
+
+  always @(posedge clk) hold_delay <= {hold_delay[1:0], pwr_core_hold};
+  assign core_reset_model = pwr_core_hold || (hold_delay != '0);
+  assign track_all_branch = core_reset_model ? '0 : branch_states;
 
   assign track_all_state = env_locked ? RX_TRACK : (env_window ? RX_SEARCH : RX_ACQUIRE);
   assign track_pwr_locked = env_locked;
   assign fft_pwr_busy = (fft_left != 0);
-  assign ce_pwr_busy = (ring.size() != 0) || (lag_left != 0);
+  // The ring's busy flag is that of one branch's estimator (ring_branch), and branch_busy adds
+  // a branch's drain after it left
+  assign ce_pwr_busy = branch_busy |
+      (ANTENNAS'((ring.size() != 0) || (lag_left != 0)) << ring_branch);
+  assign tuner_enable = tuner_enables[0];
   assign eq_pwr_busy = (fifo.size() != 0);
   assign ft_pwr_busy = (ft_left != 0);
   assign acq_pwr_busy = (acq_left != 0);
@@ -509,7 +534,15 @@ module tb_msh_power_ctrl;
     value.valid = 1'b1;
     value.nco_freq = NCO_FREQ_W'($urandom);
     value.rate_corr = RATE_W'($urandom);
-    value.tuner_gain = GAIN_W'($urandom);
+    for (int a = 0; a < ANTENNAS; a++) begin
+      value.tuner_gain[a] = GAIN_W'($urandom);
+      value.cond[a] = random_cond();
+      value.branch.state[a].state = msh_branch_e'($urandom);
+      value.branch.state[a].disable_pending = 1'($urandom);
+      value.branch.weight[a] = msh_weight_t'($urandom);
+      value.branch.root[a] = msh_weight_t'($urandom);
+    end
+    value.branch.enable = msh_branch_mask_t'($urandom);
     value.mode = mode;
     value.guard = guard;
     value.int_offset = INT_OFFSET_W'($urandom);
@@ -519,7 +552,6 @@ module tb_msh_power_ctrl;
     value.tps_lock = 1'b1;
     value.frame_offset = SYM_CNT_W'($urandom_range(0, SYM_MOD - 1));
     value.ft_profile = random_profile();
-    value.cond = random_cond();
     return value;
   endfunction
 
@@ -551,7 +583,7 @@ module tb_msh_power_ctrl;
       #1;
       if (retain_live) begin
         all_pwr_retain.ft_profile = random_profile();
-        all_pwr_retain.cond = random_cond();
+        for (int a = 0; a < ANTENNAS; a++) all_pwr_retain.cond[a] = random_cond();
       end
     end
   end
@@ -1268,11 +1300,258 @@ module tb_msh_power_ctrl;
           "random cycles covered every outcome");
   endtask
 
+  // Branch groups and tuner enables of the two-branch build. B1 is the second branch, and the
+  // tests are only run with two branches.
+  localparam int B1 = ANTENNAS - 1;
+
+  bit record_branches = 1'b0;
+  msh_branch_mask_t front_hist[longint];
+  msh_branch_mask_t tuner_hist[longint];
+
+  always @(posedge clk) begin
+    if (rst_n && record_branches) begin
+      front_hist[cyc] = pwr_branch_front_enable;
+      tuner_hist[cyc] = tuner_enables;
+      check(
+          pwr_branch_fft_enable == pwr_branch_front_enable &&
+                pwr_branch_ce_enable == pwr_branch_front_enable,
+          $sformatf(
+          "branch groups differ: front %b, FFT lane %b, estimator %b",
+          pwr_branch_front_enable,
+          pwr_branch_fft_enable,
+          pwr_branch_ce_enable
+          ));
+    end
+  end
+
+  function automatic msh_branch_mask_t mask_of(input int bits);
+    return msh_branch_mask_t'(bits);
+  endfunction
+
+  // Outputs of the current clock, after the stimulus of this clock settled
+  task automatic expect_branches(input int groups, input int tuners, input string what);
+    #1;
+    check(pwr_branch_front_enable == mask_of(groups) && pwr_branch_fft_enable == mask_of(groups
+          ) && pwr_branch_ce_enable == mask_of(groups), $sformatf(
+          "%s: branch groups %b %b %b, want %b",
+          what,
+          pwr_branch_front_enable,
+          pwr_branch_fft_enable,
+          pwr_branch_ce_enable,
+          mask_of(
+              groups
+          )
+          ));
+    check(tuner_enables == mask_of(tuners), $sformatf(
+          "%s: tuner enables %b, want %b", what, tuner_enables, mask_of(tuners)));
+    check(
+        pwr_front_enable && pwr_fft_enable && pwr_carrier_enable && pwr_ft_enable &&
+              pwr_acq_enable_allow,
+        $sformatf("%s: a shared group is off while awake", what));
+  endtask
+
+  task automatic hold_branches(input int clocks, input int groups, input int tuners,
+                               input string what);
+    repeat (clocks) begin
+      step();
+      expect_branches(groups, tuners, what);
+    end
+  endtask
+
+  task automatic set_branch(input int branch, input msh_branch_e state, input bit pending);
+    branch_states[branch].state = state;
+    branch_states[branch].disable_pending = pending;
+  endtask
+
+  task automatic test_branches();
+    int boundaries;
+    start_run(1'b1);
+    cfg.branch_enable = mask_of(1);
+    set_branch(0, BRANCH_IN_SERVICE, 1'b0);
+    set_branch(B1, BRANCH_OFF, 1'b0);
+    wait_cycles(sym_clocks * 3);
+    expect_branches(1, 1, "branch 0 alone");
+
+    // Join: on in the clock the mask is applied
+    cfg.branch_enable = mask_of(3);
+    set_branch(B1, BRANCH_SETTLING, 1'b0);
+    expect_branches(3, 3, "join");
+    hold_branches(20, 3, 3, "settling");
+    set_branch(B1, BRANCH_IN_SERVICE, 1'b0);
+    hold_branches(20, 3, 3, "in service");
+
+    // A pending disable counts as enabled
+    cfg.branch_enable = mask_of(1);
+    set_branch(B1, BRANCH_IN_SERVICE, 1'b1);
+    hold_branches(sym_clocks, 3, 3, "disable pending");
+
+    // Leave: on while the estimator drains, off in the clock after its busy flag falls
+    step();
+    set_branch(B1, BRANCH_OFF, 1'b0);
+    branch_busy[B1] = 1'b1;
+    expect_branches(3, 3, "leave clock");
+    hold_branches(6, 3, 3, "estimator draining");
+    step();
+    branch_busy[B1] = 1'b0;
+    expect_branches(3, 3, "estimator busy falls");
+    step();
+    expect_branches(1, 1, "clock after the estimator's busy fell");
+    hold_branches(20, 1, 1, "branch 1 off");
+
+    // A settling branch that leaves with an idle estimator is off in the next clock
+    cfg.branch_enable = mask_of(3);
+    set_branch(B1, BRANCH_SETTLING, 1'b0);
+    expect_branches(3, 3, "second join");
+    hold_branches(5, 3, 3, "second settling");
+    step();
+    cfg.branch_enable = mask_of(1);
+    set_branch(B1, BRANCH_OFF, 1'b0);
+    expect_branches(3, 3, "leave while settling");
+    step();
+    expect_branches(1, 1, "clock after a leave with an idle estimator");
+
+    // Enabled again while the estimator drains: never off
+    cfg.branch_enable = mask_of(3);
+    set_branch(B1, BRANCH_IN_SERVICE, 1'b0);
+    hold_branches(10, 3, 3, "third join");
+    step();
+    cfg.branch_enable = mask_of(1);
+    set_branch(B1, BRANCH_OFF, 1'b0);
+    branch_busy[B1] = 1'b1;
+    hold_branches(3, 3, 3, "draining before the new enable");
+    cfg.branch_enable = mask_of(3);
+    set_branch(B1, BRANCH_SETTLING, 1'b0);
+    hold_branches(2, 3, 3, "enabled while draining");
+    branch_busy[B1] = 1'b0;
+    hold_branches(10, 3, 3, "drain over, branch enabled");
+    set_branch(B1, BRANCH_IN_SERVICE, 1'b0);
+
+    // Branch 0 alone disabled: its groups go, the shared groups and the window keep running
+    cfg.branch_enable = mask_of(2);
+    set_branch(0, BRANCH_IN_SERVICE, 1'b1);
+    hold_branches(50, 3, 3, "branch 0 disable pending");
+    step();
+    set_branch(0, BRANCH_OFF, 1'b0);
+    ring_branch = B1;
+    branch_busy[0] = 1'b1;
+    hold_branches(3, 3, 3, "branch 0 estimator draining");
+    step();
+    branch_busy[0] = 1'b0;
+    expect_branches(3, 3, "branch 0 estimator busy falls");
+    boundaries = 0;
+    repeat (sym_clocks * 3) begin
+      step();
+      expect_branches(2, 2, "branch 1 alone");
+      if (win_all_boundary) boundaries++;
+    end
+    check(boundaries == 3, $sformatf(
+          "%0d boundaries in three symbols with branch 0 off, want 3", boundaries));
+
+    // Branch 0 back
+    cfg.branch_enable = mask_of(3);
+    set_branch(0, BRANCH_SETTLING, 1'b0);
+    ring_branch = 0;
+    expect_branches(3, 3, "branch 0 joins again");
+  endtask
+
+  // Sleep with the two branches: everything off through the off-time, tuners by the release rule
+  // for the branches on at the gate, and the gate's set kept across the wake until the tracking
+  // unit shows its states again (R+4)
+  task automatic branch_sleep_case(input int mask, input bit pending, input bit warm,
+                                   input longint lead, input string what);
+    longint wake_time;
+    longint g;
+    longint r;
+    msh_branch_mask_t on_at_gate;
+    start_run(1'b1);
+    cfg.branch_enable = mask_of(3);
+    set_branch(0, BRANCH_IN_SERVICE, 1'b0);
+    set_branch(B1, BRANCH_IN_SERVICE, 1'b0);
+    cfg.warm_start = warm;
+    wait_cycles(sym_clocks * 3 + 17);
+    cfg.branch_enable = mask_of(mask);
+    if (!mask_of(mask) [0]) begin
+      set_branch(0, BRANCH_OFF, 1'b0);
+      ring_branch = B1;
+    end
+    if (!mask_of(mask) [B1]) set_branch(B1, pending ? BRANCH_IN_SERVICE : BRANCH_OFF, pending);
+    on_at_gate = mask_of(mask) | (pending ? mask_of(2) : mask_of(0));
+    all_pwr_retain = random_retain(MODE_2K, GUARD_1_4);
+    track_pwr_rate = RATE_W'(longint'(1.75 * (2.0 ** RATE_FRAC_W)));
+    wake_time = 12000;
+    cfg.wake_time = 32'(wake_time);
+    cfg.tuner_lead = 24'(lead);
+    cfg.drain_timeout = 24'd5000;
+    front_hist.delete();
+    tuner_hist.delete();
+    wait_cycles(5);
+    record_branches = 1'b1;
+    pulse_sleep();
+    wait_asleep(20 * sym_clocks);
+    // A cold wake ends every pending disable, so the tracking unit comes back with it off
+    if (!warm && pending) set_branch(B1, BRANCH_OFF, 1'b0);
+    wait_until_awake(int'(wake_time) + 100);
+    wait_cycles(20);
+    record_branches = 1'b0;
+    g = gate_cycle - 1;
+    r = restore_cycle;
+    check(r > g + 1, $sformatf("%s: no restore after the gate", what));
+    check(front_hist[g] == on_at_gate && tuner_hist[g] == on_at_gate, $sformatf(
+          "%s: in the gate clock groups %b and tuners %b, want %b",
+          what,
+          front_hist[g],
+          tuner_hist[g],
+          on_at_gate
+          ));
+    for (longint c = g + 1; c < r; c++) begin
+      check(front_hist[c] == '0, $sformatf(
+            "%s: branch group on %0d clocks into the sleep", what, c - g));
+      // Off from g+1 and on again lead clocks before the restore, for the gate's branches only
+      check(tuner_hist[c] == ((c >= r - lead) ? on_at_gate : mask_of(0)), $sformatf(
+            "%s: tuners %b %0d clocks into the sleep, want %b",
+            what,
+            tuner_hist[c],
+            c - g,
+            (c >= r - lead) ? on_at_gate : mask_of(
+                0
+            )
+            ));
+    end
+    for (longint c = r; c <= r + 4; c++) begin
+      check(front_hist[c] == on_at_gate && tuner_hist[c] == on_at_gate, $sformatf(
+            "%s: at R+%0d groups %b and tuners %b, want the gate's %b",
+            what,
+            c - r,
+            front_hist[c],
+            tuner_hist[c],
+            on_at_gate
+            ));
+    end
+    for (longint c = r + 5; c <= r + 20; c++) begin
+      check(front_hist[c] == (mask_of(mask) | ((pending && warm) ? mask_of(2) : mask_of(0))),
+            $sformatf("%s: at R+%0d groups %b after the states are back", what, c - r, front_hist[c]
+            ));
+    end
+    check_retained(1'b1, what);
+    ring_branch = 0;
+  endtask
+
+  task automatic test_branch_sleep();
+    branch_sleep_case(3, 1'b0, 1'b1, 3000, "both branches");
+    branch_sleep_case(1, 1'b1, 1'b1, 3000, "branch 1 pending");
+    branch_sleep_case(1, 1'b0, 1'b1, 64000, "branch 1 off, long lead");
+    branch_sleep_case(1, 1'b1, 1'b0, 0, "branch 1 pending, cold wake");
+    branch_sleep_case(2, 1'b0, 1'b1, 0, "branch 0 off");
+  endtask
+
   string test_name;
 
   initial begin
     cfg = '0;
     cfg.warm_start = 1'b1;
+    cfg.branch_enable = msh_branch_mask_t'(1);
+    branch_states = '0;
+    branch_states[0].state = BRANCH_IN_SERVICE;
     all_pwr_retain = '0;
     track_pwr_rate = '0;
     win_all_tag = '0;
@@ -1292,6 +1571,16 @@ module tb_msh_power_ctrl;
       "short_wake": test_short_wake();
       "tuner_lead": test_tuner_lead();
       "random": test_random();
+      "branches", "branch_sleep": begin
+        if (ANTENNAS < 2) begin
+          $display("ERROR test %s needs the two-branch build", test_name);
+          errors++;
+        end else if (test_name == "branches") begin
+          test_branches();
+        end else begin
+          test_branch_sleep();
+        end
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;

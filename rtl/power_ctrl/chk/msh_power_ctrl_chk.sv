@@ -6,43 +6,54 @@ module msh_power_ctrl_chk
 #(
     parameter int SETTLE_CLOCKS = 64
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input msh_power_state_e state_q,
-    input logic             sequencer_enable,
-    input logic             core_hold_enable,
-    input logic             retain_capture,
-    input logic             wake_now,
-    input logic             acq_pwr_busy,
-    input logic             fft_pwr_busy,
-    input logic             ce_pwr_busy,
-    input logic             eq_pwr_busy,
-    input logic             ft_pwr_busy,
-    input logic             pwr_front_enable,
-    input logic             pwr_acq_enable_allow,
-    input logic             pwr_fft_enable,
-    input logic             pwr_carrier_enable,
-    input logic             pwr_ft_enable,
-    input logic             pwr_win_stop,
-    input logic             pwr_ce_invalidate,
-    input logic             pwr_eq_flush,
-    input logic             pwr_restore,
-    input logic             pwr_track_warm_start,
-    input logic             pwr_track_cold_start,
-    input logic             pwr_reg_wake,
-    input logic             pwr_reg_asleep,
-    input logic             pwr_core_hold,
-    input msh_retain_t      pwr_all_retain,
-    input msh_keeper_t      pwr_keeper,
-    input logic             drain_zero,
-    input logic             tuner_enable,
-    input logic             wake_due,
-    input logic             wake_request,
-    input logic             wake_pending,
-    input logic             cancel
+    input logic                             clk,
+    input logic                             rst_n,
+    input msh_power_state_e                 state_q,
+    input logic                             sequencer_enable,
+    input logic                             core_hold_enable,
+    input logic                             retain_capture,
+    input logic                             wake_now,
+    input logic                             acq_pwr_busy,
+    input logic                             fft_pwr_busy,
+    input msh_branch_mask_t                 ce_pwr_busy,
+    input logic                             eq_pwr_busy,
+    input logic                             ft_pwr_busy,
+    input logic                             pwr_front_enable,
+    input logic                             pwr_acq_enable_allow,
+    input logic                             pwr_fft_enable,
+    input logic                             pwr_carrier_enable,
+    input logic                             pwr_ft_enable,
+    input logic                             pwr_win_stop,
+    input logic                             pwr_ce_invalidate,
+    input logic                             pwr_eq_flush,
+    input logic                             pwr_restore,
+    input logic                             pwr_track_warm_start,
+    input logic                             pwr_track_cold_start,
+    input logic                             pwr_reg_wake,
+    input logic                             pwr_reg_asleep,
+    input logic                             pwr_core_hold,
+    input msh_retain_t                      pwr_all_retain,
+    input msh_keeper_t                      pwr_keeper,
+    input logic                             drain_zero,
+    input msh_branch_mask_t                 tuner_enable,
+    input msh_branch_mask_t                 branch_enable,
+    input msh_branch_state_t [ANTENNAS-1:0] track_all_branch,
+    input msh_branch_mask_t                 pwr_branch_front_enable,
+    input msh_branch_mask_t                 pwr_branch_fft_enable,
+    input msh_branch_mask_t                 pwr_branch_ce_enable,
+    input logic                             wake_due,
+    input logic                             wake_request,
+    input logic                             wake_pending,
+    input logic                             cancel
 );
 
-  logic window_done;
+  logic             window_done;
+  msh_branch_mask_t branch_live;
+
+  // Enabled by the mask, or by a state that is not off (a pending disable)
+  for (genvar a = 0; a < ANTENNAS; a++) begin : g_live
+    assign branch_live[a] = branch_enable[a] || (track_all_branch[a].state != BRANCH_OFF);
+  end
 
   assign window_done = (state_q == PWR_EMPTY) || (state_q == PWR_SETTLE) ||
       (state_q == PWR_DRAIN) || (state_q == PWR_FLUSH) || (state_q == PWR_IDLE_WAIT);
@@ -65,7 +76,7 @@ module msh_power_ctrl_chk
   else $error("FFT gated while busy");
 
   a_gate_idle_carrier :
-  assert property (p_gate_idle(pwr_carrier_enable, ce_pwr_busy || eq_pwr_busy))
+  assert property (p_gate_idle(pwr_carrier_enable, (|ce_pwr_busy) || eq_pwr_busy))
   else $error("carrier side gated while busy");
 
   a_gate_idle_ft :
@@ -178,10 +189,45 @@ module msh_power_ctrl_chk
       state_q == PWR_DRAIN && drain_zero |=> state_q != PWR_DRAIN)
   else $error("drain outlived its timeout");
 
-  // Tuner on whenever awake
+  // Tuner on whenever awake, for every branch that is on
   a_tuner_awake :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == PWR_AWAKE |-> tuner_enable)
-  else $error("tuner off while awake");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == PWR_AWAKE |-> tuner_enable == pwr_branch_front_enable)
+  else $error("tuner enable differs from its branch while awake");
+
+  // Branch groups: one set per branch, all off asleep, on while the branch is enabled, and gated
+  // only once its estimator is idle and, for the lane and front end, the branch has left or the
+  // FFT is empty
+  a_branch_groups_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_branch_fft_enable == pwr_branch_front_enable &&
+      pwr_branch_ce_enable == pwr_branch_front_enable)
+  else $error("branch groups of one branch differ");
+
+  a_branch_asleep_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_reg_asleep |-> pwr_branch_front_enable == '0)
+  else $error("branch group enabled while asleep");
+
+  for (genvar a = 0; a < ANTENNAS; a++) begin : g_branch_chk
+    a_branch_on :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pwr_reg_asleep && branch_live[a] |-> pwr_branch_front_enable[a])
+    else $error("branch %0d enabled but its groups are off", a);
+
+    a_branch_gate_idle_ce :
+    assert property (p_gate_idle(pwr_branch_ce_enable[a], ce_pwr_busy[a]))
+    else $error("branch %0d estimator gated while busy", a);
+
+    a_branch_gate_idle_fft :
+    assert property (p_gate_idle(pwr_branch_fft_enable[a], fft_pwr_busy && branch_live[a]))
+    else $error("branch %0d FFT lane gated with its data in flight", a);
+
+    c_branch_leave :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(
+        pwr_branch_front_enable[a]
+    ) && !pwr_reg_asleep);
+  end
 
   // Cover points: every sequencer state and transition, and each wake and cancel source
   c_state_awake :
@@ -262,38 +308,43 @@ endmodule
 bind msh_power_ctrl msh_power_ctrl_chk #(
     .SETTLE_CLOCKS(SETTLE_CLOCKS)
 ) u_msh_power_ctrl_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .state_q             (state_q),
-    .sequencer_enable    (sequencer_enable),
-    .core_hold_enable    (core_hold_enable),
-    .retain_capture      (retain_capture),
-    .wake_now            (wake_now),
-    .acq_pwr_busy        (acq_pwr_busy),
-    .fft_pwr_busy        (fft_pwr_busy),
-    .ce_pwr_busy         (ce_pwr_busy),
-    .eq_pwr_busy         (eq_pwr_busy),
-    .ft_pwr_busy         (ft_pwr_busy),
-    .pwr_front_enable    (pwr_front_enable),
-    .pwr_acq_enable_allow(pwr_acq_enable_allow),
-    .pwr_fft_enable      (pwr_fft_enable),
-    .pwr_carrier_enable  (pwr_carrier_enable),
-    .pwr_ft_enable       (pwr_ft_enable),
-    .pwr_win_stop        (pwr_win_stop),
-    .pwr_ce_invalidate   (pwr_ce_invalidate),
-    .pwr_eq_flush        (pwr_eq_flush),
-    .pwr_restore         (pwr_restore),
-    .pwr_track_warm_start(pwr_track_warm_start),
-    .pwr_track_cold_start(pwr_track_cold_start),
-    .pwr_reg_wake        (pwr_reg_wake),
-    .pwr_reg_asleep      (pwr_reg_asleep),
-    .pwr_core_hold       (pwr_core_hold),
-    .pwr_all_retain      (pwr_all_retain),
-    .pwr_keeper          (pwr_keeper),
-    .drain_zero          (drain_left_q == '0),
-    .tuner_enable        (tuner_enable),
-    .wake_due            (wake_due),
-    .wake_request        (wake_request),
-    .wake_pending        (wake_pending_q),
-    .cancel              (cancel)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .state_q                (state_q),
+    .sequencer_enable       (sequencer_enable),
+    .core_hold_enable       (core_hold_enable),
+    .retain_capture         (retain_capture),
+    .wake_now               (wake_now),
+    .acq_pwr_busy           (acq_pwr_busy),
+    .fft_pwr_busy           (fft_pwr_busy),
+    .ce_pwr_busy            (ce_pwr_busy),
+    .eq_pwr_busy            (eq_pwr_busy),
+    .ft_pwr_busy            (ft_pwr_busy),
+    .pwr_front_enable       (pwr_front_enable),
+    .pwr_acq_enable_allow   (pwr_acq_enable_allow),
+    .pwr_fft_enable         (pwr_fft_enable),
+    .pwr_carrier_enable     (pwr_carrier_enable),
+    .pwr_ft_enable          (pwr_ft_enable),
+    .pwr_win_stop           (pwr_win_stop),
+    .pwr_ce_invalidate      (pwr_ce_invalidate),
+    .pwr_eq_flush           (pwr_eq_flush),
+    .pwr_restore            (pwr_restore),
+    .pwr_track_warm_start   (pwr_track_warm_start),
+    .pwr_track_cold_start   (pwr_track_cold_start),
+    .pwr_reg_wake           (pwr_reg_wake),
+    .pwr_reg_asleep         (pwr_reg_asleep),
+    .pwr_core_hold          (pwr_core_hold),
+    .pwr_all_retain         (pwr_all_retain),
+    .pwr_keeper             (pwr_keeper),
+    .drain_zero             (drain_left_q == '0),
+    .tuner_enable           (tuner_enable),
+    .branch_enable          (cfg.branch_enable),
+    .track_all_branch       (track_all_branch),
+    .pwr_branch_front_enable(pwr_branch_front_enable),
+    .pwr_branch_fft_enable  (pwr_branch_fft_enable),
+    .pwr_branch_ce_enable   (pwr_branch_ce_enable),
+    .wake_due               (wake_due),
+    .wake_request           (wake_request),
+    .wake_pending           (wake_pending_q),
+    .cancel                 (cancel)
 );
