@@ -16,6 +16,8 @@
 #define MSH_BUILD_CE_W_MASK               0x00000F00u
 #define MSH_BUILD_K_CAP_SHIFT             16u
 #define MSH_BUILD_K_CAP_MASK              0xFFFF0000u
+#define MSH_BUILD_TWO_BRANCH_SHIFT        12u
+#define MSH_BUILD_TWO_BRANCH_MASK         0x00001000u
 
 /* Control, acts at once */
 #define MSH_REG_CTRL                      0x008u
@@ -209,6 +211,23 @@
 #define MSH_SLEEP_WARM_START_SHIFT        8u
 #define MSH_SLEEP_WARM_START_MASK         0x00000100u
 
+/* Branch settings, staged. BRANCH_ENABLE reads 1 in the one-branch build, and DIVERSITY exists
+   in the two-branch build only. */
+#define MSH_REG_BRANCH_ENABLE             0x090u
+#define MSH_BRANCH_ENABLE_RESET           0x00000001u
+#define MSH_BRANCH_ENABLE_ENABLE_SHIFT    0u
+#define MSH_BRANCH_ENABLE_ENABLE_MASK     0x00000003u
+#define MSH_BRANCH_ENABLE_BRANCH(a)       (1u << (a))
+
+#define MSH_REG_DIVERSITY                 0x094u
+#define MSH_DIVERSITY_RESET               0x04000308u
+#define MSH_DIVERSITY_SETTLE_SHIFT        0u
+#define MSH_DIVERSITY_SETTLE_MASK         0x000000FFu
+#define MSH_DIVERSITY_NOISE_AVG_SHIFT     8u
+#define MSH_DIVERSITY_NOISE_AVG_MASK      0x00000700u
+#define MSH_DIVERSITY_SNR_FLOOR_SHIFT     16u
+#define MSH_DIVERSITY_SNR_FLOOR_MASK      0xFFFF0000u
+
 /* Status, read only */
 #define MSH_REG_STATUS                    0x100u
 #define MSH_STATUS_RX_STATE_SHIFT         0u
@@ -311,6 +330,34 @@
 #define MSH_EVENT_ACQ_DONE                14u
 #define MSH_EVENT_ADC_DROP                15u
 #define MSH_IRQ_BIT(event)                (1u << (event))
+
+/* Branch status, read only, two-branch build only; branch a at base + 16 * a */
+#define MSH_REG_BRANCH_BASE               0x1C0u
+#define MSH_REG_BRANCH_STRIDE             16u
+#define MSH_BRANCHES_MAX                  2u
+#define MSH_REG_BRANCH_STATUS(a)          (MSH_REG_BRANCH_BASE + MSH_REG_BRANCH_STRIDE * (a))
+#define MSH_REG_BRANCH_LEVEL(a)           (MSH_REG_BRANCH_STATUS(a) + 0x4u)
+#define MSH_REG_BRANCH_NOISE(a)           (MSH_REG_BRANCH_STATUS(a) + 0x8u)
+#define MSH_REG_BRANCH_PILOT(a)           (MSH_REG_BRANCH_STATUS(a) + 0xCu)
+#define MSH_BRANCH_STATUS_GAIN_SHIFT      0u
+#define MSH_BRANCH_STATUS_GAIN_MASK       0x000003FFu
+#define MSH_BRANCH_STATUS_ENABLED_SHIFT   10u
+#define MSH_BRANCH_STATUS_ENABLED_MASK    0x00000400u
+#define MSH_BRANCH_STATUS_SETTLING_SHIFT  11u
+#define MSH_BRANCH_STATUS_SETTLING_MASK   0x00000800u
+#define MSH_BRANCH_STATUS_IN_SERVICE_SHIFT 12u
+#define MSH_BRANCH_STATUS_IN_SERVICE_MASK  0x00001000u
+#define MSH_BRANCH_STATUS_DISABLE_PENDING_SHIFT 13u
+#define MSH_BRANCH_STATUS_DISABLE_PENDING_MASK  0x00002000u
+#define MSH_BRANCH_STATUS_AVERAGED_SHIFT  14u
+#define MSH_BRANCH_STATUS_AVERAGED_MASK   0x00004000u
+#define MSH_BRANCH_STATUS_QUALIFIED_SHIFT 15u
+#define MSH_BRANCH_STATUS_QUALIFIED_MASK  0x00008000u
+#define MSH_BRANCH_STATUS_WEIGHT_SHIFT    16u
+#define MSH_BRANCH_STATUS_WEIGHT_MASK     0xFFFF0000u
+#define MSH_BRANCH_WEIGHT_ONE             0x8000u
+#define MSH_BRANCH_LEVEL_LEVEL_SHIFT      0u
+#define MSH_BRANCH_LEVEL_LEVEL_MASK       0x0000FFFFu
 
 /* Map memories, entry i at base + 4 * i; depths of the default build */
 #define MSH_MAP_CP_BASE                   0x1000u

@@ -5,52 +5,54 @@
 module msh_regfile
   import msh_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
     // APB4 slave
-    input  logic                                         psel,
-    input  logic                                         penable,
-    input  logic                                         pwrite,
+    input  logic                                              psel,
+    input  logic                                              penable,
+    input  logic                                              pwrite,
     // Bits 1:0 of the byte address select no register.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [    APB_ADDR_W-1:0]             paddr,
+    input  logic             [    APB_ADDR_W-1:0]             paddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [    APB_DATA_W-1:0]             pwdata,
-    input  logic        [               3:0]             pstrb,
+    input  logic             [    APB_DATA_W-1:0]             pwdata,
+    input  logic             [               3:0]             pstrb,
     // The block makes no secure or privileged distinction.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [               2:0]             pprot,
+    input  logic             [               2:0]             pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                         pready,
-    output logic        [    APB_DATA_W-1:0]             prdata,
-    output logic                                         pslverr,
+    output logic                                              pready,
+    output logic             [    APB_DATA_W-1:0]             prdata,
+    output logic                                              pslverr,
     // symbol timing
-    input  logic                                         sym_boundary,
-    input  logic                                         rx_stopped,
+    input  logic                                              sym_boundary,
+    input  logic                                              rx_stopped,
+    input  logic                                              track_reg_attempt,
     // settings and control
-    output msh_cfg_t                                     cfg,
-    output logic                                         soft_reset,
-    output logic                                         sleep_request,
-    output logic                                         wake_request,
-    output logic                                         irq,
+    output msh_cfg_t                                          cfg,
+    output msh_branch_mask_t                                  reg_track_branch_enable,
+    output logic                                              soft_reset,
+    output logic                                              sleep_request,
+    output logic                                              wake_request,
+    output logic                                              irq,
     // status and events
-    input  msh_status_t                                  status,
-    input  msh_event_t                                   events,
+    input  msh_status_t                                       status,
+    input  msh_event_t                                        events,
     // continual-pilot map
-    input  logic        [ CP_MAP_ADDR_W-1:0]             seq_map_cp_addr,
-    output logic        [     CAR_IDX_W-1:0]             map_seq_cp_data,
-    input  logic        [ CP_MAP_ADDR_W-1:0]             track_map_cp_addr,
-    output logic        [     CAR_IDX_W-1:0]             map_track_cp_data,
+    input  logic             [ CP_MAP_ADDR_W-1:0]             seq_map_cp_addr,
+    output logic             [     CAR_IDX_W-1:0]             map_seq_cp_data,
+    input  logic             [ CP_MAP_ADDR_W-1:0]             track_map_cp_addr,
+    output logic             [     CAR_IDX_W-1:0]             map_track_cp_data,
     // TPS carrier map
-    input  logic        [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr,
-    output logic        [     CAR_IDX_W-1:0]             map_seq_tps_data,
-    input  logic        [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr,
-    output logic        [     CAR_IDX_W-1:0]             map_track_tps_data,
+    input  logic             [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr,
+    output logic             [     CAR_IDX_W-1:0]             map_seq_tps_data,
+    input  logic             [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr,
+    output logic             [     CAR_IDX_W-1:0]             map_track_tps_data,
     // Wiener coefficients
-    input  logic        [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr,
-    output logic        [        COEF_W-1:0]             map_ce_wiener_data,
+    input  logic             [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr,
+    output logic             [        COEF_W-1:0]             map_ce_wiener_data,
     // prefilter coefficients
-    output logic        [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef
+    output logic             [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef
 );
 
   logic                  out_of_reset_q;
@@ -123,23 +125,25 @@ module msh_regfile
   assign prdata = maps_ready ? maps_rdata : (cfg_rdata | events_rdata | status_rdata);
 
   msh_regfile_cfg u_cfg (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .apb_addr           (word_addr_q),
-      .apb_wdata          (wdata_q),
-      .apb_strb           (strb_q),
-      .apb_write_commit   (register_write),
-      .decode_hit         (cfg_hit),
-      .write_refused      (cfg_refused),
-      .read_data          (cfg_rdata),
-      .sym_boundary       (sym_boundary),
-      .rx_stopped         (rx_stopped),
-      .cfg                (cfg),
-      .soft_reset         (soft_reset),
-      .sleep_request      (sleep_request),
-      .wake_request       (wake_request),
-      .wiener_bank        (wiener_bank),
-      .wiener_swap_pending(wiener_swap_pending)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_addr               (word_addr_q),
+      .apb_wdata              (wdata_q),
+      .apb_strb               (strb_q),
+      .apb_write_commit       (register_write),
+      .decode_hit             (cfg_hit),
+      .write_refused          (cfg_refused),
+      .read_data              (cfg_rdata),
+      .sym_boundary           (sym_boundary),
+      .rx_stopped             (rx_stopped),
+      .track_reg_attempt      (track_reg_attempt),
+      .cfg                    (cfg),
+      .reg_track_branch_enable(reg_track_branch_enable),
+      .soft_reset             (soft_reset),
+      .sleep_request          (sleep_request),
+      .wake_request           (wake_request),
+      .wiener_bank            (wiener_bank),
+      .wiener_swap_pending    (wiener_swap_pending)
   );
 
   msh_regfile_events u_events (

@@ -2,27 +2,31 @@
 // APB writes land in the staging copy, and the whole copy moves to the applied copy at a symbol
 // boundary, or on any clock while the receiver is stopped. A write in the applying clock is
 // forwarded into that apply. Settings beyond the build are refused before they reach either copy.
+// The branch mask has an applied copy of its own, which also takes the staging copy at the start
+// of every cold acquisition attempt.
 module msh_regfile_cfg
   import msh_pkg::*;
   import msh_regfile_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic     [APB_ADDR_W-1:0] apb_addr,
-    input  logic     [APB_DATA_W-1:0] apb_wdata,
-    input  logic     [           3:0] apb_strb,
-    input  logic                      apb_write_commit,
-    output logic                      decode_hit,
-    output logic                      write_refused,
-    output logic     [APB_DATA_W-1:0] read_data,
-    input  logic                      sym_boundary,
-    input  logic                      rx_stopped,
-    output msh_cfg_t                  cfg,
-    output logic                      soft_reset,
-    output logic                      sleep_request,
-    output logic                      wake_request,
-    output logic                      wiener_bank,
-    output logic                      wiener_swap_pending
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic             [APB_ADDR_W-1:0] apb_addr,
+    input  logic             [APB_DATA_W-1:0] apb_wdata,
+    input  logic             [           3:0] apb_strb,
+    input  logic                              apb_write_commit,
+    output logic                              decode_hit,
+    output logic                              write_refused,
+    output logic             [APB_DATA_W-1:0] read_data,
+    input  logic                              sym_boundary,
+    input  logic                              rx_stopped,
+    input  logic                              track_reg_attempt,
+    output msh_cfg_t                          cfg,
+    output msh_branch_mask_t                  reg_track_branch_enable,
+    output logic                              soft_reset,
+    output logic                              sleep_request,
+    output logic                              wake_request,
+    output logic                              wiener_bank,
+    output logic                              wiener_swap_pending
 );
 
   localparam int MAX_MODE = MAX_FFT_LOG2 - 11;
@@ -72,6 +76,10 @@ module msh_regfile_cfg
     value.tuner_lead = 24'd64000;
     value.drain_timeout = 24'h01_0000;
     value.warm_start = 1'b1;
+    value.branch_enable = msh_branch_mask_t'(1);
+    value.settle = BRANCH_SETTLE_W'(8);
+    value.noise_avg = BRANCH_NOISE_AVG_W'(3);
+    value.snr_floor = BRANCH_SNR_FLOOR_W'(16'h0400);
     return value;
   endfunction
 
@@ -89,24 +97,32 @@ module msh_regfile_cfg
     return count == '0 || 32'(count) > carriers_limit(int'(mode));
   endfunction
 
-  localparam msh_cfg_t CFG_RESET = cfg_reset();
+  // An empty mask, or a bit for a branch the build lacks
+  function automatic logic branch_mask_refused(logic [BRANCH_ENABLE_ENABLE_W-1:0] mask);
+    return (mask == '0) || ((32'(mask) >> ANTENNAS) != 0);
+  endfunction
 
-  msh_cfg_t                  stage_q;
-  msh_cfg_t                  stage_d;
-  msh_cfg_t                  stage_next;
-  msh_cfg_t                  applied_q;
-  logic                      stage_dirty_q;
-  logic                      stage_write;
-  logic                      apply_window;
-  logic                      soft_reset_q;
-  logic                      bank_q;
-  logic                      swap_pending_q;
-  logic                      swap_request;
-  logic                      sleep_write;
-  logic                      sleep_request_q;
-  logic                      wake_request_q;
-  logic     [APB_DATA_W-1:0] strobe_mask;
-  logic     [APB_DATA_W-1:0] write_word;
+  localparam msh_cfg_t CFG_RESET = cfg_reset();
+  localparam bit TWO_BRANCH = ANTENNAS > 1;
+
+  msh_cfg_t                          stage_q;
+  msh_cfg_t                          stage_d;
+  msh_cfg_t                          stage_next;
+  msh_cfg_t                          applied_q;
+  logic                              stage_dirty_q;
+  logic                              stage_write;
+  logic                              apply_window;
+  logic                              soft_reset_q;
+  logic                              bank_q;
+  logic                              swap_pending_q;
+  logic                              swap_request;
+  logic                              sleep_write;
+  logic                              sleep_request_q;
+  logic                              wake_request_q;
+  logic             [APB_DATA_W-1:0] strobe_mask;
+  logic             [APB_DATA_W-1:0] write_word;
+  msh_branch_mask_t                  branch_applied_q;
+  logic                              branch_apply;
 
   for (genvar b = 0; b < 4; b++) begin : g_strobe
     assign strobe_mask[8*b+:8] = {8{apb_strb[b]}};
@@ -214,6 +230,16 @@ module msh_regfile_cfg
       REG_TUNER_LEAD:    read_data = APB_DATA_W'(stage_q.tuner_lead);
       REG_DRAIN_TIMEOUT: read_data = APB_DATA_W'(stage_q.drain_timeout);
       REG_SLEEP:         read_data[SLEEP_WARM_START_LSB] = stage_q.warm_start;
+      REG_BRANCH_ENABLE: read_data[BRANCH_ENABLE_ENABLE_LSB+:ANTENNAS] = stage_q.branch_enable;
+      REG_DIVERSITY: begin
+        if (TWO_BRANCH) begin
+          read_data[DIVERSITY_SETTLE_LSB+:BRANCH_SETTLE_W] = stage_q.settle;
+          read_data[DIVERSITY_NOISE_AVG_LSB+:BRANCH_NOISE_AVG_W] = stage_q.noise_avg;
+          read_data[DIVERSITY_SNR_FLOOR_LSB+:BRANCH_SNR_FLOOR_W] = stage_q.snr_floor;
+        end else begin
+          decode_hit = 1'b0;
+        end
+      end
       default:           decode_hit = 1'b0;
     endcase
   end
@@ -336,6 +362,17 @@ module msh_regfile_cfg
       REG_TUNER_LEAD: stage_d.tuner_lead = write_word[$bits(stage_q.tuner_lead)-1:0];
       REG_DRAIN_TIMEOUT: stage_d.drain_timeout = write_word[$bits(stage_q.drain_timeout)-1:0];
       REG_SLEEP: stage_d.warm_start = write_word[SLEEP_WARM_START_LSB];
+      REG_BRANCH_ENABLE: begin
+        stage_d.branch_enable = write_word[BRANCH_ENABLE_ENABLE_LSB+:ANTENNAS];
+        write_refused =
+            branch_mask_refused(write_word[BRANCH_ENABLE_ENABLE_LSB+:BRANCH_ENABLE_ENABLE_W]);
+      end
+      REG_DIVERSITY: begin
+        stage_d.settle = write_word[DIVERSITY_SETTLE_LSB+:BRANCH_SETTLE_W];
+        stage_d.noise_avg = write_word[DIVERSITY_NOISE_AVG_LSB+:BRANCH_NOISE_AVG_W];
+        stage_d.snr_floor = write_word[DIVERSITY_SNR_FLOOR_LSB+:BRANCH_SNR_FLOOR_W];
+        write_refused = write_word[DIVERSITY_SETTLE_LSB+:BRANCH_SETTLE_W] == '0;
+      end
       default: ;
     endcase
   end
@@ -369,9 +406,23 @@ module msh_regfile_cfg
     end
   end
 
+  // Branch mask, also applied at every cold attempt start
+  assign branch_apply = apply_window | track_reg_attempt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      branch_applied_q <= CFG_RESET.branch_enable;
+    end else if (branch_apply) begin
+      branch_applied_q <= stage_next.branch_enable;
+    end
+  end
+
+  assign reg_track_branch_enable = branch_applied_q;
+
   // immediate fields bypass the applied copy
   always_comb begin
     cfg = applied_q;
+    cfg.branch_enable = branch_applied_q;
     cfg.run = stage_q.run;
     cfg.warm_start = stage_q.warm_start;
     cfg.wake_time = stage_q.wake_time;

@@ -77,6 +77,15 @@ package msh_regfile_pkg;
   localparam int SLEEP_WAKE_REQUEST_LSB = 1;
   localparam int SLEEP_WARM_START_LSB = 8;
 
+  // BRANCH_ENABLE
+  localparam int BRANCH_ENABLE_ENABLE_LSB = 0;
+  localparam int BRANCH_ENABLE_ENABLE_W = 2;
+
+  // DIVERSITY
+  localparam int DIVERSITY_SETTLE_LSB = 0;
+  localparam int DIVERSITY_NOISE_AVG_LSB = 8;
+  localparam int DIVERSITY_SNR_FLOOR_LSB = 16;
+
   // STATUS
   localparam int STATUS_RX_STATE_LSB = 0;
   localparam int STATUS_ACQ_DONE_LSB = 4;
@@ -108,6 +117,17 @@ package msh_regfile_pkg;
   localparam int FINE_TIMING_STATUS_FIRST_PATH_LSB = 0;
   localparam int FINE_TIMING_STATUS_LAST_MOVE_LSB = 16;
   localparam int FINE_TIMING_STATUS_ENERGY_LSB = 24;
+
+  // BRANCHa_STATUS and BRANCHa_LEVEL
+  localparam int BRANCH_STATUS_GAIN_LSB = 0;
+  localparam int BRANCH_STATUS_ENABLED_LSB = 10;
+  localparam int BRANCH_STATUS_SETTLING_LSB = 11;
+  localparam int BRANCH_STATUS_IN_SERVICE_LSB = 12;
+  localparam int BRANCH_STATUS_DISABLE_PENDING_LSB = 13;
+  localparam int BRANCH_STATUS_AVERAGED_LSB = 14;
+  localparam int BRANCH_STATUS_QUALIFIED_LSB = 15;
+  localparam int BRANCH_STATUS_WEIGHT_LSB = 16;
+  localparam int BRANCH_LEVEL_LEVEL_LSB = 0;
 
   // Largest active carrier count of a mode: 27/32 of its FFT size (1728, 3456, 6912)
   function automatic int carriers_limit(int mode);

@@ -1,4 +1,4 @@
-// Read-only registers: identity, build and receiver status
+// Read-only registers: identity, build, receiver status and branch status
 module msh_regfile_status
   import msh_pkg::*;
   import msh_regfile_pkg::*;
@@ -16,8 +16,44 @@ module msh_regfile_status
 );
 
   localparam int TPS_HOLD_W = TPS_BITS - APB_DATA_W;
+  localparam bit TWO_BRANCH = ANTENNAS > 1;
 
   logic [TPS_HOLD_W-1:0] tps_hold_q;
+  logic                  branch_hit;
+  logic [APB_DATA_W-1:0] branch_data;
+
+  // Branch status, four words per branch from REG_BRANCH_BASE, two-branch build only
+  always_comb begin
+    branch_hit  = 1'b0;
+    branch_data = '0;
+    for (int a = 0; a < ANTENNAS; a++) begin
+      if (TWO_BRANCH && ({apb_addr[APB_ADDR_W-1:4], 4'b0000} ==
+                         REG_BRANCH_BASE + APB_ADDR_W'(a * REG_BRANCH_STRIDE))) begin
+        branch_hit = 1'b1;
+        case (apb_addr[3:0])
+          REG_BRANCH_STATUS[3:0]: begin
+            branch_data[BRANCH_STATUS_GAIN_LSB+:GAIN_W] = status.branch[a].gain;
+            branch_data[BRANCH_STATUS_ENABLED_LSB] = status.branch[a].state.state != BRANCH_OFF;
+            branch_data[BRANCH_STATUS_SETTLING_LSB] =
+                status.branch[a].state.state == BRANCH_SETTLING;
+            branch_data[BRANCH_STATUS_IN_SERVICE_LSB] =
+                status.branch[a].state.state == BRANCH_IN_SERVICE;
+            branch_data[BRANCH_STATUS_DISABLE_PENDING_LSB] = status.branch[a].state.disable_pending;
+            branch_data[BRANCH_STATUS_AVERAGED_LSB] = status.branch[a].averaged;
+            branch_data[BRANCH_STATUS_QUALIFIED_LSB] = status.branch[a].qualified;
+            // A branch that is off shows no weight, whatever the tracking unit still holds
+            if (status.branch[a].state.state != BRANCH_OFF) begin
+              branch_data[BRANCH_STATUS_WEIGHT_LSB+:BRANCH_WEIGHT_W] = status.branch[a].weight;
+            end
+          end
+          REG_BRANCH_LEVEL[3:0]:
+          branch_data[BRANCH_LEVEL_LEVEL_LSB+:BRANCH_LEVEL_W] = status.branch[a].level;
+          REG_BRANCH_NOISE[3:0]: branch_data = APB_DATA_W'(status.branch[a].noise);
+          default: branch_data = APB_DATA_W'(status.branch[a].pilot);
+        endcase
+      end
+    end
+  end
 
   always_comb begin
     read_data  = '0;
@@ -29,6 +65,7 @@ module msh_regfile_status
         read_data[BUILD_ADC_W_LSB+:BUILD_FIELD_W] = BUILD_FIELD_W'(ADC_W);
         read_data[BUILD_CE_W_LSB+:BUILD_FIELD_W] = BUILD_FIELD_W'(CE_W);
         read_data[BUILD_K_CAP_LSB+:BUILD_K_CAP_W] = BUILD_K_CAP_W'(K_CAP);
+        read_data[BUILD_TWO_BRANCH_BIT] = TWO_BRANCH;
       end
       REG_STATUS: begin
         read_data[STATUS_RX_STATE_LSB+:$bits(msh_rx_state_e)] = status.rx_state;
@@ -75,7 +112,10 @@ module msh_regfile_status
         read_data[FINE_TIMING_STATUS_LAST_MOVE_LSB+:MOVE_W] = status.ft_last_move;
         read_data[FINE_TIMING_STATUS_ENERGY_LSB+:$bits(status.ft_energy)] = status.ft_energy;
       end
-      default: decode_hit = 1'b0;
+      default: begin
+        decode_hit = branch_hit;
+        read_data  = branch_data;
+      end
     endcase
   end
 

@@ -1,5 +1,5 @@
-# Register file unit test, run with Verilator in $(BUILD)/regfile for the default, 4K and 2K builds,
-# and a compile-time check of the C register header
+# Register file unit test, run with Verilator in $(BUILD)/regfile for the default, 4K, 2K and
+# two-branch builds, and a compile-time check of the C register header
 
 REGFILE_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 REGFILE_ROOT := $(abspath $(REGFILE_DIR)/../../..)
@@ -9,10 +9,11 @@ REGFILE_SEED ?= 1
 VERILATOR ?= verilator
 CC ?= cc
 
-REGFILE_BUILDS := default 4k 2k
+REGFILE_BUILDS := default 4k 2k two
 REGFILE_DEFINES_default :=
 REGFILE_DEFINES_4k := -DMSH_MAX_FFT_LOG2=12 -DMSH_ADC_W=10 -DMSH_CE_W=12
 REGFILE_DEFINES_2k := -DMSH_MAX_FFT_LOG2=11 -DMSH_ADC_W=8 -DMSH_CE_W=10
+REGFILE_DEFINES_two := -DMSH_ANTENNAS=2
 
 # Registers start from random values; testbench warnings do not stop the build, and the lint
 # target holds the RTL to -Wall

@@ -48,6 +48,8 @@ module tb_msh_regfile;
   localparam int A_TUNER_LEAD = 'h084;
   localparam int A_DRAIN_TIMEOUT = 'h088;
   localparam int A_SLEEP = 'h08C;
+  localparam int A_BRANCH_ENABLE = 'h090;
+  localparam int A_DIVERSITY = 'h094;
   localparam int A_STATUS = 'h100;
   localparam int A_ACQ_RESULT = 'h104;
   localparam int A_ACQ_TIMING = 'h108;
@@ -65,6 +67,8 @@ module tb_msh_regfile;
   localparam int A_IRQ_STATUS = 'h140;
   localparam int A_IRQ_ENABLE = 'h144;
   localparam int A_COUNTER = 'h180;
+  localparam int A_BRANCH = 'h1C0;
+  localparam bit TWO_BRANCH = ANTENNAS > 1;
   localparam int A_MAP_CP = 'h1000;
   localparam int A_MAP_TPS = 'h1800;
   localparam int A_MAP_PREFILTER = 'h1C00;
@@ -91,72 +95,76 @@ module tb_msh_regfile;
   // ---------------------------------------------------------------------------------------------
   // Design under test
 
-  logic                                         clk;
-  logic                                         rst_n;
-  logic                                         psel;
-  logic                                         penable;
-  logic                                         pwrite;
-  logic        [    APB_ADDR_W-1:0]             paddr;
-  logic        [    APB_DATA_W-1:0]             pwdata;
-  logic        [               3:0]             pstrb;
-  logic        [               2:0]             pprot;
-  logic                                         pready;
-  logic        [    APB_DATA_W-1:0]             prdata;
-  logic                                         pslverr;
-  logic                                         sym_boundary;
-  logic                                         rx_stopped;
-  msh_cfg_t                                     cfg;
-  logic                                         soft_reset;
-  logic                                         sleep_request;
-  logic                                         wake_request;
-  logic                                         irq;
-  msh_status_t                                  status;
-  msh_event_t                                   events;
-  logic        [ CP_MAP_ADDR_W-1:0]             seq_map_cp_addr;
-  logic        [     CAR_IDX_W-1:0]             map_seq_cp_data;
-  logic        [ CP_MAP_ADDR_W-1:0]             track_map_cp_addr;
-  logic        [     CAR_IDX_W-1:0]             map_track_cp_data;
-  logic        [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr;
-  logic        [     CAR_IDX_W-1:0]             map_seq_tps_data;
-  logic        [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr;
-  logic        [     CAR_IDX_W-1:0]             map_track_tps_data;
-  logic        [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr;
-  logic        [        COEF_W-1:0]             map_ce_wiener_data;
-  logic        [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              psel;
+  logic                                              penable;
+  logic                                              pwrite;
+  logic             [    APB_ADDR_W-1:0]             paddr;
+  logic             [    APB_DATA_W-1:0]             pwdata;
+  logic             [               3:0]             pstrb;
+  logic             [               2:0]             pprot;
+  logic                                              pready;
+  logic             [    APB_DATA_W-1:0]             prdata;
+  logic                                              pslverr;
+  logic                                              sym_boundary;
+  logic                                              rx_stopped;
+  logic                                              track_reg_attempt;
+  msh_cfg_t                                          cfg;
+  msh_branch_mask_t                                  reg_track_branch_enable;
+  logic                                              soft_reset;
+  logic                                              sleep_request;
+  logic                                              wake_request;
+  logic                                              irq;
+  msh_status_t                                       status;
+  msh_event_t                                        events;
+  logic             [ CP_MAP_ADDR_W-1:0]             seq_map_cp_addr;
+  logic             [     CAR_IDX_W-1:0]             map_seq_cp_data;
+  logic             [ CP_MAP_ADDR_W-1:0]             track_map_cp_addr;
+  logic             [     CAR_IDX_W-1:0]             map_track_cp_data;
+  logic             [TPS_MAP_ADDR_W-1:0]             seq_map_tps_addr;
+  logic             [     CAR_IDX_W-1:0]             map_seq_tps_data;
+  logic             [TPS_MAP_ADDR_W-1:0]             track_map_tps_addr;
+  logic             [     CAR_IDX_W-1:0]             map_track_tps_data;
+  logic             [ WIENER_ADDR_W-1:0]             ce_map_wiener_addr;
+  logic             [        COEF_W-1:0]             map_ce_wiener_data;
+  logic             [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
 
   msh_regfile u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .psel              (psel),
-      .penable           (penable),
-      .pwrite            (pwrite),
-      .paddr             (paddr),
-      .pwdata            (pwdata),
-      .pstrb             (pstrb),
-      .pprot             (pprot),
-      .pready            (pready),
-      .prdata            (prdata),
-      .pslverr           (pslverr),
-      .sym_boundary      (sym_boundary),
-      .rx_stopped        (rx_stopped),
-      .cfg               (cfg),
-      .soft_reset        (soft_reset),
-      .sleep_request     (sleep_request),
-      .wake_request      (wake_request),
-      .irq               (irq),
-      .status            (status),
-      .events            (events),
-      .seq_map_cp_addr   (seq_map_cp_addr),
-      .map_seq_cp_data   (map_seq_cp_data),
-      .track_map_cp_addr (track_map_cp_addr),
-      .map_track_cp_data (map_track_cp_data),
-      .seq_map_tps_addr  (seq_map_tps_addr),
-      .map_seq_tps_data  (map_seq_tps_data),
-      .track_map_tps_addr(track_map_tps_addr),
-      .map_track_tps_data(map_track_tps_data),
-      .ce_map_wiener_addr(ce_map_wiener_addr),
-      .map_ce_wiener_data(map_ce_wiener_data),
-      .map_rsmp_coef     (map_rsmp_coef)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .pprot                  (pprot),
+      .pready                 (pready),
+      .prdata                 (prdata),
+      .pslverr                (pslverr),
+      .sym_boundary           (sym_boundary),
+      .rx_stopped             (rx_stopped),
+      .track_reg_attempt      (track_reg_attempt),
+      .cfg                    (cfg),
+      .reg_track_branch_enable(reg_track_branch_enable),
+      .soft_reset             (soft_reset),
+      .sleep_request          (sleep_request),
+      .wake_request           (wake_request),
+      .irq                    (irq),
+      .status                 (status),
+      .events                 (events),
+      .seq_map_cp_addr        (seq_map_cp_addr),
+      .map_seq_cp_data        (map_seq_cp_data),
+      .track_map_cp_addr      (track_map_cp_addr),
+      .map_track_cp_data      (map_track_cp_data),
+      .seq_map_tps_addr       (seq_map_tps_addr),
+      .map_seq_tps_data       (map_seq_tps_data),
+      .track_map_tps_addr     (track_map_tps_addr),
+      .map_track_tps_data     (map_track_tps_data),
+      .ce_map_wiener_addr     (ce_map_wiener_addr),
+      .map_ce_wiener_data     (map_ce_wiener_data),
+      .map_rsmp_coef          (map_rsmp_coef)
   );
 
   initial clk = 1'b0;
@@ -200,6 +208,7 @@ module tb_msh_regfile;
 
   bit [31:0] m_word[64];
   bit [31:0] m_applied[64];
+  bit [31:0] m_branch_applied;
   bit m_swap_pending;
   bit m_bank;
   bit [15:0] m_count[16];
@@ -271,6 +280,9 @@ module tb_msh_regfile;
     if (word >= A_MAP_WIENER_ACTIVE && word < A_MAP_WIENER_ACTIVE + 4 * WIENER_DEPTH)
       return M_WIENER_ACTIVE;
     if (word >= A_COUNTER && word < A_COUNTER + 4 * 16) return R_COUNTER;
+    if (word >= A_BRANCH && word < A_BRANCH + 16 * ANTENNAS)
+      return TWO_BRANCH ? R_READ_ONLY : R_NONE;
+    if (word == A_DIVERSITY) return TWO_BRANCH ? R_STAGED : R_NONE;
     case (word)
       A_ID, A_BUILD, A_STATUS, A_ACQ_RESULT, A_ACQ_TIMING, A_ACQ_CFO, A_OFFSET, A_NCO_FREQ,
       A_RATE_CORR, A_GAIN, A_WINDOW, A_TPS_WORD0, A_TPS_WORD1, A_TPS_WORD2, A_TPS_POSITION,
@@ -284,7 +296,7 @@ module tb_msh_regfile;
       A_MODE, A_CARRIERS_2K, A_CARRIERS_4K, A_CARRIERS_8K, A_CP_LIST_2K, A_CP_LIST_4K,
       A_CP_LIST_8K, A_TPS_LIST_2K, A_TPS_LIST_4K, A_TPS_LIST_8K, A_PRBS, A_PILOT_BOOST, A_COND,
       A_AGC_TARGET, A_NCO_OFFSET, A_RATE_NOMINAL, A_ACQ, A_ACQ_TIMEOUT, A_SEARCH, A_LOOPS,
-      A_FINE_TIMING, A_FT_MARGIN, A_EQUALIZER, A_TPS:
+      A_FINE_TIMING, A_FT_MARGIN, A_EQUALIZER, A_TPS, A_BRANCH_ENABLE:
       return R_STAGED;
       default: return R_NONE;
     endcase
@@ -305,6 +317,8 @@ module tb_msh_regfile;
       A_EQUALIZER: return 32'hFFFF_0003;
       A_TPS: return 32'h00FF_3FFF;
       A_SLEEP: return 32'h0000_0100;
+      A_BRANCH_ENABLE: return 32'((1 << ANTENNAS) - 1);
+      A_DIVERSITY: return 32'hFFFF_07FF;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -331,6 +345,8 @@ module tb_msh_regfile;
       A_TUNER_LEAD: return 32'h0000_FA00;
       A_DRAIN_TIMEOUT: return 32'h0001_0000;
       A_SLEEP: return 32'h0000_0100;
+      A_BRANCH_ENABLE: return 32'h0000_0001;
+      A_DIVERSITY: return 32'h0400_0308;
       default: return 32'h0;
     endcase
   endfunction
@@ -361,6 +377,8 @@ module tb_msh_regfile;
       A_TPS_LIST_2K, A_TPS_LIST_4K, A_TPS_LIST_8K: return list_beyond(value, TPS_MAP_DEPTH);
       A_SEARCH: return int'(value[6:0]) > 64;
       A_EQUALIZER: return value[1:0] == 2'd3;
+      A_BRANCH_ENABLE: return value[1:0] == 2'd0 || (int'(value[1:0]) >> ANTENNAS) != 0;
+      A_DIVERSITY: return value[7:0] == 8'd0;
       default: return 1'b0;
     endcase
   endfunction
@@ -376,13 +394,40 @@ module tb_msh_regfile;
     return result;
   endfunction
 
+  // BRANCHa_STATUS, LEVEL, NOISE and PILOT as the register chapter lays them out
+  function automatic bit [31:0] branch_read(int branch, int index);
+    msh_branch_status_t b;
+    bit [31:0] value;
+    bit enabled;
+    b = status.branch[branch];
+    enabled = b.state.state != BRANCH_OFF;
+    value = '0;
+    case (index)
+      0: begin
+        value[9:0] = b.gain;
+        value[10] = enabled;
+        value[11] = b.state.state == BRANCH_SETTLING;
+        value[12] = b.state.state == BRANCH_IN_SERVICE;
+        value[13] = b.state.disable_pending;
+        value[14] = b.averaged;
+        value[15] = b.qualified;
+        value[31:16] = enabled ? b.weight : 16'd0;
+      end
+      1: value[15:0] = b.level;
+      2: value = b.noise;
+      default: value = b.pilot;
+    endcase
+    return value;
+  endfunction
+
   function automatic bit [31:0] status_read(int word);
     bit [31:0] value;
     value = '0;
     case (word)
       A_ID: value = 32'h4D53_4801;
       A_BUILD:
-      value = 32'(MAX_FFT_LOG2) | (32'(ADC_W) << 4) | (32'(CE_W) << 8) | (32'(K_CAP) << 16);
+      value = 32'(MAX_FFT_LOG2) | (32'(ADC_W) << 4) | (32'(CE_W) << 8) | (32'(K_CAP) << 16) |
+          (32'(TWO_BRANCH) << 12);
       A_STATUS: begin
         value[3:0] = status.rx_state;
         value[4] = status.acq_done;
@@ -413,6 +458,9 @@ module tb_msh_regfile;
       };
       default: value = '0;
     endcase
+    if (TWO_BRANCH && word >= A_BRANCH && word < A_BRANCH + 16 * ANTENNAS) begin
+      value = branch_read((word - A_BRANCH) / 16, ((word - A_BRANCH) % 16) / 4);
+    end
     return value;
   endfunction
 
@@ -492,6 +540,10 @@ module tb_msh_regfile;
     c.csi_scale = m_applied[A_EQUALIZER/4][31:16];
     c.tps_parity_poly = {1'b0, m_applied[A_TPS/4][13:0]};
     c.tps_loss_count = m_applied[A_TPS/4][23:16];
+    c.branch_enable = msh_branch_mask_t'(m_branch_applied);
+    c.settle = m_applied[A_DIVERSITY/4][7:0];
+    c.noise_avg = m_applied[A_DIVERSITY/4][10:8];
+    c.snr_floor = m_applied[A_DIVERSITY/4][31:16];
     return c;
   endfunction
 
@@ -500,6 +552,7 @@ module tb_msh_regfile;
       m_word[i] = reset_value(i * 4);
       m_applied[i] = reset_value(i * 4);
     end
+    m_branch_applied = reset_value(A_BRANCH_ENABLE);
     m_swap_pending = 1'b0;
     m_bank = 1'b0;
     foreach (m_count[i]) m_count[i] = '0;
@@ -707,6 +760,11 @@ module tb_msh_regfile;
     checks_cfg++;
     if (cfg !== expect_cfg) fail($sformatf("cfg is %h, expected %h", cfg, expect_cfg));
     checks_output++;
+    if (reg_track_branch_enable !== msh_branch_mask_t'(m_branch_applied)) begin
+      fail($sformatf(
+           "applied branch mask %b, expected %b", reg_track_branch_enable, m_branch_applied));
+    end
+    checks_output++;
     if (soft_reset !== m_word[A_CTRL/4][1]) fail("soft_reset differs");
     if (sleep_request !== m_sleep_pulse) fail("sleep_request differs");
     if (wake_request !== m_wake_pulse) fail("wake_request differs");
@@ -781,6 +839,7 @@ module tb_msh_regfile;
       m_swap_pending = 1'b1;
     end
     if (window) m_applied = m_word;
+    if (window || track_reg_attempt) m_branch_applied = m_word[A_BRANCH_ENABLE/4];
 
     m_irq_status = (m_irq_status & ~step_irq_clear) | 16'(events);
     for (int i = 0; i < 16; i++) begin
@@ -813,6 +872,8 @@ module tb_msh_regfile;
   // Stimulus
 
   int boundary_percent;
+  int attempt_percent;
+  bit manual_attempt;
   int stopped_toggle_permille;
   int event_percent;
   int status_percent;
@@ -829,6 +890,7 @@ module tb_msh_regfile;
     pstrb = '0;
     pprot = '0;
     sym_boundary = 1'b0;
+    track_reg_attempt = 1'b0;
     rx_stopped = 1'b0;
     status = '0;
     events = '0;
@@ -841,6 +903,7 @@ module tb_msh_regfile;
 
   always @(negedge clk) begin
     if (!manual_boundary) sym_boundary <= chance(boundary_percent);
+    if (!manual_attempt) track_reg_attempt <= chance(attempt_percent);
     if (random_below(1000) < stopped_toggle_permille) rx_stopped <= !rx_stopped;
     for (int i = 0; i < EVENT_COUNT; i++) begin
       events[i] <= event_force[i] || chance(event_percent);
@@ -868,6 +931,8 @@ module tb_msh_regfile;
 
   task automatic quiet_stimulus();
     boundary_percent = 0;
+    attempt_percent = 0;
+    manual_attempt = 1'b0;
     stopped_toggle_permille = 0;
     event_percent = 0;
     status_percent = 0;
@@ -1021,8 +1086,10 @@ module tb_msh_regfile;
       A_TUNER_LEAD,
       A_DRAIN_TIMEOUT,
       A_SLEEP,
-      A_IRQ_ENABLE
+      A_IRQ_ENABLE,
+      A_BRANCH_ENABLE
     };
+    if (TWO_BRANCH) settings_list.push_back(A_DIVERSITY);
     all_registers = settings_list;
     all_registers = {
       all_registers,
@@ -1045,6 +1112,9 @@ module tb_msh_regfile;
       A_IRQ_STATUS
     };
     for (int i = 0; i < 16; i++) all_registers.push_back(A_COUNTER + 4 * i);
+    if (TWO_BRANCH) begin
+      for (int i = 0; i < 4 * ANTENNAS; i++) all_registers.push_back(A_BRANCH + 4 * i);
+    end
   endtask
 
   // every register reads its reset value, including the doc's fixed values
@@ -1160,12 +1230,15 @@ module tb_msh_regfile;
     unmapped = {
       'h01C,
       'h048,
-      'h090,
+      'h094,
+      'h098,
       'h0FC,
       'h134,
       'h148,
       'h17C,
       'h1C0,
+      'h1CC,
+      'h1DC,
       'h0FFC,
       A_MAP_CP + 4 * CP_MAP_DEPTH,
       A_MAP_TPS + 4 * TPS_MAP_DEPTH,
@@ -1522,6 +1595,7 @@ module tb_msh_regfile;
   task automatic test_random(int transfers);
     quiet_stimulus();
     boundary_percent = 2;
+    attempt_percent = 1;
     stopped_toggle_permille = 20;
     event_percent = 2;
     status_percent = 20;
@@ -1529,6 +1603,168 @@ module tb_msh_regfile;
     repeat (transfers) random_transfer();
     quiet_stimulus();
     write_register(A_CTRL, 32'h0);
+  endtask
+
+  // Branch registers with the register chapter's values: reset, refusals, staging of the mask and
+  // its apply at a boundary and at a cold attempt start, branch status, and what the one-branch
+  // build maps
+  task automatic pulse_attempt();
+    @(negedge clk);
+    track_reg_attempt <= 1'b1;
+    @(negedge clk);
+    track_reg_attempt <= 1'b0;
+  endtask
+
+  task automatic pulse_boundary();
+    @(negedge clk);
+    sym_boundary <= 1'b1;
+    @(negedge clk);
+    sym_boundary <= 1'b0;
+  endtask
+
+  task automatic expect_mask(int mask, string what);
+    checks_output++;
+    if (reg_track_branch_enable !== msh_branch_mask_t'(mask) ||
+        cfg.branch_enable !== msh_branch_mask_t'(mask)) begin
+      fail($sformatf(
+           "%s: applied mask %b (cfg %b), expected %0d",
+           what,
+           reg_track_branch_enable,
+           cfg.branch_enable,
+           mask
+           ));
+    end
+  endtask
+
+  task automatic expect_read(int addr, bit [31:0] value, string what);
+    read_register(addr);
+    expect_error(1'b0, what);
+    if (last_rdata !== value) fail($sformatf("%s: read %h, expected %h", what, last_rdata, value));
+  endtask
+
+  task automatic test_branch_registers();
+    msh_status_t s;
+    quiet_stimulus();
+    manual_boundary = 1'b1;
+    manual_attempt  = 1'b1;
+    @(negedge clk);
+    rx_stopped <= 1'b0;
+
+    // Reset values
+    expect_read(A_BRANCH_ENABLE, 32'h0000_0001, "BRANCH_ENABLE reset");
+    expect_mask(1, "reset");
+    read_register(A_BUILD);
+    if (last_rdata[12] !== TWO_BRANCH) fail("BUILD.TWO_BRANCH");
+    if (cfg.settle !== 8'd8 || cfg.noise_avg !== 3'd3 || cfg.snr_floor !== 16'h0400) begin
+      fail("DIVERSITY reset on the cfg port");
+    end
+
+    // Refusals that hold in both builds
+    write_register(A_BRANCH_ENABLE, 32'h0);
+    expect_error(1'b1, "empty mask");
+    write_register(A_BRANCH_ENABLE, 32'h1);
+    expect_error(1'b0, "mask 1");
+    write_register(A_BRANCH_ENABLE, 32'h4);
+    expect_error(1'b1, "mask with bit 2 only, ENABLE 0");
+
+    if (!TWO_BRANCH) begin
+      write_register(A_BRANCH_ENABLE, 32'h2);
+      expect_error(1'b1, "mask for a branch the build lacks");
+      write_register(A_BRANCH_ENABLE, 32'h3);
+      expect_error(1'b1, "mask 3 in the one-branch build");
+      expect_read(A_BRANCH_ENABLE, 32'h0000_0001, "BRANCH_ENABLE after refusals");
+      read_register(A_DIVERSITY);
+      expect_error(1'b1, "DIVERSITY read in the one-branch build");
+      write_register(A_DIVERSITY, 32'h0400_0308);
+      expect_error(1'b1, "DIVERSITY write in the one-branch build");
+      for (int addr = A_BRANCH; addr < A_BRANCH + 32; addr += 4) begin
+        read_register(addr);
+        expect_error(1'b1, "branch status read in the one-branch build");
+      end
+      expect_mask(1, "one-branch build");
+    end else begin
+      expect_read(A_DIVERSITY, 32'h0400_0308, "DIVERSITY reset");
+      write_register(A_DIVERSITY, 32'h1234_0700);
+      expect_error(1'b1, "SETTLE 0");
+      expect_read(A_DIVERSITY, 32'h0400_0308, "DIVERSITY after a refusal");
+
+      // Staged while running: read back at once, applied at a boundary
+      write_register(A_CTRL, 32'h1);
+      write_register(A_BRANCH_ENABLE, 32'h3);
+      expect_error(1'b0, "mask 3");
+      expect_read(A_BRANCH_ENABLE, 32'h0000_0003, "staging copy");
+      write_register(A_DIVERSITY, 32'h0800_0510);
+      idle(10);
+      expect_mask(1, "before the boundary");
+      if (cfg.settle !== 8'd8) fail("DIVERSITY applied before the boundary");
+      pulse_boundary();
+      expect_mask(3, "after the boundary");
+      if (cfg.settle !== 8'h10 || cfg.noise_avg !== 3'd5 || cfg.snr_floor !== 16'h0800) begin
+        fail("DIVERSITY not applied at the boundary");
+      end
+
+      // Applied at a cold attempt start, which leaves the other settings staged
+      write_register(A_BRANCH_ENABLE, 32'h2);
+      write_register(A_DIVERSITY, 32'h0400_0301);
+      idle(5);
+      expect_mask(3, "before the attempt");
+      pulse_attempt();
+      expect_mask(2, "after the attempt start");
+      if (cfg.settle !== 8'h10) fail("DIVERSITY applied at an attempt start");
+      pulse_boundary();
+      if (cfg.settle !== 8'h01) fail("DIVERSITY not applied at the next boundary");
+
+      // Reserved bits are dropped
+      write_register(A_BRANCH_ENABLE, 32'hFFFF_FFF1);
+      expect_error(1'b0, "mask 1 with reserved bits");
+      expect_read(A_BRANCH_ENABLE, 32'h0000_0001, "reserved bits read 0");
+      pulse_attempt();
+      expect_mask(1, "mask 1 at an attempt start");
+
+      // Branch status read back
+      s = '0;
+      s.branch[0].gain = 10'h155;
+      s.branch[0].state.state = BRANCH_IN_SERVICE;
+      s.branch[0].state.disable_pending = 1'b1;
+      s.branch[0].averaged = 1'b1;
+      s.branch[0].weight = 16'h6666;
+      s.branch[0].level = -16'sd300;
+      s.branch[0].noise = 32'h8765_4321;
+      s.branch[0].pilot = 32'h0BAD_F00D;
+      s.branch[1].gain = 10'h2AA;
+      s.branch[1].state.state = BRANCH_OFF;
+      s.branch[1].qualified = 1'b1;
+      s.branch[1].weight = 16'h1234;
+      s.branch[1].level = 16'sd1000;
+      s.branch[1].noise = 32'h1;
+      s.branch[1].pilot = 32'h2;
+      status = s;
+      expect_read(A_BRANCH + 0, 32'h6666_7555, "BRANCH0_STATUS in service, disable pending");
+      expect_read(A_BRANCH + 4, 32'h0000_FED4, "BRANCH0_LEVEL");
+      expect_read(A_BRANCH + 8, 32'h8765_4321, "BRANCH0_NOISE");
+      expect_read(A_BRANCH + 12, 32'h0BAD_F00D, "BRANCH0_PILOT");
+      expect_read(A_BRANCH + 16, 32'h0000_82AA, "BRANCH1_STATUS off, weight hidden");
+      expect_read(A_BRANCH + 20, 32'h0000_03E8, "BRANCH1_LEVEL");
+      expect_read(A_BRANCH + 24, 32'h0000_0001, "BRANCH1_NOISE");
+      expect_read(A_BRANCH + 28, 32'h0000_0002, "BRANCH1_PILOT");
+      s.branch[1].state.state = BRANCH_SETTLING;
+      status = s;
+      expect_read(A_BRANCH + 16, 32'h1234_8EAA, "BRANCH1_STATUS settling");
+      s.branch[1].state.state = BRANCH_CAPTURING;
+      status = s;
+      expect_read(A_BRANCH + 16, 32'h1234_86AA, "BRANCH1_STATUS capturing");
+      for (int addr = A_BRANCH; addr < A_BRANCH + 32; addr += 4) begin
+        write_register(addr, 32'h0);
+        expect_error(1'b1, "branch status write");
+      end
+      read_register(A_BRANCH + 32);
+      expect_error(1'b1, "beyond the branch status");
+      write_register(A_DIVERSITY, 32'h0400_0308);
+      write_register(A_CTRL, 32'h0);
+      status = '0;
+    end
+    manual_boundary = 1'b0;
+    manual_attempt  = 1'b0;
   endtask
 
   // hard reset in the middle of traffic, then an access in the first clock after it
@@ -1798,6 +2034,10 @@ module tb_msh_regfile;
     if (test_name == "all" || test_name == "corners") begin
       $display("test corners at clock %0d", cycle);
       test_corners();
+    end
+    if (test_name == "all" || test_name == "branches") begin
+      $display("test branches at clock %0d", cycle);
+      test_branch_registers();
     end
     if (test_name == "all" || test_name == "counters") begin
       $display("test counters at clock %0d", cycle);
