@@ -48,6 +48,10 @@ module msh_ofdm_rx
   logic reg_soft_reset;
   logic reg_sleep_request;
   logic reg_wake_request;
+  // Read by the tracking unit in the two-branch build
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_branch_mask_t reg_track_branch_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic core_run_q;
   logic core_run_enable;
   logic core_stopped;
@@ -240,6 +244,13 @@ module msh_ofdm_rx
   logic pwr_fft_enable;
   logic pwr_carrier_enable;
   logic pwr_ft_enable;
+  // The one-branch build keeps the release groups, so the branch groups are left to the
+  // two-branch top
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_branch_mask_t pwr_branch_front_enable;
+  msh_branch_mask_t pwr_branch_fft_enable;
+  msh_branch_mask_t pwr_branch_ce_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pwr_core_hold;
   logic pwr_reg_asleep;
   logic pwr_reg_sleep_discard;
@@ -339,38 +350,40 @@ module msh_ofdm_rx
 
   // Register file
   msh_regfile u_regfile (
-      .clk               (clk),
-      .rst_n             (sys_rst_n),
-      .psel              (psel),
-      .penable           (penable),
-      .pwrite            (pwrite),
-      .paddr             (paddr),
-      .pwdata            (pwdata),
-      .pstrb             (pstrb),
-      .pprot             (pprot),
-      .pready            (pready),
-      .prdata            (prdata),
-      .pslverr           (pslverr),
-      .sym_boundary      (win_all_boundary),
-      .rx_stopped        (core_stopped),
-      .cfg               (cfg),
-      .soft_reset        (reg_soft_reset),
-      .sleep_request     (reg_sleep_request),
-      .wake_request      (reg_wake_request),
-      .irq               (irq),
-      .status            (reg_status),
-      .events            (reg_events),
-      .seq_map_cp_addr   (seq_map_cp_addr),
-      .map_seq_cp_data   (map_seq_cp_data),
-      .track_map_cp_addr (track_map_cp_addr),
-      .map_track_cp_data (map_track_cp_data),
-      .seq_map_tps_addr  (seq_map_tps_addr),
-      .map_seq_tps_data  (map_seq_tps_data),
-      .track_map_tps_addr(track_map_tps_addr),
-      .map_track_tps_data(map_track_tps_data),
-      .ce_map_wiener_addr(ce_map_wiener_addr),
-      .map_ce_wiener_data(map_ce_wiener_data),
-      .map_rsmp_coef     (map_rsmp_coef)
+      .clk                    (clk),
+      .rst_n                  (sys_rst_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .pprot                  (pprot),
+      .pready                 (pready),
+      .prdata                 (prdata),
+      .pslverr                (pslverr),
+      .sym_boundary           (win_all_boundary),
+      .rx_stopped             (core_stopped),
+      .track_reg_attempt      (1'b0),
+      .cfg                    (cfg),
+      .reg_track_branch_enable(reg_track_branch_enable),
+      .soft_reset             (reg_soft_reset),
+      .sleep_request          (reg_sleep_request),
+      .wake_request           (reg_wake_request),
+      .irq                    (irq),
+      .status                 (reg_status),
+      .events                 (reg_events),
+      .seq_map_cp_addr        (seq_map_cp_addr),
+      .map_seq_cp_data        (map_seq_cp_data),
+      .track_map_cp_addr      (track_map_cp_addr),
+      .map_track_cp_data      (map_track_cp_data),
+      .seq_map_tps_addr       (seq_map_tps_addr),
+      .map_seq_tps_data       (map_seq_tps_data),
+      .track_map_tps_addr     (track_map_tps_addr),
+      .map_track_tps_data     (map_track_tps_data),
+      .ce_map_wiener_addr     (ce_map_wiener_addr),
+      .map_ce_wiener_data     (map_ce_wiener_data),
+      .map_rsmp_coef          (map_rsmp_coef)
   );
 
   // Power controller
@@ -393,41 +406,45 @@ module msh_ofdm_rx
   end
 
   msh_power_ctrl u_power_ctrl (
-      .clk                  (clk),
-      .rst_n                (sys_rst_n),
-      .cfg                  (cfg),
-      .reg_pwr_sleep        (reg_sleep_request),
-      .reg_pwr_wake         (reg_wake_request),
-      .win_all_boundary     (win_all_boundary),
-      .win_all_tag          (win_all_tag),
-      .track_all_state      (track_all_state),
-      .track_pwr_locked     (track_pwr_locked),
-      .track_pwr_rate       (track_pwr_rate),
-      .acq_pwr_busy         (acq_pwr_busy),
-      .fft_pwr_busy         (fft_pwr_busy),
-      .ce_pwr_busy          (ce_pwr_busy),
-      .eq_pwr_busy          (eq_pwr_busy),
-      .ft_pwr_busy          (ft_pwr_busy),
-      .all_pwr_retain       (all_pwr_retain),
-      .pwr_win_stop         (pwr_win_stop),
-      .pwr_ce_invalidate    (pwr_ce_invalidate),
-      .pwr_eq_flush         (pwr_eq_flush),
-      .pwr_all_retain       (pwr_all_retain),
-      .pwr_restore          (pwr_restore),
-      .pwr_keeper           (pwr_keeper),
-      .pwr_track_warm_start (pwr_track_warm_start),
-      .pwr_track_cold_start (pwr_track_cold_start),
-      .pwr_front_enable     (pwr_front_enable),
-      .pwr_acq_enable_allow (pwr_acq_enable_allow),
-      .pwr_fft_enable       (pwr_fft_enable),
-      .pwr_carrier_enable   (pwr_carrier_enable),
-      .pwr_ft_enable        (pwr_ft_enable),
-      .pwr_core_hold        (pwr_core_hold),
-      .tuner_enable         (tuner_enable),
-      .pwr_reg_asleep       (pwr_reg_asleep),
-      .pwr_reg_sleep_discard(pwr_reg_sleep_discard),
-      .pwr_reg_drain_timeout(pwr_reg_drain_timeout),
-      .pwr_reg_wake         (pwr_reg_wake)
+      .clk                    (clk),
+      .rst_n                  (sys_rst_n),
+      .cfg                    (cfg),
+      .reg_pwr_sleep          (reg_sleep_request),
+      .reg_pwr_wake           (reg_wake_request),
+      .win_all_boundary       (win_all_boundary),
+      .win_all_tag            (win_all_tag),
+      .track_all_state        (track_all_state),
+      .track_all_branch       ('0),
+      .track_pwr_locked       (track_pwr_locked),
+      .track_pwr_rate         (track_pwr_rate),
+      .acq_pwr_busy           (acq_pwr_busy),
+      .fft_pwr_busy           (fft_pwr_busy),
+      .ce_pwr_busy            (ce_pwr_busy),
+      .eq_pwr_busy            (eq_pwr_busy),
+      .ft_pwr_busy            (ft_pwr_busy),
+      .all_pwr_retain         (all_pwr_retain),
+      .pwr_win_stop           (pwr_win_stop),
+      .pwr_ce_invalidate      (pwr_ce_invalidate),
+      .pwr_eq_flush           (pwr_eq_flush),
+      .pwr_all_retain         (pwr_all_retain),
+      .pwr_restore            (pwr_restore),
+      .pwr_keeper             (pwr_keeper),
+      .pwr_track_warm_start   (pwr_track_warm_start),
+      .pwr_track_cold_start   (pwr_track_cold_start),
+      .pwr_front_enable       (pwr_front_enable),
+      .pwr_acq_enable_allow   (pwr_acq_enable_allow),
+      .pwr_fft_enable         (pwr_fft_enable),
+      .pwr_carrier_enable     (pwr_carrier_enable),
+      .pwr_ft_enable          (pwr_ft_enable),
+      .pwr_branch_front_enable(pwr_branch_front_enable),
+      .pwr_branch_fft_enable  (pwr_branch_fft_enable),
+      .pwr_branch_ce_enable   (pwr_branch_ce_enable),
+      .pwr_core_hold          (pwr_core_hold),
+      .tuner_enable           (tuner_enable),
+      .pwr_reg_asleep         (pwr_reg_asleep),
+      .pwr_reg_sleep_discard  (pwr_reg_sleep_discard),
+      .pwr_reg_drain_timeout  (pwr_reg_drain_timeout),
+      .pwr_reg_wake           (pwr_reg_wake)
   );
 
   // The window ends on the first boundary it gives while the stop is high; the next window's
