@@ -11,9 +11,10 @@ SBY ?= sby
 FORMAL_PROOFS := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl \
 	equalizer/msh_eq_output regfile/msh_regfile
 
-# Pass files of make formal: every unbounded proof and the entry bound
+# Pass files of make formal: every unbounded proof, the entry bound and the power controller's
+# proof in the two-branch build
 FORMAL_PASSES = $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(dir $(proof))prove.pass) \
-	$(FORMAL_BUILD)/power_ctrl/entry.pass
+	$(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/branches.pass
 
 # Bounded checks of the same properties, run outside CI
 FORMAL_BOUNDED := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
@@ -22,7 +23,8 @@ FORMAL_BOUNDED := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_pow
 
 formal-fft: $(FORMAL_BUILD)/fft/prove.pass
 formal-chan-est: $(FORMAL_BUILD)/chan_est/prove.pass
-formal-power-ctrl: $(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/prove.pass
+formal-power-ctrl: $(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/prove.pass \
+	$(FORMAL_BUILD)/power_ctrl/branches.pass
 formal-equalizer: $(FORMAL_BUILD)/equalizer/prove.pass
 formal-regfile: $(FORMAL_BUILD)/regfile/prove.pass
 formal-bmc: $(foreach proof,$(FORMAL_BOUNDED),$(FORMAL_BUILD)/$(dir $(proof))bmc.pass)
@@ -43,4 +45,5 @@ endef
 
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof),prove)))
 $(eval $(call formal_rule,power_ctrl/msh_power_ctrl,entry))
+$(eval $(call formal_rule,power_ctrl/msh_power_ctrl,branches))
 $(foreach proof,$(FORMAL_BOUNDED),$(eval $(call formal_rule,$(proof),bmc)))
