@@ -22,6 +22,13 @@ none of its tests has been written or run (Design review, Review of the two-ante
 Weaknesses
 ----------
 
+* In the two-branch build each tuner enable is the release tuner flop ANDed with the branch's
+  state (Power controller chapter, Two-branch build), not a flop of its own as ``tuner_enable``
+  is in release 1.0, so the receiver's tuner outputs there come through a gate from several flops
+  and could glitch when they change in the same clock. Found by reasoning, not measured. The
+  branch groups and tuners also rely on the tracking unit showing its retained branch states from
+  ``R+4`` after a wake, which is a contract with a unit that is not built yet.
+
 * In the specified two-branch build the noise estimate takes the sampling loop's slope per bin,
   ``2 s / N``, which leaves a part of the slope in the noise sum while the loop pulls in, and
   Doppler raises every branch's estimate in proportion to its own pilot power (Carrier sequencer

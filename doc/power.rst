@@ -332,7 +332,8 @@ a_entry_bound                  every entry ends asleep or cancelled within 40 cl
 ``make formal-power-ctrl`` proves all of them by PDR without a depth limit, and runs in ``make
 formal``. It runs two tasks side by side, because ``a_entry_bound`` is proven only at about 47
 frames and took most of the run time when it shared the search with the others: the entry task holds
-that property alone, and the prove task the other ten. ``make formal-bmc`` runs the bmc task outside
+that property alone, and the prove task the other ten (fifteen with the branch properties, see
+Two-branch build). ``make formal-bmc`` runs the bmc task outside
 CI, which checks all eleven to depth 44 with ``abc bmc3``. A bound of 39 fails in BMC, so 40 is
 tight at this size. It is the sum of the steps: up to three boundary gaps, the FFT latency after the
 stop, ``SETTLE_CLOCKS + 1``, ``drain_timeout + 1`` (at most 8 here), the flush latency and the last
@@ -562,8 +563,7 @@ before lock) belong to the top-level suite and are named in the design review.
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. Each branch, branch 0 included, has
-three clock gate groups of its own:
+Each branch, branch 0 included, has three clock gate groups of its own:
 
 ============================ ==============================================================
 group                        contents
@@ -578,28 +578,149 @@ The shared logic keeps the release 1.0 groups, now without any branch's parts: t
 (NCO, rate accumulator and resampler timing), acquisition, the FFT engine control with the symbol
 window, the carrier side (sequencer, tracking, TPS decoder and equalizer) and fine timing. Only
 sleep turns these off, so gating a branch, branch 0 included, never stops the window or the
-boundaries. The one-branch build merges each branch group back into its release 1.0 group.
+boundaries. The one-branch build merges each branch group back into its release 1.0 group. There
+the controller drives every ``pwr_branch_*_enable`` with the shared group enable and
+``tuner_enable`` straight from its tuner flop, and it ignores ``track_all_branch``, so the
+one-branch build behaves as release 1.0 whatever the branch inputs carry.
 
-A branch group's enable is the awake enable ANDed with the branch being enabled (a pending
-disable counts as enabled), ORed with the branch estimator's ``ce_busy`` for the estimator group.
-While a branch is off its groups are also held in reset, and an enable releases them in the
-clock the mask is applied. When a branch leaves, its estimator drops its ring, and the branch's
-three groups and its tuner enable fall in the clock after that estimator's ``ce_busy`` falls. A
-drain never spans a boundary in the schedule, so that is a few clocks after the leave. Data that
-the leave discards is no data in flight for the gating proof, in the same way as an invalidate.
+Branch groups
+~~~~~~~~~~~~~
 
-Sleep entry, the keeper, the wake and the off-time rule are unchanged. Every group is off through
-the off-time, and the always-on flops gain the second branch's tuner enable flop, with the same
-rule as the first. A branch's tuner enable follows the release rule through sleep when the branch
-was enabled at the gate, and stays low otherwise.
+The branch logic is in ``msh_power_branches.sv``, instantiated in the two-branch build only. A
+branch is *on* while its bit of the applied mask ``cfg.branch_enable`` is set or its state in
+``track_all_branch`` is not off. A pending disable keeps the state in service, so it counts as
+enabled. We take the mask as well as the state because the tracking unit sets the states only at
+a boundary or an attempt start. While the receiver is stopped, after a reset and up to the first
+cold attempt start, the mask alone keeps an enabled branch's front end clocked, so its samples are
+there when acquisition starts.
 
-Retention adds, per branch, the gain word and the input conditioning's loop state, and once for
-the receiver the applied mask, each branch's state (in service or not, pending disable) and the
-two weights, all captured at the gate. At the wake the front-end restore loads each enabled
-branch's gain and loops as branch 0's are loaded in release 1.0, and ``core_warm_start`` reaches
-every estimator instance. The warm check then decides per branch (Acquisition chapter,
-Two-branch build), and the tracking unit drops the ring of every instance whose branch did not
-pass before W+2 drains, so that instance starts cold.
+A branch's three group enables are always equal: the shared awake enable ANDed with the branch
+being on. They rise in the first clock in which the branch is on, which is the clock after the
+boundary or attempt start that applied the mask. When a branch leaves (its state goes off with its
+mask bit clear), a flop per branch keeps it on while its estimator's ``ce_pwr_busy[a]`` is high,
+and the three groups and the tuner enable fall in the clock after ``ce_pwr_busy[a]`` falls. A
+branch that leaves with an idle estimator is gated in the clock after its state went off. A branch
+enabled again before that is never gated. The top ORs ``ce_pwr_busy[a]`` into the estimator
+group's clock gate enable, as it does for the release groups.
+
+The controller has no branch reset output. Holding an off branch's groups in reset, released in
+the clock the enable rises, is left to the two-branch top, which is not built yet.
+
+Sleep and wake
+~~~~~~~~~~~~~~
+
+Sleep entry and the off-time rule are unchanged. The gate waits for every branch's
+``ce_pwr_busy``, and from ``g+1`` to the wake every branch group is off with the shared groups.
+The per-branch flop takes the set of branches that are on in the gate clock ``g`` and holds it
+through the off-time, because it runs with the sequencer enable, which is low there. Each branch's
+tuner enable is the release tuner flop ANDed with that set, so a branch that was on at the gate
+follows the release rule (off from ``g+1``, on again ``tuner_lead`` clocks before the wake) and
+any other branch stays low. Both tuner enables come from the one tuner flop, so no always-on flop
+is added.
+
+The core is held in reset until ``R+3``, so the tracking unit shows its reset states until the
+retained ones, loaded with ``core_warm_start`` in ``R+3``, appear in ``R+4``. We therefore hold
+the gate's set on from the wake clock to ``R+4`` (parameter ``RESTORE_CLOCKS``, 4), and from
+``R+5`` on a branch is on by the mask and the states again. A branch with a pending disable at the
+gate therefore stays on through a warm wake. After a cold wake every pending disable ends, so such
+a branch is gated from ``R+5``.
+
+Retention
+~~~~~~~~~
+
+The controller captures ``all_pwr_retain`` whole at the gate, so the fields the package adds are
+held and returned at the restore like every other field: each branch's gain word
+(``tuner_gain[a]``) and input conditioning state (``cond[a]``), and ``branch`` with the applied
+mask, each branch's state and pending disable, its weight and its root. Filling these fields in
+the top, restoring the second branch's front end at the wake and handing the branch state to the
+tracking unit belong to the two-branch top and the tracking unit.
+
+Ports and checks
+~~~~~~~~~~~~~~~~
+
+The two-branch build changes these ports. Everything else is as in the table above.
+
+======================== ===== =========================== =========================================
+port                     dir   type                        meaning
+======================== ===== =========================== =========================================
+cfg                      in    msh_cfg_t                   also ``branch_enable``, the applied mask
+track_all_branch         in    msh_branch_state_t [A]      each branch's state and pending disable
+ce_pwr_busy              in    [A]                         each branch estimator's busy flag
+pwr_branch_front_enable  out   [A]                         branch front-end group
+pwr_branch_fft_enable    out   [A]                         branch FFT-lane group
+pwr_branch_ce_enable     out   [A]                         branch estimator group
+tuner_enable             out   [A]                         each branch's tuner enable; bit 1 is the
+                                                           receiver's ``tuner1_enable``
+======================== ===== =========================== =========================================
+
+``A`` is ``ANTENNAS``. With one branch each array has the width of the release signal, and the
+top of the one-branch build ties ``track_all_branch`` to zero and leaves the branch group enables
+unused.
+
+The checker adds ``a_branch_groups_together`` (the three enables of a branch are equal),
+``a_branch_asleep_off``, ``a_branch_on`` (an enabled branch is on while not asleep),
+``a_branch_gate_idle_ce`` (a branch's estimator group falls only after a clock with its busy flag
+low) and ``a_branch_gate_idle_fft`` (its FFT lane falls only after a clock with the FFT idle, or
+after the branch has left, whose lane data is discarded). ``a_tuner_awake`` now requires each
+tuner enable to equal its branch's front-end enable while awake.
+
+``make test-power-ctrl`` builds the testbench a second time with ``MSH_ANTENNAS=2`` and runs the
+two branch tests below and, in that build, burst, drain_timeout, wake_after_stop and random. The
+testbench models the tracking unit's states, which read off from the gate to ``R+3`` as the core
+reset gives them, and the estimator busy flags of each branch. Expected clocks come from the rules
+above.
+
+============= ===================================================================================
+test          what is checked
+============= ===================================================================================
+branches      mask 01: groups and tuners 01. A join with the mask and state changed together:
+              11 in that clock. A pending disable held for a symbol: 11 throughout. A leave with
+              the estimator busy for seven clocks: on through the clock its busy falls, 01 in the
+              next. A settling branch leaving with an idle estimator: off in the next clock. An
+              enable while the estimator still drains: never off. Branch 0 alone disabled
+              (mask 10): its groups fall after its estimator's busy flag, the shared groups stay on
+              and the window gives exactly three boundaries in three symbols, then branch 0 joins
+              again
+branch_sleep  five sleeps: both branches on, branch 1 with a pending disable, branch 1 off with a
+              lead longer than the sleep, branch 1 pending with a cold wake, and branch 0 off. In
+              each: the branches on at the gate, every branch group off from ``g+1`` to the wake,
+              each tuner off from ``g+1`` and on ``tuner_lead`` clocks before the restore for the
+              branches on at the gate only, the gate's set on from ``R`` to ``R+4``, the set of mask
+              and states from ``R+5``, and the retained state equal to ``all_pwr_retain`` in the
+              gate clock, branch fields included
+============= ===================================================================================
+
+Every test of both builds passes (``make test-power-ctrl``: 14 tests in the one-branch build and
+6 in the two-branch build). The two-branch build adds one Verilator compile and six short runs.
+On copies of the design, taking out the estimator hold made branches fail (and
+``a_branch_gate_idle_ce`` fire), and ``RESTORE_CLOCKS`` 2 made branch_sleep fail at ``R+3``.
+
+The proof harness adds the five properties below, so the prove task now holds fifteen. A third
+task, ``branches``, reads the sources with ``MSH_ANTENNAS=2`` and proves the same fifteen by PDR,
+without a depth limit:
+
+======================== =========================================================================
+property                 statement
+======================== =========================================================================
+a_branch_gate_idle_ce    a branch's estimator group falls only after a clock with its
+                         ``ce_pwr_busy`` low
+a_branch_gate_idle_fft   a branch's FFT lane falls only after a clock with ``fft_pwr_busy`` low,
+                         or with the branch no longer enabled
+a_branch_gate_front      a branch's front end falls only at the gate step, or once the branch is
+                         no longer enabled
+a_branch_asleep_off      every branch group off while asleep
+a_branch_on              every enabled branch has its three groups on while not asleep
+======================== =========================================================================
+
+In the one-branch prove task they reduce to the release groups. ``make formal-power-ctrl`` ran the
+three tasks side by side and each passed in 70 to 80 seconds.
+The entry bound is not proven in the two-branch build, because the branch logic does not take
+part in the entry.
+
+Not built or not run here: the two-branch top (branch reset, the second tuner port, the branch
+fields of ``all_pwr_retain``, the off-time checker's branch groups), and every top-level test with
+two branches (a branch joining and leaving mid-run, mask 10, a mask written during sleep, a warm
+wake with two branches and the off-time rule with two branches).
 
 In 8K with two branches the memory is about 3.6 Mbit: FFT banks 6 x 8,192 x 32, data delays
 2 x 3 x 6,912 x 2 ``CE_W``, pilot stores 2 x 2 x 2,304 x 2 ``CE_W``, search store value arrays

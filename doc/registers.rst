@@ -507,9 +507,9 @@ pending swap, selects Wiener bank 0, and leaves the map contents as they were.
 Branch registers
 ----------------
 
-These registers belong to the two-branch build (Interface chapter, Two-branch build), which is
-specified but not built yet. None of them exists in the RTL. They sit in free space of the map and
-move no release 1.0 register. ``BUILD`` bit 12 (``TWO_BRANCH``) reads 1 in the two-branch build
+These registers belong to the two-branch build (Interface chapter, Two-branch build).
+``BRANCH_ENABLE`` is mapped in both builds, and ``DIVERSITY`` and the branch status registers in
+the two-branch build only. They sit in free space of the map and move no release 1.0 register. ``BUILD`` bit 12 (``TWO_BRANCH``) reads 1 in the two-branch build
 and 0 in the one-branch build, so ``BUILD`` keeps its release 1.0 value there.
 
 .. list-table:: Branch settings
@@ -590,6 +590,14 @@ In the one-branch build ``BRANCH_ENABLE`` reads 0x00000001 and a write of 1 is a
 nothing. ``DIVERSITY`` and the branch status registers are not mapped there, so an access to
 0x094 or 0x1C0 to 0x1DC is refused like any address outside the map, as in release 1.0.
 
+In the RTL the mask has an applied copy of its own beside the other settings. It takes the staging
+copy in every clock of the apply window of Shadowing and in the clock of ``track_reg_attempt``, and
+a write completing in that clock is forwarded into the apply, as for every staged setting. It drives
+``reg_track_branch_enable`` and ``cfg.branch_enable``. ``DIVERSITY`` is applied with the other
+settings, so an attempt start leaves it staged. The bits of ``BRANCH_ENABLE`` above ``ENABLE`` are
+reserved and ignored like every reserved bit, so a write of 0xFFFFFFF1 is taken as 1. The register
+file itself reads ``WEIGHT`` as 0 for a branch whose state is off.
+
 Ports
 -----
 
@@ -621,6 +629,14 @@ Ports
      - in
      - logic
      - receiver stopped, staging applied on every clock
+   * - track_reg_attempt
+     - in
+     - pulse
+     - start of a cold acquisition attempt, applies ``BRANCH_ENABLE``
+   * - reg_track_branch_enable
+     - out
+     - ``msh_branch_mask_t``
+     - applied ``BRANCH_ENABLE``, also in ``cfg.branch_enable``
    * - cfg
      - out
      - ``msh_cfg_t``
@@ -674,8 +690,9 @@ Verification
 ------------
 
 ``make test-regfile`` builds ``dv/unit/regfile/tb_msh_regfile.sv`` with Verilator for the default,
-4K and 2K builds and runs it from random initial register values with a fixed seed. The testbench
+4K, 2K and two-branch (``MSH_ANTENNAS=2``) builds and runs it from random initial register values with a fixed seed. The testbench
 holds its own register model, written from this chapter, and checks every clock: ``cfg``,
+``reg_track_branch_enable``,
 ``irq``, ``soft_reset``, the sleep and wake pulses, every consumer read port, the prefilter array,
 and ``pready``, ``pslverr`` and ``prdata`` of every transfer. Its tests cover:
 
@@ -694,9 +711,19 @@ and ``pready``, ``pslverr`` and ``prdata`` of every transfer. Its tests cover:
   burst of 1,000, with at least 2,000 counted per run)
 * twelve hardware resets in the middle of traffic, each followed by an access in the first clock
   after reset, and map accesses in the first clock after a reset
+* the branch registers with the values of this chapter: the reset values (``BRANCH_ENABLE`` 1,
+  ``DIVERSITY`` 0x04000308 on the port and read back, ``BUILD.TWO_BRANCH``), the refusals (mask
+  0, mask 4, ``SETTLE`` 0, writes to the branch status), the mask read back from its staging copy
+  at once and applied only at a boundary and at an attempt start, ``DIVERSITY`` applied at the
+  boundary but not at an attempt start, reserved bits dropped, and the four status words of both
+  branches in service with a pending disable, off (weight hidden), settling and capturing. In the
+  one-branch build: masks 2 and 3 refused, ``BRANCH_ENABLE`` still 1, and ``DIVERSITY`` and 0x1C0
+  to 0x1DC refused. Random traffic covers the branch registers too, with attempt starts in 1% of
+  clocks
 
 The bound checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as
-concurrent assertions in every run. The same testbench runs in the simulator as well.
+concurrent assertions in every run. The same testbench runs in the simulator as well. The
+two-branch build and the branch test were run in Verilator only.
 
 ``make formal-regfile`` proves the slave's handshake by PDR, without a depth limit, on
 ``msh_regfile`` of the default build. The map SRAM copies of the 8K build are replaced by memories
@@ -704,8 +731,8 @@ whose read data is free on every clock. The master keeps the APB4 rules whenever
 in this clock and the one before (``penable`` only with ``psel``, access after setup, request held
 until ``pready``, ``penable`` low after a completion). Every other input is free, so a transfer may
 already be in its access phase when the reset ends. The same properties are concurrent assertions
-in ``msh_regfile_chk``, and the testbench passed with them on all three builds, in Verilator and
-in the simulator.
+in ``msh_regfile_chk``, and the testbench passed with them on the three release builds, in
+Verilator and in the simulator, and on the two-branch build in Verilator.
 
 ====================== ========================================================================
 property               statement
