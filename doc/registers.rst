@@ -721,6 +721,9 @@ and ``pready``, ``pslverr`` and ``prdata`` of every transfer. Its tests cover:
   to 0x1DC refused. Random traffic covers the branch registers too, with attempt starts in 1% of
   clocks
 
+On a copy of the register file whose mask ignores ``track_reg_attempt``, the branch test of the
+two-branch build fails at the first attempt start, on the mask and on ``cfg``.
+
 The bound checker ``msh_regfile_chk`` holds the APB4 protocol and the register-file invariants as
 concurrent assertions in every run. The same testbench runs in the simulator as well. The
 two-branch build and the branch test were run in Verilator only.

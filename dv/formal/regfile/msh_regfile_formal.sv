@@ -16,6 +16,7 @@ module msh_regfile_formal
     input logic        [               2:0] pprot,
     input logic                             sym_boundary,
     input logic                             rx_stopped,
+    input logic                             track_reg_attempt,
     input msh_status_t                      status,
     input msh_event_t                       events,
     input logic        [ CP_MAP_ADDR_W-1:0] seq_map_cp_addr,
@@ -25,54 +26,57 @@ module msh_regfile_formal
     input logic        [ WIENER_ADDR_W-1:0] ce_map_wiener_addr
 );
 
-  logic                                      pready;
-  logic     [    APB_DATA_W-1:0]             prdata;
-  logic                                      pslverr;
-  msh_cfg_t                                  cfg;
-  logic                                      soft_reset;
-  logic                                      sleep_request;
-  logic                                      wake_request;
-  logic                                      irq;
-  logic     [     CAR_IDX_W-1:0]             map_seq_cp_data;
-  logic     [     CAR_IDX_W-1:0]             map_track_cp_data;
-  logic     [     CAR_IDX_W-1:0]             map_seq_tps_data;
-  logic     [     CAR_IDX_W-1:0]             map_track_tps_data;
-  logic     [        COEF_W-1:0]             map_ce_wiener_data;
-  logic     [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
+  logic                                              pready;
+  logic             [    APB_DATA_W-1:0]             prdata;
+  logic                                              pslverr;
+  msh_cfg_t                                          cfg;
+  msh_branch_mask_t                                  reg_track_branch_enable;
+  logic                                              soft_reset;
+  logic                                              sleep_request;
+  logic                                              wake_request;
+  logic                                              irq;
+  logic             [     CAR_IDX_W-1:0]             map_seq_cp_data;
+  logic             [     CAR_IDX_W-1:0]             map_track_cp_data;
+  logic             [     CAR_IDX_W-1:0]             map_seq_tps_data;
+  logic             [     CAR_IDX_W-1:0]             map_track_tps_data;
+  logic             [        COEF_W-1:0]             map_ce_wiener_data;
+  logic             [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
 
   msh_regfile u_regfile (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .psel              (psel),
-      .penable           (penable),
-      .pwrite            (pwrite),
-      .paddr             (paddr),
-      .pwdata            (pwdata),
-      .pstrb             (pstrb),
-      .pprot             (pprot),
-      .pready            (pready),
-      .prdata            (prdata),
-      .pslverr           (pslverr),
-      .sym_boundary      (sym_boundary),
-      .rx_stopped        (rx_stopped),
-      .cfg               (cfg),
-      .soft_reset        (soft_reset),
-      .sleep_request     (sleep_request),
-      .wake_request      (wake_request),
-      .irq               (irq),
-      .status            (status),
-      .events            (events),
-      .seq_map_cp_addr   (seq_map_cp_addr),
-      .map_seq_cp_data   (map_seq_cp_data),
-      .track_map_cp_addr (track_map_cp_addr),
-      .map_track_cp_data (map_track_cp_data),
-      .seq_map_tps_addr  (seq_map_tps_addr),
-      .map_seq_tps_data  (map_seq_tps_data),
-      .track_map_tps_addr(track_map_tps_addr),
-      .map_track_tps_data(map_track_tps_data),
-      .ce_map_wiener_addr(ce_map_wiener_addr),
-      .map_ce_wiener_data(map_ce_wiener_data),
-      .map_rsmp_coef     (map_rsmp_coef)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .pprot                  (pprot),
+      .pready                 (pready),
+      .prdata                 (prdata),
+      .pslverr                (pslverr),
+      .sym_boundary           (sym_boundary),
+      .rx_stopped             (rx_stopped),
+      .track_reg_attempt      (track_reg_attempt),
+      .cfg                    (cfg),
+      .reg_track_branch_enable(reg_track_branch_enable),
+      .soft_reset             (soft_reset),
+      .sleep_request          (sleep_request),
+      .wake_request           (wake_request),
+      .irq                    (irq),
+      .status                 (status),
+      .events                 (events),
+      .seq_map_cp_addr        (seq_map_cp_addr),
+      .map_seq_cp_data        (map_seq_cp_data),
+      .track_map_cp_addr      (track_map_cp_addr),
+      .map_track_cp_data      (map_track_cp_data),
+      .seq_map_tps_addr       (seq_map_tps_addr),
+      .map_seq_tps_data       (map_seq_tps_data),
+      .track_map_tps_addr     (track_map_tps_addr),
+      .map_track_tps_data     (map_track_tps_data),
+      .ce_map_wiener_addr     (ce_map_wiener_addr),
+      .map_ce_wiener_data     (map_ce_wiener_data),
+      .map_rsmp_coef          (map_rsmp_coef)
   );
 
   // Reset in the first clock

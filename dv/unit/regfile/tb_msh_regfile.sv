@@ -2053,7 +2053,8 @@ module tb_msh_regfile;
       fail("too few checks ran");
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS tb_msh_regfile seed %0d build MAX_FFT_LOG2=%0d", seed, MAX_FFT_LOG2);
+    $display("PASS tb_msh_regfile seed %0d build MAX_FFT_LOG2=%0d ANTENNAS=%0d", seed,
+             MAX_FFT_LOG2, ANTENNAS);
     $finish;
   end
 
