@@ -7,12 +7,14 @@
 module msh_acq_peak
   import msh_pkg::*;
 #(
-    parameter int CORR_W = 20
+    parameter int CORR_W   = 20,
+    parameter int BRANCH_W = 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           lane_valid,
     input  logic        [             1:0] lane_index,
+    input  logic        [    BRANCH_W-1:0] lane_branch,
     input  logic                           lane_ready,
     input  logic signed [      CORR_W-1:0] lane_re,
     input  logic signed [      CORR_W-1:0] lane_im,
@@ -26,6 +28,7 @@ module msh_acq_peak
     input  logic        [SAMPLE_CNT_W-1:0] ctrl_gate_last,
     output logic                           entry_valid,
     output logic        [             1:0] entry_index,
+    output logic        [    BRANCH_W-1:0] entry_branch,
     output logic                           entry_ready,
     output logic                           entry_above,
     output logic        [SAMPLE_CNT_W-1:0] entry_pos,
@@ -50,6 +53,7 @@ module msh_acq_peak
 
   typedef struct packed {
     logic [1:0]              index;
+    logic [BRANCH_W-1:0]     branch;
     logic                    ready;
     logic [CORR_W-1:0]       energy;
     logic [SAMPLE_CNT_W-1:0] pos;
@@ -90,7 +94,13 @@ module msh_acq_peak
 
   always_ff @(posedge clk) begin
     if (lane_valid) begin
-      side_q[0] <= '{index: lane_index, ready: lane_ready, energy: lane_energy, pos: lane_pos};
+      side_q[0] <= '{
+          index: lane_index,
+          branch: lane_branch,
+          ready: lane_ready,
+          energy: lane_energy,
+          pos: lane_pos
+      };
     end
   end
 
@@ -255,8 +265,9 @@ module msh_acq_peak
 
   assign entry_valid = valid_m3_q;
   assign entry_index = side_m3_q.index;
+  assign entry_branch = side_m3_q.branch;
   assign entry_ready = side_m3_q.ready;
   assign entry_above = above_m3;
-  assign entry_pos   = side_m3_q.pos;
+  assign entry_pos = side_m3_q.pos;
 
 endmodule

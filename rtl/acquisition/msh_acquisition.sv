@@ -2,32 +2,35 @@
 // A cold attempt finds the mode from threshold crossings one symbol apart, then the guard from the
 // peaks of four guard-matched sums over 5N/4 samples. A gate one symbol later refines timing and
 // offset, with a sharpened sum taking over when an echo has spread the matched peak. A warm check
-// only tests the matched peak inside the gate it is given.
+// only tests the matched peak inside the gate it is given. With two branches the attempt takes the
+// branches whose own mode correlator found the mode, and a warm check the branches whose own
+// matched peak passes, and the sums of those branches stand for the one branch of the release.
 
 module msh_acquisition
   import msh_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  msh_sample_t                        rsmp_out_sample,
-    input  logic                               rsmp_out_valid,
-    input  logic            [SAMPLE_CNT_W-1:0] rsmp_out_count,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  msh_sample_t      [    ANTENNAS-1:0] rsmp_out_sample,
+    input  logic                                rsmp_out_valid,
+    input  logic             [SAMPLE_CNT_W-1:0] rsmp_out_count,
     // Only the unit's own fields of the configuration and of the prediction are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                           cfg,
+    input  msh_cfg_t                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               track_acq_start,
-    input  logic                               track_acq_warm_start,
-    input  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_first,
-    input  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_last,
+    input  logic                                track_acq_start,
+    input  logic                                track_acq_warm_start,
+    input  logic signed      [ WARM_GATE_W-1:0] track_acq_gate_first,
+    input  logic signed      [ WARM_GATE_W-1:0] track_acq_gate_last,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_acq_result_t                    track_acq_predicted,
+    input  msh_acq_result_t                     track_acq_predicted,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               track_acq_abort,
-    output logic                               acq_track_done,
-    output logic                               acq_track_fail,
-    output msh_acq_result_t                    acq_track_result,
-    output logic                               acq_pwr_busy
+    input  logic                                track_acq_abort,
+    input  msh_branch_mask_t                    track_acq_branches,
+    output logic                                acq_track_done,
+    output logic                                acq_track_fail,
+    output msh_acq_result_t                     acq_track_result,
+    output logic                                acq_pwr_busy
 );
 
   localparam int CORR_W = 20;
@@ -42,6 +45,9 @@ module msh_acquisition
   localparam int THRESHOLD_W = $bits(cfg.acq_guard_threshold);
   localparam int TIMEOUT_W = $bits(cfg.acq_timeout);
   localparam int AGREE_SHIFT = 4;
+  localparam int BRANCH_W = (ANTENNAS > 1) ? $clog2(ANTENNAS) : 1;
+  // A warm check of two branches waits for the own sums, which trail the shared one on the lane
+  localparam int SETTLE_CLOCKS = 5;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
 
@@ -57,7 +63,9 @@ module msh_acquisition
     ST_MEASURE,
     ST_FINISH,
     ST_FUTURE,
-    ST_QUALITY
+    ST_QUALITY,
+    ST_JOIN,
+    ST_SETTLE
   } state_e;
 
   // Geometry
@@ -79,51 +87,64 @@ module msh_acquisition
     return SAMPLE_CNT_W'(2048) << lag;
   endfunction
 
-  state_e                         state_q;
-  logic                           warm_q;
-  msh_mode_e                      mode_q;
-  msh_guard_e                     guard_q;
-  logic                           second_span_q;
-  logic                           single_span_q;
-  logic                           guard_clear_q;
-  logic                           restart_q;
-  logic                           start;
-  logic                           flush;
+  state_e                              state_q;
+  logic                                warm_q;
+  msh_mode_e                           mode_q;
+  msh_guard_e                          guard_q;
+  logic                                second_span_q;
+  logic                                single_span_q;
+  logic                                guard_clear_q;
+  logic                                restart_q;
+  logic                                start;
+  logic                                flush;
+  logic                                mode_stage;
+  msh_branch_mask_t                    enabled_q;
+  msh_branch_mask_t                    members_q;
+  msh_branch_mask_t                    own;
+  logic                                own_sums;
+  logic             [SAMPLE_CNT_W-1:0] join_count_q;
+  logic             [             2:0] settle_q;
 
-  logic                           corr_accept;
-  logic        [SAMPLE_CNT_W-1:0] corr_accept_count;
-  logic        [SAMPLE_CNT_W-1:0] corr_latest_count;
-  logic                           corr_guard_full;
-  logic                           lane_valid;
-  logic        [             1:0] lane_index;
-  logic                           lane_ready;
-  logic signed [      CORR_W-1:0] lane_re;
-  logic signed [      CORR_W-1:0] lane_im;
-  logic        [      CORR_W-1:0] lane_energy;
-  logic        [SAMPLE_CNT_W-1:0] lane_pos;
+  logic                                corr_accept;
+  logic             [SAMPLE_CNT_W-1:0] corr_accept_count;
+  logic             [SAMPLE_CNT_W-1:0] corr_latest_count;
+  logic                                corr_guard_full;
+  logic                                lane_valid;
+  logic             [             1:0] lane_index;
+  logic             [    BRANCH_W-1:0] lane_branch;
+  logic                                lane_ready;
+  logic signed      [      CORR_W-1:0] lane_re;
+  logic signed      [      CORR_W-1:0] lane_im;
+  logic             [      CORR_W-1:0] lane_energy;
+  logic             [SAMPLE_CNT_W-1:0] lane_pos;
 
-  logic                           peak_clear_q;
-  logic        [  GUARD_SUMS-1:0] peak_track_q;
-  logic        [SAMPLE_CNT_W-1:0] gate_first_q;
-  logic        [SAMPLE_CNT_W-1:0] gate_last_q;
-  logic        [ THRESHOLD_W-1:0] threshold;
-  logic                           entry_valid;
-  logic        [             1:0] entry_index;
-  logic                           entry_ready;
-  logic                           entry_above;
-  logic        [SAMPLE_CNT_W-1:0] entry_pos;
-  logic        [             3:0] peak_pass;
-  logic        [      CORR_W-1:0] peak_magnitude    [4];
-  logic        [      CORR_W-1:0] peak_energy       [4];
-  logic        [SAMPLE_CNT_W-1:0] peak_pos          [4];
-  logic signed [     PHASE_W-1:0] peak_angle        [4];
+  logic                                peak_clear_q;
+  logic             [  GUARD_SUMS-1:0] peak_track_q;
+  logic             [SAMPLE_CNT_W-1:0] gate_first_q;
+  logic             [SAMPLE_CNT_W-1:0] gate_last_q;
+  logic             [ THRESHOLD_W-1:0] threshold;
+  logic                                entry_valid;
+  logic             [             1:0] entry_index;
+  logic             [    BRANCH_W-1:0] entry_branch;
+  logic                                entry_ready;
+  logic                                entry_above;
+  logic             [SAMPLE_CNT_W-1:0] entry_pos;
+  logic             [             3:0] peak_pass;
+  logic             [      CORR_W-1:0] peak_magnitude    [4];
+  logic             [      CORR_W-1:0] peak_energy       [4];
+  logic             [SAMPLE_CNT_W-1:0] peak_pos          [4];
+  logic signed      [     PHASE_W-1:0] peak_angle        [4];
 
   assign start = track_acq_start || track_acq_warm_start;
   assign flush = start || restart_q;
-  assign threshold = (state_q == ST_MODE) ? cfg.acq_mode_threshold : cfg.acq_guard_threshold;
+  assign mode_stage = (state_q == ST_MODE) || (state_q == ST_JOIN);
+  assign threshold = mode_stage ? cfg.acq_mode_threshold : cfg.acq_guard_threshold;
+  assign own_sums = (ANTENNAS > 1) && warm_q && ($countones(members_q) > 1);
+  assign own = own_sums ? members_q : '0;
 
   msh_acq_corr #(
-      .CORR_W(CORR_W)
+      .CORR_W  (CORR_W),
+      .BRANCH_W(BRANCH_W)
   ) u_corr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -132,18 +153,21 @@ module msh_acquisition
       .rsmp_out_count   (rsmp_out_count),
       .ctrl_start       (flush),
       .ctrl_run         (state_q != ST_IDLE),
-      .ctrl_mode_stage  (state_q == ST_MODE),
-      .ctrl_guard_stage ((state_q != ST_IDLE) && (state_q != ST_MODE)),
+      .ctrl_mode_stage  (mode_stage),
+      .ctrl_guard_stage ((state_q != ST_IDLE) && !mode_stage),
       .ctrl_guard_clear (guard_clear_q),
       .ctrl_sharpen     ((state_q == ST_ALIGN) || (state_q == ST_GATE)),
       .ctrl_guard       (guard_q),
       .ctrl_mode        (mode_q),
+      .ctrl_members     (members_q),
+      .ctrl_own         (own),
       .corr_accept      (corr_accept),
       .corr_accept_count(corr_accept_count),
       .corr_latest_count(corr_latest_count),
       .corr_guard_full  (corr_guard_full),
       .lane_valid       (lane_valid),
       .lane_index       (lane_index),
+      .lane_branch      (lane_branch),
       .lane_ready       (lane_ready),
       .lane_re          (lane_re),
       .lane_im          (lane_im),
@@ -152,12 +176,14 @@ module msh_acquisition
   );
 
   msh_acq_peak #(
-      .CORR_W(CORR_W)
+      .CORR_W  (CORR_W),
+      .BRANCH_W(BRANCH_W)
   ) u_peak (
       .clk            (clk),
       .rst_n          (rst_n),
       .lane_valid     (lane_valid),
       .lane_index     (lane_index),
+      .lane_branch    (lane_branch),
       .lane_ready     (lane_ready),
       .lane_re        (lane_re),
       .lane_im        (lane_im),
@@ -171,6 +197,7 @@ module msh_acquisition
       .ctrl_gate_last (gate_last_q),
       .entry_valid    (entry_valid),
       .entry_index    (entry_index),
+      .entry_branch   (entry_branch),
       .entry_ready    (entry_ready),
       .entry_above    (entry_above),
       .entry_pos      (entry_pos),
@@ -181,48 +208,36 @@ module msh_acquisition
       .peak_angle     (peak_angle)
   );
 
-  // Mode stage: threshold crossings one symbol apart
-  logic [        LAGS-1:0] above_previous_q;
-  logic [        LAGS-1:0] have_edge_q;
-  logic [SAMPLE_CNT_W-1:0] edge_pos_q       [LAGS];
-  logic [        LAGS-1:0] mode_hit;
-  logic [        LAGS-1:0] edge_take;
+  // Mode stage: threshold crossings one symbol apart, per branch
+  logic             [LAGS-1:0] mode_hit;
+  msh_branch_mask_t            mode_hit_branches;
+  msh_branch_mask_t [LAGS-1:0] mode_paired;
+  logic             [LAGS-1:0] mode_lags;
+  logic                        single_branch;
 
-  for (genvar lag = 0; lag < LAGS; lag++) begin : g_edge
-    localparam logic [SAMPLE_CNT_W-1:0] SIZE = lag_size(lag);
-    localparam logic [SAMPLE_CNT_W-1:0] SPACING_MIN = SIZE + (SIZE >> 5) - (SIZE >> 6);
-    localparam logic [SAMPLE_CNT_W-1:0] SPACING_MAX = SIZE + (SIZE >> 2) + (SIZE >> 6);
+  // With two branches and the mode programmed, only its correlators may take it
+  assign single_branch = $countones(enabled_q) <= 1;
+  assign mode_lags = cfg.mode_auto ? '1 : LAGS'(1) << build_mode(cfg.mode);
 
-    logic                    entry_here;
-    logic                    rising;
-    logic [SAMPLE_CNT_W-1:0] spacing;
-
-    assign entry_here = (state_q == ST_MODE) && entry_valid && entry_ready
-        && (entry_index == 2'(lag));
-    assign rising = entry_here && entry_above && !above_previous_q[lag];
-    assign spacing = entry_pos - edge_pos_q[lag];
-    assign mode_hit[lag] = rising && have_edge_q[lag] && (spacing >= SPACING_MIN)
-        && (spacing <= SPACING_MAX);
-    assign edge_take[lag] = rising && !mode_hit[lag]
-        && (!have_edge_q[lag] || (spacing > (SIZE >> 1)));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        above_previous_q[lag] <= 1'b0;
-        have_edge_q[lag]      <= 1'b0;
-        edge_pos_q[lag]       <= '0;
-      end else if (flush) begin
-        above_previous_q[lag] <= 1'b0;
-        have_edge_q[lag]      <= 1'b0;
-      end else if (entry_here) begin
-        above_previous_q[lag] <= entry_above;
-        if (edge_take[lag]) begin
-          have_edge_q[lag] <= 1'b1;
-          edge_pos_q[lag]  <= entry_pos;
-        end
-      end
-    end
-  end
+  msh_acq_mode #(
+      .BRANCH_W(BRANCH_W)
+  ) u_mode (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_flush       (flush),
+      .ctrl_run         (mode_stage),
+      .ctrl_branches    (enabled_q),
+      .ctrl_lags        (mode_lags),
+      .entry_valid      (entry_valid),
+      .entry_index      (entry_index),
+      .entry_branch     (entry_branch),
+      .entry_ready      (entry_ready),
+      .entry_above      (entry_above),
+      .entry_pos        (entry_pos),
+      .mode_hit         (mode_hit),
+      .mode_hit_branches(mode_hit_branches),
+      .mode_paired      (mode_paired)
+  );
 
   // Normalized peaks of the span, then of the final gate
   logic [        1:0] ratio_index_q;
@@ -322,6 +337,7 @@ module msh_acquisition
   logic signed [     PHASE_W-1:0] angle_other_delta;
   logic signed [       PHASE_W:0] angle_delta;
   logic                           gate_end;
+  logic        [             1:0] gate_end_index;
   logic        [             1:0] gate_index;
   logic                           sharpened;
   logic        [SAMPLE_CNT_W-1:0] sharp_pos;
@@ -345,6 +361,36 @@ module msh_acquisition
       ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
+  // Warm qualification. With more than one member, each member's own matched sum goes by an index
+  // after the guard's, and a member passes on its own peak. The members' sum decides when all of
+  // them pass, else the one that passes. With one member the members' sum is its own.
+  function automatic logic [1:0] own_index(input msh_guard_e guard, input int branch);
+    return 2'(int'(guard) + 1 + branch);
+  endfunction
+
+  msh_branch_mask_t       qualified;
+  msh_branch_mask_t       qualified_q;
+  logic             [1:0] measure_index;
+  logic             [3:0] warm_track;
+
+  always_comb begin
+    qualified     = '0;
+    measure_index = guard_q;
+    warm_track    = GUARD_SUMS'(1) << guard_q;
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      if (!own_sums) qualified[branch] = members_q[branch] && peak_pass[guard_q];
+      else qualified[branch] = members_q[branch] && peak_pass[own_index(guard_q, branch)];
+      if (own_sums && members_q[branch]) begin
+        warm_track[own_index(guard_q, branch)] = 1'b1;
+      end
+    end
+    if (warm_q && (qualified != members_q)) begin
+      for (int branch = ANTENNAS - 1; branch >= 0; branch--) begin
+        if (qualified[branch]) measure_index = own_index(guard_q, branch);
+      end
+    end
+  end
+
   // Timing. The matched sum's estimate is its gate peak, averaged with the last span's peak one
   // symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an echo has spread
   // the matched peak, and the sharpened peak is taken instead. A sharpened sum that never became
@@ -352,7 +398,7 @@ module msh_acquisition
   assign sharpened = guard_q != GUARD_1_4;
   assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
   assign sharp_pos = peak_pos[gate_index];
-  assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
+  assign delta = DELTA_W'($signed(peak_pos[measure_index] - predicted_q));
   assign matched_delta = delta >>> 1;
   assign sharp_delta = DELTA_W'($signed(sharp_pos - predicted_q));
   assign spread = (sharp_delta >= matched_delta) ? DELTA_W'(sharp_delta - matched_delta)
@@ -369,8 +415,8 @@ module msh_acquisition
   assign angle_other_delta = single_span_q ? angle_gate_delta : angle_early_delta;
   assign angle_delta = (PHASE_W + 1)'(angle_other_delta) + (PHASE_W + 1)'(angle_gate_delta);
 
-  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : gate_index))
-      && ($signed(
+  assign gate_end_index = (state_q == ST_SPAN) ? 2'd3 : (own_sums ? 2'(guard_q) : gate_index);
+  assign gate_end = entry_valid && (entry_index == gate_end_index) && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
 
@@ -384,8 +430,8 @@ module msh_acquisition
   ) <= ALIGN_LEAD_MIN) || ($signed(
       warm_gate_first - valid_from_q
   ) < 0);
-  assign warm_pass = peak_pass[guard_q] && (delta >= DELTA_W'(warm_first_q))
-      && (delta <= DELTA_W'(warm_last_q));
+  assign warm_pass = (qualified != '0) && peak_pass[measure_index]
+      && (delta >= DELTA_W'(warm_first_q)) && (delta <= DELTA_W'(warm_last_q));
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -457,6 +503,11 @@ module msh_acquisition
       acq_track_done      <= 1'b0;
       acq_track_fail      <= 1'b0;
       acq_track_result    <= '0;
+      enabled_q           <= '0;
+      members_q           <= '0;
+      qualified_q         <= '0;
+      join_count_q        <= '0;
+      settle_q            <= '0;
       for (int index = 0; index < 4; index++) begin
         peak_ratio_q[index] <= '0;
         span_angle_q[index] <= '0;
@@ -474,9 +525,14 @@ module msh_acquisition
       end else if (track_acq_start) begin
         warm_q       <= 1'b0;
         peak_track_q <= '0;
+        enabled_q    <= track_acq_branches;
+        members_q    <= track_acq_branches;
         if (cfg.mode_auto) begin
           state_q <= ST_MODE;
           mode_q  <= MODE_2K;
+        end else if ($countones(track_acq_branches) > 1) begin
+          state_q <= ST_MODE;
+          mode_q  <= build_mode(cfg.mode);
         end else begin
           state_q <= ST_FILL;
           mode_q  <= build_mode(cfg.mode);
@@ -484,6 +540,7 @@ module msh_acquisition
       end else if (track_acq_warm_start) begin
         state_q <= ST_ALIGN;
         warm_q <= 1'b1;
+        members_q <= track_acq_branches;
         warm_first_q <= track_acq_gate_first;
         warm_last_q <= track_acq_gate_last;
         mode_q <= build_mode(track_acq_predicted.mode);
@@ -495,13 +552,31 @@ module msh_acquisition
         acq_track_fail <= 1'b1;
       end else begin
         unique case (state_q)
+          // With one branch the guard step starts at once. With more, it starts N/16 samples
+          // later, so a branch whose prefix reads a little later on its own channel still joins.
           ST_MODE: begin
             for (int lag = 0; lag < LAGS; lag++) begin
               if (mode_hit[lag]) begin
-                state_q       <= ST_FILL;
-                mode_q        <= msh_mode_e'(lag);
-                guard_clear_q <= 1'b1;
+                mode_q <= msh_mode_e'(lag);
+                if (single_branch) begin
+                  state_q       <= ST_FILL;
+                  guard_clear_q <= 1'b1;
+                  members_q     <= mode_hit_branches;
+                end else begin
+                  state_q      <= ST_JOIN;
+                  join_count_q <= '0;
+                end
               end
+            end
+          end
+
+          ST_JOIN: begin
+            if (join_count_q >= (fft_size(mode_q) >> 4)) begin
+              state_q       <= ST_FILL;
+              guard_clear_q <= 1'b1;
+              members_q     <= mode_paired[mode_q];
+            end else if (corr_accept) begin
+              join_count_q <= join_count_q + 1'b1;
             end
           end
 
@@ -580,7 +655,7 @@ module msh_acquisition
               end else begin
                 state_q      <= ST_GATE;
                 peak_clear_q <= 1'b1;
-                peak_track_q <= GUARD_SUMS'(1) << guard_q;
+                peak_track_q <= warm_track;
                 gate_first_q <= warm_gate_first;
                 gate_last_q  <= warm_gate_last;
               end
@@ -596,17 +671,26 @@ module msh_acquisition
           end
 
           ST_GATE: begin
-            if (gate_end) state_q <= ST_MEASURE;
+            if (gate_end) begin
+              state_q  <= own_sums ? ST_SETTLE : ST_MEASURE;
+              settle_q <= '0;
+            end
+          end
+
+          ST_SETTLE: begin
+            if (settle_q == 3'(SETTLE_CLOCKS - 1)) state_q <= ST_MEASURE;
+            else settle_q <= settle_q + 1'b1;
           end
 
           ST_MEASURE: begin
-            quality_magnitude_q <= peak_magnitude[guard_q];
-            quality_energy_q    <= peak_energy[guard_q];
+            quality_magnitude_q <= peak_magnitude[measure_index];
+            quality_energy_q    <= peak_energy[measure_index];
+            qualified_q         <= qualified;
             if (warm_q) begin
               if (warm_pass) begin
                 state_q       <= ST_FINISH;
-                final_pos_q   <= peak_pos[guard_q];
-                final_angle_q <= peak_angle[guard_q];
+                final_pos_q   <= peak_pos[measure_index];
+                final_angle_q <= peak_angle[measure_index];
               end else begin
                 state_q        <= ST_IDLE;
                 acq_track_fail <= 1'b1;
@@ -641,6 +725,7 @@ module msh_acquisition
               acq_track_result.mode <= mode_q;
               acq_track_result.guard <= guard_q;
               acq_track_result.symbol_start <= symbol_start_q;
+              acq_track_result.branches <= warm_q ? qualified_q : members_q;
               acq_track_result.frac_cfo <= final_angle_q;
               acq_track_result.quality      <= (ratio > RATIO_W'({QUALITY_W{1'b1}}))
                   ? {QUALITY_W{1'b1}} : ratio[QUALITY_W-1:0];

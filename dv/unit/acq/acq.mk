@@ -1,5 +1,6 @@
 # Acquisition and symbol window unit tests, run from the repository root
-#   make test-acq          default set: 8K and 2K builds of both units
+#   make test-acq          default set: 8K and 2K builds of both units, and the two-branch 8K
+#                          build of the acquisition
 #   make test-acq-sweep    every mode and guard with three channels each, 8K build
 #   make test-acq-limits   echoes as strong as the main path at half and 90% of the guard
 
@@ -38,9 +39,9 @@ define acq_run_cases
 endef
 
 .PHONY: test-acq test-acq-sweep test-acq-limits test-acq-8k test-acq-2k test-window-8k \
-  test-window-2k
+  test-window-2k test-acq-two
 
-test-acq: test-acq-8k test-acq-2k test-window-8k test-window-2k
+test-acq: test-acq-8k test-acq-2k test-window-8k test-window-2k test-acq-two
 
 $(ACQ_BUILD)/acq8k/Vtb_acq: $(ACQ_SOURCES)
 	@mkdir -p $(ACQ_BUILD)
@@ -52,6 +53,11 @@ $(ACQ_BUILD)/acq2k/Vtb_acq: $(ACQ_SOURCES)
 	$(ACQ_VERILATOR) -DMSH_MAX_FFT_LOG2=11 $(ACQ_FILES) --top-module tb_acq -Mdir $(@D) \
 	  -o Vtb_acq > $(ACQ_BUILD)/acq2k.build.log 2>&1 \
 	  || (tail -20 $(ACQ_BUILD)/acq2k.build.log; false)
+
+$(ACQ_BUILD)/acq8k_two/Vtb_acq: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) -DMSH_ANTENNAS=2 $(ACQ_FILES) --top-module tb_acq -Mdir $(@D) -o Vtb_acq \
+	  > $(ACQ_BUILD)/acq8k_two.build.log 2>&1 || (tail -20 $(ACQ_BUILD)/acq8k_two.build.log; false)
 
 $(ACQ_BUILD)/window8k/Vtb_window: $(ACQ_SOURCES)
 	@mkdir -p $(ACQ_BUILD)
@@ -68,6 +74,12 @@ $(ACQ_BUILD)/cases_%/cases.list: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set $*
 
+# The two-branch set copies some cases of the default set
+$(ACQ_BUILD)/cases_two/cases.list: $(ACQ_SCRIPTS) $(ACQ_BUILD)/cases_default/cases.list
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set two \
+	  --source $(ACQ_BUILD)/cases_default
+
 $(ACQ_BUILD)/window_case_%/window.args: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_window_case.py --out $(@D) --max-log2 $*
@@ -77,6 +89,13 @@ test-acq-8k: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_default/cases.list
 
 test-acq-2k: $(ACQ_BUILD)/acq2k/Vtb_acq $(ACQ_BUILD)/cases_max2k/cases.list
 	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_max2k,$(ACQ_BUILD)/logs_2k)
+
+# Two-branch build: its own cases, then one-branch cases with one branch enabled, whose results
+# must equal those of the one-branch build
+test-acq-two: $(ACQ_BUILD)/acq8k_two/Vtb_acq $(ACQ_BUILD)/cases_two/cases.list test-acq-8k
+	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_two,$(ACQ_BUILD)/logs_two)
+	$(ACQ_PYTHON) $(ACQ_DIR)/acq_same.py $(ACQ_BUILD)/cases_two/same.list $(ACQ_BUILD)/logs_two \
+	  $(ACQ_BUILD)/logs_8k
 
 test-acq-sweep: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_sweep/cases.list
 	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_sweep,$(ACQ_BUILD)/logs_sweep)

@@ -95,3 +95,83 @@ def noise_stream(seed, length, rms=900.0):
     rng = np.random.default_rng(seed)
     signal = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) / np.sqrt(2)
     return quantize(signal, rms)
+
+
+def branch_streams(seed, mode, guard, symbols, cfo, branches, rms=900.0):
+    """Two or more receive branches of one transmission. Each branch is (paths, snr_db) with its
+    own channel and noise, or None for noise alone, and the front end brings every branch to the
+    same RMS. Returns ([(re, im), ...], first_start) as ofdm_stream does."""
+    rng = np.random.default_rng(seed)
+    size, guard_length, symbol = geometry(mode, guard)
+    signal = ofdm_symbols(rng, mode, guard, symbols + 1)
+    skip = int(rng.integers(0, symbol))
+    first_start = (symbol - skip + guard_length) % symbol
+    out = []
+    for index, branch in enumerate(branches):
+        branch_rng = np.random.default_rng(seed * 16 + index + 1)
+        if branch is None:
+            noise = (branch_rng.standard_normal(len(signal))
+                     + 1j * branch_rng.standard_normal(len(signal))) / np.sqrt(2)
+            received = noise
+        else:
+            paths, snr_db = branch
+            received = channel(branch_rng, signal, paths, cfo, snr_db, size)
+            received = received / np.sqrt(1.0 + 10 ** (-snr_db / 10))
+        out.append(quantize(received[skip:skip + symbols * symbol], rms))
+    return out, first_start
+
+
+def rounded(re, im):
+    """The unit's 8-bit rounding of the resampler samples."""
+    def one(value):
+        return np.clip(np.floor((np.asarray(value) + 16) / 32), -127, 127)
+    return one(re) + 1j * one(im)
+
+
+def normalized_correlation(re, im, size, window):
+    """rho(n) = 2|c|/E of the cyclic-prefix correlation at lag size over the window ending at n,
+    for every n from size + window - 1 on."""
+    stream = rounded(re, im)
+    products = stream[size:] * np.conj(stream[:-size])
+    energies = np.abs(stream[size:]) ** 2 + np.abs(stream[:-size]) ** 2
+    kernel = np.ones(window)
+    c = np.convolve(products, kernel, "valid")
+    e = np.convolve(energies, kernel, "valid")
+    return 2 * np.abs(c) / np.maximum(e, 1e-9)
+
+
+def mode_participants(streams, mode, threshold, margin=0.15):
+    """Participants of a cold attempt under the two-branch rule: a branch takes part when its own
+    mode correlator (lag N over N/32 samples) finds the mode, that is when it crosses the threshold
+    at every symbol. We ask for a clear answer: a participant's per-symbol peak stays at least
+    margin above the threshold at every symbol, and any other branch stays margin below it over
+    the whole stream. Returns the mask, or raises when a branch is in between."""
+    size = MODES[mode][0]
+    mask = 0
+    for index, (re, im) in enumerate(streams):
+        rho = normalized_correlation(re, im, size, size // 32)
+        symbol = size + size // 4
+        peaks = [rho[start:start + symbol].max()
+                 for start in range(0, len(rho) - symbol + 1, symbol)]
+        if min(peaks) >= threshold * (1 + margin):
+            mask |= 1 << index
+        elif rho.max() >= threshold * (1 - margin):
+            raise ValueError(f"branch {index}: mode peaks {min(peaks):.3f} to {rho.max():.3f} "
+                             f"too near the threshold {threshold:.3f}")
+    return mask
+
+
+def warm_qualified(streams, size, guard_length, end_first, end_last, threshold, margin=0.15):
+    """Qualified mask of a warm check: a branch qualifies when its own guard-matched correlation
+    reaches the threshold between stream positions end_first and end_last. Raises when a branch's
+    peak there lies within margin of the threshold."""
+    mask = 0
+    for index, (re, im) in enumerate(streams):
+        rho = normalized_correlation(re, im, size, guard_length)
+        offset = size + guard_length - 1
+        peak = rho[end_first - offset:end_last - offset + 1].max()
+        if peak >= threshold * (1 + margin):
+            mask |= 1 << index
+        elif peak >= threshold * (1 - margin):
+            raise ValueError(f"branch {index}: warm peak {peak:.3f} too near the threshold")
+    return mask

@@ -23,7 +23,7 @@ def main():
     if not rows:
         print(f"no results in {folder}")
         return 1
-    cold = [row for row in rows if not row[0].startswith("warm")]
+    cold = [row for row in rows if "warm" not in row[0]]
     print(f"SUMMARY {len(cold)} cold results: at most {max(r[3] for r in cold):.2f} symbols, "
           f"timing error at most {max(abs(r[1]) for r in cold)} samples, offset error at most "
           f"{max(abs(r[2]) for r in cold):.4f} carrier")

@@ -34,9 +34,16 @@ RATIO_8MHZ_FAST = 1749913
 RATIO_5MHZ = 2800000
 
 
-def write_case(directory, name, re, im, args):
+def write_case(directory, name, re, im, args, lanes=None):
+    """One case: re and im of one branch, or lanes as [(re, im), ...] for two branches."""
     path = os.path.join(directory, name)
-    np.savetxt(path + ".smp", np.column_stack([re, im]), fmt="%d")
+    if lanes:
+        np.savetxt(path + ".smp", np.column_stack([rail for lane in lanes for rail in lane]),
+                   fmt="%d")
+        re = lanes[0][0]
+        args = dict(args, lanes=len(lanes))
+    else:
+        np.savetxt(path + ".smp", np.column_stack([re, im]), fmt="%d")
     args = dict(args, samples=path + ".smp", name=name, count=len(re))
     with open(path + ".args", "w") as handle:
         handle.write(" ".join(f"+{key}={value}" for key, value in args.items()) + "\n")
@@ -216,6 +223,74 @@ def warm_case(directory, name, seed, mode, guard, drift, expect, cfo=None, paths
     write_case(directory, name, re, im, args)
 
 
+def two_cold_case(directory, name, seed, mode, guard, branches, count0=None):
+    """A cold attempt with both branches enabled. The branches see one transmission through their
+    own channels and noise, and the participants come from each branch's own mode correlation in
+    the model. The bounds are those of one branch, with the echo delays of the participants."""
+    rng = np.random.default_rng(seed + 1000)
+    cfo = float(rng.uniform(-0.45, 0.45))
+    size, guard_length, symbol = model.geometry(mode, guard)
+    lanes, first = model.branch_streams(seed, mode, guard, BUDGET_SYMBOLS + 2, cfo, branches)
+    participants = model.mode_participants(lanes, mode, MODE_THRESHOLD / 65536)
+    if count0 is None:
+        count0 = int(rng.integers(0, model.COUNT_MOD))
+    delay = max(max(d for d, _ in branch[0]) for index, branch in enumerate(branches)
+                if participants >> index & 1)
+    args = base_args(seed)
+    args.update(
+        count0=count0, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol,
+        tol_time=TIMING_TOLERANCE + delay, tol_early=TIMING_TOLERANCE + delay,
+        cfo=int(round(cfo * model.PHASE_SCALE)),
+        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol,
+        branches=(1 << len(branches)) - 1, exp_branches=participants)
+    write_case(directory, name, None, None, args, lanes=lanes)
+
+
+def two_warm_case(directory, name, seed, mode, guard, drift, branches):
+    """A warm check of W+1 with both branches in service. The qualified mask comes from each
+    branch's own matched correlation over the gate in the model, and a pass must name a peak
+    inside the gate as with one branch."""
+    rng = np.random.default_rng(seed + 2000)
+    cfo = float(rng.uniform(-WARM_DRIFT_CFO, WARM_DRIFT_CFO))
+    size, guard_length, symbol = model.geometry(mode, guard)
+    lanes, first = model.branch_streams(seed, mode, guard, 5, cfo, branches)
+    count0 = int(rng.integers(0, model.COUNT_MOD))
+    spread = max(max(d for d, _ in branch[0]) for branch in branches if branch)
+    gate_first, gate_last = warm_gate(guard_length,
+                                      (WARM_PLACE - FT_LEAKAGE, spread + 2 * FT_LEAKAGE))
+    start = first + symbol - WARM_PLACE - drift
+    qualified = model.warm_qualified(lanes, size, guard_length, start + size - 1 + gate_first - 1,
+                                     start + size - 1 + gate_last + 1, GUARD_THRESHOLD / 65536)
+    args = base_args(seed)
+    args.update(
+        action=1, count0=count0, predicted=(count0 + start) % model.COUNT_MOD,
+        mode=model.MODE_CODE[mode], guard=model.GUARD_CODE[guard], expect=int(qualified == 0),
+        exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol, tol_time=spread + 2,
+        tol_early=2, cfo=int(round(cfo * model.PHASE_SCALE)),
+        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=4 * symbol,
+        gate_first=gate_first, gate_last=gate_last, branches=(1 << len(branches)) - 1,
+        exp_branches=qualified)
+    write_case(directory, name, None, None, args, lanes=lanes)
+
+
+def moved_case(directory, name, source_directory, source, branches, lane):
+    """A copy of a one-branch case for the two-branch build: only the given branches are enabled,
+    and the case's samples go to the given lane with noise on the other."""
+    with open(os.path.join(source_directory, source + ".args")) as handle:
+        args = dict(item[1:].split("=", 1) for item in handle.read().split())
+    samples = np.loadtxt(args["samples"], dtype=int, ndmin=2)
+    args.pop("samples")
+    args.pop("count")
+    args.update(name=name, branches=branches, exp_branches=branches)
+    noise_re, noise_im = model.noise_stream(int(args["seed"]) + 500, len(samples))
+    lanes = [(noise_re, noise_im), (samples[:, 0], samples[:, 1])]
+    if lane == 0:
+        lanes.reverse()
+    write_case(directory, name, None, None, args, lanes=lanes)
+
+
 def timeout_case(directory, name, seed, max_fft, timeout, extra=None):
     tick = max_fft + max_fft // 4
     re, im = model.noise_stream(seed, (timeout + 1) * tick + 100)
@@ -230,8 +305,9 @@ def timeout_case(directory, name, seed, max_fft, timeout, extra=None):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits"],
+    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits", "two"],
                         default="default")
+    parser.add_argument("--source", help="folder of the default set, for the two set")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
     guards = list(model.GUARDS)
@@ -329,6 +405,26 @@ def main():
                 delay = guard_length * share // 100
                 add(f"echo_{mode}_{guard.replace('/', '_')}_{share}", cold_case, 700 + delay, mode,
                     guard, [(0, 1.0), (delay, 0.9j)])
+    if options.set == "two":
+        # both branches live on their own channels, one with noise only, one far weaker
+        urban = urban_paths(160)
+        add("two_both_2k", two_cold_case, 160, "2K", "1/8", [(two_path, SNR_DB), (urban, SNR_DB)])
+        add("two_both_4k", two_cold_case, 161, "4K", "1/32",
+            [(three_path, SNR_DB), (two_path, SNR_DB)])
+        add("two_dead_2k", two_cold_case, 162, "2K", "1/16", [None, (two_path, SNR_DB)])
+        add("two_weak_2k", two_cold_case, 163, "2K", "1/4",
+            [(two_path, SNR_DB), (three_path, SNR_DB - 25.0)])
+        add("two_warm_both_2k", two_warm_case, 164, "2K", "1/8", 1,
+            [([(0, 1.0)], SNR_DB), ([(0, 1.0), (3, 0.5j)], SNR_DB)])
+        add("two_warm_dead_2k", two_warm_case, 165, "2K", "1/8", 1, [([(0, 1.0)], SNR_DB), None])
+        # one-branch cases with one branch enabled give the one-branch build's results, which
+        # the run compares line by line (same.list)
+        same = [("cold_2k_1_8", 1, 0), ("warm_pass_2k", 1, 0), ("override_4k", 1, 0),
+                ("cold_2k_1_16", 2, 1), ("warm_drift_8k_pp", 2, 1)]
+        for source, branches, lane in same:
+            add(f"same_{source}", moved_case, options.source, source, branches, lane)
+        with open(os.path.join(options.out, "same.list"), "w") as handle:
+            handle.write("".join(f"same_{source} {source}\n" for source, _, _ in same))
     if options.set == "sweep":
         for mode in model.MODES:
             for index, guard in enumerate(guards):

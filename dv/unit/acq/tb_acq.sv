@@ -1,26 +1,28 @@
-// Testbench of msh_acquisition: streams a case's samples and checks the result against the case
+// Testbench of msh_acquisition: streams a case's samples and checks the result against the case.
+// A case file holds one or two branches per line, and a branch the file lacks gets zeros.
 
 module tb_acq;
   import msh_pkg::*;
 
   localparam int CLOCK_HALF = 5;
 
-  logic                               clk;
-  logic                               rst_n;
-  msh_sample_t                        rsmp_out_sample;
-  logic                               rsmp_out_valid;
-  logic            [SAMPLE_CNT_W-1:0] rsmp_out_count;
-  msh_cfg_t                           cfg;
-  logic                               track_acq_start;
-  logic                               track_acq_warm_start;
-  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_first;
-  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_last;
-  msh_acq_result_t                    track_acq_predicted;
-  logic                               track_acq_abort;
-  logic                               acq_track_done;
-  logic                               acq_track_fail;
-  msh_acq_result_t                    acq_track_result;
-  logic                               acq_pwr_busy;
+  logic                                clk;
+  logic                                rst_n;
+  msh_sample_t      [    ANTENNAS-1:0] rsmp_out_sample;
+  logic                                rsmp_out_valid;
+  logic             [SAMPLE_CNT_W-1:0] rsmp_out_count;
+  msh_cfg_t                            cfg;
+  logic                                track_acq_start;
+  logic                                track_acq_warm_start;
+  logic signed      [ WARM_GATE_W-1:0] track_acq_gate_first;
+  logic signed      [ WARM_GATE_W-1:0] track_acq_gate_last;
+  msh_acq_result_t                     track_acq_predicted;
+  logic                                track_acq_abort;
+  msh_branch_mask_t                    track_acq_branches;
+  logic                                acq_track_done;
+  logic                                acq_track_fail;
+  msh_acq_result_t                     acq_track_result;
+  logic                                acq_pwr_busy;
 
   msh_acquisition u_dut (
       .clk                 (clk),
@@ -35,6 +37,7 @@ module tb_acq;
       .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
+      .track_acq_branches  (track_acq_branches),
       .acq_track_done      (acq_track_done),
       .acq_track_fail      (acq_track_fail),
       .acq_track_result    (acq_track_result),
@@ -55,6 +58,7 @@ module tb_acq;
   int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
   int fail_at, reset_at, abort_at, restart_at, ratio, seed;
   int tick_quality;
+  int lanes, branches, exp_branches;
 
   function automatic int arg(input string key);
     int value;
@@ -148,6 +152,8 @@ module tb_acq;
         check_warm_timing();
       end
       check(cfo_error >= -tol_cfo && cfo_error <= tol_cfo, "fractional offset");
+      $display("BRANCHES %s %0d", name, acq_track_result.branches);
+      check(int'(acq_track_result.branches) == exp_branches, "branches of the result");
       check(used <= budget, "acquisition budget");
       check(lead > 0, "window start not in the future");
       check(int'(acq_track_result.quality) >= thr_guard, "quality below the guard threshold");
@@ -199,6 +205,8 @@ module tb_acq;
     int re;
     int im;
     int gap;
+    int re1;
+    int im1;
     samples_path = "";
     name = "";
     void'($value$plusargs("samples=%s", samples_path));
@@ -232,6 +240,10 @@ module tb_acq;
     ratio = arg("ratio");
     seed = arg("seed");
     tick_quality = arg("tick_quality");
+    if (!$value$plusargs("lanes=%d", lanes)) lanes = 1;
+    if (!$value$plusargs("branches=%d", branches)) branches = 1;
+    if (!$value$plusargs("exp_branches=%d", exp_branches)) exp_branches = branches;
+    if (branches >= (1 << ANTENNAS)) $fatal(1, "%s: branches beyond the build", name);
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
     gate_first = arg("gate_first");
@@ -255,6 +267,7 @@ module tb_acq;
     track_acq_gate_first = WARM_GATE_W'(gate_first);
     track_acq_gate_last = WARM_GATE_W'(gate_last);
     track_acq_abort = 1'b0;
+    track_acq_branches = ANTENNAS'(branches);
     rsmp_out_valid = 1'b0;
     rsmp_out_sample = '0;
     rsmp_out_count = '0;
@@ -275,7 +288,15 @@ module tb_acq;
     fd = $fopen(samples_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", samples_path);
     for (sample_index = 0; sample_index < count; sample_index++) begin
-      if ($fscanf(fd, "%d %d\n", re, im) != 2) $fatal(1, "%s: short sample file", name);
+      if (lanes == 2) begin
+        if ($fscanf(fd, "%d %d %d %d\n", re, im, re1, im1) != 4) begin
+          $fatal(1, "%s: short sample file", name);
+        end
+      end else begin
+        if ($fscanf(fd, "%d %d\n", re, im) != 2) $fatal(1, "%s: short sample file", name);
+        re1 = 0;
+        im1 = 0;
+      end
       gap = next_gap();
       if (sample_index == start_at) begin
         pulse_start();
@@ -307,10 +328,14 @@ module tb_acq;
       end
       repeat (gap - 1) @(negedge clk);
       rsmp_out_valid = 1'b1;
-      rsmp_out_sample.re = SAMPLE_W'(re);
-      rsmp_out_sample.im = SAMPLE_W'(im);
+      rsmp_out_sample[0].re = SAMPLE_W'(re);
+      rsmp_out_sample[0].im = SAMPLE_W'(im);
+      if (ANTENNAS > 1) begin
+        rsmp_out_sample[ANTENNAS-1].re = SAMPLE_W'(re1);
+        rsmp_out_sample[ANTENNAS-1].im = SAMPLE_W'(im1);
+      end
       rsmp_out_count = SAMPLE_CNT_W'(count0 + sample_index);
-      latest_count = rsmp_out_count;
+      latest_count   = rsmp_out_count;
       if (int'(rsmp_out_count) == (gate_end_count & ((1 << SAMPLE_CNT_W) - 1))) begin
         gate_end_clock = clock_count;
       end
