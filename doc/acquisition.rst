@@ -209,14 +209,19 @@ sample at the end of the last gate arrives, most of it the 38-clock division of 
 Modules
 ~~~~~~~
 
-The unit has five modules. The checker ``chk/msh_acquisition_chk.sv`` is bound into
-``msh_acquisition``, and ``chk/msh_acq_corr_chk.sv`` into ``msh_acq_corr``.
+The unit has nine modules. The checker ``chk/msh_acquisition_chk.sv`` is bound into
+``msh_acquisition``, ``chk/msh_acq_corr_chk.sv`` into ``msh_acq_corr`` and
+``chk/msh_acq_branch_chk.sv`` (the RAM slots) into every ``msh_acq_branch``.
 
 ======================  ===========================================================================
 module                  contents
 ======================  ===========================================================================
-``msh_acquisition``     attempt sequence, mode step, gates, timing and offset estimates, result
-``msh_acq_corr``        sample delay, mode correlators, guard product ring and sums, lane schedule
+``msh_acquisition``     attempt sequence, participants, gates, result
+``msh_acq_corr``        input queue, sample slots, sums of the member branches, lane schedule
+``msh_acq_branch``      one branch's sample delay, mode correlators, guard product ring and sums
+``msh_acq_mode``        crossing pairs of the mode step, per branch and mode
+``msh_acq_warm``        warm gate, late test and branch qualification
+``msh_acq_estimate``    timing and offset estimates of a cold gate
 ``msh_acq_peak``        magnitude and angle of each lane entry, threshold test, peak tracking
 ``msh_acq_ratio``       one-bit-per-clock division of a peak by its energy
 ``msh_acq_guard``       guard choice from the four span peaks, and the call for a second span
@@ -262,7 +267,7 @@ Results
 
 ``make test-acq`` runs the default set: the acquisition in the 8K build (every guard in 2K and
 4K, 8K at GI 1/32, overrides, echoes near the guard length, warm checks, timeout) and in the 2K
-build, and the window case in both builds. In ``quality_tick_2k`` (both builds) the testbench loads
+build, the window case in both builds, and the two-branch set (section Two-branch build). In ``quality_tick_2k`` (both builds) the testbench loads
 the period counter with its last count once the attempt reaches the quality divide and lowers
 ``acq_timeout`` to one period, so a timeout tick falls there, and the result must still be
 delivered with no failure. ``make test-acq-sweep`` runs every mode and guard with
@@ -374,55 +379,106 @@ warm check whose window has drifted past its room by less than the channel's spr
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. Both branches see one timing and one
-carrier offset, so the result is one result, but a branch with no signal must not spoil it.
-Acquisition runs before any weight exists, so each branch qualifies itself by its own correlation.
+With ``MSH_ANTENNAS`` at 2 the unit takes one sample per branch (``rsmp_out_sample`` is an array
+indexed by branch, with the one ``rsmp_out_valid`` and count) and the branches named in
+``track_acq_branches``. Both branches see one timing and one carrier offset, so the result is one
+result, but a branch with no signal must not spoil it. Acquisition runs before any weight exists,
+so each branch qualifies itself by its own correlation. With one branch in the attempt or the
+check, the two-branch build gives the one-branch build's result in the same clock.
 
 ================================ ============================================ ===============================
-part                             per branch                                   shared
+part                             per branch (``msh_acq_branch``)              shared
 ================================ ============================================ ===============================
 samples                          8-bit rounding, sample delay (MAX_FFT x 16)  queue, schedule, slots
-mode step                        the three mode correlators and their         the choice of the mode
-                                 product delays, the crossing pairs
-guard step                       its products in the guard ring (one RAM      the four moving sums, the
-                                 per branch, same addresses)                  guard choice, timing, offset
-warm check                       matched sum and energy of the known guard    the pass test and the result
-symbol window                    the fill data of its lane                    counter, placement, moves, tags
+mode step                        the mode correlators, their product delays   the choice of the mode
+                                 and sums, the crossing pairs
+guard step                       its products in its own guard ring and its   the participants' sum of the
+                                 four moving sums                             four, guard choice, timing,
+                                                                              offset
+warm check                       its own matched sum and qualification        the pass test and the result
 ================================ ============================================ ===============================
 
 Cold attempt
-  The attempt takes every enabled branch (Interface chapter, Two-branch build). Each branch's
-  correlators run the crossing rule of the mode step on that branch's samples. A mode is taken
-  when any branch completes its pair of crossings for it. With one branch in the attempt the
-  guard step then starts at once, as in release 1.0. With two, it starts N/16 samples later, and
-  the branches that take part (the participants) are those whose own correlator of that mode has
-  completed its pair by then, so a second branch whose prefix reads a little later on its own
-  channel still takes part, and a branch with noise only does not. With ``mode_auto`` low and one
-  branch the mode step is skipped as in release 1.0. With two branches only the correlators of
-  the programmed mode run, to find the participants by the same rule.
+  The attempt takes the branches of ``track_acq_branches`` at the start. Each branch's mode
+  correlators run the crossing rule of the mode step on that branch's samples, and a mode is
+  taken when any branch completes its pair for it. With one branch in the attempt the guard step
+  then starts at once, as in release 1.0. With two, it starts N/16 samples later, and the branches
+  that take part (the participants) are those whose own correlator of that mode has completed its
+  pair by then, so a second branch whose prefix reads a little later on its own channel still
+  takes part, and a branch with noise only does not. With ``mode_auto`` low and one branch the
+  mode step is skipped as in release 1.0. With two branches only the correlators of the
+  programmed mode may take the mode, and they find the participants by the same rule.
 
-  The guard ring keeps each branch's products and energies in its own RAM. The four moving sums
-  take the sum of the participants' words, so every sum, peak, angle and quality of steps 2 and 3
-  is that of the participants together, and the rules of those steps are unchanged. The result
-  adds the participant mask, which the tracking unit uses to put the participants in service
-  with weight one. A participant mask cannot be empty, because a mode is taken only from a
-  branch's own pair.
+  Each branch keeps its products and energies in its own guard ring and its own four moving sums.
+  The lane carries the sum of the participants' sums, halved when there are two, so it keeps the
+  width of one branch and the normalized correlation is unchanged. Every sum, peak, angle and
+  quality of steps 2 and 3 is therefore that of the participants together, and the rules of those
+  steps are unchanged. The participants stay fixed until the attempt goes back to the mode step.
+  A guard step that fails with ``mode_auto`` low starts again with the same participants.
+  ``acq_track_result.branches`` is the participant mask, which cannot be empty, because a mode is
+  taken only from a branch's own pair. With no branch in ``track_acq_branches`` no mode is ever
+  taken, and the attempt fails at its timeout as one without a signal does in release 1.0.
 
 Warm check
-  The tracking unit names the branches to check, those in service at the gate. For each of them
-  the check keeps its own matched sum and energy of the known guard over the gate, and the sum
-  over every nonempty set of them. A branch is qualified when its own normalized peak in the gate
-  reaches ``acq_guard_threshold``. The pass test, the peak position ``p``, ``frac_cfo`` and
-  ``quality`` are then those of release 1.0 taken on the sum over the qualified branches, and the
-  result carries the qualified mask. With no qualified branch the check fails, and the tracking
-  unit falls back to a cold start, which picks its branches afresh. A branch that died during the
-  off-time therefore neither halves the normalized peak nor sends the wake cold.
+  ``track_acq_branches`` names the branches to check, those in service at the gate. With one of
+  them the check is that of release 1.0 on that branch. With two, the lane carries their summed
+  matched sum in its release slot and each branch's own matched sum in two added slots (s13 and
+  s14), and the peak tracker follows all three over the gate. A branch is qualified when its own
+  normalized correlation reaches ``acq_guard_threshold`` in the gate (edge samples included). The
+  pass test, the peak position ``p``, ``frac_cfo`` and ``quality`` are then those of release 1.0
+  taken on the sum when both branches qualify, or on the qualified branch's own sum when one
+  does. The result carries the qualified mask. With no qualified branch the check fails, and the
+  tracking unit falls back to a cold start, which picks its branches afresh. A branch that died
+  during the off-time therefore neither halves the normalized peak nor sends the wake cold. The
+  own sums trail the shared one by up to five clocks, so a check of two branches decides five
+  clocks after the release one, still within the 96-clock bound.
 
 Every per-branch RAM has its own wrapper and takes its accesses in the release slots, so no RAM
-gets a second access in a clock. In the 8K build the branch's sample delay is two 4096 x 16
-macros, its 4K-lag and 8K-lag product delays a 256 x 48 macro each, and its guard ring a
-2048 x 64 macro.
+gets a second access in a clock. In the 8K build each branch has the sample delay of two
+4096 x 16 macros, 4K-lag and 8K-lag product delays of a 256 x 48 macro each and a guard ring of
+a 2048 x 64 macro. The lane takes two more slots (s9 to s14): the mode step sends each branch's
+sums in turn (branch 0 in its release slots), and slots from s13 on read a third copy of the
+sample's state, because the next sample's s7 copy has replaced the first by then. The peak
+tracker's four entries hold the summed sum and at most two own sums, so the build takes one or
+two branches, not more.
 
 The symbol window is shared. It writes each branch's window sample to that branch's FFT lane at
 the same address in the same clock, and its counter, placement, moves and tags are those of
-release 1.0.
+release 1.0. That part belongs to the window's own change and is not built here.
+
+``make test-acq`` builds the 8K testbench with ``MSH_ANTENNAS=2`` as well and runs the cases
+below on it (generator set ``two``). The participants and the qualified mask that each case
+expects come from the stream model (``mode_participants`` and ``warm_qualified`` in
+``dv/unit/acq/acq_model.py``). A branch takes part when its own N/32-sample mode correlation
+peaks at least 15% above the threshold in every symbol, and stays out when it stays 15% below it
+over the whole stream. The generator refuses a case with a branch in between. The result must
+meet the one-branch bounds (timing ``-3 - d`` to ``3 + d`` with ``d`` the participants' longest
+echo, offset within 0.02 carrier, at most 10 symbols), and a warm pass must name a peak inside
+its gate.
+
+========================= =================================================== ======== ===================================
+case                      branches                                            expected measured (mask, timing error,
+                                                                                       offset error in carriers,
+                                                                                       symbols or clocks)
+========================= =================================================== ======== ===================================
+``two_both_2k``           two-path and urban channels, 15 dB each, GI 1/8     both     both, ``e`` 5 (d 46), 0.0005, 5.01
+``two_both_4k``           three-path and two-path, 15 dB each, GI 1/32        both     both, ``e`` 0, 0.0000, 4.69
+``two_dead_2k``           noise only on branch 0, two-path on branch 1,       branch 1 branch 1, ``e`` 2, 0.0021, 4.10
+                          GI 1/16
+``two_weak_2k``           branch 1 25 dB weaker (-10 dB SNR), GI 1/4          branch 0 branch 0, ``e`` 0, 0.0008, 4.33
+``two_warm_both_2k``      warm check, one path and two paths, GI 1/8          both     both, peak 11 (gate 2..17), 0.0006, 84 clocks
+``two_warm_dead_2k``      warm check, branch 1 noise only                     branch 0 branch 0, peak 9 (gate 2..14), 0.0024, 84 clocks
+========================= =================================================== ======== ===================================
+
+Five cases of the one-branch default set also run on the two-branch build with one branch
+enabled (``cold_2k_1_8``, ``warm_pass_2k`` and ``override_4k`` on branch 0, ``cold_2k_1_16``
+and ``warm_drift_8k_pp`` on branch 1), with noise on the other branch. Their result lines,
+including the warm answer's clock count, must equal those of the one-branch build field by field
+(``dv/unit/acq/acq_same.py``), and they do. The one-branch build's result and warm lines of
+``make test-acq`` were also compared, outside the suite, with a run of the release RTL, and are
+the same line by line in both the 8K and the 2K build.
+
+Not built or not run: the two-branch 2K-maximum build, ``test-acq-sweep`` and ``test-acq-limits``
+on the two-branch build, a timeout, abort, reset or echo case with two branches, and the
+two-branch top level (the integrator wires branch 1's samples and the tracking unit's
+``track_acq_branches``).

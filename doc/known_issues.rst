@@ -22,6 +22,18 @@ none of its tests has been written or run (Design review, Review of the two-ante
 Weaknesses
 ----------
 
+* The acquisition unit's two-branch build adds its participants' sums with equal weight, because
+  no weight exists before acquisition. A participant far noisier than the other (for example
+  5 dB against 25 dB) pulls the normalized peaks of the guard step towards the mean of the two,
+  and the guard step's level tests assume an SNR well above 5 dB. The participants also stay
+  fixed until the attempt goes back to the mode step, so a branch that fades after its pair keeps
+  adding noise. Found by reasoning, not measured. The weak case of ``make test-acq`` keeps its
+  weak branch out of the attempt (Acquisition chapter, Two-branch build).
+
+* The acquisition unit's two-branch build is tested in the 8K build only. The 2K-maximum
+  two-branch build, ``test-acq-sweep`` and ``test-acq-limits`` on the two-branch build, and
+  timeout, abort, reset and echo cases with two branches were not run.
+
 * In the specified two-branch build the noise estimate takes the sampling loop's slope per bin,
   ``2 s / N``, which leaves a part of the slope in the noise sum while the loop pulls in, and
   Doppler raises every branch's estimate in proportion to its own pilot power (Carrier sequencer

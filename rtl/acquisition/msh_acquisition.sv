@@ -139,8 +139,6 @@ module msh_acquisition
   assign flush = start || restart_q;
   assign mode_stage = (state_q == ST_MODE) || (state_q == ST_JOIN);
   assign threshold = mode_stage ? cfg.acq_mode_threshold : cfg.acq_guard_threshold;
-  assign own_sums = (ANTENNAS > 1) && warm_q && ($countones(members_q) > 1);
-  assign own = own_sums ? members_q : '0;
 
   msh_acq_corr #(
       .CORR_W  (CORR_W),
@@ -311,46 +309,64 @@ module msh_acquisition
   ) >> 2);
 
   // Attempt state
-  logic        [SAMPLE_CNT_W-1:0] predicted_q;
-  logic        [SAMPLE_CNT_W-1:0] valid_from_q;
-  logic                           have_first_q;
-  logic signed [     PHASE_W-1:0] angle_first_q;
-  logic signed [     PHASE_W-1:0] angle_early_q;
-  logic signed [     PHASE_W-1:0] span_angle_q      [4];
-  logic        [SAMPLE_CNT_W-1:0] final_pos_q;
-  logic signed [     PHASE_W-1:0] final_angle_q;
-  logic        [SAMPLE_CNT_W-1:0] symbol_start_q;
-  logic        [      TICK_W-1:0] tick_q;
-  logic        [   TIMEOUT_W-1:0] symbols_q;
-  logic                           timeout;
-  logic                           result_final;
+  logic             [SAMPLE_CNT_W-1:0] predicted_q;
+  logic             [SAMPLE_CNT_W-1:0] valid_from_q;
+  logic                                have_first_q;
+  logic signed      [     PHASE_W-1:0] angle_first_q;
+  logic signed      [     PHASE_W-1:0] angle_early_q;
+  logic signed      [     PHASE_W-1:0] span_angle_q    [4];
+  logic             [SAMPLE_CNT_W-1:0] final_pos_q;
+  logic signed      [     PHASE_W-1:0] final_angle_q;
+  logic             [SAMPLE_CNT_W-1:0] symbol_start_q;
+  logic             [      TICK_W-1:0] tick_q;
+  logic             [   TIMEOUT_W-1:0] symbols_q;
+  logic                                timeout;
+  logic                                result_final;
 
-  logic signed [SAMPLE_CNT_W-1:0] align_lead;
-  logic signed [SAMPLE_CNT_W-1:0] align_late_lead;
-  logic        [SAMPLE_CNT_W-1:0] align_first;
-  logic                           align_step;
-  logic signed [SAMPLE_CNT_W-1:0] future_lead;
-  logic signed [     DELTA_W-1:0] delta;
-  logic signed [     DELTA_W-1:0] delta_taken;
-  logic signed [     PHASE_W-1:0] angle_early_delta;
-  logic signed [     PHASE_W-1:0] angle_gate_delta;
-  logic signed [     PHASE_W-1:0] angle_other_delta;
-  logic signed [       PHASE_W:0] angle_delta;
-  logic                           gate_end;
-  logic        [             1:0] gate_end_index;
-  logic        [             1:0] gate_index;
-  logic                           sharpened;
-  logic        [SAMPLE_CNT_W-1:0] sharp_pos;
-  logic signed [     DELTA_W-1:0] matched_delta;
-  logic signed [     DELTA_W-1:0] sharp_delta;
-  logic        [     DELTA_W-1:0] spread;
-  logic        [SAMPLE_CNT_W-1:0] agree_limit;
-  logic signed [ WARM_GATE_W-1:0] warm_first_q;
-  logic signed [ WARM_GATE_W-1:0] warm_last_q;
-  logic        [SAMPLE_CNT_W-1:0] warm_gate_first;
-  logic        [SAMPLE_CNT_W-1:0] warm_gate_last;
-  logic                           warm_late;
-  logic                           warm_pass;
+  logic signed      [SAMPLE_CNT_W-1:0] align_lead;
+  logic signed      [SAMPLE_CNT_W-1:0] align_late_lead;
+  logic             [SAMPLE_CNT_W-1:0] align_first;
+  logic                                align_step;
+  logic signed      [SAMPLE_CNT_W-1:0] future_lead;
+  logic signed      [     DELTA_W-1:0] delta;
+  logic signed      [     DELTA_W-1:0] delta_taken;
+  logic signed      [     PHASE_W-1:0] estimate_angle;
+  logic                                gate_end;
+  logic             [             1:0] gate_end_index;
+  logic             [             1:0] gate_index;
+  logic                                sharpened;
+  logic signed      [ WARM_GATE_W-1:0] warm_first_q;
+  logic signed      [ WARM_GATE_W-1:0] warm_last_q;
+  logic             [SAMPLE_CNT_W-1:0] warm_gate_first;
+  logic             [SAMPLE_CNT_W-1:0] warm_gate_last;
+  logic                                warm_late;
+  logic                                warm_pass;
+  msh_branch_mask_t                    qualified;
+  msh_branch_mask_t                    qualified_q;
+  logic             [             1:0] measure_index;
+  logic             [             3:0] warm_track;
+
+  msh_acq_warm #(
+      .ALIGN_MARGIN(ALIGN_MARGIN)
+  ) u_warm (
+      .warm              (warm_q),
+      .guard             (guard_q),
+      .members           (members_q),
+      .peak_pass         (peak_pass),
+      .predicted         (predicted_q),
+      .gate_first        (warm_first_q),
+      .gate_last         (warm_last_q),
+      .latest_count      (corr_latest_count),
+      .valid_from        (valid_from_q),
+      .warm_own_sums     (own_sums),
+      .warm_own          (own),
+      .warm_qualified    (qualified),
+      .warm_measure_index(measure_index),
+      .warm_track        (warm_track),
+      .warm_gate_first   (warm_gate_first),
+      .warm_gate_last    (warm_gate_last),
+      .warm_late         (warm_late)
+  );
 
   // The gate moves on by a symbol when its matched part has begun. When only the early reach of a
   // cold gate has passed, the gate starts at the next sample instead, which saves a symbol.
@@ -361,75 +377,33 @@ module msh_acquisition
       ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
-  // Warm qualification. With more than one member, each member's own matched sum goes by an index
-  // after the guard's, and a member passes on its own peak. The members' sum decides when all of
-  // them pass, else the one that passes. With one member the members' sum is its own.
-  function automatic logic [1:0] own_index(input msh_guard_e guard, input int branch);
-    return 2'(int'(guard) + 1 + branch);
-  endfunction
-
-  msh_branch_mask_t       qualified;
-  msh_branch_mask_t       qualified_q;
-  logic             [1:0] measure_index;
-  logic             [3:0] warm_track;
-
-  always_comb begin
-    qualified     = '0;
-    measure_index = guard_q;
-    warm_track    = GUARD_SUMS'(1) << guard_q;
-    for (int branch = 0; branch < ANTENNAS; branch++) begin
-      if (!own_sums) qualified[branch] = members_q[branch] && peak_pass[guard_q];
-      else qualified[branch] = members_q[branch] && peak_pass[own_index(guard_q, branch)];
-      if (own_sums && members_q[branch]) begin
-        warm_track[own_index(guard_q, branch)] = 1'b1;
-      end
-    end
-    if (warm_q && (qualified != members_q)) begin
-      for (int branch = ANTENNAS - 1; branch >= 0; branch--) begin
-        if (qualified[branch]) measure_index = own_index(guard_q, branch);
-      end
-    end
-  end
-
-  // Timing. The matched sum's estimate is its gate peak, averaged with the last span's peak one
-  // symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an echo has spread
-  // the matched peak, and the sharpened peak is taken instead. A sharpened sum that never became
-  // ready in the gate leaves its magnitude cleared and is ignored.
-  assign sharpened = guard_q != GUARD_1_4;
-  assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
-  assign sharp_pos = peak_pos[gate_index];
-  assign delta = DELTA_W'($signed(peak_pos[measure_index] - predicted_q));
-  assign matched_delta = delta >>> 1;
-  assign sharp_delta = DELTA_W'($signed(sharp_pos - predicted_q));
-  assign spread = (sharp_delta >= matched_delta) ? DELTA_W'(sharp_delta - matched_delta)
-                                                 : DELTA_W'(matched_delta - sharp_delta);
-  assign agree_limit = guard_size(mode_q, guard_q) >> AGREE_SHIFT;
-  assign delta_taken = (!sharpened || (peak_magnitude[gate_index] == '0)
-      || (SAMPLE_CNT_W'(spread) <= agree_limit)) ? matched_delta : sharp_delta;
-
-  // Offset: the last span's angle, moved by a quarter of the first span's and of the gate's
-  // differences from it, so the three are weighted 2:1:1 without wrapping. After one span the span
-  // and the gate weigh the same.
-  assign angle_early_delta = angle_early_q - angle_first_q;
-  assign angle_gate_delta = peak_angle[guard_q] - angle_first_q;
-  assign angle_other_delta = single_span_q ? angle_gate_delta : angle_early_delta;
-  assign angle_delta = (PHASE_W + 1)'(angle_other_delta) + (PHASE_W + 1)'(angle_gate_delta);
+  msh_acq_estimate #(
+      .DELTA_W    (DELTA_W),
+      .CORR_W     (CORR_W),
+      .AGREE_SHIFT(AGREE_SHIFT)
+  ) u_estimate (
+      .guard          (guard_q),
+      .guard_length   (guard_size(mode_q, guard_q)),
+      .measure_index  (measure_index),
+      .predicted      (predicted_q),
+      .single_span    (single_span_q),
+      .angle_first    (angle_first_q),
+      .angle_early    (angle_early_q),
+      .peak_pos       (peak_pos),
+      .peak_angle     (peak_angle),
+      .peak_magnitude (peak_magnitude),
+      .est_sharpened  (sharpened),
+      .est_gate_index (gate_index),
+      .est_delta      (delta),
+      .est_delta_taken(delta_taken),
+      .est_angle      (estimate_angle)
+  );
 
   assign gate_end_index = (state_q == ST_SPAN) ? 2'd3 : (own_sums ? 2'(guard_q) : gate_index);
   assign gate_end = entry_valid && (entry_index == gate_end_index) && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
 
-  // Warm gate. It reaches one sample further each way than the given gate, and a peak on either
-  // edge fails, because the true maximum may lie outside. A check that cannot cover its gate from
-  // samples of this attempt fails rather than move on to a later symbol.
-  assign warm_gate_first = predicted_q + SAMPLE_CNT_W'(warm_first_q) - 1'b1;
-  assign warm_gate_last = predicted_q + SAMPLE_CNT_W'(warm_last_q) + 1'b1;
-  assign warm_late = ($signed(
-      warm_gate_first - corr_latest_count
-  ) <= ALIGN_LEAD_MIN) || ($signed(
-      warm_gate_first - valid_from_q
-  ) < 0);
   assign warm_pass = (qualified != '0) && peak_pass[measure_index]
       && (delta >= DELTA_W'(warm_first_q)) && (delta <= DELTA_W'(warm_last_q));
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
@@ -700,7 +674,7 @@ module msh_acquisition
             end else begin
               state_q       <= ST_FINISH;
               final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
-              final_angle_q <= angle_first_q + PHASE_W'(angle_delta >>> 2);
+              final_angle_q <= estimate_angle;
             end
           end
 

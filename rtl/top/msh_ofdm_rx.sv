@@ -573,6 +573,8 @@ module msh_ofdm_rx
       .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
+      // Branch 0 alone until the tracking unit drives the branches of an attempt
+      .track_acq_branches  (msh_branch_mask_t'(1)),
       .acq_track_done      (acq_track_done),
       .acq_track_fail      (acq_track_fail),
       .acq_track_result    (acq_track_result),
