@@ -5,35 +5,36 @@ module msh_acquisition_chk
 #(
     parameter int RATIO_W = 17
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               track_acq_start,
-    input logic                               track_acq_warm_start,
-    input logic                               track_acq_abort,
-    input logic                               acq_track_done,
-    input logic                               acq_track_fail,
-    input msh_acq_result_t                    acq_track_result,
-    input logic                               acq_pwr_busy,
-    input logic            [SAMPLE_CNT_W-1:0] corr_latest_count,
-    input logic                               warm_align,
-    input logic                               guard_auto,
-    input logic                               decide_last,
-    input logic                               second_span,
-    input logic            [     RATIO_W-1:0] peak_ratio          [4],
-    input logic                               state_idle,
-    input logic                               state_mode,
-    input logic                               state_fill,
-    input logic                               state_span,
-    input logic                               state_ratio,
-    input logic                               state_decide,
-    input logic                               state_align,
-    input logic                               state_gate,
-    input logic                               state_measure,
-    input logic                               state_finish,
-    input logic                               state_future,
-    input logic                               state_quality,
-    input logic                               warm,
-    input logic                               timeout
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                track_acq_start,
+    input logic                                track_acq_warm_start,
+    input logic                                track_acq_abort,
+    input logic                                acq_track_done,
+    input logic                                acq_track_fail,
+    input msh_acq_result_t                     acq_track_result,
+    input logic                                acq_pwr_busy,
+    input logic             [SAMPLE_CNT_W-1:0] corr_latest_count,
+    input logic                                warm_align,
+    input logic                                guard_auto,
+    input logic                                decide_last,
+    input logic                                second_span,
+    input logic             [     RATIO_W-1:0] peak_ratio          [4],
+    input logic                                state_idle,
+    input logic                                state_mode,
+    input logic                                state_fill,
+    input logic                                state_span,
+    input logic                                state_ratio,
+    input logic                                state_decide,
+    input logic                                state_align,
+    input logic                                state_gate,
+    input logic                                state_measure,
+    input logic                                state_finish,
+    input logic                                state_future,
+    input logic                                state_quality,
+    input logic                                warm,
+    input logic                                timeout,
+    input msh_branch_mask_t                    attempt_branches
 );
 
   // Guard level limits, in the ratio's 2^-16 of a full correlation
@@ -132,6 +133,16 @@ module msh_acquisition_chk
         && gi8_share_diff > -peak_best && gi8_share_diff < peak_best
         && int'(peak_ratio[3]) < LEVEL_LIMIT + LEVEL_MARGIN;
   end
+
+  // A result names at least one branch, and only branches of its attempt or check
+  property p_result_branches;
+    @(posedge clk) disable iff (!rst_n)
+      acq_track_done |-> (acq_track_result.branches != '0)
+      && ((acq_track_result.branches & ~attempt_branches) == '0);
+  endproperty
+  a_result_branches :
+  assert property (p_result_branches)
+  else $error("acquisition result names no branch or one outside its attempt");
 
   property p_gi8_relative_close;
     @(posedge clk) disable iff (!rst_n)
@@ -266,5 +277,6 @@ bind msh_acquisition msh_acquisition_chk #(
     .state_future        (state_q == ST_FUTURE),
     .state_quality       (state_q == ST_QUALITY),
     .warm                (warm_q),
-    .timeout             (timeout && (state_q != ST_IDLE))
+    .timeout             (timeout && (state_q != ST_IDLE)),
+    .attempt_branches    (warm_q ? members_q : enabled_q)
 );
