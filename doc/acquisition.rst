@@ -466,6 +466,9 @@ case                      branches                                            ex
 ``two_dead_2k``           noise only on branch 0, two-path on branch 1,       branch 1 branch 1, ``e`` 2, 0.0021, 4.10
                           GI 1/16
 ``two_weak_2k``           branch 1 25 dB weaker (-10 dB SNR), GI 1/4          branch 0 branch 0, ``e`` 0, 0.0008, 4.33
+``two_override_4k``       two-path and three-path, mode and guard             both     both, ``e`` 0, 0.0014, 4.84
+                          programmed (4K, GI 1/8)
+``two_noise_8k``          noise only on both, timeout 3                       fail     fail after 3 periods, exact
 ``two_warm_both_2k``      warm check, one path and two paths, GI 1/8          both     both, peak 11 (gate 2..17), 0.0006, 84 clocks
 ``two_warm_dead_2k``      warm check, branch 1 noise only                     branch 0 branch 0, peak 9 (gate 2..14), 0.0024, 84 clocks
 ========================= =================================================== ======== ===================================
@@ -478,7 +481,10 @@ including the warm answer's clock count, must equal those of the one-branch buil
 ``make test-acq`` were also compared, outside the suite, with a run of the release RTL, and are
 the same line by line in both the 8K and the 2K build.
 
+With the mode programmed, two branches still run the mode step to find their participants, so
+``two_override_4k`` takes 4.84 symbols where the one-branch ``override_4k`` takes 3.22.
+
 Not built or not run: the two-branch 2K-maximum build, ``test-acq-sweep`` and ``test-acq-limits``
-on the two-branch build, a timeout, abort, reset or echo case with two branches, and the
+on the two-branch build, an abort, reset or echo case with two branches, and the
 two-branch top level (the integrator wires branch 1's samples and the tracking unit's
 ``track_acq_branches``).

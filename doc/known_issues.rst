@@ -32,7 +32,7 @@ Weaknesses
 
 * The acquisition unit's two-branch build is tested in the 8K build only. The 2K-maximum
   two-branch build, ``test-acq-sweep`` and ``test-acq-limits`` on the two-branch build, and
-  timeout, abort, reset and echo cases with two branches were not run.
+  abort, reset and echo cases with two branches were not run.
 
 * In the specified two-branch build the noise estimate takes the sampling loop's slope per bin,
   ``2 s / N``, which leaves a part of the slope in the noise sum while the loop pulls in, and

@@ -83,10 +83,6 @@ module msh_acquisition
     return fft_size(mode) >> (5 - int'(guard));
   endfunction
 
-  function automatic logic [SAMPLE_CNT_W-1:0] lag_size(input int lag);
-    return SAMPLE_CNT_W'(2048) << lag;
-  endfunction
-
   state_e                              state_q;
   logic                                warm_q;
   msh_mode_e                           mode_q;
@@ -213,8 +209,9 @@ module msh_acquisition
   logic             [LAGS-1:0] mode_lags;
   logic                        single_branch;
 
-  // With two branches and the mode programmed, only its correlators may take it
   assign single_branch = $countones(enabled_q) <= 1;
+
+  // With two branches and the mode programmed, only its correlators may take it
   assign mode_lags = cfg.mode_auto ? '1 : LAGS'(1) << build_mode(cfg.mode);
 
   msh_acq_mode #(

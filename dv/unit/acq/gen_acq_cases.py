@@ -223,7 +223,7 @@ def warm_case(directory, name, seed, mode, guard, drift, expect, cfo=None, paths
     write_case(directory, name, re, im, args)
 
 
-def two_cold_case(directory, name, seed, mode, guard, branches, count0=None):
+def two_cold_case(directory, name, seed, mode, guard, branches, count0=None, extra=None):
     """A cold attempt with both branches enabled. The branches see one transmission through their
     own channels and noise, and the participants come from each branch's own mode correlation in
     the model. The bounds are those of one branch, with the echo delays of the participants."""
@@ -244,6 +244,7 @@ def two_cold_case(directory, name, seed, mode, guard, branches, count0=None):
         cfo=int(round(cfo * model.PHASE_SCALE)),
         tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol,
         branches=(1 << len(branches)) - 1, exp_branches=participants)
+    args.update(extra or {})
     write_case(directory, name, None, None, args, lanes=lanes)
 
 
@@ -291,15 +292,20 @@ def moved_case(directory, name, source_directory, source, branches, lane):
     write_case(directory, name, None, None, args, lanes=lanes)
 
 
-def timeout_case(directory, name, seed, max_fft, timeout, extra=None):
+def timeout_case(directory, name, seed, max_fft, timeout, extra=None, lanes=1):
     tick = max_fft + max_fft // 4
-    re, im = model.noise_stream(seed, (timeout + 1) * tick + 100)
+    noise = [model.noise_stream(seed + 17 * lane, (timeout + 1) * tick + 100)
+             for lane in range(lanes)]
     args = base_args(seed)
     args.update(expect=1, timeout=timeout, fail_at=timeout * tick,
                 count0=int(np.random.default_rng(seed).integers(0, model.COUNT_MOD)))
     if extra:
         args.update(extra)
-    write_case(directory, name, re, im, args)
+    if lanes > 1:
+        args.update(branches=(1 << lanes) - 1)
+        write_case(directory, name, None, None, args, lanes=noise)
+    else:
+        write_case(directory, name, noise[0][0], noise[0][1], args)
 
 
 def main():
@@ -414,6 +420,11 @@ def main():
         add("two_dead_2k", two_cold_case, 162, "2K", "1/16", [None, (two_path, SNR_DB)])
         add("two_weak_2k", two_cold_case, 163, "2K", "1/4",
             [(two_path, SNR_DB), (three_path, SNR_DB - 25.0)])
+        # the mode programmed: only its correlators may take it, to find the participants
+        add("two_override_4k", two_cold_case, 166, "4K", "1/8",
+            [(two_path, SNR_DB), (three_path, SNR_DB)],
+            extra={"mode_auto": 0, "mode": 1, "guard_auto": 0, "guard": 2})
+        add("two_noise_8k", timeout_case, 167, 8192, 3, lanes=2)
         add("two_warm_both_2k", two_warm_case, 164, "2K", "1/8", 1,
             [([(0, 1.0)], SNR_DB), ([(0, 1.0), (3, 0.5j)], SNR_DB)])
         add("two_warm_dead_2k", two_warm_case, 165, "2K", "1/8", 1, [([(0, 1.0)], SNR_DB), None])
