@@ -2,32 +2,35 @@
 // A cold attempt finds the mode from threshold crossings one symbol apart, then the guard from the
 // peaks of four guard-matched sums over 5N/4 samples. A gate one symbol later refines timing and
 // offset, with a sharpened sum taking over when an echo has spread the matched peak. A warm check
-// only tests the matched peak inside the gate it is given.
+// only tests the matched peak inside the gate it is given. With two branches the attempt takes the
+// branches whose own mode correlator found the mode, and a warm check the branches whose own
+// matched peak passes, and the sums of those branches stand for the one branch of the release.
 
 module msh_acquisition
   import msh_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  msh_sample_t                        rsmp_out_sample,
-    input  logic                               rsmp_out_valid,
-    input  logic            [SAMPLE_CNT_W-1:0] rsmp_out_count,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  msh_sample_t      [    ANTENNAS-1:0] rsmp_out_sample,
+    input  logic                                rsmp_out_valid,
+    input  logic             [SAMPLE_CNT_W-1:0] rsmp_out_count,
     // Only the unit's own fields of the configuration and of the prediction are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                           cfg,
+    input  msh_cfg_t                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               track_acq_start,
-    input  logic                               track_acq_warm_start,
-    input  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_first,
-    input  logic signed     [ WARM_GATE_W-1:0] track_acq_gate_last,
+    input  logic                                track_acq_start,
+    input  logic                                track_acq_warm_start,
+    input  logic signed      [ WARM_GATE_W-1:0] track_acq_gate_first,
+    input  logic signed      [ WARM_GATE_W-1:0] track_acq_gate_last,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_acq_result_t                    track_acq_predicted,
+    input  msh_acq_result_t                     track_acq_predicted,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               track_acq_abort,
-    output logic                               acq_track_done,
-    output logic                               acq_track_fail,
-    output msh_acq_result_t                    acq_track_result,
-    output logic                               acq_pwr_busy
+    input  logic                                track_acq_abort,
+    input  msh_branch_mask_t                    track_acq_branches,
+    output logic                                acq_track_done,
+    output logic                                acq_track_fail,
+    output msh_acq_result_t                     acq_track_result,
+    output logic                                acq_pwr_busy
 );
 
   localparam int CORR_W = 20;
@@ -42,6 +45,9 @@ module msh_acquisition
   localparam int THRESHOLD_W = $bits(cfg.acq_guard_threshold);
   localparam int TIMEOUT_W = $bits(cfg.acq_timeout);
   localparam int AGREE_SHIFT = 4;
+  localparam int BRANCH_W = (ANTENNAS > 1) ? $clog2(ANTENNAS) : 1;
+  // A warm check of two branches waits for the own sums, which trail the shared one on the lane
+  localparam int SETTLE_CLOCKS = 5;
   localparam logic signed [SAMPLE_CNT_W-1:0] ALIGN_LEAD_MIN = SAMPLE_CNT_W'(ALIGN_MARGIN);
   localparam logic signed [SAMPLE_CNT_W-1:0] FUTURE_LEAD_MIN = SAMPLE_CNT_W'(FUTURE_MARGIN);
 
@@ -57,7 +63,9 @@ module msh_acquisition
     ST_MEASURE,
     ST_FINISH,
     ST_FUTURE,
-    ST_QUALITY
+    ST_QUALITY,
+    ST_JOIN,
+    ST_SETTLE
   } state_e;
 
   // Geometry
@@ -75,55 +83,62 @@ module msh_acquisition
     return fft_size(mode) >> (5 - int'(guard));
   endfunction
 
-  function automatic logic [SAMPLE_CNT_W-1:0] lag_size(input int lag);
-    return SAMPLE_CNT_W'(2048) << lag;
-  endfunction
+  state_e                              state_q;
+  logic                                warm_q;
+  msh_mode_e                           mode_q;
+  msh_guard_e                          guard_q;
+  logic                                second_span_q;
+  logic                                single_span_q;
+  logic                                guard_clear_q;
+  logic                                restart_q;
+  logic                                start;
+  logic                                flush;
+  logic                                mode_stage;
+  msh_branch_mask_t                    enabled_q;
+  msh_branch_mask_t                    members_q;
+  msh_branch_mask_t                    own;
+  logic                                own_sums;
+  logic             [SAMPLE_CNT_W-1:0] join_count_q;
+  logic             [             2:0] settle_q;
 
-  state_e                         state_q;
-  logic                           warm_q;
-  msh_mode_e                      mode_q;
-  msh_guard_e                     guard_q;
-  logic                           second_span_q;
-  logic                           single_span_q;
-  logic                           guard_clear_q;
-  logic                           restart_q;
-  logic                           start;
-  logic                           flush;
+  logic                                corr_accept;
+  logic             [SAMPLE_CNT_W-1:0] corr_accept_count;
+  logic             [SAMPLE_CNT_W-1:0] corr_latest_count;
+  logic                                corr_guard_full;
+  logic                                lane_valid;
+  logic             [             1:0] lane_index;
+  logic             [    BRANCH_W-1:0] lane_branch;
+  logic                                lane_ready;
+  logic signed      [      CORR_W-1:0] lane_re;
+  logic signed      [      CORR_W-1:0] lane_im;
+  logic             [      CORR_W-1:0] lane_energy;
+  logic             [SAMPLE_CNT_W-1:0] lane_pos;
 
-  logic                           corr_accept;
-  logic        [SAMPLE_CNT_W-1:0] corr_accept_count;
-  logic        [SAMPLE_CNT_W-1:0] corr_latest_count;
-  logic                           corr_guard_full;
-  logic                           lane_valid;
-  logic        [             1:0] lane_index;
-  logic                           lane_ready;
-  logic signed [      CORR_W-1:0] lane_re;
-  logic signed [      CORR_W-1:0] lane_im;
-  logic        [      CORR_W-1:0] lane_energy;
-  logic        [SAMPLE_CNT_W-1:0] lane_pos;
-
-  logic                           peak_clear_q;
-  logic        [  GUARD_SUMS-1:0] peak_track_q;
-  logic        [SAMPLE_CNT_W-1:0] gate_first_q;
-  logic        [SAMPLE_CNT_W-1:0] gate_last_q;
-  logic        [ THRESHOLD_W-1:0] threshold;
-  logic                           entry_valid;
-  logic        [             1:0] entry_index;
-  logic                           entry_ready;
-  logic                           entry_above;
-  logic        [SAMPLE_CNT_W-1:0] entry_pos;
-  logic        [             3:0] peak_pass;
-  logic        [      CORR_W-1:0] peak_magnitude    [4];
-  logic        [      CORR_W-1:0] peak_energy       [4];
-  logic        [SAMPLE_CNT_W-1:0] peak_pos          [4];
-  logic signed [     PHASE_W-1:0] peak_angle        [4];
+  logic                                peak_clear_q;
+  logic             [  GUARD_SUMS-1:0] peak_track_q;
+  logic             [SAMPLE_CNT_W-1:0] gate_first_q;
+  logic             [SAMPLE_CNT_W-1:0] gate_last_q;
+  logic             [ THRESHOLD_W-1:0] threshold;
+  logic                                entry_valid;
+  logic             [             1:0] entry_index;
+  logic             [    BRANCH_W-1:0] entry_branch;
+  logic                                entry_ready;
+  logic                                entry_above;
+  logic             [SAMPLE_CNT_W-1:0] entry_pos;
+  logic             [             3:0] peak_pass;
+  logic             [      CORR_W-1:0] peak_magnitude    [4];
+  logic             [      CORR_W-1:0] peak_energy       [4];
+  logic             [SAMPLE_CNT_W-1:0] peak_pos          [4];
+  logic signed      [     PHASE_W-1:0] peak_angle        [4];
 
   assign start = track_acq_start || track_acq_warm_start;
   assign flush = start || restart_q;
-  assign threshold = (state_q == ST_MODE) ? cfg.acq_mode_threshold : cfg.acq_guard_threshold;
+  assign mode_stage = (state_q == ST_MODE) || (state_q == ST_JOIN);
+  assign threshold = mode_stage ? cfg.acq_mode_threshold : cfg.acq_guard_threshold;
 
   msh_acq_corr #(
-      .CORR_W(CORR_W)
+      .CORR_W  (CORR_W),
+      .BRANCH_W(BRANCH_W)
   ) u_corr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -132,18 +147,21 @@ module msh_acquisition
       .rsmp_out_count   (rsmp_out_count),
       .ctrl_start       (flush),
       .ctrl_run         (state_q != ST_IDLE),
-      .ctrl_mode_stage  (state_q == ST_MODE),
-      .ctrl_guard_stage ((state_q != ST_IDLE) && (state_q != ST_MODE)),
+      .ctrl_mode_stage  (mode_stage),
+      .ctrl_guard_stage ((state_q != ST_IDLE) && !mode_stage),
       .ctrl_guard_clear (guard_clear_q),
       .ctrl_sharpen     ((state_q == ST_ALIGN) || (state_q == ST_GATE)),
       .ctrl_guard       (guard_q),
       .ctrl_mode        (mode_q),
+      .ctrl_members     (members_q),
+      .ctrl_own         (own),
       .corr_accept      (corr_accept),
       .corr_accept_count(corr_accept_count),
       .corr_latest_count(corr_latest_count),
       .corr_guard_full  (corr_guard_full),
       .lane_valid       (lane_valid),
       .lane_index       (lane_index),
+      .lane_branch      (lane_branch),
       .lane_ready       (lane_ready),
       .lane_re          (lane_re),
       .lane_im          (lane_im),
@@ -152,12 +170,14 @@ module msh_acquisition
   );
 
   msh_acq_peak #(
-      .CORR_W(CORR_W)
+      .CORR_W  (CORR_W),
+      .BRANCH_W(BRANCH_W)
   ) u_peak (
       .clk            (clk),
       .rst_n          (rst_n),
       .lane_valid     (lane_valid),
       .lane_index     (lane_index),
+      .lane_branch    (lane_branch),
       .lane_ready     (lane_ready),
       .lane_re        (lane_re),
       .lane_im        (lane_im),
@@ -171,6 +191,7 @@ module msh_acquisition
       .ctrl_gate_last (gate_last_q),
       .entry_valid    (entry_valid),
       .entry_index    (entry_index),
+      .entry_branch   (entry_branch),
       .entry_ready    (entry_ready),
       .entry_above    (entry_above),
       .entry_pos      (entry_pos),
@@ -181,48 +202,37 @@ module msh_acquisition
       .peak_angle     (peak_angle)
   );
 
-  // Mode stage: threshold crossings one symbol apart
-  logic [        LAGS-1:0] above_previous_q;
-  logic [        LAGS-1:0] have_edge_q;
-  logic [SAMPLE_CNT_W-1:0] edge_pos_q       [LAGS];
-  logic [        LAGS-1:0] mode_hit;
-  logic [        LAGS-1:0] edge_take;
+  // Mode stage: threshold crossings one symbol apart, per branch
+  logic             [LAGS-1:0] mode_hit;
+  msh_branch_mask_t            mode_hit_branches;
+  msh_branch_mask_t [LAGS-1:0] mode_paired;
+  logic             [LAGS-1:0] mode_lags;
+  logic                        single_branch;
 
-  for (genvar lag = 0; lag < LAGS; lag++) begin : g_edge
-    localparam logic [SAMPLE_CNT_W-1:0] SIZE = lag_size(lag);
-    localparam logic [SAMPLE_CNT_W-1:0] SPACING_MIN = SIZE + (SIZE >> 5) - (SIZE >> 6);
-    localparam logic [SAMPLE_CNT_W-1:0] SPACING_MAX = SIZE + (SIZE >> 2) + (SIZE >> 6);
+  assign single_branch = $countones(enabled_q) <= 1;
 
-    logic                    entry_here;
-    logic                    rising;
-    logic [SAMPLE_CNT_W-1:0] spacing;
+  // With two branches and the mode programmed, only its correlators may take it
+  assign mode_lags = cfg.mode_auto ? '1 : LAGS'(1) << build_mode(cfg.mode);
 
-    assign entry_here = (state_q == ST_MODE) && entry_valid && entry_ready
-        && (entry_index == 2'(lag));
-    assign rising = entry_here && entry_above && !above_previous_q[lag];
-    assign spacing = entry_pos - edge_pos_q[lag];
-    assign mode_hit[lag] = rising && have_edge_q[lag] && (spacing >= SPACING_MIN)
-        && (spacing <= SPACING_MAX);
-    assign edge_take[lag] = rising && !mode_hit[lag]
-        && (!have_edge_q[lag] || (spacing > (SIZE >> 1)));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        above_previous_q[lag] <= 1'b0;
-        have_edge_q[lag]      <= 1'b0;
-        edge_pos_q[lag]       <= '0;
-      end else if (flush) begin
-        above_previous_q[lag] <= 1'b0;
-        have_edge_q[lag]      <= 1'b0;
-      end else if (entry_here) begin
-        above_previous_q[lag] <= entry_above;
-        if (edge_take[lag]) begin
-          have_edge_q[lag] <= 1'b1;
-          edge_pos_q[lag]  <= entry_pos;
-        end
-      end
-    end
-  end
+  msh_acq_mode #(
+      .BRANCH_W(BRANCH_W)
+  ) u_mode (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_flush       (flush),
+      .ctrl_run         (mode_stage),
+      .ctrl_branches    (enabled_q),
+      .ctrl_lags        (mode_lags),
+      .entry_valid      (entry_valid),
+      .entry_index      (entry_index),
+      .entry_branch     (entry_branch),
+      .entry_ready      (entry_ready),
+      .entry_above      (entry_above),
+      .entry_pos        (entry_pos),
+      .mode_hit         (mode_hit),
+      .mode_hit_branches(mode_hit_branches),
+      .mode_paired      (mode_paired)
+  );
 
   // Normalized peaks of the span, then of the final gate
   logic [        1:0] ratio_index_q;
@@ -296,45 +306,64 @@ module msh_acquisition
   ) >> 2);
 
   // Attempt state
-  logic        [SAMPLE_CNT_W-1:0] predicted_q;
-  logic        [SAMPLE_CNT_W-1:0] valid_from_q;
-  logic                           have_first_q;
-  logic signed [     PHASE_W-1:0] angle_first_q;
-  logic signed [     PHASE_W-1:0] angle_early_q;
-  logic signed [     PHASE_W-1:0] span_angle_q      [4];
-  logic        [SAMPLE_CNT_W-1:0] final_pos_q;
-  logic signed [     PHASE_W-1:0] final_angle_q;
-  logic        [SAMPLE_CNT_W-1:0] symbol_start_q;
-  logic        [      TICK_W-1:0] tick_q;
-  logic        [   TIMEOUT_W-1:0] symbols_q;
-  logic                           timeout;
-  logic                           result_final;
+  logic             [SAMPLE_CNT_W-1:0] predicted_q;
+  logic             [SAMPLE_CNT_W-1:0] valid_from_q;
+  logic                                have_first_q;
+  logic signed      [     PHASE_W-1:0] angle_first_q;
+  logic signed      [     PHASE_W-1:0] angle_early_q;
+  logic signed      [     PHASE_W-1:0] span_angle_q    [4];
+  logic             [SAMPLE_CNT_W-1:0] final_pos_q;
+  logic signed      [     PHASE_W-1:0] final_angle_q;
+  logic             [SAMPLE_CNT_W-1:0] symbol_start_q;
+  logic             [      TICK_W-1:0] tick_q;
+  logic             [   TIMEOUT_W-1:0] symbols_q;
+  logic                                timeout;
+  logic                                result_final;
 
-  logic signed [SAMPLE_CNT_W-1:0] align_lead;
-  logic signed [SAMPLE_CNT_W-1:0] align_late_lead;
-  logic        [SAMPLE_CNT_W-1:0] align_first;
-  logic                           align_step;
-  logic signed [SAMPLE_CNT_W-1:0] future_lead;
-  logic signed [     DELTA_W-1:0] delta;
-  logic signed [     DELTA_W-1:0] delta_taken;
-  logic signed [     PHASE_W-1:0] angle_early_delta;
-  logic signed [     PHASE_W-1:0] angle_gate_delta;
-  logic signed [     PHASE_W-1:0] angle_other_delta;
-  logic signed [       PHASE_W:0] angle_delta;
-  logic                           gate_end;
-  logic        [             1:0] gate_index;
-  logic                           sharpened;
-  logic        [SAMPLE_CNT_W-1:0] sharp_pos;
-  logic signed [     DELTA_W-1:0] matched_delta;
-  logic signed [     DELTA_W-1:0] sharp_delta;
-  logic        [     DELTA_W-1:0] spread;
-  logic        [SAMPLE_CNT_W-1:0] agree_limit;
-  logic signed [ WARM_GATE_W-1:0] warm_first_q;
-  logic signed [ WARM_GATE_W-1:0] warm_last_q;
-  logic        [SAMPLE_CNT_W-1:0] warm_gate_first;
-  logic        [SAMPLE_CNT_W-1:0] warm_gate_last;
-  logic                           warm_late;
-  logic                           warm_pass;
+  logic signed      [SAMPLE_CNT_W-1:0] align_lead;
+  logic signed      [SAMPLE_CNT_W-1:0] align_late_lead;
+  logic             [SAMPLE_CNT_W-1:0] align_first;
+  logic                                align_step;
+  logic signed      [SAMPLE_CNT_W-1:0] future_lead;
+  logic signed      [     DELTA_W-1:0] delta;
+  logic signed      [     DELTA_W-1:0] delta_taken;
+  logic signed      [     PHASE_W-1:0] estimate_angle;
+  logic                                gate_end;
+  logic             [             1:0] gate_end_index;
+  logic             [             1:0] gate_index;
+  logic                                sharpened;
+  logic signed      [ WARM_GATE_W-1:0] warm_first_q;
+  logic signed      [ WARM_GATE_W-1:0] warm_last_q;
+  logic             [SAMPLE_CNT_W-1:0] warm_gate_first;
+  logic             [SAMPLE_CNT_W-1:0] warm_gate_last;
+  logic                                warm_late;
+  logic                                warm_pass;
+  msh_branch_mask_t                    qualified;
+  msh_branch_mask_t                    qualified_q;
+  logic             [             1:0] measure_index;
+  logic             [             3:0] warm_track;
+
+  msh_acq_warm #(
+      .ALIGN_MARGIN(ALIGN_MARGIN)
+  ) u_warm (
+      .warm              (warm_q),
+      .guard             (guard_q),
+      .members           (members_q),
+      .peak_pass         (peak_pass),
+      .predicted         (predicted_q),
+      .gate_first        (warm_first_q),
+      .gate_last         (warm_last_q),
+      .latest_count      (corr_latest_count),
+      .valid_from        (valid_from_q),
+      .warm_own_sums     (own_sums),
+      .warm_own          (own),
+      .warm_qualified    (qualified),
+      .warm_measure_index(measure_index),
+      .warm_track        (warm_track),
+      .warm_gate_first   (warm_gate_first),
+      .warm_gate_last    (warm_gate_last),
+      .warm_late         (warm_late)
+  );
 
   // The gate moves on by a symbol when its matched part has begun. When only the early reach of a
   // cold gate has passed, the gate starts at the next sample instead, which saves a symbol.
@@ -345,47 +374,35 @@ module msh_acquisition
       ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
 
-  // Timing. The matched sum's estimate is its gate peak, averaged with the last span's peak one
-  // symbol earlier. When the sharpened sum's peak lies more than Ng/16 from it, an echo has spread
-  // the matched peak, and the sharpened peak is taken instead. A sharpened sum that never became
-  // ready in the gate leaves its magnitude cleared and is ignored.
-  assign sharpened = guard_q != GUARD_1_4;
-  assign gate_index = sharpened ? 2'(guard_q) + 2'd1 : 2'(guard_q);
-  assign sharp_pos = peak_pos[gate_index];
-  assign delta = DELTA_W'($signed(peak_pos[guard_q] - predicted_q));
-  assign matched_delta = delta >>> 1;
-  assign sharp_delta = DELTA_W'($signed(sharp_pos - predicted_q));
-  assign spread = (sharp_delta >= matched_delta) ? DELTA_W'(sharp_delta - matched_delta)
-                                                 : DELTA_W'(matched_delta - sharp_delta);
-  assign agree_limit = guard_size(mode_q, guard_q) >> AGREE_SHIFT;
-  assign delta_taken = (!sharpened || (peak_magnitude[gate_index] == '0)
-      || (SAMPLE_CNT_W'(spread) <= agree_limit)) ? matched_delta : sharp_delta;
+  msh_acq_estimate #(
+      .DELTA_W    (DELTA_W),
+      .CORR_W     (CORR_W),
+      .AGREE_SHIFT(AGREE_SHIFT)
+  ) u_estimate (
+      .guard          (guard_q),
+      .guard_length   (guard_size(mode_q, guard_q)),
+      .measure_index  (measure_index),
+      .predicted      (predicted_q),
+      .single_span    (single_span_q),
+      .angle_first    (angle_first_q),
+      .angle_early    (angle_early_q),
+      .peak_pos       (peak_pos),
+      .peak_angle     (peak_angle),
+      .peak_magnitude (peak_magnitude),
+      .est_sharpened  (sharpened),
+      .est_gate_index (gate_index),
+      .est_delta      (delta),
+      .est_delta_taken(delta_taken),
+      .est_angle      (estimate_angle)
+  );
 
-  // Offset: the last span's angle, moved by a quarter of the first span's and of the gate's
-  // differences from it, so the three are weighted 2:1:1 without wrapping. After one span the span
-  // and the gate weigh the same.
-  assign angle_early_delta = angle_early_q - angle_first_q;
-  assign angle_gate_delta = peak_angle[guard_q] - angle_first_q;
-  assign angle_other_delta = single_span_q ? angle_gate_delta : angle_early_delta;
-  assign angle_delta = (PHASE_W + 1)'(angle_other_delta) + (PHASE_W + 1)'(angle_gate_delta);
-
-  assign gate_end = entry_valid && (entry_index == ((state_q == ST_SPAN) ? 2'd3 : gate_index))
-      && ($signed(
+  assign gate_end_index = (state_q == ST_SPAN) ? 2'd3 : (own_sums ? 2'(guard_q) : gate_index);
+  assign gate_end = entry_valid && (entry_index == gate_end_index) && ($signed(
       entry_pos - gate_last_q
   ) >= 0);
 
-  // Warm gate. It reaches one sample further each way than the given gate, and a peak on either
-  // edge fails, because the true maximum may lie outside. A check that cannot cover its gate from
-  // samples of this attempt fails rather than move on to a later symbol.
-  assign warm_gate_first = predicted_q + SAMPLE_CNT_W'(warm_first_q) - 1'b1;
-  assign warm_gate_last = predicted_q + SAMPLE_CNT_W'(warm_last_q) + 1'b1;
-  assign warm_late = ($signed(
-      warm_gate_first - corr_latest_count
-  ) <= ALIGN_LEAD_MIN) || ($signed(
-      warm_gate_first - valid_from_q
-  ) < 0);
-  assign warm_pass = peak_pass[guard_q] && (delta >= DELTA_W'(warm_first_q))
-      && (delta <= DELTA_W'(warm_last_q));
+  assign warm_pass = (qualified != '0) && peak_pass[measure_index]
+      && (delta >= DELTA_W'(warm_first_q)) && (delta <= DELTA_W'(warm_last_q));
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -457,6 +474,11 @@ module msh_acquisition
       acq_track_done      <= 1'b0;
       acq_track_fail      <= 1'b0;
       acq_track_result    <= '0;
+      enabled_q           <= '0;
+      members_q           <= '0;
+      qualified_q         <= '0;
+      join_count_q        <= '0;
+      settle_q            <= '0;
       for (int index = 0; index < 4; index++) begin
         peak_ratio_q[index] <= '0;
         span_angle_q[index] <= '0;
@@ -474,9 +496,14 @@ module msh_acquisition
       end else if (track_acq_start) begin
         warm_q       <= 1'b0;
         peak_track_q <= '0;
+        enabled_q    <= track_acq_branches;
+        members_q    <= track_acq_branches;
         if (cfg.mode_auto) begin
           state_q <= ST_MODE;
           mode_q  <= MODE_2K;
+        end else if ($countones(track_acq_branches) > 1) begin
+          state_q <= ST_MODE;
+          mode_q  <= build_mode(cfg.mode);
         end else begin
           state_q <= ST_FILL;
           mode_q  <= build_mode(cfg.mode);
@@ -484,6 +511,7 @@ module msh_acquisition
       end else if (track_acq_warm_start) begin
         state_q <= ST_ALIGN;
         warm_q <= 1'b1;
+        members_q <= track_acq_branches;
         warm_first_q <= track_acq_gate_first;
         warm_last_q <= track_acq_gate_last;
         mode_q <= build_mode(track_acq_predicted.mode);
@@ -495,13 +523,31 @@ module msh_acquisition
         acq_track_fail <= 1'b1;
       end else begin
         unique case (state_q)
+          // With one branch the guard step starts at once. With more, it starts N/16 samples
+          // later, so a branch whose prefix reads a little later on its own channel still joins.
           ST_MODE: begin
             for (int lag = 0; lag < LAGS; lag++) begin
               if (mode_hit[lag]) begin
-                state_q       <= ST_FILL;
-                mode_q        <= msh_mode_e'(lag);
-                guard_clear_q <= 1'b1;
+                mode_q <= msh_mode_e'(lag);
+                if (single_branch) begin
+                  state_q       <= ST_FILL;
+                  guard_clear_q <= 1'b1;
+                  members_q     <= mode_hit_branches;
+                end else begin
+                  state_q      <= ST_JOIN;
+                  join_count_q <= '0;
+                end
               end
+            end
+          end
+
+          ST_JOIN: begin
+            if (join_count_q >= (fft_size(mode_q) >> 4)) begin
+              state_q       <= ST_FILL;
+              guard_clear_q <= 1'b1;
+              members_q     <= mode_paired[mode_q];
+            end else if (corr_accept) begin
+              join_count_q <= join_count_q + 1'b1;
             end
           end
 
@@ -580,7 +626,7 @@ module msh_acquisition
               end else begin
                 state_q      <= ST_GATE;
                 peak_clear_q <= 1'b1;
-                peak_track_q <= GUARD_SUMS'(1) << guard_q;
+                peak_track_q <= warm_track;
                 gate_first_q <= warm_gate_first;
                 gate_last_q  <= warm_gate_last;
               end
@@ -596,17 +642,26 @@ module msh_acquisition
           end
 
           ST_GATE: begin
-            if (gate_end) state_q <= ST_MEASURE;
+            if (gate_end) begin
+              state_q  <= own_sums ? ST_SETTLE : ST_MEASURE;
+              settle_q <= '0;
+            end
+          end
+
+          ST_SETTLE: begin
+            if (settle_q == 3'(SETTLE_CLOCKS - 1)) state_q <= ST_MEASURE;
+            else settle_q <= settle_q + 1'b1;
           end
 
           ST_MEASURE: begin
-            quality_magnitude_q <= peak_magnitude[guard_q];
-            quality_energy_q    <= peak_energy[guard_q];
+            quality_magnitude_q <= peak_magnitude[measure_index];
+            quality_energy_q    <= peak_energy[measure_index];
+            qualified_q         <= qualified;
             if (warm_q) begin
               if (warm_pass) begin
                 state_q       <= ST_FINISH;
-                final_pos_q   <= peak_pos[guard_q];
-                final_angle_q <= peak_angle[guard_q];
+                final_pos_q   <= peak_pos[measure_index];
+                final_angle_q <= peak_angle[measure_index];
               end else begin
                 state_q        <= ST_IDLE;
                 acq_track_fail <= 1'b1;
@@ -616,7 +671,7 @@ module msh_acquisition
             end else begin
               state_q       <= ST_FINISH;
               final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);
-              final_angle_q <= angle_first_q + PHASE_W'(angle_delta >>> 2);
+              final_angle_q <= estimate_angle;
             end
           end
 
@@ -641,6 +696,7 @@ module msh_acquisition
               acq_track_result.mode <= mode_q;
               acq_track_result.guard <= guard_q;
               acq_track_result.symbol_start <= symbol_start_q;
+              acq_track_result.branches <= warm_q ? qualified_q : members_q;
               acq_track_result.frac_cfo <= final_angle_q;
               acq_track_result.quality      <= (ratio > RATIO_W'({QUALITY_W{1'b1}}))
                   ? {QUALITY_W{1'b1}} : ratio[QUALITY_W-1:0];
