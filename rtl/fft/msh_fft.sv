@@ -2,113 +2,147 @@
 // is queued, transformed in place between its bank and a free one, drained by the carrier
 // sequencer while the channel estimator loads the other bank, and inverse-transformed into the
 // CIR for fine timing. Every port is registered once before it reaches a bank, and the engine
-// runs on its own gated clock, on only while a transform is running.
+// runs on its own gated clock, on only while a transform is running. The two-branch build gives
+// every branch its own lane of banks and datapath behind the one role table and sequencer.
 
 module msh_fft
   import msh_pkg::*;
   import msh_fft_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  msh_mode_e                      track_fft_mode,
-    input  logic                           fft_enable,
-    input  logic                           win_fft_we,
-    input  logic          [FFT_ADDR_W-1:0] win_fft_addr,
-    input  msh_fft_word_t                  win_fft_data,
-    input  logic                           win_all_boundary,
-    input  msh_sym_tag_t                   win_all_tag,
-    output logic                           fft_seq_ready,
-    output msh_sym_tag_t                   fft_seq_tag,
-    output logic          [ BFP_EXP_W-1:0] fft_seq_exponent,
-    input  logic                           seq_fft_rd,
-    input  logic          [FFT_ADDR_W-3:0] seq_fft_group,
-    output msh_fft_word_t [           3:0] fft_seq_data,
-    output logic                           fft_seq_valid,
-    input  logic                           seq_fft_done,
-    input  logic                           ce_fft_we,
-    input  logic          [FFT_ADDR_W-2:0] ce_fft_addr,
-    input  msh_fft_word_t                  ce_fft_data,
-    input  logic                           ce_fft_done,
-    input  logic          [ WIN_POS_W-1:0] ce_fft_win_pos,
-    output logic                           fft_ft_ready,
-    output logic          [ WIN_POS_W-1:0] fft_ft_win_pos,
-    output logic          [ BFP_EXP_W-1:0] fft_ft_exponent,
-    input  logic                           ft_fft_rd,
-    input  logic          [FFT_ADDR_W-2:0] ft_fft_addr,
-    output msh_fft_word_t                  fft_ft_data,
-    output logic                           fft_ft_valid,
-    input  logic                           ft_fft_done,
-    output logic                           fft_pwr_busy,
-    output logic                           fft_engine_active,
-    output logic                           fft_reg_overrun
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  msh_mode_e                                        track_fft_mode,
+    input  logic                                             fft_enable,
+    input  logic                                             win_fft_we,
+    input  logic             [FFT_ADDR_W-1:0]                win_fft_addr,
+    input  msh_fft_word_t    [  ANTENNAS-1:0]                win_fft_data,
+    input  logic                                             win_all_boundary,
+    input  msh_sym_tag_t                                     win_all_tag,
+    output logic                                             fft_seq_ready,
+    output msh_sym_tag_t                                     fft_seq_tag,
+    output logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_seq_exponent,
+    input  logic                                             seq_fft_rd,
+    input  logic             [FFT_ADDR_W-3:0]                seq_fft_group,
+    output msh_fft_word_t    [  ANTENNAS-1:0][          3:0] fft_seq_data,
+    output logic                                             fft_seq_valid,
+    input  logic                                             seq_fft_done,
+    input  logic                                             ce_fft_we,
+    input  logic             [FFT_ADDR_W-2:0]                ce_fft_addr,
+    input  msh_fft_word_t    [  ANTENNAS-1:0]                ce_fft_data,
+    input  logic                                             ce_fft_done,
+    input  logic             [ WIN_POS_W-1:0]                ce_fft_win_pos,
+    // Only the weights and roots of the tag are read, and only with two branches
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_sym_tag_t                                     ce_fft_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                             fft_ft_ready,
+    output logic             [ WIN_POS_W-1:0]                fft_ft_win_pos,
+    output msh_branch_mask_t                                 fft_ft_branches,
+    output logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_ft_exponent,
+    input  logic                                             ft_fft_rd,
+    input  logic             [FFT_ADDR_W-2:0]                ft_fft_addr,
+    output msh_fft_word_t    [  ANTENNAS-1:0]                fft_ft_data,
+    output logic                                             fft_ft_valid,
+    input  logic                                             ft_fft_done,
+    output logic                                             fft_pwr_busy,
+    output logic                                             fft_engine_active,
+    output logic                                             fft_reg_overrun
 );
 
   // Registered ports
-  logic                                fill_we_q;
-  logic              [ FFT_ADDR_W-1:0] fill_addr_q;
-  msh_fft_word_t                       fill_data_q;
-  logic                                boundary_q;
-  msh_sym_tag_t                        boundary_tag_q;
-  logic              [     LOG2_W-1:0] boundary_log2n_q;
-  logic              [MAGNITUDE_W-1:0] fill_magnitude_q;
-  logic              [MAGNITUDE_W-1:0] fill_magnitude;
-  logic                                fill_active_q;
-  logic                                load_we_q;
-  logic              [ FFT_ADDR_W-1:0] load_addr_q;
-  msh_fft_word_t                       load_data_q;
-  logic                                load_done_q;
-  logic              [  WIN_POS_W-1:0] load_win_pos_q;
-  logic                                seq_done_q;
-  logic                                ft_done_q;
-  logic              [     LOG2_W-1:0] mode_log2n;
+  logic                                                fill_we_q;
+  logic              [FFT_ADDR_W-1:0]                  fill_addr_q;
+  msh_fft_word_t                                       fill_data_q          [ ANTENNAS];
+  logic                                                boundary_q;
+  msh_sym_tag_t                                        boundary_tag_q;
+  logic              [    LOG2_W-1:0]                  boundary_log2n_q;
+  logic              [  ANTENNAS-1:0][MAGNITUDE_W-1:0] fill_magnitude_q;
+  logic              [  ANTENNAS-1:0][MAGNITUDE_W-1:0] fill_magnitude;
+  logic              [  ANTENNAS-1:0][     BITS_W-1:0] fill_bits;
+  logic                                                fill_active_q;
+  logic                                                load_we_q;
+  logic              [FFT_ADDR_W-1:0]                  load_addr_q;
+  msh_fft_word_t                                       load_data_q          [ ANTENNAS];
+  logic              [  ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude;
+  logic                                                load_done_q;
+  logic              [ WIN_POS_W-1:0]                  load_win_pos_q;
+  msh_branch_mask_t                                    load_branches_q;
+  logic                                                seq_done_q;
+  logic                                                ft_done_q;
+  logic              [    LOG2_W-1:0]                  mode_log2n;
 
   // Role table and engine control
-  msh_fft_role_e                       role                 [    BANKS];
-  msh_fft_job_e                        job;
-  logic                                queue_valid;
-  logic                                engine_clock_on;
-  logic                                engine_start;
-  logic                                engine_abort;
-  logic                                engine_inverse;
-  logic              [     LOG2_W-1:0] engine_log2n;
-  logic              [     BITS_W-1:0] engine_first_bits;
-  logic                                engine_mask_enable;
-  logic                                engine_mask_all;
-  logic              [ FFT_ADDR_W-1:0] engine_mask_limit;
-  logic              [     LOG2_W-1:0] pair_log2n;
-  logic                                engine_pass_done;
-  logic                                engine_job_done;
-  logic              [  BFP_EXP_W-1:0] engine_exponent;
-  logic                                engine_clk;
-  logic                                engine_rd_en;
-  msh_fft_local_t                      engine_rd_addr       [SUB_BANKS];
-  msh_fft_word_t                       engine_rd_data       [SUB_BANKS];
-  logic                                engine_wr_en;
-  msh_fft_local_t                      engine_wr_addr       [SUB_BANKS];
-  msh_fft_word_t                       engine_wr_data       [SUB_BANKS];
+  msh_fft_role_e                                       role                 [    BANKS];
+  msh_fft_job_e                                        job;
+  logic                                                queue_valid;
+  logic                                                engine_clock_on;
+  logic                                                engine_start;
+  logic                                                engine_abort;
+  logic                                                engine_inverse;
+  logic              [    LOG2_W-1:0]                  engine_log2n;
+  logic              [  ANTENNAS-1:0][     BITS_W-1:0] engine_first_bits;
+  logic                                                engine_mask_enable;
+  logic                                                engine_mask_all;
+  logic              [FFT_ADDR_W-1:0]                  engine_mask_limit;
+  logic              [    LOG2_W-1:0]                  pair_log2n;
+  logic                                                engine_pass_done;
+  logic                                                engine_job_done;
+  logic              [  ANTENNAS-1:0][  BFP_EXP_W-1:0] engine_exponent;
+  logic                                                engine_clk;
+  logic                                                engine_rd_en;
+  msh_fft_local_t                                      engine_rd_addr       [SUB_BANKS];
+  msh_fft_word_t                                       engine_rd_data       [ ANTENNAS] [SUB_BANKS];
+  logic                                                engine_wr_en;
+  msh_fft_local_t                                      engine_wr_addr       [SUB_BANKS];
+  msh_fft_word_t                                       engine_wr_data       [ ANTENNAS] [SUB_BANKS];
 
   // Result and CIR ports
-  logic              [ FFT_ADDR_W-1:0] group_address        [SUB_BANKS];
-  msh_fft_sub_bank_t                   group_bank           [SUB_BANKS];
-  logic                                result_present;
-  logic                                result_en_q;
-  msh_fft_local_t                      result_addr_q        [SUB_BANKS];
-  msh_fft_sub_bank_t                   result_lane_bank_q   [SUB_BANKS];
-  logic                                result_valid_s2_q;
-  msh_fft_sub_bank_t                   result_lane_bank_s2_q[SUB_BANKS];
-  msh_fft_word_t                       result_data          [SUB_BANKS];
-  msh_fft_word_t                       result_raw_q         [SUB_BANKS];
-  msh_fft_sub_bank_t                   result_lane_bank_s3_q[SUB_BANKS];
-  logic              [ FFT_ADDR_W-1:0] cir_address;
-  logic                                cir_present;
-  logic                                cir_en_q;
-  msh_fft_sub_bank_t                   cir_sub_bank_q;
-  msh_fft_local_t                      cir_addr_q;
-  logic                                cir_valid_s2_q;
-  msh_fft_sub_bank_t                   cir_sub_bank_s2_q;
-  msh_fft_word_t                       cir_data             [SUB_BANKS];
-  msh_fft_word_t                       cir_raw_q            [SUB_BANKS];
-  msh_fft_sub_bank_t                   cir_sub_bank_s3_q;
+  logic              [FFT_ADDR_W-1:0]                  group_address        [SUB_BANKS];
+  msh_fft_sub_bank_t                                   group_bank           [SUB_BANKS];
+  logic                                                result_present;
+  logic                                                result_en_q;
+  msh_fft_local_t                                      result_addr_q        [SUB_BANKS];
+  msh_fft_sub_bank_t                                   result_lane_bank_q   [SUB_BANKS];
+  logic                                                result_valid_s2_q;
+  msh_fft_sub_bank_t                                   result_lane_bank_s2_q[SUB_BANKS];
+  msh_fft_word_t                                       result_data          [ ANTENNAS] [SUB_BANKS];
+  msh_fft_word_t                                       result_raw_q         [ ANTENNAS] [SUB_BANKS];
+  msh_fft_sub_bank_t                                   result_lane_bank_s3_q[SUB_BANKS];
+  logic              [FFT_ADDR_W-1:0]                  cir_address;
+  logic                                                cir_present;
+  logic                                                cir_en_q;
+  msh_fft_sub_bank_t                                   cir_sub_bank_q;
+  msh_fft_local_t                                      cir_addr_q;
+  logic                                                cir_valid_s2_q;
+  msh_fft_sub_bank_t                                   cir_sub_bank_s2_q;
+  msh_fft_word_t                                       cir_data             [ ANTENNAS] [SUB_BANKS];
+  msh_fft_word_t                                       cir_raw_q            [ ANTENNAS] [SUB_BANKS];
+  msh_fft_sub_bank_t                                   cir_sub_bank_s3_q;
+
+  // IFFT-load word of one branch, scaled by the root of its weight. The one-branch build has
+  // every weight at one and keeps the word as it is.
+  function automatic msh_fft_word_t load_word(input msh_fft_word_t word, input msh_weight_t root);
+    logic signed   [FFT_W+BRANCH_WEIGHT_W:0] product_re;
+    logic signed   [FFT_W+BRANCH_WEIGHT_W:0] product_im;
+    msh_fft_word_t                           scaled;
+    if (ANTENNAS == 1) begin
+      return word;
+    end
+    product_re = $signed(word.re) * $signed({1'b0, root}) + (1 <<< (BRANCH_WEIGHT_FRAC_W - 1));
+    product_im = $signed(word.im) * $signed({1'b0, root}) + (1 <<< (BRANCH_WEIGHT_FRAC_W - 1));
+    scaled.re  = FFT_W'(product_re >>> BRANCH_WEIGHT_FRAC_W);
+    scaled.im  = FFT_W'(product_im >>> BRANCH_WEIGHT_FRAC_W);
+    return scaled;
+  endfunction
+
+  // Branches of a load: weight above zero in its tag, every branch in the one-branch build
+  function automatic msh_branch_mask_t load_branches(input msh_sym_tag_t tag);
+    msh_branch_mask_t mask;
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      mask[branch] = (ANTENNAS == 1) || (tag.weight[branch] != '0);
+    end
+    return mask;
+  endfunction
 
   // Port registers
   assign mode_log2n = (fft_log2(
@@ -126,6 +160,7 @@ module msh_fft
       load_we_q        <= 1'b0;
       load_done_q      <= 1'b0;
       load_win_pos_q   <= '0;
+      load_branches_q  <= '0;
       seq_done_q       <= 1'b0;
       ft_done_q        <= 1'b0;
     end else begin
@@ -140,7 +175,8 @@ module msh_fft
         boundary_log2n_q <= mode_log2n;
       end
       if (ce_fft_done) begin
-        load_win_pos_q <= ce_fft_win_pos;
+        load_win_pos_q  <= ce_fft_win_pos;
+        load_branches_q <= load_branches(ce_fft_tag);
       end
     end
   end
@@ -148,16 +184,29 @@ module msh_fft
   always_ff @(posedge clk) begin
     if (win_fft_we) begin
       fill_addr_q <= win_fft_addr;
-      fill_data_q <= win_fft_data;
     end
     if (ce_fft_we) begin
       load_addr_q <= FFT_ADDR_W'(ce_fft_addr);
-      load_data_q <= ce_fft_data;
     end
   end
 
-  // Largest fill sample, for the first pass's shift
-  assign fill_magnitude = fill_magnitude_q | (fill_we_q ? magnitude(fill_data_q) : '0);
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_port
+    always_ff @(posedge clk) begin
+      if (win_fft_we) begin
+        fill_data_q[branch] <= win_fft_data[branch];
+      end
+      if (ce_fft_we) begin
+        load_data_q[branch] <= load_word(ce_fft_data[branch], ce_fft_tag.root[branch]);
+      end
+    end
+
+    // Largest fill sample, for the first pass's shift
+    assign fill_magnitude[branch] = fill_magnitude_q[branch] | (fill_we_q ? magnitude(
+        fill_data_q[branch]
+    ) : '0);
+    assign fill_bits[branch] = significant_bits(fill_magnitude[branch]);
+    assign load_magnitude[branch] = magnitude(load_data_q[branch]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,12 +228,13 @@ module msh_fft
       .boundary          (boundary_q),
       .boundary_tag      (boundary_tag_q),
       .boundary_log2n    (boundary_log2n_q),
-      .boundary_bits     (significant_bits(fill_magnitude)),
+      .boundary_bits     (fill_bits),
       .load_we           (load_we_q),
       .load_addr         (load_addr_q),
-      .load_magnitude    (magnitude(load_data_q)),
+      .load_magnitude    (load_magnitude),
       .load_done         (load_done_q),
       .load_win_pos      (load_win_pos_q),
+      .load_branches     (load_branches_q),
       .seq_done          (seq_done_q),
       .ft_done           (ft_done_q),
       .engine_pass_done  (engine_pass_done),
@@ -208,6 +258,7 @@ module msh_fft
       .seq_exponent      (fft_seq_exponent),
       .ft_ready          (fft_ft_ready),
       .ft_win_pos        (fft_ft_win_pos),
+      .ft_branches       (fft_ft_branches),
       .ft_exponent       (fft_ft_exponent),
       .overrun           (fft_reg_overrun)
   );
@@ -316,35 +367,39 @@ module msh_fft
 
   // Lanes back in bin order after the register, so the SRAM output sees the bank select only
   always_comb begin
-    for (int lane = 0; lane < SUB_BANKS; lane++) begin
-      fft_seq_data[lane] = result_raw_q[result_lane_bank_s3_q[lane]];
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      for (int lane = 0; lane < SUB_BANKS; lane++) begin
+        fft_seq_data[branch][lane] = result_raw_q[branch][result_lane_bank_s3_q[lane]];
+      end
+      fft_ft_data[branch] = cir_raw_q[branch][cir_sub_bank_s3_q];
     end
-    fft_ft_data = cir_raw_q[cir_sub_bank_s3_q];
   end
 
-  msh_fft_memory u_memory (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .role          (role),
-      .fill_we       (fill_we_q),
-      .fill_addr     (fill_addr_q),
-      .fill_data     (fill_data_q),
-      .load_we       (load_we_q),
-      .load_addr     (load_addr_q),
-      .load_data     (load_data_q),
-      .engine_rd_en  (engine_rd_en),
-      .engine_rd_addr(engine_rd_addr),
-      .engine_rd_data(engine_rd_data),
-      .engine_wr_en  (engine_wr_en),
-      .engine_wr_addr(engine_wr_addr),
-      .engine_wr_data(engine_wr_data),
-      .result_en     (result_en_q),
-      .result_addr   (result_addr_q),
-      .result_data   (result_data),
-      .cir_en        (cir_en_q),
-      .cir_sub_bank  (cir_sub_bank_q),
-      .cir_addr      (cir_addr_q),
-      .cir_data      (cir_data)
-  );
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_lane
+    msh_fft_memory u_memory (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .role          (role),
+        .fill_we       (fill_we_q),
+        .fill_addr     (fill_addr_q),
+        .fill_data     (fill_data_q[branch]),
+        .load_we       (load_we_q),
+        .load_addr     (load_addr_q),
+        .load_data     (load_data_q[branch]),
+        .engine_rd_en  (engine_rd_en),
+        .engine_rd_addr(engine_rd_addr),
+        .engine_rd_data(engine_rd_data[branch]),
+        .engine_wr_en  (engine_wr_en),
+        .engine_wr_addr(engine_wr_addr),
+        .engine_wr_data(engine_wr_data[branch]),
+        .result_en     (result_en_q),
+        .result_addr   (result_addr_q),
+        .result_data   (result_data[branch]),
+        .cir_en        (cir_en_q),
+        .cir_sub_bank  (cir_sub_bank_q),
+        .cir_addr      (cir_addr_q),
+        .cir_data      (cir_data[branch])
+    );
+  end
 
 endmodule

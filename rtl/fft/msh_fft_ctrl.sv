@@ -8,88 +8,93 @@ module msh_fft_ctrl
   import msh_pkg::*;
   import msh_fft_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            fft_enable,
-    input  logic                            boundary,
-    input  msh_sym_tag_t                    boundary_tag,
-    input  logic          [     LOG2_W-1:0] boundary_log2n,
-    input  logic          [     BITS_W-1:0] boundary_bits,
-    input  logic                            load_we,
-    input  logic          [ FFT_ADDR_W-1:0] load_addr,
-    input  logic          [MAGNITUDE_W-1:0] load_magnitude,
-    input  logic                            load_done,
-    input  logic          [  WIN_POS_W-1:0] load_win_pos,
-    input  logic                            seq_done,
-    input  logic                            ft_done,
-    input  logic                            engine_pass_done,
-    input  logic                            engine_job_done,
-    input  logic          [  BFP_EXP_W-1:0] engine_exponent,
-    output msh_fft_role_e                   role              [BANKS],
-    output msh_fft_job_e                    job,
-    output logic                            queue_valid,
-    output logic                            engine_clock_on,
-    output logic                            engine_start,
-    output logic                            engine_abort,
-    output logic                            engine_inverse,
-    output logic          [     LOG2_W-1:0] engine_log2n,
-    output logic          [     BITS_W-1:0] engine_first_bits,
-    output logic                            engine_mask_enable,
-    output logic                            engine_mask_all,
-    output logic          [ FFT_ADDR_W-1:0] engine_mask_limit,
-    output logic          [     LOG2_W-1:0] pair_log2n,
-    output logic                            seq_ready,
-    output msh_sym_tag_t                    seq_tag,
-    output logic          [  BFP_EXP_W-1:0] seq_exponent,
-    output logic                            ft_ready,
-    output logic          [  WIN_POS_W-1:0] ft_win_pos,
-    output logic          [  BFP_EXP_W-1:0] ft_exponent,
-    output logic                            overrun
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               fft_enable,
+    input  logic                                               boundary,
+    input  msh_sym_tag_t                                       boundary_tag,
+    input  logic             [    LOG2_W-1:0]                  boundary_log2n,
+    input  logic             [  ANTENNAS-1:0][     BITS_W-1:0] boundary_bits,
+    input  logic                                               load_we,
+    input  logic             [FFT_ADDR_W-1:0]                  load_addr,
+    input  logic             [  ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude,
+    input  logic                                               load_done,
+    input  logic             [ WIN_POS_W-1:0]                  load_win_pos,
+    input  msh_branch_mask_t                                   load_branches,
+    input  logic                                               seq_done,
+    input  logic                                               ft_done,
+    input  logic                                               engine_pass_done,
+    input  logic                                               engine_job_done,
+    input  logic             [  ANTENNAS-1:0][  BFP_EXP_W-1:0] engine_exponent,
+    output msh_fft_role_e                                      role              [BANKS],
+    output msh_fft_job_e                                       job,
+    output logic                                               queue_valid,
+    output logic                                               engine_clock_on,
+    output logic                                               engine_start,
+    output logic                                               engine_abort,
+    output logic                                               engine_inverse,
+    output logic             [    LOG2_W-1:0]                  engine_log2n,
+    output logic             [  ANTENNAS-1:0][     BITS_W-1:0] engine_first_bits,
+    output logic                                               engine_mask_enable,
+    output logic                                               engine_mask_all,
+    output logic             [FFT_ADDR_W-1:0]                  engine_mask_limit,
+    output logic             [    LOG2_W-1:0]                  pair_log2n,
+    output logic                                               seq_ready,
+    output msh_sym_tag_t                                       seq_tag,
+    output logic             [  ANTENNAS-1:0][  BFP_EXP_W-1:0] seq_exponent,
+    output logic                                               ft_ready,
+    output logic             [ WIN_POS_W-1:0]                  ft_win_pos,
+    output msh_branch_mask_t                                   ft_branches,
+    output logic             [  ANTENNAS-1:0][  BFP_EXP_W-1:0] ft_exponent,
+    output logic                                               overrun
 );
 
-  msh_fft_role_e                    role_d           [BANKS];
-  msh_fft_job_e                     job_d;
-  logic                             queue_valid_d;
-  logic          [BANK_INDEX_W-1:0] queue_bank_q;
-  logic          [BANK_INDEX_W-1:0] queue_bank_d;
-  msh_sym_tag_t                     queue_tag_q;
-  msh_sym_tag_t                     queue_tag_d;
-  logic          [      LOG2_W-1:0] queue_log2n_q;
-  logic          [      LOG2_W-1:0] queue_log2n_d;
-  logic          [      BITS_W-1:0] queue_bits_q;
-  logic          [      BITS_W-1:0] queue_bits_d;
-  msh_sym_tag_t                     job_tag_q;
-  msh_sym_tag_t                     job_tag_d;
-  logic          [      LOG2_W-1:0] pair_log2n_d;
-  logic                             load_any_q;
-  logic                             load_any_d;
-  logic          [  FFT_ADDR_W-1:0] load_max_q;
-  logic          [  FFT_ADDR_W-1:0] load_max_d;
-  logic          [ MAGNITUDE_W-1:0] load_magnitude_q;
-  logic          [ MAGNITUDE_W-1:0] load_magnitude_d;
-  logic                             load_done_q;
-  logic                             load_done_d;
-  logic          [   WIN_POS_W-1:0] load_win_pos_q;
-  logic          [   WIN_POS_W-1:0] load_win_pos_d;
-  logic                             clock_on_d;
-  logic                             start_d;
-  logic                             inverse_d;
-  logic          [      LOG2_W-1:0] start_log2n_d;
-  logic          [      BITS_W-1:0] start_bits_d;
-  logic                             mask_enable_d;
-  logic                             mask_all_d;
-  logic          [  FFT_ADDR_W-1:0] mask_limit_d;
-  logic                             seq_ready_d;
-  msh_sym_tag_t                     seq_tag_d;
-  logic          [   BFP_EXP_W-1:0] seq_exponent_d;
-  logic                             ft_ready_d;
-  logic          [   WIN_POS_W-1:0] ft_win_pos_d;
-  logic          [   BFP_EXP_W-1:0] ft_exponent_d;
-  logic                             overrun_d;
-  logic                             fill_found;
-  logic          [BANK_INDEX_W-1:0] fill_bank;
-  logic                             free_found;
-  logic          [BANK_INDEX_W-1:0] free_bank;
+  msh_fft_role_e                                        role_d           [BANKS];
+  msh_fft_job_e                                         job_d;
+  logic                                                 queue_valid_d;
+  logic             [BANK_INDEX_W-1:0]                  queue_bank_q;
+  logic             [BANK_INDEX_W-1:0]                  queue_bank_d;
+  msh_sym_tag_t                                         queue_tag_q;
+  msh_sym_tag_t                                         queue_tag_d;
+  logic             [      LOG2_W-1:0]                  queue_log2n_q;
+  logic             [      LOG2_W-1:0]                  queue_log2n_d;
+  logic             [    ANTENNAS-1:0][     BITS_W-1:0] queue_bits_q;
+  logic             [    ANTENNAS-1:0][     BITS_W-1:0] queue_bits_d;
+  msh_sym_tag_t                                         job_tag_q;
+  msh_sym_tag_t                                         job_tag_d;
+  logic             [      LOG2_W-1:0]                  pair_log2n_d;
+  logic                                                 load_any_q;
+  logic                                                 load_any_d;
+  logic             [  FFT_ADDR_W-1:0]                  load_max_q;
+  logic             [  FFT_ADDR_W-1:0]                  load_max_d;
+  logic             [    ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude_q;
+  logic             [    ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude_d;
+  logic                                                 load_done_q;
+  logic                                                 load_done_d;
+  logic             [   WIN_POS_W-1:0]                  load_win_pos_q;
+  logic             [   WIN_POS_W-1:0]                  load_win_pos_d;
+  msh_branch_mask_t                                     load_branches_q;
+  msh_branch_mask_t                                     load_branches_d;
+  logic                                                 clock_on_d;
+  logic                                                 start_d;
+  logic                                                 inverse_d;
+  logic             [      LOG2_W-1:0]                  start_log2n_d;
+  logic             [    ANTENNAS-1:0][     BITS_W-1:0] start_bits_d;
+  logic                                                 mask_enable_d;
+  logic                                                 mask_all_d;
+  logic             [  FFT_ADDR_W-1:0]                  mask_limit_d;
+  logic                                                 seq_ready_d;
+  msh_sym_tag_t                                         seq_tag_d;
+  logic             [    ANTENNAS-1:0][  BFP_EXP_W-1:0] seq_exponent_d;
+  logic                                                 ft_ready_d;
+  logic             [   WIN_POS_W-1:0]                  ft_win_pos_d;
+  msh_branch_mask_t                                     ft_branches_d;
+  logic             [    ANTENNAS-1:0][  BFP_EXP_W-1:0] ft_exponent_d;
+  logic                                                 overrun_d;
+  logic                                                 fill_found;
+  logic             [BANK_INDEX_W-1:0]                  fill_bank;
+  logic                                                 free_found;
+  logic             [BANK_INDEX_W-1:0]                  free_bank;
 
   // Role moves of one clock
   always_comb begin
@@ -107,6 +112,7 @@ module msh_fft_ctrl
     load_magnitude_d = load_magnitude_q;
     load_done_d      = load_done_q;
     load_win_pos_d   = load_win_pos_q;
+    load_branches_d  = load_branches_q;
     clock_on_d       = engine_clock_on;
     start_d          = 1'b0;
     inverse_d        = engine_inverse;
@@ -120,6 +126,7 @@ module msh_fft_ctrl
     seq_exponent_d   = seq_exponent;
     ft_ready_d       = 1'b0;
     ft_win_pos_d     = ft_win_pos;
+    ft_branches_d    = ft_branches;
     ft_exponent_d    = ft_exponent;
     overrun_d        = 1'b0;
     fill_found       = 1'b0;
@@ -176,14 +183,17 @@ module msh_fft_ctrl
         clock_on_d    = 1'b0;
         ft_ready_d    = 1'b1;
         ft_win_pos_d  = load_win_pos_q;
+        ft_branches_d = load_branches_q;
         ft_exponent_d = engine_exponent;
       end
 
       // IFFT load
       if (job == JOB_DRAIN || job == JOB_LOAD_WAIT) begin
         if (load_we) begin
-          load_any_d       = 1'b1;
-          load_magnitude_d = load_magnitude_q | load_magnitude;
+          load_any_d = 1'b1;
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            load_magnitude_d[branch] = load_magnitude_q[branch] | load_magnitude[branch];
+          end
           if (!load_any_q || load_addr > load_max_q) begin
             load_max_d = load_addr;
           end
@@ -191,6 +201,7 @@ module msh_fft_ctrl
         if (load_done) begin
           load_done_d    = 1'b1;
           load_win_pos_d = load_win_pos;
+          load_branches_d = load_branches;
         end
       end
 
@@ -209,7 +220,9 @@ module msh_fft_ctrl
           start_d       = 1'b1;
           inverse_d     = 1'b1;
           start_log2n_d = pair_log2n - 1'b1;
-          start_bits_d  = significant_bits(load_magnitude_d);
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            start_bits_d[branch] = significant_bits(load_magnitude_d[branch]);
+          end
           mask_enable_d = 1'b1;
           mask_all_d    = !load_any_d;
           mask_limit_d  = load_max_d;
@@ -318,6 +331,7 @@ module msh_fft_ctrl
       load_magnitude_q   <= '0;
       load_done_q        <= 1'b0;
       load_win_pos_q     <= '0;
+      load_branches_q    <= '0;
       engine_clock_on    <= 1'b0;
       engine_start       <= 1'b0;
       engine_abort       <= 1'b0;
@@ -332,6 +346,7 @@ module msh_fft_ctrl
       seq_exponent       <= '0;
       ft_ready           <= 1'b0;
       ft_win_pos         <= '0;
+      ft_branches        <= '0;
       ft_exponent        <= '0;
       overrun            <= 1'b0;
     end else begin
@@ -349,6 +364,7 @@ module msh_fft_ctrl
       load_magnitude_q   <= load_magnitude_d;
       load_done_q        <= load_done_d;
       load_win_pos_q     <= load_win_pos_d;
+      load_branches_q    <= load_branches_d;
       engine_clock_on    <= clock_on_d;
       engine_start       <= start_d;
       engine_abort       <= !fft_enable && engine_clock_on;
@@ -363,6 +379,7 @@ module msh_fft_ctrl
       seq_exponent       <= seq_exponent_d;
       ft_ready           <= ft_ready_d;
       ft_win_pos         <= ft_win_pos_d;
+      ft_branches        <= ft_branches_d;
       ft_exponent        <= ft_exponent_d;
       overrun            <= overrun_d;
     end

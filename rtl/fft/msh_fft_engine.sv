@@ -3,30 +3,32 @@
 // A pass issues N/4 butterflies and then drains its pipeline, and the largest output of the
 // pass chooses the block floating point shift of the next one. The inverse transform swaps I and
 // Q as the first pass reads and as the last pass writes, and may read unwritten bins as zero.
+// In the two-branch build every branch has its own datapath, shift and exponent behind the one
+// address and twiddle sequence.
 
 module msh_fft_engine
   import msh_pkg::*;
   import msh_fft_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            start,
-    input  logic                            abort,
-    input  logic                            inverse,
-    input  logic           [    LOG2_W-1:0] log2n,
-    input  logic           [    BITS_W-1:0] first_bits,
-    input  logic                            mask_enable,
-    input  logic                            mask_all,
-    input  logic           [FFT_ADDR_W-1:0] mask_limit,
-    output logic                            rd_en,
-    output msh_fft_local_t                  rd_addr    [SUB_BANKS],
-    input  msh_fft_word_t                   rd_data    [SUB_BANKS],
-    output logic                            wr_en,
-    output msh_fft_local_t                  wr_addr    [SUB_BANKS],
-    output msh_fft_word_t                   wr_data    [SUB_BANKS],
-    output logic                            pass_done,
-    output logic                            job_done,
-    output logic           [ BFP_EXP_W-1:0] exponent
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           start,
+    input  logic                                           abort,
+    input  logic                                           inverse,
+    input  logic           [    LOG2_W-1:0]                log2n,
+    input  logic           [  ANTENNAS-1:0][   BITS_W-1:0] first_bits,
+    input  logic                                           mask_enable,
+    input  logic                                           mask_all,
+    input  logic           [FFT_ADDR_W-1:0]                mask_limit,
+    output logic                                           rd_en,
+    output msh_fft_local_t                                 rd_addr    [SUB_BANKS],
+    input  msh_fft_word_t                                  rd_data    [ ANTENNAS][SUB_BANKS],
+    output logic                                           wr_en,
+    output msh_fft_local_t                                 wr_addr    [SUB_BANKS],
+    output msh_fft_word_t                                  wr_data    [ ANTENNAS][SUB_BANKS],
+    output logic                                           pass_done,
+    output logic                                           job_done,
+    output logic           [  ANTENNAS-1:0][BFP_EXP_W-1:0] exponent
 );
 
   localparam int DELAY = 8;
@@ -47,41 +49,45 @@ module msh_fft_engine
     logic [SUB_BANKS-1:0][ANGLE_W-1:0] angle;
   } butterfly_t;
 
-  engine_state_e                   state_q;
-  logic          [     PASS_W-1:0] pass_q;
-  logic          [     PASS_W-1:0] last_pass_index;
-  logic          [ POSITION_W-1:0] position_q;
-  logic                            radix2_q;
-  logic                            first_pass_q;
-  logic                            last_pass_q;
-  logic                            inverse_q;
-  logic          [     LOG2_W-1:0] log2n_q;
-  logic          [    SHIFT_W-1:0] shift_q;
-  logic          [    LOCAL_W-1:0] counter_q;
-  logic          [    LOCAL_W-1:0] last_count;
-  logic          [MAGNITUDE_W-1:0] magnitude_q;
-  logic                            mask_enable_q;
-  logic                            mask_all_q;
-  logic          [ FFT_ADDR_W-1:0] mask_limit_q;
+  engine_state_e                                   state_q;
+  logic          [    PASS_W-1:0]                  pass_q;
+  logic          [    PASS_W-1:0]                  last_pass_index;
+  logic          [POSITION_W-1:0]                  position_q;
+  logic                                            radix2_q;
+  logic                                            first_pass_q;
+  logic                                            last_pass_q;
+  logic                                            inverse_q;
+  logic          [    LOG2_W-1:0]                  log2n_q;
+  logic          [  ANTENNAS-1:0][    SHIFT_W-1:0] shift_q;
+  logic          [   LOCAL_W-1:0]                  counter_q;
+  logic          [   LOCAL_W-1:0]                  last_count;
+  logic          [  ANTENNAS-1:0][MAGNITUDE_W-1:0] magnitude_q;
+  logic                                            mask_enable_q;
+  logic                                            mask_all_q;
+  logic          [FFT_ADDR_W-1:0]                  mask_limit_q;
 
-  logic                            issue;
-  logic                            pipe_empty;
-  logic                            pass_end;
-  logic          [ POSITION_W-1:0] next_position;
-  logic                            next_radix2;
-  logic          [    SHIFT_W-1:0] next_shift;
-  butterfly_t                      butterfly;
-  logic          [ FFT_ADDR_W-1:0] lane_address    [SUB_BANKS];
-  logic          [    LOCAL_W-1:0] twiddle_step;
+  logic                                            issue;
+  logic                                            pipe_empty;
+  logic                                            pass_end;
+  logic          [POSITION_W-1:0]                  next_position;
+  logic                                            next_radix2;
+  logic          [  ANTENNAS-1:0][    SHIFT_W-1:0] next_shift;
+  butterfly_t                                      butterfly;
+  logic          [FFT_ADDR_W-1:0]                  lane_address    [SUB_BANKS];
+  logic          [   LOCAL_W-1:0]                  twiddle_step;
 
-  logic          [        DELAY:1] valid_q;
-  butterfly_t                      stage_q         [  1:DELAY];
-  msh_fft_word_t                   raw_q           [SUB_BANKS];
-  msh_fft_word_t                   lane_data_q     [SUB_BANKS];
-  logic signed   [  TWIDDLE_W-1:0] twiddle_re      [SUB_BANKS];
-  logic signed   [  TWIDDLE_W-1:0] twiddle_im      [SUB_BANKS];
-  logic                            out_valid;
-  msh_fft_word_t                   out_data        [SUB_BANKS];
+  logic          [       DELAY:1]                  valid_q;
+  butterfly_t                                      stage_q         [  1:DELAY];
+  msh_fft_word_t                                   raw_q           [ ANTENNAS] [SUB_BANKS];
+  msh_fft_word_t                                   lane_data_q     [ ANTENNAS] [SUB_BANKS];
+  logic signed   [ TWIDDLE_W-1:0]                  twiddle_re      [SUB_BANKS];
+  logic signed   [ TWIDDLE_W-1:0]                  twiddle_im      [SUB_BANKS];
+  logic                                            out_valid;
+  // Every branch's butterfly runs in step, so the first one's valid serves all
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            out_valid_branch[ ANTENNAS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  msh_fft_word_t                                   out_data        [ ANTENNAS] [SUB_BANKS];
 
   // Shift that keeps the worst-case growth of a pass inside FFT_W bits
   function automatic logic [SHIFT_W-1:0] pass_shift(
@@ -101,9 +107,12 @@ module msh_fft_engine
 
   // Geometry of the following pass
   always_comb begin
-    next_radix2 = log2n_q[0] && (pass_q + 1'b1 == last_pass_index);
+    next_radix2   = log2n_q[0] && (pass_q + 1'b1 == last_pass_index);
     next_position = next_radix2 ? '0 : position_q - POSITION_W'(2);
-    next_shift = pass_shift(significant_bits(magnitude_q), next_radix2, next_position);
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      next_shift[branch] =
+          pass_shift(significant_bits(magnitude_q[branch]), next_radix2, next_position);
+    end
   end
 
   // Pass control
@@ -135,16 +144,20 @@ module msh_fft_engine
       unique case (state_q)
         ENGINE_IDLE: begin
           if (start) begin
-            state_q       <= ENGINE_ISSUE;
-            pass_q        <= '0;
-            position_q    <= POSITION_W'(log2n - 2);
-            radix2_q      <= 1'b0;
-            first_pass_q  <= 1'b1;
-            last_pass_q   <= 1'b0;
-            inverse_q     <= inverse;
-            log2n_q       <= log2n;
-            shift_q       <= pass_shift(first_bits, 1'b0, POSITION_W'(log2n - 2));
-            exponent      <= BFP_EXP_W'(pass_shift(first_bits, 1'b0, POSITION_W'(log2n - 2)));
+            state_q      <= ENGINE_ISSUE;
+            pass_q       <= '0;
+            position_q   <= POSITION_W'(log2n - 2);
+            radix2_q     <= 1'b0;
+            first_pass_q <= 1'b1;
+            last_pass_q  <= 1'b0;
+            inverse_q    <= inverse;
+            log2n_q      <= log2n;
+            for (int branch = 0; branch < ANTENNAS; branch++) begin
+              shift_q[branch] <= pass_shift(first_bits[branch], 1'b0, POSITION_W'(log2n - 2));
+              exponent[branch] <= BFP_EXP_W'(pass_shift(
+                  first_bits[branch], 1'b0, POSITION_W'(log2n - 2)
+              ));
+            end
             counter_q     <= '0;
             mask_enable_q <= mask_enable;
             mask_all_q    <= mask_all;
@@ -171,7 +184,9 @@ module msh_fft_engine
               first_pass_q <= 1'b0;
               last_pass_q  <= (pass_q + 1'b1 == last_pass_index);
               shift_q      <= next_shift;
-              exponent     <= exponent + BFP_EXP_W'(next_shift);
+              for (int branch = 0; branch < ANTENNAS; branch++) begin
+                exponent[branch] <= exponent[branch] + BFP_EXP_W'(next_shift[branch]);
+              end
             end
           end
         end
@@ -236,28 +251,6 @@ module msh_fft_engine
     assign rd_addr[bank] = stage_q[1].local_address[bank];
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      raw_q <= rd_data;
-    end
-  end
-
-  // Lanes in butterfly order, masked and swapped
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      for (int lane = 0; lane < SUB_BANKS; lane++) begin
-        if (stage_q[3].lane_zero[lane]) begin
-          lane_data_q[lane] <= '0;
-        end else if (inverse_q && first_pass_q) begin
-          lane_data_q[lane].re <= raw_q[stage_q[3].lane_bank[lane]].im;
-          lane_data_q[lane].im <= raw_q[stage_q[3].lane_bank[lane]].re;
-        end else begin
-          lane_data_q[lane] <= raw_q[stage_q[3].lane_bank[lane]];
-        end
-      end
-    end
-  end
-
   // Twiddles
   for (genvar lane = 0; lane < SUB_BANKS; lane++) begin : g_twiddle
     if (lane == 0) begin : g_unit
@@ -275,33 +268,9 @@ module msh_fft_engine
     end
   end
 
-  msh_fft_butterfly u_butterfly (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .radix2     (radix2_q),
-      .shift      (shift_q),
-      .swap_output(inverse_q && last_pass_q),
-      .in_valid   (valid_q[4]),
-      .in_data    (lane_data_q),
-      .twiddle_re (twiddle_re),
-      .twiddle_im (twiddle_im),
-      .out_valid  (out_valid),
-      .out_data   (out_data)
-  );
+  assign out_valid = out_valid_branch[0];
 
-  // Largest output of the pass
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      magnitude_q <= '0;
-    end else if (pass_end || (issue && counter_q == '0 && first_pass_q)) begin
-      magnitude_q <= '0;
-    end else if (out_valid) begin
-      magnitude_q <= magnitude_q | magnitude(out_data[0]) | magnitude(out_data[1]) |
-          magnitude(out_data[2]) | magnitude(out_data[3]);
-    end
-  end
-
-  // Destination write, lanes back to their sub-banks
+  // Destination write enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_en <= 1'b0;
@@ -316,13 +285,74 @@ module msh_fft_engine
     if (out_valid) begin
       for (int bank = 0; bank < SUB_BANKS; bank++) begin
         wr_addr[bank] <= stage_q[DELAY].local_address[bank];
+      end
+    end
+  end
+
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+
+    // Source read
+    always_ff @(posedge clk) begin
+      if (valid_q[2]) begin
+        raw_q[branch] <= rd_data[branch];
+      end
+    end
+
+    // Lanes in butterfly order, masked and swapped
+    always_ff @(posedge clk) begin
+      if (valid_q[3]) begin
         for (int lane = 0; lane < SUB_BANKS; lane++) begin
-          if (stage_q[DELAY].lane_bank[lane] == SUB_BANK_W'(bank)) begin
-            wr_data[bank] <= out_data[lane];
+          if (stage_q[3].lane_zero[lane]) begin
+            lane_data_q[branch][lane] <= '0;
+          end else if (inverse_q && first_pass_q) begin
+            lane_data_q[branch][lane].re <= raw_q[branch][stage_q[3].lane_bank[lane]].im;
+            lane_data_q[branch][lane].im <= raw_q[branch][stage_q[3].lane_bank[lane]].re;
+          end else begin
+            lane_data_q[branch][lane] <= raw_q[branch][stage_q[3].lane_bank[lane]];
           end
         end
       end
     end
+
+    msh_fft_butterfly u_butterfly (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .radix2     (radix2_q),
+        .shift      (shift_q[branch]),
+        .swap_output(inverse_q && last_pass_q),
+        .in_valid   (valid_q[4]),
+        .in_data    (lane_data_q[branch]),
+        .twiddle_re (twiddle_re),
+        .twiddle_im (twiddle_im),
+        .out_valid  (out_valid_branch[branch]),
+        .out_data   (out_data[branch])
+    );
+
+    // Largest output of the pass
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        magnitude_q[branch] <= '0;
+      end else if (pass_end || (issue && counter_q == '0 && first_pass_q)) begin
+        magnitude_q[branch] <= '0;
+      end else if (out_valid) begin
+        magnitude_q[branch] <= magnitude_q[branch] | magnitude(out_data[branch][0]) | magnitude(
+            out_data[branch][1]) | magnitude(out_data[branch][2]) | magnitude(out_data[branch][3]);
+      end
+    end
+
+    // Lanes back to their sub-banks
+    always_ff @(posedge clk) begin
+      if (out_valid) begin
+        for (int bank = 0; bank < SUB_BANKS; bank++) begin
+          for (int lane = 0; lane < SUB_BANKS; lane++) begin
+            if (stage_q[DELAY].lane_bank[lane] == SUB_BANK_W'(bank)) begin
+              wr_data[branch][bank] <= out_data[branch][lane];
+            end
+          end
+        end
+      end
+    end
+
   end
 
 endmodule

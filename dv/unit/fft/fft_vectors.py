@@ -4,9 +4,12 @@
 Each case is a window of N samples for the forward transform and a pilot-grid load for the
 inverse N/2-point transform. Expected values are the unnormalized DFT sum x[n] e^{-j2pi kn/N}
 and the unnormalized inverse sum X[k] e^{+j2pi kn/M} over the loaded bins, zero beyond them.
+With --lanes 2 every case carries a second lane of unrelated data 30 dB below the first, and each
+lane's load is scaled by the root of its branch's weight before the inverse sum.
 """
 
 import argparse
+import math
 import sys
 
 import numpy as np
@@ -16,6 +19,8 @@ WINDOW_MAX = (1 << 13) - 1
 AGC_RMS = 724.0
 CE_RMS = 256.0
 CARRIERS_2K = 1705
+WEIGHT_ONE = 1 << 15
+SECOND_LANE_GAIN = 10.0 ** (-30.0 / 20.0)
 
 
 def complex_int(values, limit):
@@ -49,14 +54,29 @@ def make_input(kind, size, rng, level, limit):
     raise ValueError(kind)
 
 
-def write_case(out, log2n, forward, load):
-    size = 1 << log2n
-    half = size // 2
+def weight_root(weight):
+    """Root of a u1.15 weight, floor(sqrt(2^15 w) + 1/2), in u1.15."""
+    product = WEIGHT_ONE * weight
+    root = math.isqrt(product)
+    if 4 * product >= (2 * root + 1) ** 2:
+        root += 1
+    return root
+
+
+def scale_load(load, root):
+    """The IFFT-load port's scaling, floor((s x + 2^14) / 2^15) on each part."""
+    re = (load.real.astype(np.int64) * root + (1 << 14)) >> 15
+    im = (load.imag.astype(np.int64) * root + (1 << 14)) >> 15
+    return re + 1j * im
+
+
+def write_lane(out, log2n, forward, load, root):
+    half = (1 << log2n) // 2
     spectrum = np.fft.fft(forward)
     padded = np.zeros(half, dtype=complex)
-    padded[: len(load)] = load
+    scaled = load if root is None else scale_load(load, root)
+    padded[: len(load)] = scaled
     cir = np.fft.ifft(padded) * half
-    out.write(f"{log2n} {len(load)}\n")
     for value in forward:
         out.write(f"{int(value.real)} {int(value.imag)}\n")
     for value in spectrum:
@@ -65,6 +85,38 @@ def write_case(out, log2n, forward, load):
         out.write(f"{int(value.real)} {int(value.imag)}\n")
     for value in cir:
         out.write(f"{value.real:.4f} {value.imag:.4f}\n")
+
+
+def write_case(out, log2n, lanes):
+    """lanes: (forward, load, weight) per lane, a weight of None in the one-lane format."""
+    header = f"{log2n} {len(lanes[0][1])}"
+    for _, _, weight in lanes:
+        if weight is not None:
+            header += f" {weight} {weight_root(weight)}"
+    out.write(header + "\n")
+    for forward, load, weight in lanes:
+        write_lane(out, log2n, forward, load, None if weight is None else weight_root(weight))
+
+
+def second_lane(case, rng, index):
+    """Unrelated data 30 dB below the first lane, and a weight for each lane."""
+    log2n, forward, load = case
+    kind = KINDS[(index + 2) % len(KINDS)]
+    if kind == "fullscale":
+        kind = "random"
+    gain = SECOND_LANE_GAIN
+    other = make_input(kind, 1 << log2n, rng, gain * AGC_RMS, int(gain * WINDOW_MAX))
+    other_load = make_input("random", len(load), rng, gain * 8 * CE_RMS, int(gain * WINDOW_MAX))
+    choice = index % 4
+    if choice == 0:
+        weights = (WEIGHT_ONE, int(rng.integers(1, WEIGHT_ONE)))
+    elif choice == 1:
+        weights = (int(rng.integers(1, WEIGHT_ONE)), WEIGHT_ONE)
+    elif choice == 2:
+        weights = (WEIGHT_ONE, WEIGHT_ONE)
+    else:
+        weights = (WEIGHT_ONE, 0)
+    return [(forward, load, weights[0]), (other, other_load, weights[1])]
 
 
 def grid_length(log2n):
@@ -81,6 +133,7 @@ def main():
     parser.add_argument("--set", choices=("accuracy", "rate8k", "rate2k", "basic"), required=True)
     parser.add_argument("--symbols", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, choices=(1, 2), default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -117,10 +170,15 @@ def main():
             load = make_input("random", grid_length(log2n), rng, CE_RMS, (1 << 11) - 1)
             cases.append((log2n, forward, load))
 
+    # The second lane draws from its own generator, so the first lane keeps the one-lane values
+    lane_rng = np.random.default_rng(args.seed * 1000 + 7)
     with open(args.out, "w", encoding="ascii") as out:
         out.write(f"{len(cases)}\n")
-        for log2n, forward, load in cases:
-            write_case(out, log2n, forward, load)
+        for index, case in enumerate(cases):
+            if args.lanes == 1:
+                write_case(out, case[0], [(case[1], case[2], None)])
+            else:
+                write_case(out, case[0], second_lane(case, lane_rng, index))
     return 0
 
 

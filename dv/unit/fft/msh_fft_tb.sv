@@ -1,5 +1,7 @@
 // FFT unit testbench. It plays the symbol window, the carrier sequencer, the channel estimator
-// and fine timing, and checks every bin and CIR sample against NumPy's transforms.
+// and fine timing, and checks every bin and CIR sample against NumPy's transforms. In the
+// two-branch build every case has one input per lane, and each lane is checked on its own with
+// its own exponent.
 //
 // Plusargs: +vectors=FILE (from fft_vectors.py), +test=accuracy|rate|overrun|reset, +symbols=N,
 // +period=CLOCKS (symbol period of the rate test), and the clocks per fill write, result read,
@@ -14,39 +16,41 @@ module msh_fft_tb;
   localparam int WATCHDOG_CLOCKS = 20_000_000;
   localparam int SMALL_INPUT = 1 << 11;
 
-  logic                           clk = 1'b0;
-  logic                           rst_n = 1'b1;
-  msh_mode_e                      track_fft_mode = MODE_2K;
-  logic                           fft_enable = 1'b0;
-  logic                           win_fft_we = 1'b0;
-  logic          [FFT_ADDR_W-1:0] win_fft_addr = '0;
-  msh_fft_word_t                  win_fft_data = '0;
-  logic                           win_all_boundary = 1'b0;
-  msh_sym_tag_t                   win_all_tag = '0;
-  logic                           fft_seq_ready;
-  msh_sym_tag_t                   fft_seq_tag;
-  logic          [ BFP_EXP_W-1:0] fft_seq_exponent;
-  logic                           seq_fft_rd = 1'b0;
-  logic          [FFT_ADDR_W-3:0] seq_fft_group = '0;
-  msh_fft_word_t [           3:0] fft_seq_data;
-  logic                           fft_seq_valid;
-  logic                           seq_fft_done = 1'b0;
-  logic                           ce_fft_we = 1'b0;
-  logic          [FFT_ADDR_W-2:0] ce_fft_addr = '0;
-  msh_fft_word_t                  ce_fft_data = '0;
-  logic                           ce_fft_done = 1'b0;
-  logic          [ WIN_POS_W-1:0] ce_fft_win_pos = '0;
-  logic                           fft_ft_ready;
-  logic          [ WIN_POS_W-1:0] fft_ft_win_pos;
-  logic          [ BFP_EXP_W-1:0] fft_ft_exponent;
-  logic                           ft_fft_rd = 1'b0;
-  logic          [FFT_ADDR_W-2:0] ft_fft_addr = '0;
-  msh_fft_word_t                  fft_ft_data;
-  logic                           fft_ft_valid;
-  logic                           ft_fft_done = 1'b0;
-  logic                           fft_pwr_busy;
-  logic                           fft_engine_active;
-  logic                           fft_reg_overrun;
+  logic                                             clk = 1'b0;
+  logic                                             rst_n = 1'b1;
+  msh_mode_e                                        track_fft_mode = MODE_2K;
+  logic                                             fft_enable = 1'b0;
+  logic                                             win_fft_we = 1'b0;
+  logic             [FFT_ADDR_W-1:0]                win_fft_addr = '0;
+  msh_fft_word_t    [  ANTENNAS-1:0]                win_fft_data = '0;
+  logic                                             win_all_boundary = 1'b0;
+  msh_sym_tag_t                                     win_all_tag = '0;
+  logic                                             fft_seq_ready;
+  msh_sym_tag_t                                     fft_seq_tag;
+  logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_seq_exponent;
+  logic                                             seq_fft_rd = 1'b0;
+  logic             [FFT_ADDR_W-3:0]                seq_fft_group = '0;
+  msh_fft_word_t    [  ANTENNAS-1:0][          3:0] fft_seq_data;
+  logic                                             fft_seq_valid;
+  logic                                             seq_fft_done = 1'b0;
+  logic                                             ce_fft_we = 1'b0;
+  logic             [FFT_ADDR_W-2:0]                ce_fft_addr = '0;
+  msh_fft_word_t    [  ANTENNAS-1:0]                ce_fft_data = '0;
+  logic                                             ce_fft_done = 1'b0;
+  logic             [ WIN_POS_W-1:0]                ce_fft_win_pos = '0;
+  msh_sym_tag_t                                     ce_fft_tag = '0;
+  logic                                             fft_ft_ready;
+  logic             [ WIN_POS_W-1:0]                fft_ft_win_pos;
+  msh_branch_mask_t                                 fft_ft_branches;
+  logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_ft_exponent;
+  logic                                             ft_fft_rd = 1'b0;
+  logic             [FFT_ADDR_W-2:0]                ft_fft_addr = '0;
+  msh_fft_word_t    [  ANTENNAS-1:0]                fft_ft_data;
+  logic                                             fft_ft_valid;
+  logic                                             ft_fft_done = 1'b0;
+  logic                                             fft_pwr_busy;
+  logic                                             fft_engine_active;
+  logic                                             fft_reg_overrun;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
@@ -61,14 +65,16 @@ module msh_fft_tb;
   int     cir_offset                     [];
   int     input_largest                  [];
   int     load_largest                   [];
-  int     input_re                       [$ ];
-  int     input_im                       [$ ];
-  real    spectrum_re                    [$ ];
-  real    spectrum_im                    [$ ];
-  int     load_re                        [$ ];
-  int     load_im                        [$ ];
-  real    cir_re                         [$ ];
-  real    cir_im                         [$ ];
+  int     case_weight                    [];
+  int     case_root                      [];
+  int     input_re                       [$       ];
+  int     input_im                       [$       ];
+  real    spectrum_re                    [$       ];
+  real    spectrum_im                    [$       ];
+  int     load_re                        [$       ];
+  int     load_im                        [$       ];
+  real    cir_re                         [$       ];
+  real    cir_im                         [$       ];
 
   // Settings and results
   string  test_name;
@@ -107,13 +113,14 @@ module msh_fft_tb;
   int     ft_symbol;
   int     seq_case;
   int     ft_case;
-  int     seq_exponent;
-  int     ft_exponent;
-  int     seq_pending                    [$ ];
-  longint seq_pending_at                 [$ ];
-  int     ft_pending                     [$ ];
-  longint ft_pending_at                  [$ ];
-  int     expected_seq_symbols           [$ ];
+  int     seq_exponent                   [ANTENNAS];
+  int     ft_exponent                    [ANTENNAS];
+  real    lane_worst_lsb                 [ANTENNAS];
+  int     seq_pending                    [$       ];
+  longint seq_pending_at                 [$       ];
+  int     ft_pending                     [$       ];
+  longint ft_pending_at                  [$       ];
+  int     expected_seq_symbols           [$       ];
 
   // What the channel estimator does for a symbol
   typedef enum {
@@ -154,6 +161,15 @@ module msh_fft_tb;
     return symbol % case_count;
   endfunction
 
+  // The one-branch build's load is not scaled; with two branches a lane's load is scaled by
+  // its root, and the bound is that of the scaled input
+  function automatic int scaled(int value, int root);
+    longint product;
+    if (ANTENNAS == 1) return value;
+    product = longint'(value) * longint'(root) + 64'sd16384;
+    return int'(product >>> 15);
+  endfunction
+
   task automatic read_vectors(string path);
     int  file;
     int  count;
@@ -161,6 +177,8 @@ module msh_fft_tb;
     int  length;
     int  re;
     int  im;
+    int  weight;
+    int  root;
     real value_re;
     real value_im;
     file = $fopen(path, "r");
@@ -173,53 +191,81 @@ module msh_fft_tb;
     input_offset = new[case_count];
     load_offset  = new[case_count];
     cir_offset   = new[case_count];
-    input_largest = new[case_count];
-    load_largest = new[case_count];
+    input_largest = new[case_count * ANTENNAS];
+    load_largest = new[case_count * ANTENNAS];
+    case_weight = new[case_count * ANTENNAS];
+    case_root = new[case_count * ANTENNAS];
     for (int index = 0; index < case_count; index++) begin
       count = $fscanf(file, "%d %d", log2n, length);
       if (count != 2) begin
         $fatal(1, "bad vector header in %s", path);
+      end
+      for (int lane = 0; lane < ANTENNAS; lane++) begin
+        case_weight[index*ANTENNAS+lane] = int'(BRANCH_WEIGHT_ONE);
+        case_root[index*ANTENNAS+lane]   = int'(BRANCH_WEIGHT_ONE);
+        if (ANTENNAS > 1) begin
+          count = $fscanf(file, "%d %d", weight, root);
+          if (count != 2) begin
+            $fatal(1, "no weight and root of lane %0d in %s", lane, path);
+          end
+          case_weight[index*ANTENNAS+lane] = weight;
+          case_root[index*ANTENNAS+lane]   = root;
+        end
       end
       case_log2n[index]   = log2n;
       case_load[index]    = length;
       input_offset[index] = input_re.size();
       load_offset[index]  = load_re.size();
       cir_offset[index]   = cir_re.size();
-      for (int n = 0; n < (1 << log2n); n++) begin
-        count = $fscanf(file, "%d %d", re, im);
-        input_re.push_back(re);
-        input_im.push_back(im);
-      end
-      for (int n = 0; n < (1 << log2n); n++) begin
-        count = $fscanf(file, "%f %f", value_re, value_im);
-        spectrum_re.push_back(value_re);
-        spectrum_im.push_back(value_im);
-      end
-      for (int n = 0; n < length; n++) begin
-        count = $fscanf(file, "%d %d", re, im);
-        load_re.push_back(re);
-        load_im.push_back(im);
-      end
-      for (int n = 0; n < (1 << (log2n - 1)); n++) begin
-        count = $fscanf(file, "%f %f", value_re, value_im);
-        if (count != 2) begin
-          $fatal(1, "vector file %s ends early", path);
+      for (int lane = 0; lane < ANTENNAS; lane++) begin
+        for (int n = 0; n < (1 << log2n); n++) begin
+          count = $fscanf(file, "%d %d", re, im);
+          input_re.push_back(re);
+          input_im.push_back(im);
         end
-        cir_re.push_back(value_re);
-        cir_im.push_back(value_im);
+        for (int n = 0; n < (1 << log2n); n++) begin
+          count = $fscanf(file, "%f %f", value_re, value_im);
+          spectrum_re.push_back(value_re);
+          spectrum_im.push_back(value_im);
+        end
+        for (int n = 0; n < length; n++) begin
+          count = $fscanf(file, "%d %d", re, im);
+          load_re.push_back(re);
+          load_im.push_back(im);
+        end
+        for (int n = 0; n < (1 << (log2n - 1)); n++) begin
+          count = $fscanf(file, "%f %f", value_re, value_im);
+          if (count != 2) begin
+            $fatal(1, "vector file %s ends early", path);
+          end
+          cir_re.push_back(value_re);
+          cir_im.push_back(value_im);
+        end
       end
     end
     $fclose(file);
     for (int index = 0; index < case_count; index++) begin
-      input_largest[index] = 0;
-      load_largest[index]  = 0;
-      for (int n = 0; n < (1 << case_log2n[index]); n++) begin
-        input_largest[index] = largest(input_re[input_offset[index]+n],
-                                       input_im[input_offset[index]+n], input_largest[index]);
-      end
-      for (int n = 0; n < case_load[index]; n++) begin
-        load_largest[index] = largest(load_re[load_offset[index]+n], load_im[load_offset[index]+n],
-                                      load_largest[index]);
+      for (int lane = 0; lane < ANTENNAS; lane++) begin
+        automatic int slot = index * ANTENNAS + lane;
+        automatic int input_base = input_offset[index] + lane * (1 << case_log2n[index]);
+        automatic int load_base = load_offset[index] + lane * case_load[index];
+        input_largest[slot] = 0;
+        load_largest[slot]  = 0;
+        for (int n = 0; n < (1 << case_log2n[index]); n++) begin
+          input_largest[slot] =
+              largest(input_re[input_base+n], input_im[input_base+n], input_largest[slot]);
+        end
+        for (int n = 0; n < case_load[index]; n++) begin
+          load_largest[slot] = largest(
+              scaled(
+                  load_re[load_base+n], case_root[slot]
+              ),
+              scaled(
+                  load_im[load_base+n], case_root[slot]
+              ),
+              load_largest[slot]
+          );
+        end
       end
     end
   endtask
@@ -244,17 +290,20 @@ module msh_fft_tb;
     if (error_im > worst) worst = error_im;
   endtask
 
-  task automatic check_bin(int case_index, int bin, msh_fft_word_t word, int exponent);
+  task automatic check_bin(int case_index, int lane, int bin, msh_fft_word_t word, int exponent);
     real error_re;
     real error_im;
     real limit;
     int  offset;
-    offset   = input_offset[case_index] + bin;
+    int  slot;
+    slot     = case_index * ANTENNAS + lane;
+    offset   = input_offset[case_index] + lane * (1 << case_log2n[case_index]) + bin;
     error_re = lsb_error(int'(word.re), spectrum_re[offset], exponent);
     error_im = lsb_error(int'(word.im), spectrum_im[offset], exponent);
-    limit    = bound_lsb(case_log2n[case_index], input_largest[case_index]);
+    limit    = bound_lsb(case_log2n[case_index], input_largest[slot]);
     sum_square_forward += error_re * error_re + error_im * error_im;
-    if (input_largest[case_index] < SMALL_INPUT) begin
+    note_error(error_re / limit, error_im / limit, lane_worst_lsb[lane]);
+    if (input_largest[slot] < SMALL_INPUT) begin
       note_error(error_re, error_im, worst_small_forward_lsb);
     end else begin
       note_error(error_re, error_im, worst_forward_lsb);
@@ -263,23 +312,27 @@ module msh_fft_tb;
     if ($isunknown(word) || error_re > limit || error_im > limit) begin
       errors++;
       if (errors < 20) begin
-        $error("case %0d bin %0d: got (%0d, %0d), expected (%f, %f)/2^%0d", case_index, bin,
-               int'(word.re), int'(word.im), spectrum_re[offset], spectrum_im[offset], exponent);
+        $error("case %0d lane %0d bin %0d: got (%0d, %0d), expected (%f, %f)/2^%0d", case_index,
+               lane, bin, int'(word.re), int'(word.im), spectrum_re[offset], spectrum_im[offset],
+               exponent);
       end
     end
   endtask
 
-  task automatic check_cir(int case_index, int sample, msh_fft_word_t word, int exponent);
+  task automatic check_cir(int case_index, int lane, int sample, msh_fft_word_t word, int exponent);
     real error_re;
     real error_im;
     real limit;
     int  offset;
-    offset   = cir_offset[case_index] + sample;
+    int  slot;
+    slot     = case_index * ANTENNAS + lane;
+    offset   = cir_offset[case_index] + lane * (1 << (case_log2n[case_index] - 1)) + sample;
     error_re = lsb_error(int'(word.re), cir_zero ? 0.0 : cir_re[offset], exponent);
     error_im = lsb_error(int'(word.im), cir_zero ? 0.0 : cir_im[offset], exponent);
-    limit    = cir_zero ? 0.0 : bound_lsb(case_log2n[case_index] - 1, load_largest[case_index]);
+    limit    = cir_zero ? 0.0 : bound_lsb(case_log2n[case_index] - 1, load_largest[slot]);
     sum_square_inverse += error_re * error_re + error_im * error_im;
-    if (load_largest[case_index] < SMALL_INPUT) begin
+    if (limit > 0.0) note_error(error_re / limit, error_im / limit, lane_worst_lsb[lane]);
+    if (load_largest[slot] < SMALL_INPUT) begin
       note_error(error_re, error_im, worst_small_inverse_lsb);
     end else begin
       note_error(error_re, error_im, worst_inverse_lsb);
@@ -288,8 +341,9 @@ module msh_fft_tb;
     if ($isunknown(word) || error_re > limit || error_im > limit) begin
       errors++;
       if (errors < 20) begin
-        $error("case %0d CIR %0d: got (%0d, %0d), expected (%f, %f)/2^%0d", case_index, sample,
-               int'(word.re), int'(word.im), cir_re[offset], cir_im[offset], exponent);
+        $error("case %0d lane %0d CIR %0d: got (%0d, %0d), expected (%f, %f)/2^%0d", case_index,
+               lane, sample, int'(word.re), int'(word.im), cir_re[offset], cir_im[offset],
+               exponent);
       end
     end
   endtask
@@ -306,10 +360,12 @@ module msh_fft_tb;
     win_all_tag.count <= SYM_CNT_W'(symbol);
     win_all_tag.win_pos <= WIN_POS_W'(3 * symbol);
     for (int n = 0; n < size; n++) begin
-      win_fft_we       <= 1'b1;
-      win_fft_addr     <= FFT_ADDR_W'(n);
-      win_fft_data.re  <= FFT_W'(input_re[input_offset[case_index]+n]);
-      win_fft_data.im  <= FFT_W'(input_im[input_offset[case_index]+n]);
+      win_fft_we   <= 1'b1;
+      win_fft_addr <= FFT_ADDR_W'(n);
+      for (int lane = 0; lane < ANTENNAS; lane++) begin
+        win_fft_data[lane].re <= FFT_W'(input_re[input_offset[case_index]+lane*size+n]);
+        win_fft_data[lane].im <= FFT_W'(input_im[input_offset[case_index]+lane*size+n]);
+      end
       win_all_boundary <= (n == size - 1) && (symbol % 2 == 0);
       @(posedge clk);
       if (fill_gap > 1) begin
@@ -363,11 +419,19 @@ module msh_fft_tb;
         end
       end
       begin
+        for (int lane = 0; lane < ANTENNAS; lane++) begin
+          ce_fft_tag.weight[lane] <= msh_weight_t'(case_weight[case_index*ANTENNAS+lane]);
+          ce_fft_tag.root[lane]   <= msh_weight_t'(case_root[case_index*ANTENNAS+lane]);
+        end
         for (int index = 0; index < load_length; index++) begin
-          ce_fft_we      <= 1'b1;
-          ce_fft_addr    <= (FFT_ADDR_W - 1)'(index);
-          ce_fft_data.re <= FFT_W'(load_re[load_offset[case_index]+index]);
-          ce_fft_data.im <= FFT_W'(load_im[load_offset[case_index]+index]);
+          ce_fft_we   <= 1'b1;
+          ce_fft_addr <= (FFT_ADDR_W - 1)'(index);
+          for (int lane = 0; lane < ANTENNAS; lane++) begin
+            ce_fft_data[lane].re <=
+                FFT_W'(load_re[load_offset[case_index]+lane*case_load[case_index]+index]);
+            ce_fft_data[lane].im <=
+                FFT_W'(load_im[load_offset[case_index]+lane*case_load[case_index]+index]);
+          end
           @(posedge clk);
           if (load_gap > 1) begin
             ce_fft_we <= 1'b0;
@@ -457,8 +521,11 @@ module msh_fft_tb;
           errors++;
           $error("result latency %0d, expected %0d", cycle - at, FFT_RESULT_LATENCY);
         end
-        for (int lane = 0; lane < 4; lane++) begin
-          check_bin(seq_case, 4 * group + lane, fft_seq_data[lane], seq_exponent);
+        for (int branch = 0; branch < ANTENNAS; branch++) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            check_bin(seq_case, branch, 4 * group + lane, fft_seq_data[branch][lane],
+                      seq_exponent[branch]);
+          end
         end
       end
     end
@@ -477,7 +544,9 @@ module msh_fft_tb;
           errors++;
           $error("CIR latency %0d, expected %0d", cycle - at, FFT_CIR_LATENCY);
         end
-        check_cir(ft_case, sample, fft_ft_data, ft_exponent);
+        for (int branch = 0; branch < ANTENNAS; branch++) begin
+          check_cir(ft_case, branch, sample, fft_ft_data[branch], ft_exponent[branch]);
+        end
       end
     end
   end
@@ -486,9 +555,9 @@ module msh_fft_tb;
   task automatic sequencer_loop(int symbols);
     for (int index = 0; index < symbols; index++) begin
       @(posedge clk iff fft_seq_ready);
-      seq_symbol   = int'(fft_seq_tag.count);
-      seq_case     = case_of(seq_symbol);
-      seq_exponent = int'(fft_seq_exponent);
+      seq_symbol = int'(fft_seq_tag.count);
+      seq_case   = case_of(seq_symbol);
+      for (int lane = 0; lane < ANTENNAS; lane++) seq_exponent[lane] = int'(fft_seq_exponent[lane]);
       if (expected_seq_symbols.size() > 0) begin
         automatic int expected = expected_seq_symbols.pop_front();
         if (seq_symbol != expected) begin
@@ -506,10 +575,19 @@ module msh_fft_tb;
   task automatic fine_timing_loop(int symbols);
     for (int index = 0; index < symbols; index++) begin
       @(posedge clk iff fft_ft_ready);
-      ft_symbol   = seq_symbol;
-      cir_zero    = load_plan.exists(ft_symbol) && load_plan[ft_symbol] == LOAD_DONE_ONLY;
-      ft_case     = case_of(ft_symbol);
-      ft_exponent = int'(fft_ft_exponent);
+      ft_symbol = seq_symbol;
+      cir_zero  = load_plan.exists(ft_symbol) && load_plan[ft_symbol] == LOAD_DONE_ONLY;
+      ft_case   = case_of(ft_symbol);
+      for (int lane = 0; lane < ANTENNAS; lane++) ft_exponent[lane] = int'(fft_ft_exponent[lane]);
+      for (int lane = 0; lane < ANTENNAS; lane++) begin
+        // A lane contributes when its weight in the load's tag is above zero
+        automatic bit expected = (ANTENNAS == 1) || case_weight[ft_case*ANTENNAS+lane] != 0;
+        if (fft_ft_branches[lane] !== expected) begin
+          errors++;
+          $error("CIR of symbol %0d: lane %0d contributing %b, expected %b", ft_symbol, lane,
+                 fft_ft_branches[lane], expected);
+        end
+      end
       if (fft_ft_win_pos != WIN_POS_W'(3 * ft_symbol + 1)) begin
         errors++;
         $error("CIR window position %0d, expected %0d", fft_ft_win_pos, 3 * ft_symbol + 1);
@@ -568,6 +646,11 @@ module msh_fft_tb;
     end
     $display("engine runs: longest %0d clocks, shortest %0d clocks", longest_run, shortest_run);
     $display("overruns %0d", overruns);
+    if (ANTENNAS > 1) begin
+      for (int lane = 0; lane < ANTENNAS; lane++) begin
+        $display("lane %0d worst error: %.3f of its bound", lane, lane_worst_lsb[lane]);
+      end
+    end
   endtask
 
   // Reset falls before the first clock edge, so every register is reset from the start
@@ -585,6 +668,7 @@ module msh_fft_tb;
     if (!$value$plusargs("scan_gap=%d", scan_gap)) scan_gap = 1;
     if (!$value$plusargs("drain_groups=%d", drain_groups)) drain_groups = 0;
     hold_first_drain = 0;
+    for (int lane = 0; lane < ANTENNAS; lane++) lane_worst_lsb[lane] = -1.0;
     read_vectors(path);
     if (symbol_count == 0) symbol_count = case_count;
 

@@ -25,8 +25,8 @@ bind msh_fft msh_fft_chk u_fft_chk (
     .result_en_q       (result_en_q),
     .result_lane_bank_q(result_lane_bank_q),
     .fft_reg_overrun   (fft_reg_overrun),
-    .fft_seq_exponent  (fft_seq_exponent),
-    .fft_ft_exponent   (fft_ft_exponent)
+    .fft_seq_exponent  (fft_seq_exponent[0]),
+    .fft_ft_exponent   (fft_ft_exponent[0])
 );
 
 bind msh_fft_memory msh_fft_memory_chk u_memory_chk (
