@@ -1,5 +1,6 @@
 # FFT unit: bank schedule check and the Verilator testbench in every maximum-size build, run in
-# $(BUILD)/fft. test-fft is the CI target, test-fft-long the longer sweep.
+# $(BUILD)/fft. test-fft is the CI target, test-fft-long the longer sweep. The two-branch runs use
+# the 8K build with MSH_ANTENNAS=2 (obj2_13) and vectors with a second lane.
 
 FFT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FFT_ROOT := $(abspath $(FFT_DIR)/../../..)
@@ -41,6 +42,12 @@ $(FFT_BUILD)/obj%/Vmsh_fft_tb: $(FFT_SOURCES)
 		-f $(FFT_DIR)/msh_fft_tb.f --Mdir $(FFT_BUILD)/obj$* > $(FFT_BUILD)/build$*.log 2>&1 \
 		|| (cat $(FFT_BUILD)/build$*.log; exit 1)
 
+$(FFT_BUILD)/obj2_%/Vmsh_fft_tb: $(FFT_SOURCES)
+	mkdir -p $(FFT_BUILD)
+	cd $(FFT_ROOT) && $(VERILATOR) $(FFT_SIM_FLAGS) +define+MSH_MAX_FFT_LOG2=$* \
+		+define+MSH_ANTENNAS=2 -f $(FFT_DIR)/msh_fft_tb.f --Mdir $(FFT_BUILD)/obj2_$* \
+		> $(FFT_BUILD)/build2_$*.log 2>&1 || (cat $(FFT_BUILD)/build2_$*.log; exit 1)
+
 $(FFT_BUILD)/objoverrun/Vmsh_fft_tb: $(FFT_SOURCES)
 	mkdir -p $(FFT_BUILD)
 	cd $(FFT_ROOT) && $(VERILATOR) $(FFT_SIM_FLAGS) +define+MSH_MAX_FFT_LOG2=11 \
@@ -50,6 +57,18 @@ $(FFT_BUILD)/objoverrun/Vmsh_fft_tb: $(FFT_SOURCES)
 $(FFT_BUILD)/accuracy%.txt: $(FFT_DIR)/fft_vectors.py
 	mkdir -p $(FFT_BUILD)
 	$(PYTHON) $< --max-log2 $* --set accuracy --seed $(FFT_SEED) --out $@
+
+$(FFT_BUILD)/accuracy2_%.txt: $(FFT_DIR)/fft_vectors.py
+	mkdir -p $(FFT_BUILD)
+	$(PYTHON) $< --max-log2 $* --set accuracy --lanes 2 --seed $(FFT_SEED) --out $@
+
+$(FFT_BUILD)/rate8k_2.txt: $(FFT_DIR)/fft_vectors.py
+	mkdir -p $(FFT_BUILD)
+	$(PYTHON) $< --max-log2 13 --set rate8k --lanes 2 --symbols 4 --seed $(FFT_SEED) --out $@
+
+$(FFT_BUILD)/basic_2.txt: $(FFT_DIR)/fft_vectors.py
+	mkdir -p $(FFT_BUILD)
+	$(PYTHON) $< --max-log2 11 --set basic --lanes 2 --symbols 4 --seed $(FFT_SEED) --out $@
 
 $(FFT_BUILD)/rate8k.txt $(FFT_BUILD)/rate2k.txt: $(FFT_BUILD)/rate%.txt: $(FFT_DIR)/fft_vectors.py
 	mkdir -p $(FFT_BUILD)
@@ -61,7 +80,9 @@ $(FFT_BUILD)/basic.txt: $(FFT_DIR)/fft_vectors.py
 
 test-fft: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb \
 		$(FFT_BUILD)/accuracy$(size).txt) $(FFT_BUILD)/objoverrun/Vmsh_fft_tb \
-		$(FFT_BUILD)/rate8k.txt $(FFT_BUILD)/rate2k.txt $(FFT_BUILD)/basic.txt
+		$(FFT_BUILD)/rate8k.txt $(FFT_BUILD)/rate2k.txt $(FFT_BUILD)/basic.txt \
+		$(FFT_BUILD)/obj2_13/Vmsh_fft_tb $(FFT_BUILD)/accuracy2_13.txt $(FFT_BUILD)/rate8k_2.txt \
+		$(FFT_BUILD)/basic_2.txt
 	$(PYTHON) $(FFT_DIR)/fft_bank_check.py
 	$(call fft_run,11,accuracy11.txt,accuracy11,+test=accuracy +scan_gap=4)
 	$(call fft_run,12,accuracy12.txt,accuracy12,+test=accuracy +scan_gap=4)
@@ -72,6 +93,9 @@ test-fft: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb \
 	$(call fft_run,overrun,basic.txt,overrun,+test=overrun)
 	$(call fft_run,11,basic.txt,reset,+test=reset)
 	$(call fft_run,11,basic.txt,jobs,+test=jobs)
+	$(call fft_run,2_13,accuracy2_13.txt,accuracy2_13,+test=accuracy +scan_gap=4)
+	$(call fft_run,2_13,rate8k_2.txt,rate8k_2,$(FFT_RATE_8K) +symbols=6)
+	$(call fft_run,2_13,basic_2.txt,jobs_2,+test=jobs)
 
 # Ten more vector seeds in every build, and 24 symbols at the 8K rate
 test-fft-long: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb)
