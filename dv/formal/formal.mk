@@ -13,14 +13,14 @@ FORMAL_PROOFS := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_powe
 
 # Pass files of make formal: every unbounded proof and the entry bound
 FORMAL_PASSES = $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(dir $(proof))prove.pass) \
-	$(FORMAL_BUILD)/power_ctrl/entry.pass
+	$(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/fft/prove2.pass
 
 # Bounded checks of the same properties, run outside CI
 FORMAL_BOUNDED := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
 
 .PHONY: formal-fft formal-chan-est formal-power-ctrl formal-equalizer formal-regfile formal-bmc
 
-formal-fft: $(FORMAL_BUILD)/fft/prove.pass
+formal-fft: $(FORMAL_BUILD)/fft/prove.pass $(FORMAL_BUILD)/fft/prove2.pass
 formal-chan-est: $(FORMAL_BUILD)/chan_est/prove.pass
 formal-power-ctrl: $(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/prove.pass
 formal-equalizer: $(FORMAL_BUILD)/equalizer/prove.pass
@@ -43,4 +43,5 @@ endef
 
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof),prove)))
 $(eval $(call formal_rule,power_ctrl/msh_power_ctrl,entry))
+$(eval $(call formal_rule,fft/msh_fft_ctrl,prove2))
 $(foreach proof,$(FORMAL_BOUNDED),$(eval $(call formal_rule,$(proof),bmc)))

@@ -10,7 +10,7 @@ module msh_window
 (
     input  logic                             clk,
     input  logic                             rst_n,
-    input  msh_sample_t                      rsmp_out_sample,
+    input  msh_sample_t   [    ANTENNAS-1:0] rsmp_out_sample,
     input  logic                             rsmp_out_valid,
     input  logic          [SAMPLE_CNT_W-1:0] rsmp_out_count,
     input  logic                             track_win_enable,
@@ -33,7 +33,7 @@ module msh_window
     output logic                             win_ft_move_ack,
     output logic                             win_fft_we,
     output logic          [  FFT_ADDR_W-1:0] win_fft_addr,
-    output msh_fft_word_t                    win_fft_data,
+    output msh_fft_word_t [    ANTENNAS-1:0] win_fft_data,
     output logic                             win_all_boundary,
     output msh_sym_tag_t                     win_all_tag,
     output logic                             win_reg_move,
@@ -67,7 +67,7 @@ module msh_window
 
   logic                            enable;
   logic                            valid_s1_q;
-  msh_sample_t                     sample_s1_q;
+  msh_sample_t  [    ANTENNAS-1:0] sample_s1_q;
   logic         [SAMPLE_CNT_W-1:0] count_s1_q;
   logic                            process_s1;
 
@@ -246,9 +246,11 @@ module msh_window
 
   always_ff @(posedge clk) begin
     if (process_s1 && (start_s1 || in_window_q)) begin
-      win_fft_addr    <= start_s1 ? '0 : fill_index_q;
-      win_fft_data.re <= FFT_W'(sample_s1_q.re);
-      win_fft_data.im <= FFT_W'(sample_s1_q.im);
+      win_fft_addr <= start_s1 ? '0 : fill_index_q;
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        win_fft_data[branch].re <= FFT_W'(sample_s1_q[branch].re);
+        win_fft_data[branch].im <= FFT_W'(sample_s1_q[branch].im);
+      end
     end
   end
 

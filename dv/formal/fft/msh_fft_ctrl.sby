@@ -1,5 +1,6 @@
 [tasks]
 prove
+prove2 prove
 bmc
 
 [options]
@@ -13,7 +14,8 @@ prove: abc pdr
 bmc: abc bmc3
 
 [script]
-read_slang -D MSH_MAX_FFT_LOG2=11 msh_pkg.sv msh_fft_pkg.sv msh_fft_ctrl.sv msh_fft_ctrl_formal.sv --top msh_fft_ctrl_formal
+~prove2: read_slang -D MSH_MAX_FFT_LOG2=11 msh_pkg.sv msh_fft_pkg.sv msh_fft_ctrl.sv msh_fft_ctrl_formal.sv --top msh_fft_ctrl_formal
+prove2: read_slang -D MSH_MAX_FFT_LOG2=11 -D MSH_ANTENNAS=2 msh_pkg.sv msh_fft_pkg.sv msh_fft_ctrl.sv msh_fft_ctrl_formal.sv --top msh_fft_ctrl_formal
 prep -top msh_fft_ctrl_formal
 async2sync
 
