@@ -8,43 +8,44 @@ module msh_fine_timing
   import msh_pkg::*;
   import msh_ft_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     // Only the fine timing fields of the shared configuration are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                         cfg,
+    input  msh_cfg_t                                         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  msh_mode_e                        track_all_mode,
-    input  msh_guard_e                       track_all_guard,
-    input  logic                             ft_enable,
-    input  logic                             track_ft_warm,
-    input  logic                             ce_fft_done,
-    input  logic                             ce_invalidate,
-    input  logic                             fft_ft_ready,
-    input  logic            [ WIN_POS_W-1:0] fft_ft_win_pos,
-    input  logic            [ BFP_EXP_W-1:0] fft_ft_exponent,
-    output logic                             ft_fft_rd,
-    output logic            [FFT_ADDR_W-2:0] ft_fft_addr,
-    input  msh_fft_word_t                    fft_ft_data,
-    input  logic                             fft_ft_valid,
-    output logic                             ft_fft_done,
-    input  logic                             win_all_boundary,
+    input  msh_mode_e                                        track_all_mode,
+    input  msh_guard_e                                       track_all_guard,
+    input  logic                                             ft_enable,
+    input  logic                                             track_ft_warm,
+    input  logic                                             ce_fft_done,
+    input  logic                                             ce_invalidate,
+    input  logic                                             fft_ft_ready,
+    input  logic             [ WIN_POS_W-1:0]                fft_ft_win_pos,
+    input  logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_ft_exponent,
+    input  msh_branch_mask_t                                 fft_ft_branches,
+    output logic                                             ft_fft_rd,
+    output logic             [FFT_ADDR_W-2:0]                ft_fft_addr,
+    input  msh_fft_word_t    [  ANTENNAS-1:0]                fft_ft_data,
+    input  logic                                             fft_ft_valid,
+    output logic                                             ft_fft_done,
+    input  logic                                             win_all_boundary,
     // Only the window position of the tag is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t                     win_all_tag,
+    input  msh_sym_tag_t                                     win_all_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output msh_move_t                        ft_win_move,
-    output logic                             ft_win_move_valid,
-    output logic                             ft_win_place,
-    output msh_place_t                       ft_win_place_move,
-    input  logic                             win_ft_move_ack,
-    output logic                             ft_ce_invalidate,
-    output logic                             ft_ce_target_valid,
-    output logic            [ WIN_POS_W-1:0] ft_ce_target_pos,
-    output logic signed     [ WIN_POS_W-1:0] ft_reg_first_path,
-    output msh_ft_status_t                   ft_reg_status,
-    output msh_ft_profile_t                  ft_pwr_profile,
-    output logic                             ft_pwr_busy
+    output msh_move_t                                        ft_win_move,
+    output logic                                             ft_win_move_valid,
+    output logic                                             ft_win_place,
+    output msh_place_t                                       ft_win_place_move,
+    input  logic                                             win_ft_move_ack,
+    output logic                                             ft_ce_invalidate,
+    output logic                                             ft_ce_target_valid,
+    output logic             [ WIN_POS_W-1:0]                ft_ce_target_pos,
+    output logic signed      [ WIN_POS_W-1:0]                ft_reg_first_path,
+    output msh_ft_status_t                                   ft_reg_status,
+    output msh_ft_profile_t                                  ft_pwr_profile,
+    output logic                                             ft_pwr_busy
 );
 
   logic                         scan_valid;
@@ -142,6 +143,7 @@ module msh_fine_timing
       .fft_ft_ready   (fft_ft_ready),
       .fft_ft_win_pos (fft_ft_win_pos),
       .fft_ft_exponent(fft_ft_exponent),
+      .fft_ft_branches(fft_ft_branches),
       .ft_fft_rd      (ft_fft_rd),
       .ft_fft_addr    (ft_fft_addr),
       .fft_ft_data    (fft_ft_data),

@@ -6,7 +6,8 @@ package msh_ft_pkg;
   // CIR geometry: N/2 bins of 2/3 sample, the top eighth read as negative delays
   localparam int CIR_ADDR_W = FFT_ADDR_W - 1;
   localparam int CIR_BIN_W = FFT_ADDR_W;
-  localparam int MAG_W = 2 * FFT_W;
+  // Profile bin, one bit wider when two lanes are summed
+  localparam int MAG_W = 2 * FFT_W + ((ANTENNAS > 1) ? 1 : 0);
   localparam int ENERGY_W = MAG_W + CIR_ADDR_W;
   localparam int FRACTION_W = 8;
 

@@ -2,33 +2,38 @@
 // starting at the top eighth of the bins, which stands for negative delays. The first pass finds
 // the strongest path and the total energy, the second marks every bin at or above the threshold
 // relative to the peak and sums the energy inside one guard length from the first path. A short
-// shift-and-subtract loop then turns that energy into a fraction of the total.
+// shift-and-subtract loop then turns that energy into a fraction of the total. With two branches
+// the scan reads both lanes at one address and scans the sum of their magnitudes, each aligned to
+// the largest exponent among the lanes that contribute.
 
 module msh_ft_scan
   import msh_pkg::*;
   import msh_ft_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  msh_mode_e                      mode,
-    input  msh_guard_e                     guard,
-    input  logic          [          15:0] threshold,
-    input  logic                           fft_ft_ready,
-    input  logic          [ WIN_POS_W-1:0] fft_ft_win_pos,
-    input  logic          [ BFP_EXP_W-1:0] fft_ft_exponent,
-    output logic                           ft_fft_rd,
-    output logic          [CIR_ADDR_W-1:0] ft_fft_addr,
-    input  msh_fft_word_t                  fft_ft_data,
-    input  logic                           fft_ft_valid,
-    output logic                           ft_fft_done,
-    output logic                           scan_valid,
-    output msh_ft_scan_t                   scan_result,
-    output logic                           scan_busy
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  msh_mode_e                                        mode,
+    input  msh_guard_e                                       guard,
+    input  logic             [          15:0]                threshold,
+    input  logic                                             fft_ft_ready,
+    input  logic             [ WIN_POS_W-1:0]                fft_ft_win_pos,
+    input  logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_ft_exponent,
+    input  msh_branch_mask_t                                 fft_ft_branches,
+    output logic                                             ft_fft_rd,
+    output logic             [CIR_ADDR_W-1:0]                ft_fft_addr,
+    input  msh_fft_word_t    [  ANTENNAS-1:0]                fft_ft_data,
+    input  logic                                             fft_ft_valid,
+    output logic                                             ft_fft_done,
+    output logic                                             scan_valid,
+    output msh_ft_scan_t                                     scan_result,
+    output logic                                             scan_busy
 );
 
   localparam int INDEX_W = CIR_ADDR_W;
   localparam int WINDOW_W = CIR_ADDR_W + 2;
   localparam int SQUARE_W = 2 * FFT_W - 1;
+  localparam int LANE_MAG_W = 2 * FFT_W;
+  localparam int ALIGN_W = BFP_EXP_W + 1;
   localparam int DIVIDE_STEPS = FRACTION_W;
   localparam int STEP_W = $clog2(DIVIDE_STEPS + 1);
   localparam int LOW_W = ENERGY_W / 2;
@@ -41,6 +46,8 @@ module msh_ft_scan
   localparam int BYTE_PRODUCT_W = PEAK_QUARTER_W + THRESHOLD_HALF_W;
   localparam int PARTIAL_W = PEAK_HALF_W + THRESHOLD_HALF_W;
   localparam int PRODUCT_HIGH_W = MAG_W + THRESHOLD_W - PARTIAL_W;
+  // A peak bit above the four quarters, only in the two-branch build
+  localparam int PEAK_TOP_W = MAG_W - PEAK_QUARTERS * PEAK_QUARTER_W;
   localparam int SETTLE = 2;
   localparam int DIFFERENCE_W = ENERGY_W + 2;
   localparam int DIFFERENCE_LOW_W = DIFFERENCE_W / 2;
@@ -75,99 +82,105 @@ module msh_ft_scan
   end
 
   // Read side
-  scan_state_e                           state_q;
-  logic                                  reading_q;
-  logic                                  read_pass_q;
-  logic          [          INDEX_W-1:0] read_index_q;
-  logic          [       CIR_ADDR_W-1:0] read_address;
+  scan_state_e state_q;
+  logic reading_q;
+  logic read_pass_q;
+  logic [INDEX_W-1:0] read_index_q;
+  logic [CIR_ADDR_W-1:0] read_address;
 
   // Receive side, one stage per register
-  logic                                  receive_pass_q;
-  logic          [          INDEX_W-1:0] receive_index_q;
-  logic                                  valid_s1_q;
-  logic                                  pass_s1_q;
-  logic                                  last_s1_q;
-  logic          [          INDEX_W-1:0] index_s1_q;
-  msh_fft_word_t                         data_s1_q;
-  logic signed   [            MAG_W-1:0] wide_re_s1;
-  logic signed   [            MAG_W-1:0] wide_im_s1;
-  logic                                  valid_s2_q;
-  logic                                  pass_s2_q;
-  logic                                  last_s2_q;
-  logic          [          INDEX_W-1:0] index_s2_q;
-  logic          [         SQUARE_W-1:0] square_re_s2_q;
-  logic          [         SQUARE_W-1:0] square_im_s2_q;
-  logic                                  valid_s3_q;
-  logic                                  pass_s3_q;
-  logic                                  last_s3_q;
-  logic          [          INDEX_W-1:0] index_s3_q;
-  logic          [            MAG_W-1:0] mag_s3_q;
-  logic                                  valid_s4_q;
-  logic                                  valid_s5_q;
-  logic                                  valid_s6_q;
-  logic                                  valid_s7_q;
-  logic                                  valid_s8_q;
-  sample_t                               sample_s4_q;
-  sample_t                               sample_s5_q;
-  sample_t                               sample_s6_q;
-  sample_t                               sample_s7_q;
-  sample_t                               sample_s8_q;
-  logic                                  significant_s8_q;
+  logic receive_pass_q;
+  logic [INDEX_W-1:0] receive_index_q;
+  logic valid_s1_q;
+  logic pass_s1_q;
+  logic last_s1_q;
+  logic [INDEX_W-1:0] index_s1_q;
+  msh_fft_word_t [ANTENNAS-1:0] data_s1_q;
+  logic signed [ANTENNAS-1:0][LANE_MAG_W-1:0] wide_re_s1;
+  logic signed [ANTENNAS-1:0][LANE_MAG_W-1:0] wide_im_s1;
+  logic valid_s2_q;
+  logic pass_s2_q;
+  logic last_s2_q;
+  logic [INDEX_W-1:0] index_s2_q;
+  logic [ANTENNAS-1:0][SQUARE_W-1:0] square_re_s2_q;
+  logic [ANTENNAS-1:0][SQUARE_W-1:0] square_im_s2_q;
+  logic [ANTENNAS-1:0][LANE_MAG_W-1:0] lane_mag_s2;
+  logic [MAG_W-1:0] mag_s2;
+  logic valid_s3_q;
+  logic pass_s3_q;
+  logic last_s3_q;
+  logic [INDEX_W-1:0] index_s3_q;
+  logic [MAG_W-1:0] mag_s3_q;
+  logic valid_s4_q;
+  logic valid_s5_q;
+  logic valid_s6_q;
+  logic valid_s7_q;
+  logic valid_s8_q;
+  sample_t sample_s4_q;
+  sample_t sample_s5_q;
+  sample_t sample_s6_q;
+  sample_t sample_s7_q;
+  sample_t sample_s8_q;
+  logic significant_s8_q;
 
   // Peak pass
-  logic          [            MAG_W-1:0] peak_q;
-  logic          [          INDEX_W-1:0] peak_index_q;
-  logic          [            LOW_W-1:0] total_low_q;
-  logic          [           HIGH_W-1:0] total_high_q;
-  logic                                  total_carry_q;
-  logic          [              LOW_W:0] total_low_sum;
-  logic          [         ENERGY_W-1:0] energy_total;
+  logic [MAG_W-1:0] peak_q;
+  logic [INDEX_W-1:0] peak_index_q;
+  logic [LOW_W-1:0] total_low_q;
+  logic [HIGH_W-1:0] total_high_q;
+  logic total_carry_q;
+  logic [LOW_W:0] total_low_sum;
+  logic [ENERGY_W-1:0] energy_total;
 
   // Threshold
-  logic          [      THRESHOLD_W-1:0] threshold_q;
-  logic          [   BYTE_PRODUCT_W-1:0] byte_low_q                [PEAK_QUARTERS];
-  logic          [   BYTE_PRODUCT_W-1:0] byte_high_q               [PEAK_QUARTERS];
-  logic          [        PARTIAL_W-1:0] partial_ll_q;
-  logic          [        PARTIAL_W-1:0] partial_lh_q;
-  logic          [        PARTIAL_W-1:0] partial_hl_q;
-  logic          [        PARTIAL_W-1:0] partial_hh_q;
-  logic          [        PARTIAL_W+1:0] product_low_sum;
+  logic [THRESHOLD_W-1:0] threshold_q;
+  logic [BYTE_PRODUCT_W-1:0] byte_low_q[PEAK_QUARTERS];
+  logic [BYTE_PRODUCT_W-1:0] byte_high_q[PEAK_QUARTERS];
+  logic [PARTIAL_W-1:0] partial_ll_q;
+  logic [PARTIAL_W-1:0] partial_lh_q;
+  logic [PARTIAL_W-1:0] partial_hl_q;
+  logic [PARTIAL_W-1:0] partial_hh_q;
+  logic [PARTIAL_W+1:0] product_low_sum;
   // The low 16 bits of the product are the fraction dropped by the threshold scaling
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [        PARTIAL_W+1:0] product_low_q;
+  logic [PARTIAL_W+1:0] product_low_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [ THRESHOLD_HALF_W-1:0] partial_lh_top_q;
-  logic          [      PEAK_HALF_W-1:0] partial_hl_top_q;
-  logic          [        PARTIAL_W-1:0] partial_hh_s2_q;
-  logic          [   PRODUCT_HIGH_W-1:0] product_high_q;
-  logic          [            MAG_W-1:0] threshold_mag;
+  logic [THRESHOLD_HALF_W-1:0] partial_lh_top_q;
+  logic [PEAK_HALF_W-1:0] partial_hl_top_q;
+  logic [PARTIAL_W-1:0] partial_hh_s2_q;
+  logic [PRODUCT_HIGH_W-1:0] product_high_q;
+  logic [PRODUCT_HIGH_W-1:0] peak_top_product;
+  logic [MAG_W-1:0] threshold_mag;
 
   // Path pass
-  logic                                  in_window_s8;
-  logic                                  found_q;
-  logic          [          INDEX_W-1:0] first_path_index_q;
-  logic          [          INDEX_W-1:0] last_path_index_q;
-  logic          [         WINDOW_W-1:0] window_end_q;
-  logic          [            LOW_W-1:0] window_low_q;
-  logic          [           HIGH_W-1:0] window_high_q;
-  logic                                  window_carry_q;
-  logic          [              LOW_W:0] window_low_sum;
-  logic          [           SETTLE-1:0] window_settle_q;
+  logic in_window_s8;
+  logic found_q;
+  logic [INDEX_W-1:0] first_path_index_q;
+  logic [INDEX_W-1:0] last_path_index_q;
+  logic [WINDOW_W-1:0] window_end_q;
+  logic [LOW_W-1:0] window_low_q;
+  logic [HIGH_W-1:0] window_high_q;
+  logic window_carry_q;
+  logic [LOW_W:0] window_low_sum;
+  logic [SETTLE-1:0] window_settle_q;
 
   // Fraction
-  logic          [         ENERGY_W-1:0] remainder_q;
-  logic          [           ENERGY_W:0] remainder_shifted;
-  logic          [         ENERGY_W+1:0] remainder_difference;
-  logic          [     DIFFERENCE_W-1:0] divide_minuend;
-  logic          [     DIFFERENCE_W-1:0] divide_subtrahend;
-  logic          [   DIFFERENCE_LOW_W:0] difference_low;
-  logic          [DIFFERENCE_HIGH_W-1:0] difference_high_no_borrow;
-  logic          [DIFFERENCE_HIGH_W-1:0] difference_high_borrow;
-  logic          [       FRACTION_W-1:0] fraction_q;
-  logic          [           STEP_W-1:0] step_q;
+  logic [ENERGY_W-1:0] remainder_q;
+  logic [ENERGY_W:0] remainder_shifted;
+  logic [ENERGY_W+1:0] remainder_difference;
+  logic [DIFFERENCE_W-1:0] divide_minuend;
+  logic [DIFFERENCE_W-1:0] divide_subtrahend;
+  logic [DIFFERENCE_LOW_W:0] difference_low;
+  logic [DIFFERENCE_HIGH_W-1:0] difference_high_no_borrow;
+  logic [DIFFERENCE_HIGH_W-1:0] difference_high_borrow;
+  logic [FRACTION_W-1:0] fraction_q;
+  logic [STEP_W-1:0] step_q;
 
-  logic          [        WIN_POS_W-1:0] win_pos_q;
-  logic          [        BFP_EXP_W-1:0] exponent_q;
+  logic [WIN_POS_W-1:0] win_pos_q;
+  logic [BFP_EXP_W-1:0] exponent_q;
+  logic [BFP_EXP_W-1:0] exponent_max;
+  msh_branch_mask_t contributing_q;
+  logic [ANTENNAS-1:0][ALIGN_W-1:0] align_q;
 
   // Address generator: step i of a pass reads address (i + N/2 - N/16) mod N/2
   assign read_address = (read_index_q + last_index - negative_bins + 1'b1) & last_index;
@@ -208,11 +221,28 @@ module msh_ft_scan
     end
   end
 
+  // Largest exponent among the contributing lanes, and each lane's shift to it
+  always_comb begin
+    exponent_max = fft_ft_exponent[0];
+    if (ANTENNAS > 1) begin
+      exponent_max = '0;
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        if (fft_ft_branches[branch] && fft_ft_exponent[branch] > exponent_max) begin
+          exponent_max = fft_ft_exponent[branch];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (fft_ft_ready && (state_q == SCAN_IDLE)) begin
       win_pos_q   <= fft_ft_win_pos;
-      exponent_q  <= fft_ft_exponent;
+      exponent_q  <= exponent_max;
       threshold_q <= threshold;
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        contributing_q[branch] <= (ANTENNAS == 1) || fft_ft_branches[branch];
+        align_q[branch] <= {exponent_max - fft_ft_exponent[branch], 1'b0};
+      end
     end
   end
 
@@ -253,9 +283,21 @@ module msh_ft_scan
     end
   end
 
-  // Magnitude squared
-  assign wide_re_s1 = MAG_W'(data_s1_q.re);
-  assign wide_im_s1 = MAG_W'(data_s1_q.im);
+  // Magnitude squared, lanes aligned to the largest exponent and summed
+  always_comb begin
+    mag_s2 = '0;
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      wide_re_s1[branch] = LANE_MAG_W'(data_s1_q[branch].re);
+      wide_im_s1[branch] = LANE_MAG_W'(data_s1_q[branch].im);
+      lane_mag_s2[branch] = LANE_MAG_W'(square_re_s2_q[branch])
+          + LANE_MAG_W'(square_im_s2_q[branch]);
+      if (ANTENNAS == 1) begin
+        mag_s2 = MAG_W'(lane_mag_s2[branch]);
+      end else if (contributing_q[branch]) begin
+        mag_s2 = mag_s2 + MAG_W'(lane_mag_s2[branch] >> align_q[branch]);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (fft_ft_valid) begin
@@ -265,14 +307,16 @@ module msh_ft_scan
       last_s1_q  <= (receive_index_q == last_index);
     end
     if (valid_s1_q) begin
-      square_re_s2_q <= SQUARE_W'(wide_re_s1 * wide_re_s1);
-      square_im_s2_q <= SQUARE_W'(wide_im_s1 * wide_im_s1);
-      pass_s2_q      <= pass_s1_q;
-      index_s2_q     <= index_s1_q;
-      last_s2_q      <= last_s1_q;
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        square_re_s2_q[branch] <= SQUARE_W'(wide_re_s1[branch] * wide_re_s1[branch]);
+        square_im_s2_q[branch] <= SQUARE_W'(wide_im_s1[branch] * wide_im_s1[branch]);
+      end
+      pass_s2_q  <= pass_s1_q;
+      index_s2_q <= index_s1_q;
+      last_s2_q  <= last_s1_q;
     end
     if (valid_s2_q) begin
-      mag_s3_q   <= MAG_W'(square_re_s2_q) + MAG_W'(square_im_s2_q);
+      mag_s3_q   <= mag_s2;
       pass_s3_q  <= pass_s2_q;
       index_s3_q <= index_s2_q;
       last_s3_q  <= last_s2_q;
@@ -338,6 +382,15 @@ module msh_ft_scan
       + (PARTIAL_W + 2)'({partial_hl_q[PARTIAL_W-PEAK_HALF_W-1:0], PEAK_HALF_W'(0)});
   assign threshold_mag = {product_high_q, product_low_q[PARTIAL_W-1:THRESHOLD_W]};
 
+  // The top peak bit of a two-lane profile, which is stable before the path pass reads the
+  // threshold
+  if (PEAK_TOP_W > 0) begin : g_peak_top
+    assign peak_top_product = peak_q[MAG_W-1] ?
+        PRODUCT_HIGH_W'(threshold_q) << (PEAK_QUARTERS * PEAK_QUARTER_W - PARTIAL_W) : '0;
+  end else begin : g_no_peak_top
+    assign peak_top_product = '0;
+  end
+
   always_ff @(posedge clk) begin
     if (state_q != SCAN_IDLE) begin
       for (int quarter = 0; quarter < PEAK_QUARTERS; quarter++) begin
@@ -356,7 +409,7 @@ module msh_ft_scan
       partial_hh_s2_q <= partial_hh_q;
       product_high_q   <= PRODUCT_HIGH_W'(partial_hh_s2_q) + PRODUCT_HIGH_W'(partial_hl_top_q)
           + PRODUCT_HIGH_W'(partial_lh_top_q)
-          + PRODUCT_HIGH_W'(product_low_q[PARTIAL_W+1:PARTIAL_W]);
+          + PRODUCT_HIGH_W'(product_low_q[PARTIAL_W+1:PARTIAL_W]) + peak_top_product;
     end
   end
 

@@ -35,8 +35,13 @@ FINE_TIMING_RACE_TESTS := enable_before enable_mid_decision boundary_in_start_cl
 FINE_TIMING_RACE_FILES := rtl/common/msh_pkg.sv rtl/fine_timing/msh_ft_pkg.sv \
   rtl/fine_timing/msh_ft_decide.sv $(FINE_TIMING_DIR)/tb_ft_decide_race.sv
 
+# Two-branch build: two-lane cases, and release cases with a second lane that does not contribute
+FINE_TIMING_TWO_TESTS := two2k_weights two2k_weak two2k_masked two8k_weights paths2k echo2k \
+  step8k scan
+
 FINE_TIMING_RESULTS := $(foreach t,$(FINE_TIMING_TESTS),$(FINE_TIMING_BUILD)/$(t)/result.txt) \
-  $(foreach t,$(FINE_TIMING_RACE_TESTS),$(FINE_TIMING_BUILD)/race_$(t)/result.txt)
+  $(foreach t,$(FINE_TIMING_RACE_TESTS),$(FINE_TIMING_BUILD)/race_$(t)/result.txt) \
+  $(foreach t,$(FINE_TIMING_TWO_TESTS),$(FINE_TIMING_BUILD)/two/$(t)/result.txt)
 
 .PHONY: test-fine-timing lint-fine-timing
 
@@ -51,6 +56,18 @@ $(FINE_TIMING_BUILD)/tb/Vtb: $(FINE_TIMING_SOURCES)
 	mkdir -p $(@D)
 	$(FINE_TIMING_VERILATOR) $(FINE_TIMING_FILES) --top-module tb_fine_timing \
 	  --Mdir $(FINE_TIMING_BUILD)/tb -o Vtb
+
+$(FINE_TIMING_BUILD)/tb2/Vtb: $(FINE_TIMING_SOURCES)
+	mkdir -p $(@D)
+	$(FINE_TIMING_VERILATOR) +define+MSH_ANTENNAS=2 $(FINE_TIMING_FILES) \
+	  --top-module tb_fine_timing --Mdir $(FINE_TIMING_BUILD)/tb2 -o Vtb
+
+$(FINE_TIMING_BUILD)/two/%/result.txt: $(FINE_TIMING_BUILD)/tb2/Vtb $(FINE_TIMING_SCRIPTS)
+	@rm -f $@ $(@D)/out.txt
+	$(PYTHON) $(FINE_TIMING_TESTS_PY) gen $* $(@D) --seed $(FINE_TIMING_SEED)
+	$< +stim=$(@D)/stim.txt +out=$(@D)/out.txt $(FINE_TIMING_RUN_FLAGS) \
+	  > $(@D)/sim.log 2>&1 || (tail -20 $(@D)/sim.log; false)
+	$(PYTHON) $(FINE_TIMING_TESTS_PY) check $* $(@D)
 
 # Generate, simulate, check; a failed check leaves no result file
 $(FINE_TIMING_BUILD)/%/result.txt: $(FINE_TIMING_BUILD)/tb/Vtb $(FINE_TIMING_SCRIPTS)

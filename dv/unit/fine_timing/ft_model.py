@@ -24,11 +24,40 @@ def wrap16(value):
     return value - 0x10000 if value & 0x8000 else value
 
 
+class Lanes:
+    """CIRs of both lanes of the two-branch build, with their exponents and contributing flags.
+
+    The scan reads the profile sum_a w_a |h_a(n)|^2. The weight is already in the lane's CIR,
+    because the load was scaled by the root of the weight, so a lane adds its own |re|^2 + |im|^2,
+    floored to the largest exponent among the contributing lanes (FFT and Fine timing chapters,
+    Two-branch build). A lane that does not contribute adds nothing.
+    """
+
+    def __init__(self, cirs, exponents, contributing):
+        self.cirs, self.exponents, self.contributing = cirs, exponents, contributing
+        used = [e for e, c in zip(exponents, contributing) if c]
+        self.exponent = max(used) if used else 0
+
+    def magnitude(self, address):
+        total = 0
+        for cir, exponent, used in zip(self.cirs, self.exponents, self.contributing):
+            if used:
+                re, im = cir[address]
+                total += (re * re + im * im) >> (2 * (self.exponent - exponent))
+        return total
+
+
+def magnitude(cir, address):
+    if isinstance(cir, Lanes):
+        return cir.magnitude(address)
+    return cir[address][0] ** 2 + cir[address][1] ** 2
+
+
 def scan(cir, size_log2, guard, threshold):
     """Scan a CIR given by address: strongest, first and last path and the energy fraction."""
     bins, negative, guard_len = geometry(size_log2, guard)
     order = [(i + bins - negative) % bins for i in range(bins)]
-    mags = [cir[a][0] ** 2 + cir[a][1] ** 2 for a in order]
+    mags = [magnitude(cir, a) for a in order]
     peak = max(mags)
     peak_index = mags.index(peak)
     total = sum(mags)

@@ -315,6 +315,78 @@ def generate_raw(folder, seed):
     (folder / "meta.json").write_text(json.dumps(meta))
 
 
+# Two-branch build: both lanes' CIRs, each the channel of its own branch scaled by the root of
+# its weight, with its own exponent. mask gives the lanes that contribute. The first lane is
+# the strong one unless said otherwise.
+TWO_LANE_TESTS = {
+    # branch 1 sees an early echo that branch 0 lacks; with a high weight it sets the first path
+    "two2k_weights": dict(size=11, guard=2, symbols=14, exponents=(4, 2), mask=3,
+                          weights=(0.3, 1.0),
+                          paths=([(40, 1.0)], [(28, 0.5), (40, 0.8)])),
+    # the same channels with branch 1 weak: its early path falls below the threshold
+    "two2k_weak": dict(size=11, guard=2, symbols=14, exponents=(4, 2), mask=3,
+                       weights=(1.0, 0.02),
+                       paths=([(40, 1.0)], [(28, 0.5), (40, 0.8)])),
+    # branch 1 out of the profile (weight zero): its strong early path and its larger exponent
+    # are ignored
+    "two2k_masked": dict(size=11, guard=2, symbols=14, exponents=(2, 6), mask=1,
+                         weights=(1.0, 1.0),
+                         paths=([(40, 1.0)], [(20, 1.0)])),
+    # 8K, the second lane with the larger exponent and a late echo
+    "two8k_weights": dict(size=13, guard=1, symbols=10, exponents=(3, 5), mask=3,
+                          weights=(0.6, 1.0),
+                          paths=([(100, 1.0)], [(100, 0.4), (170, 0.7)])),
+}
+
+
+def generate_two(name, folder, seed):
+    """Lag-one CIRs of two branches over a filling grid, scanned and decided by the model."""
+    test = TWO_LANE_TESTS[name]
+    size, guard = test["size"], test["guard"]
+    bound, threshold, margin = 16, 1024, 8
+    rng = np.random.default_rng(seed)
+    model = ft_model.FineTimingModel()
+    model.size_log2, model.guard, model.bound = size, guard, bound
+    model.threshold, model.margin = threshold, margin
+    stim = [f"cfg {size - 11} {guard} {bound} {threshold} {margin}"]
+    log = []
+    positions = []
+    stim.append("enable 1")
+    model.enable = 1
+    contributing = [bool(test["mask"] >> lane & 1) for lane in range(2)]
+    for symbol in range(test["symbols"]):
+        positions.append(model.window_pos)
+        stim.append(f"boundary {int(rng.integers(0, 40))} 0")
+        model.boundary(log)
+        reference = positions[symbol]
+        fill = model.load(log)
+        classes = None
+        if fill < ft_model.GRID_CLASSES:
+            classes = {(symbol - k) % 4 for k in range(fill)}
+        cirs = []
+        for lane in range(2):
+            # the exponent scales the lane down as the FFT would, so larger exponents mean
+            # larger channels; the root of the weight scales the amplitude
+            scale = 8192.0 * np.sqrt(test["weights"][lane]) / 2 ** test["exponents"][lane]
+            paths = [(d - reference, a) for d, a in test["paths"][lane]]
+            cirs.append(ft_model.channel_cir(size, paths, 0.01, rng, scale=scale,
+                                             classes=classes))
+        lanes = ft_model.Lanes(cirs, test["exponents"], contributing)
+        stim.append(f"cir2 {reference} {test['exponents'][0]} {test['exponents'][1]} "
+                    f"{test['mask']} -1")
+        stim += [f"{a[0]} {a[1]} {b[0]} {b[1]}" for a, b in zip(*cirs)]
+        model.cir(log, lanes, reference, fill)
+    stim.append("end")
+    folder = pathlib.Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "stim.txt").write_text("\n".join(stim) + "\n")
+    (folder / "expected.txt").write_text("\n".join(log) + "\n")
+    meta = dict(positions=positions, paths=[], guard_len=(1 << size) // 32 << guard, step=[],
+                isi=False, quiet=False, one_way=False, profile=False, place=None, margins=None,
+                bound=bound, quiet_after=None, warm=False, targets=False)
+    (folder / "meta.json").write_text(json.dumps(meta))
+
+
 def isi_free(paths, position, guard_len):
     delays = [d for d, _ in paths]
     return min(delays) - position >= 0 and max(delays) - position <= guard_len
@@ -323,6 +395,9 @@ def isi_free(paths, position, guard_len):
 def generate(name, folder, seed):
     if name in SWEEPS:
         generate_sweep(name, folder, seed)
+        return
+    if name in TWO_LANE_TESTS:
+        generate_two(name, folder, seed)
         return
     test = TESTS[name]
     if test.get("raw"):
@@ -543,7 +618,7 @@ def check(name, folder):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["gen", "check"])
-    parser.add_argument("name", choices=sorted(TESTS) + sorted(SWEEPS))
+    parser.add_argument("name", choices=sorted(TESTS) + sorted(SWEEPS) + sorted(TWO_LANE_TESTS))
     parser.add_argument("folder")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()

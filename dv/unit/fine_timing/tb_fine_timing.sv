@@ -1,5 +1,8 @@
 // Testbench of msh_fine_timing: plays the FFT's CIR port and the symbol window from a stimulus
-// file and logs every scan result and move for the model to compare
+// file and logs every scan result and move for the model to compare. In the two-branch build a
+// "cir" line also gives the second lane's exponent and the contributing mask, and every bin line
+// holds both lanes. A one-lane stimulus fills the second lane with random data that does not
+// contribute, so the release cases must give the release log.
 
 module tb_fine_timing;
   import msh_pkg::*;
@@ -18,38 +21,39 @@ module tb_fine_timing;
     DROP_BOUNDARY
   } drop_anchor_e;
 
-  logic                             clk;
-  logic                             rst_n;
-  msh_cfg_t                         cfg;
-  msh_mode_e                        track_all_mode;
-  msh_guard_e                       track_all_guard;
-  logic                             ft_enable;
-  logic                             track_ft_warm;
-  logic                             ce_fft_done;
-  logic                             ce_invalidate;
-  logic                             drop_q;
-  logic                             fft_ft_ready;
-  logic            [ WIN_POS_W-1:0] fft_ft_win_pos;
-  logic            [ BFP_EXP_W-1:0] fft_ft_exponent;
-  logic                             ft_fft_rd;
-  logic            [FFT_ADDR_W-2:0] ft_fft_addr;
-  msh_fft_word_t                    fft_ft_data;
-  logic                             fft_ft_valid;
-  logic                             ft_fft_done;
-  logic                             win_all_boundary;
-  msh_sym_tag_t                     win_all_tag;
-  msh_move_t                        ft_win_move;
-  logic                             ft_win_move_valid;
-  logic                             ft_win_place;
-  msh_place_t                       ft_win_place_move;
-  logic                             ft_ce_invalidate;
-  logic                             ft_ce_target_valid;
-  logic            [ WIN_POS_W-1:0] ft_ce_target_pos;
-  logic                             win_ft_move_ack;
-  logic signed     [ WIN_POS_W-1:0] ft_reg_first_path;
-  msh_ft_status_t                   ft_reg_status;
-  msh_ft_profile_t                  ft_pwr_profile;
-  logic                             ft_pwr_busy;
+  logic                                             clk;
+  logic                                             rst_n;
+  msh_cfg_t                                         cfg;
+  msh_mode_e                                        track_all_mode;
+  msh_guard_e                                       track_all_guard;
+  logic                                             ft_enable;
+  logic                                             track_ft_warm;
+  logic                                             ce_fft_done;
+  logic                                             ce_invalidate;
+  logic                                             drop_q;
+  logic                                             fft_ft_ready;
+  logic             [ WIN_POS_W-1:0]                fft_ft_win_pos;
+  logic             [  ANTENNAS-1:0][BFP_EXP_W-1:0] fft_ft_exponent;
+  msh_branch_mask_t                                 fft_ft_branches;
+  logic                                             ft_fft_rd;
+  logic             [FFT_ADDR_W-2:0]                ft_fft_addr;
+  msh_fft_word_t    [  ANTENNAS-1:0]                fft_ft_data;
+  logic                                             fft_ft_valid;
+  logic                                             ft_fft_done;
+  logic                                             win_all_boundary;
+  msh_sym_tag_t                                     win_all_tag;
+  msh_move_t                                        ft_win_move;
+  logic                                             ft_win_move_valid;
+  logic                                             ft_win_place;
+  msh_place_t                                       ft_win_place_move;
+  logic                                             ft_ce_invalidate;
+  logic                                             ft_ce_target_valid;
+  logic             [ WIN_POS_W-1:0]                ft_ce_target_pos;
+  logic                                             win_ft_move_ack;
+  logic signed      [ WIN_POS_W-1:0]                ft_reg_first_path;
+  msh_ft_status_t                                   ft_reg_status;
+  msh_ft_profile_t                                  ft_pwr_profile;
+  logic                                             ft_pwr_busy;
 
   msh_fine_timing u_dut (
       .clk               (clk),
@@ -64,6 +68,7 @@ module tb_fine_timing;
       .fft_ft_ready      (fft_ft_ready),
       .fft_ft_win_pos    (fft_ft_win_pos),
       .fft_ft_exponent   (fft_ft_exponent),
+      .fft_ft_branches   (fft_ft_branches),
       .ft_fft_rd         (ft_fft_rd),
       .ft_fft_addr       (ft_fft_addr),
       .fft_ft_data       (fft_ft_data),
@@ -92,9 +97,9 @@ module tb_fine_timing;
   always #(CLOCK_HALF) clk = ~clk;
 
   // CIR store and the read pipeline of FFT_CIR_LATENCY clocks
-  msh_fft_word_t                       cir_memory     [         MAX_BINS];
+  msh_fft_word_t [       ANTENNAS-1:0] cir_memory     [         MAX_BINS];
   logic          [FFT_CIR_LATENCY-2:0] read_pipe;
-  msh_fft_word_t                       data_pipe      [FFT_CIR_LATENCY-1];
+  msh_fft_word_t [       ANTENNAS-1:0] data_pipe      [FFT_CIR_LATENCY-1];
   int                                  cir_bins;
   int                                  reads;
   int                                  dones;
@@ -269,7 +274,9 @@ module tb_fine_timing;
         win_pos: window_pos,
         frame_known: 1'b0,
         sym_in_frame: '0,
-        frame: '0
+        frame: '0,
+        weight: '{default: BRANCH_WEIGHT_ONE},
+        root: '{default: BRANCH_WEIGHT_ONE}
     };
     if (take) window_pos = window_pos + WIN_POS_W'(taken);
     @(posedge clk);
@@ -301,9 +308,12 @@ module tb_fine_timing;
 
   // Serve one CIR; with reset_at >= 0 the reset hits after that many reads
   task automatic serve_cir(input int fd, input int reference, input int exponent,
-                           input int reset_at, input bit no_wait);
+                           input int reset_at, input bit no_wait, input bit two_lanes,
+                           input int second_exponent, input int mask);
     int re;
     int im;
+    int second_re;
+    int second_im;
     int clocks;
     msh_ft_status_t status;
     logic signed [CIR_BIN_W-1:0] peak_bin;
@@ -313,8 +323,21 @@ module tb_fine_timing;
         $error("short CIR in the stimulus");
         $finish;
       end
-      cir_memory[index].re = FFT_W'(re);
-      cir_memory[index].im = FFT_W'(im);
+      cir_memory[index][0].re = FFT_W'(re);
+      cir_memory[index][0].im = FFT_W'(im);
+      for (int lane = 1; lane < ANTENNAS; lane++) begin
+        if (two_lanes) begin
+          if ($fscanf(fd, "%d %d", second_re, second_im) != 2) begin
+            $error("short second lane in the stimulus");
+            $finish;
+          end
+        end else begin
+          second_re = $signed($urandom_range(65535, 0)) - 32768;
+          second_im = $signed($urandom_range(65535, 0)) - 32768;
+        end
+        cir_memory[index][lane].re = FFT_W'(second_re);
+        cir_memory[index][lane].im = FFT_W'(second_im);
+      end
     end
     // A drop armed on the CIR counts from the edge that takes fft_ft_ready, 11 edges from here,
     // and one armed on the load from the load, 3 edges from here. The four clocks ahead of the
@@ -343,7 +366,15 @@ module tb_fine_timing;
     dones = 0;
     fft_ft_ready <= 1'b1;
     fft_ft_win_pos <= WIN_POS_W'(reference);
-    fft_ft_exponent <= BFP_EXP_W'(exponent);
+    fft_ft_exponent[0] <= BFP_EXP_W'(exponent);
+    fft_ft_branches <= '1;
+    if (ANTENNAS > 1) begin
+      fft_ft_exponent[ANTENNAS-1] <= two_lanes ? BFP_EXP_W'(second_exponent)
+          : BFP_EXP_W'($urandom_range(
+          19, 0
+      ));
+      fft_ft_branches <= two_lanes ? msh_branch_mask_t'(mask) : msh_branch_mask_t'(1);
+    end
     @(posedge clk);
     fft_ft_ready <= 1'b0;
     clocks = 0;
@@ -485,7 +516,17 @@ module tb_fine_timing;
         boundary(1, 1'b0, 1'b0);
       end else if (command == "cir") begin
         void'($fscanf(fd, "%d %d %d", a, b, c));
-        serve_cir(fd, a, b, c, after_reset);
+        serve_cir(fd, a, b, c, after_reset, 1'b0, 0, 1);
+        after_reset = (c >= 0);
+      end else if (command == "cir2") begin
+        // reference, exponents of both lanes, contributing mask, reset point
+        void'($fscanf(fd, "%d %d %d %d %d", a, b, d, e, c));
+        if (ANTENNAS < 2) begin
+          $error("two-lane CIR in the one-branch build");
+          errors++;
+          break;
+        end
+        serve_cir(fd, a, b, c, after_reset, 1'b1, d, e);
         after_reset = (c >= 0);
       end else if (command == "end") begin
         break;
