@@ -136,10 +136,10 @@ module msh_fft
   endfunction
 
   // Branches of a load: weight above zero in its tag, every branch in the one-branch build
-  function automatic msh_branch_mask_t load_branches(input msh_sym_tag_t tag);
+  function automatic msh_branch_mask_t load_branches(input msh_weight_t [ANTENNAS-1:0] weight);
     msh_branch_mask_t mask;
     for (int branch = 0; branch < ANTENNAS; branch++) begin
-      mask[branch] = (ANTENNAS == 1) || (tag.weight[branch] != '0);
+      mask[branch] = (ANTENNAS == 1) || (weight[branch] != '0);
     end
     return mask;
   endfunction
@@ -176,7 +176,7 @@ module msh_fft
       end
       if (ce_fft_done) begin
         load_win_pos_q  <= ce_fft_win_pos;
-        load_branches_q <= load_branches(ce_fft_tag);
+        load_branches_q <= load_branches(ce_fft_tag.weight);
       end
     end
   end

@@ -88,7 +88,7 @@ module msh_ofdm_rx
   logic win_ft_move_ack;
   logic win_fft_we;
   logic [FFT_ADDR_W-1:0] win_fft_addr;
-  msh_fft_word_t win_fft_data;
+  msh_fft_word_t [ANTENNAS-1:0] win_fft_data;
   logic win_all_boundary;
   msh_sym_tag_t win_all_tag;
   logic win_reg_move;
@@ -97,16 +97,17 @@ module msh_ofdm_rx
   // FFT
   logic fft_seq_ready;
   msh_sym_tag_t fft_seq_tag;
-  logic [BFP_EXP_W-1:0] fft_seq_exponent;
+  logic [ANTENNAS-1:0][BFP_EXP_W-1:0] fft_seq_exponent;
   logic seq_fft_rd;
   logic [FFT_ADDR_W-3:0] seq_fft_group;
-  msh_fft_word_t [3:0] fft_seq_data;
+  msh_fft_word_t [ANTENNAS-1:0][3:0] fft_seq_data;
   logic fft_seq_valid;
   logic seq_fft_done;
   logic fft_ft_ready;
   logic [WIN_POS_W-1:0] fft_ft_win_pos;
-  logic [BFP_EXP_W-1:0] fft_ft_exponent;
-  msh_fft_word_t fft_ft_data;
+  msh_branch_mask_t fft_ft_branches;
+  logic [ANTENNAS-1:0][BFP_EXP_W-1:0] fft_ft_exponent;
+  msh_fft_word_t [ANTENNAS-1:0] fft_ft_data;
   logic fft_ft_valid;
   // Engine activity is only observed by the FFT testbench for its duty figure
   /* verilator lint_off UNUSEDSIGNAL */
@@ -632,8 +633,11 @@ module msh_ofdm_rx
       .ce_fft_data      (ce_fft_data),
       .ce_fft_done      (ce_fft_done),
       .ce_fft_win_pos   (ce_fft_win_pos),
+      // Load weights are read only in the two-branch build
+      .ce_fft_tag       ('0),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
+      .fft_ft_branches  (fft_ft_branches),
       .fft_ft_exponent  (fft_ft_exponent),
       .ft_fft_rd        (ft_fft_rd),
       .ft_fft_addr      (ft_fft_addr),
@@ -849,6 +853,7 @@ module msh_ofdm_rx
       .fft_ft_ready      (fft_ft_ready),
       .fft_ft_win_pos    (fft_ft_win_pos),
       .fft_ft_exponent   (fft_ft_exponent),
+      .fft_ft_branches   (fft_ft_branches),
       .ft_fft_rd         (ft_fft_rd),
       .ft_fft_addr       (ft_fft_addr),
       .fft_ft_data       (fft_ft_data),
