@@ -275,12 +275,12 @@ job runs, with every input free. ``make formal-bmc`` also checks both to depth 2
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. It keeps one engine and gives it a lane
-per branch. The lanes run in lockstep: one job sequencer, one address generator, one twiddle
-source and one bank role table drive both, and each lane has its own butterfly datapath and its
-own three banks of four sub-banks, which hold the roles of the release role table. Each lane
-chooses its own block-floating-point shift in every pass from its own largest input, and keeps
-its own exponent.
+The two-branch build (``MSH_ANTENNAS=2``) keeps one engine and gives it a lane per branch. The
+lanes run in lockstep: one job sequencer, one address generator, one twiddle source and one bank
+role table drive both, and each lane has its own butterfly datapath and its own three banks of
+four sub-banks (``msh_ram_sp`` instances of its own), which hold the roles of the release role
+table. Each lane chooses its own block-floating-point shift in every pass from its own largest
+input, and keeps its own exponent.
 
 ========================== ========================================== ==================================
 part                       per branch                                 shared
@@ -294,28 +294,72 @@ ports                      fill data, result data and exponent,       every addr
 ========================== ========================================== ==================================
 
 Both forward transforms and both inverse transforms of a symbol therefore take the time of one.
-The schedule of this chapter holds unchanged, and the engine's enable (``fft_engine_active``, one
-for both lanes) stays at the release figure, about 35% of the clocks in 8K at GI 1/32, against the
-specification's 50%. The error bound of Error bound holds for each lane on its own, against
-NumPy's transform of that lane's own input, with that lane's exponent. Because the shifts are per
-lane, a weak branch keeps its precision next to a strong one.
+The schedule of this chapter holds unchanged, and ``fft_engine_active`` (one for both lanes) reads
+34.9% of the clocks in the two-branch 8K rate run, the release figure. The error bound of Error
+bound holds for each lane on its own, against NumPy's transform of that lane's own input, with
+that lane's exponent. Because the shifts are per lane, a weak branch keeps its precision next to
+a strong one.
 
-The ports carry one data word (fill, IFFT load) or one data group (result, CIR) per lane, with one
-exponent per lane on ``fft_seq_exponent`` and ``fft_ft_exponent``. Addresses, strobes and the
-done pulses are shared. The channel estimator instances of both branches see the same carrier
-stream, so their IFFT-load writes and ``ce_fft_done`` come in the same clocks, and the top takes
-the strobes of any instance that runs. A lane whose branch is off keeps its roles in the table,
-but its datapath and banks are gated with its branch's FFT-lane group and its results are not
-used.
+The ports carry one data word (fill, IFFT load) or one data group (result, CIR) per lane, as
+packed arrays indexed by branch, with one exponent per lane on ``fft_seq_exponent`` and
+``fft_ft_exponent``. Addresses, strobes and the done pulses are shared. The channel estimator
+instances of both branches see the same carrier stream, so their IFFT-load writes and
+``ce_fft_done`` come in the same clocks, and the top takes the strobes of any instance that runs.
 
-The IFFT-load port scales each lane's word by the root ``s_a`` of its branch's weight in the
-load's tag (Interface chapter, Two-branch build), both parts rounded half up as
-``floor((s_a x + 2^14) / 2^15)``, between the port and its input register. The write still lands
-in its bank at the end of the clock after the port, and ``ce_fft_we`` keeps its 17 clocks, so
-the load and the inverse transform keep their timing. A root of one passes the word unchanged.
-This is how fine timing's profile is weighted (Fine timing chapter, Two-branch build). The
-path from the estimator's load register through the multiply to the port's input register has
-not been synthesized.
+The IFFT-load port scales each lane's word by the root ``s_a`` of its branch's weight, both parts
+rounded half up as ``floor((s_a x + 2^14) / 2^15)``, between the port and its input register. The
+write still lands in its bank at the end of the clock after the port, and ``ce_fft_we`` keeps its
+17 clocks, so the load and the inverse transform keep their timing. A root of one passes the word
+unchanged. This is how fine timing's profile is weighted (Fine timing chapter, Two-branch build).
+The specification names no port for the load's weights, so the unit has two more ports in both
+builds:
 
-In the 8K build the lanes hold six banks of 8,192 x 32 bits. The bank-exclusivity proof covers the
-one role table and the sub-bank check each lane's addresses, which are the same addresses.
+=================== ===== ================== ============================================================
+port                dir   type               meaning
+=================== ===== ================== ============================================================
+ce_fft_tag          in    msh_sym_tag_t      tag of the symbol whose grid is loaded. Its roots are taken
+                                             with every ``ce_fft_we`` and its weights with
+                                             ``ce_fft_done``. Only read in the two-branch build.
+fft_ft_branches     out   msh_branch_mask_t  with ``fft_ft_ready``: the lanes whose weight was above zero
+                                             at ``ce_fft_done`` of the load behind the CIR. All ones in
+                                             the one-branch build.
+=================== ===== ================== ============================================================
+
+The one-branch build does not scale the load and ignores ``ce_fft_tag``, so it keeps release 1.0
+bit for bit. In the 8K build the lanes hold six banks of 8,192 x 32 bits.
+
+A lane whose branch is off keeps its roles in the table and its results are not used. The lanes
+have no clock enable of their own yet, so gating a branch's FFT-lane group is left to the clock
+gate of the whole unit (Known issues).
+
+Two-branch verification
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-fft`` also builds the testbench with ``MSH_ANTENNAS=2`` in the 8K build and runs the
+accuracy set, the 8K rate run and the jobs run on two lanes at once. The vectors give the second
+lane unrelated data 30 dB below the first lane (``fft_vectors.py --lanes 2``), and every case
+weights the lanes differently: one of them at one and the other at a random weight, both at one,
+or the second at zero. The expected CIR of a lane is NumPy's inverse transform of that lane's load
+after the scaling above. Every bin and CIR sample of each lane is checked against its own bound
+with its own exponent, and ``fft_ft_branches`` against the weights of the case (seed 1):
+
+============================== =========== =========== ============== ============== ===============
+run                            forward     inverse     forward,       inverse,       worst error,
+                                                       below 2^11     below 2^11     share of bound
+============================== =========== =========== ============== ============== ===============
+accuracy, 8K two-branch        6.0         5.4         62.6           46.4           0.60, 0.61
+8K at GI 1/32, six symbols     3.8         \-          61.3           46.5           0.50, 0.61
+jobs, 2K                       \-          \-          25.7           20.0           0.42, 0.48
+============================== =========== =========== ============== ============== ===============
+
+The last column gives the worst error of lane 0 and of lane 1 as a share of the bound that
+applies to each sample. The second lane's inputs are all below 2^11, so its bins and CIR samples
+fall under the larger bound.
+
+The role-table proof of ``make formal-fft`` runs twice, in the one-branch build (task ``prove``)
+and with ``MSH_ANTENNAS=2`` (task ``prove2``). Both lanes take their banks' roles from that one
+table, so the proof covers the banks of both lanes. Each lane's ``msh_fft_memory`` instance
+carries its own bound checker, so the sub-bank ownership assertions run on both lanes in every
+two-branch simulation. The path from the estimator's load register through the multiply to the
+port's input register has not been synthesized, and no two-branch build of the unit has been
+synthesized.

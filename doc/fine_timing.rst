@@ -381,10 +381,10 @@ race_*          the move decision alone, 2K GI 1/32, bound 16, margin 8: an enab
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. Both branches share one window, so
-fine timing stays one unit with one decision and one move. It scans both lanes' CIRs together and
-looks at their weighted sum, the profile ``sum_a w_a |h_a(n)|^2``, so a weak branch counts for as
-little in the timing as it does in the equalizer.
+Both branches share one window, so fine timing stays one unit with one decision and one move in
+the two-branch build (``MSH_ANTENNAS=2``). It scans both lanes' CIRs together and looks at their
+weighted sum, the profile ``sum_a w_a |h_a(n)|^2``, so a weak branch counts for as little in the
+timing as it does in the equalizer.
 
 The weights reach the profile through the load. Each lane's IFFT-load words are scaled by the
 root ``s_a`` of its branch's weight (FFT chapter, Two-branch build), so lane ``a``'s CIR is
@@ -395,13 +395,17 @@ Both lanes are read at the same address in the same clock. For lane ``a`` with C
 ``m = sum_a floor(m_a / 2^(2 (E_max - E_a)))``
 
 over the contributing lanes, with ``E_max`` the largest exponent among them, kept in 33 bits.
-The register after the squarers takes this sum in place of the release adder, four squares with
-two of them shifted, so the scan keeps its depth. A lane contributes when its branch's weight is
-above zero in the tag of the symbol whose grid was loaded, and the weights travel with the load
-as ``ce_fft_win_pos`` does. Peak, total and window energy, threshold, first and last path, energy
-fraction, decisions, moves, the channel profile and the target window then follow this chapter
-unchanged on ``m``. A CIR with no contributing lane is scanned as an all-zero CIR and makes no
-decision.
+The shifts are taken once per CIR with ``fft_ft_ready``. The register after the squarers takes
+this sum in place of the release adder, so the scan keeps its depth. The threshold product takes
+the 33rd peak bit as one more partial product. ``E_max`` is the exponent that the scan reports.
+
+A lane contributes when its branch's weight is above zero in the tag of the symbol whose grid was
+loaded. The FFT takes the weights with ``ce_fft_done`` and hands them on as the mask
+``fft_ft_branches`` with ``fft_ft_ready``, beside ``fft_ft_win_pos``. Peak, total and window
+energy, threshold, first and last path, energy fraction, decisions, moves, the channel profile
+and the target window then follow this chapter unchanged on ``m``. A CIR with no contributing
+lane is scanned as an all-zero CIR and makes no decision. The one-branch build ignores the mask
+and keeps the release 1.0 scan.
 
 A branch's own estimator restarts when the branch is enabled or leaves, but fine timing's count
 of the grid's pilot classes follows only the shared restarts of release 1.0 (reset and
@@ -413,3 +417,24 @@ the release 1.0 magnitude. ``ft_fft_done`` stays at ``N + 5`` and the request at
 clocks after ``fft_ft_ready`` in both builds, as in the Latency table. Note that ``ft_fft_done``
 is taken from the last read of the second pass as it arrives, so no stage behind the squarers
 could move it.
+
+``make test-fine-timing`` builds the testbench a second time with ``MSH_ANTENNAS=2`` and runs
+eight cases in it against the model, whose ``Lanes`` class forms the profile by the rule above:
+
+=============== ======================================================================================
+case            stimulus and what it shows
+=============== ======================================================================================
+two2k_weights   2K GI 1/8, branch 0 one path, branch 1 an echo 12 samples earlier, weights 0.3 and 1,
+                exponents 4 and 2: the early echo sets the placement (20)
+two2k_weak      the same channels with weights 1 and 0.02: the echo is below the threshold and the
+                placement follows branch 0 (31)
+two2k_masked    branch 1 with a strong early path and the larger exponent, weight zero: it changes
+                nothing (placement 31)
+two8k_weights   8K GI 1/16, branch 1 with the larger exponent and a late echo, weights 0.6 and 1
+paths2k,        release cases with the second lane holding random data and a random exponent that
+echo2k, step8k, does not contribute: the release log exactly
+scan
+=============== ======================================================================================
+
+Each case compares every scan result, move and target window with the model, as the release cases
+do. The two-branch build of the unit has not been synthesized.
