@@ -38,9 +38,9 @@ define acq_run_cases
 endef
 
 .PHONY: test-acq test-acq-sweep test-acq-limits test-acq-8k test-acq-2k test-window-8k \
-  test-window-2k
+  test-window-2k test-window-2k_two
 
-test-acq: test-acq-8k test-acq-2k test-window-8k test-window-2k
+test-acq: test-acq-8k test-acq-2k test-window-8k test-window-2k test-window-2k_two
 
 $(ACQ_BUILD)/acq8k/Vtb_acq: $(ACQ_SOURCES)
 	@mkdir -p $(ACQ_BUILD)
@@ -63,6 +63,13 @@ $(ACQ_BUILD)/window2k/Vtb_window: $(ACQ_SOURCES)
 	$(ACQ_VERILATOR) -DMSH_MAX_FFT_LOG2=11 $(ACQ_WINDOW_FILES) --top-module tb_window -Mdir $(@D) \
 	  -o Vtb_window > $(ACQ_BUILD)/window2k.build.log 2>&1 \
 	  || (tail -20 $(ACQ_BUILD)/window2k.build.log; false)
+
+# Window in the two-branch build, each branch on its own FFT lane
+$(ACQ_BUILD)/window2k_two/Vtb_window: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) -DMSH_MAX_FFT_LOG2=11 -DMSH_ANTENNAS=2 $(ACQ_WINDOW_FILES) --top-module tb_window \
+	  -Mdir $(@D) -o Vtb_window > $(ACQ_BUILD)/window2k_two.build.log 2>&1 \
+	  || (tail -20 $(ACQ_BUILD)/window2k_two.build.log; false)
 
 $(ACQ_BUILD)/cases_%/cases.list: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
@@ -95,3 +102,4 @@ endef
 
 $(eval $(call acq_window_rule,8k,13))
 $(eval $(call acq_window_rule,2k,11))
+$(eval $(call acq_window_rule,2k_two,11))

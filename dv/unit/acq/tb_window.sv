@@ -1,4 +1,5 @@
-// Testbench of msh_window: plays the stimulus events and checks every output against the model
+// Testbench of msh_window: plays the stimulus events and checks every output against the model.
+// In the two-branch build the second branch carries samples of its own, checked on its FFT lane.
 
 module tb_window;
   import msh_pkg::*;
@@ -11,7 +12,7 @@ module tb_window;
 
   logic                             clk;
   logic                             rst_n;
-  msh_sample_t                      rsmp_out_sample;
+  msh_sample_t   [    ANTENNAS-1:0] rsmp_out_sample;
   logic                             rsmp_out_valid;
   logic          [SAMPLE_CNT_W-1:0] rsmp_out_count;
   logic                             track_win_enable;
@@ -25,7 +26,7 @@ module tb_window;
   logic                             win_ft_move_ack;
   logic                             win_fft_we;
   logic          [  FFT_ADDR_W-1:0] win_fft_addr;
-  msh_fft_word_t                    win_fft_data;
+  msh_fft_word_t [    ANTENNAS-1:0] win_fft_data;
   logic                             win_all_boundary;
   msh_sym_tag_t                     win_all_tag;
   logic                             win_reg_move;
@@ -68,6 +69,15 @@ module tb_window;
     msh_sample_t value;
     value.re = SAMPLE_W'((count * 37 + 11) % 16384 - 8192);
     value.im = SAMPLE_W'((count * 101 + 7) % 16384 - 8192);
+    return value;
+  endfunction
+
+  // Branches after the first, with samples unrelated to the first branch's
+  function automatic msh_sample_t branch_sample_of(input int branch, input int count);
+    msh_sample_t value;
+    if (branch == 0) return sample_of(count);
+    value.re = SAMPLE_W'((count * 53 + 29 * branch) % 16384 - 8192);
+    value.im = SAMPLE_W'((count * 89 + 3 * branch) % 16384 - 8192);
     return value;
   endfunction
 
@@ -117,12 +127,14 @@ module tb_window;
       if (expect_kind != "R") begin
         fail($sformatf("unexpected fill write at %0d", win_fft_addr));
       end else begin
-        expected_sample = sample_of(expect_b);
         if (int'(win_fft_addr) != expect_a)
           fail($sformatf("fill address %0d, expected %0d", win_fft_addr, expect_a));
-        if (win_fft_data.re != FFT_W'(expected_sample.re)
-            || win_fft_data.im != FFT_W'(expected_sample.im)) begin
-          fail($sformatf("fill data at %0d", win_fft_addr));
+        for (int branch = 0; branch < ANTENNAS; branch++) begin
+          expected_sample = branch_sample_of(branch, expect_b);
+          if (win_fft_data[branch].re != FFT_W'(expected_sample.re)
+              || win_fft_data[branch].im != FFT_W'(expected_sample.im)) begin
+            fail($sformatf("fill data of branch %0d at %0d", branch, win_fft_addr));
+          end
         end
         run_left--;
         expect_a++;
@@ -277,7 +289,9 @@ module tb_window;
 
       rsmp_out_valid = 1'b1;
       rsmp_out_count = SAMPLE_CNT_W'(count0 + sample);
-      rsmp_out_sample = sample_of((count0 + sample) % (1 << SAMPLE_CNT_W));
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        rsmp_out_sample[branch] = branch_sample_of(branch, (count0 + sample) % (1 << SAMPLE_CNT_W));
+      end
       clocks_since_sample = 0;
       @(negedge clk);
       rsmp_out_valid = 1'b0;
