@@ -19,12 +19,11 @@ build, the Registers chapter's Branch registers and a Two-branch build section i
 chapter) and is not built yet. No build define, port or register of it exists in the RTL yet, and
 none of its tests has been written or run (Design review, Review of the two-antenna diversity).
 
-* The symbol window, the FFT and fine timing have their two-branch build, and the FFT and fine
-  timing test it at unit level (FFT and Fine timing chapters, Two-branch build). The FFT lanes
-  have no clock enable of their own for a branch's FFT-lane group, the top ties the load's tag
-  (``ce_fft_tag``) to zero until the channel estimator drives it, the window's own testbench
-  (in ``make test-acq``) runs only the one-branch build, and none of the three units has been
-  synthesized in the two-branch build.
+* The symbol window, the FFT and fine timing have their two-branch build, tested at unit level
+  (FFT and Fine timing chapters, Two-branch build, and ``test-window-2k_two`` of
+  ``make test-acq``). The FFT lanes have no clock enable of their own for a branch's FFT-lane
+  group, the top ties the load's tag (``ce_fft_tag``) to zero until the channel estimator drives
+  it, and none of the three units has been synthesized in the two-branch build.
 
 Weaknesses
 ----------
