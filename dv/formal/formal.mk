@@ -11,17 +11,18 @@ SBY ?= sby
 FORMAL_PROOFS := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl \
 	equalizer/msh_eq_output regfile/msh_regfile
 
-# Pass files of make formal: every unbounded proof, the entry bound and the power controller's
-# proof in the two-branch build
+# Pass files of make formal: every unbounded proof, the entry bound, and the power controller's
+# and the bank roles' proofs in the two-branch build
 FORMAL_PASSES = $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(dir $(proof))prove.pass) \
-	$(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/branches.pass
+	$(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/branches.pass \
+	$(FORMAL_BUILD)/fft/prove2.pass
 
 # Bounded checks of the same properties, run outside CI
 FORMAL_BOUNDED := fft/msh_fft_ctrl chan_est/msh_ce_data_delay power_ctrl/msh_power_ctrl
 
 .PHONY: formal-fft formal-chan-est formal-power-ctrl formal-equalizer formal-regfile formal-bmc
 
-formal-fft: $(FORMAL_BUILD)/fft/prove.pass
+formal-fft: $(FORMAL_BUILD)/fft/prove.pass $(FORMAL_BUILD)/fft/prove2.pass
 formal-chan-est: $(FORMAL_BUILD)/chan_est/prove.pass
 formal-power-ctrl: $(FORMAL_BUILD)/power_ctrl/entry.pass $(FORMAL_BUILD)/power_ctrl/prove.pass \
 	$(FORMAL_BUILD)/power_ctrl/branches.pass
@@ -46,4 +47,5 @@ endef
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof),prove)))
 $(eval $(call formal_rule,power_ctrl/msh_power_ctrl,entry))
 $(eval $(call formal_rule,power_ctrl/msh_power_ctrl,branches))
+$(eval $(call formal_rule,fft/msh_fft_ctrl,prove2))
 $(foreach proof,$(FORMAL_BOUNDED),$(eval $(call formal_rule,$(proof),bmc)))
