@@ -2,6 +2,8 @@
 // clocks, reading four-bin groups two ahead into a pair of flop slots. Each carrier loses the block
 // exponent, is derotated by the integer offset's per-symbol phase (a multiple of 1/32 turn kept in
 // a register that only ever steps by the count difference) and gets its pilot flags and PRBS bit.
+// In the two-branch build both FFT lanes are read in the same clock, each branch's value takes its
+// own lane's exponent and the common phase, and a branch that does not capture carries zero.
 
 module msh_carrier_seq
   import msh_pkg::*;
@@ -9,47 +11,53 @@ module msh_carrier_seq
   import msh_common_pkg::msh_turn32_t;
   import msh_common_pkg::turn32_rotation;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // the sequencer reads only the carrier layout and PRBS fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                           cfg,
+    input  msh_cfg_t                                             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // tracking and TPS
-    input  msh_mode_e                          track_seq_mode,
-    input  msh_guard_e                         track_seq_guard,
-    input  logic                               track_seq_search,
-    input  logic signed   [  INT_OFFSET_W-1:0] track_seq_offset,
-    input  logic          [               1:0] track_seq_pilot_phase,
-    input  logic                               tps_seq_frame_valid,
-    input  logic          [     SYM_CNT_W-1:0] tps_seq_frame_offset,
-    // FFT result port
-    input  logic                               fft_seq_ready,
-    // frame fields of the FFT tag are replaced here
+    input  msh_mode_e                                            track_seq_mode,
+    input  msh_guard_e                                           track_seq_guard,
+    input  logic                                                 track_seq_search,
+    // not read in the one-branch build, whose branch always captures
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t                       fft_seq_tag,
+    input  msh_branch_mask_t                                     track_seq_capture,
+    input  msh_weight_t      [      ANTENNAS-1:0]                track_seq_weights,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [     BFP_EXP_W-1:0] fft_seq_exponent,
-    output logic                               seq_fft_rd,
-    output logic          [    FFT_ADDR_W-3:0] seq_fft_group,
-    input  msh_fft_word_t [               3:0] fft_seq_data,
+    input  logic signed      [  INT_OFFSET_W-1:0]                track_seq_offset,
+    input  logic             [               1:0]                track_seq_pilot_phase,
+    input  logic                                                 tps_seq_frame_valid,
+    input  logic             [     SYM_CNT_W-1:0]                tps_seq_frame_offset,
+    // FFT result port
+    input  logic                                                 fft_seq_ready,
+    // frame fields of the FFT tag, and in the two-branch build its weights, are replaced here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_sym_tag_t                                         fft_seq_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [      ANTENNAS-1:0][BFP_EXP_W-1:0] fft_seq_exponent,
+    output logic                                                 seq_fft_rd,
+    output logic             [    FFT_ADDR_W-3:0]                seq_fft_group,
+    input  msh_fft_word_t    [      ANTENNAS-1:0][          3:0] fft_seq_data,
     // checked against the fixed latency in the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                               fft_seq_valid,
+    input  logic                                                 fft_seq_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               seq_fft_done,
+    output logic                                                 seq_fft_done,
     // map memories
-    output logic          [ CP_MAP_ADDR_W-1:0] seq_map_cp_addr,
-    input  logic          [     CAR_IDX_W-1:0] map_seq_cp_data,
-    output logic          [TPS_MAP_ADDR_W-1:0] seq_map_tps_addr,
-    input  logic          [     CAR_IDX_W-1:0] map_seq_tps_data,
+    output logic             [ CP_MAP_ADDR_W-1:0]                seq_map_cp_addr,
+    input  logic             [     CAR_IDX_W-1:0]                map_seq_cp_data,
+    output logic             [TPS_MAP_ADDR_W-1:0]                seq_map_tps_addr,
+    input  logic             [     CAR_IDX_W-1:0]                map_seq_tps_data,
     // carrier stream
-    output msh_carrier_t                       seq_all_carrier,
-    output logic                               seq_all_valid,
-    output logic                               seq_all_search,
-    output msh_sym_tag_t                       seq_all_tag,
-    output logic                               seq_all_sym_start,
-    output logic                               seq_all_sym_end
+    output msh_carrier_t     [      ANTENNAS-1:0]                seq_all_carrier,
+    output msh_branch_mask_t                                     seq_all_branch_valid,
+    output logic                                                 seq_all_valid,
+    output logic                                                 seq_all_search,
+    output msh_sym_tag_t                                         seq_all_tag,
+    output logic                                                 seq_all_sym_start,
+    output logic                                                 seq_all_sym_end
 );
 
   localparam int ROTATION_W = msh_common_pkg::TURN32_W;
@@ -63,7 +71,7 @@ module msh_carrier_seq
   localparam int ROUNDED_W = FFT_W + 2;
   localparam int WIDE_W = FFT_W + LEFT_MAX;
   localparam logic signed [SHIFT_W-1:0] LEFT_LIMIT = SHIFT_W'(LEFT_MAX);
-  localparam int LANES = $size(fft_seq_data);
+  localparam int LANES = $size(fft_seq_data[0]);
   localparam int LANE_W = $clog2(LANES);
   localparam int GROUP_W = FFT_ADDR_W - LANE_W;
   localparam int SLOTS = 2;
@@ -114,8 +122,19 @@ module msh_carrier_seq
   logic search_q;
   logic signed [INT_OFFSET_W-1:0] offset_q;
   logic [PILOT_PHASE_W-1:0] pilot_phase_q;
-  logic [BFP_EXP_W-1:0] exponent_q;
+  logic [ANTENNAS-1:0][BFP_EXP_W-1:0] exponent_q;
+  msh_branch_mask_t capture_q;
   msh_sym_tag_t tag_q;
+
+  // branch settings
+  msh_branch_mask_t capture;
+  msh_weight_t [ANTENNAS-1:0] weights;
+  msh_weight_t [ANTENNAS-1:0] roots;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ANTENNAS-1:0] roots_settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic drain_take;
 
   // derived walk geometry
   logic [CAR_IDX_W-1:0] carriers;
@@ -128,10 +147,10 @@ module msh_carrier_seq
   logic [CP_MAP_ADDR_W:0] cp_len;
   logic [TPS_MAP_ADDR_W-1:0] tps_base;
   logic [TPS_MAP_ADDR_W:0] tps_len;
-  logic signed [SHIFT_W-1:0] exponent_shift;
-  logic shift_left_q;
-  logic [AMOUNT_W-1:0] shift_amount_q;
-  logic signed [ROUNDED_W-1:0] shift_round_q;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ANTENNAS-1:0][SHIFT_W-1:0] exponent_shifts;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SCATTERED_W-1:0] scattered_start_q;
 
   // offset phase
@@ -161,7 +180,7 @@ module msh_carrier_seq
   logic read_issue;
   logic [FFT_RESULT_LATENCY-1:0] read_pending_q;
   logic [FFT_RESULT_LATENCY-1:0] read_pending_slot_q;
-  msh_fft_word_t [LANES-1:0] slot_data_q[SLOTS];
+  msh_fft_word_t [ANTENNAS-1:0][LANES-1:0] slot_data_q[SLOTS];
   logic [SLOTS-1:0] slot_full_q;
   logic return_valid;
   logic return_slot;
@@ -189,19 +208,16 @@ module msh_carrier_seq
 
   // pipeline
   logic valid_s1_q;
-  msh_fft_word_t data_s1_q;
   carrier_meta_t meta_s1_q;
   logic valid_s2_q;
-  msh_carrier_iq_t iq_s2_q;
   carrier_meta_t meta_s2_q;
-  logic signed [WIDE_W-1:0] wide_re_s1;
-  logic signed [WIDE_W-1:0] wide_im_s1;
-  logic signed [ROUNDED_W-1:0] rounded_re_s1;
-  logic signed [ROUNDED_W-1:0] rounded_im_s1;
   logic [CMUL_LATENCY-1:0] meta_valid_q;
   carrier_meta_t meta_pipe_q[CMUL_LATENCY];
-  logic signed [CE_W-1:0] rotated_re;
-  logic signed [CE_W-1:0] rotated_im;
+  carrier_meta_t meta_out;
+  // every lane's multiplier gives the same valid, and lane 0's is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ANTENNAS-1:0] rotated_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic out_last_q;
 
   // Mode settings
@@ -320,7 +336,30 @@ module msh_carrier_seq
     end
   end
 
+  // Branch settings
+  if (ANTENNAS == 1) begin : g_one_branch
+    // the window's tag holds weight and root one
+    assign capture = '1;
+    assign weights = fft_seq_tag.weight;
+    assign roots = fft_seq_tag.root;
+    assign roots_settled = '1;
+  end else begin : g_branches
+    assign capture = track_seq_capture;
+    assign weights = track_seq_weights;
+    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_root
+      msh_carrier_seq_root u_root (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .track_seq_weight(track_seq_weights[branch]),
+          .root_value      (roots[branch]),
+          .root_settled    (roots_settled[branch])
+      );
+    end
+  end
+
   // Settings taken at the start of a drain
+  assign drain_take = (state_q == SEQ_IDLE) && (fft_seq_ready || ready_pending_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q <= MODE_2K;
@@ -329,52 +368,35 @@ module msh_carrier_seq
       offset_q <= '0;
       pilot_phase_q <= '0;
       exponent_q <= '0;
+      capture_q <= '0;
       tag_q <= '0;
-    end else if (state_q == SEQ_IDLE && (fft_seq_ready || ready_pending_q)) begin
+    end else if (drain_take) begin
       mode_q <= track_seq_mode;
       guard_q <= track_seq_guard;
       search_q <= track_seq_search;
       offset_q <= track_seq_search ? '0 : track_seq_offset;
       pilot_phase_q <= track_seq_pilot_phase;
       exponent_q <= fft_seq_exponent;
+      capture_q <= capture;
       tag_q <= '{
           count: fft_seq_tag.count,
           win_pos: fft_seq_tag.win_pos,
           frame_known: tps_seq_frame_valid,
           sym_in_frame: tps_seq_frame_valid ? SYM_IN_FRAME_W'(position - frame_start) : '0,
           frame: tps_seq_frame_valid ? frame_number : '0,
-          weight: fft_seq_tag.weight,
-          root: fft_seq_tag.root
+          weight: weights,
+          root: roots
       };
     end
   end
 
-  // Exponent shift and first scattered pilot, 3 ((count + pilot_phase) mod 4). A left shift is
-  // clamped at CE_W, past which every nonzero value saturates, because the exponent port can
-  // carry more than the FFT gives. A right shift needs no clamp. The exponent is never negative,
-  // so the right shift is at most RIGHT_MAX (10 at CE_W 10), short of the FFT_W + 1 at which every
-  // value rounds to zero. The rounding constant is kept per symbol, so the carrier path only sees
-  // narrow operands.
-  assign exponent_shift = SHIFT_W'(exponent_q) - SHIFT_W'((fft_log2(mode_q) >> 1) + CARRIER_SCALE);
-
+  // First scattered pilot, 3 ((count + pilot_phase) mod 4)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_left_q      <= 1'b1;
-      shift_amount_q    <= '0;
-      shift_round_q     <= '0;
       scattered_start_q <= '0;
     end else if (state_q == SEQ_SETUP) begin
-      shift_left_q <= (exponent_shift >= 0);
       scattered_start_q <= SCATTERED_W'(SCATTERED_STEP
           * (PILOT_PHASE_W'(tag_q.count[PILOT_PHASE_W-1:0] + pilot_phase_q)));
-      if (exponent_shift >= 0) begin
-        shift_amount_q <= (exponent_shift > LEFT_LIMIT) ? AMOUNT_W'(LEFT_MAX)
-            : AMOUNT_W'(exponent_shift);
-        shift_round_q <= '0;
-      end else begin
-        shift_amount_q <= AMOUNT_W'(-exponent_shift);
-        shift_round_q  <= ROUNDED_W'(1) <<< (AMOUNT_W'(-exponent_shift) - 1'b1);
-      end
     end
   end
 
@@ -550,7 +572,7 @@ module msh_carrier_seq
     end
   end
 
-  // Stage 1: lane select
+  // Marker stages 1 and 2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1_q <= 1'b0;
@@ -561,22 +583,7 @@ module msh_carrier_seq
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      data_s1_q <= slot_data_q[emit_slot_q][emit_lane_q];
       meta_s1_q <= emit_meta;
-    end
-  end
-
-  // Stage 2: block exponent out, rounded and saturated
-  assign rounded_re_s1 = ROUNDED_W'(data_s1_q.re) + shift_round_q;
-  assign rounded_im_s1 = ROUNDED_W'(data_s1_q.im) + shift_round_q;
-
-  always_comb begin
-    if (shift_left_q) begin
-      wide_re_s1 = WIDE_W'(data_s1_q.re) <<< shift_amount_q;
-      wide_im_s1 = WIDE_W'(data_s1_q.im) <<< shift_amount_q;
-    end else begin
-      wide_re_s1 = WIDE_W'(rounded_re_s1 >>> shift_amount_q);
-      wide_im_s1 = WIDE_W'(rounded_im_s1 >>> shift_amount_q);
     end
   end
 
@@ -590,29 +597,108 @@ module msh_carrier_seq
 
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      iq_s2_q   <= '{re: saturate(wide_re_s1), im: saturate(wide_im_s1)};
       meta_s2_q <= meta_s1_q;
     end
   end
 
-  // Stage 3: offset phase derotation
-  msh_cmul #(
-      .A_W  (CE_W),
-      .B_W  (ROTATION_W),
-      .OUT_W(CE_W),
-      .SHIFT(ROTATION_FRAC_W)
-  ) u_rotate (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (valid_s2_q),
-      .in_a_re  (iq_s2_q.re),
-      .in_a_im  (iq_s2_q.im),
-      .in_b_re  (rotation_q.re),
-      .in_b_im  (rotation_q.im),
-      .out_valid(seq_all_valid),
-      .out_re   (rotated_re),
-      .out_im   (rotated_im)
-  );
+  // Branch lanes
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_lane
+    logic signed [SHIFT_W-1:0] exponent_shift;
+    logic shift_left_q;
+    logic [AMOUNT_W-1:0] shift_amount_q;
+    logic signed [ROUNDED_W-1:0] shift_round_q;
+    msh_fft_word_t data_s1_q;
+    logic signed [WIDE_W-1:0] wide_re_s1;
+    logic signed [WIDE_W-1:0] wide_im_s1;
+    logic signed [ROUNDED_W-1:0] rounded_re_s1;
+    logic signed [ROUNDED_W-1:0] rounded_im_s1;
+    msh_carrier_iq_t iq_s2_q;
+    logic signed [CE_W-1:0] rotated_re;
+    logic signed [CE_W-1:0] rotated_im;
+
+    // Exponent shift. A left shift is clamped at CE_W, past which every nonzero value saturates,
+    // because the exponent port can carry more than the FFT gives. A right shift needs no clamp.
+    // The exponent is never negative, so the right shift is at most RIGHT_MAX (10 at CE_W 10),
+    // short of the FFT_W + 1 at which every value rounds to zero. The rounding constant is kept
+    // per symbol, so the carrier path only sees narrow operands.
+    assign exponent_shift = SHIFT_W'(exponent_q[branch]) - SHIFT_W'((fft_log2(
+        mode_q
+    ) >> 1) + CARRIER_SCALE);
+    assign exponent_shifts[branch] = exponent_shift;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shift_left_q   <= 1'b1;
+        shift_amount_q <= '0;
+        shift_round_q  <= '0;
+      end else if (state_q == SEQ_SETUP) begin
+        shift_left_q <= (exponent_shift >= 0);
+        if (exponent_shift >= 0) begin
+          shift_amount_q <= (exponent_shift > LEFT_LIMIT) ? AMOUNT_W'(LEFT_MAX)
+              : AMOUNT_W'(exponent_shift);
+          shift_round_q <= '0;
+        end else begin
+          shift_amount_q <= AMOUNT_W'(-exponent_shift);
+          shift_round_q  <= ROUNDED_W'(1) <<< (AMOUNT_W'(-exponent_shift) - 1'b1);
+        end
+      end
+    end
+
+    // Stage 1: lane select
+    always_ff @(posedge clk) begin
+      if (emit) begin
+        data_s1_q <= slot_data_q[emit_slot_q][branch][emit_lane_q];
+      end
+    end
+
+    // Stage 2: block exponent out, rounded and saturated, zero for a branch not captured
+    assign rounded_re_s1 = ROUNDED_W'(data_s1_q.re) + shift_round_q;
+    assign rounded_im_s1 = ROUNDED_W'(data_s1_q.im) + shift_round_q;
+
+    always_comb begin
+      if (shift_left_q) begin
+        wide_re_s1 = WIDE_W'(data_s1_q.re) <<< shift_amount_q;
+        wide_im_s1 = WIDE_W'(data_s1_q.im) <<< shift_amount_q;
+      end else begin
+        wide_re_s1 = WIDE_W'(rounded_re_s1 >>> shift_amount_q);
+        wide_im_s1 = WIDE_W'(rounded_im_s1 >>> shift_amount_q);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_s1_q) begin
+        iq_s2_q <= capture_q[branch] ? '{re: saturate(wide_re_s1), im: saturate(wide_im_s1)} : '0;
+      end
+    end
+
+    // Stage 3: offset phase derotation
+    msh_cmul #(
+        .A_W  (CE_W),
+        .B_W  (ROTATION_W),
+        .OUT_W(CE_W),
+        .SHIFT(ROTATION_FRAC_W)
+    ) u_rotate (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (valid_s2_q),
+        .in_a_re  (iq_s2_q.re),
+        .in_a_im  (iq_s2_q.im),
+        .in_b_re  (rotation_q.re),
+        .in_b_im  (rotation_q.im),
+        .out_valid(rotated_valid[branch]),
+        .out_re   (rotated_re),
+        .out_im   (rotated_im)
+    );
+
+    assign seq_all_carrier[branch] = '{
+            index: meta_out.index,
+            bin: meta_out.bin,
+            iq: '{re: rotated_re, im: rotated_im},
+            flags: meta_out.flags
+        };
+  end
+
+  assign seq_all_valid = rotated_valid[0];
 
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
@@ -631,16 +717,11 @@ module msh_carrier_seq
       out_last_q   <= 1'b0;
     end else begin
       meta_valid_q <= {meta_valid_q[CMUL_LATENCY-2:0], valid_s2_q};
-      out_last_q   <= seq_all_valid && meta_pipe_q[CMUL_LATENCY-1].last;
+      out_last_q   <= seq_all_valid && meta_out.last;
     end
   end
 
-  assign seq_all_carrier = '{
-          index: meta_pipe_q[CMUL_LATENCY-1].index,
-          bin: meta_pipe_q[CMUL_LATENCY-1].bin,
-          iq: '{re: rotated_re, im: rotated_im},
-          flags: meta_pipe_q[CMUL_LATENCY-1].flags
-      };
+  assign meta_out = meta_pipe_q[CMUL_LATENCY-1];
 
   // Framing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -654,6 +735,7 @@ module msh_carrier_seq
   end
 
   assign seq_all_tag = tag_q;
+  assign seq_all_branch_valid = capture_q;
   assign seq_all_search = search_q;
 
 endmodule

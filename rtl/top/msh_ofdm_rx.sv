@@ -120,7 +120,8 @@ module msh_ofdm_rx
   logic [CAR_IDX_W-1:0] map_seq_cp_data;
   logic [TPS_MAP_ADDR_W-1:0] seq_map_tps_addr;
   logic [CAR_IDX_W-1:0] map_seq_tps_data;
-  msh_carrier_t seq_all_carrier;
+  msh_carrier_t [ANTENNAS-1:0] seq_all_carrier;
+  msh_branch_mask_t seq_all_branch_valid;
   logic seq_all_valid;
   logic seq_all_search;
   msh_sym_tag_t seq_all_tag;
@@ -653,6 +654,9 @@ module msh_ofdm_rx
       .track_seq_mode       (track_seq_mode),
       .track_seq_guard      (track_seq_guard),
       .track_seq_search     (track_seq_search),
+      // tracking's capture flags and weights replace these in the two-branch build
+      .track_seq_capture    ('1),
+      .track_seq_weights    ({ANTENNAS{BRANCH_WEIGHT_ONE}}),
       .track_seq_offset     (track_seq_offset),
       .track_seq_pilot_phase(track_seq_pilot_phase),
       .tps_seq_frame_valid  (tps_seq_frame_valid),
@@ -670,6 +674,7 @@ module msh_ofdm_rx
       .seq_map_tps_addr     (seq_map_tps_addr),
       .map_seq_tps_data     (map_seq_tps_data),
       .seq_all_carrier      (seq_all_carrier),
+      .seq_all_branch_valid (seq_all_branch_valid),
       .seq_all_valid        (seq_all_valid),
       .seq_all_search       (seq_all_search),
       .seq_all_tag          (seq_all_tag),
@@ -810,6 +815,9 @@ module msh_ofdm_rx
       .cfg                   (cfg),
       .track_all_mode        (track_all_mode),
       .seq_all_carrier       (seq_all_carrier),
+      .seq_all_branch_valid  (seq_all_branch_valid),
+      // tracking's branch states replace this in the two-branch build
+      .track_all_branch      ({ANTENNAS{BRANCH_IN_SERVICE, 1'b0}}),
       .seq_all_valid         (seq_all_valid),
       .seq_all_search        (seq_all_search),
       .seq_all_tag           (seq_all_tag),

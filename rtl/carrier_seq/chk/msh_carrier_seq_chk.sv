@@ -5,31 +5,33 @@ module msh_carrier_seq_chk
 #(
     parameter int SHIFT_W = 6
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           fft_seq_ready,
-    input logic                           fft_seq_valid,
-    input logic                           seq_fft_rd,
-    input logic                           seq_fft_done,
-    input logic                           seq_all_valid,
-    input logic                           seq_all_sym_start,
-    input logic                           seq_all_sym_end,
-    input logic                           ready_pending_q,
-    input logic                           return_valid,
-    input logic                           return_slot,
-    input logic        [             1:0] slot_full_q,
-    input logic        [             1:0] read_credit_q,
-    input logic                           emit,
-    input logic                           emit_last,
-    input logic                           search_q,
-    input logic                           cp_head_valid,
-    input logic                           tps_head_valid,
-    input logic        [ CP_MAP_ADDR_W:0] cp_fetch_left,
-    input logic        [TPS_MAP_ADDR_W:0] tps_fetch_left,
-    input logic                           cp_fetch_pending,
-    input logic                           tps_fetch_pending,
-    input logic signed [     SHIFT_W-1:0] exponent_shift,
-    input logic        [             1:0] state_q
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 fft_seq_ready,
+    input logic                                 fft_seq_valid,
+    input logic                                 seq_fft_rd,
+    input logic                                 seq_fft_done,
+    input logic                                 seq_all_valid,
+    input logic                                 seq_all_sym_start,
+    input logic                                 seq_all_sym_end,
+    input logic                                 ready_pending_q,
+    input logic                                 return_valid,
+    input logic                                 return_slot,
+    input logic [             1:0]              slot_full_q,
+    input logic [             1:0]              read_credit_q,
+    input logic                                 emit,
+    input logic                                 emit_last,
+    input logic                                 search_q,
+    input logic                                 cp_head_valid,
+    input logic                                 tps_head_valid,
+    input logic [ CP_MAP_ADDR_W:0]              cp_fetch_left,
+    input logic [TPS_MAP_ADDR_W:0]              tps_fetch_left,
+    input logic                                 cp_fetch_pending,
+    input logic                                 tps_fetch_pending,
+    input logic [    ANTENNAS-1:0][SHIFT_W-1:0] exponent_shifts,
+    input logic                                 drain_take,
+    input logic [    ANTENNAS-1:0]              roots_settled,
+    input logic [             1:0]              state_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -64,10 +66,17 @@ module msh_carrier_seq_chk
       emit && !search_q && (tps_fetch_left != '0 || tps_fetch_pending) |-> tps_head_valid)
   else $error("TPS list not ready");
 
-  // Exponent shift within the unclamped right-shift range
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == STATE_SETUP |-> exponent_shift >= RIGHT_SHIFT_FLOOR)
-  else $error("right shift past the range without a clamp");
+  // Exponent shift of every lane within the unclamped right-shift range
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_lane
+    assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_SETUP |-> $signed(
+        exponent_shifts[branch]
+    ) >= RIGHT_SHIFT_FLOOR)
+    else $error("right shift past the range without a clamp");
+  end
+
+  // Weights must settle 18 clocks before a drain starts, or the tag gets a stale root
+  assert property (@(posedge clk) disable iff (!rst_n) drain_take |-> &roots_settled)
+  else $error("drain started while a weight root was being formed");
 
   // Drain handshake
   assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_IDLE |-> !seq_fft_rd)
@@ -111,6 +120,8 @@ bind msh_carrier_seq msh_carrier_seq_chk #(
     .tps_fetch_left   (u_tps_list.fetch_left_q),
     .cp_fetch_pending (|u_cp_list.fetch_pending_q),
     .tps_fetch_pending(|u_tps_list.fetch_pending_q),
-    .exponent_shift   (exponent_shift),
+    .exponent_shifts  (exponent_shifts),
+    .drain_take       (drain_take),
+    .roots_settled    (roots_settled),
     .state_q          (state_q)
 );

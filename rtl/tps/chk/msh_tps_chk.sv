@@ -290,7 +290,7 @@ bind msh_tps msh_tps_chk u_msh_tps_chk (
     .diff_in_flight       (u_diff.feed_s1_q || (|u_diff.flight_q) || u_diff.product_valid_s2_q
         || u_diff.sum_valid_s3_q),
     .diff_flight_last(u_diff.flight_q[msh_common_pkg::ROTATOR_LATENCY-1]),
-    .diff_rotated_valid(u_diff.rotated_valid),
+    .diff_rotated_valid(u_diff.rotated_valid[0]),
     .diff_take(u_diff.take),
     .diff_stream_take(u_diff.stream_take),
     .diff_seed_last(u_diff.seed_last),
