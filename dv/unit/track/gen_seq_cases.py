@@ -41,6 +41,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ce-w", type=int, default=12)
+    parser.add_argument("--branches", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     layout = make_layout(rng)
@@ -77,23 +78,45 @@ def main():
     lines.append(" ".join(str(v) for v in layout.cp_map(CP_MAP_DEPTH)))
     lines.append(" ".join(str(v) for v in layout.tps_map(TPS_MAP_DEPTH)))
     lines.append(str(len(plan)))
-    for entry in plan:
+    after_reset = True
+    for number, entry in enumerate(plan):
         mode, guard, search, offset, pilot, count, exponent, fvalid, foffset, reset_after = entry
         n = tm.fft_size(mode)
-        bank = random_bank(rng, n)
+        banks = [random_bank(rng, n)]
+        exponents = [exponent]
+        captures = [1]
+        if args.branches > 1:
+            # the other lanes: their own data and exponent, capture flags and weights
+            for _ in range(1, args.branches):
+                banks.append(random_bank(rng, n))
+                exponents.append(int(rng.integers(0, 21)))
+            captures = [1] * args.branches
+            if number % 4 == 1:
+                captures[number // 4 % args.branches] = 0
+            weights = [int(rng.choice([0, 0x8000, 0x4000, 0x0CCD, 1, int(rng.integers(0, 0x8001))]))
+                       for _ in range(args.branches)]
+            # the root of a weight needs 18 clocks, and the first drain after reset has none
+            if after_reset:
+                weights = [0x8000] * args.branches
         turns = phase.step(search, count, 0 if search else offset, guard)
-        carriers, groups = tm.walk(bank, exponent, mode, guard, search, offset, pilot, count,
-                                   layout, turns, args.ce_w)
+        carriers, groups = tm.branch_walks(banks, exponents, captures, mode, guard, search, offset,
+                                           pilot, count, layout, turns, args.ce_w)
         known, sym_in_frame, frame = tm.frame_position(count, fvalid, foffset)
         tolerance = 0 if turns == 0.0 else 1
         win_pos = int(rng.integers(0, 65536))
         delay = int(rng.integers(0, 7))
-        lines.append(f"{mode} {guard} {search} {offset} {pilot} {count} {win_pos} {exponent} "
+        exponent_text = " ".join(str(e) for e in exponents)
+        lines.append(f"{mode} {guard} {search} {offset} {pilot} {count} {win_pos} {exponent_text} "
                      f"{fvalid} {foffset} {tolerance} {reset_after} {delay}")
+        if args.branches > 1:
+            lines.append(" ".join(f"{c} {w} {tm.weight_root(w)}"
+                                  for c, w in zip(captures, weights)))
         lines.append(str(n))
-        lines.extend(f"{int(d.real)} {int(d.imag)}" for d in bank)
+        lines.extend(" ".join(f"{int(bank[i].real)} {int(bank[i].imag)}" for bank in banks)
+                     for i in range(n))
         lines.append(f"{len(carriers)} {groups} {known} {sym_in_frame} {frame}")
         lines.extend(" ".join(str(v) for v in c) for c in carriers)
+        after_reset = reset_after >= 0
         if reset_after >= 0:
             phase.reset()
     with open(args.out, "w") as handle:

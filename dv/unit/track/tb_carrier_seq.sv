@@ -6,6 +6,8 @@ module tb_carrier_seq;
 
   localparam int MAX_CARRIERS = SEARCH_BINS;
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  // a weight's root is out 18 clocks after the weight changes
+  localparam int ROOT_CLOCKS = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -13,23 +15,26 @@ module tb_carrier_seq;
   msh_mode_e track_seq_mode;
   msh_guard_e track_seq_guard;
   logic track_seq_search;
+  msh_branch_mask_t track_seq_capture;
+  msh_weight_t [ANTENNAS-1:0] track_seq_weights;
   logic signed [INT_OFFSET_W-1:0] track_seq_offset;
   logic [1:0] track_seq_pilot_phase;
   logic tps_seq_frame_valid;
   logic [SYM_CNT_W-1:0] tps_seq_frame_offset;
   logic fft_seq_ready;
   msh_sym_tag_t fft_seq_tag;
-  logic [BFP_EXP_W-1:0] fft_seq_exponent;
+  logic [ANTENNAS-1:0][BFP_EXP_W-1:0] fft_seq_exponent;
   logic seq_fft_rd;
   logic [FFT_ADDR_W-3:0] seq_fft_group;
-  msh_fft_word_t [3:0] fft_seq_data;
+  msh_fft_word_t [ANTENNAS-1:0][3:0] fft_seq_data;
   logic fft_seq_valid;
   logic seq_fft_done;
   logic [CP_MAP_ADDR_W-1:0] seq_map_cp_addr;
   logic [CAR_IDX_W-1:0] map_seq_cp_data;
   logic [TPS_MAP_ADDR_W-1:0] seq_map_tps_addr;
   logic [CAR_IDX_W-1:0] map_seq_tps_data;
-  msh_carrier_t seq_all_carrier;
+  msh_carrier_t [ANTENNAS-1:0] seq_all_carrier;
+  msh_branch_mask_t seq_all_branch_valid;
   logic seq_all_valid;
   logic seq_all_search;
   msh_sym_tag_t seq_all_tag;
@@ -45,6 +50,8 @@ module tb_carrier_seq;
       .track_seq_mode       (track_seq_mode),
       .track_seq_guard      (track_seq_guard),
       .track_seq_search     (track_seq_search),
+      .track_seq_capture    (track_seq_capture),
+      .track_seq_weights    (track_seq_weights),
       .track_seq_offset     (track_seq_offset),
       .track_seq_pilot_phase(track_seq_pilot_phase),
       .tps_seq_frame_valid  (tps_seq_frame_valid),
@@ -62,6 +69,7 @@ module tb_carrier_seq;
       .seq_map_tps_addr     (seq_map_tps_addr),
       .map_seq_tps_data     (map_seq_tps_data),
       .seq_all_carrier      (seq_all_carrier),
+      .seq_all_branch_valid (seq_all_branch_valid),
       .seq_all_valid        (seq_all_valid),
       .seq_all_search       (seq_all_search),
       .seq_all_tag          (seq_all_tag),
@@ -69,8 +77,8 @@ module tb_carrier_seq;
       .seq_all_sym_end      (seq_all_sym_end)
   );
 
-  // FFT result bank
-  msh_fft_word_t bank[MAX_FFT];
+  // FFT result banks, one per lane
+  msh_fft_word_t bank[ANTENNAS][MAX_FFT];
   logic [FFT_RESULT_LATENCY-1:0] read_pipe;
   logic [FFT_ADDR_W-3:0] group_pipe[FFT_RESULT_LATENCY];
   int reads_seen;
@@ -92,9 +100,11 @@ module tb_carrier_seq;
 
   always_comb begin
     fft_seq_valid = read_pipe[FFT_RESULT_LATENCY-1];
-    for (int j = 0; j < 4; j++) begin
-      fft_seq_data[j] = fft_seq_valid ? bank[{group_pipe[FFT_RESULT_LATENCY-1], 2'(j)}]
-          : msh_fft_word_t'('x);
+    for (int a = 0; a < ANTENNAS; a++) begin
+      for (int j = 0; j < 4; j++) begin
+        fft_seq_data[a][j] = fft_seq_valid ? bank[a][{group_pipe[FFT_RESULT_LATENCY-1], 2'(j)}]
+            : msh_fft_word_t'('x);
+      end
     end
   end
 
@@ -111,8 +121,10 @@ module tb_carrier_seq;
   int exp_length[2];
   int exp_index[2][MAX_CARRIERS];
   int exp_bin[2][MAX_CARRIERS];
-  int exp_re[2][MAX_CARRIERS];
-  int exp_im[2][MAX_CARRIERS];
+  int exp_re[2][ANTENNAS][MAX_CARRIERS];
+  int exp_im[2][ANTENNAS][MAX_CARRIERS];
+  msh_branch_mask_t exp_capture[2];
+  int zero_carriers = 0;
   int exp_flags[2][MAX_CARRIERS];
   int exp_tolerance[2];
   msh_sym_tag_t exp_tag[2];
@@ -187,25 +199,44 @@ module tb_carrier_seq;
       if (seq_all_valid) begin
         automatic int p = monitor_symbol & 1;
         automatic int c = monitor_carrier;
-        automatic int dre = int'(seq_all_carrier.iq.re) - exp_re[p][c];
-        automatic int dim = int'(seq_all_carrier.iq.im) - exp_im[p][c];
+        automatic bit off_by_one = 1'b0;
         checked <= checked + 1;
         if (c >= exp_length[p]) begin
           $error("symbol %0d: extra carrier %0d", monitor_symbol, c);
           errors <= errors + 1;
-        end else if (int'(seq_all_carrier.index) != exp_index[p][c]
-            || int'(seq_all_carrier.bin) != exp_bin[p][c]
-            || int'(seq_all_carrier.flags) != exp_flags[p][c]
-            || dre > exp_tolerance[p] || dre < -exp_tolerance[p]
-            || dim > exp_tolerance[p] || dim < -exp_tolerance[p]) begin
-          $error(
-              "symbol %0d carrier %0d: got idx %0d bin %0d iq %0d %0d flags %b, want %0d %0d %0d %0d %b",
-              monitor_symbol, c, seq_all_carrier.index, seq_all_carrier.bin, seq_all_carrier.iq.re,
-              seq_all_carrier.iq.im, seq_all_carrier.flags, exp_index[p][c], exp_bin[p][c],
-              exp_re[p][c], exp_im[p][c], 6'(exp_flags[p][c]));
+        end else begin
+          for (int a = 0; a < ANTENNAS; a++) begin
+            automatic int dre = int'(seq_all_carrier[a].iq.re) - exp_re[p][a][c];
+            automatic int dim = int'(seq_all_carrier[a].iq.im) - exp_im[p][a][c];
+            if (int'(seq_all_carrier[a].index) != exp_index[p][c]
+                || int'(seq_all_carrier[a].bin) != exp_bin[p][c]
+                || int'(seq_all_carrier[a].flags) != exp_flags[p][c]
+                || dre > exp_tolerance[p] || dre < -exp_tolerance[p]
+                || dim > exp_tolerance[p] || dim < -exp_tolerance[p]) begin
+              $error(
+                  "symbol %0d carrier %0d branch %0d: got idx %0d bin %0d iq %0d %0d flags %b, want %0d %0d %0d %0d %b",
+                  monitor_symbol, c, a, seq_all_carrier[a].index, seq_all_carrier[a].bin,
+                  seq_all_carrier[a].iq.re, seq_all_carrier[a].iq.im, seq_all_carrier[a].flags,
+                  exp_index[p][c], exp_bin[p][c], exp_re[p][a][c], exp_im[p][a][c],
+                  6'(exp_flags[p][c]));
+              errors <= errors + 1;
+            end else if (dre != 0 || dim != 0) begin
+              off_by_one = 1'b1;
+            end
+            // a branch that does not capture carries exactly zero
+            if (!exp_capture[p][a] && seq_all_carrier[a].iq != '0) begin
+              $error("symbol %0d carrier %0d branch %0d: not captured but carries %0d %0d",
+                     monitor_symbol, c, a, seq_all_carrier[a].iq.re, seq_all_carrier[a].iq.im);
+              errors <= errors + 1;
+            end
+          end
+          if (exp_capture[p] != '1) zero_carriers <= zero_carriers + 1;
+          if (off_by_one) rotated_off_by_one <= rotated_off_by_one + 1;
+        end
+        if (seq_all_branch_valid != exp_capture[p]) begin
+          $error("symbol %0d: branch valid %b, want %b", monitor_symbol, seq_all_branch_valid,
+                 exp_capture[p]);
           errors <= errors + 1;
-        end else if (dre != 0 || dim != 0) begin
-          rotated_off_by_one <= rotated_off_by_one + 1;
         end
         if (seq_all_tag != exp_tag[p] || seq_all_search != exp_search[p]) begin
           $error("symbol %0d: tag %h search %b, want %h %b", monitor_symbol, seq_all_tag,
@@ -283,6 +314,8 @@ module tb_carrier_seq;
     track_seq_mode = MODE_2K;
     track_seq_guard = GUARD_1_32;
     track_seq_search = 1'b1;
+    track_seq_capture = '1;
+    track_seq_weights = {ANTENNAS{BRANCH_WEIGHT_ONE}};
     track_seq_offset = '0;
     track_seq_pilot_phase = '0;
     tps_seq_frame_valid = 1'b0;
@@ -323,35 +356,52 @@ module tb_carrier_seq;
       fft_seq_tag = '0;
       fft_seq_tag.count = SYM_CNT_W'(read_int());
       fft_seq_tag.win_pos = WIN_POS_W'(read_int());
-      fft_seq_exponent = BFP_EXP_W'(read_int());
+      for (int a = 0; a < ANTENNAS; a++) fft_seq_exponent[a] = BFP_EXP_W'(read_int());
       tps_seq_frame_valid = 1'(read_int());
       tps_seq_frame_offset = SYM_CNT_W'(read_int());
       exp_tolerance[p] = read_int();
       reset_after = read_int();
       delay = read_int();
+      exp_capture[p] = '1;
+      exp_tag[p] = fft_seq_tag;
+      if (ANTENNAS > 1) begin
+        // the sequencer replaces the FFT tag's weights with the tracking unit's
+        fft_seq_tag.weight = {ANTENNAS{16'h5A5A}};
+        fft_seq_tag.root   = {ANTENNAS{16'hA5A5}};
+        for (int a = 0; a < ANTENNAS; a++) begin
+          exp_capture[p][a] = 1'(read_int());
+          track_seq_weights[a] = msh_weight_t'(read_int());
+          exp_tag[p].weight[a] = track_seq_weights[a];
+          exp_tag[p].root[a] = msh_weight_t'(read_int());
+        end
+        track_seq_capture = exp_capture[p];
+      end
       n = read_int();
       for (int i = 0; i < n; i++) begin
-        bank[i].re = FFT_W'(read_int());
-        bank[i].im = FFT_W'(read_int());
+        for (int a = 0; a < ANTENNAS; a++) begin
+          bank[a][i].re = FFT_W'(read_int());
+          bank[a][i].im = FFT_W'(read_int());
+        end
       end
       length = read_int();
       exp_length[p] = length;
       exp_groups[p] = read_int();
-      exp_tag[p] = fft_seq_tag;
       exp_tag[p].frame_known = 1'(read_int());
       exp_tag[p].sym_in_frame = SYM_IN_FRAME_W'(read_int());
       exp_tag[p].frame = FRAME_W'(read_int());
       exp_search[p] = track_seq_search;
       for (int c = 0; c < length; c++) begin
         exp_index[p][c] = read_int();
-        exp_bin[p][c] = read_int();
-        exp_re[p][c] = read_int();
-        exp_im[p][c] = read_int();
+        exp_bin[p][c]   = read_int();
+        for (int a = 0; a < ANTENNAS; a++) begin
+          exp_re[p][a][c] = read_int();
+          exp_im[p][a][c] = read_int();
+        end
         exp_flags[p][c] = read_int();
       end
 
       // ready in the first cycle after reset, otherwise a few clocks after the last done
-      if (!after_reset) repeat (delay) @(negedge clk);
+      if (!after_reset) repeat (delay + (ANTENNAS > 1 ? ROOT_CLOCKS : 0)) @(negedge clk);
       fft_seq_ready = 1'b1;
       @(negedge clk);
       fft_seq_ready = 1'b0;
@@ -368,6 +418,10 @@ module tb_carrier_seq;
     if (errors != 0 || checked == 0) begin
       $error("carrier sequencer test FAILED: %0d errors, %0d carriers checked", errors, checked);
     end else begin
+      if (ANTENNAS > 1) begin
+        $display("carrier sequencer branches: %0d, carriers with a branch not captured %0d",
+                 ANTENNAS, zero_carriers);
+      end
       $display("carrier sequencer test PASSED: %0d symbols, %0d carriers, %0d rotated within 1 LSB",
                symbols, checked, rotated_off_by_one);
     end

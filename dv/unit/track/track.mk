@@ -1,8 +1,8 @@
 # Carrier sequencer and tracking unit tests, run from the repository root
 #   make test-track    sequencer drain and tracking cold path against the Python model, and the
 #                      tracking warm path, at the default carrier width and at both ends of its
-#                      range (CE_W 10 and 14), and the loops' multiplier against the simulator's
-#                      own product
+#                      range (CE_W 10 and 14), the two-branch sequencer at CE_W 12, and the loops'
+#                      multiplier against the simulator's own product
 
 TRACK_DIR := dv/unit/track
 TRACK_BUILD ?= $(BUILD)/track
@@ -59,6 +59,26 @@ endef
 $(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,seq,$(w),gen_seq_cases.py,tb_carrier_seq,$(TRACK_SEQ_FILES),$(TRACK_SEQ_SOURCES))))
 $(foreach w,$(TRACK_WIDTHS),$(eval $(call track_unit,sync,$(w),gen_track_cases.py,tb_sync_track,$(TRACK_SYNC_FILES),$(TRACK_SYNC_SOURCES))))
 
+# Two-branch sequencer: two lanes with their own data and exponents, capture flags and weights
+TRACK_SEQ_TWO_BUILD := $(TRACK_BUILD)/seq_two_12
+
+$(TRACK_BUILD)/seq_two_cases_12.txt: $(TRACK_DIR)/gen_seq_cases.py $(TRACK_MODEL)
+	@mkdir -p $(@D)
+	$(TRACK_PYTHON) $(TRACK_DIR)/gen_seq_cases.py --seed $(TRACK_SEED) --ce-w 12 --branches 2 \
+	  --out $@
+
+$(TRACK_SEQ_TWO_BUILD)/Vtb_carrier_seq: $(TRACK_SEQ_SOURCES)
+	@mkdir -p $(TRACK_BUILD)
+	$(TRACK_VERILATOR) -DMSH_CE_W=12 -DMSH_ANTENNAS=2 $(TRACK_SEQ_FILES) \
+	  --top-module tb_carrier_seq -Mdir $(@D) -o Vtb_carrier_seq \
+	  > $(TRACK_BUILD)/seq_two_12.build.log 2>&1 \
+	  || (tail -20 $(TRACK_BUILD)/seq_two_12.build.log; false)
+
+.PHONY: test-track-seq-two
+test-track-seq-two: $(TRACK_SEQ_TWO_BUILD)/Vtb_carrier_seq $(TRACK_BUILD)/seq_two_cases_12.txt
+	@echo "== tb_carrier_seq, two branches, CE_W 12"
+	$(call track_run,$<,$(TRACK_BUILD)/seq_two_cases_12.txt,$(TRACK_BUILD)/seq_two_12.log)
+
 # Warm path: expected values computed in the testbench
 TRACK_WARM_FILES := $(TRACK_COMMON) -f rtl/sync_track/msh_sync_track.f \
   -f rtl/sync_track/chk/msh_sync_track_chk.f $(TRACK_DIR)/tb_sync_track_warm.sv
@@ -102,4 +122,4 @@ test-track-mult: $(TRACK_BUILD)/mult/Vtb_sync_track_mult
 
 .PHONY: test-track
 test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w) test-track-warm-$(w)) \
-  test-track-mult
+  test-track-seq-two test-track-mult

@@ -138,6 +138,30 @@ def walk(bank, exponent, mode, guard, search, offset, pilot_phase, count, layout
     return out, groups
 
 
+def weight_root(weight):
+    """Root of a u1.15 branch weight, floor(sqrt(32768 w) + 1/2), exact in integers."""
+    x = weight << 15
+    r = math.isqrt(x)
+    # sqrt(x) >= r + 1/2 exactly when x > r^2 + r
+    return r + int(x - r * r > r)
+
+
+def branch_walks(banks, exponents, captures, mode, guard, search, offset, pilot_phase, count,
+                 layout, turns, ce_w):
+    """Carriers of one drain for every branch: index, bin and flags once, then each branch's value,
+    zero for a branch that does not capture."""
+    walks = [walk(bank, exponent, mode, guard, search, offset, pilot_phase, count, layout, turns,
+                  ce_w) for bank, exponent in zip(banks, exponents)]
+    out = []
+    for i, first in enumerate(walks[0][0]):
+        values = []
+        for branch, (carriers, _) in enumerate(walks):
+            _, _, re, im, _ = carriers[i]
+            values += [re, im] if captures[branch] else [0, 0]
+        out.append((first[0], first[1], *values, first[4]))
+    return out, walks[0][1]
+
+
 def frame_position(count, frame_valid, frame_offset):
     if not frame_valid:
         return 0, 0, 0
