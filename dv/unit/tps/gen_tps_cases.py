@@ -65,6 +65,14 @@ class Case:
         self.restart_inside = False  # the start pulse comes inside symbol t-1, after a TPS carrier
         self.boost = set()  # (t, i): TPS carrier i of symbol t at full scale, same phase
         self.lines = []
+        # Two-branch build: each branch's level, and per symbol and branch what it carries
+        # ("signal", "noise" only, "garbage" or a "flip"ped signal whose every differential bit is
+        # inverted), its valid bit and whether it is in service
+        self.branches = 1
+        self.levels = [1.0]
+        self.kind = lambda t, a: "signal"
+        self.valid = lambda t, a: True
+        self.service = lambda t, a: True
 
     def word(self, instance):
         bits = tm.make_word(instance % 4, self.info(instance), self.poly)
@@ -85,6 +93,11 @@ class Case:
         bins = np.array([k - centre + offset for k in tps])
         gain = self.rng.uniform(0.6, 1.3, len(tps)) * np.exp(2j * np.pi * self.rng.random(len(tps)))
         count0 = int(self.rng.integers(0, tm.SUPERFRAME))
+        # every other branch has its own channel
+        gains = [gain] + [self.rng.uniform(0.6, 1.3, len(tps))
+                          * np.exp(2j * np.pi * self.rng.random(len(tps)))
+                          for _ in range(1, self.branches)]
+        branches = range(self.branches)
         total = self.symbols + 2
         words = {}
         asleep = {t - n for t, length in self.sleeps.items() for n in range(1, length + 1)}
@@ -110,27 +123,74 @@ class Case:
             state = (-1) ** (sum(bits[1:l + 1]) % 2)
             value = sign * state
             phase = self.rng.uniform(-0.5, 0.5)
-            y = AMPLITUDE * gain * value * np.exp(1j * phase) \
-                * np.exp(2j * np.pi * bins * window[t] / n_fft)
             count = len(tps)
-            y += NOISE * (self.rng.standard_normal(count) + 1j * self.rng.standard_normal(count))
-            for u, i in self.boost:
-                if u == t:
-                    y[i] = y[i] / abs(y[i]) * CE_MAX * np.sqrt(2)
-            q = np.clip(np.round(y.real), -CE_MAX, CE_MAX) + 1j * np.clip(np.round(y.imag), -CE_MAX,
-                                                                        CE_MAX)
-            received.append(q)
+            per_branch = []
+            for a in branches:
+                kind = self.kind(t, a)
+                y = AMPLITUDE * self.levels[a] * gains[a] * value * np.exp(1j * phase) \
+                    * np.exp(2j * np.pi * bins * window[t] / n_fft)
+                if kind == "flip":
+                    y = y * (-1) ** t
+                elif kind == "noise":
+                    # noise alone at the level the AGC gives the signal
+                    y = AMPLITUDE * self.levels[a] / np.sqrt(2) * (
+                        self.rng.standard_normal(count) + 1j * self.rng.standard_normal(count))
+                elif kind == "garbage":
+                    y = self.rng.uniform(-CE_MAX, CE_MAX, count) \
+                        + 1j * self.rng.uniform(-CE_MAX, CE_MAX, count)
+                y += NOISE * (self.rng.standard_normal(count) + 1j * self.rng.standard_normal(count))
+                for u, i in self.boost:
+                    if u == t:
+                        y[i] = y[i] / abs(y[i]) * CE_MAX * np.sqrt(2)
+                q = np.clip(np.round(y.real), -CE_MAX, CE_MAX) + 1j * np.clip(
+                    np.round(y.imag), -CE_MAX, CE_MAX)
+                per_branch.append(q)
+            received.append(per_branch if self.branches > 1 else per_branch[0])
             truth.append(bits[l] if l else None)
 
-        def decide(t):
-            current = sign * received[t]
-            previous = sign * received[t - 1] * np.exp(
-                2j * np.pi * bins * (window[t] - window[t - 1]) / n_fft)
-            metric = np.sum((current * np.conj(previous)).real)
+        def value(t, a):
+            return received[t][a] if self.branches > 1 else received[t]
+
+        def counted(t, a, seeded_previous):
+            """A branch counts when in service and captured now and in the symbol before; the
+            seed holds the branches in service when it was sent."""
+            if self.branches == 1:
+                return True
+            previous = self.service(t - 1, a) if seeded_previous else self.valid(t - 1, a)
+            return self.service(t, a) and self.valid(t, a) and previous
+
+        def decide(t, seeded_previous=False):
+            metric = 0.0
+            terms = 0
+            for a in branches:
+                if not counted(t, a, seeded_previous):
+                    continue
+                current = sign * value(t, a)
+                previous = sign * value(t - 1, a) * np.exp(
+                    2j * np.pi * bins * (window[t] - window[t - 1]) / n_fft)
+                metric += np.sum((current * np.conj(previous)).real)
+                terms += 1
+            if terms == 0:
+                return None
             bit = int(metric < 0)
             if truth[t] is not None and bit != truth[t]:
                 raise RuntimeError(f"{self.name}: noise flipped the bit of symbol {t}")
             return bit
+
+        def search_bit(t):
+            """The tracking unit's seed bit, from the search products of the branches in
+            service."""
+            if self.branches == 1:
+                return decide(t)
+            saved = self.valid
+            self.valid = lambda u, a: self.service(t, a)
+            bit = decide(t)
+            self.valid = saved
+            return bit
+
+        def pairs(t, i):
+            return " ".join(f"{int(value(t, a)[i].real)} {int(value(t, a)[i].imag)}"
+                            for a in branches)
 
         # stimulus and expected results
         out = self.lines
@@ -142,6 +202,9 @@ class Case:
         counts = [(count0 + t + slip[t]) % tm.SUPERFRAME for t in range(total)]
 
         def symbol(t, search, reset_mid=False, start_inside=False):
+            if self.branches > 1:
+                out.append("B " + " ".join(f"{int(self.valid(t, a))} {int(self.service(t, a))}"
+                                           for a in branches))
             out.append(f"Y {counts[t]} {window[t] % 65536} {int(search)}")
             others = sorted(self.rng.choice(carriers, OTHER_CARRIERS, replace=False))
             rows = [(k, True, i) for i, k in enumerate(tps)] + [(int(k), False, 0) for k in others
@@ -151,13 +214,17 @@ class Case:
                 if reset_mid and n == len(rows) // 2:
                     out.append("R")
                 if is_tps:
-                    re, im = received[t][i].real, received[t][i].imag
+                    text = pairs(t, i)
                     flag = int(is_tps)
                 else:
                     re, im = self.rng.integers(-900, 900, 2)
+                    text = f"{int(re)} {int(im)}"
+                    for _ in range(1, self.branches):
+                        re, im = self.rng.integers(-900, 900, 2)
+                        text += f" {int(re)} {int(im)}"
                     # a search walk flags nothing, but TPS flags there must be ignored too
                     flag = int(search and self.rng.random() < 0.3)
-                out.append(f"K {int(re)} {int(im)} {k - centre + offset} {flag} {w[k]}")
+                out.append(f"K {text} {k - centre + offset} {flag} {w[k]}")
                 if start_inside and is_tps:
                     out.append("S")
                     start_inside = False
@@ -183,11 +250,9 @@ class Case:
             if self.seeded:
                 for i in range(len(tps)):
                     last = int(i == len(tps) - 1)
-                    bit = decide(t - 1) if last else 0
-                    v = received[t - 1][i]
-                    out.append(f"D {int(v.real)} {int(v.imag)} {bins[i]} 1 {w[tps[i]]} "
-                               f"{last} {bit}")
-                events = decoder.step(counts[t - 1], decide(t - 1))
+                    bit = search_bit(t - 1) if last else 0
+                    out.append(f"D {pairs(t - 1, i)} {bins[i]} 1 {w[tps[i]]} {last} {bit}")
+                events = decoder.step(counts[t - 1], search_bit(t - 1))
                 assert not any(events.values())
 
         symbol(0, True)
@@ -257,7 +322,7 @@ class Case:
                 expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
                 continue
             fresh = t in self.sleeps or (t == first and not self.seeded)
-            bit = decide(t) if (not fresh and t - 1 not in self.drops) else None
+            bit = decide(t, t == first) if (not fresh and t - 1 not in self.drops) else None
             events = decoder.step(counts[t], bit)
             expect(t, events)
             self.check_word(decoder, words)
@@ -432,6 +497,67 @@ def cases(seed):
     return result
 
 
+def two_branch(case, levels=(1.0, 0.5), kind=None, valid=None, service=None):
+    case.branches = 2
+    case.levels = list(levels)
+    if kind:
+        case.kind = kind
+    if valid:
+        case.valid = valid
+    if service:
+        case.service = service
+    return case
+
+
+def two_branch_cases(seed):
+    """Cases of the two-branch build: the differential products of the branches in service are
+    summed, so the bits, words and lock symbols are those of one branch."""
+    result = []
+
+    # different channels and levels, seeded, at four start positions of the sweep
+    for l in (0, 16, 33, 67):
+        mode = "2K" if l % 2 == 0 else "8K"
+        result.append(two_branch(Case(f"two_levels_{l:02d}", mode, 68 + l, symbols=175,
+                                      seed=seed * 3000 + l, bound=True, run_after_lock=72)))
+
+    # branch 1 carries noise only at the signal's level and stays in service
+    result.append(two_branch(Case("two_noise", "2K", 30, symbols=2 * 68, seed=seed + 201,
+                                  bound=True), levels=(1.0, 1.0),
+                             kind=lambda t, a: "noise" if a == 1 else "signal"))
+
+    # branch 1 not captured (garbage on the stream) in 20 to 35, captured but not in service in
+    # 36 to 45 with every bit inverted up to 44, and in service again from 46
+    def join_kind(t, a):
+        if a == 1 and 20 <= t <= 35:
+            return "garbage"
+        return "flip" if a == 1 and 36 <= t <= 44 else "signal"
+    result.append(two_branch(Case("two_join", "8K", 5, symbols=2 * 68, seed=seed + 202),
+                             levels=(0.7, 1.0), kind=join_kind,
+                             valid=lambda t, a: a == 0 or not 20 <= t <= 35,
+                             service=lambda t, a: a == 0 or not 20 <= t <= 45))
+
+    # branch 1 in service but not captured in single symbols, with garbage on the stream: it
+    # counts neither there nor in the symbol after
+    gaps = {30, 45, 60, 75, 90, 105}
+    result.append(two_branch(Case("two_gap", "2K", 12, symbols=2 * 68, seed=seed + 205),
+                             levels=(0.5, 1.0),
+                             kind=lambda t, a: "garbage" if a == 1 and t in gaps else "signal",
+                             valid=lambda t, a: a == 0 or t not in gaps))
+
+    # branch 0 leaves at 60 and carries garbage from then on
+    result.append(two_branch(Case("two_leave", "2K", 40, symbols=2 * 68, seed=seed + 203),
+                             kind=lambda t, a: "garbage" if a == 0 and t >= 60 else "signal",
+                             valid=lambda t, a: a == 1 or t < 60,
+                             service=lambda t, a: a == 1 or t < 60))
+
+    # branch 1 alone, branch 0 never captured
+    result.append(two_branch(Case("two_branch1_alone", "8K", 50, symbols=2 * 68,
+                                  seed=seed + 204, bound=True),
+                             kind=lambda t, a: "garbage" if a == 0 else "signal",
+                             valid=lambda t, a: a == 1, service=lambda t, a: a == 1))
+    return result
+
+
 def superframe_bits(info, poly=tm.DVBT_POLY):
     """Differential bits of one superframe as the decoder sees them, s0 of frame 0 first. The bit
     of s0 compares the frame's reference with the last symbol of the frame before."""
@@ -495,9 +621,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", default="")
+    parser.add_argument("--branches", type=int, default=1)
     args = parser.parse_args()
     lines = []
-    for case in cases(args.seed):
+    for case in (cases(args.seed) if args.branches == 1 else two_branch_cases(args.seed)):
         if args.only and not case.name.startswith(args.only):
             continue
         lines += case.build()

@@ -12,35 +12,37 @@ module tb_tps;
   // Symbol periods a provisional lock on a false sync word can last (doc/tps.rst, Fast decode)
   localparam real FALSE_LOCK_LIMIT = 50.0;
 
-  logic                              clk;
-  logic                              rst_n;
-  msh_cfg_t                          cfg;
-  msh_mode_e                         track_all_mode;
-  msh_carrier_t                      seq_all_carrier;
-  logic                              seq_all_valid;
-  logic                              seq_all_search;
-  msh_sym_tag_t                      seq_all_tag;
-  logic                              seq_all_sym_start;
-  logic                              seq_all_sym_end;
-  logic                              track_tps_start;
-  logic                              track_tps_seed_valid;
-  msh_carrier_t                      track_tps_seed_carrier;
-  logic                              track_tps_seed_bit;
-  logic                              pwr_tps_resume;
-  logic         [      TPS_BITS-1:0] pwr_tps_word;
-  logic                              pwr_tps_lock;
-  logic         [     SYM_CNT_W-1:0] pwr_tps_frame_offset;
-  logic                              tps_track_lock;
-  logic                              tps_track_sync_loss;
-  logic                              tps_seq_frame_valid;
-  logic         [     SYM_CNT_W-1:0] tps_seq_frame_offset;
-  logic         [      TPS_BITS-1:0] tps_reg_word;
-  logic         [SYM_IN_FRAME_W-1:0] tps_reg_sym_in_frame;
-  logic         [       FRAME_W-1:0] tps_reg_frame;
-  logic                              tps_reg_lock;
-  logic                              tps_reg_lock_event;
-  logic                              tps_reg_syndrome;
-  logic                              tps_reg_change;
+  logic                                   clk;
+  logic                                   rst_n;
+  msh_cfg_t                               cfg;
+  msh_mode_e                              track_all_mode;
+  msh_carrier_t      [      ANTENNAS-1:0] seq_all_carrier;
+  msh_branch_mask_t                       seq_all_branch_valid;
+  msh_branch_state_t [      ANTENNAS-1:0] track_all_branch;
+  logic                                   seq_all_valid;
+  logic                                   seq_all_search;
+  msh_sym_tag_t                           seq_all_tag;
+  logic                                   seq_all_sym_start;
+  logic                                   seq_all_sym_end;
+  logic                                   track_tps_start;
+  logic                                   track_tps_seed_valid;
+  msh_carrier_t      [      ANTENNAS-1:0] track_tps_seed_carrier;
+  logic                                   track_tps_seed_bit;
+  logic                                   pwr_tps_resume;
+  logic              [      TPS_BITS-1:0] pwr_tps_word;
+  logic                                   pwr_tps_lock;
+  logic              [     SYM_CNT_W-1:0] pwr_tps_frame_offset;
+  logic                                   tps_track_lock;
+  logic                                   tps_track_sync_loss;
+  logic                                   tps_seq_frame_valid;
+  logic              [     SYM_CNT_W-1:0] tps_seq_frame_offset;
+  logic              [      TPS_BITS-1:0] tps_reg_word;
+  logic              [SYM_IN_FRAME_W-1:0] tps_reg_sym_in_frame;
+  logic              [       FRAME_W-1:0] tps_reg_frame;
+  logic                                   tps_reg_lock;
+  logic                                   tps_reg_lock_event;
+  logic                                   tps_reg_syndrome;
+  logic                                   tps_reg_change;
 
   msh_tps u_dut (
       .clk                   (clk),
@@ -48,6 +50,8 @@ module tb_tps;
       .cfg                   (cfg),
       .track_all_mode        (track_all_mode),
       .seq_all_carrier       (seq_all_carrier),
+      .seq_all_branch_valid  (seq_all_branch_valid),
+      .track_all_branch      (track_all_branch),
       .seq_all_valid         (seq_all_valid),
       .seq_all_search        (seq_all_search),
       .seq_all_tag           (seq_all_tag),
@@ -233,15 +237,21 @@ module tb_tps;
     idle_inputs();
   endtask
 
-  task automatic carrier_fields(output msh_carrier_t carrier);
+  // one value per branch, then the bin and flags that every branch shares
+  task automatic carrier_fields(output msh_carrier_t [ANTENNAS-1:0] carrier);
     int re, im, bin, tps, prbs;
-    void'($fscanf(fd, "%d %d %d %d %d", re, im, bin, tps, prbs));
     carrier = '0;
-    carrier.iq.re = CE_W'(re);
-    carrier.iq.im = CE_W'(im);
-    carrier.bin = (BIN_W + 1)'(bin);
-    carrier.flags.tps = tps[0];
-    carrier.flags.prbs = prbs[0];
+    for (int a = 0; a < ANTENNAS; a++) begin
+      void'($fscanf(fd, "%d %d", re, im));
+      carrier[a].iq.re = CE_W'(re);
+      carrier[a].iq.im = CE_W'(im);
+    end
+    void'($fscanf(fd, "%d %d %d", bin, tps, prbs));
+    for (int a = 0; a < ANTENNAS; a++) begin
+      carrier[a].bin = (BIN_W + 1)'(bin);
+      carrier[a].flags.tps = tps[0];
+      carrier[a].flags.prbs = prbs[0];
+    end
   endtask
 
   task automatic check_symbol();
@@ -329,7 +339,7 @@ module tb_tps;
   initial begin
     string path;
     string command;
-    msh_carrier_t carrier;
+    msh_carrier_t [ANTENNAS-1:0] carrier;
     int count, win, search, mode, poly, loss, last, bit_value, dummy, lock_value, offset_value;
 
     // falling edge at once, so the asynchronous reset acts before the first clock
@@ -348,6 +358,8 @@ module tb_tps;
     cfg = '0;
     track_all_mode = MODE_2K;
     seq_all_carrier = '0;
+    seq_all_branch_valid = '1;
+    track_all_branch = {ANTENNAS{BRANCH_IN_SERVICE, 1'b0}};
     seq_all_search = 1'b0;
     seq_all_tag = '0;
     track_tps_seed_carrier = '0;
@@ -419,12 +431,24 @@ module tb_tps;
         "D": begin
           carrier_fields(carrier);
           void'($fscanf(fd, "%d %d", last, bit_value));
-          carrier.flags.last = last[0];
+          for (int a = 0; a < ANTENNAS; a++) carrier[a].flags.last = last[0];
           track_tps_seed_carrier = carrier;
           track_tps_seed_bit = bit_value[0];
           track_tps_seed_valid = 1'b1;
           step();
           step();
+        end
+        "B": begin
+          // each branch's valid bit and service from this symbol on
+          int valid_value, service_value;
+          for (int a = 0; a < ANTENNAS; a++) begin
+            void'($fscanf(fd, "%d %d", valid_value, service_value));
+            seq_all_branch_valid[a] = valid_value[0];
+            track_all_branch[a] = '{
+                state: service_value[0] ? BRANCH_IN_SERVICE : BRANCH_CAPTURING,
+                disable_pending: 1'b0
+            };
+          end
         end
         "Y": begin
           void'($fscanf(fd, "%d %d %d", count, win, search));
@@ -462,22 +486,27 @@ module tb_tps;
       endcase
     end
 
-    // Latest lock of the sweep, with and without the seed
-    sweep_worst[0] = 0.0;
-    sweep_worst[1] = 0.0;
-    for (int position = 0; position < SYMBOLS_PER_FRAME; position++) begin
-      if (!sweep_seen[0][position] || !sweep_seen[1][position])
-        fail($sformatf("sweep start %0d did not lock with and without the seed", position));
-      for (int unseeded = 0; unseeded < 2; unseeded++)
-      if (sweep_lock[unseeded][position] > sweep_worst[unseeded])
-        sweep_worst[unseeded] = sweep_lock[unseeded][position];
+    // Latest lock of the sweep, with and without the seed. The two-branch case list has no sweep.
+    if (ANTENNAS == 1) begin
+      sweep_worst[0] = 0.0;
+      sweep_worst[1] = 0.0;
+      for (int position = 0; position < SYMBOLS_PER_FRAME; position++) begin
+        if (!sweep_seen[0][position] || !sweep_seen[1][position])
+          fail($sformatf("sweep start %0d did not lock with and without the seed", position));
+        for (int unseeded = 0; unseeded < 2; unseeded++)
+        if (sweep_lock[unseeded][position] > sweep_worst[unseeded])
+          sweep_worst[unseeded] = sweep_lock[unseeded][position];
+      end
+      $display(
+          "sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
+          SYMBOLS_PER_FRAME, sweep_worst[0], "with the seed");
+      $display(
+          "sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
+          SYMBOLS_PER_FRAME, sweep_worst[1], "without the seed");
+      if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
+        fail($sformatf("the seed brings the latest lock less than %0.1f symbol earlier", SEED_GAIN
+             ));
     end
-    $display("sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
-             SYMBOLS_PER_FRAME, sweep_worst[0], "with the seed");
-    $display("sweep: latest lock over the %0d start positions %0.2f symbol periods after start %s",
-             SYMBOLS_PER_FRAME, sweep_worst[1], "without the seed");
-    if (sweep_worst[1] - sweep_worst[0] < SEED_GAIN)
-      fail($sformatf("the seed brings the latest lock less than %0.1f symbol earlier", SEED_GAIN));
     $display("TPS decoder: %0d cases, %0d symbol checks, %0d warm wakes, %0d errors", cases,
              checks, wakes, errors);
     $display("lock: worst %0.2f symbol periods after start over %0d seeded starts (limit %0.0f)",

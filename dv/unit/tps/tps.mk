@@ -1,4 +1,5 @@
-# TPS decoder unit test, run with Verilator in $(BUILD)/tps
+# TPS decoder unit test, run with Verilator in $(BUILD)/tps, in the one-branch build and with a
+# short case list of its own in the two-branch build
 
 TPS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 TPS_ROOT := $(abspath $(TPS_DIR)/../../..)
@@ -16,13 +17,31 @@ TPS_RUN_FLAGS := +verilator+seed+$(TPS_SEED) +verilator+rand+reset+2
 TPS_SOURCES := $(wildcard $(TPS_ROOT)/rtl/common/*.sv $(TPS_ROOT)/rtl/common/chk/*.sv \
 	$(TPS_ROOT)/rtl/tps/*.sv $(TPS_ROOT)/rtl/tps/chk/*.sv $(TPS_DIR)/tb_tps.sv)
 
-.PHONY: test-tps lint-tps
+.PHONY: test-tps test-tps-one test-tps-two lint-tps
 
-test-tps: $(TPS_BUILD)/obj/tb_tps $(TPS_BUILD)/cases.txt
+test-tps: test-tps-one test-tps-two
+
+test-tps-one: $(TPS_BUILD)/obj/tb_tps $(TPS_BUILD)/cases.txt
 	cd $(TPS_BUILD) && ./obj/tb_tps +cases=$(TPS_BUILD)/cases.txt $(TPS_RUN_FLAGS) \
 		> tb_tps.log 2>&1 || (tail -40 tb_tps.log; exit 1)
 	grep -q "^PASS tb_tps" $(TPS_BUILD)/tb_tps.log || (tail -40 $(TPS_BUILD)/tb_tps.log; exit 1)
 	grep -E "^(TPS decoder|sweep:|lock:|false:|latency:|cell_id|wake|PASS)" $(TPS_BUILD)/tb_tps.log
+
+test-tps-two: $(TPS_BUILD)/two/obj/tb_tps $(TPS_BUILD)/two/cases.txt
+	cd $(TPS_BUILD)/two && ./obj/tb_tps +cases=$(TPS_BUILD)/two/cases.txt $(TPS_RUN_FLAGS) \
+		> tb_tps.log 2>&1 || (tail -40 tb_tps.log; exit 1)
+	grep -q "^PASS tb_tps" $(TPS_BUILD)/two/tb_tps.log || (tail -40 $(TPS_BUILD)/two/tb_tps.log; exit 1)
+	grep -E "^(TPS decoder|two_|lock: worst .* seeded|latency:|PASS)" $(TPS_BUILD)/two/tb_tps.log
+
+$(TPS_BUILD)/two/cases.txt: $(TPS_DIR)/gen_tps_cases.py $(TPS_DIR)/tps_model.py
+	mkdir -p $(@D)
+	cd $(TPS_DIR) && $(PYTHON) gen_tps_cases.py --seed $(TPS_SEED) --branches 2 --out $@
+
+$(TPS_BUILD)/two/obj/tb_tps: $(TPS_SOURCES) $(TPS_DIR)/tb_tps.f
+	mkdir -p $(TPS_BUILD)/two
+	cd $(TPS_ROOT) && $(VERILATOR) $(TPS_SIM_FLAGS) -DMSH_ANTENNAS=2 -f $(TPS_DIR)/tb_tps.f \
+		--top-module tb_tps --Mdir $(TPS_BUILD)/two/obj -o tb_tps > $(TPS_BUILD)/two/build.log 2>&1 \
+		|| (cat $(TPS_BUILD)/two/build.log; exit 1)
 
 $(TPS_BUILD)/cases.txt: $(TPS_DIR)/gen_tps_cases.py $(TPS_DIR)/tps_model.py
 	mkdir -p $(@D)
