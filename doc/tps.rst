@@ -243,16 +243,83 @@ least 70 clocks apart. Every mode gives thousands of clocks per symbol.
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. Each branch keeps its own
-previous-symbol store of TPS carriers, written whenever the branch captures, and its own rotator,
-so each branch's previous value is turned to the current window exactly as in Differential bits.
-The real parts of the products are summed over the branches in service and then over the TPS
-carriers, and a negative sum gives the bit 1. A branch counts in a symbol when the tracking unit
-has it in service for that symbol's measurement and it captured the symbol before as well.
-Everything after the bit, from the history to the events, is shared and unchanged. The seed after
-a search gives each branch's TPS carriers of A+1 to its own store and one bit from the summed
-search products (Carrier sequencer and tracking chapter, Two-branch build). With one branch in
-service the sum has one term and every bit, word and event is that of release 1.0.
+The decoder of the two-branch build is built and unit-tested. Each branch keeps its own
+previous-symbol store of TPS carriers (one ``msh_ram_sp`` per branch) and its own rotator, so
+each branch's previous value is turned to the current window exactly as in Differential bits. The
+real parts of the products are summed over the branches that count in the symbol and then over the
+TPS carriers, exactly and without rounding, and a negative sum gives the bit 1. Everything after
+the bit, from the history to the events, is shared and unchanged.
+
+A branch counts in a symbol when three things hold. The tracking unit has it in service when the
+symbol's drain starts (``track_all_branch``, sampled at ``seq_all_sym_start``), its valid bit
+``seq_all_branch_valid`` is high in the symbol, and it captured the tracked symbol before as
+well. Each branch's store is written in every tracked symbol, and a mask beside the stores keeps
+which branches captured the symbol they hold. The decision of each branch travels with its
+carriers through the rotator, so a change of the mask never reaches products still in flight. A
+symbol in which no branch counts gives no bit, as a symbol without a previous one does, and the
+history restarts there. The spec leaves that case open, and the join and leave rules make sure it
+does not arise in service.
+
+The seed after a search gives each branch's TPS carriers of A+1 to its own store, one value per
+branch on ``track_tps_seed_carrier``, and one bit from the summed search products. The branches
+in service when the seed's last carrier arrives are the ones whose seeded value counts in A+2.
+
+================================ ===== ================================ ===================================
+port                             dir   type                             meaning
+================================ ===== ================================ ===================================
+``seq_all_carrier``              in    ``msh_carrier_t [A]``            each branch's carrier
+``seq_all_branch_valid``         in    ``msh_branch_mask_t``            the branch's value is captured
+``track_all_branch``             in    ``msh_branch_state_t [A]``       each branch's state, in service
+                                                                        counts
+``track_tps_seed_carrier``       in    ``msh_carrier_t [A]``            each branch's seed carrier
+================================ ===== ================================ ===================================
+
+In the one-branch build the valid bit and the state are not read, the branch always counts, and
+every bit, word, event and latency is that of release 1.0 (``make test-tps`` passes the release
+cases unchanged). The sum is ``log2(ANTENNAS)`` bits wider in the two-branch build and as wide as
+in release 1.0 in the one-branch build.
+
+``make test-tps`` also builds the testbench with ``MSH_ANTENNAS=2`` (``test-tps-two``) and replays
+a case list of its own from ``gen_tps_cases.py --branches 2``. Each branch gets its own channel
+(gain and phase per carrier) and level, and the noise of each branch is drawn on its own. The
+generator gives every symbol each branch's valid bit and service, and carriers that must not
+count carry garbage (uniform over the full carrier range), noise alone, or a signal whose every
+differential bit is inverted, so that counting them would change the bits. The expected bit of
+every symbol comes from the same sum in floating point over the branches that count by the rule
+above, and the generator checks it against the transmitted bit. The reference decoder then gives
+the events, word and position after every symbol, as in the one-branch cases.
+
+=================== ============================================================================
+case                what it shows
+=================== ============================================================================
+two_levels_*        branch 1 at half branch 0's level on its own channel, seeded, starts s0,
+                    s16, s33 and s67 in the sweep's modes: word bit-exact, lock at the
+                    one-branch sweep's symbol
+two_noise           branch 1 noise only at the signal's level, in service throughout
+two_join            branch 1 not captured (garbage) in symbols 20 to 35, captured but not in
+                    service with inverted bits in 36 to 44, in service again from 46
+two_gap             branch 1 in service but not captured in six single symbols, with garbage:
+                    it counts neither there nor in the symbol after
+two_leave           branch 0 leaves at symbol 60 and carries garbage from then on
+two_branch1_alone   branch 0 never captured, branch 1 alone
+=================== ============================================================================
+
+=========================================================== ============================================
+result (``make test-tps``, seed 1, two-branch build)        value
+=========================================================== ============================================
+cases, symbol checks, errors                                9, 1,203, 0
+lock of ``two_levels`` at s0, s16, s33, s67                 51.46, 66.45, 66.97, 52.98 symbol periods
+same starts of the one-branch sweep                         51.45, 66.45, 66.97, 52.98 symbol periods
+latest seeded lock of the two-branch cases                  66.97 symbol periods (limit 84)
+=========================================================== ============================================
+
+The lock comes at the same symbol as in the one-branch sweep, and the hundredths differ only by
+the testbench's random clock gaps between carriers. We checked that the cases can fail with two
+temporary faults in the RTL: ignoring the service state fails ``two_join``, and ignoring whether
+the branch captured the symbol before fails ``two_gap``. The two-branch list has no reset, sleep, dropped symbol or
+restart inside a symbol, which the one-branch list covers with the same shared logic, and the
+two-branch decoder has not run at the top level, where the two-branch top is not wired yet (the
+top ties every valid bit high and every state to in service).
 
 Verification
 ------------

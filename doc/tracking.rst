@@ -646,14 +646,71 @@ branch control               state, settle count, block count         weights, t
 Carrier stream
 ~~~~~~~~~~~~~~
 
-The sequencer reads both lanes' result groups at the same address in the same clock, since the
-lanes run in lockstep (FFT chapter, Two-branch build). Each branch's value goes through steps 1 and
-2 of the sequencer with its own lane's exponent and the common phase ``p``. Index, bin, flags,
-PRBS bit and tag go out once. The stream keeps one carrier every two clocks and the release
-timing, and adds per branch the value and a valid bit. The valid bit of branch ``a`` is the
-tracking unit's capture flag for that branch, taken with the other settings at ``fft_seq_ready``,
-and a branch whose bit is low carries zero. The tag also carries the symbol's two weights, taken
-at ``fft_seq_ready`` from the tracking unit. Search walks carry both branches in the same way.
+The sequencer of the two-branch build is built and unit-tested. It reads both lanes' result groups
+at the same address in the same clock, since the lanes run in lockstep (FFT chapter, Two-branch
+build), and keeps both in its two flop slots. Each branch's value goes through steps 1 and 2 of the
+sequencer in a lane of its own, with its own lane's exponent and the common phase ``p``. The bin
+walk, the group reads, the lists, the flags, the PRBS register and the tag are shared, so index,
+bin and flags are the same in every entry of ``seq_all_carrier``. The stream keeps one carrier
+every two clocks and the release timing of the table above in both builds.
+
+========================= ===== ============================= =============================================
+port                      dir   type                          meaning
+========================= ===== ============================= =============================================
+``fft_seq_exponent``      in    ``[A][BFP_EXP_W]``            each lane's block exponent
+``fft_seq_data``          in    ``msh_fft_word_t [A][4]``     each lane's result group
+``track_seq_capture``     in    ``msh_branch_mask_t``         the tracking unit's capture flags
+``track_seq_weights``     in    ``msh_weight_t [A]``          weights of the next drain, u1.15
+``seq_all_carrier``       out   ``msh_carrier_t [A]``         each branch's carrier, index, bin and flags
+                                                              equal
+``seq_all_branch_valid``  out   ``msh_branch_mask_t``         the branch's value is captured in this symbol
+========================= ===== ============================= =============================================
+
+The capture flags and the weights are taken with the other settings at ``fft_seq_ready``, and
+``seq_all_branch_valid`` holds the flags from the symbol start to the next drain. A branch whose
+flag is low has its value set to zero before the phase multiply, so it carries exactly zero (the
+multiplier's rounding leaves zero at zero). Search walks carry both branches in the same way.
+
+The tag's ``weight[a]`` is the weight taken at ``fft_seq_ready`` and ``root[a]`` its root
+``floor(sqrt(32,768 w_a) + 1/2)``. The port list carries only the weights, so the sequencer forms
+each root itself with a 16-step restoring square root per branch (``msh_carrier_seq_root``),
+started whenever that branch's weight input changes and rounded in a last clock. The root of a
+new weight is out 18 clocks after the weight changes. The tracking unit sets the weights about 40
+clocks after the boundary, thousands of clocks before the drain, so a drain always finds the roots
+settled. The bound checker asserts that no drain starts while a root is being formed. After reset
+the root registers hold one, which is the root of the reset weight one.
+
+In the one-branch build the capture flag and the weight port are not read. The branch always
+captures, and the tag keeps the FFT tag's weight and root, which the window sets to one, so the
+stream is that of release 1.0 bit for bit.
+
+``make test-track`` runs the sequencer testbench in the two-branch build at ``CE_W`` 12
+(``test-track-seq-two``) besides the three one-branch widths. The script comes from
+``gen_seq_cases.py --branches 2`` and the unit model (``branch_walks`` and ``weight_root`` in
+``dv/unit/track/track_model.py``). Each lane gets its own random bank and its own exponent from 0
+to 20, every fourth drain has one branch's capture flag low (tracked and search walks), and the
+weights are drawn from 0, one, 0.5, 0.1, one LSB and random values, one per branch and drain. The
+testbench puts a different value into the FFT tag's weights and checks every branch's index, bin,
+flags and value (within one LSB after a nonzero phase, as in the one-branch test), exactly zero
+for a branch whose flag is low, the valid bits and the whole tag, weights and roots included.
+
+====================================================== =============================================
+result (``make test-track``, seed 1)                   value
+====================================================== =============================================
+two-branch drains, carriers checked in each branch     23, 52,126
+carriers with one branch not captured                  12,062
+carriers rotated within 1 LSB                          383
+drain timing                                           the release clocks: first read 3, first
+                                                       carrier 12 and symbol end ``2 W + 12``
+                                                       clocks after ready (13,646 for 6,817
+                                                       carriers)
+====================================================== =============================================
+
+The drain right after a reset runs with the weights at one in the two-branch test, because the
+root registers start at one and a ready in the first clock after reset leaves no time for a new
+root. The two-branch sequencer has not run at the top level, since the two-branch top is not
+wired yet (the top ties the capture flags high and the weights to one), and it has not been
+synthesized.
 
 Search and TPS seed
 ~~~~~~~~~~~~~~~~~~~
