@@ -5,33 +5,35 @@ module msh_carrier_seq_chk
 #(
     parameter int SHIFT_W = 6
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 fft_seq_ready,
-    input logic                                 fft_seq_valid,
-    input logic                                 seq_fft_rd,
-    input logic                                 seq_fft_done,
-    input logic                                 seq_all_valid,
-    input logic                                 seq_all_sym_start,
-    input logic                                 seq_all_sym_end,
-    input logic                                 ready_pending_q,
-    input logic                                 return_valid,
-    input logic                                 return_slot,
-    input logic [             1:0]              slot_full_q,
-    input logic [             1:0]              read_credit_q,
-    input logic                                 emit,
-    input logic                                 emit_last,
-    input logic                                 search_q,
-    input logic                                 cp_head_valid,
-    input logic                                 tps_head_valid,
-    input logic [ CP_MAP_ADDR_W:0]              cp_fetch_left,
-    input logic [TPS_MAP_ADDR_W:0]              tps_fetch_left,
-    input logic                                 cp_fetch_pending,
-    input logic                                 tps_fetch_pending,
-    input logic [    ANTENNAS-1:0][SHIFT_W-1:0] exponent_shifts,
-    input logic                                 drain_take,
-    input logic [    ANTENNAS-1:0]              roots_settled,
-    input logic [             1:0]              state_q
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             fft_seq_ready,
+    input logic                                             fft_seq_valid,
+    input logic                                             seq_fft_rd,
+    input logic                                             seq_fft_done,
+    input logic                                             seq_all_valid,
+    input logic                                             seq_all_sym_start,
+    input logic                                             seq_all_sym_end,
+    input logic                                             ready_pending_q,
+    input logic                                             return_valid,
+    input logic                                             return_slot,
+    input logic             [             1:0]              slot_full_q,
+    input logic             [             1:0]              read_credit_q,
+    input logic                                             emit,
+    input logic                                             emit_last,
+    input logic                                             search_q,
+    input logic                                             cp_head_valid,
+    input logic                                             tps_head_valid,
+    input logic             [ CP_MAP_ADDR_W:0]              cp_fetch_left,
+    input logic             [TPS_MAP_ADDR_W:0]              tps_fetch_left,
+    input logic                                             cp_fetch_pending,
+    input logic                                             tps_fetch_pending,
+    input logic             [    ANTENNAS-1:0][SHIFT_W-1:0] exponent_shifts,
+    input logic                                             drain_take,
+    input logic             [    ANTENNAS-1:0]              roots_settled,
+    input logic             [    ANTENNAS-1:0]              rotated_valid,
+    input msh_branch_mask_t                                 seq_all_branch_valid,
+    input logic             [             1:0]              state_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -74,6 +76,15 @@ module msh_carrier_seq_chk
     else $error("right shift past the range without a clamp");
   end
 
+  // Lanes in lockstep, valid bits held through the drain
+  assert property (@(posedge clk) disable iff (!rst_n) rotated_valid == '0 || rotated_valid == '1)
+  else $error("branch lanes out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !drain_take |=> $stable(
+      seq_all_branch_valid
+  ))
+  else $error("branch valid bits changed inside a drain");
+
   // Weights must settle 18 clocks before a drain starts, or the tag gets a stale root
   assert property (@(posedge clk) disable iff (!rst_n) drain_take |-> &roots_settled)
   else $error("drain started while a weight root was being formed");
@@ -97,31 +108,33 @@ endmodule
 bind msh_carrier_seq msh_carrier_seq_chk #(
     .SHIFT_W(SHIFT_W)
 ) u_msh_carrier_seq_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .fft_seq_ready    (fft_seq_ready),
-    .fft_seq_valid    (fft_seq_valid),
-    .seq_fft_rd       (seq_fft_rd),
-    .seq_fft_done     (seq_fft_done),
-    .seq_all_valid    (seq_all_valid),
-    .seq_all_sym_start(seq_all_sym_start),
-    .seq_all_sym_end  (seq_all_sym_end),
-    .ready_pending_q  (ready_pending_q),
-    .return_valid     (return_valid),
-    .return_slot      (return_slot),
-    .slot_full_q      (slot_full_q),
-    .read_credit_q    (read_credit_q),
-    .emit             (emit),
-    .emit_last        (emit_last),
-    .search_q         (search_q),
-    .cp_head_valid    (cp_head_valid),
-    .tps_head_valid   (tps_head_valid),
-    .cp_fetch_left    (u_cp_list.fetch_left_q),
-    .tps_fetch_left   (u_tps_list.fetch_left_q),
-    .cp_fetch_pending (|u_cp_list.fetch_pending_q),
-    .tps_fetch_pending(|u_tps_list.fetch_pending_q),
-    .exponent_shifts  (exponent_shifts),
-    .drain_take       (drain_take),
-    .roots_settled    (roots_settled),
-    .state_q          (state_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .fft_seq_ready       (fft_seq_ready),
+    .fft_seq_valid       (fft_seq_valid),
+    .seq_fft_rd          (seq_fft_rd),
+    .seq_fft_done        (seq_fft_done),
+    .seq_all_valid       (seq_all_valid),
+    .seq_all_sym_start   (seq_all_sym_start),
+    .seq_all_sym_end     (seq_all_sym_end),
+    .ready_pending_q     (ready_pending_q),
+    .return_valid        (return_valid),
+    .return_slot         (return_slot),
+    .slot_full_q         (slot_full_q),
+    .read_credit_q       (read_credit_q),
+    .emit                (emit),
+    .emit_last           (emit_last),
+    .search_q            (search_q),
+    .cp_head_valid       (cp_head_valid),
+    .tps_head_valid      (tps_head_valid),
+    .cp_fetch_left       (u_cp_list.fetch_left_q),
+    .tps_fetch_left      (u_tps_list.fetch_left_q),
+    .cp_fetch_pending    (|u_cp_list.fetch_pending_q),
+    .tps_fetch_pending   (|u_tps_list.fetch_pending_q),
+    .exponent_shifts     (exponent_shifts),
+    .drain_take          (drain_take),
+    .roots_settled       (roots_settled),
+    .rotated_valid       (rotated_valid),
+    .seq_all_branch_valid(seq_all_branch_valid),
+    .state_q             (state_q)
 );
