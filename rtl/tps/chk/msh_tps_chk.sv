@@ -31,6 +31,7 @@ module msh_tps_chk
     input logic                      diff_in_flight,
     input logic                      diff_flight_last,
     input logic                      diff_rotated_valid,
+    input logic [      ANTENNAS-1:0] diff_branch_rotated_valid,
     input logic                      diff_take,
     input logic                      diff_stream_take,
     input logic                      diff_seed_last,
@@ -90,6 +91,11 @@ module msh_tps_chk
   a_rotator_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) diff_flight_last |-> diff_rotated_valid)
   else $error("valid copy out of step with the rotator");
+
+  a_branches_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      diff_branch_rotated_valid == '0 || diff_branch_rotated_valid == '1)
+  else $error("branch rotators out of step");
 
   a_end_alone :
   assert property (@(posedge clk) disable iff (!rst_n) diff_end |-> !diff_seed_last)
@@ -291,6 +297,7 @@ bind msh_tps msh_tps_chk u_msh_tps_chk (
         || u_diff.sum_valid_s3_q),
     .diff_flight_last(u_diff.flight_q[msh_common_pkg::ROTATOR_LATENCY-1]),
     .diff_rotated_valid(u_diff.rotated_valid[0]),
+    .diff_branch_rotated_valid(u_diff.rotated_valid),
     .diff_take(u_diff.take),
     .diff_stream_take(u_diff.stream_take),
     .diff_seed_last(u_diff.seed_last),
