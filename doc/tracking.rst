@@ -649,10 +649,11 @@ Carrier stream
 The sequencer of the two-branch build is built and unit-tested. It reads both lanes' result groups
 at the same address in the same clock, since the lanes run in lockstep (FFT chapter, Two-branch
 build), and keeps both in its two flop slots. Each branch's value goes through steps 1 and 2 of the
-sequencer in a lane of its own, with its own lane's exponent and the common phase ``p``. The bin
-walk, the group reads, the lists, the flags, the PRBS register and the tag are shared, so index,
-bin and flags are the same in every entry of ``seq_all_carrier``. The stream keeps one carrier
-every two clocks and the release timing of the table above in both builds.
+sequencer in a lane of its own (``msh_carrier_seq_lane``), with its own lane's exponent and the
+common phase ``p``. The bin walk, the group reads, the lists, the flags, the PRBS register and the
+tag are shared, so index, bin and flags are the same in every entry of ``seq_all_carrier``. The
+stream keeps one carrier every two clocks and the release timing of the table above in both
+builds.
 
 ========================= ===== ============================= =============================================
 port                      dir   type                          meaning

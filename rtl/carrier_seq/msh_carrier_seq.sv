@@ -64,13 +64,6 @@ module msh_carrier_seq
   localparam int ROTATION_FRAC_W = msh_common_pkg::TURN32_FRAC_W;
   localparam int PHASE_STEPS_W = msh_common_pkg::TURN32_STEPS_W;
   localparam int SHIFT_W = 6;
-  localparam int LEFT_MAX = CE_W;
-  localparam int CARRIER_SCALE = SAMPLE_W - CE_W;
-  localparam int RIGHT_MAX = (fft_log2(MODE_8K) >> 1) + CARRIER_SCALE;
-  localparam int AMOUNT_W = $clog2(((LEFT_MAX > RIGHT_MAX) ? LEFT_MAX : RIGHT_MAX) + 1);
-  localparam int ROUNDED_W = FFT_W + 2;
-  localparam int WIDE_W = FFT_W + LEFT_MAX;
-  localparam logic signed [SHIFT_W-1:0] LEFT_LIMIT = SHIFT_W'(LEFT_MAX);
   localparam int LANES = $size(fft_seq_data[0]);
   localparam int LANE_W = $clog2(LANES);
   localparam int GROUP_W = FFT_ADDR_W - LANE_W;
@@ -84,8 +77,6 @@ module msh_carrier_seq
   localparam int PRBS_W = $bits(cfg.prbs_seed);
   localparam logic [SYM_CNT_W-1:0] SYM_MOD_VALUE = SYM_CNT_W'(SYM_MOD);
   localparam logic [SYM_CNT_W-1:0] FRAME_LEN = SYM_CNT_W'(SYMBOLS_PER_FRAME);
-  localparam logic signed [CE_W-1:0] CE_MAX = {1'b0, {(CE_W - 1) {1'b1}}};
-  localparam logic signed [CE_W-1:0] CE_MIN = {1'b1, {(CE_W - 1) {1'b0}}};
   localparam logic signed [ROTATION_W-1:0] ROTATION_ONE = ROTATION_W'(1 << ROTATION_FRAC_W);
 
   typedef enum logic [1:0] {
@@ -101,17 +92,6 @@ module msh_carrier_seq
     msh_carrier_flags_t flags;
     logic last;
   } carrier_meta_t;
-
-  // Saturate a wide value to the carrier width
-  function automatic logic signed [CE_W-1:0] saturate(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'(CE_MAX)) begin
-      return CE_MAX;
-    end else if (value < WIDE_W'(CE_MIN)) begin
-      return CE_MIN;
-    end else begin
-      return value[CE_W-1:0];
-    end
-  endfunction
 
   seq_state_e state_q;
   logic ready_pending_q;
@@ -603,97 +583,33 @@ module msh_carrier_seq
 
   // Branch lanes
   for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_lane
-    logic signed [SHIFT_W-1:0] exponent_shift;
-    logic shift_left_q;
-    logic [AMOUNT_W-1:0] shift_amount_q;
-    logic signed [ROUNDED_W-1:0] shift_round_q;
-    msh_fft_word_t data_s1_q;
-    logic signed [WIDE_W-1:0] wide_re_s1;
-    logic signed [WIDE_W-1:0] wide_im_s1;
-    logic signed [ROUNDED_W-1:0] rounded_re_s1;
-    logic signed [ROUNDED_W-1:0] rounded_im_s1;
-    msh_carrier_iq_t iq_s2_q;
-    logic signed [CE_W-1:0] rotated_re;
-    logic signed [CE_W-1:0] rotated_im;
+    msh_carrier_iq_t rotated;
 
-    // Exponent shift. A left shift is clamped at CE_W, past which every nonzero value saturates,
-    // because the exponent port can carry more than the FFT gives. A right shift needs no clamp.
-    // The exponent is never negative, so the right shift is at most RIGHT_MAX (10 at CE_W 10),
-    // short of the FFT_W + 1 at which every value rounds to zero. The rounding constant is kept
-    // per symbol, so the carrier path only sees narrow operands.
-    assign exponent_shift = SHIFT_W'(exponent_q[branch]) - SHIFT_W'((fft_log2(
-        mode_q
-    ) >> 1) + CARRIER_SCALE);
-    assign exponent_shifts[branch] = exponent_shift;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        shift_left_q   <= 1'b1;
-        shift_amount_q <= '0;
-        shift_round_q  <= '0;
-      end else if (state_q == SEQ_SETUP) begin
-        shift_left_q <= (exponent_shift >= 0);
-        if (exponent_shift >= 0) begin
-          shift_amount_q <= (exponent_shift > LEFT_LIMIT) ? AMOUNT_W'(LEFT_MAX)
-              : AMOUNT_W'(exponent_shift);
-          shift_round_q <= '0;
-        end else begin
-          shift_amount_q <= AMOUNT_W'(-exponent_shift);
-          shift_round_q  <= ROUNDED_W'(1) <<< (AMOUNT_W'(-exponent_shift) - 1'b1);
-        end
-      end
-    end
-
-    // Stage 1: lane select
-    always_ff @(posedge clk) begin
-      if (emit) begin
-        data_s1_q <= slot_data_q[emit_slot_q][branch][emit_lane_q];
-      end
-    end
-
-    // Stage 2: block exponent out, rounded and saturated, zero for a branch not captured
-    assign rounded_re_s1 = ROUNDED_W'(data_s1_q.re) + shift_round_q;
-    assign rounded_im_s1 = ROUNDED_W'(data_s1_q.im) + shift_round_q;
-
-    always_comb begin
-      if (shift_left_q) begin
-        wide_re_s1 = WIDE_W'(data_s1_q.re) <<< shift_amount_q;
-        wide_im_s1 = WIDE_W'(data_s1_q.im) <<< shift_amount_q;
-      end else begin
-        wide_re_s1 = WIDE_W'(rounded_re_s1 >>> shift_amount_q);
-        wide_im_s1 = WIDE_W'(rounded_im_s1 >>> shift_amount_q);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (valid_s1_q) begin
-        iq_s2_q <= capture_q[branch] ? '{re: saturate(wide_re_s1), im: saturate(wide_im_s1)} : '0;
-      end
-    end
-
-    // Stage 3: offset phase derotation
-    msh_cmul #(
-        .A_W  (CE_W),
-        .B_W  (ROTATION_W),
-        .OUT_W(CE_W),
-        .SHIFT(ROTATION_FRAC_W)
-    ) u_rotate (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (valid_s2_q),
-        .in_a_re  (iq_s2_q.re),
-        .in_a_im  (iq_s2_q.im),
-        .in_b_re  (rotation_q.re),
-        .in_b_im  (rotation_q.im),
-        .out_valid(rotated_valid[branch]),
-        .out_re   (rotated_re),
-        .out_im   (rotated_im)
+    msh_carrier_seq_lane #(
+        .SHIFT_W   (SHIFT_W),
+        .ROTATION_W(ROTATION_W)
+    ) u_lane (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .lane_setup    (state_q == SEQ_SETUP),
+        .lane_mode     (mode_q),
+        .lane_exponent (exponent_q[branch]),
+        .lane_capture  (capture_q[branch]),
+        .lane_emit     (emit),
+        .lane_group    (slot_data_q[emit_slot_q][branch]),
+        .lane_select   (emit_lane_q),
+        .lane_valid_s1 (valid_s1_q),
+        .lane_valid_s2 (valid_s2_q),
+        .lane_rotation (rotation_q),
+        .lane_shift    (exponent_shifts[branch]),
+        .lane_out_valid(rotated_valid[branch]),
+        .lane_out_iq   (rotated)
     );
 
     assign seq_all_carrier[branch] = '{
             index: meta_out.index,
             bin: meta_out.bin,
-            iq: '{re: rotated_re, im: rotated_im},
+            iq: rotated,
             flags: meta_out.flags
         };
   end
