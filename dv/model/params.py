@@ -22,6 +22,9 @@ GUARDS = {"1/32": 32, "1/16": 16, "1/8": 8, "1/4": 4}
 # channel bandwidth in MHz -> elementary rate 1/T in Hz
 ELEMENTARY_RATE_HZ = {8: 64e6 / 7, 7: 8e6, 6: 48e6 / 7, 5: 40e6 / 7}
 
+# AGC_TARGET reset value, E[I^2 + Q^2] / FS^2 in units of 2^-16 (about -20 dBFS)
+AGC_TARGET = 655
+
 # register encodings (msh_pkg)
 MODE_CODE = {"2K": 0, "4K": 1, "8K": 2}
 GUARD_CODE = {"1/32": 0, "1/16": 1, "1/8": 2, "1/4": 3}

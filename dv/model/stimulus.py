@@ -7,8 +7,8 @@ import os
 import numpy as np
 
 from . import channel, drift, maps, rx, tps, tx
-from .params import (ADC_RATE_HZ, BANDWIDTH_CODE, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE, MODE_CODE,
-                     OUT_FRAC_BITS, Geometry)
+from .params import (ADC_RATE_HZ, AGC_TARGET, BANDWIDTH_CODE, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE,
+                     MODE_CODE, OUT_FRAC_BITS, Geometry)
 
 DEFAULTS = {
     "mode": "2K", "guard": "1/4", "bandwidth": 8, "profile": "AWGN", "snr_db": 25.0,
@@ -25,7 +25,7 @@ DEFAULTS = {
     "offset_ramp": 0.0, "ppm_ramp": 0.0,
     "blank": [], "tps_change_symbol": -1, "tps_change": {}, "tps_flip_symbol": -1,
     "reference": 1, "acq_timeout": -1, "end_at_symbols": 0, "reacquire_segment": 0,
-    "branches": [],
+    "branches": [], "branch_enable": None, "as_one_branch": 0, "branch_poll": 1,
 }
 
 # Settings of each branch after the first; branch 0 is the run's own channel
@@ -100,9 +100,10 @@ def generate(test: dict, outdir: str) -> dict:
     """Write adc.f32, harness.cfg and reference.npz for one test; return the full config."""
     c = full_config(test)
     os.makedirs(outdir, exist_ok=True)
+    if c["branches"]:
+        return generate_branches(c, outdir)
     g, tx_result, start, chan, adc_count, analog = signal_chain(c)
-    np.stack([analog.real, analog.imag], axis=1).astype(np.float32).tofile(
-        os.path.join(outdir, "adc.f32"))
+    write_stream(outdir, "adc.f32", analog)
 
     # reference receiver on the same ADC words at the manual gain
     adc = channel.adc_quantize(analog, c["manual_gain"], c["adc_w"])
@@ -110,8 +111,7 @@ def generate(test: dict, outdir: str) -> dict:
     # The reference follows a timing step move_lag symbols later. From 4 symbols on, no estimate
     # mixes pilots from before the step with pilots after the move, so outside the 7 symbols
     # around the step a correct phase alignment leaves no trace in the MER.
-    step_time = (c["delay_step_symbol"] + c["move_lag"]) * g.symbol_length - start
-    moves = [(step_time, c["delay_step"])] if c["delay_step"] else []
+    moves = window_moves(c, g, start)
     # with ramps the reference is given the ideal clock and carrier correction
     ramped = c["offset_ramp"] or c["ppm_ramp"]
     samples = (adc[:, 0] + 1j * adc[:, 1]) / full
@@ -121,6 +121,33 @@ def generate(test: dict, outdir: str) -> dict:
                      window_margin=c["window_margin"], window_moves=moves,
                      elementary=drift.elementary(samples, g, chan) if ramped else None,
                      restart_times=[last * g.symbol_length - start for _, last in c["blank"]])
+    save_received(c, outdir, g, tx_result, start, ref)
+    write_harness_config(c, outdir, g, adc_count)
+    return c
+
+
+def window_moves(c: dict, g: Geometry, start: float):
+    step_time = (c["delay_step_symbol"] + c["move_lag"]) * g.symbol_length - start
+    return [(step_time, c["delay_step"])] if c["delay_step"] else []
+
+
+def save_received(c, outdir, g, tx_result, start, ref, extra=None):
+    """The reference's symbols by transmitted index, saved with the transmission."""
+    ref_eq, ref_csi, ref_mer = placed(c, g, tx_result, start, ref)
+    save_reference(c, outdir, g, tx_result, start, ref_eq, ref_csi, ref_mer, extra)
+    summary = {
+        "acquisition": dataclasses.asdict(ref.acquisition), "integer_offset": ref.integer_offset,
+        "window_start": ref.window_start, "reference_mer_db": [
+            None if np.isnan(m) else round(float(m), 2) for m in ref_mer],
+    }
+    summary["acquisition"]["frac_offset"] = float(summary["acquisition"]["frac_offset"])
+    with open(os.path.join(outdir, "reference.json"), "w") as f:
+        json.dump(summary, f, indent=1)
+
+
+def placed(c, g, tx_result, start, ref):
+    """The reference's equalized carriers, CSI and MER by transmitted symbol index."""
+    ramped = c["offset_ramp"] or c["ppm_ramp"]
     window_tx = start + (ref.window_times - ref.window_pos) * (1.0 + c["ppm"] * 1e-6)
     if ramped:
         window_tx = start + ref.window_times - ref.window_pos
@@ -143,16 +170,76 @@ def generate(test: dict, outdir: str) -> dict:
     # time interpolation reaches three symbols ahead, into the blank span
     for first, last in c["blank"]:
         ref_mer[max(first - 3, 0):last] = np.nan
-    save_reference(c, outdir, g, tx_result, start, ref_eq, ref_csi, ref_mer)
-    summary = {
-        "acquisition": dataclasses.asdict(ref.acquisition), "integer_offset": ref.integer_offset,
-        "window_start": ref.window_start, "reference_mer_db": [
-            None if np.isnan(m) else round(float(m), 2) for m in ref_mer],
-    }
-    summary["acquisition"]["frac_offset"] = float(summary["acquisition"]["frac_offset"])
-    with open(os.path.join(outdir, "reference.json"), "w") as f:
-        json.dump(summary, f, indent=1)
+    return ref_eq, ref_csi, ref_mer
+
+
+def write_stream(outdir: str, name: str, values: np.ndarray):
+    """Interleaved I/Q as 32-bit floats, the harness's stimulus format."""
+    np.stack([values.real, values.imag], axis=1).astype(np.float32).tofile(
+        os.path.join(outdir, name))
+
+
+def expected_gain_word(analog: np.ndarray, target: int = AGC_TARGET) -> float:
+    """The tuner word at which the mean ADC power of a stream meets the AGC target, by the tuner
+    law and the ADC scale of the channel model."""
+    power = float(np.mean(np.abs(analog) ** 2))
+    return channel.GAIN_MID + channel.GAIN_STEPS_PER_20DB / 2 * np.log10(
+        target / 2 ** 16 / power)
+
+
+def generate_branches(c: dict, outdir: str) -> dict:
+    """generate for a two-branch test: adc.f32 and adc1.f32, and the reference of the model's
+    combiner over the branches that BRANCH_ENABLE enables. With as_one_branch the enabled branch's
+    stream alone goes to adc.f32, for the one-branch build's run of the same stimulus."""
+    g, tx_result, start, chan, adc_count, branches, streams = branch_chain(c)
+    inputs = branch_inputs(c, branches, streams)
+    mask = c["branch_enable"] or (1 << len(branches)) - 1
+    enabled = [a for a in range(len(branches)) if mask >> a & 1]
+    if c["offset_ramp"] or c["ppm_ramp"]:
+        raise ValueError("two-branch stimulus has no ramp reference")
+    if c["as_one_branch"]:
+        if len(enabled) != 1:
+            raise ValueError("a one-branch twin needs exactly one enabled branch")
+        chosen = enabled[0]
+        branches, streams, inputs = [branches[chosen]], [streams[chosen]], [inputs[chosen]]
+        enabled = [0]
+    raw = [b.fault in channel.ADC_FAULTS for b in branches]
+    for a, (branch, analog) in enumerate(zip(branches, streams)):
+        name = "adc.f32" if a == 0 else f"adc{a}.f32"
+        if branch.fault == "stuck":
+            analog = np.full(analog.size, branch.code[0] + 1j * branch.code[1])
+        elif branch.fault == "zeros":
+            analog = np.zeros(analog.size, complex)
+        write_stream(outdir, name, analog)
+    restarts = [last * g.symbol_length - start for _, last in c["blank"]]
+    enable_at = [0 if a in enabled else None for a in range(len(branches))]
+    ref = rx.receive_branches(inputs, c["bandwidth"], ppm_correction=c["ppm"],
+                              window_margin=c["window_margin"],
+                              window_moves=window_moves(c, g, start), restart_times=restarts,
+                              enable_at=enable_at)
+    extra = {"weights": ref.states.weights, "branch_enabled": np.array(enable_at) == 0,
+             "gain_words": np.array([np.nan if r else expected_gain_word(x)
+                                     for r, x in zip(raw, streams)])}
+    # each enabled branch received alone, for the combining gain
+    if len(enabled) > 1 and c.get("single_branch_mer"):
+        singles = []
+        for a in enabled:
+            alone = rx.receive_branches([inputs[a]], c["bandwidth"], ppm_correction=c["ppm"],
+                                        window_margin=c["window_margin"],
+                                        window_moves=window_moves(c, g, start),
+                                        restart_times=restarts)
+            singles.append(placed(c, g, tx_result, start, alone)[2])
+        extra["single_mer"] = np.array(singles)
+    save_received(c, outdir, g, tx_result, start, ref, extra)
     write_harness_config(c, outdir, g, adc_count)
+    with open(os.path.join(outdir, "harness.cfg"), "a") as f:
+        if len(branches) > 1:
+            f.write(f"stimulus1 {os.path.join(outdir, 'adc1.f32')}\n")
+            f.write(f"stimulus1_raw {int(raw[1])}\n")
+        if raw[0]:
+            raise ValueError("branch 0 has no ADC fault setting")
+        f.write(f"branch_enable {1 if c['as_one_branch'] else mask}\n")
+        f.write(f"branch_poll {c['branch_poll']}\n")
     return c
 
 
@@ -162,8 +249,8 @@ def tx_clock(c: dict, g: Geometry, start: float, symbol: int) -> int:
     return int(adc * (1.0 + c["ppm"] * 1e-6) * CLOCKS_PER_ADC_SAMPLE)
 
 
-def save_reference(c, outdir, g, tx_result, start, ref_eq, ref_csi, ref_mer):
-    extra = {}
+def save_reference(c, outdir, g, tx_result, start, ref_eq, ref_csi, ref_mer, extra=None):
+    extra = dict(extra or {})
     if c["tps_change_symbol"] >= 0:
         extra["tps_words_after"] = np.array([tx_result.tps_words_after[f] for f in range(4)])
         extra["tps_change_clock"] = np.array(tx_clock(c, g, start, c["tps_change_symbol"]))

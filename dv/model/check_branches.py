@@ -1,0 +1,234 @@
+"""Checks of a two-branch run: branch status, combining gain, zero CSI, weights, tuner words,
+and the equality of a one-branch run with the one-branch build's run of the same stimulus."""
+
+import os
+
+import numpy as np
+
+from . import check, rx
+
+# BRANCHa_STATUS fields
+STATUS_GAIN_MASK = 0x3FF
+STATUS_ENABLED = 1 << 10
+STATUS_IN_SERVICE = 1 << 12
+STATUS_WEIGHT_SHIFT = 16
+
+# Test bounds of the two-branch build. The weights of the first averages are compared in dB,
+# since the design's store values are rounded to 8+8 bits and the model's are not; 1 dB is about
+# three standard deviations of an average of eight symbols of the 2K continual pilots. The tuner
+# words are held to the word that meets the AGC target for the stream's own power, with the
+# few words of wander that the Front end chapter gives for a noise-like signal.
+WEIGHT_MARGIN_DB = 1.0
+WEIGHTS_COMPARED = 3
+GAIN_TOLERANCE_WORDS = 12
+GAIN_SETTLED_WORDS = 8
+# carriers with zero CSI beyond those that the model's channel power puts below one CSI step
+ZERO_CSI_EXTRA = 0.01
+
+
+def branch_reads(status, name):
+    """(cycle, branch, value) of each read of one branch register."""
+    return [(int(e[1]), int(e[2]), int(e[3], 16)) for e in status if e[0] == name]
+
+
+def pooled_db(mers):
+    """MER of several symbols pooled over their error power, from per-symbol figures."""
+    mers = np.asarray([m for m in mers if not np.isnan(m)])
+    if mers.size == 0:
+        return float("nan")
+    return float(-10 * np.log10(np.mean(10.0 ** (-mers / 10))))
+
+
+def check_run(outdir, config, out):
+    """The two-branch checks that the test's config asks for."""
+    status = check.read_status(os.path.join(outdir, "status.txt"))
+    ref = dict(np.load(os.path.join(outdir, "reference.npz")))
+    reads = branch_reads(status, "branch_status")
+    if config.get("branch_poll", 1):
+        check_status(reads, ref, out)
+    if config.get("combining_gain_db"):
+        check_combining_gain(ref, config, out)
+    if config.get("zero_csi_check"):
+        check_zero_csi(outdir, ref, config, out)
+    if config.get("weight_check"):
+        check_weights(reads, ref, config, out)
+    if config.get("gain_check"):
+        check_gain_words(status, ref, out)
+
+
+def check_status(reads, ref, out):
+    """Every branch's status is read, and once a branch is in service its ENABLED bit matches
+    BRANCH_ENABLE; a disabled branch never reads enabled, in service or weighted."""
+    enabled = ref["branch_enabled"]
+    if not reads:
+        out.fail("branch status: BRANCHa_STATUS never read")
+        return
+    seen = {a: False for a in range(enabled.size)}
+    for cycle, a, value in reads:
+        if a >= enabled.size:
+            continue
+        if enabled[a]:
+            seen[a] |= bool(value & STATUS_IN_SERVICE)
+            if seen[a] and not value & STATUS_ENABLED:
+                out.fail(f"branch status: branch {a} in service but not enabled at clock {cycle}")
+                return
+        elif value & (STATUS_ENABLED | STATUS_IN_SERVICE) or value >> STATUS_WEIGHT_SHIFT:
+            out.fail(f"branch status: disabled branch {a} reads {value:08x} at clock {cycle}")
+            return
+    out.figures["branches_in_service"] = [a for a, s in seen.items() if s]
+
+
+def check_combining_gain(ref, config, out):
+    """The model's combiner beats its best single branch by the test's margin over the symbols
+    compared, and the design's pooled MER does too."""
+    margin = config["combining_gain_db"]
+    if "single_mer" not in ref:
+        out.fail("combining gain: the reference has no single-branch MER")
+        return
+    compared = [j for j, _, model in out.figures.get("per_symbol", []) if model is not None]
+    if not compared or "mer_db" not in out.figures:
+        out.fail("combining gain: no symbol compared")
+        return
+    singles = [pooled_db(single[compared]) for single in ref["single_mer"]]
+    best = max(singles)
+    combined = pooled_db(ref["ref_mer"][compared])
+    design = out.figures["mer_db"]
+    out.figures["single_branch_mer_db"] = [round(m, 2) for m in singles]
+    out.figures["model_combining_gain_db"] = round(combined - best, 2)
+    out.figures["design_combining_gain_db"] = round(design - best, 2)
+    if combined - best < margin:
+        out.fail(f"combining gain: the model's combiner {combined:.2f} dB is only "
+                 f"{combined - best:.2f} dB above its best branch {best:.2f} dB, the seed must "
+                 f"give {margin} dB")
+    if design - best < margin:
+        out.fail(f"combining gain: design MER {design:.2f} dB is only {design - best:.2f} dB above "
+                 f"the model's best branch {best:.2f} dB, {margin} dB needed")
+
+
+def check_zero_csi(outdir, ref, config, out):
+    """No settled symbol sends more carriers with CSI 0 than the model's channel power puts below
+    one CSI step, plus ZERO_CSI_EXTRA of the carriers. The design's CSI scale is fitted to the
+    model's combined power per symbol by the median ratio over carriers in range."""
+    symbols = [s for s in check.read_beats(os.path.join(outdir, "beats.bin"))
+               if not s.truncated and s.data.size == ref["carriers"].shape[1]]
+    worst = 0.0
+    judged = 0
+    for s in symbols[config["settle_symbols"]:]:
+        z, csi, *_ = check.decode(s.data)
+        j, _ = check.identify(z, ref)
+        zero = float(np.mean(csi == 0))
+        if j < 0 or np.isnan(ref["ref_mer"][j]):
+            # an unnamed symbol with every CSI zero is garbage sent as a symbol
+            if zero == 1.0:
+                out.fail(f"zero CSI: the symbol at clock {s.cycle} has CSI 0 on every carrier")
+                return
+            continue
+        power = ref["ref_csi"][j]
+        usable = (csi >= 4) & (csi <= 250)
+        if usable.sum() < csi.size // 2:
+            out.fail(f"zero CSI: symbol {j} has CSI in range on only {usable.sum()} carriers")
+            return
+        scale = float(np.median(csi[usable] / power[usable]))
+        expected = float(np.mean(power * scale < 1.0))
+        worst = max(worst, zero - expected)
+        judged += 1
+        if zero > expected + ZERO_CSI_EXTRA:
+            out.fail(f"zero CSI: symbol {j} sends {100 * zero:.1f}% of its carriers with CSI 0, "
+                     f"the model's power gives {100 * expected:.1f}%")
+            return
+    out.figures["zero_csi_excess"] = round(worst, 4)
+    if not judged:
+        out.fail("zero CSI: no settled symbol judged")
+
+
+def distinct_changes(values, count):
+    """The first values of a sequence that differ from the value before them."""
+    changes = []
+    for before, after in zip(values, values[1:]):
+        if after != before:
+            changes.append(after)
+    return changes[:count]
+
+
+def check_weights(reads, ref, config, out):
+    """The weaker branch's weights of the first averages against the model's: the first
+    WEIGHTS_COMPARED values it takes after the start's weight, each within WEIGHT_MARGIN_DB."""
+    branch = config["weight_check"]
+    design = [value >> STATUS_WEIGHT_SHIFT for _, a, value in reads if a == branch]
+    model = [int(w) for w in ref["weights"][:, branch]]
+    got = distinct_changes(design, WEIGHTS_COMPARED)
+    want = distinct_changes(model, WEIGHTS_COMPARED)
+    out.figures["weights"] = {"design": got, "model": want}
+    if len(want) < WEIGHTS_COMPARED:
+        out.fail(f"weights: the model's branch {branch} changes weight only {len(want)} times")
+        return
+    if len(got) < WEIGHTS_COMPARED:
+        out.fail(f"weights: BRANCH{branch}_STATUS.WEIGHT changed only {len(got)} times, "
+                 f"{WEIGHTS_COMPARED} needed")
+        return
+    for index, (a, b) in enumerate(zip(got, want)):
+        if a <= 0 or abs(10 * np.log10(a / b)) > WEIGHT_MARGIN_DB:
+            out.fail(f"weights: change {index} of branch {branch} is {a / rx.WEIGHT_ONE:.4f}, "
+                     f"the model's {b / rx.WEIGHT_ONE:.4f}, more than {WEIGHT_MARGIN_DB} dB apart")
+            return
+
+
+def check_gain_words(status, ref, out):
+    """Each branch's tuner word over the last third of the run: within GAIN_SETTLED_WORDS of its
+    last value, and the last value within GAIN_TOLERANCE_WORDS of the word that meets the AGC
+    target for the branch's stream."""
+    words = [(int(e[1]), int(e[2]), int(e[3])) for e in status if e[0] == "tuner_words"]
+    if len(words) < 6:
+        out.fail(f"tuner words: {len(words)} reads, 6 needed")
+        return
+    tail = np.array([w[1:] for w in words[2 * len(words) // 3:]])
+    expected = ref["gain_words"]
+    out.figures["tuner_words"] = [int(v) for v in tail[-1]]
+    out.figures["tuner_words_expected"] = [round(float(v), 1) for v in expected]
+    for a in range(tail.shape[1]):
+        if np.isnan(expected[a]):
+            continue
+        spread = int(np.max(np.abs(tail[:, a] - tail[-1, a])))
+        if spread > GAIN_SETTLED_WORDS:
+            out.fail(f"tuner words: branch {a} moves {spread} words over the last third")
+        if abs(tail[-1, a] - expected[a]) > GAIN_TOLERANCE_WORDS:
+            out.fail(f"tuner words: branch {a} settles at {tail[-1, a]}, the AGC target needs "
+                     f"{expected[a]:.1f}")
+
+
+def check_equal_streams(two_dir, one_dir, out):
+    """The two-branch build's beats and status equal the one-branch build's, record for record
+    and clock for clock, leaving out the lines of branch 1's tuner that only the two-branch
+    harness writes."""
+    paths = [os.path.join(d, "beats.bin") for d in (two_dir, one_dir)]
+    if not all(os.path.exists(p) for p in paths):
+        out.fail("equality: a run left no beats file")
+        return
+    two, one = (np.fromfile(p, dtype=np.uint64).reshape(-1, 3) for p in paths)
+    out.figures["equal_records"] = int(min(len(two), len(one)))
+    if len(one) == 0:
+        out.fail("equality: the one-branch run sent no beat")
+        return
+    common = min(len(two), len(one))
+    differ = np.flatnonzero(np.any(two[:common] != one[:common], axis=1))
+    if differ.size:
+        i = int(differ[0])
+        out.fail(f"equality: record {i} differs, two-branch clock {int(two[i][0])} data "
+                 f"{int(two[i][1]):016x}, one-branch clock {int(one[i][0])} data "
+                 f"{int(one[i][1]):016x}")
+        return
+    if len(two) != len(one):
+        out.fail(f"equality: {len(two)} records from the two-branch build, {len(one)} from the "
+                 "one-branch build")
+        return
+
+    def lines(directory):
+        with open(os.path.join(directory, "status.txt")) as f:
+            return [line for line in f if not line.startswith("tuner1 ")]
+    status_two, status_one = lines(two_dir), lines(one_dir)
+    for index, (a, b) in enumerate(zip(status_two, status_one)):
+        if a != b:
+            out.fail(f"equality: status line {index} differs: {a.strip()} / {b.strip()}")
+            return
+    if len(status_two) != len(status_one):
+        out.fail(f"equality: {len(status_two)} status lines against {len(status_one)}")
