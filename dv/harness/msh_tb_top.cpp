@@ -19,6 +19,11 @@
 #define MSH_ADC_W 12
 #endif
 
+// Branches of the build under test: 2 drives adc1_i and adc1_q from tuner1_gain
+#ifndef MSH_ANTENNAS
+#define MSH_ANTENNAS 1
+#endif
+
 #if VM_COVERAGE
 #include <verilated_cov.h>
 void msh_coverage_pick_file(VerilatedContext* context);
@@ -58,6 +63,15 @@ constexpr uint64_t kSleepLateClocks = 400000;
 // tuner_gain changes at most once per AGC block of 288 accepted ADC samples, four clocks each
 constexpr uint64_t kGainBlockClocks = 288 * 4;
 
+// Branch registers of the two-branch build
+constexpr uint32_t kRegBranchEnable = 0x090u;
+constexpr uint32_t kRegDiversity = 0x094u;
+constexpr uint32_t kRegBranchBase = 0x1C0u;
+constexpr uint32_t kRegBranchStride = 16u;
+constexpr uint32_t kBuildTwoBranchMask = 1u << 12;
+const char* const kBranchRegNames[4] = {"branch_status", "branch_level", "branch_noise",
+                                        "branch_pilot"};
+
 
 // Tuner gain law of the model: 1/16 dB per step, 0 dB at 512
 double tuner_gain(int word) { return std::pow(10.0, (word - 512) / 320.0); }
@@ -77,6 +91,15 @@ int quantize(double value, int adc_w) {
   if (scaled > full) scaled = full;
   if (scaled < -full - 1.0) scaled = -full - 1.0;
   return static_cast<int>(scaled);
+}
+
+// A stream of ADC codes, for an ADC that ignores its tuner (stuck, or its own noise)
+int code_of(double value, int adc_w) {
+  const double full = std::ldexp(1.0, adc_w - 1) - 1.0;
+  double code = std::nearbyint(value);
+  if (code > full) code = full;
+  if (code < -full - 1.0) code = -full - 1.0;
+  return static_cast<int>(code);
 }
 
 struct Stimulus {
@@ -119,6 +142,22 @@ class Harness {
       maps_[m].tps = cfg_.list("tps_" + modes[m]);
     }
     mode_ = static_cast<int>(cfg_.integer("mode"));
+    branch_mask_ = static_cast<uint32_t>(cfg_.integer("branch_enable", 1));
+#if MSH_ANTENNAS > 1
+    branch_poll_ = cfg_.integer("branch_poll", 1) != 0;
+    raw1_ = cfg_.integer("stimulus1_raw", 0) != 0;
+    if (!load_stimulus(cfg_.str("stimulus1"), stimulus1_) ||
+        stimulus1_.samples() != stimulus_.samples()) {
+      log_.fail(0, "cannot read branch 1 stimulus %s of the length of branch 0",
+                cfg_.str("stimulus1").c_str());
+      return 1;
+    }
+#else
+    if (branch_mask_ != 1 || cfg_.has("stimulus1")) {
+      log_.fail(0, "branch settings of a two-branch test in a one-branch harness");
+      return 1;
+    }
+#endif
     beats_file_ = std::fopen(cfg_.str("beats").c_str(), "wb");
     status_file_ = std::fopen(cfg_.str("status").c_str(), "w");
     if (!beats_file_ || !status_file_) {
@@ -325,9 +364,18 @@ class Harness {
                   gain_word_, gain_at_sleep_);
     }
     bursts_.after_sample(cycle_, tuner, irq_pin_, last_valid_, *sink_);
-    if (rst_n_ && cycle_ > 0 && !sleep_active_ && !bursts_.sleeping() && !tuner)
+    if (rst_n_ && cycle_ > 0 && !sleep_active_ && !bursts_.sleeping() && !tuner &&
+        (branch_mask_ & 1))
       log_.fail(cycle_, "tuner_enable low while no sleep runs");
+    // a disabled branch's tuner is off once the receiver has sent a symbol
+    const bool steady = rst_n_ && configured_ && sink_->symbols() > 0 && !sleep_active_ &&
+                        !bursts_.sleeping() && !soft_active_;
+    if (steady && tuner && !(branch_mask_ & 1))
+      log_.fail(cycle_, "tuner_enable high with branch 0 disabled");
     tuner_on_ = tuner;
+#if MSH_ANTENNAS > 1
+    sample_branch1(steady);
+#endif
 
     top_->clk = 1;
     top_->eval();
@@ -335,6 +383,32 @@ class Harness {
     first_after_reset_ = false;
     ++cycle_;
   }
+
+#if MSH_ANTENNAS > 1
+  // Branch 1's tuner: its gain word obeys the AGC block rule, its enable follows BRANCH_ENABLE
+  void sample_branch1(bool steady) {
+    const int word = top_->tuner1_gain;
+    if (rst_n_ && cycle_ > 0 && word != gain1_word_) {
+      if (++gain1_changes_ <= 8) log_.note(cycle_, "tuner1_gain %d -> %d", gain1_word_, word);
+      if (configured_ && !soft_active_ && gain1_changed_ &&
+          cycle_ - gain1_change_cycle_ < kGainBlockClocks)
+        log_.fail(cycle_, "tuner1_gain changed twice within %llu clocks",
+                  static_cast<unsigned long long>(cycle_ - gain1_change_cycle_));
+      gain1_changed_ = true;
+      gain1_change_cycle_ = cycle_;
+    }
+    gain1_word_ = word;
+    const bool tuner = top_->tuner1_enable != 0;
+    if (tuner != tuner1_on_)
+      std::fprintf(status_file_, "tuner1 %llu %d\n", static_cast<unsigned long long>(cycle_),
+                   tuner ? 1 : 0);
+    const bool enabled = (branch_mask_ >> 1) & 1;
+    if (steady && tuner != enabled)
+      log_.fail(cycle_, "tuner1_enable %d with branch 1 %s", tuner ? 1 : 0,
+                enabled ? "enabled" : "disabled");
+    tuner1_on_ = tuner;
+  }
+#endif
 
   bool soft_closed() const {
     return cycle_ > soft_effective_ + 3 && !sink_->open_symbol();
@@ -358,12 +432,28 @@ class Harness {
     if (sample_index_ >= stimulus_.samples()) {
       top_->adc_i = 0;
       top_->adc_q = 0;
+#if MSH_ANTENNAS > 1
+      top_->adc1_i = 0;
+      top_->adc1_q = 0;
+#endif
       return;
     }
     double gain = tuner_on_ ? tuner_gain(gain_word_) : 0.0;
     const int adc_mask = (1 << MSH_ADC_W) - 1;
     top_->adc_i = quantize(stimulus_.iq[2 * sample_index_] * gain, MSH_ADC_W) & adc_mask;
     top_->adc_q = quantize(stimulus_.iq[2 * sample_index_ + 1] * gain, MSH_ADC_W) & adc_mask;
+#if MSH_ANTENNAS > 1
+    const double i1 = stimulus1_.iq[2 * sample_index_];
+    const double q1 = stimulus1_.iq[2 * sample_index_ + 1];
+    if (raw1_) {
+      top_->adc1_i = code_of(i1, MSH_ADC_W) & adc_mask;
+      top_->adc1_q = code_of(q1, MSH_ADC_W) & adc_mask;
+    } else {
+      double gain1 = tuner1_on_ ? tuner_gain(gain1_word_) : 0.0;
+      top_->adc1_i = quantize(i1 * gain1, MSH_ADC_W) & adc_mask;
+      top_->adc1_q = quantize(q1 * gain1, MSH_ADC_W) & adc_mask;
+    }
+#endif
     ++sample_index_;
   }
 
@@ -388,6 +478,10 @@ class Harness {
                   modes);
       if (adc_w != MSH_ADC_W)
         log_.fail(cycle, "BUILD: ADC_W %d, harness built for %d", adc_w, MSH_ADC_W);
+      const bool two = (value & kBuildTwoBranchMask) != 0;
+      if (two != (MSH_ANTENNAS > 1))
+        log_.fail(cycle, "BUILD: TWO_BRANCH %d, harness built for %d branches", two ? 1 : 0,
+                  MSH_ANTENNAS);
     });
     const uint32_t cp_list[3] = {MSH_REG_CP_LIST_2K, MSH_REG_CP_LIST_4K, MSH_REG_CP_LIST_8K};
     const uint32_t tps_list[3] = {MSH_REG_TPS_LIST_2K, MSH_REG_TPS_LIST_4K, MSH_REG_TPS_LIST_8K};
@@ -449,6 +543,15 @@ class Harness {
                           MSH_COND_AGC_MANUAL_GAIN_MASK);
     if (cfg_.integer("agc", 0)) cond |= MSH_COND_AGC_ENABLE_MASK;
     apb_.write(MSH_REG_COND, cond);
+    // the one-branch build takes 1 here too, so both builds see the same transfers
+    if (cfg_.has("branch_enable")) {
+      apb_.write(kRegBranchEnable, branch_mask_);
+      apb_.expect(kRegBranchEnable, branch_mask_);
+    }
+#if MSH_ANTENNAS > 1
+    if (cfg_.has("diversity")) apb_.write(kRegDiversity, static_cast<uint32_t>(
+                                                             cfg_.integer("diversity")));
+#endif
     if (cfg_.has("acq_timeout"))
       apb_.write(MSH_REG_ACQ_TIMEOUT, field(cfg_.integer("acq_timeout"),
                                             MSH_ACQ_TIMEOUT_TIMEOUT_SHIFT,
@@ -571,6 +674,9 @@ class Harness {
         if (count > acq_done_count_ && acq_done_count_) reacquire_pending_ = true;
         acq_done_count_ = count;
       });
+#if MSH_ANTENNAS > 1
+    if (branch_poll_) poll_branches();
+#endif
     apb_.read(MSH_REG_WINDOW, record("window"));
     apb_.read(MSH_REG_FINE_TIMING_STATUS, record("fine_timing_status"));
     apb_.read(MSH_REG_RATE_CORR, record("rate_corr"));
@@ -578,6 +684,21 @@ class Harness {
     poll_tracking();
     read_irq_status();
   }
+
+#if MSH_ANTENNAS > 1
+  // Each branch's status, level, noise and pilot averages, and both tuner words
+  void poll_branches() {
+    std::fprintf(status_file_, "tuner_words %llu %d %d\n",
+                 static_cast<unsigned long long>(cycle_), gain_word_, gain1_word_);
+    for (uint32_t branch = 0; branch < MSH_ANTENNAS; ++branch)
+      for (uint32_t reg = 0; reg < 4; ++reg)
+        apb_.read(kRegBranchBase + kRegBranchStride * branch + 4u * reg,
+                  [this, branch, reg](uint32_t value, bool, uint64_t cycle) {
+                    std::fprintf(status_file_, "%s %llu %u %08x\n", kBranchRegNames[reg],
+                                 static_cast<unsigned long long>(cycle), branch, value);
+                  });
+  }
+#endif
 
   // carrier loop and lock losses, for the tracking checks
   void poll_tracking() {
@@ -789,6 +910,14 @@ class Harness {
   Stimulus stimulus_;
   ModeMaps maps_[3];
   int mode_ = 0;
+  uint32_t branch_mask_ = 1;
+#if MSH_ANTENNAS > 1
+  Stimulus stimulus1_;
+  bool raw1_ = false, branch_poll_ = true;
+  int gain1_word_ = 512;
+  bool gain1_changed_ = false, tuner1_on_ = false;
+  uint64_t gain1_changes_ = 0, gain1_change_cycle_ = 0;
+#endif
   FILE* beats_file_ = nullptr;
   FILE* status_file_ = nullptr;
 
