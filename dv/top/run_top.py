@@ -17,8 +17,8 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "frontend"))
 
-from model import (bursts, check, check_duty, check_power, mer, params, selfcheck,  # noqa: E402
-                   stimulus)
+from model import (bursts, check, check_branches, check_duty, check_power, mer,  # noqa: E402
+                   params, selfcheck, stimulus)
 import prefilter_design  # noqa: E402
 
 HARNESS = ["msh_tb_top.cpp"]
@@ -27,14 +27,15 @@ COVERAGE_WROTE = "coverage: wrote "
 RUN_TIMEOUT_S = 3600
 
 
-def build(args):
-    """Verilate and compile the harness once; returns the executable path. The build heads the
-    longest chain of make test, so it takes its own --jobs compiler jobs rather than wait for
-    slots of make's job server."""
-    obj = os.path.join(args.build_dir, "obj")
+def build(args, filelists=None, antennas=1):
+    """Verilate and compile the harness once for a build; returns the executable path. The build
+    heads the longest chain of make test, so it takes its own --jobs compiler jobs rather than
+    wait for slots of make's job server."""
+    filelists = filelists or args.filelist
+    obj = os.path.join(args.build_dir, "obj" if antennas == 1 else f"obj_{antennas}")
     defines = [f"+define+MSH_ADC_W={args.adc_w}", f"+define+MSH_MAX_FFT_LOG2={args.max_fft_log2}"]
-    cflags = (f"-std=c++17 -DMSH_ADC_W={args.adc_w} -I{os.path.join(ROOT, 'dv', 'harness')} "
-              f"-I{args.include}")
+    cflags = (f"-std=c++17 -DMSH_ADC_W={args.adc_w} -DMSH_ANTENNAS={antennas} "
+              f"-I{os.path.join(ROOT, 'dv', 'harness')} -I{args.include}")
     sources = [os.path.join(ROOT, "dv", "harness", f) for f in HARNESS]
     # The start-up code runs once, and with the counters' set-up it is huge, so only the
     # per-clock code, the harness and the runtime are optimized
@@ -49,9 +50,9 @@ def build(args):
         "--cc", "--exe", "--build", "-j", str(args.jobs), "--assert", "-O2",
         "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge", "-Wno-fatal",
         "--top-module", "msh_ofdm_rx", "-Mdir", obj, "-CFLAGS", cflags,
-    ] + options + [item for f in args.filelist for item in ("-f", f)] + defines + sources
+    ] + options + [item for f in filelists for item in ("-f", f)] + defines + sources
     print("build:", " ".join(shlex.quote(c) for c in command), flush=True)
-    log = os.path.join(args.build_dir, "build.log")
+    log = os.path.join(args.build_dir, "build.log" if antennas == 1 else f"build_{antennas}.log")
     t0, cpu0 = time.time(), child_cpu_seconds()
     with open(log, "w") as f:
         result = subprocess.run(command, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
@@ -113,7 +114,7 @@ class JobSlots:
             os.write(self.fd, self.held.pop())
 
 
-def run_all(tests, executable, args, slots):
+def run_all(tests, executables, args, slots):
     """Every test, the longest first so that no long one is left alone at the end; outcomes in
     list order."""
     queue = sorted(tests, key=signal_seconds, reverse=True)
@@ -125,7 +126,7 @@ def run_all(tests, executable, args, slots):
             while queue or pending:
                 while queue and slots.take(len(pending)):
                     test = queue.pop(0)
-                    future = pool.submit(run_test, test, executable, args)
+                    future = pool.submit(run_test, test, executables, args)
                     runs[test["name"]] = future
                     pending.add(future)
                 done, pending = concurrent.futures.wait(
@@ -182,8 +183,36 @@ def cold_start_checks(test):
                 tps_lock_symbols=params.COLD_TPS_LOCK_SYMBOLS, symbol_check=1)
 
 
-def run_test(test, executable, args):
-    outdir = os.path.join(args.build_dir, test["name"])
+def test_build(test):
+    """The build a test runs on: one (release 1.0 ports) or two (two branches)."""
+    return test.get("build", "one")
+
+
+def run_test(test, executables, args):
+    """One test on its build. A test with equal_to_one also runs its one-branch twin on the
+    one-branch build and compares the two output streams record for record."""
+    executable = executables.get(test_build(test))
+    if executable is None:
+        outcome = check.Outcome()
+        outcome.fail(f"the {test_build(test)}-branch harness did not build")
+        return outcome
+    outcome = run_one(test, executable, args, test["name"])
+    if test.get("equal_to_one"):
+        twin = dict(test, build="one", as_one_branch=1)
+        if executables.get("one") is None:
+            outcome.fail("equality: the one-branch harness did not build")
+            return outcome
+        other = run_one(twin, executables["one"], args, test["name"] + "_one")
+        for line in other.failures:
+            outcome.fail("one-branch twin: " + line)
+        check_branches.check_equal_streams(os.path.join(args.build_dir, test["name"]),
+                                           os.path.join(args.build_dir, test["name"] + "_one"),
+                                           outcome)
+    return outcome
+
+
+def run_one(test, executable, args, name):
+    outdir = os.path.join(args.build_dir, name)
     # the reference quantizes like the build's ADC, and the MER bound is the build's
     test = dict(test, adc_w=args.adc_w, max_fft_log2=args.max_fft_log2)
     test.setdefault("mer_margin_db", params.mer_margin_db(args.ce_w))
@@ -227,6 +256,8 @@ def run_test(test, executable, args):
     check_power.check_sleep(outdir, config, log, outcome)
     check_duty.check_fft_duty(log, config, outcome)
     mer.judge(outcome)
+    if test_build(test) == "two":
+        check_branches.check_run(outdir, config, outcome)
     if code != 0:
         failures = [line for line in log.splitlines() if "FAIL" in line or "Error" in line
                     or "Assertion" in line]
@@ -238,7 +269,7 @@ def run_test(test, executable, args):
     outcome.figures["mer_bound_db"] = test["mer_margin_db"]
     outcome.figures["seconds"] = f"stimulus {generated:.1f}, simulation {simulated:.1f}"
     cpu = time.process_time() - cpu0 + simulated_cpu
-    print(f"done {test['name']}: {time.time() - t0:.0f} s (stimulus {generated:.0f}, simulation "
+    print(f"done {name}: {time.time() - t0:.0f} s (stimulus {generated:.0f}, simulation "
           f"{simulated:.0f}, checks {time.time() - t2:.0f}), {cpu:.0f} s of CPU", flush=True)
     return outcome
 
@@ -289,6 +320,10 @@ def main():
         ROOT, "build", "top")))
     parser.add_argument("--filelist", action="append",
                         help="file list of the design, repeatable (default: the default build)")
+    parser.add_argument("--two-filelist", action="append",
+                        help="file list of the two-branch build, repeatable (default: the "
+                             "--filelist set with the default build's list swapped for "
+                             "rtl/msh_ofdm_rx_two.f)")
     parser.add_argument("--include", default=os.path.join(ROOT, "include"))
     parser.add_argument("--verilate", default=os.environ.get("VERILATE", "verilator"),
                         help="Verilator command, or a front end that takes its options")
@@ -305,6 +340,10 @@ def main():
     args.filelist = [os.path.abspath(f) for f in args.filelist or [
         os.path.join(ROOT, "rtl", "msh_ofdm_rx.f"),
         os.path.join(ROOT, "dv", "models", "msh_sram_models.f")]]
+    default_list = os.path.join(ROOT, "rtl", "msh_ofdm_rx.f")
+    args.two_filelist = [os.path.abspath(f) for f in args.two_filelist or [
+        os.path.join(ROOT, "rtl", "msh_ofdm_rx_two.f") if f == default_list else f
+        for f in args.filelist]]
     args.include = os.path.abspath(args.include)
     if args.coverage:
         args.coverage = os.path.abspath(args.coverage)
@@ -344,18 +383,28 @@ def main():
             print(f"{'PASS' if ok else 'FAIL'} model: {name} ({figure})", flush=True)
             passed, failed = passed + ok, failed + (not ok)
 
-    executable = build(args)
+    # each build is made only when a test of the list runs on it
+    executables = {}
+    if any(test_build(t) == "one" or t.get("equal_to_one") for t in tests):
+        executables["one"] = build(args)
+    if any(test_build(t) == "two" for t in tests):
+        if build_define(args.two_filelist, "MSH_ANTENNAS", 1) != 2:
+            print("FAIL the two-branch file lists do not define MSH_ANTENNAS=2")
+            executables["two"] = None
+        else:
+            executables["two"] = build(args, args.two_filelist, antennas=2)
     known = 0
-    if executable is None:
+    if None in executables.values():
         # a failed build fails the run, whatever the tests' known issues
-        failed += 1
+        failed += sum(1 for e in executables.values() if e is None)
+    if not executables or all(e is None for e in executables.values()):
         outcomes = []
         for _ in tests:
             outcome = check.Outcome()
             outcome.fail("harness did not build")
             outcomes.append(outcome)
     else:
-        outcomes = run_all(tests, executable, args, JobSlots(args.parallel))
+        outcomes = run_all(tests, executables, args, JobSlots(args.parallel))
     # a check listed as a known issue for every test fails only the tests it alone fails
     waived = lists.get("known_checks", {})
     for test, outcome in zip(tests, outcomes):
