@@ -5,7 +5,7 @@ import os
 
 import numpy as np
 
-from . import check, rx
+from . import check
 
 # BRANCHa_STATUS fields
 STATUS_GAIN_MASK = 0x3FF
@@ -13,12 +13,11 @@ STATUS_ENABLED = 1 << 10
 STATUS_IN_SERVICE = 1 << 12
 STATUS_WEIGHT_SHIFT = 16
 
-# Test bounds of the two-branch build. The weights of the first averages are compared in dB,
-# since the design's store values are rounded to 8+8 bits and the model's are not; 1 dB is about
-# three standard deviations of an average of eight symbols of the 2K continual pilots. The tuner
-# words are held to the word that meets the AGC target for the stream's own power, with the
-# few words of wander that the Front end chapter gives for a noise-like signal.
-WEIGHT_MARGIN_DB = 1.0
+# Test bounds of the two-branch build. The weights are compared as the ratio w1 / w0 with the
+# specification's tolerance (Interface chapter, Two-branch build). The tuner words are held to
+# the word that meets the AGC target for the stream's own power, with the few words of wander
+# that the Front end chapter gives for a noise-like signal.
+WEIGHT_MARGIN_DB = 0.5
 WEIGHTS_COMPARED = 3
 GAIN_TOLERANCE_WORDS = 12
 GAIN_SETTLED_WORDS = 8
@@ -150,26 +149,36 @@ def distinct_changes(values, count):
     return changes[:count]
 
 
+def measured_ratios(values, count):
+    """The first distinct values of a ratio sequence once the weights come from averages: the
+    start's ratio of one and reads with no weight yet are left out."""
+    kept = [v for v in values if v != 1.0 and v != float("inf")]
+    return [v for i, v in enumerate(kept) if i == 0 or v != kept[i - 1]][:count]
+
+
 def check_weights(reads, ref, config, out):
-    """The weaker branch's weights of the first averages against the model's: the first
-    WEIGHTS_COMPARED values it takes after the start's weight, each within WEIGHT_MARGIN_DB."""
-    branch = config["weight_check"]
-    design = [value >> STATUS_WEIGHT_SHIFT for _, a, value in reads if a == branch]
-    model = [int(w) for w in ref["weights"][:, branch]]
-    got = distinct_changes(design, WEIGHTS_COMPARED)
-    want = distinct_changes(model, WEIGHTS_COMPARED)
-    out.figures["weights"] = {"design": got, "model": want}
+    """The ratio w1 / w0 of the first averages against the model's: the first WEIGHTS_COMPARED
+    values it takes, each within WEIGHT_MARGIN_DB."""
+    first = [value >> STATUS_WEIGHT_SHIFT for _, a, value in reads if a == 0]
+    second = [value >> STATUS_WEIGHT_SHIFT for _, a, value in reads if a == 1]
+    design = [b / a if a else float("inf") for a, b in zip(first, second)]
+    weights = ref["weights"]
+    model = [b / a if a else float("inf") for a, b in zip(weights[:, 0], weights[:, 1])]
+    got = measured_ratios(design, WEIGHTS_COMPARED)
+    want = measured_ratios(model, WEIGHTS_COMPARED)
+    out.figures["weight_ratios"] = {"design": [round(float(v), 4) for v in got],
+                                    "model": [round(float(v), 4) for v in want]}
     if len(want) < WEIGHTS_COMPARED:
-        out.fail(f"weights: the model's branch {branch} changes weight only {len(want)} times")
+        out.fail(f"weights: the model's ratio w1 / w0 changes only {len(want)} times")
         return
     if len(got) < WEIGHTS_COMPARED:
-        out.fail(f"weights: BRANCH{branch}_STATUS.WEIGHT changed only {len(got)} times, "
+        out.fail(f"weights: BRANCHa_STATUS.WEIGHT gives w1 / w0 changing only {len(got)} times, "
                  f"{WEIGHTS_COMPARED} needed")
         return
     for index, (a, b) in enumerate(zip(got, want)):
-        if a <= 0 or abs(10 * np.log10(a / b)) > WEIGHT_MARGIN_DB:
-            out.fail(f"weights: change {index} of branch {branch} is {a / rx.WEIGHT_ONE:.4f}, "
-                     f"the model's {b / rx.WEIGHT_ONE:.4f}, more than {WEIGHT_MARGIN_DB} dB apart")
+        if not 0 < a < float("inf") or abs(10 * np.log10(a / b)) > WEIGHT_MARGIN_DB:
+            out.fail(f"weights: change {index} of w1 / w0 is {a:.4f}, the model's {b:.4f}, "
+                     f"more than {WEIGHT_MARGIN_DB} dB apart")
             return
 
 
@@ -232,3 +241,94 @@ def check_equal_streams(two_dir, one_dir, out):
             return
     if len(status_two) != len(status_one):
         out.fail(f"equality: {len(status_two)} status lines against {len(status_one)}")
+
+
+def _write_beats(path, words, first_cycle=1000):
+    """A beats.bin of the harness's record format from (tdata, tuser, tlast) words."""
+    from . import beat
+    records = [(first_cycle + 2 * i, data, (beat.LAST_FLAG if last else 0) <<
+                beat.RECORD_FLAGS_LOW | user) for i, (data, user, last) in enumerate(words)]
+    np.array(records, dtype=np.uint64).tofile(path)
+
+
+def self_checks(record):
+    """The two-branch checks pass the model's own run and fail planted faults."""
+    import shutil
+    import tempfile
+
+    from . import beat, stimulus
+
+    def verdict(function, *args):
+        out = check.Outcome()
+        function(*args, out)
+        return out
+
+    test = {"mode": "2K", "guard": "1/8", "profile": "RA", "snr_db": 25.0, "offset": 3.3,
+            "symbols": 44, "seed": 4, "branches": [{"snr_db": 15.0}], "single_branch_mer": 1,
+            "weight_check": 1}
+    folder = tempfile.mkdtemp(prefix="msh_branches_")
+    try:
+        config = stimulus.generate(test, os.path.join(folder, "two"))
+        run = os.path.join(folder, "two")
+        ref = dict(np.load(os.path.join(run, "reference.npz")))
+        words = stimulus.expected_beats(run, "2K")
+        _write_beats(os.path.join(run, "beats.bin"), words)
+        good = verdict(check_zero_csi, run, ref, config).passed
+        carriers = ref["carriers"].shape[1]
+        mask = np.uint64(~beat.data_mask("csi") & (2 ** 64 - 1))
+        spoiled = [(int(np.uint64(d) & mask) if i // carriers == config["settle_symbols"] + 1
+                    else d, u, last) for i, (d, u, last) in enumerate(words)]
+        _write_beats(os.path.join(run, "beats.bin"), spoiled)
+        bad = verdict(check_zero_csi, run, ref, config).passed
+        record("zero-CSI check passes the model's beats and fails a symbol sent with CSI 0",
+               good and not bad, f"{len(words) // carriers} symbols")
+
+        def reads(scale):
+            lines = []
+            for i, (w0, w1) in enumerate(ref["weights"]):
+                for a, w in enumerate((w0, int(round(w1 * scale)))):
+                    lines.append((100 * i, a, STATUS_IN_SERVICE | STATUS_ENABLED
+                                  | int(w) << STATUS_WEIGHT_SHIFT))
+            return lines
+        good = verdict(check_weights, reads(1.0), ref, config)
+        bad = verdict(check_weights, reads(1.15), ref, config).passed
+        record("weight check passes the model's ratios and fails them 0.6 dB off",
+               good.passed and not bad, str(good.figures.get("weight_ratios")))
+
+        def words_at(offset):
+            base = np.round(ref["gain_words"]).astype(int)
+            return [["tuner_words", str(100 * i), str(base[0]), str(base[1] + offset)]
+                    for i in range(12)]
+        good = verdict(check_gain_words, words_at(0), ref).passed
+        bad = verdict(check_gain_words, words_at(20), ref).passed
+        record("tuner word check passes the AGC target's words and fails one 20 words off",
+               good and not bad, f"expected {np.round(ref['gain_words'], 1)}")
+
+        compared = [j for j in range(ref["ref_mer"].size) if not np.isnan(ref["ref_mer"][j])]
+        best = max(pooled_db(s[compared]) for s in ref["single_mer"])
+        gain = pooled_db(ref["ref_mer"][compared]) - best
+
+        def combining(design_gain):
+            out = check.Outcome()
+            out.figures["per_symbol"] = [(j, 0.0, ref["ref_mer"][j]) for j in compared]
+            out.figures["mer_db"] = best + design_gain
+            check_combining_gain(ref, {"combining_gain_db": gain - 0.1}, out)
+            return out.passed
+        record("combining-gain check passes a design at the model's gain and fails one 0.3 dB "
+               "short of the margin", combining(gain) and not combining(gain - 0.4),
+               f"model gain {gain:.2f} dB over the best branch")
+
+        other = os.path.join(folder, "one")
+        shutil.copytree(run, other)
+        _write_beats(os.path.join(run, "beats.bin"), words)
+        _write_beats(os.path.join(other, "beats.bin"), words)
+        for name in (run, other):
+            with open(os.path.join(name, "status.txt"), "w") as f:
+                f.write("run 10\nstatus 4096 00000001\n" + ("tuner1 9 1\n" if name == run else ""))
+        good = verdict(check_equal_streams, run, other).passed
+        _write_beats(os.path.join(other, "beats.bin"), words, first_cycle=1001)
+        bad = verdict(check_equal_streams, run, other).passed
+        record("equality check passes equal streams and fails a stream one clock late",
+               good and not bad, f"{len(words)} records")
+    finally:
+        shutil.rmtree(folder, ignore_errors=True)
