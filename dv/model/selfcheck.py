@@ -6,8 +6,8 @@ import time
 
 import numpy as np
 
-from . import (bursts, channel, check, check_duty, check_tracking, maps, mer, rx, stimulus, tps,
-               tx)
+from . import (bursts, channel, check, check_branches, check_duty, check_tracking, maps, mer, rx,
+               stimulus, tps, tx)
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -432,6 +432,7 @@ def _check_two_branches(record):
     _check_combining_gain(record)
     _check_weaker_branch(record)
     _check_held_weights(record)
+    check_branches.self_checks(record)
 
 
 def _check_lost_branch(record):
