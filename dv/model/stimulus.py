@@ -193,6 +193,11 @@ def generate_branches(c: dict, outdir: str) -> dict:
     stream alone goes to adc.f32, for the one-branch build's run of the same stimulus."""
     g, tx_result, start, chan, adc_count, branches, streams = branch_chain(c)
     inputs = branch_inputs(c, branches, streams)
+    if c["agc"]:
+        # each branch's reference takes the word at which its own AGC loop settles
+        inputs = [channel.receiver_input(channel.adc_words(
+            analog, int(round(expected_gain_word(analog))), c["adc_w"], b), c["adc_w"], b)
+            for b, analog in zip(branches, streams)]
     mask = c["branch_enable"] or (1 << len(branches)) - 1
     enabled = [a for a in range(len(branches)) if mask >> a & 1]
     if c["offset_ramp"] or c["ppm_ramp"]:
