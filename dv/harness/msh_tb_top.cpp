@@ -69,6 +69,8 @@ constexpr uint32_t kRegDiversity = 0x094u;
 constexpr uint32_t kRegBranchBase = 0x1C0u;
 constexpr uint32_t kRegBranchStride = 16u;
 constexpr uint32_t kBuildTwoBranchMask = 1u << 12;
+constexpr uint32_t kDiversityReset = 0x04000308u;
+constexpr uint32_t kDiversitySettleMask = 0xFFu;
 const char* const kBranchRegNames[4] = {"branch_status", "branch_level", "branch_noise",
                                         "branch_pilot"};
 
@@ -543,6 +545,7 @@ class Harness {
                           MSH_COND_AGC_MANUAL_GAIN_MASK);
     if (cfg_.integer("agc", 0)) cond |= MSH_COND_AGC_ENABLE_MASK;
     apb_.write(MSH_REG_COND, cond);
+    if (load_maps && cfg_.integer("branch_registers", 0)) branch_register_checks();
     // the one-branch build takes 1 here too, so both builds see the same transfers
     if (cfg_.has("branch_enable")) {
       apb_.write(kRegBranchEnable, branch_mask_);
@@ -573,6 +576,35 @@ class Harness {
       std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
     };
     apb_.push(run);
+  }
+
+  // Branch registers after reset: reset values, and the writes that are refused with pslverr
+  void branch_register_checks() {
+    auto refused = [this](uint32_t addr, uint32_t data) {
+      ApbOp op;
+      op.write = true;
+      op.addr = addr;
+      op.data = data;
+      op.expect_error = true;
+      apb_.push(op);
+    };
+    apb_.expect(kRegBranchEnable, 1u);
+    refused(kRegBranchEnable, 0u);
+#if MSH_ANTENNAS > 1
+    apb_.expect(kRegDiversity, kDiversityReset);
+    refused(kRegDiversity, kDiversityReset & ~kDiversitySettleMask);
+    apb_.expect(kRegDiversity, kDiversityReset);
+    for (uint32_t branch = 0; branch < MSH_ANTENNAS; ++branch)
+      refused(kRegBranchBase + kRegBranchStride * branch, 0u);
+#else
+    // a bit for a branch the build lacks, and the two-branch registers, which it does not map
+    refused(kRegBranchEnable, 2u);
+    ApbOp read;
+    read.addr = kRegDiversity;
+    read.expect_error = true;
+    apb_.push(read);
+#endif
+    apb_.expect(kRegBranchEnable, 1u);
   }
 
   // With soft_reset_stall the reset waits for a beat inside a symbol held by tready low, and
