@@ -309,6 +309,10 @@ def write_harness_config(c, outdir, g, adc_count):
     }
     if c["acq_timeout"] >= 0:
         lines["acq_timeout"] = c["acq_timeout"]
+    if c.get("branch_registers"):
+        lines["branch_registers"] = 1
+        if not c["branches"]:
+            lines["branch_enable"] = 1
     for mode in ("2K", "4K", "8K"):
         cp, tps_list = maps.carrier_maps(mode)
         lines["cp_" + mode] = " ".join(str(k) for k in cp)
