@@ -287,3 +287,86 @@ top-level lists and the other builds' points, gave the same lowest units, 98.2% 
 overall, and hit all 196 cover points. It took 2,827 s on four jobs while the synthesis and
 netlist runs shared the machine, and it has not been run on later RTL. Its higher overall figures come from a few line and branch points
 that only the long list reaches, and no unit needs them for its 90%.
+
+Two-branch build
+----------------
+
+The two-branch tests run on a second harness build, made from ``rtl/msh_ofdm_rx_two.f`` with
+``MSH_ANTENNAS=2`` on the harness compile, which streams branch 1 on ``adc1_i`` and ``adc1_q``
+from its own tuner word ``tuner1_gain`` exactly as branch 0 is streamed. A test names its build
+with ``"build": "two"``, and ``run_top.py`` makes each build only when a test of the list needs
+it. The reference is the model's combiner over the branches that the test enables, and the MER
+rule is the release one. Every two-branch run reads ``BRANCHa_STATUS``, ``BRANCHa_LEVEL``,
+``BRANCHa_NOISE`` and ``BRANCHa_PILOT`` at each poll and checks each tuner enable against
+``BRANCH_ENABLE`` once symbols flow.
+
+An equality test runs twice on the same stimulus. The two-branch build gets the enabled branch's
+stream on that branch's ports and the other branch's own stream beside it, and the one-branch
+build gets the enabled stream on ``adc_i`` and ``adc_q``. Both harnesses make the same APB
+transfers (the one-branch build writes ``BRANCH_ENABLE`` = 1, which changes nothing there), and
+the two ``beats.bin`` files and status logs must be equal record for record, clock stamps
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - case
+     - bound
+     - runs
+   * - accuracy, both profiles, 2K and 8K, GI 1/4 and 1/32, a window move mid-run
+     - MER within 0.5 dB of the model's combiner at 25 dB
+     - ``div_acc_*_move`` (eight, long)
+   * - combining gain (urban, 25 dB on both)
+     - the model's combined MER and the design's at least 2 dB above the model's better branch
+       alone
+     - ``div_2k_combining_gain`` (long)
+   * - one branch enabled (mask 1 or 2), 2K and 8K, with a ``tready`` pattern that truncates
+     - output and status equal to the one-branch build's, clock for clock
+     - ``div_2k_equal_b1_stall`` (quick), ``div_2k_equal_b0``, ``div_2k_equal_b1``,
+       ``div_2k_equal_b0_stall``, ``div_8k_equal_b0``, ``div_8k_equal_b1``,
+       ``div_8k_equal_b0_stall``, ``div_8k_equal_b1_stall`` (long)
+   * - cold start, rural, 15 dB on each branch, 20.3 carriers, 50 ppm
+     - acquisition within 10 symbols, TPS lock within 84 symbols after it
+     - ``div_2k_cold_s0`` to ``s2``, ``div_8k_cold_s0`` and ``s1`` (long)
+   * - branch 1 noise only at the AGC's level, and branch 1 10 dB below branch 0
+     - the cold-start target at 15 dB, MER within 0.5 dB of the model at 25 dB
+     - ``div_2k_dead_mer`` (quick), ``div_2k_dead_cold``, ``div_2k_weak_cold``,
+       ``div_2k_weak_mer`` (long)
+   * - branch 1 stuck at one ADC code, and at about 1 LSB of noise, branch 0 at 25 dB
+     - MER within 0.5 dB, and no symbol with more carriers at CSI 0 than the model's power puts
+       below one CSI step plus 1% of the carriers
+     - ``div_2k_stuck_code`` (quick), ``div_2k_lsb_noise`` (long)
+   * - cold start at 50 ppm with branch 1 10 dB weaker
+     - the first three values of ``w1 / w0`` from ``BRANCHa_STATUS.WEIGHT`` within 0.5 dB of the
+       model's
+     - ``div_2k_weights_cold`` (long)
+   * - branch 1 12 dB lower at the ADC, AGC on
+     - each tuner word within 12 words of the word that meets ``AGC_TARGET`` for its own stream,
+       and within 8 words of its last value over the last third of the run
+     - ``div_2k_levels_agc`` (long)
+   * - soft reset and lock loss in mid-traffic
+     - the release checks of ``t2k_soft_reset`` and ``t2k_lock_loss``
+     - ``div_2k_soft_reset``, ``div_2k_lock_loss`` (long)
+   * - echo at 90% of the guard at GI 1/32
+     - the window stays in the ISI-free region once locked
+     - ``div_2k_echo90_g32`` (long)
+   * - branch registers after reset
+     - reset values, and ``pslverr`` on ``BRANCH_ENABLE`` of 0, ``DIVERSITY.SETTLE`` of 0 and a
+       write to a branch status register (in the one-branch build, on ``BRANCH_ENABLE`` of 2 and
+       any access to ``DIVERSITY``)
+     - ``div_2k_stuck_code`` (quick), ``t2k_branch_registers`` (one-branch build, long)
+
+The 0.5 dB tolerance on ``w1 / w0`` is the specification's. The tuner-word bounds are the test's
+own, from the few words of wander that a noise-like signal gives the AGC loop. The expected word
+is computed from the stream's mean power, the tuner law and the ADC scale, never from the design.
+The model's self-checks run every check of this table on the model's own output and show that each
+one fails a planted fault (``dv/model/check_branches.py``).
+
+None of these runs has been made yet. The two-branch top (branch 1 ports and the branch control
+between units) does not exist in this tree, so the two-branch harness does not compile and every
+run of this table fails with "the two-branch harness did not build". The harness changes were
+compiled against a stand-in top with the two-branch ports, and the one-branch build still passes
+the quick runs ``t2k_g4_ra``, ``t2k_backpressure``, ``t2k_soft_reset``, ``t2k_sleep_agc``,
+``t2k_lock_loss`` and ``t2k_window_move`` with them. The three quick runs of the two-branch build
+add one harness build and about four 2K runs to ``make test``.

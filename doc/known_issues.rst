@@ -8,7 +8,11 @@ missed.
 Failing tests
 -------------
 
-No test fails.
+``t2k_branch_registers`` (long list, one-branch build) fails. It reads ``BRANCH_ENABLE`` after
+reset, expects 1, and expects a write of 0 or 2 and any access to ``DIVERSITY`` to be refused
+(Registers chapter, Branch registers). The register file does not map ``BRANCH_ENABLE`` yet, so
+the read and the write of 1 are refused as well. The run is listed with ``known_issue`` until the
+register file maps it.
 
 Features not yet built
 ----------------------
@@ -16,8 +20,10 @@ Features not yet built
 Every feature of the requirements is built. The two-antenna maximum-ratio diversity, which the
 requirements list as later work, is specified in the documents (Interface chapter, Two-branch
 build, the Registers chapter's Branch registers and a Two-branch build section in each unit's
-chapter) and is not built yet. No build define, port or register of it exists in the RTL yet, and
-none of its tests has been written or run (Design review, Review of the two-antenna diversity).
+chapter) and is not built yet. No build define, port or register of it exists in the RTL yet. Its
+top-level tests are written (Coverage plan, Two-branch build) and none has been run. Until the
+two-branch top exists, each of them fails with "the two-branch harness did not build", three of
+them in the quick list.
 
 Weaknesses
 ----------
