@@ -84,7 +84,9 @@ def check_combining_gain(ref, config, out):
     if "single_mer" not in ref:
         out.fail("combining gain: the reference has no single-branch MER")
         return
-    compared = [j for j, _, model in out.figures.get("per_symbol", []) if model is not None]
+    # the symbols of the pooled MER: settled, with a reference figure
+    settled = out.figures.get("per_symbol", [])[config.get("settle_symbols", 0):]
+    compared = [j for j, _, model in settled if model is not None]
     if not compared or "mer_db" not in out.figures:
         out.fail("combining gain: no symbol compared")
         return

@@ -190,7 +190,10 @@ def test_build(test):
 
 def run_test(test, executables, args):
     """One test on its build. A test with equal_to_one also runs its one-branch twin on the
-    one-branch build and compares the two output streams record for record."""
+    one-branch build and compares the two output streams record for record. executables maps
+    each build to its executable, or is the one executable of the test's own build."""
+    if isinstance(executables, str):
+        executables = {test_build(test): executables}
     executable = executables.get(test_build(test))
     if executable is None:
         outcome = check.Outcome()

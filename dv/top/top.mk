@@ -1,4 +1,5 @@
-# Top-level tests: model self-checks, one harness build of the default design, then every test
+# Top-level tests: model self-checks, a harness build of the default design and one of the
+# two-branch design where a test of the list needs it, then every test
 
 TOP_BUILD ?= $(BUILD)/top
 # A folder for the coverage counts of every run (make test COVERAGE=1 sets it)
@@ -6,6 +7,8 @@ TOP_COVERAGE ?=
 TOP_CHECKERS = dv/top/msh_ofdm_rx_chk.f
 TOP_RUN = $(PYTHON) dv/top/run_top.py --build-dir $(TOP_BUILD) --verilate "$(VERILATOR)" \
 	--filelist rtl/msh_ofdm_rx.f --filelist $(SRAM_MODELS) --filelist $(TOP_CHECKERS) \
+	--two-filelist rtl/msh_ofdm_rx_two.f --two-filelist $(SRAM_MODELS) \
+	--two-filelist $(TOP_CHECKERS) \
 	--jobs $(JOBS) $(if $(TOP_COVERAGE),--coverage $(TOP_COVERAGE))
 
 # Runs at once at most; under make -j (make test) they also take their slots from make's job
