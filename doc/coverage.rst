@@ -297,8 +297,9 @@ from its own tuner word ``tuner1_gain`` exactly as branch 0 is streamed. A test 
 with ``"build": "two"``, and ``run_top.py`` makes each build only when a test of the list needs
 it. The reference is the model's combiner over the branches that the test enables, and the MER
 rule is the release one. Every two-branch run reads ``BRANCHa_STATUS``, ``BRANCHa_LEVEL``,
-``BRANCHa_NOISE`` and ``BRANCHa_PILOT`` at each poll and checks each tuner enable against
-``BRANCH_ENABLE`` once symbols flow.
+``BRANCHa_NOISE`` and ``BRANCHa_PILOT`` at each poll, checks the ``GAIN`` field of each enabled
+branch against its tuner word, and checks each tuner enable against ``BRANCH_ENABLE`` once
+symbols flow.
 
 An equality test runs twice on the same stimulus. The two-branch build gets the enabled branch's
 stream on that branch's ports and the other branch's own stream beside it, and the one-branch

@@ -71,6 +71,8 @@ constexpr uint32_t kRegBranchStride = 16u;
 constexpr uint32_t kBuildTwoBranchMask = 1u << 12;
 constexpr uint32_t kDiversityReset = 0x04000308u;
 constexpr uint32_t kDiversitySettleMask = 0xFFu;
+constexpr uint32_t kStatusGainMask = 0x3FFu;
+constexpr uint64_t kStatusGainSlack = 4;
 const char* const kBranchRegNames[4] = {"branch_status", "branch_level", "branch_noise",
                                         "branch_pilot"};
 
@@ -344,6 +346,9 @@ class Harness {
       gain_changed_ = true;
       gain_change_cycle_ = cycle_;
     }
+#if MSH_ANTENNAS > 1
+    if (top_->tuner_gain != gain_word_) gain_before_ = gain_word_;
+#endif
     gain_word_ = top_->tuner_gain;
     bool tuner = top_->tuner_enable != 0;
     if (sleep_active_ && tuner != tuner_on_) {
@@ -399,6 +404,7 @@ class Harness {
       gain1_changed_ = true;
       gain1_change_cycle_ = cycle_;
     }
+    if (word != gain1_word_) gain1_before_ = gain1_word_;
     gain1_word_ = word;
     const bool tuner = top_->tuner1_enable != 0;
     if (tuner != tuner1_on_)
@@ -728,7 +734,20 @@ class Harness {
                   [this, branch, reg](uint32_t value, bool, uint64_t cycle) {
                     std::fprintf(status_file_, "%s %llu %u %08x\n", kBranchRegNames[reg],
                                  static_cast<unsigned long long>(cycle), branch, value);
+                    if (reg == 0) check_status_gain(branch, value, cycle);
                   });
+  }
+
+  // BRANCHa_STATUS.GAIN of an enabled branch is its tuner word, or the word before a change
+  // made in the last few clocks
+  void check_status_gain(uint32_t branch, uint32_t value, uint64_t cycle) {
+    if (!((branch_mask_ >> branch) & 1) || soft_active_) return;
+    const int gain = static_cast<int>(value & kStatusGainMask);
+    const int word = branch ? gain1_word_ : gain_word_;
+    const int before = branch ? gain1_before_ : gain_before_;
+    const uint64_t changed = branch ? gain1_change_cycle_ : gain_change_cycle_;
+    if (gain != word && !(gain == before && cycle <= changed + kStatusGainSlack))
+      log_.fail(cycle, "BRANCH%u_STATUS.GAIN %d, tuner word %d", branch, gain, word);
   }
 #endif
 
@@ -946,7 +965,7 @@ class Harness {
 #if MSH_ANTENNAS > 1
   Stimulus stimulus1_;
   bool raw1_ = false, branch_poll_ = true;
-  int gain1_word_ = 512;
+  int gain1_word_ = 512, gain1_before_ = 512, gain_before_ = 512;
   bool gain1_changed_ = false, tuner1_on_ = false;
   uint64_t gain1_changes_ = 0, gain1_change_cycle_ = 0;
 #endif
