@@ -375,8 +375,8 @@ logs equal to the one-branch build's record for record (17,050 and 880 records, 
 every symbol truncated), and ``div_2k_stuck_code`` and ``div_2k_dead_mer`` ran through every
 check. The one-branch twins failed only on ``BRANCH_ENABLE``, which this tree's register file does
 not map yet. The one-branch build still passes the quick runs ``t2k_g4_ra``, ``t2k_backpressure``,
-``t2k_soft_reset``, ``t2k_sleep_agc``, ``t2k_lock_loss`` and ``t2k_window_move`` with the changed
-harness, and the stimulus and reference files of ``t2k_g4_ra``, ``t2k_window_move``,
+``t2k_soft_reset``, ``t2k_sleep_agc``, ``t2k_lock_loss``, ``t2k_window_move``, ``t2k_hw_reset``
+and ``t2k_sleep`` with the changed harness, the model's self-checks pass, and the stimulus and reference files of ``t2k_g4_ra``, ``t2k_window_move``,
 ``t2k_lock_loss`` and ``t2k_sleep_agc`` are byte for byte those of the unchanged model. The three
 quick runs of the two-branch build add one harness build (about 100 s of CPU) and four 2K runs
 (about 35 s of CPU on the stand-in) to ``make test``.
