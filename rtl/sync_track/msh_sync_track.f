@@ -8,4 +8,8 @@ rtl/sync_track/msh_sync_track_warm.sv
 rtl/sync_track/msh_sync_track_seed.sv
 rtl/sync_track/msh_sync_track_state.sv
 rtl/sync_track/msh_sync_track_outputs.sv
+rtl/sync_track/msh_sync_track_weight.sv
+rtl/sync_track/msh_sync_track_branch.sv
+rtl/sync_track/msh_sync_track_noise.sv
+rtl/sync_track/msh_sync_track_diversity.sv
 rtl/sync_track/msh_sync_track.sv

@@ -11,97 +11,109 @@ module msh_sync_track
     parameter int SEARCH_SYMBOL_LIMIT = 8,
     parameter int WAKE_LAG_HALF_CLOCKS = 61
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // warm start: retained state and the keeper's next boundary
-    input  logic                                 pwr_track_warm_start,
+    input  logic                                    pwr_track_warm_start,
     // the gain and TPS fields are restored elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_retain_t                          pwr_track_retain,
+    input  msh_retain_t                             pwr_track_retain,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  msh_keeper_t                          pwr_track_keeper,
+    input  msh_keeper_t                             pwr_track_keeper,
     // tracking reads the run, search, loop, layout and nominal rate fields only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                             cfg,
+    input  msh_cfg_t                                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // acquisition
-    input  logic                                 acq_track_done,
-    input  logic                                 acq_track_fail,
-    input  msh_acq_result_t                      acq_track_result,
-    output logic                                 track_acq_start,
-    output logic                                 track_acq_warm_start,
-    output msh_acq_result_t                      track_acq_predicted,
-    output logic signed     [   WARM_GATE_W-1:0] track_acq_gate_first,
-    output logic signed     [   WARM_GATE_W-1:0] track_acq_gate_last,
-    output logic                                 track_acq_abort,
+    input  logic                                    acq_track_done,
+    input  logic                                    acq_track_fail,
+    input  msh_acq_result_t                         acq_track_result,
+    output logic                                    track_acq_start,
+    output logic                                    track_acq_warm_start,
+    output msh_acq_result_t                         track_acq_predicted,
+    output logic signed        [   WARM_GATE_W-1:0] track_acq_gate_first,
+    output logic signed        [   WARM_GATE_W-1:0] track_acq_gate_last,
+    output logic                                    track_acq_abort,
     // carrier stream
-    input  msh_carrier_t                         seq_all_carrier,
-    input  logic                                 seq_all_valid,
-    input  logic                                 seq_all_search,
-    input  msh_sym_tag_t                         seq_all_tag,
-    input  logic                                 seq_all_sym_start,
-    input  logic                                 seq_all_sym_end,
+    input  msh_carrier_t       [      ANTENNAS-1:0] seq_all_carrier,
+    input  msh_branch_mask_t                        seq_all_branch_valid,
+    input  logic                                    seq_all_valid,
+    input  logic                                    seq_all_search,
+    input  msh_sym_tag_t                            seq_all_tag,
+    input  logic                                    seq_all_sym_start,
+    input  logic                                    seq_all_sym_end,
     // symbol window
-    input  logic                                 win_all_boundary,
+    input  logic                                    win_all_boundary,
     // the boundary alone marks symbol time here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_sym_tag_t                         win_all_tag,
+    input  msh_sym_tag_t                            win_all_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                 track_win_enable,
-    output logic                                 track_win_load,
-    output logic            [  SAMPLE_CNT_W-1:0] track_win_start,
-    output logic                                 track_win_count_load,
-    output logic            [     SYM_CNT_W-1:0] track_win_count,
-    output logic            [     WIN_POS_W-1:0] track_win_pos,
-    output msh_mode_e                            track_win_mode,
-    output msh_guard_e                           track_win_guard,
+    output logic                                    track_win_enable,
+    output logic                                    track_win_load,
+    output logic               [  SAMPLE_CNT_W-1:0] track_win_start,
+    output logic                                    track_win_count_load,
+    output logic               [     SYM_CNT_W-1:0] track_win_count,
+    output logic               [     WIN_POS_W-1:0] track_win_pos,
+    output msh_mode_e                               track_win_mode,
+    output msh_guard_e                              track_win_guard,
     // TPS decoder
-    input  logic                                 tps_track_lock,
-    input  logic                                 tps_track_sync_loss,
-    output logic                                 track_tps_start,
-    output logic                                 track_tps_seed_valid,
-    output msh_carrier_t                         track_tps_seed_carrier,
-    output logic                                 track_tps_seed_bit,
+    input  logic                                    tps_track_lock,
+    input  logic                                    tps_track_sync_loss,
+    output logic                                    track_tps_start,
+    output logic                                    track_tps_seed_valid,
+    output msh_carrier_t       [      ANTENNAS-1:0] track_tps_seed_carrier,
+    output logic                                    track_tps_seed_bit,
     // continual-pilot and TPS lists
-    output logic            [ CP_MAP_ADDR_W-1:0] track_map_cp_addr,
-    input  logic            [     CAR_IDX_W-1:0] map_track_cp_data,
-    output logic            [TPS_MAP_ADDR_W-1:0] track_map_tps_addr,
-    input  logic            [     CAR_IDX_W-1:0] map_track_tps_data,
+    output logic               [ CP_MAP_ADDR_W-1:0] track_map_cp_addr,
+    input  logic               [     CAR_IDX_W-1:0] map_track_cp_data,
+    output logic               [TPS_MAP_ADDR_W-1:0] track_map_tps_addr,
+    input  logic               [     CAR_IDX_W-1:0] map_track_tps_data,
     // mode, FFT and sequencer
-    output msh_mode_e                            track_all_mode,
-    output msh_guard_e                           track_all_guard,
-    output msh_mode_e                            track_fft_mode,
-    output logic                                 track_fft_enable,
-    output logic                                 track_ft_enable,
-    output msh_mode_e                            track_seq_mode,
-    output msh_guard_e                           track_seq_guard,
-    output logic                                 track_seq_search,
-    output logic signed     [  INT_OFFSET_W-1:0] track_seq_offset,
-    output logic            [               1:0] track_seq_pilot_phase,
+    output msh_mode_e                               track_all_mode,
+    output msh_guard_e                              track_all_guard,
+    output msh_mode_e                               track_fft_mode,
+    output logic                                    track_fft_enable,
+    output logic                                    track_ft_enable,
+    output msh_mode_e                               track_seq_mode,
+    output msh_guard_e                              track_seq_guard,
+    output logic                                    track_seq_search,
+    output logic signed        [  INT_OFFSET_W-1:0] track_seq_offset,
+    output logic               [               1:0] track_seq_pilot_phase,
     // loops
-    output logic signed     [    NCO_FREQ_W-1:0] track_cond_nco_freq,
-    output logic                                 track_cond_nco_load,
-    output logic signed     [        RATE_W-1:0] track_rsmp_rate_corr,
-    output logic                                 track_rsmp_rate_load,
+    output logic signed        [    NCO_FREQ_W-1:0] track_cond_nco_freq,
+    output logic                                    track_cond_nco_load,
+    output logic signed        [        RATE_W-1:0] track_rsmp_rate_corr,
+    output logic                                    track_rsmp_rate_load,
     // channel estimator and power controller
-    output logic                                 track_ce_invalidate,
-    output logic                                 track_ce_phase_valid,
-    output logic signed     [       PHASE_W-1:0] track_ce_phase_step,
-    output logic signed     [       PHASE_W-1:0] track_ce_phase_slope,
-    output logic                                 track_pwr_locked,
-    output logic            [        RATE_W-1:0] track_pwr_rate,
+    output logic                                    track_ce_invalidate,
+    output logic                                    track_ce_phase_valid,
+    output logic signed        [       PHASE_W-1:0] track_ce_phase_step,
+    output logic signed        [       PHASE_W-1:0] track_ce_phase_slope,
+    output logic                                    track_pwr_locked,
+    output logic               [        RATE_W-1:0] track_pwr_rate,
     // fine timing: warm wake in force
-    output logic                                 track_ft_warm,
+    output logic                                    track_ft_warm,
+    // diversity branches
+    input  msh_branch_mask_t                        reg_track_branch_enable,
+    output logic                                    track_reg_attempt,
+    output msh_branch_state_t  [      ANTENNAS-1:0] track_all_branch,
+    output msh_branch_mask_t                        track_seq_capture,
+    output msh_weight_t        [      ANTENNAS-1:0] track_seq_weights,
+    output msh_weight_t        [      ANTENNAS-1:0] track_seq_roots,
+    output msh_branch_mask_t                        track_acq_branches,
+    output msh_branch_mask_t                        track_ce_drop,
+    output msh_branch_retain_t                      track_pwr_branch,
     // state, status and events
-    output msh_rx_state_e                        track_all_state,
-    output msh_status_t                          track_reg_status,
-    output msh_event_t                           track_reg_events
+    output msh_rx_state_e                           track_all_state,
+    output msh_status_t                             track_reg_status,
+    output msh_event_t                              track_reg_events
 );
 
   localparam int VALUE_W = 8;
   localparam int POWER_ACC_W = 28;
   localparam int BANK_ADDR_W = $clog2((SEARCH_BINS + 3) / 4);
   localparam int PRODUCT_W = 2 * VALUE_W + 1;
+  localparam int SUM_PRODUCT_W = PRODUCT_W + $clog2(ANTENNAS);
   localparam logic [1:0] STORE_PILOTS = 2'd3;
 
   msh_rx_state_e state_q;
@@ -129,7 +141,7 @@ module msh_sync_track
   logic seed_store_rd;
   logic [BANK_ADDR_W-1:0] seed_store_addr;
   logic [1:0] seed_store_bank;
-  logic [3:0][2*VALUE_W-1:0] store_seed_value;
+  logic [ANTENNAS-1:0][3:0][2*VALUE_W-1:0] store_seed_value;
   // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic seed_busy;
@@ -162,9 +174,19 @@ module msh_sync_track
   logic [3:0][2*VALUE_W-1:0] store_scan_data;
   logic [11:0][POWER_ACC_W-1:0] store_scan_power;
   logic store_loop_valid;
-  logic signed [PRODUCT_W-1:0] store_loop_product_re;
-  logic signed [PRODUCT_W-1:0] store_loop_product_im;
-  logic [PRODUCT_W-1:0] store_loop_power;
+  logic signed [SUM_PRODUCT_W-1:0] store_loop_product_re;
+  logic signed [SUM_PRODUCT_W-1:0] store_loop_product_im;
+  logic [SUM_PRODUCT_W-1:0] store_loop_power;
+  msh_branch_mask_t store_service;
+  logic signed [ANTENNAS-1:0][PRODUCT_W-1:0] store_noise_product_re;
+  logic signed [ANTENNAS-1:0][PRODUCT_W-1:0] store_noise_product_im;
+  logic [ANTENNAS-1:0][PRODUCT_W-1:0] store_noise_power;
+  logic [ANTENNAS-1:0][PRODUCT_W-1:0] store_noise_previous_power;
+  logic signed [BIN_W:0] store_noise_bin;
+  logic loop_measure;
+  logic signed [WIN_POS_W-1:0] loop_move;
+  msh_status_t core_status;
+  msh_branch_status_t [ANTENNAS-1:0] diversity_status;
   logic [1:0] store_loop_side;
   logic loop_init;
   logic signed [PHASE_W-1:0] loop_init_cfo;
@@ -452,25 +474,31 @@ module msh_sync_track
       .VALUE_W    (VALUE_W),
       .POWER_ACC_W(POWER_ACC_W)
   ) u_store (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .store_mode           (store_mode),
-      .seq_all_carrier      (seq_all_carrier),
-      .seq_all_valid        (seq_all_valid),
-      .seq_all_sym_start    (seq_all_sym_start),
-      .scan_store_rd        (scan_store_rd),
-      .scan_store_addr      (scan_store_addr),
-      .store_scan_data      (store_scan_data),
-      .store_scan_power     (store_scan_power),
-      .seed_store_rd        (seed_store_rd),
-      .seed_store_addr      (seed_store_addr),
-      .seed_store_bank      (seed_store_bank),
-      .store_seed_value     (store_seed_value),
-      .store_loop_valid     (store_loop_valid),
-      .store_loop_product_re(store_loop_product_re),
-      .store_loop_product_im(store_loop_product_im),
-      .store_loop_power     (store_loop_power),
-      .store_loop_side      (store_loop_side)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .store_mode                (store_mode),
+      .seq_all_carrier           (seq_all_carrier),
+      .seq_all_valid             (seq_all_valid),
+      .seq_all_sym_start         (seq_all_sym_start),
+      .store_service             (store_service),
+      .scan_store_rd             (scan_store_rd),
+      .scan_store_addr           (scan_store_addr),
+      .store_scan_data           (store_scan_data),
+      .store_scan_power          (store_scan_power),
+      .seed_store_rd             (seed_store_rd),
+      .seed_store_addr           (seed_store_addr),
+      .seed_store_bank           (seed_store_bank),
+      .store_seed_value          (store_seed_value),
+      .store_loop_valid          (store_loop_valid),
+      .store_loop_product_re     (store_loop_product_re),
+      .store_loop_product_im     (store_loop_product_im),
+      .store_loop_power          (store_loop_power),
+      .store_loop_side           (store_loop_side),
+      .store_noise_product_re    (store_noise_product_re),
+      .store_noise_product_im    (store_noise_product_im),
+      .store_noise_power         (store_noise_power),
+      .store_noise_previous_power(store_noise_previous_power),
+      .store_noise_bin           (store_noise_bin)
   );
 
   // Carrier loop: NCO to zero for acquisition, to the fractional offset at set. After a warm wake
@@ -480,8 +508,8 @@ module msh_sync_track
       : (warm_accept ? result_q.frac_cfo : '0);
 
   msh_sync_track_loop #(
-      .PRODUCT_W(PRODUCT_W),
-      .POWER_W  (PRODUCT_W)
+      .PRODUCT_W(SUM_PRODUCT_W),
+      .POWER_W  (SUM_PRODUCT_W)
   ) u_loop (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -493,7 +521,7 @@ module msh_sync_track
       .cfg_lock_loss_count  (cfg.lock_loss_count),
       .cfg_bandwidth        (cfg.bandwidth),
       .loop_mode            (result_q.mode),
-      .seq_all_carrier      (seq_all_carrier),
+      .seq_all_carrier      (seq_all_carrier[0]),
       .seq_all_valid        (seq_all_valid),
       .seq_all_search       (seq_all_search),
       .seq_all_tag          (seq_all_tag),
@@ -512,7 +540,9 @@ module msh_sync_track
       .loop_locked          (loop_locked),
       .loop_lock_loss       (loop_lock_loss),
       .loop_slope_valid     (loop_slope_valid),
-      .loop_slope           (loop_slope)
+      .loop_slope           (loop_slope),
+      .loop_measure         (loop_measure),
+      .loop_move            (loop_move)
   );
 
   // Sampling loop, kept through restarts and cleared when the run bit drops
@@ -599,7 +629,56 @@ module msh_sync_track
       .track_ce_phase_slope (track_ce_phase_slope),
       .track_pwr_locked     (track_pwr_locked),
       .track_pwr_rate       (track_pwr_rate),
-      .track_reg_status     (track_reg_status)
+      .track_reg_status     (core_status)
   );
+
+  // Diversity branches
+  msh_sync_track_diversity #(
+      .PRODUCT_W(PRODUCT_W)
+  ) u_diversity (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg                       (cfg),
+      .reg_track_branch_enable   (reg_track_branch_enable),
+      .diversity_mode            (result_q.mode),
+      .diversity_attempt         (track_acq_start),
+      .diversity_acquired        (acquire_done),
+      .diversity_warm_restore    (warm_restore_q),
+      .diversity_warm_accept     (warm_accept),
+      .diversity_warm_fail       (warm_fail),
+      .diversity_participants    (acq_track_result.branches),
+      .diversity_retain          (pwr_track_retain.branch),
+      .win_all_boundary          (win_all_boundary),
+      .seq_all_branch_valid      (seq_all_branch_valid),
+      .seq_all_valid             (seq_all_valid),
+      .seq_all_sym_start         (seq_all_sym_start),
+      .store_loop_valid          (store_loop_valid),
+      .store_noise_product_re    (store_noise_product_re),
+      .store_noise_product_im    (store_noise_product_im),
+      .store_noise_power         (store_noise_power),
+      .store_noise_previous_power(store_noise_previous_power),
+      .store_noise_bin           (store_noise_bin),
+      .loop_measure              (loop_measure),
+      .loop_move                 (loop_move),
+      .loop_slope_valid          (loop_slope_valid),
+      .loop_phase_error          (loop_phase_error),
+      .loop_slope                (loop_slope),
+      .store_service             (store_service),
+      .track_reg_attempt         (track_reg_attempt),
+      .track_all_branch          (track_all_branch),
+      .track_seq_capture         (track_seq_capture),
+      .track_seq_weights         (track_seq_weights),
+      .track_seq_roots           (track_seq_roots),
+      .track_acq_branches        (track_acq_branches),
+      .track_ce_drop             (track_ce_drop),
+      .track_pwr_branch          (track_pwr_branch),
+      .diversity_status          (diversity_status)
+  );
+
+  // Branch fields beside the release status; gain and level come from the front end
+  always_comb begin
+    track_reg_status = core_status;
+    track_reg_status.branch = diversity_status;
+  end
 
 endmodule

@@ -52,7 +52,10 @@ module msh_sync_track_loop
     output logic                            loop_lock_loss,
     // phase slope for the sampling loop, valid only for a trusted symbol
     output logic                            loop_slope_valid,
-    output logic signed    [   PHASE_W-1:0] loop_slope
+    output logic signed    [   PHASE_W-1:0] loop_slope,
+    // measured walk and its window move, for the branches' noise sums
+    output logic                            loop_measure,
+    output logic signed    [ WIN_POS_W-1:0] loop_move
 );
 
   localparam int CORDIC_ITERATIONS = 16;
@@ -247,7 +250,10 @@ module msh_sync_track_loop
       .out_tag    (rotated_tag)
   );
 
-  assign rotated_side  = rotated_tag[ROTATOR_TAG_W-1-:2];
+  assign loop_measure = measure_q;
+  assign loop_move = move_q;
+
+  assign rotated_side = rotated_tag[ROTATOR_TAG_W-1-:2];
   assign rotated_power = rotated_tag[POWER_W-1:0];
 
   // Pilot sums

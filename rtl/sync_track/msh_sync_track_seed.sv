@@ -2,7 +2,8 @@
 // send the decoder each TPS carrier of A+1 from the value array, with its pilot PRBS bit and
 // turned on by the integer offset's phase step so it matches the first tracked symbol A+2. The
 // products d = Y(A+1) Y*(A) at the same carriers are summed, turned back by that step, and the
-// sign of the real part goes out with the last carrier as the differential bit of A+1.
+// sign of the real part goes out with the last carrier as the differential bit of A+1. Each
+// branch's value goes out on its own seed carrier, and the bit comes from the summed products.
 
 module msh_sync_track_seed
   import msh_pkg::*;
@@ -12,31 +13,31 @@ module msh_sync_track_seed
     parameter int VALUE_W = 8,
     localparam int BANK_ADDR_W = $clog2((SEARCH_BINS + 3) / 4)
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             seed_start,
-    input  logic                                             seed_abort,
-    input  logic signed  [  INT_OFFSET_W-1:0]                seed_offset,
-    input  msh_guard_e                                       seed_guard,
-    input  logic         [     CAR_IDX_W-1:0]                seed_carriers,
-    input  logic         [TPS_MAP_ADDR_W-1:0]                tps_base,
-    input  logic         [  TPS_MAP_ADDR_W:0]                tps_len,
-    input  logic         [              15:0]                cfg_prbs_seed,
-    input  logic         [              15:0]                cfg_prbs_poly,
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            seed_start,
+    input  logic                                                            seed_abort,
+    input  logic signed  [  INT_OFFSET_W-1:0]                               seed_offset,
+    input  msh_guard_e                                                      seed_guard,
+    input  logic         [     CAR_IDX_W-1:0]                               seed_carriers,
+    input  logic         [TPS_MAP_ADDR_W-1:0]                               tps_base,
+    input  logic         [  TPS_MAP_ADDR_W:0]                               tps_len,
+    input  logic         [              15:0]                               cfg_prbs_seed,
+    input  logic         [              15:0]                               cfg_prbs_poly,
     // TPS list
-    output logic         [TPS_MAP_ADDR_W-1:0]                track_map_tps_addr,
-    input  logic         [     CAR_IDX_W-1:0]                map_track_tps_data,
+    output logic         [TPS_MAP_ADDR_W-1:0]                               track_map_tps_addr,
+    input  logic         [     CAR_IDX_W-1:0]                               map_track_tps_data,
     // search store
-    output logic                                             seed_store_rd,
-    output logic         [   BANK_ADDR_W-1:0]                seed_store_addr,
-    output logic         [               1:0]                seed_store_bank,
-    input  logic         [               3:0][2*VALUE_W-1:0] store_seed_value,
-    input  logic         [               3:0][2*VALUE_W-1:0] store_seed_product,
+    output logic                                                            seed_store_rd,
+    output logic         [   BANK_ADDR_W-1:0]                               seed_store_addr,
+    output logic         [               1:0]                               seed_store_bank,
+    input  logic         [      ANTENNAS-1:0][          3:0][2*VALUE_W-1:0] store_seed_value,
+    input  logic         [               3:0][2*VALUE_W-1:0]                store_seed_product,
     // TPS decoder
-    output logic                                             seed_busy,
-    output logic                                             track_tps_seed_valid,
-    output msh_carrier_t                                     track_tps_seed_carrier,
-    output logic                                             track_tps_seed_bit
+    output logic                                                            seed_busy,
+    output logic                                                            track_tps_seed_valid,
+    output msh_carrier_t [      ANTENNAS-1:0]                               track_tps_seed_carrier,
+    output logic                                                            track_tps_seed_bit
 );
 
   localparam int ROTATION_W = msh_common_pkg::TURN32_W;
@@ -92,12 +93,12 @@ module msh_sync_track_seed
   msh_turn32_t backward_q;
   logic signed [INDEX_W-1:0] walk_index;
   logic [1:0] bank_q;
-  value_t value_q;
+  value_t [ANTENNAS-1:0] value_q;
   value_t product_q;
-  logic signed [PRODUCT_W-1:0] rr_q;
-  logic signed [PRODUCT_W-1:0] ii_q;
-  logic signed [PRODUCT_W-1:0] ri_q;
-  logic signed [PRODUCT_W-1:0] ir_q;
+  logic signed [ANTENNAS-1:0][PRODUCT_W-1:0] rr_q;
+  logic signed [ANTENNAS-1:0][PRODUCT_W-1:0] ii_q;
+  logic signed [ANTENNAS-1:0][PRODUCT_W-1:0] ri_q;
+  logic signed [ANTENNAS-1:0][PRODUCT_W-1:0] ir_q;
   logic signed [SUM_W-1:0] sum_re_q;
   logic signed [SUM_W-1:0] sum_im_q;
   logic signed [PART_W-1:0] bit_re_high_q;
@@ -218,18 +219,22 @@ module msh_sync_track_seed
   // Store data straight into registers
   always_ff @(posedge clk) begin
     if (state_q == SEED_DATA) begin
-      value_q   <= value_t'(store_seed_value[bank_q]);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        value_q[a] <= value_t'(store_seed_value[a][bank_q]);
+      end
       product_q <= value_t'(store_seed_product[bank_q]);
     end
   end
 
   // Value turned forward by one step, products summed
-  always_ff @(posedge clk) begin
-    if (state_q == SEED_ROTATE) begin
-      rr_q <= value_q.re * forward_q.re;
-      ii_q <= value_q.im * forward_q.im;
-      ri_q <= value_q.re * forward_q.im;
-      ir_q <= value_q.im * forward_q.re;
+  for (genvar a = 0; a < ANTENNAS; a++) begin : g_rotate
+    always_ff @(posedge clk) begin
+      if (state_q == SEED_ROTATE) begin
+        rr_q[a] <= value_q[a].re * forward_q.re;
+        ii_q[a] <= value_q[a].im * forward_q.im;
+        ri_q[a] <= value_q[a].re * forward_q.im;
+        ir_q[a] <= value_q[a].im * forward_q.re;
+      end
     end
   end
 
@@ -274,16 +279,22 @@ module msh_sync_track_seed
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == SEED_EMIT) begin
-      track_tps_seed_carrier <= '0;
-      track_tps_seed_carrier.index <= carrier_q;
-      track_tps_seed_carrier.bin <= first_bin + (BIN_W + 1)'(carrier_q);
-      track_tps_seed_carrier.iq.re <= to_carrier((PRODUCT_W + 1)'(rr_q) - (PRODUCT_W + 1)'(ii_q));
-      track_tps_seed_carrier.iq.im <= to_carrier((PRODUCT_W + 1)'(ri_q) + (PRODUCT_W + 1)'(ir_q));
-      track_tps_seed_carrier.flags.tps <= 1'b1;
-      track_tps_seed_carrier.flags.prbs <= prbs_q[0];
-      track_tps_seed_carrier.flags.last <= last_entry;
+  for (genvar a = 0; a < ANTENNAS; a++) begin : g_emit
+    always_ff @(posedge clk) begin
+      if (state_q == SEED_EMIT) begin
+        track_tps_seed_carrier[a] <= '0;
+        track_tps_seed_carrier[a].index <= carrier_q;
+        track_tps_seed_carrier[a].bin <= first_bin + (BIN_W + 1)'(carrier_q);
+        track_tps_seed_carrier[a].iq.re <= to_carrier(
+            (PRODUCT_W + 1)'(signed'(rr_q[a])) - (PRODUCT_W + 1)'(signed'(ii_q[a]))
+        );
+        track_tps_seed_carrier[a].iq.im <= to_carrier(
+            (PRODUCT_W + 1)'(signed'(ri_q[a])) + (PRODUCT_W + 1)'(signed'(ir_q[a]))
+        );
+        track_tps_seed_carrier[a].flags.tps <= 1'b1;
+        track_tps_seed_carrier[a].flags.prbs <= prbs_q[0];
+        track_tps_seed_carrier[a].flags.last <= last_entry;
+      end
     end
   end
 

@@ -237,7 +237,7 @@ bind msh_sync_track msh_sync_track_chk u_msh_sync_track_chk (
     .product_write       (u_store.c4_product_write),
     .value_read          (u_store.in_read),
     .value_write         (u_store.c1_write_q),
-    .value_read_bank     (seq_all_carrier.index[1:0]),
+    .value_read_bank     (seq_all_carrier[0].index[1:0]),
     .value_write_bank    (u_store.c1_index_q[1:0]),
     .squares_valid       (u_search.squares_valid_q),
     .insert_left         (u_search.insert_left_q),
