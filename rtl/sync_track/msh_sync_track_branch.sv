@@ -55,6 +55,8 @@ module msh_sync_track_branch
   logic [ANTENNAS-1:0][BRANCH_SETTLE_W-1:0] settle_q;
   logic [ANTENNAS-1:0][1:0] captured_q;
   logic [ANTENNAS-1:0][HISTORY_W-1:0] term_history_q;
+  logic [ANTENNAS-1:0][HISTORY_W-1:0] term_window;
+  msh_branch_mask_t two_sided_q;
   logic [BRANCH_NOISE_AVG_W-1:0] noise_avg_q;
   logic block_restart;
   logic [ANTENNAS-1:0][BLOCK_W-1:0] block_count_q;
@@ -86,8 +88,12 @@ module msh_sync_track_branch
   msh_branch_mask_t drop_q;
   msh_branch_mask_t acq_q;
 
+  // Terms of the three symbols in the data delay: the last one's weight is the one held now
   for (genvar a = 0; a < ANTENNAS; a++) begin : g_service
     assign service_now[a] = state_q[a].state == BRANCH_IN_SERVICE;
+    assign term_window[a] = {
+      term_history_q[a][HISTORY_W-2:0], service_now[a] && two_sided_q[a] && weight_q[a] != '0
+    };
   end
 
   // Boundary decisions: enable and disable, settling, joins and leaves
@@ -131,7 +137,7 @@ module msh_sync_track_branch
     for (int a = 0; a < ANTENNAS; a++) begin
       if (service_now[a] && !cfg_enable[a]) begin
         for (int b = 0; b < ANTENNAS; b++) begin
-          if (b != a && service_now[b] && cfg_enable[b] && term_history_q[b] == '1) begin
+          if (b != a && service_now[b] && cfg_enable[b] && term_window[b] == '1) begin
             leaves[a] = 1'b1;
           end
         end
@@ -173,6 +179,7 @@ module msh_sync_track_branch
       settle_q <= '0;
       captured_q <= '0;
       term_history_q <= '0;
+      two_sided_q <= '0;
       drop_q <= '0;
       acq_q <= '0;
       weights_start_q <= 1'b0;
@@ -195,6 +202,7 @@ module msh_sync_track_branch
         end
         captured_q <= '0;
         term_history_q <= '0;
+        two_sided_q <= '0;
         weight_q <= '0;
         root_q <= '0;
       end else if (branch_acquired) begin
@@ -211,6 +219,7 @@ module msh_sync_track_branch
         root_q <= branch_retain.root;
         captured_q <= '1;
         term_history_q <= '0;
+        two_sided_q <= '0;
       end else if (branch_warm_accept) begin
         // Branches that passed the warm check keep their retained weights
         for (int a = 0; a < ANTENNAS; a++) begin
@@ -238,17 +247,16 @@ module msh_sync_track_branch
           end
           if (state_next[a].state == BRANCH_CAPTURING || state_next[a].state == BRANCH_IN_SERVICE)
           begin
+            // the first two-sided estimate is for the third symbol after the first captured one
+            two_sided_q[a] <= captured_q[a] == 2'd3;
             if (captured_q[a] != 2'd3) begin
               captured_q[a] <= captured_q[a] + 1'b1;
             end
           end else begin
-            captured_q[a] <= '0;
+            two_sided_q[a] <= 1'b0;
+            captured_q[a]  <= '0;
           end
-          // A term is valid once the estimator has a two-sided estimate and the weight is above zero
-          term_history_q[a] <= {
-            term_history_q[a][HISTORY_W-2:0],
-            captured_q[a] == 2'd3 && state_next[a].state == BRANCH_IN_SERVICE && weight_q[a] != '0
-          };
+          term_history_q[a] <= term_window[a];
           // Held weights apply to the branches still in service only
           if (!service_next[a]) begin
             weight_q[a] <= '0;

@@ -87,11 +87,94 @@ class Case:
         self.s.add("expect_search", int(ok), found, pilot)
 
 
+BRANCH_STATE = {"off": 0, "settling": 1, "capturing": 2, "in_service": 3}
+WEIGHT_ONE = 32768
+
+
+def two_branch_walks(case, frame_symbol, offsets, gains, channels):
+    """Search walks of one symbol on both branches: one transmitted symbol, each branch with its
+    own channel, gain, phase and noise, and its own integer offset where a case needs one."""
+    x = case.tx.symbol(frame_symbol)
+    walks = []
+    for offset, gain, channel in zip(offsets, gains, channels):
+        phase = case.s.rng.uniform(0, 2 * math.pi)
+        walks.append(tm.receive_search_walk(case.s.rng, x * gain, offset, phase, channel, 20.0,
+                                            case.s.ce_w))
+    return walks
+
+
+def two_branch_pair(case, offsets, gains, service, frame_symbol_b, count_a, win_pos):
+    """A search pair on both branches; the model sums the branches in service."""
+    n = tm.fft_size(case.mode)
+    length = case.k_active + 2 * tm.SEARCH_SPAN
+    channels = [tm.two_path_channel(case.s.rng, length, n) for _ in offsets]
+    walks_a = two_branch_walks(case, frame_symbol_b - 1, offsets, gains, channels)
+    walks_b = two_branch_walks(case, frame_symbol_b, offsets, gains, channels)
+    count_b = (count_a + 1) % tm.SYM_MOD
+    used = [a for a in range(2) if service[a]]
+    ok, found, pilot, best, runner = tm.offset_search_branches(
+        [walks_a[a] for a in used], [walks_b[a] for a in used], case.cp_list, case.span,
+        case.ratio, count_b, case.s.ce_w)
+    for count, walks in ((count_a, walks_a), (count_b, walks_b)):
+        case.s.add("boundary")
+        case.s.add("symbol2", count, win_pos, 1, len(walks[0]))
+        case.s.lines.extend(f"{r0} {i0} {r1} {i1} 0"
+                            for (r0, i0), (r1, i1) in zip(walks[0], walks[1]))
+    case.s.add("expect_search", int(ok), found, pilot)
+    return ok, found, pilot
+
+
+def two_branch_cases(s, cp_2k):
+    """Cold starts of the two-branch build: branch states at the attempt and after acquisition,
+    and the integer search over the branches in service."""
+    capturing = BRANCH_STATE["capturing"]
+    in_service = BRANCH_STATE["in_service"]
+    # branch 0 carries noise only, branch 1 the signal; both take part
+    case = Case(s, 0, 1705, 7, cp_2k, 64, 0x28, 2)
+    s.add("participants", 3)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    s.add("expect_branches", capturing, 0, capturing, 0)
+    case.acq_done(0, 2000, 0.01)
+    s.add("expect_branches", in_service, WEIGHT_ONE, in_service, WEIGHT_ONE)
+    ok, found, _ = two_branch_pair(case, (33, 33), (0.0, 1.0), (1, 1), 9, 20, 4)
+    assert ok and found == 33, (ok, found)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # branch 1 10 dB below branch 0
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 2000, -0.02)
+    ok, found, _ = two_branch_pair(case, (-45, -45), (1.0, 0.316), (1, 1), 14, 71, 4)
+    assert ok and found == -45, (ok, found)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # only branch 0 passed acquisition: branch 1 captures, weight zero, and stays out of the
+    # search although it carries a strong signal at another offset
+    s.add("participants", 1)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    s.add("expect_branches", capturing, 0, capturing, 0)
+    case.acq_done(0, 2000, 0.0)
+    s.add("expect_branches", in_service, WEIGHT_ONE, capturing, 0)
+    ok, found, _ = two_branch_pair(case, (12, -30), (1.0, 1.0), (1, 0), 22, 100, 4)
+    assert ok and found == 12, (ok, found)
+    s.add("expect_state", STATE["track"])
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+    s.add("participants", 3)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=2)
     parser.add_argument("--ce-w", type=int, default=12)
+    parser.add_argument("--antennas", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     s = Script(rng, args.ce_w)
@@ -341,6 +424,8 @@ def main():
             s.add("expect_events", 1, 0, 0, 0)
         s.add("run", 0)
         s.add("expect_state", STATE["idle"])
+    if args.antennas == 2:
+        two_branch_cases(s, cp_2k)
     s.add("end")
 
     with open(args.out, "w") as handle:

@@ -23,7 +23,7 @@ module tb_sync_track;
   /* verilator lint_on UNUSEDSIGNAL */
   msh_acq_result_t track_acq_predicted;
   logic track_acq_abort;
-  msh_carrier_t seq_all_carrier;
+  msh_carrier_t [ANTENNAS-1:0] seq_all_carrier;
   logic seq_all_valid;
   logic seq_all_search;
   msh_sym_tag_t seq_all_tag;
@@ -40,9 +40,18 @@ module tb_sync_track;
   logic [WIN_POS_W-1:0] track_win_pos;
   logic track_tps_start;
   logic track_tps_seed_valid;
-  msh_carrier_t track_tps_seed_carrier;
+  msh_carrier_t [ANTENNAS-1:0] track_tps_seed_carrier;
   logic track_tps_seed_bit;
+  logic track_reg_attempt;
+  msh_branch_mask_t track_seq_capture;
+  msh_weight_t [ANTENNAS-1:0] track_seq_roots;
+  msh_branch_mask_t track_acq_branches;
+  msh_branch_mask_t track_ce_drop;
+  msh_branch_retain_t track_pwr_branch;
   /* verilator lint_on UNUSEDSIGNAL */
+  msh_branch_state_t [ANTENNAS-1:0] track_all_branch;
+  msh_weight_t [ANTENNAS-1:0] track_seq_weights;
+  msh_branch_mask_t participants;
   msh_mode_e track_win_mode;
   msh_guard_e track_win_guard;
   logic tps_track_lock;
@@ -78,68 +87,78 @@ module tb_sync_track;
   msh_sync_track #(
       .WATCHDOG_LOG2(WATCHDOG_LOG2)
   ) dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pwr_track_warm_start  (1'b0),
-      .pwr_track_retain      ('0),
-      .pwr_track_keeper      ('0),
-      .cfg                   (cfg),
-      .acq_track_done        (acq_track_done),
-      .acq_track_fail        (acq_track_fail),
-      .acq_track_result      (acq_track_result),
-      .track_acq_start       (track_acq_start),
-      .track_acq_warm_start  (track_acq_warm_start),
-      .track_acq_predicted   (track_acq_predicted),
-      .track_acq_gate_first  (track_acq_gate_first),
-      .track_acq_gate_last   (track_acq_gate_last),
-      .track_acq_abort       (track_acq_abort),
-      .seq_all_carrier       (seq_all_carrier),
-      .seq_all_valid         (seq_all_valid),
-      .seq_all_search        (seq_all_search),
-      .seq_all_tag           (seq_all_tag),
-      .seq_all_sym_start     (seq_all_sym_start),
-      .seq_all_sym_end       (seq_all_sym_end),
-      .win_all_boundary      (win_all_boundary),
-      .win_all_tag           (win_all_tag),
-      .track_win_enable      (track_win_enable),
-      .track_win_load        (track_win_load),
-      .track_win_start       (track_win_start),
-      .track_win_count_load  (track_win_count_load),
-      .track_win_count       (track_win_count),
-      .track_win_pos         (track_win_pos),
-      .track_win_mode        (track_win_mode),
-      .track_win_guard       (track_win_guard),
-      .tps_track_lock        (tps_track_lock),
-      .tps_track_sync_loss   (tps_track_sync_loss),
-      .track_tps_start       (track_tps_start),
-      .track_tps_seed_valid  (track_tps_seed_valid),
-      .track_tps_seed_carrier(track_tps_seed_carrier),
-      .track_tps_seed_bit    (track_tps_seed_bit),
-      .track_map_cp_addr     (track_map_cp_addr),
-      .map_track_cp_data     (map_track_cp_data),
-      .track_all_mode        (track_all_mode),
-      .track_all_guard       (track_all_guard),
-      .track_fft_mode        (track_fft_mode),
-      .track_fft_enable      (track_fft_enable),
-      .track_ft_enable       (track_ft_enable),
-      .track_seq_mode        (track_seq_mode),
-      .track_seq_guard       (track_seq_guard),
-      .track_seq_search      (track_seq_search),
-      .track_seq_offset      (track_seq_offset),
-      .track_seq_pilot_phase (track_seq_pilot_phase),
-      .track_cond_nco_freq   (track_cond_nco_freq),
-      .track_cond_nco_load   (track_cond_nco_load),
-      .track_rsmp_rate_corr  (track_rsmp_rate_corr),
-      .track_rsmp_rate_load  (track_rsmp_rate_load),
-      .track_ce_invalidate   (track_ce_invalidate),
-      .track_ce_phase_valid  (track_ce_phase_valid),
-      .track_ce_phase_step   (track_ce_phase_step),
-      .track_ft_warm         (track_ft_warm),
-      .track_pwr_locked      (track_pwr_locked),
-      .track_pwr_rate        (track_pwr_rate),
-      .track_all_state       (track_all_state),
-      .track_reg_status      (track_reg_status),
-      .track_reg_events      (track_reg_events)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pwr_track_warm_start   (1'b0),
+      .pwr_track_retain       ('0),
+      .pwr_track_keeper       ('0),
+      .cfg                    (cfg),
+      .acq_track_done         (acq_track_done),
+      .acq_track_fail         (acq_track_fail),
+      .acq_track_result       (acq_track_result),
+      .track_acq_start        (track_acq_start),
+      .track_acq_warm_start   (track_acq_warm_start),
+      .track_acq_predicted    (track_acq_predicted),
+      .track_acq_gate_first   (track_acq_gate_first),
+      .track_acq_gate_last    (track_acq_gate_last),
+      .track_acq_abort        (track_acq_abort),
+      .seq_all_carrier        (seq_all_carrier),
+      .seq_all_branch_valid   ('1),
+      .seq_all_valid          (seq_all_valid),
+      .seq_all_search         (seq_all_search),
+      .seq_all_tag            (seq_all_tag),
+      .seq_all_sym_start      (seq_all_sym_start),
+      .seq_all_sym_end        (seq_all_sym_end),
+      .win_all_boundary       (win_all_boundary),
+      .win_all_tag            (win_all_tag),
+      .track_win_enable       (track_win_enable),
+      .track_win_load         (track_win_load),
+      .track_win_start        (track_win_start),
+      .track_win_count_load   (track_win_count_load),
+      .track_win_count        (track_win_count),
+      .track_win_pos          (track_win_pos),
+      .track_win_mode         (track_win_mode),
+      .track_win_guard        (track_win_guard),
+      .tps_track_lock         (tps_track_lock),
+      .tps_track_sync_loss    (tps_track_sync_loss),
+      .track_tps_start        (track_tps_start),
+      .track_tps_seed_valid   (track_tps_seed_valid),
+      .track_tps_seed_carrier (track_tps_seed_carrier),
+      .track_tps_seed_bit     (track_tps_seed_bit),
+      .track_map_cp_addr      (track_map_cp_addr),
+      .map_track_cp_data      (map_track_cp_data),
+      .track_all_mode         (track_all_mode),
+      .track_all_guard        (track_all_guard),
+      .track_fft_mode         (track_fft_mode),
+      .track_fft_enable       (track_fft_enable),
+      .track_ft_enable        (track_ft_enable),
+      .track_seq_mode         (track_seq_mode),
+      .track_seq_guard        (track_seq_guard),
+      .track_seq_search       (track_seq_search),
+      .track_seq_offset       (track_seq_offset),
+      .track_seq_pilot_phase  (track_seq_pilot_phase),
+      .track_cond_nco_freq    (track_cond_nco_freq),
+      .track_cond_nco_load    (track_cond_nco_load),
+      .track_rsmp_rate_corr   (track_rsmp_rate_corr),
+      .track_rsmp_rate_load   (track_rsmp_rate_load),
+      .track_ce_invalidate    (track_ce_invalidate),
+      .track_ce_phase_valid   (track_ce_phase_valid),
+      .track_ce_phase_step    (track_ce_phase_step),
+      .track_ft_warm          (track_ft_warm),
+      .track_pwr_locked       (track_pwr_locked),
+      .track_pwr_rate         (track_pwr_rate),
+      .reg_track_branch_enable('1),
+      .track_reg_attempt      (track_reg_attempt),
+      .track_all_branch       (track_all_branch),
+      .track_seq_capture      (track_seq_capture),
+      .track_seq_weights      (track_seq_weights),
+      .track_seq_roots        (track_seq_roots),
+      .track_acq_branches     (track_acq_branches),
+      .track_ce_drop          (track_ce_drop),
+      .track_pwr_branch       (track_pwr_branch),
+      .track_all_state        (track_all_state),
+      .track_reg_status       (track_reg_status),
+      .track_reg_events       (track_reg_events)
   );
 
   // Continual-pilot map, one clock read latency
@@ -356,6 +375,8 @@ module tb_sync_track;
   // One carrier stream symbol, one carrier per two clocks
   int carrier_re[SEARCH_BINS];
   int carrier_im[SEARCH_BINS];
+  int carrier1_re[SEARCH_BINS];
+  int carrier1_im[SEARCH_BINS];
   int carrier_flags[SEARCH_BINS];
   int last_end_cycle = 0;
   int last_start_cycle = 0;
@@ -388,14 +409,16 @@ module tb_sync_track;
         seq_all_valid = 1'b0;
         return;
       end
-      seq_all_valid = 1'b1;
+      seq_all_valid   = 1'b1;
       seq_all_carrier = '0;
-      seq_all_carrier.index = CAR_IDX_W'(i);
-      seq_all_carrier.bin = (BIN_W + 1)'(search ? i - (k_active - 1) / 2 - 64
-                                                 : i - (k_active - 1) / 2 + found_offset);
-      seq_all_carrier.iq.re = CE_W'(carrier_re[i]);
-      seq_all_carrier.iq.im = CE_W'(carrier_im[i]);
-      seq_all_carrier.flags = msh_carrier_flags_t'(carrier_flags[i]);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        seq_all_carrier[a].index = CAR_IDX_W'(i);
+        seq_all_carrier[a].bin = (BIN_W + 1)'(search ? i - (k_active - 1) / 2 - 64
+                                                    : i - (k_active - 1) / 2 + found_offset);
+        seq_all_carrier[a].iq.re = CE_W'(a == 0 ? carrier_re[i] : carrier1_re[i]);
+        seq_all_carrier[a].iq.im = CE_W'(a == 0 ? carrier_im[i] : carrier1_im[i]);
+        seq_all_carrier[a].flags = msh_carrier_flags_t'(carrier_flags[i]);
+      end
       @(negedge clk);
       seq_all_valid = 1'b0;
       @(negedge clk);
@@ -478,6 +501,7 @@ module tb_sync_track;
     acq_track_done = 1'b0;
     acq_track_fail = 1'b0;
     acq_track_result = '0;
+    participants = '1;
     seq_all_carrier = '0;
     seq_all_valid = 1'b0;
     seq_all_search = 1'b1;
@@ -573,6 +597,7 @@ module tb_sync_track;
           start = read_int();
           acq_track_result.symbol_start = SAMPLE_CNT_W'(start);
           acq_track_result.frac_cfo = PHASE_W'(read_int());
+          acq_track_result.branches = participants;
           expected_word = read_int();
           nco_load_count = 0;
           win_load_count = 0;
@@ -632,9 +657,59 @@ module tb_sync_track;
             carrier_re[i] = read_int();
             carrier_im[i] = read_int();
             carrier_flags[i] = read_int();
+            carrier1_re[i] = 0;
+            carrier1_im[i] = 0;
           end
           play_symbol(count, win_pos, 1'(search), n, -1);
           symbols++;
+        end
+        // Both branches' values of every carrier
+        "symbol2": begin
+          int count;
+          int win_pos;
+          int search;
+          count = read_int();
+          win_pos = read_int();
+          search = read_int();
+          n = read_int();
+          for (int i = 0; i < n; i++) begin
+            carrier_re[i] = read_int();
+            carrier_im[i] = read_int();
+            carrier1_re[i] = read_int();
+            carrier1_im[i] = read_int();
+            carrier_flags[i] = read_int();
+          end
+          play_symbol(count, win_pos, 1'(search), n, -1);
+          symbols++;
+        end
+        "participants": begin
+          participants = msh_branch_mask_t'(read_int());
+        end
+        // States and weights of both branches
+        "expect_branches": begin
+          int want_state [2];
+          int want_weight[2];
+          for (int a = 0; a < 2; a++) begin
+            want_state[a]  = read_int();
+            want_weight[a] = read_int();
+          end
+          repeat (60) @(negedge clk);
+          for (int a = 0; a < ANTENNAS; a++) begin
+            if (int'(track_all_branch[a].state) != want_state[a]
+                || int'(track_seq_weights[a]) != want_weight[a]
+                || track_all_branch[a].disable_pending) begin
+              fail($sformatf(
+                   "branch %0d: state %0d weight %0d, want %0d %0d",
+                   a,
+                   track_all_branch[a].state,
+                   track_seq_weights[a],
+                   want_state[a],
+                   want_weight[a]
+                   ));
+            end
+          end
+          $display("branches: branch 0 state %0d weight %0d, branch 1 state %0d weight %0d",
+                   want_state[0], want_weight[0], want_state[1], want_weight[1]);
         end
         "reset_in_symbol": begin
           int reset_after;

@@ -2,7 +2,9 @@
 #   make test-track    sequencer drain and tracking cold path against the Python model, and the
 #                      tracking warm path, at the default carrier width and at both ends of its
 #                      range (CE_W 10 and 14), and the loops' multiplier against the simulator's
-#                      own product
+#                      own product; in the two-branch build the tracking cold path with the
+#                      two-branch search cases, and the branch weights, noise sums and branch
+#                      control against the model
 
 TRACK_DIR := dv/unit/track
 TRACK_BUILD ?= $(BUILD)/track
@@ -100,6 +102,46 @@ test-track-mult: $(TRACK_BUILD)/mult/Vtb_sync_track_mult
 	if [ $$status -eq 0 ] && grep -q "test PASSED" $(TRACK_BUILD)/mult.log; then true; \
 	else echo "FAIL: see $(TRACK_BUILD)/mult.log"; tail -5 $(TRACK_BUILD)/mult.log; false; fi
 
+# Two-branch build: the cold path script with the two-branch cases appended, and the branch units
+TRACK_TWO := -DMSH_ANTENNAS=2
+TRACK_BRANCH_SOURCES := $(wildcard rtl/common/*.sv rtl/sync_track/*.sv \
+  $(TRACK_DIR)/tb_sync_track_branch.sv)
+
+$(TRACK_BUILD)/sync_two_cases.txt: $(TRACK_DIR)/gen_track_cases.py $(TRACK_MODEL)
+	@mkdir -p $(@D)
+	$(TRACK_PYTHON) $(TRACK_DIR)/gen_track_cases.py --seed $(TRACK_SEED) --antennas 2 --out $@
+
+$(TRACK_BUILD)/sync_two/Vtb_sync_track: $(TRACK_SYNC_SOURCES)
+	@mkdir -p $(TRACK_BUILD)
+	$(TRACK_VERILATOR) $(TRACK_TWO) $(TRACK_SYNC_FILES) --top-module tb_sync_track -Mdir $(@D) \
+	  -o Vtb_sync_track > $(TRACK_BUILD)/sync_two.build.log 2>&1 \
+	  || (tail -20 $(TRACK_BUILD)/sync_two.build.log; false)
+
+.PHONY: test-track-sync-two
+test-track-sync-two: $(TRACK_BUILD)/sync_two/Vtb_sync_track $(TRACK_BUILD)/sync_two_cases.txt
+	@echo "== tb_sync_track, two branches"
+	$(call track_run,$<,$(TRACK_BUILD)/sync_two_cases.txt,$(TRACK_BUILD)/sync_two.log)
+	@grep -E "^branches" $(TRACK_BUILD)/sync_two.log
+
+$(TRACK_BUILD)/branch_cases.txt: $(TRACK_DIR)/gen_branch_cases.py $(TRACK_MODEL)
+	@mkdir -p $(@D)
+	$(TRACK_PYTHON) $(TRACK_DIR)/gen_branch_cases.py --seed $(TRACK_SEED) --out $@
+
+$(TRACK_BUILD)/branch/Vtb_sync_track_branch: $(TRACK_BRANCH_SOURCES)
+	@mkdir -p $(TRACK_BUILD)
+	$(TRACK_VERILATOR) $(TRACK_TWO) $(TRACK_COMMON) -f rtl/sync_track/msh_sync_track.f \
+	  $(TRACK_DIR)/tb_sync_track_branch.sv --top-module tb_sync_track_branch -Mdir $(@D) \
+	  -o Vtb_sync_track_branch > $(TRACK_BUILD)/branch.build.log 2>&1 \
+	  || (tail -20 $(TRACK_BUILD)/branch.build.log; false)
+
+.PHONY: test-track-branch
+test-track-branch: $(TRACK_BUILD)/branch/Vtb_sync_track_branch $(TRACK_BUILD)/branch_cases.txt
+	@echo "== tb_sync_track_branch, two branches"
+	@$< +cases=$(TRACK_BUILD)/branch_cases.txt $(TRACK_RUN_FLAGS) > $(TRACK_BUILD)/branch.log 2>&1; \
+	status=$$?; grep -E "^(weights|noise sums|branches|branch test)" $(TRACK_BUILD)/branch.log; \
+	if [ $$status -eq 0 ] && grep -q "branch test PASSED" $(TRACK_BUILD)/branch.log; then true; \
+	else echo "FAIL: see $(TRACK_BUILD)/branch.log"; tail -5 $(TRACK_BUILD)/branch.log; false; fi
+
 .PHONY: test-track
 test-track: $(foreach w,$(TRACK_WIDTHS),test-track-seq-$(w) test-track-sync-$(w) test-track-warm-$(w)) \
-  test-track-mult
+  test-track-mult test-track-sync-two test-track-branch

@@ -1,6 +1,7 @@
 """Reference model of the carrier sequencer and the tracking unit, written from doc/units.rst."""
 
 import math
+from fractions import Fraction
 
 import numpy as np
 
@@ -161,14 +162,26 @@ def store_value(re, im, ce_w):
 
 def offset_search(walk_a, walk_b, cp_list, span, ratio, count_b, ce_w):
     """Offset, pilot phase and success of a search pair, each walk a list of (re, im)."""
-    ya = [store_value(re, im, ce_w) for re, im in walk_a]
-    yb = [store_value(re, im, ce_w) for re, im in walk_b]
+    return offset_search_branches([walk_a], [walk_b], cp_list, span, ratio, count_b, ce_w)
+
+
+def offset_search_branches(walks_a, walks_b, cp_list, span, ratio, count_b, ce_w):
+    """The same over the branches in service: one walk per branch and symbol. The exact products
+    d = Y(A+1) Y*(A) of the branches are summed before the product's rounding, and the powers
+    |Y(A+1)|^2 are summed into the twelve classes."""
+    ys_a = [[store_value(re, im, ce_w) for re, im in walk] for walk in walks_a]
+    ys_b = [[store_value(re, im, ce_w) for re, im in walk] for walk in walks_b]
     products = []
     power = [0] * 12
-    for i, ((ar, ai), (br, bi)) in enumerate(zip(ya, yb)):
-        products.append((quantize(br * ar + bi * ai, STORE_PRODUCT_SHIFT),
-                         quantize(bi * ar - br * ai, STORE_PRODUCT_SHIFT)))
-        power[i % 12] += br * br + bi * bi
+    for i in range(len(ys_a[0])):
+        sum_re = sum_im = 0
+        for ya, yb in zip(ys_a, ys_b):
+            (ar, ai), (br, bi) = ya[i], yb[i]
+            sum_re += br * ar + bi * ai
+            sum_im += bi * ar - br * ai
+            power[i % 12] += br * br + bi * bi
+        products.append((quantize(sum_re, STORE_PRODUCT_SHIFT),
+                         quantize(sum_im, STORE_PRODUCT_SHIFT)))
     best = runner = 0
     best_offset = 0
     for m in range(-span, span + 1):
@@ -262,3 +275,181 @@ def two_path_channel(rng, length, n):
 def rate_word_exact(offset, bandwidth):
     """Resampler correction for a relative sampling offset: nominal ratio 14 / BW at 30 bits."""
     return offset * 14.0 / BANDWIDTH_MHZ[bandwidth] * (1 << 30)
+
+
+# Two-branch build: noise and pilot sums, averages, qualification, weights and branch states
+
+WEIGHT_ONE = 1 << 15
+OFF, SETTLING, CAPTURING, IN_SERVICE = 0, 1, 2, 3
+
+
+def branch_weight(noise_min, noise):
+    """u1.15 weight N_min / N_a rounded half up; equal noise is exactly one, also at zero."""
+    if noise == noise_min:
+        return WEIGHT_ONE
+    return math.floor(Fraction(WEIGHT_ONE * noise_min, noise) + Fraction(1, 2))
+
+
+def branch_root(weight):
+    """u1.15 root floor(sqrt(32,768 w) + 1/2)."""
+    radicand = WEIGHT_ONE * weight
+    root = math.isqrt(radicand)
+    # sqrt(X) >= r + 1/2 exactly when 4 X >= (2 r + 1)^2
+    return root + 1 if 4 * radicand >= (2 * root + 1) ** 2 else root
+
+
+def branch_qualified(noise, pilot, snr_floor):
+    return 512 * pilot > snr_floor * noise
+
+
+def noise_pilot_sums(current, previous, bins, phase_step, slope, fft_log2):
+    """Noise and pilot sums of one branch and symbol, in floating point. current and previous are
+    the store values (re, im) of the pilots in list order, phase_step and slope the loop's e and s
+    in turns at PHASE_W fraction bits, products taken after the window move (none here)."""
+    both = 0
+    pilot = 0
+    turned = 0.0
+    for (yr, yi), (pr, pi), b in zip(current, previous, bins):
+        both += yr * yr + yi * yi + pr * pr + pi * pi
+        pilot += yr * yr + yi * yi
+        d_re = yr * pr + yi * pi
+        d_im = yi * pr - yr * pi
+        psi = (phase_step + math.floor(2 * slope * b / (1 << fft_log2))) / (1 << 16)
+        turned += d_re * math.cos(2 * math.pi * psi) + d_im * math.sin(2 * math.pi * psi)
+    return max(0.0, both - 2 * turned), pilot
+
+
+class BranchControl:
+    """Branch states, settle counts, block averages and weights of the Interface chapter's rules,
+    boundary by boundary, for two branches."""
+
+    def __init__(self, settle, noise_avg, snr_floor):
+        self.settle = settle
+        self.noise_avg = noise_avg
+        self.snr_floor = snr_floor
+        self.state = [OFF, OFF]
+        self.pending = [False, False]
+        self.count = [0, 0]
+        self.weight = [0, 0]
+        self.root = [0, 0]
+        self.captured = [0, 0]
+        self.two_sided = [False, False]
+        self.history = [[False] * 3, [False] * 3]
+        self.clear_averages([0, 1])
+
+    def clear_averages(self, branches):
+        if not hasattr(self, "average"):
+            self.average = [None, None]
+            self.block = [[0, 0, 0], [0, 0, 0]]
+            self.fresh = [False, False]
+        for a in branches:
+            self.average[a] = None
+            self.block[a] = [0, 0, 0]
+            self.fresh[a] = False
+
+    def qualified(self, a):
+        return self.average[a] is not None and branch_qualified(
+            self.average[a][0], self.average[a][1], self.snr_floor)
+
+    def attempt(self, enable):
+        for a in range(2):
+            self.state[a] = CAPTURING if enable[a] else OFF
+            self.pending[a] = False
+            self.weight[a] = self.root[a] = 0
+            self.captured[a] = 0
+            self.two_sided[a] = False
+            self.history[a] = [False] * 3
+        self.clear_averages([0, 1])
+
+    def acquired(self, participants):
+        for a in range(2):
+            if participants[a] and self.state[a] == CAPTURING:
+                self.state[a] = IN_SERVICE
+                self.weight[a] = self.root[a] = WEIGHT_ONE
+
+    def measure(self, a, noise, pilot):
+        block = self.block[a]
+        block[0] += 1
+        block[1] += noise
+        block[2] += pilot
+        if block[0] == 1 << self.noise_avg:
+            self.average[a] = (block[1], block[2])
+            self.fresh[a] = True
+            self.block[a] = [0, 0, 0]
+
+    def boundary(self, enable):
+        before = list(self.state)
+        service_now = [s == IN_SERVICE for s in before]
+        new = list(before)
+        pending = list(self.pending)
+        leaves = [False, False]
+        enters = [False, False]
+        # a branch's term is valid in a symbol whose tag weight is above zero and whose estimate
+        # is two-sided; the data delay holds the last three symbols
+        window = [self.history[a][1:] + [service_now[a] and self.two_sided[a]
+                                         and self.weight[a] != 0] for a in range(2)]
+        for a in range(2):
+            if before[a] == OFF:
+                if enable[a]:
+                    new[a] = SETTLING
+                    enters[a] = True
+            elif before[a] == SETTLING:
+                if not enable[a]:
+                    leaves[a] = True
+                elif self.count[a] == 0:
+                    new[a] = CAPTURING
+            elif before[a] == CAPTURING:
+                if not enable[a]:
+                    leaves[a] = True
+                elif self.qualified(a):
+                    new[a] = IN_SERVICE
+            else:
+                pending[a] = not enable[a]
+                if self.fresh[a] and not self.qualified(a):
+                    new[a] = CAPTURING
+        for a in range(2):
+            other = 1 - a
+            if (service_now[a] and not enable[a] and service_now[other] and enable[other]
+                    and all(window[other])):
+                leaves[a] = True
+        for a in range(2):
+            if leaves[a]:
+                new[a] = OFF
+                pending[a] = False
+        if not any(s == IN_SERVICE for s in new):
+            for a in range(2):
+                if service_now[a]:
+                    new[a] = IN_SERVICE
+        service = [s == IN_SERVICE for s in new]
+        reference = [service[a] and self.qualified(a) for a in range(2)]
+        for a in range(2):
+            if enters[a]:
+                self.count[a] = self.settle
+            elif self.count[a] > 0:
+                self.count[a] -= 1
+        # the first two-sided estimate is for the third symbol after the first captured one
+        for a in range(2):
+            if new[a] in (CAPTURING, IN_SERVICE):
+                self.two_sided[a] = self.captured[a] == 3
+                self.captured[a] = min(3, self.captured[a] + 1)
+            else:
+                self.two_sided[a] = False
+                self.captured[a] = 0
+            self.history[a] = window[a]
+            if not service[a]:
+                self.weight[a] = self.root[a] = 0
+        if any(reference):
+            noise_min = min(self.average[a][0] for a in range(2) if reference[a])
+            for a in range(2):
+                if reference[a]:
+                    self.weight[a] = branch_weight(noise_min, self.average[a][0])
+                    self.root[a] = branch_root(self.weight[a])
+                else:
+                    self.weight[a] = self.root[a] = 0
+        for a in range(2):
+            if enters[a]:
+                self.clear_averages([a])
+            self.fresh[a] = False
+        self.state = new
+        self.pending = pending
+        return leaves, enters
