@@ -266,8 +266,8 @@ module msh_sync_track_branch
       end else begin
         for (int a = 0; a < ANTENNAS; a++) begin
           if (weight_done[a]) begin
-            weight_q[a] <= reference_q[a] ? weight_value[a] : '0;
-            root_q[a]   <= reference_q[a] ? root_value[a] : '0;
+            weight_q[a] <= reference_q[a] && service_now[a] ? weight_value[a] : '0;
+            root_q[a]   <= reference_q[a] && service_now[a] ? root_value[a] : '0;
           end
         end
       end

@@ -52,6 +52,8 @@ module msh_sync_track_noise
   logic [CP_MAP_ADDR_W:0] read_count_q;
   logic [SUM_W-1:0] both_power_q;
   logic [SUM_W-1:0] pilot_power_q;
+  logic [SUM_W-1:0] pass_both_q;
+  logic [SUM_W-1:0] pass_pilot_q;
 
   logic reading_q;
   logic signed [PHASE_W-1:0] phase_q;
@@ -231,19 +233,26 @@ module msh_sync_track_noise
       real_sum_q <= '0;
       closing_q <= 1'b0;
       drain_q <= '0;
+      pass_both_q <= '0;
+      pass_pilot_q <= '0;
       noise_valid <= 1'b0;
       noise_sum <= '0;
       noise_pilot <= '0;
     end else begin
       noise_valid <= 1'b0;
-      if (pass_start) begin
+      // A pass cut short by the next walk gives no sums
+      if (noise_clear) begin
+        closing_q <= 1'b0;
+      end else if (pass_start) begin
         real_sum_q <= '0;
         closing_q <= 1'b1;
         drain_q <= '0;
+        pass_both_q <= both_power_q;
+        pass_pilot_q <= pilot_power_q;
       end else if (term_valid_q) begin
         real_sum_q <= real_sum_q + (SUM_W + 2)'(term_q);
       end
-      if (closing_q && !pass_start) begin
+      if (closing_q && !pass_start && !noise_clear) begin
         if (reading_q || read_valid_q || data_valid_q || slope_valid_q || phase_valid_q
             || multiply_valid_q || term_valid_q) begin
           drain_q <= '0;
@@ -251,7 +260,7 @@ module msh_sync_track_noise
           closing_q   <= 1'b0;
           noise_valid <= 1'b1;
           noise_sum   <= noise_wide[SUM_W+2] ? '0 : SUM_W'(noise_wide);
-          noise_pilot <= pilot_power_q;
+          noise_pilot <= pass_pilot_q;
         end else begin
           drain_q <= drain_q + 1'b1;
         end
@@ -259,6 +268,6 @@ module msh_sync_track_noise
     end
   end
 
-  assign noise_wide = (SUM_W + 3)'(both_power_q) - ((SUM_W + 3)'(real_sum_q) <<< 1);
+  assign noise_wide = (SUM_W + 3)'(pass_both_q) - ((SUM_W + 3)'(real_sum_q) <<< 1);
 
 endmodule

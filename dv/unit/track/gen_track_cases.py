@@ -164,6 +164,12 @@ def two_branch_cases(s, cp_2k):
     ok, found, _ = two_branch_pair(case, (12, -30), (1.0, 1.0), (1, 0), 22, 100, 4)
     assert ok and found == 12, (ok, found)
     s.add("expect_state", STATE["track"])
+    # tracked symbols on branch 0 with branch 1 silent: both are measured, branch 0 qualifies
+    # and branch 1, with no pilot power, does not
+    s.add("symbol_gap", 400)
+    s.add("clean_symbols", 3, 0)
+    s.add("expect_branch_status", 1, 1, 1, 1, 0, 0)
+    s.add("symbol_gap", 80)
     s.add("run", 0)
     s.add("expect_state", STATE["idle"])
     s.add("participants", 3)

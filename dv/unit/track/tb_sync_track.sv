@@ -376,6 +376,8 @@ module tb_sync_track;
   int carrier_re[SEARCH_BINS];
   int carrier_im[SEARCH_BINS];
   int carrier1_re[SEARCH_BINS];
+  // clocks after a tracked walk; the branches' noise pass needs about 100
+  int symbol_gap = 80;
   int carrier1_im[SEARCH_BINS];
   int carrier_flags[SEARCH_BINS];
   int last_end_cycle = 0;
@@ -475,7 +477,7 @@ module tb_sync_track;
     end
     play_symbol(next_count, current_win_pos, 1'b0, k_active, -1);
     next_count = (next_count + 1) % SYM_MOD;
-    repeat (80) @(negedge clk);
+    repeat (symbol_gap) @(negedge clk);
   endtask
 
   initial begin
@@ -681,6 +683,36 @@ module tb_sync_track;
           end
           play_symbol(count, win_pos, 1'(search), n, -1);
           symbols++;
+        end
+        // Averaged and qualified flags of both branches, and whether the pilot power is above zero
+        "expect_branch_status": begin
+          int want[2][3];
+          for (int a = 0; a < 2; a++) begin
+            for (int f = 0; f < 3; f++) want[a][f] = read_int();
+          end
+          for (int a = 0; a < ANTENNAS; a++) begin
+            if (int'(track_reg_status.branch[a].averaged) != want[a][0]
+                || int'(track_reg_status.branch[a].qualified) != want[a][1]
+                || int'(track_reg_status.branch[a].pilot != '0) != want[a][2]) begin
+              fail($sformatf(
+                   "branch %0d status: averaged %0d qualified %0d pilot %0d, want %0d %0d %0d",
+                   a,
+                   track_reg_status.branch[a].averaged,
+                   track_reg_status.branch[a].qualified,
+                   track_reg_status.branch[a].pilot,
+                   want[a][0],
+                   want[a][1],
+                   want[a][2]
+                   ));
+            end else begin
+              $display("branches: branch %0d noise %0d pilot %0d, averaged %0d qualified %0d", a,
+                       track_reg_status.branch[a].noise, track_reg_status.branch[a].pilot,
+                       want[a][0], want[a][1]);
+            end
+          end
+        end
+        "symbol_gap": begin
+          symbol_gap = read_int();
         end
         "participants": begin
           participants = msh_branch_mask_t'(read_int());
@@ -963,6 +995,10 @@ module tb_sync_track;
           sent_before = phase_sent_count;
           slopes_before = slope_count;
           filters_before = filter_count;
+          for (int k = 0; k < SEARCH_BINS; k++) begin
+            carrier1_re[k] = 0;
+            carrier1_im[k] = 0;
+          end
           for (int l = 0; l < n && track_all_state == RX_TRACK; l++) begin
             pulse_boundary();
             if (command == "zero_symbols") begin

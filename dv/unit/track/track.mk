@@ -104,7 +104,7 @@ test-track-mult: $(TRACK_BUILD)/mult/Vtb_sync_track_mult
 
 # Two-branch build: the cold path script with the two-branch cases appended, and the branch units
 TRACK_TWO := -DMSH_ANTENNAS=2
-TRACK_BRANCH_SOURCES := $(wildcard rtl/common/*.sv rtl/sync_track/*.sv \
+TRACK_BRANCH_SOURCES := $(wildcard rtl/common/*.sv rtl/sync_track/*.sv rtl/sync_track/chk/*.sv \
   $(TRACK_DIR)/tb_sync_track_branch.sv)
 
 $(TRACK_BUILD)/sync_two_cases.txt: $(TRACK_DIR)/gen_track_cases.py $(TRACK_MODEL)
@@ -130,7 +130,7 @@ $(TRACK_BUILD)/branch_cases.txt: $(TRACK_DIR)/gen_branch_cases.py $(TRACK_MODEL)
 $(TRACK_BUILD)/branch/Vtb_sync_track_branch: $(TRACK_BRANCH_SOURCES)
 	@mkdir -p $(TRACK_BUILD)
 	$(TRACK_VERILATOR) $(TRACK_TWO) $(TRACK_COMMON) -f rtl/sync_track/msh_sync_track.f \
-	  $(TRACK_DIR)/tb_sync_track_branch.sv --top-module tb_sync_track_branch -Mdir $(@D) \
+	  rtl/sync_track/chk/msh_sync_track_branch_chk.sv $(TRACK_DIR)/tb_sync_track_branch.sv --top-module tb_sync_track_branch -Mdir $(@D) \
 	  -o Vtb_sync_track_branch > $(TRACK_BUILD)/branch.build.log 2>&1 \
 	  || (tail -20 $(TRACK_BUILD)/branch.build.log; false)
 
