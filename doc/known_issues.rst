@@ -19,6 +19,23 @@ build, the Registers chapter's Branch registers and a Two-branch build section i
 chapter) and is not built yet. No build define, port or register of it exists in the RTL yet, and
 none of its tests has been written or run (Design review, Review of the two-antenna diversity).
 
+The tracking unit's part of the two-branch build is built and unit-tested (Carrier sequencer and
+tracking chapter, Two-branch build). These parts of it are not done:
+
+* The warm wake of the two-branch build (retained states and weights restored, branches that
+  failed the warm check taken out of service) is built but not tested, and ``tb_sync_track_warm``
+  runs in the one-branch build only.
+* The per-branch TPS seed values are sent but no test compares them with the model.
+* The noise and pilot sums are tested without a window move, so the move rotation of each
+  branch's products is not compared with the model. The noise sum is compared within a rounding
+  bound, not bit for bit, because the model computes it in floating point.
+* Joins, leaves and the pending disable are tested on ``msh_sync_track_branch`` alone against the
+  model's rules. No test runs them through the whole unit with the sequencer's capture flags and
+  the estimators' drops, and the top level does not yet carry the branch signals.
+* In the top level of this work ``seq_all_branch_valid`` is tied high and
+  ``reg_track_branch_enable`` takes ``cfg.branch_enable``, until the sequencer and the register
+  file drive them.
+
 Weaknesses
 ----------
 

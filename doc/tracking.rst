@@ -624,10 +624,11 @@ does. The seed's abort by an early tracked walk is not run.
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. The branch states, the join and leave
-rules and the targets are those of the Interface chapter (Two-branch build), and this section
-gives what the sequencer and the tracking unit do for them. With one branch in service every sum
-below has one term and every result is the release 1.0 result.
+The branch states, the join and leave rules and the targets are those of the Interface chapter
+(Two-branch build), and this section gives what the sequencer and the tracking unit do for them.
+With one branch in service every sum below has one term and every result is the release 1.0
+result. The tracking unit's part is built and unit-tested (Built and tested, at the end of this
+section). The sequencer's part is described here but is not part of that work.
 
 ============================ ======================================== ========================================
 part                         per branch                               shared
@@ -732,6 +733,66 @@ sequencer with the drain's other settings.
 
 Because a symbol's weights are formed at the boundary that starts its drain, a measurement of
 symbol ``l`` first counts in the weights of symbol ``l + 1``.
+
+Built and tested
+~~~~~~~~~~~~~~~~
+
+The tracking unit builds the two-branch parts in their own modules. ``msh_sync_track_store`` keeps a
+value array per branch and sums the exact products and powers of the branches in service (the
+mask is taken at each walk's start), and ``msh_sync_track_seed`` sends a seed carrier per branch.
+``msh_sync_track_noise`` forms one branch's noise and pilot sums, ``msh_sync_track_weight`` the
+weight and root of one branch, and ``msh_sync_track_branch`` the states, settle counts, block
+averages, qualification, joins, leaves with the pending disable, and the starts.
+``msh_sync_track_diversity`` puts them together. In the one-branch build it holds only constants
+(branch 0 in service, weight and root one, no drop), so that build has no flop or RAM more than
+release 1.0, and the loop takes the summed products at their release width.
+
+A few details go beyond the text above. The index, bin and flags of a carrier are read from
+entry 0 of ``seq_all_carrier``, so the sequencer must drive them in every entry. Each word of the
+product buffer also holds the pilot's bin (2 x 17 + 15 bits), because the buffer is read back
+without the pilot list. A noise pass that a new walk starts before it ends gives no measurement
+(the pass ends about ``len + 60`` clocks after the walk, far inside a symbol). The roots go out on
+``track_seq_roots`` beside ``track_seq_weights``, and the branch part of the retention on
+``track_pwr_branch`` (applied mask, states and weights, taken by the power controller at sleep).
+The applied mask after a wake comes from the register file, so the unit does not restore it. A
+failed warm check pulses ``track_ce_drop`` for the branches of the last attempt. The gain and
+level fields of ``msh_status_t.branch`` are left at zero for the front end to fill.
+
+These runs of ``make test-track`` cover the two-branch build (both built with ``MSH_ANTENNAS`` 2
+at the default carrier width):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - what is checked
+   * - ``test-track-sync-two``
+     - The whole release cold-path script of ``tb_sync_track`` with branch 1 silent, which must
+       give the release results (searches, loops, lock, events), then three cold starts against
+       the model's sum over the branches in service: branch 0 noise only, branch 1 10 dB below
+       branch 0, and branch 1 left out of the search (it did not pass acquisition) while it
+       carries a strong signal at another offset. The branch states and weights are checked at
+       each attempt start and after acquisition (both capturing with weight 0, then the
+       participants in service with weight one), and after three tracked symbols branch 0 is
+       averaged and qualified and the silent branch 1 is averaged and not qualified.
+   * - ``test-track-branch``
+     - ``msh_sync_track_weight`` on 1,611 pairs (every ``N_min <= N_a < 48``, equal noise at zero
+       and at the top of the range, zero ``N_min``, quotients at and beside each rounding step,
+       and 400 random 34-bit pairs), weight and root exact against the model. Five symbols of
+       ``msh_sync_track_noise`` (2K, 4K and 8K pilot counts, -3 to 30 dB) against the model's
+       sums in floating point, the pilot sum exact and the noise sum within a bound from the
+       rotator's and the sine/cosine's rounding. 69 boundaries of ``msh_sync_track_branch``
+       against the model's branch rules: cold starts with both branches and with one, joins by
+       qualification, a noise-only branch leaving the measurements under the floor, a swap 11 to
+       10, an enable with its settle time, a swap 11 to 01 with the disable pending until the other
+       branch carries valid terms in three symbols, and held weights with no qualified branch.
+
+What is not run: the warm wake of the two-branch build (the retained states and weights, the
+qualified mask of the warm check) is built but has no test, ``tb_sync_track_warm`` runs in the
+one-branch build only, the per-branch TPS seed values are not checked, the noise test runs
+without a window move, and branch joins and leaves are checked on the branch module alone, not
+through the whole unit with the sequencer and the estimators.
 
 Known limits
 ~~~~~~~~~~~~

@@ -395,6 +395,9 @@ track_all_branch                 out  msh_branch_state_t [A]       each branch's
 track_seq_capture                out  [A]                          capture flag per branch, taken at
                                                                    ``fft_seq_ready``
 track_seq_weights                out  [A][16]                      weights of the next drain, u1.15
+track_seq_roots                  out  [A][16]                      roots of those weights, u1.15
+track_pwr_branch                 out  msh_branch_retain_t          applied mask, branch states and weights, kept
+                                                                   through sleep
 seq_all_branch_valid             out  [A]                          the branch's value is captured in this symbol
 track_acq_branches               out  [A]                          branches that take part in an attempt or a
                                                                    warm check

@@ -27,8 +27,10 @@ module msh_sync_track_store
     /* verilator lint_on UNUSEDSIGNAL */
     input logic seq_all_valid,
     input logic seq_all_sym_start,
-    // branches summed into the products, taken at the symbol start
+    // branches summed at the symbol start; the one-branch build always sums its branch
+    /* verilator lint_off UNUSEDSIGNAL */
     input msh_branch_mask_t store_service,
+    /* verilator lint_on UNUSEDSIGNAL */
     // scan read port
     input logic [3:0] scan_store_rd,
     input logic [3:0][BANK_ADDR_W-1:0] scan_store_addr,
@@ -156,12 +158,16 @@ module msh_sync_track_store
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      service_q <= '1;
-    end else if (seq_all_sym_start) begin
-      service_q <= store_service;
+  if (ANTENNAS > 1) begin : g_service
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        service_q <= '0;
+      end else if (seq_all_sym_start) begin
+        service_q <= store_service;
+      end
     end
+  end else begin : g_single_service
+    assign service_q = '1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
