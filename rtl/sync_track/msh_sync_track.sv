@@ -186,7 +186,6 @@ module msh_sync_track
   logic loop_measure;
   logic signed [WIN_POS_W-1:0] loop_move;
   msh_status_t core_status;
-  msh_branch_status_t [ANTENNAS-1:0] diversity_status;
   logic [1:0] store_loop_side;
   logic loop_init;
   logic signed [PHASE_W-1:0] loop_init_cfo;
@@ -672,13 +671,8 @@ module msh_sync_track
       .track_acq_branches        (track_acq_branches),
       .track_ce_drop             (track_ce_drop),
       .track_pwr_branch          (track_pwr_branch),
-      .diversity_status          (diversity_status)
+      .core_status               (core_status),
+      .track_reg_status          (track_reg_status)
   );
-
-  // Branch fields beside the release status; gain and level come from the front end
-  always_comb begin
-    track_reg_status = core_status;
-    track_reg_status.branch = diversity_status;
-  end
 
 endmodule

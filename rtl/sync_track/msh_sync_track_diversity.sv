@@ -50,10 +50,20 @@ module msh_sync_track_diversity
     output msh_branch_mask_t                                  track_acq_branches,
     output msh_branch_mask_t                                  track_ce_drop,
     output msh_branch_retain_t                                track_pwr_branch,
-    output msh_branch_status_t [ ANTENNAS-1:0]                diversity_status
+    // release status in, with the branch fields beside it out
+    input  msh_status_t                                       core_status,
+    output msh_status_t                                       track_reg_status
 );
 
   localparam int SUM_W = 34;
+
+  msh_branch_status_t [ANTENNAS-1:0] diversity_status;
+
+  // Gain and level of each branch come from the front end
+  always_comb begin
+    track_reg_status = core_status;
+    track_reg_status.branch = diversity_status;
+  end
 
   assign track_reg_attempt = diversity_attempt;
 
@@ -171,11 +181,8 @@ module msh_sync_track_diversity
     assign track_pwr_branch.weight = track_seq_weights;
     assign track_pwr_branch.root = track_seq_roots;
 
-    always_comb begin
-      diversity_status = '0;
-      diversity_status[0].state = track_all_branch[0];
-      diversity_status[0].weight = BRANCH_WEIGHT_ONE;
-    end
+    // The branch status is not mapped in this build and reads as in release 1.0
+    assign diversity_status = '0;
   end
 
 endmodule
