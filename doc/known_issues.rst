@@ -8,11 +8,7 @@ missed.
 Failing tests
 -------------
 
-``t2k_branch_registers`` (long list, one-branch build) fails. It reads ``BRANCH_ENABLE`` after
-reset, expects 1, and expects a write of 0 or 2 and any access to ``DIVERSITY`` to be refused
-(Registers chapter, Branch registers). The register file does not map ``BRANCH_ENABLE`` yet, so
-the read and the write of 1 are refused as well. The run is listed with ``known_issue`` until the
-register file maps it.
+None at present.
 
 Features not yet built
 ----------------------

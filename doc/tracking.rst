@@ -673,14 +673,10 @@ The capture flags and the weights are taken with the other settings at ``fft_seq
 flag is low has its value set to zero before the phase multiply, so it carries exactly zero (the
 multiplier's rounding leaves zero at zero). Search walks carry both branches in the same way.
 
-The tag's ``weight[a]`` is the weight taken at ``fft_seq_ready`` and ``root[a]`` its root
-``floor(sqrt(32,768 w_a) + 1/2)``. The port list carries only the weights, so the sequencer forms
-each root itself with a 16-step restoring square root per branch (``msh_carrier_seq_root``),
-started whenever that branch's weight input changes and rounded in a last clock. The root of a
-new weight is out 18 clocks after the weight changes. The tracking unit sets the weights about 40
-clocks after the boundary, thousands of clocks before the drain, so a drain always finds the roots
-settled. The bound checker asserts that no drain starts while a root is being formed. After reset
-the root registers hold one, which is the root of the reset weight one.
+The tag's ``weight[a]`` and ``root[a]`` are the weight and its root
+``floor(sqrt(32,768 w_a) + 1/2)`` that the tracking unit drives on ``track_seq_weights`` and
+``track_seq_roots``, taken at ``fft_seq_ready``. The tracking unit forms both about 40 clocks after
+the boundary, thousands of clocks before the drain.
 
 In the one-branch build the capture flag and the weight port are not read. The branch always
 captures, and the tag keeps the FFT tag's weight and root, which the window sets to one, so the

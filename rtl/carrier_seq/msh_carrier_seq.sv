@@ -25,6 +25,7 @@ module msh_carrier_seq
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_branch_mask_t                                     track_seq_capture,
     input  msh_weight_t      [      ANTENNAS-1:0]                track_seq_weights,
+    input  msh_weight_t      [      ANTENNAS-1:0]                track_seq_roots,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed      [  INT_OFFSET_W-1:0]                track_seq_offset,
     input  logic             [               1:0]                track_seq_pilot_phase,
@@ -110,10 +111,6 @@ module msh_carrier_seq
   msh_branch_mask_t capture;
   msh_weight_t [ANTENNAS-1:0] weights;
   msh_weight_t [ANTENNAS-1:0] roots;
-  // read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ANTENNAS-1:0] roots_settled;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic drain_take;
 
   // derived walk geometry
@@ -321,20 +318,11 @@ module msh_carrier_seq
     // the window's tag holds weight and root one
     assign capture = '1;
     assign weights = fft_seq_tag.weight;
-    assign roots = fft_seq_tag.root;
-    assign roots_settled = '1;
+    assign roots   = fft_seq_tag.root;
   end else begin : g_branches
     assign capture = track_seq_capture;
     assign weights = track_seq_weights;
-    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_root
-      msh_carrier_seq_root u_root (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .track_seq_weight(track_seq_weights[branch]),
-          .root_value      (roots[branch]),
-          .root_settled    (roots_settled[branch])
-      );
-    end
+    assign roots   = track_seq_roots;
   end
 
   // Settings taken at the start of a drain

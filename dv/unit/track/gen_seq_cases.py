@@ -95,7 +95,7 @@ def main():
                 captures[number // 4 % args.branches] = 0
             weights = [int(rng.choice([0, 0x8000, 0x4000, 0x0CCD, 1, int(rng.integers(0, 0x8001))]))
                        for _ in range(args.branches)]
-            # the root of a weight needs 18 clocks, and the first drain after reset has none
+            # the first drain after reset has the reset weights
             if after_reset:
                 weights = [0x8000] * args.branches
         turns = phase.step(search, count, 0 if search else offset, guard)

@@ -6,8 +6,6 @@ module tb_carrier_seq;
 
   localparam int MAX_CARRIERS = SEARCH_BINS;
   localparam int WATCHDOG_CYCLES = 2_000_000;
-  // a weight's root is out 18 clocks after the weight changes
-  localparam int ROOT_CLOCKS = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -17,6 +15,7 @@ module tb_carrier_seq;
   logic track_seq_search;
   msh_branch_mask_t track_seq_capture;
   msh_weight_t [ANTENNAS-1:0] track_seq_weights;
+  msh_weight_t [ANTENNAS-1:0] track_seq_roots;
   logic signed [INT_OFFSET_W-1:0] track_seq_offset;
   logic [1:0] track_seq_pilot_phase;
   logic tps_seq_frame_valid;
@@ -52,6 +51,7 @@ module tb_carrier_seq;
       .track_seq_search     (track_seq_search),
       .track_seq_capture    (track_seq_capture),
       .track_seq_weights    (track_seq_weights),
+      .track_seq_roots      (track_seq_roots),
       .track_seq_offset     (track_seq_offset),
       .track_seq_pilot_phase(track_seq_pilot_phase),
       .tps_seq_frame_valid  (tps_seq_frame_valid),
@@ -316,6 +316,7 @@ module tb_carrier_seq;
     track_seq_search = 1'b1;
     track_seq_capture = '1;
     track_seq_weights = {ANTENNAS{BRANCH_WEIGHT_ONE}};
+    track_seq_roots = {ANTENNAS{BRANCH_WEIGHT_ONE}};
     track_seq_offset = '0;
     track_seq_pilot_phase = '0;
     tps_seq_frame_valid = 1'b0;
@@ -373,6 +374,7 @@ module tb_carrier_seq;
           track_seq_weights[a] = msh_weight_t'(read_int());
           exp_tag[p].weight[a] = track_seq_weights[a];
           exp_tag[p].root[a] = msh_weight_t'(read_int());
+          track_seq_roots[a] = exp_tag[p].root[a];
         end
         track_seq_capture = exp_capture[p];
       end
@@ -401,7 +403,7 @@ module tb_carrier_seq;
       end
 
       // ready in the first cycle after reset, otherwise a few clocks after the last done
-      if (!after_reset) repeat (delay + (ANTENNAS > 1 ? ROOT_CLOCKS : 0)) @(negedge clk);
+      if (!after_reset) repeat (delay) @(negedge clk);
       fft_seq_ready = 1'b1;
       @(negedge clk);
       fft_seq_ready = 1'b0;

@@ -30,7 +30,6 @@ module msh_carrier_seq_chk
     input logic                                             tps_fetch_pending,
     input logic             [    ANTENNAS-1:0][SHIFT_W-1:0] exponent_shifts,
     input logic                                             drain_take,
-    input logic             [    ANTENNAS-1:0]              roots_settled,
     input logic             [    ANTENNAS-1:0]              rotated_valid,
     input msh_branch_mask_t                                 seq_all_branch_valid,
     input logic             [             1:0]              state_q
@@ -85,10 +84,6 @@ module msh_carrier_seq_chk
   ))
   else $error("branch valid bits changed inside a drain");
 
-  // Weights must settle 18 clocks before a drain starts, or the tag gets a stale root
-  assert property (@(posedge clk) disable iff (!rst_n) drain_take |-> &roots_settled)
-  else $error("drain started while a weight root was being formed");
-
   // Drain handshake
   assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_IDLE |-> !seq_fft_rd)
   else $error("group read outside a drain");
@@ -133,7 +128,6 @@ bind msh_carrier_seq msh_carrier_seq_chk #(
     .tps_fetch_pending   (|u_tps_list.fetch_pending_q),
     .exponent_shifts     (exponent_shifts),
     .drain_take          (drain_take),
-    .roots_settled       (roots_settled),
     .rotated_valid       (rotated_valid),
     .seq_all_branch_valid(seq_all_branch_valid),
     .state_q             (state_q)
