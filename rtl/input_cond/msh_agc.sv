@@ -2,23 +2,27 @@
 // After each gain change we skip a few samples for the tuner to settle, sum |x|^2 over one block
 // and compare its logarithm with that of the target, so the step is a fixed multiple of the dB
 // error shifted down by agc_shift. Clipped samples in the block force a large step down.
+// A branch that is off holds every register, and its start restarts the loop from the manual word.
 
 module msh_agc
   import msh_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     sample_valid,
-    input  logic signed [ ADC_W-1:0] sample_i,
-    input  logic signed [ ADC_W-1:0] sample_q,
-    input  logic                     loop_enable,
-    input  logic        [GAIN_W-1:0] manual_gain,
-    input  logic        [      15:0] target,
-    input  logic        [       3:0] shift,
-    input  logic                     restore,
-    input  logic        [GAIN_W-1:0] restore_value,
-    output logic        [GAIN_W-1:0] gain,
-    output logic                     gain_valid
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             sample_valid,
+    input  logic signed [         ADC_W-1:0] sample_i,
+    input  logic signed [         ADC_W-1:0] sample_q,
+    input  logic                             loop_enable,
+    input  logic        [        GAIN_W-1:0] manual_gain,
+    input  logic        [              15:0] target,
+    input  logic        [               3:0] shift,
+    input  logic                             restore,
+    input  logic        [        GAIN_W-1:0] restore_value,
+    input  logic                             hold,
+    input  logic                             start,
+    output logic        [        GAIN_W-1:0] gain,
+    output logic                             gain_valid,
+    output logic signed [BRANCH_LEVEL_W-1:0] level
 );
 
   localparam int BLOCK_LOG2 = 8;
@@ -91,11 +95,12 @@ module msh_agc
   logic           [   STEP_W-1:0] step_down;
   logic signed    [    SUM_W-1:0] gain_sum;
   logic           [   GAIN_W-1:0] gain_next;
+  logic           [   GAIN_W-1:0] reload_value;
 
   // Block sequencing over accepted samples
   assign restart = restore || !loop_enable;
-  assign measure = sample_valid && !restart && state_q == AGC_MEASURE;
-  assign update  = step_valid_q && !restart && state_q == AGC_WAIT;
+  assign measure = sample_valid && !restart && !start && state_q == AGC_MEASURE;
+  assign update  = step_valid_q && !restart && !start && !hold && state_q == AGC_WAIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,6 +109,10 @@ module msh_agc
     end else if (restart || update) begin
       state_q <= AGC_HOLDOFF;
       count_q <= '0;
+    end else if (start) begin
+      // as after a reset, the sample of the first clock counts
+      state_q <= AGC_HOLDOFF;
+      count_q <= COUNT_W'(sample_valid);
     end else if (sample_valid && state_q != AGC_WAIT) begin
       if (state_q == AGC_HOLDOFF && count_q == COUNT_W'(HOLDOFF - 1)) begin
         state_q <= AGC_MEASURE;
@@ -240,20 +249,36 @@ module msh_agc
     else gain_next = gain_sum[GAIN_W-1:0];
   end
 
-  // Gain word; the first clock after reset loads the manual or restored word
+  // Gain word; the first clock after reset loads the manual or restored word. A start goes back
+  // to the manual word unless a restore comes with it.
+  assign reload_value = restore ? restore_value : manual_gain;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain       <= '0;
       gain_valid <= 1'b0;
-    end else if (!gain_valid) begin
-      gain       <= restore && loop_enable ? restore_value : manual_gain;
-      gain_valid <= 1'b1;
-    end else if (!loop_enable) begin
-      if (gain != manual_gain) gain <= manual_gain;
-    end else if (restore) begin
-      gain <= restore_value;
+    end else if (!hold) begin
+      if (!gain_valid) begin
+        gain       <= restore && loop_enable ? restore_value : manual_gain;
+        gain_valid <= 1'b1;
+      end else if (!loop_enable) begin
+        if (gain != manual_gain) gain <= manual_gain;
+      end else if (restore || start) begin
+        gain <= reload_value;
+      end else if (update) begin
+        gain <= gain_next;
+      end
+    end
+  end
+
+  // Level of the last block, taken where the word would change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level <= '0;
+    end else if (start) begin
+      level <= '0;
     end else if (update) begin
-      gain <= gain_next;
+      level <= BRANCH_LEVEL_W'(power_log) - BRANCH_LEVEL_W'(LOG_OFFSET);
     end
   end
 

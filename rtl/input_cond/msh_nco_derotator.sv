@@ -3,25 +3,28 @@
 // changes only the slope and the phase stays continuous. The phase of a sample is taken when it is
 // accepted, and sine and cosine run alongside the imbalance correction, which the sample leaves
 // DATA_DELAY clocks later, exactly when they are ready. The multiplier splits the rotation into two
-// partial products, so it takes one clock more than the shared default.
+// partial products, so it takes one clock more than the shared default. Every lane has its own
+// multiplier on the one sine and cosine, and the output valid follows the phase, so it does not
+// depend on which lanes took the sample.
 
 module msh_nco_derotator
   import msh_pkg::*;
 #(
     parameter int DATA_W = 16,
-    parameter int DATA_DELAY = 6
+    parameter int DATA_DELAY = 6,
+    parameter int LANES = 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         phase_advance,
-    input  logic signed [NCO_FREQ_W-1:0] offset,
-    input  logic signed [NCO_FREQ_W-1:0] track_freq,
-    input  logic                         track_load,
-    input  logic                         in_valid,
-    input  logic signed [    DATA_W-1:0] in_i,
-    input  logic signed [    DATA_W-1:0] in_q,
-    output logic                         out_valid,
-    output msh_sample_t                  out_sample
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     phase_advance,
+    input  logic signed [NCO_FREQ_W-1:0]             offset,
+    input  logic signed [NCO_FREQ_W-1:0]             track_freq,
+    input  logic                                     track_load,
+    input  logic        [     LANES-1:0]             in_valid,
+    input  logic        [     LANES-1:0][DATA_W-1:0] in_i,
+    input  logic        [     LANES-1:0][DATA_W-1:0] in_q,
+    output logic                                     out_valid,
+    output msh_sample_t [     LANES-1:0]             out_sample
 );
 
   localparam int TRIG_W = 16;
@@ -37,9 +40,10 @@ module msh_nco_derotator
   logic        [NCO_FREQ_W-1:0] phase_acc_q;
   logic        [   PHASE_W-1:0] phase_q;
   logic                         phase_valid_q;
-  // checked against in_valid in the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         rotation_valid;
+  // every lane's multiplier runs on the one valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [     LANES-1:0] lane_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [    TRIG_W-1:0] rotation_sin;
   logic signed [    TRIG_W-1:0] rotation_cos;
@@ -90,24 +94,35 @@ module msh_nco_derotator
       .out_cos  (rotation_cos)
   );
 
-  // Complex multiply by cos - j sin, scaled to SAMPLE_W
-  msh_cmul #(
-      .A_W(DATA_W),
-      .B_W(ROTATION_W),
-      .OUT_W(SAMPLE_W),
-      .SHIFT(OUT_SHIFT),
-      .B_LOW_W(ROTATION_LOW_W)
-  ) u_cmul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_a_re  (in_i),
-      .in_a_im  (in_q),
-      .in_b_re  (ROTATION_W'(rotation_cos)),
-      .in_b_im  (-ROTATION_W'(rotation_sin)),
-      .out_valid(out_valid),
-      .out_re   (out_sample.re),
-      .out_im   (out_sample.im)
-  );
+  // Complex multiply by cos - j sin per lane, scaled to SAMPLE_W. A lane without the sample
+  // multiplies zero, so a branch that is off shows zeros.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic signed [DATA_W-1:0] lane_i;
+    logic signed [DATA_W-1:0] lane_q;
+
+    assign lane_i = in_valid[lane] ? $signed(in_i[lane]) : '0;
+    assign lane_q = in_valid[lane] ? $signed(in_q[lane]) : '0;
+
+    msh_cmul #(
+        .A_W(DATA_W),
+        .B_W(ROTATION_W),
+        .OUT_W(SAMPLE_W),
+        .SHIFT(OUT_SHIFT),
+        .B_LOW_W(ROTATION_LOW_W)
+    ) u_cmul (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (rotation_valid),
+        .in_a_re  (lane_i),
+        .in_a_im  (lane_q),
+        .in_b_re  (ROTATION_W'(rotation_cos)),
+        .in_b_im  (-ROTATION_W'(rotation_sin)),
+        .out_valid(lane_valid[lane]),
+        .out_re   (out_sample[lane].re),
+        .out_im   (out_sample[lane].im)
+    );
+  end
+
+  assign out_valid = lane_valid[0];
 
 endmodule

@@ -1,34 +1,43 @@
 // Resampler from the ADC rate to the elementary rate of the channel.
 // A symmetric FIR at the ADC rate removes what would alias, and a cubic Farrow interpolator picks
 // one output every step input samples, where step is the nominal ratio plus the sampling-loop
-// correction. A correction load changes only the step, so output times stay continuous.
+// correction. A correction load changes only the step, so output times stay continuous. Every
+// branch has its own prefilter and Farrow datapath on the one decision and mu, so all branches are
+// sampled at the same instants.
 
 module msh_resampler
   import msh_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  msh_sample_t                                  cond_rsmp_sample,
-    input  logic                                         cond_rsmp_valid,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  msh_sample_t      [      ANTENNAS-1:0]             cond_rsmp_sample,
+    input  logic                                              cond_rsmp_valid,
+    input  msh_branch_mask_t                                  pwr_branch_front_enable,
     // only rate_nominal is read; the bandwidth is set by the coefficients
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msh_cfg_t                                     cfg,
+    input  msh_cfg_t                                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef,
-    input  logic signed [        RATE_W-1:0]             track_rsmp_rate_corr,
-    input  logic                                         track_rsmp_rate_load,
-    output msh_sample_t                                  rsmp_out_sample,
-    output logic                                         rsmp_out_valid,
-    output logic        [  SAMPLE_CNT_W-1:0]             rsmp_out_count
+    input  logic             [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef,
+    input  logic signed      [        RATE_W-1:0]             track_rsmp_rate_corr,
+    input  logic                                              track_rsmp_rate_load,
+    output msh_sample_t      [      ANTENNAS-1:0]             rsmp_out_sample,
+    output logic                                              rsmp_out_valid,
+    output logic             [  SAMPLE_CNT_W-1:0]             rsmp_out_count
 );
 
   localparam int FILTERED_W = SAMPLE_W + 2;
+  // clocks from a load of the prefilter's delay line to the first output computed from it
+  localparam int PREFILTER_DELAY = 5;
 
-  logic        [    RATE_W-1:0] rate_corr_q;
-  logic        [    RATE_W-1:0] step;
-  logic                         filtered_valid;
-  logic                         filtered_rail;
-  logic signed [FILTERED_W-1:0] filtered_value;
+  logic             [         RATE_W-1:0]                 rate_corr_q;
+  logic             [         RATE_W-1:0]                 step;
+  msh_branch_mask_t                                       enable_q;
+  msh_branch_mask_t                                       start;
+  msh_branch_mask_t [PREFILTER_DELAY-1:0]                 farrow_enable_q;
+  msh_branch_mask_t [PREFILTER_DELAY-1:0]                 farrow_clear_q;
+  logic                                                   filtered_valid;
+  logic                                                   filtered_rail;
+  logic             [       ANTENNAS-1:0][FILTERED_W-1:0] filtered_value;
 
   // Rate correction
   always_ff @(posedge clk or negedge rst_n) begin
@@ -41,34 +50,63 @@ module msh_resampler
 
   assign step = cfg.rate_nominal + rate_corr_q;
 
+  // Branch start on the rising enable; the reset itself starts a branch enabled in its first clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= '1;
+    end else begin
+      enable_q <= pwr_branch_front_enable;
+    end
+  end
+
+  assign start = pwr_branch_front_enable & ~enable_q;
+
+  // The Farrow window of a lane follows its enable and start once the prefilter outputs from the
+  // new line arrive, so no output of the line before the start enters the window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      farrow_enable_q <= '1;
+      farrow_clear_q  <= '0;
+    end else begin
+      farrow_enable_q <= {farrow_enable_q[PREFILTER_DELAY-2:0], pwr_branch_front_enable};
+      farrow_clear_q  <= {farrow_clear_q[PREFILTER_DELAY-2:0], start};
+    end
+  end
+
   // Anti-alias prefilter
   msh_resampler_prefilter #(
       .TAPS (PREFILTER_TAPS),
-      .OUT_W(FILTERED_W)
+      .OUT_W(FILTERED_W),
+      .LANES(ANTENNAS)
   ) u_prefilter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_sample(cond_rsmp_sample),
-      .in_valid (cond_rsmp_valid),
-      .coef     (map_rsmp_coef),
-      .out_valid(filtered_valid),
-      .out_rail (filtered_rail),
-      .out_value(filtered_value)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_sample  (cond_rsmp_sample),
+      .in_valid   (cond_rsmp_valid),
+      .lane_enable(pwr_branch_front_enable),
+      .lane_clear (start),
+      .coef       (map_rsmp_coef),
+      .out_valid  (filtered_valid),
+      .out_rail   (filtered_rail),
+      .out_value  (filtered_value)
   );
 
   // Interpolator
   msh_resampler_farrow #(
-      .IN_W(FILTERED_W)
+      .IN_W (FILTERED_W),
+      .LANES(ANTENNAS)
   ) u_farrow (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (filtered_valid),
-      .in_rail   (filtered_rail),
-      .in_value  (filtered_value),
-      .step      (step),
-      .out_valid (rsmp_out_valid),
-      .out_sample(rsmp_out_sample),
-      .out_count (rsmp_out_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (filtered_valid),
+      .in_rail    (filtered_rail),
+      .in_value   (filtered_value),
+      .lane_enable(farrow_enable_q[PREFILTER_DELAY-1]),
+      .lane_clear (farrow_clear_q[PREFILTER_DELAY-1]),
+      .step       (step),
+      .out_valid  (rsmp_out_valid),
+      .out_sample (rsmp_out_sample),
+      .out_count  (rsmp_out_count)
   );
 
 endmodule

@@ -11,21 +11,26 @@
 // then summed with its rounding, then added to the next coefficient, one clock each. The weighted
 // taps are split the same way, at WEIGHT_LOW_W: the two halves are taken from the window as it is
 // registered and added in the next clock, because one constant product per clock missed 64 MHz.
+// Each lane has its own window and datapath on the one decision and mu, so every lane is sampled at
+// the same instants. A lane that is off keeps its window, and its clear empties the window.
 
 module msh_resampler_farrow
   import msh_pkg::*;
 #(
-    parameter int IN_W = SAMPLE_W + 2
+    parameter int IN_W  = SAMPLE_W + 2,
+    parameter int LANES = 1
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           in_valid,
-    input  logic                           in_rail,
-    input  logic signed [        IN_W-1:0] in_value,
-    input  logic        [      RATE_W-1:0] step,
-    output logic                           out_valid,
-    output msh_sample_t                    out_sample,
-    output logic        [SAMPLE_CNT_W-1:0] out_count
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     in_valid,
+    input  logic                                     in_rail,
+    input  logic        [       LANES-1:0][IN_W-1:0] in_value,
+    input  logic        [       LANES-1:0]           lane_enable,
+    input  logic        [       LANES-1:0]           lane_clear,
+    input  logic        [      RATE_W-1:0]           step,
+    output logic                                     out_valid,
+    output msh_sample_t [       LANES-1:0]           out_sample,
+    output logic        [SAMPLE_CNT_W-1:0]           out_count
 );
 
   localparam int IN_FRAC = IN_W - SAMPLE_W;
@@ -108,50 +113,21 @@ module msh_resampler_farrow
   endfunction
 
   // Rate accumulator
-  logic        [              RATE_W-1:0] remain_q;
-  logic        [              RATE_W-1:0] remain_next;
-  logic                                   decide;
-  logic                                   emit_now;
-  logic                                   emit_q;
-  logic        [                MU_W-1:0] mu_now;
-  logic        [                MU_W-1:0] mu_hold_q;
-  logic                                   emit_rail;
-  logic        [                MU_W-1:0] mu_rail;
-
-  // Window history per rail, oldest first
-  logic signed [                IN_W-1:0] history_q       [              2] [3];
-  logic signed [                IN_W-1:0] x_m1;
-  logic signed [                IN_W-1:0] x_0;
-  logic signed [                IN_W-1:0] x_1;
-  logic signed [                IN_W-1:0] x_2;
+  logic [      RATE_W-1:0] remain_q;
+  logic [      RATE_W-1:0] remain_next;
+  logic                    decide;
+  logic                    emit_now;
+  logic                    emit_q;
+  logic [        MU_W-1:0] mu_now;
+  logic [        MU_W-1:0] mu_hold_q;
+  logic                    emit_rail;
+  logic [        MU_W-1:0] mu_rail;
 
   // Pipeline
-  logic        [              STAGES-1:0] valid_q;
-  logic        [              STAGES-1:0] rail_q;
-  logic signed [          TAP_HALF_W-1:0] tap_low_f0_q    [              4] [3];
-  logic signed [          TAP_HALF_W-1:0] tap_high_f0_q   [              4] [3];
-  logic signed [                IN_W-1:0] window          [              4];
-  logic signed [                IN_W-1:0] c0_f0_q;
-  logic        [                MU_W-1:0] mu_q            [    STEP1_STAGE];
-  logic signed [       TAP_PRODUCT_W-1:0] tap_product_f1_q[              4] [3];
-  logic signed [           TAP_SUM_W-1:0] tap_sum_f1      [              3];
-  logic signed [                IN_W-1:0] c0_f1_q;
-  coef_t                                  c3_f2_q;
-  coef_t                                  c2_q            [2:STEP3_STAGE+1];
-  coef_t                                  c1_q            [2:STEP2_STAGE+1];
-  coef_t                                  c0_q            [  2:STEP1_STAGE];
-  partial_t                               m3_part_q;
-  coef_t                                  m3_rounded_q;
-  coef_t                                  a2_q;
-  partial_t                               m2_part_q;
-  coef_t                                  m2_rounded_q;
-  coef_t                                  a1_q;
-  partial_t                               m1_part_q;
-  logic signed [             FINAL_W-1:0] y_sum_q;
-  logic signed [OUT_FULL_W-OUT_SHIFT-1:0] y_final;
-  logic signed [            SAMPLE_W-1:0] y_saturated;
-  logic signed [            SAMPLE_W-1:0] re_hold_q;
-  logic        [        SAMPLE_CNT_W-1:0] count_q;
+  logic [      STAGES-1:0] valid_q;
+  logic [      STAGES-1:0] rail_q;
+  logic [        MU_W-1:0] mu_q        [STEP1_STAGE];
+  logic [SAMPLE_CNT_W-1:0] count_q;
 
   // Decision on the real rail of each window
   assign decide = in_valid && !in_rail;
@@ -178,24 +154,6 @@ module msh_resampler_farrow
   assign emit_rail = in_rail ? emit_q : emit_now;
   assign mu_rail   = in_rail ? mu_hold_q : mu_now;
 
-  // Window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int rail = 0; rail < 2; rail++) begin
-        for (int age = 0; age < 3; age++) history_q[rail][age] <= '0;
-      end
-    end else if (in_valid) begin
-      history_q[in_rail][0] <= history_q[in_rail][1];
-      history_q[in_rail][1] <= history_q[in_rail][2];
-      history_q[in_rail][2] <= in_value;
-    end
-  end
-
-  assign x_m1 = history_q[in_rail][0];
-  assign x_0  = history_q[in_rail][1];
-  assign x_1  = history_q[in_rail][2];
-  assign x_2  = in_value;
-
   // Valid and rail pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,109 +176,172 @@ module msh_resampler_farrow
     end
   end
 
-  // f0: window and the two halves of each weighted tap
-  assign window[0] = x_m1;
-  assign window[1] = x_0;
-  assign window[2] = x_1;
-  assign window[3] = x_2;
+  // Datapath per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Window history per rail, oldest first
+    logic signed [                IN_W-1:0] lane_value;
+    logic signed [                IN_W-1:0] history_q       [              2] [3];
+    logic signed [                IN_W-1:0] x_m1;
+    logic signed [                IN_W-1:0] x_0;
+    logic signed [                IN_W-1:0] x_1;
+    logic signed [                IN_W-1:0] x_2;
 
-  always_ff @(posedge clk) begin
-    if (in_valid && emit_rail) begin
-      for (int tap = 0; tap < 4; tap++) begin
-        for (int power = 0; power < 3; power++) begin
-          tap_low_f0_q[tap][power] <= TAP_HALF_W'(window[tap]) * TAP_HALF_W'(weight_low(
-              FARROW_COEF[tap][power]
-          ));
-          tap_high_f0_q[tap][power] <= TAP_HALF_W'(window[tap]) * TAP_HALF_W'(weight_high(
-              FARROW_COEF[tap][power]
-          ));
+    logic signed [          TAP_HALF_W-1:0] tap_low_f0_q    [              4] [3];
+    logic signed [          TAP_HALF_W-1:0] tap_high_f0_q   [              4] [3];
+    logic signed [                IN_W-1:0] window          [              4];
+    logic signed [                IN_W-1:0] c0_f0_q;
+    logic signed [       TAP_PRODUCT_W-1:0] tap_product_f1_q[              4] [3];
+    logic signed [           TAP_SUM_W-1:0] tap_sum_f1      [              3];
+    logic signed [                IN_W-1:0] c0_f1_q;
+    coef_t                                  c3_f2_q;
+    coef_t                                  c2_q            [2:STEP3_STAGE+1];
+    coef_t                                  c1_q            [2:STEP2_STAGE+1];
+    coef_t                                  c0_q            [  2:STEP1_STAGE];
+    partial_t                               m3_part_q;
+    coef_t                                  m3_rounded_q;
+    coef_t                                  a2_q;
+    partial_t                               m2_part_q;
+    coef_t                                  m2_rounded_q;
+    coef_t                                  a1_q;
+    partial_t                               m1_part_q;
+    logic signed [             FINAL_W-1:0] y_sum_q;
+    logic signed [OUT_FULL_W-OUT_SHIFT-1:0] y_final;
+    logic signed [            SAMPLE_W-1:0] y_saturated;
+    logic signed [            SAMPLE_W-1:0] re_hold_q;
+
+    // Window, emptied by a clear as by the reset
+    assign lane_value = $signed(in_value[lane]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int rail = 0; rail < 2; rail++) begin
+          for (int age = 0; age < 3; age++) history_q[rail][age] <= '0;
+        end
+      end else if (lane_clear[lane]) begin
+        for (int rail = 0; rail < 2; rail++) begin
+          for (int age = 0; age < 3; age++) history_q[rail][age] <= '0;
+        end
+      end else if (in_valid && lane_enable[lane]) begin
+        history_q[in_rail][0] <= history_q[in_rail][1];
+        history_q[in_rail][1] <= history_q[in_rail][2];
+        history_q[in_rail][2] <= lane_value;
+      end
+    end
+
+    assign x_m1 = history_q[in_rail][0];
+    assign x_0 = history_q[in_rail][1];
+    assign x_1 = history_q[in_rail][2];
+    assign x_2 = lane_value;
+
+    // f0: window and the two halves of each weighted tap
+    assign window[0] = x_m1;
+    assign window[1] = x_0;
+    assign window[2] = x_1;
+    assign window[3] = x_2;
+
+    always_ff @(posedge clk) begin
+      if (in_valid && emit_rail) begin
+        for (int tap = 0; tap < 4; tap++) begin
+          for (int power = 0; power < 3; power++) begin
+            tap_low_f0_q[tap][power] <= TAP_HALF_W'(window[tap]) * TAP_HALF_W'(weight_low(
+                FARROW_COEF[tap][power]
+            ));
+            tap_high_f0_q[tap][power] <= TAP_HALF_W'(window[tap]) * TAP_HALF_W'(weight_high(
+                FARROW_COEF[tap][power]
+            ));
+          end
+        end
+        c0_f0_q <= x_0;
+      end
+    end
+
+    // f1: weighted taps
+    always_ff @(posedge clk) begin
+      if (valid_q[0]) begin
+        for (int tap = 0; tap < 4; tap++) begin
+          for (int power = 0; power < 3; power++) begin
+            tap_product_f1_q[tap][power] <= (TAP_PRODUCT_W'(tap_high_f0_q[tap][power])
+                <<< WEIGHT_LOW_W) + TAP_PRODUCT_W'(tap_low_f0_q[tap][power]);
+          end
+        end
+        c0_f1_q <= c0_f0_q;
+      end
+    end
+
+    always_comb begin
+      for (int power = 0; power < 3; power++) begin
+        tap_sum_f1[power] = TAP_ROUND;
+        for (int tap = 0; tap < 4; tap++) begin
+          tap_sum_f1[power] += TAP_SUM_W'(tap_product_f1_q[tap][power]);
         end
       end
-      c0_f0_q <= x_0;
     end
-  end
 
-  // f1: weighted taps
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      for (int tap = 0; tap < 4; tap++) begin
-        for (int power = 0; power < 3; power++) begin
-          tap_product_f1_q[tap][power] <= (TAP_PRODUCT_W'(tap_high_f0_q[tap][power])
-              <<< WEIGHT_LOW_W) + TAP_PRODUCT_W'(tap_low_f0_q[tap][power]);
-        end
+    // f2: coefficients with GUARD extra fraction bits, then delayed to their Horner step
+    always_ff @(posedge clk) begin
+      if (valid_q[1]) begin
+        c3_f2_q <= coef_t'(tap_sum_f1[2] >>> (FARROW_COEF_FRAC - GUARD));
+        c2_q[2] <= coef_t'(tap_sum_f1[1] >>> (FARROW_COEF_FRAC - GUARD));
+        c1_q[2] <= coef_t'(tap_sum_f1[0] >>> (FARROW_COEF_FRAC - GUARD));
+        c0_q[2] <= coef_t'(c0_f1_q) <<< GUARD;
       end
-      c0_f1_q <= c0_f0_q;
-    end
-  end
-
-  always_comb begin
-    for (int power = 0; power < 3; power++) begin
-      tap_sum_f1[power] = TAP_ROUND;
-      for (int tap = 0; tap < 4; tap++) begin
-        tap_sum_f1[power] += TAP_SUM_W'(tap_product_f1_q[tap][power]);
+      for (int stage = 3; stage <= STEP3_STAGE + 1; stage++) begin
+        if (valid_q[stage-1]) c2_q[stage] <= c2_q[stage-1];
+      end
+      for (int stage = 3; stage <= STEP2_STAGE + 1; stage++) begin
+        if (valid_q[stage-1]) c1_q[stage] <= c1_q[stage-1];
+      end
+      for (int stage = 3; stage <= STEP1_STAGE; stage++) begin
+        if (valid_q[stage-1]) c0_q[stage] <= c0_q[stage-1];
       end
     end
-  end
 
-  // f2: coefficients with GUARD extra fraction bits, then delayed to their Horner step
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      c3_f2_q <= coef_t'(tap_sum_f1[2] >>> (FARROW_COEF_FRAC - GUARD));
-      c2_q[2] <= coef_t'(tap_sum_f1[1] >>> (FARROW_COEF_FRAC - GUARD));
-      c1_q[2] <= coef_t'(tap_sum_f1[0] >>> (FARROW_COEF_FRAC - GUARD));
-      c0_q[2] <= coef_t'(c0_f1_q) <<< GUARD;
+    // Horner steps: partial products, rounded product, add
+    always_ff @(posedge clk) begin
+      if (valid_q[STEP3_STAGE-1]) m3_part_q <= partial_products(c3_f2_q, mu_q[STEP3_STAGE-1]);
+      if (valid_q[STEP3_STAGE]) m3_rounded_q <= rounded_product(m3_part_q);
+      if (valid_q[STEP3_STAGE+1]) a2_q <= c2_q[STEP3_STAGE+1] + m3_rounded_q;
+      if (valid_q[STEP2_STAGE-1]) m2_part_q <= partial_products(a2_q, mu_q[STEP2_STAGE-1]);
+      if (valid_q[STEP2_STAGE]) m2_rounded_q <= rounded_product(m2_part_q);
+      if (valid_q[STEP2_STAGE+1]) a1_q <= c1_q[STEP2_STAGE+1] + m2_rounded_q;
+      if (valid_q[STEP1_STAGE-1]) m1_part_q <= partial_products(a1_q, mu_q[STEP1_STAGE-1]);
     end
-    for (int stage = 3; stage <= STEP3_STAGE + 1; stage++) begin
-      if (valid_q[stage-1]) c2_q[stage] <= c2_q[stage-1];
+
+    // Last add with the rounding constant, at 2^-COEF_LOW_W of the full scale
+    always_ff @(posedge clk) begin
+      if (valid_q[STEP1_STAGE]) begin
+        y_sum_q <= (FINAL_W'(c0_q[STEP1_STAGE]) <<< (MU_W - COEF_LOW_W)) + FINAL_W'(m1_part_q.high)
+            + FINAL_W'($signed({1'b0, m1_part_q.low[PART_LOW_W-1:COEF_LOW_W]})) + OUT_ROUND;
+      end
     end
-    for (int stage = 3; stage <= STEP2_STAGE + 1; stage++) begin
-      if (valid_q[stage-1]) c1_q[stage] <= c1_q[stage-1];
+
+    // Round to SAMPLE_W and saturate
+    assign y_final = (OUT_FULL_W - OUT_SHIFT)'(y_sum_q >>> (OUT_SHIFT - COEF_LOW_W));
+
+    always_comb begin
+      if (y_final > OUT_MAX) y_saturated = OUT_MAX[SAMPLE_W-1:0];
+      else if (y_final < OUT_MIN) y_saturated = OUT_MIN[SAMPLE_W-1:0];
+      else y_saturated = y_final[SAMPLE_W-1:0];
     end
-    for (int stage = 3; stage <= STEP1_STAGE; stage++) begin
-      if (valid_q[stage-1]) c0_q[stage] <= c0_q[stage-1];
+
+    // Pair the rails into one sample
+    always_ff @(posedge clk) begin
+      if (valid_q[FINAL_STAGE] && !rail_q[FINAL_STAGE]) begin
+        re_hold_q <= y_saturated;
+      end
     end
-  end
 
-  // Horner steps: partial products, rounded product, add
-  always_ff @(posedge clk) begin
-    if (valid_q[STEP3_STAGE-1]) m3_part_q <= partial_products(c3_f2_q, mu_q[STEP3_STAGE-1]);
-    if (valid_q[STEP3_STAGE]) m3_rounded_q <= rounded_product(m3_part_q);
-    if (valid_q[STEP3_STAGE+1]) a2_q <= c2_q[STEP3_STAGE+1] + m3_rounded_q;
-    if (valid_q[STEP2_STAGE-1]) m2_part_q <= partial_products(a2_q, mu_q[STEP2_STAGE-1]);
-    if (valid_q[STEP2_STAGE]) m2_rounded_q <= rounded_product(m2_part_q);
-    if (valid_q[STEP2_STAGE+1]) a1_q <= c1_q[STEP2_STAGE+1] + m2_rounded_q;
-    if (valid_q[STEP1_STAGE-1]) m1_part_q <= partial_products(a1_q, mu_q[STEP1_STAGE-1]);
-  end
-
-  // Last add with the rounding constant, at 2^-COEF_LOW_W of the full scale
-  always_ff @(posedge clk) begin
-    if (valid_q[STEP1_STAGE]) begin
-      y_sum_q <= (FINAL_W'(c0_q[STEP1_STAGE]) <<< (MU_W - COEF_LOW_W)) + FINAL_W'(m1_part_q.high)
-          + FINAL_W'($signed({1'b0, m1_part_q.low[PART_LOW_W-1:COEF_LOW_W]})) + OUT_ROUND;
-    end
-  end
-
-  // Round to SAMPLE_W and saturate
-  assign y_final = (OUT_FULL_W - OUT_SHIFT)'(y_sum_q >>> (OUT_SHIFT - COEF_LOW_W));
-
-  always_comb begin
-    if (y_final > OUT_MAX) y_saturated = OUT_MAX[SAMPLE_W-1:0];
-    else if (y_final < OUT_MIN) y_saturated = OUT_MIN[SAMPLE_W-1:0];
-    else y_saturated = y_final[SAMPLE_W-1:0];
-  end
-
-  // Pair the rails into one sample
-  always_ff @(posedge clk) begin
-    if (valid_q[FINAL_STAGE] && !rail_q[FINAL_STAGE]) begin
-      re_hold_q <= y_saturated;
+    always_ff @(posedge clk) begin
+      if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) begin
+        out_sample[lane].re <= re_hold_q;
+        out_sample[lane].im <= y_saturated;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) begin
-      out_sample.re <= re_hold_q;
-      out_sample.im <= y_saturated;
-      out_count     <= count_q;
+      out_count <= count_q;
     end
   end
 

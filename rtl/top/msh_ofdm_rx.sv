@@ -65,15 +65,19 @@ module msh_ofdm_rx
   logic ft_group_enable;
 
   // Front end
-  msh_sample_t cond_rsmp_sample;
+  msh_sample_t [ANTENNAS-1:0] cond_rsmp_sample;
   logic cond_rsmp_valid;
-  logic [GAIN_W-1:0] cond_tuner_gain;
+  logic [ANTENNAS-1:0][GAIN_W-1:0] cond_tuner_gain;
   logic cond_tuner_gain_valid;
+  // the branch status fields take it once the branch registers are wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ANTENNAS-1:0][BRANCH_LEVEL_W-1:0] cond_reg_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [GAIN_W-1:0] tuner_gain_q;
   logic tuner_gain_enable;
   logic cond_reg_adc_drop;
-  msh_cond_retain_t cond_loop_state;
-  msh_sample_t rsmp_out_sample;
+  msh_cond_retain_t [ANTENNAS-1:0] cond_loop_state;
+  msh_sample_t [ANTENNAS-1:0] rsmp_out_sample;
   logic rsmp_out_valid;
   logic [SAMPLE_CNT_W-1:0] rsmp_out_count;
   logic [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
@@ -514,6 +518,7 @@ module msh_ofdm_rx
       .adc_i                  (adc_i),
       .adc_q                  (adc_q),
       .adc_valid              (adc_valid),
+      .pwr_branch_front_enable('1),
       .cfg                    (cfg),
       .track_cond_nco_freq    (track_cond_nco_freq),
       .track_cond_nco_load    (track_cond_nco_load),
@@ -526,6 +531,7 @@ module msh_ofdm_rx
       .cond_loop_restore      (gain_restore_q),
       .cond_loop_restore_value(pwr_all_retain.cond),
       .cond_loop_state        (cond_loop_state),
+      .cond_reg_level         (cond_reg_level),
       .cond_reg_adc_drop      (cond_reg_adc_drop)
   );
 
@@ -546,17 +552,18 @@ module msh_ofdm_rx
   assign tuner_gain = tuner_gain_q;
 
   msh_resampler u_resampler (
-      .clk                 (clk_front),
-      .rst_n               (core_rst_n),
-      .cond_rsmp_sample    (cond_rsmp_sample),
-      .cond_rsmp_valid     (cond_rsmp_valid),
-      .cfg                 (cfg),
-      .map_rsmp_coef       (map_rsmp_coef),
-      .track_rsmp_rate_corr(track_rsmp_rate_corr),
-      .track_rsmp_rate_load(track_rsmp_rate_load),
-      .rsmp_out_sample     (rsmp_out_sample),
-      .rsmp_out_valid      (rsmp_out_valid),
-      .rsmp_out_count      (rsmp_out_count)
+      .clk                    (clk_front),
+      .rst_n                  (core_rst_n),
+      .cond_rsmp_sample       (cond_rsmp_sample),
+      .cond_rsmp_valid        (cond_rsmp_valid),
+      .pwr_branch_front_enable('1),
+      .cfg                    (cfg),
+      .map_rsmp_coef          (map_rsmp_coef),
+      .track_rsmp_rate_corr   (track_rsmp_rate_corr),
+      .track_rsmp_rate_load   (track_rsmp_rate_load),
+      .rsmp_out_sample        (rsmp_out_sample),
+      .rsmp_out_valid         (rsmp_out_valid),
+      .rsmp_out_count         (rsmp_out_count)
   );
 
   // Acquisition

@@ -106,7 +106,8 @@ def read_log(path):
             if fields[0] == "E":
                 ended = True
                 continue
-            require(fields[0] in ("O", "D", "G", "S"), f"unparsed log line: {line.strip()}")
+            require(fields[0] in ("O", "D", "G", "S", "P", "H", "L"),
+                    f"unparsed log line: {line.strip()}")
             rows.append((fields[0], [int(value) for value in fields[1:]]))
     require(ended, "simulation log is cut off (no end line)")
     return rows

@@ -6,34 +6,39 @@ module tb_msh_resampler;
   localparam int EVENT_SAMPLE = 0;
   localparam int EVENT_RATE = 1;
   localparam int EVENT_RESET = 2;
+  localparam int EVENT_ENABLE = 3;
+  // per-branch events of branch b carry kind + b * EVENT_BRANCH_STEP
+  localparam int EVENT_BRANCH_STEP = 16;
 
-  logic                                         clk;
-  logic                                         rst_n;
-  msh_sample_t                                  cond_rsmp_sample;
-  logic                                         cond_rsmp_valid;
-  msh_cfg_t                                     cfg;
-  logic        [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
-  logic signed [        RATE_W-1:0]             track_rsmp_rate_corr;
-  logic                                         track_rsmp_rate_load;
-  msh_sample_t                                  rsmp_out_sample;
-  logic                                         rsmp_out_valid;
-  logic        [  SAMPLE_CNT_W-1:0]             rsmp_out_count;
+  logic                                              clk;
+  logic                                              rst_n;
+  msh_sample_t      [      ANTENNAS-1:0]             cond_rsmp_sample;
+  logic                                              cond_rsmp_valid;
+  msh_branch_mask_t                                  pwr_branch_front_enable;
+  msh_cfg_t                                          cfg;
+  logic             [PREFILTER_TAPS-1:0][COEF_W-1:0] map_rsmp_coef;
+  logic signed      [        RATE_W-1:0]             track_rsmp_rate_corr;
+  logic                                              track_rsmp_rate_load;
+  msh_sample_t      [      ANTENNAS-1:0]             rsmp_out_sample;
+  logic                                              rsmp_out_valid;
+  logic             [  SAMPLE_CNT_W-1:0]             rsmp_out_count;
 
-  int                                           cycle;
-  int                                           last_cycle;
+  int                                                cycle;
+  int                                                last_cycle;
 
   msh_resampler dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cond_rsmp_sample    (cond_rsmp_sample),
-      .cond_rsmp_valid     (cond_rsmp_valid),
-      .cfg                 (cfg),
-      .map_rsmp_coef       (map_rsmp_coef),
-      .track_rsmp_rate_corr(track_rsmp_rate_corr),
-      .track_rsmp_rate_load(track_rsmp_rate_load),
-      .rsmp_out_sample     (rsmp_out_sample),
-      .rsmp_out_valid      (rsmp_out_valid),
-      .rsmp_out_count      (rsmp_out_count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cond_rsmp_sample       (cond_rsmp_sample),
+      .cond_rsmp_valid        (cond_rsmp_valid),
+      .pwr_branch_front_enable(pwr_branch_front_enable),
+      .cfg                    (cfg),
+      .map_rsmp_coef          (map_rsmp_coef),
+      .track_rsmp_rate_corr   (track_rsmp_rate_corr),
+      .track_rsmp_rate_load   (track_rsmp_rate_load),
+      .rsmp_out_sample        (rsmp_out_sample),
+      .rsmp_out_valid         (rsmp_out_valid),
+      .rsmp_out_count         (rsmp_out_count)
   );
 
   initial begin
@@ -62,6 +67,7 @@ module tb_msh_resampler;
     int coef_value;
     int event_cycle;
     int event_kind;
+    int event_branch;
     longint event_a;
     longint event_b;
     logic have_event;
@@ -91,6 +97,7 @@ module tb_msh_resampler;
     #1 rst_n = 1'b0;
     cond_rsmp_valid = 1'b0;
     cond_rsmp_sample = '0;
+    pwr_branch_front_enable = '1;
     track_rsmp_rate_load = 1'b0;
     track_rsmp_rate_corr = '0;
 
@@ -99,21 +106,27 @@ module tb_msh_resampler;
       @(negedge clk);
       rst_n = 1'b1;
       cond_rsmp_valid = 1'b0;
-      cond_rsmp_sample = msh_sample_t'($urandom);
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        cond_rsmp_sample[branch] = msh_sample_t'($urandom);
+      end
       track_rsmp_rate_load = 1'b0;
       track_rsmp_rate_corr = RATE_W'($urandom);
       while (have_event && event_cycle == cycle) begin
+        event_branch = event_kind / EVENT_BRANCH_STEP;
+        event_kind   = event_kind % EVENT_BRANCH_STEP;
+        if (event_branch >= ANTENNAS) $fatal(1, "event for branch %0d in this build", event_branch);
         case (event_kind)
           EVENT_SAMPLE: begin
             cond_rsmp_valid = 1'b1;
-            cond_rsmp_sample.re = event_a[SAMPLE_W-1:0];
-            cond_rsmp_sample.im = event_b[SAMPLE_W-1:0];
+            cond_rsmp_sample[event_branch].re = event_a[SAMPLE_W-1:0];
+            cond_rsmp_sample[event_branch].im = event_b[SAMPLE_W-1:0];
           end
           EVENT_RATE: begin
             track_rsmp_rate_load = 1'b1;
             track_rsmp_rate_corr = event_a[RATE_W-1:0];
           end
           EVENT_RESET: rst_n = 1'b0;
+          EVENT_ENABLE: pwr_branch_front_enable = event_a[ANTENNAS-1:0];
           default: $fatal(1, "unknown event kind %0d", event_kind);
         endcase
         have_event = $fscanf(stim, "%d %d %d %d\n", event_cycle, event_kind, event_a, event_b) == 4;
@@ -123,9 +136,14 @@ module tb_msh_resampler;
       // outputs as the next rising edge sees them
       #4;
       if (rsmp_out_valid) begin
-        out_re = int'(rsmp_out_sample.re);
-        out_im = int'(rsmp_out_sample.im);
+        out_re = int'(rsmp_out_sample[0].re);
+        out_im = int'(rsmp_out_sample[0].im);
         $fwrite(out, "O %0d %0d %0d %0d\n", cycle, rsmp_out_count, out_re, out_im);
+        for (int branch = 1; branch < ANTENNAS; branch++) begin
+          out_re = int'(rsmp_out_sample[branch].re);
+          out_im = int'(rsmp_out_sample[branch].im);
+          $fwrite(out, "P %0d %0d %0d %0d %0d\n", branch, cycle, rsmp_out_count, out_re, out_im);
+        end
       end
     end
     if (have_event) $fatal(1, "events left after the last cycle");

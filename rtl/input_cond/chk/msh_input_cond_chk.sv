@@ -1,69 +1,24 @@
-// Assertions of the input conditioning
+// Assertions of the input conditioning, shared part
 
 module msh_input_cond_chk
   import msh_pkg::*;
-#(
-    parameter int DIFF_W = 18
-) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          adc_valid,
-    input logic                          cfg_agc_enable,
-    input logic             [GAIN_W-1:0] cfg_agc_manual_gain,
-    input logic                          cond_gain_restore,
-    input logic             [GAIN_W-1:0] cond_gain_restore_value,
-    input logic                          cond_tuner_gain_valid,
-    input logic                          u_agc_update,
-    input logic                          u_agc_power_log_valid,
-    input logic                          u_agc_target_log_valid,
-    input logic                          accept,
-    input logic                          accepted_last_q,
-    input logic                          cond_rsmp_valid,
-    input msh_sample_t                   cond_rsmp_sample,
-    input logic             [GAIN_W-1:0] cond_tuner_gain,
-    input logic                          cond_reg_adc_drop,
-    input logic                          balanced_valid_s5,
-    input logic                          u_nco_derotator_rotation_valid,
-    input logic                          cfg_dc_enable,
-    input logic                          cfg_iq_enable,
-    input logic                          cond_loop_restore,
-    input msh_cond_retain_t              cond_loop_restore_value,
-    input msh_cond_retain_t              cond_loop_state,
-    input logic signed      [DIFF_W-1:0] dc_i_s2_q,
-    input logic signed      [DIFF_W-1:0] dc_q_s2_q
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            adc_valid,
+    input msh_branch_mask_t                pwr_branch_front_enable,
+    input logic                            accept,
+    input logic                            accepted_last_q,
+    input logic                            cond_rsmp_valid,
+    input msh_sample_t      [ANTENNAS-1:0] cond_rsmp_sample,
+    input logic                            cond_reg_adc_drop,
+    input msh_branch_mask_t                balanced_valid_s5,
+    input logic                            u_nco_derotator_rotation_valid
 );
 
   localparam int COND_LATENCY = 10;
-  // holdoff and block of the AGC, in accepted samples
-  localparam int AGC_SAMPLES_PER_UPDATE = 32 + 256;
-  localparam logic [COND_DC_STAGE_W-1:0] DC_LAST_STAGE = 6;
-  // I/Q correction range in Q.16: gain from 1/2 to 2, phase within 1/2
-  localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_MIN = COND_IQ_W'(1 << 15);
-  localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_MAX = COND_IQ_W'((1 << 17) - 1);
-  localparam logic signed [COND_IQ_W-1:0] IQ_PHASE_MAX = COND_IQ_W'(1 << 15);
-  // retained DC estimate in 2^-7 of the data LSB, rounded half up to the LSB
-  localparam int DC_RETAIN_FRAC = 7;
-  localparam logic signed [COND_DC_W:0] DC_RETAIN_HALF = (COND_DC_W + 1)'(1 << (DC_RETAIN_FRAC - 1));
-
-  logic [9:0] samples_since_change_q;
-  msh_cond_retain_t restore_value_q;
-  logic dc_restore_in_range;
-  logic iq_restore_in_range;
-  logic dc_state_restored;
-  logic iq_state_restored;
-  logic signed [DIFF_W-1:0] dc_i_restored_estimate;
-  logic signed [DIFF_W-1:0] dc_q_restored_estimate;
-
-  // Accepted samples since the last update, restore or manual clock
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      samples_since_change_q <= '0;
-    end else if (u_agc_update || cond_gain_restore || !cfg_agc_enable) begin
-      samples_since_change_q <= '0;
-    end else if (accept && samples_since_change_q != '1) begin
-      samples_since_change_q <= samples_since_change_q + 1'b1;
-    end
-  end
+  // clocks from acceptance to the balanced sample
+  localparam int BALANCE_DELAY = 6;
 
   // Drop rule
   a_drop_only_on_valid :
@@ -77,7 +32,7 @@ module msh_input_cond_chk
   a_valid_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n) adc_valid |-> accept || accepted_last_q);
 
-  // Every accepted sample leaves after the fixed latency, nothing else does
+  // Every accepted pair leaves after the fixed latency, nothing else does
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##COND_LATENCY cond_rsmp_valid);
   a_no_spurious :
@@ -91,87 +46,16 @@ module msh_input_cond_chk
       cond_rsmp_sample
   ));
 
-  // Sine and cosine meet their sample
-  a_rotation_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      balanced_valid_s5 == u_nco_derotator_rotation_valid);
-
-  // Manual gain
-  a_gain_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      cond_tuner_gain_valid
-  ) && !$past(
-      cfg_agc_enable
-  ) |-> cond_tuner_gain == $past(
-      cfg_agc_manual_gain
-  ));
-
-  // Gain word valid from the second clock after reset, and kept
-  a_gain_valid_rises :
-  assert property (@(posedge clk) disable iff (!rst_n) !cond_tuner_gain_valid |=> cond_tuner_gain_valid);
-  a_gain_valid_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) cond_tuner_gain_valid |=> cond_tuner_gain_valid);
-
-  // Loop updates: a restore loads its word, and the word moves only by an update or a restore
-  a_restore_loads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cond_tuner_gain_valid && cfg_agc_enable && cond_gain_restore |=>
-      cond_tuner_gain == $past(
-      cond_gain_restore_value
-  ));
-  a_auto_word_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cond_tuner_gain_valid && cfg_agc_enable && !u_agc_update && !cond_gain_restore |=>
-      $stable(
-      cond_tuner_gain
-  ));
-
-  // At most one update per holdoff and block
-  a_update_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_agc_update |-> samples_since_change_q >= 10'(AGC_SAMPLES_PER_UPDATE));
-
-  // Both logarithms meet
-  a_log_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_agc_power_log_valid == u_agc_target_log_valid);
-
-  // A restore of an enabled loop shows the restored state in the next clock, values in range
-  assign dc_restore_in_range = cond_loop_restore_value.dc_stage <= DC_LAST_STAGE;
-  assign iq_restore_in_range = cond_loop_restore_value.iq_gain >= IQ_GAIN_MIN &&
-      cond_loop_restore_value.iq_gain <= IQ_GAIN_MAX &&
-      cond_loop_restore_value.iq_phase >= -IQ_PHASE_MAX &&
-      cond_loop_restore_value.iq_phase <= IQ_PHASE_MAX;
-  assign dc_state_restored = cond_loop_state.dc_i == restore_value_q.dc_i &&
-      cond_loop_state.dc_q == restore_value_q.dc_q &&
-      cond_loop_state.dc_stage == restore_value_q.dc_stage;
-  assign iq_state_restored = cond_loop_state.iq_gain == restore_value_q.iq_gain &&
-      cond_loop_state.iq_phase == restore_value_q.iq_phase;
-
-  always_ff @(posedge clk) begin
-    if (cond_loop_restore) restore_value_q <= cond_loop_restore_value;
+  // Sine and cosine meet the sample of every branch that took it
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+    a_rotation_for_sample :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        balanced_valid_s5[branch] |-> u_nco_derotator_rotation_valid);
+    a_sample_for_rotation :
+    assert property (@(posedge clk) disable iff (!rst_n) u_nco_derotator_rotation_valid && $past(
+        pwr_branch_front_enable[branch], BALANCE_DELAY
+    ) |-> balanced_valid_s5[branch]);
   end
-
-  a_restore_dc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cond_loop_restore && cfg_dc_enable && dc_restore_in_range |=> dc_state_restored);
-  // The estimate in force for the first sample after a restore is the retained one, rounded
-  assign dc_i_restored_estimate = DIFF_W'(((COND_DC_W + 1)'(cond_loop_restore_value.dc_i)
-      + DC_RETAIN_HALF) >>> DC_RETAIN_FRAC);
-  assign dc_q_restored_estimate = DIFF_W'(((COND_DC_W + 1)'(cond_loop_restore_value.dc_q)
-      + DC_RETAIN_HALF) >>> DC_RETAIN_FRAC);
-
-  a_restore_dc_estimate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cond_loop_restore && cfg_dc_enable |=>
-      dc_i_s2_q == $past(
-      dc_i_restored_estimate
-  ) && dc_q_s2_q == $past(
-      dc_q_restored_estimate
-  ));
-  a_restore_iq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cond_loop_restore && cfg_iq_enable && iq_restore_in_range |=> iq_state_restored);
 
   // Reset holds the outputs low
   a_reset_quiet :
@@ -179,33 +63,16 @@ module msh_input_cond_chk
 
 endmodule
 
-bind msh_input_cond msh_input_cond_chk #(
-    .DIFF_W(DIFF_W)
-) u_msh_input_cond_chk (
+bind msh_input_cond msh_input_cond_chk u_msh_input_cond_chk (
     .clk                           (clk),
     .rst_n                         (rst_n),
     .adc_valid                     (adc_valid),
-    .cfg_agc_enable                (cfg.agc_enable),
-    .cfg_agc_manual_gain           (cfg.agc_manual_gain),
-    .cond_gain_restore             (cond_gain_restore),
-    .cond_gain_restore_value       (cond_gain_restore_value),
-    .cond_tuner_gain_valid         (cond_tuner_gain_valid),
-    .u_agc_update                  (u_agc.update),
-    .u_agc_power_log_valid         (u_agc.power_log_valid),
-    .u_agc_target_log_valid        (u_agc.target_log_valid),
+    .pwr_branch_front_enable       (pwr_branch_front_enable),
     .accept                        (accept),
     .accepted_last_q               (accepted_last_q),
     .cond_rsmp_valid               (cond_rsmp_valid),
     .cond_rsmp_sample              (cond_rsmp_sample),
-    .cond_tuner_gain               (cond_tuner_gain),
     .cond_reg_adc_drop             (cond_reg_adc_drop),
     .balanced_valid_s5             (balanced_valid_s5),
-    .u_nco_derotator_rotation_valid(u_nco_derotator.rotation_valid),
-    .cfg_dc_enable                 (cfg.dc_enable),
-    .cfg_iq_enable                 (cfg.iq_enable),
-    .cond_loop_restore             (cond_loop_restore),
-    .cond_loop_restore_value       (cond_loop_restore_value),
-    .cond_loop_state               (cond_loop_state),
-    .dc_i_s2_q                     (dc_i_s2_q),
-    .dc_q_s2_q                     (dc_q_s2_q)
+    .u_nco_derotator_rotation_valid(u_nco_derotator.rotation_valid)
 );

@@ -12,7 +12,7 @@ module msh_resampler_chk
     input logic                           decide,
     input logic                           emit_now,
     input logic                           rsmp_out_valid,
-    input msh_sample_t                    rsmp_out_sample,
+    input msh_sample_t [    ANTENNAS-1:0] rsmp_out_sample,
     input logic        [SAMPLE_CNT_W-1:0] rsmp_out_count
 );
 
