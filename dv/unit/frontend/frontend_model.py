@@ -302,7 +302,12 @@ def agc_step(gain, power_sum, clipped, target, shift, adc_w):
     return max(0, min((1 << GAIN_W) - 1, new))
 
 
-def agc_loop(events, cfg, adc_w, last_cycle, tuner_delay, tuner_start, slope=1.0):
+def agc_level(power_sum, adc_w):
+    """Level of a block as BRANCHa_LEVEL shows it: L(sum) - 256 (2 ADC_W - 10)."""
+    return agc_log2(power_sum) - 256 * (2 * adc_w - 10)
+
+
+def agc_loop(events, cfg, adc_w, last_cycle, tuner_delay, tuner_start, slope=1.0, levels=None):
     """Closed loop of the AGC and the tuner, clock by clock.
 
     events: (cycle, kind, a, b) with kind "analog" (a, b = I, Q in Q.20 of full scale), "adc",
@@ -310,6 +315,8 @@ def agc_loop(events, cfg, adc_w, last_cycle, tuner_delay, tuner_start, slope=1.0
     The tuner applies, in clock c, the word the top held in clock c - tuner_delay, with the law of
     tuner_table(slope). Returns the
     ADC samples as "adc" events and the gain changes as (cycle, word) as the testbench logs them.
+    A list passed as levels receives (cycle, level) for every block that updates the word, in the
+    clock the level shows.
     """
     table = tuner_table(slope)
     by_cycle = {}
@@ -380,6 +387,8 @@ def agc_loop(events, cfg, adc_w, last_cycle, tuner_delay, tuner_start, slope=1.0
             word = restore
         elif update:
             word = agc_step(word, pending[1], pending[2], target, shift, adc_w)
+            if levels is not None:
+                levels.append((cycle + 1, agc_level(pending[1], adc_w)))
 
         if restart or update:
             phase, count, pending = "holdoff", 0, None
