@@ -12,7 +12,8 @@
 // taps are split the same way, at WEIGHT_LOW_W: the two halves are taken from the window as it is
 // registered and added in the next clock, because one constant product per clock missed 64 MHz.
 // Each lane has its own window and datapath on the one decision and mu, so every lane is sampled at
-// the same instants. A lane that is off keeps its window, and its clear empties the window.
+// the same instants. A lane that is off keeps its window and sends zeros, and its clear empties the
+// window.
 
 module msh_resampler_farrow
   import msh_pkg::*;
@@ -333,8 +334,8 @@ module msh_resampler_farrow
 
     always_ff @(posedge clk) begin
       if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) begin
-        out_sample[lane].re <= re_hold_q;
-        out_sample[lane].im <= y_saturated;
+        out_sample[lane].re <= lane_enable[lane] ? re_hold_q : '0;
+        out_sample[lane].im <= lane_enable[lane] ? y_saturated : '0;
       end
     end
   end

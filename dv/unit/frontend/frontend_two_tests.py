@@ -31,6 +31,8 @@ WORDS_PER_DB = 16
 # A settled loop reads its target level within 1 dB, in 1/256 octave
 LEVEL_TARGET_TOLERANCE = 85
 RSMP_AMPLITUDES = (0.14, 0.035)
+# clocks from a load of the prefilter's line to the first output computed from it
+PREFILTER_DELAY = 5
 
 
 def write_events(path, header, events, codes, extra_lines=(), branches=(0, 1)):
@@ -406,7 +408,7 @@ def check_rsmp(test, directory, meta):
                     a, b = 0, 0
                 zeroed.append((cycle, kind, a, b))
             view = zeroed
-            # a branch that was on and is off holds its window, which the model does not
+            # a branch that was on and is off holds its window and sends zeros
             ever_on = False
             for index, (cycle, mask) in enumerate(enables):
                 end = enables[index + 1][0] if index + 1 < len(enables) else meta["last_cycle"]
@@ -425,8 +427,10 @@ def check_rsmp(test, directory, meta):
             require(counts == [row[1] for row in got], "the branches' counts differ")
         counts = [row[1] for row in got]
         # outputs of samples taken while the branch was off are not defined
+        # outputs leaving while the Farrow window is off are zeros, and those of windows from
+        # before the start are not defined
         skipped = {row[0] for row in want for begin, end in gaps
-                   if begin <= row[0] - model.RSMP_OUTPUT_LATENCY < end}
+                   if begin + PREFILTER_DELAY <= row[0] < end + model.RSMP_OUTPUT_LATENCY}
         pairs = [(g, w) for g, w in zip(got, want) if g[0] not in skipped]
         got_values = np.array([complex(g[2], g[3]) for g, _ in pairs])
         want_values = np.array([w[2] for _, w in pairs])
@@ -440,6 +444,12 @@ def check_rsmp(test, directory, meta):
                 f"{label}: largest error {error.max():.2f} LSB")
         if skipped:
             figures[f"{label}_outputs_not_compared"] = len(skipped)
+            quiet = [row for row in got for begin, end in gaps
+                     if begin + PREFILTER_DELAY <= row[0] < end + PREFILTER_DELAY]
+            require(len(quiet) > 100, f"{label}: too few outputs while the branch is off")
+            require(all(row[2] == 0 and row[3] == 0 for row in quiet),
+                    f"{label}: an output while the branch is off is not zero")
+            figures[f"{label}_zero_outputs"] = len(quiet)
     return figures
 
 
