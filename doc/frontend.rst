@@ -406,37 +406,129 @@ outside the suite on the loop's first build.
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. Both branches' samples come on the one
-``adc_valid`` (Interface chapter, Two-branch build), so one acceptance decision covers both, and a
-dropped sample drops both.
+With ``MSH_ANTENNAS`` set to 2 both units carry two branches. Both branches' samples come on the
+one ``adc_valid`` (Interface chapter, Two-branch build), so one acceptance decision covers both,
+and a dropped pair gives one ``cond_reg_adc_drop`` pulse.
 
 ============================== ============================================ =====================================
 part                           per branch                                   shared
 ============================== ============================================ =====================================
 input conditioning             left alignment, DC removal, I/Q correction,  acceptance of the sample pair, NCO
-                               AGC loop and gain word, derotation multiply  phase accumulator and frequency
-                                                                            word, sine and cosine
-resampler                      prefilter and Farrow datapath                rate accumulator, decision, ``mu``,
-                                                                            output count and valid, coefficients
+                               AGC loop, gain word and level, derotation    phase accumulator and frequency
+                               multiply                                     word, sine and cosine
+resampler                      prefilter delay line and datapath, Farrow    rate accumulator, decision, ``mu``,
+                               window and datapath                          output count and valid, coefficients
 retention                      gain word, DC and I/Q loop state             none
 ============================== ============================================ =====================================
 
-The NCO takes one phase word per accepted sample pair and both derotation multiplies use its sine
-and cosine, so both branches are turned by the same phase. The resampler makes one decision per
-input sample and hands the same ``mu`` to both Farrow datapaths, so both branches are sampled at
-the same instants, and ``rsmp_out_valid`` and ``rsmp_out_count`` go out once with one sample per
-branch. Every latency of this chapter holds for both branches (10 clocks through the input
-conditioning, 19 through the resampler).
+The per-branch parts are written once and repeated by a ``generate`` loop over ``ANTENNAS``. In
+the input conditioning they sit in ``msh_input_cond_branch``, and in the resampler the prefilter
+and the Farrow interpolator each take a lane per branch. The NCO steps once per accepted pair and
+both derotation multiplies use its sine and cosine, so both branches are turned by the same
+phase. The resampler makes one decision per input sample and hands the same ``mu`` to both Farrow
+datapaths, so both branches are sampled at the same instants, and ``rsmp_out_valid`` and
+``rsmp_out_count`` go out once with one sample per branch. Every latency of this chapter holds for
+both branches and in both builds (10 clocks through the input conditioning, 19 through the
+resampler).
 
 Each branch's AGC loop runs the rules of the AGC loop section on its own samples and drives its
-own gain word, with the one ``AGC_TARGET``, ``AGC_SHIFT`` and manual gain. ``BRANCHa_LEVEL`` shows
-``L(sum) - 256 (2 ADC_W - 10)`` of the branch's last complete block, taken in the clock the word
-would change, and holds while the loop counts nothing.
+own gain word, with the one ``AGC_TARGET``, ``AGC_SHIFT`` and manual gain. ``cond_reg_level``
+shows ``L(sum) - 256 (2 ADC_W - 10)`` of the branch's last block, loaded in the clock the word
+would change, so a loop at its target reads ``L(AGC_TARGET)``. It holds while the loop counts
+nothing and is 0 after a reset. ``cond_tuner_gain_valid`` stays one bit and is high once any
+branch's word is loaded. A branch that has never been enabled since the reset keeps the word 0.
 
-The shared parts are in the shared front-end clock gate group, which only sleep turns off. Each
-branch's parts are in that branch's front-end group, which is gated and held in reset while the
-branch is off. An enable releases them as the core reset does: the DC removal starts its stages,
-the I/Q correction starts from identity and the AGC from ``AGC_MANUAL_GAIN``, because the branch's
-tuner was off. The settle time (``DIVERSITY.SETTLE``) is there to cover this start. At a wake each
-branch that was enabled at the gate gets its retained gain word and loop state, as branch 0 does
-in release 1.0.
+Ports
+~~~~~
+
+Every port not listed is the release port. With one branch each array has one entry of the
+release width, so the one-branch top connects as before.
+
+=========================== ===== ========================================== ==================================================
+port                        dir   type                                       meaning
+=========================== ===== ========================================== ==================================================
+adc_i, adc_q                in    ``[ANTENNAS-1:0][ADC_W-1:0]``, signed      each branch's ADC sample
+pwr_branch_front_enable     in    ``msh_branch_mask_t``                      the branch is on (both units)
+cond_gain_restore_value     in    ``[ANTENNAS-1:0][GAIN_W-1:0]``             each branch's retained word
+cond_loop_restore_value     in    ``msh_cond_retain_t [ANTENNAS-1:0]``       each branch's retained loop state
+cond_loop_state             out   ``msh_cond_retain_t [ANTENNAS-1:0]``       each branch's loop state
+cond_tuner_gain             out   ``[ANTENNAS-1:0][GAIN_W-1:0]``             each branch's gain word
+cond_reg_level              out   ``[ANTENNAS-1:0][BRANCH_LEVEL_W-1:0]``     each branch's level, for ``BRANCHa_LEVEL``
+cond_rsmp_sample            out   ``msh_sample_t [ANTENNAS-1:0]``            each branch's conditioned sample
+rsmp_out_sample             out   ``msh_sample_t [ANTENNAS-1:0]``            each branch's resampled sample
+=========================== ===== ========================================== ==================================================
+
+``cond_gain_restore`` and ``cond_loop_restore`` stay single pulses, and each branch loads its own
+entry. ``pwr_branch_front_enable`` and ``cond_reg_level`` are also ports of the one-branch build,
+where the top ties the enable high and leaves the level for the branch status.
+
+A branch that is off
+~~~~~~~~~~~~~~~~~~~~
+
+While a branch's bit of ``pwr_branch_front_enable`` is low, the branch takes no sample and no
+restore. Its loops, its gain word and its level hold, as the status registers show them after a
+leave, and ``cond_rsmp_sample`` carries zeros for it at every ``cond_rsmp_valid``. In the
+resampler its delay line and window hold and ``rsmp_out_sample`` carries zeros for it. The bit
+must be high in the first clock after the reset for a branch that is on from the start.
+
+The first clock in which the bit is high again starts the branch as a reset would. The DC removal
+starts its stages from an empty estimate, the I/Q correction from identity, and the AGC loads
+``AGC_MANUAL_GAIN`` in the next clock and starts a holdoff in which the sample of that first
+clock already counts. The level reads 0. A restore in that clock loads the retained word and state
+instead, as after a reset. In the resampler the start empties the branch's delay line, keeping
+the sample of that clock so that the branch stays in step with the other one, and the Farrow
+window is emptied 5 clocks later, when the first prefilter output from the new line arrives. So
+from the start on, the branch gives exactly what it would give had its input been zero before
+the start. Outputs of windows still in the pipeline at the start, which leave in the next 19
+clocks, are not defined. The settle time (``DIVERSITY.SETTLE``) covers this start.
+
+We hold a branch that is off through the flop enables and give the unit a single clock, so the
+whole front end sits in one clock gate group. The separate branch front-end groups that the Power
+controller chapter (Two-branch build) asks for are not built, and while one branch is off its
+registers keep their clock (Known issues).
+
+Verification
+~~~~~~~~~~~~
+
+``make test-frontend`` also builds both testbenches with ``MSH_ANTENNAS`` 2 and ``ADC_W`` 12 and
+runs the four cases below, made by ``dv/unit/frontend/frontend_two_tests.py``
+(``make test-frontend-two`` runs them alone). The testbenches give every branch its own tuner with
+the release law, driven by the branch's word. Each branch's log is checked against the unit
+model run on that branch's input alone, exactly for output clocks, drops, gain words and levels,
+with the release limits for the output values. Each case also plays branch 0's part of its
+stimulus through the one-branch build, and branch 0's outputs, drops, gain words, loop states and
+levels must equal that log line for line. In ``cond2_dual`` the two settled words are 194 and 190
+words apart in the two halves of the run, against 192 for 12 dB.
+
+======================================= ============= =================== ======================================
+bound                                   limit         measured            test (``make test-frontend``)
+======================================= ============= =================== ======================================
+branch 0 against the one-branch build   line for line equal, 24,204 lines cond2_dual, and all four cases
+both branches against the model         1.5 LSB       0.98, 1.15 LSB      cond2_dual (noise 12 dB apart)
+gain words and levels against the model exact         exact               cond2_dual (63 and 51 changes)
+settling of each loop                   3,696 samples 289 to 1,440        cond2_dual (two levels, a restore)
+steady-state word against ideal         8 words       up to 2.6 words     cond2_dual
+settled level against the target's      85 (1 dB)     2,411, 2,354        cond2_dual (the target reads 2,392)
+branch started by its enable, model     1.5 LSB       0.94, 0.87 LSB      cond2_enable (model reset there)
+words and levels after a start          exact         exact               cond2_enable (one start with a sample)
+outputs of a branch that is off         zero          8,000 outputs       cond2_enable (word and level held)
+resampler, both branches, model         60 dB         76.6, 64.6 dB       rsmp2_dual (12 dB apart, 50 ppm)
+resampler branch after its start        60 dB         64.1 dB             rsmp2_enable
+resampler outputs while off             zero          1,000 outputs       rsmp2_enable
+======================================= ============= =================== ======================================
+
+The bound checkers repeat per branch: the AGC, restore and start rules sit in
+``msh_input_cond_branch_chk``, and the shared checker adds that every branch's sample meets its
+sine and cosine and that an enabled branch takes every accepted pair. The one-branch build was
+also compared once, outside the make targets, with the release RTL on the stimulus of its 39
+tests, and every log was equal.
+
+Not built or not tested
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* The top-level wiring of the second branch (its ADC ports, tuner word and enable, the branch
+  status fields and the enable from the power controller) is not in this unit. The top ties
+  ``pwr_branch_front_enable`` high and leaves ``cond_reg_level`` unread.
+* The retained DC and I/Q state of branch 1 (``cond_loop_restore_value[1]``) goes through the same
+  code as branch 0's but no two-branch case restores it. The gain restore of each branch is tested.
+* The two-branch build is run with ``ADC_W`` 12 only, and no top-level test runs it.
