@@ -468,8 +468,8 @@ A branch that is off
 While a branch's bit of ``pwr_branch_front_enable`` is low, the branch takes no sample and no
 restore. Its loops, its gain word and its level hold, as the status registers show them after a
 leave, and ``cond_rsmp_sample`` carries zeros for it at every ``cond_rsmp_valid``. In the
-resampler its delay line and window hold and ``rsmp_out_sample`` carries zeros for it. The bit
-must be high in the first clock after the reset for a branch that is on from the start.
+resampler its delay line and window hold and ``rsmp_out_sample`` carries zeros for it. A branch
+whose bit is high in the first clock after the reset is started by the reset itself.
 
 The first clock in which the bit is high again starts the branch as a reset would. The DC removal
 starts its stages from an empty estimate, the I/Q correction from identity, and the AGC loads

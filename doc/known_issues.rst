@@ -39,8 +39,9 @@ Weaknesses
 
 * In the two-branch build the input conditioning and the resampler have one clock, and a branch
   that is off is held through its flop enables (Front end chapter, Two-branch build). The
-  branch front-end clock gate groups of the Power controller chapter are therefore not built, and
-  the registers of a branch that is off keep their clock while the receiver is awake. The
+  branch front-end clock gate groups of the Power controller chapter are therefore not built.
+  While the receiver is awake, the registers of a branch that is off keep their clock, and the
+  pipeline registers behind the first stage of each unit still load on the shared valids. The
   off-time rule is not affected, because sleep gates the whole front end. The behaviour at the
   ports is the specified one, checked by ``cond2_enable`` and ``rsmp2_enable``.
 
