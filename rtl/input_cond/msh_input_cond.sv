@@ -1,8 +1,8 @@
 // Input conditioning at the ADC rate.
 // We accept an ADC sample pair only if the previous one was accepted at least two clocks earlier.
 // Each branch removes its DC, corrects its I/Q imbalance and runs its own AGC loop, and one NCO
-// turns every branch by the same phase, so the result leaves nine clocks after its adc_valid.
-// The NCO phase is taken per accepted pair, so it also steps while a branch is off.
+// turns every branch by the same phase. The NCO steps on every accepted pair, also while a branch
+// is off, so a branch that starts later is turned by the same phase as the others.
 
 module msh_input_cond
   import msh_pkg::*;

@@ -1,8 +1,9 @@
 // One branch of the input conditioning, from the ADC sample to the balanced sample.
-// We subtract a slow per-rail DC estimate and correct the I/Q gain and phase imbalance with a
-// blind adaptive 2x2, and the AGC loop measures the same samples before DC removal. Every stage
-// register loads only when the branch takes a sample, so a branch that is off holds. Its start
-// loads the reset state into the DC and I/Q loops and restarts the AGC from the manual word.
+// We subtract a slow per-rail DC estimate, whose time constant starts short after a reset and steps
+// up to 2^16 samples, and correct the I/Q gain and phase imbalance with a blind adaptive 2x2. The
+// AGC loop measures the same samples before DC removal, and the loop state can be read and loaded
+// back for retention. A branch that is off takes no sample and holds, and its start loads the reset
+// state into the loops and restarts the AGC from the manual word.
 
 module msh_input_cond_branch
   import msh_pkg::*;
@@ -52,6 +53,8 @@ module msh_input_cond_branch
   localparam logic signed [COND_IQ_W-1:0] IQ_GAIN_ONE = COND_IQ_W'(1) <<< (COND_IQ_W - 3);
 
   logic                                 take;
+  logic                                 hold;
+  logic                                 gain_restore;
   logic                                 loop_restore;
   msh_cond_retain_t                     loop_restore_value;
   logic                                 valid_s0_q;
@@ -86,6 +89,8 @@ module msh_input_cond_branch
 
   // Samples and restores of a branch that is off are ignored
   assign take = accept && enable;
+  assign hold = !enable;
+  assign gain_restore = enable && cond_gain_restore;
   assign loop_restore = enable && (cond_loop_restore || start);
 
   always_comb begin
@@ -268,9 +273,9 @@ module msh_input_cond_branch
       .manual_gain  (cfg.agc_manual_gain),
       .target       (cfg.agc_target),
       .shift        (cfg.agc_shift),
-      .restore      (enable && cond_gain_restore),
+      .restore      (gain_restore),
       .restore_value(cond_gain_restore_value),
-      .hold         (!enable),
+      .hold         (hold),
       .start        (start),
       .gain         (cond_tuner_gain),
       .gain_valid   (cond_tuner_gain_valid),
