@@ -35,10 +35,10 @@ FRONTEND_COND8_TESTS := nco dc dc_step drop reset agc_rise agc_fall agc_manual a
 FRONTEND_RSMP_TESTS := bw8 bw7 bw6 bw5 alias8 alias7 alias6 alias5 ppm_up ppm_down ppm8 load \
   reset
 
-# Two-branch build (MSH_ANTENNAS 2): each branch against the model on its own input, and branch 0
-# against the one-branch build on the same stimulus
-FRONTEND_COND2_TESTS := dual enable
-FRONTEND_RSMP2_TESTS := dual enable
+# Two-branch build (MSH_ANTENNAS 2): each branch against the model on its own input, branch 0
+# against the one-branch build on the same stimulus, and one-branch tests played on branch 1 alone
+FRONTEND_COND2_TESTS := dual enable alone_restore alone_agc_reset
+FRONTEND_RSMP2_TESTS := dual enable alone_load
 
 FRONTEND_RESULTS := \
   $(foreach t,$(FRONTEND_COND12_TESTS),$(FRONTEND_BUILD)/cond12_$(t)/result.txt) \

@@ -331,6 +331,74 @@ def check_enable(events, cfg, adc_w, last_cycle, enables, log, figures):
     figures["b1_zero_outputs"] = len(untaken)
 
 
+def gen_alone(unit, test, directory, adc_w, seed):
+    """A one-branch test's stimulus on branch 1 with branch 0 off and fed other samples.
+
+    The one-branch stimulus of the same test goes to stim_one.txt as it is."""
+    probe = os.path.join(directory, "one")
+    os.makedirs(probe, exist_ok=True)
+    if unit == "cond":
+        single.gen_cond(test, probe, adc_w, seed)
+        codes = COND_CODES
+        header, events = single.read_stimulus_events(os.path.join(probe, "stim.txt"),
+                                                     single.COND_KINDS)
+    else:
+        single.gen_rsmp(test, probe, seed)
+        codes = RSMP_CODES
+        header, events = single.read_stimulus_events_rsmp(os.path.join(probe, "stim.txt"))
+    with open(os.path.join(probe, "stim.txt")) as handle:
+        lines = handle.read().splitlines()
+    header, extra = lines[0], lines[1:2]
+    rng = np.random.default_rng([seed, 5])
+    full = (1 << (adc_w - 1)) - 1 if unit == "cond" else (1 << 13) - 1
+    moved = [(0, "enable", 2, 0, None)]
+    for cycle, kind, a, b in events:
+        if kind in PER_BRANCH:
+            moved.append((cycle, kind, a, b, 1))
+            other = "adc" if unit == "cond" else "sample"
+            moved.append((cycle, other, int(rng.integers(-full, full)),
+                          int(rng.integers(-full, full)), 0))
+        else:
+            moved.append((cycle, kind, a, b, None))
+    write_events(os.path.join(directory, "stim.txt"), header, moved, codes, extra)
+    os.replace(os.path.join(probe, "stim.txt"), os.path.join(directory, "stim_one.txt"))
+    with open(os.path.join(directory, "meta.json"), "w") as handle:
+        json.dump({"unit": unit, "test": "alone_" + test}, handle)
+
+
+def check_alone(unit, directory):
+    """Branch 1 alone gives the one-branch build's log, and branch 0 shows zeros and word 0."""
+    def lines(path):
+        require(os.path.exists(path), f"no simulation log {path}")
+        with open(path) as handle:
+            return [line.split() for line in handle if line.strip()]
+
+    two = lines(os.path.join(directory, "out.txt"))
+    one = lines(os.path.join(directory, "out_one.txt"))
+    require(two and two[-1][0] == "E" and one and one[-1][0] == "E", "a log is cut off")
+    mapped = []
+    zeros = 0
+    for fields in two:
+        if fields[0] == "P" and fields[1] == "1":
+            mapped.append(["O"] + fields[2:])
+        elif fields[0] == "H" and fields[1] == "1":
+            mapped.append(["G"] + fields[2:])
+        elif fields[0] == "L" and fields[1] == "1":
+            mapped.append(["L", "0"] + fields[2:])
+        elif fields[0] in ("D", "E"):
+            mapped.append(fields)
+        elif fields[0] == "O":
+            require(all(value == "0" for value in fields[-2:]), "branch 0 is off and not zero")
+            zeros += 1
+        elif fields[0] in ("G", "L"):
+            raise Failure(f"branch 0 is off and its word or level moved: {' '.join(fields)}")
+    wanted = [fields for fields in one if fields[0] in ("O", "G", "L", "D", "E")]
+    require(mapped == wanted, f"branch 1 alone differs from the one-branch build: {len(mapped)} "
+            f"against {len(wanted)} lines, first difference near "
+            f"{single.first_difference(mapped, wanted)}")
+    return {"lines_equal_to_one_branch_build": len(wanted), "branch0_zero_outputs": zeros}
+
+
 # Resampler
 
 
@@ -465,7 +533,9 @@ def main():
     os.makedirs(args.directory, exist_ok=True)
     try:
         if args.action == "gen":
-            if unit == "cond":
+            if test.startswith("alone_"):
+                gen_alone(unit, test[len("alone_"):], args.directory, args.adc_w, args.seed)
+            elif unit == "cond":
                 gen_cond(test, args.directory, args.adc_w, args.seed)
             elif unit == "rsmp":
                 gen_rsmp(test, args.directory, args.seed)
@@ -476,8 +546,12 @@ def main():
         require(os.path.exists(meta_path), "no meta.json, run gen first")
         with open(meta_path) as handle:
             meta = json.load(handle)
-        figures = check_cond(test, args.directory, meta) if unit == "cond" else check_rsmp(
-            test, args.directory, meta)
+        if test.startswith("alone_"):
+            figures = check_alone(unit, args.directory)
+        elif unit == "cond":
+            figures = check_cond(test, args.directory, meta)
+        else:
+            figures = check_rsmp(test, args.directory, meta)
     except Failure as failure:
         print(f"FAIL two-branch {args.test} ({args.directory}): {failure}")
         return 1
