@@ -491,37 +491,47 @@ Verification
 ~~~~~~~~~~~~
 
 ``make test-frontend`` also builds both testbenches with ``MSH_ANTENNAS`` 2 and ``ADC_W`` 12 and
-runs the four cases below, made by ``dv/unit/frontend/frontend_two_tests.py``
+runs the seven cases below, made by ``dv/unit/frontend/frontend_two_tests.py``
 (``make test-frontend-two`` runs them alone). The testbenches give every branch its own tuner with
-the release law, driven by the branch's word. Each branch's log is checked against the unit
-model run on that branch's input alone, exactly for output clocks, drops, gain words and levels,
-with the release limits for the output values. Each case also plays branch 0's part of its
-stimulus through the one-branch build, and branch 0's outputs, drops, gain words, loop states and
-levels must equal that log line for line. In ``cond2_dual`` the two settled words are 194 and 190
-words apart in the two halves of the run, against 192 for 12 dB.
+the release law, driven by the branch's word. In ``cond2_dual``, ``cond2_enable``, ``rsmp2_dual``
+and ``rsmp2_enable`` each branch's log is checked against the unit model run on that branch's
+input alone, exactly for output clocks, drops, gain words and levels, with the release limits for
+the output values. Each of these also plays branch 0's part of its stimulus through the
+one-branch build, and branch 0's outputs, drops, gain words, loop states and levels must equal
+that log line for line. In ``cond2_dual`` the two settled words are 194 and 190 words apart in
+the two halves of the run, against 192 for 12 dB. The ``alone`` cases play a one-branch test
+(``cond12_restore``, ``cond12_agc_reset``, ``rsmp_load``) on branch 1 with branch 0 off and fed
+other samples, and branch 1's log must equal the one-branch build's log of that test line for
+line, while branch 0 shows zeros and never moves its word or level. ``alone_restore`` takes branch
+1's loop state and restores it after two resets, so branch 1's retention is covered there.
 
-======================================= ============= =================== ======================================
-bound                                   limit         measured            test (``make test-frontend``)
-======================================= ============= =================== ======================================
-branch 0 against the one-branch build   line for line equal, 24,204 lines cond2_dual, and all four cases
-both branches against the model         1.5 LSB       0.98, 1.15 LSB      cond2_dual (noise 12 dB apart)
-gain words and levels against the model exact         exact               cond2_dual (63 and 51 changes)
-settling of each loop                   3,696 samples 289 to 1,440        cond2_dual (two levels, a restore)
-steady-state word against ideal         8 words       up to 2.6 words     cond2_dual
-settled level against the target's      85 (1 dB)     2,411, 2,354        cond2_dual (the target reads 2,392)
-branch started by its enable, model     1.5 LSB       0.94, 0.87 LSB      cond2_enable (model reset there)
-words and levels after a start          exact         exact               cond2_enable (one start with a sample)
-outputs of a branch that is off         zero          8,000 outputs       cond2_enable (word and level held)
-resampler, both branches, model         60 dB         76.6, 64.6 dB       rsmp2_dual (12 dB apart, 50 ppm)
-resampler branch after its start        60 dB         64.1 dB             rsmp2_enable
-resampler outputs while off             zero          1,000 outputs       rsmp2_enable
-======================================= ============= =================== ======================================
+======================================= ============= ==================== ======================================
+bound                                   limit         measured             test (``make test-frontend``)
+======================================= ============= ==================== ======================================
+branch 0 against the one-branch build   line for line equal, 24,204 lines  cond2_dual, also the other three
+both branches against the model         1.5 LSB       0.98, 1.15 LSB       cond2_dual (noise 12 dB apart)
+gain words and levels against the model exact         exact                cond2_dual (63 and 51 changes)
+settling of each loop                   3,696 samples 289 to 1,440         cond2_dual (two levels, a restore)
+steady-state word against ideal         8 words       up to 2.6 words      cond2_dual
+settled level against the target's      85 (1 dB)     2,411, 2,354         cond2_dual (the target reads 2,392)
+branch started by its enable, model     1.5 LSB       0.94, 0.87 LSB       cond2_enable (model reset there)
+words and levels after a start          exact         exact                cond2_enable (one start with a sample)
+outputs of a branch that is off         zero          8,000 outputs        cond2_enable (word and level held)
+resampler, both branches, model         60 dB         76.6, 64.6 dB        rsmp2_dual (12 dB apart, 50 ppm)
+resampler branch after its start        60 dB         64.1 dB              rsmp2_enable
+resampler outputs while off             zero          1,000 outputs        rsmp2_enable
+branch 1 alone, one-branch build        line for line equal, 304,918 lines cond2_alone_restore
+branch 1 alone, one-branch build        line for line equal, 20,116 lines  cond2_alone_agc_reset
+branch 1 alone, one-branch build        line for line equal, 11,428 lines  rsmp2_alone_load
+======================================= ============= ==================== ======================================
 
 The bound checkers repeat per branch: the AGC, restore and start rules sit in
 ``msh_input_cond_branch_chk``, and the shared checker adds that every branch's sample meets its
 sine and cosine and that an enabled branch takes every accepted pair. The one-branch build was
 also compared once, outside the make targets, with the release RTL on the stimulus of its 39
-tests, and every log was equal.
+tests, and every log was equal. The top-level tests ``t2k_g4_ra``, ``t2k_ppm_plus50``,
+``t2k_adc_drop``, ``t2k_sleep_agc``, ``t2k_bw5_ra`` and ``t2k_hw_reset`` pass in the one-branch
+build with the top's checkers.
 
 Not built or not tested
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -529,6 +539,6 @@ Not built or not tested
 * The top-level wiring of the second branch (its ADC ports, tuner word and enable, the branch
   status fields and the enable from the power controller) is not in this unit. The top ties
   ``pwr_branch_front_enable`` high and leaves ``cond_reg_level`` unread.
-* The retained DC and I/Q state of branch 1 (``cond_loop_restore_value[1]``) goes through the same
-  code as branch 0's but no two-branch case restores it. The gain restore of each branch is tested.
+* No case restores both branches' loop state at once. Branch 1's is restored in
+  ``cond2_alone_restore``, and each branch's gain word in ``cond2_dual``.
 * The two-branch build is run with ``ADC_W`` 12 only, and no top-level test runs it.
