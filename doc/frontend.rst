@@ -527,7 +527,8 @@ branch 1 alone, one-branch build        line for line equal, 11,428 lines  rsmp2
 
 The bound checkers repeat per branch: the AGC, restore and start rules sit in
 ``msh_input_cond_branch_chk``, and the shared checker adds that every branch's sample meets its
-sine and cosine and that an enabled branch takes every accepted pair. The one-branch build was
+sine and cosine and that an enabled branch takes every accepted pair. The resampler's checker
+adds that a branch whose window is off sends zeros. The one-branch build was
 also compared once, outside the make targets, with the release RTL on the stimulus of its 39
 tests, and every log was equal. The top-level tests ``t2k_g4_ra``, ``t2k_ppm_plus50``,
 ``t2k_adc_drop``, ``t2k_sleep_agc``, ``t2k_bw5_ra`` and ``t2k_hw_reset`` pass in the one-branch

@@ -3,17 +3,18 @@
 module msh_resampler_chk
   import msh_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           cond_rsmp_valid,
-    input logic        [      RATE_W-1:0] step,
-    input logic                           filtered_valid,
-    input logic                           filtered_rail,
-    input logic                           decide,
-    input logic                           emit_now,
-    input logic                           rsmp_out_valid,
-    input msh_sample_t [    ANTENNAS-1:0] rsmp_out_sample,
-    input logic        [SAMPLE_CNT_W-1:0] rsmp_out_count
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                cond_rsmp_valid,
+    input logic             [      RATE_W-1:0] step,
+    input logic                                filtered_valid,
+    input logic                                filtered_rail,
+    input logic                                decide,
+    input logic                                emit_now,
+    input logic                                rsmp_out_valid,
+    input msh_sample_t      [    ANTENNAS-1:0] rsmp_out_sample,
+    input logic             [SAMPLE_CNT_W-1:0] rsmp_out_count,
+    input msh_branch_mask_t                    farrow_enable
 );
 
   localparam int DECISION_TO_OUTPUT = 13;
@@ -72,6 +73,14 @@ module msh_resampler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rsmp_out_valid && seen_q |-> rsmp_out_count == last_count_q + 1'b1);
 
+  // A lane whose window is off sends zeros
+  for (genvar lane = 0; lane < ANTENNAS; lane++) begin : g_lane
+    a_off_lane_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) rsmp_out_valid && !$past(
+        farrow_enable[lane]
+    ) |-> rsmp_out_sample[lane] == '0);
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !rsmp_out_valid);
 
@@ -88,5 +97,6 @@ bind msh_resampler msh_resampler_chk u_msh_resampler_chk (
     .emit_now       (u_farrow.emit_now),
     .rsmp_out_valid (rsmp_out_valid),
     .rsmp_out_sample(rsmp_out_sample),
-    .rsmp_out_count (rsmp_out_count)
+    .rsmp_out_count (rsmp_out_count),
+    .farrow_enable  (farrow_enable_q[PREFILTER_DELAY-1])
 );
