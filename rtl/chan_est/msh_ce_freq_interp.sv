@@ -15,6 +15,7 @@ module msh_ce_freq_interp
     input  msh_freq_interp_e                   mode,
     input  logic                               turn_load,
     input  logic signed      [  WIN_POS_W-1:0] turn_offset,
+    input  msh_weight_t                        weight,
     input  logic             [            3:0] turn_fft_log2,
     input  logic                               epoch,
     input  logic             [            1:0] delayed_class,
@@ -391,6 +392,8 @@ module msh_ce_freq_interp
       estimate_q.iq              <= side_c_q.data;
       estimate_q.chan.re         <= chan_re_q;
       estimate_q.chan.im         <= round_saturate(total_q);
+      // the weighted estimate is formed in the turn
+      estimate_q.weighted        <= '0;
       estimate_q.flags           <= side_c_q.meta.flags;
       estimate_q.flags.scattered <= scattered;
       estimate_q.valid_estimate  <= side_c_q.estimate_valid;
@@ -405,6 +408,7 @@ module msh_ce_freq_interp
       .rst_n            (rst_n),
       .phase_load       (phase_load_q),
       .phase_step       (turn_phase_q),
+      .weight           (weight),
       .ahead_valid      (ahead_valid),
       .ahead_grid       (ahead_grid),
       .ahead_epoch      (ahead_epoch),

@@ -13,6 +13,8 @@ module msh_ce_target_turn
     // per symbol
     input  logic                             phase_load,
     input  logic            [   PHASE_W-1:0] phase_step,
+    // the delayed symbol's weight of this branch, u1.15
+    input  msh_weight_t                      weight,
     // grid positions entering the pilot path
     input  logic                             ahead_valid,
     input  logic            [GRID_IDX_W-1:0] ahead_grid,
@@ -47,6 +49,11 @@ module msh_ce_target_turn
   localparam int TRIG_LATENCY = msh_common_pkg::SINCOS_LATENCY;
   localparam int OUT_DELAY = msh_common_pkg::CMUL_LATENCY;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (GRID_SHIFT - 1);
+  // A weight code up to 2^16 - 1 and its scaled sine and cosine fit two bits above the sine
+  localparam int WEIGHTED_B_W = TRIG_W + 2;
+  localparam int WEIGHTED_PRODUCT_W = BRANCH_WEIGHT_W + 1 + TRIG_W;
+  localparam logic signed [WEIGHTED_PRODUCT_W-1:0] WEIGHT_HALF =
+      WEIGHTED_PRODUCT_W'(1) <<< (BRANCH_WEIGHT_FRAC_W - 1);
   localparam logic signed [SHIFTED_W-1:0] FINE_MAX =
       SHIFTED_W'((64'sd1 <<< (CE_W - 1)) - 1) <<< TURN_FRAC_W;
   localparam logic signed [SHIFTED_W-1:0] FINE_MIN =
@@ -92,16 +99,14 @@ module msh_ce_target_turn
   logic signed    [       SUM_W-1:0] grid_sum_im;
 
   // Estimate phases and turn
-  logic                              carrier_s1_q;
-  logic                              carrier_first_s1_q;
-  logic                              carrier_s2_q;
-  logic           [     PHASE_W-1:0] carrier_phase_s2_q;
   logic                              carrier_trig_valid;
   logic signed    [      TRIG_W-1:0] carrier_sin;
   logic signed    [      TRIG_W-1:0] carrier_cos;
   logic                              turned_valid;
   logic signed    [        CE_W-1:0] turned_re;
   logic signed    [        CE_W-1:0] turned_im;
+  logic signed    [        CE_W-1:0] weighted_re;
+  logic signed    [        CE_W-1:0] weighted_im;
   msh_eq_in_t                        estimate_q         [     OUT_DELAY];
   logic                              estimate_turn_q    [     OUT_DELAY];
   logic           [   OUT_DELAY-2:0] estimate_valid_q;
@@ -115,6 +120,16 @@ module msh_ce_target_turn
     if (shifted > FINE_MAX) return FINE_MAX[CE_FINE_W-1:0];
     if (shifted < FINE_MIN) return FINE_MIN[CE_FINE_W-1:0];
     return shifted[CE_FINE_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // floor((w c + 2^14) / 2^15), the sine or cosine scaled by the weight
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [WEIGHTED_B_W-1:0] scale_by_weight(
+      input logic signed [TRIG_W-1:0] trig);
+    logic signed [WEIGHTED_PRODUCT_W-1:0] product;
+    product = $signed({1'b0, weight}) * trig + WEIGHT_HALF;
+    return WEIGHTED_B_W'(product >>> BRANCH_WEIGHT_FRAC_W);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -241,37 +256,138 @@ module msh_ce_target_turn
 
   // Carrier phase -k phi, accumulated from carrier 0 as the grid phase is, then its sine and
   // cosine, ready with the estimate
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carrier_s1_q <= 1'b0;
-      carrier_s2_q <= 1'b0;
-    end else begin
-      carrier_s1_q <= carrier_valid;
-      carrier_s2_q <= carrier_s1_q;
-    end
-  end
+  if (ANTENNAS == 1) begin : g_carrier_phase
 
-  always_ff @(posedge clk) begin
-    if (carrier_valid) begin
-      carrier_first_s1_q <= (carrier_grid == '0) && (carrier_residue == 2'd0);
-    end
-    if (carrier_s1_q) begin
-      carrier_phase_s2_q <= carrier_first_s1_q ? '0 : carrier_phase_s2_q + step_negated_q;
-    end
-  end
+    logic               carrier_s1_q;
+    logic               carrier_first_s1_q;
+    logic               carrier_s2_q;
+    logic [PHASE_W-1:0] carrier_phase_s2_q;
 
-  msh_sincos #(
-      .PHASE_W(PHASE_W),
-      .OUT_W  (TRIG_W)
-  ) u_carrier_trig (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (carrier_s2_q),
-      .in_phase (carrier_phase_s2_q),
-      .out_valid(carrier_trig_valid),
-      .out_sin  (carrier_sin),
-      .out_cos  (carrier_cos)
-  );
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        carrier_s1_q <= 1'b0;
+        carrier_s2_q <= 1'b0;
+      end else begin
+        carrier_s1_q <= carrier_valid;
+        carrier_s2_q <= carrier_s1_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (carrier_valid) begin
+        carrier_first_s1_q <= (carrier_grid == '0) && (carrier_residue == 2'd0);
+      end
+      if (carrier_s1_q) begin
+        carrier_phase_s2_q <= carrier_first_s1_q ? '0 : carrier_phase_s2_q + step_negated_q;
+      end
+    end
+
+    msh_sincos #(
+        .PHASE_W(PHASE_W),
+        .OUT_W  (TRIG_W)
+    ) u_carrier_trig (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (carrier_s2_q),
+        .in_phase (carrier_phase_s2_q),
+        .out_valid(carrier_trig_valid),
+        .out_sin  (carrier_sin),
+        .out_cos  (carrier_cos)
+    );
+
+    // One branch has no second turn, and its weighted estimate is the estimate
+    assign weighted_re = '0;
+    assign weighted_im = '0;
+
+  end else begin : g_carrier_phase
+
+    logic                           carrier_s1_q;
+    logic        [     PHASE_W-1:0] carrier_phase_s1_q;
+    logic                           early_valid;
+    logic signed [      TRIG_W-1:0] early_sin;
+    logic signed [      TRIG_W-1:0] early_cos;
+    logic                           trig_valid_q;
+    logic signed [      TRIG_W-1:0] sin_q;
+    logic signed [      TRIG_W-1:0] cos_q;
+    logic signed [WEIGHTED_B_W-1:0] scaled_sin_q;
+    logic signed [WEIGHTED_B_W-1:0] scaled_cos_q;
+    logic signed [   CE_FINE_W-1:0] weighted_a_re;
+    logic signed [   CE_FINE_W-1:0] weighted_a_im;
+    logic signed [WEIGHTED_B_W-1:0] weighted_b_re;
+    logic signed [WEIGHTED_B_W-1:0] weighted_b_im;
+    // the valid of the second turn is that of the first
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                           weighted_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // The weight scales the sine and cosine in a registered multiply of its own, so the phase is
+    // accumulated a clock earlier, with the carrier's own strobe, and both pairs meet the estimate
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        carrier_s1_q <= 1'b0;
+        trig_valid_q <= 1'b0;
+      end else begin
+        carrier_s1_q <= carrier_valid;
+        trig_valid_q <= early_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (carrier_valid) begin
+        carrier_phase_s1_q <= ((carrier_grid == '0) && (carrier_residue == 2'd0)) ? '0
+            : carrier_phase_s1_q + step_negated_q;
+      end
+      if (early_valid) begin
+        sin_q        <= early_sin;
+        cos_q        <= early_cos;
+        scaled_sin_q <= scale_by_weight(early_sin);
+        scaled_cos_q <= scale_by_weight(early_cos);
+      end
+    end
+
+    msh_sincos #(
+        .PHASE_W(PHASE_W),
+        .OUT_W  (TRIG_W)
+    ) u_carrier_trig (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (carrier_s1_q),
+        .in_phase (carrier_phase_s1_q),
+        .out_valid(early_valid),
+        .out_sin  (early_sin),
+        .out_cos  (early_cos)
+    );
+
+    assign carrier_trig_valid = trig_valid_q;
+    assign carrier_sin = sin_q;
+    assign carrier_cos = cos_q;
+
+    // Without a turn the weight multiplies the rounded estimate, so a weight of one gives the
+    // estimate bit for bit in both cases
+    assign weighted_a_re = active_q ? estimate_fine_re : CE_FINE_W'(estimate.chan.re) <<< TURN_FRAC_W;
+    assign weighted_a_im = active_q ? estimate_fine_im : CE_FINE_W'(estimate.chan.im) <<< TURN_FRAC_W;
+    assign weighted_b_re = active_q ? scaled_cos_q : $signed(WEIGHTED_B_W'(weight));
+    assign weighted_b_im = active_q ? scaled_sin_q : '0;
+
+    msh_cmul #(
+        .A_W  (CE_FINE_W),
+        .B_W  (WEIGHTED_B_W),
+        .OUT_W(CE_W),
+        .SHIFT(SHIFT + TURN_FRAC_W)
+    ) u_weighted_turn (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (estimate_valid),
+        .in_a_re  (weighted_a_re),
+        .in_a_im  (weighted_a_im),
+        .in_b_re  (weighted_b_re),
+        .in_b_im  (weighted_b_im),
+        .out_valid(weighted_valid),
+        .out_re   (weighted_re),
+        .out_im   (weighted_im)
+    );
+
+  end
 
   assign out_misaligned = estimate_valid != carrier_trig_valid;
 
@@ -321,6 +437,12 @@ module msh_ce_target_turn
     if (estimate_turn_q[OUT_DELAY-1]) begin
       out_data.chan.re = turned_re;
       out_data.chan.im = turned_im;
+    end
+    if (ANTENNAS == 1) begin
+      out_data.weighted = out_data.chan;
+    end else begin
+      out_data.weighted.re = weighted_re;
+      out_data.weighted.im = weighted_im;
     end
   end
 

@@ -12,7 +12,9 @@
 module msh_chan_est
   import msh_pkg::*;
   import msh_ce_pkg::*;
-(
+#(
+    parameter int BRANCH = 0
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     // only the boost and the interpolation setting are read
@@ -33,6 +35,8 @@ module msh_chan_est
     input  msh_sym_tag_t                      seq_all_tag,
     input  logic                              seq_all_sym_start,
     input  logic                              seq_all_sym_end,
+    // this branch's value is captured in the symbol
+    input  logic                              seq_all_branch_valid,
     // Wiener coefficients
     output logic          [WIENER_ADDR_W-1:0] ce_map_wiener_addr,
     input  logic          [       COEF_W-1:0] map_ce_wiener_data,
@@ -51,6 +55,7 @@ module msh_chan_est
     // power controller
     output logic                              ce_pwr_busy,
     input  logic                              ce_invalidate,
+    input  logic                              track_ce_drop,
     input  logic                              pwr_ce_warm_start
 );
 
@@ -111,6 +116,7 @@ module msh_chan_est
   logic                               valid_s0_q;
   ce_lookahead_t                      entry_s0_q;
   logic signed      [  WIN_POS_W-1:0] data_delta_q;
+  logic                               restart;
   logic                               accept_start;
   logic                               accept_carrier;
   logic                               finalize;
@@ -147,13 +153,20 @@ module msh_chan_est
   logic                               wiener_use;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  if (BRANCH < 0 || BRANCH >= ANTENNAS) begin : g_bad_branch
+    $error("msh_chan_est: BRANCH must lie in 0 .. ANTENNAS-1");
+  end
+
+  // A drop of this branch restarts the instance as an invalidate does
+  assign restart = ce_invalidate || track_ce_drop;
+
   assign mode_log2 = 4'(fft_log2(track_all_mode));
-  assign accept_start   = seq_all_sym_start && !seq_all_search && (state_q == CE_IDLE)
-      && !ce_invalidate;
-  assign accept_carrier = seq_all_valid && (state_q == CE_INGEST) && !ce_invalidate;
-  assign finalize = (state_q == CE_TAIL) && (tail_left_q == '0) && !ce_invalidate;
+  assign accept_start   = seq_all_sym_start && !seq_all_search && seq_all_branch_valid
+      && (state_q == CE_IDLE) && !restart;
+  assign accept_carrier = seq_all_valid && (state_q == CE_INGEST) && !restart;
+  assign finalize = (state_q == CE_TAIL) && (tail_left_q == '0) && !restart;
   assign flush_issue    = (state_q == CE_FLUSH) && (flush_left_q != '0) && !strobe_last_q
-      && !valid_s0_q && !flush_strobe_q && !ce_invalidate;
+      && !valid_s0_q && !flush_strobe_q && !restart;
   assign strobe = valid_s0_q || flush_strobe_q;
   assign count_minus3   = (seq_all_tag.count >= SYM_CNT_W'(3)) ? seq_all_tag.count - SYM_CNT_W'(3)
                                                                 : seq_all_tag.count + SYM_MOD_VALUE
@@ -223,7 +236,7 @@ module msh_chan_est
       load_q         <= accept_start;
       flush_strobe_q <= flush_issue;
       strobe_last_q  <= strobe;
-      if (ce_invalidate) begin
+      if (restart) begin
         state_q <= CE_IDLE;
       end else begin
         case (state_q)
@@ -316,7 +329,7 @@ module msh_chan_est
         ring_tag_q[slot]   <= '0;
         ring_class_q[slot] <= '0;
       end
-    end else if (ce_invalidate) begin
+    end else if (restart) begin
       ring_valid_q <= '0;
     end else if (finalize) begin
       for (int slot = 0; slot < RING_SLOTS; slot++) begin
@@ -389,7 +402,7 @@ module msh_chan_est
       .phase_valid        (step_valid),
       .phase_step         (step),
       .phase_slope        (track_ce_phase_slope),
-      .table_clear        (ce_invalidate),
+      .table_clear        (restart),
       .table_write        (finalize && class_valid_q),
       .table_count        (current_tag_q.count),
       .table_win_pos      (current_tag_q.win_pos),
@@ -412,7 +425,7 @@ module msh_chan_est
   msh_ce_data_delay u_delay (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (ce_invalidate),
+      .clear      (restart),
       .ring_slot  (ring_slot_q),
       .read_enable(delayed_valid_q),
       .side_enable(measure_q),
@@ -473,6 +486,7 @@ module msh_chan_est
       .rst_n              (rst_n),
       .mode               (interp_mode_q),
       .turn_load          (load_q),
+      .weight             (ce_eq_tag.weight[BRANCH]),
       .turn_offset        (turn_offset_q),
       .turn_fft_log2      (fft_log2_q),
       .epoch              (epoch_q),
@@ -500,20 +514,20 @@ module msh_chan_est
   // are still off by the loops' pull-in after a cold start, so we send nothing until a symbol's
   // estimate holds none. The first symbol sent ends the cold start, and later gaps hold as usual.
   assign send_symbol = decide_q && delayed_valid_q && (!cold_start_q || sym_interpolated)
-      && !ce_invalidate;
+      && !restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_q <= 1'b0;
     end else begin
-      decide_q <= load_q && !ce_invalidate;
+      decide_q <= load_q && !restart;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cold_start_q <= 1'b1;
-    end else if (ce_invalidate) begin
+    end else if (restart) begin
       cold_start_q <= 1'b1;
     end else if (pwr_ce_warm_start || send_symbol) begin
       cold_start_q <= 1'b0;
@@ -529,13 +543,13 @@ module msh_chan_est
       ce_eq_tag       <= '0;
     end else begin
       ce_eq_sym_start <= send_symbol;
-      ce_eq_sym_end   <= output_open_q && (ce_invalidate || finalize);
+      ce_eq_sym_end   <= output_open_q && (restart || finalize);
       if (accept_start) begin
         ce_eq_tag <= slot_tag;
       end
       if (send_symbol) begin
         output_open_q <= 1'b1;
-      end else if (ce_invalidate || finalize) begin
+      end else if (restart || finalize) begin
         output_open_q <= 1'b0;
       end
     end
@@ -550,7 +564,7 @@ module msh_chan_est
       ce_fft_we   <= 1'b0;
       ce_fft_done <= 1'b0;
     end else begin
-      ce_fft_we <= grid_valid && (grid_epoch == epoch_q) && (state_q != CE_IDLE) && !ce_invalidate;
+      ce_fft_we   <= grid_valid && (grid_epoch == epoch_q) && (state_q != CE_IDLE) && !restart;
       ce_fft_done <= finalize;
     end
   end

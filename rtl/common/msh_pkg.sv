@@ -201,6 +201,7 @@ package msh_pkg;
     logic [CAR_IDX_W-1:0] index;
     msh_carrier_iq_t      iq;
     msh_carrier_iq_t      chan;
+    msh_carrier_iq_t      weighted;
     msh_carrier_flags_t   flags;
     logic                 valid_estimate;
   } msh_eq_in_t;

@@ -1,27 +1,35 @@
 // One-tap equalizer datapath. We form Y H* and |H|^2, take the reciprocal of |H|^2, and scale
 // Z = Y H* / |H|^2 to 11 fraction bits with rounding and saturation, next to the CSI. Symbol
 // markers and tags ride in the same pipeline, so beats and markers leave in order, and every wide
-// product is split into partial products summed a clock later.
+// product is split into partial products summed a clock later. With two branches the same stages
+// combine them: the products take the weighted estimate G in place of H, and the sums add the
+// branches' valid terms.
 
 module msh_eq_datapath
   import msh_pkg::*;
   import msh_eq_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic           [CSI_SCALE_W-1:0] csi_scale,
-    input  msh_eq_in_t                       in_data,
-    input  logic                             in_valid,
-    input  eq_tag_t                          in_tag,
-    input  logic                             in_start,
-    input  logic                             in_end,
-    output logic                             out_valid,
-    output logic                             out_start,
-    output logic                             out_end,
-    output eq_tag_t                          out_tag,
-    output msh_axis_data_t                   out_data,
-    output logic                             out_last,
-    output logic                             busy
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic               [CSI_SCALE_W-1:0] csi_scale,
+    // the iq, chan and weighted fields and valid_estimate of each branch
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msh_eq_in_t         [   ANTENNAS-1:0] in_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [   ANTENNAS-1:0] in_term,
+    input  logic               [  CAR_IDX_W-1:0] in_index,
+    input  msh_carrier_flags_t                   in_flags,
+    input  logic                                 in_valid,
+    input  eq_tag_t                              in_tag,
+    input  logic                                 in_start,
+    input  logic                                 in_end,
+    output logic                                 out_valid,
+    output logic                                 out_start,
+    output logic                                 out_end,
+    output eq_tag_t                              out_tag,
+    output msh_axis_data_t                       out_data,
+    output logic                                 out_last,
+    output logic                                 busy
 );
 
   // Stage of each step, counted as the marker_q index that holds its result
@@ -33,7 +41,8 @@ module msh_eq_datapath
   localparam int STAGES = RECIP_STAGE + 5;
   localparam int CSI_STAGE = 5;
 
-  localparam int Z_W = 2 * CE_W + 1;
+  localparam int PRODUCT_W = 2 * CE_W;
+  localparam int Z_W = 2 * CE_W + 1 + BRANCH_SUM_W;
   localparam int ZR_W = Z_W + RECIP_W + 1;
   localparam int SHIFT_BASE = RECIP_FRAC_W - OUT_FRAC_W;
   localparam int SHIFT_W = $clog2(ZR_W);
@@ -95,42 +104,47 @@ module msh_eq_datapath
     logic signed [PRE_W-1:0] value;
   } shifted_t;
 
-  marker_t                           marker_q         [                1:STAGES];
-  marker_t                           marker_in;
-  logic                              marker_enable    [                1:STAGES];
-  meta_t                             meta_q           [                1:STAGES];
-  meta_t                             meta_in;
-  logic signed [         2*CE_W-1:0] h_rr_s1_q;
-  logic signed [         2*CE_W-1:0] h_ii_s1_q;
-  logic signed [         2*CE_W-1:0] yh_rr_s1_q;
-  logic signed [         2*CE_W-1:0] yh_ii_s1_q;
-  logic signed [         2*CE_W-1:0] yh_ir_s1_q;
-  logic signed [         2*CE_W-1:0] yh_ri_s1_q;
-  logic                              estimate_s1_q;
-  logic        [        POWER_W-1:0] power_s2_q;
-  logic signed [            Z_W-1:0] z_re_q           [           2:RECIP_STAGE];
-  logic signed [            Z_W-1:0] z_im_q           [           2:RECIP_STAGE];
-  logic        [    CSI_SCALE_W-1:0] csi_scale_q;
-  logic                              csi_scale_enable;
-  logic        [ CSI_PART_LOW_W-1:0] csi_low_s3_q;
-  logic        [CSI_PART_HIGH_W-1:0] csi_high_s3_q;
-  logic        [  CSI_PRODUCT_W-1:0] csi_product_s4_q;
-  logic        [          CSI_W-1:0] csi_q            [ CSI_STAGE:SHIFTED_STAGE];
-  logic                              recip_valid;
-  logic                              recip_zero;
-  logic        [          EXP_W-1:0] recip_exponent;
-  logic        [        RECIP_W-1:0] recip_value;
-  logic                              zero_q           [PART_STAGE:SHIFTED_STAGE];
-  logic        [          EXP_W-1:0] exponent_q       [ PART_STAGE:SCALED_STAGE];
-  partial_t                          part_re_s10_q;
-  partial_t                          part_im_s10_q;
-  half_t                             half_re_s11_q;
-  half_t                             half_im_s11_q;
-  logic signed [           ZR_W-1:0] scaled_re_s12_q;
-  logic signed [           ZR_W-1:0] scaled_im_s12_q;
-  logic        [        SHIFT_W-1:0] pre_shift;
-  shifted_t                          shifted_re_s13_q;
-  shifted_t                          shifted_im_s13_q;
+  marker_t                               marker_q         [                1:STAGES];
+  marker_t                               marker_in;
+  logic                                  marker_enable    [                1:STAGES];
+  meta_t                                 meta_q           [                1:STAGES];
+  meta_t                                 meta_in;
+  msh_carrier_iq_t                       gain             [                ANTENNAS];
+  logic signed     [      PRODUCT_W-1:0] h_rr_s1_q        [                ANTENNAS];
+  logic signed     [      PRODUCT_W-1:0] h_ii_s1_q        [                ANTENNAS];
+  logic signed     [      PRODUCT_W-1:0] yh_rr_s1_q       [                ANTENNAS];
+  logic signed     [      PRODUCT_W-1:0] yh_ii_s1_q       [                ANTENNAS];
+  logic signed     [      PRODUCT_W-1:0] yh_ir_s1_q       [                ANTENNAS];
+  logic signed     [      PRODUCT_W-1:0] yh_ri_s1_q       [                ANTENNAS];
+  logic            [       ANTENNAS-1:0] term_s1_q;
+  // one bit above the power, which the bound checker watches for a negative sum
+  logic signed     [          POWER_W:0] power_sum;
+  logic signed     [            Z_W-1:0] z_re_sum;
+  logic signed     [            Z_W-1:0] z_im_sum;
+  logic            [        POWER_W-1:0] power_s2_q;
+  logic signed     [            Z_W-1:0] z_re_q           [           2:RECIP_STAGE];
+  logic signed     [            Z_W-1:0] z_im_q           [           2:RECIP_STAGE];
+  logic            [    CSI_SCALE_W-1:0] csi_scale_q;
+  logic                                  csi_scale_enable;
+  logic            [ CSI_PART_LOW_W-1:0] csi_low_s3_q;
+  logic            [CSI_PART_HIGH_W-1:0] csi_high_s3_q;
+  logic            [  CSI_PRODUCT_W-1:0] csi_product_s4_q;
+  logic            [          CSI_W-1:0] csi_q            [ CSI_STAGE:SHIFTED_STAGE];
+  logic                                  recip_valid;
+  logic                                  recip_zero;
+  logic            [          EXP_W-1:0] recip_exponent;
+  logic            [        RECIP_W-1:0] recip_value;
+  logic                                  zero_q           [PART_STAGE:SHIFTED_STAGE];
+  logic            [          EXP_W-1:0] exponent_q       [ PART_STAGE:SCALED_STAGE];
+  partial_t                              part_re_s10_q;
+  partial_t                              part_im_s10_q;
+  half_t                                 half_re_s11_q;
+  half_t                                 half_im_s11_q;
+  logic signed     [           ZR_W-1:0] scaled_re_s12_q;
+  logic signed     [           ZR_W-1:0] scaled_im_s12_q;
+  logic            [        SHIFT_W-1:0] pre_shift;
+  shifted_t                              shifted_re_s13_q;
+  shifted_t                              shifted_im_s13_q;
 
   function automatic partial_t partial_products(input logic signed [Z_W-1:0] z,
                                                 input logic [RECIP_W-1:0] recip);
@@ -189,8 +203,8 @@ module msh_eq_datapath
   assign marker_in.valid  = in_valid;
   assign marker_in.start  = in_start;
   assign marker_in.finish = in_end;
-  assign meta_in.index    = in_data.index;
-  assign meta_in.flags    = in_data.flags;
+  assign meta_in.index    = in_index;
+  assign meta_in.flags    = in_flags;
   assign meta_in.tag      = in_tag;
 
   // Marker pipeline, clocked while a marker is in or behind a stage
@@ -230,25 +244,47 @@ module msh_eq_datapath
     end
   end
 
-  // Products
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      h_rr_s1_q     <= in_data.chan.re * in_data.chan.re;
-      h_ii_s1_q     <= in_data.chan.im * in_data.chan.im;
-      yh_rr_s1_q    <= in_data.iq.re * in_data.chan.re;
-      yh_ii_s1_q    <= in_data.iq.im * in_data.chan.im;
-      yh_ir_s1_q    <= in_data.iq.im * in_data.chan.re;
-      yh_ri_s1_q    <= in_data.iq.re * in_data.chan.im;
-      estimate_s1_q <= in_data.valid_estimate;
+  // Products, with the weighted estimate G on one side of each where the branches are weighted.
+  // With one branch G is H.
+  always_comb begin
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      gain[branch] = (ANTENNAS == 1) ? in_data[branch].chan : in_data[branch].weighted;
     end
   end
 
-  // A carrier without a valid estimate is sent with zero I/Q and CSI
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        h_rr_s1_q[branch]  <= gain[branch].re * in_data[branch].chan.re;
+        h_ii_s1_q[branch]  <= gain[branch].im * in_data[branch].chan.im;
+        yh_rr_s1_q[branch] <= in_data[branch].iq.re * gain[branch].re;
+        yh_ii_s1_q[branch] <= in_data[branch].iq.im * gain[branch].im;
+        yh_ir_s1_q[branch] <= in_data[branch].iq.im * gain[branch].re;
+        yh_ri_s1_q[branch] <= in_data[branch].iq.re * gain[branch].im;
+        term_s1_q[branch]  <= in_term[branch] && in_data[branch].valid_estimate;
+      end
+    end
+  end
+
+  // Sums over the valid terms. A carrier without one is sent with zero I/Q and CSI.
+  always_comb begin
+    power_sum = '0;
+    z_re_sum  = '0;
+    z_im_sum  = '0;
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      if (term_s1_q[branch]) begin
+        power_sum = power_sum + (POWER_W + 1)'(h_rr_s1_q[branch]) + (POWER_W + 1)'(h_ii_s1_q[branch]);
+        z_re_sum = z_re_sum + Z_W'(yh_rr_s1_q[branch]) + Z_W'(yh_ii_s1_q[branch]);
+        z_im_sum = z_im_sum + Z_W'(yh_ir_s1_q[branch]) - Z_W'(yh_ri_s1_q[branch]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (marker_q[1].valid) begin
-      power_s2_q <= estimate_s1_q ? POWER_W'(h_rr_s1_q) + POWER_W'(h_ii_s1_q) : '0;
-      z_re_q[2]  <= Z_W'(yh_rr_s1_q) + Z_W'(yh_ii_s1_q);
-      z_im_q[2]  <= Z_W'(yh_ir_s1_q) - Z_W'(yh_ri_s1_q);
+      power_s2_q <= POWER_W'(power_sum);
+      z_re_q[2]  <= z_re_sum;
+      z_im_q[2]  <= z_im_sum;
     end
     for (int stage = 3; stage <= RECIP_STAGE; stage++) begin
       if (marker_q[stage-1].valid) begin

@@ -4,8 +4,10 @@ package msh_eq_pkg;
 
   import msh_pkg::*;
 
-  // Channel power, its normalized mantissa and the reciprocal
-  localparam int POWER_W = 2 * CE_W;
+  // Channel power, its normalized mantissa and the reciprocal. The power and the product Y H* are
+  // sums over the branches, so each branch beyond the first takes a bit.
+  localparam int BRANCH_SUM_W = $clog2(ANTENNAS);
+  localparam int POWER_W = 2 * CE_W + BRANCH_SUM_W;
   localparam int EXP_W = $clog2(POWER_W);
   localparam int MANT_W = 18;
   localparam int RECIP_FRAC_W = 16;

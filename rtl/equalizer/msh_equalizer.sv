@@ -1,7 +1,9 @@
 // Equalizer: the one-tap datapath and the write-side framer run on the core reset, and the output
 // FIFO with its AXI4-Stream master runs on the hardware reset alone, so a soft reset can close the
 // stream cleanly. A flush closes it the same way without the reset, and in both cases the framer
-// drops the rest of the symbol it was writing.
+// drops the rest of the symbol it was writing. In the two-branch build the estimators' streams
+// come in lockstep, and a branch's terms join a symbol that its estimator opens with a weight
+// above zero.
 
 module msh_equalizer
   import msh_pkg::*;
@@ -15,12 +17,12 @@ module msh_equalizer
     // only csi_scale is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  msh_cfg_t                       cfg,
-    input  msh_sym_tag_t                   ce_eq_tag,
+    input  msh_sym_tag_t [   ANTENNAS-1:0] ce_eq_tag,
+    input  msh_eq_in_t   [   ANTENNAS-1:0] ce_eq_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  msh_eq_in_t                     ce_eq_data,
-    input  logic                           ce_eq_valid,
-    input  logic                           ce_eq_sym_start,
-    input  logic                           ce_eq_sym_end,
+    input  logic         [   ANTENNAS-1:0] ce_eq_valid,
+    input  logic         [   ANTENNAS-1:0] ce_eq_sym_start,
+    input  logic         [   ANTENNAS-1:0] ce_eq_sym_end,
     output logic                           m_axis_tvalid,
     input  logic                           m_axis_tready,
     output logic         [AXIS_DATA_W-1:0] m_axis_tdata,
@@ -30,6 +32,15 @@ module msh_equalizer
     output logic                           eq_pwr_busy
 );
 
+  // only the symbol tags, the index and the flags are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_sym_tag_t                      lead_tag;
+  msh_eq_in_t                        lead_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [    ANTENNAS-1:0] in_term;
+  logic                              in_valid;
+  logic                              in_start;
+  logic                              in_end;
   eq_tag_t                           in_tag;
   logic                              beat_valid;
   logic                              beat_start;
@@ -46,20 +57,79 @@ module msh_equalizer
   logic                              output_busy;
   logic                              datapath_busy;
 
-  assign in_tag.frame_known  = ce_eq_tag.frame_known;
-  assign in_tag.count        = ce_eq_tag.count;
-  assign in_tag.frame        = ce_eq_tag.frame;
-  assign in_tag.sym_in_frame = ce_eq_tag.sym_in_frame;
+  // Branch terms
+  if (ANTENNAS == 1) begin : g_combine
+
+    assign lead_tag  = ce_eq_tag[0];
+    assign lead_data = ce_eq_data[0];
+    assign in_term   = 1'b1;
+    assign in_valid  = ce_eq_valid[0];
+    assign in_start  = ce_eq_sym_start[0];
+    assign in_end    = ce_eq_sym_end[0];
+
+  end else begin : g_combine
+
+    logic [ANTENNAS-1:0] weighted_start;
+    logic [ANTENNAS-1:0] open_q;
+    logic [ANTENNAS-1:0] taking;
+    logic [ANTENNAS-1:0] ending;
+
+    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+      assign weighted_start[branch] = ce_eq_sym_start[branch]
+          && (ce_eq_tag[branch].weight[branch] != '0);
+    end
+
+    // A branch is in the symbol from its weighted start to its own end. The instances start in
+    // the same clock, so a start replaces the set.
+    assign taking = (weighted_start != '0) ? weighted_start : open_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q <= '0;
+      end else begin
+        open_q <= taking & ~ce_eq_sym_end;
+      end
+    end
+
+    assign ending  = open_q & ce_eq_sym_end;
+    assign in_term = taking & ce_eq_valid;
+
+    // The lowest branch in the symbol gives the tags, index and flags, which every branch shares
+    always_comb begin
+      lead_tag  = ce_eq_tag[0];
+      lead_data = ce_eq_data[0];
+      for (int branch = ANTENNAS - 1; branch >= 0; branch--) begin
+        if (taking[branch]) begin
+          lead_tag  = ce_eq_tag[branch];
+          lead_data = ce_eq_data[branch];
+        end
+      end
+    end
+
+    // The symbol starts with its first weighted branch and ends with its last
+    assign in_valid = in_term != '0;
+    assign in_start = weighted_start != '0;
+    assign in_end   = (ending != '0) && ((open_q & ~ce_eq_sym_end) == '0);
+
+  end
+
+  assign in_tag.frame_known  = lead_tag.frame_known;
+  assign in_tag.count        = lead_tag.count;
+  assign in_tag.frame        = lead_tag.frame;
+  assign in_tag.sym_in_frame = lead_tag.sym_in_frame;
 
   msh_eq_datapath u_datapath (
       .clk      (clk),
       .rst_n    (rst_n),
       .csi_scale(cfg.csi_scale),
       .in_data  (ce_eq_data),
-      .in_valid (ce_eq_valid),
+      .in_term  (in_term),
+      .in_index (lead_data.index),
+      .in_flags (lead_data.flags),
+      .in_valid (in_valid),
       .in_tag   (in_tag),
-      .in_start (ce_eq_sym_start),
-      .in_end   (ce_eq_sym_end),
+      .in_start (in_start),
+      .in_end   (in_end),
       .out_valid(beat_valid),
       .out_start(beat_start),
       .out_end  (beat_end),

@@ -177,15 +177,20 @@ module msh_ofdm_rx
   logic [COEF_W-1:0] map_ce_wiener_data;
   logic ce_fft_we;
   logic [FFT_ADDR_W-2:0] ce_fft_addr;
-  msh_fft_word_t ce_fft_data;
+  msh_fft_word_t [ANTENNAS-1:0] ce_fft_data;
   logic ce_fft_done;
   logic [WIN_POS_W-1:0] ce_fft_win_pos;
-  msh_eq_in_t ce_eq_data;
-  logic ce_eq_valid;
-  msh_sym_tag_t ce_eq_tag;
-  logic ce_eq_sym_start;
-  logic ce_eq_sym_end;
-  logic ce_pwr_busy;
+  logic [ANTENNAS-1:0][WIENER_ADDR_W-1:0] ce_branch_wiener_addr;
+  logic [ANTENNAS-1:0] ce_branch_fft_we;
+  logic [ANTENNAS-1:0][FFT_ADDR_W-2:0] ce_branch_fft_addr;
+  logic [ANTENNAS-1:0] ce_branch_fft_done;
+  logic [ANTENNAS-1:0][WIN_POS_W-1:0] ce_branch_fft_win_pos;
+  msh_eq_in_t [ANTENNAS-1:0] ce_eq_data;
+  logic [ANTENNAS-1:0] ce_eq_valid;
+  msh_sym_tag_t [ANTENNAS-1:0] ce_eq_tag;
+  logic [ANTENNAS-1:0] ce_eq_sym_start;
+  logic [ANTENNAS-1:0] ce_eq_sym_end;
+  logic [ANTENNAS-1:0] ce_pwr_busy;
   logic eq_reg_truncate;
   logic eq_pwr_busy;
 
@@ -750,38 +755,52 @@ module msh_ofdm_rx
   assign ce_invalidate = track_reg_events.lock_loss | track_reg_events.warm_fail | pwr_ce_invalidate
       | track_ce_invalidate | ft_ce_invalidate;
 
-  msh_chan_est u_chan_est (
-      .clk                 (clk_carrier),
-      .rst_n               (core_rst_n),
-      .cfg                 (cfg),
-      .track_all_mode      (track_all_mode),
-      .track_ce_phase_valid(track_ce_phase_valid),
-      .track_ce_phase_step (track_ce_phase_step),
-      .track_ce_phase_slope(track_ce_phase_slope),
-      .ft_ce_target_valid  (ft_ce_target_valid),
-      .ft_ce_target_pos    (ft_ce_target_pos),
-      .seq_all_carrier     (seq_all_carrier),
-      .seq_all_valid       (seq_all_valid),
-      .seq_all_search      (seq_all_search),
-      .seq_all_tag         (seq_all_tag),
-      .seq_all_sym_start   (seq_all_sym_start),
-      .seq_all_sym_end     (seq_all_sym_end),
-      .ce_map_wiener_addr  (ce_map_wiener_addr),
-      .map_ce_wiener_data  (map_ce_wiener_data),
-      .ce_fft_we           (ce_fft_we),
-      .ce_fft_addr         (ce_fft_addr),
-      .ce_fft_data         (ce_fft_data),
-      .ce_fft_done         (ce_fft_done),
-      .ce_fft_win_pos      (ce_fft_win_pos),
-      .ce_eq_data          (ce_eq_data),
-      .ce_eq_valid         (ce_eq_valid),
-      .ce_eq_tag           (ce_eq_tag),
-      .ce_eq_sym_start     (ce_eq_sym_start),
-      .ce_eq_sym_end       (ce_eq_sym_end),
-      .ce_pwr_busy         (ce_pwr_busy),
-      .ce_invalidate       (ce_invalidate),
-      .pwr_ce_warm_start   (core_warm_start)
-  );
+  // One estimator per branch, all sweeping the Wiener map and loading the IFFT in lockstep, so the
+  // shared strobes come from branch 0's instance
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_chan_est
+    msh_chan_est #(
+        .BRANCH(branch)
+    ) u_chan_est (
+        .clk                 (clk_carrier),
+        .rst_n               (core_rst_n),
+        .cfg                 (cfg),
+        .track_all_mode      (track_all_mode),
+        .track_ce_phase_valid(track_ce_phase_valid),
+        .track_ce_phase_step (track_ce_phase_step),
+        .track_ce_phase_slope(track_ce_phase_slope),
+        .ft_ce_target_valid  (ft_ce_target_valid),
+        .ft_ce_target_pos    (ft_ce_target_pos),
+        .seq_all_carrier     (seq_all_carrier),
+        .seq_all_valid       (seq_all_valid),
+        .seq_all_search      (seq_all_search),
+        .seq_all_tag         (seq_all_tag),
+        .seq_all_sym_start   (seq_all_sym_start),
+        .seq_all_sym_end     (seq_all_sym_end),
+        .seq_all_branch_valid(1'b1),
+        .ce_map_wiener_addr  (ce_branch_wiener_addr[branch]),
+        .map_ce_wiener_data  (map_ce_wiener_data),
+        .ce_fft_we           (ce_branch_fft_we[branch]),
+        .ce_fft_addr         (ce_branch_fft_addr[branch]),
+        .ce_fft_data         (ce_fft_data[branch]),
+        .ce_fft_done         (ce_branch_fft_done[branch]),
+        .ce_fft_win_pos      (ce_branch_fft_win_pos[branch]),
+        .ce_eq_data          (ce_eq_data[branch]),
+        .ce_eq_valid         (ce_eq_valid[branch]),
+        .ce_eq_tag           (ce_eq_tag[branch]),
+        .ce_eq_sym_start     (ce_eq_sym_start[branch]),
+        .ce_eq_sym_end       (ce_eq_sym_end[branch]),
+        .ce_pwr_busy         (ce_pwr_busy[branch]),
+        .ce_invalidate       (ce_invalidate),
+        .track_ce_drop       (1'b0),
+        .pwr_ce_warm_start   (core_warm_start)
+    );
+  end
+
+  assign ce_map_wiener_addr = ce_branch_wiener_addr[0];
+  assign ce_fft_we          = ce_branch_fft_we[0];
+  assign ce_fft_addr        = ce_branch_fft_addr[0];
+  assign ce_fft_done        = ce_branch_fft_done[0];
+  assign ce_fft_win_pos     = ce_branch_fft_win_pos[0];
 
   msh_equalizer u_equalizer (
       .clk            (clk_carrier),

@@ -69,6 +69,7 @@ module tb_chan_est;
       .seq_all_tag         (tag),
       .seq_all_sym_start   (sym_start),
       .seq_all_sym_end     (sym_end),
+      .seq_all_branch_valid(1'b1),
       .ce_map_wiener_addr  (wiener_addr),
       .map_ce_wiener_data  (wiener_data),
       .ce_fft_we           (fft_we),
@@ -83,6 +84,7 @@ module tb_chan_est;
       .ce_eq_sym_end       (eq_sym_end),
       .ce_pwr_busy         (busy),
       .ce_invalidate       (invalidate),
+      .track_ce_drop       (1'b0),
       .pwr_ce_warm_start   (warm_start)
   );
 

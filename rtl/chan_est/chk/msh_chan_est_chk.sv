@@ -355,7 +355,7 @@ bind msh_chan_est msh_chan_est_chk u_chk (
     .wiener_filled     (wiener_filled),
     .accept_start      (accept_start),
     .finalize          (finalize),
-    .invalidate        (ce_invalidate),
+    .invalidate        (restart),
     .warm_start        (pwr_ce_warm_start),
     .eq_sym_start      (ce_eq_sym_start),
     .weights_pending   ((load_q || decide_q) && delayed_valid_q),

@@ -4,34 +4,63 @@ module msh_equalizer_chk
   import msh_pkg::*;
   import msh_eq_pkg::*;
 (
-    input logic                     clk,
-    input logic                     out_rst_n,
-    input logic                     tvalid,
-    input logic                     tready,
-    input logic [  AXIS_DATA_W-1:0] tdata,
-    input logic [  AXIS_USER_W-1:0] tuser,
-    input logic                     tlast,
-    input logic                     fifo_write,
-    input logic                     fifo_write_last,
-    input logic                     fifo_read,
-    input logic [ FIFO_COUNT_W-1:0] fifo_count,
-    input logic [QUEUE_COUNT_W-1:0] queue_count,
-    input logic                     holding,
+    input logic                             clk,
+    input logic                             out_rst_n,
+    input logic                             tvalid,
+    input logic                             tready,
+    input logic         [  AXIS_DATA_W-1:0] tdata,
+    input logic         [  AXIS_USER_W-1:0] tuser,
+    input logic                             tlast,
+    input logic                             fifo_write,
+    input logic                             fifo_write_last,
+    input logic                             fifo_read,
+    input logic         [ FIFO_COUNT_W-1:0] fifo_count,
+    input logic         [QUEUE_COUNT_W-1:0] queue_count,
+    input logic                             holding,
     // symbol framing of the FIFO
-    input logic [    SYM_CNT_W-1:0] write_count,
-    input logic                     fifo_emptied,
-    input logic                     output_open,
-    input logic                     truncate,
-    input logic                     truncate_closed,
-    input logic                     framer_write,
+    input logic         [    SYM_CNT_W-1:0] write_count,
+    input logic                             fifo_emptied,
+    input logic                             output_open,
+    input logic                             truncate,
+    input logic                             truncate_closed,
+    input logic                             framer_write,
     // cuts and refused writes
-    input logic                     framer_start,
-    input logic                     fifo_cut,
-    input logic                     fifo_refused,
-    input logic                     close_issue,
-    input logic                     truncate_pending,
-    input logic                     framer_truncate
+    input logic                             framer_start,
+    input logic                             fifo_cut,
+    input logic                             fifo_refused,
+    input logic                             close_issue,
+    input logic                             truncate_pending,
+    input logic                             framer_truncate,
+    // combiner
+    input logic                             rst_n,
+    input logic                             power_valid,
+    input logic                             power_negative,
+    input logic         [     ANTENNAS-1:0] branch_start,
+    input msh_sym_tag_t [     ANTENNAS-1:0] branch_tag
 );
+
+  // The combined channel power is never negative, because no weighted component has the sign
+  // opposite to its estimate's
+  a_power_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid |-> !power_negative);
+
+  // Branches that open a symbol together open the same symbol
+  logic tags_agree;
+
+  always_comb begin
+    tags_agree = 1'b1;
+    for (int first = 0; first < ANTENNAS; first++) begin
+      for (int second = 0; second < ANTENNAS; second++) begin
+        if (branch_start[first] && branch_start[second]
+            && branch_tag[first].count != branch_tag[second].count) begin
+          tags_agree = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_branch_tags_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_agree);
 
   // Beat left waiting at the last clock. The clock may be gated while out_rst_n is low, so the
   // disable of a pending attempt is never sampled; the asynchronous reset clears this instead.
@@ -251,5 +280,10 @@ bind msh_equalizer msh_equalizer_chk u_chk (
     .fifo_refused    (fifo_refused),
     .close_issue     (u_output.close_issue),
     .truncate_pending(u_output.truncate_pending_q),
-    .framer_truncate (framer_truncate)
+    .framer_truncate (framer_truncate),
+    .rst_n           (rst_n),
+    .power_valid     (u_datapath.marker_q[1].valid),
+    .power_negative  (u_datapath.power_sum[POWER_W]),
+    .branch_start    (ce_eq_sym_start),
+    .branch_tag      (ce_eq_tag)
 );
