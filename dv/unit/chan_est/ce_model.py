@@ -22,6 +22,8 @@ CARRIER_SCALE = 2.0 ** (CE_W - 4)
 CE_MAX = (1 << (CE_W - 1)) - 1
 # A pilot further than this many symbols from the target is never used
 HOLD_LIMIT = 3
+# Branch weights are u1.15
+WEIGHT_ONE = 1 << 15
 
 # Wiener coefficient map: 16 sets of 8 taps, signed Q2.14
 WIENER_SETS = 16
@@ -77,6 +79,17 @@ def pilot_class(count, pilot_phase):
 def relative(source, target):
     diff = (source - target) % SYM_MOD
     return diff - SYM_MOD if diff >= SYM_MOD // 2 else diff
+
+
+def weighted(chan, weight):
+    """A branch's weighted estimate G = w H (Carrier path chapter, Two-branch build)."""
+    return chan * weight / WEIGHT_ONE
+
+
+def weighted_unturned(re, im, weight):
+    """G where no target window turn is active: each part of the rounded estimate H times the
+    weight, rounded half up, floor((w h + 2^14) / 2^15)."""
+    return tuple((part * weight + (WEIGHT_ONE >> 1)) // WEIGHT_ONE for part in (re, im))
 
 
 def wiener_taps(k, last):

@@ -68,7 +68,8 @@ $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip: $(CHAN_EST_CE_SOURCES) $(addprefi
 # part, so the first failing part ends the suite before the next testbench is built.
 .PHONY: test-chan-est-recip test-chan-est-boost test-chan-est-cases test-chan-est-eq
 
-test-chan-est: test-chan-est-recip test-chan-est-boost test-chan-est-eq test-chan-est-cases
+test-chan-est: test-chan-est-recip test-chan-est-boost test-chan-est-eq test-chan-est-eq-two \
+	test-chan-est-cases test-chan-est-cases-two
 
 test-chan-est-recip: $(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
 	$(CHAN_EST_BUILD)/obj_recip/tb_eq_recip
@@ -79,7 +80,7 @@ test-chan-est-boost: $(CHAN_EST_BUILD)/obj_boost/tb_ce_boost_recip | test-chan-e
 			+verilator+seed+$(CHAN_EST_SEED); \
 	done
 
-test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-eq
+test-chan-est-cases: $(CHAN_EST_BUILD)/obj_ce/tb_chan_est | test-chan-est-eq-two
 	set -e; for name in $(CHAN_EST_CASES); do \
 		$(chan_est_parts); \
 		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $(CHAN_EST_BUILD); \
@@ -119,6 +120,52 @@ test-chan-est-eq: $(CHAN_EST_BUILD)/obj_eq/tb_equalizer | test-chan-est-boost
 		elif [ $$status -ne 0 ]; then \
 			exit $$status; \
 		fi; \
+	done
+
+# Two-branch build (MSH_ANTENNAS=2), in a folder of its own. The equalizer runs the combiner case
+# against the model, and every equalizer case with either branch alone at a weight of one, whose
+# stream and latency must equal the one-branch build's under the same tready pattern. The
+# estimator runs branch 1's instance with weights below one and of one.
+CHAN_EST_TWO_BUILD = $(CHAN_EST_BUILD)/two
+CHAN_EST_TWO_EQ_CASES := combine
+CHAN_EST_TWO_CASES := branch_weight branch_unit_weight branch_drop branch_walks
+.PHONY: test-chan-est-eq-two test-chan-est-cases-two
+
+$(CHAN_EST_TWO_BUILD)/obj_eq/tb_equalizer: $(CHAN_EST_EQ_SOURCES) $(addprefix $(CHAN_EST_DIR)/,tb_equalizer.sv tb_equalizer.f)
+	@mkdir -p $(@D)
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) +define+MSH_ANTENNAS=2 \
+		-f $(CHAN_EST_DIR)/tb_equalizer.f --top-module tb_equalizer -Mdir $(@D) -o tb_equalizer
+
+$(CHAN_EST_TWO_BUILD)/obj_ce/tb_chan_est: $(CHAN_EST_CE_SOURCES) $(addprefix $(CHAN_EST_DIR)/,tb_chan_est.sv tb_chan_est.f)
+	@mkdir -p $(@D)
+	$(CHAN_EST_VERILATOR) $(CHAN_EST_VFLAGS) +define+MSH_ANTENNAS=2 \
+		-f $(CHAN_EST_DIR)/tb_chan_est.f --top-module tb_chan_est -Mdir $(@D) -o tb_chan_est
+
+test-chan-est-eq-two: $(CHAN_EST_TWO_BUILD)/obj_eq/tb_equalizer \
+		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer | test-chan-est-eq
+	set -e; out=$(CHAN_EST_TWO_BUILD); for name in $(CHAN_EST_TWO_EQ_CASES); do \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $$out; \
+		$$out/obj_eq/tb_equalizer +stimulus=$$out/$$name.stim +log=$$out/$$name.log; \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py check $$name $$out; \
+	done
+	set -e; out=$(CHAN_EST_TWO_BUILD); for name in $(CHAN_EST_EQ_CASES); do \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py gen $$name $$out; \
+		$(CHAN_EST_BUILD)/obj_eq/tb_equalizer +stimulus=$$out/$$name.stim \
+			+log=$$out/$$name.one.log > /dev/null; \
+		for mask in 1 2; do \
+			$$out/obj_eq/tb_equalizer +stimulus=$$out/$$name.stim +log=$$out/$$name.two$$mask.log \
+				+mask=$$mask > /dev/null; \
+			$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/eq_model.py same $$out/$$name.one.log \
+				$$out/$$name.two$$mask.log; \
+		done; \
+	done
+
+test-chan-est-cases-two: $(CHAN_EST_TWO_BUILD)/obj_ce/tb_chan_est | test-chan-est-cases
+	set -e; out=$(CHAN_EST_TWO_BUILD); for name in $(CHAN_EST_TWO_CASES); do \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py gen $$name $$out; \
+		$$out/obj_ce/tb_chan_est +stimulus=$$out/$$name.stim +log=$$out/$$name.log +spacing=3 \
+			+seed=7 $$($(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py args $$name $$out); \
+		$(CHAN_EST_PYTHON) $(CHAN_EST_DIR)/run_ce.py check $$name $$out; \
 	done
 
 # The same cases at the narrowest and widest channel-estimate widths of the build range

@@ -3,6 +3,9 @@
 usage: eq_model.py gen CASE OUTDIR     writes OUTDIR/CASE.stim
        eq_model.py check CASE OUTDIR [LOG]   reads OUTDIR/LOG.log, exits 1 on any failed check
        eq_model.py known CASE            prints the known-issue line of CASE
+       eq_model.py same LOG LOG          exits 1 unless both logs hold the same output stream
+
+The combine case needs the two-branch build (MSH_ANTENNAS=2).
 
 The random case takes its seed from EQ_RANDOM_SEED when that is set (default 11).
 """
@@ -14,6 +17,8 @@ import os
 import numpy as np
 
 CE_W = int(os.environ.get("MSH_CE_W", "12"))
+ANTENNAS = 2
+WEIGHT_ONE = 1 << 15
 OUT_IQ_W = 16
 CSI_W = 8
 CSI_SHIFT = 2 * CE_W - 8
@@ -69,14 +74,70 @@ def null_carriers(rng, count):
     return rows
 
 
+def combine(terms):
+    """D and M of the combiner over the valid terms (Y, H, G) of a carrier, as integers."""
+    power = sum(g.real * h.real + g.imag * h.imag for y, h, g in terms)
+    product = sum(y * g.conjugate() for y, h, g in terms)
+    return int(power), int(product.real), int(product.imag)
+
+
 def expected(row):
-    k, yre, yim, hre, him, flags, valid = row
-    power = hre * hre + him * him
-    if not valid or power == 0:
-        return 0.0, 0.0, 0, 0.0
-    z = complex(yre, yim) * complex(hre, -him) / power * 2 ** OUT_FRAC
+    """Z * 2^11, CSI, |Z| 2^11 and the sums D and M of a carrier. A carrier of the combine case
+    carries its valid terms as an eighth field."""
+    if len(row) > 7:
+        terms = row[7]
+    else:
+        k, yre, yim, hre, him, flags, valid = row
+        terms = [(complex(yre, yim), complex(hre, him), complex(hre, him))] if valid else []
+    power, m_re, m_im = combine(terms)
+    if not terms or power == 0:
+        return 0.0, 0.0, 0, 0.0, (power, m_re, m_im)
+    z = complex(m_re, m_im) / power * 2 ** OUT_FRAC
     csi = min((1 << CSI_W) - 1, (power * CSI_SCALE) >> CSI_SHIFT)
-    return z.real, z.imag, csi, abs(z)
+    return z.real, z.imag, csi, abs(z), (power, m_re, m_im)
+
+
+def weigh(h, weight):
+    """Weighted estimate of the Carrier path chapter where no target turn is active:
+    round(w H / 2^15) per part, half up."""
+    return complex(*((int(part) * weight + (1 << 14)) >> 15 for part in (h.real, h.imag)))
+
+
+def combined_carriers(rng, count, mask, weights):
+    """Carriers of two branches with different channels. Each row has the testbench's fields of
+    every branch and, last, the valid terms: branches that send with a weight above zero and a
+    valid estimate."""
+    rows = []
+    for k in range(count):
+        x = complex(rng.choice([-1, 1]), rng.choice([-1, 1])) / np.sqrt(2)
+        kind = rng.integers(0, 12)
+        branches, terms = [], []
+        for branch in range(ANTENNAS):
+            scale = 2.0 ** rng.uniform(2, 10) * (1.0 if branch == 0 else 0.5)
+            h = complex(round(rng.standard_normal() * scale), round(rng.standard_normal() * scale))
+            if kind == 0:
+                # a deep fade on both branches: D = 0 or a few LSB
+                h = complex(rng.integers(-1, 2), rng.integers(-1, 2))
+            elif kind == 1:
+                # both branches at the format's limit, where D and M need their extra bit
+                h = complex(-CE_MAX - 1, -CE_MAX - 1)
+            h = complex(np.clip(h.real, -CE_MAX - 1, CE_MAX), np.clip(h.imag, -CE_MAX - 1, CE_MAX))
+            y = h * x + complex(rng.standard_normal(), rng.standard_normal()) * 2.0
+            if kind == 1:
+                y = complex(-CE_MAX - 1, -CE_MAX - 1)
+            y = complex(int(np.clip(round(y.real), -CE_MAX - 1, CE_MAX)),
+                        int(np.clip(round(y.imag), -CE_MAX - 1, CE_MAX)))
+            # a branch that must not count carries G = H, so that a wrong term shows
+            g = weigh(h, weights[branch]) if weights[branch] > 0 else h
+            valid = 0 if (kind == 2 or rng.integers(0, 15) == 0) else 1
+            branches.append((int(y.real), int(y.imag), int(h.real), int(h.imag), int(g.real),
+                             int(g.imag), valid))
+            if (mask >> branch) & 1 and weights[branch] > 0 and valid:
+                terms.append((y, h, g))
+        flags = (int(k % 12 == 0) << 5) | (int(k % 31 == 7) << 4) | (int(k % 47 == 5) << 3) \
+            | (int(k == 0) << 2) | (int(k == count - 1) << 1)
+        rows.append((k, None, None, None, None, flags, None, terms, branches))
+    return rows
 
 
 def saturate(value):
@@ -91,17 +152,24 @@ KNOWN_ISSUES = {}
 def scenario(name):
     seeds = {"flow": 1, "backpressure": 2, "soft_reset": 3, "hard_reset": 4, "flush": 5,
              "null": 6, "cut": 7, "flush_tail": 8, "soft_release": 9, "busy_hold": 10,
-             "random": int(os.environ.get("EQ_RANDOM_SEED", "11"))}
+             "random": int(os.environ.get("EQ_RANDOM_SEED", "11")), "combine": 12}
     rng = np.random.default_rng(seeds[name])
     steps, symbols = [], {}
     count = [0]
 
     def symbol(length, gap=20, cut=None, fade=False, flush_after_last=False, ready_at=None,
-               events=None):
+               events=None, branches=None):
         c = count[0]
         count[0] += 1
-        rows = null_carriers(rng, length) if fade else carriers(rng, length)
-        symbols[c] = rows
+        if branches:
+            mask, weights = branches
+            steps.append("W %d %s" % (mask, " ".join(str(w) for w in weights)))
+            rows = combined_carriers(rng, length, mask, weights)
+            if any((mask >> b) & 1 and weights[b] > 0 for b in range(ANTENNAS)):
+                symbols[c] = rows
+        else:
+            rows = null_carriers(rng, length) if fade else carriers(rng, length)
+            symbols[c] = rows
         events = events or {}
         steps.append("S %d %d %d %d" % (c, c % 68, (c // 68) % 4, int(c % 3 != 0)))
         for i, row in enumerate(rows):
@@ -110,7 +178,11 @@ def scenario(name):
             if ready_at is not None and i == ready_at[0]:
                 steps.append("T %d" % ready_at[1])
             steps.extend(events.get(i, []))
-            steps.append("C %d %d %d %d %d %d %d" % row)
+            if branches:
+                steps.append("N %d %d %s" % (row[0], row[5], " ".join(
+                    " ".join(str(v) for v in b) for b in row[8])))
+            else:
+                steps.append("C %d %d %d %d %d %d %d" % row)
         steps.extend(events.get(length, []))
         if flush_after_last:
             steps.append("P")
@@ -216,6 +288,17 @@ def scenario(name):
         steps.append("T 1")
         symbol(100)
         symbol(80)
+    elif name == "combine":
+        # Two branches of different channels and weights, one of weight zero, either branch
+        # alone, and symbols that no branch with a weight above zero sends, which are dropped
+        steps.append("T 0")
+        plan = [(3, (WEIGHT_ONE, 0x4000)), (3, (0x2000, WEIGHT_ONE)), (3, (WEIGHT_ONE, 0)),
+                (2, (WEIGHT_ONE, WEIGHT_ONE)), (3, (0, 0)), (1, (0, WEIGHT_ONE)),
+                (3, (int(rng.integers(1, WEIGHT_ONE)), WEIGHT_ONE)), (1, (WEIGHT_ONE, 0x1234)),
+                (3, (WEIGHT_ONE, WEIGHT_ONE))]
+        for mask, weights in plan:
+            symbol(int(rng.integers(150, 300)), gap=40, branches=(mask, list(weights)))
+        steps.append("W 1 %d %d" % (WEIGHT_ONE, WEIGHT_ONE))
     elif name == "hard_reset":
         steps.append("T 1")
         symbol(200, cut=120)
@@ -242,6 +325,7 @@ def check(name, outdir, log_name):
     pulses = 0
     flushes = []
     busy_samples = []
+    sums = []
     with open("%s/%s.log" % (outdir, log_name)) as log:
         for line in log:
             parts = line.split()
@@ -259,6 +343,11 @@ def check(name, outdir, log_name):
                 continue
             if parts[0] == "P":
                 pulses += 1
+                continue
+            if parts[0] == "L":
+                continue
+            if parts[0] == "M":
+                sums.append(tuple(int(v) for v in parts[1:]))
                 continue
             if parts[0] == "B":
                 busy_samples.append(int(parts[1]))
@@ -312,7 +401,7 @@ def check(name, outdir, log_name):
                 failures.append("symbol %d has %d of %d carriers" % (c, len(body), len(rows)))
         for beat, row in zip(body, rows):
             re, im, csi, index, tps, cont, scat, trunc, tag_valid, cnt, frame, sif, last = beat
-            k, _, _, _, _, flags, _ = row
+            k, flags = row[0], row[5]
             if trunc:
                 failures.append("truncated flag inside symbol %d" % c)
             if index != k:
@@ -324,7 +413,7 @@ def check(name, outdir, log_name):
                 failures.append("symbol %d carrier %d tlast" % (c, k))
             if (frame, sif, tag_valid) != ((c // 68) % 4, c % 68, int(c % 3 != 0)):
                 failures.append("symbol %d tags" % c)
-            zr, zi, ecsi, mag = expected(row)
+            zr, zi, ecsi, mag, _ = expected(row)
             bound = 1.0 + (mag + 1) * RECIP_REL_BOUND
             for got, exact in ((re, zr), (im, zi)):
                 if abs(exact) > OUT_MAX + 1:
@@ -404,6 +493,29 @@ def check(name, outdir, log_name):
                             % shape)
         if truncates != 2:
             failures.append("truncate pulses %d, expected 2" % truncates)
+    if name == "combine":
+        # Every symbol that a branch with a weight above zero sends leaves whole, the others are
+        # dropped, and D and M of every carrier are those of its valid terms, bit for bit
+        if [sym["count"] for sym in received] != sorted(symbols) or truncated_symbols or truncates:
+            failures.append("symbols received %s, expected %s whole" % (
+                [sym["count"] for sym in received], sorted(symbols)))
+        wanted = [expected(row)[4] for c in sorted(symbols) for row in symbols[c]]
+        if len(sums) != len(wanted):
+            failures.append("%d carriers into the reciprocal, expected %d" % (len(sums),
+                                                                             len(wanted)))
+        wrong = [(index, got, exp) for index, (got, exp) in enumerate(zip(sums, wanted))
+                 if got != exp]
+        for index, got, exp in wrong[:5]:
+            failures.append("carrier %d: D, M %s, expected %s" % (index, got, exp))
+        terms = [len(row[7]) for c in symbols for row in symbols[c]]
+        empty = sum(1 for c in symbols for row in symbols[c] if row[7] and expected(row)[4][0] == 0)
+        print("combine: %d carriers with two terms, %d with one, %d with none, %d with D = 0 from "
+              "valid terms, largest D %d" % (terms.count(2), terms.count(1), terms.count(0), empty,
+                                             max(w[0] for w in wanted)))
+        if min(terms.count(2), terms.count(1), terms.count(0)) == 0:
+            failures.append("combine case without carriers of two, one and no valid terms")
+        if max(w[0] for w in wanted) < (1 << (2 * CE_W)):
+            failures.append("combine case never needs the extra bit of D")
     if name == "busy_hold":
         # eq_pwr_busy is low on an empty output held by the soft reset, and the stream runs after it
         if busy_samples != [0]:
@@ -439,8 +551,22 @@ def check(name, outdir, log_name):
     print("PASS", name)
 
 
+def stream(path):
+    """Output beats, truncations, busy samples and flush counts of a log, without the sums."""
+    with open(path) as log:
+        return [line for line in log if not line.startswith("M ")]
+
+
 def main():
     action, name = sys.argv[1:3]
+    if action == "same":
+        first, second = stream(name), stream(sys.argv[3])
+        if first != second or not first:
+            print("FAIL: %s and %s differ (%d and %d lines)" % (name, sys.argv[3], len(first),
+                                                              len(second)))
+            sys.exit(1)
+        print("PASS same stream, %d lines: %s %s" % (len(first), name, sys.argv[3]))
+        return
     if action == "known":
         print("KNOWN ISSUE %s: %s" % (name, KNOWN_ISSUES[name]))
         return

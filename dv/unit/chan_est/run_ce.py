@@ -219,6 +219,21 @@ for group, turned in POSITION_GROUPS.items():
             if actions:
                 SCHEDULES[part] = {0: actions}
 
+# Two-branch build: branch 1's instance with a weight below one and with a weight of one, with and
+# without the target window turn; invalidates given as the branch's own drop; search walks given as
+# symbols whose branch valid bit is low
+TWO_BRANCH = {"branch_weight": ("target_window", dict(weight=23170)),
+              "branch_unit_weight": ("target_window", dict(weight=m.WEIGHT_ONE)),
+              "branch_drop": ("cold_warm", dict(drop=True)),
+              "branch_walks": ("rural", dict(branch_walks=True))}
+for part, (base, extra) in TWO_BRANCH.items():
+    CASES[part] = dict(CASES[base], **extra)
+    if base in SCHEDULES:
+        SCHEDULES[part] = SCHEDULES[base]
+# G against w times the model's estimate, in LSB: the estimate's bound scaled by the weight, and
+# the rounding of G
+WEIGHTED_ROUNDING = 1.0
+
 KNOWN_ISSUES = {}
 
 
@@ -349,6 +364,8 @@ def parse_log(path):
                 if current is None or current["ended"]:
                     raise SystemExit("FAIL: carrier outside a framed symbol")
                 current["rows"].append(values)
+            elif kind == "G":
+                current.setdefault("weighted", []).append(values)
             elif kind == "E":
                 if current is None or current["ended"]:
                     raise SystemExit("FAIL: symbol end without start")
@@ -716,6 +733,8 @@ def check(name, outdir, log_name):
     figures = {"data_err": data_err, "chan_err": chan_err}
     if "first_path" in case:
         wake_lines.extend(position_report(case, stream, est, symbols, failures, figures))
+    if "weight" in case:
+        wake_lines.extend(weighted_report(case, est, symbols, failures))
     if case.get("skips") and invalid_rows == 0:
         failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
@@ -737,6 +756,48 @@ def check(name, outdir, log_name):
     if not failures:
         print("PASS", name)
     return failures, figures
+
+
+def weighted_report(case, est, symbols, failures):
+    """The weighted estimate G of the two-branch build against w times the model's estimate, the
+    chapter's integer rule where no turn is active, G = H at a weight of one, and no part of G
+    with the sign opposite to H's."""
+    weight = case["weight"]
+    bound = weight / m.WEIGHT_ONE * CHAN_BOUND + WEIGHTED_ROUNDING
+    worst = 0.0
+    counts = {"turned": 0, "unturned": 0, "unequal": 0, "sign": 0, "rule": 0}
+    for got, exp in zip(symbols, est.outputs):
+        rows, weighted_rows = got["rows"], got.get("weighted", [])
+        if len(weighted_rows) != len(rows):
+            failures.append("symbol %d: %d weighted estimates for %d carriers" % (
+                got["tag"][0], len(weighted_rows), len(rows)))
+            continue
+        for row, (gre, gim), (k, data, chan, valid, scattered, true) in zip(rows, weighted_rows,
+                                                                           exp["rows"]):
+            cre, cim = row[3], row[4]
+            counts["turned" if exp["tau"] else "unturned"] += 1
+            if valid:
+                worst = max(worst, abs(complex(gre, gim) - m.weighted(chan, weight)))
+            if gre * cre < 0 or gim * cim < 0:
+                counts["sign"] += 1
+            if weight == m.WEIGHT_ONE and (gre, gim) != (cre, cim):
+                counts["unequal"] += 1
+            if not exp["tau"] and (gre, gim) != m.weighted_unturned(cre, cim, weight):
+                counts["rule"] += 1
+    if worst > bound:
+        failures.append("weighted estimate error %.2f LSB over %.2f" % (worst, bound))
+    if counts["turned"] == 0 or counts["unturned"] == 0:
+        failures.append("weighted estimates not seen both with and without the turn")
+    for key, text in (("sign", "with a part of sign opposite to H"),
+                      ("unequal", "unlike H at a weight of one"),
+                      ("rule", "off the unturned rule")):
+        if counts[key]:
+            failures.append("%d weighted estimates %s" % (counts[key], text))
+    return ["weight %d: G vs w times the model, worst %.2f LSB (bound %.2f), %d carriers turned "
+            "and %d not, all of the chapter's rules held" % (
+                weight, worst, bound, counts["turned"], counts["unturned"])
+            if not (counts["sign"] or counts["unequal"] or counts["rule"]) else
+            "weight %d: G vs w times the model, worst %.2f LSB" % (weight, worst)]
 
 
 def position_report(case, stream, est, symbols, failures, figures):
@@ -907,8 +968,10 @@ def main():
     log_name = sys.argv[4] if len(sys.argv) > 4 else None
     if action == "args":
         case = CASES[name]
-        print("+mode=%d +boost=%d" % ({"2k": 0, "4k": 1, "8k": 2, "2k_long": 0}[case["mode"]],
-                                       int(round(case.get("boost", m.BOOST) * (1 << 14)))))
+        print("+mode=%d +boost=%d +weight=%d +drop=%d +branch_walks=%d" % (
+            {"2k": 0, "4k": 1, "8k": 2, "2k_long": 0}[case["mode"]],
+            int(round(case.get("boost", m.BOOST) * (1 << 14))), case.get("weight", m.WEIGHT_ONE),
+            int(case.get("drop", False)), int(case.get("branch_walks", False))))
         return
     if action == "gen":
         case, stream = build(name)

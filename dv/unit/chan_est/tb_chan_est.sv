@@ -35,16 +35,25 @@ module tb_chan_est;
   logic                              eq_sym_start;
   logic                              eq_sym_end;
   logic                              busy;
+  // The instance under test is the last branch's, so the two-branch build tests branch 1
+  localparam int BRANCH = ANTENNAS - 1;
+  logic   branch_valid;
+  logic   drop;
+  int     weight = BRANCH_WEIGHT_ONE;
+  // +drop: invalidates are given as this branch's drop; +branch_walks: search walks are given
+  // as symbols whose branch valid bit is low
+  int     drop_mode = 0;
+  int     walk_mode = 0;
 
-  string                             stimulus_path;
-  string                             log_path;
-  int                                stimulus;
-  int                                log_file;
-  int                                errors = 0;
-  longint                            cycle = 0;
-  longint                            watchdog = 0;
-  int                                seed = 1;
-  int                                spacing_max = 2;
+  string  stimulus_path;
+  string  log_path;
+  int     stimulus;
+  int     log_file;
+  int     errors = 0;
+  longint cycle = 0;
+  longint watchdog = 0;
+  int     seed = 1;
+  int     spacing_max = 2;
 
   always #5 clk = ~clk;
 
@@ -53,7 +62,11 @@ module tb_chan_est;
     return int'(value);
   endfunction
 
-  msh_chan_est u_dut (
+  assign drop = invalidate && drop_mode != 0;
+
+  msh_chan_est #(
+      .BRANCH(BRANCH)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
@@ -69,7 +82,7 @@ module tb_chan_est;
       .seq_all_tag         (tag),
       .seq_all_sym_start   (sym_start),
       .seq_all_sym_end     (sym_end),
-      .seq_all_branch_valid(1'b1),
+      .seq_all_branch_valid(branch_valid),
       .ce_map_wiener_addr  (wiener_addr),
       .map_ce_wiener_data  (wiener_data),
       .ce_fft_we           (fft_we),
@@ -83,8 +96,8 @@ module tb_chan_est;
       .ce_eq_sym_start     (eq_sym_start),
       .ce_eq_sym_end       (eq_sym_end),
       .ce_pwr_busy         (busy),
-      .ce_invalidate       (invalidate),
-      .track_ce_drop       (1'b0),
+      .ce_invalidate       (invalidate && drop_mode == 0),
+      .track_ce_drop       (drop),
       .pwr_ce_warm_start   (warm_start)
   );
 
@@ -138,7 +151,7 @@ module tb_chan_est;
   int     latency_load = -1;
 
   always @(posedge clk) begin
-    if (rst_n && carrier_valid && u_dut.state_q == u_dut.CE_INGEST) begin
+    if (rst_n && u_dut.accept_carrier) begin
       if (carrier.index == CAR_IDX_W'(msh_ce_pkg::LOOKAHEAD)) carrier_lookahead_cycle = cycle;
       if (carrier.index == '0) carrier_zero_cycle = cycle;
     end
@@ -166,6 +179,9 @@ module tb_chan_est;
         $fdisplay(log_file, "O %0d %0d %0d %0d %0d %0d %0d", eq_data.index, wide(eq_data.iq.re),
                   wide(eq_data.iq.im), wide(eq_data.chan.re), wide(eq_data.chan.im), eq_data.flags,
                   eq_data.valid_estimate);
+        if (ANTENNAS > 1) begin
+          $fdisplay(log_file, "G %0d %0d", wide(eq_data.weighted.re), wide(eq_data.weighted.im));
+        end
       end
       if (eq_sym_end) begin
         $fdisplay(log_file, "E");
@@ -211,6 +227,9 @@ module tb_chan_est;
     void'($value$plusargs("boost=%d", boost));
     mode = 0;
     void'($value$plusargs("mode=%d", mode));
+    void'($value$plusargs("weight=%d", weight));
+    void'($value$plusargs("drop=%d", drop_mode));
+    void'($value$plusargs("branch_walks=%d", walk_mode));
     void'($urandom(seed));
     stimulus = $fopen(stimulus_path, "r");
     log_file = $fopen(log_path, "w");
@@ -222,6 +241,7 @@ module tb_chan_est;
     cfg.freq_interp = INTERP_LINEAR;
     track_mode = msh_mode_e'(mode);
     search_walk = 1'b0;
+    branch_valid = 1'b1;
     carrier = '0;
     carrier_valid = 1'b0;
     sym_start = 1'b0;
@@ -292,7 +312,13 @@ module tb_chan_est;
           tag.sym_in_frame = SYM_IN_FRAME_W'(sym_in_frame);
           tag.frame = FRAME_W'(frame);
           tag.frame_known = frame_known[0];
-          search_walk = search[0];
+          // the other branches' weights differ, so a wrong index shows
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            tag.weight[branch] = (branch == BRANCH) ? msh_weight_t'(weight) : 16'h1111;
+            tag.root[branch]   = '0;
+          end
+          search_walk = search[0] && walk_mode == 0;
+          branch_valid = !(search[0] && walk_mode != 0);
           sym_start = 1'b1;
           idle(1);
           sym_start = 1'b0;
@@ -345,7 +371,8 @@ module tb_chan_est;
       endcase
     end
     idle(200);
-    while (u_dut.state_q != u_dut.CE_IDLE) idle(1);
+    // CE_IDLE by value, because the simulator fails on a state name of a parameterized instance
+    while (u_dut.state_q != 2'd0) idle(1);
     idle(50);
     if (busy != (u_dut.ring_valid_q != '0)) $error("ce_pwr_busy does not follow the ring");
     $display("ring writes %0d reads %0d, latency carrier in to out %0d, grid carrier to load %0d",

@@ -10,11 +10,14 @@ module tb_equalizer;
   logic                             flush = 1'b0;
   logic                             core_rst_n;
   msh_cfg_t                         cfg;
-  msh_eq_in_t                       eq_data;
-  logic                             eq_valid = 1'b0;
-  msh_sym_tag_t                     eq_tag;
-  logic                             eq_sym_start = 1'b0;
-  logic                             eq_sym_end = 1'b0;
+  msh_eq_in_t     [   ANTENNAS-1:0] eq_data;
+  logic           [   ANTENNAS-1:0] eq_valid = '0;
+  msh_sym_tag_t   [   ANTENNAS-1:0] eq_tag;
+  logic           [   ANTENNAS-1:0] eq_sym_start = '0;
+  logic           [   ANTENNAS-1:0] eq_sym_end = '0;
+  // branches whose estimators send, and the weights their tags carry
+  logic           [   ANTENNAS-1:0] send_mask;
+  msh_weight_t    [   ANTENNAS-1:0] weights;
   logic                             tvalid;
   logic                             tready = 1'b0;
   logic           [AXIS_DATA_W-1:0] tdata;
@@ -38,7 +41,7 @@ module tb_equalizer;
   int     latency = -1;
 
   always @(posedge clk) begin
-    if (hard_rst_n && eq_valid && first_in_cycle < 0) first_in_cycle = cycle;
+    if (hard_rst_n && eq_valid != '0 && first_in_cycle < 0) first_in_cycle = cycle;
     if (hard_rst_n && tvalid && latency < 0 && first_in_cycle >= 0) begin
       latency = int'(cycle - first_in_cycle);
     end
@@ -110,6 +113,11 @@ module tb_equalizer;
                 beat.truncated, beat.tag_valid, user.count, user.frame, user.sym_in_frame, tlast);
     end
     if (truncate) $fdisplay(log_file, "X");
+    // Combined channel power and Y G* of each carrier, as they enter the reciprocal
+    if (core_rst_n && u_dut.u_datapath.marker_q[2].valid) begin
+      $fdisplay(log_file, "M %0d %0d %0d", u_dut.u_datapath.power_s2_q, u_dut.u_datapath.z_re_q[2],
+                u_dut.u_datapath.z_im_q[2]);
+    end
     if (flush_watch && tvalid && tready) flush_beats++;
     if (!hard_rst_n && tvalid) $error("tvalid during hardware reset");
   end
@@ -119,6 +127,8 @@ module tb_equalizer;
     string kind;
     int code;
     int a, b, c, d, e, f, g;
+    int mask;
+    int weighted_re, weighted_im, estimate_valid;
     if (!$value$plusargs("stimulus=%s", path)) $fatal(1, "no +stimulus");
     stimulus = $fopen(path, "r");
     if (!$value$plusargs("log=%s", path)) $fatal(1, "no +log");
@@ -129,6 +139,11 @@ module tb_equalizer;
     cfg.csi_scale = 16'h0014;
     eq_data = '0;
     eq_tag = '0;
+    mask = 1;
+    void'($value$plusargs("mask=%d", mask));
+    send_mask = ANTENNAS'(mask);
+    weights   = '0;
+    for (int branch = 0; branch < ANTENNAS; branch++) weights[branch] = BRANCH_WEIGHT_ONE;
     repeat (4) @(negedge clk);
     hard_rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -147,33 +162,79 @@ module tb_equalizer;
         end
         "S": begin
           code = $fscanf(stimulus, "%d %d %d %d", a, b, c, d);
-          eq_tag = '0;
-          eq_tag.count = SYM_CNT_W'(a);
-          eq_tag.sym_in_frame = SYM_IN_FRAME_W'(b);
-          eq_tag.frame = FRAME_W'(c);
-          eq_tag.frame_known = d[0];
-          eq_sym_start = 1'b1;
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            eq_tag[branch] = '0;
+            eq_tag[branch].count = SYM_CNT_W'(a);
+            eq_tag[branch].sym_in_frame = SYM_IN_FRAME_W'(b);
+            eq_tag[branch].frame = FRAME_W'(c);
+            eq_tag[branch].frame_known = d[0];
+            eq_tag[branch].weight = weights;
+          end
+          eq_sym_start = send_mask;
           @(negedge clk);
-          eq_sym_start = 1'b0;
+          eq_sym_start = '0;
         end
         "C": begin
+          // One carrier, the same on every sending branch, with G = H as at a weight of one
           code = $fscanf(stimulus, "%d %d %d %d %d %d %d", a, b, c, d, e, f, g);
-          eq_data.index = CAR_IDX_W'(a);
-          eq_data.iq.re = CE_W'(b);
-          eq_data.iq.im = CE_W'(c);
-          eq_data.chan.re = CE_W'(d);
-          eq_data.chan.im = CE_W'(e);
-          eq_data.flags = 6'(f);
-          eq_data.valid_estimate = g[0];
-          eq_valid = 1'b1;
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            eq_data[branch].index = CAR_IDX_W'(a);
+            eq_data[branch].iq.re = CE_W'(b);
+            eq_data[branch].iq.im = CE_W'(c);
+            eq_data[branch].chan.re = CE_W'(d);
+            eq_data[branch].chan.im = CE_W'(e);
+            eq_data[branch].weighted = eq_data[branch].chan;
+            eq_data[branch].flags = 6'(f);
+            eq_data[branch].valid_estimate = g[0];
+          end
+          eq_valid = send_mask;
           @(negedge clk);
-          eq_valid = 1'b0;
+          eq_valid = '0;
+          @(negedge clk);
+        end
+        "W": begin
+          // Sending branches and the weights of the following symbols
+          code = $fscanf(stimulus, "%d", a);
+          send_mask = ANTENNAS'(a);
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            code = $fscanf(stimulus, "%d", b);
+            weights[branch] = msh_weight_t'(b);
+          end
+        end
+        "N": begin
+          // One carrier with its own values on each branch: Y, H, G and the estimate's valid flag
+          code = $fscanf(stimulus, "%d %d", a, f);
+          for (int branch = 0; branch < ANTENNAS; branch++) begin
+            code = $fscanf(
+                stimulus,
+                "%d %d %d %d %d %d %d",
+                b,
+                c,
+                d,
+                e,
+                weighted_re,
+                weighted_im,
+                estimate_valid
+            );
+            eq_data[branch].index = CAR_IDX_W'(a);
+            eq_data[branch].flags = 6'(f);
+            eq_data[branch].iq.re = CE_W'(b);
+            eq_data[branch].iq.im = CE_W'(c);
+            eq_data[branch].chan.re = CE_W'(d);
+            eq_data[branch].chan.im = CE_W'(e);
+            eq_data[branch].weighted.re = CE_W'(weighted_re);
+            eq_data[branch].weighted.im = CE_W'(weighted_im);
+            eq_data[branch].valid_estimate = estimate_valid[0];
+          end
+          eq_valid = send_mask;
+          @(negedge clk);
+          eq_valid = '0;
           @(negedge clk);
         end
         "E": begin
-          eq_sym_end = 1'b1;
+          eq_sym_end = send_mask;
           @(negedge clk);
-          eq_sym_end = 1'b0;
+          eq_sym_end = '0;
         end
         "K": begin
           // Soft reset while a beat is presented and tready is low
@@ -250,6 +311,7 @@ module tb_equalizer;
     repeat (50) @(negedge clk);
     while (busy) @(negedge clk);
     repeat (10) @(negedge clk);
+    $fdisplay(log_file, "L %0d", latency);
     $fclose(log_file);
     $display("latency carrier in to tvalid %0d clocks", latency);
     $display("TB DONE");

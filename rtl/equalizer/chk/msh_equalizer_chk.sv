@@ -34,7 +34,7 @@ module msh_equalizer_chk
     // combiner
     input logic                             rst_n,
     input logic                             power_valid,
-    input logic                             power_negative,
+    input logic signed  [        POWER_W:0] power_sum,
     input logic         [     ANTENNAS-1:0] branch_start,
     input msh_sym_tag_t [     ANTENNAS-1:0] branch_tag
 );
@@ -42,7 +42,7 @@ module msh_equalizer_chk
   // The combined channel power is never negative, because no weighted component has the sign
   // opposite to its estimate's
   a_power_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n) power_valid |-> !power_negative);
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid |-> !power_sum[POWER_W]);
 
   // Branches that open a symbol together open the same symbol
   logic tags_agree;
@@ -283,7 +283,7 @@ bind msh_equalizer msh_equalizer_chk u_chk (
     .framer_truncate (framer_truncate),
     .rst_n           (rst_n),
     .power_valid     (u_datapath.marker_q[1].valid),
-    .power_negative  (u_datapath.power_sum[POWER_W]),
+    .power_sum       (u_datapath.power_sum),
     .branch_start    (ce_eq_sym_start),
     .branch_tag      (ce_eq_tag)
 );
