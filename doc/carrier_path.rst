@@ -726,8 +726,10 @@ default build, and 0 for the equalizer, which trades spare time for area).
 Two-branch build
 ----------------
 
-The two-branch build is specified here but not built yet. Each branch has a whole channel
-estimator of its own, and the equalizer combines the branches by maximum ratio.
+In the two-branch build (``MSH_ANTENNAS=2``) each branch has a whole channel estimator of its own,
+and the equalizer combines the branches by maximum ratio. Both units are built this way and pass
+their unit tests in both builds. The two-branch top level is not wired yet, so none of this has
+run at the top level, and neither unit has been synthesized with the two-branch datapath.
 
 =================== ============================================== =================================
 unit                per branch                                     shared
@@ -741,31 +743,46 @@ equalizer           products ``Y_a G_a*`` and ``G_a H_a*``         sums, recipro
 =================== ============================================== =================================
 
 Channel estimator instances
-  Both instances take the one carrier stream, each with its own branch's value and valid bit, so
-  they run in lockstep and their outputs and IFFT-load writes come in the same clocks. Each one
-  follows this chapter as it stands, with its own start, its own send decision and its own
-  ``valid_estimate`` per carrier. A symbol whose valid bit is low for the branch is ignored by
-  that branch's instance, as a search walk is. On top of the shared restarts (reset and
-  ``ce_invalidate``), a branch's instance drops its ring, its pilot store and its source table
-  when the branch is enabled and again when it leaves, so after an enable it starts cold with the
-  first symbol it captures. At a warm wake the instances of the branches that passed the warm
-  check start warm, and every other instance starts cold. The Wiener map keeps its one read port,
-  and the instances sweep it in lockstep, so the top drives the address of any instance that runs
-  and gives the data to both. Each ring slot's tag carries the symbol's two weights with its
-  other tags. In the 8K build each branch has its own data delay of 3 x 6,912 words and pilot
-  store of 2 x 2,304 words of ``2 CE_W`` bits.
+  The top has a generate loop of ``ANTENNAS`` instances of ``msh_chan_est``, and each knows its
+  branch from the parameter ``BRANCH``. Both take the one carrier stream, each with its own
+  branch's value and valid bit (``seq_all_branch_valid``), so they run in lockstep and their
+  outputs and IFFT-load writes come in the same clocks. Each one follows this chapter as it
+  stands, with its own start, its own send decision and its own ``valid_estimate`` per carrier.
+  A symbol whose valid bit is low for the branch is ignored by that branch's instance, as a
+  search walk is. On top of the shared restarts (reset and ``ce_invalidate``), an instance takes
+  its own ``track_ce_drop``, which the tracking unit pulses when the branch is enabled, when it
+  leaves and after a failed warm check. A drop does exactly what an invalidate does to that
+  instance alone: it empties the ring, the pilot store and the source table, ends an open output
+  symbol with ``ce_eq_sym_end`` and makes the next start a cold one, so after an enable the
+  instance starts cold with the first symbol it captures. At a warm wake the instances of the
+  branches that passed the warm check start warm, and every other instance starts cold. The
+  Wiener map keeps its one read port, and the instances sweep it in lockstep, so the top drives
+  the address of any instance that runs and gives the data to both. Each ring slot's tag carries
+  the symbol's two weights with its other tags. In the 8K build each branch has its own data
+  delay of 3 x 6,912 words and pilot store of 2 x 2,304 words of ``2 CE_W`` bits.
+
+  Until the top is wired for two branches it connects the one-branch build's single instance
+  with its valid bit high and its drop low, and takes the shared strobes (Wiener address,
+  IFFT-load write, address, done and window) from branch 0's instance.
 
 Weighted estimate
   We weight a branch before the equalizer, in the multiply that the estimate already passes
   through. Each instance turns its estimate sum twice, once with the sine and cosine of ``-k phi``
   as in release 1.0, which gives ``H_a``, and once with both scaled by the weight ``w_a`` of the
-  delayed symbol's tag, which gives ``G_a``. The scaled pair is ``floor((w_a c + 2^14) / 2^15)``
-  for ``c`` the sine and the cosine, and ``(w_a, 0)`` where the turn is not active. ``G_a`` is
-  rounded and saturated like ``H_a``, and ``G_a = H_a`` when ``w_a`` is one (32,768). The scaling
-  is one more registered multiply on the sine and cosine, so the two-branch build accumulates the
-  carrier phase one clock earlier, with the carrier's own strobe, and ``G_a`` leaves in the clock
-  that ``H_a`` does. ``ce_eq_data`` carries both. The one-branch build has no second turn, and its
-  ``G`` is ``H``.
+  delayed symbol's tag (``ce_eq_tag.weight[BRANCH]``), which gives ``G_a``. The scaled pair is
+  ``floor((w_a c + 2^14) / 2^15)`` for ``c`` the sine and the cosine. ``G_a`` is rounded and
+  saturated like ``H_a``, and ``G_a = H_a`` when ``w_a`` is one (32,768). The scaling is one more
+  registered multiply on the sine and cosine, so the two-branch build accumulates the carrier phase
+  one clock earlier, with the carrier's own strobe, and ``G_a`` leaves in the clock that ``H_a``
+  does. ``ce_eq_data`` carries both, ``G_a`` in its field ``weighted``. The one-branch build has
+  no second turn, and its ``weighted`` field is ``H``.
+
+  Where the turn is not active (no target window, or ``tau = 0``), ``H_a`` is the rounded sum
+  itself, and the pair ``(w_a, 0)`` multiplies that rounded estimate, so each part of ``G_a`` is
+  ``floor((w_a h + 2^14) / 2^15)`` for ``h`` the same part of ``H_a``. Multiplying the sum with
+  its fraction bits instead would round twice and miss ``G_a = H_a`` at a weight of one in about
+  one carrier in 32. The scaled pair and ``(w_a, 0)`` are 18 bits wide, so that every code of the
+  16-bit weight fits, although the weights never exceed one.
 
 Combining
   Branch ``a``'s term of a carrier is valid when the weight ``w_a`` in the symbol's tag is above
@@ -788,6 +805,16 @@ Combining
   the combined channel power in units of that branch, which is the release meaning of the CSI
   when one branch is in service.
 
+  ``ce_eq_data``, ``ce_eq_valid``, ``ce_eq_tag``, ``ce_eq_sym_start``, ``ce_eq_sym_end`` and
+  ``ce_pwr_busy`` are arrays by branch. The tag is one of them because every instance tags the
+  symbols of its own ring. The weight that admits branch ``a`` is ``w_a`` in branch ``a``'s own
+  tag. A branch is in a symbol from its ``ce_eq_sym_start`` with a weight above zero to its own
+  ``ce_eq_sym_end``, and the combined symbol starts with the first such branch and ends with the
+  last. Its tags, index and flags come from the lowest branch in it, since they are the same on
+  every branch. The bound checker asserts that branches opening a symbol in the same clock carry
+  the same symbol count. The one-branch build reads no weight, because its one weight is one by
+  definition, so it keeps release 1.0 whatever the tag's weight field holds.
+
   When a branch leaves at boundary ``n``, its instance drops its ring, so symbols ``n - 3`` to
   ``n - 1`` have no term of that branch and leave combined from the others with the weights of
   their tags. The join and leave rules (Interface chapter, Two-branch build) make sure the
@@ -796,12 +823,53 @@ Combining
 Pipeline depth
   The equalizer's first stage forms ``Y_a G_a*`` and ``G_a H_a*`` for each branch, the products
   that release 1.0 forms with ``H`` in place of ``G``, and its second stage adds both branches'
-  products in the release sums, four terms where release 1.0 has two. No stage is added, so the
-  datapath stays 14 clocks long in both builds, the latency from ``ce_eq_valid`` to
+  valid products in the release sums, four terms where release 1.0 has two. No stage is added, so
+  the datapath stays 14 clocks long in both builds, the latency from ``ce_eq_valid`` to
   ``m_axis_tvalid`` stays at the 18 clocks of the Latencies table, and truncations, flushes and
   the drain land on the same beats in both builds and as in release 1.0. The estimator's latency
   is unchanged too. ``D`` and ``M`` are one bit wider than ``|H|^2`` and ``Y H*`` in the
-  two-branch build. Neither build has been synthesized with this datapath.
+  two-branch build (25 and 26 bits with ``CE_W = 12``), and the reciprocal takes the wider ``D``.
+  Neither build has been synthesized with this datapath.
+
+Tests of the two-branch build
+  ``make test-chan-est`` also builds both testbenches with ``MSH_ANTENNAS=2`` and runs them in a
+  folder of their own. The estimator testbench then drives branch 1's instance, with branch 0's
+  weight in the tag set to another value, so a wrong branch index shows. Its cases reuse the
+  one-branch streams and every check of them, and add the weighted estimate.
+
+  ========================= ============================================ ===========================
+  case                      checks                                       result
+  ========================= ============================================ ===========================
+  ``branch_weight``         ``target_window`` stream, ``w_1`` = 23,170   ``G`` within 1.55 LSB of
+                            (0.707): ``G`` against ``w`` times the       ``w H`` of the model (bound
+                            model's estimate, the unturned rule above    3.12) on 27,280 turned and
+                            exactly, no part of ``G`` with the sign      10,230 unturned carriers,
+                            opposite to ``H``                            both rules held everywhere
+  ``branch_unit_weight``    the same stream at ``w_1`` = 32,768          ``G = H`` on every carrier
+  ``branch_drop``           ``cold_warm`` with every invalidate given    as the one-branch case:
+                            as the branch's drop                         cold and warm starts, MER
+                                                                         loss 0.32 dB
+  ``branch_walks``          ``rural`` with its search walks given as     as the one-branch case
+                            symbols whose branch valid bit is low
+  ``combine`` (equalizer)   9 symbols of two branches with different     7 symbols sent whole, 2
+                            channels and weights: branch 1 at weight     dropped; ``D`` and ``M``
+                            zero, each branch alone, no branch or a      of all 1,604 carriers bit
+                            weight-zero branch alone (dropped), carriers for bit; CSI exact, ``Z``
+                            with no valid term or ``D = 0``, both        within the release bound
+                            branches at the format's limit
+  every equalizer case      the one-branch stimulus with branch 0 alone, 22 runs, identical
+  (11)                      then branch 1 alone, at weight one, against  streams and the same
+                            the one-branch build's stream and latency    18-clock latency
+  ========================= ============================================ ===========================
+
+  ``D`` and ``M`` are read where they enter the reciprocal and compared with the model's integer
+  sums over the valid terms (``dv/unit/chan_est/eq_model.py``). A branch whose term must not count
+  carries ``G = H`` in that case, so a wrong term changes the output. ``Z`` is checked against the
+  exact quotient within the release bound (rounding and the reciprocal's relative error of
+  ``2^-13``), not bit for bit, because this chapter gives the reciprocal's seed and refinement
+  but not the rounding of every step. The comparison of the two builds is bit for bit. The
+  one-branch unit logs of every estimator and equalizer case were also compared once, bit for
+  bit, with those of the release RTL before this change, and were identical.
 
 Port additions
 --------------
@@ -811,3 +879,6 @@ need, ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` and
 ``track_ce_phase_slope`` (signed ``PHASE_W``, turns per symbol) from the tracking unit for the held
 pilots, and ``ft_ce_target_valid`` (level) with ``ft_ce_target_pos`` (``WIN_POS_W``) from fine
 timing for the target window turn. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.
+For the two-branch build ``msh_chan_est`` also has the parameter ``BRANCH`` and the inputs
+``seq_all_branch_valid`` and ``track_ce_drop`` (one bit each, its own branch's), which the
+one-branch top ties high and low.
