@@ -844,7 +844,9 @@ Tests of the two-branch build
                             (0.707): ``G`` against ``w`` times the       ``w H`` of the model (bound
                             model's estimate, the unturned rule above    3.12) on 27,280 turned and
                             exactly, no part of ``G`` with the sign      10,230 unturned carriers,
-                            opposite to ``H``                            both rules held everywhere
+                            opposite to ``H``, and the scaled sine and   both rules held everywhere;
+                            cosine against ``floor((w c + 2^14) /        42,625 scaled pairs, all
+                            2^15)`` from the unscaled pair beside them   exact
   ``branch_unit_weight``    the same stream at ``w_1`` = 32,768          ``G = H`` on every carrier
   ``branch_drop``           ``cold_warm`` with every invalidate given    as the one-branch case:
                             as the branch's drop                         cold and warm starts, MER
@@ -862,9 +864,11 @@ Tests of the two-branch build
                             the one-branch build's stream and latency    18-clock latency
   ========================= ============================================ ===========================
 
-  ``D`` and ``M`` are read where they enter the reciprocal and compared with the model's integer
-  sums over the valid terms (``dv/unit/chan_est/eq_model.py``). A branch whose term must not count
-  carries ``G = H`` in that case, so a wrong term changes the output. ``Z`` is checked against the
+  The scaled pair is read inside the turn, since the output shows its rounding constant only as a
+  bias of a few thousandths of an LSB. ``D`` and ``M`` are read where they enter the reciprocal
+  and compared with the model's integer sums over the valid terms
+  (``dv/unit/chan_est/eq_model.py``). A branch whose term must not count carries ``G = H`` in
+  that case, so a wrong term changes the output. ``Z`` is checked against the
   exact quotient within the release bound (rounding and the reciprocal's relative error of
   ``2^-13``), not bit for bit, because this chapter gives the reciprocal's seed and refinement
   but not the rounding of every step. The comparison of the two builds is bit for bit. The

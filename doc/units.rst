@@ -385,7 +385,8 @@ and every other port stays single. The arrays are the ADC sample and the gain wo
 of the input conditioning, ``cond_rsmp_sample``, ``rsmp_out_sample``, ``win_fft_data``,
 ``fft_seq_data`` and ``fft_seq_exponent``, ``ce_fft_data``, ``fft_ft_data`` and
 ``fft_ft_exponent``, the carrier value of ``seq_all_carrier`` and the seed carrier's value, and
-``ce_eq_data`` with its estimator's framing and ``ce_busy``. These are added:
+``ce_eq_data`` with its estimator's framing (``ce_eq_valid``, ``ce_eq_tag``,
+``ce_eq_sym_start`` and ``ce_eq_sym_end``) and ``ce_busy`` (``ce_pwr_busy``). These are added:
 
 ===============================  ===  ===========================  ================================================
 signal                           dir  type                         meaning

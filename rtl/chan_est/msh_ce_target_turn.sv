@@ -2,7 +2,8 @@
 // e^{+j 3g phi} on its way into the grid buffer, keeping TURN_FRAC_W fraction bits, and the
 // estimate of carrier k by e^{-j k phi} on its way out, where it is rounded. Both phases are
 // accumulated over their ascending streams, restarting at index 0. With phi = 0 every value
-// passes unchanged, at the same latency.
+// passes unchanged, at the same latency. With two branches a second turn, by the sine and cosine
+// scaled by the branch's weight, gives the weighted estimate in the same clock.
 
 module msh_ce_target_turn
   import msh_pkg::*;

@@ -7,7 +7,8 @@
 // flops while we are idle, so one symbol never mixes two settings. Until the tracking unit has sent
 // a common phase step after a reset, the held pilots use a step we measure ourselves while the
 // ring fills. After a cold start no symbol is sent until one's estimate holds no pilot, while a
-// warm start sends from the first symbol.
+// warm start sends from the first symbol. With two branches each branch has an instance of its
+// own, which skips the symbols its branch did not capture and restarts on its branch's drop.
 
 module msh_chan_est
   import msh_pkg::*;

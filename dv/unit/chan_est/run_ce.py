@@ -332,13 +332,15 @@ def turn_offset(target, window):
 
 
 def parse_log(path):
-    """Output symbols, IFFT loads, pilot probes, the accepted starts and the warm segments.
+    """Output symbols, IFFT loads, pilot probes, the accepted starts, the warm segments and the
+    scaled sine and cosine pairs of the two-branch build.
 
     Every output symbol also gets its segment (the log is cut into segments at each invalidate
     and reset) and the index of the drain it left in among that segment's accepted starts. A
     segment is warm when the warm start was given in it.
     """
     symbols, loads, probes = [], [], []
+    scaled = []
     segments = [[]]
     warm = set()
     current = None
@@ -366,6 +368,8 @@ def parse_log(path):
                 current["rows"].append(values)
             elif kind == "G":
                 current.setdefault("weighted", []).append(values)
+            elif kind == "W":
+                scaled.append(values)
             elif kind == "E":
                 if current is None or current["ended"]:
                     raise SystemExit("FAIL: symbol end without start")
@@ -379,7 +383,7 @@ def parse_log(path):
                 load = []
             elif kind == "P":
                 probes.append(values)
-    return symbols, loads, probes, segments, warm
+    return symbols, loads, probes, segments, warm, scaled
 
 
 def expected_valid(stream, accepted, count):
@@ -548,7 +552,7 @@ def wake_report(case, stream, est, symbols, segments, warm, failures):
 def check(name, outdir, log_name):
     case, stream = build(name)
     est = model(name, case, stream)
-    symbols, loads, probes, segments, warm = parse_log("%s/%s.log" % (outdir, log_name))
+    symbols, loads, probes, segments, warm, scaled = parse_log("%s/%s.log" % (outdir, log_name))
     failures = []
     skip_counts = set()
     if len(symbols) != len(est.outputs):
@@ -735,6 +739,7 @@ def check(name, outdir, log_name):
         wake_lines.extend(position_report(case, stream, est, symbols, failures, figures))
     if "weight" in case:
         wake_lines.extend(weighted_report(case, est, symbols, failures))
+        wake_lines.extend(scaled_report(case, scaled, failures))
     if case.get("skips") and invalid_rows == 0:
         failures.append("no carrier left without a valid estimate across the gaps")
     mse = 10 * np.log10(np.sum(true_err) / np.sum(signal)) if signal else float("nan")
@@ -798,6 +803,21 @@ def weighted_report(case, est, symbols, failures):
                 weight, worst, bound, counts["turned"], counts["unturned"])
             if not (counts["sign"] or counts["unequal"] or counts["rule"]) else
             "weight %d: G vs w times the model, worst %.2f LSB" % (weight, worst)]
+
+
+def scaled_report(case, pairs, failures):
+    """The scaled sine and cosine of the weighted turn against the chapter's rule
+    floor((w c + 2^14) / 2^15), from the unscaled pair beside them."""
+    weight = case["weight"]
+    wrong = [pair for pair in pairs if pair[2:] != [(weight * c + (m.WEIGHT_ONE >> 1)) >> 15
+                                                    for c in pair[:2]]]
+    if not pairs:
+        failures.append("no scaled sine and cosine logged")
+    elif wrong:
+        failures.append("%d of %d scaled pairs off the rule, first %s" % (len(wrong), len(pairs),
+                                                                         wrong[0]))
+    return ["weight %d: %d scaled sine and cosine pairs, %d off the rule" % (weight, len(pairs),
+                                                                             len(wrong))]
 
 
 def position_report(case, stream, est, symbols, failures, figures):

@@ -208,6 +208,18 @@ module tb_chan_est;
     end
   end
 
+  // Sine and cosine of the weighted turn beside the unscaled ones, for the chapter's rule
+  if (ANTENNAS > 1) begin : g_scaled_log
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_freq.u_turn.g_carrier_phase.trig_valid_q) begin
+        $fdisplay(log_file, "W %0d %0d %0d %0d", u_dut.u_freq.u_turn.g_carrier_phase.cos_q,
+                  u_dut.u_freq.u_turn.g_carrier_phase.sin_q,
+                  u_dut.u_freq.u_turn.g_carrier_phase.scaled_cos_q,
+                  u_dut.u_freq.u_turn.g_carrier_phase.scaled_sin_q);
+      end
+    end
+  end
+
   task automatic idle(input int clocks);
     repeat (clocks) @(negedge clk);
   endtask
