@@ -365,8 +365,10 @@ module msh_ce_target_turn
 
     // Without a turn the weight multiplies the rounded estimate, so a weight of one gives the
     // estimate bit for bit in both cases
-    assign weighted_a_re = active_q ? estimate_fine_re : CE_FINE_W'(estimate.chan.re) <<< TURN_FRAC_W;
-    assign weighted_a_im = active_q ? estimate_fine_im : CE_FINE_W'(estimate.chan.im) <<< TURN_FRAC_W;
+    assign weighted_a_re = active_q ? estimate_fine_re
+        : CE_FINE_W'(estimate.chan.re) <<< TURN_FRAC_W;
+    assign weighted_a_im = active_q ? estimate_fine_im
+        : CE_FINE_W'(estimate.chan.im) <<< TURN_FRAC_W;
     assign weighted_b_re = active_q ? scaled_cos_q : $signed(WEIGHTED_B_W'(weight));
     assign weighted_b_im = active_q ? scaled_sin_q : '0;
 

@@ -273,7 +273,8 @@ module msh_eq_datapath
     z_im_sum  = '0;
     for (int branch = 0; branch < ANTENNAS; branch++) begin
       if (term_s1_q[branch]) begin
-        power_sum = power_sum + (POWER_W + 1)'(h_rr_s1_q[branch]) + (POWER_W + 1)'(h_ii_s1_q[branch]);
+        power_sum = power_sum + (POWER_W + 1)'(h_rr_s1_q[branch])
+            + (POWER_W + 1)'(h_ii_s1_q[branch]);
         z_re_sum = z_re_sum + Z_W'(yh_rr_s1_q[branch]) + Z_W'(yh_ii_s1_q[branch]);
         z_im_sum = z_im_sum + Z_W'(yh_ir_s1_q[branch]) - Z_W'(yh_ri_s1_q[branch]);
       end
