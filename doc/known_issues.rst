@@ -141,6 +141,16 @@ Weaknesses
 * The placement must be taken at the end of the window two after the one whose CIR it comes
   from, or the first symbol of the refilled estimator leaves before the drop. The schedule meets
   that, but no check enforces it.
+* In the two-branch build the equalizer takes the instances that open a symbol in the same clock
+  with a weight above zero to be sending the same symbol. The join and leave rules make sure of
+  it, because every instance restarts from a drop when its branch is enabled and captures nothing
+  while it settles. Only the bound checker's assertion of equal symbol counts stands behind this.
+  An instance whose valid bit fell for one symbol without a drop would be one symbol behind and
+  would have an older symbol of its ring combined with the others. Found by reasoning.
+* The combiner's unit test (``combine`` in ``make test-chan-est``) checks ``D``, ``M`` and the CSI
+  bit for bit, but ``Z`` only within the release bound, because the Carrier path chapter does not
+  give the rounding of every step of the reciprocal. The two-branch build with one branch at a
+  weight of one is compared bit for bit with the one-branch build.
 * On a tight channel (room of 4 to about 11 samples as read) fine timing centres the first path
   in the room with a band of 4/3 sample either side, which is less than the 2 samples of drift that
   a sleep may add, because a wider band would not stop noise from walking the window.

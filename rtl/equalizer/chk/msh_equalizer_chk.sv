@@ -44,14 +44,18 @@ module msh_equalizer_chk
   a_power_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n) power_valid |-> !power_sum[POWER_W]);
 
-  // Branches that open a symbol together open the same symbol
-  logic tags_agree;
+  // Branches that open a symbol together with a weight above zero open the same symbol
+  logic [ANTENNAS-1:0] weighted_start;
+  logic                tags_agree;
 
   always_comb begin
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      weighted_start[branch] = branch_start[branch] && branch_tag[branch].weight[branch] != '0;
+    end
     tags_agree = 1'b1;
     for (int first = 0; first < ANTENNAS; first++) begin
       for (int second = 0; second < ANTENNAS; second++) begin
-        if (branch_start[first] && branch_start[second]
+        if (weighted_start[first] && weighted_start[second]
             && branch_tag[first].count != branch_tag[second].count) begin
           tags_agree = 1'b0;
         end
