@@ -4,7 +4,7 @@ BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
-BUILDS := msh_ofdm_rx msh_ofdm_rx_2k msh_ofdm_rx_4k msh_ofdm_rx_8k_wide msh_ofdm_rx_8k_narrow
+BUILDS := msh_ofdm_rx msh_ofdm_rx_2k msh_ofdm_rx_4k msh_ofdm_rx_8k_wide msh_ofdm_rx_8k_narrow msh_ofdm_rx_two
 TOP := msh_ofdm_rx
 SRAM_MODELS := dv/models/msh_sram_models.f
 LINT_WAIVERS := rtl/lint/msh_lint.vlt

@@ -47,6 +47,7 @@ module msh_chan_est
     output msh_fft_word_t                     ce_fft_data,
     output logic                              ce_fft_done,
     output logic          [    WIN_POS_W-1:0] ce_fft_win_pos,
+    output msh_sym_tag_t                      ce_fft_tag,
     // equalizer
     output msh_eq_in_t                        ce_eq_data,
     output logic                              ce_eq_valid,
@@ -583,6 +584,7 @@ module msh_chan_est
   end
 
   assign ce_fft_win_pos = current_tag_q.win_pos;
+  assign ce_fft_tag     = current_tag_q;
   assign ce_pwr_busy    = (|ring_valid_q) || (state_q != CE_IDLE);
 
 endmodule

@@ -640,6 +640,7 @@ module msh_sync_track
       .cfg                       (cfg),
       .reg_track_branch_enable   (reg_track_branch_enable),
       .diversity_mode            (result_q.mode),
+      .diversity_apply           (run && restart_q),
       .diversity_attempt         (track_acq_start),
       .diversity_acquired        (acquire_done),
       .diversity_warm_restore    (warm_restore_q),

@@ -366,7 +366,8 @@ module msh_sync_track_branch
   assign branch_service = service_now;
   assign branch_weight = weight_q;
   assign branch_root = root_q;
-  assign branch_acq = acq_q;
+  // Acquisition takes the branches with the start pulse
+  assign branch_acq = branch_attempt ? cfg_enable : acq_q;
   assign branch_drop = drop_q;
   assign branch_averaged = averaged_q;
   assign branch_qualified = qualified_q;

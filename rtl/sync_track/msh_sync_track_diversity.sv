@@ -16,6 +16,7 @@ module msh_sync_track_diversity
     input  msh_branch_mask_t                                  reg_track_branch_enable,
     input  msh_mode_e                                         diversity_mode,
     // starts
+    input  logic                                              diversity_apply,
     input  logic                                              diversity_attempt,
     input  logic                                              diversity_acquired,
     input  logic                                              diversity_warm_restore,
@@ -65,7 +66,9 @@ module msh_sync_track_diversity
     track_reg_status.branch = diversity_status;
   end
 
-  assign track_reg_attempt = diversity_attempt;
+  // The register file applies the mask in the clock before the attempt starts, so the attempt
+  // takes the new mask
+  assign track_reg_attempt = diversity_apply;
 
   if (ANTENNAS > 1) begin : g_branches
     msh_branch_mask_t captured_now_q;

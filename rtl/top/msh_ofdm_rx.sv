@@ -16,6 +16,13 @@ module msh_ofdm_rx
     input  logic                          adc_valid,
     output logic        [     GAIN_W-1:0] tuner_gain,
     output logic                          tuner_enable,
+`ifdef MSH_ANTENNAS
+    // Second branch
+    input  logic signed [      ADC_W-1:0] adc1_i,
+    input  logic signed [      ADC_W-1:0] adc1_q,
+    output logic        [     GAIN_W-1:0] tuner1_gain,
+    output logic                          tuner1_enable,
+`endif
     // AXI4-Stream master
     output logic                          m_axis_tvalid,
     input  logic                          m_axis_tready,
@@ -36,6 +43,8 @@ module msh_ofdm_rx
     output logic                          irq
 );
 
+  localparam int CE_SOURCE_W = (ANTENNAS > 1) ? $clog2(ANTENNAS) : 1;
+
   // Resets
   logic sys_rst_n;
   logic core_rst_n;
@@ -48,10 +57,7 @@ module msh_ofdm_rx
   logic reg_soft_reset;
   logic reg_sleep_request;
   logic reg_wake_request;
-  // Read by the tracking unit in the two-branch build
-  /* verilator lint_off UNUSEDSIGNAL */
   msh_branch_mask_t reg_track_branch_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic core_run_q;
   logic core_run_enable;
   logic core_stopped;
@@ -68,16 +74,20 @@ module msh_ofdm_rx
   logic carrier_enable;
   logic ft_group_enable;
 
+  // Branch clocks of the estimators
+  logic [ANTENNAS-1:0] clk_branch_ce;
+
   // Front end
+  logic signed [ANTENNAS-1:0][ADC_W-1:0] adc_branch_i;
+  logic signed [ANTENNAS-1:0][ADC_W-1:0] adc_branch_q;
+  msh_branch_mask_t front_branch_enable;
+  msh_branch_mask_t tuner_branch_enable;
   msh_sample_t [ANTENNAS-1:0] cond_rsmp_sample;
   logic cond_rsmp_valid;
   logic [ANTENNAS-1:0][GAIN_W-1:0] cond_tuner_gain;
   logic cond_tuner_gain_valid;
-  // the branch status fields take it once the branch registers are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ANTENNAS-1:0][BRANCH_LEVEL_W-1:0] cond_reg_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [GAIN_W-1:0] tuner_gain_q;
+  logic [ANTENNAS-1:0][GAIN_W-1:0] tuner_gain_q;
   logic tuner_gain_enable;
   logic cond_reg_adc_drop;
   msh_cond_retain_t [ANTENNAS-1:0] cond_loop_state;
@@ -154,8 +164,6 @@ module msh_ofdm_rx
   logic [WIN_POS_W-1:0] track_win_pos;
   logic track_tps_seed_valid;
   msh_carrier_t [ANTENNAS-1:0] track_tps_seed_carrier;
-  // Branch control of the tracking unit, read once the two-branch units are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   logic track_reg_attempt;
   msh_branch_state_t [ANTENNAS-1:0] track_all_branch;
   msh_branch_mask_t track_seq_capture;
@@ -164,7 +172,6 @@ module msh_ofdm_rx
   msh_branch_mask_t track_acq_branches;
   msh_branch_mask_t track_ce_drop;
   msh_branch_retain_t track_pwr_branch;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic track_tps_seed_bit;
   logic core_warm_start;
   msh_mode_e track_win_mode;
@@ -206,6 +213,9 @@ module msh_ofdm_rx
   logic [ANTENNAS-1:0][FFT_ADDR_W-2:0] ce_branch_fft_addr;
   logic [ANTENNAS-1:0] ce_branch_fft_done;
   logic [ANTENNAS-1:0][WIN_POS_W-1:0] ce_branch_fft_win_pos;
+  msh_sym_tag_t [ANTENNAS-1:0] ce_branch_fft_tag;
+  msh_sym_tag_t ce_fft_tag;
+  logic [CE_SOURCE_W-1:0] ce_source;
   msh_eq_in_t [ANTENNAS-1:0] ce_eq_data;
   logic [ANTENNAS-1:0] ce_eq_valid;
   msh_sym_tag_t [ANTENNAS-1:0] ce_eq_tag;
@@ -266,8 +276,7 @@ module msh_ofdm_rx
   logic pwr_fft_enable;
   logic pwr_carrier_enable;
   logic pwr_ft_enable;
-  // The one-branch build keeps the release groups, so the branch groups are left to the
-  // two-branch top
+  // Branch groups, read in the two-branch build only; the FFT lanes share the engine's group
   /* verilator lint_off UNUSEDSIGNAL */
   msh_branch_mask_t pwr_branch_front_enable;
   msh_branch_mask_t pwr_branch_fft_enable;
@@ -332,7 +341,7 @@ module msh_ofdm_rx
   assign acq_enable = core_run_q & ((pwr_acq_enable_allow & (track_acq_start
       | track_acq_warm_start)) | acq_pwr_busy | acq_track_done | acq_track_fail);
   assign fft_group_enable = (core_run_q & pwr_fft_enable) | fft_pwr_busy;
-  assign carrier_enable = (core_run_q & pwr_carrier_enable) | eq_pwr_busy | ce_pwr_busy;
+  assign carrier_enable = (core_run_q & pwr_carrier_enable) | eq_pwr_busy | (|ce_pwr_busy);
   assign ft_group_enable = (core_run_q & pwr_ft_enable) | ft_pwr_busy;
 
   msh_clock_gate u_front_clock_gate (
@@ -369,6 +378,26 @@ module msh_ofdm_rx
       .test_enable(1'b0),
       .clk_gated  (clk_carrier)
   );
+
+  // Each estimator has a group of its own in the two-branch build; the one-branch build keeps it
+  // in the carrier group
+  if (ANTENNAS > 1) begin : g_branch_ce_clock
+    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+      logic ce_enable;
+
+      assign ce_enable = (core_run_q & pwr_carrier_enable & pwr_branch_ce_enable[branch])
+          | ce_pwr_busy[branch];
+
+      msh_clock_gate u_ce_clock_gate (
+          .clk        (clk),
+          .enable     (ce_enable),
+          .test_enable(1'b0),
+          .clk_gated  (clk_branch_ce[branch])
+      );
+    end
+  end else begin : g_carrier_ce_clock
+    assign clk_branch_ce = clk_carrier;
+  end
 
   // Register file
   msh_regfile u_regfile (
@@ -425,6 +454,7 @@ module msh_ofdm_rx
     all_pwr_retain.frame_offset = tps_seq_frame_offset;
     all_pwr_retain.cond         = cond_loop_state;
     all_pwr_retain.ft_profile   = ft_pwr_profile;
+    all_pwr_retain.branch       = track_pwr_branch;
   end
 
   msh_power_ctrl u_power_ctrl (
@@ -462,7 +492,7 @@ module msh_ofdm_rx
       .pwr_branch_fft_enable  (pwr_branch_fft_enable),
       .pwr_branch_ce_enable   (pwr_branch_ce_enable),
       .pwr_core_hold          (pwr_core_hold),
-      .tuner_enable           (tuner_enable),
+      .tuner_enable           (tuner_branch_enable),
       .pwr_reg_asleep         (pwr_reg_asleep),
       .pwr_reg_sleep_discard  (pwr_reg_sleep_discard),
       .pwr_reg_drain_timeout  (pwr_reg_drain_timeout),
@@ -516,9 +546,15 @@ module msh_ofdm_rx
   always_comb begin
     reg_status = track_reg_status;
     if (pwr_reg_asleep) reg_status.rx_state = RX_SLEEP;
-    reg_status.tuner_gain = tuner_gain_q;
+    reg_status.tuner_gain = tuner_gain_q[0];
     reg_status.win_pos = win_all_tag.win_pos;
-    reg_status.fft_exponent = fft_seq_exponent;
+    // The lane of the first branch that is on, so one branch alone reads as in release 1.0
+    reg_status.fft_exponent = fft_seq_exponent[0];
+    for (int branch = ANTENNAS - 1; branch >= 0; branch--) begin
+      if (track_all_branch[branch].state != BRANCH_OFF) begin
+        reg_status.fft_exponent = fft_seq_exponent[branch];
+      end
+    end
     reg_status.tps_lock = tps_reg_lock;
     reg_status.tps_word = tps_reg_word;
     reg_status.sym_in_frame = tps_reg_sym_in_frame;
@@ -527,6 +563,10 @@ module msh_ofdm_rx
     reg_status.ft_first_path = ft_reg_first_path;
     reg_status.ft_last_move = ft_reg_status.last_move;
     reg_status.ft_energy = ft_reg_status.energy_fraction;
+    for (int branch = 0; branch < ANTENNAS; branch++) begin
+      reg_status.branch[branch].gain  = tuner_gain_q[branch];
+      reg_status.branch[branch].level = cond_reg_level[branch];
+    end
   end
 
   always_comb begin
@@ -547,13 +587,33 @@ module msh_ofdm_rx
   end
 
   // Front end
+  assign adc_branch_i[0] = adc_i;
+  assign adc_branch_q[0] = adc_q;
+  assign tuner_enable = tuner_branch_enable[0];
+`ifdef MSH_ANTENNAS
+  if (ANTENNAS != 2) begin : g_antennas_check
+    $error("MSH_ANTENNAS is given only by the two-branch build, as 2");
+  end
+  assign adc_branch_i[1] = adc1_i;
+  assign adc_branch_q[1] = adc1_q;
+  assign tuner1_enable = tuner_branch_enable[1];
+  assign tuner1_gain = tuner_gain_q[1];
+`endif
+
+  // A branch that is off holds its front end; the one-branch build's front end always runs
+  if (ANTENNAS > 1) begin : g_front_branches
+    assign front_branch_enable = pwr_branch_front_enable;
+  end else begin : g_front_single
+    assign front_branch_enable = '1;
+  end
+
   msh_input_cond u_input_cond (
       .clk                    (clk_front),
       .rst_n                  (core_rst_n),
-      .adc_i                  (adc_i),
-      .adc_q                  (adc_q),
+      .adc_i                  (adc_branch_i),
+      .adc_q                  (adc_branch_q),
       .adc_valid              (adc_valid),
-      .pwr_branch_front_enable('1),
+      .pwr_branch_front_enable(front_branch_enable),
       .cfg                    (cfg),
       .track_cond_nco_freq    (track_cond_nco_freq),
       .track_cond_nco_load    (track_cond_nco_load),
@@ -573,25 +633,25 @@ module msh_ofdm_rx
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
   // the front end's word once it runs. The front end's clock is gated while stopped, so its
   // outputs mean nothing until its reset has been released.
-  assign tuner_gain_enable = core_stopped ? (tuner_gain_q != cfg.agc_manual_gain)
+  assign tuner_gain_enable = core_stopped ? (tuner_gain_q != {ANTENNAS{cfg.agc_manual_gain}})
                                         : (core_rst_n & cond_tuner_gain_valid);
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       tuner_gain_q <= '0;
     end else if (tuner_gain_enable) begin
-      tuner_gain_q <= core_stopped ? cfg.agc_manual_gain : cond_tuner_gain;
+      tuner_gain_q <= core_stopped ? {ANTENNAS{cfg.agc_manual_gain}} : cond_tuner_gain;
     end
   end
 
-  assign tuner_gain = tuner_gain_q;
+  assign tuner_gain = tuner_gain_q[0];
 
   msh_resampler u_resampler (
       .clk                    (clk_front),
       .rst_n                  (core_rst_n),
       .cond_rsmp_sample       (cond_rsmp_sample),
       .cond_rsmp_valid        (cond_rsmp_valid),
-      .pwr_branch_front_enable('1),
+      .pwr_branch_front_enable(front_branch_enable),
       .cfg                    (cfg),
       .map_rsmp_coef          (map_rsmp_coef),
       .track_rsmp_rate_corr   (track_rsmp_rate_corr),
@@ -676,8 +736,7 @@ module msh_ofdm_rx
       .ce_fft_data      (ce_fft_data),
       .ce_fft_done      (ce_fft_done),
       .ce_fft_win_pos   (ce_fft_win_pos),
-      // Load weights are read only in the two-branch build
-      .ce_fft_tag       ('0),
+      .ce_fft_tag       (ce_fft_tag),
       .fft_ft_ready     (fft_ft_ready),
       .fft_ft_win_pos   (fft_ft_win_pos),
       .fft_ft_branches  (fft_ft_branches),
@@ -812,13 +871,13 @@ module msh_ofdm_rx
   assign ce_invalidate = track_reg_events.lock_loss | track_reg_events.warm_fail | pwr_ce_invalidate
       | track_ce_invalidate | ft_ce_invalidate;
 
-  // One estimator per branch, all sweeping the Wiener map and loading the IFFT in lockstep, so the
-  // shared strobes come from branch 0's instance
+  // One estimator per branch. The instances that run sweep the Wiener map and load the IFFT in
+  // lockstep, so the shared strobes come from the first busy one.
   for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_chan_est
     msh_chan_est #(
         .BRANCH(branch)
     ) u_chan_est (
-        .clk                 (clk_carrier),
+        .clk                 (clk_branch_ce[branch]),
         .rst_n               (core_rst_n),
         .cfg                 (cfg),
         .track_all_mode      (track_all_mode),
@@ -827,13 +886,13 @@ module msh_ofdm_rx
         .track_ce_phase_slope(track_ce_phase_slope),
         .ft_ce_target_valid  (ft_ce_target_valid),
         .ft_ce_target_pos    (ft_ce_target_pos),
-        .seq_all_carrier     (seq_all_carrier),
+        .seq_all_carrier     (seq_all_carrier[branch]),
         .seq_all_valid       (seq_all_valid),
         .seq_all_search      (seq_all_search),
         .seq_all_tag         (seq_all_tag),
         .seq_all_sym_start   (seq_all_sym_start),
         .seq_all_sym_end     (seq_all_sym_end),
-        .seq_all_branch_valid(1'b1),
+        .seq_all_branch_valid(seq_all_branch_valid[branch]),
         .ce_map_wiener_addr  (ce_branch_wiener_addr[branch]),
         .map_ce_wiener_data  (map_ce_wiener_data),
         .ce_fft_we           (ce_branch_fft_we[branch]),
@@ -841,6 +900,7 @@ module msh_ofdm_rx
         .ce_fft_data         (ce_fft_data[branch]),
         .ce_fft_done         (ce_branch_fft_done[branch]),
         .ce_fft_win_pos      (ce_branch_fft_win_pos[branch]),
+        .ce_fft_tag          (ce_branch_fft_tag[branch]),
         .ce_eq_data          (ce_eq_data[branch]),
         .ce_eq_valid         (ce_eq_valid[branch]),
         .ce_eq_tag           (ce_eq_tag[branch]),
@@ -848,16 +908,24 @@ module msh_ofdm_rx
         .ce_eq_sym_end       (ce_eq_sym_end[branch]),
         .ce_pwr_busy         (ce_pwr_busy[branch]),
         .ce_invalidate       (ce_invalidate),
-        .track_ce_drop       (1'b0),
+        .track_ce_drop       (track_ce_drop[branch]),
         .pwr_ce_warm_start   (core_warm_start)
     );
   end
 
-  assign ce_map_wiener_addr = ce_branch_wiener_addr[0];
-  assign ce_fft_we          = ce_branch_fft_we[0];
-  assign ce_fft_addr        = ce_branch_fft_addr[0];
-  assign ce_fft_done        = ce_branch_fft_done[0];
-  assign ce_fft_win_pos     = ce_branch_fft_win_pos[0];
+  always_comb begin
+    ce_source = '0;
+    for (int branch = ANTENNAS - 1; branch >= 0; branch--) begin
+      if (ce_pwr_busy[branch]) ce_source = CE_SOURCE_W'(branch);
+    end
+  end
+
+  assign ce_map_wiener_addr = ce_branch_wiener_addr[ce_source];
+  assign ce_fft_we          = ce_branch_fft_we[ce_source];
+  assign ce_fft_addr        = ce_branch_fft_addr[ce_source];
+  assign ce_fft_done        = ce_branch_fft_done[ce_source];
+  assign ce_fft_win_pos     = ce_branch_fft_win_pos[ce_source];
+  assign ce_fft_tag         = ce_branch_fft_tag[ce_source];
 
   msh_equalizer u_equalizer (
       .clk            (clk_carrier),
