@@ -430,11 +430,14 @@ bounds above are unchanged.
 Two-branch build
 ----------------
 
-The two-branch build is specified in this section and the sections it names, but it is not built
-yet. No RTL, port or register of it exists, and nothing below has been run.
+The two-branch build is built from the file list ``rtl/msh_ofdm_rx_two.f``, and its top-level
+results are in the Coverage plan (Two-branch build). This section and the sections it names
+specify it.
 
-The build define ``MSH_ANTENNAS`` selects one branch (1, the default) or two (2), and the package
-constant ``ANTENNAS`` follows it. Both tuners share the crystal and the LO reference, and the two
+The build define ``MSH_ANTENNAS`` is given only by the two-branch build, and only as 2. Without
+the define the build has one branch (the default), and the package constant ``ANTENNAS`` follows
+it. The top tests the define for its branch 1 ports, and any other value stops elaboration with
+an error. Both tuners share the crystal and the LO reference, and the two
 antennas are centimetres apart, so both branches see one carrier offset, one sampling offset and
 one symbol timing. They differ in their channel, their level and their noise. We therefore keep
 one NCO, one resampler timing, one symbol window and one set of loops, give each branch its own
@@ -621,7 +624,7 @@ Targets of the two-branch build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These are the specification's figures for the two-branch build, taken from the release targets.
-None has been measured.
+The runs that measure them, and their results, are in the Coverage plan (Two-branch build).
 
 .. list-table::
    :header-rows: 1

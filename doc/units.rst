@@ -379,41 +379,61 @@ is known from the first symbol after a warm wake.
 Two-branch build
 ----------------
 
-The two-branch build is specified here and in the units' chapters but not built yet. Every port
-above that carries one branch's data becomes an array of ``ANTENNAS`` entries indexed by branch,
-and every other port stays single. The arrays are the ADC sample and the gain word and its restore
-of the input conditioning, ``cond_rsmp_sample``, ``rsmp_out_sample``, ``win_fft_data``,
-``fft_seq_data`` and ``fft_seq_exponent``, ``ce_fft_data``, ``fft_ft_data`` and
-``fft_ft_exponent``, the carrier value of ``seq_all_carrier`` and the seed carrier's value, and
-``ce_eq_data`` with its estimator's framing (``ce_eq_valid``, ``ce_eq_tag``,
-``ce_eq_sym_start`` and ``ce_eq_sym_end``) and ``ce_busy`` (``ce_pwr_busy``). These are added:
+The two-branch build is built and wired at the top (``rtl/top/msh_ofdm_rx.sv``). Every port
+above that carries one branch's data is an array of ``ANTENNAS`` entries indexed by branch, and
+every other port stays single. The arrays are the ADC sample, the gain word, its restore value and
+the loop state and restore value of the input conditioning, ``cond_rsmp_sample``,
+``rsmp_out_sample``, ``win_fft_data``, ``fft_seq_data`` and ``fft_seq_exponent``, ``ce_fft_data``,
+``fft_ft_data`` and ``fft_ft_exponent``, ``seq_all_carrier`` and ``track_tps_seed_carrier``. The
+channel estimator has one instance per branch (parameter ``BRANCH``) with single ports, so at the
+top ``ce_eq_data``, ``ce_eq_valid``, ``ce_eq_tag``, ``ce_eq_sym_start``, ``ce_eq_sym_end`` and
+``ce_pwr_busy`` are arrays indexed by branch, which the equalizer and the power controller take
+whole. These ports are added, in both builds:
 
 ===============================  ===  ===========================  ================================================
 signal                           dir  type                         meaning
 ===============================  ===  ===========================  ================================================
 track_all_branch                 out  msh_branch_state_t [A]       each branch's state (off, settling, capturing,
-                                                                   in service) and pending disable
-track_seq_capture                out  [A]                          capture flag per branch, taken at
-                                                                   ``fft_seq_ready``
-track_seq_weights                out  [A][16]                      weights of the next drain, u1.15
-track_seq_roots                  out  [A][16]                      roots of those weights, u1.15
+                                                                   in service) and pending disable, to the TPS
+                                                                   decoder and the power controller
+track_seq_capture                out  [A]                          capture flag per branch, taken at the start of
+                                                                   a drain
+track_seq_weights                out  msh_weight_t [A]             weights of the next drain, u1.15
+track_seq_roots                  out  msh_weight_t [A]             roots of those weights, u1.15
 track_pwr_branch                 out  msh_branch_retain_t          applied mask, branch states and weights, kept
                                                                    through sleep
 seq_all_branch_valid             out  [A]                          the branch's value is captured in this symbol
+                                                                   (one bit to each estimator instance)
 track_acq_branches               out  [A]                          branches that take part in an attempt or a
                                                                    warm check
 acq_track_result.branches        out  [A]                          participants, or the qualified mask of a warm
                                                                    check
 track_ce_drop                    out  pulse [A]                    drop one instance's ring and pilot store
                                                                    (enable, leave, failed warm check)
-reg_track_branch_enable          in   [A]                          applied ``BRANCH_ENABLE``
-track_reg_attempt                out  pulse                        cold attempt start, applies ``BRANCH_ENABLE``
-pwr_branch_front_enable          out  [A]                          branch front-end group
+reg_track_branch_enable          out  msh_branch_mask_t            applied ``BRANCH_ENABLE``, from the register
+                                                                   file to the tracking unit
+track_reg_attempt                out  pulse                        a cold attempt starts in the next clock, so
+                                                                   the register file applies ``BRANCH_ENABLE``
+                                                                   now
+ce_fft_tag                       out  msh_sym_tag_t                tag of the symbol the estimator is processing,
+                                                                   for the weights of the IFFT load
+fft_ft_branches                  out  msh_branch_mask_t            lanes whose weight was above zero in the load
+                                                                   behind the CIR
+cond_reg_level                   out  signed [A][BRANCH_LEVEL_W]   each branch's level, for ``BRANCHa_LEVEL``
+pwr_branch_front_enable          out  [A]                          branch front end runs
 pwr_branch_fft_enable            out  [A]                          branch FFT-lane group
 pwr_branch_ce_enable             out  [A]                          branch estimator group
 ===============================  ===  ===========================  ================================================
 
-``A`` is ``ANTENNAS``. The weights and their roots ride in ``msh_sym_tag_t`` from the sequencer
-on, so the estimator's ring slots, ``ce_eq_tag`` and the IFFT load carry them. ``ce_eq_data``
-carries each branch's weighted estimate ``G_a`` beside ``H_a``. The tracking unit drives the
-branch status fields of ``msh_status_t`` and the input conditioning the gain and level fields.
+``A`` is ``ANTENNAS``, and with one branch each array has the width of the release signal. The
+tracking unit pulses ``track_reg_attempt`` in the clock before ``track_acq_start``. The register
+file applies a staged ``BRANCH_ENABLE`` on that pulse, so the new mask is in force in the clock in
+which the attempt takes it.
+
+The weights and their roots ride in ``msh_sym_tag_t`` from the sequencer on, so the estimator's
+ring slots, each instance's ``ce_eq_tag`` and ``ce_fft_tag`` carry them. ``ce_eq_data`` carries
+each branch's weighted estimate ``G_a`` beside ``H_a``. The instances sweep the Wiener map and load
+the IFFT in lockstep, so the top takes ``ce_map_wiener_addr``, the IFFT-load strobes,
+``ce_fft_win_pos`` and ``ce_fft_tag`` from the first instance whose ``ce_pwr_busy`` is high
+(branch 0 when none is). The tracking unit drives the branch status fields of ``msh_status_t``,
+and the top fills the gain and level fields from the tuner words and ``cond_reg_level``.
