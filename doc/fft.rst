@@ -304,7 +304,9 @@ The ports carry one data word (fill, IFFT load) or one data group (result, CIR) 
 packed arrays indexed by branch, with one exponent per lane on ``fft_seq_exponent`` and
 ``fft_ft_exponent``. Addresses, strobes and the done pulses are shared. The channel estimator
 instances of both branches see the same carrier stream, so their IFFT-load writes and
-``ce_fft_done`` come in the same clocks, and the top takes the strobes of any instance that runs.
+``ce_fft_done`` come in the same clocks. The top takes the strobes, ``ce_fft_win_pos`` and
+``ce_fft_tag`` from the first instance whose ``ce_pwr_busy`` is high, so an off branch's idle
+estimator never drives the load.
 
 The IFFT-load port scales each lane's word by the root ``s_a`` of its branch's weight, both parts
 rounded half up as ``floor((s_a x + 2^14) / 2^15)``, between the port and its input register. The
@@ -325,8 +327,11 @@ fft_ft_branches     out   msh_branch_mask_t  with ``fft_ft_ready``: the lanes wh
                                              the one-branch build.
 =================== ===== ================== ============================================================
 
-The one-branch build does not scale the load and ignores ``ce_fft_tag``, so it keeps release 1.0
-bit for bit. In the 8K build the lanes hold six banks of 8,192 x 32 bits.
+The estimator drives ``ce_fft_tag`` with the tag of the symbol it is processing (its
+``current_tag_q``, taken when it accepts that symbol's ``seq_all_sym_start``). The sequencer sets the weights and
+roots of that tag at the symbol's drain, so the load of a symbol is scaled by the weights of its
+own drain, which the tracking unit formed at the boundary before it. The one-branch build does
+not scale the load and ignores ``ce_fft_tag``, so it keeps release 1.0 bit for bit. In the 8K build the lanes hold six banks of 8,192 x 32 bits.
 
 A lane whose branch is off keeps its roles in the table and its results are not used. The lanes
 have no clock enable of their own yet, so gating a branch's FFT-lane group is left to the clock

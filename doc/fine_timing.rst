@@ -400,7 +400,9 @@ this sum in place of the release adder, so the scan keeps its depth. The thresho
 the 33rd peak bit as one more partial product. ``E_max`` is the exponent that the scan reports.
 
 A lane contributes when its branch's weight is above zero in the tag of the symbol whose grid was
-loaded. The FFT takes the weights with ``ce_fft_done`` and hands them on as the mask
+loaded. That tag is ``ce_fft_tag``, the tag of the symbol the estimator is processing, with the
+weights set at that symbol's drain, and the top takes it from the first busy estimator instance.
+The FFT takes the weights with ``ce_fft_done`` and hands them on as the mask
 ``fft_ft_branches`` with ``fft_ft_ready``, beside ``fft_ft_win_pos``. Peak, total and window
 energy, threshold, first and last path, energy fraction, decisions, moves, the channel profile
 and the target window then follow this chapter unchanged on ``m``. A CIR with no contributing

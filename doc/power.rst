@@ -600,11 +600,24 @@ boundary or attempt start that applied the mask. When a branch leaves (its state
 mask bit clear), a flop per branch keeps it on while its estimator's ``ce_pwr_busy[a]`` is high,
 and the three groups and the tuner enable fall in the clock after ``ce_pwr_busy[a]`` falls. A
 branch that leaves with an idle estimator is gated in the clock after its state went off. A branch
-enabled again before that is never gated. The top ORs ``ce_pwr_busy[a]`` into the estimator
-group's clock gate enable, as it does for the release groups.
+enabled again before that is never gated.
 
-The controller has no branch reset output. Holding an off branch's groups in reset, released in
-the clock the enable rises, is left to the two-branch top, which is not built yet.
+At the top only the estimator groups have clock gates of their own. Each estimator instance has
+one, enabled by ``core_run & pwr_carrier_enable & pwr_branch_ce_enable[a]`` or by the instance's
+``ce_pwr_busy[a]``, as the release groups are kept on by their busy flags. The carrier group's
+enable still takes the OR of every estimator's busy flag. The other branch groups have no clock
+gate. Both branches' front ends run on the front-end group clock, and ``pwr_branch_front_enable``
+goes to the input conditioning and the resampler as an enable, so an off branch's front end holds
+its flops and sends zeros. The FFT lanes run on the FFT group clock, and the top does not read
+``pwr_branch_fft_enable``. An off branch's lane and front end are therefore clocked while the
+shared groups run, and the power they save is only that of their held flops (Known issues). In the
+one-branch build the estimator runs on the carrier group clock and the front end's enable is tied
+high, as in release 1.0.
+
+The controller has no branch reset output, and the top gives every branch the one core reset. An
+off branch's groups are not held in reset. The enable, the leave and the drop clear what the
+specification asks them to clear (the estimator's ring and pilot store with ``track_ce_drop``, the
+front end's restart when its enable rises).
 
 Sleep and wake
 ~~~~~~~~~~~~~~
@@ -631,9 +644,10 @@ Retention
 The controller captures ``all_pwr_retain`` whole at the gate, so the fields the package adds are
 held and returned at the restore like every other field: each branch's gain word
 (``tuner_gain[a]``) and input conditioning state (``cond[a]``), and ``branch`` with the applied
-mask, each branch's state and pending disable, its weight and its root. Filling these fields in
-the top, restoring the second branch's front end at the wake and handing the branch state to the
-tracking unit belong to the two-branch top and the tracking unit.
+mask, each branch's state and pending disable, its weight and its root. The top fills them from
+both tuner words, both branches' ``cond_loop_state`` and the tracking unit's ``track_pwr_branch``.
+At the wake it restores both branches' gain words and loop states into the input conditioning, and
+the tracking unit takes the branch states and weights from ``pwr_track_retain``.
 
 Ports and checks
 ~~~~~~~~~~~~~~~~
@@ -653,9 +667,10 @@ tuner_enable             out   [A]                         each branch's tuner e
                                                            receiver's ``tuner1_enable``
 ======================== ===== =========================== =========================================
 
-``A`` is ``ANTENNAS``. With one branch each array has the width of the release signal, and the
-top of the one-branch build ties ``track_all_branch`` to zero and leaves the branch group enables
-unused.
+``A`` is ``ANTENNAS``. With one branch each array has the width of the release signal. In the
+one-branch build the tracking unit drives ``track_all_branch`` as in service, the controller
+ignores it, and the top leaves the branch group enables unused. Bit 0 of ``tuner_enable`` is the
+receiver's ``tuner_enable`` in both builds.
 
 The checker adds ``a_branch_groups_together`` (the three enables of a branch are equal),
 ``a_branch_asleep_off``, ``a_branch_on`` (an enabled branch is on while not asleep),
