@@ -328,9 +328,9 @@ fft_ft_branches     out   msh_branch_mask_t  with ``fft_ft_ready``: the lanes wh
 =================== ===== ================== ============================================================
 
 The estimator drives ``ce_fft_tag`` with the tag of the symbol it is processing (its
-``current_tag_q``, taken when it accepts that symbol's ``seq_all_sym_start``). The sequencer sets the weights and
-roots of that tag at the symbol's drain, so the load of a symbol is scaled by the weights of its
-own drain, which the tracking unit formed at the boundary before it. The one-branch build does
+``current_tag_q``, taken when it accepts that symbol's ``seq_all_sym_start``). The sequencer sets
+the weights and roots of that tag at the symbol's drain, so the load of a symbol is scaled by the
+weights of its own drain, which the tracking unit formed at the boundary before it. The one-branch build does
 not scale the load and ignores ``ce_fft_tag``, so it keeps release 1.0 bit for bit. In the 8K build the lanes hold six banks of 8,192 x 32 bits.
 
 A lane whose branch is off keeps its roles in the table and its results are not used. The lanes
