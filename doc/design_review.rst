@@ -8,7 +8,8 @@ covers it now. A third review read the control RTL of nine units against the spe
 the release (not every datapath file, and not the FFT, front end or channel estimator), and its
 findings changed the RTL and the specification. The two-antenna diversity added after release
 1.0 had a review of its own before any design work, and its findings changed the plan and the
-specification. That build is not built yet, so none of its tests has run.
+specification. That build is now built. Its top-level results are in the Coverage plan
+(Two-branch build), and its unit results in the units' chapters.
 
 First review
 ------------
@@ -284,8 +285,10 @@ One reviewer who had no part in the plan read the requirements and the whole pla
 through its diversity section by hand. Each finding changed the plan, and the Interface chapter's
 Two-branch build and the units' sections hold the fixes. Rows D9 and D10 were found by reasoning
 while this specification was written, and were fixed in it. Rows D11 and D12 come from a later
-reading of the whole two-branch specification, worked by hand. The two-branch build is not built,
-so every test in the last column is still to be written and none has run.
+reading of the whole two-branch specification, worked by hand. The last column names the tests
+that exist for each case, top-level runs of ``dv/top/top_tests.json`` (build ``two``) and unit
+targets, and says plainly where the case is not yet written. Top-level results are in the Coverage
+plan (Two-branch build), and unit results in each unit's chapter.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +298,7 @@ so every test in the last column is still to be written and none has run.
      - failing case
      - severity
      - fix
-     - test that must cover it (not yet run)
+     - test or run that covers it
    * - D1
      - Branch 1 enabled at a boundary in 8K at GI 1/32 with a settle of 4 symbols: its first
        two-sided delayed symbol is estimated from pilots taken while its AGC still moved, and
@@ -308,10 +311,10 @@ so every test in the last column is still to be written and none has run.
        nothing is stored until the settle time ends. Its term is valid only in symbols captured
        after that, with a two-sided estimate from pilots captured after it and a weight from a
        full noise average, and its weight is zero until then.
-     - A branch joining mid-run in 2K and 8K, and disabled then enabled one symbol later: every
-       symbol after the change within the MER bound of the model, none valid with data from
-       before the end of the settle time, and the first combined symbol where the join rule puts
-       it.
+     - The top-level join in 2K and 8K and the disable and enable one symbol later are not yet
+       written. At unit level the join rules and an enable with its settle time run in
+       ``test-track-branch``, and the drop of an instance's ring and pilot store in
+       ``branch_drop`` of ``test-chan-est``, written, results in their chapters.
    * - D2
      - Mask 10: branch 0's logic sat in the release groups with the NCO, the resampler timing,
        the window and the carrier side, so gating branch 0 stopped the window, no boundary came
@@ -319,8 +322,9 @@ so every test in the last column is still to be written and none has run.
      - serious
      - Each branch, branch 0 included, has its own front-end, FFT-lane and estimator groups.
        Shared logic sits in groups that only sleep turns off.
-     - Branch 0 alone disabled (mask 10) mid-run: lock held, the output continues from branch
-       1, branch 0's three groups gated and ``tuner_enable`` low.
+     - The top-level run with mask 10 mid-run is not yet written. ``branches`` of
+       ``test-power-ctrl`` disables branch 0 alone and checks that the shared groups stay on and
+       the window gives its boundaries, written, results in the Power controller chapter.
    * - D3
      - A swap from 01 to 10, or from 11 to 10 while branch 1 still settles: at the boundary no
        branch is in service, the combiner's denominator is zero, the symbols in flight are
@@ -330,9 +334,10 @@ so every test in the last column is still to be written and none has run.
      - A branch in service leaves only at a boundary where another branch is in service and its
        term is valid in the three symbols held in the data delay. Until then its disable is
        pending and shown in the status.
-     - Swaps 01 to 10 and 11 to 10 during the settle time: no lost symbol, no lock loss,
-       ``DISABLE_PENDING`` read while pending, and the leave at the boundary of the worked
-       example.
+     - The top-level swaps are not yet written. The swaps 11 to 10 and 11 to 01 with the disable
+       pending run against the model's branch rules in ``test-track-branch``, and the
+       ``DISABLE_PENDING`` field in the branch test of ``test-regfile``, written, results in the
+       Tracking and Registers chapters.
    * - D4
      - Tuner 1 unpowered or its ADC stuck: its noise of zero (or of about one LSB) becomes the
        least noise, branch 0's weight rounds to zero, and every carrier is 0/0 with a CSI of 0
@@ -341,8 +346,8 @@ so every test in the last column is still to be written and none has run.
      - Each branch's pilot power over its noise power is compared with a programmed floor. A
        branch below it gets weight zero and is never the reference, which also fails a noise and
        a pilot power of zero. With no branch qualified the previous weights are kept.
-     - Branch 1 stuck at one ADC code, and branch 1 at one LSB of noise, while branch 0 runs at
-       25 dB: MER within the bound of the model, branch 1 not qualified.
+     - ``div_2k_stuck_code`` (quick) and ``div_2k_lsb_noise`` (long), written, results in the
+       Coverage plan.
    * - D5
      - ``BRANCH_ENABLE`` written during sleep took effect at once: 11 clocked branch 1's groups
        through the off-time, and 10 kept tuner 0 off at the wake, so the warm check correlated a
@@ -350,8 +355,10 @@ so every test in the last column is still to be written and none has run.
      - serious
      - A mask written between the sleep request and the wake waits in the staging copy and is
        applied at the first boundary after the warm check, under the join and leave rules.
-     - Mask written during sleep, 11 and 10: off-time rule holds, the wake is warm within 8
-       symbols, the change applies at boundary W+2.
+     - The top-level sleep with a mask write is not yet written. The staging of the mask (applied
+       only at a boundary or an attempt start) is checked by the branch test of
+       ``test-regfile``, and the branch groups and tuners through sleep by ``branch_sleep`` of
+       ``test-power-ctrl``, written, results in their chapters.
    * - D6
      - The noise estimate removed only the common phase, so at 50 ppm before the sampling loop
        settles (0.42 samples a symbol in 8K at GI 1/32) it read about 0.37 of the signal power
@@ -359,16 +366,17 @@ so every test in the last column is still to be written and none has run.
      - minor
      - The measured phase slope is removed as well. Doppler still raises the estimate, equally in
        the design and the model.
-     - Cold start at 50 ppm with branch 1 10 dB weaker: the weights of the first averages within
-       the tolerance of the model's.
+     - ``div_2k_weights_cold`` (long), written, results in the Coverage plan.
    * - D7
      - The warm check summed every branch in service at the sleep entry, so a branch that died
        during the off-time halved the normalized peak and sent the wake cold.
      - minor
      - Each branch is qualified by its own peak in the warm check's gate, and only the qualified
        branches are summed.
-     - Warm wake with branch 1 dead after the sleep: the wake stays warm on branch 0, branch 1
-       rejoins only by a qualified average.
+     - The top-level warm wake is not yet written, and the tracking unit's two-branch warm path
+       has no unit test. The warm check's per-branch qualification runs in
+       ``two_warm_dead_2k`` and ``two_warm_both_2k`` of ``test-acq``, written, results in the
+       Acquisition chapter.
    * - D8
      - The combiner's extra stages delayed every beat by a clock in the two-branch build, so under
        the same ``tready`` pattern truncations and the drain time-out fell on other beats than in
@@ -376,8 +384,9 @@ so every test in the last column is still to be written and none has run.
      - minor
      - The combiner, and fine timing's weighting, have the same depth in both builds (no stage
        added in either, rows D11 and D12).
-     - Both builds beat for beat and clock for clock with one branch enabled, under backpressure
-       that truncates and a sleep whose drain times out.
+     - ``div_2k_equal_b1_stall`` (quick), ``div_2k_equal_b0_stall``, ``div_8k_equal_b0_stall``
+       and ``div_8k_equal_b1_stall`` (long) for backpressure that truncates, written, results in
+       the Coverage plan. The sleep whose drain times out is not yet written.
    * - D9
      - Branch 1 noise only at the AGC's level and in the measurements: its noise doubles the pilot
        power of the low test while it adds nothing to the correlation, so twice the sum's
@@ -387,9 +396,10 @@ so every test in the last column is still to be written and none has run.
      - A branch is in the measurements only while its last full average is qualified, or, before
        its first average, when it took part in acquisition. A branch without a signal takes no
        part in acquisition.
-     - Cold start and mid-run join with branch 1 noise only at the AGC's level: acquisition and
-       TPS lock within the cold-start target, no lock loss over 200 symbols, branch 1 never in
-       service.
+     - ``div_2k_dead_cold`` (long, 130 symbols) and ``div_2k_dead_mer`` (quick), written,
+       results in the Coverage plan. The mid-run join of a dead branch and a
+       run of 200 symbols are not yet written. At unit level ``test-track-sync-two`` and
+       ``test-track-branch`` check a noise-only branch against the model.
    * - D10
      - The same dead branch at a cold start had weight one before the first estimate, so the
        outputs before the first full average were combined with channel estimates made from
@@ -397,8 +407,7 @@ so every test in the last column is still to be written and none has run.
      - serious
      - Before the first average only the branches that took part in acquisition have weight
        one, and the others have weight zero.
-     - The cold start of D9: every output symbol within the MER bound of the model, the first
-       ones from branch 0 alone.
+     - ``div_2k_dead_cold`` (long), written, results in the Coverage plan.
    * - D11
      - The fix of D8 gave both builds two weight stages after the equalizer's products. In the
        one-branch build the latency from ``ce_eq_valid`` to ``m_axis_tvalid`` is then 20 clocks
@@ -410,10 +419,11 @@ so every test in the last column is still to be written and none has run.
        ``H_a``, and the equalizer's existing stages form ``Y_a G_a*`` and ``G_a H_a*`` and add
        both branches. No stage is added in either build, and the one-branch build is the release
        datapath.
-     - ``tb_equalizer`` latency of 18 clocks in both builds. The one-branch build's top-level
-       stream clock for clock against the release 1.0 figures, and both builds against each other
-       with one branch enabled under backpressure. Unit test of ``G_a`` against ``H_a`` at weights
-       of one, 0.5 and 1/32,768, ``D`` never negative.
+     - Every ``tb_equalizer`` case of ``test-chan-est`` in both builds (18-clock latency) and
+       ``combine``, and ``branch_weight`` (0.707) and ``branch_unit_weight`` (one) for ``G_a``,
+       written, results in the Carrier path chapter. Both builds against each other at the top
+       level in the ``div_*_equal_*`` runs, results in the Coverage plan. ``G_a`` at weights of
+       0.5 and 1/32,768 is not yet written.
    * - D12
      - Fine timing's two weighting stages put the request at ``N + 33`` clocks after
        ``fft_ft_ready`` in both builds, against ``N + 31`` in the release Latency table. The
@@ -424,5 +434,6 @@ so every test in the last column is still to be written and none has run.
      - Each lane's IFFT-load words are scaled by the root of its weight at the FFT's load port, so
        the CIR carries the weight and the scan adds the aligned squares in its existing adder
        stage. Both builds keep ``N + 5`` and ``N + 31``.
-     - ``latency:`` lines of ``make test-fine-timing`` in both builds. Weighted-profile unit test
-       with roots of one, 0.5 and 0.1 against the model's integer rule.
+     - ``latency:`` lines of ``make test-fine-timing`` in both builds, and its two-branch cases
+       ``two2k_weights``, ``two2k_weak``, ``two2k_masked`` and ``two8k_weights`` against the
+       model's integer rule, written, results in the Fine timing chapter.
