@@ -485,6 +485,6 @@ With the mode programmed, two branches still run the mode step to find their par
 ``two_override_4k`` takes 4.84 symbols where the one-branch ``override_4k`` takes 3.22.
 
 Not built or not run: the two-branch 2K-maximum build, ``test-acq-sweep`` and ``test-acq-limits``
-on the two-branch build, an abort, reset or echo case with two branches, and the
-two-branch top level (the integrator wires branch 1's samples and the tracking unit's
-``track_acq_branches``).
+on the two-branch build, and an abort, reset or echo case with two branches at unit level. The
+two-branch top feeds branch 1's samples and the tracking unit's ``track_acq_branches`` to the unit,
+and its results are in the Coverage plan (Two-branch build).

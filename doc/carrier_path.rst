@@ -728,8 +728,9 @@ Two-branch build
 
 In the two-branch build (``MSH_ANTENNAS=2``) each branch has a whole channel estimator of its own,
 and the equalizer combines the branches by maximum ratio. Both units are built this way and pass
-their unit tests in both builds. The two-branch top level is not wired yet, so none of this has
-run at the top level, and neither unit has been synthesized with the two-branch datapath.
+their unit tests in both builds. The two-branch top wires one estimator instance per branch,
+each on its own clock gate, and its top-level results are in the Coverage plan (Two-branch
+build). Neither unit has been synthesized with the two-branch datapath.
 
 =================== ============================================== =================================
 unit                per branch                                     shared
@@ -883,6 +884,8 @@ need, ``track_ce_phase_valid`` (pulse) with ``track_ce_phase_step`` and
 ``track_ce_phase_slope`` (signed ``PHASE_W``, turns per symbol) from the tracking unit for the held
 pilots, and ``ft_ce_target_valid`` (level) with ``ft_ce_target_pos`` (``WIN_POS_W``) from fine
 timing for the target window turn. Both units take ``clk`` and ``rst_n``, and ``msh_equalizer``'s ``rst_n`` is the core reset.
-For the two-branch build ``msh_chan_est`` also has the parameter ``BRANCH`` and the inputs
-``seq_all_branch_valid`` and ``track_ce_drop`` (one bit each, its own branch's), which the
-one-branch top ties high and low.
+For the two-branch build ``msh_chan_est`` also has the parameter ``BRANCH``, the inputs
+``seq_all_branch_valid`` and ``track_ce_drop`` (one bit each, its own branch's) from the sequencer
+and the tracking unit, which hold them high and low in the one-branch build, and the output
+``ce_fft_tag``, the tag of the symbol it is processing, whose weights and roots scale the IFFT
+load.

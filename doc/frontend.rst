@@ -537,9 +537,11 @@ build with the top's checkers.
 Not built or not tested
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-* The top-level wiring of the second branch (its ADC ports, tuner word and enable, the branch
-  status fields and the enable from the power controller) is not in this unit. The top ties
-  ``pwr_branch_front_enable`` high and leaves ``cond_reg_level`` unread.
+* The top-level wiring of the second branch is not in this unit. In the two-branch build the top
+  connects branch 1's ADC ports and tuner word, fills the branch status fields from the tuner
+  words and ``cond_reg_level``, and drives ``pwr_branch_front_enable`` from the power controller.
+  The one-branch top ties the enable high.
 * No case restores both branches' loop state at once. Branch 1's is restored in
   ``cond2_alone_restore``, and each branch's gain word in ``cond2_dual``.
-* The two-branch build is run with ``ADC_W`` 12 only, and no top-level test runs it.
+* The two-branch build is run with ``ADC_W`` 12 only. Its top-level runs are in the Coverage plan
+  (Two-branch build).

@@ -317,9 +317,10 @@ The lock comes at the same symbol as in the one-branch sweep, and the hundredths
 the testbench's random clock gaps between carriers. We checked that the cases can fail with two
 temporary faults in the RTL: ignoring the service state fails ``two_join``, and ignoring whether
 the branch captured the symbol before fails ``two_gap``. The two-branch list has no reset, sleep, dropped symbol or
-restart inside a symbol, which the one-branch list covers with the same shared logic, and the
-two-branch decoder has not run at the top level, where the two-branch top is not wired yet (the
-top ties every valid bit high and every state to in service).
+restart inside a symbol, which the one-branch list covers with the same shared logic. At the
+top the decoder takes the sequencer's ``seq_all_branch_valid`` and the tracking unit's
+``track_all_branch``, and the two-branch top-level results are in the Coverage plan (Two-branch
+build).
 
 Verification
 ------------

@@ -706,9 +706,9 @@ drain timing                                           the release clocks: first
 
 The drain right after a reset runs with the weights at one in the two-branch test, because the
 root registers start at one and a ready in the first clock after reset leaves no time for a new
-root. The two-branch sequencer has not run at the top level, since the two-branch top is not
-wired yet (the top ties the capture flags high and the weights to one), and it has not been
-synthesized.
+root. At the two-branch top the sequencer takes its capture flags, weights and roots from the
+tracking unit, and its top-level results are in the Coverage plan (Two-branch build). It has not
+been synthesized.
 
 Search and TPS seed
 ~~~~~~~~~~~~~~~~~~~
