@@ -4,8 +4,8 @@ set clock_period 15.625
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
-set data_inputs [get_ports {adc_i* adc_q* adc_valid m_axis_tready psel penable pwrite paddr* pwdata* pstrb* pprot*}]
-set data_outputs [get_ports {tuner_gain* tuner_enable m_axis_tvalid m_axis_tdata* m_axis_tuser* m_axis_tlast pready prdata* pslverr irq}]
+set data_inputs [get_ports {adc* m_axis_tready psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+set data_outputs [get_ports {tuner* m_axis_tvalid m_axis_tdata* m_axis_tuser* m_axis_tlast pready prdata* pslverr irq}]
 
 # The tuner, the downstream and the host bus each take about a third of the period
 set_input_delay -max 5.0 -clock clk $data_inputs

@@ -675,7 +675,6 @@ module msh_ofdm_rx
       .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
       .track_acq_abort     (track_acq_abort),
-      // Branch 0 alone until the tracking unit drives the branches of an attempt
       .track_acq_branches  (track_acq_branches),
       .acq_track_done      (acq_track_done),
       .acq_track_fail      (acq_track_fail),
@@ -759,7 +758,6 @@ module msh_ofdm_rx
       .track_seq_mode       (track_seq_mode),
       .track_seq_guard      (track_seq_guard),
       .track_seq_search     (track_seq_search),
-      // tracking's capture flags and weights replace these in the two-branch build
       .track_seq_capture    (track_seq_capture),
       .track_seq_weights    (track_seq_weights),
       .track_seq_roots      (track_seq_roots),
@@ -955,7 +953,6 @@ module msh_ofdm_rx
       .track_all_mode        (track_all_mode),
       .seq_all_carrier       (seq_all_carrier),
       .seq_all_branch_valid  (seq_all_branch_valid),
-      // tracking's branch states replace this in the two-branch build
       .track_all_branch      (track_all_branch),
       .seq_all_valid         (seq_all_valid),
       .seq_all_search        (seq_all_search),
