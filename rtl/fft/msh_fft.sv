@@ -3,13 +3,18 @@
 // sequencer while the channel estimator loads the other bank, and inverse-transformed into the
 // CIR for fine timing. Every port is registered once before it reaches a bank, and the engine
 // runs on its own gated clock, on only while a transform is running. The two-branch build gives
-// every branch its own lane of banks and datapath behind the one role table and sequencer.
+// every branch its own lane of banks and datapath behind the one role table and sequencer, each
+// lane on its branch clock, so the power controller can stop the lane of a branch that is off.
 
 module msh_fft
   import msh_pkg::*;
   import msh_fft_pkg::*;
 (
     input  logic                                             clk,
+    // the lanes' clocks, read only in the two-branch build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             [  ANTENNAS-1:0]                clk_branch,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                             rst_n,
     input  msh_mode_e                                        track_fft_mode,
     input  logic                                             fft_enable,
@@ -89,6 +94,8 @@ module msh_fft
   logic                                                engine_job_done;
   logic              [  ANTENNAS-1:0][  BFP_EXP_W-1:0] engine_exponent;
   logic                                                engine_clk;
+  logic              [  ANTENNAS-1:0]                  lane_clk;
+  logic              [  ANTENNAS-1:0]                  engine_lane_clk;
   logic                                                engine_rd_en;
   msh_fft_local_t                                      engine_rd_addr       [SUB_BANKS];
   msh_fft_word_t                                       engine_rd_data       [ ANTENNAS] [SUB_BANKS];
@@ -275,8 +282,26 @@ module msh_fft
       .clk_gated  (engine_clk)
   );
 
+  // Lane clocks. The one-branch build keeps its lane on the unit's own clocks.
+  if (ANTENNAS > 1) begin : g_lane_clock
+    assign lane_clk = clk_branch;
+
+    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+      msh_clock_gate u_engine_lane_gate (
+          .clk        (clk_branch[branch]),
+          .enable     (fft_engine_active),
+          .test_enable(1'b0),
+          .clk_gated  (engine_lane_clk[branch])
+      );
+    end
+  end else begin : g_unit_clock
+    assign lane_clk        = clk;
+    assign engine_lane_clk = engine_clk;
+  end
+
   msh_fft_engine u_engine (
       .clk        (engine_clk),
+      .clk_branch (engine_lane_clk),
       .rst_n      (rst_n),
       .start      (engine_start),
       .abort      (engine_abort),
@@ -377,7 +402,7 @@ module msh_fft
 
   for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_lane
     msh_fft_memory u_memory (
-        .clk           (clk),
+        .clk           (lane_clk[branch]),
         .rst_n         (rst_n),
         .role          (role),
         .fill_we       (fill_we_q),

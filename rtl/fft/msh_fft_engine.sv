@@ -4,13 +4,14 @@
 // pass chooses the block floating point shift of the next one. The inverse transform swaps I and
 // Q as the first pass reads and as the last pass writes, and may read unwritten bins as zero.
 // In the two-branch build every branch has its own datapath, shift and exponent behind the one
-// address and twiddle sequence.
+// address and twiddle sequence, and the datapath runs on the branch's clock.
 
 module msh_fft_engine
   import msh_pkg::*;
   import msh_fft_pkg::*;
 (
     input  logic                                           clk,
+    input  logic           [  ANTENNAS-1:0]                clk_branch,
     input  logic                                           rst_n,
     input  logic                                           start,
     input  logic                                           abort,
@@ -78,8 +79,6 @@ module msh_fft_engine
 
   logic          [       DELAY:1]                  valid_q;
   butterfly_t                                      stage_q         [  1:DELAY];
-  msh_fft_word_t                                   raw_q           [ ANTENNAS] [SUB_BANKS];
-  msh_fft_word_t                                   lane_data_q     [ ANTENNAS] [SUB_BANKS];
   logic signed   [ TWIDDLE_W-1:0]                  twiddle_re      [SUB_BANKS];
   logic signed   [ TWIDDLE_W-1:0]                  twiddle_im      [SUB_BANKS];
   logic                                            out_valid;
@@ -290,69 +289,76 @@ module msh_fft_engine
   end
 
   for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+    msh_fft_word_t                   raw_q            [SUB_BANKS];
+    msh_fft_word_t                   lane_data_q      [SUB_BANKS];
+    msh_fft_word_t                   lane_wr_data_q   [SUB_BANKS];
+    logic          [MAGNITUDE_W-1:0] lane_magnitude_q;
 
     // Source read
-    always_ff @(posedge clk) begin
+    always_ff @(posedge clk_branch[branch]) begin
       if (valid_q[2]) begin
-        raw_q[branch] <= rd_data[branch];
+        raw_q <= rd_data[branch];
       end
     end
 
     // Lanes in butterfly order, masked and swapped
-    always_ff @(posedge clk) begin
+    always_ff @(posedge clk_branch[branch]) begin
       if (valid_q[3]) begin
         for (int lane = 0; lane < SUB_BANKS; lane++) begin
           if (stage_q[3].lane_zero[lane]) begin
-            lane_data_q[branch][lane] <= '0;
+            lane_data_q[lane] <= '0;
           end else if (inverse_q && first_pass_q) begin
-            lane_data_q[branch][lane].re <= raw_q[branch][stage_q[3].lane_bank[lane]].im;
-            lane_data_q[branch][lane].im <= raw_q[branch][stage_q[3].lane_bank[lane]].re;
+            lane_data_q[lane].re <= raw_q[stage_q[3].lane_bank[lane]].im;
+            lane_data_q[lane].im <= raw_q[stage_q[3].lane_bank[lane]].re;
           end else begin
-            lane_data_q[branch][lane] <= raw_q[branch][stage_q[3].lane_bank[lane]];
+            lane_data_q[lane] <= raw_q[stage_q[3].lane_bank[lane]];
           end
         end
       end
     end
 
     msh_fft_butterfly u_butterfly (
-        .clk        (clk),
+        .clk        (clk_branch[branch]),
         .rst_n      (rst_n),
         .radix2     (radix2_q),
         .shift      (shift_q[branch]),
         .swap_output(inverse_q && last_pass_q),
         .in_valid   (valid_q[4]),
-        .in_data    (lane_data_q[branch]),
+        .in_data    (lane_data_q),
         .twiddle_re (twiddle_re),
         .twiddle_im (twiddle_im),
         .out_valid  (out_valid_branch[branch]),
         .out_data   (out_data[branch])
     );
 
-    // Largest output of the pass
-    always_ff @(posedge clk or negedge rst_n) begin
+    // Largest output of the pass. A lane whose clock is off holds it, so its next shift and
+    // exponent are stale, and the lane's results are discarded.
+    always_ff @(posedge clk_branch[branch] or negedge rst_n) begin
       if (!rst_n) begin
-        magnitude_q[branch] <= '0;
+        lane_magnitude_q <= '0;
       end else if (pass_end || (issue && counter_q == '0 && first_pass_q)) begin
-        magnitude_q[branch] <= '0;
+        lane_magnitude_q <= '0;
       end else if (out_valid) begin
-        magnitude_q[branch] <= magnitude_q[branch] | magnitude(out_data[branch][0]) | magnitude(
+        lane_magnitude_q <= lane_magnitude_q | magnitude(out_data[branch][0]) | magnitude(
             out_data[branch][1]) | magnitude(out_data[branch][2]) | magnitude(out_data[branch][3]);
       end
     end
 
     // Lanes back to their sub-banks
-    always_ff @(posedge clk) begin
+    always_ff @(posedge clk_branch[branch]) begin
       if (out_valid) begin
         for (int bank = 0; bank < SUB_BANKS; bank++) begin
           for (int lane = 0; lane < SUB_BANKS; lane++) begin
             if (stage_q[DELAY].lane_bank[lane] == SUB_BANK_W'(bank)) begin
-              wr_data[branch][bank] <= out_data[branch][lane];
+              lane_wr_data_q[bank] <= out_data[branch][lane];
             end
           end
         end
       end
     end
 
+    assign magnitude_q[branch] = lane_magnitude_q;
+    assign wr_data[branch]     = lane_wr_data_q;
   end
 
 endmodule

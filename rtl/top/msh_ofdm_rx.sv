@@ -76,6 +76,7 @@ module msh_ofdm_rx
 
   // Branch clocks of the estimators
   logic [ANTENNAS-1:0] clk_branch_ce;
+  logic [ANTENNAS-1:0] clk_branch_fft;
 
   // Front end
   logic signed [ANTENNAS-1:0][ADC_W-1:0] adc_branch_i;
@@ -399,6 +400,25 @@ module msh_ofdm_rx
     assign clk_branch_ce = clk_carrier;
   end
 
+  // Each FFT lane has a group of its own in the two-branch build. The controller keeps a branch's
+  // lane enable up until the FFT is idle, except for a branch that left, whose lane is discarded.
+  if (ANTENNAS > 1) begin : g_branch_fft_clock
+    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+      logic fft_lane_enable;
+
+      assign fft_lane_enable = fft_group_enable & pwr_branch_fft_enable[branch];
+
+      msh_clock_gate u_fft_lane_clock_gate (
+          .clk        (clk),
+          .enable     (fft_lane_enable),
+          .test_enable(1'b0),
+          .clk_gated  (clk_branch_fft[branch])
+      );
+    end
+  end else begin : g_fft_lane_clock
+    assign clk_branch_fft = clk_fft;
+  end
+
   // Register file
   msh_regfile u_regfile (
       .clk                    (clk),
@@ -715,6 +735,7 @@ module msh_ofdm_rx
 
   msh_fft u_fft (
       .clk              (clk_fft),
+      .clk_branch       (clk_branch_fft),
       .rst_n            (core_rst_n),
       .track_fft_mode   (track_fft_mode),
       .fft_enable       (track_fft_enable),

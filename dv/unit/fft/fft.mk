@@ -30,7 +30,7 @@ define fft_run
 	cd $(FFT_BUILD) && ./obj$(1)/Vmsh_fft_tb +vectors=$(2) $(FFT_RUN_FLAGS) $(4) > $(3).log 2>&1 \
 		|| (cat $(3).log; exit 1)
 	grep -q "^PASS" $(FFT_BUILD)/$(3).log || (cat $(FFT_BUILD)/$(3).log; exit 1)
-	grep -E "worst|engine|overruns|PASS" $(FFT_BUILD)/$(3).log
+	grep -E "worst|engine|overruns|held|PASS" $(FFT_BUILD)/$(3).log
 endef
 
 .PHONY: test-fft test-fft-long lint-fft
@@ -96,6 +96,7 @@ test-fft: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb \
 	$(call fft_run,2_13,accuracy2_13.txt,accuracy2_13,+test=accuracy +scan_gap=4)
 	$(call fft_run,2_13,rate8k_2.txt,rate8k_2,$(FFT_RATE_8K) +symbols=6)
 	$(call fft_run,2_13,basic_2.txt,jobs_2,+test=jobs)
+	$(call fft_run,2_13,basic_2.txt,lane_off_2,+test=lane_off)
 
 # Ten more vector seeds in every build, and 24 symbols at the 8K rate
 test-fft-long: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb)

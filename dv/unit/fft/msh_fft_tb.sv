@@ -3,7 +3,8 @@
 // two-branch build every case has one input per lane, and each lane is checked on its own with
 // its own exponent.
 //
-// Plusargs: +vectors=FILE (from fft_vectors.py), +test=accuracy|rate|overrun|reset, +symbols=N,
+// Plusargs: +vectors=FILE (from fft_vectors.py), +test=accuracy|rate|overrun|reset|jobs|lane_off
+// (lane_off in the two-branch build only), +symbols=N,
 // +period=CLOCKS (symbol period of the rate test), and the clocks per fill write, result read,
 // load write and CIR read: +fill_gap, +drain_gap, +load_gap, +scan_gap. +drain_groups=G reads
 // only the G groups round DC.
@@ -53,6 +54,19 @@ module msh_fft_tb;
   logic                                             fft_reg_overrun;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  // Lane clocks, gated as the receiver's top gates them
+  logic [ANTENNAS-1:0] clk_branch;
+  logic [ANTENNAS-1:0] lane_on = '1;
+
+  for (genvar lane = 0; lane < ANTENNAS; lane++) begin : g_lane_clock
+    msh_clock_gate u_lane_gate (
+        .clk        (clk),
+        .enable     (lane_on[lane]),
+        .test_enable(1'b0),
+        .clk_gated  (clk_branch[lane])
+    );
+  end
 
   msh_fft dut (.*);
 
@@ -121,6 +135,8 @@ module msh_fft_tb;
   int     ft_pending                     [$       ];
   longint ft_pending_at                  [$       ];
   int     expected_seq_symbols           [$       ];
+  bit     lane_skipped                   [int];
+  int     lane_hold_checks = 0;
 
   // What the channel estimator does for a symbol
   typedef enum {
@@ -272,6 +288,11 @@ module msh_fft_tb;
 
   function automatic msh_mode_e mode_of(int log2n);
     return (log2n == 11) ? MODE_2K : ((log2n == 12) ? MODE_4K : MODE_8K);
+  endfunction
+
+  // The last lane's results are not checked for a symbol that its clock missed a part of
+  function automatic bit skipped(int symbol, int lane);
+    return (lane == ANTENNAS - 1) && (ANTENNAS > 1) && lane_skipped.exists(symbol);
   endfunction
 
   task automatic clocks(int count);
@@ -523,8 +544,10 @@ module msh_fft_tb;
         end
         for (int branch = 0; branch < ANTENNAS; branch++) begin
           for (int lane = 0; lane < 4; lane++) begin
-            check_bin(seq_case, branch, 4 * group + lane, fft_seq_data[branch][lane],
-                      seq_exponent[branch]);
+            if (!skipped(seq_symbol, branch)) begin
+              check_bin(seq_case, branch, 4 * group + lane, fft_seq_data[branch][lane],
+                        seq_exponent[branch]);
+            end
           end
         end
       end
@@ -545,7 +568,9 @@ module msh_fft_tb;
           $error("CIR latency %0d, expected %0d", cycle - at, FFT_CIR_LATENCY);
         end
         for (int branch = 0; branch < ANTENNAS; branch++) begin
-          check_cir(ft_case, branch, sample, fft_ft_data[branch], ft_exponent[branch]);
+          if (!skipped(ft_symbol, branch)) begin
+            check_cir(ft_case, branch, sample, fft_ft_data[branch], ft_exponent[branch]);
+          end
         end
       end
     end
@@ -652,6 +677,43 @@ module msh_fft_tb;
       end
     end
   endtask
+
+  // A lane whose clock is off holds everything the shared logic reads from it
+  if (ANTENNAS > 1) begin : g_lane_hold
+    localparam int LAST = ANTENNAS - 1;
+    localparam int SUBS = msh_fft_pkg::SUB_BANKS;
+
+    msh_fft_word_t                                held_rd         [SUBS];
+    msh_fft_word_t                                held_wr         [SUBS];
+    msh_fft_word_t                                held_result     [SUBS];
+    msh_fft_word_t                                held_cir        [SUBS];
+    logic          [msh_fft_pkg::MAGNITUDE_W-1:0] held_magnitude;
+    bit                                           off_last = 1'b0;
+
+    always @(posedge clk) begin
+      if (off_last && rst_n) begin
+        lane_hold_checks++;
+        for (int sub = 0; sub < SUBS; sub++) begin
+          if (dut.engine_rd_data[LAST][sub] !== held_rd[sub]
+              || dut.engine_wr_data[LAST][sub] !== held_wr[sub]
+              || dut.result_data[LAST][sub] !== held_result[sub]
+              || dut.cir_data[LAST][sub] !== held_cir[sub]
+              || dut.u_engine.magnitude_q[LAST] !== held_magnitude) begin
+            errors++;
+            if (errors < 20) $error("lane %0d changed while its clock was off", LAST);
+          end
+        end
+      end
+      for (int sub = 0; sub < SUBS; sub++) begin
+        held_rd[sub]     = dut.engine_rd_data[LAST][sub];
+        held_wr[sub]     = dut.engine_wr_data[LAST][sub];
+        held_result[sub] = dut.result_data[LAST][sub];
+        held_cir[sub]    = dut.cir_data[LAST][sub];
+      end
+      held_magnitude = dut.u_engine.magnitude_q[LAST];
+      off_last = !lane_on[LAST];
+    end
+  end
 
   // Reset falls before the first clock edge, so every register is reset from the start
   initial #1 rst_n = 1'b0;
@@ -769,6 +831,38 @@ module msh_fft_tb;
           sequencer_loop(1);
           fine_timing_loop(1);
         join
+      end
+      "lane_off": begin
+        // The last lane's clock stops in the middle of symbol 1's transform and starts again
+        // with the fill of symbol 3. The other lanes are checked throughout, and the last lane
+        // again from symbol 3.
+        if (ANTENNAS == 1) $fatal(1, "lane_off needs the two-branch build");
+        if (symbol_count < 4) $fatal(1, "lane_off needs four symbols");
+        lane_skipped[1] = 1'b1;
+        lane_skipped[2] = 1'b1;
+        for (int symbol = 0; symbol < symbol_count; symbol++) begin
+          expected_seq_symbols.push_back(symbol);
+        end
+        fork
+          for (int symbol = 0; symbol < symbol_count; symbol++) begin
+            wait (cir_ready_count >= symbol);
+            if (symbol == 3) lane_on[ANTENNAS-1] <= 1'b1;
+            fill_symbol(symbol);
+          end
+          begin
+            wait (boundary_cycle.exists(1));
+            @(posedge clk iff fft_engine_active);
+            clocks(3 * (1 << case_log2n[case_of(1)]) / 8);
+            lane_on[ANTENNAS-1] <= 1'b0;
+          end
+          sequencer_loop(symbol_count);
+          fine_timing_loop(symbol_count);
+        join
+        if (lane_hold_checks == 0) begin
+          errors++;
+          $error("the lane's clock was never off");
+        end
+        $display("lane %0d held for %0d clocks", ANTENNAS - 1, lane_hold_checks);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
