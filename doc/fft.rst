@@ -328,15 +328,33 @@ fft_ft_branches     out   msh_branch_mask_t  with ``fft_ft_ready``: the lanes wh
 The one-branch build does not scale the load and ignores ``ce_fft_tag``, so it keeps release 1.0
 bit for bit. In the 8K build the lanes hold six banks of 8,192 x 32 bits.
 
-A lane whose branch is off keeps its roles in the table and its results are not used. The lanes
-have no clock enable of their own yet, so gating a branch's FFT-lane group is left to the clock
-gate of the whole unit (Known issues).
+Each lane runs on its branch's FFT-lane clock, ``clk_branch[a]``, which the top gates with the
+unit's group enable ANDed with ``pwr_branch_fft_enable[a]``. The lane's three banks, and the
+read, lane-order, butterfly, largest-output and write-back registers of its datapath, sit on that
+clock. The lane's part of the engine needs the engine's gate as well, so the unit puts a second
+``msh_clock_gate`` per lane on ``clk_branch[a]`` with ``fft_engine_active`` as its enable. The
+role table, the sequencer, the port registers and the result and CIR output registers stay on the
+unit's clock. The one-branch build ignores ``clk_branch`` and keeps its lane on the unit's own
+clocks, so it is unchanged.
+
+A lane whose clock is off holds its banks and every register, so what the shared logic reads from
+it (the engine's read data and write data, the result and CIR read data and the largest output)
+does not change. The shared side still reads it. The lane's shift and exponent are computed from
+a stale largest output, and the result and CIR registers take its stale words, but only for that
+lane, whose results are not used: the power controller keeps a branch's lane enable up until
+the FFT is idle, unless the branch has left (Power controller chapter, Two-branch build). A lane
+whose clock comes back is usable from the first window filled wholly with the clock on, because
+the fill writes every word of that bank and the first pass takes its shift from the fill port's
+largest sample, which is on the unit's clock. For a branch enabled at boundary ``n`` the clock is
+on from the clock after that boundary, before the first fill write of window ``n + 1``, and the
+first symbol the branch can capture is ``n + SETTLE + 1`` (Interface chapter, Two-branch build).
 
 Two-branch verification
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-fft`` also builds the testbench with ``MSH_ANTENNAS=2`` in the 8K build and runs the
-accuracy set, the 8K rate run and the jobs run on two lanes at once. The vectors give the second
+accuracy set, the 8K rate run, the jobs run and the lane_off run on two lanes at once. The
+testbench gates each lane's clock with its own ``msh_clock_gate``, as the top does. The vectors give the second
 lane unrelated data 30 dB below the first lane (``fft_vectors.py --lanes 2``), and every case
 weights the lanes differently: one of them at one and the other at a random weight, both at one,
 or the second at zero. The expected CIR of a lane is NumPy's inverse transform of that lane's load
@@ -355,6 +373,15 @@ jobs, 2K                       \-          \-          25.7           20.0      
 The last column gives the worst error of lane 0 and of lane 1 as a share of the bound that
 applies to each sample. The second lane's inputs are all below 2^11, so its bins and CIR samples
 fall under the larger bound.
+
+The lane_off run plays the four symbols of the jobs vectors. It stops lane 1's clock in the middle
+of symbol 1's forward transform and starts it again with the first fill write of symbol 3. Lane 0
+is checked on every symbol and lane 1 on symbols 0 and 3. In every clock that follows a clock
+with lane 1's clock off, the testbench compares lane 1's engine read and write data, result and
+CIR read data and largest output with the clock before (11,382 such clocks, no change). Lane 1's
+worst error on symbols 0 and 3 is 0.48 of its bound. On copies of the testbench and design, the
+clock coming back 300 clocks into symbol 3's fill made symbol 3's lane 1 bins fail, and the lane's
+banks on the unit's clock made the hold check fail.
 
 The role-table proof of ``make formal-fft`` runs twice, in the one-branch build (task ``prove``)
 and with ``MSH_ANTENNAS=2`` (task ``prove2``). Both lanes take their banks' roles from that one

@@ -23,9 +23,8 @@ them in the quick list.
 
 * The symbol window, the FFT and fine timing have their two-branch build, tested at unit level
   (FFT and Fine timing chapters, Two-branch build, and ``test-window-2k_two`` of
-  ``make test-acq``). The FFT lanes have no clock enable of their own for a branch's FFT-lane
-  group, the top ties the load's tag (``ce_fft_tag``) to zero until the channel estimator drives
-  it, and none of the three units has been synthesized in the two-branch build.
+  ``make test-acq``). The top ties the load's tag (``ce_fft_tag``) to zero until the channel
+  estimator drives it, and none of the three units has been synthesized in the two-branch build.
 
 The tracking unit's part of the two-branch build is built and unit-tested (Carrier sequencer and
 tracking chapter, Two-branch build). These parts of it are not done:

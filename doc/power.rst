@@ -603,8 +603,36 @@ branch that leaves with an idle estimator is gated in the clock after its state 
 enabled again before that is never gated. The top ORs ``ce_pwr_busy[a]`` into the estimator
 group's clock gate enable, as it does for the release groups.
 
-The controller has no branch reset output. Holding an off branch's groups in reset, released in
-the clock the enable rises, is left to the two-branch top, which is not built yet.
+The controller has no branch reset output, and the two-branch top gives none either: an off
+branch's groups are gated but not held in reset, so they keep their state. The units restart a
+branch instead: the front end at the rise of its enable, the estimator at its drop, and the FFT
+lane by filling a whole bank before its results are used.
+
+Branch clocks in the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``msh_ofdm_rx`` builds the branch clocks with one ``msh_clock_gate`` per branch in a ``generate``
+loop, on the root clock like the shared gates, so a branch clock and its shared group clock are
+the same clock gated twice and only the enables differ. In the one-branch build each branch clock
+is the shared group's clock. Two of the three branch groups are built:
+
+============================ ================== ======================================================
+group                        clock              gate enable
+============================ ================== ======================================================
+branch FFT lane              ``clk_branch_fft`` ``fft_group_enable`` AND ``pwr_branch_fft_enable[a]``
+branch channel estimator     ``clk_branch_ce``  (``core_run_q`` AND ``pwr_carrier_enable`` AND
+                                                ``pwr_branch_ce_enable[a]``) OR ``ce_pwr_busy[a]``
+branch front end             not built          the input conditioning and the resampler run on
+                                                ``clk_front`` and hold an off branch by their flop
+                                                enables (Known issues)
+============================ ================== ======================================================
+
+The FFT lane needs no busy term of its own. The controller keeps ``pwr_branch_fft_enable[a]`` up
+until a clock with the FFT idle, unless the branch has left and its lane's data is discarded
+(``a_branch_gate_idle_fft``), and the lane's share of the engine sits behind a second gate inside
+the unit (FFT chapter, Two-branch build). Inside the FFT, the lane's banks and datapath are the
+only logic on the branch clock. The shared side reads a gated lane's held outputs, which only feed
+that lane's own results.
 
 Sleep and wake
 ~~~~~~~~~~~~~~

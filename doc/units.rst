@@ -411,6 +411,8 @@ track_reg_attempt                out  pulse                        cold attempt 
 pwr_branch_front_enable          out  [A]                          branch front-end group
 pwr_branch_fft_enable            out  [A]                          branch FFT-lane group
 pwr_branch_ce_enable             out  [A]                          branch estimator group
+clk_branch (``msh_fft``)         in   [A]                          each FFT lane's gated clock, read in the
+                                                                   two-branch build only
 ===============================  ===  ===========================  ================================================
 
 ``A`` is ``ANTENNAS``. The weights and their roots ride in ``msh_sym_tag_t`` from the sequencer
