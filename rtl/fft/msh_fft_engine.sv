@@ -33,6 +33,7 @@ module msh_fft_engine
 );
 
   localparam int DELAY = 8;
+  localparam int BUTTERFLY_LATENCY = 4;
   localparam int PASS_W = 3;
   localparam int POSITION_W = 4;
 
@@ -82,7 +83,7 @@ module msh_fft_engine
   logic signed   [ TWIDDLE_W-1:0]                  twiddle_re      [SUB_BANKS];
   logic signed   [ TWIDDLE_W-1:0]                  twiddle_im      [SUB_BANKS];
   logic                                            out_valid;
-  // Every branch's butterfly runs in step, so the first one's valid serves all
+  // Only the one-branch build reads its lane's valid
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                            out_valid_branch[ ANTENNAS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -267,7 +268,23 @@ module msh_fft_engine
     end
   end
 
-  assign out_valid = out_valid_branch[0];
+  // Butterfly output valid. Either lane's clock may be off in the two-branch build, so the engine
+  // keeps its own copy of the butterfly's valid pipeline, which the abort does not clear either.
+  if (ANTENNAS > 1) begin : g_engine_valid
+    logic [BUTTERFLY_LATENCY:1] butterfly_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        butterfly_valid_q <= '0;
+      end else begin
+        butterfly_valid_q <= {butterfly_valid_q[BUTTERFLY_LATENCY-1:1], valid_q[4]};
+      end
+    end
+
+    assign out_valid = butterfly_valid_q[BUTTERFLY_LATENCY];
+  end else begin : g_lane_valid
+    assign out_valid = out_valid_branch[0];
+  end
 
   // Destination write enable
   always_ff @(posedge clk or negedge rst_n) begin

@@ -96,7 +96,8 @@ test-fft: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb \
 	$(call fft_run,2_13,accuracy2_13.txt,accuracy2_13,+test=accuracy +scan_gap=4)
 	$(call fft_run,2_13,rate8k_2.txt,rate8k_2,$(FFT_RATE_8K) +symbols=6)
 	$(call fft_run,2_13,basic_2.txt,jobs_2,+test=jobs)
-	$(call fft_run,2_13,basic_2.txt,lane_off_2,+test=lane_off)
+	$(call fft_run,2_13,basic_2.txt,lane_off_2_lane0,+test=lane_off +off_lane=0)
+	$(call fft_run,2_13,basic_2.txt,lane_off_2_lane1,+test=lane_off +off_lane=1)
 
 # Ten more vector seeds in every build, and 24 symbols at the 8K rate
 test-fft-long: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb)

@@ -4,7 +4,7 @@
 // its own exponent.
 //
 // Plusargs: +vectors=FILE (from fft_vectors.py), +test=accuracy|rate|overrun|reset|jobs|lane_off
-// (lane_off in the two-branch build only), +symbols=N,
+// (lane_off in the two-branch build only, stopping lane +off_lane=A), +symbols=N,
 // +period=CLOCKS (symbol period of the rate test), and the clocks per fill write, result read,
 // load write and CIR read: +fill_gap, +drain_gap, +load_gap, +scan_gap. +drain_groups=G reads
 // only the G groups round DC.
@@ -136,6 +136,7 @@ module msh_fft_tb;
   longint ft_pending_at                  [$       ];
   int     expected_seq_symbols           [$       ];
   bit     lane_skipped                   [int];
+  int     off_lane = ANTENNAS - 1;
   int     lane_hold_checks = 0;
 
   // What the channel estimator does for a symbol
@@ -290,9 +291,9 @@ module msh_fft_tb;
     return (log2n == 11) ? MODE_2K : ((log2n == 12) ? MODE_4K : MODE_8K);
   endfunction
 
-  // The last lane's results are not checked for a symbol that its clock missed a part of
+  // The stopped lane's results are not checked for a symbol that its clock missed a part of
   function automatic bit skipped(int symbol, int lane);
-    return (lane == ANTENNAS - 1) && (ANTENNAS > 1) && lane_skipped.exists(symbol);
+    return (lane == off_lane) && (ANTENNAS > 1) && lane_skipped.exists(symbol);
   endfunction
 
   task automatic clocks(int count);
@@ -680,7 +681,6 @@ module msh_fft_tb;
 
   // A lane whose clock is off holds everything the shared logic reads from it
   if (ANTENNAS > 1) begin : g_lane_hold
-    localparam int LAST = ANTENNAS - 1;
     localparam int SUBS = msh_fft_pkg::SUB_BANKS;
 
     msh_fft_word_t                                held_rd         [SUBS];
@@ -694,24 +694,24 @@ module msh_fft_tb;
       if (off_last && rst_n) begin
         lane_hold_checks++;
         for (int sub = 0; sub < SUBS; sub++) begin
-          if (dut.engine_rd_data[LAST][sub] !== held_rd[sub]
-              || dut.engine_wr_data[LAST][sub] !== held_wr[sub]
-              || dut.result_data[LAST][sub] !== held_result[sub]
-              || dut.cir_data[LAST][sub] !== held_cir[sub]
-              || dut.u_engine.magnitude_q[LAST] !== held_magnitude) begin
+          if (dut.engine_rd_data[off_lane][sub] !== held_rd[sub]
+              || dut.engine_wr_data[off_lane][sub] !== held_wr[sub]
+              || dut.result_data[off_lane][sub] !== held_result[sub]
+              || dut.cir_data[off_lane][sub] !== held_cir[sub]
+              || dut.u_engine.magnitude_q[off_lane] !== held_magnitude) begin
             errors++;
-            if (errors < 20) $error("lane %0d changed while its clock was off", LAST);
+            if (errors < 20) $error("lane %0d changed while its clock was off", off_lane);
           end
         end
       end
       for (int sub = 0; sub < SUBS; sub++) begin
-        held_rd[sub]     = dut.engine_rd_data[LAST][sub];
-        held_wr[sub]     = dut.engine_wr_data[LAST][sub];
-        held_result[sub] = dut.result_data[LAST][sub];
-        held_cir[sub]    = dut.cir_data[LAST][sub];
+        held_rd[sub]     = dut.engine_rd_data[off_lane][sub];
+        held_wr[sub]     = dut.engine_wr_data[off_lane][sub];
+        held_result[sub] = dut.result_data[off_lane][sub];
+        held_cir[sub]    = dut.cir_data[off_lane][sub];
       end
-      held_magnitude = dut.u_engine.magnitude_q[LAST];
-      off_last = !lane_on[LAST];
+      held_magnitude = dut.u_engine.magnitude_q[off_lane];
+      off_last = !lane_on[off_lane];
     end
   end
 
@@ -729,6 +729,8 @@ module msh_fft_tb;
     if (!$value$plusargs("load_gap=%d", load_gap)) load_gap = 1;
     if (!$value$plusargs("scan_gap=%d", scan_gap)) scan_gap = 1;
     if (!$value$plusargs("drain_groups=%d", drain_groups)) drain_groups = 0;
+    if (!$value$plusargs("off_lane=%d", off_lane)) off_lane = ANTENNAS - 1;
+    if (off_lane < 0 || off_lane >= ANTENNAS) $fatal(1, "no lane %0d", off_lane);
     hold_first_drain = 0;
     for (int lane = 0; lane < ANTENNAS; lane++) lane_worst_lsb[lane] = -1.0;
     read_vectors(path);
@@ -833,9 +835,9 @@ module msh_fft_tb;
         join
       end
       "lane_off": begin
-        // The last lane's clock stops in the middle of symbol 1's transform and starts again
-        // with the fill of symbol 3. The other lanes are checked throughout, and the last lane
-        // again from symbol 3.
+        // One lane's clock stops in the middle of symbol 1's transform and starts again with the
+        // fill of symbol 3. The other lanes are checked throughout, and that lane again from
+        // symbol 3.
         if (ANTENNAS == 1) $fatal(1, "lane_off needs the two-branch build");
         if (symbol_count < 4) $fatal(1, "lane_off needs four symbols");
         lane_skipped[1] = 1'b1;
@@ -846,14 +848,14 @@ module msh_fft_tb;
         fork
           for (int symbol = 0; symbol < symbol_count; symbol++) begin
             wait (cir_ready_count >= symbol);
-            if (symbol == 3) lane_on[ANTENNAS-1] <= 1'b1;
+            if (symbol == 3) lane_on[off_lane] <= 1'b1;
             fill_symbol(symbol);
           end
           begin
             wait (boundary_cycle.exists(1));
             @(posedge clk iff fft_engine_active);
             clocks(3 * (1 << case_log2n[case_of(1)]) / 8);
-            lane_on[ANTENNAS-1] <= 1'b0;
+            lane_on[off_lane] <= 1'b0;
           end
           sequencer_loop(symbol_count);
           fine_timing_loop(symbol_count);
@@ -862,7 +864,7 @@ module msh_fft_tb;
           errors++;
           $error("the lane's clock was never off");
         end
-        $display("lane %0d held for %0d clocks", ANTENNAS - 1, lane_hold_checks);
+        $display("lane %0d held for %0d clocks", off_lane, lane_hold_checks);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
