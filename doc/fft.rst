@@ -334,7 +334,8 @@ read, lane-order, butterfly, largest-output and write-back registers of its data
 clock. The lane's part of the engine needs the engine's gate as well, so the unit puts a second
 ``msh_clock_gate`` per lane on ``clk_branch[a]`` with ``fft_engine_active`` as its enable. The
 role table, the sequencer, the port registers and the result and CIR output registers stay on the
-unit's clock. The one-branch build ignores ``clk_branch`` and keeps its lane on the unit's own
+unit's clock. The engine's write strobe used to come from lane 0's butterfly valid, which stops
+with branch 0, so the two-branch engine keeps its own four-clock copy of that valid pipeline. The one-branch build ignores ``clk_branch`` and keeps its lane on the unit's own
 clocks, so it is unchanged.
 
 A lane whose clock is off holds its banks and every register, so what the shared logic reads from
@@ -374,14 +375,16 @@ The last column gives the worst error of lane 0 and of lane 1 as a share of the 
 applies to each sample. The second lane's inputs are all below 2^11, so its bins and CIR samples
 fall under the larger bound.
 
-The lane_off run plays the four symbols of the jobs vectors. It stops lane 1's clock in the middle
-of symbol 1's forward transform and starts it again with the first fill write of symbol 3. Lane 0
-is checked on every symbol and lane 1 on symbols 0 and 3. In every clock that follows a clock
-with lane 1's clock off, the testbench compares lane 1's engine read and write data, result and
-CIR read data and largest output with the clock before (11,382 such clocks, no change). Lane 1's
-worst error on symbols 0 and 3 is 0.48 of its bound. On copies of the testbench and design, the
-clock coming back 300 clocks into symbol 3's fill made symbol 3's lane 1 bins fail, and the lane's
-banks on the unit's clock made the hold check fail.
+The lane_off run plays the four symbols of the jobs vectors, once with lane 0 stopped and once
+with lane 1 stopped. It stops the lane's clock in the middle of symbol 1's forward transform and
+starts it again with the first fill write of symbol 3. The other lane is checked on every symbol
+and the stopped lane on symbols 0 and 3. In every clock that follows a clock with the lane's clock
+off, the testbench compares the lane's engine read and write data, result and CIR read data and
+largest output with the clock before (11,382 such clocks in each run, no change). The worst errors
+are 0.42 and 0.48 of the bound for lanes 0 and 1 in both runs. On copies of the testbench and
+design, the clock coming back 300 clocks into symbol 3's fill made symbol 3's lane 1 bins fail,
+the lane's banks on the unit's clock made the hold check fail, and the engine's write strobe
+taken from lane 0's butterfly stalled the engine with lane 0 stopped.
 
 The role-table proof of ``make formal-fft`` runs twice, in the one-branch build (task ``prove``)
 and with ``MSH_ANTENNAS=2`` (task ``prove2``). Both lanes take their banks' roles from that one
