@@ -635,8 +635,8 @@ only logic on the branch clock. The shared side reads a gated lane's held output
 that lane's own results.
 
 With these clocks the two-branch top-level tests ``div_2k_equal_b0``, ``div_2k_equal_b1`` and
-``div_2k_dead_mer`` pass (``dv/top/run_top.py`` with the list's own seeds). In ``div_2k_equal_b1`` branch 0
-is off, so its FFT lane is gated for the whole run. The first version of the lane clocks failed
+``div_2k_dead_mer`` pass (``dv/top/run_top.py`` with the list's own seeds). In
+``div_2k_equal_b1`` branch 0 is off, so its FFT lane is gated for the whole run. The first version of the lane clocks failed
 there, because the engine took its write strobe from lane 0 (FFT chapter, Two-branch build).
 
 Sleep and wake
