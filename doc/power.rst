@@ -612,8 +612,8 @@ Branch clocks in the receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``msh_ofdm_rx`` builds the branch clocks with one ``msh_clock_gate`` per branch in a ``generate``
-loop, on the root clock like the shared gates, so a branch clock and its shared group clock are
-the same clock gated twice and only the enables differ. In the one-branch build each branch clock
+loop, on the root clock like the shared gates, so a branch clock and its shared group's clock
+come from the same root through one gate each, and only the enables differ. In the one-branch build each branch clock
 is the shared group's clock. Two of the three branch groups are built:
 
 ============================ ================== ======================================================
@@ -635,9 +635,9 @@ only logic on the branch clock. The shared side reads a gated lane's held output
 that lane's own results.
 
 With these clocks the two-branch top-level tests ``div_2k_equal_b0``, ``div_2k_equal_b1`` and
-``div_2k_dead_mer`` pass (``dv/top/run_top.py`` with the list's own seeds). In
-``div_2k_equal_b1`` branch 0 is off, so its FFT lane is gated for the whole run. The first version of the lane clocks failed
-there, because the engine took its write strobe from lane 0 (FFT chapter, Two-branch build).
+``div_2k_dead_mer`` pass (``dv/top/run_top.py`` with the list's own seeds). In ``div_2k_equal_b1``
+branch 0 is off, so its FFT lane is gated for the whole run. The first version of the lane clocks
+failed there, because the engine took its write strobe from lane 0 (FFT chapter, Two-branch build).
 
 Sleep and wake
 ~~~~~~~~~~~~~~
