@@ -602,22 +602,41 @@ and the three groups and the tuner enable fall in the clock after ``ce_pwr_busy[
 branch that leaves with an idle estimator is gated in the clock after its state went off. A branch
 enabled again before that is never gated.
 
-At the top only the estimator groups have clock gates of their own. Each estimator instance has
-one, enabled by ``core_run & pwr_carrier_enable & pwr_branch_ce_enable[a]`` or by the instance's
-``ce_pwr_busy[a]``, as the release groups are kept on by their busy flags. The carrier group's
-enable still takes the OR of every estimator's busy flag. The other branch groups have no clock
-gate. Both branches' front ends run on the front-end group clock, and ``pwr_branch_front_enable``
-goes to the input conditioning and the resampler as an enable, so an off branch's front end holds
-its flops and sends zeros. The FFT lanes run on the FFT group clock, and the top does not read
-``pwr_branch_fft_enable``. An off branch's lane and front end are therefore clocked while the
-shared groups run, and the power they save is only that of their held flops (Known issues). In the
-one-branch build the estimator runs on the carrier group clock and the front end's enable is tied
-high, as in release 1.0.
+The controller has no branch reset output, and the two-branch top gives none either: an off
+branch's groups are gated but not held in reset, so they keep their state. The units restart a
+branch instead: the front end at the rise of its enable, the estimator at its drop, and the FFT
+lane by filling a whole bank before its results are used.
 
-The controller has no branch reset output, and the top gives every branch the one core reset. An
-off branch's groups are not held in reset. The enable, the leave and the drop clear what the
-specification asks them to clear (the estimator's ring and pilot store with ``track_ce_drop``, the
-front end's restart when its enable rises).
+Branch clocks in the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``msh_ofdm_rx`` builds the branch clocks with one ``msh_clock_gate`` per branch in a ``generate``
+loop, on the root clock like the shared gates, so a branch clock and its shared group's clock
+come from the same root through one gate each, and only the enables differ. In the one-branch build each branch clock
+is the shared group's clock. Two of the three branch groups are built:
+
+============================ ================== ======================================================
+group                        clock              gate enable
+============================ ================== ======================================================
+branch FFT lane              ``clk_branch_fft`` ``fft_group_enable`` AND ``pwr_branch_fft_enable[a]``
+branch channel estimator     ``clk_branch_ce``  (``core_run_q`` AND ``pwr_carrier_enable`` AND
+                                                ``pwr_branch_ce_enable[a]``) OR ``ce_pwr_busy[a]``
+branch front end             not built          the input conditioning and the resampler run on
+                                                ``clk_front`` and hold an off branch by their flop
+                                                enables (Known issues)
+============================ ================== ======================================================
+
+The FFT lane needs no busy term of its own. The controller keeps ``pwr_branch_fft_enable[a]`` up
+until a clock with the FFT idle, unless the branch has left and its lane's data is discarded
+(``a_branch_gate_idle_fft``), and the lane's share of the engine sits behind a second gate inside
+the unit (FFT chapter, Two-branch build). Inside the FFT, the lane's banks and datapath are the
+only logic on the branch clock. The shared side reads a gated lane's held outputs, which only feed
+that lane's own results.
+
+With these clocks the two-branch top-level tests ``div_2k_equal_b0``, ``div_2k_equal_b1`` and
+``div_2k_dead_mer`` pass (``dv/top/run_top.py`` with the list's own seeds). In ``div_2k_equal_b1``
+branch 0 is off, so its FFT lane is gated for the whole run. The first version of the lane clocks
+failed there, because the engine took its write strobe from lane 0 (FFT chapter, Two-branch build).
 
 Sleep and wake
 ~~~~~~~~~~~~~~

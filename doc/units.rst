@@ -423,6 +423,8 @@ cond_reg_level                   out  signed [A][BRANCH_LEVEL_W]   each branch's
 pwr_branch_front_enable          out  [A]                          branch front end runs
 pwr_branch_fft_enable            out  [A]                          branch FFT-lane group
 pwr_branch_ce_enable             out  [A]                          branch estimator group
+clk_branch (``msh_fft``)         in   [A]                          each FFT lane's gated clock, read in the
+                                                                   two-branch build only
 ===============================  ===  ===========================  ================================================
 
 ``A`` is ``ANTENNAS``, and with one branch each array has the width of the release signal. The
