@@ -65,7 +65,9 @@ A cold attempt (``track_acq_start``) goes through three steps.
    weighs the matched sum's angles at the second span, the first span and the gate 2:1:1, or the
    span and the gate equally when there was one span. The result's ``symbol_start`` is the peak
    plus 1 plus Ng, moved on by whole symbols until it lies more than four samples ahead of the
-   newest sample, so it is the first FFT-window sample of a symbol that has not started.
+   newest sample in the clock of ``acq_track_done``, so it is the first FFT-window sample of a
+   symbol that has not started. The test is made before the quality divide and again as the
+   result is delivered, because up to six samples arrive during the divide.
    ``frac_cfo`` is the angle in turns scaled by 2^16. At GI 1/4 there is no longer sum, and the
    gate follows the matched sum alone.
 

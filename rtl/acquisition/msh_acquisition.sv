@@ -325,6 +325,8 @@ module msh_acquisition
   logic             [SAMPLE_CNT_W-1:0] align_first;
   logic                                align_step;
   logic signed      [SAMPLE_CNT_W-1:0] future_lead;
+  logic signed      [SAMPLE_CNT_W-1:0] delivery_lead;
+  logic             [SAMPLE_CNT_W-1:0] delivery_start;
   logic signed      [     DELTA_W-1:0] delta;
   logic signed      [     DELTA_W-1:0] delta_taken;
   logic signed      [     PHASE_W-1:0] estimate_angle;
@@ -373,6 +375,15 @@ module msh_acquisition
   assign align_first = (align_lead <= ALIGN_LEAD_MIN)
       ? corr_latest_count + SAMPLE_CNT_W'(ALIGN_MARGIN + 1) : predicted_q - gate_early;
   assign future_lead = $signed(symbol_start_q - corr_latest_count);
+
+  // The quality divide takes about 40 clocks, up to six samples at the 8 MHz rate, so a start
+  // that passed the future test can fall behind before delivery. We test it again against the
+  // sample that is newest in the clock of the result.
+  assign delivery_lead = $signed(
+      symbol_start_q - (rsmp_out_valid ? rsmp_out_count : corr_latest_count)
+  );
+  assign delivery_start = (delivery_lead <= FUTURE_LEAD_MIN)
+      ? symbol_start_q + symbol_length : symbol_start_q;
 
   msh_acq_estimate #(
       .DELTA_W    (DELTA_W),
@@ -695,7 +706,7 @@ module msh_acquisition
               acq_track_done <= 1'b1;
               acq_track_result.mode <= mode_q;
               acq_track_result.guard <= guard_q;
-              acq_track_result.symbol_start <= symbol_start_q;
+              acq_track_result.symbol_start <= delivery_start;
               acq_track_result.branches <= warm_q ? qualified_q : members_q;
               acq_track_result.frac_cfo <= final_angle_q;
               acq_track_result.quality      <= (ratio > RATIO_W'({QUALITY_W{1'b1}}))

@@ -83,11 +83,13 @@ module msh_acquisition_chk
   assert property (p_idle_after_result)
   else $error("still busy after a result");
 
-  // The window start handed over lies ahead of the newest sample
+  // The window start handed over lies more than four samples ahead of the newest sample
+  localparam int START_LEAD_MIN = 4;
+
   property p_start_ahead;
     @(posedge clk) disable iff (!rst_n) acq_track_done |-> $signed(
         acq_track_result.symbol_start - corr_latest_count
-    ) > 0;
+    ) > START_LEAD_MIN;
   endproperty
   a_start_ahead :
   assert property (p_start_ahead)
