@@ -14,34 +14,28 @@ Features not yet built
 ----------------------
 
 Every feature of the requirements is built. The two-antenna maximum-ratio diversity, which the
-requirements list as later work, is specified in the documents (Interface chapter, Two-branch
-build, the Registers chapter's Branch registers and a Two-branch build section in each unit's
-chapter) and is not built yet. No build define, port or register of it exists in the RTL yet. Its
-top-level tests are written (Coverage plan, Two-branch build) and none has been run. Until the
-two-branch top exists, each of them fails with "the two-branch harness did not build", three of
-them in the quick list.
+requirements list as later work, is built as a second build (``rtl/msh_ofdm_rx_two.f``, Interface
+chapter, Two-branch build) with the receiver's main path through every unit and its top-level
+tests (Coverage plan, Two-branch build). These parts of it are not done yet:
 
-* The symbol window, the FFT and fine timing have their two-branch build, tested at unit level
-  (FFT and Fine timing chapters, Two-branch build, and ``test-window-2k_two`` of
-  ``make test-acq``). The top ties the load's tag (``ce_fft_tag``) to zero until the channel
-  estimator drives it, and none of the three units has been synthesized in the two-branch build.
-
-The tracking unit's part of the two-branch build is built and unit-tested (Carrier sequencer and
-tracking chapter, Two-branch build). These parts of it are not done:
-
-* The warm wake of the two-branch build (retained states and weights restored, branches that
-  failed the warm check taken out of service) is built but not tested, and ``tb_sync_track_warm``
-  runs in the one-branch build only.
-* The per-branch TPS seed values are sent but no test compares them with the model.
-* The noise and pilot sums are tested without a window move, so the move rotation of each
-  branch's products is not compared with the model. The noise sum is compared within a rounding
-  bound, not bit for bit, because the model computes it in floating point.
-* Joins, leaves and the pending disable are tested on ``msh_sync_track_branch`` alone against the
-  model's rules. No test runs them through the whole unit with the sequencer's capture flags and
-  the estimators' drops, and the top level does not yet carry the branch signals.
-* In the top level of this work ``seq_all_branch_valid`` is tied high and
-  ``reg_track_branch_enable`` takes ``cfg.branch_enable``, until the sequencer and the register
-  file drive them.
+* Branch changes while tracking. The tracking unit builds the join and leave rules and the pending
+  disable, and ``make test-track`` checks them on ``msh_sync_track_branch`` alone against the
+  model's rules, but no top-level test changes ``BRANCH_ENABLE`` mid-run (design review rows D1,
+  D2 and D3 have no top-level test yet).
+* Sleep and warm wake with two branches. The retention of the second branch's gain,
+  input-conditioning state, mask, states and weights is wired, but no test sleeps the two-branch
+  build, ``tb_sync_track_warm`` runs in the one-branch build only, and the rows D5 and D7 have no
+  test.
+* The branch front-end clock groups. The input conditioning and the resampler run on the shared
+  front-end clock and hold an off branch through flop enables (Front end chapter, Two-branch
+  build). The FFT-lane and estimator groups have clock gates of their own. No branch is held in
+  reset while it is off; the units restart a branch instead (Power controller chapter, Two-branch
+  build).
+* Layout, equivalence and netlist runs of the two-branch build, its coverage in ``make coverage``
+  and mutants drawn from the lines added for it. The two-branch 8K build is synthesized
+  (``README.rst``).
+* The per-branch TPS seed values are sent but no test compares them with the model, and the
+  noise and pilot sums are tested at unit level without a window move.
 
 Weaknesses
 ----------
@@ -51,7 +45,7 @@ Weaknesses
   is in release 1.0, so the receiver's tuner outputs there come through a gate from several flops
   and could glitch when they change in the same clock. Found by reasoning, not measured. The
   branch groups and tuners also rely on the tracking unit showing its retained branch states from
-  ``R+4`` after a wake, which is a contract with a unit that is not built yet.
+  ``R+4`` after a wake, which no two-branch sleep test has exercised yet.
 
 * The acquisition unit's two-branch build adds its participants' sums with equal weight, because
   no weight exists before acquisition. A participant far noisier than the other (for example
@@ -332,5 +326,3 @@ Weaknesses
   By reasoning this happens in about ``(Ng/8 + 2) / (N + Ng)`` of cold starts (0.5% in 2K at
   GI 1/32, 2.5% in 8K at GI 1/4). It costs latency only, and the acquisition target still holds.
   No test places a result there.
-* One house-style point is left as it is. Port names of the power controller's busy and
-  retention inputs do not follow the source_destination form.
