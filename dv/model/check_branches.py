@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 from . import check
+from .params import CLOCKS_PER_ADC_SAMPLE
 
 # BRANCHa_STATUS fields
 STATUS_GAIN_MASK = 0x3FF
@@ -15,12 +16,11 @@ STATUS_WEIGHT_SHIFT = 16
 
 # Test bounds of the two-branch build. The weights are compared as the ratio w1 / w0 with the
 # specification's tolerance (Interface chapter, Two-branch build). The tuner words are held to
-# the word that meets the AGC target for the stream's own power, with the few words of wander
-# that the Front end chapter gives for a noise-like signal.
+# the word that meets the AGC target for the stream's own power, and their wander to that of the
+# model's own AGC loop on the same stream over the same reads.
 WEIGHT_MARGIN_DB = 0.5
 WEIGHTS_COMPARED = 3
 GAIN_TOLERANCE_WORDS = 12
-GAIN_SETTLED_WORDS = 8
 # carriers with zero CSI beyond those that the model's channel power puts below one CSI step
 ZERO_CSI_EXTRA = 0.01
 
@@ -184,24 +184,39 @@ def check_weights(reads, ref, config, out):
             return
 
 
+def word_spread(tail):
+    """Largest distance of each column of a word table from its last row."""
+    return np.max(np.abs(tail - tail[-1]), axis=0)
+
+
 def check_gain_words(status, ref, out):
-    """Each branch's tuner word over the last third of the run: within GAIN_SETTLED_WORDS of its
-    last value, and the last value within GAIN_TOLERANCE_WORDS of the word that meets the AGC
-    target for the branch's stream."""
+    """Each branch's tuner word over the last third of the run: it moves from its last value by
+    no more than the model's AGC loop does at the same reads, and the last value is within
+    GAIN_TOLERANCE_WORDS of the word that meets the AGC target for the branch's stream."""
     words = [(int(e[1]), int(e[2]), int(e[3])) for e in status if e[0] == "tuner_words"]
     if len(words) < 6:
         out.fail(f"tuner words: {len(words)} reads, 6 needed")
         return
-    tail = np.array([w[1:] for w in words[2 * len(words) // 3:]])
+    if "agc_words" not in ref:
+        out.fail("tuner words: the reference has no AGC word sequence")
+        return
+    kept = words[2 * len(words) // 3:]
+    tail = np.array([w[1:] for w in kept])
+    model = ref["agc_words"]
+    samples = [min(cycle // CLOCKS_PER_ADC_SAMPLE, model.shape[1] - 1) for cycle, *_ in kept]
+    allowed = word_spread(model[:, samples].T)
     expected = ref["gain_words"]
     out.figures["tuner_words"] = [int(v) for v in tail[-1]]
     out.figures["tuner_words_expected"] = [round(float(v), 1) for v in expected]
+    out.figures["tuner_wander_words"] = {"design": [int(v) for v in word_spread(tail)],
+                                         "model": [int(v) for v in allowed]}
     for a in range(tail.shape[1]):
         if np.isnan(expected[a]):
             continue
         spread = int(np.max(np.abs(tail[:, a] - tail[-1, a])))
-        if spread > GAIN_SETTLED_WORDS:
-            out.fail(f"tuner words: branch {a} moves {spread} words over the last third")
+        if spread > allowed[a]:
+            out.fail(f"tuner words: branch {a} moves {spread} words over the last third, the "
+                     f"model's loop {int(allowed[a])}")
         if abs(tail[-1, a] - expected[a]) > GAIN_TOLERANCE_WORDS:
             out.fail(f"tuner words: branch {a} settles at {tail[-1, a]}, the AGC target needs "
                      f"{expected[a]:.1f}")
@@ -297,14 +312,23 @@ def self_checks(record):
         record("weight check passes the model's ratios and fails them 0.6 dB off",
                good.passed and not bad, str(good.figures.get("weight_ratios")))
 
-        def words_at(offset):
-            base = np.round(ref["gain_words"]).astype(int)
-            return [["tuner_words", str(100 * i), str(base[0]), str(base[1] + offset)]
+        # a model loop that wanders 3 words about the AGC target's word, read every 400 samples
+        base = np.round(ref["gain_words"]).astype(int)
+        wander = np.repeat(np.array([0, 3, -1, 2, 0, -3, 1, 0, 2, -1, 0, 1]), 400)
+        looped = dict(ref, agc_words=base[:, None] + wander[None, :])
+
+        def words_at(offset, swing=0):
+            return [["tuner_words", str(1600 * i), str(base[0] + wander[400 * i]),
+                     str(base[1] + wander[400 * i] + offset + swing * (-1) ** i)]
                     for i in range(12)]
-        good = verdict(check_gain_words, words_at(0), ref).passed
-        bad = verdict(check_gain_words, words_at(20), ref).passed
-        record("tuner word check passes the AGC target's words and fails one 20 words off",
-               good and not bad, f"expected {np.round(ref['gain_words'], 1)}")
+        good = verdict(check_gain_words, words_at(0), looped).passed
+        far = verdict(check_gain_words, words_at(20), looped).passed
+        loose = verdict(check_gain_words, words_at(0, 4), looped).passed
+        bare = verdict(check_gain_words, words_at(0), ref).passed
+        record("tuner word check passes the model loop's words and fails one 20 words off, one "
+               "that swings 4 words more than the model's loop, and a reference without the loop",
+               good and not far and not loose and not bare,
+               f"expected {np.round(ref['gain_words'], 1)}")
 
         compared = [j for j in range(ref["ref_mer"].size) if not np.isnan(ref["ref_mer"][j])]
         best = max(pooled_db(s[compared]) for s in ref["single_mer"])

@@ -6,7 +6,8 @@ import numpy as np
 from scipy import fft as scipy_fft
 
 from . import channel, maps, tps
-from .params import ADC_RATE_HZ, GUARDS, MODES, PILOT_BOOST, SEARCH_SPAN, Geometry
+from .params import (ADC_RATE_HZ, CLOCKS_PER_ADC_SAMPLE, GUARDS, MODES, PILOT_BOOST, SEARCH_SPAN,
+                     Geometry)
 
 FOLD_SYMBOLS = 6
 FIRST_PATH_THRESHOLD = 0.1  # power relative to the strongest CIR sample
@@ -352,12 +353,31 @@ def acquire_branches(streams, mode: str = None, guard: str = None,
     return _acquire_sum(chosen, found, guard), participants
 
 
-def pilot_products(carriers, g: Geometry, window_pos, cp_list):
+def store_scale(g: Geometry, adc_w: int) -> float:
+    """Search store LSB per unit of the model's carriers: the ADC code to 14-bit full scale, the
+    unscaled transform (sqrt(N) of the model's), the sequencer's shift and the store's
+    CE_W - 8, which together leave floor(log2(N) / 2) + 6 bits whatever CE_W is."""
+    full = 2 ** (adc_w - 1) - 1
+    shift = (g.fft_size.bit_length() - 1) // 2 + 6
+    return full * 2.0 ** (14 - adc_w) * np.sqrt(g.fft_size) / 2.0 ** shift
+
+
+def store_values(values: np.ndarray, scale: float) -> np.ndarray:
+    """8+8-bit store values, rounded half up and saturated."""
+    def rail(x):
+        return np.clip(np.floor(x * scale + 0.5), -128, 127)
+    return rail(values.real) + 1j * rail(values.imag)
+
+
+def pilot_products(carriers, g: Geometry, window_pos, cp_list, scale: float = None):
     """Continual-pilot products y y'* of each symbol with the one before, the earlier symbol
-    brought to the later one's window, and the powers |y|^2 and |y'|^2; row 0 is zero."""
+    brought to the later one's window, and the powers |y|^2 and |y'|^2; row 0 is zero. With a
+    scale the pilots are the search store's 8+8-bit values at that scale."""
     cp = np.asarray(cp_list)
     turn = 2j * np.pi * (cp - g.centre) / g.fft_size
     y = carriers[:, cp]
+    if scale is not None:
+        y = store_values(y, scale)
     earlier = np.zeros_like(y)
     earlier[1:] = y[:-1] * np.exp(turn[None, :] * np.diff(np.asarray(window_pos))[:, None])
     return y * np.conj(earlier), np.abs(y) ** 2, np.abs(earlier) ** 2
@@ -365,17 +385,18 @@ def pilot_products(carriers, g: Geometry, window_pos, cp_list):
 
 def branch_states(carriers, g: Geometry, window_pos, cp_list, participants, capture_from,
                   first_tracked: int = 2, noise_avg: int = NOISE_AVG,
-                  snr_floor: int = SNR_FLOOR) -> BranchStates:
+                  snr_floor: int = SNR_FLOOR, scale: float = None) -> BranchStates:
     """The branch states, noise and pilot averages, qualification and weights, symbol by symbol.
 
     capture_from: per branch, the first symbol it captures (0 for a branch enabled at the start,
     None for one never enabled). Symbol first_tracked is the first tracked walk, so symbol
-    first_tracked + 1 is the first one measured. At boundary i the states and the weights of
+    first_tracked + 1 is the first one measured. scale: the search store's LSB per unit of the
+    carriers, for the 8+8-bit pilots of the sums (None keeps them unrounded). At boundary i the states and the weights of
     symbol i are decided from the averages complete by then, and then symbol i is measured."""
     branches = len(carriers)
     count = carriers[0].shape[0]
     bins = np.asarray(cp_list) - g.centre
-    products = [pilot_products(c, g, window_pos, cp_list) for c in carriers]
+    products = [pilot_products(c, g, window_pos, cp_list, scale) for c in carriers]
     block = 2 ** noise_avg
 
     shape = (count, branches)
@@ -488,13 +509,17 @@ def receive_branches(adc_streams, bandwidth_mhz: int = 8, mode: str = None, guar
                      prbs_seed: int = maps.PRBS_SEED, window_margin: int = WINDOW_MARGIN,
                      window_moves=(), elementary=None, restart_times=(), enable_at=None,
                      settle: int = SETTLE, noise_avg: int = NOISE_AVG, snr_floor: int = SNR_FLOOR,
-                     first_tracked: int = 2, mode_threshold: float = MODE_THRESHOLD):
+                     first_tracked: int = 2, mode_threshold: float = MODE_THRESHOLD,
+                     acquired_clock: int = None, adc_w: int = None):
     """receive for several branches by the two-branch rules.
 
     adc_streams: one stream per branch. enable_at: per branch, 0 for a branch enabled at the
     cold start, a symbol boundary n for one enabled there (it captures from n + settle + 1), or
     None for one never enabled; every branch is enabled at the start by default. elementary:
-    one array per branch, or None."""
+    one array per branch, or None. acquired_clock: the clock by which acquisition completed
+    (ADC sample 0 at clock 0); the first window that starts after it is the search walk A, so
+    A + 2 replaces first_tracked. adc_w: the ADC width, which puts the noise and pilot sums on
+    the search store's 8+8-bit values."""
     branches = len(adc_streams)
     enable_at = [0] * branches if enable_at is None else list(enable_at)
     if elementary is None:
@@ -534,9 +559,19 @@ def receive_branches(adc_streams, bandwidth_mhz: int = 8, mode: str = None, guar
         step = np.exp(-2j * np.pi * offset * (starts - starts[0]) / n_fft)
         return [x[:, bins] * step[:, None] for x in spectra]
 
-    def estimate(carriers, phases, position, restarts):
+    scale = None if adc_w is None else store_scale(g, adc_w)
+
+    def tracked_from(starts):
+        if acquired_clock is None:
+            return first_tracked
+        clocks = starts * ADC_RATE_HZ * (1.0 + ppm_correction * 1e-6) / g.elementary_rate
+        walk_a = int(np.searchsorted(clocks * CLOCKS_PER_ADC_SAMPLE, acquired_clock,
+                                     side="right"))
+        return walk_a + 2
+
+    def estimate(carriers, phases, position, restarts, starts):
         states = branch_states(carriers, g, position, cp_list, participants, capture_from,
-                               first_tracked, noise_avg, snr_floor)
+                               tracked_from(starts), noise_avg, snr_floor, scale)
         steps = None
         if restarts:
             own = [common_phase_steps(c, g, position, cp_list) for c in carriers]
@@ -561,7 +596,7 @@ def receive_branches(adc_streams, bandwidth_mhz: int = 8, mode: str = None, guar
     carriers = carriers_of(starts, spectra)
     phase1 = pilot_phase(*[carriers[a][1] for a in searching])
     phases = (phase1 - 1 + np.arange(carriers[0].shape[0])) % 4
-    states, _, full, h_grid = estimate(carriers, phases, position, [])
+    states, _, full, h_grid = estimate(carriers, phases, position, [], starts)
 
     # place the window once, just before the first path of the weighted profile
     contributing = (states.weights > 0) & full
@@ -579,7 +614,7 @@ def receive_branches(adc_streams, bandwidth_mhz: int = 8, mode: str = None, guar
     phases = (phase1 - 1 + shift + np.arange(carriers[0].shape[0])) % 4
     nominal = starts - position
     restarts = [int(np.searchsorted(nominal, t)) for t in restart_times]
-    states, h, full, _ = estimate(carriers, phases, position, restarts)
+    states, h, full, _ = estimate(carriers, phases, position, restarts, starts)
 
     count, k = carriers[0].shape
     equalized = np.full((count, k), np.nan + 0j)

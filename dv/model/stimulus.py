@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import channel, drift, maps, rx, tps, tx
+from . import agc, channel, check, drift, maps, rx, tps, tx
 from .params import (ADC_RATE_HZ, AGC_TARGET, BANDWIDTH_CODE, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE,
                      MODE_CODE, OUT_FRAC_BITS, Geometry)
 
@@ -187,14 +187,29 @@ def expected_gain_word(analog: np.ndarray, target: int = AGC_TARGET) -> float:
         target / 2 ** 16 / power)
 
 
-def generate_branches(c: dict, outdir: str) -> dict:
+def generate_branches(c: dict, outdir: str, timing: dict = None) -> dict:
     """generate for a two-branch test: adc.f32 and adc1.f32, and the reference of the model's
     combiner over the branches that BRANCH_ENABLE enables. With as_one_branch the enabled branch's
-    stream alone goes to adc.f32, for the one-branch build's run of the same stimulus."""
+    stream alone goes to adc.f32, for the one-branch build's run of the same stimulus.
+
+    timing: the run's own acquisition clock and end of the first AGC block (rereference), with
+    which the reference is formed again after the run; the streams and settings stay."""
     g, tx_result, start, chan, adc_count, branches, streams = branch_chain(c)
     inputs = branch_inputs(c, branches, streams)
-    if c["agc"]:
-        # each branch's reference takes the word at which its own AGC loop settles
+    timing = timing or {}
+    agc_words = None
+    if c["agc"] and timing.get("agc_first_end") is not None:
+        # each branch quantized at the word sequence of its own AGC loop
+        # the loop sees the harness's tuner input, the streams as written in 32-bit floats
+        sequences = [agc.word_sequence(analog.astype(np.complex64).astype(complex), c["adc_w"],
+                                       timing["agc_first_end"], c["manual_gain"])[0]
+                     for analog in streams]
+        agc_words = np.array(sequences)
+        inputs = [channel.receiver_input(channel.adc_words(analog, words, c["adc_w"], b),
+                                         c["adc_w"], b)
+                  for b, analog, words in zip(branches, streams, sequences)]
+    elif c["agc"]:
+        # before the run the reference takes the word at which each branch's loop settles
         inputs = [channel.receiver_input(channel.adc_words(
             analog, int(round(expected_gain_word(analog))), c["adc_w"], b), c["adc_w"], b)
             for b, analog in zip(branches, streams)]
@@ -210,6 +225,8 @@ def generate_branches(c: dict, outdir: str) -> dict:
         enabled = [0]
     raw = [b.fault in channel.ADC_FAULTS for b in branches]
     for a, (branch, analog) in enumerate(zip(branches, streams)):
+        if timing:
+            break
         name = "adc.f32" if a == 0 else f"adc{a}.f32"
         if branch.fault == "stuck":
             analog = np.full(analog.size, branch.code[0] + 1j * branch.code[1])
@@ -221,10 +238,15 @@ def generate_branches(c: dict, outdir: str) -> dict:
     ref = rx.receive_branches(inputs, c["bandwidth"], ppm_correction=c["ppm"],
                               window_margin=c["window_margin"],
                               window_moves=window_moves(c, g, start), restart_times=restarts,
-                              enable_at=enable_at)
+                              enable_at=enable_at, acquired_clock=timing.get("acquired_clock"),
+                              adc_w=c["adc_w"])
     extra = {"weights": ref.states.weights, "branch_enabled": np.array(enable_at) == 0,
              "gain_words": np.array([np.nan if r else expected_gain_word(x)
                                      for r, x in zip(raw, streams)])}
+    if timing.get("acquired_clock") is not None:
+        extra["acquired_clock"] = np.array(timing["acquired_clock"])
+    if agc_words is not None:
+        extra["agc_words"] = agc_words
     # each enabled branch received alone, for the combining gain
     if len(enabled) > 1 and c.get("single_branch_mer"):
         singles = []
@@ -236,6 +258,8 @@ def generate_branches(c: dict, outdir: str) -> dict:
             singles.append(placed(c, g, tx_result, start, alone)[2])
         extra["single_mer"] = np.array(singles)
     save_received(c, outdir, g, tx_result, start, ref, extra)
+    if timing:
+        return c
     write_harness_config(c, outdir, g, adc_count)
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:
         if len(branches) > 1:
@@ -344,3 +368,42 @@ def expected_beats(outdir: str, mode: str, count: int = None):
             last = int(k == z.size - 1)
             words.append((data, user, last))
     return words
+
+
+def run_timing(outdir: str) -> dict:
+    """The clocks of a finished run that the two-branch reference follows: the last STATUS read
+    before ACQUIRED showed after the last run start, and the end of the first AGC block, from the
+    first word change the harness logs after the reset's load (shown 10 clocks after the block's
+    last sample is taken)."""
+    timing = {}
+    status = check.read_status(os.path.join(outdir, "status.txt"))
+    run = [int(e[1]) for e in status if e[0] == "run"]
+    polls = [(int(e[1]), int(e[2], 16)) for e in status if e[0] == "status"]
+    if run:
+        after = [(cycle, value) for cycle, value in polls if cycle > run[-1]]
+        for index, (cycle, value) in enumerate(after):
+            if (value >> 4) & 1:
+                timing["acquired_clock"] = after[index - 1][0] if index else run[-1]
+                break
+    changes = []
+    path = os.path.join(outdir, "harness.log")
+    if os.path.exists(path):
+        with open(path) as f:
+            for line in f:
+                parts = line.split()
+                if len(parts) == 5 and parts[1] in ("tuner_gain", "tuner1_gain") \
+                        and parts[2] != "0" and parts[0].startswith("@"):
+                    changes.append(int(parts[0][1:-1]))
+    if changes:
+        timing["agc_first_end"] = (min(changes) - 10) // CLOCKS_PER_ADC_SAMPLE
+    return timing
+
+
+def rereference(test: dict, outdir: str) -> dict:
+    """The two-branch reference formed again from the run's own timing (run_timing); returns the
+    timing used."""
+    c = full_config(test)
+    timing = run_timing(outdir)
+    if c["branches"] and c["reference"] and timing:
+        generate_branches(c, outdir, timing)
+    return timing

@@ -255,7 +255,12 @@ def run_one(test, executable, args, name):
     t2 = time.time()
     with open(os.path.join(outdir, "harness.log")) as f:
         log = f.read()
+    # the two-branch reference follows the run's own acquisition and AGC block timing
+    timing = {}
+    if test_build(test) == "two" and not test.get("bursts"):
+        timing = stimulus.rereference(config, outdir)
     outcome = check.check_run(outdir, config)
+    outcome.figures.update({"run_" + key: value for key, value in timing.items()})
     check_power.check_sleep(outdir, config, log, outcome)
     check_duty.check_fft_duty(log, config, outcome)
     mer.judge(outcome)
