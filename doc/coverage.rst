@@ -344,7 +344,8 @@ included.
      - ``div_2k_weights_cold`` (long)
    * - branch 1 12 dB lower at the ADC, AGC on
      - each tuner word within 12 words of the word that meets ``AGC_TARGET`` for its own stream,
-       and within 8 words of its last value over the last third of the run
+       and over the last third of the run no further from its last value than the model's AGC
+       loop moves at the same reads
      - ``div_2k_levels_agc`` (long)
    * - soft reset and lock loss in mid-traffic
      - the release checks of ``t2k_soft_reset`` and ``t2k_lock_loss``
@@ -358,9 +359,26 @@ included.
        any access to ``DIVERSITY``)
      - ``div_2k_stuck_code`` (quick), ``t2k_branch_registers`` (one-branch build, long)
 
-The 0.5 dB tolerance on ``w1 / w0`` is the specification's. The tuner-word bounds are the test's
-own, from the few words of wander that a noise-like signal gives the AGC loop. The expected word
-is computed from the stream's mean power, the tuner law and the ADC scale, never from the design.
+The 0.5 dB tolerance on ``w1 / w0`` is the specification's. The 12-word bound on the settled
+word is the test's own. The expected word is computed from the stream's mean power, the tuner
+law and the ADC scale, never from the design.
+
+The reference of a two-branch run is formed twice. Before the run it counts the first tracked
+walk from the stream's second window, and after the run ``run_top.py`` forms it again from two
+clocks of the run itself (``stimulus.rereference``), before any check reads it. The
+specification makes the first measured symbol A+3, where A is the first window after
+acquisition completes, and it does not fix when a cold acquisition completes (that depends on
+the threshold crossings of the signal), so the model takes that clock from the run: the last
+``STATUS`` poll before ``ACQUIRED`` shows. The polls are 4,096 clocks apart, so a window that
+starts between that poll and the real completion would be taken one symbol early. In AGC tests
+each branch is quantized at the word sequence of the Front end chapter's loop
+(``dv/model/agc.py``), run on the stream as the harness feeds it, and aligned on the first word
+change the harness logs, which fixes where the first block ends. Only these clocks come from the
+run. Every expected value (weights, combined carriers, tuner words and their wander) comes from
+the model. The noise and pilot sums are formed from the 8+8-bit search store values, rounded
+half up and saturated at the store's scale of the Tracking chapter (ADC code to 14-bit full
+scale, the unscaled transform, the sequencer's and the store's shifts; the resampler's gain is
+taken as one).
 The model's self-checks run every check of this table on the model's own output and show that each
 one fails a planted fault (``dv/model/check_branches.py``).
 
