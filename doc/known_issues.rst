@@ -8,7 +8,13 @@ missed.
 Failing tests
 -------------
 
-None at present.
+``div_2k_weights_cold`` (long list, two-branch build) fails its weight check on the first value of
+``w1 / w0``: the design reads 0.1532 and the model 0.1259, 0.85 dB apart against the
+specification's 0.5 dB. The next two values agree (0.124 against 0.1244, 0.1212 against 0.1196).
+The model now times the weights from the run's acquisition and forms the sums from 8+8-bit store
+values, so the remaining gap is in the first average of a 50 ppm cold start, while the sampling
+loop pulls in. Its cause has not been found. The design's MER and every other check of the run
+pass.
 
 Features not yet built
 ----------------------
