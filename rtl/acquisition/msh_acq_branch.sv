@@ -22,7 +22,10 @@ module msh_acq_branch
     input  logic        [   FFT_ADDR_W-1:0] sched_count_s1,
     input  logic        [ MAX_FFT_LOG2-3:0] sched_count_s7,
     input  logic                            sched_mode_s1,
+    // the 2K build's single lag writes before s7
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                            sched_mode_s7,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            sched_guard_s1,
     input  logic                            sched_guard_s7,
     input  logic        [MAX_FFT_LOG2-11:0] sched_lag_filled_s1,

@@ -380,9 +380,9 @@ module msh_acq_corr
         lane_pick_branch = BRANCH_W'(branch);
         lane_pick_valid  = 1'b1;
         lane_pick_ready  = guard_products_q >= (RING_ADDR_W + 1)'(1 << (guard_log2 + guard_index));
-        lane_pick_re     = SUM_W'(guard_re[branch][guard_index]);
-        lane_pick_im     = SUM_W'(guard_im[branch][guard_index]);
-        lane_pick_energy = SUM_W'(guard_energy[branch][guard_index]);
+        lane_pick_re     = SUM_W'(guard_re[branch][ctrl_guard]);
+        lane_pick_im     = SUM_W'(guard_im[branch][ctrl_guard]);
+        lane_pick_energy = SUM_W'(guard_energy[branch][ctrl_guard]);
         lane_pick_pos    = count_s13_q;
         lane_pick_shift  = guard_log2 + guard_index - SCALE_BASE;
       end

@@ -556,7 +556,9 @@ module msh_acquisition
             if (join_count_q >= (fft_size(mode_q) >> 4)) begin
               state_q       <= ST_FILL;
               guard_clear_q <= 1'b1;
-              members_q     <= mode_paired[mode_q];
+              for (int lag = 0; lag < LAGS; lag++) begin
+                if (int'(mode_q) == lag) members_q <= mode_paired[lag];
+              end
             end else if (corr_accept) begin
               join_count_q <= join_count_q + 1'b1;
             end
