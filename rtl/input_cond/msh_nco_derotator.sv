@@ -4,8 +4,9 @@
 // accepted, and sine and cosine run alongside the imbalance correction, which the sample leaves
 // DATA_DELAY clocks later, exactly when they are ready. The multiplier splits the rotation into two
 // partial products, so it takes one clock more than the shared default. Every lane has its own
-// multiplier on the one sine and cosine, and the output valid follows the phase, so it does not
-// depend on which lanes took the sample.
+// multiplier on the one sine and cosine, on the lane's clock. The output valid and each lane's mask
+// run beside the multipliers on the shared clock, so they do not depend on which lanes took the
+// sample, and a lane whose clock is stopped shows zeros instead of its last product.
 
 module msh_nco_derotator
   import msh_pkg::*;
@@ -15,6 +16,7 @@ module msh_nco_derotator
     parameter int LANES = 1
 ) (
     input  logic                                     clk,
+    input  logic        [     LANES-1:0]             lane_clk,
     input  logic                                     rst_n,
     input  logic                                     phase_advance,
     input  logic signed [NCO_FREQ_W-1:0]             offset,
@@ -31,22 +33,25 @@ module msh_nco_derotator
   localparam int ROTATION_W = TRIG_W + 1;
   localparam int OUT_SHIFT = (DATA_W - 1) + (TRIG_W - 1) - (SAMPLE_W - 1);
   localparam int ROTATION_LOW_W = 8;
+  localparam int ROTATION_LATENCY = msh_common_pkg::cmul_latency(ROTATION_LOW_W);
 
   if (DATA_DELAY != msh_common_pkg::SINCOS_LATENCY + 1) begin : g_bad_delay
     $error("msh_nco_derotator: sine and cosine must meet the sample");
   end
 
-  logic        [NCO_FREQ_W-1:0] freq_track_q;
-  logic        [NCO_FREQ_W-1:0] phase_acc_q;
-  logic        [   PHASE_W-1:0] phase_q;
-  logic                         phase_valid_q;
-  logic                         rotation_valid;
-  // every lane's multiplier runs on the one valid
+  logic        [      NCO_FREQ_W-1:0]            freq_track_q;
+  logic        [      NCO_FREQ_W-1:0]            phase_acc_q;
+  logic        [         PHASE_W-1:0]            phase_q;
+  logic                                          phase_valid_q;
+  logic                                          rotation_valid;
+  logic        [ROTATION_LATENCY-1:0]            product_valid_q;
+  logic        [ROTATION_LATENCY-1:0][LANES-1:0] product_live_q;
+  // the shared pipeline above stands for every lane's valid
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [     LANES-1:0] lane_valid;
+  logic        [           LANES-1:0]            lane_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [    TRIG_W-1:0] rotation_sin;
-  logic signed [    TRIG_W-1:0] rotation_cos;
+  logic signed [          TRIG_W-1:0]            rotation_sin;
+  logic signed [          TRIG_W-1:0]            rotation_cos;
 
   // Frequency word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,11 +99,31 @@ module msh_nco_derotator
       .out_cos  (rotation_cos)
   );
 
+  // Product valid and lane masks, alongside the multipliers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid_q <= '0;
+    end else begin
+      product_valid_q <= {product_valid_q[ROTATION_LATENCY-2:0], rotation_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rotation_valid) product_live_q[0] <= in_valid;
+    for (int stage = 1; stage < ROTATION_LATENCY; stage++) begin
+      if (product_valid_q[stage-1]) product_live_q[stage] <= product_live_q[stage-1];
+    end
+  end
+
+  assign out_valid = product_valid_q[ROTATION_LATENCY-1];
+
   // Complex multiply by cos - j sin per lane, scaled to SAMPLE_W. A lane without the sample
-  // multiplies zero, so a branch that is off shows zeros.
+  // multiplies zero and is masked, so a branch that is off shows zeros.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic signed [DATA_W-1:0] lane_i;
-    logic signed [DATA_W-1:0] lane_q;
+    logic signed [  DATA_W-1:0] lane_i;
+    logic signed [  DATA_W-1:0] lane_q;
+    logic signed [SAMPLE_W-1:0] product_re;
+    logic signed [SAMPLE_W-1:0] product_im;
 
     assign lane_i = in_valid[lane] ? $signed(in_i[lane]) : '0;
     assign lane_q = in_valid[lane] ? $signed(in_q[lane]) : '0;
@@ -110,7 +135,7 @@ module msh_nco_derotator
         .SHIFT(OUT_SHIFT),
         .B_LOW_W(ROTATION_LOW_W)
     ) u_cmul (
-        .clk      (clk),
+        .clk      (lane_clk[lane]),
         .rst_n    (rst_n),
         .in_valid (rotation_valid),
         .in_a_re  (lane_i),
@@ -118,11 +143,12 @@ module msh_nco_derotator
         .in_b_re  (ROTATION_W'(rotation_cos)),
         .in_b_im  (-ROTATION_W'(rotation_sin)),
         .out_valid(lane_valid[lane]),
-        .out_re   (out_sample[lane].re),
-        .out_im   (out_sample[lane].im)
+        .out_re   (product_re),
+        .out_im   (product_im)
     );
-  end
 
-  assign out_valid = lane_valid[0];
+    assign out_sample[lane].re = product_live_q[ROTATION_LATENCY-1][lane] ? product_re : '0;
+    assign out_sample[lane].im = product_live_q[ROTATION_LATENCY-1][lane] ? product_im : '0;
+  end
 
 endmodule

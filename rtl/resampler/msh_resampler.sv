@@ -3,12 +3,17 @@
 // one output every step input samples, where step is the nominal ratio plus the sampling-loop
 // correction. A correction load changes only the step, so output times stay continuous. Every
 // branch has its own prefilter and Farrow datapath on the one decision and mu, so all branches are
-// sampled at the same instants.
+// sampled at the same instants. In the two-branch build the branch datapaths run on the branch's
+// own clock, and the decision, mu, count and valids stay on the unit's clock.
 
 module msh_resampler
   import msh_pkg::*;
 (
     input  logic                                              clk,
+    // the branch clocks, read only in the two-branch build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             [      ANTENNAS-1:0]             clk_branch,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                              rst_n,
     input  msh_sample_t      [      ANTENNAS-1:0]             cond_rsmp_sample,
     input  logic                                              cond_rsmp_valid,
@@ -22,12 +27,17 @@ module msh_resampler
     input  logic                                              track_rsmp_rate_load,
     output msh_sample_t      [      ANTENNAS-1:0]             rsmp_out_sample,
     output logic                                              rsmp_out_valid,
-    output logic             [  SAMPLE_CNT_W-1:0]             rsmp_out_count
+    output logic             [  SAMPLE_CNT_W-1:0]             rsmp_out_count,
+    output msh_branch_mask_t                                  rsmp_pwr_branch_busy
 );
 
   localparam int FILTERED_W = SAMPLE_W + 2;
   // clocks from a load of the prefilter's delay line to the first output computed from it
   localparam int PREFILTER_DELAY = 5;
+  // Clocks a branch keeps running after its enable falls, past the Farrow window's own enable and
+  // the whole Farrow pipeline
+  localparam int DRAIN_CLOCKS = 31;
+  localparam int DRAIN_W = $clog2(DRAIN_CLOCKS + 1);
 
   logic             [         RATE_W-1:0]                 rate_corr_q;
   logic             [         RATE_W-1:0]                 step;
@@ -38,6 +48,8 @@ module msh_resampler
   logic                                                   filtered_valid;
   logic                                                   filtered_rail;
   logic             [       ANTENNAS-1:0][FILTERED_W-1:0] filtered_value;
+  logic             [       ANTENNAS-1:0]                 branch_clk;
+  logic             [       ANTENNAS-1:0][   DRAIN_W-1:0] drain_q;
 
   // Rate correction
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,6 +73,28 @@ module msh_resampler
 
   assign start = pwr_branch_front_enable & ~enable_q;
 
+  // Branch clocks. The one-branch build keeps its branch on the unit's clock.
+  if (ANTENNAS > 1) begin : g_branch_clock
+    assign branch_clk = clk_branch;
+  end else begin : g_unit_clock
+    assign branch_clk = clk;
+  end
+
+  // Drain count after the enable falls
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_drain
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drain_q[branch] <= DRAIN_W'(DRAIN_CLOCKS);
+      end else if (pwr_branch_front_enable[branch]) begin
+        drain_q[branch] <= DRAIN_W'(DRAIN_CLOCKS);
+      end else if (drain_q[branch] != '0) begin
+        drain_q[branch] <= drain_q[branch] - 1'b1;
+      end
+    end
+
+    assign rsmp_pwr_branch_busy[branch] = drain_q[branch] != '0;
+  end
+
   // The Farrow window of a lane follows its enable and start once the prefilter outputs from the
   // new line arrive, so no output of the line before the start enters the window
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,6 +114,7 @@ module msh_resampler
       .LANES(ANTENNAS)
   ) u_prefilter (
       .clk        (clk),
+      .lane_clk   (branch_clk),
       .rst_n      (rst_n),
       .in_sample  (cond_rsmp_sample),
       .in_valid   (cond_rsmp_valid),
@@ -97,6 +132,7 @@ module msh_resampler
       .LANES(ANTENNAS)
   ) u_farrow (
       .clk        (clk),
+      .lane_clk   (branch_clk),
       .rst_n      (rst_n),
       .in_valid   (filtered_valid),
       .in_rail    (filtered_rail),

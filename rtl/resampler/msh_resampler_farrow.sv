@@ -13,7 +13,8 @@
 // registered and added in the next clock, because one constant product per clock missed 64 MHz.
 // Each lane has its own window and datapath on the one decision and mu, so every lane is sampled at
 // the same instants. A lane that is off keeps its window and sends zeros, and its clear empties the
-// window.
+// window. Each lane runs on its own clock, which stops while the lane is off, so the zeros come from
+// a mask on the shared clock that is loaded with the lane's output.
 
 module msh_resampler_farrow
   import msh_pkg::*;
@@ -22,6 +23,7 @@ module msh_resampler_farrow
     parameter int LANES = 1
 ) (
     input  logic                                     clk,
+    input  logic        [       LANES-1:0]           lane_clk,
     input  logic                                     rst_n,
     input  logic                                     in_valid,
     input  logic                                     in_rail,
@@ -129,6 +131,7 @@ module msh_resampler_farrow
   logic [      STAGES-1:0] rail_q;
   logic [        MU_W-1:0] mu_q        [STEP1_STAGE];
   logic [SAMPLE_CNT_W-1:0] count_q;
+  logic [       LANES-1:0] lane_live_q;
 
   // Decision on the real rail of each window
   assign decide = in_valid && !in_rail;
@@ -209,11 +212,12 @@ module msh_resampler_farrow
     logic signed [OUT_FULL_W-OUT_SHIFT-1:0] y_final;
     logic signed [            SAMPLE_W-1:0] y_saturated;
     logic signed [            SAMPLE_W-1:0] re_hold_q;
+    msh_sample_t                            sample_q;
 
     // Window, emptied by a clear as by the reset
     assign lane_value = $signed(in_value[lane]);
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk[lane] or negedge rst_n) begin
       if (!rst_n) begin
         for (int rail = 0; rail < 2; rail++) begin
           for (int age = 0; age < 3; age++) history_q[rail][age] <= '0;
@@ -240,7 +244,7 @@ module msh_resampler_farrow
     assign window[2] = x_1;
     assign window[3] = x_2;
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (in_valid && emit_rail) begin
         for (int tap = 0; tap < 4; tap++) begin
           for (int power = 0; power < 3; power++) begin
@@ -257,7 +261,7 @@ module msh_resampler_farrow
     end
 
     // f1: weighted taps
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (valid_q[0]) begin
         for (int tap = 0; tap < 4; tap++) begin
           for (int power = 0; power < 3; power++) begin
@@ -279,7 +283,7 @@ module msh_resampler_farrow
     end
 
     // f2: coefficients with GUARD extra fraction bits, then delayed to their Horner step
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (valid_q[1]) begin
         c3_f2_q <= coef_t'(tap_sum_f1[2] >>> (FARROW_COEF_FRAC - GUARD));
         c2_q[2] <= coef_t'(tap_sum_f1[1] >>> (FARROW_COEF_FRAC - GUARD));
@@ -298,7 +302,7 @@ module msh_resampler_farrow
     end
 
     // Horner steps: partial products, rounded product, add
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (valid_q[STEP3_STAGE-1]) m3_part_q <= partial_products(c3_f2_q, mu_q[STEP3_STAGE-1]);
       if (valid_q[STEP3_STAGE]) m3_rounded_q <= rounded_product(m3_part_q);
       if (valid_q[STEP3_STAGE+1]) a2_q <= c2_q[STEP3_STAGE+1] + m3_rounded_q;
@@ -309,7 +313,7 @@ module msh_resampler_farrow
     end
 
     // Last add with the rounding constant, at 2^-COEF_LOW_W of the full scale
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (valid_q[STEP1_STAGE]) begin
         y_sum_q <= (FINAL_W'(c0_q[STEP1_STAGE]) <<< (MU_W - COEF_LOW_W)) + FINAL_W'(m1_part_q.high)
             + FINAL_W'($signed({1'b0, m1_part_q.low[PART_LOW_W-1:COEF_LOW_W]})) + OUT_ROUND;
@@ -326,17 +330,26 @@ module msh_resampler_farrow
     end
 
     // Pair the rails into one sample
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (valid_q[FINAL_STAGE] && !rail_q[FINAL_STAGE]) begin
         re_hold_q <= y_saturated;
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) begin
-        out_sample[lane].re <= lane_enable[lane] ? re_hold_q : '0;
-        out_sample[lane].im <= lane_enable[lane] ? y_saturated : '0;
+        sample_q.re <= re_hold_q;
+        sample_q.im <= y_saturated;
       end
+    end
+
+    assign out_sample[lane] = lane_live_q[lane] ? sample_q : '0;
+  end
+
+  // Lane masks, loaded with the outputs
+  always_ff @(posedge clk) begin
+    if (valid_q[FINAL_STAGE] && rail_q[FINAL_STAGE]) begin
+      lane_live_q <= lane_enable;
     end
   end
 

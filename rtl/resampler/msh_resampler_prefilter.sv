@@ -5,7 +5,8 @@
 // two-level tree. The output is a stream of rails, real in one clock and imaginary in the next.
 // Every lane has its own delay line and datapath on the one rail sequence and coefficient set. A
 // lane that is off keeps its delay line. Its clear empties the line and still takes the sample of
-// that clock, so the lane's samples stay in step with the other lanes.
+// that clock, so the lane's samples stay in step with the other lanes. Each lane runs on its own
+// clock and the rail sequence on the shared one.
 
 module msh_resampler_prefilter
   import msh_pkg::*;
@@ -15,6 +16,7 @@ module msh_resampler_prefilter
     parameter int LANES = 1
 ) (
     input  logic                                clk,
+    input  logic        [LANES-1:0]             lane_clk,
     input  logic                                rst_n,
     input  msh_sample_t [LANES-1:0]             in_sample,
     input  logic                                in_valid,
@@ -93,9 +95,10 @@ module msh_resampler_prefilter
     logic signed [PARTIAL_W-1:0] partial_q  [GROUPS];
     logic signed [  TOTAL_W-1:0] total_q;
     logic signed [ROUNDED_W-1:0] rounded;
+    logic signed [    OUT_W-1:0] value_q;
 
     // Delay line, cleared by reset or a clear so the first outputs see zeros
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk[lane] or negedge rst_n) begin
       if (!rst_n) begin
         for (int tap = 0; tap < LENGTH; tap++) line_q[tap] <= '0;
       end else if (lane_clear[lane]) begin
@@ -108,7 +111,7 @@ module msh_resampler_prefilter
     end
 
     // Symmetric pairs
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (rail_re_q || rail_im_q) begin
         if (rail_im_q) begin
           pair_q[0] <= PAIR_W'(line_q[CENTRE].im);
@@ -125,7 +128,7 @@ module msh_resampler_prefilter
     end
 
     // Products
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (pair_valid_q) begin
         for (int tap = 0; tap < TAPS; tap++) begin
           product_q[tap] <= PRODUCT_W'(pair_q[tap]) * PRODUCT_W'($signed(coef[tap]));
@@ -143,13 +146,13 @@ module msh_resampler_prefilter
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (product_valid_q) begin
         for (int group = 0; group < GROUPS; group++) partial_q[group] <= partial_sum[group];
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (partial_valid_q) begin
         total_q <= TOTAL_W'(partial_q[0]) + TOTAL_W'(partial_q[1]) + TOTAL_W'(partial_q[2])
             + TOTAL_W'(partial_q[3]);
@@ -159,13 +162,15 @@ module msh_resampler_prefilter
     // Round and saturate
     assign rounded = ROUNDED_W'((total_q + OUT_ROUND) >>> OUT_SHIFT);
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (total_valid_q) begin
-        if (rounded > OUT_MAX) out_value[lane] <= OUT_MAX[OUT_W-1:0];
-        else if (rounded < OUT_MIN) out_value[lane] <= OUT_MIN[OUT_W-1:0];
-        else out_value[lane] <= rounded[OUT_W-1:0];
+        if (rounded > OUT_MAX) value_q <= OUT_MAX[OUT_W-1:0];
+        else if (rounded < OUT_MIN) value_q <= OUT_MIN[OUT_W-1:0];
+        else value_q <= rounded[OUT_W-1:0];
       end
     end
+
+    assign out_value[lane] = value_q;
   end
 
 endmodule

@@ -42,6 +42,8 @@ module tb_msh_input_cond;
   logic cond_tuner_gain_valid;
   logic signed [ANTENNAS-1:0][BRANCH_LEVEL_W-1:0] cond_reg_level;
   logic cond_reg_adc_drop;
+  logic [ANTENNAS-1:0] clk_branch;
+  msh_branch_mask_t cond_pwr_branch_busy;
 
   // tuner: gain table in Q.16 and the word each branch's tuner holds in each clock
   longint tuner_table[TUNER_WORDS];
@@ -52,6 +54,7 @@ module tb_msh_input_cond;
 
   msh_input_cond dut (
       .clk                    (clk),
+      .clk_branch             (clk_branch),
       .rst_n                  (rst_n),
       .adc_i                  (adc_i),
       .adc_q                  (adc_q),
@@ -70,8 +73,19 @@ module tb_msh_input_cond;
       .cond_tuner_gain        (cond_tuner_gain),
       .cond_tuner_gain_valid  (cond_tuner_gain_valid),
       .cond_reg_level         (cond_reg_level),
-      .cond_reg_adc_drop      (cond_reg_adc_drop)
+      .cond_reg_adc_drop      (cond_reg_adc_drop),
+      .cond_pwr_branch_busy   (cond_pwr_branch_busy)
   );
+
+  // Branch clocks as the top gates them, so a branch that is off really stops
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch_clock
+    msh_clock_gate u_branch_clock_gate (
+        .clk        (clk),
+        .enable     (pwr_branch_front_enable[branch] | cond_pwr_branch_busy[branch]),
+        .test_enable(1'b0),
+        .clk_gated  (clk_branch[branch])
+    );
+  end
 
   // Tuner law from the table, then the ADC's rounding and clipping
   function automatic logic signed [ADC_W-1:0] tuner_adc(int level, logic [GAIN_W-1:0] word);

@@ -22,12 +22,15 @@ module tb_msh_resampler;
   msh_sample_t      [      ANTENNAS-1:0]             rsmp_out_sample;
   logic                                              rsmp_out_valid;
   logic             [  SAMPLE_CNT_W-1:0]             rsmp_out_count;
+  logic             [      ANTENNAS-1:0]             clk_branch;
+  msh_branch_mask_t                                  rsmp_pwr_branch_busy;
 
   int                                                cycle;
   int                                                last_cycle;
 
   msh_resampler dut (
       .clk                    (clk),
+      .clk_branch             (clk_branch),
       .rst_n                  (rst_n),
       .cond_rsmp_sample       (cond_rsmp_sample),
       .cond_rsmp_valid        (cond_rsmp_valid),
@@ -38,8 +41,19 @@ module tb_msh_resampler;
       .track_rsmp_rate_load   (track_rsmp_rate_load),
       .rsmp_out_sample        (rsmp_out_sample),
       .rsmp_out_valid         (rsmp_out_valid),
-      .rsmp_out_count         (rsmp_out_count)
+      .rsmp_out_count         (rsmp_out_count),
+      .rsmp_pwr_branch_busy   (rsmp_pwr_branch_busy)
   );
+
+  // Branch clocks as the top gates them, so a branch that is off really stops
+  for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch_clock
+    msh_clock_gate u_branch_clock_gate (
+        .clk        (clk),
+        .enable     (pwr_branch_front_enable[branch] | rsmp_pwr_branch_busy[branch]),
+        .test_enable(1'b0),
+        .clk_gated  (clk_branch[branch])
+    );
+  end
 
   initial begin
     clk = 1'b0;
