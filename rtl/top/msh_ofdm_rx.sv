@@ -74,7 +74,8 @@ module msh_ofdm_rx
   logic carrier_enable;
   logic ft_group_enable;
 
-  // Branch clocks of the estimators
+  // Branch clocks of the front end and the estimators
+  logic [ANTENNAS-1:0] clk_branch_front;
   logic [ANTENNAS-1:0] clk_branch_ce;
   logic [ANTENNAS-1:0] clk_branch_fft;
 
@@ -82,6 +83,11 @@ module msh_ofdm_rx
   logic signed [ANTENNAS-1:0][ADC_W-1:0] adc_branch_i;
   logic signed [ANTENNAS-1:0][ADC_W-1:0] adc_branch_q;
   msh_branch_mask_t front_branch_enable;
+  // read only in the two-branch build
+  /* verilator lint_off UNUSEDSIGNAL */
+  msh_branch_mask_t cond_pwr_branch_busy;
+  msh_branch_mask_t rsmp_pwr_branch_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   msh_branch_mask_t tuner_branch_enable;
   msh_sample_t [ANTENNAS-1:0] cond_rsmp_sample;
   logic cond_rsmp_valid;
@@ -380,6 +386,26 @@ module msh_ofdm_rx
       .clk_gated  (clk_carrier)
   );
 
+  // Each branch's front end has a group of its own in the two-branch build. The units keep a
+  // branch busy for a few clocks after its enable falls, so its samples in flight drain.
+  if (ANTENNAS > 1) begin : g_branch_front_clock
+    for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
+      logic front_branch_clock_enable;
+
+      assign front_branch_clock_enable = front_enable & (pwr_branch_front_enable[branch]
+          | cond_pwr_branch_busy[branch] | rsmp_pwr_branch_busy[branch]);
+
+      msh_clock_gate u_front_branch_clock_gate (
+          .clk        (clk),
+          .enable     (front_branch_clock_enable),
+          .test_enable(1'b0),
+          .clk_gated  (clk_branch_front[branch])
+      );
+    end
+  end else begin : g_front_branch_clock
+    assign clk_branch_front = clk_front;
+  end
+
   // Each estimator has a group of its own in the two-branch build; the one-branch build keeps it
   // in the carrier group
   if (ANTENNAS > 1) begin : g_branch_ce_clock
@@ -629,6 +655,7 @@ module msh_ofdm_rx
 
   msh_input_cond u_input_cond (
       .clk                    (clk_front),
+      .clk_branch             (clk_branch_front),
       .rst_n                  (core_rst_n),
       .adc_i                  (adc_branch_i),
       .adc_q                  (adc_branch_q),
@@ -647,7 +674,8 @@ module msh_ofdm_rx
       .cond_loop_restore_value(pwr_all_retain.cond),
       .cond_loop_state        (cond_loop_state),
       .cond_reg_level         (cond_reg_level),
-      .cond_reg_adc_drop      (cond_reg_adc_drop)
+      .cond_reg_adc_drop      (cond_reg_adc_drop),
+      .cond_pwr_branch_busy   (cond_pwr_branch_busy)
   );
 
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
@@ -668,6 +696,7 @@ module msh_ofdm_rx
 
   msh_resampler u_resampler (
       .clk                    (clk_front),
+      .clk_branch             (clk_branch_front),
       .rst_n                  (core_rst_n),
       .cond_rsmp_sample       (cond_rsmp_sample),
       .cond_rsmp_valid        (cond_rsmp_valid),
@@ -678,7 +707,8 @@ module msh_ofdm_rx
       .track_rsmp_rate_load   (track_rsmp_rate_load),
       .rsmp_out_sample        (rsmp_out_sample),
       .rsmp_out_valid         (rsmp_out_valid),
-      .rsmp_out_count         (rsmp_out_count)
+      .rsmp_out_count         (rsmp_out_count),
+      .rsmp_pwr_branch_busy   (rsmp_pwr_branch_busy)
   );
 
   // Acquisition
