@@ -482,10 +482,38 @@ from the start on, the branch gives exactly what it would give had its input bee
 the start. Outputs of windows still in the pipeline at the start, which leave in the next 19
 clocks, are not defined. The settle time (``DIVERSITY.SETTLE``) covers this start.
 
-We hold a branch that is off through the flop enables and give the unit a single clock, so the
-whole front end sits in one clock gate group. The separate branch front-end groups that the Power
-controller chapter (Two-branch build) asks for are not built, and while one branch is off its
-registers keep their clock (Known issues).
+Branch clocks
+~~~~~~~~~~~~~
+
+In the two-branch build each branch's per-branch logic runs on its own gated clock
+``clk_branch_front[a]``, which the top makes with one ``msh_clock_gate`` per branch (Power
+controller chapter, Two-branch build). Both units take the branch clocks on ``clk_branch`` and
+report ``cond_pwr_branch_busy`` and ``rsmp_pwr_branch_busy``, which stay high for 31 clocks after
+the branch's enable falls. That is longer than the AGC's measurement pipeline, the derotator
+multiply and the resampler's window enable and Farrow pipeline, so whatever the branch took
+before it left finishes with its clock running. The one-branch build runs every branch part on the
+unit's clock and does not read ``clk_branch``.
+
+=============================== ================================================ ===============================================
+unit                            on the branch clock                              on ``clk_front``
+=============================== ================================================ ===============================================
+input conditioning              ``msh_input_cond_branch`` (DC, I/Q, AGC), the    acceptance, start detection, drain count, NCO,
+                                derotator's multiplier                           sine and cosine, derotator valid and masks
+resampler                       prefilter delay line and datapath, Farrow window start detection, drain count, rail sequence,
+                                and datapath                                     rate accumulator, ``mu``, count, valids, masks
+=============================== ================================================ ===============================================
+
+A gated branch holds its last values, but the ports must show zeros for it. The shared side
+therefore carries a mask per branch beside the valid pipeline. The derotator registers each
+branch's input valid when the sine and cosine are ready and shifts it with the product valid, and
+the Farrow interpolator loads the branch's window enable with each output. The output is the
+branch's product or sample ANDed with its mask, with the latency of the release, so it equals what
+the flop-enable design gave. A gated derotator lane already holds zero products, because the
+multiplier runs on zeros during the drain, so ``cond2_enable`` passes with or without its mask. A
+gated Farrow lane holds its last sample, and without the mask ``rsmp2_enable`` fails on the
+checker's ``a_off_lane_zero``. The output valids no longer come from branch 0's multiplier, so a
+gated branch 0 does not stop branch 1's outputs. The start on the rising enable is unchanged,
+because the gate passes the first clock edge in which the enable is high.
 
 Verification
 ~~~~~~~~~~~~
@@ -493,7 +521,9 @@ Verification
 ``make test-frontend`` also builds both testbenches with ``MSH_ANTENNAS`` 2 and ``ADC_W`` 12 and
 runs the seven cases below, made by ``dv/unit/frontend/frontend_two_tests.py``
 (``make test-frontend-two`` runs them alone). The testbenches give every branch its own tuner with
-the release law, driven by the branch's word. In ``cond2_dual``, ``cond2_enable``, ``rsmp2_dual``
+the release law, driven by the branch's word, and make each branch's clock with ``msh_clock_gate``
+from the branch's enable and the unit's busy flag, as the top does, so a branch that is off has
+its clock stopped. In ``cond2_dual``, ``cond2_enable``, ``rsmp2_dual``
 and ``rsmp2_enable`` each branch's log is checked against the unit model run on that branch's
 input alone, exactly for output clocks, drops, gain words and levels, with the release limits for
 the output values. Each of these also plays branch 0's part of its stimulus through the

@@ -80,14 +80,6 @@ Weaknesses
   add a flat correlation to the guard step's sums and get weight one until its first average.
   The model removes the code exactly and cannot show this. Found by reasoning, not measured.
 
-* In the two-branch build the input conditioning and the resampler have one clock, and a branch
-  that is off is held through its flop enables (Front end chapter, Two-branch build). The
-  branch front-end clock gate groups of the Power controller chapter are therefore not built.
-  While the receiver is awake, the registers of a branch that is off keep their clock, and the
-  pipeline registers behind the first stage of each unit still load on the shared valids. The
-  off-time rule is not affected, because sleep gates the whole front end. The behaviour at the
-  ports is the specified one, checked by ``cond2_enable`` and ``rsmp2_enable``.
-
 * The saturated-carrier count of the MER rule (interface, Saturated carriers) compares rates, so
   a run in which the model saturates many carriers hides a fault that adds saturations of the
   design's own until it passes ``m + 3 sqrt(d + m)``, and such carriers leave the MER pools. In

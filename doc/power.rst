@@ -613,18 +613,28 @@ Branch clocks in the receiver
 ``msh_ofdm_rx`` builds the branch clocks with one ``msh_clock_gate`` per branch in a ``generate``
 loop, on the root clock like the shared gates, so a branch clock and its shared group's clock
 come from the same root through one gate each, and only the enables differ. In the one-branch build each branch clock
-is the shared group's clock. Two of the three branch groups are built:
+is the shared group's clock. All three branch groups are built:
 
-============================ ================== ======================================================
-group                        clock              gate enable
-============================ ================== ======================================================
-branch FFT lane              ``clk_branch_fft`` ``fft_group_enable`` AND ``pwr_branch_fft_enable[a]``
-branch channel estimator     ``clk_branch_ce``  (``core_run_q`` AND ``pwr_carrier_enable`` AND
-                                                ``pwr_branch_ce_enable[a]``) OR ``ce_pwr_busy[a]``
-branch front end             not built          the input conditioning and the resampler run on
-                                                ``clk_front`` and hold an off branch by their flop
-                                                enables (Known issues)
-============================ ================== ======================================================
+============================ ==================== ======================================================
+group                        clock                gate enable
+============================ ==================== ======================================================
+branch front end             ``clk_branch_front`` ``front_enable`` AND (``pwr_branch_front_enable[a]``
+                                                  OR ``cond_pwr_branch_busy[a]`` OR
+                                                  ``rsmp_pwr_branch_busy[a]``)
+branch FFT lane              ``clk_branch_fft``   ``fft_group_enable`` AND ``pwr_branch_fft_enable[a]``
+branch channel estimator     ``clk_branch_ce``    (``core_run_q`` AND ``pwr_carrier_enable`` AND
+                                                  ``pwr_branch_ce_enable[a]``) OR ``ce_pwr_busy[a]``
+============================ ==================== ======================================================
+
+The front-end busy terms come from the input conditioning and the resampler. Each unit holds its
+flag for 31 clocks after the branch's enable falls, so the samples the branch took before it left
+drain through the AGC, the derotator multiply, the prefilter and the Farrow pipeline with the
+clock running, as they did on the flop enables. Inside both units only the per-branch datapaths
+run on the branch clock. The shared side keeps the sample acceptance, NCO, rate accumulator,
+``mu``, output count and every valid on ``clk_front``, and it zeroes a gated branch's outputs with
+a registered mask, so the port behaviour of an off branch is unchanged (Front end chapter,
+Two-branch build). Because ``front_enable`` is in every term, sleep still stops a branch's front
+end with the shared group.
 
 The FFT lane needs no busy term of its own. The controller keeps ``pwr_branch_fft_enable[a]`` up
 until a clock with the FFT idle, unless the branch has left and its lane's data is discarded
