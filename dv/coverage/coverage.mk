@@ -14,8 +14,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Suites whose counts the report needs; make coverage adds the long top-level list
 COVERAGE_SUITES ?= $(TEST_TARGETS)
 
-# The quick list compiles the default build, the others only add their points at a count of zero
-COVERAGE_DESIGN_BUILDS ?= $(filter-out $(TOP),$(BUILDS))
+# The quick list compiles the default build, the others only add their points at a count of zero.
+# The two-branch build's own points are not part of the target yet (doc/known_issues.rst).
+COVERAGE_DESIGN_BUILDS ?= $(filter-out $(TOP) $(TOP)_two,$(BUILDS))
 
 # A testbench that ended with $finish writes its counts to a fresh file in $MSH_COVERAGE_DIR
 COVERAGE_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FINISH \
