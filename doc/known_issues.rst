@@ -98,14 +98,6 @@ Weaknesses
   either and no proof of equivalence exists. Row 52 also survives its test and is proved
   equivalent (``make mutant-proof-52``); row 2, waived before, is now killed by the RAM wrapper's
   tiling check.
-* The default build's synthesis (``make synth`` on commit 8e1b419) meets the clock with no
-  failing end, but both of its slack figures are below the release RTL's: 0.000 ns by the layout
-  estimate against +0.060 ns, and +0.116 ns before repair against +0.345 ns, with 5,570 fewer
-  cells. The worst estimated path runs from the register file's address register to the
-  ``pready`` output, which no change since the release touched, and the worst ends before repair
-  are the NCO derotator's and the estimator's turn multiplies. The synthesis tool spends the
-  estimate's slack on area, so these figures move with any change of the netlist. No path was
-  reworked to win them back.
 * No power figure is estimated. The requirements set a rule for the off-time (no enable outside
   the wake timer, the retention registers and the register file), which every sleeping top-level
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
