@@ -382,19 +382,8 @@ taken as one).
 The model's self-checks run every check of this table on the model's own output and show that each
 one fails a planted fault (``dv/model/check_branches.py``).
 
-None of these runs has been made on the two-branch design yet. The two-branch top (branch 1
-ports and the branch control between units) does not exist in this tree, so the two-branch
-harness does not compile and every run of this table fails with "the two-branch harness did not
-build". To try the harness, the runner and the checks before that, we built the two-branch
-harness once against a stand-in outside the repository: the one-branch design behind the
-two-branch ports, routing branch 1 to it under ``BRANCH_ENABLE`` = 2 and answering the branch
-registers. With it, ``div_2k_equal_b0`` and ``div_2k_equal_b1_stall`` gave streams and status
-logs equal to the one-branch build's record for record (17,050 and 880 records, the second with
-every symbol truncated), and ``div_2k_stuck_code`` and ``div_2k_dead_mer`` ran through every
-check. The one-branch twins failed only on ``BRANCH_ENABLE``, which this tree's register file does
-not map yet. The one-branch build still passes the quick runs ``t2k_g4_ra``, ``t2k_backpressure``,
-``t2k_soft_reset``, ``t2k_sleep_agc``, ``t2k_lock_loss``, ``t2k_window_move``, ``t2k_hw_reset``
-and ``t2k_sleep`` with the changed harness, the model's self-checks pass, and the stimulus and reference files of ``t2k_g4_ra``, ``t2k_window_move``,
-``t2k_lock_loss`` and ``t2k_sleep_agc`` are byte for byte those of the unchanged model. The three
-quick runs of the two-branch build add one harness build (about 100 s of CPU) and four 2K runs
-(about 35 s of CPU on the stand-in) to ``make test``.
+Every run of this table was made on the two-branch design, commit 4988236 for the long list, and
+every one passes but ``div_2k_weights_cold``, whose first ``w1 / w0`` reads 0.1532 against the
+model's 0.1259 (0.85 dB apart, the next two within 0.15 dB), listed in the known issues. The
+figures are in ``README.rst`` (Two-branch build). The three quick runs add one harness build of
+the two-branch design and the one-branch twins of the equality run to ``make test``.
