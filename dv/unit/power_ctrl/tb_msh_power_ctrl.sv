@@ -5,6 +5,8 @@
 module tb_msh_power_ctrl;
   import msh_pkg::*;
 
+  localparam int RANDOM_CYCLES = 100;
+
   localparam int SETTLE_CLOCKS = 64;
   localparam int BEATS_PER_SYMBOL = 8;
   localparam int RING_SYMBOLS = 3;
@@ -1220,7 +1222,8 @@ module tb_msh_power_ctrl;
     cancels = 0;
     timeouts = 0;
     late_wakes = 0;
-    for (int cycle = 0; cycle < 40; cycle++) begin
+    // Enough cycles that every outcome comes several times, whatever the seed's draws
+    for (int cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       mode = msh_mode_e'($urandom_range(0, 2));
       guard = msh_guard_e'($urandom_range(0, 3));
       rate = (1.75 + 0.35 * real'($urandom_range(0, 3))) *
