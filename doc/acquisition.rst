@@ -446,7 +446,7 @@ two branches, not more.
 
 The symbol window is shared. It writes each branch's window sample to that branch's FFT lane at
 the same address in the same clock, and its counter, placement, moves and tags are those of
-release 1.0. That part belongs to the window's own change and is not built here.
+release 1.0 (Symbol window, above).
 
 ``make test-acq`` builds the 8K testbench with ``MSH_ANTENNAS=2`` as well and runs the cases
 below on it (generator set ``two``). The participants and the qualified mask that each case

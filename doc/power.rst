@@ -761,10 +761,10 @@ three tasks side by side and each passed in 70 to 80 seconds.
 The entry bound is not proven in the two-branch build, because the branch logic does not take
 part in the entry.
 
-Not built or not run here: the two-branch top (branch reset, the second tuner port, the branch
-fields of ``all_pwr_retain``, the off-time checker's branch groups), and every top-level test with
-two branches (a branch joining and leaving mid-run, mask 10, a mask written during sleep, a warm
-wake with two branches and the off-time rule with two branches).
+Not built or not run yet: a reset of an off branch, the off-time checker's branch groups, and the
+top-level tests of branch changes and sleep with two branches (a branch joining and leaving
+mid-run, mask 10, a mask written during sleep, a warm wake with two branches and the off-time
+rule with two branches).
 
 In 8K with two branches the memory is about 3.6 Mbit: FFT banks 6 x 8,192 x 32, data delays
 2 x 3 x 6,912 x 2 ``CE_W``, pilot stores 2 x 2 x 2,304 x 2 ``CE_W``, search store value arrays
