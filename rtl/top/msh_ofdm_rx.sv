@@ -58,6 +58,7 @@ module msh_ofdm_rx
   logic reg_sleep_request;
   logic reg_wake_request;
   msh_branch_mask_t reg_track_branch_enable;
+  logic core_run_d;
   logic core_run_q;
   logic core_run_enable;
   logic core_stopped;
@@ -319,14 +320,17 @@ module msh_ofdm_rx
   );
 
   // A stopped or soft-reset receiver holds its core in reset. We keep the run sense, which resets
-  // to 0, so synthesis needs no flip-flop with a set pin.
-  assign core_run_enable = core_run_q != (cfg.run & ~reg_soft_reset);
+  // to 0, so synthesis needs no flip-flop with a set pin. The flop holds through the off-time,
+  // when the core is held anyway, and takes CTRL again in the wake clock, so a stop written while
+  // asleep only decides whether the wake goes on.
+  assign core_run_d = cfg.run & ~reg_soft_reset;
+  assign core_run_enable = ~pwr_reg_asleep & (core_run_q != core_run_d);
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       core_run_q <= 1'b0;
     end else if (core_run_enable) begin
-      core_run_q <= cfg.run & ~reg_soft_reset;
+      core_run_q <= core_run_d;
     end
   end
 
@@ -565,8 +569,9 @@ module msh_ofdm_rx
   assign win_move_valid = ft_win_move_valid & ~pwr_win_stop;
 
   // Gain and conditioning restore and warm start wait for the core's first clock out of reset,
-  // three clocks after pwr_restore. A receiver stopped at the wake drops them, so a later start
-  // is a cold one.
+  // three clocks after pwr_restore. A receiver stopped or soft-reset in the wake clock, or before
+  // that first clock, drops them, so a later start is a cold one. The wake clock's run value is
+  // the one the run flop takes there.
   assign gain_restore_enable = pwr_restore | (gain_restore_q & (core_rst_n | core_stopped));
   assign warm_start_enable = pwr_track_warm_start | (warm_start_q & (core_rst_n | core_stopped));
 
@@ -574,7 +579,7 @@ module msh_ofdm_rx
     if (!sys_rst_n) begin
       gain_restore_q <= 1'b0;
     end else if (gain_restore_enable) begin
-      gain_restore_q <= pwr_restore & core_run_q;
+      gain_restore_q <= pwr_restore & core_run_d;
     end
   end
 
@@ -582,7 +587,7 @@ module msh_ofdm_rx
     if (!sys_rst_n) begin
       warm_start_q <= 1'b0;
     end else if (warm_start_enable) begin
-      warm_start_q <= pwr_track_warm_start & core_run_q;
+      warm_start_q <= pwr_track_warm_start & core_run_d;
     end
   end
 
@@ -621,12 +626,15 @@ module msh_ofdm_rx
     reg_events.window_move = win_reg_move;
     reg_events.move_clamp = win_reg_clamp | ft_reg_status.clamp_event;
     reg_events.fft_overrun = fft_reg_overrun;
-    reg_events.fifo_truncate = eq_reg_truncate;
     reg_events.tps_lock = tps_reg_lock_event;
     reg_events.tps_syndrome = tps_reg_syndrome;
     reg_events.tps_change = tps_reg_change;
-    // Units in reset raise no event, whatever their gated flops hold before the first clock
+    // Units in reset raise no event, whatever their gated flops hold before the first clock.
+    // The equalizer's output stage and the power controller are on the hardware reset and close
+    // the stream or sleep while the core is held, so their events pass. The equalizer's framer
+    // part of the truncate event is a flop on the core reset and reads 0 then.
     if (!core_rst_n) reg_events = '0;
+    reg_events.fifo_truncate = eq_reg_truncate;
     reg_events.sleep_discard = pwr_reg_sleep_discard;
     reg_events.drain_timeout = pwr_reg_drain_timeout;
     reg_events.wake = pwr_reg_wake;
@@ -681,8 +689,9 @@ module msh_ofdm_rx
   // The gain word lives in the always-on domain: the programmed gain while the core is stopped,
   // the front end's word once it runs. The front end's clock is gated while stopped, so its
   // outputs mean nothing until its reset has been released.
-  assign tuner_gain_enable = core_stopped ? (tuner_gain_q != {ANTENNAS{cfg.agc_manual_gain}})
-                                        : (core_rst_n & cond_tuner_gain_valid);
+  // A manual gain written while a stopped receiver sleeps is taken in the wake clock
+  assign tuner_gain_enable = ~pwr_reg_asleep & (core_stopped
+      ? (tuner_gain_q != {ANTENNAS{cfg.agc_manual_gain}}) : (core_rst_n & cond_tuner_gain_valid));
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin

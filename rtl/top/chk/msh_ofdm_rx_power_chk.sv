@@ -56,6 +56,7 @@ module msh_ofdm_rx_power_chk
   logic                         controller_on;
   logic                         violation;
 
+  logic                         warm_request_q;
   logic signed [NCO_FREQ_W-1:0] nco_loaded_q;
   logic signed [    RATE_W-1:0] rate_loaded_q;
 
@@ -105,10 +106,19 @@ module msh_ofdm_rx_power_chk
         core_rst_n
     );
 
-  // Warm start: one clock, a fixed delay after the restore, and never on a cold wake
+  // Warm start: one clock, a fixed delay after the restore, and never on a cold wake. The run
+  // flop takes CTRL in the wake clock, so its value in the clock after decides.
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      warm_request_q <= 1'b0;
+    end else begin
+      warm_request_q <= pwr_track_warm_start;
+    end
+  end
+
   a_warm_start_delay :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
-      pwr_track_warm_start && core_run_q |-> ##WARM_START_CLOCKS core_warm_start || !core_run_q)
+      warm_request_q && core_run_q |-> ##(WARM_START_CLOCKS - 1) core_warm_start || !core_run_q)
   else $error("warm start not %0d clocks after the restore", WARM_START_CLOCKS);
 
   a_warm_start_after_restore :
