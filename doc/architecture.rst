@@ -153,8 +153,12 @@ Resets and clocks
 
 The hardware reset enters through a synchronizer. The core is held in reset by the hardware reset
 and by the run flop, which is low while ``CTRL.RUN`` is low or ``CTRL.SOFT_RESET`` is high, and
-the core reset leaves through its own synchronizer. The register file and the equalizer's output stage see only the
-hardware reset, so the output stage can close an open symbol before it holds ``tvalid`` low.
+the core reset leaves through its own synchronizer. While the receiver sleeps the run flop holds
+and the power controller holds the core in reset. The register file and the equalizer's output
+stage see only the hardware reset, so the output stage can close an open symbol before it holds
+``tvalid`` low. While the core is in reset the register file takes only the events of the logic
+on the hardware reset: the output stage's ``FIFO_TRUNCATE`` and the power controller's
+``SLEEP_DISCARD``, ``DRAIN_TIMEOUT`` and ``WAKE``.
 Each unit group has a clock gate: the front end, the acquisition unit (clocked only while an
 attempt runs), the FFT with the symbol window, and the carrier side. The FFT gates its own
 butterfly datapath between passes.

@@ -64,15 +64,16 @@ four clocks, and the receiver needs at least two clocks between samples. A sampl
 ignored. The samples are complex baseband at 16 MS/s, with the channel centred at 0 Hz up to the
 residual tuner offset.
 
-``tuner_gain`` is zero during the hardware reset and holds ``AGC_MANUAL_GAIN`` while the receiver
-is stopped. While it runs with ``AGC_ENABLE`` set, the AGC loop changes the word at most once per
-288 accepted ADC samples (a measurement block of 256 samples after 32 settling samples), so that a
-30 dB step settles within the first 2K symbol. The loop assumes a tuner whose gain rises by about
-1/16 dB per step. ``tuner_enable`` is high whenever the receiver is awake, drops when the block is
-asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time. When that rise
-would fall in the first asleep clock or earlier, ``tuner_enable`` stays high through the whole
-sleep, as it does for a short sleep with the reset lead of 64,000 clocks (Power controller
-chapter, Wake).
+``tuner_gain`` is zero during the hardware reset and holds ``AGC_MANUAL_GAIN`` while the receiver is
+stopped. While asleep it keeps its word, so a manual gain written while a stopped receiver sleeps is
+taken in the clock after the wake clock. While it runs with ``AGC_ENABLE`` set, the AGC loop changes
+the word at most once per 288 accepted ADC samples (a measurement block of 256 samples after 32
+settling samples), so that a 30 dB step settles within the first 2K symbol. The loop assumes a tuner
+whose gain rises by about 1/16 dB per step. ``tuner_enable`` is high whenever the receiver is awake,
+drops when the block is asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake
+time. When that rise would fall in the first asleep clock or earlier, ``tuner_enable`` stays high
+through the whole sleep, as it does for a short sleep with the reset lead of 64,000 clocks (Power
+controller chapter, Wake).
 
 While asleep (``STATUS.ASLEEP``, ``RX_STATE`` SLEEP) the receiver's core is held in reset with its
 clocks gated, ``m_axis_tvalid`` is low and every symbol that had begun on the stream before the
@@ -160,15 +161,15 @@ dropped whole. The next symbol starts complete if the FIFO has room by then. A s
 before its last carrier for another reason, such as a loss of lock that empties the symbols in
 flight, is closed the same way.
 
-A soft reset (see Resets) or a flush of the power controller (``power.rst``, Drain timeout) cuts
-the stream at the presented beat. That beat stays until its handshake, every beat behind it is
-dropped, and a closing beat follows if the presented beat, or the last beat sent when none is
-presented, does not end its symbol. The rest of the symbol that was coming in at the cut is dropped
-up to the next symbol's start, so none of its carriers follow the closing beat. A symbol whose
-first carrier reaches the output stage before it runs again is dropped whole. The output stage
+A soft reset or a stop (see Resets) or a flush of the power controller (``power.rst``, Drain
+timeout) cuts the stream at the presented beat. That beat stays until its handshake, every beat
+behind it is dropped, and a closing beat follows if the presented beat, or the last beat sent when
+none is presented, does not end its symbol. The rest of the symbol that was coming in at the cut is
+dropped up to the next symbol's start, so none of its carriers follow the closing beat. A symbol
+whose first carrier reaches the output stage before it runs again is dropped whole. The output stage
 takes writes again two clocks after the handshake of its last beat (the closing beat, or the
-presented beat when it ended its symbol), three clocks after the cut at the earliest, and for a
-soft reset not before the first clock after the bit is cleared.
+presented beat when it ended its symbol), three clocks after the cut at the earliest, and for a soft
+reset not before the first clock after the bit is cleared (for a stop, after ``RUN`` is set again).
 
 Each of these events raises the ``FIFO_TRUNCATE`` counter, a sticky status bit and an interrupt
 once:
@@ -314,7 +315,23 @@ soft, ``CTRL.SOFT_RESET``   every unit but the register file and the output stag
                             cleared. Registers, counters and map memories keep
                             their contents. After the bit is cleared the receiver starts again from
                             acquisition if ``CTRL.RUN`` is set.
+stop, ``CTRL.RUN`` cleared  the same as the soft reset, for as long as ``CTRL.RUN`` is 0
 =========================== ======================================================================
+
+While the receiver is asleep (``STATUS.ASLEEP`` reads 1) a write of ``CTRL.RUN`` or
+``CTRL.SOFT_RESET`` changes the register only. The core is held in reset through the off-time
+anyway, and the receiver takes the two bits again in the wake clock, the first clock in which
+``STATUS.ASLEEP`` reads 0 (a ``CTRL`` write counts there when it completes in the clock before
+it or earlier). If ``RUN`` is 1 and ``SOFT_RESET`` is 0 in the wake clock, the wake goes on as
+programmed, warm or cold. Otherwise the warm start and the restore of the gain and the
+conditioning loops are dropped, the core stays in reset, and the receiver starts from a cold
+acquisition once ``RUN`` is 1 and ``SOFT_RESET`` is 0, as after any stop or soft reset. A stop or
+soft reset that is written and cleared again within the off-time therefore has no effect on the
+core or the wake. The wake itself is the same in every case: ``STATUS.ASLEEP`` falls, the
+``WAKE`` event is raised and ``tuner_enable`` follows its lead time. Note that a write that clears
+``RUN`` applies the staging copy and opens the maps to writes as at any other time (Registers
+chapter, Shadowing and Map memories), so staged settings written before it are in force at the
+wake rather than from the first boundary after it.
 
 No port accepts a transfer while the logic behind it is in reset.
 

@@ -434,10 +434,14 @@ I/Q loops their retained state in the core's first clock. With the AGC off the m
 as always, and a disabled DC removal or I/Q correction ignores its part. The gain and the loop state
 belong to the tuner and the ADC rather than to the signal's timing, so they are restored after every
 locked entry, also when ``WARM_START`` is clear. The DC removal then goes on at the retained stage,
-normally the last, and does not run its start stages again. A receiver that is stopped at ``R``
-drops both, so its next start is a cold one. At a cold wake (``pwr_track_cold_start``) the core
-leaves reset at ``R+3`` in the same way and acquires from scratch. The output stage of the equalizer
-is on the hardware reset and is empty by then.
+normally the last, and does not run its start stages again. The run flop holds through the off-time
+and takes ``CTRL.RUN`` and the soft reset again in ``R``. ``gain_restore_q`` and ``warm_start_q``
+take ``pwr_restore`` and ``pwr_track_warm_start`` ANDed with that same run value, so a receiver with ``RUN`` clear or the
+soft reset set in ``R``, or stopped before ``R+3``, drops both. Its core stays in reset and its next
+start is a cold one. The controller wakes as usual in that case, with the ``WAKE`` event,
+``tuner_enable`` high and the wake pulses. At a cold wake (``pwr_track_cold_start``) the core leaves
+reset at ``R+3`` in the same way and acquires from scratch. The output stage of the equalizer is on
+the hardware reset and is empty by then.
 
 A late wake (see Special cases) passes through one asleep clock, so the core is reset for that
 clock and the warm path starts from the keeper like any other warm wake.
@@ -476,11 +480,13 @@ through the off-time:
 ==================== ========================= ==============================================
 flop                 enable                    asserted when
 ==================== ========================= ==============================================
-``core_run_q``       ``core_run_enable``       ``CTRL.RUN`` or the soft reset changes
+``core_run_q``       ``core_run_enable``       ``CTRL.RUN`` or the soft reset differs from the
+                                               flop while awake, so from the wake clock ``R``
+                                               on and never in the off-time
 ``win_stopped_q``    ``win_stop_enable``       the window stops, or the stop falls at a wake
                                                or cancel
 ``tuner_gain_q``     ``tuner_gain_enable``     a new gain word from the running front end, or
-                                               a new manual gain while stopped
+                                               a new manual gain while stopped and awake
 ``gain_restore_q``   ``gain_restore_enable``   ``pwr_restore``, and the clock that ends the
                                                restore (gain and conditioning loops)
 ``warm_start_q``     ``warm_start_enable``     ``pwr_track_warm_start``, and the clock of
@@ -498,15 +504,19 @@ tuner enable flop (``tuner_q``)     raises ``tuner_enable`` the lead time before
 symbol keeper                       carries the symbol grid through sleep
 retention registers                 hold ``pwr_all_retain`` (their enable is the gate clock
                                     only, which is before the off-time)
-power controller sequencer          only in the wake clock, which ends the off-time (the core
-                                    hold flop changes only at ``g`` and ``R``)
+power controller sequencer          only in ``R-1``, the last clock of the off-time, in which
+                                    the controller wakes (the core hold flop changes only at
+                                    ``g`` and ``R``)
 reset synchronizers (system, core)  a synchronizer has no enable by design. Through the
                                     off-time the core's is held in reset and the system's holds
                                     its released value, so neither changes
 =================================== ===========================================================
 
-The rule assumes that software leaves ``CTRL.RUN`` and the soft reset alone while the receiver
-is asleep. A change of either would clock the run flop, and the checker reports it.
+No register write in the off-time enables one of these five flops. The run flop and the gain
+word hold through it and take ``CTRL`` and the manual gain again from ``R``, so a stop or soft
+reset written while asleep decides only whether the wake goes on (Interface chapter, Resets). The
+other three flops see only the controller's outputs, which hold while asleep, the run flop and
+the core, which is in reset.
 
 The checker
 ~~~~~~~~~~~
@@ -519,11 +529,12 @@ the clocks with any violation. At the end of the simulation it prints one line::
 
     power check: off-time clocks <N>, violations <V>
 
-The top-level runner reads it in every test that sleeps and requires ``V`` = 0, and ``N`` > 0
-unless every entry of the test was cancelled. The checker also asserts that ``core_warm_start``
-comes exactly 3 clocks after ``pwr_restore`` and ``pwr_track_warm_start``, lasts one clock and
-never follows a cold wake, that the core is in reset at either wake pulse, that no move is taken
-while the stop is high, and the comparisons of the retained fields in the table above.
+The top-level runner reads it in every test that sleeps and requires ``V`` = 0, and ``N`` > 0 unless
+every entry of the test was cancelled. The checker also asserts that ``core_warm_start`` comes
+exactly 3 clocks after ``pwr_restore`` and ``pwr_track_warm_start`` when the run flop is set in
+``R+1`` and still set in ``R+3``, lasts one clock and never follows a cold wake, that the core is in
+reset at either wake pulse, that no move is taken while the stop is high, and the comparisons of the
+retained fields in the table above.
 
 Top-level tests
 ~~~~~~~~~~~~~~~

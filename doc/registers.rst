@@ -56,7 +56,8 @@ The staging copy is applied as a whole to the ``cfg`` output in the clock after 
 pulse, so ``cfg`` changes on the clock edge that ends the pulse. The staging copy is also applied
 at the end of every clock in which ``CTRL.RUN`` is 0 or the ``rx_stopped`` input is high, so a write
 to a stopped receiver shows on ``cfg`` in the clock after it completes. A write that clears
-``CTRL.RUN`` stops the receiver from the next clock on. A write that completes in the same clock as a
+``CTRL.RUN`` stops the receiver from the next clock on, or from the wake when it is asleep
+(Interface chapter, Resets). A write that completes in the same clock as a
 ``sym_boundary`` pulse is part of that apply. While the receiver sleeps with ``CTRL.RUN`` set, no
 boundary pulse arrives and ``rx_stopped`` stays low, so settings written during the sleep wait in
 the staging copy and apply at the first boundary after the wake. Software that changes several
