@@ -62,6 +62,9 @@ class AxisSink {
   uint64_t truncated() const { return truncated_; }
   uint64_t beats() const { return beat_count_; }
   bool open_symbol() const { return open_; }
+  // carrier index the open symbol expects next
+  int next_carrier() const { return open_ ? next_index_ : 0; }
+  int carriers() const { return carriers_; }
 
   // A reset segment starts: stream continuity is not carried across it
   void new_segment(uint64_t cycle, int kind) {

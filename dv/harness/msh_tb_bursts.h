@@ -14,8 +14,9 @@ namespace msh_tb {
 
 // Each burst ends with a sleep request at a planned clock, with WAKE_TIME and TUNER_LEAD written
 // first, and wakes by the timer or by a wake request a planned time after the request. The
-// stream starts a new segment at the wake unless the entry is expected to be cancelled. Status
-// and counters are recorded at each request and at the end; the Python checks judge them.
+// stream starts a new segment at the wake unless the entry is expected to be cancelled. CTRL
+// writes of the schedule come at planned clocks after a request, each between two STATUS reads.
+// Status and counters are recorded at each request and at the end; the Python checks judge them.
 class BurstSchedule {
  public:
   BurstSchedule(Log& log, ApbMaster& apb) : log_(log), apb_(apb) {}
@@ -28,11 +29,16 @@ class BurstSchedule {
     wake_request_ = cfg.list("burst_wake_request");
     segment_ = cfg.list("burst_segment");
     drift_at_ = cfg.list("burst_drift_at");
+    ctrl_burst_ = cfg.list("burst_ctrl_burst");
+    ctrl_at_ = cfg.list("burst_ctrl_at");
+    ctrl_value_ = cfg.list("burst_ctrl_value");
     quiet_clocks_ = static_cast<uint64_t>(cfg.integer("burst_quiet_clocks", 0));
     const size_t bursts = sleep_at_.size();
     if (wake_time_.size() != bursts || lead_.size() != bursts || wake_request_.size() != bursts ||
-        segment_.size() != bursts)
+        segment_.size() != bursts || ctrl_at_.size() != ctrl_burst_.size() ||
+        ctrl_value_.size() != ctrl_burst_.size())
       log_.fail(0, "burst schedule: lists of different lengths");
+    request_clock_.assign(bursts, 0);
   }
 
   bool enabled() const { return !sleep_at_.empty(); }
@@ -53,7 +59,16 @@ class BurstSchedule {
       request_wake();
       return;
     }
-    if (!active_ && next_ == sleep_at_.size() && !final_read_ &&
+    if (ctrl_next_ < ctrl_at_.size()) {
+      const size_t burst = static_cast<size_t>(ctrl_burst_[ctrl_next_]);
+      const uint64_t at = static_cast<uint64_t>(ctrl_at_[ctrl_next_]);
+      if (burst < request_clock_.size() && request_clock_[burst] &&
+          cycle + kWriteClocks >= request_clock_[burst] + at) {
+        write_ctrl(burst);
+        return;
+      }
+    }
+    if (!active_ && next_ == sleep_at_.size() && !final_read_ && ctrl_next_ == ctrl_at_.size() &&
         sink.symbols() >= symbols_at_wake_ + want) {
       final_read_ = true;
       record_state(next_, true);
@@ -117,6 +132,7 @@ class BurstSchedule {
     request.done = [this, burst](uint32_t, bool, uint64_t cycle) {
       // the pulse comes in the clock after the write completes
       q_ = cycle + 1;
+      request_clock_[burst] = q_;
       active_ = true;
       pending_request_ = false;
       if (!wake_request_[burst]) wake_clock_ = q_ + static_cast<uint64_t>(wake_time_[burst]);
@@ -140,6 +156,28 @@ class BurstSchedule {
       std::fprintf(status_, "burst_wake_request %zu %llu\n", burst, ull(wake_clock_));
     };
     apb_.push(request);
+  }
+
+  // A CTRL write of the schedule, with STATUS read just before and after it
+  void write_ctrl(size_t burst) {
+    const size_t k = ctrl_next_++;
+    const uint32_t value = static_cast<uint32_t>(ctrl_value_[k]);
+    auto status = [this, burst, k](int after) {
+      return [this, burst, k, after](uint32_t read, bool, uint64_t cycle) {
+        std::fprintf(status_, "burst_ctrl_status %zu %zu %llu %08x %d\n", burst, k, ull(cycle),
+                     read, after);
+      };
+    };
+    apb_.read(MSH_REG_STATUS, status(0));
+    ApbOp write;
+    write.write = true;
+    write.addr = MSH_REG_CTRL;
+    write.data = value;
+    write.done = [this, burst, k, value](uint32_t, bool, uint64_t cycle) {
+      std::fprintf(status_, "burst_ctrl %zu %zu %llu %u\n", burst, k, ull(cycle), value);
+    };
+    apb_.push(write);
+    apb_.read(MSH_REG_STATUS, status(1));
   }
 
   // WAKE, DRAIN_TIMEOUT, SLEEP_DISCARD, TPS_LOCK, WARM_FAIL, LOCK_LOSS, SEARCH_FAIL, ACQ_FAIL,
@@ -172,6 +210,9 @@ class BurstSchedule {
   ApbMaster& apb_;
   FILE* status_ = nullptr;
   std::vector<int64_t> sleep_at_, wake_time_, lead_, wake_request_, segment_, drift_at_;
+  std::vector<int64_t> ctrl_burst_, ctrl_at_, ctrl_value_;
+  std::vector<uint64_t> request_clock_;
+  size_t ctrl_next_ = 0;
 
   size_t next_ = 0;
   bool pending_request_ = false, active_ = false, wake_sent_ = false, pending_segment_ = false;

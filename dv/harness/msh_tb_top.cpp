@@ -1,6 +1,7 @@
 // Top-level harness of msh_ofdm_rx: tuner and ADC, APB set-up, AXI4-Stream sink and checks
 #include <verilated.h>
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -62,6 +63,16 @@ constexpr uint64_t kSleepLateClocks = 400000;
 
 // tuner_gain changes at most once per AGC block of 288 accepted ADC samples, four clocks each
 constexpr uint64_t kGainBlockClocks = 288 * 4;
+
+// Cut of the stream by a CTRL write. The write waits for a carrier kept clear of either end of
+// its symbol and comes a few clocks after the clearing writes, a carrier behind the presented
+// one may still leave within the grace clocks, and IRQ_STATUS is read for the truncation bit
+// until a while after the closing beat.
+constexpr int kCutMargin = 100;
+constexpr uint64_t kCutGrace = 3;
+constexpr uint64_t kCutIrqClocks = 64;
+constexpr uint64_t kCutSettleClocks = 4;
+constexpr uint32_t kCutIrqBit = 1u << MSH_EVENT_FIFO_TRUNCATE;
 
 // Branch registers of the two-branch build
 constexpr uint32_t kRegBranchEnable = 0x090u;
@@ -194,6 +205,14 @@ class Harness {
     sleep_drain_timeout_ = cfg_.integer("sleep_drain_timeout", 0);
     sleep_stall_ = cfg_.integer("sleep_stall", 0) != 0;
     reacquire_segment_ = cfg_.integer("reacquire_segment", 0) != 0;
+    sleep_track_delay_ = cfg_.integer("sleep_track_delay", 0);
+    sleep_warm_ = cfg_.integer("sleep_warm", 0) != 0;
+    sleep_wake_request_ = cfg_.integer("sleep_wake_request", 0);
+    cut_at_ = cfg_.integer("cut_at", 0);
+    cut_ctrl_ = static_cast<uint32_t>(cfg_.integer("cut_ctrl", 0));
+    cut_len_ = cfg_.integer("cut_len", 3000);
+    cut_stall_ = cfg_.integer("cut_stall", 0);
+    if (cut_at_) cut_phase_ = Cut::kWait;
     bursts_.load(cfg_, status_file_);
 
     // Initial reset with a real falling edge, then configuration from the first clock after it.
@@ -234,7 +253,17 @@ class Harness {
       if (sleep_after_ && !sleep_started_ && configured_ && apb_.idle() &&
           sink_->segment_symbols() >= sleep_after_ && sink_->open_symbol())
         request_sleep();
+      if (sleep_track_delay_ && !sleep_started_ && configured_ && apb_.idle()) {
+        if (!track_seen_)
+          read_track();
+        else if (cycle_ >= track_seen_ + sleep_track_delay_)
+          request_sleep();
+      }
+      if (sleep_wake_request_ && sleep_q_ && !wake_request_sent_ && apb_.idle() &&
+          cycle_ >= sleep_q_ + sleep_wake_time_ + sleep_wake_request_)
+        request_wake();
       if (sleep_active_ && sleep_q_ && apb_.idle() && cycle_ >= sleep_next_read_) sleep_read();
+      if (cut_phase_ != Cut::kOff && cut_phase_ != Cut::kDone) cut_before_clock();
       bursts_.before_clock(cycle_, configured_, *sink_, want_symbols);
       if (reacquire_pending_ && !sink_->open_symbol()) {
         reacquire_pending_ = false;
@@ -242,7 +271,7 @@ class Harness {
         sink_->new_segment(cycle_, kSegmentReacquire);
       }
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
-          !soft_active_ && !sleep_active_)
+          !soft_active_ && !sleep_active_ && !cut_active())
         poll();
       tick();
 
@@ -259,7 +288,9 @@ class Harness {
       }
       bool resets_done = (!hw_reset_at || cycle_ > hw_reset_at) &&
                          (!soft_reset_at || (soft_started_ && !soft_active_)) &&
-                         (!sleep_after_ || sleep_done_) && bursts_.done();
+                         (!(sleep_after_ || sleep_track_delay_) || sleep_done_) &&
+                         (!sleep_wake_request_ || wake_request_sent_) &&
+                         (!cut_at_ || cut_phase_ == Cut::kDone) && bursts_.done();
       if (sink_->segment_symbols() >= want_symbols && cycle_ >= end_at && resets_done &&
           apb_.idle()) {
         if (epilogue_started_) {
@@ -333,6 +364,15 @@ class Harness {
     // judged before this clock's beat is taken, which may be the closing beat itself
     bool closed_before = soft_closed();
     if (cycle_ > 0) sink_->sample(axis_pins, cycle_, !rst_n_);
+    if (cut_phase_ == Cut::kCutting) cut_sample(axis_pins);
+    if (irq_check_pending_ && cycle_ == irq_check_at_) {
+      irq_check_pending_ = false;
+      ++irq_checks_;
+      if (irq_pin_ != irq_check_expect_)
+        log_.fail(cycle_, "irq %d in the clock after an IRQ_STATUS read of 0x%08x with only "
+                          "bit %u enabled", irq_pin_ ? 1 : 0, irq_check_status_,
+                  MSH_EVENT_FIFO_TRUNCATE);
+    }
     if (soft_active_ && closed_before && axis_pins.tvalid && !stalled_before_)
       log_.fail(cycle_, "AXIS: tvalid raised during soft reset with no symbol to close");
     stalled_before_ = axis_pins.tvalid && !axis_pins.tready;
@@ -366,7 +406,8 @@ class Harness {
     if (sleep_q_ && cycle_ == sleep_q_ + sleep_wake_time_ + kGainCheckClocks) {
       std::fprintf(status_file_, "gain_after_wake %llu %d %d\n",
                    static_cast<unsigned long long>(cycle_), gain_word_, gain_at_sleep_);
-      if (gain_word_ != gain_at_sleep_)
+      // without a fall there is no retained word to compare, and the wake check reports that
+      if (tuner_fall_ && gain_word_ != gain_at_sleep_)
         log_.fail(cycle_, "SLEEP: tuner_gain %d after the wake, %d when the tuner went off",
                   gain_word_, gain_at_sleep_);
     }
@@ -822,13 +863,37 @@ class Harness {
     ApbOp request;
     request.write = true;
     request.addr = MSH_REG_SLEEP;
-    request.data = MSH_SLEEP_SLEEP_REQUEST_MASK;
+    request.data = MSH_SLEEP_SLEEP_REQUEST_MASK | (sleep_warm_ ? MSH_SLEEP_WARM_START_MASK : 0u);
     request.done = [this](uint32_t, bool, uint64_t cycle) {
       // the pulse comes in the clock after the write completes
       sleep_q_ = cycle + 1;
       sleep_next_read_ = cycle + kSleepReadClocks;
       std::fprintf(status_file_, "sleep_request %llu\n", static_cast<unsigned long long>(sleep_q_));
       if (sleep_stall_) sink_->force_stall(true);
+    };
+    apb_.push(request);
+  }
+
+  // STATUS back to back from the run start until RX_STATE reads TRACK
+  void read_track() {
+    apb_.read(MSH_REG_STATUS, [this](uint32_t value, bool, uint64_t cycle) {
+      const uint32_t state = (value & MSH_STATUS_RX_STATE_MASK) >> MSH_STATUS_RX_STATE_SHIFT;
+      if (track_seen_ || state != MSH_RX_STATE_TRACK) return;
+      track_seen_ = cycle;
+      std::fprintf(status_file_, "track_read %llu %08x\n", static_cast<unsigned long long>(cycle),
+                   value);
+    });
+  }
+
+  // The host's wake request after the wake time, which an awake receiver ignores
+  void request_wake() {
+    wake_request_sent_ = true;
+    ApbOp request;
+    request.write = true;
+    request.addr = MSH_REG_SLEEP;
+    request.data = MSH_SLEEP_WAKE_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
+    request.done = [this](uint32_t, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "wake_request %llu\n", static_cast<unsigned long long>(cycle));
     };
     apb_.push(request);
   }
@@ -939,6 +1004,154 @@ class Harness {
     apb_.push(last);
   }
 
+  bool cut_active() const { return cut_phase_ != Cut::kOff && cut_phase_ != Cut::kWait &&
+                                   cut_phase_ != Cut::kDone; }
+
+  // Cut by a CTRL write: only the truncation interrupt enabled and its status and counter
+  // cleared first, the write while a carrier well inside a symbol is presented, then
+  // IRQ_STATUS read back to back against irq, the counter read, and CTRL = RUN after cut_len
+  void cut_before_clock() {
+    if (cut_stalled_ && cycle_ >= cut_stall_until_) {
+      cut_stalled_ = false;
+      sink_->force_stall(false);
+    }
+    if (!apb_.idle()) return;
+    if (cut_phase_ == Cut::kWait) {
+      if (!configured_ || cycle_ < cut_at_ || soft_active_ || sleep_active_) return;
+      cut_phase_ = Cut::kPreparing;
+      apb_.write(MSH_REG_IRQ_ENABLE, kCutIrqBit);
+      apb_.write(MSH_REG_IRQ_STATUS, kIrqEnable);
+      ApbOp clear;
+      clear.write = true;
+      clear.addr = MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE);
+      clear.done = [this](uint32_t, bool, uint64_t cycle) {
+        cut_prepared_ = cycle;
+        cut_phase_ = Cut::kPrepared;
+      };
+      apb_.push(clear);
+      return;
+    }
+    if (cut_phase_ == Cut::kPrepared) {
+      if (!cut_first_read_) {
+        cut_first_read_ = true;
+        cut_read_irq();
+        return;
+      }
+      const int carrier = sink_->next_carrier();
+      const bool inside = sink_->open_symbol() && last_valid_ && !last_tlast_ &&
+                          carrier >= kCutMargin && carrier < sink_->carriers() - kCutMargin;
+      if (cycle_ < cut_prepared_ + kCutSettleClocks || !inside) return;
+      cut_phase_ = Cut::kWriting;
+      if (cut_stall_) sink_->force_stall(true);
+      cut_stalled_ = cut_stall_ != 0;
+      cut_stall_until_ = cycle_ + cut_stall_;
+      log_.note(cycle_, "cut: CTRL = 0x%x at carrier %d, tready low for %llu clocks", cut_ctrl_,
+                carrier, static_cast<unsigned long long>(cut_stall_));
+      ApbOp write;
+      write.write = true;
+      write.addr = MSH_REG_CTRL;
+      write.data = cut_ctrl_;
+      write.done = [this, carrier](uint32_t, bool, uint64_t cycle) {
+        cut_clock_ = cycle;
+        cut_phase_ = Cut::kCutting;
+        std::fprintf(status_file_, "cut %llu %u %d\n", static_cast<unsigned long long>(cycle),
+                     cut_ctrl_, carrier);
+      };
+      apb_.push(write);
+      return;
+    }
+    if (cut_phase_ != Cut::kCutting) return;
+    // without a closing beat the reads end a while after the stall
+    const uint64_t last = cut_ended_ ? cut_last_beat_
+                                     : std::max(cut_clock_, cut_stall_until_) + kCutIrqClocks;
+    if (!cut_irq_done_) {
+      if (cut_irq_set_reads_ < 2 && cycle_ <= last + kCutIrqClocks) {
+        cut_read_irq();
+        return;
+      }
+      cut_irq_done_ = true;
+      if (!cut_irq_set_reads_)
+        log_.fail(cycle_, "cut: IRQ_STATUS.FIFO_TRUNCATE not read set within %llu clocks of the "
+                  "cut's last beat", static_cast<unsigned long long>(kCutIrqClocks));
+      apb_.read(MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE), [this](uint32_t value, bool,
+                                                                   uint64_t cycle) {
+        const uint32_t count = value & MSH_COUNTER_COUNT_MASK;
+        std::fprintf(status_file_, "cut_counter %llu %u %llu\n",
+                     static_cast<unsigned long long>(cycle), count,
+                     static_cast<unsigned long long>(cut_closing_));
+        if (count != cut_closing_)
+          log_.fail(cycle, "cut: FIFO_TRUNCATE counter %u after %llu closing beats", count,
+                    static_cast<unsigned long long>(cut_closing_));
+      });
+      return;
+    }
+    if (cycle_ < cut_clock_ + cut_len_ || cycle_ < cut_stall_until_) return;
+    if (cut_closing_ != 1 || sink_->open_symbol())
+      log_.fail(cycle_, "cut: %llu closing beats%s, expected one closing beat for the symbol "
+                "open at the cut", static_cast<unsigned long long>(cut_closing_),
+                sink_->open_symbol() ? " and the symbol still open" : "");
+    cut_phase_ = Cut::kReleasing;
+    apb_.write(MSH_REG_IRQ_ENABLE, kIrqEnable);
+    ApbOp run;
+    run.write = true;
+    run.addr = MSH_REG_CTRL;
+    run.data = MSH_CTRL_RUN_MASK;
+    run.done = [this](uint32_t, bool, uint64_t cycle) {
+      cut_phase_ = Cut::kDone;
+      sink_->new_segment(cycle, 7);
+      std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
+    };
+    apb_.push(run);
+    apb_.expect(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK);
+  }
+
+  // irq is a register of IRQ_STATUS and IRQ_ENABLE, so in the clock after a read it equals the
+  // enabled bits the read returned
+  void cut_read_irq() {
+    apb_.read(MSH_REG_IRQ_STATUS, [this](uint32_t value, bool, uint64_t cycle) {
+      const bool set = (value & kCutIrqBit) != 0;
+      std::fprintf(status_file_, "cut_irq_status %llu %08x %d\n",
+                   static_cast<unsigned long long>(cycle), value, irq_pin_ ? 1 : 0);
+      if (set) ++cut_irq_set_reads_;
+      irq_check_pending_ = true;
+      irq_check_at_ = cycle + 1;
+      irq_check_expect_ = set;
+      irq_check_status_ = value;
+    });
+  }
+
+  // Beats after the cut: the presented carrier and, within the grace clocks, one behind it,
+  // then one closing beat, then tvalid low until CTRL = RUN
+  void cut_sample(const AxisPins& pins) {
+    if (cycle_ <= cut_clock_) return;
+    if (cycle_ == cut_clock_ + 1) cut_presented_ = pins.tvalid;
+    if (cut_ended_ && pins.tvalid) {
+      if (!cut_valid_after_end_)
+        log_.fail(cycle_, "cut: tvalid high %llu clocks after the cut's last beat",
+                  static_cast<unsigned long long>(cycle_ - cut_last_beat_));
+      cut_valid_after_end_ = true;
+      return;
+    }
+    if (!(pins.tvalid && pins.tready)) return;
+    if ((pins.tdata >> 56) & 1) {
+      ++cut_closing_;
+      cut_ended_ = true;
+      cut_last_beat_ = cycle_;
+      std::fprintf(status_file_, "cut_closing %llu\n", static_cast<unsigned long long>(cycle_));
+      return;
+    }
+    ++cut_regular_;
+    const bool presented = cut_regular_ == 1 && cut_presented_;
+    if (!presented && cycle_ > cut_clock_ + kCutGrace)
+      log_.fail(cycle_, "cut: carrier %d accepted %llu clocks after the cut",
+                static_cast<int>((pins.tdata >> 40) & 0x1FFF),
+                static_cast<unsigned long long>(cycle_ - cut_clock_));
+    if (pins.tlast) {
+      cut_ended_ = true;
+      cut_last_beat_ = cycle_;
+    }
+  }
+
   void read_tps_word() {
     auto record = [this](const char* name) {
       return [this, name](uint32_t value, bool, uint64_t cycle) {
@@ -1005,6 +1218,21 @@ class Harness {
 
   bool soft_active_ = false, soft_pending_release_ = false;
   uint64_t soft_effective_ = 0, soft_release_at_ = 0;
+
+  uint64_t sleep_track_delay_ = 0, track_seen_ = 0, sleep_wake_request_ = 0;
+  bool sleep_warm_ = false, wake_request_sent_ = false;
+
+  enum class Cut { kOff, kWait, kPreparing, kPrepared, kWriting, kCutting, kReleasing, kDone };
+  Cut cut_phase_ = Cut::kOff;
+  uint32_t cut_ctrl_ = 0;
+  uint64_t cut_at_ = 0, cut_len_ = 0, cut_stall_ = 0, cut_stall_until_ = 0;
+  uint64_t cut_prepared_ = 0, cut_clock_ = 0, cut_last_beat_ = 0;
+  uint64_t cut_regular_ = 0, cut_closing_ = 0, cut_irq_set_reads_ = 0;
+  bool cut_stalled_ = false, cut_first_read_ = false, cut_presented_ = false, cut_ended_ = false;
+  bool cut_irq_done_ = false, cut_valid_after_end_ = false;
+  bool irq_check_pending_ = false, irq_check_expect_ = false;
+  uint64_t irq_check_at_ = 0;
+  uint32_t irq_check_status_ = 0;
 
   BurstSchedule bursts_{log_, apb_};
 };

@@ -17,7 +17,7 @@ WAKE_OUTPUT_SYMBOLS = 18
 TAIL_MARGIN_SYMBOLS = 6
 # a running receiver leaves no output gap this long, the warm path always does
 QUIET_SYMBOLS = 2
-EXPECTS = ("warm", "warm_fail", "cancel", "late", "cold")
+EXPECTS = ("warm", "warm_fail", "cancel", "late", "cold", "stopped")
 # W+1, the warm check's symbol, is the first whose guard starts this many elementary samples
 # after the wake: the keeper's boundary lies about 8 samples before the guard, the core's first
 # resampled sample comes about 4.4 samples after the wake, and the check needs 12 more
@@ -43,7 +43,9 @@ def sleep_symbols(c):
     for b in c["bursts"]:
         symbol = b["sleep"] if "sleep" in b else int(np.ceil(wake + b["gap"]))
         symbols.append(symbol)
-        wake = symbol + 0.5 + (b.get("wake_request") or b["off"])
+        # a CTRL write after the wake holds the receiver until then
+        writes = [at for at, _ in b.get("ctrl", [])]
+        wake = symbol + 0.5 + max([b.get("wake_request") or b["off"]] + writes)
     return symbols, wake
 
 
@@ -57,7 +59,8 @@ def plan(c, g, start):
     "delay" samples), a guard interval the transmitter changes to during the off-time
     ("new_guard") and the outcome the specification gives ("expect"). "relock_tps" asks for the
     TPS lock after the cold start that follows a fallback, and "beyond_room" checks that the drift
-    leaves the window's ISI-free room."""
+    leaves the window's ISI-free room. "ctrl" lists CTRL writes as [symbol periods after the
+    request, value]."""
     period = g.clocks_per_symbol
     bursts = []
     for n, (b, symbol) in enumerate(zip(c["bursts"], sleep_symbols(c)[0])):
@@ -74,8 +77,14 @@ def plan(c, g, start):
                 raise ValueError(f"burst {n}: a drift needs a timed off-time of at least "
                                  f"{ENTRY_SYMBOLS + 2} symbols")
             drift = q + int(round(0.5 * (ENTRY_SYMBOLS + b["off"]) * period))
+        ctrl = [(int(round(at * period)), int(value)) for at, value in b.get("ctrl", [])]
+        if any(later[0] <= earlier[0] for earlier, later in zip(ctrl, ctrl[1:])):
+            raise ValueError(f"burst {n}: CTRL writes out of order")
+        if expect == "stopped" and not any(at > wake - q and value == 1 for at, value in ctrl):
+            raise ValueError(f"burst {n}: a stopped wake needs CTRL = RUN after the wake")
         bursts.append({
-            "expect": expect, "sleep_symbol": symbol, "sleep_at": q, "wake_time": wake_time,
+            "expect": expect, "ctrl": ctrl, "sleep_symbol": symbol, "sleep_at": q,
+            "wake_time": wake_time,
             "lead": int(b.get("lead", 4321)), "wake_request": request, "wake": wake,
             "drift_at": drift, "cfo": float(b.get("cfo", 0.0)), "delay": float(b.get("delay", 0.0)),
             "tps_locked": int(b.get("tps_locked", 0)), "new_guard": b.get("new_guard"),
@@ -258,6 +267,9 @@ def generate(test, outdir):
         "burst_wake_request": [b["wake_request"] for b in bursts],
         "burst_segment": [b["segment"] for b in bursts],
         "burst_drift_at": [b["drift_at"] for b in drifts],
+        "burst_ctrl_burst": [n for n, b in enumerate(bursts) for _ in b["ctrl"]],
+        "burst_ctrl_at": [at for b in bursts for at, _ in b["ctrl"]],
+        "burst_ctrl_value": [value for b in bursts for _, value in b["ctrl"]],
         "burst_quiet_clocks": [int(QUIET_SYMBOLS * g.clocks_per_symbol)],
     }
     with open(os.path.join(outdir, "harness.cfg"), "a") as f:

@@ -14,6 +14,7 @@ from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS
 MATCH_MIN = 0.5  # normalized correlation needed to name the transmitted symbol
 MATCH_GAP = 0.2  # and its lead over the runner-up
 FT_MARGIN_RESET = 8  # FT_MARGIN after reset, samples; the harness keeps it
+EVENT_WAKE = 0
 EVENT_WARM_FAIL = 10
 # event bits of IRQ_STATUS and the COUNTER registers
 EVENTS = ("WAKE", "DRAIN_TIMEOUT", "SLEEP_DISCARD", "TPS_CHANGE", "TPS_SYNDROME", "TPS_LOCK",
@@ -153,18 +154,35 @@ def check_after_wake(symbols, used, ref, config, status, out):
         symbol_clocks = float(ref["symbol_clocks"])
         out.figures["wake_to_valid_symbols"] = [
             round((first[0] - wake[0]) / symbol_clocks - config["sleep_wake_symbols"], 2)]
-    # WARM_START is clear in these requests, so the wake is cold and no warm check can fail
+    track = [int(e[1]) for e in status if e[0] == "track_read"]
+    if config.get("sleep_track_delay"):
+        if not track or not wake:
+            out.fail("no STATUS read of RX_STATE TRACK before the sleep request")
+        else:
+            out.figures["request_after_track_symbols"] = round(
+                (wake[0] - track[0]) / float(ref["symbol_clocks"]), 3)
+    # WARM_START is clear in the older requests, so the wake is cold and no warm check can fail;
+    # with WARM_START set a fallback is one of the outcomes the specification allows
     counts = {int(e[2]): int(e[3]) for e in status if e[0] == "end_counter"}
+    warm = config.get("sleep_warm")
     if EVENT_WARM_FAIL not in counts:
         out.fail("WARM_FAIL counter not read at the end")
     else:
         out.figures["warm_fail_per_wake"] = [counts[EVENT_WARM_FAIL]]
-        if counts[EVENT_WARM_FAIL]:
-            out.fail(f"WARM_FAIL counted {counts[EVENT_WARM_FAIL]} after a cold wake")
+        if counts[EVENT_WARM_FAIL] > (1 if warm else 0):
+            out.fail(f"WARM_FAIL counted {counts[EVENT_WARM_FAIL]} after one "
+                     f"{'wake' if warm else 'cold wake'}")
     flagged = [int(e[1]) for e in status if e[0] == "irq_status"
                and (int(e[2], 16) >> EVENT_WARM_FAIL) & 1]
-    if flagged:
+    if flagged and not warm:
         out.fail(f"IRQ_STATUS.WARM_FAIL set at {flagged[0]} after a cold wake")
+    # the host's wake request after the wake time finds the receiver awake, so the one WAKE of
+    # the timer stays the only one
+    if config.get("sleep_wake_request"):
+        if not any(e[0] == "wake_request" for e in status):
+            out.fail("the wake request after the wake time was not written")
+        if counts.get(EVENT_WAKE) != 1:
+            out.fail(f"WAKE counted {counts.get(EVENT_WAKE)} at the end, expected 1")
     if len(after) < config["min_compared_after_wake"]:
         out.fail(f"only {len(after)} symbols compared after the wake, "
                  f"{config['min_compared_after_wake']} needed")
@@ -322,7 +340,9 @@ def check_run(outdir: str, config: dict) -> Outcome:
         csi_ref = ref["ref_csi"][j]
         usable = (csi >= 4) & (csi <= 250)
         out.figures.setdefault("csi_usable", []).append(round(float(usable.mean()), 2))
-        if usable.mean() >= 0.5:
+        # a flat channel gives a CSI with no shape beyond the field's rounding, so such a run
+        # turns the shape comparison off and keeps the range check
+        if usable.mean() >= 0.5 and config.get("csi_shape_check", 1):
             corr = np.corrcoef(csi[usable], csi_ref[usable])[0, 1]
             out.figures.setdefault("csi_correlation", []).append(round(float(corr), 3))
 
@@ -344,7 +364,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
         if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
             out.fail(f"MER {design:.2f} dB against reference {reference:.2f} dB over "
                      f"{len(used)} symbols, more than {config['mer_margin_db']} dB below")
-    if config.get("sleep_after_symbols"):
+    if config.get("sleep_after_symbols") or config.get("sleep_track_delay"):
         status = read_status(os.path.join(outdir, "status.txt"))
         check_after_wake(symbols, used, ref, config, status, out)
     usable = out.figures.pop("csi_usable", [])
@@ -382,7 +402,33 @@ def check_run(outdir: str, config: dict) -> Outcome:
     check_tracking.check_tracking(status, ref, config, compared, decisions, out)
     check_events(status, config, out)
     check_acq_timeouts(status, config, out)
+    check_cut(status, config, out)
     return out
+
+
+def check_cut(status, config, out):
+    """A cut of the stream by a CTRL write: the harness judges the beats, irq and the counter
+    clock by clock; here the records must show that the cut ran to its end."""
+    if not config.get("cut"):
+        return
+    cut = [e for e in status if e[0] == "cut"]
+    closing = [int(e[1]) for e in status if e[0] == "cut_closing"]
+    counter = [e for e in status if e[0] == "cut_counter"]
+    set_reads = [int(e[1]) for e in status if e[0] == "cut_irq_status" and int(e[2], 16) >> 6 & 1]
+    if not cut:
+        out.fail("cut: the CTRL write was never made")
+        return
+    at = int(cut[0][1])
+    out.figures["cut"] = {"clock": at, "carrier": int(cut[0][3]),
+                          "closing_after": closing[0] - at if closing else None,
+                          "irq_status_set_after": set_reads[0] - at if set_reads else None,
+                          "counter": int(counter[0][2]) if counter else None}
+    if len(closing) != 1:
+        out.fail(f"cut: {len(closing)} closing beats, expected 1")
+    if not counter:
+        out.fail("cut: FIFO_TRUNCATE counter not read after the cut")
+    elif int(counter[0][2]) != 1:
+        out.fail(f"cut: FIFO_TRUNCATE counted {counter[0][2]}, expected 1 for one closing beat")
 
 
 def tps_word_reads(status):

@@ -27,6 +27,8 @@ STATUS_TPS_LOCK = 1 << 7
 STATUS_ASLEEP = 1 << 8
 RX_STATE_TRACK = 4
 RX_STATE_SLEEP = 7
+RUNNING_STATES = (1, 2, 3, 4, 5, 6)  # ACQUIRE to VERIFY: the core runs
+CTRL_RUN = 1
 COLD_STATES = (1, 2, 3)  # ACQUIRE, SET, SEARCH
 WINDOW_STATES = (2, 3, 4)  # SET, SEARCH, TRACK: the window is placed
 
@@ -35,7 +37,8 @@ EVENT_WARM_FAIL, EVENT_LOCK_LOSS, EVENT_ACQ_DONE = 10, 11, 14
 
 
 def sleeps(config):
-    return bool(config.get("sleep_after_symbols") or config.get("bursts"))
+    return bool(config.get("sleep_after_symbols") or config.get("sleep_track_delay")
+                or config.get("bursts"))
 
 
 def check_sleep(outdir, config, log, out):
@@ -74,6 +77,7 @@ class Records:
         self.status_at, self.counters, self.irq_at, self.irq_request = {}, {}, {}, {}
         self.tuner, self.drift, self.polls, self.irq = [], [], [], []
         self.fine_timing = []
+        self.ctrl, self.ctrl_status = {}, {}
         for e in status:
             kind = e[0]
             if kind == "burst_sleep":
@@ -100,6 +104,10 @@ class Records:
                 self.irq.append((int(e[1]), int(e[2], 16), int(e[3])))
             elif kind == "fine_timing_status":
                 self.fine_timing.append((int(e[1]), int(e[2], 16)))
+            elif kind == "burst_ctrl":
+                self.ctrl.setdefault(int(e[1]), []).append((int(e[3]), int(e[4])))
+            elif kind == "burst_ctrl_status":
+                self.ctrl_status.setdefault(int(e[1]), []).append((int(e[3]), int(e[4], 16)))
 
     def delta(self, burst, event):
         """Count of an event from this burst's request to the next request (or the end)."""
@@ -220,10 +228,40 @@ def check_bursts(outdir, config, out):
             elif any((v & 0xF) != RX_STATE_SLEEP for _, v in asleep_polls):
                 out.fail(f"{name}: RX_STATE not SLEEP while asleep")
 
+        # CTRL writes before the wake must land in the off-time, with STATUS.ASLEEP read just
+        # before and just after each; a stopped wake starts at the first CTRL = RUN after it
+        writes = records.ctrl.get(n, [])
+        if len(writes) != len(burst["ctrl"]):
+            out.fail(f"{name}: {len(writes)} of {len(burst['ctrl'])} CTRL writes made")
+        for clock, value in writes:
+            if clock >= wake:
+                continue
+            around = [v for c, v in records.ctrl_status.get(n, []) if abs(c - clock) < 64]
+            if len(around) < 2 or not all(v & STATUS_ASLEEP for v in around):
+                out.fail(f"{name}: CTRL = {value} at {clock} not inside the off-time (STATUS "
+                         f"around it {[f'{v:08x}' for v in around]})")
+        run = wake
+        if burst["expect"] == "stopped":
+            runs = [c for c, v in writes if c > wake and v == CTRL_RUN]
+            if not runs:
+                out.fail(f"{name}: no CTRL = RUN after the wake")
+                return
+            run = runs[0]
+            early = [s.cycle for s in check.read_beats(os.path.join(outdir, "beats.bin"))
+                     if wake < s.cycle <= run]
+            if early:
+                out.fail(f"{name}: a beat at {early[0]}, after the wake and before CTRL = RUN at "
+                         f"{run}")
+            running = [c for c, v in records.polls
+                       if wake < c < run and (v & 0xF) in RUNNING_STATES]
+            if running:
+                out.fail(f"{name}: RX_STATE of a running receiver read at {running[0]}, before "
+                         f"CTRL = RUN at {run}")
+
         # counters over this burst
         expect_counts = {EVENT_WAKE: 1, EVENT_DRAIN_TIMEOUT: 0,
                          EVENT_WARM_FAIL: 1 if burst["expect"] == "warm_fail" else 0}
-        if burst["expect"] in ("warm", "warm_fail", "late"):
+        if burst["expect"] in ("warm", "warm_fail", "late", "stopped"):
             expect_counts[EVENT_SLEEP_DISCARD] = ENTRY_DISCARDS
         if burst["expect"] == "cancel":
             expect_counts[EVENT_SLEEP_DISCARD] = 0
@@ -254,7 +292,7 @@ def check_bursts(outdir, config, out):
             elif got != want:
                 out.fail(f"{name}: {names[event]} counted {got}, expected {want}")
         acquisitions = records.delta(n, EVENT_ACQ_DONE)
-        if burst["expect"] in ("warm_fail", "cold") and not acquisitions:
+        if burst["expect"] in ("warm_fail", "cold", "stopped") and not acquisitions:
             out.fail(f"{name}: no acquisition after the wake (ACQ_DONE counted {acquisitions})")
         if burst["expect"] in ("warm", "late", "cancel") and acquisitions:
             out.fail(f"{name}: ACQ_DONE counted {acquisitions}, a warm wake that passes raises "
@@ -265,11 +303,12 @@ def check_bursts(outdir, config, out):
         cold_states = [c for c, v in polls_after if (v & 0xF) in COLD_STATES]
         if burst["expect"] in ("warm", "late", "cancel") and cold_states:
             out.fail(f"{name}: RX_STATE read a cold acquisition state at {cold_states[0]}")
-        if burst["expect"] in ("warm_fail", "cold") and not cold_states:
+        if burst["expect"] in ("warm_fail", "cold", "stopped") and not cold_states:
             out.fail(f"{name}: no cold acquisition state read after the wake")
-        if burst["expect"] in ("warm_fail", "cold") and cold_states:
-            # a cold start counts from the wake, a fallback from the first poll that shows it
-            origin = wake if burst["expect"] == "cold" else cold_states[0]
+        if burst["expect"] in ("warm_fail", "cold", "stopped") and cold_states:
+            # a cold start counts from the wake (a stopped one from CTRL = RUN), a fallback from
+            # the first poll that shows it
+            origin = {"cold": wake, "stopped": run}.get(burst["expect"], cold_states[0])
             tracking = [c for c, v in polls_after if c > origin and (v & 0xF) == RX_STATE_TRACK
                         and v & STATUS_TRACK_LOCK]
             if not tracking:
@@ -279,7 +318,7 @@ def check_bursts(outdir, config, out):
                 out.figures.setdefault("acquisition_after_wake", []).append(figure)
                 if figure > COLD_ACQUISITION_SYMBOLS:
                     out.fail(f"{name}: acquisition complete {figure} symbols after the "
-                             f"{'wake' if burst['expect'] == 'cold' else 'fallback'}, "
+                             f"{'fallback' if burst['expect'] == 'warm_fail' else 'start'}, "
                              f"{COLD_ACQUISITION_SYMBOLS} allowed")
                 if burst.get("relock_tps"):
                     # TPS lock may take 84 symbols, past the horizon of the other checks
@@ -304,7 +343,7 @@ def check_bursts(outdir, config, out):
         first_after = int(timeline.index(wake_tx))
         # the symbol in progress at the request and the two after it are discarded, every
         # earlier one leaves whole
-        if burst["expect"] in ("warm", "warm_fail", "late"):
+        if burst["expect"] in ("warm", "warm_fail", "late", "stopped"):
             discarded = range(burst["sleep_symbol"], burst["sleep_symbol"] + ENTRY_DISCARDS)
             sent = [s[1] for s in symbols if s[1] in discarded]
             if sent:
@@ -352,7 +391,7 @@ def check_bursts(outdir, config, out):
                 out.fail(f"{name}: first symbol after the wake is {after[0][1]}, W+2 is "
                          f"{sorted(allowed)}")
         if burst["expect"] != "cancel":
-            latency = round((after[0][0] - wake) / period, 2)
+            latency = round((after[0][0] - run) / period, 2)
             wake_figures.append(latency)
             if burst["expect"] in ("warm", "late") and latency > WAKE_TARGET_SYMBOLS:
                 out.fail(f"{name}: first valid beat {latency} symbols after the wake, "
@@ -371,7 +410,8 @@ def check_bursts(outdir, config, out):
             if untagged:
                 out.fail(f"{name}: symbols {untagged[:4]} after the wake without a frame "
                          f"position, TPS was locked before the sleep")
-        settle = config["settle_symbols"] if burst["expect"] in ("warm_fail", "cold") else 0
+        settle = (config["settle_symbols"] if burst["expect"] in ("warm_fail", "cold", "stopped")
+                  else 0)
         # how the MER after the wake settles: design less reference, symbol by symbol
         shortfall = []
         for symbol in after[:SHORTFALL_SYMBOLS]:

@@ -22,11 +22,16 @@ DEFAULTS = {
     "adc_early_at": 0, "soft_reset_stall": 0, "csi_scale": 64,
     "sleep_after_symbols": 0, "sleep_wake_symbols": 0, "sleep_tuner_lead": 0,
     "sleep_drain_timeout": 65536, "sleep_stall": 0, "min_compared_after_wake": 3,
+    "sleep_track_delay": 0.0, "sleep_warm": 0, "sleep_wake_request": 0.0,
+    "cut": "", "cut_at_symbols": 0.0, "cut_len": 3000, "cut_stall": 0,
     "offset_ramp": 0.0, "ppm_ramp": 0.0,
     "blank": [], "tps_change_symbol": -1, "tps_change": {}, "tps_flip_symbol": -1,
     "reference": 1, "acq_timeout": -1, "end_at_symbols": 0, "reacquire_segment": 0,
     "branches": [], "branch_enable": None, "as_one_branch": 0, "branch_poll": 1,
 }
+
+# CTRL value that cuts the stream: a soft reset or a stop
+CUT_CTRL = {"soft": 3, "stop": 0}
 
 # Settings of each branch after the first; branch 0 is the run's own channel
 BRANCH_DEFAULTS = {"snr_db": None, "level": None, "fault": "", "code": [0, 0],
@@ -327,12 +332,19 @@ def write_harness_config(c, outdir, g, adc_count):
         "sleep_wake_time": int(round(c["sleep_wake_symbols"] * g.clocks_per_symbol)),
         "sleep_tuner_lead": c["sleep_tuner_lead"], "sleep_drain_timeout": c["sleep_drain_timeout"],
         "sleep_stall": c["sleep_stall"],
+        "sleep_track_delay": int(round(c["sleep_track_delay"] * g.clocks_per_symbol)),
+        "sleep_warm": c["sleep_warm"],
+        "sleep_wake_request": int(round(c["sleep_wake_request"] * g.clocks_per_symbol)),
         "cycle_budget": budget, "want_symbols": c["want_symbols"],
         "end_at": int(round(c["end_at_symbols"] * g.clocks_per_symbol)),
         "reacquire_segment": c["reacquire_segment"],
     }
     if c["acq_timeout"] >= 0:
         lines["acq_timeout"] = c["acq_timeout"]
+    if c["cut"]:
+        lines.update({"cut_at": int(round(c["cut_at_symbols"] * g.clocks_per_symbol)),
+                      "cut_ctrl": CUT_CTRL[c["cut"]], "cut_len": c["cut_len"],
+                      "cut_stall": c["cut_stall"]})
     if c.get("branch_registers"):
         lines["branch_registers"] = 1
         if not c["branches"]:
