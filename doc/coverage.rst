@@ -252,6 +252,8 @@ either list. ``make coverage`` runs both.
      - ``t2k_adc_drop``, ``t2k_backpressure``
    * - hardware reset, soft reset, soft reset with the output stalled
      - ``t2k_hw_reset``, ``t2k_soft_reset``, ``t2k_soft_reset_stalled``
+   * - the closing beat of a soft reset's cut and of a stop's cut counted, with ``irq``
+     - ``t2k_cut_count_soft``, ``t2k_cut_count_stop_stall``
    * - acquisition failure, lock loss, TPS syndrome, TPS change
      - ``t2k_acq_fail_noise``, ``t2k_lock_loss``, ``t2k_tps_syndrome``, ``t2k_tps_change``
    * - sleep with the off-time power check and drain time-out
@@ -264,13 +266,65 @@ either list. ``make coverage`` runs both.
      - ``t2k_warm_p01_m2``, ``t2k_warm_stale_offset``
    * - wake cancelled by the host, late wake from the timer
      - ``t2k_wake_cancel``, ``t2k_wake_late_timer``
+   * - sleep requested while the sampling loop pulls in, at 50 and 30 ppm
+     - ``t2k_sleep_pull_in_p50``, ``t2k_sleep_pull_in_p30``
+   * - ``CTRL`` written while asleep, cleared again or still stopped at the wake
+     - ``t2k_ctrl_asleep``, ``t2k_ctrl_asleep_stop``
 
 The second runs in the long list are ``t2k_g4_tu`` (the urban profile at GI 1/4),
 ``t2k_off_plus63_5`` and ``t2k_off_minus63_5``, ``t2k_echo60_g32``, ``t2k_bw5_ra_nocond``,
 ``t2k_tps_after_sync`` (180 symbols), ``t2k_drift_ramp_short`` (155 symbols), the warm wakes
 ``t2k_warm_p01_p2``, ``t2k_warm_m01_m2``, ``t2k_warm_tu32_pm2``, ``t2k_warm_m01_p2`` and
-``t8k_warm_p01_p2``, the five-burst schedule ``t2k_bursts_dvbh``, and ``t2k_wake_late``,
-``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``.
+``t8k_warm_p01_p2``, the five-burst schedule ``t2k_bursts_dvbh``, ``t2k_wake_late``,
+``t2k_wake_cancel_timer`` and ``t2k_sleep_before_lock``, the cut with ``tready`` low
+``t2k_cut_count_soft_stall``, the pull-in sleeps ``t2k_sleep_pull_in_p50_d05``,
+``t2k_sleep_pull_in_p50_d35`` and ``t2k_sleep_pull_in_p30_d30``, ``t2k_ctrl_asleep_soft_held``,
+and the two-branch runs ``div_2k_cut_count_soft`` and ``div_2k_sleep_pull_in_p50``. The builds
+list (``make test-top-builds``, in the 2K and 4K builds) has ``b_cut_count_soft_stall`` and
+``b_sleep_pull_in_p50``.
+
+Cut of the stream
+~~~~~~~~~~~~~~~~~
+
+A soft reset and a stop (``CTRL`` = 0) cut the stream as the interface chapter gives it (Output
+stream), and the closing beat of the cut is counted like every other. The cut runs are 2K at GI
+1/32 on a flat channel at 28 dB with ``tready`` high. From ``cut_at_symbols`` on, the harness
+enables only ``IRQ_ENABLE`` bit 6, clears ``IRQ_STATUS`` and ``COUNTER_6``, and reads
+``IRQ_STATUS`` once. It then waits for a beat presented at least 100 carriers from either end of
+its symbol and writes ``CTRL`` = ``RUN | SOFT_RESET`` (``cut`` soft) or ``CTRL`` = 0 (``cut``
+stop), with ``tready`` held low for ``cut_stall`` clocks from just before the write. After
+``cut_len`` clocks (3,000) it writes ``CTRL`` = ``RUN`` and the run needs acquisition within 10
+symbols of that write and eight symbols after it.
+
+================================== ============================================================
+check                              rule
+================================== ============================================================
+beats after the write              the presented carrier, at most one more within 3 clocks of
+                                   the write, then exactly one closing beat with ``truncated``
+                                   and ``tlast``
+after the closing beat             ``tvalid`` low until the ``CTRL`` = ``RUN`` write
+``irq``                            ``IRQ_STATUS`` is read back to back from the write until
+                                   bit 6 has read set twice, or until 64 clocks after the
+                                   closing beat. In the clock after each read ``irq`` must equal
+                                   bit 6 of that read, because ``irq`` is registered from the
+                                   status and only bit 6 is enabled. Bit 6 must read set.
+``COUNTER_6``                      read after the ``irq`` reads, it must equal the closing beats
+                                   (1)
+================================== ============================================================
+
+=========================== ====== ====================== =====================================
+test                        cut    ``tready`` low         list
+=========================== ====== ====================== =====================================
+t2k_cut_count_soft          soft   never                  ``make test-top``
+t2k_cut_count_stop_stall    stop   5 clocks               ``make test-top``
+t2k_cut_count_soft_stall    soft   260 clocks             ``make test-top-long``
+div_2k_cut_count_soft       soft   never                  ``make test-top-long``, two-branch
+                                                          build, both branches enabled
+b_cut_count_soft_stall      soft   260 clocks             ``make test-top-builds``
+=========================== ====== ====================== =====================================
+
+The flat channel leaves the CSI without a shape to compare, so these runs check its range only
+(``csi_shape_check`` 0).
 
 CI runs ``make test COVERAGE=1`` and then ``make coverage-report``, which adds the other builds'
 points. In the ``.ci/run`` of commit 8e1b419 that the README times, the suites and the quick list

@@ -556,6 +556,37 @@ off-time clocks and no violation. With the front end's clock gate enable made in
 power controller in a copy of the design, t2k_sleep stops on ``a_off_time_quiet``, which reports
 the front end's gate enable.
 
+A second group requests sleep while the sampling loop is still pulling in, the way a host on a
+burst schedule would after a cold start at a large sampling offset. Each run writes ``CTRL.RUN``,
+reads ``STATUS`` back to back until RX_STATE reads TRACK, and a set fraction of a symbol later
+writes ``WAKE_TIME`` = 88,704 (six symbols of 2K at GI 1/32), ``TUNER_LEAD`` = 2,000 and
+``SLEEP`` = 0x101. Half a symbol after the wake time it writes ``SLEEP`` = 0x102, which the
+awake receiver ignores. The channel is flat at 28 dB with a carrier offset within 2 carriers.
+
+========================== ======== ===================== ==================================
+test                       offset   request after TRACK   list
+========================== ======== ===================== ==================================
+t2k_sleep_pull_in_p50      50 ppm   0.2 symbol            ``make test-top``
+t2k_sleep_pull_in_p30      30 ppm   0.1 symbol            ``make test-top``
+t2k_sleep_pull_in_p50_d05  50 ppm   0.05 symbol           ``make test-top-long``
+t2k_sleep_pull_in_p50_d35  50 ppm   0.35 symbol           ``make test-top-long``
+t2k_sleep_pull_in_p30_d30  30 ppm   0.3 symbol            ``make test-top-long``
+div_2k_sleep_pull_in_p50   50 ppm   0.2 symbol            ``make test-top-long``, two-branch
+                                                          build, both branches enabled
+b_sleep_pull_in_p50        50 ppm   0.2 symbol            ``make test-top-builds``
+========================== ======== ===================== ==================================
+
+They are checked as t2k_sleep is, with the entry required to reach ``STATUS.ASLEEP`` and three
+``SLEEP_DISCARD`` events, since RX_STATE TRACK at the request makes it a locked entry. The wake
+may be warm or a fallback to a cold start, so ``WARM_FAIL`` may count once. ``WAKE`` must count
+exactly once by the end of the run, ten equalized symbols must follow the wake with the MER of
+the model's comparison, and the power line must report no violation. The flat channel gives a
+CSI with no shape to compare, so these runs check only its range (``csi_shape_check`` 0).
+
+Software that writes ``CTRL`` while the receiver is asleep is covered by ``t2k_ctrl_asleep`` and
+its two variants, which run on the burst schedule (Sleep and wake at the top level, Tests). Each
+requires the power line with ``V`` = 0.
+
 The warm-wake tests (warm wake after off-times that are not a multiple of 4 symbols with 0.1
 carrier and 2 samples of drift, a stale offset, bursts, wakes that cancel or come late, a sleep
 before lock) belong to the top-level suite and are named in the design review.

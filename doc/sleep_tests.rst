@@ -54,7 +54,8 @@ tps_locked     the TPS must be locked at the request, and the frame position val
 relock_tps     after a fallback, the TPS must lock again (see the checks)
 beyond_room    the drift must leave the window's ISI-free room by half as much again (see
                Cases that must fall back)
-expect         warm, warm_fail, cancel, late or cold
+ctrl           ``CTRL`` writes as pairs of symbol periods after the request and value
+expect         warm, warm_fail, cancel, late, cold or stopped
 ============== ===================================================================================
 
 Checks
@@ -102,7 +103,16 @@ cold         acquisition not complete at the request (``STATUS.ACQ_DONE`` clear)
              at most 1, and exactly 1 when a state with the window placed (SET, SEARCH or TRACK)
              is read between the request and sleep; acquisition and lock within 10 symbols of
              the wake; MER after the first 4 symbols within 0.5 dB
+stopped      ``CTRL`` holds ``RUN`` 0 or ``SOFT_RESET`` 1 at the wake, and a later ``ctrl`` write
+             sets ``CTRL.RUN``. As warm up to the wake (``SLEEP_DISCARD`` 3, ``WARM_FAIL`` 0);
+             after it no beat and no RX_STATE of a running receiver (ACQUIRE to VERIFY) before
+             the ``CTRL.RUN`` write; then a cold acquisition state, ``ACQ_DONE`` at least 1,
+             lock within 10 symbols of that write and MER after the first 4 symbols within
+             0.5 dB
 ============ =====================================================================================
+
+A ``ctrl`` write made before the wake must land in the off-time: the ``STATUS`` reads just
+before and just after it must both show ``ASLEEP``.
 
 The polls of ``STATUS`` come every 4,096 clocks, so a fallback is seen up to a quarter of a 2K
 symbol late, and the lock time after a fallback is short by as much. Every test that sleeps, the
@@ -142,12 +152,23 @@ _timer
 t2k_sleep_before    2K, 1/8, RA           sleep at symbol 1, before acquisition completes: cold
 _lock
 t8k_warm_m01_m2     8K, 1/4, TU           sleep at 18, 10.6 symbols, -0.1, -2
+t2k_ctrl_asleep     2K, 1/8, RA           sleep at 22, 8 symbols, ``CTRL`` = 3 then 1 at 5 and
+                                          5.5 symbols; 15 symbols later the same with
+                                          ``CTRL`` = 0 then 1: both warm
+t2k_ctrl_asleep     2K, 1/8, RA           sleep at 22, 8 symbols, ``CTRL`` = 0 at 5 symbols and 1
+_stop                                     at 11: stopped
+t2k_ctrl_asleep     2K, 1/8, RA           as t2k_ctrl_asleep_stop with ``CTRL`` = 3 at 5 symbols:
+_soft_held                                stopped
 t2k_warm_tu32_pm2   2K, 1/32, TU          sleep at 22, 10.3 symbols, -0.1, -2, then 15 symbols
                                           later 9.7 symbols, +0.1, +2
 =================== ===================== ========================================================
 
-``t2k_warm_p01_m2``, ``t2k_warm_stale_offset``, ``t2k_wake_cancel`` and ``t2k_wake_late_timer``
-run in ``make test-top``, and the others in ``make test-top-long``. ``t2k_warm_tu32_pm2`` is the
+``t2k_warm_p01_m2``, ``t2k_warm_stale_offset``, ``t2k_wake_cancel``, ``t2k_wake_late_timer``,
+``t2k_ctrl_asleep`` and ``t2k_ctrl_asleep_stop`` run in ``make test-top``, and the others in
+``make test-top-long``. The three ``t2k_ctrl_asleep`` runs test the rule of the interface
+chapter (Resets) for a ``CTRL`` write while asleep: the write changes the register only, the
+core stays in reset through the off-time, and the receiver takes ``CTRL`` again in the clock in
+which the off-time ends. ``t2k_warm_tu32_pm2`` is the
 urban case at GI 1/32 in 2K whose single-symbol peak scattered by 8 samples, with the drift of 2
 samples taken both ways on a second seed.
 
