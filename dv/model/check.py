@@ -142,18 +142,7 @@ def measure_lock(status, ref, config, out):
 
 def check_after_wake(symbols, used, ref, config, status, out):
     """A sleep run: equalized symbols after the wake, with their own MER against the reference."""
-    last = max((s.segment for s in symbols), default=0)
-    if last == 0:
-        out.fail("no stream segment after the wake")
-        return
-    after = [c for c in used if c[4] == last]
-    out.figures["compared_after_wake"] = len(after)
-    first = [s.cycle for s in symbols if s.segment == last]
     wake = [int(e[1]) for e in status if e[0] == "sleep_request"]
-    if first and wake:
-        symbol_clocks = float(ref["symbol_clocks"])
-        out.figures["wake_to_valid_symbols"] = [
-            round((first[0] - wake[0]) / symbol_clocks - config["sleep_wake_symbols"], 2)]
     track = [int(e[1]) for e in status if e[0] == "track_read"]
     if config.get("sleep_track_delay"):
         if not track or not wake:
@@ -161,6 +150,17 @@ def check_after_wake(symbols, used, ref, config, status, out):
         else:
             out.figures["request_after_track_symbols"] = round(
                 (wake[0] - track[0]) / float(ref["symbol_clocks"]), 3)
+    last = max((s.segment for s in symbols), default=0)
+    if last == 0:
+        out.fail("no stream segment after the wake")
+        return
+    after = [c for c in used if c[4] == last]
+    out.figures["compared_after_wake"] = len(after)
+    first = [s.cycle for s in symbols if s.segment == last]
+    if first and wake:
+        symbol_clocks = float(ref["symbol_clocks"])
+        out.figures["wake_to_valid_symbols"] = [
+            round((first[0] - wake[0]) / symbol_clocks - config["sleep_wake_symbols"], 2)]
     # WARM_START is clear in the older requests, so the wake is cold and no warm check can fail;
     # with WARM_START set a fallback is one of the outcomes the specification allows
     counts = {int(e[2]): int(e[3]) for e in status if e[0] == "end_counter"}
