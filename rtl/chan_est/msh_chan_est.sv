@@ -46,6 +46,7 @@ module msh_chan_est
     output logic          [   FFT_ADDR_W-2:0] ce_fft_addr,
     output msh_fft_word_t                     ce_fft_data,
     output logic                              ce_fft_done,
+    output logic                              ce_fft_cancel,
     output logic          [    WIN_POS_W-1:0] ce_fft_win_pos,
     output msh_sym_tag_t                      ce_fft_tag,
     // equalizer
@@ -119,6 +120,8 @@ module msh_chan_est
   ce_lookahead_t                      entry_s0_q;
   logic signed      [  WIN_POS_W-1:0] data_delta_q;
   logic                               restart;
+  logic                               load_write;
+  logic                               load_open_q;
   logic                               accept_start;
   logic                               accept_carrier;
   logic                               finalize;
@@ -561,13 +564,30 @@ module msh_chan_est
   assign ce_eq_data  = interp_data;
 
   // IFFT-load port
+  assign load_write  = grid_valid && (grid_epoch == epoch_q) && (state_q != CE_IDLE) && !restart;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ce_fft_we   <= 1'b0;
-      ce_fft_done <= 1'b0;
+      ce_fft_we     <= 1'b0;
+      ce_fft_done   <= 1'b0;
+      ce_fft_cancel <= 1'b0;
     end else begin
-      ce_fft_we   <= grid_valid && (grid_epoch == epoch_q) && (state_q != CE_IDLE) && !restart;
-      ce_fft_done <= finalize;
+      ce_fft_we     <= load_write;
+      ce_fft_done   <= finalize;
+      ce_fft_cancel <= restart && load_open_q;
+    end
+  end
+
+  // A restart between the first load write and the done ends the load without its done. The FFT
+  // would hold its banks for that done, which never comes while the window is stopped, so we send
+  // a cancel instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open_q <= 1'b0;
+    end else if (restart || finalize) begin
+      load_open_q <= 1'b0;
+    end else if (load_write) begin
+      load_open_q <= 1'b1;
     end
   end
 

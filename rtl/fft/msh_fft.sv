@@ -35,6 +35,7 @@ module msh_fft
     input  logic             [FFT_ADDR_W-2:0]                ce_fft_addr,
     input  msh_fft_word_t    [  ANTENNAS-1:0]                ce_fft_data,
     input  logic                                             ce_fft_done,
+    input  logic                                             ce_fft_cancel,
     input  logic             [ WIN_POS_W-1:0]                ce_fft_win_pos,
     // Only the weights and roots of the tag are read, and only with two branches
     /* verilator lint_off UNUSEDSIGNAL */
@@ -70,6 +71,7 @@ module msh_fft
   msh_fft_word_t                                       load_data_q          [ ANTENNAS];
   logic              [  ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude;
   logic                                                load_done_q;
+  logic                                                load_cancel_q;
   logic              [ WIN_POS_W-1:0]                  load_win_pos_q;
   msh_branch_mask_t                                    load_branches_q;
   logic                                                seq_done_q;
@@ -166,17 +168,19 @@ module msh_fft
       boundary_log2n_q <= LOG2_W'(MIN_LOG2 + 1);
       load_we_q        <= 1'b0;
       load_done_q      <= 1'b0;
+      load_cancel_q    <= 1'b0;
       load_win_pos_q   <= '0;
       load_branches_q  <= '0;
       seq_done_q       <= 1'b0;
       ft_done_q        <= 1'b0;
     end else begin
-      fill_we_q   <= win_fft_we;
-      boundary_q  <= win_all_boundary;
-      load_we_q   <= ce_fft_we;
-      load_done_q <= ce_fft_done;
-      seq_done_q  <= seq_fft_done;
-      ft_done_q   <= ft_fft_done;
+      fill_we_q     <= win_fft_we;
+      boundary_q    <= win_all_boundary;
+      load_we_q     <= ce_fft_we;
+      load_done_q   <= ce_fft_done;
+      load_cancel_q <= ce_fft_cancel;
+      seq_done_q    <= seq_fft_done;
+      ft_done_q     <= ft_fft_done;
       if (win_all_boundary) begin
         boundary_tag_q   <= win_all_tag;
         boundary_log2n_q <= mode_log2n;
@@ -240,6 +244,7 @@ module msh_fft
       .load_addr         (load_addr_q),
       .load_magnitude    (load_magnitude),
       .load_done         (load_done_q),
+      .load_cancel       (load_cancel_q),
       .load_win_pos      (load_win_pos_q),
       .load_branches     (load_branches_q),
       .seq_done          (seq_done_q),

@@ -19,6 +19,7 @@ module msh_fft_ctrl
     input  logic             [FFT_ADDR_W-1:0]                  load_addr,
     input  logic             [  ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude,
     input  logic                                               load_done,
+    input  logic                                               load_cancel,
     input  logic             [ WIN_POS_W-1:0]                  load_win_pos,
     input  msh_branch_mask_t                                   load_branches,
     input  logic                                               seq_done,
@@ -187,14 +188,20 @@ module msh_fft_ctrl
         ft_exponent_d = engine_exponent;
       end
 
-      // IFFT load
+      // IFFT load. A cancel forgets the load so far, so the drain's end frees both banks.
       if (job == JOB_DRAIN || job == JOB_LOAD_WAIT) begin
+        if (load_cancel) begin
+          load_any_d       = 1'b0;
+          load_max_d       = '0;
+          load_magnitude_d = '0;
+          load_done_d      = 1'b0;
+        end
         if (load_we) begin
           load_any_d = 1'b1;
           for (int branch = 0; branch < ANTENNAS; branch++) begin
-            load_magnitude_d[branch] = load_magnitude_q[branch] | load_magnitude[branch];
+            load_magnitude_d[branch] = load_magnitude_d[branch] | load_magnitude[branch];
           end
-          if (!load_any_q || load_addr > load_max_q) begin
+          if (!load_any_d || load_addr > load_max_d) begin
             load_max_d = load_addr;
           end
         end
@@ -241,8 +248,8 @@ module msh_fft_ctrl
           end
           job_d = JOB_IDLE;
         end
-      end else if (job == JOB_LOAD_WAIT && boundary) begin
-        // The load never finished, so we give its banks to the new symbol
+      end else if (job == JOB_LOAD_WAIT && (boundary || load_cancel)) begin
+        // The load will not finish, so we give its banks to the new symbol
         for (int bank = 0; bank < BANKS; bank++) begin
           if (role[bank] == ROLE_HELD || role[bank] == ROLE_LOAD) begin
             role_d[bank] = ROLE_FREE;

@@ -214,11 +214,13 @@ module msh_ofdm_rx
   logic [FFT_ADDR_W-2:0] ce_fft_addr;
   msh_fft_word_t [ANTENNAS-1:0] ce_fft_data;
   logic ce_fft_done;
+  logic ce_fft_cancel;
   logic [WIN_POS_W-1:0] ce_fft_win_pos;
   logic [ANTENNAS-1:0][WIENER_ADDR_W-1:0] ce_branch_wiener_addr;
   logic [ANTENNAS-1:0] ce_branch_fft_we;
   logic [ANTENNAS-1:0][FFT_ADDR_W-2:0] ce_branch_fft_addr;
   logic [ANTENNAS-1:0] ce_branch_fft_done;
+  logic [ANTENNAS-1:0] ce_branch_fft_cancel;
   logic [ANTENNAS-1:0][WIN_POS_W-1:0] ce_branch_fft_win_pos;
   msh_sym_tag_t [ANTENNAS-1:0] ce_branch_fft_tag;
   msh_sym_tag_t ce_fft_tag;
@@ -785,6 +787,7 @@ module msh_ofdm_rx
       .ce_fft_addr      (ce_fft_addr),
       .ce_fft_data      (ce_fft_data),
       .ce_fft_done      (ce_fft_done),
+      .ce_fft_cancel    (ce_fft_cancel),
       .ce_fft_win_pos   (ce_fft_win_pos),
       .ce_fft_tag       (ce_fft_tag),
       .fft_ft_ready     (fft_ft_ready),
@@ -948,6 +951,7 @@ module msh_ofdm_rx
         .ce_fft_addr         (ce_branch_fft_addr[branch]),
         .ce_fft_data         (ce_fft_data[branch]),
         .ce_fft_done         (ce_branch_fft_done[branch]),
+        .ce_fft_cancel       (ce_branch_fft_cancel[branch]),
         .ce_fft_win_pos      (ce_branch_fft_win_pos[branch]),
         .ce_fft_tag          (ce_branch_fft_tag[branch]),
         .ce_eq_data          (ce_eq_data[branch]),
@@ -975,6 +979,10 @@ module msh_ofdm_rx
   assign ce_fft_done        = ce_branch_fft_done[ce_source];
   assign ce_fft_win_pos     = ce_branch_fft_win_pos[ce_source];
   assign ce_fft_tag         = ce_branch_fft_tag[ce_source];
+
+  // An instance that cancels has already lowered its busy flag. A busy instance runs the load in
+  // lockstep and gives its done, so a cancel reaches the FFT only in a clock with none busy.
+  assign ce_fft_cancel      = !(|ce_pwr_busy) && (|ce_branch_fft_cancel);
 
   msh_equalizer u_equalizer (
       .clk            (clk_carrier),

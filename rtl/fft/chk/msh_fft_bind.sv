@@ -12,6 +12,7 @@ bind msh_fft msh_fft_chk u_fft_chk (
     .seq_fft_done      (seq_fft_done),
     .ce_fft_we         (ce_fft_we),
     .ce_fft_done       (ce_fft_done),
+    .ce_fft_cancel     (ce_fft_cancel),
     .ft_fft_rd         (ft_fft_rd),
     .ft_fft_done       (ft_fft_done),
     .load_we_q         (load_we_q),

@@ -15,6 +15,7 @@ module msh_fft_chk
     input logic                              seq_fft_done,
     input logic                              ce_fft_we,
     input logic                              ce_fft_done,
+    input logic                              ce_fft_cancel,
     input logic                              ft_fft_rd,
     input logic                              ft_fft_done,
     input logic                              load_we_q,
@@ -139,6 +140,10 @@ module msh_fft_chk
   a_load_done_once_loading :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ce_fft_done |-> job == JOB_DRAIN || job == JOB_LOAD_WAIT);
+
+  // A load ends with its done or its cancel, never both
+  a_load_cancel_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ce_fft_cancel && ce_fft_done));
 
   a_mode_in_build :
   assert property (@(posedge clk) disable iff (!rst_n) fft_log2(track_fft_mode) <= MAX_FFT_LOG2);
