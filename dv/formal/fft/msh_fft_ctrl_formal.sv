@@ -17,6 +17,7 @@ module msh_fft_ctrl_formal
     input logic             [FFT_ADDR_W-1:0]                  load_addr,
     input logic             [  ANTENNAS-1:0][MAGNITUDE_W-1:0] load_magnitude,
     input logic                                               load_done,
+    input logic                                               load_cancel,
     input logic             [ WIN_POS_W-1:0]                  load_win_pos,
     input msh_branch_mask_t                                   load_branches,
     input logic                                               seq_done,

@@ -244,7 +244,8 @@ class Stream:
             })
 
     def write(self, path, invalidate_before=(), cuts=None, gap=300, before=None, warm_before=()):
-        """cuts: symbol index -> ("X", carriers) for an invalidate, ("R", carriers) for a reset.
+        """cuts: symbol index -> ("X", carriers) for an invalidate, ("R", carriers) for a reset,
+        ("XE", 0) for an invalidate in the clock after the symbol's end.
 
         warm_before: symbol indices before which the power controller's warm start is given,
         after the invalidate where there is one.
@@ -278,7 +279,7 @@ class Stream:
                     sym["frame_known"], 0 if after_cut else gap))
                 after_cut = False
                 for k in range(self.k):
-                    if index in cuts and k == cuts[index][1]:
+                    if index in cuts and cuts[index][0] != "XE" and k == cuts[index][1]:
                         out.write("X\n" if cuts[index][0] == "X" else "R 4\n")
                         after_cut = True
                         break
@@ -289,6 +290,8 @@ class Stream:
                                                       flags))
                 if not after_cut:
                     out.write("E\n")
+                if index in cuts and cuts[index][0] == "XE":
+                    out.write("X\n")
             out.write("Q\n")
 
 

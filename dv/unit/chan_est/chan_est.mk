@@ -8,7 +8,7 @@ CHAN_EST_VFLAGS := --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-sty
 	rtl/lint/msh_lint.vlt
 CHAN_EST_CASES := static_moves two_path three_path null rural urban urban_8k wake_static \
 	wake_rural wake_urban_8k wake_phase_ramp wake_own_step wake_slope_ramp cold_warm gaps wiener_rural wiener_urban wiener_sets wiener_long wiener_urban_8k target_window \
-	window_positions window_positions_fixed refill_window
+	window_positions window_positions_fixed refill_window load_cancel
 # Failing cases listed in doc/known_issues.rst: each runs and prints its result and its known-issue
 # line, and fails the suite only when it cannot run
 CHAN_EST_KNOWN_CASES :=

@@ -125,6 +125,11 @@ CASES = {
     # Two equal static paths: fades to within a few LSB of zero, at 25 dB
     "null": dict(mode="2k", profile="null", windows=windows(16, {9: 2}), seed=26, offset=0,
                  pilot_phase=1, first_count=20, invalidate=(), snr_db=25.0, null_check=True),
+    # Restarts against the IFFT load: just after a symbol's end (load written, done not given),
+    # just after a start (nothing written), in mid-symbol and while idle
+    "load_cancel": dict(mode="2k", profile="two_path", windows=windows(26, {13: 1}), seed=31,
+                        offset=0, pilot_phase=1, first_count=40, invalidate=(21,),
+                        cuts={8: ("XE", 0), 9: ("X", 0), 15: ("X", 400)}, cancel_check=True),
     "gaps": dict(mode="2k", profile="two_path", windows=windows(18, {12: 1}), seed=19, offset=-1,
                  pilot_phase=0, first_count=200, invalidate=(), skips={10: 4, 11: 4}),
     # Loads while the held gains are refilled: the first step after each reset comes 2, 7, 12 and
@@ -316,7 +321,9 @@ def model(name, case, stream):
                 interp = value
         cut = case.get("cuts", {}).get(index)
         before = len(est.outputs)
-        est.drain(index, cut[0] if cut else None, interp, words, target)
+        # an invalidate after the symbol's end cuts the same way as one inside it
+        est.drain(index, ("X" if cut[0] == "XE" else cut[0]) if cut else None, interp, words,
+                  target)
         if len(est.outputs) > before:
             est.outputs[-1]["drain"] = index
             est.outputs[-1]["tau"] = turn_offset(target, stream.symbols[index]["win"])
@@ -341,6 +348,10 @@ def parse_log(path):
     """
     symbols, loads, probes = [], [], []
     scaled = []
+    # each restart with the cancel the IFFT-load rule asks for, and each cancel's distance from
+    # its restart
+    restarts, cancels = [], []
+    load_open = False
     segments = [[]]
     warm = set()
     current = None
@@ -356,6 +367,9 @@ def parse_log(path):
                            "segment": len(segments) - 1, "drain": len(segments[-1]) - 1}
                 symbols.append(current)
             elif kind in ("X", "R"):
+                if kind == "X":
+                    restarts.append(load_open)
+                load_open = False
                 if current is not None and not current["ended"]:
                     current["cut"] = kind
                     current["ended"] = kind == "R"
@@ -378,12 +392,16 @@ def parse_log(path):
                 warm.add(len(segments) - 1)
             elif kind == "F":
                 load.append(values)
+                load_open = True
             elif kind == "D":
                 loads.append((values[0], load))
                 load = []
+                load_open = False
+            elif kind == "K":
+                cancels.append(values[0])
             elif kind == "P":
                 probes.append(values)
-    return symbols, loads, probes, segments, warm, scaled
+    return symbols, loads, probes, segments, warm, scaled, (restarts, cancels)
 
 
 def expected_valid(stream, accepted, count):
@@ -552,8 +570,18 @@ def wake_report(case, stream, est, symbols, segments, warm, failures):
 def check(name, outdir, log_name):
     case, stream = build(name)
     est = model(name, case, stream)
-    symbols, loads, probes, segments, warm, scaled = parse_log("%s/%s.log" % (outdir, log_name))
+    symbols, loads, probes, segments, warm, scaled, (restarts, cancels) = parse_log(
+        "%s/%s.log" % (outdir, log_name))
     failures = []
+    # A restart after a load write and before its done gives exactly one cancel, in the next clock,
+    # and any other restart none
+    if len(cancels) != sum(restarts):
+        failures.append("%d IFFT-load cancels, %d restarts with a load open" % (
+            len(cancels), sum(restarts)))
+    if any(delay != 1 for delay in cancels):
+        failures.append("IFFT-load cancel %s clocks after its restart" % cancels)
+    if case.get("cancel_check") and (not any(restarts) or all(restarts)):
+        failures.append("restarts %s do not cover both sides of the cancel rule" % restarts)
     skip_counts = set()
     if len(symbols) != len(est.outputs):
         failures.append("output symbols %d, model %d" % (len(symbols), len(est.outputs)))

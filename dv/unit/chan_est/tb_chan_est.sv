@@ -28,6 +28,7 @@ module tb_chan_est;
   logic          [   FFT_ADDR_W-2:0] fft_addr;
   msh_fft_word_t                     fft_data;
   logic                              fft_done;
+  logic                              fft_cancel;
   logic          [    WIN_POS_W-1:0] fft_win_pos;
   msh_eq_in_t                        eq_data;
   logic                              eq_valid;
@@ -89,6 +90,7 @@ module tb_chan_est;
       .ce_fft_addr         (fft_addr),
       .ce_fft_data         (fft_data),
       .ce_fft_done         (fft_done),
+      .ce_fft_cancel       (fft_cancel),
       .ce_fft_win_pos      (fft_win_pos),
       .ce_eq_data          (eq_data),
       .ce_eq_valid         (eq_valid),
@@ -163,7 +165,9 @@ module tb_chan_est;
     end
   end
 
-  // Output log
+  // Output log. A cancel line gives its distance in clocks from the last restart.
+  longint restart_cycle = -1;
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -193,6 +197,9 @@ module tb_chan_est;
       if (fft_done) begin
         $fdisplay(log_file, "D %0d", fft_win_pos);
       end
+      if (fft_cancel) begin
+        $fdisplay(log_file, "K %0d", cycle - restart_cycle);
+      end
       // Stored pilots at a grid position, after rotation, beside the bypassed current pilot
       if (u_dut.u_pilot.rot0_valid) begin
         $fdisplay(log_file, "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", u_dut.current_tag_q.count,
@@ -204,6 +211,7 @@ module tb_chan_est;
       // An invalidate cuts the symbols in flight
       if (invalidate) begin
         $fdisplay(log_file, "X");
+        restart_cycle = cycle;
       end
     end
   end

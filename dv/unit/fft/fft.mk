@@ -93,9 +93,11 @@ test-fft: $(foreach size,$(FFT_SIZES),$(FFT_BUILD)/obj$(size)/Vmsh_fft_tb \
 	$(call fft_run,overrun,basic.txt,overrun,+test=overrun)
 	$(call fft_run,11,basic.txt,reset,+test=reset)
 	$(call fft_run,11,basic.txt,jobs,+test=jobs)
+	$(call fft_run,11,basic.txt,cancel,+test=cancel)
 	$(call fft_run,2_13,accuracy2_13.txt,accuracy2_13,+test=accuracy +scan_gap=4)
 	$(call fft_run,2_13,rate8k_2.txt,rate8k_2,$(FFT_RATE_8K) +symbols=6)
 	$(call fft_run,2_13,basic_2.txt,jobs_2,+test=jobs)
+	$(call fft_run,2_13,basic_2.txt,cancel_2,+test=cancel)
 	$(call fft_run,2_13,basic_2.txt,lane_off_2_lane0,+test=lane_off +off_lane=0)
 	$(call fft_run,2_13,basic_2.txt,lane_off_2_lane1,+test=lane_off +off_lane=1)
 

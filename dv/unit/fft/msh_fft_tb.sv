@@ -3,7 +3,8 @@
 // two-branch build every case has one input per lane, and each lane is checked on its own with
 // its own exponent.
 //
-// Plusargs: +vectors=FILE (from fft_vectors.py), +test=accuracy|rate|overrun|reset|jobs|lane_off
+// Plusargs: +vectors=FILE (from fft_vectors.py),
+// +test=accuracy|rate|overrun|reset|jobs|cancel|lane_off
 // (lane_off in the two-branch build only, stopping lane +off_lane=A), +symbols=N,
 // +period=CLOCKS (symbol period of the rate test), and the clocks per fill write, result read,
 // load write and CIR read: +fill_gap, +drain_gap, +load_gap, +scan_gap. +drain_groups=G reads
@@ -38,6 +39,7 @@ module msh_fft_tb;
   logic             [FFT_ADDR_W-2:0]                ce_fft_addr = '0;
   msh_fft_word_t    [  ANTENNAS-1:0]                ce_fft_data = '0;
   logic                                             ce_fft_done = 1'b0;
+  logic                                             ce_fft_cancel = 1'b0;
   logic             [ WIN_POS_W-1:0]                ce_fft_win_pos = '0;
   msh_sym_tag_t                                     ce_fft_tag = '0;
   logic                                             fft_ft_ready;
@@ -144,7 +146,9 @@ module msh_fft_tb;
     LOAD_FULL,
     LOAD_NONE,
     LOAD_DONE_ONLY,
-    LOAD_NO_DONE
+    LOAD_NO_DONE,
+    LOAD_CANCEL_DRAIN,
+    LOAD_CANCEL_WAIT
   } load_plan_e;
 
   load_plan_e load_plan[int];
@@ -421,6 +425,9 @@ module msh_fft_tb;
     plan = load_plan.exists(symbol) ? load_plan[symbol] : LOAD_FULL;
     load_first = (symbol % 3 != 1) || plan != LOAD_FULL;
     load_length = (plan == LOAD_FULL || plan == LOAD_NO_DONE) ? case_load[case_index] : 0;
+    // A cancelled load stops halfway, and in the drain the cancel comes while results are read
+    if (plan == LOAD_CANCEL_DRAIN) load_length = case_load[case_index] / 4;
+    if (plan == LOAD_CANCEL_WAIT) load_length = case_load[case_index] / 2;
     fork
       begin
         for (int index = 0; index < groups; index++) begin
@@ -461,9 +468,23 @@ module msh_fft_tb;
           end
         end
         ce_fft_we <= 1'b0;
+        if (plan == LOAD_CANCEL_DRAIN) begin
+          @(posedge clk);
+          ce_fft_cancel <= 1'b1;
+          @(posedge clk);
+          ce_fft_cancel <= 1'b0;
+        end
       end
     join
-    if (plan == LOAD_NONE || plan == LOAD_NO_DONE) begin
+    if (plan == LOAD_CANCEL_WAIT) begin
+      seq_fft_done <= 1'b1;
+      @(posedge clk);
+      seq_fft_done <= 1'b0;
+      clocks(20);
+      ce_fft_cancel <= 1'b1;
+      @(posedge clk);
+      ce_fft_cancel <= 1'b0;
+    end else if (plan == LOAD_NONE || plan == LOAD_NO_DONE || plan == LOAD_CANCEL_DRAIN) begin
       seq_fft_done <= 1'b1;
       @(posedge clk);
       seq_fft_done <= 1'b0;
@@ -679,6 +700,24 @@ module msh_fft_tb;
     end
   endtask
 
+  // After a cancelled load with no boundary behind it: every bank free, no job, no inverse
+  // transform since the drain, busy low
+  task automatic check_cancelled(int symbol);
+    int free_banks;
+    free_banks = 0;
+    for (int bank = 0; bank < msh_fft_pkg::BANKS; bank++) begin
+      if (dut.role[bank] == msh_fft_pkg::ROLE_FREE || dut.role[bank] == msh_fft_pkg::ROLE_FILL) begin
+        free_banks++;
+      end
+    end
+    if (free_banks != msh_fft_pkg::BANKS || dut.job != msh_fft_pkg::JOB_IDLE || fft_pwr_busy
+        || fft_engine_active || cir_ready_count != 1) begin
+      errors++;
+      $error("symbol %0d cancelled: roles %p, job %s, busy %b, engine %b, %0d CIRs", symbol,
+             dut.role, dut.job.name(), fft_pwr_busy, fft_engine_active, cir_ready_count);
+    end
+  endtask
+
   // A lane whose clock is off holds everything the shared logic reads from it
   if (ANTENNAS > 1) begin : g_lane_hold
     localparam int SUBS = msh_fft_pkg::SUB_BANKS;
@@ -797,6 +836,35 @@ module msh_fft_tb;
           errors++;
           $error("%0d CIRs and job %s at the end, expected 3 and idle", cir_ready_count,
                  dut.job.name());
+        end
+      end
+      "cancel": begin
+        // A load cancelled in the drain and one cancelled in the load wait, each with the window
+        // stopped behind it: both banks free, no inverse transform, busy low, and the next symbol
+        // runs whole
+        load_plan[1] = LOAD_CANCEL_DRAIN;
+        load_plan[2] = LOAD_CANCEL_WAIT;
+        expected_seq_symbols = '{0, 1, 2, 3};
+        fork
+          begin
+            fill_symbol(0);
+            wait (symbols_done == 1);
+            for (int symbol = 1; symbol < 3; symbol++) begin
+              fill_symbol(symbol);
+              wait (drained_count == symbol + 1);
+              clocks(50);
+              check_cancelled(symbol);
+            end
+            fill_symbol(3);
+          end
+          sequencer_loop(4);
+          fine_timing_loop(2);
+        join
+        clocks(100);
+        if (cir_ready_count != 2 || dut.job != msh_fft_pkg::JOB_IDLE || fft_pwr_busy) begin
+          errors++;
+          $error("%0d CIRs, job %s and busy %b at the end, expected 2, idle and low",
+                 cir_ready_count, dut.job.name(), fft_pwr_busy);
         end
       end
       "reset": begin
