@@ -359,9 +359,14 @@ Sampling loop pull-in
   ahead of the first symbol sent.
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
-and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_pwr_busy`` is
-high while the ring holds a symbol or a symbol is in progress. The number of carriers must not
-change between two invalidates.
+and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. A symbol in
+progress whose IFFT load has begun (a ``ce_fft_we`` given and no ``ce_fft_done`` yet) never gets its
+``ce_fft_done``, so ``ce_fft_cancel`` pulses in the clock after the invalidate and the FFT releases
+the banks it keeps for that load. An invalidate before the first load write, or once the done has
+been given, sends no cancel. For example the pull-in's second invalidate at the end of a drain
+falls in the flush or the tail, after every load write of the symbol and before its done, and
+is followed by a cancel. ``ce_pwr_busy`` is high while the ring holds a symbol or a symbol is in
+progress. The number of carriers must not change between two invalidates.
 
 Equalizer
 ---------

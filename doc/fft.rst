@@ -186,11 +186,17 @@ CIR          read by the CIR port
 5. At ``seq_fft_done`` the inverse transform starts if ``ce_fft_done`` has come. If the load has
    begun but is not done, the result bank is held until ``ce_fft_done``. If no load write came,
    both banks are released, which is the case of a stopped fine timing.
+   ``ce_fft_cancel`` during the drain forgets the load written so far, so the drain's end then
+   releases both banks as if no load write had come.
 6. After the inverse, its destination becomes the CIR bank and the other bank is freed at once.
    ``fft_ft_ready`` pulses with the load's ``ce_fft_win_pos`` and the exponent.
 7. At ``ft_fft_done`` the CIR bank is freed.
 
-A boundary while the result bank is held abandons the load and frees both banks. Events of one
+A boundary or ``ce_fft_cancel`` while the result bank is held abandons the load and frees both
+banks, with no inverse transform. The channel estimator pulses ``ce_fft_cancel`` when it is
+restarted after its first load write and before its ``ce_fft_done``. Without it a restart in the
+last symbol before the window stops would leave the result bank held, with no boundary to come,
+and ``fft_pwr_busy`` high for good. A cancel in any other job is ignored. Events of one
 clock are applied in this order: engine, load, drain and scan ends, boundary, fill, start. A
 window that completes during the CIR scan of the one before waits queued, so one job can queue
 behind the scan. Ports that find no bank of their role do nothing, and the checker flags them:
@@ -265,7 +271,12 @@ and 8K maximum builds, with random initial register values, and runs:
   it, and ``fft_enable`` low in the middle of a transform;
 * the jobs run: a symbol without any load (both banks released at the drain), a
   ``ce_fft_done`` without load writes (the CIR must be exactly zero), and a load whose
-  ``ce_fft_done`` never comes (released by the next boundary), each followed by a normal symbol.
+  ``ce_fft_done`` never comes (released by the next boundary), each followed by a normal symbol;
+* the cancel run: a load cancelled in the middle of its drain (a quarter of the grid written, the
+  rest of the result read and checked) and one cancelled in the load wait (half the grid written),
+  each with no boundary behind it. After each the testbench expects every bank free or filling, no
+  job, no inverse transform and ``fft_pwr_busy`` low, and the symbol after them runs its forward
+  and inverse transforms against NumPy.
 
 ``make test-fft-long`` repeats the accuracy runs with ten more seeds and runs 24 symbols at the 8K
 rate. ``make formal-fft`` proves with SymbiYosys, unbounded (PDR), that the 2K build's role table
@@ -306,7 +317,9 @@ packed arrays indexed by branch, with one exponent per lane on ``fft_seq_exponen
 instances of both branches see the same carrier stream, so their IFFT-load writes and
 ``ce_fft_done`` come in the same clocks. The top takes the strobes, ``ce_fft_win_pos`` and
 ``ce_fft_tag`` from the first instance whose ``ce_pwr_busy`` is high, so an off branch's idle
-estimator never drives the load.
+estimator never drives the load. An instance that cancels has already lowered its busy flag, and
+a busy instance carries the load on, so the top passes ``ce_fft_cancel`` only in a clock in which
+no instance is busy.
 
 The IFFT-load port scales each lane's word by the root ``s_a`` of its branch's weight, both parts
 rounded half up as ``floor((s_a x + 2^14) / 2^15)``, between the port and its input register. The
@@ -359,8 +372,8 @@ Two-branch verification
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-fft`` also builds the testbench with ``MSH_ANTENNAS=2`` in the 8K build and runs the
-accuracy set, the 8K rate run, the jobs run and the lane_off run on two lanes at once. The
-testbench gates each lane's clock with its own ``msh_clock_gate``, as the top does. The vectors give the second
+accuracy set, the 8K rate run, the jobs run, the cancel run and the lane_off run on two lanes at
+once. The testbench gates each lane's clock with its own ``msh_clock_gate``, as the top does. The vectors give the second
 lane unrelated data 30 dB below the first lane (``fft_vectors.py --lanes 2``), and every case
 weights the lanes differently: one of them at one and the other at a random weight, both at one,
 or the second at zero. The expected CIR of a lane is NumPy's inverse transform of that lane's load

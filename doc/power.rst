@@ -185,6 +185,11 @@ The sequence relies on these behaviours of the units around the controller.
 * The channel estimator sends the last carrier of its delayed symbol within ``SETTLE_CLOCKS``
   (64) clocks of ``fft_pwr_busy`` falling. On ``pwr_ce_invalidate`` it drops the ring and pilot
   store and lowers ``ce_pwr_busy``.
+* With the window stopped, no boundary comes to release an FFT load that waits for its
+  ``ce_fft_done``. Every load the estimator begins therefore ends with ``ce_fft_done`` or, when a
+  restart (an invalidate from the tracking unit or fine timing, or a branch drop) cuts it, with
+  ``ce_fft_cancel`` (FFT engine chapter, Bank roles and jobs), so ``fft_pwr_busy`` falls after the
+  last drain and its CIR scan.
 * The equalizer takes ``pwr_eq_flush`` as described under the drain timeout.
 * The top ORs each busy flag into its group's clock gate enable, and ANDs
   ``pwr_acq_enable_allow`` with the acquisition's own run condition.

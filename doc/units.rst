@@ -187,6 +187,7 @@ ce_fft_we                      in   pulse               IFFT-load write
 ce_fft_addr                    in   [FFT_ADDR_W-2:0]    pilot-grid index
 ce_fft_data                    in   msh_fft_word_t      time-interpolated pilot estimate
 ce_fft_done                    in   pulse               load complete, inverse may run
+ce_fft_cancel                  in   pulse               load begun will not finish, banks released
 ce_fft_win_pos                 in   [WIN_POS_W-1:0]     window position the load refers to
 fft_ft_ready                   out  pulse               a CIR is ready
 fft_ft_win_pos                 out  [WIN_POS_W-1:0]     its reference window position
@@ -200,7 +201,11 @@ fft_reg_overrun                out  pulse               event: symbol dropped, n
 =============================  ===  ==================  ==========================================
 
 When no inverse transform is wanted (fine timing stopped), the channel estimator never pulses
-``ce_fft_done`` for that symbol, and the load bank is released with the drain.
+``ce_fft_done`` for that symbol, and the load bank is released with the drain. A load that has
+begun (a ``ce_fft_we`` given) ends with exactly one of ``ce_fft_done`` and ``ce_fft_cancel``. The
+estimator pulses ``ce_fft_cancel`` in the clock after a restart (reset excepted) that comes after
+its first load write and before its ``ce_fft_done``, and the FFT then releases the result and load
+banks at the drain's end, or at once if the drain is over.
 
 Carrier sequencer (``msh_carrier_seq``)
 ---------------------------------------
@@ -298,7 +303,7 @@ cfg                        in   msh_cfg_t            interpolation, boost
 seq_all_*                  in                        carrier stream (search walks ignored)
 ce_map_wiener_addr         out  [WIENER_ADDR_W-1:0]  Wiener coefficient read
 map_ce_wiener_data         in   [COEF_W-1:0]         MAP_READ_LATENCY later
-ce_fft_*                   out                       IFFT-load port
+ce_fft_*                   out                       IFFT-load port, with ``ce_fft_cancel``
 ce_eq_data                 out  msh_eq_in_t          delayed carrier and its estimate
 ce_eq_valid                out  pulse                at most one per two clocks
 ce_eq_tag                  out  msh_sym_tag_t        tag of the delayed symbol
@@ -437,5 +442,7 @@ ring slots, each instance's ``ce_eq_tag`` and ``ce_fft_tag`` carry them. ``ce_eq
 each branch's weighted estimate ``G_a`` beside ``H_a``. The instances sweep the Wiener map and load
 the IFFT in lockstep, so the top takes ``ce_map_wiener_addr``, the IFFT-load strobes,
 ``ce_fft_win_pos`` and ``ce_fft_tag`` from the first instance whose ``ce_pwr_busy`` is high
-(branch 0 when none is). The tracking unit drives the branch status fields of ``msh_status_t``,
+(branch 0 when none is). ``ce_fft_cancel`` is the OR of the instances' cancels in a clock in which
+no instance is busy, and low otherwise, because a cancelling instance has already lowered its busy
+flag and a busy one carries the load on. The tracking unit drives the branch status fields of ``msh_status_t``,
 and the top fills the gain and level fields from the tuner words and ``cond_reg_level``.
