@@ -66,6 +66,8 @@ module msh_fft_ctrl_formal
 
   logic roles_exclusive;
   logic engine_pair;
+  logic load_banks;
+  logic cancel_in_wait_q = 1'b0;
 
   always_comb begin
     roles_exclusive = 1'b1;
@@ -90,10 +92,27 @@ module msh_fft_ctrl_formal
     end
   end
 
+  // A cancel in the load wait frees the held and load banks in the same clock
+  always_comb begin
+    load_banks = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (role[bank] == ROLE_HELD || role[bank] == ROLE_LOAD) begin
+        load_banks = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cancel_in_wait_q <= rst_n && job == JOB_LOAD_WAIT && load_cancel;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       assert (roles_exclusive);
       assert (engine_pair == (job == JOB_FORWARD || job == JOB_INVERSE));
+      if (cancel_in_wait_q) begin
+        assert (!load_banks && job != JOB_LOAD_WAIT);
+      end
     end
   end
 

@@ -16,6 +16,7 @@ bind msh_fft msh_fft_chk u_fft_chk (
     .ft_fft_rd         (ft_fft_rd),
     .ft_fft_done       (ft_fft_done),
     .load_we_q         (load_we_q),
+    .load_cancel_q     (load_cancel_q),
     .fft_seq_ready     (fft_seq_ready),
     .fft_ft_ready      (fft_ft_ready),
     .fft_engine_active (fft_engine_active),

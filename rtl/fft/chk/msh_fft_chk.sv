@@ -19,6 +19,7 @@ module msh_fft_chk
     input logic                              ft_fft_rd,
     input logic                              ft_fft_done,
     input logic                              load_we_q,
+    input logic                              load_cancel_q,
     input logic                              fft_seq_ready,
     input logic                              fft_ft_ready,
     input logic                              fft_engine_active,
@@ -140,6 +141,15 @@ module msh_fft_chk
   a_load_done_once_loading :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ce_fft_done |-> job == JOB_DRAIN || job == JOB_LOAD_WAIT);
+
+  // A cancel in the load wait frees the held and load banks at once
+  logic load_banks_free;
+
+  assign load_banks_free = holders(ROLE_HELD, role) == 0 && holders(ROLE_LOAD, role) == 0;
+
+  a_cancel_ends_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job == JOB_LOAD_WAIT && load_cancel_q |=> load_banks_free && job != JOB_LOAD_WAIT);
 
   // A load ends with its done or its cancel, never both
   a_load_cancel_alone :
