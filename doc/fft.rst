@@ -280,8 +280,10 @@ and 8K maximum builds, with random initial register values, and runs:
 
 ``make test-fft-long`` repeats the accuracy runs with ten more seeds and runs 24 symbols at the 8K
 rate. ``make formal-fft`` proves with SymbiYosys, unbounded (PDR), that the 2K build's role table
-never gives one role to two banks and that the engine's two roles exist exactly while a transform
-job runs, with every input free. ``make formal-bmc`` also checks both to depth 24, outside CI.
+never gives one role to two banks, that the engine's two roles exist exactly while a transform
+job runs, and that a cancel taken in the load wait leaves no held or load bank in the next clock,
+with every input free (``ce_fft_cancel`` included). ``make formal-bmc`` also checks them to depth
+24, outside CI.
 
 Two-branch build
 ----------------
