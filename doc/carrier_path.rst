@@ -625,6 +625,12 @@ LSB of zero about every 228 carriers. Zero forcing is most sensitive at such a c
 its equalized value scales any error of the estimate by ``|Y| / |H|^2``. The estimates there stay
 as close to the model as elsewhere.
 
+Every estimator case also checks the IFFT-load cancel against the log of its load writes and
+dones: each restart that follows a load write with no done after it must be followed by exactly one
+``ce_fft_cancel``, in the next clock, and every other restart by none. ``load_cancel`` restarts the
+estimator in the clock after a symbol's end (load written, done not given), in the clock after a
+start (nothing written), in mid-symbol and while idle, and expects two cancels.
+
 The equalizer cases are ``flow`` (no truncation allowed), ``backpressure`` (sustained and random
 ``tready``, 10 symbols truncated and 3 dropped whole, every one framed and each counted once),
 ``soft_reset`` (soft reset with ``tvalid`` high and ``tready`` low, then a new symbol in the first
