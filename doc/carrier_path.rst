@@ -359,9 +359,14 @@ Sampling loop pull-in
   ahead of the first symbol sent.
 
 Search walks (``seq_all_search``) are ignored. ``ce_invalidate`` drops the ring, the pilot table
-and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. ``ce_pwr_busy`` is
-high while the ring holds a symbol or a symbol is in progress. The number of carriers must not
-change between two invalidates.
+and a symbol in progress, and ends an open output symbol with ``ce_eq_sym_end``. A symbol in
+progress whose IFFT load has begun (a ``ce_fft_we`` given and no ``ce_fft_done`` yet) never gets its
+``ce_fft_done``, so ``ce_fft_cancel`` pulses in the clock after the invalidate and the FFT releases
+the banks it keeps for that load. An invalidate before the first load write, or once the done has
+been given, sends no cancel. For example the pull-in's second invalidate at the end of a drain
+falls in the flush or the tail, after every load write of the symbol and before its done, and
+is followed by a cancel. ``ce_pwr_busy`` is high while the ring holds a symbol or a symbol is in
+progress. The number of carriers must not change between two invalidates.
 
 Equalizer
 ---------
@@ -619,6 +624,12 @@ symbols on either side and three of its classes have no pilot.
 LSB of zero about every 228 carriers. Zero forcing is most sensitive at such a carrier, because
 its equalized value scales any error of the estimate by ``|Y| / |H|^2``. The estimates there stay
 as close to the model as elsewhere.
+
+Every estimator case also checks the IFFT-load cancel against the log of its load writes and
+dones: each restart that follows a load write with no done after it must be followed by exactly one
+``ce_fft_cancel``, in the next clock, and every other restart by none. ``load_cancel`` restarts the
+estimator in the clock after a symbol's end (load written, done not given), in the clock after a
+start (nothing written), in mid-symbol and while idle, and expects two cancels.
 
 The equalizer cases are ``flow`` (no truncation allowed), ``backpressure`` (sustained and random
 ``tready``, 10 symbols truncated and 3 dropped whole, every one framed and each counted once),

@@ -15,9 +15,11 @@ module msh_fft_chk
     input logic                              seq_fft_done,
     input logic                              ce_fft_we,
     input logic                              ce_fft_done,
+    input logic                              ce_fft_cancel,
     input logic                              ft_fft_rd,
     input logic                              ft_fft_done,
     input logic                              load_we_q,
+    input logic                              load_cancel_q,
     input logic                              fft_seq_ready,
     input logic                              fft_ft_ready,
     input logic                              fft_engine_active,
@@ -139,6 +141,19 @@ module msh_fft_chk
   a_load_done_once_loading :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ce_fft_done |-> job == JOB_DRAIN || job == JOB_LOAD_WAIT);
+
+  // A cancel in the load wait frees the held and load banks at once
+  logic load_banks_free;
+
+  assign load_banks_free = holders(ROLE_HELD, role) == 0 && holders(ROLE_LOAD, role) == 0;
+
+  a_cancel_ends_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job == JOB_LOAD_WAIT && load_cancel_q |=> load_banks_free && job != JOB_LOAD_WAIT);
+
+  // A load ends with its done or its cancel, never both
+  a_load_cancel_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ce_fft_cancel && ce_fft_done));
 
   a_mode_in_build :
   assert property (@(posedge clk) disable iff (!rst_n) fft_log2(track_fft_mode) <= MAX_FFT_LOG2);
