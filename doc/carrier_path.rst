@@ -365,8 +365,8 @@ progress whose IFFT load has begun (a ``ce_fft_we`` given and no ``ce_fft_done``
 the banks it keeps for that load. An invalidate before the first load write, or once the done has
 been given, sends no cancel. For example the pull-in's second invalidate at the end of a drain
 falls in the flush or the tail, after every load write of the symbol and before its done, and
-is followed by a cancel. ``ce_pwr_busy`` is high while the ring holds a symbol or a symbol is in
-progress. The number of carriers must not change between two invalidates.
+is followed by a cancel. ``ce_pwr_busy`` is high while the ring holds a symbol, a symbol is in
+progress or the cancel is high, so the estimator's clock runs on to lower the cancel. The number of carriers must not change between two invalidates.
 
 Equalizer
 ---------

@@ -308,7 +308,7 @@ ce_eq_data                 out  msh_eq_in_t          delayed carrier and its est
 ce_eq_valid                out  pulse                at most one per two clocks
 ce_eq_tag                  out  msh_sym_tag_t        tag of the delayed symbol
 ce_eq_sym_start, _sym_end  out  pulse                framing of the delayed symbol
-ce_pwr_busy                out  logic                data in the delay ring (idle flag)
+ce_pwr_busy                out  logic                data in the ring, a symbol or a cancel
 ce_invalidate              in   pulse                drop the ring and pilot store
 pwr_ce_warm_start          in   pulse                warm wake, first clock out of reset
 track_ce_phase_valid       in   pulse                common phase step of a trusted symbol
@@ -443,6 +443,6 @@ each branch's weighted estimate ``G_a`` beside ``H_a``. The instances sweep the 
 the IFFT in lockstep, so the top takes ``ce_map_wiener_addr``, the IFFT-load strobes,
 ``ce_fft_win_pos`` and ``ce_fft_tag`` from the first instance whose ``ce_pwr_busy`` is high
 (branch 0 when none is). ``ce_fft_cancel`` is the OR of the instances' cancels in a clock in which
-no instance is busy, and low otherwise, because a cancelling instance has already lowered its busy
-flag and a busy one carries the load on. The tracking unit drives the branch status fields of ``msh_status_t``,
+no other instance is busy, and low otherwise, because a cancelling instance is busy for the clock
+of its cancel alone and any other busy one carries the load on. The tracking unit drives the branch status fields of ``msh_status_t``,
 and the top fills the gain and level fields from the tuner words and ``cond_reg_level``.

@@ -605,6 +605,7 @@ module msh_chan_est
 
   assign ce_fft_win_pos = current_tag_q.win_pos;
   assign ce_fft_tag     = current_tag_q;
-  assign ce_pwr_busy    = (|ring_valid_q) || (state_q != CE_IDLE);
+  // The cancel keeps our clock on for the clock that lowers it again
+  assign ce_pwr_busy    = (|ring_valid_q) || (state_q != CE_IDLE) || ce_fft_cancel;
 
 endmodule

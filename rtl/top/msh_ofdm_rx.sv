@@ -989,9 +989,9 @@ module msh_ofdm_rx
   assign ce_fft_win_pos     = ce_branch_fft_win_pos[ce_source];
   assign ce_fft_tag         = ce_branch_fft_tag[ce_source];
 
-  // An instance that cancels has already lowered its busy flag. A busy instance runs the load in
-  // lockstep and gives its done, so a cancel reaches the FFT only in a clock with none busy.
-  assign ce_fft_cancel      = !(|ce_pwr_busy) && (|ce_branch_fft_cancel);
+  // An instance that cancels is busy for that clock alone. Any other busy instance runs the load
+  // in lockstep and gives its done, so a cancel reaches the FFT only when no other is busy.
+  assign ce_fft_cancel      = (|ce_branch_fft_cancel) && !(|(ce_pwr_busy & ~ce_branch_fft_cancel));
 
   msh_equalizer u_equalizer (
       .clk            (clk_carrier),
