@@ -88,7 +88,8 @@ Target window turn
   neighbouring grid values differ by ``2 pi 3 tau / N`` radians even on a flat channel, and
   every mode loses accuracy the deeper the paths lie in the window. The window may sit anywhere
   in the ISI-free region (before the placement, after a warm wake, on a clamped move), so the
-  estimator interpolates as if the window were at fine timing's target instead. At the
+  estimator interpolates as if the window were at fine timing's target instead, and only the
+  target's depth (``ft_margin``, 8 samples by default) costs accuracy. At the
   accepted ``seq_all_sym_start`` the estimator takes ``tau = ft_ce_target_pos - w_l`` (signed,
   modulo 2^16), or 0 while ``ft_ce_target_valid`` is low. With ``phi = 2 pi tau / N``, every
   mode turns grid value ``g`` by ``e^{+j 3g phi}`` on its way into the grid buffer and the estimate

@@ -57,18 +57,24 @@ The file lists in ``rtl/`` name one build each (``msh_ofdm_rx.f`` is the default
 ADC input
 ---------
 
-A sample is taken on every clock where ``adc_valid`` is high. The tuner delivers one sample every
-four clocks, and the receiver needs at least two clocks between samples. A sample whose
-``adc_valid`` comes less than two clocks after the previous accepted one is dropped and counted
-(``ADC_DROP`` counter and interrupt). While ``rst_n`` is low or the soft reset is on, samples are
-ignored. The samples are complex baseband at 16 MS/s, with the channel centred at 0 Hz up to the
-residual tuner offset.
+A sample is taken on every clock where ``adc_valid`` is high. Samples come at an average of one
+every four clocks. A spacing of two or three clocks is jitter, allowed for at most 14 samples in a
+row. That limit is the acquisition's four-entry input queue in an 8 MHz channel (Acquisition
+chapter, Schedule and memories), and it rises to 23, 38 and 155 samples in 7, 6 and 5 MHz channels.
+Every other unit on the sample path takes a sample every two clocks. A sample whose ``adc_valid``
+comes less than two clocks after the previous accepted one is dropped and counted (``ADC_DROP``
+counter and interrupt). While ``rst_n`` is low, the soft reset is on or ``CTRL.RUN`` is 0, samples
+are ignored and not counted. The samples are complex baseband at 16 MS/s, with the channel centred
+at 0 Hz up to the residual tuner offset.
 
 ``tuner_gain`` is zero during the hardware reset and holds ``AGC_MANUAL_GAIN`` while the receiver
 is stopped. While it runs with ``AGC_ENABLE`` set, the AGC loop changes the word at most once per
 288 accepted ADC samples (a measurement block of 256 samples after 32 settling samples), so that a
 30 dB step settles within the first 2K symbol. The loop assumes a tuner whose gain rises by about
-1/16 dB per step. ``tuner_enable`` is high whenever the receiver is awake, drops when the block is
+1/16 dB per step. With ``AGC_ENABLE`` clear the ADC level must lie from 15 dB below to 12 dB
+above ``AGC_TARGET``. Over that range a flat 2K channel at 25 dB SNR locked and met the MER bound,
+at 18 dB below it no symbol was sent, and at 15 dB above it the MER was 3.6 dB below the model.
+``tuner_enable`` is high whenever the receiver is awake, drops when the block is
 asleep and rises a programmed lead time (``TUNER_LEAD``) before the wake time. When that rise
 would fall in the first asleep clock or earlier, ``tuner_enable`` stays high through the whole
 sleep, as it does for a short sleep with the reset lead of 64,000 clocks (Power controller
@@ -96,9 +102,10 @@ A, A+1) are dropped in the same way, so no symbol leaves from a window with inte
 interference. The rule is given in ``fine_timing.rst`` (Grid fill and placement). These symbols are
 not counted, and the next symbol sent carries its own count. A symbol from a window that was free
 of intersymbol interference is sent wherever the first path lay in that window, and the window's
-place inside the ISI-free region must not cost accuracy. The channel estimator therefore refers
-its frequency interpolation, in every mode, to fine timing's target window (``carrier_path.rst``,
-Target window turn).
+place inside the ISI-free region costs no accuracy, because the channel estimator refers its
+frequency interpolation, in every mode, to fine timing's target window (``carrier_path.rst``,
+Target window turn). The target puts the first path ``FT_MARGIN`` samples into the window, and the
+MER bound holds for a margin up to 8 samples (Registers chapter, FT_MARGIN).
 
 The channel estimator starts empty after acquisition and again after each of the drops above, a
 failed warm path and each loss of lock, and the first three symbols it takes would hold pilots from
@@ -133,7 +140,11 @@ bits      field       meaning
 ``Z`` is the received carrier divided by its channel estimate, so a pilot of boost ``b`` arrives at
 ``±b * 2^11`` and a data carrier at its transmitted constellation point on the same scale. The CSI
 shift is 16 in the default build (``CE_W`` 12), so a channel of the carrier format's unit magnitude
-``2^(CE_W-4)`` gives a CSI of ``CSI_SCALE`` in every build. The
+``2^(CE_W-4)`` gives a CSI of ``CSI_SCALE`` in every build. A flat channel at the AGC target
+has ``|H|^2`` of about 1.5 of that unit in 2K and 8K and 0.76 in 4K, because the carrier shift
+rounds ``log2 N / 2`` down. Its CSI is therefore about 1.5 ``CSI_SCALE`` in 2K and 8K (saturated
+at 255 with the reset value 256) and 0.76 ``CSI_SCALE`` in 4K, in every build. With a
+``CSI_SCALE`` of 64, for example, it reads 98, 49 and 98 in 2K, 4K and 8K. The
 carrier index needs 13 bits in every build; ``index`` is zero-extended where CAR_IDX_W is smaller.
 
 ``m_axis_tuser`` (``msh_axis_user_t``):
@@ -275,7 +286,8 @@ event          raised
 ============== ===================================================================================
 SLEEP_DISCARD  once for each symbol the window completes after the request, all of which are
                dropped: 3 in a locked entry, none in a cancelled one, and before lock 1 if the
-               window was running (placed after acquisition) and 0 if it was not
+               window was running (placed after acquisition) or an attempt running at the request
+               places it, and 0 otherwise
 DRAIN_TIMEOUT  once when the output FIFO has not drained within ``DRAIN_TIMEOUT`` clocks
 WAKE           once at every wake, and once when an entry is cancelled
 WARM_FAIL      once at each fallback of the warm path
@@ -331,7 +343,9 @@ integer search failure                           retry on the next pair of symbo
 loss of lock (``LOCK_LOSS_COUNT`` low symbols in  back to acquisition, symbols in flight marked invalid,
 a row, or the TPS sync loss)                     an output symbol left open closed with a truncated
                                                  beat (``FIFO_TRUNCATE``), status, counter, interrupt.
-                                                 ``TPS_LOCK`` and the frame tags drop at once
+                                                 ``TPS_LOCK`` and the frame tags drop at once. The
+                                                 low symbols before the loss are sent as usual, and
+                                                 only the symbols in flight at the loss are withheld
 false TPS sync word                              lock refused, or dropped at the first codeword at
                                                  most 50 symbols after it was taken (TPS decoder,
                                                  False sync words), ``TPS_SYNDROME`` counter and

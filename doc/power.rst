@@ -160,10 +160,12 @@ Drain timeout
   the entry. Any ``drain_timeout``, 0 included, gives a framed stream.
 
 Sleep before lock
-  A request while ``track_pwr_locked`` is low raises ``pwr_win_stop`` at once. The window stops at
-  its next boundary, or, when the tracking state is idle or acquiring, as soon as the acquisition
-  enable has dropped (after the running attempt ends), because no window can be placed then.
-  Nothing valid is retained and the wake is a cold start. A lock lost during the three symbols
+  A request while ``track_pwr_locked`` is low raises ``pwr_win_stop`` at once. A running window
+  stops at its next boundary. When the tracking state is idle or acquiring, an attempt already
+  running at the request completes. If it places the window, the window stops at its first
+  boundary and that symbol is discarded (``SLEEP_DISCARD`` 1). Otherwise the entry goes on as soon
+  as the acquisition enable has dropped, with no symbol discarded. Nothing valid is retained and
+  the wake is a cold start. A lock lost during the three symbols
   ends the count the same way.
 
 Reset

@@ -21,9 +21,13 @@ address. ``paddr[1:0]`` and ``pprot`` are ignored. Register writes honour ``pstr
 whose strobe is low keeps its old contents, and write-1 bits in such a lane have no effect.
 Map-memory writes and counter clears ignore ``pstrb``. Reserved bits read as 0 and ignore writes.
 
-While ``rst_n`` is low, and in the first clock after it rises, ``pready`` is low, so no transfer
-completes in reset. A transfer whose setup phase is in the first clock after reset completes without
-a wait state. One whose access phase falls in that clock gets one wait state.
+While the register file's own reset (its ``rst_n`` port, the synchronized hardware reset) is low,
+and in the first clock after it rises, ``pready`` is low, so no transfer completes in reset. A
+transfer whose setup phase is in the first clock after that reset completes without a wait state.
+One whose access phase falls in that clock gets one wait state. At the receiver's ``rst_n`` port
+the release first passes a two-stage synchronizer, so ``pready`` is low at the first three rising
+edges of ``clk`` at which ``rst_n`` is high, and a transfer whose setup phase is at the first,
+second or third of these edges gets 2, 1 or 0 wait states (Interface chapter, Resets).
 
 A refused transfer changes nothing and returns ``pslverr`` high in these cases:
 
@@ -171,7 +175,7 @@ staged or acts at once.
      - ACQ_TIMEOUT
      - staged
      - 0x00000010
-     - [7:0] TIMEOUT, symbols
+     - [7:0] TIMEOUT, periods of 5N/4 samples (see below), 0 never times out
    * - 0x068
      - SEARCH
      - staged
@@ -193,7 +197,7 @@ staged or acts at once.
      - FT_MARGIN
      - staged
      - 0x00000008
-     - [23:0] MARGIN, samples
+     - [23:0] MARGIN, target position of the first path in the window, samples (see below)
    * - 0x078
      - EQUALIZER
      - staged
@@ -238,6 +242,16 @@ Notes on the settings:
   The 15th bit of the ``tps_parity_poly`` field of ``cfg`` is driven 0.
 * Fields narrower in the build than in the register (carrier counts, list bases and lengths) keep
   their full value, since every accepted value fits the build.
+* ``ACQ_TIMEOUT`` counts periods of 5N/4 samples, with N the build's largest mode until the mode
+  is found and the found mode after it (Acquisition chapter). The least value with which an
+  attempt finishes on a signal is 4 when the signal's mode is the build's largest and 3 in a
+  smaller mode or with ``MODE.MODE_AUTO`` 0. Below that every attempt times out.
+* ``FT_MARGIN`` sets where fine timing aims the first path, ``MARGIN`` samples into the window,
+  clipped to the room the guard leaves and to 4,095 (Fine timing chapter). The channel estimator
+  interpolates as if the window were at that target, so the target's depth is what costs
+  accuracy. The MER bound of the specification holds for a margin up to 8 samples, the reset value
+  and the margin of every test. Interpolation referred to a first path 59 samples in lost 1.1 dB
+  (linear) and 3.0 dB (Wiener) in 2K (Carrier path chapter, Verification).
 * ``WAKE_TIME`` counts clocks from the sleep request to the wake and is taken with the request.
   Values 0, 1 and 2 act alike. The wake time is then reached in the clock after the request,
   which cancels the entry, and the ``WAKE`` event follows one clock later. Because 0 is the
@@ -416,13 +430,13 @@ Map memories
    * - 0x1000
      - CP
      - 512
-     - 13
+     - CAR_IDX_W
      - continual-pilot carrier indices, ascending per list, read by the carrier sequencer and the
        tracking search
    * - 0x1800
      - TPS
      - 128
-     - 13
+     - CAR_IDX_W
      - TPS carrier indices, ascending per list, read by the carrier sequencer and by the tracking
        unit for the TPS seed
    * - 0x1C00
@@ -443,8 +457,9 @@ Map memories
      - active Wiener bank, read only
 
 Entry i of a map is at base + 4·i and holds bits [entry bits - 1:0] of the word. The CP map has
-``CP_MAP_DEPTH`` entries (512 in 8K, 256 in 4K, 64 in 2K) of ``CAR_IDX_W`` bits, and the TPS map
-``TPS_MAP_DEPTH`` entries (128, 64, 32). Prefilter entry 0 is the centre tap of the symmetric
+``CP_MAP_DEPTH`` entries (512 in 8K, 256 in 4K, 64 in 2K) and the TPS map ``TPS_MAP_DEPTH``
+entries (128, 64, 32). Entries of both maps are ``CAR_IDX_W`` bits wide (11, 12 and 13 in builds
+whose largest mode is 2K, 4K and 8K). Prefilter entry 0 is the centre tap of the symmetric
 filter. The prefilter map resets to the 8 MHz set of the Front end chapter (Prefilter
 coefficients), which matches the reset bandwidth and nominal rate. The other maps are not reset by
 either reset, so they read as unknown until loaded.
