@@ -86,9 +86,10 @@ endif
 # netlist equal to that netlist, one job for each unit and one for the top, whose units are black
 # boxes compared at their pins. Macros are compared at their pins throughout. Inputs are copied
 # one folder below each job's working folder, since eqcheck refuses inputs there and paths
-# through links. The reference holds x where an array read can pass its end (SV-276), so an x of
-# the reference may take any value (golden_x: dont_care). Both designs start from a reset of four
-# clocks. Every job runs, and eqcheck.txt lists each job's exit, time and verdict.
+# through links. The reference may hold x where an array is read by an index wider than the array
+# (SV-276), so an x of the reference may take any value (golden_x: dont_care). Both designs start
+# from a reset of four clocks. Every job runs, and eqcheck.txt lists each job's exit, time and
+# verdict.
 EQCHECK ?= eqcheck
 EQCHECK_DIR = $(abspath $(PNR_DIR))/eqcheck
 EQCHECK_WALL ?= 2700
