@@ -182,17 +182,11 @@ Weaknesses
   while it settles. Only the bound checker's assertion of equal symbol counts stands behind this.
   An instance whose valid bit fell for one symbol without a drop would be one symbol behind and
   would have an older symbol of its ring combined with the others. Found by reasoning.
-* In the two-branch build the top passes an estimator's ``ce_fft_cancel`` only in a clock with no
-  instance busy, taking a busy instance to carry the load on. An instance that is busy only
-  because its ring holds symbols, and that did not capture the symbol being loaded, does not. If
-  the loading instance then drops alone, the FFT's load gets neither its done nor a cancel and
-  waits for the next boundary, which a stopped window never gives. The top takes the load's
-  strobes from the first busy instance, so this needs the loading instance to be the lower
-  branch. Found by reasoning, not tested.
-* The estimator's ``ce_fft_cancel`` flop returns low in the clock after its pulse only if the
-  estimator's clock still runs then, although the instance has already lowered ``ce_pwr_busy``.
-  The group enables stay up for that clock in every sleep entry and branch leave (the gate comes
-  at least a clock after every busy flag is low), but no assertion checks it. Found by reasoning.
+* In the two-branch build the top passes an estimator's ``ce_fft_cancel`` only in a clock in which
+  no other instance is busy, taking a busy instance to carry the load on. An instance that is busy
+  only because its ring holds symbols, and that did not capture the symbol being loaded, does not.
+  If the loading instance then drops alone, the FFT's load gets neither its done nor a cancel and
+  waits for the next boundary, which a stopped window never gives. Found by reasoning, not tested.
 * The combiner's unit test (``combine`` in ``make test-chan-est``) checks ``D``, ``M`` and the CSI
   bit for bit, but ``Z`` only within the release bound, because the Carrier path chapter does not
   give the rounding of every step of the reciprocal. The two-branch build with one branch at a
