@@ -88,6 +88,8 @@ class ChannelConfig:
     echo_gain: float = 0.7  # ECHO profile: its amplitude against the first path
     offset_ramp: float = 0.0  # carrier offset change over the run, carrier spacings
     ppm_ramp: float = 0.0  # sampling offset change over the run, ppm
+    paths: tuple = ()  # PATHS profile: (delay in elementary samples, complex gain) per path
+    phases_only: bool = False  # static paths at the profile's mean amplitudes, random phases
 
 
 def _branch_rng(seed: int, branch: int):
@@ -106,12 +108,22 @@ def path_gains(config: ChannelConfig, times_s: np.ndarray, elementary_rate: floa
         echo = config.echo_gain * np.exp(2j * np.pi * rng.uniform())
         gains = np.array([1.0, echo]) / np.sqrt(1.0 + config.echo_gain ** 2)
         return np.array([0.0, delay_s]), gains[:, None] * np.ones(times_s.size)[None, :]
+    if config.profile == "PATHS":
+        # the gains as given, with no normalization
+        if not config.paths:
+            raise ValueError("the PATHS profile has no paths")
+        delays = np.array([delay for delay, _ in config.paths], dtype=float) / elementary_rate
+        gains = np.array([gain for _, gain in config.paths], dtype=complex)
+        return delays, gains[:, None] * np.ones(times_s.size)[None, :]
     delays_us, powers_db = PROFILES[config.profile]
     powers = 10.0 ** (np.array(powers_db) / 10.0)
     powers /= powers.sum()
     paths = len(delays_us)
     if config.profile == "AWGN":
         gains = np.ones((1, times_s.size), dtype=complex)
+    elif config.doppler_hz == 0.0 and config.phases_only:
+        static = np.exp(2j * np.pi * rng.uniform(size=paths))
+        gains = (np.sqrt(powers) * static)[:, None] * np.ones(times_s.size)[None, :]
     elif config.doppler_hz == 0.0:
         static = (rng.normal(size=paths) + 1j * rng.normal(size=paths)) / np.sqrt(2.0)
         gains = (np.sqrt(powers) * static)[:, None] * np.ones(times_s.size)[None, :]
@@ -269,6 +281,26 @@ def receiver_input(words: np.ndarray, adc_w: int, branch: Branch) -> np.ndarray:
     if branch.fault == "stuck":
         words = words - np.array(branch.code, dtype=np.int32)
     return (words[:, 0] + 1j * words[:, 1]) / full
+
+
+def path_settings(config: dict, elementary_rate: float) -> dict:
+    """ChannelConfig fields of a test's explicit paths: paths_us or paths_samples, each path as
+    [delay, real, imaginary], and phases_only."""
+    settings = {"phases_only": bool(config.get("phases_only", 0))}
+    for key, scale in (("paths_us", elementary_rate * 1e-6), ("paths_samples", 1.0)):
+        if config.get(key):
+            settings["paths"] = tuple((float(delay) * scale, complex(re, im))
+                                      for delay, re, im in config[key])
+    if config.get("profile") == "PATHS" and "paths" not in settings:
+        raise ValueError("the PATHS profile needs paths_us or paths_samples")
+    return settings
+
+
+def carrier_response(geometry: Geometry, config: ChannelConfig, branch: int = 0):
+    """Static channel at each active carrier as transmitted, before the carrier offset."""
+    delays, gains = path_gains(config, np.array([0.0]), geometry.elementary_rate, branch)
+    f = (np.arange(geometry.carriers) - geometry.centre) * geometry.carrier_spacing
+    return np.sum(gains[:, 0][:, None] * np.exp(-2j * np.pi * f[None, :] * delays[:, None]), axis=0)
 
 
 def frequency_response(geometry: Geometry, config: ChannelConfig, time_s: float = 0.0,

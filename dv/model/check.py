@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import beat, channel, check_tracking, mer as mer_pool
+from . import beat, channel, check_search, check_tracking, mer as mer_pool
 from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS,
                      SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME, Geometry)
 
@@ -380,6 +380,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
     irq = [int(e[2]) for e in status if e[0] == "irq_checks"]
     out.figures["irq_checks"] = irq[-1] if irq else 0
     check_tracking.check_tracking(status, ref, config, compared, decisions, out)
+    check_search.check_search(status, ref, config, out)
     check_events(status, config, out)
     check_acq_timeouts(status, config, out)
     return out

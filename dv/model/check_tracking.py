@@ -164,7 +164,8 @@ def expected_first_path(config, position):
     direct path position samples after the window start (no noise)."""
     g = Geometry(config["mode"], config["guard"], config["bandwidth"])
     chan = channel.ChannelConfig(profile=config["profile"], echo_delay=config["echo_delay"],
-                                 echo_gain=config["echo_gain"], seed=config["seed"] + 5)
+                                 echo_gain=config["echo_gain"], seed=config["seed"] + 5,
+                                 **channel.path_settings(config, g.elementary_rate))
     delays, gains = channel.path_gains(chan, np.array([0.0]), g.elementary_rate)
     grid = np.arange(0, g.carriers, 3)
     estimate = np.zeros(grid.size, complex)
@@ -185,7 +186,8 @@ def channel_spread(config):
     """Delay of the last path after the first, elementary samples."""
     g = Geometry(config["mode"], config["guard"], config["bandwidth"])
     chan = channel.ChannelConfig(profile=config["profile"], echo_delay=config["echo_delay"],
-                                 echo_gain=config["echo_gain"], seed=config["seed"] + 5)
+                                 echo_gain=config["echo_gain"], seed=config["seed"] + 5,
+                                 **channel.path_settings(config, g.elementary_rate))
     delays, _ = channel.path_gains(chan, np.array([0.0]), g.elementary_rate)
     return float(np.max(delays) * g.elementary_rate)
 

@@ -6,8 +6,8 @@ import time
 
 import numpy as np
 
-from . import (bursts, channel, check, check_branches, check_duty, check_tracking, maps, mer, rx,
-               stimulus, tps, tx)
+from . import (bursts, channel, check, check_branches, check_duty, check_search, check_tracking,
+               maps, mer, rx, stimulus, tps, tx)
 from .params import ADC_RATE_HZ, MODES, Geometry
 
 
@@ -106,6 +106,7 @@ def run():
     _check_guard_change(record)
     _check_event_keys(record)
     check_tracking.self_checks(record)
+    check_search.self_checks(record)
     check_duty.self_checks(record)
     _check_two_branches(record)
     return results

@@ -92,7 +92,8 @@ def transmission(c: dict):
                                  seed=c["seed"] + 5, delay_step=c["delay_step"],
                                  delay_step_at=c["delay_step_symbol"] * g.symbol_length,
                                  echo_delay=c["echo_delay"], echo_gain=c["echo_gain"],
-                                 offset_ramp=c["offset_ramp"], ppm_ramp=c["ppm_ramp"])
+                                 offset_ramp=c["offset_ramp"], ppm_ramp=c["ppm_ramp"],
+                                 **channel.path_settings(c, g.elementary_rate))
     return g, tx_result, start, chan, adc_count
 
 
