@@ -206,6 +206,81 @@ the run fails on any other count or on a status bit that was never set.
 reset move bound of 16 samples, so a request is clamped to the bound and the window follows the
 step in more than one move.
 
+Integer search on static rural channels
+---------------------------------------
+
+The profile ``PATHS`` is a static channel of explicit paths. A test lists them in ``paths_us`` or
+``paths_samples``, one ``[delay, real, imaginary]`` per path with the delay in microseconds or in
+elementary samples, and the gains are used as given, with no normalization. ``phases_only`` on the
+``RA`` or ``TU`` profile keeps every path at the profile's mean amplitude and draws only its phase
+from the seed, so each seed gives another static channel with the same delay profile.
+
+A test with ``search_symbols`` also gets the search check. The search has locked at the first
+``STATUS`` poll that shows ``SEARCH_DONE`` with ``RX_STATE`` at TRACK, and this poll must come at
+most ``search_symbols`` symbols after the first poll that shows ``ACQ_DONE``. The first
+``INT_OFFSET`` read from the lock on must equal the channel's offset rounded to the nearest
+integer, and no ``IRQ_STATUS`` read up to the first one after the lock may show ``SEARCH_FAIL``.
+The polls are 4,096 clocks apart, so each end of the interval can be read up to 0.28 symbol late in
+2K at GI 1/32.
+
+Every run below is 2K at GI 1/32 in an 8 MHz channel, and the harness leaves ``SEARCH`` at its
+reset value. The ``t2k_search_rural_static`` runs take the rural profile's delays of 0, 0.1, 0.2,
+0.3, 0.4 and 0.5 us with the gains -0.374-0.163j, 0.752+0.034j, -0.419+0.169j, 0.041-0.213j,
+0.030+0.083j and 0.092-0.011j. Against its mean power this channel runs from -33.1 dB at carrier
+561 to +7.5 dB at carrier 1704, which a model self-check confirms with a tone through the channel
+at both carriers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - case
+     - bound
+     - runs
+   * - the channel above, +2.094 carriers, no sampling offset, 40 dB and 30 dB
+     - acquisition within 10 symbols, search lock within 2 symbols of it with ``INT_OFFSET`` 2,
+       one ``ACQ_DONE`` and no ``SEARCH_FAIL``, ``ACQ_FAIL`` or ``LOCK_LOSS`` over the run, MER
+       within 0.5 dB of the model
+     - ``t2k_search_rural_static_40db`` (quick), ``t2k_search_rural_static_30db`` (long)
+   * - the same at 30 dB over 130 symbols
+     - the same, and TPS lock at most 84 symbols after acquisition with one ``TPS_LOCK``
+     - ``t2k_search_rural_static_tps_30db`` (long)
+   * - six rural channels with phases drawn from seeds 181 to 186, each at 30 dB with +2.094
+       carriers and at 15 dB with 20.3 carriers (both signs) and 50 ppm (both signs)
+     - acquisition within 10 symbols, search lock within 2 symbols of it with the rounded offset,
+       MER within 0.5 dB of the model
+     - ``t2k_search_rural_phases_s1_30db`` to ``s6_30db`` and ``t2k_search_rural_phases_s1_15db``
+       to ``s6_15db`` (long)
+
+These runs were made on the RTL of commit 06a0289, and every one of them fails. The search check
+was also applied after the run to the 13 cold starts of the quick list, which pass their own
+checks there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - runs
+     - search lock after ``ACQ_DONE``
+     - what was read
+   * - ``t2k_search_rural_static_40db``, ``t2k_search_rural_static_30db``
+     - 4.43 symbols
+     - the first search fails (``SEARCH_FAIL``, ``SEARCH_METRIC`` 5), the second locks at
+       ``INT_OFFSET`` 2
+   * - ``t2k_search_rural_static_tps_30db``
+     - 17.45 symbols
+     - the searches fail until acquisition restarts 16.0 symbols into the run, the search after
+       the second ``ACQ_DONE`` locks 2.49 symbols after it at ``INT_OFFSET`` 2 (``SEARCH_METRIC``
+       5), TPS locks 83.4 symbols after the first ``ACQ_DONE``, and the run ends with 97 of its 100
+       symbols
+   * - the 12 ``t2k_search_rural_phases`` runs
+     - 2.49 to 2.77 symbols
+     - the first search locks at the right offset (``SEARCH_METRIC`` 7 to 22), and the bound is the
+       only failure
+   * - the quick list's cold starts, 2K, 4K and 8K at every guard
+     - 2.42 to 2.56 symbols
+     - the first search locks at the right offset
+
 Quick and long lists
 --------------------
 
@@ -258,6 +333,8 @@ either list. ``make coverage`` runs both.
      - ``t2k_sleep``, ``t2k_sleep_stall``
    * - integer search failure and restart of acquisition
      - ``t2k_search_fail``
+   * - integer search time on a static rural channel with a deep null
+     - ``t2k_search_rural_static_40db``
    * - gain loop through the tuner model, kept over a sleep
      - ``t2k_sleep_agc``
    * - warm wake target, warm failure
