@@ -217,7 +217,9 @@ from the seed, so each seed gives another static channel with the same delay pro
 
 A test with ``search_symbols`` also gets the search check. The search has locked at the first
 ``STATUS`` poll that shows ``SEARCH_DONE`` with ``RX_STATE`` at TRACK, and this poll must come at
-most ``search_symbols`` symbols after the first poll that shows ``ACQ_DONE``. The first
+most ``search_symbols`` symbols after the first poll in SEARCH that follows ``ACQ_DONE``, since the
+requirements count the two symbols of the search itself (Tracking chapter, Integer offset search).
+The time from ``ACQ_DONE`` is reported as well, and is about half a symbol longer. The first
 ``INT_OFFSET`` read from the lock on must equal the channel's offset rounded to the nearest
 integer, and no ``IRQ_STATUS`` read up to the first one after the lock may show ``SEARCH_FAIL``.
 The polls are 4,096 clocks apart, so each end of the interval can be read up to 0.28 symbol late in
@@ -238,7 +240,8 @@ at both carriers.
      - bound
      - runs
    * - the channel above, +2.094 carriers, no sampling offset, 40 dB and 30 dB
-     - acquisition within 10 symbols, search lock within 2 symbols of it with ``INT_OFFSET`` 2,
+     - acquisition within 10 symbols, search lock within 2 symbols of the search's start with
+       ``INT_OFFSET`` 2,
        one ``ACQ_DONE`` and no ``SEARCH_FAIL``, ``ACQ_FAIL`` or ``LOCK_LOSS`` over the run, MER
        within 0.5 dB of the model
      - ``t2k_search_rural_static_40db`` (quick), ``t2k_search_rural_static_30db`` (long)
@@ -247,7 +250,8 @@ at both carriers.
      - ``t2k_search_rural_static_tps_30db`` (long)
    * - six rural channels with phases drawn from seeds 181 to 186, each at 30 dB with +2.094
        carriers and at 15 dB with 20.3 carriers (both signs) and 50 ppm (both signs)
-     - acquisition within 10 symbols, search lock within 2 symbols of it with the rounded offset,
+     - acquisition within 10 symbols, search lock within 2 symbols of the search's start with the
+       rounded offset,
        MER within 0.5 dB of the model
      - ``t2k_search_rural_phases_s1_30db`` to ``s6_30db`` and ``t2k_search_rural_phases_s1_15db``
        to ``s6_15db`` (long)

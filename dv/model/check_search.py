@@ -1,5 +1,5 @@
-"""Integer offset search of a cold start: time from acquisition complete to the search's lock, the
-integer offset read back and no search failure before it."""
+"""Integer offset search of a cold start: time from the first read in SEARCH to the search's lock,
+the integer offset read back and no search failure before it."""
 
 import numpy as np
 
@@ -7,6 +7,7 @@ from . import channel
 from .params import Geometry
 
 EVENT_SEARCH_FAIL = 12
+STATE_SEARCH = 3
 STATE_TRACK = 4
 STATUS_ACQ_DONE = 1 << 4
 STATUS_SEARCH_DONE = 1 << 5
@@ -41,8 +42,9 @@ def channel_range(config):
 
 def check_search(status, ref, config, out):
     """With search_symbols set: the first STATUS read in TRACK with SEARCH_DONE comes at most
-    search_symbols after the first read with ACQ_DONE, the first INT_OFFSET read from then on is
-    the channel's whole offset, and no IRQ_STATUS read up to the lock shows SEARCH_FAIL."""
+    search_symbols after the first read in SEARCH that follows ACQ_DONE, the first INT_OFFSET read
+    from then on is the channel's whole offset, and no IRQ_STATUS read up to the lock shows
+    SEARCH_FAIL. Polls are some thousand clocks apart, so both reads may be late by one poll."""
     bound = config.get("search_symbols")
     if not bound:
         return
@@ -61,7 +63,7 @@ def check_search(status, ref, config, out):
         return
     locked = next((c for c, v in polls if c >= acquired and v & STATUS_SEARCH_DONE
                    and (v & 0xF) == STATE_TRACK), None)
-    searching = next((c for c, v in polls if c >= acquired and (v & 0xF) == 3), None)
+    searching = next((c for c, v in polls if c >= acquired and (v & 0xF) == STATE_SEARCH), None)
     offsets = _reads(status, "offset", start)
     metrics = sorted({v >> 16 for c, v in offsets if c >= acquired})
     out.figures["search_metrics_read"] = metrics[:8]
@@ -76,12 +78,14 @@ def check_search(status, ref, config, out):
                  f"after acquisition complete, last STATUS {last[1]:08x}, SEARCH_METRIC read "
                  f"{metrics[:8]}")
         return
-    after = (locked - acquired) / symbol_clocks
-    out.figures["search_lock_after_acquisition"] = round(after, 2)
-    if searching is not None:
-        out.figures["search_state_to_lock"] = round((locked - searching) / symbol_clocks, 2)
-    if after > bound:
-        out.fail(f"search: lock {after:.2f} symbols after acquisition complete, bound {bound}")
+    out.figures["search_lock_after_acquisition"] = round((locked - acquired) / symbol_clocks, 2)
+    if searching is None:
+        out.fail("search: no STATUS read in SEARCH between acquisition and the lock")
+        return
+    took = (locked - searching) / symbol_clocks
+    out.figures["search_state_to_lock"] = round(took, 2)
+    if took > bound:
+        out.fail(f"search: lock {took:.2f} symbols after the first read in SEARCH, bound {bound}")
     # the first IRQ_STATUS read after the lock poll covers every event up to the lock
     through = next((c for c, _ in _reads(status, "irq_status", locked)), None)
     if through is None:
@@ -127,11 +131,11 @@ def self_checks(record):
         out = Outcome()
         check_search(status, ref, config, out)
         return out.passed
-    record("search check passes a lock 1.75 symbols after acquisition, fails 2.5, a SEARCH_FAIL "
-           "before it, INT_OFFSET 3 and no lock",
-           run() and not run(lock_at=7.0) and not run(fail_at=6.0) and not run(offset=3)
-           and not run(state=3) and run(fail_at=8.0),
-           "acquisition at 4.5, lock at 6.25")
+    record("search check passes a lock 0.75 symbol after the search starts, fails 2.5, a "
+           "SEARCH_FAIL before it, INT_OFFSET 3 and no lock",
+           run() and run(lock_at=7.25) and not run(lock_at=8.0) and not run(fail_at=6.0)
+           and not run(offset=3) and not run(state=3) and run(fail_at=8.0),
+           "acquisition at 4.5, search from 5.5, lock at 6.25")
 
     rural = dict(config, profile="PATHS", paths_us=[
         [0.0, -0.374, -0.163], [0.1, 0.752, 0.034], [0.2, -0.419, 0.169], [0.3, 0.041, -0.213],
