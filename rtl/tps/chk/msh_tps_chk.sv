@@ -302,7 +302,7 @@ bind msh_tps msh_tps_chk u_msh_tps_chk (
     .diff_stream_take(u_diff.stream_take),
     .diff_seed_last(u_diff.seed_last),
     .diff_write(u_diff.write_s1_q),
-    .diff_ordinal_overflow(u_diff.ordinal_q[TPS_MAP_ADDR_W]),
+    .diff_ordinal_overflow(u_diff.ordinal_q[msh_pkg::TPS_MAP_ADDR_W]),
     .diff_end(u_diff.end_valid_q[msh_common_pkg::ROTATOR_LATENCY+1]),
     .decode_bit(u_decode.valid_s2_q),
     .decode_search_state(u_decode.state_q == u_decode.STATE_SEARCH),
