@@ -16,6 +16,18 @@ values, so the remaining gap is in the first average of a 50 ppm cold start, whi
 loop pulls in. Its cause has not been found. The design's MER and every other check of the run
 pass.
 
+``t2k_sleep_pull_in_p30`` (quick list) and ``t2k_sleep_pull_in_p30_d30`` (long list) fail their MER
+check after the warm wake by 0.02 and 0.05 dB: the design reads 26.37 and 26.47 dB against the
+model's 26.89 and 27.02 dB, bound 0.5 dB. Both sleep 0.1 and 0.3 symbol after ``RX_STATE`` reads
+TRACK, while the sampling loop is still between its seed loads (Tracking chapter, Sampling loop).
+The retained rate is then the first seed alone (22.7 ppm for 30 ppm), the warm path trusts it, and
+the loop's next seed steps the rate by about 9.5 ppm some 6.5 symbols after the wake, inside the
+compared symbols, whose pilot time interpolation then spans the step. Nothing drops those symbols,
+because the pull-in rule is armed only after a cold acquisition and the step is below its limit.
+The 50 ppm runs retain 88% of the offset and pass, and the same seed slept 2.5 symbols after TRACK
+passes. A warm wake should either take a sampling loop that has finished its seeds, or resume the
+pull-in rule after the wake; neither is built.
+
 Features not yet built
 ----------------------
 
