@@ -340,6 +340,7 @@ package msh_pkg;
     logic [6:0]                    search_span;
     logic [7:0]                    search_ratio;
     logic [3:0]                    search_retries;
+    logic [7:0]                    search_coherence;
     // loops
     logic [3:0]                    carrier_kp_shift;
     logic [3:0]                    carrier_ki_shift;

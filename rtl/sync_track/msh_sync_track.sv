@@ -437,6 +437,7 @@ module msh_sync_track
       .verify_carriers   (mode_carriers),
       .cfg_span          (cfg.search_span),
       .cfg_ratio         (cfg.search_ratio),
+      .cfg_coherence     (cfg.search_coherence),
       .cp_base           (cp_base),
       .cp_len            (cp_len),
       .seq_all_search    (seq_all_search),

@@ -1,7 +1,7 @@
 // Integer offset search. We pick two consecutive search walks A and A+1 from the carrier stream
 // and let the store keep A and the products d = Y(A+1) Y*(A). The scan then sums d over the
 // continual-pilot list for four candidate offsets per clock, keeps the best and the runner-up
-// magnitude, applies the ratio test and resolves the scattered-pilot phase from the carrier power
+// magnitude with the magnitude sum of the best, applies the ratio and coherence tests and resolves the scattered-pilot phase from the carrier power
 // of A+1 by index modulo 12. To verify a retained offset m after a warm wake we run the same scan
 // on two tracked walks with the three candidates m-1, m and m+1 only, and skip the pilot phase.
 
@@ -21,6 +21,7 @@ module msh_sync_track_search
     input  logic         [    CAR_IDX_W-1:0]                  verify_carriers,
     input  logic         [              6:0]                  cfg_span,
     input  logic         [              7:0]                  cfg_ratio,
+    input  logic         [              7:0]                  cfg_coherence,
     input  logic         [CP_MAP_ADDR_W-1:0]                  cp_base,
     input  logic         [  CP_MAP_ADDR_W:0]                  cp_len,
     // carrier stream framing
@@ -55,6 +56,14 @@ module msh_sync_track_search
   localparam int RATIO_PRODUCT_W = MAGNITUDE_W + 16;
   localparam int RUNNER_LOW_W = MAGNITUDE_W / 2;
   localparam int RUNNER_HIGH_W = MAGNITUDE_W - RUNNER_LOW_W;
+  localparam int TERM_AMPLITUDE_W = VALUE_W + 1;
+  localparam int AMPLITUDE_W = TERM_AMPLITUDE_W + CP_MAP_ADDR_W + 1;
+  localparam int AMPLITUDE_SQUARE_W = 2 * AMPLITUDE_W;
+  localparam int AMPLITUDE_LOW_W = AMPLITUDE_SQUARE_W / 2;
+  localparam int AMPLITUDE_HIGH_W = AMPLITUDE_SQUARE_W - AMPLITUDE_LOW_W;
+  localparam int COHERENCE_PRODUCT_W = AMPLITUDE_SQUARE_W + 16;
+  localparam int COMPARE_W = (COHERENCE_PRODUCT_W > MAGNITUDE_W + 16) ? COHERENCE_PRODUCT_W
+      : MAGNITUDE_W + 16;
   localparam int INDEX_W = CAR_IDX_W + 2;
   localparam int ENTRY_W = CP_MAP_ADDR_W + 1;
   localparam int OFFSET_W = INT_OFFSET_W + 1;
@@ -117,6 +126,8 @@ module msh_sync_track_search
   logic [3:0][2*VALUE_W-1:0] read_q;
   logic signed [SUM_W-1:0] sum_re_q[4];
   logic signed [SUM_W-1:0] sum_im_q[4];
+  logic [TERM_AMPLITUDE_W-1:0] term_amplitude_q[4];
+  logic [AMPLITUDE_W-1:0] amplitude_sum_q[4];
   logic squares_valid_q;
   logic signed [OFFSET_W-1:0] squares_offset_q;
   logic [SQUARE_W-1:0] square_re_q[4];
@@ -126,17 +137,28 @@ module msh_sync_track_search
   logic signed [OFFSET_W-1:0] last_candidate;
   logic [MAGNITUDE_W-1:0] insert_magnitude_q[4];
   logic signed [OFFSET_W-1:0] insert_offset_q[4];
+  logic [AMPLITUDE_W-1:0] insert_amplitude_q[4];
 
   // best and runner-up
   logic [MAGNITUDE_W-1:0] best_q;
   logic [MAGNITUDE_W-1:0] runner_q;
   logic signed [OFFSET_W-1:0] best_offset_q;
+  logic [AMPLITUDE_W-1:0] best_amplitude_q;
   logic [15:0] ratio_square_q;
   logic [1:0][1:0][RUNNER_HIGH_W+7:0] ratio_part_q;
   logic [RUNNER_HIGH_W+15:0] ratio_high_q;
   logic [RUNNER_HIGH_W+15:0] ratio_low_q;
   logic [RATIO_PRODUCT_W-1:0] ratio_product_q;
   logic [2:0] ratio_step_q;
+  logic coherence_on_q;
+  logic [15:0] coherence_square_q;
+  logic [AMPLITUDE_SQUARE_W-1:0] amplitude_square_q;
+  logic [1:0][1:0][AMPLITUDE_HIGH_W+7:0] coherence_part_q;
+  logic [AMPLITUDE_HIGH_W+15:0] coherence_high_q;
+  logic [AMPLITUDE_HIGH_W+15:0] coherence_low_q;
+  logic [COHERENCE_PRODUCT_W-1:0] coherence_product_q;
+  logic ratio_pass;
+  logic coherence_pass;
 
   // pilot phase
   logic [7:0] class_q;
@@ -336,21 +358,51 @@ module msh_sync_track_search
     end
   end
 
-  // Accumulate each candidate
+  // Accumulate each candidate, and estimate each term's magnitude as
+  // max(major, major - major / 8 + minor / 2) of its larger and smaller component magnitude
   always_ff @(posedge clk) begin
     if (tag_q[3].valid) begin
       for (int t = 0; t < 4; t++) begin
         value_t term;
+        logic [VALUE_W-1:0] re_magnitude;
+        logic [VALUE_W-1:0] im_magnitude;
+        logic [TERM_AMPLITUDE_W-1:0] major;
+        logic [TERM_AMPLITUDE_W-1:0] minor;
+        logic [TERM_AMPLITUDE_W-1:0] blend;
         term = value_t'(read_q[2'(t)+base_low_q[1]]);
         if (!tag_q[3].entry || !read_mask_q[1][2'(t)+base_low_q[1]]) begin
           term = '0;
         end
+        re_magnitude = term.re[VALUE_W-1] ? VALUE_W'(-term.re) : VALUE_W'(term.re);
+        im_magnitude = term.im[VALUE_W-1] ? VALUE_W'(-term.im) : VALUE_W'(term.im);
+        if (re_magnitude > im_magnitude) begin
+          major = TERM_AMPLITUDE_W'(re_magnitude);
+          minor = TERM_AMPLITUDE_W'(im_magnitude);
+        end else begin
+          major = TERM_AMPLITUDE_W'(im_magnitude);
+          minor = TERM_AMPLITUDE_W'(re_magnitude);
+        end
+        blend = major - (major >> 3) + (minor >> 1);
+        term_amplitude_q[t] <= (blend > major) ? blend : major;
         if (tag_q[3].first) begin
           sum_re_q[t] <= SUM_W'(term.re);
           sum_im_q[t] <= SUM_W'(term.im);
         end else begin
           sum_re_q[t] <= sum_re_q[t] + SUM_W'(term.re);
           sum_im_q[t] <= sum_im_q[t] + SUM_W'(term.im);
+        end
+      end
+    end
+  end
+
+  // Magnitude sums, one clock behind the complex sums
+  always_ff @(posedge clk) begin
+    if (tag_q[4].valid) begin
+      for (int t = 0; t < 4; t++) begin
+        if (tag_q[4].first) begin
+          amplitude_sum_q[t] <= AMPLITUDE_W'(term_amplitude_q[t]);
+        end else begin
+          amplitude_sum_q[t] <= amplitude_sum_q[t] + AMPLITUDE_W'(term_amplitude_q[t]);
         end
       end
     end
@@ -383,11 +435,13 @@ module msh_sync_track_search
       best_q <= '0;
       runner_q <= '0;
       best_offset_q <= '0;
+      best_amplitude_q <= '0;
     end else if (state_q == PAIR_SECOND) begin
       insert_left_q <= '0;
       best_q <= '0;
       runner_q <= '0;
       best_offset_q <= '0;
+      best_amplitude_q <= '0;
     end else begin
       if (squares_valid_q) begin
         insert_left_q <= 3'd4;
@@ -399,6 +453,7 @@ module msh_sync_track_search
           runner_q <= best_q;
           best_q <= insert_magnitude_q[0];
           best_offset_q <= insert_offset_q[0];
+          best_amplitude_q <= insert_amplitude_q[0];
         end else if (insert_magnitude_q[0] > runner_q) begin
           runner_q <= insert_magnitude_q[0];
         end
@@ -411,11 +466,13 @@ module msh_sync_track_search
       for (int t = 0; t < 4; t++) begin
         insert_magnitude_q[t] <= MAGNITUDE_W'(square_re_q[t]) + MAGNITUDE_W'(square_im_q[t]);
         insert_offset_q[t] <= squares_offset_q + OFFSET_W'(t);
+        insert_amplitude_q[t] <= amplitude_sum_q[t];
       end
     end else if (insert_left_q != '0) begin
       for (int t = 0; t < 3; t++) begin
         insert_magnitude_q[t] <= insert_magnitude_q[t+1];
         insert_offset_q[t] <= insert_offset_q[t+1];
+        insert_amplitude_q[t] <= insert_amplitude_q[t+1];
       end
     end
   end
@@ -460,6 +517,50 @@ module msh_sync_track_search
       endcase
     end
   end
+
+  // Coherence test: |sum d| > (coherence / 256) x sum |d| of the best, compared squared, with
+  // the same split products as the ratio test. A coherence of 0 turns the test off.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coherence_on_q <= 1'b0;
+      coherence_square_q <= '0;
+      amplitude_square_q <= '0;
+      coherence_part_q <= '0;
+      coherence_high_q <= '0;
+      coherence_low_q <= '0;
+      coherence_product_q <= '0;
+    end else if (state_q == PAIR_RATIO) begin
+      case (ratio_step_q)
+        3'd0: begin
+          coherence_on_q <= (cfg_coherence != '0);
+          coherence_square_q <= cfg_coherence * cfg_coherence;
+          amplitude_square_q <= best_amplitude_q * best_amplitude_q;
+        end
+        3'd1: begin
+          for (int byte_index = 0; byte_index < 2; byte_index++) begin
+            coherence_part_q[byte_index][1] <= coherence_square_q[8*byte_index+:8]
+                * amplitude_square_q[AMPLITUDE_SQUARE_W-1:AMPLITUDE_LOW_W];
+            coherence_part_q[byte_index][0] <= coherence_square_q[8*byte_index+:8]
+                * amplitude_square_q[AMPLITUDE_LOW_W-1:0];
+          end
+        end
+        3'd2: begin
+          coherence_high_q <= ((AMPLITUDE_HIGH_W + 16)'(coherence_part_q[1][1]) << 8)
+              + (AMPLITUDE_HIGH_W + 16)'(coherence_part_q[0][1]);
+          coherence_low_q <= ((AMPLITUDE_HIGH_W + 16)'(coherence_part_q[1][0]) << 8)
+              + (AMPLITUDE_HIGH_W + 16)'(coherence_part_q[0][0]);
+        end
+        default: begin
+          coherence_product_q <= (COHERENCE_PRODUCT_W'(coherence_high_q) << AMPLITUDE_LOW_W)
+              + COHERENCE_PRODUCT_W'(coherence_low_q);
+        end
+      endcase
+    end
+  end
+
+  assign ratio_pass = (RATIO_PRODUCT_W'(best_q) << 8) > ratio_product_q;
+  assign coherence_pass = coherence_on_q
+      && ((COMPARE_W'(best_q) << 16) > COMPARE_W'(coherence_product_q));
 
   // Pilot phase: class of the found offset by repeated subtraction, then the strongest of four
   assign phase_class_sum = 5'(class_q[3:0]) + 5'(3 * phase_step_q[1:0]);
@@ -511,7 +612,7 @@ module msh_sync_track_search
     end else begin
       search_done <= (state_q == PAIR_DONE) && !search_clear;
       if (state_q == PAIR_DONE) begin
-        search_success <= (best_q != '0) && (RATIO_PRODUCT_W'(best_q) << 8) > ratio_product_q;
+        search_success <= (best_q != '0) && (ratio_pass || coherence_pass);
         search_offset <= search_verify ? verify_offset + INT_OFFSET_W'(best_offset_q)
             : INT_OFFSET_W'(best_offset_q);
         search_pilot_phase <= best_phase_q - first_count_q[1:0];
