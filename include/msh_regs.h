@@ -135,13 +135,15 @@
 #define MSH_ACQ_TIMEOUT_TIMEOUT_MASK      0x000000FFu
 
 #define MSH_REG_SEARCH                    0x068u
-#define MSH_SEARCH_RESET                  0x00033040u
+#define MSH_SEARCH_RESET                  0x0E033040u
 #define MSH_SEARCH_SPAN_SHIFT             0u
 #define MSH_SEARCH_SPAN_MASK              0x0000007Fu
 #define MSH_SEARCH_RATIO_SHIFT            8u
 #define MSH_SEARCH_RATIO_MASK             0x0000FF00u
 #define MSH_SEARCH_RETRIES_SHIFT          16u
 #define MSH_SEARCH_RETRIES_MASK           0x000F0000u
+#define MSH_SEARCH_COHERENCE_SHIFT        20u
+#define MSH_SEARCH_COHERENCE_MASK         0x0FF00000u
 #define MSH_SEARCH_SPAN_MAX               64u
 
 #define MSH_REG_LOOPS                     0x06Cu

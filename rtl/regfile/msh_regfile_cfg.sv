@@ -62,6 +62,7 @@ module msh_regfile_cfg
     value.search_span = 7'd64;
     value.search_ratio = 8'h30;
     value.search_retries = 4'd3;
+    value.search_coherence = 8'hE0;
     value.carrier_kp_shift = 4'd4;
     value.carrier_ki_shift = 4'd4;
     value.sampling_kp_shift = 4'd3;
@@ -199,6 +200,7 @@ module msh_regfile_cfg
         read_data[SEARCH_SPAN_LSB+:$bits(stage_q.search_span)] = stage_q.search_span;
         read_data[SEARCH_RATIO_LSB+:$bits(stage_q.search_ratio)] = stage_q.search_ratio;
         read_data[SEARCH_RETRIES_LSB+:$bits(stage_q.search_retries)] = stage_q.search_retries;
+        read_data[SEARCH_COHERENCE_LSB+:$bits(stage_q.search_coherence)] = stage_q.search_coherence;
       end
       REG_LOOPS: begin
         read_data[LOOPS_CARRIER_KP_SHIFT_LSB+:$bits(stage_q.carrier_kp_shift)] =
@@ -329,6 +331,8 @@ module msh_regfile_cfg
         stage_d.search_span = write_word[SEARCH_SPAN_LSB+:$bits(stage_q.search_span)];
         stage_d.search_ratio = write_word[SEARCH_RATIO_LSB+:$bits(stage_q.search_ratio)];
         stage_d.search_retries = write_word[SEARCH_RETRIES_LSB+:$bits(stage_q.search_retries)];
+        stage_d.search_coherence =
+            write_word[SEARCH_COHERENCE_LSB+:$bits(stage_q.search_coherence)];
         write_refused = 32'(write_word[SEARCH_SPAN_LSB+:$bits(stage_q.search_span)]) > SEARCH_SPAN;
       end
       REG_LOOPS: begin

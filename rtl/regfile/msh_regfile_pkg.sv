@@ -51,6 +51,7 @@ package msh_regfile_pkg;
   localparam int SEARCH_SPAN_LSB = 0;
   localparam int SEARCH_RATIO_LSB = 8;
   localparam int SEARCH_RETRIES_LSB = 16;
+  localparam int SEARCH_COHERENCE_LSB = 20;
 
   // LOOPS
   localparam int LOOPS_CARRIER_KP_SHIFT_LSB = 0;
