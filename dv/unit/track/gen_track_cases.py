@@ -8,6 +8,8 @@ import numpy as np
 import track_model as tm
 
 CP_MAP_DEPTH = 512
+COHERENCE_RESET = 0xE0
+RATIO_RESET = 0x30
 STATE = {"idle": 0, "acquire": 1, "set": 2, "search": 3, "track": 4}
 
 
@@ -31,13 +33,14 @@ class Case:
 
     def __init__(self, script, mode, k_active, cp_base, cp_list, span, ratio, retries,
                  bandwidth=0, kp=2, ki=3, lock_loss=3, sampling_kp=2,
-                 sampling_ki=3):
+                 sampling_ki=3, coherence=COHERENCE_RESET):
         self.s = script
         self.mode = mode
         self.k_active = k_active
         self.cp_list = cp_list
         self.span = span
         self.ratio = ratio
+        self.coherence = coherence
         self.bandwidth = bandwidth
         self.tps_list = make_cp_list(script.rng, k_active, 17)
         self.tx = tm.Transmitter(script.rng, k_active, cp_list, self.tps_list, 0x002D, 0xACE1)
@@ -45,7 +48,7 @@ class Case:
         nominal = int(round(14.0 / tm.BANDWIDTH_MHZ[bandwidth] * (1 << 30)))
         nominal -= (1 << 32) if nominal >= (1 << 31) else 0
         script.add("cfg", mode, k_active, cp_base, len(cp_list), span, ratio, retries, kp, ki,
-                   lock_loss, bandwidth, sampling_kp, sampling_ki, nominal)
+                   lock_loss, bandwidth, sampling_kp, sampling_ki, nominal, coherence)
         script.add("cpmap", cp_base, len(cp_list), *cp_list)
 
     def acq_done(self, guard, start, cfo_carriers):
@@ -73,7 +76,7 @@ class Case:
         count_b = (count_a + 1) % tm.SYM_MOD
         ok, found, pilot, best, runner = tm.offset_search(
             [w for w in walk_a], [w for w in walk_b], self.cp_list, self.span, self.ratio,
-            count_b, self.s.ce_w)
+            count_b, self.s.ce_w, self.coherence)
         if expect_ok:
             assert ok and found == offset, (ok, found, offset, best, runner)
             assert pilot == (frame_symbol_b - count_b) % 4, (pilot, frame_symbol_b, count_b)
@@ -85,6 +88,126 @@ class Case:
         self.s.add("boundary")
         self.symbol(count_b, win_pos, walk_b)
         self.s.add("expect_search", int(ok), found, pilot)
+
+    def walk_pair(self, walk_a, walk_b, count_a, win_pos):
+        """A pair of given walks; the model's result is expected and returned."""
+        count_b = (count_a + 1) % tm.SYM_MOD
+        detail = tm.offset_search_detail([walk_a], [walk_b], self.cp_list, self.span, self.ratio,
+                                         count_b, self.s.ce_w, self.coherence)
+        self.s.add("boundary")
+        self.symbol(count_a, win_pos, walk_a)
+        self.s.add("boundary")
+        self.symbol(count_b, win_pos, walk_b)
+        self.s.add("expect_search", int(detail["success"]), detail["offset"],
+                   detail["pilot_phase"])
+        return detail
+
+
+# Static rural channel whose continual pilots sit in the weak parts of the band (2K, 8 MHz):
+# delays in us and complex gains
+SELECTIVE_DELAYS = (0.0, 0.1, 0.2, 0.3, 0.4, 0.5)
+SELECTIVE_GAINS = (-0.374 - 0.163j, 0.752 + 0.034j, -0.419 + 0.169j, 0.041 - 0.213j,
+                   0.030 + 0.083j, 0.092 - 0.011j)
+
+
+def selective_channel(k_active, offset):
+    """Channel per walk index of a search walk at integer offset, unit mean power in the band."""
+    useful_us = 2048 * 7 / 64
+    k = np.arange(k_active + 2 * tm.SEARCH_SPAN) - tm.SEARCH_SPAN - offset - (k_active - 1) // 2
+    response = sum(g * np.exp(-2j * math.pi * k * d / useful_us)
+                   for g, d in zip(SELECTIVE_GAINS, SELECTIVE_DELAYS))
+    band = np.abs(k) <= (k_active - 1) // 2
+    return response / math.sqrt(np.mean(np.abs(response[band]) ** 2))
+
+
+def coherence_cases(s, rng, cp_2k):
+    """The coherence test: a selective channel that the ratio test refuses, noise and pilotless
+    data, and both sides of the threshold on store contents set directly."""
+    ce_w = s.ce_w
+    # (a) offset +2 on the selective channel at 40 dB with the reset RATIO and COHERENCE: a draw
+    # whose ratio test fails, so that the lock comes from the coherence test alone
+    case = Case(s, 0, 1705, 7, cp_2k, 64, RATIO_RESET, 2)
+    # the drawn TPS list may fall on a continual pilot, which a real map never does
+    case.tx.tps -= set(cp_2k)
+    channel = selective_channel(1705, 2)
+    for _ in range(200):
+        phase = rng.uniform(0, 2 * math.pi)
+        walk_a = tm.receive_search_walk(rng, case.tx.symbol(4), 2, phase, channel, 40.0, ce_w)
+        walk_b = tm.receive_search_walk(rng, case.tx.symbol(5), 2, phase + 0.4, channel, 40.0,
+                                        ce_w)
+        detail = tm.offset_search_detail([walk_a], [walk_b], cp_2k, 64, RATIO_RESET, 31, ce_w,
+                                         COHERENCE_RESET)
+        if not detail["ratio_pass"]:
+            break
+    assert not detail["ratio_pass"] and detail["success"] and detail["offset"] == 2, detail
+    assert detail["pilot_phase"] == (5 - 31) % 4, detail
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 4000, 0.01)
+    case.walk_pair(walk_a, walk_b, 30, 5)
+    s.add("expect_state", STATE["track"])
+    s.add("expect_events", 1, 0, 0, 0)
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # (b) noise only, then random data with no pilot at any candidate on the selective channel:
+    # two failures with one retry restart acquisition
+    case = Case(s, 0, 1705, 7, cp_2k, 64, RATIO_RESET, 1)
+    s.add("run", 1)
+    s.add("expect_acq_start")
+    case.acq_done(0, 4000, 0.0)
+    silent = np.zeros(1705)
+    walks = [tm.receive_search_walk(rng, silent, 0, 0.0, channel, 0.0, ce_w) for _ in range(2)]
+    detail = case.walk_pair(walks[0], walks[1], 50, 3)
+    assert not detail["success"], detail
+    s.add("expect_state", STATE["search"])
+    walks = []
+    for _ in range(2):
+        data = (rng.choice([-1, 1], 1705) + 1j * rng.choice([-1, 1], 1705)) / math.sqrt(2)
+        walks.append(tm.receive_search_walk(rng, data, 0, 0.3, channel, 40.0, ce_w))
+    detail = case.walk_pair(walks[0], walks[1], 52, 3)
+    assert not detail["success"], detail
+    s.add("expect_acq_start")
+    s.add("expect_events", 1, 0, 2, 0)
+    s.add("run", 0)
+    s.add("expect_state", STATE["idle"])
+
+    # (c) products set directly: walk A holds 32 in every store value, so d equals walk B's
+    # store value. Offset -7 carries 15 pilots of d = 8, one of d = -8 and the rest 0, which is
+    # |S| = 112 against A = 128, exactly 224/256; other bins carry small random products. RATIO
+    # 0xFF fails, COHERENCE 224 meets the boundary and fails, 223 passes. Then random pilot
+    # phases around one direction, at the largest passing COHERENCE and one above.
+    unit = 1 << (ce_w - 8)
+    length = 1705 + 2 * tm.SEARCH_SPAN
+    walk_a = [(32 * unit, 0)] * length
+    values = [(int(rng.integers(-3, 4)), int(rng.integers(-3, 4))) for _ in range(length)]
+    for j, c in enumerate(cp_2k):
+        values[c + tm.SEARCH_SPAN - 7] = (8, 0) if j < 15 else ((-8, 0) if j == 15 else (0, 0))
+    exact_b = [(re * unit, im * unit) for re, im in values]
+    values = [(int(rng.integers(-3, 4)), int(rng.integers(-3, 4))) for _ in range(length)]
+    for c in cp_2k:
+        angle = 0.6 + rng.normal(0, 0.45)
+        size = rng.uniform(4, 20)
+        values[c + tm.SEARCH_SPAN + 23] = (int(round(size * math.cos(angle))),
+                                           int(round(size * math.sin(angle))))
+    spread_b = [(re * unit, im * unit) for re, im in values]
+    spread = tm.offset_search_detail([walk_a], [spread_b], cp_2k, 64, 0xFF, 0, ce_w, 1)
+    limit = max(c for c in range(1, 256)
+                if spread["best"] * 65536 > c * c * spread["amplitude"] ** 2)
+    assert spread["offset"] == 23 and not spread["ratio_pass"] and limit < 255, (spread, limit)
+    for walk_b, coherence, offset, lock in ((exact_b, 224, -7, False), (exact_b, 223, -7, True),
+                                            (spread_b, limit, 23, True),
+                                            (spread_b, limit + 1, 23, False)):
+        case = Case(s, 0, 1705, 7, cp_2k, 64, 0xFF, 2, coherence=coherence)
+        s.add("run", 1)
+        s.add("expect_acq_start")
+        case.acq_done(0, 4000, 0.0)
+        detail = case.walk_pair(walk_a, walk_b, 90, 6)
+        assert detail["offset"] == offset and detail["success"] == lock, (coherence, detail)
+        assert not detail["ratio_pass"], detail
+        s.add("expect_state", STATE["track"] if lock else STATE["search"])
+        s.add("run", 0)
+        s.add("expect_state", STATE["idle"])
 
 
 BRANCH_STATE = {"off": 0, "settling": 1, "capturing": 2, "in_service": 3}
@@ -114,7 +237,7 @@ def two_branch_pair(case, offsets, gains, service, frame_symbol_b, count_a, win_
     used = [a for a in range(2) if service[a]]
     ok, found, pilot, best, runner = tm.offset_search_branches(
         [walks_a[a] for a in used], [walks_b[a] for a in used], case.cp_list, case.span,
-        case.ratio, count_b, case.s.ce_w)
+        case.ratio, count_b, case.s.ce_w, case.coherence)
     for count, walks in ((count_a, walks_a), (count_b, walks_b)):
         case.s.add("boundary")
         case.s.add("symbol2", count, win_pos, 1, len(walks[0]))
@@ -413,7 +536,8 @@ def main():
         channel = tm.two_path_channel(rng, 1705 + 2 * tm.SEARCH_SPAN, n)
         walk_a = case.search_walk(8, 20, channel)
         walk_b = case.search_walk(9, 20, channel)
-        ok, found, _, _, _ = tm.offset_search(walk_a, walk_b, cp_2k, 64, 0x28, 41, args.ce_w)
+        ok, found, _, _, _ = tm.offset_search(walk_a, walk_b, cp_2k, 64, 0x28, 41, args.ce_w,
+                                              case.coherence)
         assert ok and found == 20, (ok, found)
         s.add("boundary")
         s.add("boundaries", 7)
@@ -430,6 +554,7 @@ def main():
             s.add("expect_events", 1, 0, 0, 0)
         s.add("run", 0)
         s.add("expect_state", STATE["idle"])
+    coherence_cases(s, rng, cp_2k)
     if args.antennas == 2:
         two_branch_cases(s, cp_2k)
     s.add("end")

@@ -548,6 +548,7 @@ module tb_sync_track;
           cfg.sampling_kp_shift = 4'(read_int());
           cfg.sampling_ki_shift = 4'(read_int());
           cfg.rate_nominal = RATE_W'(read_int());
+          cfg.search_coherence = 8'(read_int());
           clear_counters();
         end
         "cpmap": begin
@@ -789,7 +790,7 @@ module tb_sync_track;
           end else if (event_search_fail == fail_before) begin
             fail("search did not fail");
           end else begin
-            $display("search failed the ratio test as the model predicts");
+            $display("search failed as the model predicts");
           end
         end
         "expect_state": begin

@@ -141,6 +141,11 @@ module tb_sync_track_warm;
   logic [CAR_IDX_W-1:0] cp_map[CP_MAP_DEPTH];
   bit cp_flag[K_2K];
 
+  // static rural channel with the continual pilots in the weak parts of the band
+  bit selective = 1'b0;
+  real channel_gain[K_2K];
+  real channel_angle[K_2K];
+
   always_ff @(posedge clk) begin
     map_track_cp_data <= cp_map[track_map_cp_addr];
   end
@@ -406,6 +411,10 @@ module tb_sync_track_warm;
         angle = 2.0 * PI * (real'($urandom_range(0, 3)) + 0.5) / 4.0;
         amplitude = 256.0;
       end
+      if (selective && k >= 0 && k < K_2K) begin
+        amplitude = amplitude * 0.5 * real'(1 << CE_W) / 4096.0 * channel_gain[k];
+        angle = angle + channel_angle[k];
+      end
       seq_all_valid = 1'b1;
       seq_all_carrier = '0;
       seq_all_carrier.index = CAR_IDX_W'(j);
@@ -421,6 +430,33 @@ module tb_sync_track_warm;
     seq_all_sym_end = 1'b1;
     @(negedge clk);
     seq_all_sym_end = 1'b0;
+  endtask
+
+  // Carrier response of paths at 0 to 0.5 us (2K, 8 MHz), unit mean power over the band
+  task automatic set_selective_channel();
+    real delay_us[6] = '{0.0, 0.1, 0.2, 0.3, 0.4, 0.5};
+    real gain_re[6] = '{-0.374, 0.752, -0.419, 0.041, 0.030, 0.092};
+    real gain_im[6] = '{-0.163, 0.034, 0.169, -0.213, 0.083, -0.011};
+    real re[K_2K];
+    real im[K_2K];
+    real power;
+    power = 0.0;
+    for (int k = 0; k < K_2K; k++) begin
+      real turns;
+      re[k] = 0.0;
+      im[k] = 0.0;
+      for (int p = 0; p < 6; p++) begin
+        turns = -real'(k - (K_2K - 1) / 2) * delay_us[p] / 224.0;
+        re[k] += gain_re[p] * $cos(2.0 * PI * turns) - gain_im[p] * $sin(2.0 * PI * turns);
+        im[k] += gain_re[p] * $sin(2.0 * PI * turns) + gain_im[p] * $cos(2.0 * PI * turns);
+      end
+      power += re[k] * re[k] + im[k] * im[k];
+    end
+    power = power / real'(K_2K);
+    for (int k = 0; k < K_2K; k++) begin
+      channel_gain[k]  = $sqrt((re[k] * re[k] + im[k] * im[k]) / power);
+      channel_angle[k] = $atan2(im[k], re[k]);
+    end
   endtask
 
   // Search walk of K + 128 bins at true offset m: raw symbols grow by the offset's phase step
@@ -1051,6 +1087,13 @@ module tb_sync_track_warm;
     verify_walks("warm_pass_neg", p, 4, 0, 1'b0, 1'b1);
     warm_case("warm_noprofile", MODE_2K, GUARD_1_32, BW_8MHZ, none, 94, 700, 3, 8, 0, 0, 0.1, p);
     verify_walks("warm_noprofile", p, 8, 0, 1'b0, 1'b1);
+
+    // the retained offset verified on the selective rural channel
+    set_selective_channel();
+    warm_case("warm_selective", MODE_2K, GUARD_1_32, BW_8MHZ, rural, 95, 700, 2, 8, 0, 5, 0.0, p);
+    selective = 1'b1;
+    verify_walks("warm_selective", p, 8, 0, 1'b0, 1'b1);
+    selective = 1'b0;
 
     // stale offsets: the carrier drifted by a whole spacing either way during sleep
     warm_case("stale_plus", MODE_2K, GUARD_1_32, BW_8MHZ, urban, 60, 1500, 7, 2, 0, 9, -0.2, p);

@@ -184,15 +184,32 @@ def store_value(re, im, ce_w):
     return quantize(re, ce_w - STORE_VALUE_W), quantize(im, ce_w - STORE_VALUE_W)
 
 
-def offset_search(walk_a, walk_b, cp_list, span, ratio, count_b, ce_w):
+def term_amplitude(re, im):
+    """Magnitude estimate of one product: max(major, major - major / 8 + minor / 2)."""
+    major, minor = max(abs(re), abs(im)), min(abs(re), abs(im))
+    return max(major, major - (major >> 3) + (minor >> 1))
+
+
+def offset_search(walk_a, walk_b, cp_list, span, ratio, count_b, ce_w, coherence):
     """Offset, pilot phase and success of a search pair, each walk a list of (re, im)."""
-    return offset_search_branches([walk_a], [walk_b], cp_list, span, ratio, count_b, ce_w)
+    return offset_search_branches([walk_a], [walk_b], cp_list, span, ratio, count_b, ce_w,
+                                  coherence)
 
 
-def offset_search_branches(walks_a, walks_b, cp_list, span, ratio, count_b, ce_w):
+def offset_search_branches(walks_a, walks_b, cp_list, span, ratio, count_b, ce_w, coherence):
     """The same over the branches in service: one walk per branch and symbol. The exact products
     d = Y(A+1) Y*(A) of the branches are summed before the product's rounding, and the powers
     |Y(A+1)|^2 are summed into the twelve classes."""
+    detail = offset_search_detail(walks_a, walks_b, cp_list, span, ratio, count_b, ce_w,
+                                  coherence)
+    return (detail["success"], detail["offset"], detail["pilot_phase"], detail["best"],
+            detail["runner"])
+
+
+def offset_search_detail(walks_a, walks_b, cp_list, span, ratio, count_b, ce_w, coherence):
+    """Search result with both tests: the ratio test on the best and runner-up squared sums, and
+    the coherence test |S|^2 * 65536 > coherence^2 * A^2 on the best candidate's sum S and its
+    sum A of term magnitudes (off at coherence 0)."""
     ys_a = [[store_value(re, im, ce_w) for re, im in walk] for walk in walks_a]
     ys_b = [[store_value(re, im, ce_w) for re, im in walk] for walk in walks_b]
     products = []
@@ -208,21 +225,28 @@ def offset_search_branches(walks_a, walks_b, cp_list, span, ratio, count_b, ce_w
                          quantize(sum_im, STORE_PRODUCT_SHIFT)))
     best = runner = 0
     best_offset = 0
+    best_amplitude = 0
     for m in range(-span, span + 1):
         sre = sum(products[c + SEARCH_SPAN + m][0] for c in cp_list)
         sim = sum(products[c + SEARCH_SPAN + m][1] for c in cp_list)
+        amplitude = sum(term_amplitude(*products[c + SEARCH_SPAN + m]) for c in cp_list)
         magnitude = sre * sre + sim * sim
         if magnitude > best:
             runner, best, best_offset = best, magnitude, m
+            best_amplitude = amplitude
         elif magnitude > runner:
             runner = magnitude
-    success = best != 0 and best * 256 > ratio * ratio * runner
+    ratio_pass = best * 256 > ratio * ratio * runner
+    coherence_pass = coherence != 0 and best * 65536 > coherence * coherence * best_amplitude ** 2
+    success = best != 0 and (ratio_pass or coherence_pass)
     pilot_class = (SEARCH_SPAN + best_offset) % 12
     best_q, best_power = 0, power[pilot_class]
     for q in range(1, 4):
         if power[(pilot_class + 3 * q) % 12] > best_power:
             best_q, best_power = q, power[(pilot_class + 3 * q) % 12]
-    return success, best_offset, (best_q - count_b) % 4, best, runner
+    return {"success": success, "offset": best_offset, "pilot_phase": (best_q - count_b) % 4,
+            "best": best, "runner": runner, "amplitude": best_amplitude,
+            "ratio_pass": ratio_pass, "coherence_pass": coherence_pass}
 
 
 BANDWIDTH_MHZ = {0: 8, 1: 7, 2: 6, 3: 5}
