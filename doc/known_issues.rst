@@ -192,8 +192,14 @@ Weaknesses
 * At the fine timing's default -18 dB threshold, leakage from the zero-padded pilot grid widens
   each path by about 2 samples, so an echo within about 4 samples of the guard reads as beyond it.
   Fine timing was tested down to about 7 dB per pilot; lower SNR may cause false early moves.
-* The integer-search ratio test at 3.0 is marginal in 2K with 45 continual pilots at 20 dB on a
-  two-path channel; the unit tests use 2.5.
+* The integer search's coherence test has no false-lock bound for noise far below the AGC's
+  level. With noise 12 dB below it the store's values are about 4 and the rounding of small
+  products makes their sum lean, and the Chernoff bound in 2K is above 1 (``tracking.rst``,
+  Integer offset search). Random data with no pilots on a frequency-selective channel is not
+  bounded either, because the channel leaves about 15 effective terms of 45. The best coherence
+  in 2,000 such draws on the selective rural channel was 0.81 against the reset 0.875.
+* In 8K at 50 ppm the true candidate's coherence falls to 0.57 to 0.75, so the coherence test
+  does not help there and the ratio test decides alone.
 * The sampling loop approximates the pilot halves' spacing as N/2 bins and folds 1 + Ng/N into
   its gain, and the halves' power centres move with the channel, so its seed was seen 13% low in
   ``t8k_cold_target`` (43.5 ppm for 50 ppm), 35% low in ``t8k_cold_p20_p50_s0`` and 13% high in

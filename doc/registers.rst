@@ -175,8 +175,10 @@ staged or acts at once.
    * - 0x068
      - SEARCH
      - staged
-     - 0x00033040
-     - [6:0] SPAN, carriers either side, [15:8] RATIO, best over runner-up as u4.4, [19:16] RETRIES
+     - 0x0E033040
+     - [6:0] SPAN, carriers either side, [15:8] RATIO, best over runner-up as u4.4, [19:16] RETRIES,
+       [27:20] COHERENCE, least coherence of the best candidate as u0.8 (0 turns the coherence
+       test off)
    * - 0x06C
      - LOOPS
      - staged

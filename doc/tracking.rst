@@ -156,11 +156,51 @@ and the four product words ``d(c + 64 + m)`` of four neighbouring candidates ``m
 banks. Each group of four candidates takes ``max(len, 4)`` clocks, and the groups run from
 ``-cfg.search_span`` upwards until ``+cfg.search_span`` is covered. The squared magnitude of each
 candidate sum is inserted, in ascending ``m``, into a best and a runner-up (a candidate replaces the
-best only when strictly larger). The search succeeds when ``best^2 * 256 > ratio^2 * runner^2``
-with ``ratio = cfg.search_ratio`` in Q4.4, that is when the best magnitude exceeds ``ratio`` times
-the runner-up. The product ``ratio^2 * runner^2`` is formed from four registered products of a
-byte of ``ratio^2`` and a half of ``runner^2``, and two registered sums, so the test takes five
-clocks.
+best only when strictly larger). Beside each complex sum ``S`` every lane sums an estimate of the
+magnitude of each product ``d = (x, y)`` into ``A``:
+
+``|d| ~ max(u, u - floor(u / 8) + floor(v / 2))`` with ``u = max(|x|, |y|)`` and ``v = min(|x|, |y|)``
+
+Before the floors the estimate lies within -3.0% and +0.8% of ``|d|``, and the insertion keeps the ``A`` of the best
+candidate. The search succeeds when the best is not zero and either test passes:
+
+* ratio, ``|S_best|^2 * 256 > ratio^2 * |S_runner|^2`` with ``ratio = cfg.search_ratio`` in u4.4,
+  that is when the best magnitude exceeds ``ratio`` times the runner-up,
+* coherence, ``|S_best|^2 * 65536 > coherence^2 * A_best^2`` with ``coherence =
+  cfg.search_coherence`` in u0.8, that is when ``|S_best| / A_best`` exceeds ``coherence / 256``.
+  A coherence of 0 turns this test off.
+
+Here ``|S|^2`` is the squared magnitude kept for the candidate. The ratio test alone refuses the
+true offset on a frequency-selective channel whose continual pilots sit in the weak parts of the
+band, because the true sum is weighted by ``|H|^2`` at the pilots while a data candidate's random
+sum is weighted by the strong parts. The true candidate's products share one phase on any static
+channel, so its coherence is near 1, and a sum of ``n`` products of random phase reads about
+``1 / sqrt(n)``. In a static 2K rural channel whose power spans -33 dB to +7.5 dB across the band
+the ratio was seen at 2.1 to 2.6 at the top level, below the reset 3.0, while the coherence read
+0.97 to 1.0 in the unit model.
+
+The products ``ratio^2 * runner^2`` and ``coherence^2 * A_best^2`` are each formed from four
+registered products of a byte of the squared setting and a half of the squared sum, and two
+registered sums (``A_best^2`` is registered in the first clock beside the squared settings), so
+both tests take the same five clocks and the decision is registered in the clock after them.
+
+The reset coherence 224 (0.875) was chosen from these figures, computed outside the suite with the
+store's rounding and the estimate above:
+
+============================================ ============ ============ ============
+case                                         2K, 45       4K, 89       8K, 177
+============================================ ============ ============ ============
+noise only at the AGC level, false lock      < 1.1e-12    < 6.6e-28    < 2.3e-58
+noise only 6 dB below it, false lock         < 1.0e-7     < 4.2e-18    < 7.5e-39
+true offset, rural, 15 dB, coherence         0.968 min    not run      0.976 min
+true offset, rural, 15 dB, 50 ppm, GI 1/4    0.948 min    not run      0.565 min
+============================================ ============ ============ ============
+
+The false-lock figures are Chernoff bounds over the 129 candidates and 12 to 32 phase directions,
+taken with the moment-generating function of one product from 10^6 samples. The coherence figures
+are the least over 150 (2K) and 60 (8K) channel draws, every one of which put the best at the true
+offset and passed the ratio test as well. In 8K at 50 ppm the phase slope of the sampling offset
+lowers the coherence, and the 177 pilots leave that case to the ratio test.
 
 The pilot class of the found offset is ``r = (64 + m) mod 12``. Of the accumulators ``r``,
 ``r + 3``, ``r + 6`` and ``r + 9`` (modulo 12) the largest, first one on a tie, gives ``q = l mod
@@ -331,14 +371,14 @@ Verification
   ``win_pos``) as its pair and scans the three candidates ``m - 1``, ``m`` and ``m + 1`` only. A
   tracked walk holds carrier ``k`` at walk index ``k`` when ``m`` is right, so candidate
   ``m + d`` reads the products at ``c + d`` for each continual pilot ``c``. Reads outside the walk
-  (``c + d`` below 0 or at ``K`` and above) add nothing. The ratio test is the cold one, and the
-  pilot phase is not searched. ``m`` winning the test gives TRACK with no TPS restart, 64 clocks
+  (``c + d`` below 0 or at ``K`` and above) add nothing. The acceptance is the cold one, ratio or
+  coherence test over the three candidates, and the pilot phase is not searched. ``m`` winning the test gives TRACK with no TPS restart, 64 clocks
   after the W+3 walk ends in 2K with 45 pilots (``make test-track``). The loops start measuring with
   W+4.
 
 Fallback
   A failed or timed-out check (``acq_track_fail``, or no answer within the watchdog, which then
-  aborts the check), a verification won by ``m - 1`` or ``m + 1``, a failed ratio test, or
+  aborts the check), a verification won by ``m - 1`` or ``m + 1``, a failed search, or
   ``SEARCH_SYMBOL_LIMIT`` boundaries without a result end the warm path: a
   ``warm_fail`` event (counter and interrupt), the window and tracked walks stop, acquisition starts
   from scratch (``track_acq_start`` two clocks later) and ``track_tps_start`` pulses once so the
@@ -717,7 +757,8 @@ Walk A is written into each branch's value array. During walk A+1 each branch re
 ``Y_a(A)`` and writes ``Y_a(A+1)``, and the product array takes
 ``d = sum_a Y_a(A+1) Y_a*(A)`` over the branches in service, the exact products summed, then
 rounded and saturated as in release 1.0. The twelve accumulators sum ``|Y_a(A+1)|^2`` over the
-same branches. The scan, the ratio test and the pilot phase are unchanged. The TPS seed sends each
+same branches. The scan, the ratio and coherence tests and the pilot phase are unchanged, and the
+coherence is that of the summed products. The TPS seed sends each
 branch's ``Y_a(A+1)`` of every TPS carrier, in list order, with one seed port value per branch
 beside the shared index, bin and flags, and the bit from the summed ``d``. The verification of a
 warm wake uses the same sums over the branches that passed the warm check.
