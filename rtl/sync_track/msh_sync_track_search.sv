@@ -1,9 +1,10 @@
 // Integer offset search. We pick two consecutive search walks A and A+1 from the carrier stream
 // and let the store keep A and the products d = Y(A+1) Y*(A). The scan then sums d over the
 // continual-pilot list for four candidate offsets per clock, keeps the best and the runner-up
-// magnitude with the magnitude sum of the best, applies the ratio and coherence tests and resolves the scattered-pilot phase from the carrier power
-// of A+1 by index modulo 12. To verify a retained offset m after a warm wake we run the same scan
-// on two tracked walks with the three candidates m-1, m and m+1 only, and skip the pilot phase.
+// magnitude with the magnitude sum of the best, applies the ratio and coherence tests and
+// resolves the scattered-pilot phase from the carrier power of A+1 by index modulo 12. To verify
+// a retained offset m after a warm wake we run the same scan on two tracked walks with the three
+// candidates m-1, m and m+1 only, and skip the pilot phase.
 
 module msh_sync_track_search
   import msh_pkg::*;

@@ -149,7 +149,8 @@ module msh_fft_chk
 
   a_cancel_ends_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job == JOB_LOAD_WAIT && load_cancel_q |=> load_banks_free && job != JOB_LOAD_WAIT);
+                   job == JOB_LOAD_WAIT && load_cancel_q
+                   |=> load_banks_free && job != JOB_LOAD_WAIT);
 
   // A load ends with its done or its cancel, never both
   a_load_cancel_alone :
