@@ -256,34 +256,28 @@ at both carriers.
      - ``t2k_search_rural_phases_s1_30db`` to ``s6_30db`` and ``t2k_search_rural_phases_s1_15db``
        to ``s6_15db`` (long)
 
-These runs were made on the RTL of commit 06a0289, and every one of them fails. The search check
-was also applied after the run to the 13 cold starts of the quick list, which pass their own
-checks there.
+Every run below passes (``make test`` and ``make test-top-long``). The search time is counted from
+the first poll in SEARCH, and the time from ``ACQ_DONE`` is given beside it.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 44
 
    * - runs
-     - search lock after ``ACQ_DONE``
+     - search lock after SEARCH, after ``ACQ_DONE``
      - what was read
    * - ``t2k_search_rural_static_40db``, ``t2k_search_rural_static_30db``
-     - 4.43 symbols
-     - the first search fails (``SEARCH_FAIL``, ``SEARCH_METRIC`` 5), the second locks at
-       ``INT_OFFSET`` 2
+     - 1.66 and 2.49 symbols
+     - acquisition at 4.3 symbols, the first search locks at ``INT_OFFSET`` 2, MER 18.03 and 8.79 dB
+       against the model's 18.04 and 8.72 dB
    * - ``t2k_search_rural_static_tps_30db``
-     - 17.45 symbols
-     - the searches fail until acquisition restarts 16.0 symbols into the run, the search after
-       the second ``ACQ_DONE`` locks 2.49 symbols after it at ``INT_OFFSET`` 2 (``SEARCH_METRIC``
-       5), TPS locks 83.4 symbols after the first ``ACQ_DONE``, and the run ends with 97 of its 100
-       symbols
+     - 1.39 and 2.49 symbols
+     - acquisition at 7.4 symbols, the first search locks at ``INT_OFFSET`` 2, TPS lock 76.5 symbols
+       after acquisition
    * - the 12 ``t2k_search_rural_phases`` runs
-     - 2.49 to 2.77 symbols
-     - the first search locks at the right offset (``SEARCH_METRIC`` 7 to 22), and the bound is the
-       only failure
-   * - the quick list's cold starts, 2K, 4K and 8K at every guard
-     - 2.42 to 2.56 symbols
-     - the first search locks at the right offset
+     - 1.39 to 1.66 and 2.49 to 2.77 symbols
+     - acquisition at 4.3 to 5.4 symbols, the first search locks at the rounded offset (2, 20 or
+       -20), the channels' deepest carrier 8 to 30 dB below their mean
 
 Quick and long lists
 --------------------
