@@ -161,8 +161,8 @@ magnitude of each product ``d = (x, y)`` into ``A``:
 
 ``|d| ~ max(u, u - floor(u / 8) + floor(v / 2))`` with ``u = max(|x|, |y|)`` and ``v = min(|x|, |y|)``
 
-Before the floors the estimate lies within -3.0% and +0.8% of ``|d|``, and the insertion keeps the ``A`` of the best
-candidate. The search succeeds when the best is not zero and either test passes:
+Before the floors the estimate lies within -3.0% and +0.8% of ``|d|``, and the insertion keeps the
+``A`` of the best candidate. The search succeeds when the best is not zero and either test passes:
 
 * ratio, ``|S_best|^2 * 256 > ratio^2 * |S_runner|^2`` with ``ratio = cfg.search_ratio`` in u4.4,
   that is when the best magnitude exceeds ``ratio`` times the runner-up,
@@ -372,8 +372,9 @@ Verification
   tracked walk holds carrier ``k`` at walk index ``k`` when ``m`` is right, so candidate
   ``m + d`` reads the products at ``c + d`` for each continual pilot ``c``. Reads outside the walk
   (``c + d`` below 0 or at ``K`` and above) add nothing. The acceptance is the cold one, ratio or
-  coherence test over the three candidates, and the pilot phase is not searched. ``m`` winning the test gives TRACK with no TPS restart, 64 clocks
-  after the W+3 walk ends in 2K with 45 pilots (``make test-track``). The loops start measuring with
+  coherence test over the three candidates, and the pilot phase is not searched. ``m`` winning the
+  test gives TRACK with no TPS restart, 64 clocks after the W+3 walk ends in 2K with 45 pilots
+  (``make test-track``). The loops start measuring with
   W+4.
 
 Fallback
@@ -758,8 +759,7 @@ Walk A is written into each branch's value array. During walk A+1 each branch re
 ``d = sum_a Y_a(A+1) Y_a*(A)`` over the branches in service, the exact products summed, then
 rounded and saturated as in release 1.0. The twelve accumulators sum ``|Y_a(A+1)|^2`` over the
 same branches. The scan, the ratio and coherence tests and the pilot phase are unchanged, and the
-coherence is that of the summed products. The TPS seed sends each
-branch's ``Y_a(A+1)`` of every TPS carrier, in list order, with one seed port value per branch
+coherence is that of the summed products. The TPS seed sends each branch's ``Y_a(A+1)`` of every TPS carrier, in list order, with one seed port value per branch
 beside the shared index, bin and flags, and the bit from the summed ``d``. The verification of a
 warm wake uses the same sums over the branches that passed the warm check.
 
