@@ -41,9 +41,11 @@ tests (Coverage plan, Two-branch build). These parts of it are not done yet:
   model's rules, but no top-level test changes ``BRANCH_ENABLE`` mid-run (design review rows D1,
   D2 and D3 have no top-level test yet).
 * Sleep and warm wake with two branches. The retention of the second branch's gain,
-  input-conditioning state, mask, states and weights is wired, but no test sleeps the two-branch
-  build, ``tb_sync_track_warm`` runs in the one-branch build only, and the rows D5 and D7 have no
-  test.
+  input-conditioning state, mask, states and weights is wired, but the only test that sleeps the
+  two-branch build is ``div_2k_sleep_pull_in_p50``, whose entry completes and whose warm path falls
+  back to a cold start (one ``WARM_FAIL``, first valid beat 15.5 symbols after the wake), which that
+  test accepts. ``tb_sync_track_warm`` runs in the one-branch build only, and the rows D5 and D7
+  have no test.
 * The branch front-end clock groups. The input conditioning and the resampler run on the shared
   front-end clock and hold an off branch through flop enables (Front end chapter, Two-branch
   build). The FFT-lane and estimator groups have clock gates of their own. No branch is held in
