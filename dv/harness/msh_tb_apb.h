@@ -37,11 +37,13 @@ class ApbMaster {
   ApbMaster(Log& log, uint64_t max_wait) : log_(log), max_wait_(max_wait) {}
 
   void push(const ApbOp& op) { queue_.push_back(op); }
-  void write(uint32_t addr, uint32_t data) {
+  void write(uint32_t addr, uint32_t data,
+             std::function<void(uint32_t, bool, uint64_t)> done = nullptr) {
     ApbOp op;
     op.write = true;
     op.addr = addr;
     op.data = data;
+    op.done = done;
     push(op);
   }
   void read(uint32_t addr, std::function<void(uint32_t, bool, uint64_t)> done = nullptr) {

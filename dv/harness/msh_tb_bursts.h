@@ -125,11 +125,8 @@ class BurstSchedule {
     apb_.write(MSH_REG_IRQ_STATUS, 1u << MSH_EVENT_WARM_FAIL);
     apb_.write(MSH_REG_WAKE_TIME, static_cast<uint32_t>(wake_time_[burst]));
     apb_.write(MSH_REG_TUNER_LEAD, static_cast<uint32_t>(lead_[burst]));
-    ApbOp request;
-    request.write = true;
-    request.addr = MSH_REG_SLEEP;
-    request.data = MSH_SLEEP_SLEEP_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
-    request.done = [this, burst](uint32_t, bool, uint64_t cycle) {
+    const uint32_t request = MSH_SLEEP_SLEEP_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
+    apb_.write(MSH_REG_SLEEP, request, [this, burst](uint32_t, bool, uint64_t cycle) {
       // the pulse comes in the clock after the write completes
       q_ = cycle + 1;
       request_clock_[burst] = q_;
@@ -138,24 +135,19 @@ class BurstSchedule {
       if (!wake_request_[burst]) wake_clock_ = q_ + static_cast<uint64_t>(wake_time_[burst]);
       std::fprintf(status_, "burst_sleep %zu %llu %lld %lld\n", burst, ull(q_),
                    static_cast<long long>(wake_time_[burst]), static_cast<long long>(lead_[burst]));
-    };
-    apb_.push(request);
+    });
     record_counters(burst);
   }
 
   void request_wake() {
     const size_t burst = next_;
     wake_sent_ = true;
-    ApbOp request;
-    request.write = true;
-    request.addr = MSH_REG_SLEEP;
-    request.data = MSH_SLEEP_WAKE_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
     // the pulse comes in the clock after the write completes, and the wake in the clock after it
-    request.done = [this, burst](uint32_t, bool, uint64_t cycle) {
+    const uint32_t request = MSH_SLEEP_WAKE_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
+    apb_.write(MSH_REG_SLEEP, request, [this, burst](uint32_t, bool, uint64_t cycle) {
       wake_clock_ = cycle + 2;
       std::fprintf(status_, "burst_wake_request %zu %llu\n", burst, ull(wake_clock_));
-    };
-    apb_.push(request);
+    });
   }
 
   // A CTRL write of the schedule, with STATUS read just before and after it
@@ -169,14 +161,9 @@ class BurstSchedule {
       };
     };
     apb_.read(MSH_REG_STATUS, status(0));
-    ApbOp write;
-    write.write = true;
-    write.addr = MSH_REG_CTRL;
-    write.data = value;
-    write.done = [this, burst, k, value](uint32_t, bool, uint64_t cycle) {
+    apb_.write(MSH_REG_CTRL, value, [this, burst, k, value](uint32_t, bool, uint64_t cycle) {
       std::fprintf(status_, "burst_ctrl %zu %zu %llu %u\n", burst, k, ull(cycle), value);
-    };
-    apb_.push(write);
+    });
     apb_.read(MSH_REG_STATUS, status(1));
   }
 

@@ -614,15 +614,10 @@ class Harness {
                    field(cfg_.integer("csi_scale", 64), MSH_EQUALIZER_CSI_SCALE_SHIFT,
                          MSH_EQUALIZER_CSI_SCALE_MASK));
     apb_.expect(MSH_REG_MODE, mode_value);
-    ApbOp run;
-    run.write = true;
-    run.addr = MSH_REG_CTRL;
-    run.data = MSH_CTRL_RUN_MASK;
-    run.done = [this](uint32_t, bool, uint64_t cycle) {
+    apb_.write(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, [this](uint32_t, bool, uint64_t cycle) {
       configured_ = true;
       std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
-    };
-    apb_.push(run);
+    });
   }
 
   // Branch registers after reset: reset values, and the writes that are refused with pslverr
@@ -679,19 +674,14 @@ class Harness {
               static_cast<unsigned long long>(length),
               static_cast<unsigned long long>(sink_->symbols()));
     soft_active_ = true;
-    ApbOp set;
-    set.write = true;
-    set.addr = MSH_REG_CTRL;
-    set.data = MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK;
-    set.done = [this, length](uint32_t, bool, uint64_t cycle) {
+    const uint32_t set = MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK;
+    apb_.write(MSH_REG_CTRL, set, [this, length](uint32_t, bool, uint64_t cycle) {
       soft_effective_ = cycle;
       soft_release_at_ = cycle + length;
       soft_pending_release_ = true;
       sink_->soft_reset(true, cycle);
-    };
-    apb_.push(set);
-    apb_.expect(MSH_REG_CTRL, MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK,
-                MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK);
+    });
+    apb_.expect(MSH_REG_CTRL, set, set);
   }
 
   void end_soft_reset() {
@@ -699,16 +689,11 @@ class Harness {
     if (sink_->open_symbol())
       log_.fail(cycle_, "soft reset: open symbol not closed by a truncated beat before the bit "
                         "cleared");
-    ApbOp clear;
-    clear.write = true;
-    clear.addr = MSH_REG_CTRL;
-    clear.data = MSH_CTRL_RUN_MASK;
-    clear.done = [this](uint32_t, bool, uint64_t cycle) {
+    apb_.write(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, [this](uint32_t, bool, uint64_t cycle) {
       soft_active_ = false;
       sink_->soft_reset(false, cycle);
       sink_->new_segment(cycle, 3);
-    };
-    apb_.push(clear);
+    });
     // first access after the soft reset ends: queued now, its setup is in the next clock
     apb_.expect(MSH_REG_ID, MSH_ID_VALUE);
     apb_.expect(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK);
@@ -832,12 +817,8 @@ class Harness {
     apb_.expect(MSH_REG_IRQ_ENABLE, kIrqEnable);
     read_irq_status();
     read_irq_status();
-    ApbOp clear;
-    clear.write = true;
-    clear.addr = MSH_REG_IRQ_STATUS;
-    clear.data = kIrqEnable;
-    clear.done = [this](uint32_t, bool, uint64_t) { irq_read_valid_ = false; };
-    apb_.push(clear);
+    apb_.write(MSH_REG_IRQ_STATUS, kIrqEnable,
+               [this](uint32_t, bool, uint64_t) { irq_read_valid_ = false; });
     read_irq_status();
     read_irq_status();
     read_irq_status();
@@ -860,18 +841,15 @@ class Harness {
     apb_.write(MSH_REG_WAKE_TIME, static_cast<uint32_t>(sleep_wake_time_));
     apb_.write(MSH_REG_TUNER_LEAD, static_cast<uint32_t>(sleep_tuner_lead_));
     apb_.write(MSH_REG_DRAIN_TIMEOUT, static_cast<uint32_t>(sleep_drain_timeout_));
-    ApbOp request;
-    request.write = true;
-    request.addr = MSH_REG_SLEEP;
-    request.data = MSH_SLEEP_SLEEP_REQUEST_MASK | (sleep_warm_ ? MSH_SLEEP_WARM_START_MASK : 0u);
-    request.done = [this](uint32_t, bool, uint64_t cycle) {
+    const uint32_t request =
+        MSH_SLEEP_SLEEP_REQUEST_MASK | (sleep_warm_ ? MSH_SLEEP_WARM_START_MASK : 0u);
+    apb_.write(MSH_REG_SLEEP, request, [this](uint32_t, bool, uint64_t cycle) {
       // the pulse comes in the clock after the write completes
       sleep_q_ = cycle + 1;
       sleep_next_read_ = cycle + kSleepReadClocks;
       std::fprintf(status_file_, "sleep_request %llu\n", static_cast<unsigned long long>(sleep_q_));
       if (sleep_stall_) sink_->force_stall(true);
-    };
-    apb_.push(request);
+    });
   }
 
   // STATUS back to back from the run start until RX_STATE reads TRACK
@@ -888,14 +866,10 @@ class Harness {
   // The host's wake request after the wake time, which an awake receiver ignores
   void request_wake() {
     wake_request_sent_ = true;
-    ApbOp request;
-    request.write = true;
-    request.addr = MSH_REG_SLEEP;
-    request.data = MSH_SLEEP_WAKE_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
-    request.done = [this](uint32_t, bool, uint64_t cycle) {
+    const uint32_t request = MSH_SLEEP_WAKE_REQUEST_MASK | MSH_SLEEP_WARM_START_MASK;
+    apb_.write(MSH_REG_SLEEP, request, [this](uint32_t, bool, uint64_t cycle) {
       std::fprintf(status_file_, "wake_request %llu\n", static_cast<unsigned long long>(cycle));
-    };
-    apb_.push(request);
+    });
   }
 
   // While a sleep runs: the status every kSleepReadClocks, and with a stalled sink the drain
@@ -1021,14 +995,11 @@ class Harness {
       cut_phase_ = Cut::kPreparing;
       apb_.write(MSH_REG_IRQ_ENABLE, kCutIrqBit);
       apb_.write(MSH_REG_IRQ_STATUS, kIrqEnable);
-      ApbOp clear;
-      clear.write = true;
-      clear.addr = MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE);
-      clear.done = [this](uint32_t, bool, uint64_t cycle) {
+      const uint32_t counter = MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE);
+      apb_.write(counter, 0u, [this](uint32_t, bool, uint64_t cycle) {
         cut_prepared_ = cycle;
         cut_phase_ = Cut::kPrepared;
-      };
-      apb_.push(clear);
+      });
       return;
     }
     if (cut_phase_ == Cut::kPrepared) {
@@ -1047,17 +1018,12 @@ class Harness {
       cut_stall_until_ = cycle_ + cut_stall_;
       log_.note(cycle_, "cut: CTRL = 0x%x at carrier %d, tready low for %llu clocks", cut_ctrl_,
                 carrier, static_cast<unsigned long long>(cut_stall_));
-      ApbOp write;
-      write.write = true;
-      write.addr = MSH_REG_CTRL;
-      write.data = cut_ctrl_;
-      write.done = [this, carrier](uint32_t, bool, uint64_t cycle) {
+      apb_.write(MSH_REG_CTRL, cut_ctrl_, [this, carrier](uint32_t, bool, uint64_t cycle) {
         cut_clock_ = cycle;
         cut_phase_ = Cut::kCutting;
         std::fprintf(status_file_, "cut %llu %u %d\n", static_cast<unsigned long long>(cycle),
                      cut_ctrl_, carrier);
-      };
-      apb_.push(write);
+      });
       return;
     }
     if (cut_phase_ != Cut::kCutting) return;
@@ -1092,16 +1058,11 @@ class Harness {
                 sink_->open_symbol() ? " and the symbol still open" : "");
     cut_phase_ = Cut::kReleasing;
     apb_.write(MSH_REG_IRQ_ENABLE, kIrqEnable);
-    ApbOp run;
-    run.write = true;
-    run.addr = MSH_REG_CTRL;
-    run.data = MSH_CTRL_RUN_MASK;
-    run.done = [this](uint32_t, bool, uint64_t cycle) {
+    apb_.write(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, [this](uint32_t, bool, uint64_t cycle) {
       cut_phase_ = Cut::kDone;
       sink_->new_segment(cycle, 7);
       std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
-    };
-    apb_.push(run);
+    });
     apb_.expect(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, MSH_CTRL_RUN_MASK | MSH_CTRL_SOFT_RESET_MASK);
   }
 
