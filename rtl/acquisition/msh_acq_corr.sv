@@ -36,6 +36,7 @@ module msh_acq_corr
     output logic                                lane_valid,
     output logic             [             1:0] lane_index,
     output logic             [    BRANCH_W-1:0] lane_branch,
+    output logic                                lane_mode,
     output logic                                lane_ready,
     output logic signed      [      CORR_W-1:0] lane_re,
     output logic signed      [      CORR_W-1:0] lane_im,
@@ -334,6 +335,7 @@ module msh_acq_corr
   // indices.
   logic        [             1:0] lane_pick;
   logic        [    BRANCH_W-1:0] lane_pick_branch;
+  logic                           lane_pick_mode;
   logic                           lane_pick_valid;
   logic                           lane_pick_ready;
   logic signed [       SUM_W-1:0] lane_pick_re;
@@ -348,6 +350,7 @@ module msh_acq_corr
   always_comb begin
     lane_pick        = 2'd0;
     lane_pick_branch = '0;
+    lane_pick_mode   = 1'b0;
     lane_pick_valid  = 1'b0;
     lane_pick_ready  = 1'b0;
     lane_pick_re     = '0;
@@ -395,6 +398,7 @@ module msh_acq_corr
         begin
           lane_pick        = 2'(lag);
           lane_pick_branch = BRANCH_W'(branch);
+          lane_pick_mode   = 1'b1;
           lane_pick_valid  = 1'b1;
           lane_pick_ready  = mode_ready[branch][lag];
           lane_pick_re     = SUM_W'(mode_re[branch][lag]);
@@ -419,6 +423,7 @@ module msh_acq_corr
     if (lane_pick_valid) begin
       lane_index  <= lane_pick;
       lane_branch <= lane_pick_branch;
+      lane_mode   <= lane_pick_mode;
       lane_ready  <= lane_pick_ready;
       lane_re     <= CORR_W'(lane_pick_re >>> lane_pick_shift);
       lane_im     <= CORR_W'(lane_pick_im >>> lane_pick_shift);

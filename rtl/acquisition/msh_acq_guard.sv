@@ -1,7 +1,9 @@
-// Guard choice of a cold attempt from the four normalized span peaks.
+// Guard choice of a cold attempt from the four normalized span peaks and the crossing pairs.
 // While the sequencer decides, the threshold test of every sum and the best peak are registered
-// in the first clock, and the share and level tests pick the guard in the second. The choice, its
-// threshold test and the flag that asks for a second span are held when the decision ends.
+// in the first clock, and the share and level tests pick a guard in the second. In the third the
+// guards that the mode pair and the latest pair of the span read from their spacings vote with
+// it. The choice, its threshold test and the flag that asks for a second span are held when the
+// decision ends.
 
 module msh_acq_guard
   import msh_pkg::*;
@@ -12,13 +14,19 @@ module msh_acq_guard
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         ctrl_decide,
+    input  logic                         ctrl_second_span,
     input  logic                         ctrl_guard_auto,
     input  msh_guard_e                   ctrl_guard,
     input  logic       [THRESHOLD_W-1:0] ctrl_threshold,
-    input  logic       [    RATIO_W-1:0] peak_ratio     [4],
+    input  logic       [    RATIO_W-1:0] peak_ratio       [4],
+    input  logic                         pair_mode_valid,
+    input  msh_guard_e                   pair_mode_guard,
+    input  logic                         pair_span_valid,
+    input  msh_guard_e                   pair_span_guard,
     output msh_guard_e                   guard_decided,
     output logic                         guard_pass,
-    output logic                         guard_close
+    output logic                         guard_close,
+    output logic                         guard_pairs_agree
 );
 
   localparam int GUARD_SHARE = 11;
@@ -29,6 +37,7 @@ module msh_acq_guard
   localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
   localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
   localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
+  localparam logic [RATIO_W-1:0] SHARP_LEVEL = RATIO_W'(57344);
 
   // A sum no longer than the guard reaches the full normalized peak, and a longer one holds all
   // the correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when sum j
@@ -64,6 +73,13 @@ module msh_acq_guard
   logic                        relative_pass;
   logic                        relative_close;
   logic       [GUARD_SUMS-1:0] guard_pass_q;
+  msh_guard_e                  share_guard_q;
+  logic                        share_close_q;
+  logic                        pairs_agree;
+  logic                        share_backed;
+  logic                        pairs_absent;
+  msh_guard_e                  voted_guard;
+  logic                        voted_close;
 
   always_comb begin
     best_low = (peak_ratio[1] > peak_ratio[0]) ? peak_ratio[1] : peak_ratio[0];
@@ -114,7 +130,35 @@ module msh_acq_guard
       end
     end
     if (!ctrl_guard_auto) decided_guard = ctrl_guard;
-    decided_pass = guard_pass_q[decided_guard];
+  end
+
+  // A pair's spacing is N + Ng within N/64 when the prefix gives one sharp excursion, but a stray
+  // crossing can pair with a prefix, and a strong echo splits the prefix into excursions that
+  // pair at other spacings. The share tests see every channel's noise in the longer sums, which a
+  // channel with deep notches pushes towards the next guard up. We take the guard that two of the
+  // three read. Without a majority the first span asks for a second, and after it the latest pair
+  // decides if the best peak reaches 7/8, which no strong echo leaves it, and the share tests
+  // decide otherwise. Without any pair the share tests decide alone. A programmed mode of one
+  // branch gives no mode pair, but the span still pairs from its own crossings.
+  always_comb begin
+    pairs_agree = pair_mode_valid && pair_span_valid && (pair_mode_guard == pair_span_guard);
+    share_backed = (pair_mode_valid && (pair_mode_guard == share_guard_q))
+        || (pair_span_valid && (pair_span_guard == share_guard_q));
+    pairs_absent = !pair_mode_valid && !pair_span_valid;
+    if (pairs_agree) begin
+      voted_guard = pair_mode_guard;
+    end else if (share_backed || pairs_absent || !ctrl_second_span
+                 || (best_ratio_q < SHARP_LEVEL)) begin
+      voted_guard = share_guard_q;
+    end else if (pair_span_valid) begin
+      voted_guard = pair_span_guard;
+    end else begin
+      voted_guard = pair_mode_guard;
+    end
+    if (!ctrl_guard_auto) voted_guard = ctrl_guard;
+    voted_close = ctrl_guard_auto && !pairs_agree
+        && (share_close_q || (!share_backed && !pairs_absent));
+    decided_pass = guard_pass_q[voted_guard];
   end
 
   // The threshold test of each guard is registered ahead of the choice, which is too long a path
@@ -131,15 +175,21 @@ module msh_acq_guard
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      best_ratio_q  <= '0;
-      guard_decided <= GUARD_1_32;
-      guard_pass    <= 1'b0;
-      guard_close   <= 1'b0;
+      best_ratio_q      <= '0;
+      share_guard_q     <= GUARD_1_32;
+      share_close_q     <= 1'b0;
+      guard_decided     <= GUARD_1_32;
+      guard_pass        <= 1'b0;
+      guard_close       <= 1'b0;
+      guard_pairs_agree <= 1'b0;
     end else if (ctrl_decide) begin
-      best_ratio_q  <= best_ratio;
-      guard_decided <= decided_guard;
-      guard_pass    <= decided_pass;
-      guard_close   <= decided_close && ctrl_guard_auto;
+      best_ratio_q      <= best_ratio;
+      share_guard_q     <= decided_guard;
+      share_close_q     <= decided_close;
+      guard_decided     <= voted_guard;
+      guard_pass        <= decided_pass;
+      guard_close       <= voted_close;
+      guard_pairs_agree <= pairs_agree && ctrl_guard_auto;
     end
   end
 

@@ -1,8 +1,9 @@
-// Mode stage of the acquisition unit: threshold crossings one symbol apart, per branch and lag.
-// Each branch's mode correlator of each lag takes a mode when it crosses the threshold upwards
-// twice, the second crossing one symbol of that mode after the first. A branch outside the
-// attempt, or a lag other than the allowed ones, never takes a mode. The pairs found since the
-// last flush are kept, so the sequencer can tell which branches have found the mode.
+// Mode stage of the acquisition unit: crossing pairs one symbol apart, per branch and lag.
+// Each branch's mode correlator of each lag runs its own pair tracker (msh_acq_pair), and a lag
+// takes the mode when its tracker pairs two crossings one symbol of that mode apart. A branch
+// outside the attempt, or a lag other than the allowed ones, never takes a mode. The pairs found
+// since the last flush are kept, so the sequencer can tell which branches have found the mode,
+// and the pair that took it is passed on, because its spacing also tells the guard.
 
 module msh_acq_mode
   import msh_pkg::*;
@@ -20,61 +21,60 @@ module msh_acq_mode
     input  logic             [     BRANCH_W-1:0] entry_branch,
     input  logic                                 entry_ready,
     input  logic                                 entry_above,
+    input  logic                                 entry_strong,
     input  logic             [ SAMPLE_CNT_W-1:0] entry_pos,
     output logic             [MAX_FFT_LOG2-11:0] mode_hit,
     output msh_branch_mask_t                     mode_hit_branches,
-    output msh_branch_mask_t [MAX_FFT_LOG2-11:0] mode_paired
+    output msh_branch_mask_t [MAX_FFT_LOG2-11:0] mode_paired,
+    output logic             [ SAMPLE_CNT_W-1:0] mode_pair_pos,
+    output logic                                 mode_pair_strong,
+    output msh_guard_e                           mode_pair_guard
 );
 
   localparam int LAGS = MAX_FFT_LOG2 - 10;
 
-  function automatic logic [SAMPLE_CNT_W-1:0] lag_size(input int lag);
-    return SAMPLE_CNT_W'(2048) << lag;
-  endfunction
-
-  logic [LAGS-1:0][ANTENNAS-1:0] hit;
+  logic       [LAGS-1:0][ANTENNAS-1:0]                   hit;
+  logic       [LAGS-1:0][ANTENNAS-1:0]                   pair_hit;
+  logic       [LAGS-1:0][ANTENNAS-1:0][SAMPLE_CNT_W-1:0] pair_pos;
+  logic       [LAGS-1:0][ANTENNAS-1:0]                   pair_strong;
+  msh_guard_e [LAGS-1:0][ANTENNAS-1:0]                   pair_guard;
 
   for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
-    for (genvar lag = 0; lag < LAGS; lag++) begin : g_edge
-      localparam logic [SAMPLE_CNT_W-1:0] SIZE = lag_size(lag);
-      localparam logic [SAMPLE_CNT_W-1:0] SPACING_MIN = SIZE + (SIZE >> 5) - (SIZE >> 6);
-      localparam logic [SAMPLE_CNT_W-1:0] SPACING_MAX = SIZE + (SIZE >> 2) + (SIZE >> 6);
-
-      logic                    above_previous_q;
-      logic                    have_edge_q;
-      logic                    paired_q;
-      logic [SAMPLE_CNT_W-1:0] edge_pos_q;
-      logic                    entry_here;
-      logic                    rising;
-      logic                    pair;
-      logic                    edge_take;
-      logic [SAMPLE_CNT_W-1:0] spacing;
+    for (genvar lag = 0; lag < LAGS; lag++) begin : g_lag
+      logic entry_here;
+      logic paired_q;
 
       assign entry_here = ctrl_run && entry_valid && entry_ready && (entry_index == 2'(lag))
           && (entry_branch == BRANCH_W'(branch));
-      assign rising = entry_here && entry_above && !above_previous_q;
-      assign spacing = entry_pos - edge_pos_q;
-      assign pair = rising && have_edge_q && (spacing >= SPACING_MIN) && (spacing <= SPACING_MAX);
-      assign edge_take = rising && !pair && (!have_edge_q || (spacing > (SIZE >> 1)));
-      assign hit[lag][branch] = pair && ctrl_branches[branch] && ctrl_lags[lag];
+
+      msh_acq_pair u_pair (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .ctrl_flush  (ctrl_flush),
+          .ctrl_seed   (1'b0),
+          .ctrl_mode   (msh_mode_e'(lag)),
+          .seed_pos    ('0),
+          .seed_strong (1'b0),
+          .seed_guard  (GUARD_1_32),
+          .entry_here  (entry_here),
+          .entry_above (entry_above),
+          .entry_strong(entry_strong),
+          .entry_pos   (entry_pos),
+          .pair_hit    (pair_hit[lag][branch]),
+          .pair_guard  (pair_guard[lag][branch]),
+          .pair_pos    (pair_pos[lag][branch]),
+          .pair_strong (pair_strong[lag][branch])
+      );
+
+      assign hit[lag][branch] = pair_hit[lag][branch] && ctrl_branches[branch] && ctrl_lags[lag];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          above_previous_q <= 1'b0;
-          have_edge_q      <= 1'b0;
-          paired_q         <= 1'b0;
-          edge_pos_q       <= '0;
+          paired_q <= 1'b0;
         end else if (ctrl_flush) begin
-          above_previous_q <= 1'b0;
-          have_edge_q      <= 1'b0;
-          paired_q         <= 1'b0;
-        end else if (entry_here) begin
-          above_previous_q <= entry_above;
-          if (hit[lag][branch]) paired_q <= 1'b1;
-          if (edge_take) begin
-            have_edge_q <= 1'b1;
-            edge_pos_q  <= entry_pos;
-          end
+          paired_q <= 1'b0;
+        end else if (hit[lag][branch]) begin
+          paired_q <= 1'b1;
         end
       end
 
@@ -82,11 +82,22 @@ module msh_acq_mode
     end
   end
 
+  // One entry a clock reaches one tracker, so at most one pair completes in a clock
   always_comb begin
     mode_hit_branches = '0;
+    mode_pair_pos = '0;
+    mode_pair_strong = 1'b0;
+    mode_pair_guard = GUARD_1_32;
     for (int lag = 0; lag < LAGS; lag++) begin
       mode_hit[lag] = |hit[lag];
       mode_hit_branches = mode_hit_branches | hit[lag];
+      for (int branch = 0; branch < ANTENNAS; branch++) begin
+        if (hit[lag][branch]) begin
+          mode_pair_pos    = pair_pos[lag][branch];
+          mode_pair_strong = pair_strong[lag][branch];
+          mode_pair_guard  = pair_guard[lag][branch];
+        end
+      end
     end
   end
 

@@ -15,6 +15,7 @@ module msh_acq_peak
     input  logic                           lane_valid,
     input  logic        [             1:0] lane_index,
     input  logic        [    BRANCH_W-1:0] lane_branch,
+    input  logic                           lane_mode,
     input  logic                           lane_ready,
     input  logic signed [      CORR_W-1:0] lane_re,
     input  logic signed [      CORR_W-1:0] lane_im,
@@ -29,8 +30,10 @@ module msh_acq_peak
     output logic                           entry_valid,
     output logic        [             1:0] entry_index,
     output logic        [    BRANCH_W-1:0] entry_branch,
+    output logic                           entry_mode,
     output logic                           entry_ready,
     output logic                           entry_above,
+    output logic                           entry_strong,
     output logic        [SAMPLE_CNT_W-1:0] entry_pos,
     output logic        [             3:0] peak_pass,
     output logic        [      CORR_W-1:0] peak_magnitude [4],
@@ -45,6 +48,9 @@ module msh_acq_peak
   // 2|c|/E against a u0.16 threshold compares |c| scaled by 2^17 with threshold times E
   localparam int MAGNITUDE_SHIFT = THRESHOLD_W + 1;
   localparam int SCALED_W = CORR_W + MAGNITUDE_SHIFT;
+  // The strong level (3 thr + 1)/4 compares |c| scaled by 2^19 with 3 thr E + 2^16 E
+  localparam int STRONG_SHIFT = MAGNITUDE_SHIFT + 2;
+  localparam int STRONG_W = CORR_W + STRONG_SHIFT;
   localparam int CROSS_W = 2 * CORR_W;
   localparam int CORR_LOW_W = CORR_W / 2;
   localparam int THRESHOLD_LOW_W = THRESHOLD_W / 2;
@@ -54,6 +60,7 @@ module msh_acq_peak
   typedef struct packed {
     logic [1:0]              index;
     logic [BRANCH_W-1:0]     branch;
+    logic                    mode;
     logic                    ready;
     logic [CORR_W-1:0]       energy;
     logic [SAMPLE_CNT_W-1:0] pos;
@@ -97,6 +104,7 @@ module msh_acq_peak
       side_q[0] <= '{
           index: lane_index,
           branch: lane_branch,
+          mode: lane_mode,
           ready: lane_ready,
           energy: lane_energy,
           pos: lane_pos
@@ -169,7 +177,7 @@ module msh_acq_peak
     if (!rst_n) begin
       valid_m2_q <= 1'b0;
     end else begin
-      valid_m2_q <= valid_m1_q && !ctrl_clear;
+      valid_m2_q <= valid_m1_q && !ctrl_clear && !ctrl_flush;
     end
   end
 
@@ -203,7 +211,7 @@ module msh_acq_peak
     if (!rst_n) begin
       valid_m3_q <= 1'b0;
     end else begin
-      valid_m3_q <= valid_m2_q && !ctrl_clear;
+      valid_m3_q <= valid_m2_q && !ctrl_clear && !ctrl_flush;
     end
   end
 
@@ -222,12 +230,17 @@ module msh_acq_peak
     end
   end
 
-  // Threshold test and best-entry update
-  logic update_m3;
-  logic above_m3;
+  // Threshold and strong-level tests and best-entry update
+  logic                update_m3;
+  logic                above_m3;
+  logic [STRONG_W-1:0] strong_level_m3;
+  logic                strong_m3;
 
   assign above_m3 = side_m3_q.ready && (side_m3_q.energy != '0)
       && ({magnitude_m3_q, MAGNITUDE_SHIFT'(0)} >= threshold_m3_q);
+  assign strong_level_m3 = (STRONG_W'(threshold_m3_q) << 1) + STRONG_W'(threshold_m3_q)
+      + (STRONG_W'(side_m3_q.energy) << THRESHOLD_W);
+  assign strong_m3 = above_m3 && ({magnitude_m3_q, STRONG_SHIFT'(0)} >= strong_level_m3);
   assign update_m3 = valid_m3_q && side_m3_q.ready && in_gate_m3_q
       && ctrl_track[side_m3_q.index]
       && (!best_valid_q[side_m3_q.index] || (candidate_m3_q > incumbent_m3_q));
@@ -266,8 +279,10 @@ module msh_acq_peak
   assign entry_valid = valid_m3_q;
   assign entry_index = side_m3_q.index;
   assign entry_branch = side_m3_q.branch;
+  assign entry_mode = side_m3_q.mode;
   assign entry_ready = side_m3_q.ready;
   assign entry_above = above_m3;
+  assign entry_strong = strong_m3;
   assign entry_pos = side_m3_q.pos;
 
 endmodule

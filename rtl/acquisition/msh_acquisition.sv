@@ -1,10 +1,11 @@
 // Acquisition of mode, guard, coarse timing and fractional carrier offset from the cyclic prefix.
 // A cold attempt finds the mode from threshold crossings one symbol apart, then the guard from the
-// peaks of four guard-matched sums over 5N/4 samples. A gate one symbol later refines timing and
-// offset, with a sharpened sum taking over when an echo has spread the matched peak. A warm check
-// only tests the matched peak inside the gate it is given. With two branches the attempt takes the
-// branches whose own mode correlator found the mode, and a warm check the branches whose own
-// matched peak passes, and the sums of those branches stand for the one branch of the release.
+// peaks of four guard-matched sums over 5N/4 samples and the spacings of the crossing pairs. A
+// gate one symbol later refines timing and offset, with a sharpened sum taking over when an echo
+// has spread the matched peak. A warm check only tests the matched peak inside the gate it is
+// given. With two branches the attempt takes the branches whose own mode correlator found the
+// mode, and a warm check the branches whose own matched peak passes, and the sums of those
+// branches stand for the one branch of the release.
 
 module msh_acquisition
   import msh_pkg::*;
@@ -108,6 +109,7 @@ module msh_acquisition
   logic                                lane_valid;
   logic             [             1:0] lane_index;
   logic             [    BRANCH_W-1:0] lane_branch;
+  logic                                lane_mode;
   logic                                lane_ready;
   logic signed      [      CORR_W-1:0] lane_re;
   logic signed      [      CORR_W-1:0] lane_im;
@@ -122,8 +124,10 @@ module msh_acquisition
   logic                                entry_valid;
   logic             [             1:0] entry_index;
   logic             [    BRANCH_W-1:0] entry_branch;
+  logic                                entry_mode;
   logic                                entry_ready;
   logic                                entry_above;
+  logic                                entry_strong;
   logic             [SAMPLE_CNT_W-1:0] entry_pos;
   logic             [             3:0] peak_pass;
   logic             [      CORR_W-1:0] peak_magnitude    [4];
@@ -162,6 +166,7 @@ module msh_acquisition
       .lane_valid       (lane_valid),
       .lane_index       (lane_index),
       .lane_branch      (lane_branch),
+      .lane_mode        (lane_mode),
       .lane_ready       (lane_ready),
       .lane_re          (lane_re),
       .lane_im          (lane_im),
@@ -178,6 +183,7 @@ module msh_acquisition
       .lane_valid     (lane_valid),
       .lane_index     (lane_index),
       .lane_branch    (lane_branch),
+      .lane_mode      (lane_mode),
       .lane_ready     (lane_ready),
       .lane_re        (lane_re),
       .lane_im        (lane_im),
@@ -192,8 +198,10 @@ module msh_acquisition
       .entry_valid    (entry_valid),
       .entry_index    (entry_index),
       .entry_branch   (entry_branch),
+      .entry_mode     (entry_mode),
       .entry_ready    (entry_ready),
       .entry_above    (entry_above),
+      .entry_strong   (entry_strong),
       .entry_pos      (entry_pos),
       .peak_pass      (peak_pass),
       .peak_magnitude (peak_magnitude),
@@ -202,12 +210,47 @@ module msh_acquisition
       .peak_angle     (peak_angle)
   );
 
-  // Mode stage: threshold crossings one symbol apart, per branch
-  logic             [LAGS-1:0] mode_hit;
-  msh_branch_mask_t            mode_hit_branches;
-  msh_branch_mask_t [LAGS-1:0] mode_paired;
-  logic             [LAGS-1:0] mode_lags;
-  logic                        single_branch;
+  // Entries for the crossing pairs, one clock behind the peak tracker. Each carries the stage of
+  // its sample, because the mode sums of the last samples before the guard stage are still on
+  // their way when it starts, and those of a 2K correlator read as the N/32 sum of the span.
+  logic                    pair_entry_valid_q;
+  logic [             1:0] pair_entry_index_q;
+  logic [    BRANCH_W-1:0] pair_entry_branch_q;
+  logic                    pair_entry_mode_q;
+  logic                    pair_entry_ready_q;
+  logic                    pair_entry_above_q;
+  logic                    pair_entry_strong_q;
+  logic [SAMPLE_CNT_W-1:0] pair_entry_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_entry_valid_q <= 1'b0;
+    end else begin
+      pair_entry_valid_q <= entry_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_valid) begin
+      pair_entry_index_q  <= entry_index;
+      pair_entry_branch_q <= entry_branch;
+      pair_entry_mode_q   <= entry_mode;
+      pair_entry_ready_q  <= entry_ready;
+      pair_entry_above_q  <= entry_above;
+      pair_entry_strong_q <= entry_strong;
+      pair_entry_pos_q    <= entry_pos;
+    end
+  end
+
+  // Mode stage: crossing pairs one symbol apart, per branch
+  logic             [        LAGS-1:0] mode_hit;
+  msh_branch_mask_t                    mode_hit_branches;
+  msh_branch_mask_t [        LAGS-1:0] mode_paired;
+  logic             [        LAGS-1:0] mode_lags;
+  logic                                single_branch;
+  logic             [SAMPLE_CNT_W-1:0] mode_pair_pos;
+  logic                                mode_pair_strong;
+  msh_guard_e                          mode_pair_guard;
 
   assign single_branch = $countones(enabled_q) <= 1;
 
@@ -223,16 +266,94 @@ module msh_acquisition
       .ctrl_run         (mode_stage),
       .ctrl_branches    (enabled_q),
       .ctrl_lags        (mode_lags),
-      .entry_valid      (entry_valid),
-      .entry_index      (entry_index),
-      .entry_branch     (entry_branch),
-      .entry_ready      (entry_ready),
-      .entry_above      (entry_above),
-      .entry_pos        (entry_pos),
+      .entry_valid      (pair_entry_valid_q && pair_entry_mode_q),
+      .entry_index      (pair_entry_index_q),
+      .entry_branch     (pair_entry_branch_q),
+      .entry_ready      (pair_entry_ready_q),
+      .entry_above      (pair_entry_above_q),
+      .entry_strong     (pair_entry_strong_q),
+      .entry_pos        (pair_entry_pos_q),
       .mode_hit         (mode_hit),
       .mode_hit_branches(mode_hit_branches),
-      .mode_paired      (mode_paired)
+      .mode_paired      (mode_paired),
+      .mode_pair_pos    (mode_pair_pos),
+      .mode_pair_strong (mode_pair_strong),
+      .mode_pair_guard  (mode_pair_guard)
   );
+
+  // Guard stage: the matched N/32 sum goes on pairing from the pair that took the mode, so each
+  // further prefix adds a spacing for the guard vote
+  logic                          guard_stage;
+  logic                          span_seed;
+  logic                          span_entry_here;
+  logic                          span_pair_hit;
+  msh_guard_e                    span_pair_guard;
+  logic                          mode_pair_valid_q;
+  logic       [SAMPLE_CNT_W-1:0] mode_pair_pos_q;
+  logic                          mode_pair_strong_q;
+  msh_guard_e                    mode_pair_guard_q;
+  logic                          span_pair_valid_q;
+  msh_guard_e                    span_pair_guard_q;
+
+  // The tracker also follows the sum through the gate, so that a failed gate, which goes back to
+  // the fill in the middle of an excursion, finds its state up to date
+  assign guard_stage = !warm_q && (state_q != ST_IDLE) && !mode_stage;
+  assign span_entry_here = guard_stage && pair_entry_valid_q && !pair_entry_mode_q
+      && pair_entry_ready_q && (pair_entry_index_q == 2'd0);
+  assign span_seed = guard_clear_q && mode_pair_valid_q;
+
+  // The span's pairs seed nothing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SAMPLE_CNT_W-1:0] span_pair_pos;
+  logic                    span_pair_strong;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  msh_acq_pair u_span_pair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctrl_flush  (flush),
+      .ctrl_seed   (span_seed),
+      .ctrl_mode   (mode_q),
+      .seed_pos    (mode_pair_pos_q),
+      .seed_strong (mode_pair_strong_q),
+      .seed_guard  (mode_pair_guard_q),
+      .entry_here  (span_entry_here),
+      .entry_above (pair_entry_above_q),
+      .entry_strong(pair_entry_strong_q),
+      .entry_pos   (pair_entry_pos_q),
+      .pair_hit    (span_pair_hit),
+      .pair_guard  (span_pair_guard),
+      .pair_pos    (span_pair_pos),
+      .pair_strong (span_pair_strong)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_pair_valid_q  <= 1'b0;
+      mode_pair_pos_q    <= '0;
+      mode_pair_strong_q <= 1'b0;
+      mode_pair_guard_q  <= GUARD_1_32;
+    end else if (flush) begin
+      mode_pair_valid_q <= 1'b0;
+    end else if ((state_q == ST_MODE) && (mode_hit != '0)) begin
+      mode_pair_valid_q  <= 1'b1;
+      mode_pair_pos_q    <= mode_pair_pos;
+      mode_pair_strong_q <= mode_pair_strong;
+      mode_pair_guard_q  <= mode_pair_guard;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_pair_valid_q <= 1'b0;
+      span_pair_guard_q <= GUARD_1_32;
+    end else if (flush || span_seed) begin
+      span_pair_valid_q <= 1'b0;
+    end else if (span_pair_hit) begin
+      span_pair_valid_q <= 1'b1;
+      span_pair_guard_q <= span_pair_guard;
+    end
+  end
 
   // Normalized peaks of the span, then of the final gate
   logic [        1:0] ratio_index_q;
@@ -262,12 +383,16 @@ module msh_acquisition
       .ratio    (ratio)
   );
 
-  // Guard choice. Its two registers hold the result after two decide clocks.
-  localparam int DECIDE_WAIT = 2;
+  // Guard choice, whose registers hold the vote after three decide clocks
+  localparam int DECIDE_WAIT = 3;
 
   msh_guard_e                    decided_guard_q;
   logic                          decided_pass_q;
   logic                          decided_close_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          decided_pairs_agree_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [SAMPLE_CNT_W-1:0] decided_symbol;
   logic       [             1:0] decide_wait_q;
 
@@ -275,16 +400,22 @@ module msh_acquisition
       .RATIO_W    (RATIO_W),
       .THRESHOLD_W(THRESHOLD_W)
   ) u_guard (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctrl_decide    (state_q == ST_DECIDE),
-      .ctrl_guard_auto(cfg.guard_auto),
-      .ctrl_guard     (cfg.guard),
-      .ctrl_threshold (cfg.acq_guard_threshold),
-      .peak_ratio     (peak_ratio_q),
-      .guard_decided  (decided_guard_q),
-      .guard_pass     (decided_pass_q),
-      .guard_close    (decided_close_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_decide      (state_q == ST_DECIDE),
+      .ctrl_second_span (second_span_q),
+      .ctrl_guard_auto  (cfg.guard_auto),
+      .ctrl_guard       (cfg.guard),
+      .ctrl_threshold   (cfg.acq_guard_threshold),
+      .peak_ratio       (peak_ratio_q),
+      .pair_mode_valid  (mode_pair_valid_q),
+      .pair_mode_guard  (mode_pair_guard_q),
+      .pair_span_valid  (span_pair_valid_q),
+      .pair_span_guard  (span_pair_guard_q),
+      .guard_decided    (decided_guard_q),
+      .guard_pass       (decided_pass_q),
+      .guard_close      (decided_close_q),
+      .guard_pairs_agree(decided_pairs_agree_q)
   );
 
   assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard_q);

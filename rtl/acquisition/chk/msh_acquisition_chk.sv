@@ -15,10 +15,37 @@ module msh_acquisition_chk
     input msh_acq_result_t                     acq_track_result,
     input logic                                acq_pwr_busy,
     input logic             [SAMPLE_CNT_W-1:0] corr_latest_count,
+    input logic                                corr_accept,
+    input logic             [SAMPLE_CNT_W-1:0] corr_accept_count,
+    input logic                                flush,
+    input logic                                mode_stage,
+    input logic                                pair_entry_valid,
+    input logic                                pair_entry_mode,
+    input logic                                pair_entry_ready,
+    input logic                                pair_entry_above,
+    input logic             [             1:0] pair_entry_index,
+    input logic                                span_rising,
+    input logic                                entry_valid,
+    input logic                                entry_above,
+    input logic                                entry_strong,
+    input logic                                vote,
+    input logic                                vote_pairs_agree,
+    input logic                                vote_share_backed,
+    input logic                                vote_pairs_absent,
+    input logic             [     RATIO_W-1:0] vote_best_ratio,
+    input logic                                guard_clear,
+    input logic                                span_seed,
+    input logic                                span_entry,
+    input logic                                mode_pair_valid,
+    input msh_guard_e                          mode_pair_guard,
+    input logic                                span_pair_valid,
+    input msh_guard_e                          span_pair_guard,
+    input logic             [SAMPLE_CNT_W-1:0] pair_entry_pos,
     input logic                                warm_align,
     input logic                                guard_auto,
     input logic                                decide_last,
     input logic                                second_span,
+    input logic                                pairs_agree,
     input logic             [     RATIO_W-1:0] peak_ratio          [4],
     input logic                                state_idle,
     input logic                                state_mode,
@@ -40,6 +67,8 @@ module msh_acquisition_chk
   // Guard level limits, in the ratio's 2^-16 of a full correlation
   localparam int LEVEL_LIMIT = 24576;
   localparam int LEVEL_MARGIN = 4096;
+  // 7/8 of a full correlation, above which the latest pair settles a vote without a majority
+  localparam int SHARP_LIMIT = 57344;
 
   int   peak_best;
   int   gi8_share_diff;
@@ -124,7 +153,8 @@ module msh_acquisition_chk
   else $error("busy after an abort");
 
   // GI 1/8 taken by share, its N/4 sum within 1/16 of 7/16 of the best peak and not clear of the
-  // absolute level: the first span's decision waits for a second span
+  // absolute level, and no two crossing pairs agreeing on a guard: the first span's decision waits
+  // for a second span
   always_comb begin
     peak_best = 0;
     for (int index = 0; index < 4; index++) begin
@@ -148,7 +178,7 @@ module msh_acquisition_chk
 
   property p_gi8_relative_close;
     @(posedge clk) disable iff (!rst_n)
-      decide_last && guard_auto && !second_span && gi8_relative_close
+      decide_last && guard_auto && !second_span && gi8_relative_close && !pairs_agree
       && !track_acq_start && !track_acq_warm_start && !track_acq_abort |=> second_span;
   endproperty
   a_gi8_relative_close :
@@ -163,6 +193,99 @@ module msh_acquisition_chk
   a_result_known :
   assert property (p_result_known)
   else $error("unknown bits in the result");
+
+  // The mode trackers take only entries of samples accepted in the mode stage since the last
+  // flush. The entry of a flush clock is dropped by the trackers themselves.
+  logic                    mode_entry;
+  logic                    mode_first_valid_q;
+  logic [SAMPLE_CNT_W-1:0] mode_first_q;
+
+  assign mode_entry = mode_stage && pair_entry_valid && pair_entry_mode && pair_entry_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_first_valid_q <= 1'b0;
+      mode_first_q       <= '0;
+    end else if (flush) begin
+      mode_first_valid_q <= 1'b0;
+    end else if (corr_accept && mode_stage && !mode_first_valid_q) begin
+      mode_first_valid_q <= 1'b1;
+      mode_first_q       <= corr_accept_count;
+    end
+  end
+
+  property p_mode_entry_fresh;
+    @(posedge clk) disable iff (!rst_n) mode_entry && !flush |-> mode_first_valid_q && ($signed(
+        pair_entry_pos - mode_first_q
+    ) >= 0);
+  endproperty
+  a_mode_entry_fresh :
+  assert property (p_mode_entry_fresh)
+  else $error("mode tracker entry from a sample before the mode stage");
+
+  // The span tracker takes only entries of samples accepted in the guard stage since the last
+  // flush or mode stage. A sample accepted in the clock that clears the guard sums belongs to it.
+  logic                    guard_first_valid_q;
+  logic [SAMPLE_CNT_W-1:0] guard_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_first_valid_q <= 1'b0;
+      guard_first_q       <= '0;
+    end else if (flush) begin
+      guard_first_valid_q <= 1'b0;
+    end else if (guard_clear) begin
+      guard_first_valid_q <= corr_accept;
+      guard_first_q       <= corr_accept_count;
+    end else if (corr_accept && !mode_stage && !state_idle && !guard_first_valid_q) begin
+      guard_first_valid_q <= 1'b1;
+      guard_first_q       <= corr_accept_count;
+    end
+  end
+
+  property p_span_entry_fresh;
+    @(posedge clk) disable iff (!rst_n)
+      span_entry && !flush && !span_seed
+      |-> guard_first_valid_q && ($signed(
+        pair_entry_pos - guard_first_q
+    ) >= 0);
+  endproperty
+  a_span_entry_fresh :
+  assert property (p_span_entry_fresh)
+  else $error("span tracker entry from a sample before the guard stage");
+
+  // A crossing of the span tracker rises from a matched N/32 sum below the threshold: the guard
+  // sum entry before it, whatever state the sequencer was in, lay below
+  logic guard_sum_entry;
+  logic guard_sum_above_q;
+
+  assign guard_sum_entry = pair_entry_valid && !pair_entry_mode && pair_entry_ready
+      && (pair_entry_index == 2'd0) && !warm && !state_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_sum_above_q <= 1'b1;
+    end else if (flush) begin
+      guard_sum_above_q <= 1'b1;
+    end else if (guard_sum_entry) begin
+      guard_sum_above_q <= pair_entry_above;
+    end
+  end
+
+  property p_span_rise_from_below;
+    @(posedge clk) disable iff (!rst_n) span_rising |-> !guard_sum_above_q;
+  endproperty
+  a_span_rise_from_below :
+  assert property (p_span_rise_from_below)
+  else $error("span crossing without a guard sum below the threshold before it");
+
+  // The strong level lies above the threshold
+  property p_strong_above;
+    @(posedge clk) disable iff (!rst_n) entry_valid && entry_strong |-> entry_above;
+  endproperty
+  a_strong_above :
+  assert property (p_strong_above)
+  else $error("entry strong but not above the threshold");
 
   // Cover points: every state, every transition, the results and the ways out of an attempt
   c_state_idle :
@@ -246,6 +369,18 @@ module msh_acquisition_chk
   c_second_span :
   cover property (@(posedge clk) disable iff (!rst_n) decide_last && second_span);
 
+  // Guard votes, in the clock that registers the vote: both pairs agree, the share tests have one
+  // pair with them, and no majority after the second span with a low best peak
+  c_vote_pairs_agree :
+  cover property (@(posedge clk) disable iff (!rst_n) vote && guard_auto && vote_pairs_agree);
+  c_vote_share_one_pair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    vote && guard_auto && !vote_pairs_agree && vote_share_backed);
+  c_vote_split_low_peak :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    vote && guard_auto && second_span && !vote_pairs_agree && !vote_share_backed
+    && !vote_pairs_absent && (int'(vote_best_ratio) < SHARP_LIMIT));
+
 endmodule
 
 bind msh_acquisition msh_acquisition_chk #(
@@ -261,10 +396,37 @@ bind msh_acquisition msh_acquisition_chk #(
     .acq_track_result    (acq_track_result),
     .acq_pwr_busy        (acq_pwr_busy),
     .corr_latest_count   (corr_latest_count),
+    .corr_accept         (corr_accept),
+    .corr_accept_count   (corr_accept_count),
+    .flush               (flush),
+    .mode_stage          (mode_stage),
+    .pair_entry_valid    (pair_entry_valid_q),
+    .pair_entry_mode     (pair_entry_mode_q),
+    .pair_entry_ready    (pair_entry_ready_q),
+    .pair_entry_above    (pair_entry_above_q),
+    .pair_entry_index    (pair_entry_index_q),
+    .span_rising         (u_span_pair.rising),
+    .pair_entry_pos      (pair_entry_pos_q),
+    .entry_valid         (entry_valid),
+    .entry_above         (entry_above),
+    .entry_strong        (entry_strong),
+    .vote                ((state_q == ST_DECIDE) && (decide_wait_q == 2'(DECIDE_WAIT - 1))),
+    .vote_pairs_agree    (u_guard.pairs_agree),
+    .vote_share_backed   (u_guard.share_backed),
+    .vote_pairs_absent   (u_guard.pairs_absent),
+    .vote_best_ratio     (u_guard.best_ratio_q),
+    .guard_clear         (guard_clear_q),
+    .span_seed           (span_seed),
+    .span_entry          (span_entry_here),
+    .mode_pair_valid     (mode_pair_valid_q),
+    .mode_pair_guard     (mode_pair_guard_q),
+    .span_pair_valid     (span_pair_valid_q),
+    .span_pair_guard     (span_pair_guard_q),
     .warm_align          (warm_q && (state_q == ST_ALIGN) && have_first_q),
     .guard_auto          (cfg.guard_auto),
     .decide_last         ((state_q == ST_DECIDE) && (decide_wait_q == 2'(DECIDE_WAIT))),
     .second_span         (second_span_q),
+    .pairs_agree         (decided_pairs_agree_q),
     .peak_ratio          (peak_ratio_q),
     .state_idle          (state_q == ST_IDLE),
     .state_mode          (state_q == ST_MODE),

@@ -1,0 +1,192 @@
+// Assertions of one crossing-pair tracker, bound into msh_acq_pair
+
+module msh_acq_pair_chk
+  import msh_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ctrl_flush,
+    input logic                          ctrl_seed,
+    input msh_mode_e                     ctrl_mode,
+    input logic       [SAMPLE_CNT_W-1:0] seed_pos,
+    input logic                          entry_here,
+    input logic                          entry_above,
+    input logic                          entry_strong,
+    input logic                          pair_hit,
+    input msh_guard_e                    pair_guard,
+    input logic       [SAMPLE_CNT_W-1:0] pair_pos,
+    input logic                          pair_strong,
+    input logic                          evaluate,
+    input logic                          joins,
+    input logic       [             1:0] edge_valid,
+    input logic       [             1:0] edge_strong,
+    input logic       [SAMPLE_CNT_W-1:0] edge_pos    [2],
+    input logic       [             1:0] edge_chained
+);
+
+  localparam int OLDER = 0;
+  localparam int NEWER = 1;
+  localparam logic [SAMPLE_CNT_W-1:0] HALF_RANGE = SAMPLE_CNT_W'(1) << (SAMPLE_CNT_W - 1);
+
+  // Geometry of the tracker's mode: N, the window half-width N/64 and the first spacing past the
+  // GI 1/4 window
+  logic [SAMPLE_CNT_W-1:0] size;
+  logic [SAMPLE_CNT_W-1:0] window_half;
+  logic [SAMPLE_CNT_W-1:0] reach;
+  logic [SAMPLE_CNT_W-1:0] centre;
+  logic [SAMPLE_CNT_W-1:0] spacing     [2];
+  logic [             1:0] in_window;
+  logic [             1:0] too_old;
+
+  always_comb begin
+    size = SAMPLE_CNT_W'(1) << fft_log2(ctrl_mode);
+    window_half = size >> 6;
+    reach = size + (size >> 2) + window_half;
+    centre = size + (size >> (5 - int'(pair_guard)));
+    for (int index = 0; index < 2; index++) begin
+      spacing[index] = pair_pos - edge_pos[index];
+      in_window[index] = edge_valid[index] && (spacing[index] >= centre - window_half)
+          && (spacing[index] < centre + window_half);
+      too_old[index] = (spacing[index] >= reach);
+    end
+  end
+
+  // The excursion rule, kept here from the entries alone: an entry above the threshold outside an
+  // excursion opens one, which is evaluated once, at its first strong entry or else at its end. A
+  // flush or a seed marks an excursion as running and evaluated, and takes the clock's entry.
+  logic taken;
+  logic in_excursion_q;
+  logic evaluated_q;
+  logic expect_evaluation;
+
+  assign taken = entry_here && !ctrl_flush && !ctrl_seed;
+  assign expect_evaluation = taken
+      && ((entry_above && entry_strong && (!in_excursion_q || !evaluated_q))
+      || (!entry_above && in_excursion_q && !evaluated_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_excursion_q <= 1'b1;
+      evaluated_q    <= 1'b1;
+    end else if (ctrl_flush || ctrl_seed) begin
+      in_excursion_q <= 1'b1;
+      evaluated_q    <= 1'b1;
+    end else if (taken) begin
+      if (entry_above && !in_excursion_q) begin
+        in_excursion_q <= 1'b1;
+        evaluated_q    <= entry_strong;
+      end else if (entry_above) begin
+        evaluated_q <= evaluated_q || entry_strong;
+      end else begin
+        in_excursion_q <= 1'b0;
+        evaluated_q    <= 1'b1;
+      end
+    end
+  end
+
+  // One evaluation per excursion, at its first strong entry or at its end
+  property p_one_evaluation;
+    @(posedge clk) disable iff (!rst_n) evaluate == expect_evaluation;
+  endproperty
+  a_one_evaluation :
+  assert property (p_one_evaluation)
+  else $error("pair tracker evaluation outside the excursion rule");
+
+  property p_hit_on_evaluation;
+    @(posedge clk) disable iff (!rst_n) pair_hit |-> expect_evaluation;
+  endproperty
+  a_hit_on_evaluation :
+  assert property (p_hit_on_evaluation)
+  else $error("pair reported without an evaluation");
+
+  property p_hit_strength;
+    @(posedge clk) disable iff (!rst_n) pair_hit |-> (pair_strong == (entry_above && entry_strong));
+  endproperty
+  a_hit_strength :
+  assert property (p_hit_strength)
+  else $error("pair strength is not that of its entry");
+
+  // The guard a pair names has a kept edge in its window, other than the newer one when the
+  // excursion joins it
+  property p_hit_spacing;
+    @(posedge clk) disable iff (!rst_n)
+      pair_hit |-> in_window[OLDER] || (in_window[NEWER] && !joins);
+  endproperty
+  a_hit_spacing :
+  assert property (p_hit_spacing)
+  else $error("pair spacing outside its guard's window");
+
+  property p_joined_pos;
+    @(posedge clk) disable iff (!rst_n) pair_hit && joins |-> pair_pos == edge_pos[NEWER];
+  endproperty
+  a_joined_pos :
+  assert property (p_joined_pos)
+  else $error("joined excursion tested from another position than its edge");
+
+  // Edges are kept in order of position, modulo the position range
+  property p_edge_order;
+    @(posedge clk) disable iff (!rst_n)
+      edge_valid[OLDER] |-> edge_valid[NEWER]
+      && ((edge_pos[NEWER] - edge_pos[OLDER]) != '0)
+      && ((edge_pos[NEWER] - edge_pos[OLDER]) < HALF_RANGE);
+  endproperty
+  a_edge_order :
+  assert property (p_edge_order)
+  else $error("kept newer edge is not after the older one");
+
+  property p_flush_empty;
+    @(posedge clk) disable iff (!rst_n) ctrl_flush |=> edge_valid == '0;
+  endproperty
+  a_flush_empty :
+  assert property (p_flush_empty)
+  else $error("edge left after a flush");
+
+  property p_seed_one_edge;
+    @(posedge clk) disable iff (!rst_n)
+      ctrl_seed && !ctrl_flush |=> !edge_valid[OLDER] && edge_valid[NEWER]
+      && edge_chained[NEWER] && (edge_pos[NEWER] == $past(
+        seed_pos
+    ));
+  endproperty
+  a_seed_one_edge :
+  assert property (p_seed_one_edge)
+  else $error("seed did not load exactly its one edge");
+
+  // Cover points
+  c_strong_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_hit && pair_strong);
+  c_third_crossing :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_hit && !pair_strong);
+  c_joined :
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && joins);
+  c_weak_displaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && !joins && (edge_valid == 2'b11) && !too_old[OLDER]
+    && edge_strong[OLDER] && !edge_strong[NEWER]);
+  c_stale_displaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && !joins && edge_valid[OLDER] && too_old[OLDER]);
+
+endmodule
+
+bind msh_acq_pair msh_acq_pair_chk u_msh_acq_pair_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctrl_flush  (ctrl_flush),
+    .ctrl_seed   (ctrl_seed),
+    .ctrl_mode   (ctrl_mode),
+    .seed_pos    (seed_pos),
+    .entry_here  (entry_here),
+    .entry_above (entry_above),
+    .entry_strong(entry_strong),
+    .pair_hit    (pair_hit),
+    .pair_guard  (pair_guard),
+    .pair_pos    (pair_pos),
+    .pair_strong (pair_strong),
+    .evaluate    (evaluate),
+    .joins       (joins),
+    .edge_valid  ({edge_q[1].valid, edge_q[0].valid}),
+    .edge_strong ({edge_q[1].is_strong, edge_q[0].is_strong}),
+    .edge_pos    ('{edge_q[0].pos, edge_q[1].pos}),
+    .edge_chained({edge_q[1].chained, edge_q[0].chained})
+);
