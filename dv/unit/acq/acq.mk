@@ -1,13 +1,17 @@
 # Acquisition and symbol window unit tests, run from the repository root
-#   make test-acq          default set: 8K and 2K builds of both units, and the two-branch 8K
-#                          build of the acquisition
+#   make test-acq          default set: 8K and 2K builds of both units, the two-branch 8K
+#                          build of the acquisition, and the crossing-pair tracker
+#   make test-acq-pair     crossing-pair tracker against its reference model
 #   make test-acq-sweep    every mode and guard with three channels each, 8K build
 #   make test-acq-limits   echoes as strong as the main path at half and 90% of the guard
+#   make test-acq-rural    rural channels with fractional path delays, 8K build and the 2K cases
+#                          on the 2K build as well, ACQ_JOBS cases at a time
 
 ACQ_DIR := dv/unit/acq
 ACQ_BUILD ?= $(BUILD)/acq
 ACQ_SEED ?= 1
 ACQ_PYTHON ?= $(PYTHON)
+ACQ_JOBS ?= 3
 
 # Registers start from random values; testbench warnings do not stop the build, lint holds the
 # RTL to -Wall
@@ -19,11 +23,17 @@ ACQ_COMMON := -f rtl/common/msh_common.f -f rtl/common/chk/msh_common_chk.f \
   -f dv/models/msh_sram_models.f
 ACQ_FILES := $(ACQ_COMMON) -f rtl/acquisition/msh_acquisition.f \
   -f rtl/acquisition/chk/msh_acquisition_chk.f $(ACQ_DIR)/tb_acq.sv
+ACQ_PAIR_FILES := $(ACQ_COMMON) rtl/acquisition/msh_acq_pair.sv \
+  rtl/acquisition/chk/msh_acq_pair_chk.sv $(ACQ_DIR)/tb_acq_pair.sv
 ACQ_WINDOW_FILES := $(ACQ_COMMON) -f rtl/window/msh_window.f -f rtl/window/chk/msh_window_chk.f \
   $(ACQ_DIR)/tb_window.sv
 ACQ_SOURCES := $(wildcard rtl/common/*.sv rtl/common/chk/*.sv rtl/acquisition/*.sv \
   rtl/acquisition/chk/*.sv rtl/window/*.sv rtl/window/chk/*.sv $(ACQ_DIR)/*.sv)
 ACQ_SCRIPTS := $(wildcard $(ACQ_DIR)/*.py)
+
+# Cases that fail a named check for a listed reason (doc/known_issues.rst): such a failure is
+# reported as known and does not fail the run, any other failure of the case still does
+ACQ_KNOWN := $(ACQ_DIR)/known_fail.list
 
 # Runs every case of a list, prints the summary and fails at the end if any case or the summary
 # check failed
@@ -33,15 +43,20 @@ define acq_run_cases
 	@mkdir -p $(3)
 	@failed=0; for name in $$(cat $(2)/cases.list); do \
 	  $(1) $$(cat $(2)/$$name.args) $(ACQ_RUN_FLAGS) > $(3)/$$name.log 2>&1; \
+	  known=$$(awk -v case=$$name '$$1 == case { $$1 = ""; sub(/^ /, ""); print }' $(ACQ_KNOWN)); \
 	  if grep -q "^PASS $$name" $(3)/$$name.log; then grep "^RESULT" $(3)/$$name.log; \
+	  elif [ -n "$$known" ] && [ $$(grep -c "Assertion failed" $(3)/$$name.log) = 1 ] \
+	    && grep -q "Assertion failed.*: $$name: $$known$$" $(3)/$$name.log; then \
+	    grep "^RESULT" $(3)/$$name.log; echo "KNOWN FAIL $$name: $$known"; \
 	  else echo "FAIL $$name"; tail -5 $(3)/$$name.log; failed=1; fi; \
 	done; $(ACQ_PYTHON) $(ACQ_DIR)/acq_summary.py $(3) && test $$failed = 0
 endef
 
-.PHONY: test-acq test-acq-sweep test-acq-limits test-acq-8k test-acq-2k test-window-8k \
-  test-window-2k test-acq-two test-window-2k_two
+.PHONY: acq-rural-run test-acq test-acq-sweep test-acq-limits test-acq-rural test-acq-8k \
+  test-acq-2k test-window-8k test-window-2k test-acq-two test-window-2k_two test-acq-pair
 
-test-acq: test-acq-8k test-acq-2k test-window-8k test-window-2k test-acq-two test-window-2k_two
+test-acq: test-acq-pair test-acq-8k test-acq-2k test-window-8k test-window-2k test-acq-two \
+  test-window-2k_two
 
 $(ACQ_BUILD)/acq8k/Vtb_acq: $(ACQ_SOURCES)
 	@mkdir -p $(ACQ_BUILD)
@@ -58,6 +73,11 @@ $(ACQ_BUILD)/acq8k_two/Vtb_acq: $(ACQ_SOURCES)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_VERILATOR) -DMSH_ANTENNAS=2 $(ACQ_FILES) --top-module tb_acq -Mdir $(@D) -o Vtb_acq \
 	  > $(ACQ_BUILD)/acq8k_two.build.log 2>&1 || (tail -20 $(ACQ_BUILD)/acq8k_two.build.log; false)
+
+$(ACQ_BUILD)/pair/Vtb_acq_pair: $(ACQ_SOURCES)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_VERILATOR) $(ACQ_PAIR_FILES) --top-module tb_acq_pair -Mdir $(@D) -o Vtb_acq_pair \
+	  > $(ACQ_BUILD)/pair.build.log 2>&1 || (tail -20 $(ACQ_BUILD)/pair.build.log; false)
 
 $(ACQ_BUILD)/window8k/Vtb_window: $(ACQ_SOURCES)
 	@mkdir -p $(ACQ_BUILD)
@@ -87,6 +107,14 @@ $(ACQ_BUILD)/cases_two/cases.list: $(ACQ_SCRIPTS) $(ACQ_BUILD)/cases_default/cas
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set two \
 	  --source $(ACQ_BUILD)/cases_default
 
+$(ACQ_BUILD)/cases_rural/cases.list: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set rural --jobs $(ACQ_JOBS)
+
+$(ACQ_BUILD)/cases_pair/cases.list: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_pair_cases.py --out $(@D)
+
 $(ACQ_BUILD)/window_case_%/window.args: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_window_case.py --out $(@D) --max-log2 $*
@@ -104,11 +132,39 @@ test-acq-two: $(ACQ_BUILD)/acq8k_two/Vtb_acq $(ACQ_BUILD)/cases_two/cases.list t
 	$(ACQ_PYTHON) $(ACQ_DIR)/acq_same.py $(ACQ_BUILD)/cases_two/same.list $(ACQ_BUILD)/logs_two \
 	  $(ACQ_BUILD)/logs_8k
 
+# Every case runs, and the count closes the run
+test-acq-pair: $(ACQ_BUILD)/pair/Vtb_acq_pair $(ACQ_BUILD)/cases_pair/cases.list
+	@rm -rf $(ACQ_BUILD)/logs_pair && mkdir -p $(ACQ_BUILD)/logs_pair
+	@passed=0; failed=0; for name in $$(cat $(ACQ_BUILD)/cases_pair/cases.list); do \
+	  $< +name=$$name +case=$(ACQ_BUILD)/cases_pair/$$name.txt $(ACQ_RUN_FLAGS) \
+	    > $(ACQ_BUILD)/logs_pair/$$name.log 2>&1; \
+	  if grep -q "^PASS $$name" $(ACQ_BUILD)/logs_pair/$$name.log; then passed=$$((passed + 1)); \
+	    grep "^RESULT" $(ACQ_BUILD)/logs_pair/$$name.log; \
+	  else failed=$$((failed + 1)); echo "FAIL $$name"; \
+	    tail -5 $(ACQ_BUILD)/logs_pair/$$name.log; fi; \
+	done; echo "pair tracker: $$passed passed, $$failed failed"; test $$failed = 0
+
 test-acq-sweep: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_sweep/cases.list
 	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_sweep,$(ACQ_BUILD)/logs_sweep)
 
 test-acq-limits: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_limits/cases.list
 	$(call acq_run_cases,$<,$(ACQ_BUILD)/cases_limits,$(ACQ_BUILD)/logs_limits)
+
+# Each line of the job list names a build and a case. A run that fails does not stop the others,
+# and the summary fails the target
+# The rural set builds its testbenches in a folder of its own, so that it can run beside test-acq
+test-acq-rural:
+	@$(MAKE) --no-print-directory acq-rural-run ACQ_BUILD=$(BUILD)/acq_rural
+
+acq-rural-run: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/acq2k/Vtb_acq \
+  $(ACQ_BUILD)/cases_rural/cases.list
+	@rm -rf $(ACQ_BUILD)/logs_rural_8k $(ACQ_BUILD)/logs_rural_2k
+	@mkdir -p $(ACQ_BUILD)/logs_rural_8k $(ACQ_BUILD)/logs_rural_2k
+	@xargs -P $(ACQ_JOBS) -L 1 sh -c '$(ACQ_BUILD)/acq$$0/Vtb_acq \
+	  $$(cat $(ACQ_BUILD)/cases_rural/$$1.args) $(ACQ_RUN_FLAGS) \
+	  > $(ACQ_BUILD)/logs_rural_$$0/$$1.log 2>&1' < $(ACQ_BUILD)/cases_rural/jobs.list || true
+	$(ACQ_PYTHON) $(ACQ_DIR)/acq_rural_summary.py $(ACQ_BUILD)/cases_rural \
+	  $(ACQ_BUILD)/logs_rural $(ACQ_KNOWN)
 
 # Runs the window case of one build: $(1) build name, $(2) MAX_FFT_LOG2
 define acq_window_rule

@@ -1,6 +1,12 @@
 """OFDM stream model for the acquisition and symbol window unit tests."""
 
+import os
+import sys
+
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+from dv.model.channel import PROFILES  # noqa: E402
 
 MODES = {"2K": (2048, 1705), "4K": (4096, 3409), "8K": (8192, 6817)}
 GUARDS = {"1/32": 32, "1/16": 16, "1/8": 8, "1/4": 4}
@@ -11,6 +17,10 @@ SAMPLE_W = 14
 SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1
 COUNT_MOD = 1 << 24
 PHASE_SCALE = 1 << 16
+# elementary rate of an 8 MHz channel
+ELEMENTARY_RATE_HZ = 64e6 / 7
+# zeros behind the stream before the frequency-domain delay, so no path wraps onto its start
+DELAY_PAD = 1024
 
 
 def geometry(mode, guard):
@@ -35,13 +45,48 @@ def ofdm_symbols(rng, mode, guard, count):
     return np.concatenate(out)
 
 
+def microsecond_paths(paths_us):
+    """Paths given as (delay in microseconds, complex gain), with their delays in samples of an
+    8 MHz channel. 0.1 us is 0.914 sample."""
+    return [(delay * 1e-6 * ELEMENTARY_RATE_HZ, complex(gain)) for delay, gain in paths_us]
+
+
+def rural_paths(seed):
+    """A draw of the rural profile of the channel model: its delays and mean powers, static
+    Rayleigh gains. channel() scales the draw to unit power."""
+    delays_us, powers_db = PROFILES["RA"]
+    rng = np.random.default_rng(seed + 4000)
+    powers = 10 ** (np.array(powers_db) / 10)
+    powers = powers / powers.sum()
+    gains = np.sqrt(powers / 2) * (rng.standard_normal(len(powers))
+                                   + 1j * rng.standard_normal(len(powers)))
+    return microsecond_paths(zip(delays_us, gains))
+
+
+def fractional_multipath(signal, delays, gains):
+    """Paths of any delay, band-limited: the whole stream is delayed in the frequency domain,
+    with zeros behind it so no path wraps round onto its start."""
+    length = 1 << int(np.ceil(np.log2(len(signal) + DELAY_PAD)))
+    frequency = np.fft.fftfreq(length)
+    response = np.zeros(length, complex)
+    for delay, gain in zip(delays, gains):
+        response += gain * np.exp(-2j * np.pi * frequency * delay)
+    return np.fft.ifft(np.fft.fft(signal, length) * response)[:len(signal)]
+
+
 def channel(rng, signal, paths, cfo, snr_db, size):
-    """Multipath (delay in samples, complex gain), carrier offset in carrier spacings, AWGN."""
+    """Multipath (delay in samples, complex gain), carrier offset in carrier spacings, AWGN.
+    Whole-sample delays shift the stream, and a fractional one takes fractional_multipath."""
     received = np.zeros(len(signal), complex)
     gains = np.array([gain for _, gain in paths], complex)
     gains = gains / np.sqrt(np.sum(np.abs(gains) ** 2))
-    for (delay, _), gain in zip(paths, gains):
-        received[delay:] += gain * signal[: len(signal) - delay]
+    delays = [delay for delay, _ in paths]
+    if all(float(delay).is_integer() for delay in delays):
+        for delay, gain in zip(delays, gains):
+            delay = int(delay)
+            received[delay:] += gain * signal[: len(signal) - delay]
+    else:
+        received = fractional_multipath(signal, delays, gains)
     n = np.arange(len(signal))
     received *= np.exp(2j * np.pi * cfo * n / size)
     noise_power = 10 ** (-snr_db / 10)
@@ -72,19 +117,21 @@ def sample_offset(signal, ppm, taps=16):
     return out
 
 
-def ofdm_stream(seed, mode, guard, symbols, cfo, snr_db, paths, rms=900.0, ppm=0.0):
+def ofdm_stream(seed, mode, guard, symbols, cfo, snr_db, paths, rms=900.0, ppm=0.0, lead=0):
     """Received stream starting at a random point of a symbol, with a receiver clock ppm fast.
+    With lead, that many whole symbols are sent and dropped ahead of the stream, so every path
+    has arrived by its first sample.
 
     Returns (re, im, first_start) where first_start is the stream index of the first FFT-window
     sample of the first whole symbol of the first path, at the transmitter's clock."""
     rng = np.random.default_rng(seed)
     size, guard_length, symbol = geometry(mode, guard)
-    signal = ofdm_symbols(rng, mode, guard, symbols + (2 if ppm else 1))
+    signal = ofdm_symbols(rng, mode, guard, symbols + (2 if ppm else 1) + lead)
     received = channel(rng, signal, paths, cfo, snr_db, size)
     if ppm:
         received = sample_offset(received, ppm)
     skip = int(rng.integers(0, symbol))
-    received = received[skip:skip + symbols * symbol]
+    received = received[lead * symbol + skip:(lead + symbols) * symbol + skip]
     first_start = (symbol - skip + guard_length) % symbol
     re, im = quantize(received, rms)
     return re, im, first_start

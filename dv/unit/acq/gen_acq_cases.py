@@ -2,6 +2,7 @@
 """Write the acquisition test cases: a sample file and a plusarg file per case."""
 
 import argparse
+import concurrent.futures
 import os
 
 import numpy as np
@@ -32,6 +33,32 @@ FINE_MARGIN = 3
 # resampler ratio in millionths: 8 MHz channel at -50 ppm (the fastest output) and 5 MHz nominal
 RATIO_8MHZ_FAST = 1749913
 RATIO_5MHZ = 2800000
+# static channel of the rural profile that the top-level rural search tests use: delay in
+# microseconds and complex gain, about -33 to +7.5 dB across the band
+RURAL_STATIC_US = ((0.0, -0.374 - 0.163j), (0.1, 0.752 + 0.034j), (0.2, -0.419 + 0.169j),
+                   (0.3, 0.041 - 0.213j), (0.4, 0.030 + 0.083j), (0.5, 0.092 - 0.011j))
+# cold target conditions, and the near offset of the high-SNR cases
+RURAL_OFFSET = 20.3
+RURAL_PPM = 50.0
+RURAL_NEAR_OFFSET = 3.0
+# a rural stream runs on past the budget, so a late result still shows its time
+RURAL_LATE_SYMBOLS = 4
+# seeds per condition: the 2K GI 1/32 static channel, every other mode and guard on it, and
+# draws of the random rural profile per mode, guard and SNR
+RURAL_SEEDS = 32
+RURAL_MODE_SEEDS = 4
+RURAL_RANDOM_SEEDS = 2
+RURAL_RANDOM_SNR_DB = (15.0, 25.0, 40.0)
+# rural cases of the default set: the 2K GI 1/32 static channel at both SNRs, 4K and 8K on it,
+# and two GI 1/8 cases. Next to cases the unit met when the set was written, it holds one of
+# each miss it showed then: a guard read one step long, an early start, a late result, a wrong
+# mode.
+RURAL_DEFAULT_2K = ("rural_static15_2k_1_32_00", "rural_static15_2k_1_32_04",
+                    "rural_static15_2k_1_32_08", "rural_static40_2k_1_32_00",
+                    "rural_static40_2k_1_32_20", "rural_static40_2k_1_32_22",
+                    "rural_static40_2k_1_8_1")
+RURAL_DEFAULT_8K = ("rural_static40_4k_1_32_0", "rural_static15_8k_1_32_0",
+                    "rural_static40_8k_1_4_2", "rural_random15_8k_1_8_0")
 
 
 def write_case(directory, name, re, im, args, lanes=None):
@@ -104,15 +131,32 @@ def lost_case(directory, name, seed, mode, guard, paths, keep, timeout, max_fft=
     write_case(directory, name, re, im, args)
 
 
-def echo_offset_tolerance(seed, mode, guard, paths):
-    """Offset bound for a strong echo. The echo leaves less of the prefix correlated, so the offset
-    from three symbols scatters more than the fixed tolerance allows for. We measure the scatter of
-    the matched correlation's angle at every symbol end of the case's own stream and allow three
-    standard deviations of a three-symbol mean, and never less than the fixed tolerance."""
+def jump_case(directory, name, seed, mode, guard, paths, jump_after, delay):
+    """A stream that jumps late by delay samples of noise, jump_after samples after the window
+    start of its first whole symbol, and then goes on as before. The result names the window of
+    the delayed symbols."""
     rng = np.random.default_rng(seed + 1000)
     cfo = float(rng.uniform(-0.45, 0.45))
     size, guard_length, symbol = model.geometry(mode, guard)
-    re, im, first = model.ofdm_stream(seed, mode, guard, BUDGET_SYMBOLS + 2, cfo, SNR_DB, paths)
+    re, im, first = model.ofdm_stream(seed, mode, guard, BUDGET_SYMBOLS + 2, cfo, 30.0, paths)
+    jump = first + jump_after
+    noise_re, noise_im = model.noise_stream(seed + 500, delay)
+    re = np.concatenate([re[:jump], noise_re, re[jump:]])
+    im = np.concatenate([im[:jump], noise_im, im[jump:]])
+    count0 = int(rng.integers(0, model.COUNT_MOD))
+    args = base_args(seed)
+    args.update(
+        count0=count0, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first + delay) % model.COUNT_MOD, symbol=symbol,
+        tol_time=TIMING_TOLERANCE, tol_early=TIMING_TOLERANCE,
+        cfo=int(round(cfo * model.PHASE_SCALE)),
+        tol_cfo=int(round(CFO_TOLERANCE * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol)
+    write_case(directory, name, re, im, args)
+
+
+def angle_errors(re, im, first, mode, guard, cfo):
+    """Error of the matched correlation's angle, in carriers, at every symbol end of a stream."""
+    size, guard_length, symbol = model.geometry(mode, guard)
     stream = re + 1j * im
     errors = []
     for end in range(first + size - 1, len(stream), symbol):
@@ -121,14 +165,37 @@ def echo_offset_tolerance(seed, mode, guard, paths):
         window = np.arange(end - guard_length + 1, end + 1)
         angle = np.angle(np.sum(stream[window] * np.conj(stream[window - size]))) / (2 * np.pi)
         errors.append((angle - cfo + 0.5) % 1.0 - 0.5)
+    return np.array(errors)
+
+
+def echo_offset_tolerance(seed, mode, guard, paths):
+    """Offset bound for a strong echo. The echo leaves less of the prefix correlated, so the offset
+    from three symbols scatters more than the fixed tolerance allows for. We measure the scatter of
+    the matched correlation's angle at every symbol end of the case's own stream and allow three
+    standard deviations of a three-symbol mean, and never less than the fixed tolerance."""
+    rng = np.random.default_rng(seed + 1000)
+    cfo = float(rng.uniform(-0.45, 0.45))
+    re, im, first = model.ofdm_stream(seed, mode, guard, BUDGET_SYMBOLS + 2, cfo, SNR_DB, paths)
+    errors = angle_errors(re, im, first, mode, guard, cfo)
     spread = float(np.sqrt(np.mean(np.square(errors))))
     return max(CFO_TOLERANCE, 3 * spread / np.sqrt(3))
 
 
-def echo_case(directory, name, seed, mode, guard, share):
+def rural_offset_tolerance(re, im, first, mode, guard, cfo):
+    """Offset bound of a rural case, from its own stream. A sampling offset slips the prefix
+    against its copy, which turns the angle by the slip times the channel's mean frequency, so a
+    tilted channel moves every symbol's angle alike (the static channel by 0.022 carrier in 2K and
+    0.089 in 8K at 50 ppm). We allow that mean error plus three standard deviations of a
+    three-symbol mean about it, and never less than the fixed tolerance."""
+    errors = angle_errors(re, im, first, mode, guard, cfo)
+    bound = abs(float(np.mean(errors))) + 3 * float(np.std(errors)) / np.sqrt(3)
+    return max(CFO_TOLERANCE, bound)
+
+
+def echo_case(directory, name, seed, mode, guard, share, extra=None):
     """An echo of 0.9 times the main path at share percent of the guard. The start may be at most
     3 samples early and must stay late by no more than the echo delay plus 3 and no more than the
-    fine timing's pre-echo reach allows."""
+    fine timing's pre-echo reach allows. Settings in extra replace the defaults."""
     size, guard_length, _ = model.geometry(mode, guard)
     delay = guard_length * share // 100
     paths = [(0, 1.0), (delay, 0.9j)]
@@ -136,7 +203,92 @@ def echo_case(directory, name, seed, mode, guard, share):
     tol_cfo = echo_offset_tolerance(seed, mode, guard, paths)
     cold_case(directory, name, seed, mode, guard, paths,
               extra={"tol_time": late, "tol_early": TIMING_TOLERANCE,
-                     "tol_cfo": int(round(tol_cfo * model.PHASE_SCALE))})
+                     "tol_cfo": int(round(tol_cfo * model.PHASE_SCALE)), **(extra or {})})
+
+
+def rural_case(directory, name, seed, mode, guard, channel, snr_db, offset, ppm, extra=None):
+    """A cold attempt on the static rural channel (channel "static") or on a draw of the rural
+    profile (channel "random", drawn from the seed), with fractional path delays, offset carriers
+    and a receiver clock ppm fast. The unit reads the offset's fraction in its own carrier
+    spacing, which a fast clock makes wider. The start may be 3 plus the spread early or late,
+    the limit of the cold cases without a strong echo, and the clock's drift against the nominal
+    symbol grid widens the side it drifts to, up to the latest symbol a result in the budget can
+    name. Settings in extra replace the defaults."""
+    if channel == "static":
+        paths = model.microsecond_paths(RURAL_STATIC_US)
+    else:
+        paths = model.rural_paths(seed)
+    rng = np.random.default_rng(seed + 1000)
+    size, guard_length, symbol = model.geometry(mode, guard)
+    lead = 1
+    symbols = BUDGET_SYMBOLS + 2 + RURAL_LATE_SYMBOLS
+    re, im, first = model.ofdm_stream(seed, mode, guard, symbols, offset, snr_db, paths, ppm=ppm,
+                                      lead=lead)
+    count0 = int(rng.integers(0, model.COUNT_MOD))
+    received = offset / (1.0 + ppm * 1e-6)
+    fraction = (received + 0.5) % 1.0 - 0.5
+    spread = int(np.ceil(max(delay for delay, _ in paths)))
+    drift = int(np.ceil((lead + BUDGET_SYMBOLS + 3) * symbol * abs(ppm) * 1e-6))
+    tol_cfo = rural_offset_tolerance(re, im, first, mode, guard, fraction)
+    args = base_args(seed)
+    args.update(
+        count0=count0, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol,
+        tol_time=TIMING_TOLERANCE + spread + (drift if ppm > 0 else 0),
+        tol_early=TIMING_TOLERANCE + spread + (drift if ppm < 0 else 0),
+        cfo=int(round(fraction * model.PHASE_SCALE)),
+        tol_cfo=int(round(tol_cfo * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol,
+        channel=channel, snr_db=snr_db, offset=offset, ppm=ppm)
+    args.update(extra or {})
+    write_case(directory, name, re, im, args)
+
+
+def rural_cases():
+    """Every case of the rural set in a fixed order, as name -> rural_case arguments after the
+    name. The 15 dB static and random cases take the cold target's offset and sampling offset
+    with alternating signs, the others an offset within RURAL_NEAR_OFFSET and no sampling
+    offset."""
+    # every seed lies from 20000 to 20999, so with the offsets added for the count, the channel
+    # draw and the near offset no two streams start from one generator seed
+    cases = {}
+
+    def add(name, seed, mode, guard, channel, snr_db, index):
+        if snr_db == SNR_DB:
+            offset = RURAL_OFFSET * (1 if index % 2 == 0 else -1)
+            ppm = RURAL_PPM * (1 if index // 2 % 2 == 0 else -1)
+        else:
+            near = np.random.default_rng(seed + 6000).uniform(-RURAL_NEAR_OFFSET,
+                                                              RURAL_NEAR_OFFSET)
+            offset, ppm = round(float(near), 3), 0.0
+        cases[name] = (seed, mode, guard, channel, snr_db, offset, ppm)
+
+    for index in range(RURAL_SEEDS):
+        add(f"rural_static15_2k_1_32_{index:02d}", 20000 + index, "2K", "1/32", "static", SNR_DB,
+            index)
+    for index in range(RURAL_SEEDS):
+        add(f"rural_static40_2k_1_32_{index:02d}", 20100 + index, "2K", "1/32", "static", 40.0,
+            index)
+    combos = [(mode, guard) for mode in model.MODES for guard in model.GUARDS]
+    for number, (mode, guard) in enumerate(combos):
+        tag = f"{mode.lower()}_{guard.replace('/', '_')}"
+        # the 2K GI 1/32 static channel has its own seeds above
+        if (mode, guard) != ("2K", "1/32"):
+            for index in range(RURAL_MODE_SEEDS):
+                add(f"rural_static15_{tag}_{index}", 20200 + 10 * number + index, mode, guard,
+                    "static", SNR_DB, index)
+                add(f"rural_static40_{tag}_{index}", 20400 + 10 * number + index, mode, guard,
+                    "static", 40.0, index)
+        for level, snr_db in enumerate(RURAL_RANDOM_SNR_DB):
+            for index in range(RURAL_RANDOM_SEEDS):
+                add(f"rural_random{snr_db:.0f}_{tag}_{index}",
+                    20600 + 120 * level + 10 * number + index, mode, guard, "random", snr_db,
+                    index)
+    return cases
+
+
+def write_rural(directory, name, case):
+    rural_case(directory, name, *case)
+    return name
 
 
 def urban_paths(seed):
@@ -311,9 +463,10 @@ def timeout_case(directory, name, seed, max_fft, timeout, extra=None, lanes=1):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits", "two"],
+    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits", "two", "rural"],
                         default="default")
     parser.add_argument("--source", help="folder of the default set, for the two set")
+    parser.add_argument("--jobs", type=int, default=1, help="cases written at once, rural set")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
     guards = list(model.GUARDS)
@@ -331,10 +484,11 @@ def main():
             extra = {"ratio": RATIO_5MHZ} if index == 1 else None
             add(f"cold_2k_{guard.replace('/', '_')}", cold_case, 10 + index, "2K", guard,
                 two_path, count0=count0, extra=extra)
-        # one path only: the timing of these is checked for bias over the set
+        # one path only: the timing of these is checked for bias over the set, and both crossing
+        # pairs must read the guard
         for index, guard in enumerate(guards):
             add(f"awgn_2k_{guard.replace('/', '_')}", cold_case, 80 + index, "2K", guard,
-                [(0, 1.0)])
+                [(0, 1.0)], extra={"check_pairs": 1})
         add("warm_pass_2k", warm_case, 40, "2K", "1/8", 1, 0)
         add("warm_fail_2k", warm_case, 41, "2K", "1/8", -15, 1)
         add("reset_2k", cold_case, 50, "2K", "1/16", two_path,
@@ -347,12 +501,19 @@ def main():
         add("cfo_low_2k", cold_case, 54, "2K", "1/16", two_path, cfo=-0.45)
         # a timeout tick while the quality divide runs: the result is final and is delivered
         add("quality_tick_2k", cold_case, 56, "2K", "1/8", two_path, extra={"tick_quality": 1})
+        # frequency-selective rural channels with fractional path delays (set rural)
+        for name in RURAL_DEFAULT_2K:
+            add(name, write_rural, rural_cases()[name])
     if options.set == "default":
         for index, guard in enumerate(guards):
             extra = {"ratio": RATIO_5MHZ} if index == 2 else None
             add(f"cold_4k_{guard.replace('/', '_')}", cold_case, 20 + index, "4K", guard,
                 three_path, extra=extra)
         add("cold_8k_1_32", cold_case, 30, "8K", "1/32", two_path)
+        # one path in 4K and 8K, where the span's first crossing lies one guard into a GI 1/16
+        # prefix: both crossing pairs must read the guard
+        add("pairs_4k_1_16", cold_case, 36, "4K", "1/16", [(0, 1.0)], extra={"check_pairs": 1})
+        add("pairs_8k_1_16", cold_case, 37, "8K", "1/16", [(0, 1.0)], extra={"check_pairs": 1})
         add("override_4k", cold_case, 60, "4K", "1/8", two_path,
             extra={"mode_auto": 0, "mode": 1, "guard_auto": 0, "guard": 2})
         add("warm_early_4k", warm_case, 42, "4K", "1/4", -2, 0)
@@ -387,9 +548,23 @@ def main():
                                          ("8K", "1/32", 90, 94)):
             add(f"echo_{mode.lower()}_{guard.replace('/', '_')}_{share}", echo_case, seed, mode,
                 guard, share)
+        # restart_2k with the restart a clock later in the gap, while the six-clock spacing of the
+        # last sample issued still runs and the next sample is four clocks away: the spacing must
+        # count on through the restart, which the bound checker of the correlator holds it to
+        add("restart_lag_2k", cold_case, 52, "2K", "1/8", two_path,
+            extra={"restart_at": 7000, "restart_lag": 1, "late_symbols": 4})
+        # the 4K GI 1/16 echo with the mode programmed, so no mode pair votes and the crossing
+        # pairs cannot agree: its first span's N/4 sum lies within 1/16 of the relative GI 1/8
+        # limit, so a second span must follow, which the bound checker holds the unit to
+        add("echo_fixed_4k_1_16_90", echo_case, 93, "4K", "1/16", 90,
+            extra={"mode_auto": 0, "mode": model.MODE_CODE["4K"]})
         # a clock 50 ppm slow slips the prefix 0.4 sample against its copy, and a channel with
         # its power at the band edges turns that into a third off every peak
         add("ppm_8k_1_8", cold_case, 97, "8K", "1/8", [(0, 1.0), (1, -0.7)], extra={"ppm": -50.0})
+        # with the mode programmed no mode pair votes, and this stream's first span meets the
+        # relative GI 1/8 close test, so the checker's close rule is exercised
+        add("ppm_8k_1_8_fixed", cold_case, 98, "8K", "1/8", [(0, 1.0), (1, -0.7)],
+            extra={"ppm": -50.0, "mode_auto": 0, "mode": 2})
         add("timeout_8k", timeout_case, 70, 8192, 3)
         register_defaults = {"thr_mode": 0x6000, "thr_guard": 0x4000}
         add("regdefault_2k", cold_case, 55, "2K", "1/32", two_path, extra=register_defaults)
@@ -399,6 +574,16 @@ def main():
         # fails, a second passes, and the gate after it sees noise, so no result may follow.
         add("noise_fixed_2k", timeout_case, 73, 2048, 4, extra={"mode_auto": 0, "mode": 0})
         add("lost_2k", lost_case, 75, "2K", "1/4", two_path, 8000, 6)
+        # a stream that jumps 370 samples late after the guard step, so the gate fails inside a
+        # delayed prefix and the next guard step starts in the middle of its excursion
+        add("jump_2k_1_4", jump_case, 38, "2K", "1/4", [(0, 1.0)], 7050, 370)
+        for name in RURAL_DEFAULT_8K:
+            add(name, write_rural, rural_cases()[name])
+        # the stream of a rural case with the mode programmed and the guard found, so no mode pair
+        # votes. The first span's share tests land close to a limit, the average of the second
+        # reads GI 1/16, and the span pair's GI 1/32 decides on a best peak above 7/8.
+        add("rural_fixed_2k_1_32", rural_case, *rural_cases()["rural_static15_2k_1_32_12"],
+            extra={"mode_auto": 0, "mode": model.MODE_CODE["2K"]})
     if options.set == "max2k":
         add("timeout_2k", timeout_case, 71, 2048, 4)
         for guard, share, seed in (("1/32", 90, 95), ("1/8", 50, 96)):
@@ -443,6 +628,17 @@ def main():
                     add(f"sweep_{mode}_{guard.replace('/', '_')}_{seed}", cold_case,
                         100 + 10 * seed + index + 40 * list(model.MODES).index(mode), mode, guard,
                         three_path if seed == 2 else two_path)
+    if options.set == "rural":
+        # each case is its own stream, so they are written in parallel; the job list runs the 8K
+        # cases first and the 2K cases on the 2K build as well
+        cases = rural_cases()
+        with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
+            names = list(pool.map(write_rural, [options.out] * len(cases), cases,
+                                  cases.values()))
+        order = sorted(names, key=lambda name: -model.MODES[cases[name][1]][0])
+        with open(os.path.join(options.out, "jobs.list"), "w") as handle:
+            handle.write("".join(f"8k {name}\n" for name in order))
+            handle.write("".join(f"2k {name}\n" for name in order if cases[name][1] == "2K"))
     with open(os.path.join(options.out, "cases.list"), "w") as handle:
         handle.write("\n".join(names) + "\n")
 

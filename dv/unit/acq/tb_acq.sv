@@ -58,7 +58,9 @@ module tb_acq;
   int exp_mode, exp_guard, true_start, symbol, tol_time, tol_early, cfo, tol_cfo, budget;
   int fail_at, reset_at, abort_at, restart_at, ratio, seed;
   int tick_quality;
+  int restart_lag;
   int lanes, branches, exp_branches;
+  int check_pairs;
 
   function automatic int arg(input string key);
     int value;
@@ -133,7 +135,8 @@ module tb_acq;
       results++;
       used = sample_index - attempt_first;
       timing_error = wrap_error(int'(acq_track_result.symbol_start), true_start, symbol);
-      cfo_error = int'(acq_track_result.frac_cfo) - cfo;
+      // offsets a whole carrier apart read as the same fraction
+      cfo_error = int'($signed(16'(int'(acq_track_result.frac_cfo) - cfo)));
       lead = int'($signed(acq_track_result.symbol_start - latest_count));
       $write("RESULT %s done mode=%0d guard=%0d timing_error=%0d cfo_error=%0d/65536 ", name,
              acq_track_result.mode, acq_track_result.guard, timing_error, cfo_error);
@@ -169,6 +172,25 @@ module tb_acq;
       if (gate_end_clock >= 0) check_warm_timing();
     end
     if (rst_n) check(!(acq_track_done && acq_track_fail), "done and fail together");
+  end
+
+  // On a channel whose prefix gives one sharp excursion, the mode pair and the latest pair of the
+  // span both read the stream's guard at every decision
+  always @(posedge clk) begin
+    if (rst_n && check_pairs != 0 && u_dut.u_msh_acquisition_chk.decide_last) begin
+      $display(
+          "PAIRS %s mode=%0d/%0d span=%0d/%0d", name, u_dut.u_msh_acquisition_chk.mode_pair_valid,
+          u_dut.u_msh_acquisition_chk.mode_pair_guard, u_dut.u_msh_acquisition_chk.span_pair_valid,
+          u_dut.u_msh_acquisition_chk.span_pair_guard);
+      check(
+          u_dut.u_msh_acquisition_chk.mode_pair_valid
+            && int'(u_dut.u_msh_acquisition_chk.mode_pair_guard) == exp_guard,
+          "mode pair guard");
+      check(
+          u_dut.u_msh_acquisition_chk.span_pair_valid
+            && int'(u_dut.u_msh_acquisition_chk.span_pair_guard) == exp_guard,
+          "span pair guard");
+    end
   end
 
   // Timeout tick in the quality divide. The tick phase against the end of an attempt depends on
@@ -241,8 +263,10 @@ module tb_acq;
     seed = arg("seed");
     tick_quality = arg("tick_quality");
     if (!$value$plusargs("lanes=%d", lanes)) lanes = 1;
+    if (!$value$plusargs("restart_lag=%d", restart_lag)) restart_lag = 0;
     if (!$value$plusargs("branches=%d", branches)) branches = 1;
     if (!$value$plusargs("exp_branches=%d", exp_branches)) exp_branches = branches;
+    if (!$value$plusargs("check_pairs=%d", check_pairs)) check_pairs = 0;
     if (branches >= (1 << ANTENNAS)) $fatal(1, "%s: branches beyond the build", name);
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
@@ -312,10 +336,12 @@ module tb_acq;
         gap--;
       end
       if (sample_index == restart_at) begin
-        // a new start, while busy or after an abort, counts the budget from here
+        // a new start, while busy or after an abort, counts the budget from here. It comes
+        // restart_lag clocks into the gap before the sample.
         attempt_first = sample_index;
+        repeat (restart_lag) @(negedge clk);
         pulse_start();
-        gap--;
+        gap -= 1 + restart_lag;
       end
       if (sample_index == reset_at) begin
         // reset in mid-stream, then a sample and a new start in the first clock after it

@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Write the crossing-pair tracker cases: one file per case, one clock per line, with the pair that
+the reference model (pair_model.py) reports in that clock."""
+
+import argparse
+import os
+
+import numpy as np
+
+import pair_model as model
+
+SIZES = {0: 2048, 1: 4096, 2: 8192}
+RANDOM_SEEDS = 6
+RANDOM_EXCURSIONS = 400
+
+
+class Case:
+    """Clocks of one case, with the model's answer to each."""
+
+    def __init__(self, mode):
+        self.mode = mode
+        self.size = SIZES[mode]
+        self.tracker = model.PairTracker()
+        self.lines = []
+
+    def clock(self, flush=False, seed=None, entry=None):
+        if seed is not None:
+            seed = (seed[0] % model.COUNT_MOD, seed[1], seed[2])
+        if entry is not None:
+            entry = (entry[0], entry[1], entry[2] % model.COUNT_MOD)
+        hit, guard, pos, strong = self.tracker.step(self.size, flush, seed, entry)
+        seed_pos, seed_strong, seed_guard = seed if seed is not None else (0, False, 0)
+        above, entry_strong, entry_pos = entry if entry is not None else (False, False, 0)
+        fields = (flush, seed is not None, seed_pos, seed_strong, seed_guard, entry is not None,
+                  above, entry_strong, entry_pos, hit, guard, pos, strong)
+        self.lines.append(" ".join(str(int(field)) for field in fields))
+        return hit
+
+    def excursion(self, rise, levels, width=5):
+        """An excursion from rise: one entry a sample at the given levels (0 below the threshold,
+        1 above, 2 strong), then an entry below at rise + width."""
+        hits = 0
+        for offset, level in enumerate(levels):
+            hits += self.clock(entry=(level > 0, level > 1, (rise + offset) % model.COUNT_MOD))
+        hits += self.clock(entry=(False, False, (rise + width) % model.COUNT_MOD))
+        return hits
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            handle.write(f"mode {self.mode}\n")
+            handle.write("\n".join(self.lines) + "\n")
+
+
+def spacing(size, guard):
+    return size + size // model.GUARD_DIVIDERS[guard]
+
+
+def directed(origin):
+    """Short cases, each aimed at one rule, with the positions starting from origin."""
+    cases = {}
+    size = SIZES[0]
+    strong, weak = [2], [1]
+
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(entry=(False, False, origin))
+    case.excursion(origin + 10, strong)
+    case.excursion(origin + 10 + spacing(size, 2), strong)
+    cases["pair_strong"] = case
+
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(entry=(False, False, origin))
+    for index in range(3):
+        case.excursion(origin + 10 + index * spacing(size, 0), weak)
+    cases["pair_third_weak"] = case
+
+    # a weak excursion followed closely by a strong one: the edge becomes strong and keeps its
+    # position, so the next prefix pairs at the first excursion's spacing
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(entry=(False, False, origin))
+    case.excursion(origin + 10, weak)
+    case.excursion(origin + 10 + 5 + size // 32 - 1, [1, 2])
+    case.excursion(origin + 10 + spacing(size, 1), strong)
+    cases["pair_joined"] = case
+
+    # an excursion in progress at the start, then one a symbol later: no crossing of the first
+    case = Case(0)
+    case.clock(flush=True)
+    case.excursion(origin, [2, 2])
+    case.excursion(origin + spacing(size, 0), strong)
+    cases["pair_start_inside"] = case
+
+    # window edges of GI 1/8
+    for name, offset in (("low_in", -size // 64), ("low_out", -size // 64 - 1),
+                         ("high_in", size // 64 - 1), ("high_out", size // 64)):
+        case = Case(0)
+        case.clock(flush=True)
+        case.clock(entry=(False, False, origin))
+        case.excursion(origin + 10, strong)
+        case.excursion(origin + 10 + spacing(size, 2) + offset, strong)
+        cases[f"pair_window_{name}"] = case
+
+    # a flush or a seed in the clock of a crossing that would pair: the crossing is dropped
+    for name in ("flush", "seed"):
+        case = Case(0)
+        case.clock(flush=True)
+        case.clock(entry=(False, False, origin))
+        case.excursion(origin + 10, strong)
+        case.clock(entry=(False, False, origin + 100))
+        rise = (origin + 10 + spacing(size, 3)) % model.COUNT_MOD
+        if name == "flush":
+            case.clock(flush=True, entry=(True, True, rise))
+        else:
+            case.clock(seed=((origin + 50) % model.COUNT_MOD, True, 3), entry=(True, True, rise))
+        case.clock(entry=(False, False, (rise + 5) % model.COUNT_MOD))
+        cases[f"pair_{name}_same_clock"] = case
+
+    # a seed, then a prefix a symbol later: pairs with the seed, which counts as a pair already,
+    # so a weak crossing at the seed's guard pairs too
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, False, 2))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + spacing(size, 2), weak)
+    cases["pair_seed_weak"] = case
+
+    # an excursion rising right after a seed joins the seeded edge
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, False, 2))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + 20 + size // 32 - 1, strong)
+    case.excursion(origin + spacing(size, 0), strong)
+    case.excursion(origin + spacing(size, 2), strong)
+    cases["pair_seed_join"] = case
+
+    # an older strong edge exactly one sample too old to pair is displaced ahead of a newer weak
+    # edge, which then pairs as the third crossing at its spacing
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(entry=(False, False, origin))
+    case.excursion(origin + 1, weak)
+    case.excursion(origin + 100, strong)
+    case.excursion(origin + spacing(size, 0), weak)
+    case.excursion(origin + 100 + size + size // 4 + size // 64, strong)
+    case.excursion(origin + 2 * spacing(size, 0), weak)
+    cases["pair_too_old"] = case
+    return cases
+
+
+def random_case(seed):
+    """Prefix-like excursions one symbol apart with jitter, strays between them, joins, flushes
+    and seeds, at random strengths, in a random mode from a random start."""
+    rng = np.random.default_rng(seed)
+    mode = int(rng.integers(0, 3))
+    case = Case(mode)
+    size = case.size
+    guard = int(rng.integers(0, 4))
+    pos = int(rng.integers(0, model.COUNT_MOD))
+    if seed % 2:
+        pos = model.COUNT_MOD - 3 * size
+    case.clock(flush=True)
+    case.clock(entry=(False, False, pos))
+    for _ in range(RANDOM_EXCURSIONS):
+        kind = rng.random()
+        if kind < 0.45:
+            step = spacing(size, guard) + int(rng.integers(-size // 48, size // 48 + 1))
+        elif kind < 0.6:
+            step = spacing(size, int(rng.integers(0, 4))) + int(rng.integers(-3, 4))
+        elif kind < 0.75:
+            step = int(rng.integers(6, 6 + size // 16))
+        else:
+            step = int(rng.integers(6, 2 * size))
+        pos = (pos + step) % model.COUNT_MOD
+        event = rng.random()
+        if event < 0.02:
+            case.clock(flush=True, entry=(True, bool(rng.integers(0, 2)), pos))
+        elif event < 0.04:
+            case.clock(seed=((pos - int(rng.integers(0, size))) % model.COUNT_MOD,
+                             bool(rng.integers(0, 2)), int(rng.integers(0, 4))))
+        if rng.random() < 0.1:
+            case.clock()
+        length = int(rng.integers(1, 4))
+        levels = [int(level) for level in rng.integers(1, 3, length)]
+        case.excursion(pos, levels, width=length + int(rng.integers(0, 3)))
+        pos = (pos + length + 3) % model.COUNT_MOD
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    options = parser.parse_args()
+    os.makedirs(options.out, exist_ok=True)
+    cases = directed(1000)
+    wrapped = directed(model.COUNT_MOD - 2100)
+    cases.update({f"{name}_wrap": case for name, case in wrapped.items()})
+    for seed in range(RANDOM_SEEDS):
+        cases[f"pair_random_{seed}"] = random_case(900 + seed)
+    for name, case in cases.items():
+        case.write(os.path.join(options.out, name + ".txt"))
+    with open(os.path.join(options.out, "cases.list"), "w") as handle:
+        handle.write("".join(f"{name}\n" for name in cases))
+
+
+if __name__ == "__main__":
+    main()
