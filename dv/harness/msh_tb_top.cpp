@@ -197,6 +197,7 @@ class Harness {
     const uint64_t soft_reset_at = cfg_.integer("soft_reset_at", 0);
     const uint64_t soft_reset_len = cfg_.integer("soft_reset_len", 2000);
     const uint64_t poll_interval = cfg_.integer("poll_interval", 4096);
+    acq_watch_ = cfg_.integer("acq_watch", 0);
     adc_early_at_ = cfg_.integer("adc_early_at", 0);
     soft_reset_stall_ = cfg_.integer("soft_reset_stall", 0) != 0;
     sleep_after_ = cfg_.integer("sleep_after_symbols", 0);
@@ -273,6 +274,9 @@ class Harness {
       if (poll_interval && cycle_ % poll_interval == 0 && apb_.idle() && configured_ &&
           !soft_active_ && !sleep_active_ && !cut_active())
         poll();
+      if (acq_watch_ && !acq_seen_ && cycle_ >= acq_watch_next_ && apb_.idle() && configured_ &&
+          !soft_active_ && !sleep_active_ && !cut_active())
+        watch_acquisition();
       tick();
 
       if (cycle_ >= budget) {
@@ -616,6 +620,8 @@ class Harness {
     apb_.expect(MSH_REG_MODE, mode_value);
     apb_.write(MSH_REG_CTRL, MSH_CTRL_RUN_MASK, [this](uint32_t, bool, uint64_t cycle) {
       configured_ = true;
+      acq_seen_ = false;
+      acq_watch_next_ = cycle;
       std::fprintf(status_file_, "run %llu\n", static_cast<unsigned long long>(cycle));
     });
   }
@@ -704,6 +710,7 @@ class Harness {
       std::fprintf(status_file_, "status %llu %08x\n", static_cast<unsigned long long>(cycle),
                    value);
       if (value & MSH_STATUS_TPS_LOCK_MASK) read_tps_word();
+      if (acq_watch_ && (value & MSH_STATUS_ACQ_DONE_MASK)) read_acq_result();
     });
     apb_.read(MSH_REG_COUNTER(MSH_EVENT_FIFO_TRUNCATE), [this](uint32_t value, bool,
                                                                  uint64_t cycle) {
@@ -776,6 +783,25 @@ class Harness {
       log_.fail(cycle, "BRANCH%u_STATUS.GAIN %d, tuner word %d", branch, gain, word);
   }
 #endif
+
+  // STATUS read every acq_watch clocks from the RUN write until it shows ACQ_DONE, so the
+  // acquisition time is known to a few clocks rather than to one poll
+  void watch_acquisition() {
+    acq_watch_next_ = cycle_ + acq_watch_;
+    apb_.read(MSH_REG_STATUS, [this](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "status %llu %08x\n", static_cast<unsigned long long>(cycle),
+                   value);
+      if (value & MSH_STATUS_ACQ_DONE_MASK) read_acq_result();
+    });
+  }
+
+  void read_acq_result() {
+    acq_seen_ = true;
+    apb_.read(MSH_REG_ACQ_RESULT, [this](uint32_t value, bool, uint64_t cycle) {
+      std::fprintf(status_file_, "acq_result %llu %08x\n",
+                   static_cast<unsigned long long>(cycle), value);
+    });
+  }
 
   // carrier loop and lock losses, for the tracking checks
   void poll_tracking() {
@@ -1161,6 +1187,8 @@ class Harness {
   bool irq_pin_ = false;
   bool reacquire_segment_ = false, reacquire_pending_ = false;
   uint32_t acq_done_count_ = 0;
+  uint64_t acq_watch_ = 0, acq_watch_next_ = 0;
+  bool acq_seen_ = false;
   bool irq_read_valid_ = false;
   uint32_t irq_read_value_ = 0;
   uint64_t irq_read_cycle_ = 0, irq_checks_ = 0;

@@ -6,8 +6,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import beat, channel, check_search, check_tracking, mer as mer_pool
-from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, OUT_FRAC_BITS,
-                     SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME, Geometry)
+from .params import (ADC_RATE_HZ, CLOCK_HZ, CLOCKS_PER_ADC_SAMPLE, GUARD_CODE, MODE_CODE,
+                     OUT_FRAC_BITS, SYMBOL_COUNT_MODULO, SYMBOLS_PER_FRAME, Geometry)
 
 # The harness checks every beat for protocol, order, framing and map flags. Here each received
 # symbol is matched to the transmitted symbol it carries by correlation over its data carriers.
@@ -140,6 +140,60 @@ def measure_lock(status, ref, config, out):
         out.fail(f"TPS not locked within {limit} symbols of acquisition complete")
 
 
+def acq_result_fields(value):
+    """Mode and guard names and the quality of an ACQ_RESULT word (Registers, Status)."""
+    modes = {code: name for name, code in MODE_CODE.items()}
+    guards = {code: name for name, code in GUARD_CODE.items()}
+    mode, guard = value & 0x3, (value >> 4) & 0x3
+    return modes.get(mode, f"code {mode}"), guards[guard], value >> 16
+
+
+def check_acq_result(status, ref, config, out):
+    """With acq_result_check: the first ACQ_RESULT read after the first STATUS read with ACQ_DONE
+    names the transmitted mode and guard. The STATUS reads before it bracket the ACQ_DONE time,
+    and the IRQ_STATUS bits and ACQ_DONE rises read over the run are reported."""
+    if not config.get("acq_result_check"):
+        return
+    symbol_clocks = float(ref["symbol_clocks"])
+    run = [int(e[1]) for e in status if e[0] == "run"]
+    if not run:
+        out.fail("acquisition result: no run start recorded, ACQ_RESULT not checked")
+        return
+    start = run[-1]
+    polls = [(int(e[1]), int(e[2], 16)) for e in status if e[0] == "status" and int(e[1]) > start]
+    done = next((c for c, v in polls if (v >> 4) & 1), None)
+    if done is None:
+        out.fail("acquisition result: no STATUS read showed ACQ_DONE, ACQ_RESULT not checked")
+        return
+    clear = [c for c, v in polls if c < done]
+    # a run cut short by the watchdog reads no counters at the end, so the reads show its events
+    flags = [int(e[2], 16) for e in status if e[0] == "irq_status" and int(e[1]) > start]
+    seen = np.bitwise_or.reduce(flags) if flags else 0
+    out.figures["irq_status_seen"] = [name for bit, name in enumerate(EVENTS) if (seen >> bit) & 1]
+    bits = [(v >> 4) & 1 for _, v in polls]
+    out.figures["acq_done_rises"] = sum(1 for a, b in zip([0] + bits, bits) if b and not a)
+    out.figures["acq_done_read_symbols"] = [
+        round((clear[-1] - start) / symbol_clocks, 3) if clear else None,
+        round((done - start) / symbol_clocks, 3)]
+    reads = [(int(e[1]), int(e[2], 16)) for e in status if e[0] == "acq_result"
+             and int(e[1]) > done]
+    if not reads:
+        out.fail("acquisition result: ACQ_RESULT not read after ACQ_DONE")
+        return
+    mode, guard, quality = acq_result_fields(reads[0][1])
+    out.figures["acq_result"] = {"mode": mode, "guard": guard, "quality": quality}
+    later = []
+    for _, value in reads[1:]:
+        fields = acq_result_fields(value)[:2]
+        if fields != (later[-1] if later else (mode, guard)):
+            later.append(fields)
+    if later:
+        out.figures["acq_result_later"] = later
+    if (mode, guard) != (config["mode"], config["guard"]):
+        out.fail(f"acquisition result: ACQ_RESULT {reads[0][1]:08x} reads {mode} at GI {guard}, "
+                 f"transmitted {config['mode']} at GI {config['guard']}")
+
+
 def check_after_wake(symbols, used, ref, config, status, out):
     """A sleep run: equalized symbols after the wake, with their own MER against the reference."""
     wake = [int(e[1]) for e in status if e[0] == "sleep_request"]
@@ -192,7 +246,7 @@ def check_after_wake(symbols, used, ref, config, status, out):
     out.figures["mer_after_wake_db"] = round(float(design), 2)
     out.figures["reference_mer_after_wake_db"] = round(float(reference), 2)
     if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
-        out.fail(f"MER after the wake {design:.2f} dB against reference {reference:.2f} dB, more "
+        out.fail(f"MER after the wake: {design:.2f} dB against reference {reference:.2f} dB, more "
                  f"than {config['mer_margin_db']} dB below")
 
 
@@ -362,7 +416,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
         out.figures["reference_mer_db"] = round(float(reference), 2)
         # the 0.5 dB target is set at 25 dB SNR, so runs at other SNR only report the figure
         if config.get("mer_check", 1) and design < reference - config["mer_margin_db"]:
-            out.fail(f"MER {design:.2f} dB against reference {reference:.2f} dB over "
+            out.fail(f"MER: {design:.2f} dB against reference {reference:.2f} dB over "
                      f"{len(used)} symbols, more than {config['mer_margin_db']} dB below")
     if config.get("sleep_after_symbols") or config.get("sleep_track_delay"):
         status = read_status(os.path.join(outdir, "status.txt"))
@@ -380,6 +434,7 @@ def check_run(outdir: str, config: dict) -> Outcome:
 
     status = read_status(os.path.join(outdir, "status.txt"))
     measure_lock(status, ref, config, out)
+    check_acq_result(status, ref, config, out)
     moves = [int(e[2]) for e in status if e[0] == "window_move_count"]
     if moves:
         out.figures["window_moves"] = max(moves)

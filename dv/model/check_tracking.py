@@ -380,7 +380,7 @@ def check_move_pool(compared, status, ref, config, out):
     out.figures["move_pool_mer_db"] = round(float(design), 2)
     out.figures["move_pool_reference_mer_db"] = round(float(reference), 2)
     if design < reference - config["mer_margin_db"]:
-        out.fail(f"MER with the move {design:.2f} dB against reference {reference:.2f} dB over "
+        out.fail(f"MER with the move: {design:.2f} dB against reference {reference:.2f} dB over "
                  f"{len(pool)} symbols, more than {config['mer_margin_db']} dB below")
 
 

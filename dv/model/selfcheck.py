@@ -105,6 +105,7 @@ def run():
     _check_saturation(record)
     _check_guard_change(record)
     _check_event_keys(record)
+    _check_acq_result(record)
     check_tracking.self_checks(record)
     check_search.self_checks(record)
     check_duty.self_checks(record)
@@ -191,6 +192,34 @@ def _check_event_keys(record):
                       {"expect_events": {"LOCK_LOSS": [2, 2]}})
     record("event check passes the expected count and fails a wrong count or a clear bit",
            good and not no_bit and not wrong, f"{good}, {no_bit}, {wrong}")
+
+
+def _check_acq_result(record):
+    """The acquisition checks fail a wrong mode or guard in ACQ_RESULT, a result never read, and
+    ACQ_DONE read later than the test's bound after the run start."""
+    clocks = Geometry("2K", "1/32").clocks_per_symbol
+    ref = {"symbol_clocks": clocks}
+    config = {"mode": "2K", "guard": "1/32", "acq_result_check": 1, "acquisition_symbols": 10}
+
+    def run(done_at=5.0, result=0x9C400000, read_result=True):
+        status = [["run", "100"]]
+        for n in range(int(12 * clocks) // 64):
+            cycle = 101 + 64 * n
+            done = cycle - 100 >= done_at * clocks
+            status.append(["status", str(cycle), f"{0x12 if done else 0x01:08x}"])
+            if done:
+                if read_result:
+                    status.append(["acq_result", str(cycle + 3), f"{result:08x}"])
+                break
+        out = check.Outcome()
+        check.measure_lock(status, ref, config, out)
+        check.check_acq_result(status, ref, config, out)
+        return out.passed
+    record("acquisition checks pass 2K at GI 1/32 read at 5 symbols, fail GI 1/16, 4K, no "
+           "ACQ_RESULT read and ACQ_DONE read at 10.05 symbols",
+           run() and run(done_at=9.98) and not run(result=0x9C400010)
+           and not run(result=0x9C400001) and not run(read_result=False)
+           and not run(done_at=10.05), "ACQ_RESULT 0x9c400000, reads every 64 clocks")
 
 
 def _check_guard_change(record):

@@ -33,6 +33,9 @@ DEFAULTS = {
 # CTRL value that cuts the stream: a soft reset or a stop
 CUT_CTRL = {"soft": 3, "stop": 0}
 
+# clocks between STATUS reads until ACQ_DONE, for a test that checks ACQ_RESULT
+ACQ_WATCH_CLOCKS = 64
+
 # Settings of each branch after the first; branch 0 is the run's own channel
 BRANCH_DEFAULTS = {"snr_db": None, "level": None, "fault": "", "code": [0, 0],
                    "signal_until_symbol": None, "gain": None}
@@ -342,6 +345,8 @@ def write_harness_config(c, outdir, g, adc_count):
     }
     if c["acq_timeout"] >= 0:
         lines["acq_timeout"] = c["acq_timeout"]
+    if c.get("acq_result_check"):
+        lines["acq_watch"] = ACQ_WATCH_CLOCKS
     if c["cut"]:
         lines.update({"cut_at": int(round(c["cut_at_symbols"] * g.clocks_per_symbol)),
                       "cut_ctrl": CUT_CTRL[c["cut"]], "cut_len": c["cut_len"],

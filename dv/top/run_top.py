@@ -173,6 +173,11 @@ def build_define(filelists, name, default):
     return value
 
 
+def check_name(line):
+    """Name of the check a failure line comes from: the text before its first colon."""
+    return line.split(":")[0].strip()
+
+
 def is_cold_start(test):
     return test.get("group") == params.COLD_START_GROUP
 
@@ -370,6 +375,12 @@ def main():
     with open(os.path.join(HERE, "top_tests.json")) as f:
         lists = json.load(f)
     tests = lists["quick"] + lists["long"] if args.list == "all" else lists[args.list]
+    for test in tests:
+        covered = test.get("known_check")
+        if covered is not None and (not test.get("known_issue") or not isinstance(covered, list)
+                                    or not covered):
+            print(f"FAIL {test['name']}: known_check must list check names beside a known_issue")
+            return 1
 
     if args.tests:
         tests = [t for t in tests if t["name"] in args.tests]
@@ -417,14 +428,16 @@ def main():
     waived = lists.get("known_checks", {})
     for test, outcome in zip(tests, outcomes):
         issue = test.get("known_issue")
-        checks = {line.split(":")[0] for line in outcome.failures}
+        checks = {check_name(line) for line in outcome.failures}
         if not issue and outcome.failures and checks <= waived.keys():
             issue = "; ".join(f"{name}: {waived[name]}" for name in sorted(checks))
+        # a test's known issue covers only the checks it lists, where it lists them
+        uncovered = sorted(checks - set(test.get("known_check", checks)))
         figures = {k: v for k, v in outcome.figures.items() if k != "per_symbol"}
         if outcome.passed:
             verdict = "PASS"
             passed += 1
-        elif issue and not getattr(outcome, "coverage_missing", False):
+        elif issue and not uncovered and not getattr(outcome, "coverage_missing", False):
             verdict = "KNOWN FAIL"
             known += 1
         else:
@@ -433,6 +446,8 @@ def main():
         print(f"{verdict} {test['name']}: {figures}", flush=True)
         if issue:
             print(f"    listed known issue: {issue}")
+        if issue and uncovered:
+            print(f"    checks the known issue does not cover: {'; '.join(uncovered)}")
         for line in outcome.failures[:8]:
             print("    " + line)
     report_groups(tests, outcomes)
