@@ -19,11 +19,35 @@ the quality figure are ``rho`` in units of 1/65536.
 
 A cold attempt (``track_acq_start``) goes through three steps.
 
-1. Mode. One correlator per mode of the build runs at lag N over N/32 samples (64, 128 and 256).
-   A mode is taken when its correlator crosses ``acq_mode_threshold`` upwards twice, and the two
-   crossings are one symbol of that mode apart (N + N/32 - N/64 to N + N/4 + N/64 samples). A
-   crossing closer than N/2 after the last accepted one is chatter on the same prefix and is
-   ignored. With ``mode_auto`` low the programmed mode is used and this step is skipped.
+1. Mode. One correlator per mode of the build runs at lag N over N/32 samples (64, 128 and 256),
+   and each has its own pair tracker (``msh_acq_pair``). Every upward crossing of
+   ``acq_mode_threshold`` opens an excursion. The excursion is strong once ``rho`` reaches the
+   strong level ``(3 thr + 1)/4`` (5/8 for the reset threshold of 1/2), and weak when it falls back
+   below the threshold first. An excursion that rises within N/32 samples of the end of the last
+   one belongs to the same prefix (noise on a long prefix, or an echo that splits it), so its
+   crossing joins that edge, whose first position stands for the prefix. The tracker keeps two
+   edges. A crossing pairs with an older edge when their spacing is one symbol of the mode with
+   one of the four guards, within N/64 (from N + Ng - N/64 up to, not including, N + Ng + N/64),
+   and the mode is taken when
+
+   * both crossings are strong, or
+   * the older edge was itself paired at that guard's spacing with an edge before it, so three
+     crossings one symbol apart stand in for strength. This lets a weak prefix through, such as
+     one that a strong echo splits.
+
+   A new edge displaces an edge too old to pair (more than N + 17N/64 samples back) first, then
+   a weak one, then the older one. An excursion already in progress when the attempt starts has
+   no crossing. The guard that the pair's spacing names goes on to the guard step. With
+   ``mode_auto`` low the programmed mode is used and this step is skipped (one branch).
+
+   The strength and the two edges are there for channels with deep notches. Such a channel
+   correlates neighbouring samples, so a sum of 64 products of unrelated samples varies far more
+   than on a flat channel. In a NumPy model of the static rural channel of the Rural channels
+   section (outside the tests), the 2K correlator crosses 1/2 away from any prefix once or twice a
+   symbol at 40 dB, and those excursions peaked at 0.69, while every prefix reached 0.76 or more
+   in every mode down to 15 dB with 50 ppm. The two edges keep a stray crossing between two
+   prefixes from displacing the first one, and the strength keeps two stray crossings of the 2K
+   correlator from pairing on a 4K or 8K stream.
 2. Guard. The products at the chosen lag go into a ring of N/4 entries, and four moving sums of
    N/32, N/16, N/8 and N/4 products are read from it. Once the ring is full, each sum's best
    ``rho`` over a span of 5N/4 samples is found (by cross-multiplication, so nothing is divided per
@@ -45,9 +69,24 @@ A cold attempt (``track_acq_start``) goes through three steps.
    these tests lands within 1/16 of
    its limit (in level, or in share of the best peak), a second span follows and each sum's two
    peaks are averaged before the guard is chosen again. Most clean channels need one span only.
+   The crossing pairs vote as well, because the spacing of two crossings does not depend on the
+   noise of the sums. On a channel with deep notches that noise lifts the longer sums, and the
+   share tests alone read GI 1/32 as GI 1/16, and GI 1/8 as GI 1/4, in a few percent of spans (an
+   N/16 share of 0.65 to 0.78 and an N/8 level of 0.38 to 0.41 for a GI 1/32 stream on the static
+   rural channel, where a flat channel gives about 0.56 and 0.30). During the guard step the
+   matched N/32 sum of the chosen mode runs a second pair tracker, loaded with the crossing that
+   took the mode as an edge already paired at its guard's spacing. Each further prefix gives it a
+   spacing, and the latest one counts. The guard is the one that two of the three read (share
+   tests, mode pair, latest span pair). When the two pairs agree, no second span is taken for a
+   close test. Without a majority the first span is followed by a second, as for a close test,
+   and after it the latest pair decides if the best peak reaches 7/8 and the share tests decide
+   otherwise. A strong echo never leaves the best peak that high, and it is the channel that
+   splits a prefix into excursions which pair at another guard's spacing. With the mode
+   programmed and one branch there is no mode pair, so only a span pair can vote.
+
    The chosen peak must also reach ``acq_guard_threshold``, or the spans are discarded and the
    attempt starts again from the mode step. With ``guard_auto`` low the programmed guard is used,
-   one span is enough, and the threshold still applies.
+   the pairs do not vote, one span is enough, and the threshold still applies.
 3. Timing and offset. The matched sum peaks on the last sample of a symbol, and the angle of ``c``
    there is 2 pi times the offset in carrier spacings (positive when the received signal is above
    its nominal frequency). An echo spreads that peak into a top as wide as the echo delay, from
@@ -106,10 +145,14 @@ value                     used as      note
 ``acq_guard_threshold``   u0.16        0x8000 (0.5) is used in the tests
 ``acq_timeout``           periods      see above
 sample rounding           8 bits       resampler value / 32, limited to +-127
-crossing spacing          samples      N + N/32 - N/64 to N + N/4 + N/64
+strong level              (3 thr+1)/4  of the mode or guard threshold in force
+crossing join             N/32         from the end of the last excursion
+crossing spacing          N + Ng       within N/64, for each of the four guards
+edge reach                N + 17N/64   an older edge cannot pair
 guard choice              11/16        of the best of the four normalized peaks
 cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
 guard tests               11/16, 3/8   share of the best peak, level of the next sum
+pair vote                 7/8          best peak from which the latest pair breaks a tie
 GI 1/8 level, relative    7/16         of the best peak, either level test passes
 close test                1/16         margin that calls for a second span
 GI 1/4 test               9/16, 9/16   level, share of the best peak
@@ -117,10 +160,10 @@ agreement                 Ng/16        gate and span peaks averaged within it
 warm gate                 given        by the tracking unit, plus one edge sample each side
 ========================= ============ =====================================================
 
-The register defaults (0x6000 and 0x4000) also acquire, but noise crosses 0.375 on the 64-sample
-2K correlator often enough to cost time (5.65 symbols in the one default-set case that uses them),
-and a floor of 0.25 is within reach of noise on the shortest sums. Both thresholds at 0x8000 are
-the recommended setting.
+Lower thresholds (0x6000 and 0x4000, in the default set's ``regdefault`` cases) also acquire, but
+noise crosses 0.375 on the 64-sample 2K correlator more often, and a floor of 0.25 is within reach
+of noise on the shortest sums. Both thresholds at 0x8000, their reset value, are the recommended
+setting.
 
 Warm check
 ~~~~~~~~~~
@@ -268,8 +311,10 @@ Results
 -------
 
 ``make test-acq`` runs the default set: the acquisition in the 8K build (every guard in 2K and
-4K, 8K at GI 1/32, overrides, echoes near the guard length, warm checks, timeout) and in the 2K
-build, the window case in both builds, and the two-branch set (section Two-branch build). In ``quality_tick_2k`` (both builds) the testbench loads
+4K, 8K at GI 1/32, overrides, echoes near the guard length, warm checks, timeout, eleven rural
+cases, and the streams of two of them with the mode programmed) and in the 2K build, the window
+case in both builds, the two-branch set (section Two-branch build) and the rural set (section
+Rural channels). In ``quality_tick_2k`` (both builds) the testbench loads
 the period counter with its last count once the attempt reaches the quality divide and lowers
 ``acq_timeout`` to one period, so a timeout tick falls there, and the result must still be
 delivered with no failure. ``make test-acq-sweep`` runs every mode and guard with
@@ -291,12 +336,14 @@ values come from the stream model in ``dv/unit/acq/acq_model.py``.
 ==================================================== ============================== ==============
 figure                                               limit in the tests             measured
 ==================================================== ============================== ==============
-symbols from the first sample to the result          10                             5.88 at most
+symbols from the first sample to the result          10                             9.53 at most,
+                                                                                    4.98 without a
+                                                                                    strong echo
 coarse timing error, channels without a strong echo  3 + longest echo, samples      2 at most
 fractional offset error, same channels               0.02 carrier                   0.0072 at most
-coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +        0 to 19
+coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +        -1 to 16
                                                      Ng/8 - 3) samples
-fractional offset error, strong echo                 0.02 carrier, or 3 sigma of    0.0186 at most
+fractional offset error, strong echo                 0.02 carrier, or 3 sigma of    0.0220 at most
                                                      the case (0.026 to 0.038)
 warm check, urban channel, drift +-2, offset +-0.1   pass, peak in the gate, offset peak 8 to 18
 (2K GI 1/32 and 8K GI 1/8, 8 cases)                  within 0.02 carrier            after the end,
@@ -315,10 +362,8 @@ timeout after 3 (8K build) or 4 (2K) periods         within one sample          
 ==================================================== ============================== ==============
 
 The figures are the worst of the summary lines of ``test-acq``, ``test-acq-sweep`` and
-``test-acq-limits`` (72 results without a strong echo, 13 with one). ``test-acq-sweep`` and
-``test-acq-limits`` were not run on the release RTL, so their share of these figures, and every
-figure below that names them, is from an earlier build, before the acquisition was pipelined for
-the 64 MHz clock. ``test-acq`` was run on the release RTL. Four of the cases have one path only,
+``test-acq-limits`` (72 results without a strong echo, 13 with one), without the rural cases
+(section Rural channels), all run on the current RTL. Four of the cases have one path only,
 and their mean timing error must stay within 0.5 samples and their mean offset error within
 0.005 carrier, so that a constant offset of one sample cannot hide in the tolerance. The measured
 means are 0.00 samples and -0.0004 carrier.
@@ -330,40 +375,108 @@ case                         d     ``e``    target
 ============================ ===== ======== ========================================
 2K GI 1/32, 50% (limits)     32    0        ``test-acq-limits``
 2K GI 1/32, 90% (limits)     57    0        ``test-acq-limits``
-2K GI 1/8, 50% (limits)      128   16       ``test-acq-limits``
+2K GI 1/8, 50% (limits)      128   6        ``test-acq-limits``
 2K GI 1/8, 90% (limits)      230   13       ``test-acq-limits``
 4K GI 1/16, 50% (limits)     128   4        ``test-acq-limits``
-4K GI 1/16, 90% (limits)     230   3        ``test-acq-limits``
+4K GI 1/16, 90% (limits)     230   15       ``test-acq-limits``
 2K GI 1/32, 50%              32    1        ``test-acq`` (8K build)
-2K GI 1/32, 90%              57    2, 1     ``test-acq`` (8K and 2K builds)
-2K GI 1/8, 90%               230   15       ``test-acq`` (8K build)
-2K GI 1/8, 50%               128   0        ``test-acq`` (2K build)
-4K GI 1/16, 90%              230   1        ``test-acq`` (8K build)
-8K GI 1/32, 90%              230   19       ``test-acq`` (8K build)
+2K GI 1/32, 90%              57    -1, 3    ``test-acq`` (8K and 2K builds)
+2K GI 1/8, 90%               230   0        ``test-acq`` (8K build)
+2K GI 1/8, 50%               128   16       ``test-acq`` (2K build)
+4K GI 1/16, 90%              230   0        ``test-acq`` (8K build)
+8K GI 1/32, 90%              230   8        ``test-acq`` (8K build)
 ============================ ===== ======== ========================================
 
-Every strong-echo case gives the right mode and guard, within 5.25 symbols in ``test-acq`` and
-5.69 in ``test-acq-limits``. The offset of such a
+Every strong-echo case gives the right mode and guard, within 9.53 symbols in ``test-acq`` and
+5.10 in ``test-acq-limits``. The slowest is the echo at 90% of the guard in 4K at GI 1/16
+(``test-acq``): the echo splits each prefix into weak excursions whose first crossings wander by
+up to about 100 samples, so the mode waits for three crossings one symbol apart and is taken 7.4
+symbols after the first sample. The offset of such a
 channel scatters more, because less of the prefix is correlated, so each echo case allows three
 standard deviations of a three-symbol mean, measured by the generator on the case's own stream,
 and never less than 0.02 carrier. That came to 0.026 carrier for 2K GI 1/32 at half the guard and
-0.037 and 0.038 at 90% (two streams). Every case measured within 0.02 carrier.
+0.037 and 0.038 at 90% (two streams). Every case measured within its limit, 0.0220 carrier at
+most (2K GI 1/32 at 90%).
 
 The echo at 90% of the guard in 4K at GI 1/16 (limits) is the case nearest the relative GI 1/8
-level test. Its N/4 sum reaches 0.38 of the best peak, within 1/16 of the 7/16 limit, so a second
-span is averaged in and GI 1/16 is kept. The second span moved its start error from 15 to 3
-samples and its result from 4.69 to 5.69 symbols.
+level test. Its N/4 sum reaches 0.38 of the best peak, within 1/16 of the 7/16 limit, but both
+crossing pairs read GI 1/16, so GI 1/16 is taken on the first span, 4.69 symbols after the first
+sample, with a start 15 samples late (fine timing moves the window from there).
 
 The bound checker in ``rtl/acquisition/chk`` states the relative close rule: a first span whose GI
 1/8 sum reaches 11/16 of the best peak, whose N/4 sum lies within 1/16 of 7/16 of the best peak and
 whose N/4 level is not clear of the absolute limit (below 7/16 of a full sum) is followed by a
-second span. The 8K GI 1/8 case at -50 ppm of ``test-acq`` (``ppm_8k_1_8``) meets those conditions
-on its first span, and a copy whose close window is made empty fails the assertion there.
+second span, unless the two crossing pairs agree on a guard, which then decides at once. The 8K
+GI 1/8 case at -50 ppm of ``test-acq`` (``ppm_8k_1_8``) and the 4K GI 1/16 echo case
+(``echo_4k_1_16_90``) meet those conditions on their first span, but their pairs agree. The same
+echo stream with the mode programmed (``echo_fixed_4k_1_16_90``) has no mode pair, so its first
+span must be followed by a second, and a copy whose close window is made empty fails the
+assertion there. ``ppm_8k_1_8_fixed`` (the 50 ppm channel with the mode programmed, another seed)
+meets the conditions on its first span too and takes the second one.
 
 The window case plays 649,576 samples with loads, late starts, moves of both signs at and beyond
 the bound, an enable drop, a reset with a sample and a load in the first clock after it, and a
 symbol-count wrap, and checks every fill write, boundary, tag and move against the model in
 ``dv/unit/acq/window_model.py``.
+
+Rural channels
+~~~~~~~~~~~~~~
+
+``make test-acq-rural`` runs cold attempts on rural channels whose path delays are not whole
+samples. At the elementary rate of an 8 MHz channel 0.1 us is 0.914 sample, so the stream model
+delays the whole stream by each path in the frequency domain, and it sends one symbol ahead of the
+stream so that every path has arrived by the first sample. The static channel is that of the
+top-level rural search tests, with paths every 0.1 us from 0 to 0.5 us and gains -0.374-0.163j,
+0.752+0.034j, -0.419+0.169j, 0.041-0.213j, 0.030+0.083j and 0.092-0.011j. Its response runs from
+-33 to +7.5 dB across the band, with the power near the upper edge. The random channels are static
+draws of the rural profile of the channel model with Rayleigh gains, scaled to unit power. Every
+seed gives a new stream, start point and sample count, and the offsets of 20.3 carriers and 50 ppm
+take both signs in turn.
+
+=================================== =========== ================== ========== ========
+channel, mode and guard             SNR         offset, carriers   clock      seeds
+=================================== =========== ================== ========== ========
+static, 2K GI 1/32                  15 dB       +-20.3             +-50 ppm   32
+static, 2K GI 1/32                  40 dB       within +-3         nominal    32
+static, every other mode and guard  15 dB       +-20.3             +-50 ppm   4 each
+static, every other mode and guard  40 dB       within +-3         nominal    4 each
+rural draws, every mode and guard   15 dB       +-20.3             +-50 ppm   2 each
+rural draws, every mode and guard   25, 40 dB   within +-3         nominal    2 each
+=================================== =========== ================== ========== ========
+
+That makes 224 cases in the 8K build, and the 112 in 2K run in the 2K build as well. A case
+passes with the transmitted mode and guard within 10 symbols, a start within 3 plus the spread (5
+samples) either side, the limit of the cold cases without a strong echo, and an offset within 0.02 carrier of the fraction that the unit
+sees, which is the transmitted offset in the receiver's carrier spacing (20.3 / (1 + 50e-6)
+carriers at +50 ppm). A stream runs for 16 symbols, so a late result still shows its time.
+
+A sampling offset widens two limits. The symbols drift against the nominal grid, by up to 2
+samples in 2K and 8 in 8K at GI 1/4 over the 14 symbols that a result can name, and the timing
+limit grows by that on the side the drift goes to. The prefix also slips against its copy by N
+times the offset, which turns the correlation's angle by the slip times the channel's mean
+frequency. The static channel's power-weighted mean frequency is 0.22 cycle per sample, so at 50
+ppm every symbol's angle moves by 0.022 carrier in 2K and by 0.089 carrier in 8K. The offset limit
+is therefore the mean angle error of the case's own stream plus three standard deviations of a
+three-symbol mean, and never less than 0.02 carrier. The testbench compares offsets modulo one
+carrier.
+
+The target runs ``ACQ_JOBS`` (3) cases at a time and prints the count of cases and passes per build
+and condition, and every failure with its stimulus and its expected and seen mode, guard, time and
+errors. A case of ``dv/unit/acq/known_fail.list`` that fails exactly its listed check is counted as
+a known failure and does not fail the target. On three cores of a shared machine
+``test-acq-rural`` took 2 minutes 24 seconds with both testbenches and the cases to build. The
+default set holds eleven of its cases: 2K GI 1/32 on the static channel at 15 dB (seeds 00, 04 and
+08) and at 40 dB (00, 20 and 22), 2K GI 1/8 at 40 dB (1), 4K GI 1/32 and 8K GI 1/4 at 40 dB, 8K GI
+1/32 at 15 dB, and 8K GI 1/8 on a rural draw at 15 dB. The 2K ones run in both builds.
+``make test`` (and so CI) runs ``test-acq-rural`` as a suite of its own, beside ``test-acq``,
+whose mutant rows then need not wait on the whole rural set.
+
+Every one of the 224 cases of the 8K build and the 112 of the 2K build gives the transmitted mode
+and guard, 5.88 symbols after the first sample at most, with its offset within its limit. Four
+2K GI 1/32 cases on the static channel (``rural_static15_2k_1_32_08`` and
+``rural_static40_2k_1_32_20``, ``_30`` and ``_31``, in both builds) start 11 or 12 samples early,
+beyond the 8 samples of their limit, and are listed known failures (``known_issues.rst``). The
+latest start is 7 samples late.
 
 Known limits
 ~~~~~~~~~~~~
@@ -375,8 +488,9 @@ GI 1/4 there is no longer sum, so an echo of nearly the main path's power near t
 can read as GI 1/8. A path later than the first and stronger than it pulls the timing towards
 itself. A warm check whose predicted guard is shorter than the true one can pass, and so can a
 warm check whose window has drifted past its room by less than the channel's spread
-(``tracking.rst``).
-``known_issues.rst`` lists these.
+(``tracking.rst``). A strong echo near the guard length can hold the mode step to three crossings
+one symbol apart, and two strong stray crossings of the 2K correlator a 2K symbol apart can still
+take 2K on a 4K or 8K stream. ``known_issues.rst`` lists these.
 
 Two-branch build
 ----------------

@@ -51,6 +51,20 @@ mode was found. The case ``lost_2k`` sends 3.1 symbols of a 2K signal and then n
 the first and the last of them, and ``noise_fixed_2k`` sends noise with the mode fixed, which gives
 the second. Both must end in the timeout with no result.
 
+Three more points count the guard votes in the clock that registers them: both crossing pairs
+agree (``c_vote_pairs_agree``), the share tests have one pair with them
+(``c_vote_share_one_pair``), and no two agree after the second span while the best peak stays
+below 7/8, so the share tests decide (``c_vote_split_low_peak``, reached only by
+``echo_2k_1_8_90``). A split vote after the second span with a best peak of 7/8 or more, which the
+latest pair decides, has no point, because no unit case reaches it.
+
+``msh_acq_pair_chk`` is bound into every crossing-pair tracker. It counts a pair of two strong
+crossings (``c_strong_pair``), a weak crossing that pairs as the third at one spacing
+(``c_third_crossing``), the evaluation of an excursion that joins the newest edge
+(``c_joined``), a newer weak edge displaced ahead of an older strong one (``c_weak_displaced``) and
+an older edge too old to pair displaced (``c_stale_displaced``). The tracker's own cases
+(``make test-acq-pair``) reach all five, and so do the stream cases of ``make test-acq``.
+
 Symbol window and fine timing
 -----------------------------
 
@@ -279,6 +293,94 @@ the first poll in SEARCH, and the time from ``ACQ_DONE`` is given beside it.
      - acquisition at 4.3 to 5.4 symbols, the first search locks at the rounded offset (2, 20 or
        -20), the channels' deepest carrier 8 to 30 dB below their mean
 
+Cold starts on the static rural channel
+---------------------------------------
+
+These runs start the receiver cold on the channel of the ``t2k_search_rural_static`` runs, 2K at
+GI 1/32 in an 8 MHz channel, with every register at its reset value (``MODE_AUTO`` and
+``GUARD_AUTO`` set, both ``ACQ`` thresholds at 0.5) and the maps loaded. Each run takes its data
+(64-QAM or QPSK), its place in the superframe and its start within a symbol from its seed. The
+samples run from the first clock, and the first one the receiver takes is the first after the
+``CTRL.RUN`` write, so the acquisition time is counted from that write.
+
+A test with ``acq_result_check`` reads ``STATUS`` every 64 clocks from the ``RUN`` write until it
+shows ``ACQ_DONE``, and reads ``ACQ_RESULT`` after every ``STATUS`` read that shows it. The first
+``ACQ_RESULT`` read after ``ACQ_DONE`` must give the transmitted mode and guard, decoded as in the
+Registers chapter (Status), and the first ``STATUS`` read with ``ACQ_DONE`` must come at most 10
+symbols after the ``RUN`` write (Interface specification, Bounds for verification). That read
+comes at most 64 clocks and the transfers of one regular poll after ``ACQ_DONE``, under 0.01
+symbol. The run reports the last read without ``ACQ_DONE`` and the first with it, and any later
+``ACQ_RESULT`` that differs, which shows a second acquisition with another result. The search
+check, the event counts and the TPS lock check are those of the runs above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - case
+     - bound
+     - runs
+   * - the requirements' cold-start conditions: 15 dB, +20.3 or -20.3 carriers, +50 or -50 ppm,
+       130 symbols
+     - ``ACQ_RESULT`` 2K at GI 1/32, ``ACQ_DONE`` within 10 symbols, search lock within 2 symbols
+       of the search's start with ``INT_OFFSET`` 20 or -20, TPS lock at most 84 symbols after
+       acquisition, one ``ACQ_DONE`` and one ``TPS_LOCK`` with no ``SEARCH_FAIL``, ``ACQ_FAIL`` or
+       ``LOCK_LOSS``, MER within the build's bound of the model and every symbol checked by its
+       hard decisions
+     - ``t2k_acq_rural_cold_p20_p50`` (quick), ``t2k_acq_rural_cold_*_s0`` to ``_s7`` (long),
+       ``b_acq_rural_cold_*_s0`` to ``_s2`` (builds)
+   * - 40 dB, an offset within 3 carriers, no sampling offset, 30 symbols
+     - the same without the TPS lock and the symbol check
+     - ``t2k_acq_rural_40db`` (quick), ``t2k_acq_rural_40db_s0`` to ``_s7`` (long),
+       ``b_acq_rural_40db_s0`` to ``_s2`` (builds)
+
+The seeds, start points, data, signs and offsets were drawn once from a fixed generator before any
+of these runs, and the long runs cover each sign pair of the offsets twice. The offsets at 40 dB
+lie at least 0.1 carrier from a half, so the expected ``INT_OFFSET`` is the nearest integer
+whatever the acquisition's small fractional error. The builds list runs in the 2K and the 4K build
+of ``make test-top-builds``.
+
+Six more runs were not drawn but chosen because they failed. A sweep of 112 runs of these two
+cases, made outside the suite on an earlier acquisition unit (commit 4c8f795), found the failures
+below, and each run keeps one of them as a regression run. Each is the quick run of its case with
+the sweep's seed, offset, start and data, and has the checks of that case. The runs named ``b_``
+failed in the 2K build, the others in the default build. Every one of them fails in the same way
+when the earlier acquisition unit is put back under the present harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - run
+     - list
+     - failure on the earlier acquisition unit
+   * - ``t2k_acq_rural_40db_r1518``
+     - long
+     - ``ACQ_RESULT`` read GI 1/16, ``SEARCH_FAIL`` at every pair and a second ``ACQ_DONE``
+   * - ``t2k_acq_rural_40db_r1520``
+     - long
+     - ``ACQ_DONE`` read 10.77 symbols after the ``RUN`` write
+   * - ``b_acq_rural_40db_r2512``, ``b_acq_rural_40db_r2524``, ``b_acq_rural_40db_r2531``
+     - builds
+     - ``ACQ_RESULT`` read GI 1/16, then ``SEARCH_FAIL``
+   * - ``b_acq_rural_cold_p20_p50_r2000``
+     - builds
+     - TPS lock 84.5 symbols after acquisition
+
+The same sweep saw the window move twice in opposite directions one symbol apart after two cold
+starts at 40 dB (+17 then -6 samples, and +11 then -6). The harness already fails such a run:
+on a static channel with no sampling offset, once fine timing's first placement (its first moves,
+all in one direction) is done, no move may go back within 8 symbols of a move the other way
+(``window stability`` in ``dv/model/check_tracking.py``). Those two runs are not in the lists,
+because the sweep kept only their seeds and not their offsets, starts and data.
+
+On the present design (``make test-top-long`` and ``make test-top-builds``, these runs alone)
+every regression run reads 2K at GI 1/32 with one ``ACQ_DONE`` at most 4.9 symbols after the
+``RUN`` write and no ``SEARCH_FAIL``. ``b_acq_rural_cold_p20_p50_r2000`` still fails its TPS lock
+check in the 2K and the 4K build. Its acquisition ends in the transmitted symbol s1, and TPS
+locks at s17 of the next frame, 84.2 to 84.5 symbols later (between two polls).
+``t2k_acq_rural_40db_r1518`` fails its MER check, as listed in the known issues.
+
 Quick and long lists
 --------------------
 
@@ -288,7 +390,9 @@ reached by one run at least, and each stated target is measured once. Every run 
 every unit. The long list holds the rest: the sweeps of the cold-start and warm-wake targets, the
 accuracy cases with a window move in 8K, runs of 100 symbols and more, and second runs of paths
 that the quick list already takes. No run is dropped, and a run keeps its known-issue key in
-either list. ``make coverage`` runs both.
+either list. A run's ``known_check`` names the checks its known issue covers (the text before the
+colon of each failure line), and a run that fails any other check fails the list. ``make
+coverage`` runs both.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +439,9 @@ either list. ``make coverage`` runs both.
      - ``t2k_search_fail``
    * - integer search time on a static rural channel with a deep null
      - ``t2k_search_rural_static_40db``
+   * - cold start on that channel with ``ACQ_RESULT`` read, at the cold-start conditions and at
+       40 dB
+     - ``t2k_acq_rural_cold_p20_p50``, ``t2k_acq_rural_40db``
    * - gain loop through the tuner model, kept over a sleep
      - ``t2k_sleep_agc``
    * - warm wake target, warm failure
@@ -355,8 +462,8 @@ The second runs in the long list are ``t2k_g4_tu`` (the urban profile at GI 1/4)
 ``t2k_cut_count_soft_stall``, the pull-in sleeps ``t2k_sleep_pull_in_p50_d05``,
 ``t2k_sleep_pull_in_p50_d35`` and ``t2k_sleep_pull_in_p30_d30``, ``t2k_ctrl_asleep_soft_held``,
 and the two-branch runs ``div_2k_cut_count_soft`` and ``div_2k_sleep_pull_in_p50``. The builds
-list (``make test-top-builds``, in the 2K and 4K builds) has ``b_cut_count_soft_stall`` and
-``b_sleep_pull_in_p50``.
+list (``make test-top-builds``, in the 2K and 4K builds) has ``b_cut_count_soft_stall``,
+``b_sleep_pull_in_p50`` and the ten ``b_acq_rural`` runs.
 
 Cut of the stream
 ~~~~~~~~~~~~~~~~~

@@ -437,3 +437,69 @@ plan (Two-branch build), and unit results in each unit's chapter.
      - ``latency:`` lines of ``make test-fine-timing`` in both builds, and its two-branch cases
        ``two2k_weights``, ``two2k_weak``, ``two2k_masked`` and ``two8k_weights`` against the
        model's integer rule, written, results in the Fine timing chapter.
+
+Review of the acquisition's crossing pairs
+------------------------------------------
+
+The mode step's pair trackers and the guard vote (Acquisition chapter) were read by a reviewer who
+had not written them, working cases cycle by cycle through ``msh_acq_pair``, ``msh_acq_mode``,
+``msh_acq_guard`` and their place in ``msh_acquisition``. Each fixed row has a case that failed
+before its fix. The pair tracker's own testbench (``test-acq-pair``, part of ``test-acq``) checks
+it against a reference model on 32 directed, wrap and random cases, and a checker bound into
+every tracker (``rtl/acquisition/chk/msh_acq_pair_chk.sv``) states its invariants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - A flush or seed in the clock of a strong crossing one GI 1/4 spacing after a strong edge
+       still raised the pair, so a restart could take a mode from the attempt before it.
+     - serious
+     - The flush or seed takes the place of its clock's entry, which opens no excursion and
+       completes no pair.
+     - ``pair_flush_same_clock`` (``test-acq-pair``).
+   * - P2
+     - An edge exactly N + 17N/64 back can no longer pair but counted as young, and displaced a
+       newer weak edge, so a third crossing at one spacing found no partner.
+     - minor
+     - Such an edge counts as too old to pair.
+     - ``pair_too_old`` (``test-acq-pair``).
+   * - P3
+     - A flush let two stale guard sums out of the peak tracker's product stages, and after a
+       restart the first ready mode sum inside a prefix counted as a crossing.
+     - serious
+     - A flush clears every product stage of the peak tracker.
+     - ``lost_2k`` with the checker's ``a_mode_entry_fresh``.
+   * - P4
+     - Mode sums still in flight when the mode was taken reached the span tracker as the N/32 sum
+       of the chosen mode, so a 4K or 8K span pair read GI 1/32 (``pairs_4k_1_16``,
+       ``pairs_8k_1_16``, ``cold_4k_1_16``).
+     - serious
+     - Each lane entry carries its stage, and the span tracker takes guard-stage sums only.
+     - ``pairs_4k_1_16``, ``pairs_8k_1_16`` and the ``awgn_2k`` cases with the per-decision pair
+       check, and ``a_span_entry_fresh``.
+   * - P5
+     - A gate that failed inside a prefix went back to the fill with the span tracker's state from
+       before the gate, and the prefix's middle counted as a crossing.
+     - serious
+     - The span tracker follows the N/32 sum in every state of a cold attempt after the mode step.
+     - ``jump_2k_1_4`` with ``a_span_rise_from_below``.
+   * - P6
+     - The entry to pair test to hit to state path is the unit's new long path (about 2.2 ns of
+       slack in a unit synthesis at the slow corner, outside the make targets).
+     - minor
+     - None. ``make synth`` and ``make pnr`` meet the clock (README), and registering the hit
+       would cost a clock.
+     - ``synth``, ``pnr``.
+   * - P7
+     - Kept edges never expire by time alone, so after 2^24 samples without a crossing an old edge
+       can alias to a position near a new one.
+     - minor
+     - None. It needs ``ACQ_TIMEOUT`` at 0 or a programmed mode that retries for that long.
+     - Not written.

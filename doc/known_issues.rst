@@ -2,15 +2,16 @@ Known issues
 ============
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
-design, each with its reason. Every feature is built and no target of the requirements is
-missed.
+design, each with its reason. Every feature is built. One run misses the cold-start target of the
+requirements by half a symbol of TPS lock time (``b_acq_rural_cold_p20_p50_r2000``, below).
 
 Failing tests
 -------------
 
 ``div_2k_weights_cold`` (long list, two-branch build) fails its weight check on the first value of
-``w1 / w0``: the design reads 0.1532 and the model 0.1259, 0.85 dB apart against the
-specification's 0.5 dB. The next two values agree (0.124 against 0.1244, 0.1212 against 0.1196).
+``w1 / w0``: the design reads 0.1568 and the model 0.1215, 1.11 dB apart against the
+specification's 0.5 dB (``make test-top-long``). The next two values agree within 0.2 dB (0.1347
+against 0.1295, 0.1205 against 0.1156). An earlier acquisition unit gave 0.1532 against 0.1259.
 The model now times the weights from the run's acquisition and forms the sums from 8+8-bit store
 values, so the remaining gap is in the first average of a 50 ppm cold start, while the sampling
 loop pulls in. Its cause has not been found. The design's MER and every other check of the run
@@ -27,6 +28,59 @@ because the pull-in rule is armed only after a cold acquisition and the step is 
 The 50 ppm runs retain 88% of the offset and pass, and the same seed slept 2.5 symbols after TRACK
 passes. A warm wake should either take a sampling loop that has finished its seeds, or resume the
 pull-in rule after the wake; neither is built.
+
+Four acquisition cases of the rural set (``test-acq``, both builds) fail their coarse timing
+check: ``rural_static15_2k_1_32_08``, ``rural_static40_2k_1_32_20``, ``_30`` and ``_31`` start 12,
+11, 12 and 11 samples early against the 8 samples (3 plus the channel's spread) allowed, with the
+right mode, guard and offset. All four are 2K GI 1/32 on the static rural channel, whose notches
+make the matched N/32 sum's peak wander by several samples from symbol to symbol, and the coarse
+timing is the mean of two such peaks. The start lies inside the 64-sample guard, where fine timing
+finds the first path and moves the window, so the top-level runs on that channel lose no symbol.
+They are listed in ``dv/unit/acq/known_fail.list`` and fail nothing else.
+
+``t2k_acq_rural_40db_s0``, ``t2k_acq_rural_40db_s1`` and ``t2k_acq_rural_40db_r1518`` (long list)
+fail their MER check by 0.05 to 0.22 dB beyond the bound: the design reads 17.97, 18.11 and 17.04
+dB against the model's 18.55, 18.66 and 17.76 dB, bound 0.5 dB (``make test-top-long``).
+``b_acq_rural_40db_s1`` fails it in the 2K build (8.93 against 10.38 dB, bound 0.61 dB) and
+``b_acq_rural_40db_s2`` in the 4K build (15.87 against 16.61 dB, bound 0.5 dB) of ``make
+test-top-builds``, and each passes in the other build. Every acquisition, search and event check of
+these runs passes. They run at 40 dB on the static rural channel of the cold-start set, whose null
+at carrier 561 lies 33 dB below its mean, and the check holds them to the 0.5 dB bound that the
+requirements set at 25 dB. At 40 dB the noise no longer hides the design's rounding, and the
+data carriers more than 20 dB below the median channel power (about 3.5% of them) carry 52 to 69%
+of the design's error power, so the pooled MER rests on a few hundred faded carriers. The design's
+error is above the model's in every output symbol (0.25 to 2 dB per symbol) and in every band of
+channel power, so the gap is not a settling after acquisition. We take the rounding of the channel
+estimates and of the reciprocal on the faded carriers to be the cause, which fits the larger gap
+with the 2K build's 10-bit estimates, but it has not been traced. In the 2K build the comparison
+also swings the other way on this channel (``b_acq_rural_40db_r2512``: 9.58 dB against the model's
+7.05 dB). The per-symbol and per-band figures were computed outside the suite from the runs'
+outputs.
+
+``b_acq_rural_cold_p20_p50_r2000`` (builds list, 2K and 4K builds) misses the requirements'
+cold-start target: TPS locks 84.5 symbols after acquisition complete by the harness's STATUS polls
+(the last poll without lock reads 84.21), against at most 84. The run is the target's own case, a
+2K GI 1/32 cold start on the static rural channel at 15 dB with +20.3 carriers and +50 ppm, and
+its acquisition is right (ACQ_DONE 4.15 symbols after the first sample, one ACQ_DONE, no
+SEARCH_FAIL). Acquisition completes while the frame's first TPS symbol arrives, and TPS locks at
+s17 of the next frame, past the 82 symbol periods the TPS chapter gives for the worst start. The
+earlier acquisition unit gives the same 84.5, so the cause lies after acquisition, in the TPS
+decoder's first frame, and has not been traced.
+
+``t2k_sleep_stall`` (quick list) fails its window-stability check: fine timing moves the window
++23 samples 6.9 symbols into the run and -5 two symbols later, where the check allows no move back
+within 8 symbols on a static channel. The acquisition completes 5.1 symbols into the run, against
+4.8 with the earlier acquisition unit, whose run of the same stream made the one move of +23 and
+passed. Every other check of the run passes. The second move's cause in fine timing has not been
+traced.
+
+CI has not been timed on two CPUs since commit e7efbf4 (55.5 minutes). The eight-CPU run of
+commit 94717e2 took 2,535 s (test 1,245 s, mutants 1,000 s, on a machine shared for its first ten
+minutes), against 1,193 s for commit aaa7706, since the rural acquisition suite joined ``make
+test`` and the acquisition's default set grew. Scaled by the last measured ratio of two-CPU to
+eight-CPU time (2.8) that is about two hours on two CPUs, beyond the 90 minutes CI must keep to
+there. Running the rural suite's full 336 cases for a release only, with a share of them in CI,
+would bring it back, and is not done.
 
 Features not yet built
 ----------------------
@@ -246,10 +300,22 @@ Weaknesses
   waits until one of them holds its address.
 * The acquisition unit queues up to four samples because the resampler can deliver two samples
   four clocks apart; the access budget of the design review assumed seven.
+* The mode step takes a mode from two strong crossings or three weak ones one symbol apart. Two
+  strong stray excursions of the 2K correlator one 2K symbol apart on a 4K or 8K stream still
+  take 2K: in a NumPy model of the pair rules on the static rural channel (outside the tests) that
+  happened in 1 of 40 8K GI 1/4 streams at 15 dB and in none of 40 each of 4K GI 1/32 and 1/8 and
+  8K GI 1/32 at 15 and 40 dB. The unit's rural set (4 streams of each) and the top-level lists
+  have not shown it. A later failed gate sends the attempt back to the guard step with the same
+  mode, so such an attempt ends only at the acquisition timeout.
+* A strong echo near the guard length splits each prefix into weak excursions whose first
+  crossings wander, so the mode waits for three crossings one symbol apart. The 4K GI 1/16 echo at
+  90% of the guard in ``test-acq`` takes 9.53 symbols against the 10 of the bound. When the
+  crossing pairs and the share tests disagree after two spans, the latest pair decides only if the
+  best peak reaches 7/8, which such an echo never leaves it, and the share tests decide otherwise.
 * Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8
   (for GI 1/8 also with 7/16 of the best peak). For the correct guard that sum peaks at half of
-  SNR/(SNR+1), so below about 5 dB SNR the guard can be read one step short. Only 15 dB has been
-  tested. A sampling offset lowers every peak further in 8K, because the prefix slips against its
+  SNR/(SNR+1), so below about 5 dB SNR the guard can be read one step short. The unit tests run
+  the rural channels at 15 to 40 dB and the other channels at 15 dB, and nothing below 15 dB. A sampling offset lowers every peak further in 8K, because the prefix slips against its
   copy by 0.41 sample at 50 ppm. ``t8k_cold_p20_m50_s6`` (rural, 15 dB, -50 ppm, seed 126) shows
   it: the channel puts its power near the band edges, where the slip turns the most, and the
   stream's normalized peaks fall to 0.70, 0.68, 0.66 and 0.35 for the N/32 to N/4 sums at the

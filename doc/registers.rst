@@ -171,7 +171,8 @@ staged or acts at once.
      - ACQ
      - staged
      - 0x80008000
-     - [15:0] MODE_THRESHOLD, [31:16] GUARD_THRESHOLD, both u0.16 of full correlation
+     - [15:0] MODE_THRESHOLD, [31:16] GUARD_THRESHOLD, both u0.16 of full correlation, each
+       also setting the strong level (3 x + 1)/4 of its step's crossing pairs
    * - 0x064
      - ACQ_TIMEOUT
      - staged
