@@ -71,8 +71,18 @@ decoder's first frame, and has not been traced.
 +23 samples 6.9 symbols into the run and -5 two symbols later, where the check allows no move back
 within 8 symbols on a static channel. The acquisition completes 5.1 symbols into the run, against
 4.8 with the earlier acquisition unit, whose run of the same stream made the one move of +23 and
-passed. Every other check of the run passes. The second move's cause in fine timing has not been
-traced.
+passed. Every other check of the run passes. Fine timing follows its chapter and model in every
+decision of the run. The placement reads the first path at bin 46 on the grid of three classes
+(threshold 1/4) and moves by ``floor((92 - 24 + 1) / 3) = 23``. The first complete grid, from the
+window before the move, reads bin 40 at threshold 1/64 and puts the first path at 11 thirds in the
+moved window, inside the band of 9 to 39. The CIR of the moved window reads bin 4, which is 8
+thirds and just below the band, and asks for ``floor((8 - 24 + 1) / 3) = -5``. On this channel
+the lower threshold reads the first path 4 samples earlier than the placement's, which is nearly
+the half-width of the band (5 samples), so the rounding of the placement decides whether the first
+complete grid corrects it. The unit's model without noise gives this pair of moves for 12 of 80
+starts spaced a tenth of a sample apart, among them the new acquisition's start, and the single
+move for the earlier unit's start one sample earlier. The chapter lets the first complete grid
+correct a placement, and the check does not allow for that correction.
 
 CI has not been timed on two CPUs since commit e7efbf4 (55.5 minutes). The eight-CPU run of
 commit 94717e2 took 2,535 s (test 1,245 s, mutants 1,000 s, on a machine shared for its first ten
