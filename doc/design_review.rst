@@ -100,7 +100,9 @@ First review
        (83.64 without it); start one symbol after the sync word. ``test-top-long``:
        ``t2k_tps_after_sync`` (acquisition in the symbol after the sync word, lock 69.3 symbols
        after acquisition, with the tracking unit's seed from the search store) and the
-       cold-start sweep over six or seven seeds per mode.
+       cold-start sweep over six or seven seeds per mode. The seed saves one symbol but not the
+       target for A at s1, which still locks 84.43 symbol periods after acquisition complete
+       (``b_acq_rural_cold_p20_p50_r2000``, Known issues).
    * - R8
      - Guard detection from peak spacing misread GI 1/4 in 8K in a quarter of cases, because the
        flat top of a short-window correlator is 1,793 positions wide.

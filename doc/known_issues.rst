@@ -3,7 +3,8 @@ Known issues
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
 design, each with its reason. Every feature is built. One run misses the cold-start target of the
-requirements by half a symbol of TPS lock time (``b_acq_rural_cold_p20_p50_r2000``, below).
+requirements by 0.43 symbol period of TPS lock time (``b_acq_rural_cold_p20_p50_r2000``, below),
+because the specified decode cannot lock a start at s1 within 84 symbols.
 
 Failing tests
 -------------
@@ -58,14 +59,20 @@ also swings the other way on this channel (``b_acq_rural_40db_r2512``: 9.58 dB a
 outputs.
 
 ``b_acq_rural_cold_p20_p50_r2000`` (builds list, 2K and 4K builds) misses the requirements'
-cold-start target: TPS locks 84.5 symbols after acquisition complete by the harness's STATUS polls
-(the last poll without lock reads 84.21), against at most 84. The run is the target's own case, a
-2K GI 1/32 cold start on the static rural channel at 15 dB with +20.3 carriers and +50 ppm, and
-its acquisition is right (ACQ_DONE 4.15 symbols after the first sample, one ACQ_DONE, no
-SEARCH_FAIL). Acquisition completes while the frame's first TPS symbol arrives, and TPS locks at
-s17 of the next frame, past the 82 symbol periods the TPS chapter gives for the worst start. The
-earlier acquisition unit gives the same 84.5, so the cause lies after acquisition, in the TPS
-decoder's first frame, and has not been traced.
+cold-start target: TPS locks 84.43 symbol periods after acquisition complete (84.5 by the harness's
+STATUS polls, the last poll without lock reads 84.21), against at most 84. The run is the target's
+own case, a 2K GI 1/32 cold start on the static rural channel at 15 dB with +20.3 carriers and +50
+ppm, and its acquisition is right (ACQ_DONE 4.15 symbols after the first sample, one ACQ_DONE, no
+SEARCH_FAIL). The acquisition completes just before s1 of a frame, so the first differential bit,
+the seed's, is s2, the worst start. The decoder skips no bit and locks in the clocks after s16 of
+the next frame drains, as the TPS chapter specifies (Fast decode). The miss lies in the specified
+decode itself. Its worst start needs the bit of A+83, which ends 83.98 symbol periods after
+acquisition complete, and the FFT, the drain and the decoder add 0.45. The decoder's share, from
+``track_tps_start``, is 81.89 symbol periods, and the 2.54 before it are the search on A and A+1. A
+at s1 is the only start position that misses, by 0.43 symbol period when acquisition completes just
+before A as here. Meeting 84 there needs a decode that locks before the first whole sync word (for
+example on the sync word's received part, confirmed by the frame's syndrome), which is a change to
+the architecture and is not made.
 
 ``t2k_sleep_stall`` (quick list) fails its window-stability check: fine timing moves the window
 +23 samples 6.9 symbols into the run and -5 two symbols later, where the check allows no move back

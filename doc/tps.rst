@@ -125,6 +125,39 @@ of one frame G:
 The worst start is a first bit at s2 of a frame. The decoder then needs 83 bits, those of A+1 to
 A+83, and locks during the symbol period after A+83 drains.
 
+Counted from acquisition complete (``ACQ_DONE``), that worst start takes more than the
+requirements' 84 symbol periods. The acquisition completes just before the useful part of A begins,
+and the lock then waits for the 83 symbol periods of A to A+82, the useful part of A+83, the FFT of
+A+83 and its drain up to the last TPS carrier. With A at s1 the bit of A+83 is s16 of the next
+frame, which completes the first whole sync word. The run ``b_acq_rural_cold_p20_p50_r2000`` (2K,
+GI 1/32, 14,784 clocks per symbol) gives the timeline below, taken with a temporary probe on the
+decoder's bits outside the suite.
+
+============================================================ ==============================
+step (A at s1 of frame 1)                                    symbol periods after ACQ_DONE
+============================================================ ==============================
+useful part of A begins                                      0.006
+A and A+1 drained as search walks                            1.437 and 2.437
+``track_tps_start``                                          2.539
+seed complete, bit of A+1 (s2)                               2.658
+bit of A+2 (s3), the first tracked symbol                    3.420
+useful part of A+83 (s16 of frame 2) ends                    83.980
+bit of A+83, sync word detected                              84.424
+lock (71 clocks of serial parity after the detect)           84.429
+first STATUS read with the lock (last without it 84.21)      84.48
+============================================================ ==============================
+
+After the end of A+83 the FFT takes 3,144 clocks, the drain 3,419 and the decoder 84, in all 0.45
+symbol period. Without any of them the lock would still come 83.98 symbol periods after acquisition
+complete, and no FFT fits in the 0.02 left. For A at s_p with p from 2 to 15 the lock comes p - 1
+symbols earlier, at 83.43 for A at s2 (the quick run ``t2k_acq_rural_cold_p20_p50``), and by the
+same sum the other starts lock earlier still, the latest of them (A at s40) at 76.43. Only A at s1
+misses the target. In the four cold starts we probed, acquisition completed 0.003 to 0.006 symbol
+period before a useful part began, and a later completion would add its delay to every figure here.
+The decoder's own part is the 81.89 symbol periods from ``track_tps_start``, which the testbench's
+81.98 matches. The 2.54 symbol periods before ``track_tps_start`` are the search on A and A+1,
+which the sweep below does not contain. Known issues lists the miss.
+
 The generator is ``cfg.tps_parity_poly``: bit i is the coefficient of x^i for i = 0 to 13, the x^14
 term is implied and bit 14 is ignored. The DVB-T generator x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 +
 x + 1 of the BCH(67,53) code, shortened from BCH(127,113), is 0x0377. The codeword is s1 to s67,
@@ -401,16 +434,16 @@ latest true lock after a false one                                149.99 symbol 
 
 The locked words never sent are the 25 false sync words of ``false_sync`` and the false sweep,
 dropped after at most 34 symbol periods, and the mixed word of ``mixed_boundary``, replaced after
-38. Lock is timed from ``track_tps_start``, which stands for acquisition complete, and the testbench
-drains the first tracked symbol right after it. The seed brings the latest lock 1.66 symbol
-periods earlier, to 2 symbols inside the specification's 84. In the receiver's schedule each drain
-falls later in its symbol period, and an unseeded worst start locks about 84 symbol periods after
-acquisition complete, at the limit, so the seed is needed to meet it with margin. Its gain depends on where A falls in the frame. With A at s67 or s0 its two bits
-complete the first sync word, and lock comes a whole frame (31 symbols) earlier. Where they
-complete information bits of the first frame (A at s15 to s39, for example) it gains up to two
-symbols. Where the first sync word is incomplete either way and every bit the word needs arrives
-later (A at s1 to s14, for example), it gains nothing, and the testbench's short symbols show the
-seed's own transfer time instead. The testbench sends one seed carrier every two clocks, so that
-time is 34 clocks in 2K and 136 in 8K. The latest lock thus moves from
-A at s67 without the seed to A at s1 with it. The testbench fails if the seed brings the latest
-lock less than one symbol earlier.
+38. Lock is timed from ``track_tps_start``, which stands for the end of the integer search, and the
+testbench drains the first tracked symbol right after it. The seed brings the latest lock 1.66
+symbol periods earlier. The search symbols before ``track_tps_start`` add 2.54 symbol periods in
+the receiver (Fast decode), so the seeded worst start locks 84.43 symbol periods after acquisition
+complete and an unseeded one would take a symbol more. The seed's gain depends on where A falls in
+the frame. With A at s67 or s0 its two bits complete the first sync word, and lock comes a whole
+frame (31 symbols) earlier. Where they complete information bits of the first frame (A at s15 to
+s39, for example) it gains up to two symbols. Where the first sync word is incomplete either way
+and every bit the word needs arrives later (A at s1 to s14, for example), it gains nothing, and the
+testbench's short symbols show the seed's own transfer time instead. The testbench sends one seed
+carrier every two clocks, so that time is 34 clocks in 2K and 136 in 8K. The latest lock thus moves
+from A at s67 without the seed to A at s1 with it. The testbench fails if the seed brings the
+latest lock less than one symbol earlier.
