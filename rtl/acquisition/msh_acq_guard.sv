@@ -132,14 +132,8 @@ module msh_acq_guard
     if (!ctrl_guard_auto) decided_guard = ctrl_guard;
   end
 
-  // A pair's spacing is N + Ng within N/64 when the prefix gives one sharp excursion, but a stray
-  // crossing can pair with a prefix, and a strong echo splits the prefix into excursions that
-  // pair at other spacings. The share tests see every channel's noise in the longer sums, which a
-  // channel with deep notches pushes towards the next guard up. We take the guard that two of the
-  // three read. Without a majority the first span asks for a second, and after it the latest pair
-  // decides if the best peak reaches 7/8, which no strong echo leaves it, and the share tests
-  // decide otherwise. Without any pair the share tests decide alone. A programmed mode of one
-  // branch gives no mode pair, but the span still pairs from its own crossings.
+  // Vote of share tests, mode pair and span pair. Without a majority after the second span, the
+  // latest pair wins only above 7/8, which no strong echo leaves the best peak.
   always_comb begin
     pairs_agree = pair_mode_valid && pair_span_valid && (pair_mode_guard == pair_span_guard);
     share_backed = (pair_mode_valid && (pair_mode_guard == share_guard_q))

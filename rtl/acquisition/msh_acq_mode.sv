@@ -1,9 +1,8 @@
-// Mode stage of the acquisition unit: crossing pairs one symbol apart, per branch and lag.
-// Each branch's mode correlator of each lag runs its own pair tracker (msh_acq_pair), and a lag
-// takes the mode when its tracker pairs two crossings one symbol of that mode apart. A branch
-// outside the attempt, or a lag other than the allowed ones, never takes a mode. The pairs found
-// since the last flush are kept, so the sequencer can tell which branches have found the mode,
-// and the pair that took it is passed on, because its spacing also tells the guard.
+// Mode stage of the acquisition unit: one crossing-pair tracker per branch and lag.
+// A lag takes the mode when its tracker pairs two crossings, outside a flush and only for the
+// branches and lags allowed. The hits are registered, one clock behind the trackers, and the
+// pairs found since the last flush are kept, so the sequencer can tell which branches have found
+// the mode. The pair that took it is passed on, because its spacing also tells the guard.
 
 module msh_acq_mode
   import msh_pkg::*;
@@ -33,11 +32,19 @@ module msh_acq_mode
 
   localparam int LAGS = MAX_FFT_LOG2 - 10;
 
-  logic       [LAGS-1:0][ANTENNAS-1:0]                   hit;
-  logic       [LAGS-1:0][ANTENNAS-1:0]                   pair_hit;
-  logic       [LAGS-1:0][ANTENNAS-1:0][SAMPLE_CNT_W-1:0] pair_pos;
-  logic       [LAGS-1:0][ANTENNAS-1:0]                   pair_strong;
-  msh_guard_e [LAGS-1:0][ANTENNAS-1:0]                   pair_guard;
+  logic       [        LAGS-1:0][ANTENNAS-1:0]                   hit;
+  logic       [        LAGS-1:0][ANTENNAS-1:0]                   hit_q;
+  logic       [        LAGS-1:0][ANTENNAS-1:0]                   hit_taken;
+  logic       [SAMPLE_CNT_W-1:0]                                 hit_pos;
+  logic                                                          hit_strong;
+  msh_guard_e                                                    hit_guard;
+  logic       [SAMPLE_CNT_W-1:0]                                 hit_pos_q;
+  logic                                                          hit_strong_q;
+  msh_guard_e                                                    hit_guard_q;
+  logic       [        LAGS-1:0][ANTENNAS-1:0]                   pair_hit;
+  logic       [        LAGS-1:0][ANTENNAS-1:0][SAMPLE_CNT_W-1:0] pair_pos;
+  logic       [        LAGS-1:0][ANTENNAS-1:0]                   pair_strong;
+  msh_guard_e [        LAGS-1:0][ANTENNAS-1:0]                   pair_guard;
 
   for (genvar branch = 0; branch < ANTENNAS; branch++) begin : g_branch
     for (genvar lag = 0; lag < LAGS; lag++) begin : g_lag
@@ -73,32 +80,61 @@ module msh_acq_mode
           paired_q <= 1'b0;
         end else if (ctrl_flush) begin
           paired_q <= 1'b0;
-        end else if (hit[lag][branch]) begin
+        end else if (hit_taken[lag][branch]) begin
           paired_q <= 1'b1;
         end
       end
 
-      assign mode_paired[lag][branch] = paired_q || hit[lag][branch];
+      assign mode_paired[lag][branch] = paired_q || hit_taken[lag][branch];
     end
   end
 
   // One entry a clock reaches one tracker, so at most one pair completes in a clock
   always_comb begin
-    mode_hit_branches = '0;
-    mode_pair_pos = '0;
-    mode_pair_strong = 1'b0;
-    mode_pair_guard = GUARD_1_32;
+    hit_pos    = '0;
+    hit_strong = 1'b0;
+    hit_guard  = GUARD_1_32;
     for (int lag = 0; lag < LAGS; lag++) begin
-      mode_hit[lag] = |hit[lag];
-      mode_hit_branches = mode_hit_branches | hit[lag];
       for (int branch = 0; branch < ANTENNAS; branch++) begin
         if (hit[lag][branch]) begin
-          mode_pair_pos    = pair_pos[lag][branch];
-          mode_pair_strong = pair_strong[lag][branch];
-          mode_pair_guard  = pair_guard[lag][branch];
+          hit_pos    = pair_pos[lag][branch];
+          hit_strong = pair_strong[lag][branch];
+          hit_guard  = pair_guard[lag][branch];
         end
       end
     end
   end
+
+  // Hit register. A hit is taken only while the stage runs and no flush is under way, so an
+  // abort, restart or reset in the clock after the pair drops it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_q <= '0;
+    end else begin
+      hit_q <= ctrl_flush ? '0 : hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hit != '0) begin
+      hit_pos_q    <= hit_pos;
+      hit_strong_q <= hit_strong;
+      hit_guard_q  <= hit_guard;
+    end
+  end
+
+  assign hit_taken = (ctrl_run && !ctrl_flush) ? hit_q : '0;
+
+  always_comb begin
+    mode_hit_branches = '0;
+    for (int lag = 0; lag < LAGS; lag++) begin
+      mode_hit[lag] = |hit_taken[lag];
+      mode_hit_branches = mode_hit_branches | hit_taken[lag];
+    end
+  end
+
+  assign mode_pair_pos = hit_pos_q;
+  assign mode_pair_strong = hit_strong_q;
+  assign mode_pair_guard = hit_guard_q;
 
 endmodule

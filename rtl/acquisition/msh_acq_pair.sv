@@ -1,12 +1,8 @@
 // Crossing pairs of one prefix correlator (lag N, N/32 products).
-// Every upward threshold crossing opens an excursion, which counts as strong once it reaches the
-// strong level and as weak when it ends below it. An excursion that rises within N/32 of the end
-// of the last one belongs to the same prefix and joins its edge, which keeps its first position.
-// Two edges are kept, and a crossing pairs with an older edge whose spacing is one symbol of N
-// with one of the four guards, within N/64. Two strong crossings pair at once. A weak crossing
-// pairs only with an edge that was itself one such spacing after an earlier edge, so three
-// crossings at one spacing stand in for the strength that two strong ones give. A new edge
-// displaces an edge too old to pair first, then a weak one, then the older one.
+// Every upward threshold crossing opens an excursion, evaluated once as strong or weak, and an
+// excursion close behind the last one joins its edge. Two edges are kept, each with the guards at
+// whose spacing it followed an earlier edge. A crossing pairs with a kept edge one symbol of some
+// guard away when both are strong, or when that edge holds the same guard.
 
 module msh_acq_pair
   import msh_pkg::*;
@@ -31,14 +27,16 @@ module msh_acq_pair
 
   localparam int EDGES = 2;
   localparam int NEWEST = EDGES - 1;
+  localparam int GUARDS = 4;
   localparam int STEP_W = 3;
+  localparam int LOG2_W = 4;
 
   typedef struct packed {
     logic                    valid;
     logic [SAMPLE_CNT_W-1:0] pos;
     logic                    is_strong;
-    logic                    chained;
-    msh_guard_e              chain_guard;
+    logic                    aged;
+    logic [GUARDS-1:0]       chain_guards;
   } edge_t;
 
   typedef struct packed {
@@ -48,14 +46,13 @@ module msh_acq_pair
 
   // Spacing N + Ng within N/64 for the guard Ng, from the N/32 step above N + N/64
   function automatic spacing_t spacing_guard(input logic [SAMPLE_CNT_W-1:0] spacing,
-                                             input msh_mode_e mode);
-    logic     [SAMPLE_CNT_W-1:0] size;
+                                             input logic [SAMPLE_CNT_W-1:0] size,
+                                             input logic [LOG2_W-1:0] size_log2);
     logic     [SAMPLE_CNT_W-1:0] offset;
     logic     [      STEP_W-1:0] step;
     spacing_t                    result;
-    size   = SAMPLE_CNT_W'(1) << fft_log2(mode);
     offset = spacing - size - (size >> 6);
-    step   = STEP_W'(offset >> (fft_log2(mode) - 5));
+    step   = STEP_W'(offset >> (size_log2 - LOG2_W'(5)));
     result = '{valid: 1'b0, guard: GUARD_1_32};
     if (offset < (size >> 2)) begin
       unique case (step)
@@ -74,61 +71,74 @@ module msh_acq_pair
   logic     [SAMPLE_CNT_W-1:0] excursion_pos_q;
   logic                        excursion_joins_q;
   logic     [SAMPLE_CNT_W-1:0] fall_pos_q;
+  logic                        join_open_q;
   edge_t    [       EDGES-1:0] edge_q;
 
+  logic     [      LOG2_W-1:0] size_log2;
+  logic     [SAMPLE_CNT_W-1:0] size;
+  logic     [SAMPLE_CNT_W-1:0] join_span;
+  logic     [SAMPLE_CNT_W-1:0] reach;
   logic                        entry_taken;
+  logic                        pending;
+  logic                        aging;
   logic                        rising;
   logic                        falling;
   logic                        evaluate_strong;
   logic                        evaluate_weak;
   logic                        evaluate;
   logic     [SAMPLE_CNT_W-1:0] crossing_pos;
-  logic     [SAMPLE_CNT_W-1:0] join_span;
+  logic                        fall_near;
   logic                        rising_joins;
   logic                        joins;
   logic     [SAMPLE_CNT_W-1:0] test_pos;
-  logic     [SAMPLE_CNT_W-1:0] reach;
   logic     [SAMPLE_CNT_W-1:0] distance          [EDGES];
+  logic     [       EDGES-1:0] beyond;
   logic     [       EDGES-1:0] stale;
   logic                        keep_newest;
   spacing_t [       EDGES-1:0] spacing;
   logic     [       EDGES-1:0] fits;
   logic     [       EDGES-1:0] pairs;
   edge_t                       crossing_edge;
+  edge_t                       kept_edge;
+
+  // Geometry of the mode
+  assign size_log2 = LOG2_W'(fft_log2(ctrl_mode));
+  assign size = SAMPLE_CNT_W'(1) << size_log2;
+  assign join_span = size >> 5;
+  assign reach = size + (size >> 2) + (size >> 6);
 
   // Excursion. A flush or a seed takes the place of the entry of its clock, which so can neither
   // open an excursion nor complete a pair.
   assign entry_taken = entry_here && !ctrl_flush && !ctrl_seed;
+  assign pending = in_excursion_q && !excursion_done_q;
   assign rising = entry_taken && entry_above && !in_excursion_q;
   assign falling = entry_taken && !entry_above && in_excursion_q;
-  assign crossing_pos = rising ? entry_pos : excursion_pos_q;
-  assign evaluate_strong = entry_taken && entry_above && entry_strong
-      && (rising || !excursion_done_q);
-  assign evaluate_weak = falling && !excursion_done_q;
+  assign evaluate_strong = entry_taken && entry_above && entry_strong && (rising || pending);
+  assign evaluate_weak = falling && pending;
   assign evaluate = evaluate_strong || evaluate_weak;
 
-  // An excursion close behind the last one joins the newest edge and tests from its position
-  assign join_span = (SAMPLE_CNT_W'(1) << fft_log2(ctrl_mode)) >> 5;
-  assign rising_joins = edge_q[NEWEST].valid && ((entry_pos - fall_pos_q) < join_span);
-  assign joins = rising ? rising_joins : excursion_joins_q;
+  // Join to the newest edge
+  assign crossing_pos = pending ? excursion_pos_q : entry_pos;
+  assign fall_near = join_open_q && ((entry_pos - fall_pos_q) < join_span);
+  assign rising_joins = edge_q[NEWEST].valid && fall_near;
+  assign joins = rising ? rising_joins : (pending && excursion_joins_q);
   assign test_pos = joins ? edge_q[NEWEST].pos : crossing_pos;
 
-  // Pair test against the kept edges. An edge at the reach, the first spacing past the GI 1/4
-  // window, or further is too old to pair.
-  assign reach = (SAMPLE_CNT_W'(1) << fft_log2(
-      ctrl_mode
-  )) + ((SAMPLE_CNT_W'(17) << fft_log2(
-      ctrl_mode
-  )) >> 6);
+  // Edges at the reach or beyond are too old to pair. Without an excursion to evaluate or a join,
+  // every later test lies at the entry or after it, so such an edge is marked aged for good, which
+  // keeps a distance that wraps the sample count from reading as young again.
+  assign aging = entry_taken && !pending && !joins;
 
   always_comb begin
     for (int index = 0; index < EDGES; index++) begin
       distance[index] = test_pos - edge_q[index].pos;
-      stale[index] = !edge_q[index].valid || (distance[index] >= reach);
-      spacing[index] = spacing_guard(distance[index], ctrl_mode);
-      fits[index] = edge_q[index].valid && spacing[index].valid && !(joins && (index == NEWEST));
+      beyond[index] = distance[index] >= reach;
+      stale[index] = !edge_q[index].valid || edge_q[index].aged || beyond[index];
+      spacing[index] = spacing_guard(distance[index], size, size_log2);
+      fits[index] = edge_q[index].valid && spacing[index].valid
+          && !(joins && (index == NEWEST)) && (joins || !edge_q[index].aged);
       pairs[index] = fits[index] && ((evaluate_strong && edge_q[index].is_strong)
-          || (edge_q[index].chained && (edge_q[index].chain_guard == spacing[index].guard)));
+          || edge_q[index].chain_guards[spacing[index].guard]);
     end
   end
 
@@ -137,16 +147,24 @@ module msh_acq_pair
   assign pair_pos = test_pos;
   assign pair_strong = evaluate_strong;
 
+  // Displacement: a stale edge first, then a weak one, then the older one
   assign keep_newest = stale[0] || (!stale[NEWEST]
       && (edge_q[NEWEST].is_strong || !edge_q[0].is_strong));
 
-  assign crossing_edge = '{
-          valid: 1'b1,
-          pos: crossing_pos,
-          is_strong: evaluate_strong,
-          chained: fits != '0,
-          chain_guard: fits[NEWEST] ? spacing[NEWEST].guard : spacing[0].guard
-      };
+  always_comb begin
+    crossing_edge = '{
+        valid: 1'b1,
+        pos: crossing_pos,
+        is_strong: evaluate_strong,
+        aged: 1'b0,
+        chain_guards: '0
+    };
+    for (int index = 0; index < EDGES; index++) begin
+      if (fits[index]) crossing_edge.chain_guards[spacing[index].guard] = 1'b1;
+    end
+    kept_edge = keep_newest ? edge_q[NEWEST] : edge_q[0];
+    kept_edge.valid = keep_newest ? !stale[NEWEST] : !stale[0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,23 +173,26 @@ module msh_acq_pair
       excursion_pos_q   <= '0;
       excursion_joins_q <= 1'b0;
       fall_pos_q        <= '0;
+      join_open_q       <= 1'b0;
       edge_q            <= '0;
     end else if (ctrl_flush) begin
       // An excursion in progress at the start has no crossing of its own
       in_excursion_q   <= 1'b1;
       excursion_done_q <= 1'b1;
+      join_open_q      <= 1'b0;
       edge_q           <= '0;
     end else if (ctrl_seed) begin
       in_excursion_q <= 1'b1;
       excursion_done_q <= 1'b1;
       fall_pos_q <= seed_pos;
+      join_open_q <= 1'b1;
       edge_q[0] <= '0;
       edge_q[NEWEST] <= '{
           valid: 1'b1,
           pos: seed_pos,
           is_strong: seed_strong,
-          chained: 1'b1,
-          chain_guard: seed_guard
+          aged: 1'b0,
+          chain_guards: GUARDS'(1) << seed_guard
       };
     end else if (entry_taken) begin
       in_excursion_q   <= entry_above;
@@ -180,14 +201,20 @@ module msh_acq_pair
         excursion_pos_q   <= entry_pos;
         excursion_joins_q <= rising_joins;
       end
-      if (falling) fall_pos_q <= entry_pos;
+      if (falling) begin
+        fall_pos_q  <= entry_pos;
+        join_open_q <= 1'b1;
+      end else if (!in_excursion_q && !fall_near) begin
+        join_open_q <= 1'b0;
+      end
       if (evaluate && !joins) begin
-        edge_q <= {crossing_edge, keep_newest ? edge_q[NEWEST] : edge_q[0]};
-      end else if (evaluate) begin
+        edge_q <= {crossing_edge, kept_edge};
+      end else begin
         if (evaluate_strong) edge_q[NEWEST].is_strong <= 1'b1;
-        if (!edge_q[NEWEST].chained && crossing_edge.chained) begin
-          edge_q[NEWEST].chained     <= 1'b1;
-          edge_q[NEWEST].chain_guard <= crossing_edge.chain_guard;
+        if (aging) begin
+          for (int index = 0; index < EDGES; index++) begin
+            if (beyond[index]) edge_q[index].aged <= 1'b1;
+          end
         end
       end
     end

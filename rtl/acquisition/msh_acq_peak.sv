@@ -140,11 +140,17 @@ module msh_acq_peak
   assign after_first_m0 = $signed(side_m0.pos - ctrl_gate_first);
   assign before_last_m0 = $signed(ctrl_gate_last - side_m0.pos);
 
+  // A clear keeps the entries in flight, because the pair trackers need every sample. Entries that
+  // leave m0, m1 or m2 in the clock of the clear are marked stale and update no peak.
+  logic fresh_m1_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m1_q <= 1'b0;
+      fresh_m1_q <= 1'b0;
     end else begin
-      valid_m1_q <= cordic_valid && side_valid_q[LATENCY-1] && !ctrl_clear && !ctrl_flush;
+      valid_m1_q <= cordic_valid && side_valid_q[LATENCY-1] && !ctrl_flush;
+      fresh_m1_q <= !ctrl_clear;
     end
   end
 
@@ -173,11 +179,15 @@ module msh_acq_peak
   logic        [     CORR_W+CORR_HIGH_W-1:0] incumbent_high_m2_q;
   logic                                      in_gate_m2_q;
 
+  logic                                      fresh_m2_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m2_q <= 1'b0;
+      fresh_m2_q <= 1'b0;
     end else begin
-      valid_m2_q <= valid_m1_q && !ctrl_clear && !ctrl_flush;
+      valid_m2_q <= valid_m1_q && !ctrl_flush;
+      fresh_m2_q <= fresh_m1_q && !ctrl_clear;
     end
   end
 
@@ -207,11 +217,15 @@ module msh_acq_peak
   logic                       in_gate_m3_q;
   logic        [         3:0] best_valid_q;
 
+  logic                       fresh_m3_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m3_q <= 1'b0;
+      fresh_m3_q <= 1'b0;
     end else begin
-      valid_m3_q <= valid_m2_q && !ctrl_clear && !ctrl_flush;
+      valid_m3_q <= valid_m2_q && !ctrl_flush;
+      fresh_m3_q <= fresh_m2_q && !ctrl_clear;
     end
   end
 
@@ -241,7 +255,7 @@ module msh_acq_peak
   assign strong_level_m3 = (STRONG_W'(threshold_m3_q) << 1) + STRONG_W'(threshold_m3_q)
       + (STRONG_W'(side_m3_q.energy) << THRESHOLD_W);
   assign strong_m3 = above_m3 && ({magnitude_m3_q, STRONG_SHIFT'(0)} >= strong_level_m3);
-  assign update_m3 = valid_m3_q && side_m3_q.ready && in_gate_m3_q
+  assign update_m3 = valid_m3_q && fresh_m3_q && side_m3_q.ready && in_gate_m3_q
       && ctrl_track[side_m3_q.index]
       && (!best_valid_q[side_m3_q.index] || (candidate_m3_q > incumbent_m3_q));
 
@@ -270,7 +284,7 @@ module msh_acq_peak
         peak_pos[side_m3_q.index]       <= side_m3_q.pos;
         peak_angle[side_m3_q.index]     <= angle_m3_q;
       end
-      if (above_m3 && in_gate_m3_q && ctrl_track[side_m3_q.index]) begin
+      if (fresh_m3_q && above_m3 && in_gate_m3_q && ctrl_track[side_m3_q.index]) begin
         peak_pass[side_m3_q.index] <= 1'b1;
       end
     end

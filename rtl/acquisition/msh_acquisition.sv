@@ -79,9 +79,9 @@ module msh_acquisition
     return SAMPLE_CNT_W'(1) << fft_log2(build_mode(mode));
   endfunction
 
-  function automatic logic [SAMPLE_CNT_W-1:0] guard_size(input msh_mode_e mode,
+  function automatic logic [SAMPLE_CNT_W-1:0] guard_size(input logic [SAMPLE_CNT_W-1:0] size,
                                                          input msh_guard_e guard);
-    return fft_size(mode) >> (5 - int'(guard));
+    return size >> (5 - int'(guard));
   endfunction
 
   state_e                              state_q;
@@ -101,6 +101,8 @@ module msh_acquisition
   logic                                own_sums;
   logic             [SAMPLE_CNT_W-1:0] join_count_q;
   logic             [             2:0] settle_q;
+  logic             [SAMPLE_CNT_W-1:0] mode_size;
+  logic             [SAMPLE_CNT_W-1:0] guard_length;
 
   logic                                corr_accept;
   logic             [SAMPLE_CNT_W-1:0] corr_accept_count;
@@ -135,6 +137,8 @@ module msh_acquisition
   logic             [SAMPLE_CNT_W-1:0] peak_pos          [4];
   logic signed      [     PHASE_W-1:0] peak_angle        [4];
 
+  assign mode_size = fft_size(mode_q);
+  assign guard_length = guard_size(mode_size, guard_q);
   assign start = track_acq_start || track_acq_warm_start;
   assign flush = start || restart_q;
   assign mode_stage = (state_q == ST_MODE) || (state_q == ST_JOIN);
@@ -210,150 +214,51 @@ module msh_acquisition
       .peak_angle     (peak_angle)
   );
 
-  // Entries for the crossing pairs, one clock behind the peak tracker. Each carries the stage of
-  // its sample, because the mode sums of the last samples before the guard stage are still on
-  // their way when it starts, and those of a 2K correlator read as the N/32 sum of the span.
-  logic                    pair_entry_valid_q;
-  logic [             1:0] pair_entry_index_q;
-  logic [    BRANCH_W-1:0] pair_entry_branch_q;
-  logic                    pair_entry_mode_q;
-  logic                    pair_entry_ready_q;
-  logic                    pair_entry_above_q;
-  logic                    pair_entry_strong_q;
-  logic [SAMPLE_CNT_W-1:0] pair_entry_pos_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_entry_valid_q <= 1'b0;
-    end else begin
-      pair_entry_valid_q <= entry_valid && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (entry_valid) begin
-      pair_entry_index_q  <= entry_index;
-      pair_entry_branch_q <= entry_branch;
-      pair_entry_mode_q   <= entry_mode;
-      pair_entry_ready_q  <= entry_ready;
-      pair_entry_above_q  <= entry_above;
-      pair_entry_strong_q <= entry_strong;
-      pair_entry_pos_q    <= entry_pos;
-    end
-  end
-
-  // Mode stage: crossing pairs one symbol apart, per branch
-  logic             [        LAGS-1:0] mode_hit;
-  msh_branch_mask_t                    mode_hit_branches;
-  msh_branch_mask_t [        LAGS-1:0] mode_paired;
-  logic             [        LAGS-1:0] mode_lags;
-  logic                                single_branch;
-  logic             [SAMPLE_CNT_W-1:0] mode_pair_pos;
-  logic                                mode_pair_strong;
-  msh_guard_e                          mode_pair_guard;
+  // Crossing pairs
+  logic             [LAGS-1:0] mode_hit;
+  msh_branch_mask_t            mode_hit_branches;
+  msh_branch_mask_t [LAGS-1:0] mode_paired;
+  logic             [LAGS-1:0] mode_lags;
+  logic                        single_branch;
+  logic                        mode_pair_valid;
+  msh_guard_e                  mode_pair_guard;
+  logic                        span_pair_valid;
+  msh_guard_e                  span_pair_guard;
 
   assign single_branch = $countones(enabled_q) <= 1;
 
   // With two branches and the mode programmed, only its correlators may take it
   assign mode_lags = cfg.mode_auto ? '1 : LAGS'(1) << build_mode(cfg.mode);
 
-  msh_acq_mode #(
+  msh_acq_pairs #(
       .BRANCH_W(BRANCH_W)
-  ) u_mode (
+  ) u_pairs (
       .clk              (clk),
       .rst_n            (rst_n),
       .ctrl_flush       (flush),
-      .ctrl_run         (mode_stage),
+      .ctrl_mode_stage  (mode_stage),
+      .ctrl_mode_take   (state_q == ST_MODE),
+      .ctrl_guard_stage (!warm_q && (state_q != ST_IDLE) && !mode_stage),
+      .ctrl_guard_clear (guard_clear_q),
       .ctrl_branches    (enabled_q),
       .ctrl_lags        (mode_lags),
-      .entry_valid      (pair_entry_valid_q && pair_entry_mode_q),
-      .entry_index      (pair_entry_index_q),
-      .entry_branch     (pair_entry_branch_q),
-      .entry_ready      (pair_entry_ready_q),
-      .entry_above      (pair_entry_above_q),
-      .entry_strong     (pair_entry_strong_q),
-      .entry_pos        (pair_entry_pos_q),
+      .ctrl_mode        (mode_q),
+      .entry_valid      (entry_valid),
+      .entry_index      (entry_index),
+      .entry_branch     (entry_branch),
+      .entry_mode       (entry_mode),
+      .entry_ready      (entry_ready),
+      .entry_above      (entry_above),
+      .entry_strong     (entry_strong),
+      .entry_pos        (entry_pos),
       .mode_hit         (mode_hit),
       .mode_hit_branches(mode_hit_branches),
       .mode_paired      (mode_paired),
-      .mode_pair_pos    (mode_pair_pos),
-      .mode_pair_strong (mode_pair_strong),
-      .mode_pair_guard  (mode_pair_guard)
+      .mode_pair_valid  (mode_pair_valid),
+      .mode_pair_guard  (mode_pair_guard),
+      .span_pair_valid  (span_pair_valid),
+      .span_pair_guard  (span_pair_guard)
   );
-
-  // Guard stage: the matched N/32 sum goes on pairing from the pair that took the mode, so each
-  // further prefix adds a spacing for the guard vote
-  logic                          guard_stage;
-  logic                          span_seed;
-  logic                          span_entry_here;
-  logic                          span_pair_hit;
-  msh_guard_e                    span_pair_guard;
-  logic                          mode_pair_valid_q;
-  logic       [SAMPLE_CNT_W-1:0] mode_pair_pos_q;
-  logic                          mode_pair_strong_q;
-  msh_guard_e                    mode_pair_guard_q;
-  logic                          span_pair_valid_q;
-  msh_guard_e                    span_pair_guard_q;
-
-  // The tracker also follows the sum through the gate, so that a failed gate, which goes back to
-  // the fill in the middle of an excursion, finds its state up to date
-  assign guard_stage = !warm_q && (state_q != ST_IDLE) && !mode_stage;
-  assign span_entry_here = guard_stage && pair_entry_valid_q && !pair_entry_mode_q
-      && pair_entry_ready_q && (pair_entry_index_q == 2'd0);
-  assign span_seed = guard_clear_q && mode_pair_valid_q;
-
-  // The span's pairs seed nothing
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SAMPLE_CNT_W-1:0] span_pair_pos;
-  logic                    span_pair_strong;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  msh_acq_pair u_span_pair (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctrl_flush  (flush),
-      .ctrl_seed   (span_seed),
-      .ctrl_mode   (mode_q),
-      .seed_pos    (mode_pair_pos_q),
-      .seed_strong (mode_pair_strong_q),
-      .seed_guard  (mode_pair_guard_q),
-      .entry_here  (span_entry_here),
-      .entry_above (pair_entry_above_q),
-      .entry_strong(pair_entry_strong_q),
-      .entry_pos   (pair_entry_pos_q),
-      .pair_hit    (span_pair_hit),
-      .pair_guard  (span_pair_guard),
-      .pair_pos    (span_pair_pos),
-      .pair_strong (span_pair_strong)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_pair_valid_q  <= 1'b0;
-      mode_pair_pos_q    <= '0;
-      mode_pair_strong_q <= 1'b0;
-      mode_pair_guard_q  <= GUARD_1_32;
-    end else if (flush) begin
-      mode_pair_valid_q <= 1'b0;
-    end else if ((state_q == ST_MODE) && (mode_hit != '0)) begin
-      mode_pair_valid_q  <= 1'b1;
-      mode_pair_pos_q    <= mode_pair_pos;
-      mode_pair_strong_q <= mode_pair_strong;
-      mode_pair_guard_q  <= mode_pair_guard;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_pair_valid_q <= 1'b0;
-      span_pair_guard_q <= GUARD_1_32;
-    end else if (flush || span_seed) begin
-      span_pair_valid_q <= 1'b0;
-    end else if (span_pair_hit) begin
-      span_pair_valid_q <= 1'b1;
-      span_pair_guard_q <= span_pair_guard;
-    end
-  end
 
   // Normalized peaks of the span, then of the final gate
   logic [        1:0] ratio_index_q;
@@ -385,16 +290,17 @@ module msh_acquisition
 
   // Guard choice, whose registers hold the vote after three decide clocks
   localparam int DECIDE_WAIT = 3;
+  localparam int DECIDE_WAIT_W = $clog2(DECIDE_WAIT + 1);
 
-  msh_guard_e                    decided_guard_q;
-  logic                          decided_pass_q;
-  logic                          decided_close_q;
+  msh_guard_e                     decided_guard_q;
+  logic                           decided_pass_q;
+  logic                           decided_close_q;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          decided_pairs_agree_q;
+  logic                           decided_pairs_agree_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [SAMPLE_CNT_W-1:0] decided_symbol;
-  logic       [             1:0] decide_wait_q;
+  logic       [ SAMPLE_CNT_W-1:0] decided_symbol;
+  logic       [DECIDE_WAIT_W-1:0] decide_wait_q;
 
   msh_acq_guard #(
       .RATIO_W    (RATIO_W),
@@ -408,17 +314,17 @@ module msh_acquisition
       .ctrl_guard       (cfg.guard),
       .ctrl_threshold   (cfg.acq_guard_threshold),
       .peak_ratio       (peak_ratio_q),
-      .pair_mode_valid  (mode_pair_valid_q),
-      .pair_mode_guard  (mode_pair_guard_q),
-      .pair_span_valid  (span_pair_valid_q),
-      .pair_span_guard  (span_pair_guard_q),
+      .pair_mode_valid  (mode_pair_valid),
+      .pair_mode_guard  (mode_pair_guard),
+      .pair_span_valid  (span_pair_valid),
+      .pair_span_guard  (span_pair_guard),
       .guard_decided    (decided_guard_q),
       .guard_pass       (decided_pass_q),
       .guard_close      (decided_close_q),
       .guard_pairs_agree(decided_pairs_agree_q)
   );
 
-  assign decided_symbol = fft_size(mode_q) + guard_size(mode_q, decided_guard_q);
+  assign decided_symbol = mode_size + guard_size(mode_size, decided_guard_q);
 
   // Current symbol geometry and gate extent. The cold gate reaches one guard further back, where a
   // peak spread by echoes begins.
@@ -427,14 +333,11 @@ module msh_acquisition
   logic [SAMPLE_CNT_W-1:0] gate_early;
   logic [SAMPLE_CNT_W-1:0] tick_length;
 
-  assign symbol_length = fft_size(mode_q) + guard_size(mode_q, guard_q);
-  assign gate_half = fft_size(mode_q) >> 6;
-  assign gate_early = gate_half + guard_size(mode_q, guard_q);
-  assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4) : fft_size(
-      mode_q
-  ) + (fft_size(
-      mode_q
-  ) >> 2);
+  assign symbol_length = mode_size + guard_length;
+  assign gate_half = mode_size >> 6;
+  assign gate_early = gate_half + guard_length;
+  assign tick_length = (state_q == ST_MODE) ? SAMPLE_CNT_W'(MAX_FFT + MAX_FFT / 4)
+                                             : mode_size + (mode_size >> 2);
 
   // Attempt state
   logic             [SAMPLE_CNT_W-1:0] predicted_q;
@@ -522,7 +425,7 @@ module msh_acquisition
       .AGREE_SHIFT(AGREE_SHIFT)
   ) u_estimate (
       .guard          (guard_q),
-      .guard_length   (guard_size(mode_q, guard_q)),
+      .guard_length   (guard_length),
       .measure_index  (measure_index),
       .predicted      (predicted_q),
       .single_span    (single_span_q),
@@ -545,6 +448,7 @@ module msh_acquisition
 
   assign warm_pass = (qualified != '0) && peak_pass[measure_index]
       && (delta >= DELTA_W'(warm_first_q)) && (delta <= DELTA_W'(warm_last_q));
+
   assign timeout = corr_accept && (tick_q >= TICK_W'(tick_length - 1'b1))
       && (cfg.acq_timeout != '0) && (symbols_q + 1'b1 >= cfg.acq_timeout);
 
@@ -684,7 +588,7 @@ module msh_acquisition
           end
 
           ST_JOIN: begin
-            if (join_count_q >= (fft_size(mode_q) >> 4)) begin
+            if (join_count_q >= (mode_size >> 4)) begin
               state_q       <= ST_FILL;
               guard_clear_q <= 1'b1;
               for (int lag = 0; lag < LAGS; lag++) begin
@@ -702,7 +606,7 @@ module msh_acquisition
               peak_clear_q  <= 1'b1;
               peak_track_q  <= '1;
               gate_first_q  <= corr_latest_count + 1'b1;
-              gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+              gate_last_q   <= corr_latest_count + mode_size + (mode_size >> 2);
             end
           end
 
@@ -735,7 +639,7 @@ module msh_acquisition
 
           // A span without a clear guard means no symbol of this mode, so we start over
           ST_DECIDE: begin
-            if (decide_wait_q != 2'(DECIDE_WAIT)) begin
+            if (decide_wait_q != DECIDE_WAIT_W'(DECIDE_WAIT)) begin
               decide_wait_q <= decide_wait_q + 1'b1;
             end else if (decided_close_q && !second_span_q) begin
               state_q       <= ST_SPAN;
@@ -743,7 +647,7 @@ module msh_acquisition
               span_angle_q  <= peak_angle;
               peak_clear_q  <= 1'b1;
               gate_first_q  <= corr_latest_count + 1'b1;
-              gate_last_q   <= corr_latest_count + fft_size(mode_q) + (fft_size(mode_q) >> 2);
+              gate_last_q   <= corr_latest_count + mode_size + (mode_size >> 2);
             end else if (decided_pass_q) begin
               state_q <= ST_ALIGN;
               guard_q <= decided_guard_q;
@@ -821,7 +725,7 @@ module msh_acquisition
 
           ST_FINISH: begin
             state_q        <= ST_FUTURE;
-            symbol_start_q <= final_pos_q + 1'b1 + guard_size(mode_q, guard_q);
+            symbol_start_q <= final_pos_q + 1'b1 + guard_length;
           end
 
           ST_FUTURE: begin
