@@ -7,11 +7,13 @@ module msh_acq_pair_chk
     input logic                          rst_n,
     input logic                          ctrl_flush,
     input logic                          ctrl_seed,
-    input msh_mode_e                     ctrl_mode,
+    input logic       [SAMPLE_CNT_W-1:0] size,
     input logic       [SAMPLE_CNT_W-1:0] seed_pos,
+    input msh_guard_e                    seed_guard,
     input logic                          entry_here,
     input logic                          entry_above,
     input logic                          entry_strong,
+    input logic       [SAMPLE_CNT_W-1:0] entry_pos,
     input logic                          pair_hit,
     input msh_guard_e                    pair_guard,
     input logic       [SAMPLE_CNT_W-1:0] pair_pos,
@@ -20,26 +22,25 @@ module msh_acq_pair_chk
     input logic                          joins,
     input logic       [             1:0] edge_valid,
     input logic       [             1:0] edge_strong,
-    input logic       [SAMPLE_CNT_W-1:0] edge_pos    [2],
-    input logic       [             1:0] edge_chained
+    input logic       [SAMPLE_CNT_W-1:0] edge_pos         [2],
+    input logic       [             1:0] edge_aged,
+    input logic       [             3:0] edge_chain_guards[2]
 );
 
   localparam int OLDER = 0;
   localparam int NEWER = 1;
   localparam logic [SAMPLE_CNT_W-1:0] HALF_RANGE = SAMPLE_CNT_W'(1) << (SAMPLE_CNT_W - 1);
 
-  // Geometry of the tracker's mode: N, the window half-width N/64 and the first spacing past the
-  // GI 1/4 window
-  logic [SAMPLE_CNT_W-1:0] size;
+  // Window half-width N/64 and the first spacing past the GI 1/4 window
   logic [SAMPLE_CNT_W-1:0] window_half;
   logic [SAMPLE_CNT_W-1:0] reach;
   logic [SAMPLE_CNT_W-1:0] centre;
   logic [SAMPLE_CNT_W-1:0] spacing     [2];
   logic [             1:0] in_window;
   logic [             1:0] too_old;
+  logic [             1:0] qualifies;
 
   always_comb begin
-    size = SAMPLE_CNT_W'(1) << fft_log2(ctrl_mode);
     window_half = size >> 6;
     reach = size + (size >> 2) + window_half;
     centre = size + (size >> (5 - int'(pair_guard)));
@@ -48,6 +49,8 @@ module msh_acq_pair_chk
       in_window[index] = edge_valid[index] && (spacing[index] >= centre - window_half)
           && (spacing[index] < centre + window_half);
       too_old[index] = (spacing[index] >= reach);
+      qualifies[index] = in_window[index] && (joins || !edge_aged[index])
+          && ((pair_strong && edge_strong[index]) || edge_chain_guards[index][pair_guard]);
     end
   end
 
@@ -107,14 +110,14 @@ module msh_acq_pair_chk
   else $error("pair strength is not that of its entry");
 
   // The guard a pair names has a kept edge in its window, other than the newer one when the
-  // excursion joins it
+  // excursion joins it, and that edge is strong as the crossing is, or chained at that guard
   property p_hit_spacing;
     @(posedge clk) disable iff (!rst_n)
-      pair_hit |-> in_window[OLDER] || (in_window[NEWER] && !joins);
+      pair_hit |-> qualifies[OLDER] || (qualifies[NEWER] && !joins);
   endproperty
   a_hit_spacing :
   assert property (p_hit_spacing)
-  else $error("pair spacing outside its guard's window");
+  else $error("pair without a strong or chained edge in its guard's window");
 
   property p_joined_pos;
     @(posedge clk) disable iff (!rst_n) pair_hit && joins |-> pair_pos == edge_pos[NEWER];
@@ -144,13 +147,53 @@ module msh_acq_pair_chk
   property p_seed_one_edge;
     @(posedge clk) disable iff (!rst_n)
       ctrl_seed && !ctrl_flush |=> !edge_valid[OLDER] && edge_valid[NEWER]
-      && edge_chained[NEWER] && (edge_pos[NEWER] == $past(
+      && (edge_chain_guards[NEWER] == (4'(1) << $past(
+        seed_guard
+    ))) && (edge_pos[NEWER] == $past(
         seed_pos
     ));
   endproperty
   a_seed_one_edge :
   assert property (p_seed_one_edge)
   else $error("seed did not load exactly its one edge");
+
+  // Age bound. Outside an excursion still to be evaluated or a join, every later test lies at the
+  // entry or after it, so an edge not marked aged was less than the reach behind the last such
+  // entry. This keeps a distance that wraps the sample count from pairing.
+  logic                    aging;
+  logic                    aging_seen_q;
+  logic [SAMPLE_CNT_W-1:0] aging_pos_q;
+  logic [             1:0] within_reach;
+
+  assign aging = taken && !(in_excursion_q && !evaluated_q) && !joins;
+
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      within_reach[index] = $signed(aging_pos_q - edge_pos[index]) < $signed(reach);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aging_seen_q <= 1'b0;
+      aging_pos_q  <= '0;
+    end else if (ctrl_flush || ctrl_seed) begin
+      aging_seen_q <= 1'b0;
+    end else if (aging) begin
+      aging_seen_q <= 1'b1;
+      aging_pos_q  <= entry_pos;
+    end
+  end
+
+  for (genvar index = 0; index < 2; index++) begin : g_age
+    property p_age_bound;
+      @(posedge clk) disable iff (!rst_n)
+        aging_seen_q && edge_valid[index] && !edge_aged[index] |-> within_reach[index];
+    endproperty
+    a_age_bound :
+    assert property (p_age_bound)
+    else $error("kept edge older than the reach not marked aged");
+  end
 
   // Cover points
   c_strong_pair :
@@ -163,6 +206,10 @@ module msh_acq_pair_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     evaluate && !joins && (edge_valid == 2'b11) && !too_old[OLDER]
     && edge_strong[OLDER] && !edge_strong[NEWER]);
+  c_two_chain_guards :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(edge_chain_guards[NEWER]) > 1);
+  c_aged_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_valid[OLDER] && edge_aged[OLDER]);
   c_stale_displaced :
   cover property (@(posedge clk) disable iff (!rst_n)
     evaluate && !joins && edge_valid[OLDER] && too_old[OLDER]);
@@ -170,23 +217,26 @@ module msh_acq_pair_chk
 endmodule
 
 bind msh_acq_pair msh_acq_pair_chk u_msh_acq_pair_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ctrl_flush  (ctrl_flush),
-    .ctrl_seed   (ctrl_seed),
-    .ctrl_mode   (ctrl_mode),
-    .seed_pos    (seed_pos),
-    .entry_here  (entry_here),
-    .entry_above (entry_above),
-    .entry_strong(entry_strong),
-    .pair_hit    (pair_hit),
-    .pair_guard  (pair_guard),
-    .pair_pos    (pair_pos),
-    .pair_strong (pair_strong),
-    .evaluate    (evaluate),
-    .joins       (joins),
-    .edge_valid  ({edge_q[1].valid, edge_q[0].valid}),
-    .edge_strong ({edge_q[1].is_strong, edge_q[0].is_strong}),
-    .edge_pos    ('{edge_q[0].pos, edge_q[1].pos}),
-    .edge_chained({edge_q[1].chained, edge_q[0].chained})
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctrl_flush       (ctrl_flush),
+    .ctrl_seed        (ctrl_seed),
+    .size             (size),
+    .seed_pos         (seed_pos),
+    .seed_guard       (seed_guard),
+    .entry_here       (entry_here),
+    .entry_above      (entry_above),
+    .entry_strong     (entry_strong),
+    .entry_pos        (entry_pos),
+    .pair_hit         (pair_hit),
+    .pair_guard       (pair_guard),
+    .pair_pos         (pair_pos),
+    .pair_strong      (pair_strong),
+    .evaluate         (evaluate),
+    .joins            (joins),
+    .edge_valid       ({edge_q[1].valid, edge_q[0].valid}),
+    .edge_strong      ({edge_q[1].is_strong, edge_q[0].is_strong}),
+    .edge_pos         ('{edge_q[0].pos, edge_q[1].pos}),
+    .edge_aged        ({edge_q[1].aged, edge_q[0].aged}),
+    .edge_chain_guards('{edge_q[0].chain_guards, edge_q[1].chain_guards})
 );

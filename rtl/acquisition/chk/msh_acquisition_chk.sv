@@ -33,6 +33,9 @@ module msh_acquisition_chk
     input logic                                vote_share_backed,
     input logic                                vote_pairs_absent,
     input logic             [     RATIO_W-1:0] vote_best_ratio,
+    input msh_guard_e                          vote_share_guard,
+    input msh_guard_e                          vote_guard,
+    input logic                                vote_close,
     input logic                                guard_clear,
     input logic                                span_seed,
     input logic                                span_entry,
@@ -287,6 +290,69 @@ module msh_acquisition_chk
   assert property (p_strong_above)
   else $error("entry strong but not above the threshold");
 
+  // Guard vote of the share tests and the two saved pairs, registered in the vote clock
+  logic       pairs_both_agree;
+  logic       pairs_back_share;
+  logic       pairs_none;
+  msh_guard_e latest_pair_guard;
+
+  assign pairs_both_agree = mode_pair_valid && span_pair_valid
+      && (mode_pair_guard == span_pair_guard);
+  assign pairs_back_share = (mode_pair_valid && (mode_pair_guard == vote_share_guard))
+      || (span_pair_valid && (span_pair_guard == vote_share_guard));
+  assign pairs_none = !mode_pair_valid && !span_pair_valid;
+  assign latest_pair_guard = span_pair_valid ? span_pair_guard : mode_pair_guard;
+
+  // Two of the three reads win
+  property p_vote_majority;
+    @(posedge clk) disable iff (!rst_n)
+      vote && guard_auto && (pairs_both_agree || pairs_back_share)
+      |=> vote_guard == $past(
+        pairs_both_agree ? mode_pair_guard : vote_share_guard
+    );
+  endproperty
+  a_vote_majority :
+  assert property (p_vote_majority)
+  else $error("guard vote does not follow the two reads that agree");
+
+  property p_vote_no_pairs;
+    @(posedge clk) disable iff (!rst_n) vote && guard_auto && pairs_none |=> vote_guard == $past(
+        vote_share_guard
+    );
+  endproperty
+  a_vote_no_pairs :
+  assert property (p_vote_no_pairs)
+  else $error("guard vote without pairs is not the share tests' guard");
+
+  // Agreeing pairs take no second span, no majority after the first span does
+  property p_vote_agree_settles;
+    @(posedge clk) disable iff (!rst_n) vote && guard_auto && pairs_both_agree |=> !vote_close;
+  endproperty
+  a_vote_agree_settles :
+  assert property (p_vote_agree_settles)
+  else $error("agreeing pairs still ask for a second span");
+
+  property p_vote_split_second_span;
+    @(posedge clk) disable iff (!rst_n)
+      vote && guard_auto && !second_span && !pairs_both_agree && !pairs_back_share && !pairs_none
+      |=> vote_close;
+  endproperty
+  a_vote_split_second_span :
+  assert property (p_vote_split_second_span)
+  else $error("no majority after the first span, but no second span asked for");
+
+  // After the second span the latest pair decides a split vote above 7/8, the share tests below
+  property p_vote_split_sharp;
+    @(posedge clk) disable iff (!rst_n)
+      vote && guard_auto && second_span && !pairs_both_agree && !pairs_back_share && !pairs_none
+      |=> vote_guard == $past(
+        (int'(vote_best_ratio) >= SHARP_LIMIT) ? latest_pair_guard : vote_share_guard
+    );
+  endproperty
+  a_vote_split_sharp :
+  assert property (p_vote_split_sharp)
+  else $error("split vote after the second span outside the 7/8 rule");
+
   // Cover points: every state, every transition, the results and the ways out of an attempt
   c_state_idle :
   cover property (@(posedge clk) disable iff (!rst_n) state_idle);
@@ -400,31 +466,34 @@ bind msh_acquisition msh_acquisition_chk #(
     .corr_accept_count   (corr_accept_count),
     .flush               (flush),
     .mode_stage          (mode_stage),
-    .pair_entry_valid    (pair_entry_valid_q),
-    .pair_entry_mode     (pair_entry_mode_q),
-    .pair_entry_ready    (pair_entry_ready_q),
-    .pair_entry_above    (pair_entry_above_q),
-    .pair_entry_index    (pair_entry_index_q),
-    .span_rising         (u_span_pair.rising),
-    .pair_entry_pos      (pair_entry_pos_q),
+    .pair_entry_valid    (u_pairs.pair_entry_valid_q),
+    .pair_entry_mode     (u_pairs.pair_entry_mode_q),
+    .pair_entry_ready    (u_pairs.pair_entry_ready_q),
+    .pair_entry_above    (u_pairs.pair_entry_above_q),
+    .pair_entry_index    (u_pairs.pair_entry_index_q),
+    .span_rising         (u_pairs.u_span_pair.rising),
+    .pair_entry_pos      (u_pairs.pair_entry_pos_q),
     .entry_valid         (entry_valid),
     .entry_above         (entry_above),
     .entry_strong        (entry_strong),
-    .vote                ((state_q == ST_DECIDE) && (decide_wait_q == 2'(DECIDE_WAIT - 1))),
+    .vote                (state_q == ST_DECIDE && decide_wait_q == DECIDE_WAIT_W'(DECIDE_WAIT - 1)),
     .vote_pairs_agree    (u_guard.pairs_agree),
     .vote_share_backed   (u_guard.share_backed),
     .vote_pairs_absent   (u_guard.pairs_absent),
     .vote_best_ratio     (u_guard.best_ratio_q),
+    .vote_share_guard    (u_guard.share_guard_q),
+    .vote_guard          (u_guard.guard_decided),
+    .vote_close          (u_guard.guard_close),
     .guard_clear         (guard_clear_q),
-    .span_seed           (span_seed),
-    .span_entry          (span_entry_here),
-    .mode_pair_valid     (mode_pair_valid_q),
-    .mode_pair_guard     (mode_pair_guard_q),
-    .span_pair_valid     (span_pair_valid_q),
-    .span_pair_guard     (span_pair_guard_q),
+    .span_seed           (u_pairs.span_seed),
+    .span_entry          (u_pairs.span_entry_here),
+    .mode_pair_valid     (mode_pair_valid),
+    .mode_pair_guard     (mode_pair_guard),
+    .span_pair_valid     (span_pair_valid),
+    .span_pair_guard     (span_pair_guard),
     .warm_align          (warm_q && (state_q == ST_ALIGN) && have_first_q),
     .guard_auto          (cfg.guard_auto),
-    .decide_last         ((state_q == ST_DECIDE) && (decide_wait_q == 2'(DECIDE_WAIT))),
+    .decide_last         (state_q == ST_DECIDE && decide_wait_q == DECIDE_WAIT_W'(DECIDE_WAIT)),
     .second_span         (second_span_q),
     .pairs_agree         (decided_pairs_agree_q),
     .peak_ratio          (peak_ratio_q),
