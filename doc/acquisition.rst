@@ -35,10 +35,20 @@ A cold attempt (``track_acq_start``) goes through three steps.
      crossings one symbol apart stand in for strength. This lets a weak prefix through, such as
      one that a strong echo splits.
 
-   A new edge displaces an edge too old to pair (more than N + 17N/64 samples back) first, then
-   a weak one, then the older one. An excursion already in progress when the attempt starts has
-   no crossing. The guard that the pair's spacing names goes on to the guard step. With
-   ``mode_auto`` low the programmed mode is used and this step is skipped (one branch).
+   Each edge therefore keeps every guard at whose spacing it followed an earlier edge, not only
+   one. For example, with weak crossings in 2K at samples 100, 560, 2660 and 5220, the crossing at
+   2660 follows 100 at the GI 1/4 spacing (2560) and 560 at the GI 1/32 spacing (2100), so it keeps
+   both guards and the crossing at 5220 completes the chain at GI 1/4.
+
+   An edge N + 17N/64 samples or more back is too old to pair, because that is where the GI 1/4
+   window ends. A new edge displaces such an edge first, then a weak one, then the older one, and
+   an edge left too old is dropped. Once every later crossing lies that far from an edge, the edge
+   is marked as aged and never pairs again, so a spacing that wraps the 24-bit sample count cannot
+   make it young. An excursion already in progress when the attempt starts has no crossing. The
+   pair is registered before the sequencer takes it, one clock after its entry, and a flush,
+   abort or restart in that clock drops it. The guard that the pair's spacing names goes on to the
+   guard step. With ``mode_auto`` low the programmed mode is used and this step is skipped (one
+   branch).
 
    The strength and the two edges are there for channels with deep notches. Such a channel
    correlates neighbouring samples, so a sum of 64 products of unrelated samples varies far more
@@ -76,9 +86,10 @@ A cold attempt (``track_acq_start``) goes through three steps.
    rural channel, where a flat channel gives about 0.56 and 0.30). During the guard step the
    matched N/32 sum of the chosen mode runs a second pair tracker, loaded with the crossing that
    took the mode as an edge already paired at its guard's spacing. Each further prefix gives it a
-   spacing, and the latest one counts. The guard is the one that two of the three read (share
-   tests, mode pair, latest span pair). When the two pairs agree, no second span is taken for a
-   close test. Without a majority the first span is followed by a second, as for a close test,
+   spacing, and the latest one counts. It takes the N/32 entry of every sample, also of those in
+   flight when a span or the gate starts a new peak search. The guard is the one that two of the
+   three read (share tests, mode pair, latest span pair). When the two pairs agree, no second span
+   is taken for a close test. Without a majority the first span is followed by a second, as for a close test,
    and after it the latest pair decides if the best peak reaches 7/8 and the share tests decide
    otherwise. A strong echo never leaves the best peak that high, and it is the channel that
    splits a prefix into excursions which pair at another guard's spacing. With the mode
@@ -148,7 +159,7 @@ sample rounding           8 bits       resampler value / 32, limited to +-127
 strong level              (3 thr+1)/4  of the mode or guard threshold in force
 crossing join             N/32         from the end of the last excursion
 crossing spacing          N + Ng       within N/64, for each of the four guards
-edge reach                N + 17N/64   an older edge cannot pair
+edge reach                N + 17N/64   an edge this far back or further cannot pair
 guard choice              11/16        of the best of the four normalized peaks
 cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
 guard tests               11/16, 3/8   share of the best peak, level of the next sum
@@ -254,9 +265,18 @@ sample at the end of the last gate arrives, most of it the 38-clock division of 
 Modules
 ~~~~~~~
 
-The unit has nine modules. The checker ``chk/msh_acquisition_chk.sv`` is bound into
-``msh_acquisition``, ``chk/msh_acq_corr_chk.sv`` into ``msh_acq_corr`` and
-``chk/msh_acq_branch_chk.sv`` (the RAM slots) into every ``msh_acq_branch``.
+The unit has eleven modules. Each checker is bound into its module, and those of the branch and
+the pair tracker into every instance.
+
+=============================== ==================== =============================================
+checker                         bound into           checks
+=============================== ==================== =============================================
+``chk/msh_acquisition_chk.sv``  ``msh_acquisition``  results, entries, sequence, guard vote
+``chk/msh_acq_corr_chk.sv``     ``msh_acq_corr``     sample spacing, queue
+``chk/msh_acq_branch_chk.sv``   ``msh_acq_branch``   RAM slots
+``chk/msh_acq_mode_chk.sv``     ``msh_acq_mode``     one hit a clock, registered hit
+``chk/msh_acq_pair_chk.sv``     ``msh_acq_pair``     excursion rule, pair condition, edge age
+=============================== ==================== =============================================
 
 ======================  ===========================================================================
 module                  contents
@@ -264,7 +284,9 @@ module                  contents
 ``msh_acquisition``     attempt sequence, participants, gates, result
 ``msh_acq_corr``        input queue, sample slots, sums of the member branches, lane schedule
 ``msh_acq_branch``      one branch's sample delay, mode correlators, guard product ring and sums
-``msh_acq_mode``        crossing pairs of the mode step, per branch and mode
+``msh_acq_pairs``       pair entries, mode stage, span tracker, the two saved pairs
+``msh_acq_mode``        crossing pairs of the mode step, per branch and mode, registered hit
+``msh_acq_pair``        one crossing-pair tracker
 ``msh_acq_warm``        warm gate, late test and branch qualification
 ``msh_acq_estimate``    timing and offset estimates of a cold gate
 ``msh_acq_peak``        magnitude and angle of each lane entry, threshold test, peak tracking
