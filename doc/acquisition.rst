@@ -42,13 +42,14 @@ A cold attempt (``track_acq_start``) goes through three steps.
 
    An edge N + 17N/64 samples or more back is too old to pair, because that is where the GI 1/4
    window ends. A new edge displaces such an edge first, then a weak one, then the older one, and
-   an edge left too old is dropped. Once every later crossing lies that far from an edge, the edge
-   is marked as aged and never pairs again, so a spacing that wraps the 24-bit sample count cannot
-   make it young. An excursion already in progress when the attempt starts has no crossing. The
-   pair is registered before the sequencer takes it, one clock after its entry, and a flush,
-   abort or restart in that clock drops it. The guard that the pair's spacing names goes on to the
-   guard step. With ``mode_auto`` low the programmed mode is used and this step is skipped (one
-   branch).
+   an edge left too old is dropped. Once the stream is that far past an edge, outside an excursion
+   still to be evaluated, the edge is marked as aged. It then pairs only with a crossing that joins
+   the newest edge, which is tested from that edge's position, so a spacing that wraps the 24-bit
+   sample count cannot make an old edge young. An excursion already in progress when the attempt
+   starts has no crossing. The pair is registered before the sequencer takes it, one clock after
+   its entry, and a flush, abort or restart in that clock drops it. The guard that the pair's
+   spacing names goes on to the guard step. With ``mode_auto`` low the programmed mode is used and
+   this step is skipped (one branch).
 
    The strength and the two edges are there for channels with deep notches. Such a channel
    correlates neighbouring samples, so a sum of 64 products of unrelated samples varies far more
@@ -89,9 +90,9 @@ A cold attempt (``track_acq_start``) goes through three steps.
    spacing, and the latest one counts. It takes the N/32 entry of every sample, also of those in
    flight when a span or the gate starts a new peak search. The guard is the one that two of the
    three read (share tests, mode pair, latest span pair). When the two pairs agree, no second span
-   is taken for a close test. Without a majority the first span is followed by a second, as for a close test,
-   and after it the latest pair decides if the best peak reaches 7/8 and the share tests decide
-   otherwise. A strong echo never leaves the best peak that high, and it is the channel that
+   is taken for a close test. Without a majority the first span is followed by a second, as for a
+   close test, and after it the latest pair decides if the best peak reaches 7/8 and the share
+   tests decide otherwise. A strong echo never leaves the best peak that high, and it is the channel that
    splits a prefix into excursions which pair at another guard's spacing. With the mode
    programmed and one branch there is no mode pair, so only a span pair can vote.
 
