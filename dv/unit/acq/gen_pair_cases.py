@@ -12,6 +12,7 @@ import pair_model as model
 SIZES = {0: 2048, 1: 4096, 2: 8192}
 RANDOM_SEEDS = 6
 RANDOM_EXCURSIONS = 400
+RESET_SEEDS = 2
 
 
 class Case:
@@ -23,16 +24,16 @@ class Case:
         self.tracker = model.PairTracker()
         self.lines = []
 
-    def clock(self, flush=False, seed=None, entry=None):
+    def clock(self, reset=False, flush=False, seed=None, entry=None):
         if seed is not None:
             seed = (seed[0] % model.COUNT_MOD, seed[1], seed[2])
         if entry is not None:
             entry = (entry[0], entry[1], entry[2] % model.COUNT_MOD)
-        hit, guard, pos, strong = self.tracker.step(self.size, flush, seed, entry)
+        hit, guard, pos, strong = self.tracker.step(self.size, reset, flush, seed, entry)
         seed_pos, seed_strong, seed_guard = seed if seed is not None else (0, False, 0)
         above, entry_strong, entry_pos = entry if entry is not None else (False, False, 0)
-        fields = (flush, seed is not None, seed_pos, seed_strong, seed_guard, entry is not None,
-                  above, entry_strong, entry_pos, hit, guard, pos, strong)
+        fields = (reset, flush, seed is not None, seed_pos, seed_strong, seed_guard,
+                  entry is not None, above, entry_strong, entry_pos, hit, guard, pos, strong)
         self.lines.append(" ".join(str(int(field)) for field in fields))
         return hit
 
@@ -47,12 +48,24 @@ class Case:
 
     def write(self, path):
         with open(path, "w") as handle:
-            handle.write(f"mode {self.mode}\n")
+            handle.write(f"mode {self.mode} clocks {len(self.lines)}\n")
             handle.write("\n".join(self.lines) + "\n")
 
 
 def spacing(size, guard):
     return size + size // model.GUARD_DIVIDERS[guard]
+
+
+def age_limit(size):
+    return size + 17 * size // 64
+
+
+def started(origin, mode=0):
+    """A case that starts with a flush and an entry below the threshold."""
+    case = Case(mode)
+    case.clock(flush=True)
+    case.clock(entry=(False, False, origin))
+    return case
 
 
 def directed(origin):
@@ -147,12 +160,113 @@ def directed(origin):
     case.excursion(origin + 100 + size + size // 4 + size // 64, strong)
     case.excursion(origin + 2 * spacing(size, 0), weak)
     cases["pair_too_old"] = case
+
+    # the same with the older strong edge one sample short of the age limit, which keeps it, and
+    # one sample past it, which displaces it ahead of the weak edge
+    for name, offset in (("below", -1), ("above", 1)):
+        case = started(origin)
+        case.excursion(origin + 1, weak)
+        case.excursion(origin + 100, strong)
+        case.excursion(origin + spacing(size, 0), weak)
+        case.excursion(origin + 100 + age_limit(size) + offset, strong)
+        case.excursion(origin + 2 * spacing(size, 0), weak)
+        cases[f"pair_age_limit_{name}"] = case
+
+    # weak prefixes at GI 1/4 with a stray crossing that pairs with the second one at GI 1/32:
+    # the second prefix was paired at both spacings, so a third prefix at either one completes
+    for name, guard in (("1_4", 3), ("1_32", 0)):
+        case = started(origin)
+        case.excursion(origin + 100, weak)
+        case.excursion(origin + 560, weak)
+        case.excursion(origin + 100 + spacing(size, 3), weak)
+        case.excursion(origin + 100 + spacing(size, 3) + spacing(size, guard), weak)
+        case.excursion(origin + 100 + spacing(size, 3) + spacing(size, guard) + spacing(size, 3),
+                       weak)
+        cases[f"pair_two_guards_{name}"] = case
+
+    # displacement order among two young edges A (older) and B, by a crossing C that pairs with
+    # neither, seen through a probe D that pairs only with the edge that should be kept
+    case = started(origin)
+    case.excursion(origin + 100, strong)
+    case.excursion(origin + 400, weak)
+    case.excursion(origin + 1000, strong)
+    case.excursion(origin + 100 + spacing(size, 3), strong)
+    cases["pair_evict_newer_weak"] = case
+
+    case = started(origin)
+    case.excursion(origin + 100, weak)
+    case.excursion(origin + 400, strong)
+    case.excursion(origin + 1000, strong)
+    case.excursion(origin + 400 + spacing(size, 2), strong)
+    cases["pair_evict_older_weak"] = case
+
+    for name, probe in (("kept", 400 + spacing(size, 2)), ("gone", 100 + spacing(size, 3))):
+        case = started(origin)
+        case.excursion(origin + 100, strong)
+        case.excursion(origin + 400, strong)
+        case.excursion(origin + 1000, strong)
+        case.excursion(origin + probe, strong)
+        cases[f"pair_evict_both_strong_{name}"] = case
+
+    case = started(origin)
+    case.excursion(origin + 100, weak)
+    case.excursion(origin + 100 + spacing(size, 0), weak)
+    case.excursion(origin + 300 + spacing(size, 0), weak)
+    case.excursion(origin + 100 + 2 * spacing(size, 0), weak)
+    cases["pair_evict_both_weak"] = case
+
+    # a stale strong edge goes ahead of a weak one, so the weak edge's chain survives
+    case = started(origin)
+    case.excursion(origin + 1, weak)
+    case.excursion(origin + 100, strong)
+    case.excursion(origin + 1 + spacing(size, 1), weak)
+    case.excursion(origin + 100 + age_limit(size) + 40, strong)
+    case.excursion(origin + 1 + 2 * spacing(size, 1), weak)
+    cases["pair_evict_stale_first"] = case
+
+    # a seed, then a strong prefix at another guard's spacing, which pairs as two strong
+    # crossings, and a weak one, which does not, until the next prefix chains at its own guard
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, True, 0))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + spacing(size, 3), strong)
+    cases["pair_seed_strong"] = case
+
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, False, 0))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + spacing(size, 3), weak)
+    case.excursion(origin + 2 * spacing(size, 3), weak)
+    cases["pair_seed_other_guard"] = case
+
+    # a reset in mid-traffic drops the kept edges and the clock's entry, and the entry in the
+    # first clock after it belongs to an excursion already in progress
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    case.clock(entry=(False, False, origin + 100))
+    rise = origin + 10 + spacing(size, 1)
+    case.clock(reset=True, entry=(True, True, rise))
+    case.clock(entry=(False, False, rise + 5))
+    case.excursion(origin + 10 + 2 * spacing(size, 1), strong)
+    case.excursion(origin + 10 + 3 * spacing(size, 1), strong)
+    cases["pair_reset_mid"] = case
+
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    case.clock(reset=True, entry=(False, False, origin + 40))
+    case.clock(entry=(True, True, origin + 10 + spacing(size, 2)))
+    case.clock(entry=(False, False, origin + 15 + spacing(size, 2)))
+    case.excursion(origin + 10 + 2 * spacing(size, 2), strong)
+    case.excursion(origin + 10 + 3 * spacing(size, 2), strong)
+    cases["pair_reset_first_clock"] = case
     return cases
 
 
-def random_case(seed):
+def random_case(seed, resets=False):
     """Prefix-like excursions one symbol apart with jitter, strays between them, joins, flushes
-    and seeds, at random strengths, in a random mode from a random start."""
+    and seeds (and resets), at random strengths, in a random mode from a random start."""
     rng = np.random.default_rng(seed)
     mode = int(rng.integers(0, 3))
     case = Case(mode)
@@ -180,6 +294,8 @@ def random_case(seed):
         elif event < 0.04:
             case.clock(seed=((pos - int(rng.integers(0, size))) % model.COUNT_MOD,
                              bool(rng.integers(0, 2)), int(rng.integers(0, 4))))
+        if resets and rng.random() < 0.02:
+            case.clock(reset=True, entry=(bool(rng.integers(0, 2)), False, pos - 1))
         if rng.random() < 0.1:
             case.clock()
         length = int(rng.integers(1, 4))
@@ -199,6 +315,8 @@ def main():
     cases.update({f"{name}_wrap": case for name, case in wrapped.items()})
     for seed in range(RANDOM_SEEDS):
         cases[f"pair_random_{seed}"] = random_case(900 + seed)
+    for seed in range(RESET_SEEDS):
+        cases[f"pair_random_reset_{seed}"] = random_case(950 + seed, resets=True)
     for name, case in cases.items():
         case.write(os.path.join(options.out, name + ".txt"))
     with open(os.path.join(options.out, "cases.list"), "w") as handle:

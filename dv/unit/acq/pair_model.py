@@ -1,23 +1,20 @@
-"""Reference model of one correlator's crossing-pair tracker, clock by clock.
-
-Written from the tracker's rules: an upward threshold crossing opens an excursion, which is
-evaluated once, as strong when it first reaches the strong level and as weak when it ends below
-it. An excursion that rises within N/32 of the end of the last one joins the newest edge and is
-tested from that edge's position. A crossing pairs with a kept edge whose spacing lies within N/64
-of N + Ng for a guard Ng (from N + Ng - N/64 up to, not including, N + Ng + N/64): at once when
-both are strong, and otherwise only when the edge was itself such a spacing after an earlier edge
-at the same guard. Two edges are kept, and a new one displaces an edge too old to pair with it
-first, then a weak one, then the older one. A flush empties the tracker and a seed leaves one edge;
-either one takes the place of an entry in the same clock, and the excursion running at that time
-has no crossing of its own.
-"""
+"""Reference model of one correlator's crossing-pair tracker, clock by clock, from the mode step
+of the Acquisition chapter (doc/acquisition.rst)."""
 
 COUNT_MOD = 1 << 24
 GUARD_DIVIDERS = (32, 16, 8, 4)
 
 
+def distance(later, earlier):
+    """Samples from earlier to later on the wrapping sample count."""
+    return (later - earlier) % COUNT_MOD
+
+
 def spacing_guard(spacing, size):
-    """Guard code whose spacing window holds the spacing, or None."""
+    """Guard whose pair window holds the spacing, or None.
+
+    The windows N + Ng - N/64 to N + Ng + N/64 (upper end excluded) touch but never overlap, so a
+    spacing names one guard at most."""
     for code, divider in enumerate(GUARD_DIVIDERS):
         centre = size + size // divider
         if centre - size // 64 <= spacing < centre + size // 64:
@@ -25,100 +22,116 @@ def spacing_guard(spacing, size):
     return None
 
 
-def too_old(spacing, size):
-    """An edge at this distance pairs with no crossing from here on."""
-    return spacing >= size + size // 4 + size // 64
+def too_old(age, size):
+    """An edge more than N + 17N/64 samples back is too old to pair."""
+    return age > size + 17 * size // 64
 
 
 class Edge:
-    def __init__(self, pos, strong, chained, chain_guard):
+    """A kept edge: the first position of its prefix, whether any of its excursions was strong,
+    and every guard at whose spacing its crossing paired with an earlier edge."""
+
+    def __init__(self, pos, strong, guards):
         self.pos = pos
         self.strong = strong
-        self.chained = chained
-        self.chain_guard = chain_guard
+        self.guards = set(guards)
 
 
 class PairTracker:
     """step() takes one clock's inputs and returns (hit, guard, pos, strong) of that clock."""
 
     def __init__(self):
-        self.in_excursion = True
-        self.evaluated = True
+        self.clear(None)
+
+    def clear(self, seed):
+        # the excursion in progress, if any, has no crossing, and the tracker waits for an entry
+        # below the threshold before it takes a rise
+        self.inside = True
+        self.pending = False
+        self.crossing = False
         self.rise_pos = 0
         self.joins = False
-        self.fall_pos = 0
-        self.edges = []  # oldest first, at most two
+        self.end_pos = None
+        if seed is None:
+            self.edges = []
+            self.last_on_edge = False
+        else:
+            pos, strong, guard = seed
+            self.edges = [Edge(pos, strong, {guard})]
+            self.last_on_edge = True
 
-    def flush(self):
-        self.in_excursion = True
-        self.evaluated = True
-        self.edges = []
-
-    def seed(self, pos, strong, guard):
-        self.in_excursion = True
-        self.evaluated = True
-        self.fall_pos = pos
-        self.edges = [Edge(pos, strong, True, guard)]
-
-    def step(self, size, flush=False, seed=None, entry=None):
-        if flush:
-            self.flush()
-            return (False, 0, 0, False)
+    def step(self, size, reset=False, flush=False, seed=None, entry=None):
+        none = (False, 0, 0, False)
+        if reset or flush:
+            self.clear(None)
+            return none
         if seed is not None:
-            self.seed(*seed)
-            return (False, 0, 0, False)
+            self.clear(seed)
+            return none
         if entry is None:
-            return (False, 0, 0, False)
+            return none
         above, strong, pos = entry
-        strong = strong and above
-        result = (False, 0, 0, False)
-        if above and not self.in_excursion:
-            self.in_excursion = True
-            self.evaluated = False
+        if strong and not above:
+            raise ValueError("an entry at the strong level is above the threshold")
+
+        if above and not self.inside:
+            self.inside = True
+            self.pending = True
+            self.crossing = True
             self.rise_pos = pos
-            self.joins = bool(self.edges) and (pos - self.fall_pos) % COUNT_MOD < size // 32
+            self.joins = (self.last_on_edge and self.end_pos is not None
+                          and distance(pos, self.end_pos) < size // 32)
             if strong:
-                result = self.evaluate(size, True)
-        elif above and strong and not self.evaluated:
-            result = self.evaluate(size, True)
-        elif not above and self.in_excursion:
-            self.in_excursion = False
-            self.fall_pos = pos
-            if not self.evaluated:
-                result = self.evaluate(size, False)
-        return result
+                return self.evaluate(size, True)
+        elif above and self.pending and strong:
+            return self.evaluate(size, True)
+        elif not above and self.inside:
+            self.inside = False
+            self.end_pos = pos
+            result = self.evaluate(size, False) if self.pending else none
+            if self.crossing:
+                self.last_on_edge = True
+            return result
+        return none
 
     def evaluate(self, size, strong):
-        self.evaluated = True
-        test_pos = self.edges[-1].pos if self.joins else self.rise_pos
-        candidates = self.edges[:-1] if self.joins else self.edges
-        fits = []
-        pairs = []
+        self.pending = False
+        if self.joins:
+            test_pos = self.edges[-1].pos
+            candidates = self.edges[:-1]
+        else:
+            test_pos = self.rise_pos
+            candidates = self.edges
+
+        paired = set()
+        taken = []
         for edge in candidates:
-            spacing = (test_pos - edge.pos) % COUNT_MOD
-            guard = spacing_guard(spacing, size)
+            guard = spacing_guard(distance(test_pos, edge.pos), size)
             if guard is None:
                 continue
-            fits.append(guard)
-            if (strong and edge.strong) or (edge.chained and edge.chain_guard == guard):
-                pairs.append(guard)
+            paired.add(guard)
+            if (strong and edge.strong) or guard in edge.guards:
+                taken.append(guard)
+
         if self.joins:
             newest = self.edges[-1]
             newest.strong = newest.strong or strong
-            if not newest.chained and fits:
-                newest.chained = True
-                newest.chain_guard = fits[-1]
+            newest.guards |= paired
         else:
-            crossing = Edge(self.rise_pos, strong, bool(fits), fits[-1] if fits else 0)
             if len(self.edges) == 2:
-                older, newer = self.edges
-                if too_old((test_pos - older.pos) % COUNT_MOD, size):
-                    self.edges = [newer]
-                elif newer.strong or not older.strong:
-                    self.edges = [newer]
-                else:
-                    self.edges = [older]
-            self.edges.append(crossing)
-        if pairs:
-            return (True, pairs[-1], test_pos, strong)
+                self.edges.remove(self.displaced(test_pos, size))
+            self.edges.append(Edge(test_pos, strong, paired))
+
+        # candidates run oldest first, so two pairs at once name the nearer edge's guard
+        if taken:
+            return (True, taken[-1], test_pos, strong)
         return (False, 0, 0, False)
+
+    def displaced(self, pos, size):
+        stale = [edge for edge in self.edges if too_old(distance(pos, edge.pos), size)]
+        if stale:
+            return stale[0]
+        weak = [edge for edge in self.edges if not edge.strong]
+        if weak:
+            return weak[0]
+        return self.edges[0]

@@ -1,5 +1,6 @@
 // Testbench of msh_acq_pair: plays a case one clock a line and checks each clock's pair against
-// the line's expected pair from the reference model.
+// the line's expected pair from the reference model. A line with its reset field set holds rst_n
+// low for that clock, and no pair may show in it.
 
 module tb_acq_pair;
   import msh_pkg::*;
@@ -55,20 +56,22 @@ module tb_acq_pair;
   task automatic check(input bit condition, input string what);
     if (!condition) begin
       errors++;
-      $error("%s: clock %0d: %s", name, clocks, what);
+      // every mismatch of the case is listed, and the count fails it at the end
+      $display("ERROR %s: clock %0d: %s", name, clocks, what);
     end
   endtask
 
   initial begin
     int fd;
     int mode;
-    int flush, seed, seed_at, seed_is_strong, seed_code, here, above, is_strong, pos;
+    int lines;
+    int reset, flush, seed, seed_at, seed_is_strong, seed_code, here, above, is_strong, pos;
     int exp_hit, exp_guard, exp_pos, exp_strong;
     if (!$value$plusargs("name=%s", name)) $fatal(1, "missing plusarg name");
     if (!$value$plusargs("case=%s", path)) $fatal(1, "missing plusarg case");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    if ($fscanf(fd, "mode %d\n", mode) != 1) $fatal(1, "%s: no mode line", name);
+    if ($fscanf(fd, "mode %d clocks %d\n", mode, lines) != 2) $fatal(1, "%s: no mode line", name);
 
     ctrl_mode = msh_mode_e'(mode);
     ctrl_flush = 1'b0;
@@ -91,7 +94,8 @@ module tb_acq_pair;
 
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        reset,
         flush,
         seed,
         seed_at,
@@ -105,7 +109,8 @@ module tb_acq_pair;
         exp_guard,
         exp_pos,
         exp_strong
-    ) == 13) begin
+    ) == 14) begin
+      rst_n = !1'(reset);
       ctrl_flush = 1'(flush);
       ctrl_seed = 1'(seed);
       seed_pos = SAMPLE_CNT_W'(seed_at);
@@ -117,7 +122,16 @@ module tb_acq_pair;
       entry_pos = SAMPLE_CNT_W'(pos);
       #(SETTLE);
       check(pair_hit == 1'(exp_hit), $sformatf(
-            "pair %0d where the model gives %0d", pair_hit, exp_hit));
+            "pair %0d (guard %0d, position %0d, strength %0d), model %0d (%0d, %0d, %0d)",
+            pair_hit,
+            pair_guard,
+            pair_pos,
+            pair_strong,
+            exp_hit,
+            exp_guard,
+            exp_pos,
+            exp_strong
+            ));
       if (exp_hit != 0 && pair_hit) begin
         hits++;
         check(int'(pair_guard) == exp_guard, $sformatf("guard %0d, model %0d", pair_guard, exp_guard
@@ -129,8 +143,10 @@ module tb_acq_pair;
       @(negedge clk);
       clocks++;
     end
+    if (!$feof(fd)) $fatal(1, "%s: unparsed line after clock %0d", name, clocks);
     $fclose(fd);
     if (clocks == 0) $fatal(1, "%s: no clocks in the case", name);
+    if (clocks != lines) $fatal(1, "%s: %0d clocks played of %0d", name, clocks, lines);
     $display("RESULT %s clocks=%0d pairs=%0d errors=%0d", name, clocks, hits, errors);
     if (errors != 0) $fatal(1, "%s: %0d errors", name, errors);
     $display("PASS %s", name);
