@@ -447,7 +447,7 @@ The mode step's pair trackers and the guard vote (Acquisition chapter) were read
 had not written them, working cases cycle by cycle through ``msh_acq_pair``, ``msh_acq_mode``,
 ``msh_acq_guard`` and their place in ``msh_acquisition``. Each fixed row has a case that failed
 before its fix. The pair tracker's own testbench (``test-acq-pair``, part of ``test-acq``) checks
-it against a reference model on 32 directed, wrap and random cases, and a checker bound into
+it against a reference model on 76 directed, wrap and random cases, and a checker bound into
 every tracker (``rtl/acquisition/chk/msh_acq_pair_chk.sv``) states its invariants.
 
 .. list-table::

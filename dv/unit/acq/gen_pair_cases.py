@@ -13,6 +13,7 @@ SIZES = {0: 2048, 1: 4096, 2: 8192}
 RANDOM_SEEDS = 6
 RANDOM_EXCURSIONS = 400
 RESET_SEEDS = 2
+WRAP_SEEDS = 2
 
 
 class Case:
@@ -57,7 +58,7 @@ def spacing(size, guard):
 
 
 def age_limit(size):
-    return size + 17 * size // 64
+    return model.reach(size)
 
 
 def started(origin, mode=0):
@@ -149,8 +150,8 @@ def directed(origin):
     case.excursion(origin + spacing(size, 2), strong)
     cases["pair_seed_join"] = case
 
-    # an older strong edge exactly one sample too old to pair is displaced ahead of a newer weak
-    # edge, which then pairs as the third crossing at its spacing
+    # an older strong edge exactly at the reach is too old to pair and is displaced ahead of a
+    # newer weak edge, which then pairs as the third crossing at its spacing
     case = Case(0)
     case.clock(flush=True)
     case.clock(entry=(False, False, origin))
@@ -224,6 +225,53 @@ def directed(origin):
     case.excursion(origin + 1 + 2 * spacing(size, 1), weak)
     cases["pair_evict_stale_first"] = case
 
+    # a strong edge, the stream past it by the reach and on round the count, and a strong
+    # crossing 2^24 + 2560 samples later, whose wrapped spacing is that of GI 1/4: no pair
+    for name, joined in (("strong", False), ("join", True)):
+        case = started(origin)
+        case.excursion(origin + 10, strong)
+        for passed in (3000, 1 << 22, 1 << 23, 3 << 22, model.COUNT_MOD + 2000):
+            case.clock(entry=(False, False, (origin + 10 + passed) % model.COUNT_MOD))
+        case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3), weak if joined else strong)
+        if joined:
+            # the crossing that joins the new edge is tested from its position, from which the
+            # aged edge is again one GI 1/4 symbol back, so it must be gone by now
+            case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3) + 5 + size // 32 - 1,
+                           strong)
+        cases[f"pair_count_wrap_{name}"] = case
+
+    # a strong crossing 2^24 + 10 samples after the end of the last excursion starts an edge of
+    # its own rather than joining, and a strong prefix one GI 1/4 symbol later pairs with it
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    for passed in (3000, 1 << 22, 1 << 23, 3 << 22, model.COUNT_MOD - 100):
+        case.clock(entry=(False, False, (origin + 15 + passed) % model.COUNT_MOD))
+    case.excursion(origin + 15 + model.COUNT_MOD + 10, strong)
+    case.excursion(origin + 15 + model.COUNT_MOD + 10 + spacing(size, 3), strong)
+    cases["pair_count_wrap_no_join"] = case
+
+    # a weak crossing on the last sample of the GI 1/4 window whose excursion ends past the
+    # reach: the older strong edge is marked as aged only then, and a strong crossing that joins
+    # the new edge is tested from its position and pairs with the aged edge
+    for name, gap in (("first", 1), ("later", size // 32 - 1)):
+        case = started(origin)
+        case.excursion(origin + 10, strong)
+        rise = origin + 10 + age_limit(size) - 1
+        case.excursion(rise, [1] * 5, width=5)
+        if gap > 1:
+            case.clock(entry=(False, False, rise + 5 + gap - 1))
+        case.excursion(rise + 5 + gap, strong)
+        cases[f"pair_aged_join_{name}"] = case
+
+    # the same weak crossing after a chain of two weak prefixes at GI 1/4: the chain pairs it at
+    # its excursion's end, although the stream is past the reach of the older edge by then
+    case = started(origin)
+    case.excursion(origin + 10, weak)
+    case.excursion(origin + 10 + spacing(size, 3), weak)
+    case.excursion(origin + 10 + spacing(size, 3) + age_limit(size) - 1, [1] * 7,
+                   width=8)
+    cases["pair_aged_pending"] = case
+
     # a seed, then a strong prefix at another guard's spacing, which pairs as two strong
     # crossings, and a weak one, which does not, until the next prefix chains at its own guard
     case = Case(0)
@@ -264,9 +312,10 @@ def directed(origin):
     return cases
 
 
-def random_case(seed, resets=False):
+def random_case(seed, resets=False, wraps=False):
     """Prefix-like excursions one symbol apart with jitter, strays between them, joins, flushes
-    and seeds (and resets), at random strengths, in a random mode from a random start."""
+    and seeds (and resets, and silences of one whole turn of the sample count), at random
+    strengths, in a random mode from a random start."""
     rng = np.random.default_rng(seed)
     mode = int(rng.integers(0, 3))
     case = Case(mode)
@@ -278,6 +327,10 @@ def random_case(seed, resets=False):
     case.clock(flush=True)
     case.clock(entry=(False, False, pos))
     for _ in range(RANDOM_EXCURSIONS):
+        # below the threshold for 2^24 samples, so the next step lands on the wrapped count
+        if wraps and rng.random() < 0.04:
+            for passed in (1 << 22, 1 << 23, 3 << 22, model.COUNT_MOD - 1):
+                case.clock(entry=(False, False, (pos + passed) % model.COUNT_MOD))
         kind = rng.random()
         if kind < 0.45:
             step = spacing(size, guard) + int(rng.integers(-size // 48, size // 48 + 1))
@@ -317,6 +370,8 @@ def main():
         cases[f"pair_random_{seed}"] = random_case(900 + seed)
     for seed in range(RESET_SEEDS):
         cases[f"pair_random_reset_{seed}"] = random_case(950 + seed, resets=True)
+    for seed in range(WRAP_SEEDS):
+        cases[f"pair_random_wrap_{seed}"] = random_case(970 + seed, wraps=True)
     for name, case in cases.items():
         case.write(os.path.join(options.out, name + ".txt"))
     with open(os.path.join(options.out, "cases.list"), "w") as handle:

@@ -22,19 +22,25 @@ def spacing_guard(spacing, size):
     return None
 
 
-def too_old(age, size):
-    """An edge more than N + 17N/64 samples back is too old to pair."""
-    return age > size + 17 * size // 64
+def reach(size):
+    """The edge reach, N + 17N/64, where the GI 1/4 window ends."""
+    return size + 17 * size // 64
 
 
 class Edge:
     """A kept edge: the first position of its prefix, whether any of its excursions was strong,
-    and every guard at whose spacing its crossing paired with an earlier edge."""
+    every guard at whose spacing its crossing paired with an earlier edge, and whether the stream
+    has passed it by the reach."""
 
     def __init__(self, pos, strong, guards):
         self.pos = pos
         self.strong = strong
         self.guards = set(guards)
+        self.aged = False
+
+    def too_old(self, pos, size):
+        """An edge N + 17N/64 or more back from pos, or marked as aged, is too old to pair."""
+        return self.aged or distance(pos, self.pos) >= reach(size)
 
 
 class PairTracker:
@@ -52,6 +58,7 @@ class PairTracker:
         self.rise_pos = 0
         self.joins = False
         self.end_pos = None
+        self.join_open = False
         if seed is None:
             self.edges = []
             self.last_on_edge = False
@@ -74,25 +81,38 @@ class PairTracker:
         if strong and not above:
             raise ValueError("an entry at the strong level is above the threshold")
 
+        # a rise this far past the last excursion's end no longer joins it, even after the count
+        # wraps
+        if self.join_open and distance(pos, self.end_pos) >= size // 32:
+            self.join_open = False
+
+        result = none
         if above and not self.inside:
             self.inside = True
             self.pending = True
             self.crossing = True
             self.rise_pos = pos
-            self.joins = (self.last_on_edge and self.end_pos is not None
-                          and distance(pos, self.end_pos) < size // 32)
+            self.joins = self.last_on_edge and self.join_open
             if strong:
-                return self.evaluate(size, True)
+                result = self.evaluate(size, True)
         elif above and self.pending and strong:
-            return self.evaluate(size, True)
+            result = self.evaluate(size, True)
         elif not above and self.inside:
             self.inside = False
             self.end_pos = pos
-            result = self.evaluate(size, False) if self.pending else none
+            self.join_open = True
+            if self.pending:
+                result = self.evaluate(size, False)
             if self.crossing:
                 self.last_on_edge = True
-            return result
-        return none
+
+        # the stream passing an edge by the reach marks it, outside an excursion still to be
+        # evaluated, so that a rise inside the window is still paired at the excursion's end
+        if not self.pending:
+            for edge in self.edges:
+                if distance(pos, edge.pos) >= reach(size):
+                    edge.aged = True
+        return result
 
     def evaluate(self, size, strong):
         self.pending = False
@@ -101,7 +121,7 @@ class PairTracker:
             candidates = self.edges[:-1]
         else:
             test_pos = self.rise_pos
-            candidates = self.edges
+            candidates = [edge for edge in self.edges if not edge.aged]
 
         paired = set()
         taken = []
@@ -120,6 +140,7 @@ class PairTracker:
         else:
             if len(self.edges) == 2:
                 self.edges.remove(self.displaced(test_pos, size))
+            self.edges = [edge for edge in self.edges if not edge.too_old(test_pos, size)]
             self.edges.append(Edge(test_pos, strong, paired))
 
         # candidates run oldest first, so two pairs at once name the nearer edge's guard
@@ -128,7 +149,7 @@ class PairTracker:
         return (False, 0, 0, False)
 
     def displaced(self, pos, size):
-        stale = [edge for edge in self.edges if too_old(distance(pos, edge.pos), size)]
+        stale = [edge for edge in self.edges if edge.too_old(pos, size)]
         if stale:
             return stale[0]
         weak = [edge for edge in self.edges if not edge.strong]

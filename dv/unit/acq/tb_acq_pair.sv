@@ -1,6 +1,7 @@
-// Testbench of msh_acq_pair: plays a case one clock a line and checks each clock's pair against
-// the line's expected pair from the reference model. A line with its reset field set holds rst_n
-// low for that clock, and no pair may show in it.
+// Testbench of msh_acq_pair: plays a case one clock a line and checks the tracker's pair in the
+// clock of its entry, ahead of the register that the sequencer reads, against the line's expected
+// pair from the reference model. A line with its reset field set holds rst_n low for that clock,
+// and no pair may show in it.
 
 module tb_acq_pair;
   import msh_pkg::*;
