@@ -144,14 +144,31 @@ module msh_acq_pair_chk
   assert property (p_flush_empty)
   else $error("edge left after a flush");
 
+  // The seed is held in flops of the reset domain, because the start values that the first clock
+  // samples are not yet reset
+  logic                          seeded_q;
+  logic       [SAMPLE_CNT_W-1:0] seeded_pos_q;
+  msh_guard_e                    seeded_guard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeded_q       <= 1'b0;
+      seeded_pos_q   <= '0;
+      seeded_guard_q <= GUARD_1_32;
+    end else begin
+      seeded_q <= ctrl_seed && !ctrl_flush;
+      if (ctrl_seed) begin
+        seeded_pos_q   <= seed_pos;
+        seeded_guard_q <= seed_guard;
+      end
+    end
+  end
+
   property p_seed_one_edge;
     @(posedge clk) disable iff (!rst_n)
-      ctrl_seed && !ctrl_flush |=> !edge_valid[OLDER] && edge_valid[NEWER]
-      && (edge_chain_guards[NEWER] == (4'(1) << $past(
-        seed_guard
-    ))) && (edge_pos[NEWER] == $past(
-        seed_pos
-    ));
+      seeded_q |-> !edge_valid[OLDER] && edge_valid[NEWER]
+      && (edge_chain_guards[NEWER] == (4'(1) << seeded_guard_q))
+      && (edge_pos[NEWER] == seeded_pos_q);
   endproperty
   a_seed_one_edge :
   assert property (p_seed_one_edge)
