@@ -445,7 +445,7 @@ symbol-count wrap, and checks every fill write, boundary, tag and move against t
 Rural channels
 ~~~~~~~~~~~~~~
 
-``make test-acq-rural`` runs cold attempts on rural channels whose path delays are not whole
+``make test-acq-rural-all`` runs cold attempts on rural channels whose path delays are not whole
 samples. At the elementary rate of an 8 MHz channel 0.1 us is 0.914 sample, so the stream model
 delays the whole stream by each path in the frequency domain, and it sends one symbol ahead of the
 stream so that every path has arrived by the first sample. The static channel is that of the
@@ -486,16 +486,19 @@ carrier.
 The target runs ``ACQ_JOBS`` (3) cases at a time and prints the count of cases and passes per build
 and condition, and every failure with its stimulus and its expected and seen mode, guard, time and
 errors. A case of ``dv/unit/acq/known_fail.list`` that fails exactly its listed check is counted as
-a known failure and does not fail the target. On three cores of a shared machine
-``test-acq-rural`` took 2 minutes 24 seconds with both testbenches and the cases to build. The
-default set holds eleven of its cases: 2K GI 1/32 on the static channel at 15 dB (seeds 00, 04 and
-08) and at 40 dB (00, 20 and 22), 2K GI 1/8 at 40 dB (1), 4K GI 1/32 and 8K GI 1/4 at 40 dB, 8K GI
-1/32 at 15 dB, and 8K GI 1/8 on a rural draw at 15 dB. The 2K ones run in both builds.
-``make test`` (and so CI) runs ``test-acq-rural`` as a suite of its own, beside ``test-acq``,
-whose mutant rows then need not wait on the whole rural set.
+a known failure and does not fail the target. ``make test`` (and so CI) runs a share of the set as
+a suite of its own, ``test-acq-rural``, beside ``test-acq``: the first stream of every condition
+and every fourth seed of the 2K GI 1/32 static channel, 74 cases in the 8K build and 34 in the 2K
+build. The whole set is run for a release. The default set of ``test-acq`` holds eleven of its
+cases, on which the acquisition's mutant rows run: 2K GI 1/32 on the static channel at 15 dB
+(seeds 00, 04 and 08) and at 40 dB (00, 20 and 22), 2K GI 1/8 at 40 dB (1), 4K GI 1/32 and 8K GI
+1/4 at 40 dB, 8K GI 1/32 at 15 dB, and 8K GI 1/8 on a rural draw at 15 dB. The 2K ones run in
+both builds.
 
 Every one of the 224 cases of the 8K build and the 112 of the 2K build gives the transmitted mode
-and guard, 5.88 symbols after the first sample at most, with its offset within its limit. Four
+and guard with its offset within its limit, 5.74 symbols after the first sample at most but for
+one. In ``rural_static40_8k_1_4_2`` (8K GI 1/4, 40 dB) the 2K tracker chains three weak stray
+crossings at GI 1/8, the attempt goes back, and the result comes at 7.96 symbols. Four
 2K GI 1/32 cases on the static channel (``rural_static15_2k_1_32_08`` and
 ``rural_static40_2k_1_32_20``, ``_30`` and ``_31``, in both builds) start 11 or 12 samples early,
 beyond the 8 samples of their limit, and are listed known failures (``known_issues.rst``). The

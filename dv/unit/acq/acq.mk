@@ -4,8 +4,10 @@
 #   make test-acq-pair     crossing-pair tracker against its reference model
 #   make test-acq-sweep    every mode and guard with three channels each, 8K build
 #   make test-acq-limits   echoes as strong as the main path at half and 90% of the guard
-#   make test-acq-rural    rural channels with fractional path delays, 8K build and the 2K cases
-#                          on the 2K build as well, ACQ_JOBS cases at a time
+#   make test-acq-rural-all  rural channels with fractional path delays, 8K build and the 2K
+#                          cases on the 2K build as well, ACQ_JOBS cases at a time
+#   make test-acq-rural    the share of that set which make test runs: the first stream of every
+#                          condition and every fourth seed of the 2K GI 1/32 static channel
 
 ACQ_DIR := dv/unit/acq
 ACQ_BUILD ?= $(BUILD)/acq
@@ -52,8 +54,9 @@ define acq_run_cases
 	done; $(ACQ_PYTHON) $(ACQ_DIR)/acq_summary.py $(3) && test $$failed = 0
 endef
 
-.PHONY: acq-rural-run test-acq test-acq-sweep test-acq-limits test-acq-rural test-acq-8k \
-  test-acq-2k test-window-8k test-window-2k test-acq-two test-window-2k_two test-acq-pair
+.PHONY: acq-rural-run test-acq test-acq-sweep test-acq-limits test-acq-rural test-acq-rural-all \
+  test-acq-8k test-acq-2k test-window-8k test-window-2k test-acq-two test-window-2k_two \
+  test-acq-pair
 
 test-acq: test-acq-pair test-acq-8k test-acq-2k test-window-8k test-window-2k test-acq-two \
   test-window-2k_two
@@ -111,6 +114,10 @@ $(ACQ_BUILD)/cases_rural/cases.list: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set rural --jobs $(ACQ_JOBS)
 
+$(ACQ_BUILD)/cases_rural_share/cases.list: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set rural --share --jobs $(ACQ_JOBS)
+
 $(ACQ_BUILD)/cases_pair/cases.list: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_pair_cases.py --out $(@D)
@@ -154,16 +161,22 @@ test-acq-limits: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_limits/cases.list
 # and the summary fails the target
 # The rural set builds its testbenches in a folder of its own, so that it can run beside test-acq
 test-acq-rural:
-	@$(MAKE) --no-print-directory acq-rural-run ACQ_BUILD=$(BUILD)/acq_rural
+	@$(MAKE) --no-print-directory acq-rural-run ACQ_BUILD=$(BUILD)/acq_rural ACQ_RURAL=rural_share
 
-acq-rural-run: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/acq2k/Vtb_acq \
-  $(ACQ_BUILD)/cases_rural/cases.list
+test-acq-rural-all:
+	@$(MAKE) --no-print-directory acq-rural-run ACQ_BUILD=$(BUILD)/acq_rural ACQ_RURAL=rural
+
+ACQ_RURAL ?= rural
+ACQ_RURAL_CASES = $(ACQ_BUILD)/cases_$(ACQ_RURAL)
+ACQ_RURAL_JOBS = $(ACQ_RURAL_CASES)/jobs.list
+
+acq-rural-run: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/acq2k/Vtb_acq $(ACQ_RURAL_CASES)/cases.list
 	@rm -rf $(ACQ_BUILD)/logs_rural_8k $(ACQ_BUILD)/logs_rural_2k
 	@mkdir -p $(ACQ_BUILD)/logs_rural_8k $(ACQ_BUILD)/logs_rural_2k
 	@xargs -P $(ACQ_JOBS) -L 1 sh -c '$(ACQ_BUILD)/acq$$0/Vtb_acq \
-	  $$(cat $(ACQ_BUILD)/cases_rural/$$1.args) $(ACQ_RUN_FLAGS) \
-	  > $(ACQ_BUILD)/logs_rural_$$0/$$1.log 2>&1' < $(ACQ_BUILD)/cases_rural/jobs.list || true
-	$(ACQ_PYTHON) $(ACQ_DIR)/acq_rural_summary.py $(ACQ_BUILD)/cases_rural \
+	  $$(cat $(ACQ_RURAL_CASES)/$$1.args) $(ACQ_RUN_FLAGS) \
+	  > $(ACQ_BUILD)/logs_rural_$$0/$$1.log 2>&1' < $(ACQ_RURAL_JOBS) || true
+	$(ACQ_PYTHON) $(ACQ_DIR)/acq_rural_summary.py $(ACQ_RURAL_JOBS) $(ACQ_RURAL_CASES) \
 	  $(ACQ_BUILD)/logs_rural $(ACQ_KNOWN)
 
 # Runs the window case of one build: $(1) build name, $(2) MAX_FFT_LOG2

@@ -2,8 +2,8 @@
 """Summary of the rural set: counts per build and condition, and every failure with its stimulus,
 the expected and seen mode, guard and time, and the checks it failed.
 
-Usage: acq_rural_summary.py CASE_FOLDER LOG_FOLDER [KNOWN_LIST]. The job list of the case folder
-names each run as a build and a case, and its log is LOG_FOLDER_<build>/<case>.log. A run with no
+Usage: acq_rural_summary.py JOB_LIST CASE_FOLDER LOG_FOLDER [KNOWN_LIST]. The job list names each
+run as a build and a case, and its log is LOG_FOLDER_<build>/<case>.log. A run with no
 log, no result line or no PASS line fails. A case of the known list (case, then the check it
 fails) whose one failed check and one missed limit are that check is a known failure, which is
 reported and does not fail the summary."""
@@ -94,10 +94,10 @@ def known_failures(path):
 
 
 def main():
-    case_folder, log_folder = sys.argv[1:3]
-    known = known_failures(sys.argv[3] if len(sys.argv) > 3 else None)
+    job_list, case_folder, log_folder = sys.argv[1:4]
+    known = known_failures(sys.argv[4] if len(sys.argv) > 4 else None)
     known_lines = []
-    with open(os.path.join(case_folder, "jobs.list")) as handle:
+    with open(job_list) as handle:
         jobs = [line.split() for line in handle if line.strip()]
     totals = {}
     groups = {}

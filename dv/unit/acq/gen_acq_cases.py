@@ -49,6 +49,7 @@ RURAL_SEEDS = 32
 RURAL_MODE_SEEDS = 4
 RURAL_RANDOM_SEEDS = 2
 RURAL_RANDOM_SNR_DB = (15.0, 25.0, 40.0)
+RURAL_SHARE_STEP = 4  # seed step of the share of the rural set that make test runs
 # rural cases of the default set: the 2K GI 1/32 static channel at both SNRs, 4K and 8K on it,
 # and two GI 1/8 cases. Next to cases the unit met when the set was written, it holds one of
 # each miss it showed then: a guard read one step long, an early start, a late result, a wrong
@@ -467,6 +468,7 @@ def main():
                         default="default")
     parser.add_argument("--source", help="folder of the default set, for the two set")
     parser.add_argument("--jobs", type=int, default=1, help="cases written at once, rural set")
+    parser.add_argument("--share", action="store_true", help="the share of the rural set only")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
     guards = list(model.GUARDS)
@@ -632,6 +634,11 @@ def main():
         # each case is its own stream, so they are written in parallel; the job list runs the 8K
         # cases first and the 2K cases on the 2K build as well
         cases = rural_cases()
+        if options.share:
+            # the share that make test runs: the first stream of every condition and every
+            # fourth seed of the 2K GI 1/32 static channel
+            cases = {name: case for name, case in cases.items()
+                     if int(name.rsplit("_", 1)[1]) % RURAL_SHARE_STEP == 0}
         with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
             names = list(pool.map(write_rural, [options.out] * len(cases), cases,
                                   cases.values()))
