@@ -443,12 +443,13 @@ plan (Two-branch build), and unit results in each unit's chapter.
 Review of the acquisition's crossing pairs
 ------------------------------------------
 
-The mode step's pair trackers and the guard vote (Acquisition chapter) were read by a reviewer who
-had not written them, working cases cycle by cycle through ``msh_acq_pair``, ``msh_acq_mode``,
-``msh_acq_guard`` and their place in ``msh_acquisition``. Each fixed row has a case that failed
-before its fix. The pair tracker's own testbench (``test-acq-pair``, part of ``test-acq``) checks
-it against a reference model on 76 directed, wrap and random cases, and a checker bound into
-every tracker (``rtl/acquisition/chk/msh_acq_pair_chk.sv``) states its invariants.
+The mode step's pair trackers and the guard vote (Acquisition chapter) were read twice by
+reviewers who had not written them, working cases cycle by cycle through ``msh_acq_pair``,
+``msh_acq_mode``, ``msh_acq_guard`` and their place in ``msh_acquisition``. Each fixed row but P6
+and P9 has a case that failed before its fix. The pair tracker's own testbench (``test-acq-pair``,
+part of ``test-acq``) checks it against a reference model written from the chapter on 76 directed,
+wrap and random cases, and checkers bound into every tracker and the mode stage
+(``rtl/acquisition/chk/msh_acq_pair_chk.sv``, ``msh_acq_mode_chk.sv``) state their invariants.
 
 .. list-table::
    :header-rows: 1
@@ -493,15 +494,32 @@ every tracker (``rtl/acquisition/chk/msh_acq_pair_chk.sv``) states its invariant
      - The span tracker follows the N/32 sum in every state of a cold attempt after the mode step.
      - ``jump_2k_1_4`` with ``a_span_rise_from_below``.
    * - P6
-     - The entry to pair test to hit to state path is the unit's new long path (about 2.2 ns of
+     - The entry to pair test to hit to state path was the unit's long path (about 2.2 ns of
        slack in a unit synthesis at the slow corner, outside the make targets).
      - minor
-     - None. ``make synth`` and ``make pnr`` meet the clock (README), and registering the hit
-       would cost a clock.
-     - ``synth``, ``pnr``.
+     - The merged hit is registered in ``msh_acq_mode``, so the sequencer takes it one clock after
+       its entry, and a flush, abort or restart in that clock drops it.
+     - ``synth``, ``pnr``, ``a_hit_taken`` and ``c_hit_dropped``.
    * - P7
-     - Kept edges never expire by time alone, so after 2^24 samples without a crossing an old edge
-       can alias to a position near a new one.
+     - Kept edges never expired by time alone, so after 2^24 samples without a crossing an old
+       edge could alias to a position near a new one.
      - minor
-     - None. It needs ``ACQ_TIMEOUT`` at 0 or a programmed mode that retries for that long.
-     - Not written.
+     - An edge the stream has passed by the reach is marked aged and pairs only with a crossing
+       that joins the newest edge, which is tested from that edge's position.
+     - ``pair_count_wrap_strong``, ``pair_count_wrap_join``, ``pair_random_wrap_0`` and ``_1``
+       (``test-acq-pair``), ``a_edge_age``.
+   * - P8
+     - Weak crossings in 2K at 100, 560, 2660 and 5220: 2660 follows 100 at the GI 1/4 spacing and
+       560 at the GI 1/32 spacing, but an edge kept one chain guard, the newer one, so 5220 did
+       not complete the GI 1/4 chain and the mode came a symbol late.
+     - minor
+     - Each edge keeps a mask of every guard at whose spacing it followed an earlier edge.
+     - ``pair_two_guards_1_4`` and its wrap copy (``test-acq-pair``).
+   * - P9
+     - A clear of the peak search (at the span, the second span and the gate) dropped the entries
+       in the peak tracker's product stages, so the span tracker could lose one sample's N/32 sum
+       and move a crossing by a sample or miss a one-sample excursion.
+     - minor
+     - The stages keep their entries for the pair trackers and mark them stale, so they update
+       no peak.
+     - By reasoning; no result of ``test-acq`` or the rural set changed.

@@ -89,7 +89,11 @@ the half-width of the band (5 samples), so the rounding of the placement decides
 complete grid corrects it. The unit's model without noise gives this pair of moves for 12 of 80
 starts spaced a tenth of a sample apart, among them the new acquisition's start, and the single
 move for the earlier unit's start one sample earlier. The chapter lets the first complete grid
-correct a placement, and the check does not allow for that correction.
+correct a placement in either direction, so the design keeps to its rules. The check is stricter
+and stays as it is, because a window that goes back two symbols after its placement on a static
+channel is a weakness of the placement, which a later change of fine timing should remove (for
+example by placing for the complete grid's lower threshold). The test passed before the
+acquisition's crossing pairs only because that unit's start fell outside those 12 starts.
 
 CI has not been timed on two CPUs since commit e7efbf4 (55.5 minutes). The eight-CPU run of
 commit 94717e2 took 2,535 s (test 1,245 s, mutants 1,000 s, on a machine shared for its first ten
@@ -321,9 +325,16 @@ Weaknesses
   strong stray excursions of the 2K correlator one 2K symbol apart on a 4K or 8K stream still
   take 2K: in a NumPy model of the pair rules on the static rural channel (outside the tests) that
   happened in 1 of 40 8K GI 1/4 streams at 15 dB and in none of 40 each of 4K GI 1/32 and 1/8 and
-  8K GI 1/32 at 15 and 40 dB. The unit's rural set (4 streams of each) and the top-level lists
-  have not shown it. A later failed gate sends the attempt back to the guard step with the same
-  mode, so such an attempt ends only at the acquisition timeout.
+  8K GI 1/32 at 15 and 40 dB, with an edge keeping one chain guard. Since each edge keeps every
+  guard it was chained at, three weak stray crossings chain more easily: in
+  ``rural_static40_8k_1_4_2`` of ``test-acq`` (8K GI 1/4, 40 dB) the 2K tracker pairs at GI 1/8,
+  the attempt goes back and the result comes at 7.96 symbols against 4.96 before, the slowest of
+  the rural set, whose other cases end by 5.74 symbols. The model was not run again with the
+  guard masks. A later failed gate sends the attempt back to the guard step with the same mode,
+  so an attempt that kept such a mode would end only at the acquisition timeout.
+* ``rtl/acquisition/msh_acquisition.sv`` holds about 675 lines of logic, above the house limit
+  of about 600, after its pair entries, span tracker and saved pairs moved to
+  ``msh_acq_pairs.sv``. Its attempt sequence, gates and result were not split further.
 * A strong echo near the guard length splits each prefix into weak excursions whose first
   crossings wander, so the mode waits for three crossings one symbol apart. The 4K GI 1/16 echo at
   90% of the guard in ``test-acq`` takes 9.53 symbols against the 10 of the bound. When the
