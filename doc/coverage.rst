@@ -65,6 +65,13 @@ crossings (``c_strong_pair``), a weak crossing that pairs as the third at one sp
 an older edge too old to pair displaced (``c_stale_displaced``). The tracker's own cases
 (``make test-acq-pair``) reach all five, and so do the stream cases of ``make test-acq``.
 
+``msh_acq_mode_chk`` is bound into the mode stage. Its point ``c_hit_dropped`` counts a mode pair
+that is registered in a clock where the stage no longer runs, which is the pair an abort drops
+when it comes in the clock of the pairing. Only ``abort_hit_2k`` reaches it. Its testbench watches
+the mode stage's hits and raises ``track_acq_abort`` in the clock in which the first tracker pairs.
+The unit must then stay idle with no pair taken and no result, and a start 50 samples later must
+acquire within its own budget.
+
 Symbol window and fine timing
 -----------------------------
 

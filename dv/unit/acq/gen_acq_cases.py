@@ -499,6 +499,10 @@ def main():
             extra={"abort_at": 4000, "late_symbols": 3})
         add("restart_2k", cold_case, 52, "2K", "1/8", two_path,
             extra={"restart_at": 7000, "late_symbols": 4})
+        # an abort in the clock in which the first mode pair completes: the registered pair is
+        # dropped, and a start 50 samples later acquires within its own budget
+        add("abort_hit_2k", cold_case, 57, "2K", "1/16", two_path,
+            extra={"abort_hit": 1, "late_symbols": 4})
         add("cfo_high_2k", cold_case, 53, "2K", "1/32", two_path, cfo=0.45)
         add("cfo_low_2k", cold_case, 54, "2K", "1/16", two_path, cfo=-0.45)
         # a timeout tick while the quality divide runs: the result is final and is delivered

@@ -23,6 +23,7 @@ module tb_acq;
   logic                                acq_track_fail;
   msh_acq_result_t                     acq_track_result;
   logic                                acq_pwr_busy;
+  logic                                hit_abort;
 
   msh_acquisition u_dut (
       .clk                 (clk),
@@ -36,7 +37,7 @@ module tb_acq;
       .track_acq_gate_first(track_acq_gate_first),
       .track_acq_gate_last (track_acq_gate_last),
       .track_acq_predicted (track_acq_predicted),
-      .track_acq_abort     (track_acq_abort),
+      .track_acq_abort     (track_acq_abort || hit_abort),
       .track_acq_branches  (track_acq_branches),
       .acq_track_done      (acq_track_done),
       .acq_track_fail      (acq_track_fail),
@@ -61,6 +62,7 @@ module tb_acq;
   int restart_lag;
   int lanes, branches, exp_branches;
   int check_pairs;
+  int abort_hit;
 
   function automatic int arg(input string key);
     int value;
@@ -193,6 +195,33 @@ module tb_acq;
     end
   end
 
+  // Abort in the clock in which a mode tracker pairs. The pair is registered in the next clock,
+  // where the stage no longer runs, so the sequencer must never take it, and the unit stays idle
+  // without a result until the new start.
+  logic hit_dropped;
+  logic hit_restarted;
+  initial hit_restarted = 1'b0;
+
+  always @(negedge clk) begin
+    if (hit_abort) begin
+      hit_abort   <= 1'b0;
+      hit_dropped <= 1'b1;
+      $display("DROPPED %s hit=%0h at sample %0d", name, u_dut.u_pairs.u_mode.hit_q, sample_index);
+      check(u_dut.u_pairs.u_mode.hit_q != '0, "pair not registered after the abort");
+      check(!u_dut.u_pairs.u_mode.ctrl_run, "mode stage still runs after the abort");
+    end else if (rst_n && abort_hit != 0 && !hit_dropped && u_dut.u_pairs.u_mode.hit != '0) begin
+      hit_abort <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && hit_dropped && !hit_restarted) begin
+      check(u_dut.mode_hit == '0, "dropped pair taken");
+      check(!acq_pwr_busy, "busy after the abort on a pair");
+      check(!acq_track_done && !acq_track_fail, "result after the abort on a pair");
+    end
+  end
+
   // Timeout tick in the quality divide. The tick phase against the end of an attempt depends on
   // the stream, so we load the period counter with its last count once the attempt is there and
   // lower the timeout to one period, which makes the next accepted sample a timeout tick.
@@ -267,6 +296,7 @@ module tb_acq;
     if (!$value$plusargs("branches=%d", branches)) branches = 1;
     if (!$value$plusargs("exp_branches=%d", exp_branches)) exp_branches = branches;
     if (!$value$plusargs("check_pairs=%d", check_pairs)) check_pairs = 0;
+    if (!$value$plusargs("abort_hit=%d", abort_hit)) abort_hit = 0;
     if (branches >= (1 << ANTENNAS)) $fatal(1, "%s: branches beyond the build", name);
     distance_q = UNIT + (seed * 7919) % ratio;
     gate_end_clock = -1;
@@ -291,6 +321,8 @@ module tb_acq;
     track_acq_gate_first = WARM_GATE_W'(gate_first);
     track_acq_gate_last = WARM_GATE_W'(gate_last);
     track_acq_abort = 1'b0;
+    hit_abort = 1'b0;
+    hit_dropped = 1'b0;
     track_acq_branches = ANTENNAS'(branches);
     rsmp_out_valid = 1'b0;
     rsmp_out_sample = '0;
@@ -335,10 +367,15 @@ module tb_acq;
         restart_at = abort_at + 50;
         gap--;
       end
+      if (hit_dropped && restart_at < 0) restart_at = sample_index + 50;
       if (sample_index == restart_at) begin
         // a new start, while busy or after an abort, counts the budget from here. It comes
         // restart_lag clocks into the gap before the sample.
         attempt_first = sample_index;
+        if (abort_hit != 0) begin
+          check(results == 0, "result before the start after the dropped pair");
+          hit_restarted = 1'b1;
+        end
         repeat (restart_lag) @(negedge clk);
         pulse_start();
         gap -= 1 + restart_lag;
@@ -373,6 +410,7 @@ module tb_acq;
     $fclose(fd);
     repeat (200) @(negedge clk);
     check(results == 1, $sformatf("expected one result, saw %0d", results));
+    if (abort_hit != 0) check(hit_restarted, "no mode pair to abort on");
     if (tick_quality != 0) begin
       $display("QUALITY_TICK %s ticks=%0d", name, quality_ticks);
       check(quality_ticks > 0, "no timeout tick in the quality divide");
