@@ -47,9 +47,10 @@ A cold attempt (``track_acq_start``) goes through three steps.
    the newest edge, which is tested from that edge's position, so a spacing that wraps the 24-bit
    sample count cannot make an old edge young. An excursion already in progress when the attempt
    starts has no crossing. The pair is registered before the sequencer takes it, one clock after
-   its entry, and a flush, abort or restart in that clock drops it. The guard that the pair's
-   spacing names goes on to the guard step. With ``mode_auto`` low the programmed mode is used and
-   this step is skipped (one branch).
+   its entry. A flush (a start or a restart) in that clock drops it, and so does an abort in the
+   clock of the entry, which ends the mode step before the pair can be taken. The guard that the
+   pair's spacing names goes on to the guard step. With ``mode_auto`` low the programmed mode is
+   used and this step is skipped (one branch).
 
    The strength and the two edges are there for channels with deep notches. Such a channel
    correlates neighbouring samples, so a sum of 64 products of unrelated samples varies far more
