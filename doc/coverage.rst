@@ -61,9 +61,10 @@ latest pair decides, has no point, because no unit case reaches it.
 ``msh_acq_pair_chk`` is bound into every crossing-pair tracker. It counts a pair of two strong
 crossings (``c_strong_pair``), a weak crossing that pairs as the third at one spacing
 (``c_third_crossing``), the evaluation of an excursion that joins the newest edge
-(``c_joined``), a newer weak edge displaced ahead of an older strong one (``c_weak_displaced``) and
-an older edge too old to pair displaced (``c_stale_displaced``). The tracker's own cases
-(``make test-acq-pair``) reach all five, and so do the stream cases of ``make test-acq``.
+(``c_joined``), a newer weak edge displaced ahead of an older strong one (``c_weak_displaced``),
+an older edge too old to pair displaced (``c_stale_displaced``), an edge chained at two guards
+(``c_two_chain_guards``) and an edge marked aged (``c_aged_edge``). ``make test-acq``, whose
+first part is the tracker's own cases (``make test-acq-pair``), reaches all seven.
 
 ``msh_acq_mode_chk`` is bound into the mode stage. Its point ``c_hit_dropped`` counts a mode pair
 that is registered in a clock where the stage no longer runs, which is the pair an abort drops
