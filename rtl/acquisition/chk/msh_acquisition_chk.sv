@@ -303,22 +303,52 @@ module msh_acquisition_chk
   assign pairs_none = !mode_pair_valid && !span_pair_valid;
   assign latest_pair_guard = span_pair_valid ? span_pair_guard : mode_pair_guard;
 
+  // The vote's inputs are held in flops of the reset domain for the check in the clock after it,
+  // because the start values that the first clock samples are not yet reset
+  logic       majority_q;
+  logic       none_q;
+  logic       agree_q;
+  logic       split_first_q;
+  logic       split_second_q;
+  msh_guard_e majority_guard_q;
+  msh_guard_e share_guard_q;
+  msh_guard_e split_guard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      majority_q       <= 1'b0;
+      none_q           <= 1'b0;
+      agree_q          <= 1'b0;
+      split_first_q    <= 1'b0;
+      split_second_q   <= 1'b0;
+      majority_guard_q <= GUARD_1_32;
+      share_guard_q    <= GUARD_1_32;
+      split_guard_q    <= GUARD_1_32;
+    end else begin
+      majority_q <= vote && guard_auto && (pairs_both_agree || pairs_back_share);
+      none_q <= vote && guard_auto && pairs_none;
+      agree_q <= vote && guard_auto && pairs_both_agree;
+      split_first_q <= vote && guard_auto && !second_span && !pairs_both_agree
+          && !pairs_back_share && !pairs_none;
+      split_second_q <= vote && guard_auto && second_span && !pairs_both_agree
+          && !pairs_back_share && !pairs_none;
+      majority_guard_q <= pairs_both_agree ? mode_pair_guard : vote_share_guard;
+      share_guard_q <= vote_share_guard;
+      split_guard_q <= (int'(vote_best_ratio) >= SHARP_LIMIT) ? latest_pair_guard
+          : vote_share_guard;
+    end
+  end
+
   // Two of the three reads win
   property p_vote_majority;
-    @(posedge clk) disable iff (!rst_n)
-      vote && guard_auto && (pairs_both_agree || pairs_back_share)
-      |=> vote_guard == $past(
-        pairs_both_agree ? mode_pair_guard : vote_share_guard
-    );
+    @(posedge clk) disable iff (!rst_n) majority_q |-> vote_guard == majority_guard_q;
   endproperty
   a_vote_majority :
   assert property (p_vote_majority)
   else $error("guard vote does not follow the two reads that agree");
 
   property p_vote_no_pairs;
-    @(posedge clk) disable iff (!rst_n) vote && guard_auto && pairs_none |=> vote_guard == $past(
-        vote_share_guard
-    );
+    @(posedge clk) disable iff (!rst_n) none_q |-> vote_guard == share_guard_q;
   endproperty
   a_vote_no_pairs :
   assert property (p_vote_no_pairs)
@@ -326,16 +356,14 @@ module msh_acquisition_chk
 
   // Agreeing pairs take no second span, no majority after the first span does
   property p_vote_agree_settles;
-    @(posedge clk) disable iff (!rst_n) vote && guard_auto && pairs_both_agree |=> !vote_close;
+    @(posedge clk) disable iff (!rst_n) agree_q |-> !vote_close;
   endproperty
   a_vote_agree_settles :
   assert property (p_vote_agree_settles)
   else $error("agreeing pairs still ask for a second span");
 
   property p_vote_split_second_span;
-    @(posedge clk) disable iff (!rst_n)
-      vote && guard_auto && !second_span && !pairs_both_agree && !pairs_back_share && !pairs_none
-      |=> vote_close;
+    @(posedge clk) disable iff (!rst_n) split_first_q |-> vote_close;
   endproperty
   a_vote_split_second_span :
   assert property (p_vote_split_second_span)
@@ -343,11 +371,7 @@ module msh_acquisition_chk
 
   // After the second span the latest pair decides a split vote above 7/8, the share tests below
   property p_vote_split_sharp;
-    @(posedge clk) disable iff (!rst_n)
-      vote && guard_auto && second_span && !pairs_both_agree && !pairs_back_share && !pairs_none
-      |=> vote_guard == $past(
-        (int'(vote_best_ratio) >= SHARP_LIMIT) ? latest_pair_guard : vote_share_guard
-    );
+    @(posedge clk) disable iff (!rst_n) split_second_q |-> vote_guard == split_guard_q;
   endproperty
   a_vote_split_sharp :
   assert property (p_vote_split_sharp)
