@@ -95,13 +95,18 @@ channel is a weakness of the placement, which a later change of fine timing shou
 example by placing for the complete grid's lower threshold). The test passed before the
 acquisition's crossing pairs only because that unit's start fell outside those 12 starts.
 
-CI has not been timed on two CPUs since commit e7efbf4 (55.5 minutes). The eight-CPU run of
-commit 94717e2 took 2,535 s (test 1,245 s, mutants 1,000 s, on a machine shared for its first ten
-minutes), against 1,193 s for commit aaa7706, since the rural acquisition suite joined ``make
-test`` and the acquisition's default set grew. Scaled by the last measured ratio of two-CPU to
-eight-CPU time (2.8) that is about two hours on two CPUs, beyond the 90 minutes CI must keep to
-there. Running the rural suite's full 336 cases for a release only, with a share of them in CI,
-would bring it back, and is not done.
+CI does not keep to the 90 minutes it must on two CPUs. A ``.ci/run`` of commit 2f9818d held to
+two CPUs with ``taskset`` (the other six running layout, equivalence and test runs) took 70
+minutes in its test step (4,226 s, the quick list's build, 56 runs and 49 self-checks taking 3,905
+s of it beside the unit suites) and 634 s in its coverage step, whose four whole-design builds
+for the other builds' points take most of it. It was stopped 45 minutes into its mutant step,
+128 minutes from its start, after the baselines of the table's 12 tests (about 3,300 s of
+processor time) and 25 of the 73 rows. The rural set's share (``test-acq-rural``) has since taken
+about two thirds of that suite out of ``make test``, but the rest of the growth since the 55.5
+minutes of commit e7efbf4 is in suites and lists that were already in CI. Keeping to 90 minutes
+needs runs moved from ``make test`` to the release lists, or the mutants' baselines shared with
+the test step, and neither is done. The eight-CPU run of commit a148ac3 took 3,187 s on a machine
+shared with test runs, above the aim of 30 minutes.
 
 Features not yet built
 ----------------------
