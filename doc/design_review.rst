@@ -109,7 +109,8 @@ First review
      - serious
      - Four moving sums matched to N/32, N/16, N/8 and N/4 from one product delay; the best
        normalized peak decides.
-     - ``test-acq``: acquisition within 5.88 symbols. ``test-acq-sweep``: every mode and guard
+     - ``test-acq``: every cold case within 10 symbols, at most 9.53 (the 4K GI 1/16 echo at
+       90% of the guard, Known issues). ``test-acq-sweep``: every mode and guard
        detected (not run on the release RTL). ``test-top`` and ``test-top-long``: cold starts at
        every mode and guard, acquisition in 4.2 to 5.8 symbols in the ``test-top-long`` run of
        the release RTL.
