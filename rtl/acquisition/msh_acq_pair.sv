@@ -1,8 +1,9 @@
 // Crossing pairs of one prefix correlator (lag N, N/32 products).
 // Every upward threshold crossing opens an excursion, evaluated once as strong or weak, and an
-// excursion close behind the last one joins its edge. Two edges are kept, each with the guards at
-// whose spacing it followed an earlier edge. A crossing pairs with a kept edge one symbol of some
-// guard away when both are strong, or when that edge holds the same guard.
+// excursion close behind the last one joins its edge. A joining excursion that turns strong takes
+// a weak edge over at its own crossing. Two edges are kept, each with the guards at whose spacing
+// it followed an earlier edge. A crossing pairs with a kept edge one symbol of some guard away
+// when both are strong, or when that edge holds the same guard.
 
 module msh_acq_pair
   import msh_pkg::*;
@@ -90,6 +91,8 @@ module msh_acq_pair
   logic                        fall_near;
   logic                        rising_joins;
   logic                        joins;
+  logic                        takes_over;
+  logic                        joined_test;
   logic     [SAMPLE_CNT_W-1:0] test_pos;
   logic     [SAMPLE_CNT_W-1:0] distance          [EDGES];
   logic     [       EDGES-1:0] beyond;
@@ -122,7 +125,12 @@ module msh_acq_pair
   assign fall_near = join_open_q && ((entry_pos - fall_pos_q) < join_span);
   assign rising_joins = edge_q[NEWEST].valid && fall_near;
   assign joins = rising ? rising_joins : (pending && excursion_joins_q);
-  assign test_pos = joins ? edge_q[NEWEST].pos : crossing_pos;
+
+  // A weak stray excursion just ahead of a prefix would otherwise hold its edge early, so a strong
+  // joining excursion moves a weak edge to its own crossing and is tested from there, as a new edge
+  assign takes_over = joins && evaluate_strong && !edge_q[NEWEST].is_strong;
+  assign joined_test = joins && !takes_over;
+  assign test_pos = joined_test ? edge_q[NEWEST].pos : crossing_pos;
 
   // Edges at the reach or beyond are too old to pair. Without an excursion to evaluate or a join,
   // every later test lies at the entry or after it, so such an edge is marked aged for good, which
@@ -136,7 +144,7 @@ module msh_acq_pair
       stale[index] = !edge_q[index].valid || edge_q[index].aged || beyond[index];
       spacing[index] = spacing_guard(distance[index], size, size_log2);
       fits[index] = edge_q[index].valid && spacing[index].valid
-          && !(joins && (index == NEWEST)) && (joins || !edge_q[index].aged);
+          && !(joins && (index == NEWEST)) && (joined_test || !edge_q[index].aged);
       pairs[index] = fits[index] && ((evaluate_strong && edge_q[index].is_strong)
           || edge_q[index].chain_guards[spacing[index].guard]);
     end
@@ -209,6 +217,8 @@ module msh_acq_pair
       end
       if (evaluate && !joins) begin
         edge_q <= {crossing_edge, kept_edge};
+      end else if (takes_over) begin
+        edge_q[NEWEST] <= crossing_edge;
       end else begin
         if (evaluate_strong) edge_q[NEWEST].is_strong <= 1'b1;
         if (aging) begin

@@ -39,6 +39,13 @@ module msh_acq_pair_chk
   logic [             1:0] in_window;
   logic [             1:0] too_old;
   logic [             1:0] qualifies;
+  logic                    takes_over;
+  logic                    joined_test;
+
+  // A joining excursion that turns strong while the newer edge is weak takes that edge over and
+  // is tested from its own crossing, as a new edge
+  assign takes_over  = evaluate && joins && pair_strong && !edge_strong[NEWER];
+  assign joined_test = joins && !takes_over;
 
   always_comb begin
     window_half = size >> 6;
@@ -49,7 +56,7 @@ module msh_acq_pair_chk
       in_window[index] = edge_valid[index] && (spacing[index] >= centre - window_half)
           && (spacing[index] < centre + window_half);
       too_old[index] = (spacing[index] >= reach);
-      qualifies[index] = in_window[index] && (joins || !edge_aged[index])
+      qualifies[index] = in_window[index] && (joined_test || !edge_aged[index])
           && ((pair_strong && edge_strong[index]) || edge_chain_guards[index][pair_guard]);
     end
   end
@@ -57,20 +64,24 @@ module msh_acq_pair_chk
   // The excursion rule, kept here from the entries alone: an entry above the threshold outside an
   // excursion opens one, which is evaluated once, at its first strong entry or else at its end. A
   // flush or a seed marks an excursion as running and evaluated, and takes the clock's entry.
-  logic taken;
-  logic in_excursion_q;
-  logic evaluated_q;
-  logic expect_evaluation;
+  logic                    taken;
+  logic                    in_excursion_q;
+  logic                    evaluated_q;
+  logic                    expect_evaluation;
+  logic [SAMPLE_CNT_W-1:0] rise_pos_q;
+  logic [SAMPLE_CNT_W-1:0] crossing_pos;
 
   assign taken = entry_here && !ctrl_flush && !ctrl_seed;
   assign expect_evaluation = taken
       && ((entry_above && entry_strong && (!in_excursion_q || !evaluated_q))
       || (!entry_above && in_excursion_q && !evaluated_q));
+  assign crossing_pos = (entry_above && !in_excursion_q) ? entry_pos : rise_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_excursion_q <= 1'b1;
       evaluated_q    <= 1'b1;
+      rise_pos_q     <= '0;
     end else if (ctrl_flush || ctrl_seed) begin
       in_excursion_q <= 1'b1;
       evaluated_q    <= 1'b1;
@@ -78,6 +89,7 @@ module msh_acq_pair_chk
       if (entry_above && !in_excursion_q) begin
         in_excursion_q <= 1'b1;
         evaluated_q    <= entry_strong;
+        rise_pos_q     <= entry_pos;
       end else if (entry_above) begin
         evaluated_q <= evaluated_q || entry_strong;
       end else begin
@@ -110,7 +122,8 @@ module msh_acq_pair_chk
   else $error("pair strength is not that of its entry");
 
   // The guard a pair names has a kept edge in its window, other than the newer one when the
-  // excursion joins it, and that edge is strong as the crossing is, or chained at that guard
+  // excursion joins it, and that edge is strong as the crossing is, or chained at that guard.
+  // An aged edge pairs only with a join tested from the newer edge.
   property p_hit_spacing;
     @(posedge clk) disable iff (!rst_n)
       pair_hit |-> qualifies[OLDER] || (qualifies[NEWER] && !joins);
@@ -120,11 +133,76 @@ module msh_acq_pair_chk
   else $error("pair without a strong or chained edge in its guard's window");
 
   property p_joined_pos;
-    @(posedge clk) disable iff (!rst_n) pair_hit && joins |-> pair_pos == edge_pos[NEWER];
+    @(posedge clk) disable iff (!rst_n) pair_hit && joined_test |-> pair_pos == edge_pos[NEWER];
   endproperty
   a_joined_pos :
   assert property (p_joined_pos)
   else $error("joined excursion tested from another position than its edge");
+
+  property p_takeover_pos;
+    @(posedge clk) disable iff (!rst_n) pair_hit && !joined_test |-> pair_pos == crossing_pos;
+  endproperty
+  a_takeover_pos :
+  assert property (p_takeover_pos)
+  else $error("excursion tested from another position than its own crossing");
+
+  // A takeover leaves the older edge as it was and the newer one strong at the crossing, with the
+  // guards at whose spacing the crossing follows the older edge. The expected edges are held in
+  // flops of the reset domain for the check in the next clock.
+  logic                    takeover_q;
+  logic [SAMPLE_CNT_W-1:0] takeover_pos_q;
+  logic [             3:0] takeover_guards_q;
+  logic                    older_valid_q;
+  logic                    older_strong_q;
+  logic [SAMPLE_CNT_W-1:0] older_pos_q;
+  logic [             3:0] older_guards_q;
+  logic [SAMPLE_CNT_W-1:0] takeover_spacing;
+  logic [             3:0] takeover_guards;
+
+  always_comb begin
+    takeover_spacing = crossing_pos - edge_pos[OLDER];
+    takeover_guards  = '0;
+    for (int guard = 0; guard < 4; guard++) begin
+      if (edge_valid[OLDER] && !edge_aged[OLDER]
+          && (takeover_spacing >= size + (size >> (5 - guard)) - window_half)
+          && (takeover_spacing < size + (size >> (5 - guard)) + window_half)) begin
+        takeover_guards[guard] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      takeover_q        <= 1'b0;
+      takeover_pos_q    <= '0;
+      takeover_guards_q <= '0;
+      older_valid_q     <= 1'b0;
+      older_strong_q    <= 1'b0;
+      older_pos_q       <= '0;
+      older_guards_q    <= '0;
+    end else begin
+      takeover_q <= takes_over;
+      if (takes_over) begin
+        takeover_pos_q    <= crossing_pos;
+        takeover_guards_q <= takeover_guards;
+        older_valid_q     <= edge_valid[OLDER];
+        older_strong_q    <= edge_strong[OLDER];
+        older_pos_q       <= edge_pos[OLDER];
+        older_guards_q    <= edge_chain_guards[OLDER];
+      end
+    end
+  end
+
+  property p_takeover_edges;
+    @(posedge clk) disable iff (!rst_n)
+      takeover_q |-> edge_valid[NEWER] && edge_strong[NEWER] && !edge_aged[NEWER]
+      && (edge_pos[NEWER] == takeover_pos_q) && (edge_chain_guards[NEWER] == takeover_guards_q)
+      && (edge_valid[OLDER] == older_valid_q) && (edge_strong[OLDER] == older_strong_q)
+      && (edge_pos[OLDER] == older_pos_q) && (edge_chain_guards[OLDER] == older_guards_q);
+  endproperty
+  a_takeover_edges :
+  assert property (p_takeover_edges)
+  else $error("takeover did not move the newer edge to its crossing alone");
 
   // Edges are kept in order of position, modulo the position range
   property p_edge_order;
@@ -218,7 +296,11 @@ module msh_acq_pair_chk
   c_third_crossing :
   cover property (@(posedge clk) disable iff (!rst_n) pair_hit && !pair_strong);
   c_joined :
-  cover property (@(posedge clk) disable iff (!rst_n) evaluate && joins);
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && joined_test);
+  c_takeover :
+  cover property (@(posedge clk) disable iff (!rst_n) takes_over);
+  c_takeover_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) takes_over && pair_hit);
   c_weak_displaced :
   cover property (@(posedge clk) disable iff (!rst_n)
     evaluate && !joins && (edge_valid == 2'b11) && !too_old[OLDER]
