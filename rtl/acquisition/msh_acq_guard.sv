@@ -1,9 +1,9 @@
 // Guard choice of a cold attempt from the four normalized span peaks and the crossing pairs.
-// While the sequencer decides, the threshold test of every sum and the best peak are registered
-// in the first clock, and the share and level tests pick a guard in the second. In the third the
-// guards that the mode pair and the latest pair of the span read from their spacings vote with
-// it. The choice, its threshold test and the flag that asks for a second span are held when the
-// decision ends.
+// While the sequencer decides, the threshold level of every guard and the best peak are
+// registered in the first clock, and the share and level tests pick a guard in the second. In the
+// third the guards that the mode pair and the latest pair of the span read from their spacings
+// vote with it. The choice, its threshold test and the flag that asks for a second span are held
+// when the decision ends.
 
 module msh_acq_guard
   import msh_pkg::*;
@@ -72,6 +72,8 @@ module msh_acq_guard
   logic                        absolute_close;
   logic                        relative_pass;
   logic                        relative_close;
+  logic       [GUARD_SUMS-1:0] matched_pass;
+  logic       [GUARD_SUMS-1:0] longer_pass;
   logic       [GUARD_SUMS-1:0] guard_pass_q;
   msh_guard_e                  share_guard_q;
   logic                        share_close_q;
@@ -155,15 +157,26 @@ module msh_acq_guard
     decided_pass = guard_pass_q[voted_guard];
   end
 
-  // The threshold test of each guard is registered ahead of the choice, which is too long a path
-  // to be followed by a 17-bit compare. The ratios are final from the first decide clock on.
+  // Threshold level of each guard. An echo inside the guard pulls the matched peak down towards
+  // half, but the sum twice as long holds all the correlated energy of the prefix, so twice its
+  // peak is the full correlation. The level is the larger of the two, GI 1/4 has the matched peak
+  // alone. It is registered ahead of the choice, which is too long a path to be followed by a
+  // 17-bit compare. The ratios are final from the first decide clock on.
+  always_comb begin
+    longer_pass = '0;
+    for (int index = 0; index < GUARD_SUMS; index++) begin
+      matched_pass[index] = peak_ratio[index] >= RATIO_W'(ctrl_threshold);
+    end
+    for (int index = 0; index < GUARD_SUMS - 1; index++) begin
+      longer_pass[index] = {peak_ratio[index+1], 1'b0} >= (RATIO_W + 1)'(ctrl_threshold);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_pass_q <= '0;
     end else if (ctrl_decide) begin
-      for (int index = 0; index < GUARD_SUMS; index++) begin
-        guard_pass_q[index] <= peak_ratio[index] >= RATIO_W'(ctrl_threshold);
-      end
+      guard_pass_q <= matched_pass | longer_pass;
     end
   end
 

@@ -3,7 +3,8 @@
 module msh_acquisition_chk
   import msh_pkg::*;
 #(
-    parameter int RATIO_W = 17
+    parameter int RATIO_W = 17,
+    parameter int THRESHOLD_W = 16
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -36,6 +37,8 @@ module msh_acquisition_chk
     input msh_guard_e                          vote_share_guard,
     input msh_guard_e                          vote_guard,
     input logic                                vote_close,
+    input logic                                vote_pass,
+    input logic             [ THRESHOLD_W-1:0] guard_threshold,
     input logic                                guard_clear,
     input logic                                span_seed,
     input logic                                span_entry,
@@ -377,6 +380,47 @@ module msh_acquisition_chk
   assert property (p_vote_split_sharp)
   else $error("split vote after the second span outside the 7/8 rule");
 
+  // Threshold level of the guard decided: its matched peak or twice the peak of the sum twice as
+  // long, whichever is larger, and the matched peak alone at GI 1/4. The peaks are those of the
+  // decision, and a threshold written in the last three clocks leaves the check out.
+  localparam int STEADY_CLOCKS = 3;
+
+  logic [THRESHOLD_W-1:0] threshold_last_q;
+  logic [            1:0] threshold_steady_q;
+  int                     longer_index;
+  int                     guard_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_last_q   <= '0;
+      threshold_steady_q <= '0;
+    end else begin
+      threshold_last_q <= guard_threshold;
+      if (guard_threshold != threshold_last_q) begin
+        threshold_steady_q <= '0;
+      end else if (threshold_steady_q != 2'(STEADY_CLOCKS)) begin
+        threshold_steady_q <= threshold_steady_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    longer_index = (vote_guard == GUARD_1_4) ? 3 : int'(vote_guard) + 1;
+    guard_level  = int'(peak_ratio[int'(vote_guard)]);
+    if (vote_guard != GUARD_1_4 && 2 * int'(peak_ratio[longer_index]) > guard_level) begin
+      guard_level = 2 * int'(peak_ratio[longer_index]);
+    end
+  end
+
+  property p_guard_pass;
+    @(posedge clk) disable iff (!rst_n)
+      decide_last && (threshold_steady_q == 2'(STEADY_CLOCKS))
+      |-> vote_pass == (guard_level >= int'(guard_threshold));
+  endproperty
+  a_guard_pass :
+  assert property (p_guard_pass)
+  else $error("guard threshold test not on the larger of the matched and twice the longer peak");
+
   // Cover points: every state, every transition, the results and the ways out of an attempt
   c_state_idle :
   cover property (@(posedge clk) disable iff (!rst_n) state_idle);
@@ -458,6 +502,9 @@ module msh_acquisition_chk
   cover property (@(posedge clk) disable iff (!rst_n) track_acq_abort && acq_pwr_busy);
   c_second_span :
   cover property (@(posedge clk) disable iff (!rst_n) decide_last && second_span);
+  c_pass_longer_sum :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide_last && vote_pass && (int'(peak_ratio[int'(vote_guard)]) < int'(guard_threshold)));
 
   // Guard votes, in the clock that registers the vote: both pairs agree, the share tests have one
   // pair with them, and no majority after the second span with a low best peak
@@ -474,7 +521,8 @@ module msh_acquisition_chk
 endmodule
 
 bind msh_acquisition msh_acquisition_chk #(
-    .RATIO_W(RATIO_W)
+    .RATIO_W    (RATIO_W),
+    .THRESHOLD_W(THRESHOLD_W)
 ) u_msh_acquisition_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -508,6 +556,8 @@ bind msh_acquisition msh_acquisition_chk #(
     .vote_share_guard    (u_guard.share_guard_q),
     .vote_guard          (u_guard.guard_decided),
     .vote_close          (u_guard.guard_close),
+    .vote_pass           (u_guard.guard_pass),
+    .guard_threshold     (cfg.acq_guard_threshold),
     .guard_clear         (guard_clear_q),
     .span_seed           (u_pairs.span_seed),
     .span_entry          (u_pairs.span_entry_here),
