@@ -40,16 +40,19 @@ checker.
 Acquisition
 -----------
 
-The points are in ``msh_acquisition_chk``: all 12 states of the sequencer, its 21 transitions, a
+The points are in ``msh_acquisition_chk``: all 12 states of the sequencer, its 22 transitions, a
 cold and a warm result, a warm failure, the timeout, an abort of a running attempt and a second
-guard span, and a timeout tick during the quality division of a final result
+guard span, a guard that passes its threshold on twice the longer sum's peak only
+(``c_pass_longer_sum``), and a timeout tick during the quality division of a final result
 (``c_timeout_quality``). ``make test-acq`` reaches every point, the last in ``quality_tick_2k``. The top-level tests reach every state and the
 paths of a cold start and of a warm check, but not the timeout, the abort or a start with the mode
 fixed. The transitions back to the mode step, back to the fill after a
 failed guard step and from the measurement back to the fill need a signal that fails after its
 mode was found. The case ``lost_2k`` sends 3.1 symbols of a 2K signal and then noise, which gives
 the first and the last of them, and ``noise_fixed_2k`` sends noise with the mode fixed, which gives
-the second. Both must end in the timeout with no result.
+the second. Both must end in the timeout with no result. The transition from the measurement
+back to the mode step, after a second failed gate in a row, is reached only by
+``rural_static40_8k_1_4_2``, whose 2K tracker takes 2K from stray crossings on an 8K stream.
 
 Three more points count the guard votes in the clock that registers them: both crossing pairs
 agree (``c_vote_pairs_agree``), the share tests have one pair with them
@@ -60,11 +63,13 @@ latest pair decides, has no point, because no unit case reaches it.
 
 ``msh_acq_pair_chk`` is bound into every crossing-pair tracker. It counts a pair of two strong
 crossings (``c_strong_pair``), a weak crossing that pairs as the third at one spacing
-(``c_third_crossing``), the evaluation of an excursion that joins the newest edge
-(``c_joined``), a newer weak edge displaced ahead of an older strong one (``c_weak_displaced``),
-an older edge too old to pair displaced (``c_stale_displaced``), an edge chained at two guards
-(``c_two_chain_guards``) and an edge marked aged (``c_aged_edge``). ``make test-acq``, whose
-first part is the tracker's own cases (``make test-acq-pair``), reaches all seven.
+(``c_third_crossing``), the evaluation of an excursion that joins the newest edge and is tested
+from it (``c_joined``), a strong joining excursion that takes a weak edge over (``c_takeover``)
+and pairs from its own crossing (``c_takeover_pair``), a newer weak edge displaced ahead of an
+older strong one (``c_weak_displaced``), an older edge too old to pair displaced
+(``c_stale_displaced``), an edge chained at two guards (``c_two_chain_guards``) and an edge marked
+aged (``c_aged_edge``). ``make test-acq``, whose
+first part is the tracker's own cases (``make test-acq-pair``), reaches all nine.
 
 ``msh_acq_mode_chk`` is bound into the mode stage. Its point ``c_hit_dropped`` counts a mode pair
 that is registered in a clock where the stage no longer runs, which is the pair an abort drops

@@ -92,6 +92,7 @@ module msh_acquisition
   logic                                single_span_q;
   logic                                guard_clear_q;
   logic                                restart_q;
+  logic                                gate_failed_q;
   logic                                start;
   logic                                flush;
   logic                                mode_stage;
@@ -502,6 +503,7 @@ module msh_acquisition
       single_span_q       <= 1'b0;
       guard_clear_q       <= 1'b0;
       restart_q           <= 1'b0;
+      gate_failed_q       <= 1'b0;
       peak_clear_q        <= 1'b0;
       peak_track_q        <= '0;
       gate_first_q        <= '0;
@@ -536,6 +538,7 @@ module msh_acquisition
       ratio_start_q  <= 1'b0;
       acq_track_done <= 1'b0;
       acq_track_fail <= 1'b0;
+      if (restart_q || track_acq_start) gate_failed_q <= 1'b0;
 
       if (track_acq_abort) begin
         state_q <= ST_IDLE;
@@ -714,8 +717,14 @@ module msh_acquisition
                 state_q        <= ST_IDLE;
                 acq_track_fail <= 1'b1;
               end
+            end else if (!peak_pass[guard_q] && cfg.mode_auto && gate_failed_q) begin
+              // A strong echo leaves the matched gate peak near the threshold, so one failed gate
+              // keeps the mode. A second one in a row means a mode taken from stray crossings.
+              state_q   <= ST_MODE;
+              restart_q <= 1'b1;
             end else if (!peak_pass[guard_q]) begin
-              state_q <= ST_FILL;
+              state_q       <= ST_FILL;
+              gate_failed_q <= 1'b1;
             end else begin
               state_q       <= ST_FINISH;
               final_pos_q   <= predicted_q + SAMPLE_CNT_W'(delta_taken);

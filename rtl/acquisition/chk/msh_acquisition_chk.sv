@@ -481,6 +481,8 @@ module msh_acquisition_chk
   cover property (@(posedge clk) disable iff (!rst_n) state_measure ##1 state_fill);
   c_measure_to_idle :
   cover property (@(posedge clk) disable iff (!rst_n) state_measure ##1 state_idle);
+  c_measure_to_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) state_measure ##1 state_mode);
   c_finish_to_future :
   cover property (@(posedge clk) disable iff (!rst_n) state_finish ##1 state_future);
   c_future_to_quality :
