@@ -23,12 +23,18 @@ A cold attempt (``track_acq_start``) goes through three steps.
    and each has its own pair tracker (``msh_acq_pair``). Every upward crossing of
    ``acq_mode_threshold`` opens an excursion. The excursion is strong once ``rho`` reaches the
    strong level ``(3 thr + 1)/4`` (5/8 for the reset threshold of 1/2), and weak when it falls back
-   below the threshold first. An excursion that rises within N/32 samples of the end of the last
-   one belongs to the same prefix (noise on a long prefix, or an echo that splits it), so its
-   crossing joins that edge, whose first position stands for the prefix. The tracker keeps two
-   edges. A crossing pairs with an older edge when their spacing is one symbol of the mode with
-   one of the four guards, within N/64 (from N + Ng - N/64 up to, not including, N + Ng + N/64),
-   and the mode is taken when
+   below the threshold first. An excursion that rises within N/32 samples of the end of the last one
+   belongs to the same prefix (noise on a long prefix, or an echo that splits it), so its crossing
+   joins that edge, whose first position stands for the prefix, and it is tested from that position.
+   When the edge is weak and the joining excursion turns strong, the excursion takes the edge over
+   instead. The edge moves to the excursion's own first crossing and becomes strong, its guards are
+   found afresh from its spacing to the older edge, and the excursion is tested from there against
+   the older edge, as a new edge is. On a channel with deep notches a weak stray excursion can rise
+   some 55 samples ahead of a prefix's own strong one, and an edge held at the stray crossing would
+   put the spacings to and from it in the next guard's window (N + Ng + N/32 reads as the next guard
+   up). The tracker keeps two edges. A crossing pairs with an older edge when their spacing is one
+   symbol of the mode with one of the four guards, within N/64 (from N + Ng - N/64 up to, not
+   including, N + Ng + N/64), and the mode is taken when
 
    * both crossings are strong, or
    * the older edge was itself paired at that guard's spacing with an edge before it, so three
@@ -41,16 +47,16 @@ A cold attempt (``track_acq_start``) goes through three steps.
    both guards and the crossing at 5220 completes the chain at GI 1/4.
 
    An edge N + 17N/64 samples or more back is too old to pair, because that is where the GI 1/4
-   window ends. A new edge displaces such an edge first, then a weak one, then the older one, and
-   an edge left too old is dropped. Once the stream is that far past an edge, outside an excursion
-   still to be evaluated, the edge is marked as aged. It then pairs only with a crossing that joins
-   the newest edge, which is tested from that edge's position, so a spacing that wraps the 24-bit
+   window ends. A new edge displaces such an edge first, then a weak one, then the older one, and an
+   edge left too old is dropped. Once the stream is that far past an edge, outside an excursion
+   still to be evaluated, the edge is marked as aged. It then pairs only with an excursion that
+   joins the newest edge and is tested from that edge's position, so a spacing that wraps the 24-bit
    sample count cannot make an old edge young. An excursion already in progress when the attempt
-   starts has no crossing. The pair is registered before the sequencer takes it, one clock after
-   its entry. A flush (a start or a restart) in that clock drops it, and so does an abort in the
-   clock of the entry, which ends the mode step before the pair can be taken. The guard that the
-   pair's spacing names goes on to the guard step. With ``mode_auto`` low the programmed mode is
-   used and this step is skipped (one branch).
+   starts has no crossing. The pair is registered before the sequencer takes it, one clock after its
+   entry. A flush (a start or a restart) in that clock drops it, and so does an abort in the clock
+   of the entry, which ends the mode step before the pair can be taken. The guard that the pair's
+   spacing names goes on to the guard step. With ``mode_auto`` low the programmed mode is used and
+   this step is skipped (one branch).
 
    The strength and the two edges are there for channels with deep notches. Such a channel
    correlates neighbouring samples, so a sum of 64 products of unrelated samples varies far more
@@ -97,9 +103,15 @@ A cold attempt (``track_acq_start``) goes through three steps.
    splits a prefix into excursions which pair at another guard's spacing. With the mode
    programmed and one branch there is no mode pair, so only a span pair can vote.
 
-   The chosen peak must also reach ``acq_guard_threshold``, or the spans are discarded and the
-   attempt starts again from the mode step. With ``guard_auto`` low the programmed guard is used,
-   the pairs do not vote, one span is enough, and the threshold still applies.
+   The chosen guard's level must also reach ``acq_guard_threshold``, or the spans are discarded
+   and the attempt starts again from the mode step. The level is the larger of the matched sum's
+   peak and twice the peak of the sum twice as long (GI 1/4 has its matched peak alone), with the
+   averaged peaks after a second span. An echo of nearly the main path's power d samples late
+   leaves the matched peak near ``(2 Ng - d) / (2 Ng)``, 0.52 to 0.55 at 80 to 95% of the guard,
+   but the sum twice as long holds all the correlated energy of the prefix, so twice its peak is
+   the full correlation. With ``guard_auto`` low the programmed guard is used, the pairs do not
+   vote, one span is enough, and the programmed guard's level must reach the threshold in the
+   same way.
 3. Timing and offset. The matched sum peaks on the last sample of a symbol, and the angle of ``c``
    there is 2 pi times the offset in carrier spacings (positive when the received signal is above
    its nominal frequency). An echo spreads that peak into a top as wide as the echo delay, from
@@ -122,6 +134,12 @@ A cold attempt (``track_acq_start``) goes through three steps.
    result is delivered, because up to six samples arrive during the divide.
    ``frac_cfo`` is the angle in turns scaled by 2^16. At GI 1/4 there is no longer sum, and the
    gate follows the matched sum alone.
+
+   The gate passes when the matched sum reaches ``acq_guard_threshold`` anywhere in it. A gate
+   that fails sends the attempt back to the fill with its mode kept, because a strong echo near
+   the guard length leaves the matched peak close to the threshold. A second failed gate in a row
+   with ``mode_auto`` set sends it back to the mode step instead, because a mode taken from stray
+   crossings passes the guard level on twice a longer sum's peak but seldom passes a gate.
 
 The coarse timing error ``e`` is ``symbol_start`` less the first path's window start (the first
 sample after the guard on the first path), and ``d`` is the delay of the last path that carries
@@ -160,9 +178,11 @@ value                     used as      note
 sample rounding           8 bits       resampler value / 32, limited to +-127
 strong level              (3 thr+1)/4  of the mode or guard threshold in force
 crossing join             N/32         from the end of the last excursion
+edge takeover             strong join  moves a weak newest edge to its own crossing
 crossing spacing          N + Ng       within N/64, for each of the four guards
 edge reach                N + 17N/64   an edge this far back or further cannot pair
 guard choice              11/16        of the best of the four normalized peaks
+guard level               1x, 2x       larger of the matched peak and twice the next sum's
 cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
 guard tests               11/16, 3/8   share of the best peak, level of the next sum
 pair vote                 7/8          best peak from which the latest pair breaks a tie
@@ -512,12 +532,23 @@ The guard test assumes an SNR well above 5 dB, because the sum twice as long as 
 reach 3/8 (or, for GI 1/8, 7/16 of the best peak). A sampling offset takes a further share off
 every peak in 8K, up to a third at 50 ppm, and at GI 1/16 only the absolute level applies. At
 GI 1/4 there is no longer sum, so an echo of nearly the main path's power near the guard length
-can read as GI 1/8. A path later than the first and stronger than it pulls the timing towards
-itself. A warm check whose predicted guard is shorter than the true one can pass, and so can a
-warm check whose window has drifted past its room by less than the channel's spread
-(``tracking.rst``). A strong echo near the guard length can hold the mode step to three crossings
-one symbol apart, and two strong stray crossings of the 2K correlator a 2K symbol apart can still
-take 2K on a 4K or 8K stream. ``known_issues.rst`` lists these.
+can read as GI 1/8, and its guard level is the matched peak alone. A path later than the first
+and stronger than it pulls the timing towards itself. A warm check whose predicted guard is
+shorter than the true one can pass, and so can a warm check whose window has drifted past its
+room by less than the channel's spread (``tracking.rst``).
+
+An echo of nearly the main path's power late in the guard keeps the mode correlator's N/32 sum
+weak at GI 1/32 and 1/16, so the mode step needs three crossings one symbol apart. Its crossings
+also scatter between the first path's prefix and the part where both paths overlap, and the
+strong ones among them take the edges over, so a pair can read a shorter guard's spacing. When
+the share tests read the same shorter guard, the vote confirms it. Of 216 streams with such an
+echo (0.8 to 1.0 of the main path at 80 to 95% of the guard, 15 to 25 dB, every mode at GI 1/32
+to 1/8, within 3 carriers and 20 ppm, run outside the tests), 7 gave a guard one or two steps
+short and 2 gave their result after more than 10 symbols, at most 12.7. Two strong stray
+crossings of the 2K correlator a 2K symbol apart, or three weak ones, can still take 2K on a 4K
+or 8K stream on a channel with deep notches. Such a mode can pass the guard level on twice a
+longer sum's peak, but it seldom passes a gate, so the attempt returns to the mode step after its
+second failed gate. ``known_issues.rst`` lists these.
 
 Two-branch build
 ----------------

@@ -335,9 +335,10 @@ Weaknesses
   ``rural_static40_8k_1_4_2`` of ``test-acq`` (8K GI 1/4, 40 dB) the 2K tracker pairs at GI 1/8,
   the attempt goes back and the result comes at 7.96 symbols against 4.96 before, the slowest of
   the rural set, whose other cases end by 5.74 symbols. The model was not run again with the
-  guard masks. A later failed gate sends the attempt back to the guard step with the same mode,
-  so an attempt that kept such a mode would end only at the acquisition timeout.
-* ``rtl/acquisition/msh_acquisition.sv`` holds about 675 lines of logic, above the house limit
+  guard masks. Such a mode passes the guard level on twice the 2K lag's N/16 peak (0.35 to 0.39
+  there), and a failed gate sends the attempt back to the guard step with the same mode, but a
+  second failed gate in a row sends it back to the mode step.
+* ``rtl/acquisition/msh_acquisition.sv`` holds about 680 lines of logic, above the house limit
   of about 600, after its pair entries, span tracker and saved pairs moved to
   ``msh_acq_pairs.sv``. Its attempt sequence, gates and result were not split further.
 * A strong echo near the guard length splits each prefix into weak excursions whose first
