@@ -544,7 +544,13 @@ strong ones among them take the edges over, so a pair can read a shorter guard's
 the share tests read the same shorter guard, the vote confirms it. Of 216 streams with such an
 echo (0.8 to 1.0 of the main path at 80 to 95% of the guard, 15 to 25 dB, every mode at GI 1/32
 to 1/8, within 3 carriers and 20 ppm, run outside the tests), 7 gave a guard one or two steps
-short and 2 gave their result after more than 10 symbols, at most 12.7. Two strong stray
+short and 2 gave their result after more than 10 symbols, at most 12.7. An echo at half the
+guard does the same to the edges. In 2K at GI 1/8 the first path's prefix alone holds the N/32
+sum just above the threshold, and the strong crossings where both paths overlap are often 30 to
+90 samples off one symbol from each other, against a pair window of 32 either side. They take
+over the steadier weak edges and pair late. Of 128 such streams (0.9 of the main path, 15 dB, run
+outside the tests), 10 gave their result after more than 8 symbols and one none in the 16 symbols
+of its stream. Two strong stray
 crossings of the 2K correlator a 2K symbol apart, or three weak ones, can still take 2K on a 4K
 or 8K stream on a channel with deep notches. Such a mode can pass the guard level on twice a
 longer sum's peak, but it seldom passes a gate, so the attempt returns to the mode step after its
