@@ -14,6 +14,8 @@ RANDOM_SEEDS = 6
 RANDOM_EXCURSIONS = 400
 RESET_SEEDS = 2
 WRAP_SEEDS = 2
+TAKEOVER_SEEDS = 3
+TAKEOVER_PREFIXES = 150
 
 
 class Case:
@@ -89,8 +91,9 @@ def directed(origin):
         case.excursion(origin + 10 + index * spacing(size, 0), weak)
     cases["pair_third_weak"] = case
 
-    # a weak excursion followed closely by a strong one: the edge becomes strong and keeps its
-    # position, so the next prefix pairs at the first excursion's spacing
+    # a weak excursion followed closely by one that turns strong: the second takes the edge over,
+    # so the next prefix, one GI 1/16 symbol after the weak crossing, pairs at GI 1/32 from the
+    # strong one
     case = Case(0)
     case.clock(flush=True)
     case.clock(entry=(False, False, origin))
@@ -140,7 +143,8 @@ def directed(origin):
     case.excursion(origin + spacing(size, 2), weak)
     cases["pair_seed_weak"] = case
 
-    # an excursion rising right after a seed joins the seeded edge
+    # a strong excursion rising right after a weak seed takes the seeded edge over, which keeps
+    # no guard of the seed, so neither prefix after it pairs
     case = Case(0)
     case.clock(flush=True)
     case.clock(seed=(origin, False, 2))
@@ -227,15 +231,17 @@ def directed(origin):
 
     # a strong edge, the stream past it by the reach and on round the count, and a strong
     # crossing 2^24 + 2560 samples later, whose wrapped spacing is that of GI 1/4: no pair
-    for name, joined in (("strong", False), ("join", True)):
+    for name, first, joined in (("strong", strong, False), ("join", weak, True),
+                                ("join_strong_edge", strong, True)):
         case = started(origin)
         case.excursion(origin + 10, strong)
         for passed in (3000, 1 << 22, 1 << 23, 3 << 22, model.COUNT_MOD + 2000):
             case.clock(entry=(False, False, (origin + 10 + passed) % model.COUNT_MOD))
-        case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3), weak if joined else strong)
+        case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3), first)
         if joined:
-            # the crossing that joins the new edge is tested from its position, from which the
-            # aged edge is again one GI 1/4 symbol back, so it must be gone by now
+            # a strong join to the new weak edge takes it over and is tested from its own
+            # crossing, but one to the new strong edge is tested from that edge's position, from
+            # which the aged edge is again one GI 1/4 symbol back, so it must be gone by now
             case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3) + 5 + size // 32 - 1,
                            strong)
         cases[f"pair_count_wrap_{name}"] = case
@@ -251,8 +257,9 @@ def directed(origin):
     cases["pair_count_wrap_no_join"] = case
 
     # a weak crossing on the last sample of the GI 1/4 window whose excursion ends past the
-    # reach: the older strong edge is marked as aged only then, and a strong crossing that joins
-    # the new edge is tested from its position and pairs with the aged edge
+    # reach: the older strong edge is marked as aged only then, and a strong excursion that joins
+    # the new weak edge takes it over and is tested from its own crossing, so the aged edge does
+    # not pair
     for name, gap in (("first", 1), ("later", size // 32 - 1)):
         case = started(origin)
         case.excursion(origin + 10, strong)
@@ -309,6 +316,172 @@ def directed(origin):
     case.excursion(origin + 10 + 2 * spacing(size, 2), strong)
     case.excursion(origin + 10 + 3 * spacing(size, 2), strong)
     cases["pair_reset_first_clock"] = case
+    cases.update(takeover(origin))
+    return cases
+
+
+def takeover(origin):
+    """Cases of a joining excursion that turns strong while the newest edge is weak, which takes
+    that edge over, and of the joins that leave the edge where it is."""
+    cases = {}
+    strong, weak = [2], [1]
+
+    # a weak stray crossing at x and the prefix's strong one 56 samples later (or that far scaled
+    # to the size), then a strong prefix one GI 1/32 symbol after the strong crossing, which is
+    # one GI 1/16 symbol after the stray one in 2K, 4K at the scaled offset and 8K at the scaled
+    # offset: it must pair at GI 1/32
+    for mode, label in ((0, "2k"), (1, "4k"), (2, "8k")):
+        size = SIZES[mode]
+        for suffix, offset in (("", 56), ("_scaled", 56 * size // 2048)):
+            if suffix and mode == 0:
+                continue
+            case = started(origin, mode)
+            stray = origin + 10
+            case.excursion(stray, [1, 1, 1], width=5)
+            case.excursion(stray + offset, strong)
+            case.excursion(stray + offset + spacing(size, 0), strong)
+            cases[f"pair_takeover_{label}{suffix}"] = case
+
+    size = SIZES[0]
+
+    # the same after a strong prefix one GI 1/32 symbol before the strong crossing: the take-over
+    # pairs at GI 1/32 from its own crossing, and so does the next prefix
+    for mode, label in ((0, "2k"), (1, "4k"), (2, "8k")):
+        size = SIZES[mode]
+        for suffix, offset in (("", 56), ("_scaled", 56 * size // 2048)):
+            if suffix and mode == 0:
+                continue
+            case = started(origin, mode)
+            case.excursion(origin + 10, strong)
+            stray = origin + 10 + spacing(size, 0) - offset
+            case.excursion(stray, [1, 1, 1], width=5)
+            case.excursion(stray + offset, strong)
+            case.excursion(stray + offset + spacing(size, 0), strong)
+            cases[f"pair_takeover_chain_{label}{suffix}"] = case
+
+    size = SIZES[0]
+
+    # the joining excursion rises weak and turns strong two samples later: the edge moves to its
+    # rise
+    case = started(origin)
+    case.excursion(origin + 10, [1, 1, 1], width=5)
+    case.excursion(origin + 66, [1, 1, 2], width=4)
+    case.excursion(origin + 66 + spacing(size, 0), strong)
+    cases["pair_takeover_late_strong"] = case
+
+    # once taken over the edge is strong, so a second strong join is tested from the moved
+    # position and leaves the edge there
+    case = started(origin)
+    case.excursion(origin + 10, [1, 1, 1], width=5)
+    case.excursion(origin + 66, strong)
+    case.excursion(origin + 106, strong)
+    case.excursion(origin + 66 + spacing(size, 0), strong)
+    cases["pair_takeover_then_join"] = case
+
+    # a weak join to a weak edge chained at GI 1/16 is tested from the edge, which keeps its
+    # position and chain, so the next weak prefix one GI 1/16 symbol after the edge pairs
+    case = started(origin)
+    case.excursion(origin + 10, weak)
+    edge = origin + 10 + spacing(size, 1)
+    case.excursion(edge, weak)
+    case.excursion(edge + 56, [1, 1], width=3)
+    case.excursion(edge + spacing(size, 1), weak)
+    cases["pair_join_weak_kept"] = case
+
+    # a strong join to a strong edge is tested from the edge, pairs again at its position, and
+    # leaves it where it is
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    edge = origin + 10 + spacing(size, 1)
+    case.excursion(edge, strong)
+    case.excursion(edge + 56, strong)
+    case.excursion(edge + spacing(size, 1), strong)
+    cases["pair_join_strong_kept"] = case
+
+    # the moved edge follows the older weak edge at the GI 1/8 spacing, where the stray crossing
+    # followed it at none: the new mask holds GI 1/8, so a weak prefix one GI 1/8 symbol later
+    # completes the chain
+    case = started(origin)
+    older = origin + 10
+    case.excursion(older, weak)
+    moved = older + spacing(size, 2)
+    case.excursion(moved - 56, [1, 1, 1], width=5)
+    case.excursion(moved, strong)
+    case.excursion(moved + spacing(size, 2), weak)
+    cases["pair_takeover_mask_set"] = case
+
+    # the stray crossing followed the older weak edge at the GI 1/16 spacing and the moved edge
+    # follows it at none: the mask is recomputed, not merged, so a weak prefix one GI 1/16 symbol
+    # after the stray crossing (GI 1/32 after the moved edge) does not pair
+    case = started(origin)
+    older = origin + 10
+    case.excursion(older, weak)
+    stray = older + spacing(size, 1)
+    case.excursion(stray, [1, 1, 1], width=5)
+    case.excursion(stray + 56, strong)
+    case.excursion(stray + spacing(size, 1), weak)
+    cases["pair_takeover_mask_cleared"] = case
+
+    # a strong older edge is aged while a weak excursion from the last sample of its GI 1/4
+    # window is pending, and a strong join takes the weak edge over: no pair with the aged edge,
+    # and a strong prefix one GI 1/4 symbol after the moved edge pairs with it where it would
+    # be out of the window from the stray crossing
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    stray = origin + 10 + age_limit(size) - 1
+    case.excursion(stray, [1] * 5, width=5)
+    moved = stray + 6
+    case.excursion(moved, strong)
+    case.excursion(moved + spacing(size, 3) + size // 64 - 6, strong)
+    cases["pair_takeover_aged"] = case
+
+    # joins that keep the edge still pair with an aged edge from the edge's position: a weak join
+    # to a weak edge chained at GI 1/4, and a strong join to a strong edge whose excursion turned
+    # strong inside the window
+    case = started(origin)
+    case.excursion(origin + 10, weak)
+    edge = origin + 10 + spacing(size, 3)
+    case.excursion(edge, weak)
+    stray = edge + age_limit(size) - 1
+    case.excursion(stray, [1] * 5, width=5)
+    case.excursion(stray + 6, weak)
+    cases["pair_aged_join_weak"] = case
+
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    stray = origin + 10 + age_limit(size) - 1
+    case.excursion(stray, [1, 1, 2, 1, 1], width=5)
+    case.excursion(stray + 6, strong)
+    cases["pair_aged_join_strong_edge"] = case
+
+    # the span tracker: a strong join right after a weak seed takes the seeded edge over, so a
+    # strong prefix one GI 1/32 symbol after the join pairs at GI 1/32 from it
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, False, 0))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + 76, strong)
+    case.excursion(origin + 76 + spacing(size, 0), strong)
+    case.excursion(origin + 76 + 2 * spacing(size, 0), weak)
+    cases["pair_seed_takeover"] = case
+
+    # a strong join to a strong seed, and a weak join to a weak seed, leave the seeded edge and
+    # its guard, so the next prefix at the seed's spacing pairs
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, True, 0))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + 76, strong)
+    case.excursion(origin + spacing(size, 0), strong)
+    cases["pair_seed_join_strong"] = case
+
+    case = Case(0)
+    case.clock(flush=True)
+    case.clock(seed=(origin, False, 1))
+    case.clock(entry=(False, False, origin + 20))
+    case.excursion(origin + 76, [1, 1], width=3)
+    case.excursion(origin + spacing(size, 1), weak)
+    cases["pair_seed_join_weak"] = case
     return cases
 
 
@@ -358,6 +531,46 @@ def random_case(seed, resets=False, wraps=False):
     return case
 
 
+def random_takeover_case(seed):
+    """Prefixes one symbol apart with jitter, each often led by weak stray excursions that rise
+    within N/32 of one another and of the prefix, so that the prefix joins them and mostly takes
+    the edge over; prefixes are strong, weak or turn strong late, with a few strays between
+    prefixes and seeds, in a random mode from a random start."""
+    rng = np.random.default_rng(seed)
+    mode = int(rng.integers(0, 3))
+    case = Case(mode)
+    size = case.size
+    guard = int(rng.integers(0, 4))
+    pos = int(rng.integers(0, model.COUNT_MOD))
+    case.clock(flush=True)
+    case.clock(entry=(False, False, pos))
+    for _ in range(TAKEOVER_PREFIXES):
+        pos = (pos + spacing(size, guard) + int(rng.integers(-size // 128, size // 128 + 1))) \
+            % model.COUNT_MOD
+        if rng.random() < 0.03:
+            case.clock(seed=((pos - int(rng.integers(0, size))) % model.COUNT_MOD,
+                             bool(rng.integers(0, 2)), int(rng.integers(0, 4))))
+        if rng.random() < 0.15:
+            stray = (pos - int(rng.integers(size // 8, size // 2))) % model.COUNT_MOD
+            case.excursion(stray, [int(level) for level in rng.integers(1, 3, 2)], width=3)
+        # strays leading the prefix, the nearest 53 to 58 samples (scaled to the size) ahead
+        lead = (int(rng.integers(53, 59)) * size) // 2048
+        strays = int(rng.choice([0, 1, 1, 2]))
+        for index in range(strays, 0, -1):
+            rise = (pos - lead * index) % model.COUNT_MOD
+            length = int(rng.integers(1, 4))
+            case.excursion(rise, [1] * length, width=length + int(rng.integers(1, 3)))
+        kind = rng.random()
+        if kind < 0.6:
+            levels = [2, 2]
+        elif kind < 0.8:
+            levels = [1] * int(rng.integers(1, 3)) + [2]
+        else:
+            levels = [1, 1]
+        case.excursion(pos, levels, width=len(levels) + int(rng.integers(0, 3)))
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -372,6 +585,8 @@ def main():
         cases[f"pair_random_reset_{seed}"] = random_case(950 + seed, resets=True)
     for seed in range(WRAP_SEEDS):
         cases[f"pair_random_wrap_{seed}"] = random_case(970 + seed, wraps=True)
+    for seed in range(TAKEOVER_SEEDS):
+        cases[f"pair_random_takeover_{seed}"] = random_takeover_case(990 + seed)
     for name, case in cases.items():
         case.write(os.path.join(options.out, name + ".txt"))
     with open(os.path.join(options.out, "cases.list"), "w") as handle:

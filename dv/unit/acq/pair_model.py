@@ -28,9 +28,10 @@ def reach(size):
 
 
 class Edge:
-    """A kept edge: the first position of its prefix, whether any of its excursions was strong,
-    every guard at whose spacing its crossing paired with an earlier edge, and whether the stream
-    has passed it by the reach."""
+    """A kept edge: the first position of its prefix (or the crossing of the strong excursion that
+    took it over while it was weak), whether any of its excursions was strong, every guard at
+    whose spacing its crossing paired with an earlier edge, and whether the stream has passed it
+    by the reach."""
 
     def __init__(self, pos, strong, guards):
         self.pos = pos
@@ -116,7 +117,13 @@ class PairTracker:
 
     def evaluate(self, size, strong):
         self.pending = False
-        if self.joins:
+        # a joining excursion that turns strong on a weak newest edge takes that edge over, and
+        # is tested from its own crossing like a new edge
+        takes_over = self.joins and strong and not self.edges[-1].strong
+        if takes_over:
+            test_pos = self.rise_pos
+            candidates = [edge for edge in self.edges[:-1] if not edge.aged]
+        elif self.joins:
             test_pos = self.edges[-1].pos
             candidates = self.edges[:-1]
         else:
@@ -133,7 +140,9 @@ class PairTracker:
             if (strong and edge.strong) or guard in edge.guards:
                 taken.append(guard)
 
-        if self.joins:
+        if takes_over:
+            self.edges[-1] = Edge(test_pos, True, paired)
+        elif self.joins:
             newest = self.edges[-1]
             newest.strong = newest.strong or strong
             newest.guards |= paired
