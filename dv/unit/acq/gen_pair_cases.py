@@ -422,6 +422,17 @@ def takeover(origin):
     case.excursion(stray + spacing(size, 1), weak)
     cases["pair_takeover_mask_cleared"] = case
 
+    # the same with the weak prefix one GI 1/16 symbol after the moved edge: the stray crossing's
+    # GI 1/16 guard is gone from the mask, so it does not pair
+    case = started(origin)
+    older = origin + 10
+    case.excursion(older, weak)
+    stray = older + spacing(size, 1)
+    case.excursion(stray, [1, 1, 1], width=5)
+    case.excursion(stray + 56, strong)
+    case.excursion(stray + 56 + spacing(size, 1), weak)
+    cases["pair_takeover_mask_replaced"] = case
+
     # a strong older edge is aged while a weak excursion from the last sample of its GI 1/4
     # window is pending, and a strong join takes the weak edge over: no pair with the aged edge,
     # and a strong prefix one GI 1/4 symbol after the moved edge pairs with it where it would
