@@ -122,16 +122,32 @@ of one frame G:
   boundary can therefore give a word that mixes two parameter sets (``known_issues.rst``);
 * s54 to s67 are recomputed from s1 to s53 with the programmed generator.
 
-The worst start is a first bit at s2 of a frame. The decoder then needs 83 bits, those of A+1 to
-A+83, and locks during the symbol period after A+83 drains.
+A first bit at s2 of a frame gives no whole sync word in that frame, so while searching the
+decoder also looks for the end of a frame. When the 66 newest bits were all received, with no gap
+or restart among them, and the 15 oldest of them (ages 65 to 51, with the newest bit at age 0)
+equal s2 to s16 of either sync word, the newest bit may be s67. The decoder then checks s1 to s67 as one
+codeword, with s1 taken from the matched sync word (0 in frames 0 and 2, 1 in frames 1 and 3) and
+s2 to s67 as received. A zero syndrome with s24 equal to the matched sync word's frame parity locks
+at once, and not provisionally (False sync words). The word is that codeword, the frame is s23 s24,
+and the frame offset puts the newest bit at s67 of that frame. A failed check reports nothing,
+because no sync word was received, and the search goes on. A sync word detected in the same bit
+takes precedence, and a restart or a wake during the check drops it. The check runs on the syndrome
+divider, which is idle while searching. For example, with A at s1 the seed's bit is s2, and the
+decoder locks on the bit of A+66, s67 of the same frame.
 
-Counted from acquisition complete (``ACQ_DONE``), that worst start takes more than the
-requirements' 84 symbol periods. The acquisition completes just before the useful part of A begins,
-and the lock then waits for the 83 symbol periods of A to A+82, the useful part of A+83, the FFT of
-A+83 and its drain up to the last TPS carrier. With A at s1 the bit of A+83 is s16 of the next
-frame, which completes the first whole sync word. The run ``b_acq_rural_cold_p20_p50_r2000`` (2K,
-GI 1/32, 14,784 clocks per symbol) gives the timeline below, taken with a temporary probe on the
-decoder's bits outside the suite.
+The worst start is then a first bit at s3 of a frame (A at s2). Its frame lacks s1 and s2, so the
+decoder needs the next whole sync word, 82 bits from A+1 to A+82, and locks during the symbol
+period after A+82 drains.
+
+Counted from acquisition complete (``ACQ_DONE``), every start locks within the requirements' 84
+symbol periods. The acquisition completes just before the useful part of A begins. With A at s1
+the lock waits for the symbol periods of A to A+65, the useful part of A+66, the FFT of A+66, its
+drain up to the last TPS carrier and the codeword check. The run
+``b_acq_rural_cold_p20_p50_r2000`` (2K, GI 1/32, 14,784 clocks per symbol) gives the timeline
+below. Its steps up to the first tracked symbol were taken with a temporary probe on the decoder's
+bits outside the suite, in a run where the decoder locked on s16 of frame 2 (bit of A+83 at 84.424,
+lock 71 clocks later). The last three rows follow from those figures, 17 symbol periods earlier and
+with one clock less to the lock, which the run's 50 ppm sampling offset moves by less than 0.001.
 
 ============================================================ ==============================
 step (A at s1 of frame 1)                                    symbol periods after ACQ_DONE
@@ -141,22 +157,21 @@ A and A+1 drained as search walks                            1.437 and 2.437
 ``track_tps_start``                                          2.539
 seed complete, bit of A+1 (s2)                               2.658
 bit of A+2 (s3), the first tracked symbol                    3.420
-useful part of A+83 (s16 of frame 2) ends                    83.980
-bit of A+83, sync word detected                              84.424
-lock (71 clocks of serial parity after the detect)           84.429
-first STATUS read with the lock (last without it 84.21)      84.48
+useful part of A+66 (s67 of frame 1) ends                    66.980
+bit of A+66, frame-end codeword check starts                 67.424
+lock (70 clocks after the bit)                               67.429
 ============================================================ ==============================
 
-After the end of A+83 the FFT takes 3,144 clocks, the drain 3,419 and the decoder 84, in all 0.45
-symbol period. Without any of them the lock would still come 83.98 symbol periods after acquisition
-complete, and no FFT fits in the 0.02 left. For A at s_p with p from 2 to 15 the lock comes p - 1
-symbols earlier, at 83.43 for A at s2 (the quick run ``t2k_acq_rural_cold_p20_p50``), and by the
-same sum the other starts lock earlier still, the latest of them (A at s40) at 76.43. Only A at s1
-misses the target. In the four cold starts we probed, acquisition completed 0.003 to 0.006 symbol
-period before a useful part began, and a later completion would add its delay to every figure here.
-The decoder's own part is the 81.89 symbol periods from ``track_tps_start``, which the testbench's
-81.98 matches. The 2.54 symbol periods before ``track_tps_start`` are the search on A and A+1,
-which the sweep below does not contain. Known issues lists the miss.
+After the end of A+66 the FFT takes 3,144 clocks, the drain 3,419 and the decoder 83, in all 0.45
+symbol period. For A at s_p with p from 2 to 15 the lock waits for s16 of the next frame and comes
+at 85.43 - p symbol periods, at 83.43 for A at s2 (the quick run ``t2k_acq_rural_cold_p20_p50``).
+That is the worst start. Its useful part of A+82 ends 82.98 symbol periods after acquisition
+complete, and the FFT, drain and decoder fit in the 1.02 left. By the same sum the other starts
+lock earlier, the latest of them (A at s40) at 76.43. In the four cold starts we probed,
+acquisition completed 0.003 to 0.006 symbol period before a useful part began, and a later
+completion would add its delay to every figure here. For A at s2 the decoder's own part is the
+80.89 symbol periods from ``track_tps_start``. The 2.54 symbol periods before ``track_tps_start``
+are the search on A and A+1, which the sweep below does not contain.
 
 The generator is ``cfg.tps_parity_poly``: bit i is the coefficient of x^i for i = 0 to 13, the x^14
 term is implied and bit 14 is ignored. The DVB-T generator x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 +
@@ -172,7 +187,9 @@ Sixteen bits equal to a sync word can also appear elsewhere in the stream, acros
 parity bits. In 8K, 64-QAM, rate 2/3, GI 1/4 with cell identifier 0x1603, for example, s52 to s67 of
 frame 2 read 0011010111101110. Such false sync words are rare (73 of 20,000 random TPS settings
 hold one, counted with the unit test's model outside the suite), but a search that meets one before
-a true one would take s67 for s16. Two rules keep it from holding the lock.
+a true one would take s67 for s16. Two rules keep it from holding the lock. The frame-end check
+(Fast decode) needs neither, because it checks a whole codeword before it locks. Like the first
+rule, it can only be misled by 67 bits that happen to form a codeword with the right s24.
 
 * When all 68 stored bits are received at the detect, s17 to s67 of F-1 are held, and the
   assembled word is that of F-1. Its held s24 and parity s54 to s67 must then equal the derived
@@ -270,8 +287,9 @@ symbol end to lock, syndrome or change event (test-tps)   at most 84
 symbol end to sync loss (test-tps)                        at most 15
 ========================================================= ==============================
 
-The word is assembled and checked serially, one bit per clock, so two differential bits must be at
-least 70 clocks apart. Every mode gives thousands of clocks per symbol.
+The word is assembled and checked serially, one bit per clock, and so is a frame-end codeword, so
+two differential bits must be at least 70 clocks apart. Every mode gives thousands of clocks per
+symbol.
 
 Two-branch build
 ----------------

@@ -2,6 +2,8 @@
 // assemble the word of one frame from the bits held and those still to come, and recompute its
 // parity. A lock stands once a codeword in its framing has a zero syndrome, checked at detection
 // when the frame before is held whole, and a false sync word is dropped at its first codeword.
+// While searching, 66 bits that end a frame after s2 to s16 of a sync word are checked as a
+// whole codeword with s1 taken from that sync word, and a zero syndrome locks at once.
 
 module msh_tps_decode
   import msh_pkg::*;
@@ -48,6 +50,10 @@ module msh_tps_decode
   localparam int CELL_BITS = CELL_LAST - CELL_FIRST + 1;
   localparam int PARITY_FIRST = INFO_LAST + 1;
   localparam int LAST_BIT = TPS_BITS - 1;
+  // With the newest bit taken as s67, s2 to s16 lie at ages 65 to 51
+  localparam int FRAME_END_BITS = LAST_BIT - 1;
+  localparam int FRAME_END_SYNC_AGE = LAST_BIT - SYNC_LAST;
+  localparam int SYNC_TAIL_BITS = SYNC_LAST - 1;
   // A bit s_i of the frame before the detected sync word is this many bits older than s16
   localparam int PREVIOUS_FRAME_AGE = SYMBOLS_PER_FRAME + SYNC_LAST;
   localparam int FILL_W = $clog2(TPS_BITS + 1);
@@ -128,6 +134,15 @@ module msh_tps_decode
   logic   [         TPS_BITS-1:0] received_q;
   logic                           received_odd_q;
   logic                           syndrome_pending_q;
+  logic   [   SYNC_TAIL_BITS-1:0] sync_tail;
+  logic                           end_match_even;
+  logic                           end_match_odd;
+  logic                           frame_end_start;
+  logic                           end_pending_q;
+  logic                           frame_end_take;
+  logic                           syndrome_start;
+  logic                           received_s1;
+  logic   [        SYM_CNT_W-1:0] frame_end_position;
 
   logic                           parity_start;
   logic                           parity_done;
@@ -331,7 +346,12 @@ module msh_tps_decode
     end
   end
 
-  // Superframe position of count 0; the frame number's high bit may come later
+  // Superframe position of count 0; the frame number's high bit may come later. A frame-end lock
+  // puts the checked bit, still the newest, at s67 of the codeword's frame.
+  assign frame_end_position = SYM_CNT_W'(LAST_BIT)
+      + (received_q[FRAME_MSB] ? SYM_CNT_W'(2 * SYMBOLS_PER_FRAME) : '0)
+      + (received_q[FRAME_LSB] ? SYM_CNT_W'(SYMBOLS_PER_FRAME) : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
@@ -344,6 +364,8 @@ module msh_tps_decode
       );
     end else if (complete && msb_q) begin
       offset_q <= position_add(offset_q, SYM_CNT_W'(2 * SYMBOLS_PER_FRAME));
+    end else if (frame_end_take) begin
+      offset_q <= position_add(count_negated_s2_q, frame_end_position);
     end
   end
 
@@ -380,10 +402,22 @@ module msh_tps_decode
     end
   end
 
+  // Frame end while searching: s2 to s16 of either sync word at ages 65 to 51, none missing since
+  // s2. A sync word detected in the same bit wins.
+  assign sync_tail = history_next[FRAME_END_SYNC_AGE+:SYNC_TAIL_BITS];
+  assign end_match_even = sync_tail == SYNC_EVEN[SYNC_TAIL_BITS-1:0];
+  assign end_match_odd = sync_tail == SYNC_ODD[SYNC_TAIL_BITS-1:0];
+  assign frame_end_start = valid_s2_q && state_q == STATE_SEARCH && !detect
+      && fill_next >= FILL_W'(FRAME_END_BITS) && (end_match_even || end_match_odd);
+
+  // s1 is not received there, so it comes from the matched sync word
+  assign received_s1 = frame_end_start ? end_match_odd : received[1];
+  assign syndrome_start = codeword_check || frame_end_start;
+
   always_ff @(posedge clk) begin
-    if (codeword_check) begin
-      received_q     <= received;
-      received_odd_q <= odd_s2_q;
+    if (syndrome_start) begin
+      received_q     <= {received[TPS_BITS-1:2], received_s1, received[0]};
+      received_odd_q <= frame_end_start ? end_match_odd : odd_s2_q;
     end
   end
 
@@ -406,8 +440,8 @@ module msh_tps_decode
   ) u_syndrome (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .decode_bch_start    (codeword_check),
-      .decode_bch_bits     (received[TPS_BITS-1:1]),
+      .decode_bch_start    (syndrome_start),
+      .decode_bch_bits     ({received[TPS_BITS-1:2], received_s1}),
       .decode_bch_poly     (cfg_tps_parity_poly),
       .bch_decode_done     (syndrome_done),
       .bch_decode_remainder(syndrome_remainder)
@@ -431,6 +465,11 @@ module msh_tps_decode
   assign codeword_bad = syndrome_pending_q && syndrome_done && syndrome_remainder != '0;
   assign provisional_drop = codeword_bad && provisional_q;
 
+  // A frame-end codeword locks when its syndrome is zero and its s24 agrees with the sync word,
+  // and a failed one is dropped silently because no sync word was received
+  assign frame_end_take = end_pending_q && syndrome_done && syndrome_remainder == '0
+      && received_q[FRAME_LSB] == received_odd_q;
+
   // Decoder state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,6 +480,7 @@ module msh_tps_decode
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
+      end_pending_q      <= 1'b0;
     end else if (tps_decode_restart) begin
       state_q            <= STATE_SEARCH;
       miss_q             <= '0;
@@ -449,6 +489,7 @@ module msh_tps_decode
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
+      end_pending_q      <= 1'b0;
     end else if (resume) begin
       state_q            <= pwr_tps_lock ? STATE_LOCKED : STATE_SEARCH;
       miss_q             <= '0;
@@ -457,9 +498,15 @@ module msh_tps_decode
       lock_event_q       <= 1'b0;
       sync_loss_q        <= 1'b0;
       syndrome_pending_q <= 1'b0;
+      end_pending_q      <= 1'b0;
     end else begin
       lock_event_q <= 1'b0;
       sync_loss_q  <= 1'b0;
+      if (frame_end_start) begin
+        end_pending_q <= 1'b1;
+      end else if (syndrome_done) begin
+        end_pending_q <= 1'b0;
+      end
       if (codeword_check) begin
         syndrome_pending_q <= 1'b1;
       end else if (syndrome_done) begin
@@ -470,7 +517,12 @@ module msh_tps_decode
       end
       case (state_q)
         STATE_SEARCH: begin
-          if (detect) begin
+          if (frame_end_take) begin
+            state_q      <= STATE_LOCKED;
+            lock_q       <= 1'b1;
+            lock_event_q <= 1'b1;
+            miss_q       <= '0;
+          end else if (detect) begin
             state_q <= STATE_ASSEMBLE;
           end
         end
@@ -516,7 +568,8 @@ module msh_tps_decode
   end
 
   // Published word and field-change compare; the cell byte is compared within its frame parity
-  assign publish = lock_take || (syndrome_pending_q && syndrome_done && syndrome_remainder == '0);
+  assign publish = lock_take || frame_end_take
+      || (syndrome_pending_q && syndrome_done && syndrome_remainder == '0);
 
   always_comb begin
     publish_word = received_q;

@@ -50,8 +50,28 @@ module msh_tps_chk
     input logic                      parity_start,
     input logic                      parity_busy,
     input logic                      syndrome_start,
-    input logic                      syndrome_busy
+    input logic                      syndrome_busy,
+    input logic                      syndrome_done,
+    input logic                      syndrome_pending,
+    input logic                      frame_end_start,
+    input logic                      frame_end_pending,
+    input logic                      frame_end_take
 );
+
+  localparam int SYNC_BITS = 16;
+  localparam logic [SYNC_BITS-1:0] SYNC_EVEN = 16'b0011_0101_1110_1110;
+  localparam int FRAME_MSB = 23;
+  localparam int FRAME_LSB = 24;
+  localparam int FRAME_END_POSITION = TPS_BITS - 1;
+
+  // s1 to s16 of the word in the order of the sync word, s1 first
+  logic [SYNC_BITS-1:0] word_sync;
+
+  always_comb begin
+    for (int i = 1; i <= SYNC_BITS; i++) begin
+      word_sync[SYNC_BITS-i] = tps_reg_word[i];
+    end
+  end
 
   // Carrier stream and seed, as the sequencer and the tracking unit promise them
   a_stream_rate :
@@ -110,6 +130,44 @@ module msh_tps_chk
   a_no_bit_in_parity :
   assert property (@(posedge clk) disable iff (!rst_n) decode_bit |-> !decode_parity_state)
   else $error("differential bit while the parity is computed");
+
+  // Frame-end check: the next bit comes thousands of clocks later, so the serial check ends first
+  // and the count of its bit is still the newest when it locks
+  a_no_bit_in_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_bit |-> !frame_end_pending)
+  else $error("differential bit while a frame-end codeword is checked");
+
+  a_frame_end_one :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end_start |-> !frame_end_pending)
+  else $error("second frame-end check started during one");
+
+  a_frame_end_searching :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end_pending |-> decode_search_state && !syndrome_pending)
+  else $error("frame-end check outside the search");
+
+  // A frame-end lock is whole at once: not provisional, with a lock event and the sync word of
+  // its own frame parity
+  a_frame_end_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end_take && !track_tps_start |=> tps_reg_lock && tps_reg_lock_event
+      && !decode_provisional
+      && word_sync == (tps_reg_word[FRAME_LSB] ? ~SYNC_EVEN : SYNC_EVEN))
+  else $error("frame-end lock provisional or without its sync word");
+
+  // The checked bit is s67 of the codeword's frame, once the position pipeline has loaded
+  a_frame_end_position :
+  assert property (@(posedge clk) disable iff (!rst_n || track_tps_start)
+      frame_end_take |-> ##3 tps_reg_sym_in_frame == SYM_IN_FRAME_W'(FRAME_END_POSITION)
+      && tps_reg_frame == {tps_reg_word[FRAME_MSB], tps_reg_word[FRAME_LSB]})
+  else $error("frame-end lock at the wrong frame position");
+
+  // A failed frame-end check reports nothing, because no sync word was received
+  a_frame_end_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end_pending && syndrome_done && !frame_end_take |=> !tps_reg_syndrome
+      && !tps_reg_lock && !tps_reg_lock_event)
+  else $error("failed frame-end check reported");
 
   a_fill_range :
   assert property (@(posedge clk) disable iff (!rst_n) decode_fill <= FILL_W'(TPS_BITS))
@@ -266,6 +324,13 @@ module msh_tps_chk
   c_provisional_confirmed :
   cover property (@(posedge clk) disable iff (!rst_n)
       decode_provisional ##1 !decode_provisional && tps_reg_lock);
+  c_frame_end_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_end_take);
+  c_frame_end_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_end_pending && syndrome_done && !frame_end_take);
+  c_frame_end_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_end_pending && track_tps_start);
 
 endmodule
 
@@ -315,6 +380,11 @@ bind msh_tps msh_tps_chk u_msh_tps_chk (
     .decode_provisional_drop(u_decode.provisional_drop),
     .parity_start(u_decode.parity_start),
     .parity_busy(u_decode.u_parity.busy),
-    .syndrome_start(u_decode.codeword_check),
-    .syndrome_busy(u_decode.u_syndrome.busy)
+    .syndrome_start(u_decode.syndrome_start),
+    .syndrome_busy(u_decode.u_syndrome.busy),
+    .syndrome_done(u_decode.syndrome_done),
+    .syndrome_pending(u_decode.syndrome_pending_q),
+    .frame_end_start(u_decode.frame_end_start),
+    .frame_end_pending(u_decode.end_pending_q),
+    .frame_end_take(u_decode.frame_end_take)
 );
