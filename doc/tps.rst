@@ -125,15 +125,15 @@ of one frame G:
 A first bit at s2 of a frame gives no whole sync word in that frame, so while searching the
 decoder also looks for the end of a frame. When the 66 newest bits were all received, with no gap
 or restart among them, and the 15 oldest of them (ages 65 to 51, with the newest bit at age 0)
-equal s2 to s16 of either sync word, the newest bit may be s67. The decoder then checks s1 to s67 as one
-codeword, with s1 taken from the matched sync word (0 in frames 0 and 2, 1 in frames 1 and 3) and
-s2 to s67 as received. A zero syndrome with s24 equal to the matched sync word's frame parity locks
-at once, and not provisionally (False sync words). The word is that codeword, the frame is s23 s24,
-and the frame offset puts the newest bit at s67 of that frame. A failed check reports nothing,
-because no sync word was received, and the search goes on. A sync word detected in the same bit
-takes precedence, and a restart or a wake during the check drops it. The check runs on the syndrome
-divider, which is idle while searching. For example, with A at s1 the seed's bit is s2, and the
-decoder locks on the bit of A+66, s67 of the same frame.
+equal s2 to s16 of either sync word, the newest bit may be s67. The decoder then checks s1 to s67
+as one codeword, with s1 taken from the matched sync word (0 in frames 0 and 2, 1 in frames 1
+and 3) and s2 to s67 as received. A zero syndrome with s24 equal to the matched sync word's frame
+parity locks at once, and not provisionally (False sync words). The word is that codeword, the
+frame is s23 s24, and the frame offset puts the newest bit at s67 of that frame. A failed check
+reports nothing, because no sync word was received, and the search goes on. A sync word detected
+in the same bit takes precedence, and a restart or a wake during the check drops it. The check
+runs on the syndrome divider, which is idle while searching. For example, with A at s1 the seed's
+bit is s2, and the decoder locks on the bit of A+66, s67 of the same frame.
 
 The worst start is then a first bit at s3 of a frame (A at s2). Its frame lacks s1 and s2, so the
 decoder needs the next whole sync word, 82 bits from A+1 to A+82, and locks during the symbol
@@ -171,7 +171,9 @@ lock earlier, the latest of them (A at s40) at 76.43. In the four cold starts we
 acquisition completed 0.003 to 0.006 symbol period before a useful part began, and a later
 completion would add its delay to every figure here. For A at s2 the decoder's own part is the
 80.89 symbol periods from ``track_tps_start``. The 2.54 symbol periods before ``track_tps_start``
-are the search on A and A+1, which the sweep below does not contain.
+are the search on A and A+1, which the sweep below does not contain. The harness's ``STATUS``
+polls read the lock 67.6 symbol periods after acquisition complete in
+``b_acq_rural_cold_p20_p50_r2000`` (2K build) and 83.5 in ``t2k_acq_rural_cold_p20_p50``.
 
 The generator is ``cfg.tps_parity_poly``: bit i is the coefficient of x^i for i = 0 to 13, the x^14
 term is implied and bit 14 is ignored. The DVB-T generator x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 +
