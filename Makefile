@@ -87,7 +87,7 @@ lint-%:
 elab:
 	$(call counted_targets,elab,$(addprefix elab-,$(BUILDS)))
 
-TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-acq-rural \
+TEST_TARGETS := test-common test-regfile test-fft test-frontend test-acq test-acq-rural test-acq-echo \
 	test-track test-chan-est test-tps test-fine-timing test-power-ctrl test-top
 
 # The suites run side by side, each into its own log; every suite runs even when one fails, and the

@@ -7,7 +7,11 @@
 #   make test-acq-rural-all  rural channels with fractional path delays, 8K build and the 2K
 #                          cases on the 2K build as well, ACQ_JOBS cases at a time
 #   make test-acq-rural    the share of that set which make test runs: the first stream of every
-#                          condition and every fourth seed of the 2K GI 1/32 static channel
+#                          condition, every fourth of the first 32 seeds of the 2K GI 1/32 static
+#                          channel at each SNR and the listed extra seeds
+#   make test-acq-echo-all two-path channels with an echo of 0.8 to 1.0 times the main path at
+#                          80 to 95% of the guard, 8K build and the 2K cases on the 2K build
+#   make test-acq-echo     the share of that set which make test runs
 
 ACQ_DIR := dv/unit/acq
 ACQ_BUILD ?= $(BUILD)/acq
@@ -54,7 +58,8 @@ define acq_run_cases
 	done; $(ACQ_PYTHON) $(ACQ_DIR)/acq_summary.py $(3) && test $$failed = 0
 endef
 
-.PHONY: acq-rural-run test-acq test-acq-sweep test-acq-limits test-acq-rural test-acq-rural-all \
+.PHONY: acq-set-run test-acq test-acq-sweep test-acq-limits test-acq-rural test-acq-rural-all \
+  test-acq-echo test-acq-echo-all \
   test-acq-8k test-acq-2k test-window-8k test-window-2k test-acq-two test-window-2k_two \
   test-acq-pair
 
@@ -118,6 +123,14 @@ $(ACQ_BUILD)/cases_rural_share/cases.list: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set rural --share --jobs $(ACQ_JOBS)
 
+$(ACQ_BUILD)/cases_echo/cases.list: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set echo --jobs $(ACQ_JOBS)
+
+$(ACQ_BUILD)/cases_echo_share/cases.list: $(ACQ_SCRIPTS)
+	@mkdir -p $(ACQ_BUILD)
+	$(ACQ_PYTHON) $(ACQ_DIR)/gen_acq_cases.py --out $(@D) --set echo --share --jobs $(ACQ_JOBS)
+
 $(ACQ_BUILD)/cases_pair/cases.list: $(ACQ_SCRIPTS)
 	@mkdir -p $(ACQ_BUILD)
 	$(ACQ_PYTHON) $(ACQ_DIR)/gen_pair_cases.py --out $(@D)
@@ -159,25 +172,33 @@ test-acq-limits: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/cases_limits/cases.list
 
 # Each line of the job list names a build and a case. A run that fails does not stop the others,
 # and the summary fails the target
-# The rural set builds its testbenches in a folder of its own, so that it can run beside test-acq
+# The rural and echo sets build their testbenches in folders of their own, so that each can run
+# beside test-acq
 test-acq-rural:
-	@$(MAKE) --no-print-directory acq-rural-run ACQ_BUILD=$(BUILD)/acq_rural ACQ_RURAL=rural_share
+	@$(MAKE) --no-print-directory acq-set-run ACQ_BUILD=$(BUILD)/acq_rural ACQ_SET=rural_share
 
 test-acq-rural-all:
-	@$(MAKE) --no-print-directory acq-rural-run ACQ_BUILD=$(BUILD)/acq_rural ACQ_RURAL=rural
+	@$(MAKE) --no-print-directory acq-set-run ACQ_BUILD=$(BUILD)/acq_rural ACQ_SET=rural
 
-ACQ_RURAL ?= rural
-ACQ_RURAL_CASES = $(ACQ_BUILD)/cases_$(ACQ_RURAL)
-ACQ_RURAL_JOBS = $(ACQ_RURAL_CASES)/jobs.list
+test-acq-echo:
+	@$(MAKE) --no-print-directory acq-set-run ACQ_BUILD=$(BUILD)/acq_echo ACQ_SET=echo_share
 
-acq-rural-run: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/acq2k/Vtb_acq $(ACQ_RURAL_CASES)/cases.list
-	@rm -rf $(ACQ_BUILD)/logs_rural_8k $(ACQ_BUILD)/logs_rural_2k
-	@mkdir -p $(ACQ_BUILD)/logs_rural_8k $(ACQ_BUILD)/logs_rural_2k
+test-acq-echo-all:
+	@$(MAKE) --no-print-directory acq-set-run ACQ_BUILD=$(BUILD)/acq_echo ACQ_SET=echo
+
+ACQ_SET ?= rural
+ACQ_SET_CASES = $(ACQ_BUILD)/cases_$(ACQ_SET)
+ACQ_SET_JOBS = $(ACQ_SET_CASES)/jobs.list
+ACQ_SET_LOGS = $(ACQ_BUILD)/logs_$(ACQ_SET)
+
+acq-set-run: $(ACQ_BUILD)/acq8k/Vtb_acq $(ACQ_BUILD)/acq2k/Vtb_acq $(ACQ_SET_CASES)/cases.list
+	@rm -rf $(ACQ_SET_LOGS)_8k $(ACQ_SET_LOGS)_2k
+	@mkdir -p $(ACQ_SET_LOGS)_8k $(ACQ_SET_LOGS)_2k
 	@xargs -P $(ACQ_JOBS) -L 1 sh -c '$(ACQ_BUILD)/acq$$0/Vtb_acq \
-	  $$(cat $(ACQ_RURAL_CASES)/$$1.args) $(ACQ_RUN_FLAGS) \
-	  > $(ACQ_BUILD)/logs_rural_$$0/$$1.log 2>&1' < $(ACQ_RURAL_JOBS) || true
-	$(ACQ_PYTHON) $(ACQ_DIR)/acq_rural_summary.py $(ACQ_RURAL_JOBS) $(ACQ_RURAL_CASES) \
-	  $(ACQ_BUILD)/logs_rural $(ACQ_KNOWN)
+	  $$(cat $(ACQ_SET_CASES)/$$1.args) $(ACQ_RUN_FLAGS) \
+	  > $(ACQ_SET_LOGS)_$$0/$$1.log 2>&1' < $(ACQ_SET_JOBS) || true
+	$(ACQ_PYTHON) $(ACQ_DIR)/acq_rural_summary.py $(ACQ_SET_JOBS) $(ACQ_SET_CASES) \
+	  $(ACQ_SET_LOGS) $(ACQ_KNOWN) $(firstword $(subst _, ,$(ACQ_SET)))
 
 # Runs the window case of one build: $(1) build name, $(2) MAX_FFT_LOG2
 define acq_window_rule

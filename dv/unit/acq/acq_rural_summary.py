@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
-"""Summary of the rural set: counts per build and condition, and every failure with its stimulus,
-the expected and seen mode, guard and time, and the checks it failed.
+"""Summary of the rural or strong-echo set: counts per build and condition, and every failure with
+its stimulus, the expected and seen mode, guard and time, and the checks it failed.
 
-Usage: acq_rural_summary.py JOB_LIST CASE_FOLDER LOG_FOLDER [KNOWN_LIST]. The job list names each
-run as a build and a case, and its log is LOG_FOLDER_<build>/<case>.log. A run with no
+Usage: acq_rural_summary.py JOB_LIST CASE_FOLDER LOG_FOLDER [KNOWN_LIST [SET]]. The job list names
+each run as a build and a case, and its log is LOG_FOLDER_<build>/<case>.log. A run with no
 log, no result line or no PASS line fails. A case of the known list (case, then the check it
 fails) whose one failed check and one missed limit are that check is a known failure, which is
 reported and does not fail the summary."""
@@ -63,6 +63,11 @@ def missed_limits(seen, args):
 def stimulus(name, args):
     mode = MODE_NAMES[int(args["exp_mode"])]
     guard = GUARD_NAMES[int(args["exp_guard"])]
+    if args["channel"] == "echo":
+        return (f"seed {args['seed']}, {mode} GI {guard}, echo {args['echo_gain']} at "
+                f"{args['echo_delay']} samples ({args['echo_share']}%), phase "
+                f"{args['echo_phase']} deg, {float(args['snr_db']):.1f} dB, offset "
+                f"{float(args['offset']):+.3f}, {float(args['ppm']):+.1f} ppm")
     return (f"seed {args['seed']}, {mode} GI {guard}, {args['channel']} channel, "
             f"{float(args['snr_db']):.0f} dB, offset {float(args['offset']):+.3f}, "
             f"{float(args['ppm']):+.0f} ppm")
@@ -96,6 +101,7 @@ def known_failures(path):
 def main():
     job_list, case_folder, log_folder = sys.argv[1:4]
     known = known_failures(sys.argv[4] if len(sys.argv) > 4 else None)
+    label = sys.argv[5] if len(sys.argv) > 5 else "rural"
     known_lines = []
     with open(job_list) as handle:
         jobs = [line.split() for line in handle if line.strip()]
@@ -128,7 +134,7 @@ def main():
     for line in known_lines + failures:
         print(line)
     for build, (cases, passed, *known_names) in sorted(totals.items()):
-        print(f"SUMMARY rural {build} build: {cases} cases, {passed} passed, "
+        print(f"SUMMARY {label} {build} build: {cases} cases, {passed} passed, "
               f"{len(known_names)} known failures, {cases - passed - len(known_names)} failed")
     return 1 if failures or not jobs else 0
 

@@ -50,6 +50,10 @@ RURAL_MODE_SEEDS = 4
 RURAL_RANDOM_SEEDS = 2
 RURAL_RANDOM_SNR_DB = (15.0, 25.0, 40.0)
 RURAL_SHARE_STEP = 4  # seed step of the share of the rural set that make test runs
+# more seeds of the 2K GI 1/32 static channel at 40 dB, indexed on from RURAL_SEEDS, and those of
+# them in the share
+RURAL_EXTRA_SEEDS = 96
+RURAL_SHARE_EXTRA = ("rural_static40_2k_1_32_84",)
 # rural cases of the default set: the 2K GI 1/32 static channel at both SNRs, 4K and 8K on it,
 # and two GI 1/8 cases. Next to cases the unit met when the set was written, it holds one of
 # each miss it showed then: a guard read one step long, an early start, a late result, a wrong
@@ -60,6 +64,29 @@ RURAL_DEFAULT_2K = ("rural_static15_2k_1_32_00", "rural_static15_2k_1_32_04",
                     "rural_static40_2k_1_8_1")
 RURAL_DEFAULT_8K = ("rural_static40_4k_1_32_0", "rural_static15_8k_1_32_0",
                     "rural_static40_8k_1_4_2", "rural_random15_8k_1_8_0")
+
+# strong-echo set: the echo's amplitude against the main path and its delay as a share of the
+# guard, SNR, offset bound in carriers and clock bound in ppm, drawn per seed; seeds per mode at
+# each guard, and the share that make test runs
+ECHO_GAIN = (0.8, 1.0)
+ECHO_SHARE = (0.80, 0.95)
+ECHO_SNR_DB = (15.0, 25.0)
+ECHO_OFFSET = 3.0
+ECHO_PPM = 20.0
+ECHO_GUARDS = ("1/32", "1/16", "1/8")
+ECHO_SEEDS = {"2K": 48, "4K": 16, "8K": 16}
+# the share: the first two streams of every mode and guard but 8K, the first of 8K, and one of
+# each miss that the unit showed when the set was written (a wrong guard, a late result, no
+# result)
+ECHO_SHARE_CASES = (
+    "echo_strong_2k_1_32_00", "echo_strong_2k_1_32_01", "echo_strong_2k_1_16_00",
+    "echo_strong_2k_1_16_01", "echo_strong_2k_1_16_13", "echo_strong_2k_1_16_24",
+    "echo_strong_2k_1_8_00", "echo_strong_2k_1_8_01", "echo_strong_2k_1_8_22",
+    "echo_strong_2k_1_8_23", "echo_strong_4k_1_32_00", "echo_strong_4k_1_32_01",
+    "echo_strong_4k_1_16_00", "echo_strong_4k_1_16_01", "echo_strong_4k_1_8_00",
+    "echo_strong_4k_1_8_01", "echo_strong_8k_1_32_00", "echo_strong_8k_1_16_00",
+    "echo_strong_8k_1_16_03", "echo_strong_8k_1_16_11", "echo_strong_8k_1_8_00",
+    "echo_strong_8k_1_8_03")
 
 
 def write_case(directory, name, re, im, args, lanes=None):
@@ -269,6 +296,10 @@ def rural_cases():
     for index in range(RURAL_SEEDS):
         add(f"rural_static40_2k_1_32_{index:02d}", 20100 + index, "2K", "1/32", "static", 40.0,
             index)
+    # the extra seeds lie from 22000 on, clear of the others and of their offsets
+    for index in range(RURAL_SEEDS, RURAL_SEEDS + RURAL_EXTRA_SEEDS):
+        add(f"rural_static40_2k_1_32_{index:02d}", 22000 + index, "2K", "1/32", "static", 40.0,
+            index)
     combos = [(mode, guard) for mode in model.MODES for guard in model.GUARDS]
     for number, (mode, guard) in enumerate(combos):
         tag = f"{mode.lower()}_{guard.replace('/', '_')}"
@@ -290,6 +321,68 @@ def rural_cases():
 def write_rural(directory, name, case):
     rural_case(directory, name, *case)
     return name
+
+
+def strong_echo_case(directory, name, seed, mode, guard):
+    """A cold attempt on two paths, the second 0.8 to 1.0 times the first at a random phase and
+    80 to 95% of the guard later (a fractional delay), at 15 to 25 dB, an offset within 3
+    carriers and a receiver clock within 20 ppm, all drawn from the seed. The start may be 3
+    samples early and late by no more than the echo delay plus 3 and no more than fine timing's
+    pre-echo reach allows, widened by the clock's drift as in the rural set. The offset must lie
+    within 0.02 carrier, or three standard deviations of a three-symbol mean of the case's own
+    stream."""
+    rng = np.random.default_rng(seed + 1000)
+    size, guard_length, symbol = model.geometry(mode, guard)
+    count0 = int(rng.integers(0, model.COUNT_MOD))
+    gain = float(rng.uniform(*ECHO_GAIN))
+    phase = float(rng.uniform(0.0, 2 * np.pi))
+    share = float(rng.uniform(*ECHO_SHARE))
+    snr_db = round(float(rng.uniform(*ECHO_SNR_DB)), 2)
+    offset = round(float(rng.uniform(-ECHO_OFFSET, ECHO_OFFSET)), 3)
+    ppm = round(float(rng.uniform(-ECHO_PPM, ECHO_PPM)), 2)
+    delay = share * guard_length
+    paths = [(0.0, 1.0), (delay, gain * np.exp(1j * phase))]
+    lead = 1
+    symbols = BUDGET_SYMBOLS + 2 + RURAL_LATE_SYMBOLS
+    re, im, first = model.ofdm_stream(seed, mode, guard, symbols, offset, snr_db, paths, ppm=ppm,
+                                      lead=lead)
+    received = offset / (1.0 + ppm * 1e-6)
+    fraction = (received + 0.5) % 1.0 - 0.5
+    drift = int(np.ceil((lead + BUDGET_SYMBOLS + 3) * symbol * abs(ppm) * 1e-6))
+    late = min(TIMING_TOLERANCE + int(np.ceil(delay)),
+               size // 24 + guard_length // 8 - FINE_MARGIN)
+    errors = angle_errors(re, im, first, mode, guard, fraction)
+    tol_cfo = max(CFO_TOLERANCE, 3 * float(np.sqrt(np.mean(np.square(errors)))) / np.sqrt(3))
+    args = base_args(seed)
+    args.update(
+        count0=count0, exp_mode=model.MODE_CODE[mode], exp_guard=model.GUARD_CODE[guard],
+        true_start=(count0 + first) % model.COUNT_MOD, symbol=symbol,
+        tol_time=late + (drift if ppm > 0 else 0),
+        tol_early=TIMING_TOLERANCE + (drift if ppm < 0 else 0),
+        cfo=int(round(fraction * model.PHASE_SCALE)),
+        tol_cfo=int(round(tol_cfo * model.PHASE_SCALE)), budget=BUDGET_SYMBOLS * symbol,
+        channel="echo", snr_db=snr_db, offset=offset, ppm=ppm, echo_gain=round(gain, 3),
+        echo_phase=round(float(np.degrees(phase)), 1), echo_delay=round(delay, 2),
+        echo_share=round(100 * share, 1))
+    write_case(directory, name, re, im, args)
+    return name
+
+
+def strong_echo_cases():
+    """Every case of the strong-echo set in a fixed order, as name -> (seed, mode, guard). Seeds
+    lie from 30000 to 30999, so with the offset added for the draws no two streams start from one
+    generator seed, nor from one of the rural set."""
+    cases = {}
+    for number, (mode, guard) in enumerate((mode, guard) for mode in model.MODES
+                                           for guard in ECHO_GUARDS):
+        tag = f"{mode.lower()}_{guard.replace('/', '_')}"
+        for index in range(ECHO_SEEDS[mode]):
+            cases[f"echo_strong_{tag}_{index:02d}"] = (30000 + 100 * number + index, mode, guard)
+    return cases
+
+
+def write_strong_echo(directory, name, case):
+    return strong_echo_case(directory, name, *case)
 
 
 def urban_paths(seed):
@@ -464,11 +557,14 @@ def timeout_case(directory, name, seed, max_fft, timeout, extra=None, lanes=1):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits", "two", "rural"],
+    parser.add_argument("--set", choices=["default", "sweep", "max2k", "limits", "two", "rural",
+                                             "echo"],
                         default="default")
     parser.add_argument("--source", help="folder of the default set, for the two set")
-    parser.add_argument("--jobs", type=int, default=1, help="cases written at once, rural set")
-    parser.add_argument("--share", action="store_true", help="the share of the rural set only")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="cases written at once, rural and echo sets")
+    parser.add_argument("--share", action="store_true",
+                        help="the share of the rural or echo set only")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
     guards = list(model.GUARDS)
@@ -642,9 +738,23 @@ def main():
             # the share that make test runs: the first stream of every condition and every
             # fourth seed of the 2K GI 1/32 static channel
             cases = {name: case for name, case in cases.items()
-                     if int(name.rsplit("_", 1)[1]) % RURAL_SHARE_STEP == 0}
+                     if name in RURAL_SHARE_EXTRA
+                     or int(name.rsplit("_", 1)[1]) % RURAL_SHARE_STEP == 0
+                     and int(name.rsplit("_", 1)[1]) < RURAL_SEEDS}
         with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
             names = list(pool.map(write_rural, [options.out] * len(cases), cases,
+                                  cases.values()))
+        order = sorted(names, key=lambda name: -model.MODES[cases[name][1]][0])
+        with open(os.path.join(options.out, "jobs.list"), "w") as handle:
+            handle.write("".join(f"8k {name}\n" for name in order))
+            handle.write("".join(f"2k {name}\n" for name in order if cases[name][1] == "2K"))
+    if options.set == "echo":
+        # written in parallel as the rural set is; the 2K cases run on the 2K build as well
+        cases = strong_echo_cases()
+        if options.share:
+            cases = {name: case for name, case in cases.items() if name in ECHO_SHARE_CASES}
+        with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
+            names = list(pool.map(write_strong_echo, [options.out] * len(cases), cases,
                                   cases.values()))
         order = sorted(names, key=lambda name: -model.MODES[cases[name][1]][0])
         with open(os.path.join(options.out, "jobs.list"), "w") as handle:
