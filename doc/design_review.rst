@@ -448,7 +448,7 @@ The mode step's pair trackers and the guard vote (Acquisition chapter) were read
 reviewers who had not written them, working cases cycle by cycle through ``msh_acq_pair``,
 ``msh_acq_mode``, ``msh_acq_guard`` and their place in ``msh_acquisition``. Each fixed row but P6
 and P9 has a case that failed before its fix. The pair tracker's own testbench (``test-acq-pair``,
-part of ``test-acq``) checks it against a reference model written from the chapter on 76 directed,
+part of ``test-acq``) checks it against a reference model written from the chapter on 82 directed,
 wrap and random cases, and checkers bound into every tracker and the mode stage
 (``rtl/acquisition/chk/msh_acq_pair_chk.sv``, ``msh_acq_mode_chk.sv``) state their invariants.
 

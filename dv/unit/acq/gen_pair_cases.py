@@ -89,8 +89,8 @@ def directed(origin):
         case.excursion(origin + 10 + index * spacing(size, 0), weak)
     cases["pair_third_weak"] = case
 
-    # a weak excursion followed closely by a strong one: the edge becomes strong and keeps its
-    # position, so the next prefix pairs at the first excursion's spacing
+    # a weak excursion followed closely by one that turns strong: the strong one takes the edge
+    # over, so the next prefix pairs at its spacing (GI 1/32 here, not GI 1/16)
     case = Case(0)
     case.clock(flush=True)
     case.clock(entry=(False, False, origin))
@@ -98,6 +98,32 @@ def directed(origin):
     case.excursion(origin + 10 + 5 + size // 32 - 1, [1, 2])
     case.excursion(origin + 10 + spacing(size, 1), strong)
     cases["pair_joined"] = case
+
+    # a weak stray 55 samples ahead of a strong prefix: the prefix takes the stray's edge over
+    # and pairs from its own crossing with the strong edge a GI 1/32 symbol back, and the next
+    # prefix pairs at GI 1/32 rather than at the stray's spacing, which lies in the GI 1/16 window
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    case.excursion(origin + 10 + spacing(size, 0) - 55, weak)
+    case.excursion(origin + 10 + spacing(size, 0), strong)
+    case.excursion(origin + 10 + 2 * spacing(size, 0), strong)
+    cases["pair_takeover"] = case
+
+    # the same with the joining prefix weak: the stray keeps the edge, so the next prefix lies at
+    # the stray's GI 1/16 spacing and does not pair with the weak edge
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    case.excursion(origin + 10 + spacing(size, 0) - 55, weak)
+    case.excursion(origin + 10 + spacing(size, 0), weak)
+    case.excursion(origin + 10 + 2 * spacing(size, 0), strong)
+    cases["pair_join_weak"] = case
+
+    # a strong excursion joining a strong edge leaves it where it is
+    case = started(origin)
+    case.excursion(origin + 10, strong)
+    case.excursion(origin + 10 + 5 + size // 32 - 1, strong)
+    case.excursion(origin + 10 + spacing(size, 2), strong)
+    cases["pair_join_strong_edge"] = case
 
     # an excursion in progress at the start, then one a symbol later: no crossing of the first
     case = Case(0)
@@ -234,8 +260,8 @@ def directed(origin):
             case.clock(entry=(False, False, (origin + 10 + passed) % model.COUNT_MOD))
         case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3), weak if joined else strong)
         if joined:
-            # the crossing that joins the new edge is tested from its position, from which the
-            # aged edge is again one GI 1/4 symbol back, so it must be gone by now
+            # the strong crossing that joins the new weak edge takes it over, and the aged edge,
+            # a wrapped GI 1/4 symbol back, must not pair with it
             case.excursion(origin + 10 + model.COUNT_MOD + spacing(size, 3) + 5 + size // 32 - 1,
                            strong)
         cases[f"pair_count_wrap_{name}"] = case
@@ -252,7 +278,7 @@ def directed(origin):
 
     # a weak crossing on the last sample of the GI 1/4 window whose excursion ends past the
     # reach: the older strong edge is marked as aged only then, and a strong crossing that joins
-    # the new edge is tested from its position and pairs with the aged edge
+    # the new weak edge takes it over and does not pair with the aged edge
     for name, gap in (("first", 1), ("later", size // 32 - 1)):
         case = started(origin)
         case.excursion(origin + 10, strong)

@@ -28,7 +28,8 @@ def reach(size):
 
 
 class Edge:
-    """A kept edge: the first position of its prefix, whether any of its excursions was strong,
+    """A kept edge: the first position of its prefix (or of the strong excursion that took a weak
+    edge over), whether any of its excursions was strong,
     every guard at whose spacing its crossing paired with an earlier edge, and whether the stream
     has passed it by the reach."""
 
@@ -116,7 +117,13 @@ class PairTracker:
 
     def evaluate(self, size, strong):
         self.pending = False
-        if self.joins:
+        # a joining excursion that turns strong takes a weak newest edge over: the edge moves to
+        # the excursion's own crossing, which pairs against the older edge as a new edge would
+        takeover = self.joins and strong and not self.edges[-1].strong
+        if takeover:
+            test_pos = self.rise_pos
+            candidates = [edge for edge in self.edges[:-1] if not edge.aged]
+        elif self.joins:
             test_pos = self.edges[-1].pos
             candidates = self.edges[:-1]
         else:
@@ -133,7 +140,12 @@ class PairTracker:
             if (strong and edge.strong) or guard in edge.guards:
                 taken.append(guard)
 
-        if self.joins:
+        if takeover:
+            newest = self.edges[-1]
+            newest.pos = test_pos
+            newest.strong = True
+            newest.guards = paired
+        elif self.joins:
             newest = self.edges[-1]
             newest.strong = newest.strong or strong
             newest.guards |= paired
