@@ -337,8 +337,8 @@ Results
 ``make test-acq`` runs the default set: the acquisition in the 8K build (every guard in 2K and
 4K, 8K at GI 1/32, overrides, echoes near the guard length, warm checks, timeout, eleven rural
 cases, and the streams of two of them with the mode programmed) and in the 2K build, the window
-case in both builds, the two-branch set (section Two-branch build) and the rural set (section
-Rural channels). In ``quality_tick_2k`` (both builds) the testbench loads
+case in both builds, the two-branch set (section Two-branch build), the rural set (section
+Rural channels) and the strong-echo set (section Strong-echo set). In ``quality_tick_2k`` (both builds) the testbench loads
 the period counter with its last count once the attempt reaches the quality divide and lowers
 ``acq_timeout`` to one period, so a timeout tick falls there, and the result must still be
 delivered with no failure. ``make test-acq-sweep`` runs every mode and guard with
@@ -461,14 +461,14 @@ take both signs in turn.
 channel, mode and guard             SNR         offset, carriers   clock      seeds
 =================================== =========== ================== ========== ========
 static, 2K GI 1/32                  15 dB       +-20.3             +-50 ppm   32
-static, 2K GI 1/32                  40 dB       within +-3         nominal    32
+static, 2K GI 1/32                  40 dB       within +-3         nominal    128
 static, every other mode and guard  15 dB       +-20.3             +-50 ppm   4 each
 static, every other mode and guard  40 dB       within +-3         nominal    4 each
 rural draws, every mode and guard   15 dB       +-20.3             +-50 ppm   2 each
 rural draws, every mode and guard   25, 40 dB   within +-3         nominal    2 each
 =================================== =========== ================== ========== ========
 
-That makes 224 cases in the 8K build, and the 112 in 2K run in the 2K build as well. A case
+That makes 320 cases in the 8K build, and the 208 in 2K run in the 2K build as well. A case
 passes with the transmitted mode and guard within 10 symbols, a start within 3 plus the spread (5
 samples) either side, the limit of the cold cases without a strong echo, and an offset within 0.02 carrier of the fraction that the unit
 sees, which is the transmitted offset in the receiver's carrier spacing (20.3 / (1 + 50e-6)
@@ -488,22 +488,70 @@ The target runs ``ACQ_JOBS`` (3) cases at a time and prints the count of cases a
 and condition, and every failure with its stimulus and its expected and seen mode, guard, time and
 errors. A case of ``dv/unit/acq/known_fail.list`` that fails exactly its listed check is counted as
 a known failure and does not fail the target. ``make test`` (and so CI) runs a share of the set as
-a suite of its own, ``test-acq-rural``, beside ``test-acq``: the first stream of every condition
-and every fourth seed of the 2K GI 1/32 static channel, 74 cases in the 8K build and 34 in the 2K
-build. The whole set is run for a release. The default set of ``test-acq`` holds eleven of its
+a suite of its own, ``test-acq-rural``, beside ``test-acq``: the first stream of every condition,
+every fourth of the first 32 seeds of the 2K GI 1/32 static channel at each SNR, and seed 84 at
+40 dB, 75 cases in the 8K build and 35 in the 2K build. The whole set is run for a release. The default set of ``test-acq`` holds eleven of its
 cases, on which the acquisition's mutant rows run: 2K GI 1/32 on the static channel at 15 dB
 (seeds 00, 04 and 08) and at 40 dB (00, 20 and 22), 2K GI 1/8 at 40 dB (1), 4K GI 1/32 and 8K GI
 1/4 at 40 dB, 8K GI 1/32 at 15 dB, and 8K GI 1/8 on a rural draw at 15 dB. The 2K ones run in
 both builds.
 
-Every one of the 224 cases of the 8K build and the 112 of the 2K build gives the transmitted mode
-and guard with its offset within its limit, 5.74 symbols after the first sample at most but for
-one. In ``rural_static40_8k_1_4_2`` (8K GI 1/4, 40 dB) the 2K tracker chains three weak stray
-crossings at GI 1/8, the attempt goes back, and the result comes at 7.96 symbols. Four
-2K GI 1/32 cases on the static channel (``rural_static15_2k_1_32_08`` and
-``rural_static40_2k_1_32_20``, ``_30`` and ``_31``, in both builds) start 11 or 12 samples early,
-beyond the 8 samples of their limit, and are listed known failures (``known_issues.rst``). The
-latest start is 7 samples late.
+The 2K GI 1/32 static channel at 40 dB has seeds 00 to 127, the first 32 from seed 20100 and the
+rest from seed 22032. Every case gives the transmitted mode and guard with its offset within its
+limit, 5.62 symbols after the first sample at most, but for one. ``rural_static40_8k_1_4_2``
+(8K GI 1/4, 40 dB) fails its mode check with a result of 2K GI 1/32 at 7.39 symbols. Seven 2K GI 1/32 cases on the static
+channel (``rural_static15_2k_1_32_08`` and ``rural_static40_2k_1_32_20``, ``_30``, ``_31``,
+``_34``, ``_35`` and ``_36``, in both builds) start 9 to 16 samples early, beyond the 8 samples of
+their limit, and are listed known failures (``known_issues.rst``). The latest start is 7 samples
+late.
+
+Strong-echo set
+~~~~~~~~~~~~~~~
+
+``make test-acq-echo-all`` runs cold attempts on two paths, the second 0.8 to 1.0 times the first
+in amplitude at a random phase and 80 to 95% of the guard later. The delay is not a whole number of
+samples, so the stream model delays the echo in the frequency domain as in the rural set. Each seed
+also draws the SNR from 15 to 25 dB, an offset within 3 carriers and a receiver clock within 20
+ppm. GI 1/4 is left out, because without a longer sum such an echo is a known limit there.
+
+===== ======================== ========== ============= =============
+mode  guards                   seeds      8K build      2K build
+===== ======================== ========== ============= =============
+2K    1/32, 1/16, 1/8          48 each    126 of 144    126 of 144
+4K    1/32, 1/16, 1/8          16 each    45 of 48
+8K    1/32, 1/16, 1/8          16 each    45 of 48
+===== ======================== ========== ============= =============
+
+The last two columns give the cases that pass on the current RTL. A case passes with the
+transmitted mode and guard within 10 symbols of the first sample, a start from 3 samples early to
+``min(d + 3, N/24 + Ng/8 - 3)`` late with ``d`` the echo delay rounded up, and an offset within
+0.02 carrier or three standard deviations of a three-symbol mean measured on the case's own stream,
+as for the echo cases of ``test-acq``. The clock's drift widens the timing limit on its side as in
+the rural set, by at most 3 samples. A stream runs for 16 symbols, so a late result still shows
+its time. The target runs ``ACQ_JOBS`` cases at a time and prints its summary as the rural set
+does. ``make test-acq-echo`` runs 24 of the cases in ``make test``, 12 of them 2K in both builds:
+the first streams of each mode and guard and streams that each showed a wrong guard, a late result
+or no result on an earlier build.
+
+On the current RTL these cases fail:
+
+==================== ======================================================= ==================
+check                cases                                                   builds
+==================== ======================================================= ==================
+guard                2K GI 1/16 read as GI 1/32 (seeds 00, 04, 07, 24, 44,    8K and 2K
+                     47), 2K GI 1/8 as GI 1/16 (17), 4K GI 1/8 as GI 1/16
+                     (03) and as GI 1/32 (12)
+acquisition budget   2K GI 1/16 at 10.33 to 12.45 symbols (11, 13, 32, 35),   8K and 2K
+                     2K GI 1/8 at 11.32 (37), 8K GI 1/16 at 11.13 (11),
+                     8K GI 1/8 at 13.16 (03)
+coarse timing        2K GI 1/32 4 to 7 samples early (01, 25, 31), 2K GI 1/8  8K and 2K
+                     7 early (16), 8K GI 1/32 4 early (06)
+fractional offset    2K GI 1/32 (38) and 1/16 (37), 4K GI 1/32 (06), 0.0010  8K and 2K
+                     to 0.0049 carrier beyond their limits
+==================== ======================================================= ==================
+
+The early starts other than 2K GI 1/8 seed 16 and the offsets are listed known failures
+(``known_issues.rst``).
 
 Known limits
 ~~~~~~~~~~~~

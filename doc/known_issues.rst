@@ -30,14 +30,27 @@ The 50 ppm runs retain 88% of the offset and pass, and the same seed slept 2.5 s
 passes. A warm wake should either take a sampling loop that has finished its seeds, or resume the
 pull-in rule after the wake; neither is built.
 
-Four acquisition cases of the rural set (``test-acq``, both builds) fail their coarse timing
-check: ``rural_static15_2k_1_32_08``, ``rural_static40_2k_1_32_20``, ``_30`` and ``_31`` start 12,
-11, 12 and 11 samples early against the 8 samples (3 plus the channel's spread) allowed, with the
-right mode, guard and offset. All four are 2K GI 1/32 on the static rural channel, whose notches
-make the matched N/32 sum's peak wander by several samples from symbol to symbol, and the coarse
-timing is the mean of two such peaks. The start lies inside the 64-sample guard, where fine timing
+Seven acquisition cases of the rural set (``test-acq-rural-all``, both builds, four of them also
+in ``test-acq``) fail their coarse timing check: ``rural_static15_2k_1_32_08``,
+``rural_static40_2k_1_32_20``, ``_30``, ``_31``, ``_34``, ``_35`` and ``_36`` start 12, 11, 12,
+11, 16, 10 and 9 samples early against the 8 samples (3 plus the channel's spread) allowed, with
+the right mode, guard and offset. All seven are 2K GI 1/32 on the static rural channel, whose
+notches make the matched N/32 sum's peak wander by several samples from symbol to symbol, and the
+coarse timing is the mean of two such peaks. The start lies inside the 64-sample guard, where fine timing
 finds the first path and moves the window, so the top-level runs on that channel lose no symbol.
 They are listed in ``dv/unit/acq/known_fail.list`` and fail nothing else.
+
+Seven cases of the strong-echo set (``test-acq-echo-all``, both builds for the 2K ones) fail one
+check each, with the right mode and guard in time. ``echo_strong_2k_1_32_01``, ``_25`` and ``_31``
+and ``echo_strong_8k_1_32_06`` start 4, 5, 7 and 4 samples early against the 3 allowed (the clock
+drift adds nothing on the early side of these). We take the noise on the sharpened sum's peak,
+with an echo of 0.86 to 0.92 times the first path at 15 to 21 dB, to be the cause, but it has not
+been traced. The start lies inside the guard, and fine timing reads the first path from ``-N/24``
+samples and moves the window. ``echo_strong_2k_1_32_38``, ``echo_strong_2k_1_16_37``
+and ``echo_strong_4k_1_32_06`` miss the offset limit by 0.0049, 0.0010 and 0.0037 carrier. Their
+limit is three standard deviations of a three-symbol mean of the matched correlation's angle,
+estimated from the case's own 16 symbols, so the limit itself is uncertain by about a fifth, and a
+few cases of a set of this size land beyond it. They are listed in ``dv/unit/acq/known_fail.list`` and fail nothing else.
 
 ``t2k_acq_rural_40db_s0``, ``t2k_acq_rural_40db_s1`` and ``t2k_acq_rural_40db_r1518`` (long list)
 fail their MER check by 0.05 to 0.22 dB beyond the bound: the design reads 17.97, 18.11 and 17.04

@@ -75,18 +75,18 @@ ECHO_OFFSET = 3.0
 ECHO_PPM = 20.0
 ECHO_GUARDS = ("1/32", "1/16", "1/8")
 ECHO_SEEDS = {"2K": 48, "4K": 16, "8K": 16}
-# the share: the first two streams of every mode and guard but 8K, the first of 8K, and one of
-# each miss that the unit showed when the set was written (a wrong guard, a late result, no
-# result)
+# the share: the first two streams of every mode and guard but 8K, the first of 8K, and one or
+# two of each miss that the unit showed when the set was written (a wrong guard, a late result,
+# no result, a start too early)
 ECHO_SHARE_CASES = (
     "echo_strong_2k_1_32_00", "echo_strong_2k_1_32_01", "echo_strong_2k_1_16_00",
     "echo_strong_2k_1_16_01", "echo_strong_2k_1_16_13", "echo_strong_2k_1_16_24",
-    "echo_strong_2k_1_8_00", "echo_strong_2k_1_8_01", "echo_strong_2k_1_8_22",
-    "echo_strong_2k_1_8_23", "echo_strong_4k_1_32_00", "echo_strong_4k_1_32_01",
-    "echo_strong_4k_1_16_00", "echo_strong_4k_1_16_01", "echo_strong_4k_1_8_00",
-    "echo_strong_4k_1_8_01", "echo_strong_8k_1_32_00", "echo_strong_8k_1_16_00",
-    "echo_strong_8k_1_16_03", "echo_strong_8k_1_16_11", "echo_strong_8k_1_8_00",
-    "echo_strong_8k_1_8_03")
+    "echo_strong_2k_1_16_47", "echo_strong_2k_1_8_00", "echo_strong_2k_1_8_01",
+    "echo_strong_2k_1_8_17", "echo_strong_2k_1_8_22", "echo_strong_2k_1_8_23",
+    "echo_strong_4k_1_32_00", "echo_strong_4k_1_32_01", "echo_strong_4k_1_16_00",
+    "echo_strong_4k_1_16_01", "echo_strong_4k_1_8_00", "echo_strong_4k_1_8_03",
+    "echo_strong_8k_1_32_00", "echo_strong_8k_1_16_00", "echo_strong_8k_1_16_03",
+    "echo_strong_8k_1_16_11", "echo_strong_8k_1_8_00", "echo_strong_8k_1_8_03")
 
 
 def write_case(directory, name, re, im, args, lanes=None):
