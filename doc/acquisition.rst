@@ -365,7 +365,7 @@ symbols from the first sample to the result          10                         
                                                                                     strong echo
 coarse timing error, channels without a strong echo  3 + longest echo, samples      2 at most
 fractional offset error, same channels               0.02 carrier                   0.0072 at most
-coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +        -1 to 16
+coarse timing error, strong echo (13 cases)          -3 to min(d + 3, N/24 +        -5 to 15
                                                      Ng/8 - 3) samples
 fractional offset error, strong echo                 0.02 carrier, or 3 sigma of    0.0220 at most
                                                      the case (0.026 to 0.038)
@@ -399,21 +399,22 @@ case                         d     ``e``    target
 ============================ ===== ======== ========================================
 2K GI 1/32, 50% (limits)     32    0        ``test-acq-limits``
 2K GI 1/32, 90% (limits)     57    0        ``test-acq-limits``
-2K GI 1/8, 50% (limits)      128   6        ``test-acq-limits``
+2K GI 1/8, 50% (limits)      128   10       ``test-acq-limits``
 2K GI 1/8, 90% (limits)      230   13       ``test-acq-limits``
 4K GI 1/16, 50% (limits)     128   4        ``test-acq-limits``
 4K GI 1/16, 90% (limits)     230   15       ``test-acq-limits``
 2K GI 1/32, 50%              32    1        ``test-acq`` (8K build)
 2K GI 1/32, 90%              57    -1, 3    ``test-acq`` (8K and 2K builds)
 2K GI 1/8, 90%               230   0        ``test-acq`` (8K build)
-2K GI 1/8, 50%               128   16       ``test-acq`` (2K build)
+2K GI 1/8, 50%               128   -5       ``test-acq`` (2K build), fails
 4K GI 1/16, 90%              230   0        ``test-acq`` (8K build)
 8K GI 1/32, 90%              230   8        ``test-acq`` (8K build)
 ============================ ===== ======== ========================================
 
 Every strong-echo case gives the right mode and guard, within 9.53 symbols in ``test-acq`` and
-5.10 in ``test-acq-limits``. The slowest is the echo at 90% of the guard in 4K at GI 1/16
-(``test-acq``): the echo splits each prefix into weak excursions whose first crossings wander by
+8.36 in ``test-acq-limits``. The 2K GI 1/8 echo at half the guard in the 2K build
+(``echo_2k_1_8_50``) starts 5 samples early, beyond its limit of 3, at 7.25 symbols, and fails.
+The slowest is the echo at 90% of the guard in 4K at GI 1/16 (``test-acq``): the echo splits each prefix into weak excursions whose first crossings wander by
 up to about 100 samples, so the mode waits for three crossings one symbol apart and is taken 7.4
 symbols after the first sample. The offset of such a
 channel scatters more, because less of the prefix is correlated, so each echo case allows three
@@ -424,8 +425,8 @@ most (2K GI 1/32 at 90%).
 
 The echo at 90% of the guard in 4K at GI 1/16 (limits) is the case nearest the relative GI 1/8
 level test. Its N/4 sum reaches 0.38 of the best peak, within 1/16 of the 7/16 limit, but both
-crossing pairs read GI 1/16, so GI 1/16 is taken on the first span, 4.69 symbols after the first
-sample, with a start 15 samples late (fine timing moves the window from there).
+crossing pairs read GI 1/16. GI 1/16 is taken 6.69 symbols after the first sample, with a start
+15 samples late (fine timing moves the window from there).
 
 The bound checker in ``rtl/acquisition/chk`` states the relative close rule: a first span whose GI
 1/8 sum reaches 11/16 of the best peak, whose N/4 sum lies within 1/16 of 7/16 of the best peak and
