@@ -519,12 +519,11 @@ both builds.
 
 The 2K GI 1/32 static channel at 40 dB has seeds 00 to 127, the first 32 from seed 20100 and the
 rest from seed 22032. Every case gives the transmitted mode and guard with its offset within its
-limit, 5.62 symbols after the first sample at most, but for one. ``rural_static40_8k_1_4_2``
-(8K GI 1/4, 40 dB) fails its mode check with a result of 2K GI 1/32 at 7.39 symbols. Seven 2K GI 1/32 cases on the static
-channel (``rural_static15_2k_1_32_08`` and ``rural_static40_2k_1_32_20``, ``_30``, ``_31``,
-``_34``, ``_35`` and ``_36``, in both builds) start 9 to 16 samples early, beyond the 8 samples of
-their limit, and are listed known failures (``known_issues.rst``). The latest start is 7 samples
-late.
+limit, 5.62 symbols after the first sample at most, but for one, ``rural_static40_8k_1_4_2`` (8K
+GI 1/4, 40 dB) at 7.96 symbols. Seven 2K GI 1/32 cases on the static channel
+(``rural_static15_2k_1_32_08`` and ``rural_static40_2k_1_32_20``, ``_30``, ``_31``, ``_34``,
+``_35`` and ``_36``, in both builds) start 9 to 16 samples early, beyond the 8 samples of their
+limit, and are listed known failures (``known_issues.rst``). The latest start is 7 samples late.
 
 Strong-echo set
 ~~~~~~~~~~~~~~~
@@ -562,7 +561,7 @@ check                cases                                                   bui
 guard                2K GI 1/16 read as GI 1/32 (seeds 00, 04, 07, 24, 44,    8K and 2K
                      47), 2K GI 1/8 as GI 1/16 (17), 4K GI 1/8 as GI 1/16
                      (03) and as GI 1/32 (12)
-acquisition budget   2K GI 1/16 at 10.33 to 12.45 symbols (11, 13, 32, 35),   8K and 2K
+acquisition budget   2K GI 1/16 at 10.33 to 15.42 symbols (11, 13, 32, 35),   8K and 2K
                      2K GI 1/8 at 11.32 (37), 8K GI 1/16 at 11.13 (11),
                      8K GI 1/8 at 13.16 (03)
 coarse timing        2K GI 1/32 4 to 7 samples early (01, 25, 31), 2K GI 1/8  8K and 2K
