@@ -2,8 +2,9 @@
 // While the sequencer decides, the threshold level of every guard and the best peak are
 // registered in the first clock, and the share and level tests pick a guard in the second. In the
 // third the guards that the mode pair and the latest pair of the span read from their spacings
-// vote with it. The choice, its threshold test and the flag that asks for a second span are held
-// when the decision ends.
+// vote with it, unless the span peaks show correlated energy beyond twice the pair's guard. The
+// choice, its threshold test and the flag that asks for a second span are held when the decision
+// ends.
 
 module msh_acq_guard
   import msh_pkg::*;
@@ -34,6 +35,8 @@ module msh_acq_guard
   localparam int LEVEL_SHARE = 7;
   localparam int GUARD_SHARE_SHIFT = 4;
   localparam int GUARD_SUMS = 4;
+  localparam int SHORT_GUARDS = 2;
+  localparam int SPREAD_SHARE = 11;
   localparam logic [RATIO_W-1:0] SATURATED_LEVEL = RATIO_W'(24576);
   localparam logic [RATIO_W-1:0] TOP_GUARD_LEVEL = RATIO_W'(36864);
   localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
@@ -134,19 +137,30 @@ module msh_acq_guard
     if (!ctrl_guard_auto) decided_guard = ctrl_guard;
   end
 
+  logic [     RATIO_W+3:0] spread_scaled    [SHORT_GUARDS];
+  logic [SHORT_GUARDS-1:0] spread_wide;
+  logic [SHORT_GUARDS-1:0] spread_wide_q;
+  logic [  GUARD_SUMS-1:0] pair_refused;
+  logic                    mode_pair_counts;
+  logic                    span_pair_counts;
+
   // Vote of share tests, mode pair and span pair. Without a majority after the second span, the
-  // latest pair wins only above 7/8, which no strong echo leaves the best peak.
+  // latest pair wins only above 7/8, which no strong echo leaves the best peak. A pair whose
+  // guard is refused counts as absent.
   always_comb begin
-    pairs_agree = pair_mode_valid && pair_span_valid && (pair_mode_guard == pair_span_guard);
-    share_backed = (pair_mode_valid && (pair_mode_guard == share_guard_q))
-        || (pair_span_valid && (pair_span_guard == share_guard_q));
-    pairs_absent = !pair_mode_valid && !pair_span_valid;
+    pair_refused = GUARD_SUMS'(spread_wide_q);
+    mode_pair_counts = pair_mode_valid && !pair_refused[pair_mode_guard];
+    span_pair_counts = pair_span_valid && !pair_refused[pair_span_guard];
+    pairs_agree = mode_pair_counts && span_pair_counts && (pair_mode_guard == pair_span_guard);
+    share_backed = (mode_pair_counts && (pair_mode_guard == share_guard_q))
+        || (span_pair_counts && (pair_span_guard == share_guard_q));
+    pairs_absent = !mode_pair_counts && !span_pair_counts;
     if (pairs_agree) begin
       voted_guard = pair_mode_guard;
     end else if (share_backed || pairs_absent || !ctrl_second_span
                  || (best_ratio_q < SHARP_LEVEL)) begin
       voted_guard = share_guard_q;
-    end else if (pair_span_valid) begin
+    end else if (span_pair_counts) begin
       voted_guard = pair_span_guard;
     end else begin
       voted_guard = pair_mode_guard;
@@ -172,11 +186,25 @@ module msh_acq_guard
     end
   end
 
+  // Spread test of the short guards. With every path inside a guard of length Lg, the sums of
+  // 2 Lg and 4 Lg hold the same correlated energy, so the longer peak is about half the other.
+  // Under a strong echo near a longer guard's length the crossings pair at a shorter guard's
+  // spacing, and the two peaks then stay within 11/16 of each other. Such a pair is refused.
+  always_comb begin
+    for (int index = 0; index < SHORT_GUARDS; index++) begin
+      spread_scaled[index] = (RATIO_W + 4)'(peak_ratio[index+1]) * (RATIO_W + 4)'(SPREAD_SHARE);
+      spread_wide[index] = ((RATIO_W + 4)'(peak_ratio[index+2]) << GUARD_SHARE_SHIFT)
+          >= spread_scaled[index];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      guard_pass_q <= '0;
+      guard_pass_q  <= '0;
+      spread_wide_q <= '0;
     end else if (ctrl_decide) begin
-      guard_pass_q <= matched_pass | longer_pass;
+      guard_pass_q  <= matched_pass | longer_pass;
+      spread_wide_q <= spread_wide;
     end
   end
 

@@ -293,21 +293,37 @@ module msh_acquisition_chk
   assert property (p_strong_above)
   else $error("entry strong but not above the threshold");
 
-  // Guard vote of the share tests and the two saved pairs, registered in the vote clock
+  // Guard vote of the share tests and the two saved pairs, registered in the vote clock. A pair
+  // at GI 1/32 or 1/16 counts only while 16 times the peak of the sum four times its guard stays
+  // under 11 times that of the sum twice as long.
+  logic       mode_pair_refused;
+  logic       span_pair_refused;
+  logic       mode_pair_counts;
+  logic       span_pair_counts;
   logic       pairs_both_agree;
   logic       pairs_back_share;
   logic       pairs_none;
   msh_guard_e latest_pair_guard;
 
-  assign pairs_both_agree = mode_pair_valid && span_pair_valid
+  function automatic logic guard_spread_wide(msh_guard_e guard);
+    if (guard == GUARD_1_8 || guard == GUARD_1_4) return 1'b0;
+    return 16 * int'(peak_ratio[int'(guard)+2]) >= 11 * int'(peak_ratio[int'(guard)+1]);
+  endfunction
+
+  assign mode_pair_refused = mode_pair_valid && guard_spread_wide(mode_pair_guard);
+  assign span_pair_refused = span_pair_valid && guard_spread_wide(span_pair_guard);
+  assign mode_pair_counts = mode_pair_valid && !mode_pair_refused;
+  assign span_pair_counts = span_pair_valid && !span_pair_refused;
+  assign pairs_both_agree = mode_pair_counts && span_pair_counts
       && (mode_pair_guard == span_pair_guard);
-  assign pairs_back_share = (mode_pair_valid && (mode_pair_guard == vote_share_guard))
-      || (span_pair_valid && (span_pair_guard == vote_share_guard));
-  assign pairs_none = !mode_pair_valid && !span_pair_valid;
-  assign latest_pair_guard = span_pair_valid ? span_pair_guard : mode_pair_guard;
+  assign pairs_back_share = (mode_pair_counts && (mode_pair_guard == vote_share_guard))
+      || (span_pair_counts && (span_pair_guard == vote_share_guard));
+  assign pairs_none = !mode_pair_counts && !span_pair_counts;
+  assign latest_pair_guard = span_pair_counts ? span_pair_guard : mode_pair_guard;
 
   // The vote's inputs are held in flops of the reset domain for the check in the clock after it,
-  // because the start values that the first clock samples are not yet reset
+  // because the start values that the first clock samples are not yet reset. The peaks are those
+  // of the decision, steady from its first clock.
   logic       majority_q;
   logic       none_q;
   logic       agree_q;
@@ -519,6 +535,11 @@ module msh_acquisition_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     vote && guard_auto && second_span && !vote_pairs_agree && !vote_share_backed
     && !vote_pairs_absent && (int'(vote_best_ratio) < SHARP_LIMIT));
+
+  // A pair refused for the spread of the span peaks
+  c_vote_pair_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    vote && guard_auto && (mode_pair_refused || span_pair_refused));
 
 endmodule
 
