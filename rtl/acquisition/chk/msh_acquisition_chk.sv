@@ -293,26 +293,45 @@ module msh_acquisition_chk
   assert property (p_strong_above)
   else $error("entry strong but not above the threshold");
 
-  // Guard vote of the share tests and the two saved pairs, registered in the vote clock
+  // Guard vote of the share tests and the two saved pairs, registered in the vote clock. A pair
+  // at GI 1/32 or 1/16 counts only while 16 times the peak of the sum four times its guard stays
+  // under 11 times that of the sum twice as long.
+  logic       mode_pair_refused;
+  logic       span_pair_refused;
+  logic       mode_pair_counts;
+  logic       span_pair_counts;
   logic       pairs_both_agree;
   logic       pairs_back_share;
   logic       pairs_none;
   msh_guard_e latest_pair_guard;
+  logic       share_short_spread;
 
-  assign pairs_both_agree = mode_pair_valid && span_pair_valid
+  function automatic logic guard_spread_wide(msh_guard_e guard);
+    if (guard == GUARD_1_8 || guard == GUARD_1_4) return 1'b0;
+    return 16 * int'(peak_ratio[int'(guard)+2]) >= 11 * int'(peak_ratio[int'(guard)+1]);
+  endfunction
+
+  assign mode_pair_refused = mode_pair_valid && guard_spread_wide(mode_pair_guard);
+  assign span_pair_refused = span_pair_valid && guard_spread_wide(span_pair_guard);
+  assign mode_pair_counts = mode_pair_valid && !mode_pair_refused;
+  assign span_pair_counts = span_pair_valid && !span_pair_refused;
+  assign pairs_both_agree = mode_pair_counts && span_pair_counts
       && (mode_pair_guard == span_pair_guard);
-  assign pairs_back_share = (mode_pair_valid && (mode_pair_guard == vote_share_guard))
-      || (span_pair_valid && (span_pair_guard == vote_share_guard));
-  assign pairs_none = !mode_pair_valid && !span_pair_valid;
-  assign latest_pair_guard = span_pair_valid ? span_pair_guard : mode_pair_guard;
+  assign pairs_back_share = (mode_pair_counts && (mode_pair_guard == vote_share_guard))
+      || (span_pair_counts && (span_pair_guard == vote_share_guard));
+  assign pairs_none = !mode_pair_counts && !span_pair_counts;
+  assign latest_pair_guard = span_pair_counts ? span_pair_guard : mode_pair_guard;
+  assign share_short_spread = (vote_share_guard == GUARD_1_16) && guard_spread_wide(GUARD_1_16);
 
   // The vote's inputs are held in flops of the reset domain for the check in the clock after it,
-  // because the start values that the first clock samples are not yet reset
+  // because the start values that the first clock samples are not yet reset. The peaks are those
+  // of the decision, steady from its first clock.
   logic       majority_q;
   logic       none_q;
   logic       agree_q;
   logic       split_first_q;
   logic       split_second_q;
+  logic       share_spread_q;
   msh_guard_e majority_guard_q;
   msh_guard_e share_guard_q;
   msh_guard_e split_guard_q;
@@ -324,6 +343,7 @@ module msh_acquisition_chk
       agree_q          <= 1'b0;
       split_first_q    <= 1'b0;
       split_second_q   <= 1'b0;
+      share_spread_q   <= 1'b0;
       majority_guard_q <= GUARD_1_32;
       share_guard_q    <= GUARD_1_32;
       split_guard_q    <= GUARD_1_32;
@@ -335,12 +355,21 @@ module msh_acquisition_chk
           && !pairs_back_share && !pairs_none;
       split_second_q <= vote && guard_auto && second_span && !pairs_both_agree
           && !pairs_back_share && !pairs_none;
+      share_spread_q <= vote && guard_auto && share_short_spread;
       majority_guard_q <= pairs_both_agree ? mode_pair_guard : vote_share_guard;
       share_guard_q <= vote_share_guard;
       split_guard_q <= (int'(vote_best_ratio) >= SHARP_LIMIT) ? latest_pair_guard
           : vote_share_guard;
     end
   end
+
+  // The share tests step GI 1/16 up to GI 1/8 on the same spread test as the pairs
+  property p_share_spread;
+    @(posedge clk) disable iff (!rst_n) !share_spread_q;
+  endproperty
+  a_share_spread :
+  assert property (p_share_spread)
+  else $error("share tests keep GI 1/16 with the N/4 peak at 11/16 of the N/8 peak or more");
 
   // Two of the three reads win
   property p_vote_majority;
@@ -519,6 +548,11 @@ module msh_acquisition_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     vote && guard_auto && second_span && !vote_pairs_agree && !vote_share_backed
     && !vote_pairs_absent && (int'(vote_best_ratio) < SHARP_LIMIT));
+
+  // A pair refused for the spread of the span peaks
+  c_vote_pair_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    vote && guard_auto && (mode_pair_refused || span_pair_refused));
 
 endmodule
 
