@@ -67,41 +67,51 @@ A cold attempt (``track_acq_start``) goes through three steps.
    prefixes from displacing the first one, and the strength keeps two stray crossings of the 2K
    correlator from pairing on a 4K or 8K stream.
 2. Guard. The products at the chosen lag go into a ring of N/4 entries, and four moving sums of
-   N/32, N/16, N/8 and N/4 products are read from it. Once the ring is full, each sum's best
-   ``rho`` over a span of 5N/4 samples is found (by cross-multiplication, so nothing is divided per
-   sample), and the four peaks are then divided out one bit per clock. A sum no longer than the
-   guard reaches the full ``rho`` at its peak. A sum at least twice the guard holds all the
-   correlated energy of a symbol, whatever the echoes, so its peak is Ng/L of the full one (0.5
-   for 2Ng, 0.25 for 4Ng). Guard j (sum j matched to it) is taken when sum j reaches 11/16 of the
-   best peak and sum j+1 still reaches 3/8, and GI 1/4 when GI 1/8 was taken and the N/4 sum
-   reaches 9/16 on its own and 9/16 of the best peak. The second test is what copes with echoes.
-   An echo of nearly the main path's power at 90% of the guard pulls the matched sum down to about
-   0.6 and leaves the sum twice as long at 0.5, which the share test alone reads as the next guard
-   up, but the sum four times as long stays at 0.25. For GI 1/8 the level test also passes when
-   the N/4 sum reaches 7/16 of the best peak. A sampling offset slips the prefix against its copy
-   one FFT length later (0.41 sample at 50 ppm in 8K), and on a channel with its power near the
+   N/32, N/16, N/8 and N/4 products are read from it. Once the ring is full, each sum's best ``rho``
+   over a span of 5N/4 samples is found (by cross-multiplication, so nothing is divided per sample),
+   and the four peaks are then divided out one bit per clock. A sum no longer than the guard reaches
+   the full ``rho`` at its peak. A sum at least twice the guard holds all the correlated energy of a
+   symbol, whatever the echoes, so its peak is Ng/L of the full one (0.5 for 2Ng, 0.25 for 4Ng).
+   Guard j (sum j matched to it) is taken when sum j reaches 11/16 of the best peak and sum j+1
+   still reaches 3/8. GI 1/16 so taken gives way to GI 1/8 when the N/4 peak reaches 11/16 of the
+   N/8 peak (the spread test of the pairs below), and GI 1/4 is taken when GI 1/8 was taken and the
+   N/4 sum reaches 9/16 on its own and 9/16 of the best peak. The second test is what copes with
+   echoes. An echo of nearly the main path's power at 90% of the guard pulls the matched sum down to
+   about 0.6 and leaves the sum twice as long at 0.5, which the share test alone reads as the next
+   guard up, but the sum four times as long stays at 0.25. For GI 1/8 the level test also passes
+   when the N/4 sum reaches 7/16 of the best peak. A sampling offset slips the prefix against its
+   copy one FFT length later (0.41 sample at 50 ppm in 8K), and on a channel with its power near the
    band edges that takes a third off every peak, so a clean GI 1/8 channel at 15 dB can leave the
    N/4 sum at 0.33 to 0.37 while it stays at half the best peak. The strong echo at GI 1/16 leaves
    that sum near 0.39 of the best, because the N/32 sum keeps the best up. At GI 1/16 the only
    shorter sum is pulled down by the echo as well, so that level test stays absolute. When any of
-   these tests lands within 1/16 of
-   its limit (in level, or in share of the best peak), a second span follows and each sum's two
-   peaks are averaged before the guard is chosen again. Most clean channels need one span only.
-   The crossing pairs vote as well, because the spacing of two crossings does not depend on the
-   noise of the sums. On a channel with deep notches that noise lifts the longer sums, and the
-   share tests alone read GI 1/32 as GI 1/16, and GI 1/8 as GI 1/4, in a few percent of spans (an
-   N/16 share of 0.65 to 0.78 and an N/8 level of 0.38 to 0.41 for a GI 1/32 stream on the static
-   rural channel, where a flat channel gives about 0.56 and 0.30). During the guard step the
-   matched N/32 sum of the chosen mode runs a second pair tracker, loaded with the crossing that
-   took the mode as an edge already paired at its guard's spacing. Each further prefix gives it a
-   spacing, and the latest one counts. It takes the N/32 entry of every sample, also of those in
-   flight when a span or the gate starts a new peak search. The guard is the one that two of the
-   three read (share tests, mode pair, latest span pair). When the two pairs agree, no second span
-   is taken for a close test. Without a majority the first span is followed by a second, as for a
-   close test, and after it the latest pair decides if the best peak reaches 7/8 and the share
-   tests decide otherwise. A strong echo never leaves the best peak that high, and it is the channel that
-   splits a prefix into excursions which pair at another guard's spacing. With the mode
-   programmed and one branch there is no mode pair, so only a span pair can vote.
+   these tests lands within 1/16 of its limit (in level, or in share of the best peak), a second
+   span follows and each sum's two peaks are averaged before the guard is chosen again. Most clean
+   channels need one span only. The crossing pairs vote as well, because the spacing of two
+   crossings does not depend on the noise of the sums. On a channel with deep notches that noise
+   lifts the longer sums, and the share tests alone read GI 1/32 as GI 1/16, and GI 1/8 as GI 1/4,
+   in a few percent of spans (an N/16 share of 0.65 to 0.78 and an N/8 level of 0.38 to 0.41 for a
+   GI 1/32 stream on the static rural channel, where a flat channel gives about 0.56 and 0.30).
+   During the guard step the matched N/32 sum of the chosen mode runs a second pair tracker, loaded
+   with the crossing that took the mode as an edge already paired at its guard's spacing. Each
+   further prefix gives it a spacing, and the latest one counts. It takes the N/32 entry of every
+   sample, also of those in flight when a span or the gate starts a new peak search. A pair at GI
+   1/32 or 1/16 (guard g) counts only while the peak of sum g+2 stays under 11/16 of the peak of sum
+   g+1, and is otherwise treated as absent, in the vote and in every rule below. With every path
+   inside a guard of length Lg the sums of 2Lg and 4Lg hold the same correlated energy, so the
+   longer one peaks at about half the other (0.5 on a single path). A ratio near 1 means correlated
+   energy beyond 2Lg, so g is too short. An echo of nearly the main path's power at 80 to 95% of a
+   longer guard keeps the main path's plateau of the N/32 sum near the strong level, its strong
+   crossings wander by up to the echo delay, and both pairs can read a shorter guard's spacing at a
+   ratio of about 0.8 to 0.9. GI 1/8 and 1/4 pairs always count. On the static rural channel at GI
+   1/32 the ratio lies near the limit in some spans, so a right pair can be refused there and the
+   share tests decide. The guard is the one that two of the three read (share tests, mode pair,
+   latest span pair). When the two pairs agree, no second span is taken for a close test. Without a
+   majority the first span is followed by a second, as for a close test, and after it the latest
+   pair decides if the best peak reaches 7/8 and the share tests decide otherwise. A strong echo
+   never leaves the best peak that high, and it is the channel that splits a prefix into excursions
+   which pair at another guard's spacing. With the mode programmed and one branch there is no mode
+   pair, so only a span pair can vote.
 
    The chosen guard's level must also reach ``acq_guard_threshold``, or the spans are discarded
    and the attempt starts again from the mode step. The level is the larger of the matched sum's
@@ -186,6 +196,7 @@ guard level               1x, 2x       larger of the matched peak and twice the 
 cold gate                 -Ng-N/64     to +N/64 around the expected symbol end
 guard tests               11/16, 3/8   share of the best peak, level of the next sum
 pair vote                 7/8          best peak from which the latest pair breaks a tie
+pair spread               11/16        peak of sum g+2 to sum g+1 under which a pair at g votes
 GI 1/8 level, relative    7/16         of the best peak, either level test passes
 close test                1/16         margin that calls for a second span
 GI 1/4 test               9/16, 9/16   level, share of the best peak
@@ -537,24 +548,26 @@ and stronger than it pulls the timing towards itself. A warm check whose predict
 shorter than the true one can pass, and so can a warm check whose window has drifted past its
 room by less than the channel's spread (``tracking.rst``).
 
-An echo of nearly the main path's power late in the guard keeps the mode correlator's N/32 sum
-weak at GI 1/32 and 1/16, so the mode step needs three crossings one symbol apart. Its crossings
-also scatter between the first path's prefix and the part where both paths overlap, and the
-strong ones among them take the edges over, so a pair can read a shorter guard's spacing. When
-the share tests read the same shorter guard, the vote confirms it. Of 216 streams with such an
-echo (0.8 to 1.0 of the main path at 80 to 95% of the guard, 15 to 25 dB, every mode at GI 1/32
-to 1/8, within 3 carriers and 20 ppm, run outside the tests), 7 gave a guard one or two steps
-short and 2 gave their result after more than 10 symbols, at most 12.7. An echo at half the
-guard does the same to the edges. In 2K at GI 1/8 the first path's prefix alone holds the N/32
-sum just above the threshold, and the strong crossings where both paths overlap are often 30 to
-90 samples off one symbol from each other, against a pair window of 32 either side. They take
-over the steadier weak edges and pair late. Of 128 such streams (0.9 of the main path, 15 dB, run
-outside the tests), 10 gave their result after more than 8 symbols and one none in the 16 symbols
-of its stream. Two strong stray
-crossings of the 2K correlator a 2K symbol apart, or three weak ones, can still take 2K on a 4K
-or 8K stream on a channel with deep notches. Such a mode can pass the guard level on twice a
-longer sum's peak, but it seldom passes a gate, so the attempt returns to the mode step after its
-second failed gate. ``known_issues.rst`` lists these.
+An echo of nearly the main path's power late in the guard keeps the mode correlator's N/32 sum weak
+at GI 1/32 and 1/16, so the mode step needs three crossings one symbol apart. Its crossings also
+scatter between the first path's prefix and the part where both paths overlap, and the strong ones
+among them take the edges over, so a pair can read a shorter guard's spacing. When the share tests
+read the same shorter guard, the vote would confirm it. The spread test refuses such pairs, and it
+steps a GI 1/16 of the share tests up to GI 1/8. A GI 1/32 of the share tests is not stepped up,
+because on the static rural channel the N/8 peak of a GI 1/32 stream can reach 11/16 of the N/16
+peak. Of 216 streams with such an echo (0.8 to 1.0 of the main path at 80 to 95% of the guard, 15 to
+25 dB, every mode at GI 1/32 to 1/8, within 3 carriers and 20 ppm, run outside the tests), none gave
+a wrong guard, 2 gave their result after more than 10 symbols, at most 12.7, and 3 started 6 or 7
+samples early, beyond their limit of 4 or 6. An echo at half the guard does the same to the edges.
+In 2K at GI 1/8 the first path's prefix alone holds the N/32 sum just above the threshold, and the
+strong crossings where both paths overlap are often 30 to 90 samples off one symbol from each other,
+against a pair window of 32 either side. They take over the steadier weak edges and pair late. Of
+128 such streams (0.9 of the main path, 15 dB, run outside the tests), 10 gave their result after
+more than 8 symbols and one none in the 16 symbols of its stream. Two strong stray crossings of the
+2K correlator a 2K symbol apart, or three weak ones, can still take 2K on a 4K or 8K stream on a
+channel with deep notches. Such a mode can pass the guard level on twice a longer sum's peak, but it
+seldom passes a gate, so the attempt returns to the mode step after its second failed gate.
+``known_issues.rst`` lists these.
 
 Two-branch build
 ----------------

@@ -54,12 +54,15 @@ the second. Both must end in the timeout with no result. The transition from the
 back to the mode step, after a second failed gate in a row, is reached only by
 ``rural_static40_8k_1_4_2``, whose 2K tracker takes 2K from stray crossings on an 8K stream.
 
-Three more points count the guard votes in the clock that registers them: both crossing pairs
+Four more points count the guard votes in the clock that registers them: both crossing pairs
 agree (``c_vote_pairs_agree``), the share tests have one pair with them
-(``c_vote_share_one_pair``), and no two agree after the second span while the best peak stays
-below 7/8, so the share tests decide (``c_vote_split_low_peak``, reached only by
-``echo_2k_1_8_90``). A split vote after the second span with a best peak of 7/8 or more, which the
-latest pair decides, has no point, because no unit case reaches it.
+(``c_vote_share_one_pair``), no two agree after the second span while the best peak stays below
+7/8, so the share tests decide (``c_vote_split_low_peak``), and a pair refused by the spread test
+(``c_vote_pair_refused``). A split vote after the second span with a best peak of 7/8 or more,
+which the latest pair decides, has no point, because no unit case reaches it. In probe runs of
+the ``test-acq`` cases (outside a coverage run) the split vote with a low peak came in
+``rural_fixed_2k_1_32`` and ``rural_static40_8k_1_4_2``, and refused pairs in ``echo_2k_1_8_90``,
+``rural_fixed_2k_1_32`` and ``rural_static15_8k_1_32_0``.
 
 ``msh_acq_pair_chk`` is bound into every crossing-pair tracker. It counts a pair of two strong
 crossings (``c_strong_pair``), a weak crossing that pairs as the third at one spacing

@@ -42,49 +42,55 @@ module msh_acq_guard
   localparam logic [RATIO_W-1:0] CLOSE_MARGIN = RATIO_W'(4096);
   localparam logic [RATIO_W-1:0] SHARP_LEVEL = RATIO_W'(57344);
 
-  // A sum no longer than the guard reaches the full normalized peak, and a longer one holds all
-  // the correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when sum j
-  // reaches 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a strong
-  // echo near the guard length from reading as the next guard up: it pulls the matched sum down
-  // to about 0.6 and the sum twice as long to 0.5, but leaves the sum four times as long at 0.25.
-  // For GI 1/8 the level test also passes at 7/16 of the best peak. A sampling offset slips the
-  // prefix against its copy (0.4 sample at 50 ppm in 8K) and takes up to a third off every peak,
-  // so the N/4 sum of a clean GI 1/8 channel can fall below 3/8 while staying near half the best.
-  // The echo leaves it near 0.39 of the best, because the two shorter sums keep the best up.
-  // GI 1/16 has one shorter sum only, which the echo pulls down as well, so its level test stays
-  // absolute. GI 1/4 has no longer sum and needs 9/16, absolute and of the best peak. A test
-  // within 1/16 of its limit, with its partner passing or close too, could flip the decision, so
-  // the first span then waits for a second one to average in.
-  logic       [   RATIO_W-1:0] best_low;
-  logic       [   RATIO_W-1:0] best_high;
-  logic       [   RATIO_W-1:0] best_ratio;
-  logic       [   RATIO_W-1:0] best_ratio_q;
-  logic       [   RATIO_W+3:0] best_ratio_scaled;
-  logic       [   RATIO_W+3:0] best_ratio_top;
-  logic       [   RATIO_W+3:0] best_ratio_near;
-  logic       [   RATIO_W+3:0] best_ratio_level;
-  logic       [   RATIO_W+3:0] share_scaled      [GUARD_SUMS];
-  msh_guard_e                  decided_guard;
-  logic                        decided_pass;
-  logic                        decided_close;
-  logic                        share_pass;
-  logic                        share_close;
-  logic                        level_pass;
-  logic                        level_close;
-  logic                        absolute_pass;
-  logic                        absolute_close;
-  logic                        relative_pass;
-  logic                        relative_close;
-  logic       [GUARD_SUMS-1:0] matched_pass;
-  logic       [GUARD_SUMS-1:0] longer_pass;
-  logic       [GUARD_SUMS-1:0] guard_pass_q;
-  msh_guard_e                  share_guard_q;
-  logic                        share_close_q;
-  logic                        pairs_agree;
-  logic                        share_backed;
-  logic                        pairs_absent;
-  msh_guard_e                  voted_guard;
-  logic                        voted_close;
+  // Spread of the span peaks past twice a short guard
+  logic       [     RATIO_W+3:0] spread_scaled     [SHORT_GUARDS];
+  logic       [SHORT_GUARDS-1:0] spread_wide;
+  logic       [SHORT_GUARDS-1:0] spread_wide_q;
+
+  // A sum no longer than the guard reaches the full normalized peak, and a longer one holds all the
+  // correlated energy of a symbol, so its peak is Ng/L of that. We take guard j when sum j reaches
+  // 11/16 of the best peak and sum j+1 still reaches 3/8. The second test stops a strong echo near
+  // the guard length from reading as the next guard up: it pulls the matched sum down to about 0.6
+  // and the sum twice as long to 0.5, but leaves the sum four times as long at 0.25. For GI 1/8 the
+  // level test also passes at 7/16 of the best peak. A sampling offset slips the prefix against its
+  // copy (0.4 sample at 50 ppm in 8K) and takes up to a third off every peak, so the N/4 sum of a
+  // clean GI 1/8 channel can fall below 3/8 while staying near half the best. The echo leaves it
+  // near 0.39 of the best, because the two shorter sums keep the best up. GI 1/16 has one shorter
+  // sum only, which the echo pulls down as well, so its level test stays absolute, and GI 1/16
+  // gives way to GI 1/8 when the span peaks spread past twice its length. GI 1/4 has no longer sum
+  // and needs 9/16, absolute and of the best peak. A test within 1/16 of its limit, with its
+  // partner passing or close too, could flip the decision, so the first span then waits for a
+  // second one to average in.
+  logic       [     RATIO_W-1:0] best_low;
+  logic       [     RATIO_W-1:0] best_high;
+  logic       [     RATIO_W-1:0] best_ratio;
+  logic       [     RATIO_W-1:0] best_ratio_q;
+  logic       [     RATIO_W+3:0] best_ratio_scaled;
+  logic       [     RATIO_W+3:0] best_ratio_top;
+  logic       [     RATIO_W+3:0] best_ratio_near;
+  logic       [     RATIO_W+3:0] best_ratio_level;
+  logic       [     RATIO_W+3:0] share_scaled      [  GUARD_SUMS];
+  msh_guard_e                    decided_guard;
+  logic                          decided_pass;
+  logic                          decided_close;
+  logic                          share_pass;
+  logic                          share_close;
+  logic                          level_pass;
+  logic                          level_close;
+  logic                          absolute_pass;
+  logic                          absolute_close;
+  logic                          relative_pass;
+  logic                          relative_close;
+  logic       [  GUARD_SUMS-1:0] matched_pass;
+  logic       [  GUARD_SUMS-1:0] longer_pass;
+  logic       [  GUARD_SUMS-1:0] guard_pass_q;
+  msh_guard_e                    share_guard_q;
+  logic                          share_close_q;
+  logic                          pairs_agree;
+  logic                          share_backed;
+  logic                          pairs_absent;
+  msh_guard_e                    voted_guard;
+  logic                          voted_close;
 
   always_comb begin
     best_low = (peak_ratio[1] > peak_ratio[0]) ? peak_ratio[1] : peak_ratio[0];
@@ -121,6 +127,10 @@ module msh_acq_guard
         decided_close = 1'b1;
       end
     end
+
+    // GI 1/16 with the span peaks spread past twice its length
+    if ((decided_guard == GUARD_1_16) && spread_wide_q[1]) decided_guard = GUARD_1_8;
+
     if (decided_guard == GUARD_1_8) begin
       share_pass = share_scaled[3] >= best_ratio_top;
       share_close = (share_scaled[3] + best_ratio_near > best_ratio_top)
@@ -137,12 +147,9 @@ module msh_acq_guard
     if (!ctrl_guard_auto) decided_guard = ctrl_guard;
   end
 
-  logic [     RATIO_W+3:0] spread_scaled    [SHORT_GUARDS];
-  logic [SHORT_GUARDS-1:0] spread_wide;
-  logic [SHORT_GUARDS-1:0] spread_wide_q;
-  logic [  GUARD_SUMS-1:0] pair_refused;
-  logic                    mode_pair_counts;
-  logic                    span_pair_counts;
+  logic [GUARD_SUMS-1:0] pair_refused;
+  logic                  mode_pair_counts;
+  logic                  span_pair_counts;
 
   // Vote of share tests, mode pair and span pair. Without a majority after the second span, the
   // latest pair wins only above 7/8, which no strong echo leaves the best peak. A pair whose

@@ -304,6 +304,7 @@ module msh_acquisition_chk
   logic       pairs_back_share;
   logic       pairs_none;
   msh_guard_e latest_pair_guard;
+  logic       share_short_spread;
 
   function automatic logic guard_spread_wide(msh_guard_e guard);
     if (guard == GUARD_1_8 || guard == GUARD_1_4) return 1'b0;
@@ -320,6 +321,7 @@ module msh_acquisition_chk
       || (span_pair_counts && (span_pair_guard == vote_share_guard));
   assign pairs_none = !mode_pair_counts && !span_pair_counts;
   assign latest_pair_guard = span_pair_counts ? span_pair_guard : mode_pair_guard;
+  assign share_short_spread = (vote_share_guard == GUARD_1_16) && guard_spread_wide(GUARD_1_16);
 
   // The vote's inputs are held in flops of the reset domain for the check in the clock after it,
   // because the start values that the first clock samples are not yet reset. The peaks are those
@@ -329,6 +331,7 @@ module msh_acquisition_chk
   logic       agree_q;
   logic       split_first_q;
   logic       split_second_q;
+  logic       share_spread_q;
   msh_guard_e majority_guard_q;
   msh_guard_e share_guard_q;
   msh_guard_e split_guard_q;
@@ -340,6 +343,7 @@ module msh_acquisition_chk
       agree_q          <= 1'b0;
       split_first_q    <= 1'b0;
       split_second_q   <= 1'b0;
+      share_spread_q   <= 1'b0;
       majority_guard_q <= GUARD_1_32;
       share_guard_q    <= GUARD_1_32;
       split_guard_q    <= GUARD_1_32;
@@ -351,12 +355,21 @@ module msh_acquisition_chk
           && !pairs_back_share && !pairs_none;
       split_second_q <= vote && guard_auto && second_span && !pairs_both_agree
           && !pairs_back_share && !pairs_none;
+      share_spread_q <= vote && guard_auto && share_short_spread;
       majority_guard_q <= pairs_both_agree ? mode_pair_guard : vote_share_guard;
       share_guard_q <= vote_share_guard;
       split_guard_q <= (int'(vote_best_ratio) >= SHARP_LIMIT) ? latest_pair_guard
           : vote_share_guard;
     end
   end
+
+  // The share tests step GI 1/16 up to GI 1/8 on the same spread test as the pairs
+  property p_share_spread;
+    @(posedge clk) disable iff (!rst_n) !share_spread_q;
+  endproperty
+  a_share_spread :
+  assert property (p_share_spread)
+  else $error("share tests keep GI 1/16 with the N/4 peak at 11/16 of the N/8 peak or more");
 
   // Two of the three reads win
   property p_vote_majority;
