@@ -19,6 +19,9 @@ NOISE = 45.0
 OTHER_CARRIERS = 12
 # Symbols a provisional lock on a false sync word can last (doc/tps.rst, Fast decode)
 FALSE_LOCK_LIMIT = 50
+# Clocks from a symbol end to a start pulse that must fall inside the frame-end check of the
+# symbol's bit: the bit comes 12 clocks after the end and the check takes about 70 more
+CHECK_GAP = 40
 
 
 def tps_list(mode):
@@ -63,6 +66,13 @@ class Case:
         self.sleeps = {}
         self.slips = {}  # t -> symbols the keeper's count is off from t on
         self.restart_inside = False  # the start pulse comes inside symbol t-1, after a TPS carrier
+        # t: the start pulse and seed come CHECK_GAP clocks after the end of symbol t-1, while the
+        # frame-end codeword of its bit is checked
+        self.check_restarts = set()
+        # tracked symbol of the first lock, which must be a frame-end lock, or None
+        self.frame_end_at = None
+        # a failed frame-end check comes before the first lock
+        self.frame_end_fails = False
         self.boost = set()  # (t, i): TPS carrier i of symbol t at full scale, same phase
         self.lines = []
         # Two-branch build: each branch's level, and per symbol and branch what it carries
@@ -105,7 +115,8 @@ class Case:
 
         # transmitted TPS values and window positions
         window = np.zeros(total, dtype=int)
-        frozen = {0, 1, 2} | {t for r in self.restarts for t in (r - 2, r - 1, r)} | {
+        restarts = self.restarts | self.check_restarts
+        frozen = {0, 1, 2} | {t for r in restarts for t in (r - 2, r - 1, r)} | {
             t for r, length in self.lock_losses.items() for t in range(r, r + length + 1)}
         for t in range(1, total):
             move = 0
@@ -201,7 +212,7 @@ class Case:
         slip = [sum(v for u, v in self.slips.items() if u <= t) for t in range(total)]
         counts = [(count0 + t + slip[t]) % tm.SUPERFRAME for t in range(total)]
 
-        def symbol(t, search, reset_mid=False, start_inside=False):
+        def symbol(t, search, reset_mid=False, start_inside=False, gap=0):
             if self.branches > 1:
                 out.append("B " + " ".join(f"{int(self.valid(t, a))} {int(self.service(t, a))}"
                                            for a in branches))
@@ -229,6 +240,8 @@ class Case:
                     out.append("S")
                     start_inside = False
             out.append("Z")
+            if gap:
+                out.append(f"G {gap}")
 
         def expect(t, events):
             lock = int(decoder.locked)
@@ -317,13 +330,26 @@ class Case:
                 events = decoder.step(counts[t], None, present=False)
                 assert not any(events.values()), f"{self.name}: event on a dropped symbol"
                 continue
-            symbol(t, False, start_inside=self.restart_inside and t + 1 in self.restarts)
+            check_restart = t + 1 in self.check_restarts
+            symbol(t, False, start_inside=self.restart_inside and t + 1 in self.restarts,
+                   gap=CHECK_GAP if check_restart else 0)
             if first is None:
                 expect(t, {"lock": 0, "syndrome": 0, "change": 0, "loss": 0})
                 continue
             fresh = t in self.sleeps or (t == first and not self.seeded)
             bit = decide(t, t == first) if (not fresh and t - 1 not in self.drops) else None
-            events = decoder.step(counts[t], bit)
+            events = decoder.step(counts[t], bit, interrupted=check_restart)
+            if check_restart:
+                decoder.restart()
+                start(t + 1)
+                first = t + 1
+            if events["lock"] and self.lock_symbol is None and self.frame_end_at is not None:
+                if decoder.frame_end_locks != 1 or t != self.frame_end_at:
+                    raise RuntimeError(f"{self.name}: first lock at {t}, not a frame-end lock at "
+                                       f"{self.frame_end_at}")
+            if events["lock"] and self.lock_symbol is None and self.frame_end_fails:
+                if not decoder.frame_end_failed:
+                    raise RuntimeError(f"{self.name}: no failed frame-end check before the lock")
             expect(t, events)
             self.check_word(decoder, words)
             if events["lock"] and decoder.word in words.values():
@@ -333,6 +359,8 @@ class Case:
                     stop = min(stop, t + self.run_after_lock)
         if self.bound and self.lock_symbol is None:
             raise RuntimeError(f"{self.name}: the model never locked")
+        if self.check_restarts and decoder.frame_end_dropped != len(self.check_restarts):
+            raise RuntimeError(f"{self.name}: a restart met no frame-end check that would lock")
         if self.false_lock and (decoder.refused + decoder.dropped == 0 or self.lock_symbol is None):
             raise RuntimeError(f"{self.name}: no false sync word followed by a true lock")
         # the testbench judges every locked word against the transmitted ones
@@ -381,6 +409,47 @@ def cases(seed):
                        seeded=False, run_after_lock=72))
     result.append(Case("worst_unseeded", "2K", 67, symbols=160, seed=seed + 13, seeded=False,
                        run_after_lock=72))
+
+    # first bit at s2, seeded (A at s1) and unseeded (A at s67 of the frame before): no whole
+    # sync word in the frame, which locks on its own codeword at the bit of s67
+    c = Case("frame_end_seeded", "2K", 68 + 1, symbols=150, seed=seed + 14, bound=True,
+             run_after_lock=72)
+    c.frame_end_at = 66
+    result.append(c)
+    c = Case("frame_end_unseeded", "8K", 2 * 68 + 67, symbols=150, seed=seed + 15, seeded=False,
+             run_after_lock=72)
+    c.frame_end_at = 68
+    result.append(c)
+
+    # the same starts with one of s17 to s67 of that frame received wrong: the frame-end check
+    # fails without a syndrome event, and the next sync word, whose frame before fails too,
+    # is refused, so the lock comes a frame later
+    flip_rng = np.random.default_rng(seed + 16)
+    info_bits = [i for i in range(17, 54) if i not in (23, 24)]
+    flips = [("s24", "2K", True, 24), ("info", "8K", False, int(flip_rng.choice(info_bits))),
+             ("parity", "2K", True, int(flip_rng.integers(54, 68)))]
+    for label, mode, seeded, position in flips:
+        start = 2 * 68 + 1 if seeded else 2 * 68 - 1
+        c = Case(f"frame_end_flip_{label}", mode, start, symbols=4 * 68, seed=seed + 17 + position,
+                 seeded=seeded, bound=seeded)
+        c.flips = {(2, position)}
+        c.frame_end_fails = True
+        result.append(c)
+
+    # a restart while the frame-end codeword of a first bit at s2 is checked: no lock
+    c = Case("frame_end_restart", "2K", 68 + 1, symbols=3 * 68, seed=seed + 18)
+    c.check_restarts = {67}
+    result.append(c)
+
+    # frame-end lock, then tracking: sync words checked at s16, the constellation changed from
+    # frame instance 2 and the high cell byte from 4, an information bit of instance 3 received
+    # wrong, with loss count 1
+    def tracked(i):
+        return {"cell_id": 0x6B21 if i < 4 else 0xB421, "constellation": 1 if i < 2 else 2}
+    c = Case("frame_end_tracking", "2K", 1, symbols=7 * 68, seed=seed + 19, info=tracked, loss=1)
+    c.frame_end_at = 66
+    c.flips = {(3, 45)}
+    result.append(c)
 
     # cell identifier 0x12A5: word of frame 2 at lock, then frames 3, 4 and 1; no change events
     cell = lambda i: {"cell_id": 0x12A5}

@@ -471,6 +471,11 @@ module tb_tps;
           seq_all_sym_end = 1'b1;
           step();
         end
+        "G": begin
+          int gap;
+          void'($fscanf(fd, "%d", gap));
+          repeat (gap) step();
+        end
         "X": check_symbol();
         "W": begin
           symbol_cycle = cycle;

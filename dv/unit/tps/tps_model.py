@@ -77,7 +77,9 @@ class Decoder:
     (no consecutive previous symbol), with present=False for a symbol that never arrived. It
     returns the events of that symbol. resume() is a warm wake: the word, lock and frame offset of
     before sleep come back and the history is empty. A lock from a sync word is provisional until
-    a codeword in its framing has a zero syndrome.
+    a codeword in its framing has a zero syndrome. While searching, a newest bit that may be s67 of
+    a frame (its s2 to s16 received and equal to a sync word's) makes the frame a candidate
+    codeword, which locks at once when it checks.
     """
 
     def __init__(self, poly=DVBT_POLY, loss_count=4):
@@ -99,6 +101,10 @@ class Decoder:
         # false sync words met: refused at detection, and provisional locks dropped
         self.refused = 0
         self.dropped = 0
+        # frame-end codeword checks: locks taken, and failed checks (silent)
+        self.frame_end_locks = 0
+        self.frame_end_failed = 0
+        self.frame_end_dropped = 0
 
     def restart(self):
         self.bits = {}
@@ -146,7 +152,8 @@ class Decoder:
         self.word = list(word)
         self.word_valid = True
 
-    def step(self, count, bit, present=True):
+    def step(self, count, bit, present=True, interrupted=False):
+        """interrupted: a restart comes while the frame-end codeword of this bit is checked."""
         self.index += 1
         j = self.index
         self.latest_count = count
@@ -158,10 +165,13 @@ class Decoder:
         else:
             self.bits[j] = bit
 
-        if self.state == "search" and bit is not None and j - self.run_start + 1 >= 16:
-            window = [self.bits[i] for i in range(j - 15, j + 1)]
+        if self.state == "search" and bit is not None:
+            window = [self.bits[i] for i in range(j - 15, j + 1)] \
+                if j - self.run_start + 1 >= 16 else None
             if window in (SYNC_EVEN, SYNC_ODD):
                 self._detect(j, count, window == SYNC_ODD)
+            elif j - self.run_start + 1 >= 66:
+                self._frame_end(j, count, events, interrupted)
         elif self.state == "assemble" and bit is not None:
             position = j - self.frame_start
             if 17 <= position <= 53 and position not in self.assembled:
@@ -204,6 +214,38 @@ class Decoder:
         if self.state == "assemble" and self._complete():
             self._finish(events)
         return events
+
+    def _frame_end(self, j, count, events, interrupted):
+        """The newest bit taken as s67: s2 to s16 are the bits at ages 65 to 51. The frame is
+        checked as a whole codeword, with s1 from the matched sync word, and a pass locks at once;
+        a fail reports nothing, since no sync word was received."""
+        head = [self.bits[i] for i in range(j - 65, j - 50)]
+        for sync in (SYNC_EVEN, SYNC_ODD):
+            if head == sync[1:]:
+                break
+        else:
+            return
+        codeword = [sync[0]] + [self.bits[i] for i in range(j - 65, j + 1)]
+        parity = int(sync is SYNC_ODD)
+        if remainder(codeword, self.poly) or codeword[23] != parity:
+            self.frame_end_failed += 1
+            return
+        if interrupted:
+            # the restart drops the check
+            self.frame_end_dropped += 1
+            return
+        word = [0] + codeword
+        frame = (word[23] << 1) | word[24]
+        self.offset = (67 + FRAME_SYMBOLS * frame - count) % SUPERFRAME
+        self.frame_start = j - 67
+        self.frame_number = frame
+        self.state = "locked"
+        self.misses = 0
+        self.provisional = False
+        self.resumed = False
+        self.frame_end_locks += 1
+        events["lock"] = 1
+        self._publish(word, events)
 
     def _detect(self, j, count, odd):
         """s16 of frame F is at j; s_i of the frame before is at j - 84 + i."""
