@@ -518,10 +518,11 @@ module msh_tps_decode
       case (state_q)
         STATE_SEARCH: begin
           if (frame_end_take) begin
-            state_q      <= STATE_LOCKED;
-            lock_q       <= 1'b1;
-            lock_event_q <= 1'b1;
-            miss_q       <= '0;
+            state_q       <= STATE_LOCKED;
+            lock_q        <= 1'b1;
+            provisional_q <= 1'b0;
+            lock_event_q  <= 1'b1;
+            miss_q        <= '0;
           end else if (detect) begin
             state_q <= STATE_ASSEMBLE;
           end
@@ -555,6 +556,7 @@ module msh_tps_decode
             end else if (miss_next >= loss_limit) begin
               state_q            <= STATE_SEARCH;
               lock_q             <= 1'b0;
+              provisional_q      <= 1'b0;
               sync_loss_q        <= 1'b1;
               miss_q             <= '0;
               syndrome_pending_q <= 1'b0;
