@@ -114,7 +114,7 @@ A cold attempt (``track_acq_start``) goes through three steps.
    pair, so only a span pair can vote.
 
    The chosen guard's level must also reach ``acq_guard_threshold``, or the spans are discarded
-   and the attempt starts again from the mode step. The level is the larger of the matched sum's
+   and the attempt starts again from the mode step (from the fill when ``mode_auto`` is low). The level is the larger of the matched sum's
    peak and twice the peak of the sum twice as long (GI 1/4 has its matched peak alone), with the
    averaged peaks after a second span. An echo of nearly the main path's power d samples late
    leaves the matched peak near ``(2 Ng - d) / (2 Ng)``, 0.52 to 0.55 at 80 to 95% of the guard,
