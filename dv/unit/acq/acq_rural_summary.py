@@ -86,15 +86,16 @@ def seen_text(seen, args):
 
 
 def known_failures(path):
-    """Case name -> the check it is known to fail."""
+    """Case name -> the limits it is known to miss, the failed check first (a wrong guard also
+    misses the timing limit, for example)."""
     known = {}
     if path is None:
         return known
     with open(path) as handle:
         for line in handle:
             if line.strip() and not line.startswith("#"):
-                name, check = line.split(None, 1)
-                known[name] = check.strip()
+                name, checks = line.split(None, 1)
+                known[name] = [check.strip() for check in checks.split(",")]
     return known
 
 
@@ -118,9 +119,9 @@ def main():
             count[0] += 1
             count[1] += passed
         missed = missed_limits(seen, args)
-        if not passed and name in known and errors == [known[name]] and missed == [known[name]]:
+        if not passed and name in known and errors == known[name][:1] and missed == known[name]:
             known_lines.append(f"KNOWN FAIL {build} {name} ({stimulus(name, args)}): "
-                              f"seen {seen_text(seen, args)}; failed: {known[name]}")
+                              f"seen {seen_text(seen, args)}; failed: {', '.join(known[name])}")
             totals[build].append(name)
         elif not passed:
             expected = (f"{MODE_NAMES[int(args['exp_mode'])]} GI "
