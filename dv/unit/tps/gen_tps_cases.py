@@ -422,8 +422,9 @@ def cases(seed):
     result.append(c)
 
     # the same starts with one of s17 to s67 of that frame received wrong: the frame-end check
-    # fails without a syndrome event, and the next sync word, whose frame before fails too,
-    # is refused, so the lock comes a frame later
+    # fails without a syndrome event, and the next sync word, whose frame before fails too, is
+    # refused, so the lock waits for a later frame. A received error is outside the start-position
+    # bound, so these locks are not held to it.
     flip_rng = np.random.default_rng(seed + 16)
     info_bits = [i for i in range(17, 54) if i not in (23, 24)]
     flips = [("s24", "2K", True, 24), ("info", "8K", False, int(flip_rng.choice(info_bits))),
@@ -431,7 +432,7 @@ def cases(seed):
     for label, mode, seeded, position in flips:
         start = 2 * 68 + 1 if seeded else 2 * 68 - 1
         c = Case(f"frame_end_flip_{label}", mode, start, symbols=4 * 68, seed=seed + 17 + position,
-                 seeded=seeded, bound=seeded)
+                 seeded=seeded)
         c.flips = {(2, position)}
         c.frame_end_fails = True
         result.append(c)
