@@ -54,6 +54,7 @@ class Case:
         self.bound = bound
         self.run_after_lock = run_after_lock
         self.flips = set()  # (frame instance, bit position)
+        self.timed = True  # the first lock enters the lock-time figures
         self.bad_sync = set()  # frame instances sent with a wrong sync word
         self.resets = {}  # tracked symbol t -> "mid" (inside the symbol) or "start"
         self.restarts = set()  # t: start pulse and seed before symbol t
@@ -252,7 +253,8 @@ class Case:
             bound = 0
             if events["lock"] == 1 and not self.locked_since_start:
                 self.locked_since_start = True
-                bound = (1 if self.bound else 0) if self.seeded else 2
+                if self.timed:
+                    bound = (1 if self.bound else 0) if self.seeded else 2
             out.append(f"X {t} {events['lock']} {events['syndrome']} {events['change']} "
                        f"{events['loss']} {lock} {word:017x} {offset_value} {sym} {frame} {bound}")
 
@@ -434,6 +436,7 @@ def cases(seed):
         c = Case(f"frame_end_flip_{label}", mode, start, symbols=4 * 68, seed=seed + 17 + position,
                  seeded=seeded)
         c.flips = {(2, position)}
+        c.timed = False
         c.frame_end_fails = True
         result.append(c)
 
