@@ -73,6 +73,9 @@ class Case:
         self.frame_end_at = None
         # a failed frame-end check comes before the first lock
         self.frame_end_fails = False
+        # tracked symbol of a frame-end lock that follows a provisional lock ended by a sync loss,
+        # and a later syndrome event that keeps it, or None
+        self.relock_at = None
         self.boost = set()  # (t, i): TPS carrier i of symbol t at full scale, same phase
         self.lines = []
         # Two-branch build: each branch's level, and per symbol and branch what it carries
@@ -277,6 +280,7 @@ class Case:
         self.false_symbols = 0
         self.false_run = 0
         stop = total
+        provisional_lost = kept_syndrome = False
         for t in range(2, total):
             if t >= stop:
                 break
@@ -338,6 +342,7 @@ class Case:
                 continue
             fresh = t in self.sleeps or (t == first and not self.seeded)
             bit = decide(t, t == first) if (not fresh and t - 1 not in self.drops) else None
+            provisional_before = decoder.locked and decoder.provisional
             events = decoder.step(counts[t], bit, interrupted=check_restart)
             if check_restart:
                 decoder.restart()
@@ -350,6 +355,16 @@ class Case:
             if events["lock"] and self.lock_symbol is None and self.frame_end_fails:
                 if not decoder.frame_end_failed:
                     raise RuntimeError(f"{self.name}: no failed frame-end check before the lock")
+            if self.relock_at is not None:
+                if events["loss"] and provisional_before:
+                    provisional_lost = True
+                if t == self.relock_at and not (events["lock"] and provisional_lost
+                                                and decoder.frame_end_locks == 1
+                                                and not decoder.provisional):
+                    raise RuntimeError(f"{self.name}: no frame-end lock at {t} after a lost "
+                                       f"provisional lock")
+                if t > self.relock_at and events["syndrome"] and decoder.locked:
+                    kept_syndrome = True
             expect(t, events)
             self.check_word(decoder, words)
             if events["lock"] and decoder.word in words.values():
@@ -359,6 +374,8 @@ class Case:
                     stop = min(stop, t + self.run_after_lock)
         if self.bound and self.lock_symbol is None:
             raise RuntimeError(f"{self.name}: the model never locked")
+        if self.relock_at is not None and not kept_syndrome:
+            raise RuntimeError(f"{self.name}: no syndrome event kept the frame-end lock")
         if self.check_restarts and decoder.frame_end_dropped != len(self.check_restarts):
             raise RuntimeError(f"{self.name}: a restart met no frame-end check that would lock")
         if self.false_lock and (decoder.refused + decoder.dropped == 0 or self.lock_symbol is None):
@@ -450,6 +467,18 @@ def cases(seed):
     c = Case("frame_end_tracking", "2K", 1, symbols=7 * 68, seed=seed + 19, info=tracked, loss=1)
     c.frame_end_at = 66
     c.flips = {(3, 45)}
+    result.append(c)
+
+    # loss count 1 and an unseeded first bit at s1 of frame 0: the sync word locks provisionally,
+    # s60 of frame 0 is dropped so its codeword is never checked, and a wrong s10 in frame 1 loses
+    # the lock. The bit of s1 in frame 2 is missing (s0 dropped), so that frame locks on its own
+    # codeword at s67, and a wrong s30 in frame 3 must give a syndrome event that keeps the lock.
+    # The received errors put the case outside the start-position bound.
+    c = Case("provisional_then_frame_end", "2K", 4 * 68 - 2, symbols=5 * 68, seed=seed + 106,
+             seeded=False, loss=1)
+    c.drops = {4 * 68 + 60 - c.start, 6 * 68 - c.start}
+    c.flips = {(5, 10), (7, 30)}
+    c.relock_at = 6 * 68 + 67 - c.start
     result.append(c)
 
     # cell identifier 0x12A5: word of frame 2 at lock, then frames 3, 4 and 1; no change events
