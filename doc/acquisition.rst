@@ -530,7 +530,7 @@ both builds.
 
 The 2K GI 1/32 static channel at 40 dB has seeds 00 to 127, the first 32 from seed 20100 and the
 rest from seed 22032. Every case gives the transmitted mode and guard with its offset within its
-limit, 5.62 symbols after the first sample at most, but for one, ``rural_static40_8k_1_4_2`` (8K
+limit, 5.82 symbols after the first sample at most, but for one, ``rural_static40_8k_1_4_2`` (8K
 GI 1/4, 40 dB) at 7.96 symbols. Seven 2K GI 1/32 cases on the static channel
 (``rural_static15_2k_1_32_08`` and ``rural_static40_2k_1_32_20``, ``_30``, ``_31``, ``_34``,
 ``_35`` and ``_36``, in both builds) start 9 to 16 samples early, beyond the 8 samples of their
@@ -548,8 +548,8 @@ ppm. GI 1/4 is left out, because without a longer sum such an echo is a known li
 ===== ======================== ========== ============= =============
 mode  guards                   seeds      8K build      2K build
 ===== ======================== ========== ============= =============
-2K    1/32, 1/16, 1/8          48 each    126 of 144    126 of 144
-4K    1/32, 1/16, 1/8          16 each    45 of 48
+2K    1/32, 1/16, 1/8          48 each    132 of 144    132 of 144
+4K    1/32, 1/16, 1/8          16 each    47 of 48
 8K    1/32, 1/16, 1/8          16 each    45 of 48
 ===== ======================== ========== ============= =============
 
@@ -564,25 +564,21 @@ does. ``make test-acq-echo`` runs 24 of the cases in ``make test``, 12 of them 2
 the first streams of each mode and guard and streams that each showed a wrong guard, a late result
 or no result on an earlier build.
 
-On the current RTL these cases fail:
+On the current RTL these cases fail, each a listed known failure (``known_issues.rst``). Every
+other case passes, the slowest at 9.33 symbols (4K GI 1/8, seed 07).
 
 ==================== ======================================================= ==================
 check                cases                                                   builds
 ==================== ======================================================= ==================
-guard                2K GI 1/16 read as GI 1/32 (seeds 00, 04, 07, 24, 44,    8K and 2K
-                     47), 2K GI 1/8 as GI 1/16 (17), 4K GI 1/8 as GI 1/16
-                     (03) and as GI 1/32 (12)
+guard                2K GI 1/16 read as GI 1/8 (seed 24)                     8K and 2K
 acquisition budget   2K GI 1/16 at 10.33 to 15.42 symbols (11, 13, 32, 35),   8K and 2K
                      2K GI 1/8 at 11.32 (37), 8K GI 1/16 at 11.13 (11),
-                     8K GI 1/8 at 13.16 (03)
+                     8K GI 1/8 at 12.15 (03)
 coarse timing        2K GI 1/32 4 to 7 samples early (01, 25, 31), 2K GI 1/8  8K and 2K
                      7 early (16), 8K GI 1/32 4 early (06)
 fractional offset    2K GI 1/32 (38) and 1/16 (37), 4K GI 1/32 (06), 0.0010  8K and 2K
                      to 0.0049 carrier beyond their limits
 ==================== ======================================================= ==================
-
-The early starts other than 2K GI 1/8 seed 16 and the offsets are listed known failures
-(``known_issues.rst``).
 
 Known limits
 ~~~~~~~~~~~~
@@ -603,10 +599,10 @@ among them take the edges over, so a pair can read a shorter guard's spacing. Wh
 read the same shorter guard, the vote would confirm it. The spread test refuses such pairs, and it
 steps a GI 1/16 of the share tests up to GI 1/8. A GI 1/32 of the share tests is not stepped up,
 because on the static rural channel the N/8 peak of a GI 1/32 stream can reach 11/16 of the N/16
-peak. Of 216 streams with such an echo (0.8 to 1.0 of the main path at 80 to 95% of the guard, 15 to
-25 dB, every mode at GI 1/32 to 1/8, within 3 carriers and 20 ppm, run outside the tests), none gave
-a wrong guard, 2 gave their result after more than 10 symbols, at most 12.7, and 3 started 6 or 7
-samples early, beyond their limit of 4 or 6. An echo at half the guard does the same to the edges.
+peak. In the strong-echo set (above) one stream still reads a wrong guard and 7
+of 240 give their result after 10 symbols, mostly because the mode step waits for crossings that
+land within N/64 of one symbol of each other, and in three of them also because the cold gate's
+matched peak failed the threshold once. An echo at half the guard does the same to the edges.
 In 2K at GI 1/8 the first path's prefix alone holds the N/32 sum just above the threshold, and the
 strong crossings where both paths overlap are often 30 to 90 samples off one symbol from each other,
 against a pair window of 32 either side. They take over the steadier weak edges and pair late. Of

@@ -392,10 +392,9 @@ because the sweep kept only their seeds and not their offsets, starts and data.
 
 On the present design (``make test-top-long`` and ``make test-top-builds``, these runs alone)
 every regression run reads 2K at GI 1/32 with one ``ACQ_DONE`` at most 4.9 symbols after the
-``RUN`` write and no ``SEARCH_FAIL``. ``b_acq_rural_cold_p20_p50_r2000`` still fails its TPS lock
-check in the 2K and the 4K build. Its acquisition completes just before the transmitted symbol
-s1, and TPS locks when s16 of the next frame drains, 84.43 symbol periods later (84.5 by the
-polls), as the TPS chapter explains (Fast decode).
+``RUN`` write and no ``SEARCH_FAIL``. ``b_acq_rural_cold_p20_p50_r2000``, whose acquisition
+completes in the guard of s1, locks TPS 67.6 symbol periods after it in the 2K build, on the
+whole first frame (TPS chapter, Fast decode).
 ``t2k_acq_rural_40db_r1518`` fails its MER check, as listed in the known issues.
 
 Quick and long lists

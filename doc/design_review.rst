@@ -100,9 +100,9 @@ First review
        (83.64 without it); start one symbol after the sync word. ``test-top-long``:
        ``t2k_tps_after_sync`` (acquisition in the symbol after the sync word, lock 69.3 symbols
        after acquisition, with the tracking unit's seed from the search store) and the
-       cold-start sweep over six or seven seeds per mode. The seed saves one symbol but not the
-       target for A at s1, which still locks 84.43 symbol periods after acquisition complete
-       (``b_acq_rural_cold_p20_p50_r2000``, Known issues).
+       cold-start sweep over six or seven seeds per mode. With A at s1 the first bit is s2 and the
+       first sync word is incomplete, so the decoder also locks on the whole first frame (row E6),
+       67.6 symbol periods after acquisition complete in ``b_acq_rural_cold_p20_p50_r2000``.
    * - R8
      - Guard detection from peak spacing misread GI 1/4 in 8K in a quarter of cases, because the
        flat top of a short-window correlator is 1,793 positions wide.
@@ -448,7 +448,7 @@ The mode step's pair trackers and the guard vote (Acquisition chapter) were read
 reviewers who had not written them, working cases cycle by cycle through ``msh_acq_pair``,
 ``msh_acq_mode``, ``msh_acq_guard`` and their place in ``msh_acquisition``. Each fixed row but P6
 and P9 has a case that failed before its fix. The pair tracker's own testbench (``test-acq-pair``,
-part of ``test-acq``) checks it against a reference model written from the chapter on 82 directed,
+part of ``test-acq``) checks it against a reference model written from the chapter on 127 directed,
 wrap and random cases, and checkers bound into every tracker and the mode stage
 (``rtl/acquisition/chk/msh_acq_pair_chk.sv``, ``msh_acq_mode_chk.sv``) state their invariants.
 
@@ -524,3 +524,84 @@ wrap and random cases, and checkers bound into every tracker and the mode stage
      - The stages keep their entries for the pair trackers and mark them stale, so they update
        no peak.
      - By reasoning; no result of ``test-acq`` or the rural set changed.
+
+Review of the acquisition's echo rules and the frame-end decode
+---------------------------------------------------------------
+
+The rows E1 to E6 are faults of the acquisition and the TPS decoder found in the unit sets and at
+the top level, with the change made for each. The changed RTL (``msh_acq_pair``,
+``msh_acq_guard``, the gate rule of ``msh_acquisition`` and ``msh_tps_decode``) was then read
+by a reviewer who had not written it, working cases cycle by cycle, which gave rows E7 to E9.
+E1 to E6 and E7 have cases that failed before their fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - On the notched rural channel a weak stray excursion rises 53 to 58 samples before a
+       prefix's strong one and the joined edge kept the stray's position, so the next prefix
+       paired N + Ng + about N/32 later, in the GI 1/16 window of a GI 1/32 stream.
+     - serious
+     - A joining excursion that turns strong takes a weak newest edge over at its own crossing.
+     - ``pair_takeover_*`` (``test-acq-pair``), ``rural_static40_2k_1_32_84`` (``test-acq-rural``).
+   * - E2
+     - An echo of 0.8 to 1.0 at 80 to 95% of the guard leaves the matched peak near
+       ``(2 Ng - d) / (2 Ng)``, so the guard level failed on noise and the attempt went back to the
+       mode step, past 10 symbols.
+     - serious
+     - The level is the larger of the matched peak and twice the peak of the sum twice as long.
+     - ``test-acq-echo``, ``test-acq-echo-all``; ``a_guard_pass``.
+   * - E3
+     - With E2, a 2K mode taken from stray crossings on an 8K stream passed the guard level, and
+       failed gates looped back to the fill (``rural_static40_8k_1_4_2`` ended in 2K GI 1/32).
+     - serious
+     - A second failed cold gate in a row goes back to the mode step.
+     - ``rural_static40_8k_1_4_2`` (``test-acq``), ``c_measure_to_mode``.
+   * - E4
+     - Under such an echo the crossings wander by up to the echo delay, and the mode and span
+       pairs agreed on a guard one or two steps short while the share tests were right
+       (``echo_strong_2k_1_8_17``: GI 1/16 for GI 1/8).
+     - serious
+     - A pair at GI 1/32 or 1/16 is refused when the sum four times its guard reaches 11/16 of
+       the sum twice as long. Share tests at GI 1/16 step to GI 1/8 on the same test.
+     - ``test-acq-echo-all`` (no wrong guard but ``echo_strong_2k_1_16_24``, Known issues);
+       ``a_vote_no_pairs``, ``a_share_spread``.
+   * - E5
+     - With E1, an echo at half the guard in 2K GI 1/8 moves strong crossings by 30 to 90 samples,
+       so ``echo_2k_1_8_50`` takes 7.25 symbols and starts 5 samples early.
+     - minor
+     - None. About 2% of such streams start more than 3 samples early before and after E1.
+     - ``echo_2k_1_8_50``, a listed known failure.
+   * - E6
+     - Acquisition complete in the guard of s1: the first bit is s2 and TPS locked 84.43 symbol
+       periods later, when the next frame's sync word was complete.
+     - serious
+     - While searching, 66 bits after s2 to s16 of a sync word are checked as a whole codeword
+       with s1 from that sync word, and a zero syndrome locks.
+     - ``frame_end_*`` (``test-tps``), ``t2k_acq_rural_cold_g8_m20_p50_at_s1`` (quick),
+       ``t2k_acq_rural_cold_m20_m50_at_s1`` (long), ``b_acq_rural_cold_p20_p50_r2000``.
+   * - E7
+     - A provisional lock lost before its first codeword check left the provisional flag set, and
+       a later frame-end lock inherited it and was dropped at its first bad codeword without a
+       sync loss.
+     - serious
+     - A frame-end lock and a sync loss clear the flag.
+     - ``provisional_then_frame_end`` (``test-tps``), ``a_frame_end_lock``.
+   * - E8
+     - ``a_guard_pass`` compared the vote's pass, formed with the threshold of the first decide
+       clock, with a threshold written in the vote clock.
+     - minor
+     - The check leaves out a threshold written in that clock.
+     - By reasoning.
+   * - E9
+     - The chapter said a failed guard step returns to the mode step also with ``mode_auto``
+       low, where it returns to the fill.
+     - minor
+     - Chapter corrected.
+     - By reading.

@@ -2,9 +2,9 @@ Known issues
 ============
 
 These are the failing tests, missed targets, unbuilt features and weaknesses of the current
-design, each with its reason. Every feature is built. One run misses the cold-start target of the
-requirements by 0.43 symbol period of TPS lock time (``b_acq_rural_cold_p20_p50_r2000``, below),
-because the specified decode cannot lock a start at s1 within 84 symbols.
+design, each with its reason. Every feature is built. Under an echo of nearly the main path's power
+late in the guard, acquisition misses its 10-symbol bound in about 2% of streams (strong-echo set,
+below).
 
 Failing tests
 -------------
@@ -40,17 +40,38 @@ coarse timing is the mean of two such peaks. The start lies inside the 64-sample
 finds the first path and moves the window, so the top-level runs on that channel lose no symbol.
 They are listed in ``dv/unit/acq/known_fail.list`` and fail nothing else.
 
-Seven cases of the strong-echo set (``test-acq-echo-all``, both builds for the 2K ones) fail one
-check each, with the right mode and guard in time. ``echo_strong_2k_1_32_01``, ``_25`` and ``_31``
-and ``echo_strong_8k_1_32_06`` start 4, 5, 7 and 4 samples early against the 3 allowed (the clock
-drift adds nothing on the early side of these). We take the noise on the sharpened sum's peak,
-with an echo of 0.86 to 0.92 times the first path at 15 to 21 dB, to be the cause, but it has not
-been traced. The start lies inside the guard, and fine timing reads the first path from ``-N/24``
-samples and moves the window. ``echo_strong_2k_1_32_38``, ``echo_strong_2k_1_16_37``
-and ``echo_strong_4k_1_32_06`` miss the offset limit by 0.0049, 0.0010 and 0.0037 carrier. Their
-limit is three standard deviations of a three-symbol mean of the matched correlation's angle,
-estimated from the case's own 16 symbols, so the limit itself is uncertain by about a fifth, and a
-few cases of a set of this size land beyond it. They are listed in ``dv/unit/acq/known_fail.list`` and fail nothing else.
+Seventeen cases of the strong-echo set (``test-acq-echo-all``, both builds for the 2K ones, some
+of them also in ``test-acq-echo``) and ``echo_2k_1_8_50`` of ``test-acq`` (2K build) are listed
+known failures in ``dv/unit/acq/known_fail.list``.
+
+* Seven give the right mode and guard after the 10 symbols of the bound: ``echo_strong_2k_1_16_11``,
+  ``_13``, ``_32`` and ``_35``, ``echo_strong_2k_1_8_37``, ``echo_strong_8k_1_16_11`` and
+  ``echo_strong_8k_1_8_03``, at 10.33 to 15.42 symbols, with an echo of 0.88 to 1.0 times the
+  first path at 86 to 95% of the guard. The mode step took the mode 6.1 to 10.1 symbols after the
+  first sample in six of them: the main path's plateau of the N/32 correlator lies near the
+  threshold and near the strong level, so the crossings of each prefix wander by up to the echo
+  delay, and two strong ones or three weak ones one symbol of one guard apart (within N/64) come
+  late. In three the cold gate failed, because its matched peak lies near the threshold under
+  such an echo, and the attempt spent another span. In ``echo_strong_2k_1_16_13`` it failed twice
+  in a row, so the attempt went back to the mode step and took the mode again at 13.4 symbols. Neither the mode step nor the gate test
+  was changed for this. Traced with a probe build outside the suite.
+* ``echo_strong_2k_1_16_24`` (echo 0.95 at 95% of the guard, 15.5 dB) reads GI 1/8 for GI 1/16.
+  Its span peaks of 0.51, 0.47, 0.45 and 0.29 pass the GI 1/8 share test and the relative level
+  test, and the pairs, which read GI 1/32, are refused by the spread test. At that delay the sums
+  of Ng and 2Ng differ by less than their noise.
+* ``echo_strong_2k_1_32_01``, ``_25`` and ``_31``, ``echo_strong_8k_1_32_06``,
+  ``echo_strong_2k_1_8_16`` and ``echo_2k_1_8_50`` start 4 to 7 samples early against the 3 (plus
+  clock drift) allowed, with the right mode and guard in time. We take the noise on the sharpened
+  sum's peak to be the cause, but it has not been traced. About 2% of the 2K GI 1/8 echo streams
+  at half the guard start more than 3 samples early, before and after the crossing-pair take-over
+  (128 streams outside the suite), and ``echo_2k_1_8_50`` now falls among them. The start lies
+  inside the guard, and fine timing reads the first path from ``-N/24`` samples and moves the
+  window.
+* ``echo_strong_2k_1_32_38``, ``echo_strong_2k_1_16_37`` and ``echo_strong_4k_1_32_06`` miss the
+  offset limit by 0.0049, 0.0010 and 0.0037 carrier. Their limit is three standard deviations of a
+  three-symbol mean of the matched correlation's angle, estimated from the case's own 16 symbols,
+  so the limit itself is uncertain by about a fifth, and a few cases of a set of this size land
+  beyond it.
 
 ``t2k_acq_rural_40db_s0``, ``t2k_acq_rural_40db_s1`` and ``t2k_acq_rural_40db_r1518`` (long list)
 fail their MER check by 0.05 to 0.22 dB beyond the bound: the design reads 17.97, 18.11 and 17.04
@@ -70,22 +91,6 @@ with the 2K build's 10-bit estimates, but it has not been traced. In the 2K buil
 also swings the other way on this channel (``b_acq_rural_40db_r2512``: 9.58 dB against the model's
 7.05 dB). The per-symbol and per-band figures were computed outside the suite from the runs'
 outputs.
-
-``b_acq_rural_cold_p20_p50_r2000`` (builds list, 2K and 4K builds) misses the requirements'
-cold-start target: TPS locks 84.43 symbol periods after acquisition complete (84.5 by the harness's
-STATUS polls, the last poll without lock reads 84.21), against at most 84. The run is the target's
-own case, a 2K GI 1/32 cold start on the static rural channel at 15 dB with +20.3 carriers and +50
-ppm, and its acquisition is right (ACQ_DONE 4.15 symbols after the first sample, one ACQ_DONE, no
-SEARCH_FAIL). The acquisition completes just before s1 of a frame, so the first differential bit,
-the seed's, is s2, the worst start. The decoder skips no bit and locks in the clocks after s16 of
-the next frame drains, as the TPS chapter specifies (Fast decode). The miss lies in the specified
-decode itself. Its worst start needs the bit of A+83, which ends 83.98 symbol periods after
-acquisition complete, and the FFT, the drain and the decoder add 0.45. The decoder's share, from
-``track_tps_start``, is 81.89 symbol periods, and the 2.54 before it are the search on A and A+1. A
-at s1 is the only start position that misses, by 0.43 symbol period when acquisition completes just
-before A as here. Meeting 84 there needs a decode that locks before the first whole sync word (for
-example on the sync word's received part, confirmed by the frame's syndrome), which is a change to
-the architecture and is not made.
 
 ``t2k_sleep_stall`` (quick list) fails its window-stability check: fine timing moves the window
 +23 samples 6.9 symbols into the run and -5 two symbols later, where the check allows no move back
@@ -359,6 +364,14 @@ Weaknesses
   90% of the guard in ``test-acq`` takes 9.53 symbols against the 10 of the bound. When the
   crossing pairs and the share tests disagree after two spans, the latest pair decides only if the
   best peak reaches 7/8, which such an echo never leaves it, and the share tests decide otherwise.
+* The spread test that refuses a GI 1/32 or 1/16 pair (the sum four times the guard at 11/16 of
+  the sum twice as long) also refuses right GI 1/32 pairs on the notched rural channel, whose
+  noise lifts the longer sums: 7 of 96 streams at 40 dB (ratios 0.69 to 0.77, outside the suite),
+  and ``rural_static15_8k_1_32_0`` and ``rural_fixed_2k_1_32`` of ``test-acq``. The share tests
+  read GI 1/32 in each, so every result was right, but a stream on which the share tests read
+  GI 1/16 and the pairs are refused would be read wrong. None of the rural sets shows one. The
+  step of the share tests from GI 1/16 to GI 1/8 on the same test was not extended to GI 1/32,
+  because on the rural channel it read GI 1/16 in three streams that pass without it.
 * Acquisition's guard test compares the sum twice as long as the candidate guard with a fixed 3/8
   (for GI 1/8 also with 7/16 of the best peak). For the correct guard that sum peaks at half of
   SNR/(SNR+1), so below about 5 dB SNR the guard can be read one step short. The unit tests run

@@ -403,6 +403,18 @@ sweep_00..67        every start position in the frame, 2K and 8K, seeded: word b
 sweep_unseeded_*    the sweep's streams without the seed, for the seed's gain
 after_sync_*        start one symbol after the sync word, seeded and unseeded
 worst_unseeded      first bit at s2 without a seed
+frame_end_seeded,   first bit at s2, with the seed in 2K and without it in 8K: frame-end
+frame_end_unseeded  lock at the bit of s67 of the same frame
+frame_end_flip_*    the same starts with s24, an information bit or a parity bit of that frame
+                    received wrong: the frame-end check fails with no event, and the lock
+                    comes later by the other rules
+frame_end_restart   a restart 40 clocks after the symbol of s67 ends, during the check: no
+                    lock
+frame_end_tracking  a frame-end lock, then sync checks, a constellation and a cell byte change
+                    and a wrong information bit, loss count 1
+provisional_then_   a provisional lock lost before its first codeword, then a frame-end lock
+frame_end           in the search: the new lock is not provisional and survives a bad
+                    codeword
 cell_id_frame2      cell identifier 0x12A5: frame 1 reports 0x12, frame 2 reports 0xA5,
                     no change event
 cell_id_partial     half of the cell byte stored: the word is taken from the next frame
@@ -444,26 +456,26 @@ lock_loss           the tracking unit's lock loss restarts the decoder, 9 symbol
 ================================================================= ==========================
 result (``make test-tps``, seed 1)                                value
 ================================================================= ==========================
-cases, symbol checks, warm wakes, errors                          182, 29,644, 4, 0
-latest lock over the 68 start positions, with the seed            81.98 symbol periods
-latest lock over the 68 start positions, without the seed         83.64 symbol periods
-latest seeded lock over all 71 seeded starts                      81.98 symbol periods
+cases, symbol checks, warm wakes, errors                          190, 31,xxx, 4, 0
+latest lock over the 68 start positions, with the seed            80.45 symbol periods
+latest lock over the 68 start positions, without the seed         82.37 symbol periods
+latest seeded lock over all 72 seeded starts                      80.46 symbol periods
 locked words never sent (26 cases), longest held                  26, 38.00 symbol periods
-latest true lock after a false one                                149.99 symbol periods
+latest true lock after a false one                                132.97 symbol periods
 ================================================================= ==========================
 
 The locked words never sent are the 25 false sync words of ``false_sync`` and the false sweep,
 dropped after at most 34 symbol periods, and the mixed word of ``mixed_boundary``, replaced after
 38. Lock is timed from ``track_tps_start``, which stands for the end of the integer search, and the
-testbench drains the first tracked symbol right after it. The seed brings the latest lock 1.66
-symbol periods earlier. The search symbols before ``track_tps_start`` add 2.54 symbol periods in
-the receiver (Fast decode), so the seeded worst start locks 84.43 symbol periods after acquisition
-complete and an unseeded one would take a symbol more. The seed's gain depends on where A falls in
-the frame. With A at s67 or s0 its two bits complete the first sync word, and lock comes a whole
-frame (31 symbols) earlier. Where they complete information bits of the first frame (A at s15 to
-s39, for example) it gains up to two symbols. Where the first sync word is incomplete either way
-and every bit the word needs arrives later (A at s1 to s14, for example), it gains nothing, and the
-testbench's short symbols show the seed's own transfer time instead. The testbench sends one seed
-carrier every two clocks, so that time is 34 clocks in 2K and 136 in 8K. The latest lock thus moves
-from A at s67 without the seed to A at s1 with it. The testbench fails if the seed brings the
-latest lock less than one symbol earlier.
+testbench drains the first tracked symbol right after it. The search symbols before
+``track_tps_start`` add 2.54 symbol periods in the receiver (Fast decode). The seeded worst start
+is now A at s2 (first bit s3, 80.45), and A at s1 locks on the frame-end check at 64.97. Without
+the seed the worst start is A at s0 (82.37), whose first bit is s2 of that frame only with the
+seed, so the seed brings the latest lock 1.92 symbol periods earlier. The seed's gain depends on
+where A falls in the frame. With A at s67 or s0 its two bits complete the first sync word, and
+lock comes up to a frame earlier. Where they complete information bits of the first frame (A at
+s15 to s39, for example) it gains up to two symbols. Where the first sync word is incomplete
+either way and every bit the word needs arrives later (A at s3 to s14, for example), it gains
+nothing, and the testbench's short symbols show the seed's own transfer time instead. The
+testbench sends one seed carrier every two clocks, so that time is 34 clocks in 2K and 136 in 8K.
+The testbench fails if the seed brings the latest lock less than one symbol earlier.
