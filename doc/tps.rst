@@ -403,8 +403,9 @@ sweep_00..67        every start position in the frame, 2K and 8K, seeded: word b
 sweep_unseeded_*    the sweep's streams without the seed, for the seed's gain
 after_sync_*        start one symbol after the sync word, seeded and unseeded
 worst_unseeded      first bit at s2 without a seed
-frame_end_seeded,   first bit at s2, with the seed in 2K and without it in 8K: frame-end
-frame_end_unseeded  lock at the bit of s67 of the same frame
+frame_end_seeded    first bit at s2, with the seed in 2K and without it in 8K
+                    (``frame_end_unseeded``): frame-end lock at the bit of s67 of the same
+                    frame
 frame_end_flip_*    the same starts with s24, an information bit or a parity bit of that frame
                     received wrong: the frame-end check fails with no event, and the lock
                     comes later by the other rules
@@ -412,8 +413,8 @@ frame_end_restart   a restart 40 clocks after the symbol of s67 ends, during the
                     lock
 frame_end_tracking  a frame-end lock, then sync checks, a constellation and a cell byte change
                     and a wrong information bit, loss count 1
-provisional_then_   a provisional lock lost before its first codeword, then a frame-end lock
-frame_end           in the search: the new lock is not provisional and survives a bad
+provisional_then_*  a provisional lock lost before its first codeword, then a frame-end lock
+                    in the search: the new lock is not provisional and survives a bad
                     codeword
 cell_id_frame2      cell identifier 0x12A5: frame 1 reports 0x12, frame 2 reports 0xA5,
                     no change event
@@ -456,11 +457,11 @@ lock_loss           the tracking unit's lock loss restarts the decoder, 9 symbol
 ================================================================= ==========================
 result (``make test-tps``, seed 1)                                value
 ================================================================= ==========================
-cases, symbol checks, warm wakes, errors                          190, 31,xxx, 4, 0
+cases, symbol checks, warm wakes, errors                          190, 31,293, 4, 0
 latest lock over the 68 start positions, with the seed            80.45 symbol periods
 latest lock over the 68 start positions, without the seed         82.37 symbol periods
 latest seeded lock over all 72 seeded starts                      80.46 symbol periods
-locked words never sent (26 cases), longest held                  26, 38.00 symbol periods
+locked words never sent (26 cases), longest held                  26, 37.99 symbol periods
 latest true lock after a false one                                132.97 symbol periods
 ================================================================= ==========================
 
