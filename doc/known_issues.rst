@@ -215,7 +215,7 @@ Weaknesses
   test checks, and a duty bound for the FFT engine, which the 8K GI 1/32 runs check, but no power
   target, so no activity-based estimate was made.
 * The routed netlist that ``make eqcheck`` proves is written after a layout step has moved unit
-  inputs that nothing inside the unit reads back onto their drivers' nets (574 in the 2K
+  inputs that nothing inside the unit reads back onto their drivers' nets (739 in the 2K
   layout of the current RTL, by the flow's log, a count that the layout's summary does not print).
   The router leaves such inputs on a net with no driver when it buffers or rebuilds the net
   ahead of them. They have no loads, so the layout itself is unchanged, and the top's job
