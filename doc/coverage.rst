@@ -345,6 +345,10 @@ check, the event counts and the TPS lock check are those of the runs above.
        hard decisions
      - ``t2k_acq_rural_cold_p20_p50`` (quick), ``t2k_acq_rural_cold_*_s0`` to ``_s7`` (long),
        ``b_acq_rural_cold_*_s0`` to ``_s2`` (builds)
+   * - the same with ``ACQ_DONE`` in the guard of s1, at GI 1/8 and GI 1/32
+     - the same, and ``ACQ_DONE`` in the guard of s1 as the stream is built for
+     - ``t2k_acq_rural_cold_g8_m20_p50_at_s1`` (quick), ``t2k_acq_rural_cold_m20_m50_at_s1``
+       (long), ``b_acq_rural_cold_p20_p50_r2000`` (builds)
    * - 40 dB, an offset within 3 carriers, no sampling offset, 30 symbols
      - the same without the TPS lock and the symbol check
      - ``t2k_acq_rural_40db`` (quick), ``t2k_acq_rural_40db_s0`` to ``_s7`` (long),
@@ -381,7 +385,7 @@ when the earlier acquisition unit is put back under the present harness.
      - ``ACQ_RESULT`` read GI 1/16, then ``SEARCH_FAIL``
    * - ``b_acq_rural_cold_p20_p50_r2000``
      - builds
-     - TPS lock 84.5 symbols after acquisition
+     - TPS lock 84.5 symbols after acquisition (67.6 on the current design)
 
 The same sweep saw the window move twice in opposite directions one symbol apart after two cold
 starts at 40 dB (+17 then -6 samples, and +11 then -6). The harness already fails such a run:
@@ -458,6 +462,8 @@ coverage`` runs both.
    * - cold start on that channel with ``ACQ_RESULT`` read, at the cold-start conditions and at
        40 dB
      - ``t2k_acq_rural_cold_p20_p50``, ``t2k_acq_rural_40db``
+   * - cold start whose acquisition completes in the guard of s1, TPS lock on the first frame
+     - ``t2k_acq_rural_cold_g8_m20_p50_at_s1``
    * - gain loop through the tuner model, kept over a sleep
      - ``t2k_sleep_agc``
    * - warm wake target, warm failure
