@@ -200,8 +200,7 @@ module msh_acq_guard
   always_comb begin
     for (int index = 0; index < SHORT_GUARDS; index++) begin
       spread_scaled[index] = (RATIO_W + 4)'(peak_ratio[index+1]) * (RATIO_W + 4)'(SPREAD_SHARE);
-      spread_wide[index] = ((RATIO_W + 4)'(peak_ratio[index+2]) << GUARD_SHARE_SHIFT)
-          >= spread_scaled[index];
+      spread_wide[index]   = share_scaled[index+2] >= spread_scaled[index];
     end
   end
 

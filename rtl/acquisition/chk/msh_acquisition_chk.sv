@@ -444,7 +444,8 @@ module msh_acquisition_chk
   property p_guard_pass;
     @(posedge clk) disable iff (!rst_n)
       decide_last && (threshold_steady_q == 2'(STEADY_CLOCKS))
-      && (guard_threshold == threshold_last_q) |-> vote_pass == (guard_level >= int'(guard_threshold));
+      && (guard_threshold == threshold_last_q)
+      |-> vote_pass == (guard_level >= int'(guard_threshold));
   endproperty
   a_guard_pass :
   assert property (p_guard_pass)
